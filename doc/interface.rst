@@ -1,0 +1,423 @@
+.. ============================================================================
+.. interface.rst  Ports, registers, records and ring of the block
+.. ============================================================================
+
+=================================
+Ganges-MLA Interface Specification
+=================================
+
+1 Overview
+==========
+
+Ganges-MLA is a digital receive beamformer that forms four receive lines per
+transmit from the AFE sample streams of a cardiac phased array. The block runs
+on one 360 MHz clock ``i_clk`` with one synchronous active-low reset
+``i_rst_n``. Every port, the AFE streams included, is synchronous to
+``i_clk``. Nine cycles make one 40 MSPS sample period.
+
+Two builds are delivered. Both are thin wrappers around ``gmb_top`` and differ
+only in the parameters below.
+
+.. table:: Build parameters
+
+   ============== ============= ============ ========== ============
+   Build          Module        NUM_STREAMS  Channels   Slices
+   ============== ============= ============ ========== ============
+   Large          ``gmb_bf128`` 8            128        16
+   Small          ``gmb_bf64``  4            64         8
+   ============== ============= ============ ========== ============
+
+Stream ``s`` carries channels ``16 s`` to ``16 s + 15`` and feeds slices
+``2 s`` and ``2 s + 1``. Slice ``k`` holds channels ``8 k`` to ``8 k + 7``.
+``N`` below is the channel count of the build.
+
+2 Ports
+=======
+
+The top level has the ports listed in the table below. Vectors indexed by
+stream are unpacked arrays of ``NUM_STREAMS`` entries.
+
+.. table:: Top-level ports
+
+   ============================== ===== ======= ===================================================
+   Port                           Dir   Width   Description
+   ============================== ===== ======= ===================================================
+   ``i_clk``                      in    1       core clock, 360 MHz
+   ``i_rst_n``                    in    1       synchronous reset, active low
+   ``i_afe_tvalid[s]``            in    1       AXI4-Stream beat valid, one per stream
+   ``i_afe_tdata[s]``             in    256     16 lanes, lane ``r`` in bits ``16 r + 15 : 16 r``
+   ``o_afe_tready[s]``            out   1       high except while ``i_rst_n`` is low
+   ``i_trig_valid``               in    1       one-cycle transmit trigger
+   ``i_trig_tx_index``            in    12      transmit index of the trigger
+   ``i_trig_frame_start``         in    1       trigger starts a frame
+   ``i_axil_aw*``, ``o_axil_aw*`` -     -       AXI4-Lite write address, 16-bit address
+   ``i_axil_w*``, ``o_axil_w*``   -     -       AXI4-Lite write data, 32 bits, 4 strobes
+   ``o_axil_b*``, ``i_axil_b*``   -     -       AXI4-Lite write response
+   ``i_axil_ar*``, ``o_axil_ar*`` -     -       AXI4-Lite read address
+   ``o_axil_r*``, ``i_axil_r*``   -     -       AXI4-Lite read data and response
+   ``o_axi_*``, ``i_axi_*``       -     -       AXI4 master, 128-bit data, 40-bit address, 4-bit ID
+   ``o_irq``                      out   1       level interrupt, OR of enabled causes
+   ============================== ===== ======= ===================================================
+
+The AXI4-Lite signals are ``awvalid``, ``awready``, ``awaddr[15:0]``,
+``awprot[2:0]``, ``wvalid``, ``wready``, ``wdata[31:0]``, ``wstrb[3:0]``,
+``bvalid``, ``bready``, ``bresp[1:0]``, ``arvalid``, ``arready``,
+``araddr[15:0]``, ``arprot[2:0]``, ``rvalid``, ``rready``, ``rdata[31:0]`` and
+``rresp[1:0]``, each carrying ``i_axil_`` or ``o_axil_`` as its direction
+requires. The AXI4 master carries the full AXI4 signal set with ``o_axi_`` or
+``i_axi_``: ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
+``awlock``, ``awcache``, ``awprot``, ``awvalid``, ``awready``, ``wdata``,
+``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``,
+``bready``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``,
+``arlock``, ``arcache``, ``arprot``, ``arvalid``, ``arready``, ``rid``,
+``rdata``, ``rresp``, ``rlast``, ``rvalid`` and ``rready``. There are no
+QoS, region or user signals.
+
+2.1 AFE streams
+---------------
+
+Each stream delivers one beat per sample period. A lane holds a 14-bit two's
+complement sample in bits 13:0 of its 16-bit container. Bits 15:14 are
+ignored. The streams cannot be stalled, so ``o_afe_tready`` is high in every
+cycle after reset. Beats of one sample instant may arrive on different streams
+up to four cycles apart (stream skew). Section 5 gives the capture rule.
+
+2.2 Trigger
+-----------
+
+A trigger is a single cycle with ``i_trig_valid`` high. It is accepted when
+``ENABLE`` is set and no window is recording. A trigger that arrives while a
+window records is a trigger overrun: it is counted, raises ``TRIG_OVERRUN``
+and is otherwise ignored, except that its frame-start flag is held and applied
+at the next accepted trigger. A trigger while ``ENABLE`` is clear is ignored,
+is not counted and holds no flag.
+
+2.3 AXI4 master
+---------------
+
+The read channels fetch frame-table records only. A record is one INCR burst of
+four 16-byte beats (``arlen = 3``, ``arsize = 4``) with ``arid`` equal to the
+record slot. The write channels carry line records only, on ``awid = 0``, as
+INCR bursts of 1 to 16 beats (``awsize = 4``) that never cross a 4 KB
+boundary, with every strobe set. ``awcache`` and ``arcache`` are ``0011``,
+``awprot`` and ``arprot`` are ``000``, and ``awlock`` and ``arlock`` are 0.
+Write data of a burst may be presented before its address. ``bready`` and
+``rready`` are high in every cycle after reset.
+
+2.4 Reset
+---------
+
+The block has one clock domain, so ``i_rst_n`` resets all of it. While
+``i_rst_n`` is low no port accepts a transfer: ``o_afe_tready``,
+``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``, ``o_axi_bready`` and
+``o_axi_rready`` are low, and every valid output and ``o_irq`` are low.
+Every register returns to its reset value, every window in flight is
+abandoned, and the frame counter, ring indexes and error counters are cleared.
+In the first cycle after ``i_rst_n`` rises every port accepts a transfer. The
+memory system behind the AXI4 master must be reset with the block, because
+responses to transactions issued before the reset are not expected.
+
+3 Register map
+==============
+
+The register port decodes a 16-bit byte address. Registers are 32 bits wide
+and word aligned. Bytes whose strobe is low are not written. An access to an
+address not listed below returns ``SLVERR`` and has no effect. A read of a
+write-only bit returns 0.
+
+3.1 Access rules
+----------------
+
+The slave accepts one write and one read at a time. ``awvalid`` and ``wvalid``
+may arrive in either order. When a read and a write are accepted in the same
+cycle, the read returns the value from before the write. Counters are
+cleared by a write of any value. An increment in the cycle of the clearing
+write is kept, so the counter then reads 1.
+
+3.2 Global registers
+--------------------
+
+The registers in the next table are not banked.
+
+.. table:: Global registers
+
+   ======= ==================== ====== ============ ==============================================
+   Offset  Name                 Access Reset        Fields
+   ======= ==================== ====== ============ ==============================================
+   0x0000  ``ID``               RO     0x474D4231   block identifier
+   0x0004  ``BUILD``            RO     build        [7:0] channels, [11:8] streams, [16:12] slices
+   0x0008  ``CTRL``             RW     0            [0] ``ENABLE``
+   0x000C  ``COMMIT``           W1S    0            [0] ``COMMIT``, reads the pending flag
+   0x0010  ``STATUS``           RO     see text     see table below
+   0x0014  ``BANK_GEN``         RO     0            [15:0] bank generation, count of swaps
+   0x0018  ``LAST_TX``          RO     0            [11:0] transmit index of the last accepted trigger
+   0x001C  ``FRAME``            RO     0xFFFF       [15:0] frame number
+   0x0020  ``IRQ_STATUS``       W1C    0            one bit per cause
+   0x0024  ``IRQ_ENABLE``       RW     0            one bit per cause
+   0x0028  ``IRQ_MOD_COUNT``    RW     1            [15:0] records per ``RECORD_DONE``, 0 acts as 1
+   0x002C  ``IRQ_MOD_HOLDOFF``  RW     0            [23:0] holdoff in cycles, 0 disables the timer
+   0x0030  ``RING_BASE_LO``     RW\*   0            [31:0] ring base, bits 11:0 must be 0
+   0x0034  ``RING_BASE_HI``     RW\*   0            [7:0] ring base bits 39:32
+   0x0038  ``RING_SLOTS``       RW\*   0            [15:0] slots in the ring, 2 to 65,535
+   0x003C  ``RING_SLOT_SHIFT``  RW\*   16           [4:0] slot size is 2^n bytes, n from 12 to 16
+   0x0040  ``RING_PRODUCER``    RO     0            [15:0] producer index
+   0x0044  ``RING_CONSUMER``    RW     0            [15:0] consumer index
+   0x0048  ``RING_ERR_SLOT``    RO     0            [15:0] slot of the last failed header, [31] valid
+   0x0050  ``CNT_TRIG_OVERRUN`` RC     0            overrun triggers
+   0x0054  ``CNT_REC_REJECT``   RC     0            records rejected by validation
+   0x0058  ``CNT_REC_LATE``     RC     0            records not armed by the deadline
+   0x005C  ``CNT_REC_BUS_ERR``  RC     0            record reads with an error response
+   0x0060  ``CNT_LINE_DROP``    RC     0            line records dropped
+   0x0064  ``CNT_BUS_ERR``      RC     0            write bursts with an error response
+   0x0068  ``CNT_WIN_FAULT``    RC     0            channel samples with a window fault
+   0x006C  ``CNT_TRANSMITS``    RC     0            accepted triggers
+   0x0070  ``CNT_RECORDS``      RC     0            line records published
+   0x0074  ``STICKY_ERR``       W1C    0            [0] window fault, [1] tag mismatch
+   0x0078  ``ISSUED_LO``        RO     0            issued operations [31:0], a read latches the high half
+   0x007C  ``ISSUED_HI``        RC     0            issued operations [47:32] as latched, a write clears all 48 bits
+   0x0080  ``CNT_MISSING[s]``   RC     0            missing beats of stream s, at 0x0080 + 4 s
+   0x00A0  ``CNT_EXTRA[s]``     RC     0            discarded extra beats of stream s, at 0x00A0 + 4 s
+   ======= ==================== ====== ============ ==============================================
+
+RW\* registers can be written only while ``ENABLE`` is clear and the output
+DMA is idle (``STATUS.DMA_IDLE``). Otherwise the write gets ``SLVERR`` and has
+no effect. A successful write to any of them clears ``RING_PRODUCER`` and
+``RING_CONSUMER``. The ring geometry is not banked so that the indexes always
+refer to one ring.
+
+Counters are 32 bits and saturate at 0xFFFFFFFF. ``RC`` means read, and cleared
+by a write. Stream counters exist for the streams of the build only.
+
+.. table:: STATUS fields
+
+   ===== ================== =====================================================
+   Bit   Name               Meaning
+   ===== ================== =====================================================
+   0     ``RECORDING``      a window is recording
+   1     ``SHADOW_LOCKED``  writes to the shadow bank get ``SLVERR``
+   2     ``COMMIT_PENDING`` a commit waits for the next accepted frame start
+   3     ``ACTIVE_BANK``    bank in use by the newest window
+   4     ``DMA_IDLE``       no line record is open or has writes outstanding
+   5     ``TICK_LOCKED``    the period tick has been aligned to the streams
+   ===== ================== =====================================================
+
+3.3 Banked registers
+--------------------
+
+The configuration in the next table exists in two banks. Writes and reads at
+these addresses reach the shadow bank. The active bank is the one bound to the
+newest window.
+
+.. table:: Banked registers
+
+   ================ ====================== ============================================================
+   Offset           Name                   Fields
+   ================ ====================== ============================================================
+   0x1000           ``WINDOW_LEN``         [14:0] output samples per line, 256 to 16,384, multiple of 8
+   0x1004           ``TX_PER_FRAME``       [12:0] transmits per frame, 1 to 4,096
+   0x1008           ``FRAME_TABLE_LO``     [31:0] frame-table base, bits 5:0 must be 0
+   0x100C           ``FRAME_TABLE_HI``     [7:0] frame-table base bits 39:32
+   0x1010           ``PITCH``              [11:0] element pitch in 1/16 of a sample depth, 16 to 4,095
+   0x1014           ``FORMAT``             [0] 0 for 24-bit packed samples, 1 for rounded 16-bit samples
+   0x1100 + 4 g     ``CHANNEL[g]``         [3:0] lane within the stream, [8] dead, [29:16] offset (signed)
+   0x1400 + 4 i     ``GAIN[l][k]``         [15:0] gain, unsigned with 14 fraction bits, i = 65 l + k
+   0x1900 + 4 k     ``DEPTH_WEIGHT[k]``    [16:0] overlap weight, 0 to 32,768 (1.0)
+   ================ ====================== ============================================================
+
+``g`` runs over the channels of the build, ``l`` over the four lines and ``k``
+from 0 to 64. Values written outside the stated ranges are stored as written.
+A window length outside its range is taken modulo the field and rounded down
+to a multiple of 8, and a length below 256 is not supported. The reset value
+of every banked field is 0, except ``WINDOW_LEN`` (256), ``TX_PER_FRAME``
+(1), ``PITCH`` (16), the lane of ``CHANNEL[g]`` (``g mod 16``) and every
+gain (16,384, which is 1.0).
+
+3.4 Commit, swap and lock
+-------------------------
+
+The host writes the shadow bank and then writes 1 to ``COMMIT``, which sets
+``COMMIT_PENDING``. At the next accepted trigger whose frame-start flag is set
+(its own or a held one) the banks swap in one cycle, ``BANK_GEN`` increments
+and ``COMMIT_PENDING`` clears. The window of that trigger uses the new active
+bank.
+
+The shadow bank is locked while ``COMMIT_PENDING`` is set and while any window
+in flight is bound to it, which after a swap lasts until the last window bound
+to the old bank has left the line-artifact corrector. A write to a locked bank
+gets ``SLVERR`` and has no effect. ``STATUS.SHADOW_LOCKED`` shows the lock.
+A ``COMMIT`` write that completes in the cycle in which a frame-start trigger
+is accepted is not applied by that trigger. It stays pending for the next
+frame start.
+
+3.5 Interrupts
+--------------
+
+Each cause is a sticky bit in ``IRQ_STATUS``, cleared by writing 1.
+``o_irq`` is high while any cause is set whose bit in ``IRQ_ENABLE`` is set.
+When a cause sets in the cycle of a clearing write, the bit stays set.
+
+.. table:: Interrupt causes
+
+   ===== =================== ===========================================================
+   Bit   Cause               Set when
+   ===== =================== ===========================================================
+   0     ``RECORD_DONE``     moderated, see below
+   1     ``TRIG_OVERRUN``    a trigger arrives while a window records
+   2     ``RECORD_ERROR``    a record is rejected, late or read with an error response
+   3     ``LINE_DROP``       a line record is dropped
+   4     ``BUS_ERROR``       a write burst or header gets an error response
+   5     ``STREAM_ERROR``    a beat is missing or discarded while a window records
+   6     ``FAULT``           a window fault or a tag mismatch is detected
+   ===== =================== ===========================================================
+
+``RECORD_DONE`` is moderated. Every published record adds one to an
+unsignalled count. The cause sets when the count reaches ``IRQ_MOD_COUNT``, or
+when ``IRQ_MOD_HOLDOFF`` cycles have passed since the first unsignalled record
+was published. Setting the cause clears the count and stops the timer.
+
+4 Frame table and records
+=========================
+
+The frame table holds one 64-byte record per transmit at
+``FRAME_TABLE + 64 t``. Fields are little endian. Sines and cosines are signed
+with 15 fraction bits, so 32,767 is just below 1.0.
+
+.. table:: Record layout
+
+   ====== ====== ================= =============================================================
+   Byte   Size   Field             Meaning
+   ====== ====== ================= =============================================================
+   0      2      ``tx_index``      [11:0] transmit index, must equal the trigger's
+   2      1      ``mode``          [0] overlap mode, [2:1] window shape
+   3      1      ``fnumber``       F-number in 1/16, at least 8 (0.5)
+   4      2      ``sine_tx``       sine of the transmit axis
+   8      8      ``sine[4]``       sines of lines 0 to 3
+   16     8      ``cosine[4]``     cosines of lines 0 to 3
+   24     6      ``zone_bound[3]`` start depths of zones 1 to 3, in samples
+   30     4      ``spacing[4]``    knot spacing of zones 0 to 3 as a power of two, 3 to 8
+   ====== ====== ================= =============================================================
+
+Bytes 6, 7 and 34 to 63 are reserved and ignored. The window shapes are 0
+rectangular, 1 Hann, 2 Hamming and 3 Tukey with a taper of one half. The
+validation rules are given in the specification, Record validation.
+
+5 Window timeline
+=================
+
+A free-running period tick divides time into periods of nine cycles. The tick
+phase is aligned once to the streams: at the first beat that arrives, on any
+stream, after reset or after ``ENABLE`` rises, while no window records, the
+tick is placed five cycles after that beat's arrival cycle. Each tick captures
+from every stream the beat that arrived in the nine cycles before it. A stream
+with no beat in those cycles has a missing beat. A stream with more than one
+has extra beats: the newest is used and the others are discarded.
+
+The trigger accepted in cycle ``c`` opens a window. Sample 0 of the window is
+the beat captured by the first tick after cycle ``c``, and the period that
+this tick starts is period 0 of the window. The window has ``W`` output
+samples per line (``WINDOW_LEN`` of the active bank), and the window records
+until the tick of period ``W + 272``. A trigger in the cycle of that tick is
+accepted. While the window records, a missing beat gives the stream's 16
+channels a zero sample, increments ``CNT_MISSING[s]`` and sets
+``MISSING_SAMPLE`` in the status of every line of the window, and a discarded
+beat increments ``CNT_EXTRA[s]``. Both raise ``STREAM_ERROR``. Beats outside
+recording are captured and discarded without counting.
+
+The record of the window must be fetched and validated by the tick of period
+240. A window whose record is late, rejected or read with an error still runs
+its timeline, but no line of it is formed or written. The next window then has
+no overlap partner.
+
+6 Line records and ring
+=======================
+
+6.1 Ring
+--------
+
+The host ring is ``RING_SLOTS`` slots of ``2^RING_SLOT_SHIFT`` bytes at
+``RING_BASE``. Slot ``i`` starts at ``RING_BASE + i * 2^RING_SLOT_SHIFT``.
+The block owns ``RING_PRODUCER`` and the host owns ``RING_CONSUMER``. Slots
+from the consumer index up to, but not including, the producer index (modulo
+``RING_SLOTS``) hold published records. A line record takes the next free
+slot at its first sample, in the order of the lines' first samples. The next
+allocation index ``a`` is free when ``(a + 1) mod RING_SLOTS`` differs from
+``RING_CONSUMER``, so one slot always stays empty. A line that finds no free slot is dropped whole: it
+is written nowhere, ``CNT_LINE_DROP`` increments and ``LINE_DROP`` is raised.
+
+A record's samples are written from byte 32 of its slot and its header last,
+once every data write of the record has its response. A record is complete
+when every write of it, header included, has a response of any status.
+``RING_PRODUCER`` advances over consecutive complete slots starting at the
+oldest allocated slot, so the host never sees a slot whose record is still
+being written. Each slot passed adds one to ``CNT_RECORDS`` and to the
+``RECORD_DONE`` moderation. A host write to ``RING_CONSUMER`` takes effect
+from the next cycle, also when the producer advances in the same cycle.
+
+6.2 Samples
+-----------
+
+In the 24-bit format each sample takes three bytes, least significant first,
+so sample ``m`` sits at bytes ``32 + 3 m`` to ``34 + 3 m``. In the 16-bit
+format each sample is rounded to 16 bits (specification, Output formats) and
+takes two bytes at ``32 + 2 m``. The data is written in whole 16-byte beats,
+and bytes past the last sample of the last beat are zero. A record whose
+header and data do not fit its slot is dropped with ``NO_FIT`` set in its
+header and no data written.
+
+6.3 Header
+----------
+
+The header is 32 bytes at the start of the slot, written as two beats.
+
+.. table:: Line record header
+
+   ====== ====== =============== ==================================================================
+   Byte   Size   Field           Meaning
+   ====== ====== =============== ==================================================================
+   0      2      ``frame``       frame number of the window
+   2      2      ``tx_index``    transmit index of the window
+   4      1      ``line``        line of the transmit, 0 to 3
+   5      1      ``mode``        [0] overlap mode, [1] 16-bit format
+   6      2      ``direction``   ``4 t + line`` in no-overlap mode, ``2 t + k`` in overlap mode
+   8      2      ``angle``       sine of the line
+   10     2      reserved        0
+   12     4      ``status``      flags, see below
+   16     4      ``samples``     valid samples in the record, ``W`` or 0
+   20     4      ``length``     window length ``W``
+   24     4      ``slot``        slot index of the record
+   28     4      reserved        0
+   ====== ====== =============== ==================================================================
+
+.. table:: Header status flags
+
+   ===== =================== =====================================================================
+   Bit   Flag                Meaning
+   ===== =================== =====================================================================
+   0     ``MISSING_SAMPLE``  a beat was missing while the window (or its stored partner) recorded
+   1     ``WINDOW_FAULT``    a window fault was detected in the window (or its stored partner)
+   2     ``DROPPED``         the line overflowed its FIFO region, no valid samples
+   3     ``BUS_ERROR``       a data write of the record got an error response
+   4     ``NO_PARTNER``      overlap mode, the line went out without its partner
+   5     ``COMBINED``        overlap mode, the line is the weighted sum of two lines
+   6     ``TAG_ERROR``       a tag mismatch was detected in the window
+   7     ``NO_FIT``          the record does not fit its slot, no data written
+   ===== =================== =====================================================================
+
+A line whose FIFO region is full when a sample arrives is dropped: its
+remaining samples are discarded, its header is written with ``DROPPED`` and
+``samples = 0``, ``CNT_LINE_DROP`` increments and ``LINE_DROP`` is raised.
+Data written before the drop stays in memory and is not valid. A data write
+with an error response sets ``BUS_ERROR`` in the header. A header write with
+an error response loads ``RING_ERR_SLOT``. Both increment ``CNT_BUS_ERR`` and
+raise ``BUS_ERROR``. The producer index advances in either case.
+
+6.4 Lines of a transmit
+-----------------------
+
+In no-overlap mode every transmit writes four records, lines 0 to 3. In
+overlap mode a transmit writes its lines 0 and 1 (combined with the stored
+lines of its partner, or alone with ``NO_PARTNER``) and stores lines 2 and 3.
+The last transmit of a frame (``tx_index = TX_PER_FRAME - 1``) also writes its
+lines 2 and 3 directly. Stored lines that find no partner in the next window
+are written during that window as records of their own with ``NO_PARTNER``.
+The specification gives the partner rule and the arithmetic.

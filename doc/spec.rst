@@ -1,0 +1,609 @@
+.. ============================================================================
+.. spec.rst  Unit specification and fixed-point arithmetic
+.. ============================================================================
+
+==================================
+Ganges-MLA Design Specification
+==================================
+
+1 Design
+========
+
+Ganges-MLA splits its channels into slices of eight. A slice records its
+channels into a three-bank sample buffer, computes one delay per channel and
+line for every output sample, and forms four partial sums per sample period
+in four line engines. The partial sums travel a systolic chain of cascade
+nodes, one per slice, to the line-artifact corrector and then to the output
+DMA, which writes line records into a host ring. A transmit sequencer fetches
+one parameter record per transmit from a frame table in memory and binds it,
+together with one register bank, to the window that a trigger opens.
+Ports, registers, record and ring layouts are given in the interface
+specification. This document pins the arithmetic so that an independent model
+matches the design bit for bit, and fixes the interfaces between units.
+
+The notation below uses ``>>>`` for an arithmetic right shift (floor
+division by a power of two), ``sat_b(x)`` for saturation to a ``b``-bit two's
+complement range, and ``round(x)`` for ``floor(x + 1/2)``.
+
+.. table:: Units
+
+   ========================= ========================= ==============================================
+   Unit                      Module                    Instances
+   ========================= ========================= ==============================================
+   Registers                 ``gmb_regs``              1
+   Window control            ``gmb_window_ctrl``       1
+   Transmit sequencer        ``gmb_sequencer``         1
+   Ingress front             ``gmb_ingress_front``     1
+   Ingress lane              ``gmb_ingress_lane``      1 per slice
+   Sample buffer             ``gmb_sample_buffer``     1 per slice
+   Delay generator           ``gmb_delay_gen``         1 per slice
+   Line engine               ``gmb_line_engine``       4 per slice
+   Slice accumulator         ``gmb_slice_acc``         1 per slice
+   Slice                     ``gmb_slice``             1 per slice
+   Cascade node              ``gmb_cascade_node``      1 per slice
+   Line-artifact corrector   ``gmb_corrector``         1
+   Output DMA                ``gmb_output_dma``        1
+   Power controller          ``gmb_power_ctrl``        1
+   ========================= ========================= ==============================================
+
+The wrappers ``gmb_ram_1rw``, ``gmb_clock_gate`` and ``gmb_sync_fifo`` are
+shared. Types, widths and layouts live in ``gmb_pkg``.
+
+2 Time base
+===========
+
+2.1 Periods and slots
+---------------------
+
+A period is nine cycles. Slot 0 is the cycle of the period tick and slot 8
+the last cycle of the period. Slots 0 to 7 belong to channels 0 to 7 of each
+slice for buffer reads, and slot 8 to the buffer write. The tick and its phase
+rule are given in the interface specification (Window timeline). The ingress
+front owns the slot counter and publishes ``tick`` and ``slot`` to every unit.
+
+2.2 Window periods
+------------------
+
+Period ``p`` of a window starts at its ``p``-th tick after period 0. Sample
+``m`` of every channel is captured at the tick of period ``m``. The fixed read
+lag is ``L = 272``: output sample ``n`` of every line is issued to the line
+engines in period ``n + L``, channel ``c`` of a slice in slot ``c``. The
+window records through period ``W + L - 1``, so its last captured sample is
+``W + L - 1``. A new trigger is accepted from the tick of period ``W + L``.
+
+The record deadline is the tick of period 240. The window control samples the
+record slot state at that tick. Every unit that needs the record or the
+descriptor latches it there or later, and no unit issues any work for the
+window before it. The deadline lies 16 periods before the earliest issue of a
+delay request (period 256, section 6.1), which bounds the initial-state work
+of the delay generator.
+
+2.3 Tags
+--------
+
+Every token downstream of the read scheduler carries a tag: the window
+identifier (2 bits, counting accepted triggers modulo 4), the output sample
+index ``n`` (15 bits) and a last flag, set on sample ``W - 1``. Tokens of the
+cascade and later also carry the line (2 bits).
+
+3 Ingress
+=========
+
+3.1 Capture
+-----------
+
+The front keeps one holding register per stream. Every arriving beat
+overwrites it, and an arrival counter counts beats since the last tick. At
+each tick the holding register and counter are captured and the counter is
+cleared. A count of 0 is a missing beat and a count above 1 adds ``count -
+1`` discarded beats. While the window records, both are counted as in the
+interface specification. The captured beat, or zero for a missing beat, goes
+to the two slices of the stream with a per-stream missing flag.
+
+3.2 Remap, offset and mask
+--------------------------
+
+Channel ``g`` of the build takes lane ``r = CHANNEL[g].lane`` of stream
+``s = g / 16``. Its raw sample is bits ``16 r + 13 : 16 r`` of the beat,
+two's complement. The corrected sample is
+
+``x = sat_14(raw - offset)``
+
+with ``offset`` the signed 14-bit field of ``CHANNEL[g]``. A missing beat
+gives ``x = 0`` for every channel of the stream. A channel whose dead bit is
+set is neither packed nor written, and its weight is zero (section 7). The
+remap, offset and mask come from the bank bound to the window.
+
+3.3 Packing
+-----------
+
+Channel ``c`` of a slice (``c = g mod 8``) packs eight samples per word with
+a skew of ``c`` samples. Word ``k`` of channel ``c`` holds samples ``8 k - c``
+to ``8 k - c + 7``. Sample ``j`` sits in bits ``14 (j - 8 k + c) + 13 :
+14 (j - 8 k + c)``. Samples with a negative index are zero. Word ``k`` is
+complete at the tick of period ``8 k - c + 7``. Exactly one channel of a
+slice completes a word in every period, channel ``(7 - p) mod 8`` in period
+``p``, and the lane writes that word in slot 8 of the same period. No word is
+written for a dead channel.
+
+4 Sample buffer
+===============
+
+4.1 Storage
+-----------
+
+Each slice has three banks, each a 1RW RAM of 176 words of 112 bits. Word
+``k`` of channel ``c`` is stored in bank ``k mod 3`` at row
+``22 c + ((k / 3) mod 22)``. A channel therefore keeps its newest 66 words.
+The write and read pointers carry bank and row as separate counters. The write
+pointers restart at every accepted trigger.
+
+4.2 Windows
+-----------
+
+Each channel keeps a window register of three words (24 samples, 336 bits)
+that serves all four lines. For output sample ``n`` let ``i_l`` be the integer
+delay of line ``l`` (section 6) and ``i_min`` the smallest of the four. The
+window base is
+
+``b = floor((i_min - 1 + c) / 8)``
+
+and the window holds words ``b``, ``b + 1`` and ``b + 2``, which are samples
+``8 b - c`` to ``8 b - c + 23``. A line's four taps are samples ``i_l - 1`` to
+``i_l + 2``, which start at tap offset ``o_l = i_l - 1 - (8 b - c)`` in the
+window. When the validation rules hold, ``0 <= o_l <= 20`` for every line.
+Words with a negative index read as zero and are never fetched.
+
+4.3 Reads
+---------
+
+A channel whose weight is zero for sample ``n`` issues nothing, keeps its
+window register and reads nothing. When its weight is nonzero and its window
+is valid, the window base can only stay or advance by one word, because
+every integer delay advances by at most one sample per output sample. An
+advance reads the one new top word. A channel whose window is not valid (its
+first nonzero weight in the window) fills the window by reading the three
+words in one slot, one from each bank. All reads for output sample ``n`` are
+made in the channel's slot of period ``n + L - 1``. The new top word ends at
+sample ``i_min + 22 <= n + 270``, which was written in period ``n + 270``.
+
+4.4 Window faults
+-----------------
+
+The read scheduler checks every issued channel sample. A fault is flagged
+when a line's taps do not lie within the window (``o_l < 0`` or ``o_l > 20``),
+when a word to be read has not been written in this window, or when it has
+been overwritten (more than 65 words older than the newest word written for
+that channel). A fault increments ``CNT_WIN_FAULT``, sets ``STICKY_ERR[0]``,
+raises ``FAULT`` and sets ``WINDOW_FAULT`` in the status of every line of the
+window. The channel sample is still issued, and the data of a faulted window
+is not specified.
+
+5 Geometry
+==========
+
+Distances are in units of ``u``, the depth of one sample (half the distance
+sound travels in one sample period). The element of channel ``g`` sits at
+``xi_g = (g - (N - 1) / 2) * PITCH / 16``. The design carries it as the
+integer
+
+``X_g = (2 g - N + 1) * PITCH``
+
+which is ``32 xi_g`` and has at most 20 bits with sign. Sines ``sigma`` are
+the record's 16-bit values, ``s = sigma / 32768``. Output sample ``n`` focuses
+at range ``n`` along each line. For a channel and a direction ``s`` the
+receive distance is ``rho = sqrt(n^2 + xi^2 - 2 n xi s)`` and the two-way delay
+is ``(n + rho) / 2`` samples, or ``32 n + 32 rho`` in units of 1/64 sample.
+
+6 Delays
+========
+
+6.1 Scaled radicand
+-------------------
+
+For a channel position ``X`` and a sine ``sigma`` the scaled radicand is the
+integer
+
+``Y(n) = 2^19 n^2 + 2^9 X^2 - n X sigma``
+
+which equals ``512 (32 rho)^2`` and has at most 50 bits. Its first difference
+is ``Y(n + 1) - Y(n) = 2^19 (2 n + 1) - X sigma`` and its second difference
+is ``2^20``.
+
+6.2 Transmit-axis delay
+-----------------------
+
+The transmit-axis root of channel ``g`` at sample ``n`` is
+``q(n) = round(32 rho)`` for ``sigma = sine_tx``, defined exactly as the
+integer ``q >= 1`` with
+
+``128 (2 q - 1)^2 <= Y(n) < 128 (2 q + 1)^2``
+
+(``q = (isqrt(floor(Y / 128)) + 1) / 2`` in integer arithmetic). Because
+``PITCH >= 16`` and ``|sine_tx| <= 23170``, ``q >= 11``. At ``n = 0``,
+``q(0) = |X|``. The delay generator advances ``q`` by an exact recursion: it
+keeps ``Y`` through its differences and the decision variable
+``E = Y - 128 (2 q - 1)^2``, and finds ``q(n + 1) = q(n) + d`` as the largest
+``d`` in -31 to +32 with ``E >= 0`` by six binary steps, using shifts and adds
+only. Because ``rho`` changes by ``-|s|`` to ``+1`` per sample and
+``|s| <= sin 45 deg``, the true step lies in -23 to +32, so the recursion is
+exact for every ``n``.
+
+The transmit-axis delay is ``D_tx(n) = 32 n + q(n)`` in 1/64 sample.
+
+6.3 Line offsets
+----------------
+
+Line ``l`` has sine ``sigma_l``. Its offset is computed exactly at depth
+knots with the finer root ``r(n, sigma) = round(128 rho)``, defined as the
+integer with
+
+``8 (2 r - 1)^2 <= Y(n) < 8 (2 r + 1)^2``
+
+(``r = (isqrt(floor(Y / 8)) + 1) / 2``). The knot offset is
+``O_l(n_k) = r(n_k, sigma_l) - r(n_k, sine_tx)`` in 1/256 sample, computed by
+the slice's square-root engine.
+
+Knots lie in four depth zones. Zone 0 starts at 0 and zone ``j`` at
+``zone_bound[j - 1]``. Zone ``j`` has spacing ``h_j = 2^spacing[j]`` and knots
+at its start plus multiples of ``h_j``, up to the start of the next zone,
+which is itself a knot. The knot that follows ``n_k`` is therefore
+``n_k + h_j`` for the zone ``j`` that contains ``n_k``. Between knots the
+offset is interpolated as
+
+``O_l(n) = O_l(n_k) + ((O_l(n_k + h) - O_l(n_k)) * (n - n_k) + h / 2) >>> log2(h)``
+
+for ``n_k <= n < n_k + h``. The line delay is
+
+``D_l(n) = 32 n + q(n) + ((O_l(n) + 2) >>> 2)``
+
+and its integer part ``i_l = D_l >> 6`` and phase ``phi_l = D_l mod 64`` go to
+the read scheduler and the line engines. When all line sines equal the
+transmit sine every offset is zero and ``D_l = D_tx``. A first release without
+the square-root engine issues ``D_tx`` on every line and accepts only records
+whose four line sines equal ``sine_tx`` (section 11.2).
+
+7 Aperture and weights
+======================
+
+Let ``F`` be the record's F-number field (1/16 units) and
+``A_g = F * |X_g|``, which is ``256`` times ``2 F |xi_g|`` in samples. Channel
+``g`` is inside the aperture at sample ``n`` when it is live (dead bit clear)
+and ``A_g < 256 n``. A channel is never inside at ``n = 0``. Inside the
+aperture the window index is
+
+``j = floor(A_g / (2 n))``
+
+which lies in 0 to 127. The delay generator computes it by a pipelined
+restoring divider with seven quotient bits. The weight is
+
+``w = WINDOW[shape][j]`` inside the aperture, and ``w = 0`` otherwise.
+
+The window table has 128 entries of 15 bits per shape, evaluated at the bin
+centre ``x = (j + 1/2) / 128``:
+
+.. table:: Window shapes
+
+   ====== =========== ==================================================
+   Shape  Name        ``WINDOW[shape][j]``
+   ====== =========== ==================================================
+   0      rectangular 32767
+   1      Hann        ``round(32767 * (1 + cos(pi x)) / 2)``
+   2      Hamming     ``round(32767 * (0.54 + 0.46 cos(pi x)))``
+   3      Tukey 0.5   32767 for ``x < 1/2``, else ``round(32767 * (1 + cos(2 pi (x - 1/2))) / 2)``
+   ====== =========== ==================================================
+
+The weight is shared by the four lines of the channel. A channel-line is
+issued exactly when its weight is nonzero. Because ``F >= 0.5``, a channel
+inside the aperture has ``|xi| < n``, so ``rho`` never decreases there and its
+integer delays advance by zero or one sample per output sample.
+
+8 Line engines
+==============
+
+8.1 Filter
+----------
+
+Each engine applies a 64-phase four-tap fractional-delay filter, the cubic
+Lagrange interpolator on taps ``i - 1`` to ``i + 2`` at fraction
+``f = phi / 64``:
+
+.. table:: Filter taps
+
+   ===== ======= ======================================
+   Tap   Sample  Basis ``L_k(f)``
+   ===== ======= ======================================
+   0     i - 1   ``-f (f - 1) (f - 2) / 6``
+   1     i       ``(f + 1) (f - 1) (f - 2) / 2``
+   2     i + 1   ``-(f + 1) f (f - 2) / 2``
+   3     i + 2   ``(f + 1) f (f - 1) / 6``
+   ===== ======= ======================================
+
+The coefficients are ``COEFF[phi][k] = round(16384 L_k(phi / 64))``, rounded
+exactly from the rational value, as signed 16-bit numbers. The table is a
+generated constant.
+
+8.2 Engine arithmetic
+---------------------
+
+With ``x_k`` the corrected samples of the four taps:
+
+``acc = sum_k COEFF[phi][k] * x_k``
+
+``y = (acc + 8192) >>> 14`` (16 bits with sign, ``|y| <= 10240``)
+
+``z = (y * w + 1024) >>> 11`` (19 bits with sign)
+
+The slice accumulator adds the ``z`` of the issued channels of a line into a
+22-bit partial sum ``P_l(n)`` and emits one partial per line and sample,
+issued or not. A channel-line that is not issued holds every engine register,
+so its multipliers see no new operands. Each issued channel-line adds one to
+the issued-operation counter.
+
+9 Summation cascade
+===================
+
+The line value is the sum of the partial sums of every slice,
+
+``V_l(n) = sum_k P_l,k(n)``
+
+in 27 bits with sign. The bounds of section 8 keep ``|V| < 2^25`` for 128
+channels, so the sum never wraps. The chain carries one line value per cycle
+from slice 0 to the last slice, in the order of sample, then line. Each node
+keeps a queue of two samples of its slice's partials and adds the head only
+when its tag matches the chain token, and stops the chain until it does. A
+node whose slice does not own sample ``n`` (asleep, section 12) passes the
+token on unchanged. A tag mismatch is an assertion failure, sets
+``STICKY_ERR[1]``, raises ``FAULT`` and sets ``TAG_ERROR`` in the status of
+the window's lines.
+
+10 Line-artifact corrector
+==========================
+
+10.1 Depth tables
+-----------------
+
+Gains and overlap weights come from 65-point tables of the window's bank,
+linearly interpolated with ``k = n >> 8`` and ``f = n mod 256``:
+
+``g_l(n) = GAIN[l][k] + (((GAIN[l][k + 1] - GAIN[l][k]) * f + 128) >>> 8)``
+
+``v(n) = DEPTH_WEIGHT[k] + (((DEPTH_WEIGHT[k + 1] - DEPTH_WEIGHT[k]) * f + 128) >>> 8)``
+
+10.2 No-overlap mode
+--------------------
+
+Each line is equalized with its own gain:
+
+``out_l(n) = sat_24((V_l(n) * g_l(n) + 8192) >>> 14)``
+
+10.3 Overlap mode
+-----------------
+
+In overlap mode transmit ``t`` has a partner when the previous accepted
+window was not skipped, had transmit index ``t - 1``, the same frame number
+and overlap mode, and line sines 2 and 3 equal to this record's sines 0 and 1.
+Lines 2 and 3 of every overlap transmit are written to the line store as
+``sat_24(V)``, except for the frame's last transmit. With ``B_k`` the stored
+line ``k + 2`` of the partner and ``A_k = sat_24(V_k)``, line ``k`` (0 or 1)
+of a transmit with a partner is
+
+``out_k(n) = sat_24((v(n) * A_k + (32768 - v(n)) * B_k + 16384) >>> 15)``
+
+with ``COMBINED`` set, and its status is the OR of its own window's status
+and the stored lines' status (``MISSING_SAMPLE``, ``WINDOW_FAULT``,
+``TAG_ERROR``). Without a partner lines 0 and 1 go out as ``sat_24(V)`` with
+``NO_PARTNER``. The frame's last transmit writes its lines 2 and 3 as
+``sat_24(V)`` with ``NO_PARTNER``. Output direction ``2 t + k`` is line ``k``
+of transmit ``t``, and lines 2 and 3 of the last transmit are directions
+``2 t + 2`` and ``2 t + 3``.
+
+Stored lines whose next accepted window is not their partner (including a
+skipped window and a no-overlap window) are written during that window as
+records of their own, directions ``2 t + 2`` and ``2 t + 3`` of their
+transmit, with ``NO_PARTNER``, their own status and their own transmit index,
+at one sample per period from the window's sample 0. When the stored window
+length differs from the new window's length, they are dropped instead
+(``DROPPED``, no valid samples). A window can therefore carry up to six line
+records. The store keeps 2 x 16,384 samples of 24 bits as 4,096 words of 192
+bits (four depths of two lines) and is idle in no-overlap mode except for
+such a flush.
+
+10.4 Output formats
+-------------------
+
+A 24-bit record carries ``out``. A 16-bit record carries
+``sat_16((out + 128) >>> 8)``.
+
+11 Transmit sequencer
+=====================
+
+11.1 Slots and binding
+----------------------
+
+The sequencer keeps four record slots. Each armed slot is tagged with its
+transmit index and the bank generation whose frame-table base and geometry
+it was fetched and validated with. On an accepted trigger for transmit ``t``
+the sequencer binds a slot whose index and generation match the bank that the
+trigger makes active. Armed slots that do not match are discarded, and a
+demand fetch starts into a free slot. When transmit ``t`` is triggered,
+records ``t + 1`` and ``t + 2`` (modulo ``TX_PER_FRAME``) are prefetched if
+not armed. A prefetch that crosses into the next frame uses the bank that
+will be active then: the shadow bank when a commit is pending, otherwise the
+active bank. A slot is released when its window's last tag has passed the
+corrector, or at the deadline when the window is skipped.
+
+11.2 Validation
+---------------
+
+A record is accepted only when every rule below holds.
+
+.. table:: Record validation rules
+
+   ===== ==================================================================================
+   Rule  Condition
+   ===== ==================================================================================
+   V1    ``tx_index`` equals the trigger's transmit index
+   V2    ``|sine_tx| <= 23170`` (45 degrees)
+   V3    ``fnumber >= 8``
+   V4    ``|sine_l^2 + cosine_l^2 - 2^30| <= 2^21`` for every line
+   V5    ``spacing[j]`` in 3 to 8 for every zone
+   V6    ``0 <= zone_bound[0] <= zone_bound[1] <= zone_bound[2] <= 16384``
+   V7    each ``zone_bound[j]`` is a multiple of the larger spacing of zones ``j`` and ``j + 1``
+   V8    every zone starts at or after ``ZMIN(spacing)``: 0, 128, 512, 2048, 8192, 16384 for spacings 3 to 8
+   V9    delay range, below
+   V10   four-line spread, below
+   V11   the four line sines equal ``sine_tx`` while the square-root engine is not built
+   ===== ==================================================================================
+
+The geometric rules V9 and V10 are taken over the dynamic aperture. Let
+``Xm`` be the largest ``|X_g|`` over live channels with
+``fnumber * |X_g| < 256 (W - 1)``, with ``W`` and the dead mask of the bank
+the record is validated with. When no channel qualifies both rules hold. Let
+``S5`` be the largest magnitude of ``sine_tx`` and the four line sines, ``S4``
+that of the four line sines, ``Dsig`` the largest minus the smallest line
+sine, and ``F = fnumber``.
+
+V9 keeps every relative delay ``(rho - n) / 2`` within 248 samples. It holds
+when both
+
+``Xm * S5 <= 496 * 2^20``
+
+``Xm^2 * (2^13 F^2 + 2^19 + 4 F S5) <= 2^13 (126976 + F Xm)^2``
+
+hold. The first bounds the delay deficit of a deep channel by ``|xi| |s|``,
+and the second the excess at the aperture edge by
+``|xi| (sqrt(4 F'^2 + 1 + 4 F' s) - 2 F')`` with ``F' = F / 16``.
+
+V10 defines the record's four-line spread as
+``Dsig / 32768 * (Xm / 32) / (2 sqrt(m)) + 1/16`` samples, where
+``m = 1 - S4^2 / 2^30`` when ``S4 * F <= 2^18`` and
+``m = 1 + 64 / F^2 - 16 S4 / (32768 F)`` otherwise. The term ``1/16`` is the
+margin for delay rounding and knot interpolation. The record is rejected when
+the spread exceeds 13 samples. In integers the rule holds when
+
+``(Dsig * Xm)^2 <= 207^2 * 16 * (2^30 - S4^2)`` if ``S4 * F <= 2^18``
+
+``(Dsig * Xm)^2 * F^2 <= 207^2 * 2^19 * (2^15 F^2 + 2^21 - 16 S4 F)`` otherwise.
+
+A rejected record, a record read with an error response and a record not
+armed by the deadline skip the transmit. Each increments its counter and
+raises ``RECORD_ERROR``.
+
+12 Power
+========
+
+Each slice has a recording clock (ingress lane, buffer write port) and a
+compute clock (delay generator, read scheduler, windows, line engines, slice
+accumulator), both through ``gmb_clock_gate``. The recording clock runs while
+a window records. The compute clock runs from the slice's wake sample until
+the slice accumulator has handed the window's last partials to its cascade
+node. The wake sample of a slice is ``min_g floor(A_g / 256) + 1`` over its
+live channels, less a wake lead of 16 samples, and not below 0. A slice whose
+channels are all dead never wakes. A slice owns every sample from its wake
+sample to the end of the window. Every gate enable is forced on while reset
+is asserted. RAM enables are asserted only for real accesses. A first release
+without the power controller keeps every slice awake from sample 0.
+
+13 Internal interfaces
+======================
+
+Every interface from the read scheduler on uses valid and stop. A transfer
+happens in a cycle with valid high and stop low, and a stage holds its output
+while stop is high. Stop originates only in the cascade and is bounded by a
+few cycles. The read scheduler keeps its period schedule, and a stop that
+would delay an issue past its slot is a window fault.
+
+.. table:: Delay generator to read scheduler (one channel per transfer)
+
+   ================== ============== ===================================================
+   Signal             Width          Meaning
+   ================== ============== ===================================================
+   ``valid``, ``stop`` 1, 1          handshake
+   ``tag``            ``tag_t``      window, sample ``n``, last
+   ``channel``        3              channel of the slice, 0 to 7 in order per sample
+   ``delay_int[l]``   4 x 16         ``i_l``
+   ``phase[l]``       4 x 6          ``phi_l``
+   ``weight``         15             ``w``, zero means not issued
+   ================== ============== ===================================================
+
+The delay generator presents sample ``n`` of channel ``c`` no later than slot
+``c`` of period ``n + L - 2``.
+
+.. table:: Read scheduler to line engines (one channel per transfer)
+
+   ================== ============== ===================================================
+   Signal             Width          Meaning
+   ================== ============== ===================================================
+   ``valid``, ``stop`` 1, 1          handshake, one transfer per channel slot
+   ``tag``            ``tag_t``      window, sample ``n``, last
+   ``channel``        3              channel of the slice
+   ``window``         336            the channel's three words, word ``b`` in bits 111:0
+   ``tap_offset[l]``  4 x 5          ``o_l``
+   ``phase[l]``       4 x 6          ``phi_l``
+   ``weight``         15             ``w``
+   ``fault``          1              window fault on this channel sample
+   ================== ============== ===================================================
+
+.. table:: Slice accumulator to cascade node (one sample per transfer)
+
+   ================== ============== ===================================================
+   Signal             Width          Meaning
+   ================== ============== ===================================================
+   ``valid``, ``stop`` 1, 1          handshake
+   ``tag``            ``tag_t``      window, sample ``n``, last
+   ``partial[l]``     4 x 22         ``P_l(n)``
+   ================== ============== ===================================================
+
+.. table:: Cascade chain and cascade to corrector (one line value per transfer)
+
+   ================== ============== ===================================================
+   Signal             Width          Meaning
+   ================== ============== ===================================================
+   ``valid``, ``stop`` 1, 1          handshake
+   ``tag``            ``line_tag_t`` window, sample, last, line
+   ``value``          27             running sum
+   ================== ============== ===================================================
+
+The head of the chain (node 0) creates one token per line and sample of every
+window that is not skipped, in sample order, whether or not any slice owns
+the sample. The window control publishes the current window's start, tick,
+period, identifier, descriptor and record, and receives window-done events
+from the corrector. Error and count events travel as single-cycle pulses to
+the registers.
+
+14 Error budget
+===============
+
+Both targets compare the design with a double-precision model fed with the
+same corrected 14-bit samples, exact delays, the exact window function and
+band-limited interpolation. The delay error of a channel-line is the applied
+``D_l / 64`` minus the exact ``(n + rho_l) / 2``.
+
+.. table:: Delay error budget (1/64 sample)
+
+   ================================== ========
+   Source                             Bound
+   ================================== ========
+   Transmit root rounding             0.50
+   Knot roots rounding (1/256 steps)  0.25
+   Knot interpolation (V8 spacing)    0.75
+   Final rounding of the offset       0.50
+   Total                              2.00
+   ================================== ========
+
+The total is 1/32 sample. The spacing limits of V8 bound the interpolation
+error for line sines that differ by up to 0.02 at F-number 0.5, and the
+delay-error monitor of the top-level tests measures the result.
+
+.. table:: Error-to-signal budget for a 2.5 MHz pulse with 60 % bandwidth
+
+   ===================================== ============
+   Source                                Estimate
+   ===================================== ============
+   Cubic interpolation at 16 samples/cycle  -65 dB
+   Delay quantization to 1/64 sample     -53 dB
+   Window index in steps of 1/128        -50 dB
+   Coefficient, product and sum rounding below -80 dB
+   Target                                -45 dB
+   ===================================== ============

@@ -1,0 +1,214 @@
+// ============================================================================
+// gmb_pkg.sv  Shared types, widths and layouts
+// ============================================================================
+
+package gmb_pkg;
+
+  // ==========================================================================
+  // Timing
+  // ==========================================================================
+
+  localparam int CYCLES_PER_PERIOD = 9;
+  localparam int SLOT_WIDTH = 4;
+  localparam int WRITE_SLOT = 8;
+  localparam int READ_LAG = 272;
+  localparam int RECORD_DEADLINE = 240;
+  localparam int TICK_SKEW = 4;
+  localparam int TICK_LEAD = TICK_SKEW + 1;
+  localparam int MAX_WINDOW = 16384;
+  localparam int MIN_WINDOW = 256;
+
+  // ==========================================================================
+  // Slices and channels
+  // ==========================================================================
+
+  localparam int LANES_PER_STREAM = 16;
+  localparam int CHANNELS_PER_SLICE = 8;
+  localparam int SLICES_PER_STREAM = 2;
+  localparam int NUM_LINES = 4;
+  localparam int LINE_WIDTH = 2;
+
+  // ==========================================================================
+  // Samples and buffer words
+  // ==========================================================================
+
+  localparam int AFE_DATA_WIDTH = 256;
+  localparam int CONTAINER_WIDTH = 16;
+  localparam int SAMPLE_WIDTH = 14;
+  localparam int REMAP_WIDTH = 4;
+  localparam int SAMPLES_PER_WORD = 8;
+  localparam int WORD_WIDTH = SAMPLES_PER_WORD * SAMPLE_WIDTH;
+  localparam int WINDOW_WORDS = 3;
+  localparam int WINDOW_SAMPLES = WINDOW_WORDS * SAMPLES_PER_WORD;
+  localparam int NUM_BANKS = 3;
+  localparam int ROWS_PER_CHANNEL = 22;
+  localparam int BANK_DEPTH = ROWS_PER_CHANNEL * CHANNELS_PER_SLICE;
+  localparam int BANK_ADDR_WIDTH = 8;
+  localparam int RING_WORDS = NUM_BANKS * ROWS_PER_CHANNEL;
+
+  typedef logic signed [SAMPLE_WIDTH-1:0] sample_t;
+  typedef logic [WORD_WIDTH-1:0] word_t;
+  typedef logic [WINDOW_WORDS*WORD_WIDTH-1:0] window_t;
+
+  // ==========================================================================
+  // Indexes and tags
+  // ==========================================================================
+
+  localparam int SAMPLE_INDEX_WIDTH = 15;
+  localparam int WINDOW_ID_WIDTH = 2;
+  localparam int TX_INDEX_WIDTH = 12;
+  localparam int FRAME_WIDTH = 16;
+
+  typedef logic [SAMPLE_INDEX_WIDTH-1:0] sample_index_t;
+  typedef logic [WINDOW_ID_WIDTH-1:0] window_id_t;
+
+  typedef struct packed {
+    window_id_t    window;
+    sample_index_t sample;
+    logic          last;
+  } tag_t;
+
+  typedef struct packed {
+    tag_t                  tag;
+    logic [LINE_WIDTH-1:0] line;
+  } line_tag_t;
+
+  // ==========================================================================
+  // Geometry and delays
+  // ==========================================================================
+
+  localparam int PITCH_WIDTH = 12;
+  localparam int POSITION_WIDTH = 20;
+  localparam int SINE_WIDTH = 16;
+  localparam int FNUMBER_WIDTH = 8;
+  localparam int SINE_LIMIT_45 = 23170;
+  localparam int DELAY_WIDTH = 22;
+  localparam int DELAY_INT_WIDTH = DELAY_WIDTH - 6;
+  localparam int PHASE_WIDTH = 6;
+  localparam int ROOT_WIDTH = 21;
+  localparam int OFFSET_WIDTH = 24;
+  localparam int MAX_REL_DELAY = 248;
+  localparam int MAX_SPREAD = 13;
+  localparam int TAP_OFFSET_WIDTH = 5;
+
+  typedef logic signed [POSITION_WIDTH-1:0] position_t;
+  typedef logic signed [SINE_WIDTH-1:0] sine_t;
+  typedef logic [DELAY_WIDTH-1:0] delay_t;
+  typedef logic [DELAY_INT_WIDTH-1:0] delay_int_t;
+  typedef logic [PHASE_WIDTH-1:0] phase_t;
+
+  // ==========================================================================
+  // Filter, weights and sums
+  // ==========================================================================
+
+  localparam int NUM_PHASES = 64;
+  localparam int NUM_TAPS = 4;
+  localparam int COEFF_WIDTH = 16;
+  localparam int COEFF_FRAC = 14;
+  localparam int FILTER_WIDTH = 16;
+  localparam int WEIGHT_WIDTH = 15;
+  localparam int WEIGHT_INDEX_WIDTH = 7;
+  localparam int NUM_SHAPES = 4;
+  localparam int SHAPE_WIDTH = 2;
+  localparam int PRODUCT_SHIFT = 11;
+  localparam int CONTRIB_WIDTH = 19;
+  localparam int PARTIAL_WIDTH = 22;
+  localparam int SUM_WIDTH = 27;
+  localparam int OUT_WIDTH = 24;
+  localparam int OUT16_WIDTH = 16;
+
+  typedef logic signed [COEFF_WIDTH-1:0] coeff_t;
+  typedef logic [WEIGHT_WIDTH-1:0] weight_t;
+  typedef logic signed [PARTIAL_WIDTH-1:0] partial_t;
+  typedef logic signed [SUM_WIDTH-1:0] sum_t;
+  typedef logic signed [OUT_WIDTH-1:0] out_t;
+
+  // ==========================================================================
+  // Corrector tables
+  // ==========================================================================
+
+  localparam int TABLE_POINTS = 65;
+  localparam int TABLE_INDEX_WIDTH = 7;
+  localparam int TABLE_STEP_SHIFT = 8;
+  localparam int GAIN_WIDTH = 16;
+  localparam int GAIN_FRAC = 14;
+  localparam int DEPTH_WEIGHT_WIDTH = 17;
+  localparam int DEPTH_WEIGHT_ONE = 32768;
+
+  // ==========================================================================
+  // Frame-table record
+  // ==========================================================================
+
+  localparam int RECORD_BYTES = 64;
+  localparam int NUM_ZONES = 4;
+  localparam int ZONE_BOUND_WIDTH = 15;
+  localparam int SPACING_WIDTH = 4;
+  localparam int MIN_SPACING_LOG2 = 3;
+  localparam int MAX_SPACING_LOG2 = 8;
+  localparam int NUM_RECORD_SLOTS = 4;
+  localparam int RECORD_SLOT_WIDTH = 2;
+
+  typedef struct packed {
+    logic [TX_INDEX_WIDTH-1:0]                  tx_index;
+    logic                                       overlap;
+    logic [SHAPE_WIDTH-1:0]                     shape;
+    logic [FNUMBER_WIDTH-1:0]                   fnumber;
+    sine_t                                      sine_tx;
+    sine_t [NUM_LINES-1:0]                      sine;
+    sine_t [NUM_LINES-1:0]                      cosine;
+    logic [NUM_ZONES-2:0][ZONE_BOUND_WIDTH-1:0] zone_bound;
+    logic [NUM_ZONES-1:0][SPACING_WIDTH-1:0]    spacing_log2;
+  } record_t;
+
+  // ==========================================================================
+  // Window descriptor
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [RECORD_SLOT_WIDTH-1:0] slot;
+    logic                         bank;
+    logic [FRAME_WIDTH-1:0]       frame;
+    logic [TX_INDEX_WIDTH-1:0]    tx_index;
+    sample_index_t                length;
+    logic                         skip;
+  } descriptor_t;
+
+  // ==========================================================================
+  // Line status and ring header
+  // ==========================================================================
+
+  localparam int STATUS_WIDTH = 8;
+  localparam int ST_MISSING_SAMPLE = 0;
+  localparam int ST_WINDOW_FAULT = 1;
+  localparam int ST_DROPPED = 2;
+  localparam int ST_BUS_ERROR = 3;
+  localparam int ST_NO_PARTNER = 4;
+  localparam int ST_COMBINED = 5;
+  localparam int ST_TAG_ERROR = 6;
+  localparam int ST_NO_FIT = 7;
+
+  typedef logic [STATUS_WIDTH-1:0] status_t;
+
+  localparam int HEADER_BYTES = 32;
+  localparam int AXI_DATA_WIDTH = 128;
+  localparam int AXI_ADDR_WIDTH = 40;
+  localparam int AXI_ID_WIDTH = 4;
+  localparam int MAX_BURST_BEATS = 16;
+  localparam int LINE_FIFO_DEPTH = 256;
+  localparam int LINE_RECORDS = 6;
+  localparam int LINE_REGION_BEATS = 42;
+
+  // ==========================================================================
+  // Interrupt causes
+  // ==========================================================================
+
+  localparam int NUM_CAUSES = 7;
+  localparam int IRQ_RECORD_DONE = 0;
+  localparam int IRQ_TRIG_OVERRUN = 1;
+  localparam int IRQ_RECORD_ERROR = 2;
+  localparam int IRQ_LINE_DROP = 3;
+  localparam int IRQ_BUS_ERROR = 4;
+  localparam int IRQ_STREAM_ERROR = 5;
+  localparam int IRQ_FAULT = 6;
+
+endpackage
