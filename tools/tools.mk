@@ -1,0 +1,138 @@
+# ============================================================================
+# tools.mk  Command lines of gatesyn, laypnr, Poppy and eqcheck
+# ============================================================================
+
+# Set by the Makefile before the include: PYTHON, NPROC, FLOW_HOME,
+# SLOW_LIBS, MACROS, MACRO_MODELS, CELL_MODELS, CLOCK_GATE_CELL,
+# LAYOUT_CONFIG and SDC.
+
+TOOLS_DIR     := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+SYNTH_EXE     := gatesyn
+ROUTER_EXE    := laypnr
+SIMULATOR_EXE := poppy
+EQUIV_EXE     := eqcheck
+
+comma         := ,
+empty         :=
+space         := $(empty) $(empty)
+
+# Stop with a message when a program is missing
+require_tool = command -v $(1) >/dev/null || { echo "error: $(1) is not on PATH" >&2; exit 1; }
+
+# ============================================================================
+# Elaboration check
+# ============================================================================
+
+# $(call ELAB_CHECK,top,sources,log)
+# Latches, combinational loops and undriven or multiply driven nets are
+# refused, and any refusal ends the run with a nonzero status. The clock-gate
+# cell and the macros are read from their models as black boxes.
+ELAB_CHECK = $(call require_tool,$(SYNTH_EXE)); \
+    $(SYNTH_EXE) lint --top $(1) --rules chip --no-latches \
+        --blackbox $(CLOCK_GATE_CELL) \
+        $(foreach macro,$(MACROS),--blackbox $(macro)) \
+        --ours $(CELL_MODELS) \
+        $(foreach model,$(MACRO_MODELS),--ours $(model)) \
+        $(2) 2>&1 | tee $(3)
+
+# ============================================================================
+# Four-state simulation
+# ============================================================================
+
+# $(call FOUR_STATE_RUN,toplevel,test module,file list,work folder,python path)
+# cocotb on the four-state simulator, started from X. A failed assertion
+# ends the simulator with status 1, but a failed cocotb test does not, so
+# the results file is read as well.
+FOUR_STATE_RUN = $(call require_tool,$(SIMULATOR_EXE)); \
+    rm -rf $(4) && mkdir -p $(4) && \
+    python_bin=$$($(PYTHON) -c 'import sys; print(sys.executable)') && \
+    libpython=$$($(PYTHON) -c 'import find_libpython; print(find_libpython.find_libpython())') && \
+    cd $(4) && \
+    GPI_USERS="$$libpython;$$(cocotb-config --pygpi-entry-point)" \
+    PYGPI_PYTHON_BIN=$$python_bin \
+    PYTHONPATH=$(5) \
+    COCOTB_TEST_MODULES=$(2) \
+    COCOTB_TOPLEVEL=$(1) \
+    TOPLEVEL_LANG=verilog \
+    COCOTB_RESULTS_FILE=results.xml \
+    $(SIMULATOR_EXE) sim --timescale 1ns/1ps \
+        -vpi $$(cocotb-config --lib-name-path vpi icarus) \
+        --top $(1) -F $(abspath $(3)) 2>&1 | tee simulation.log && \
+    $(PYTHON) -c 'import sys, xml.etree.ElementTree as tree; \
+cases = list(tree.parse("results.xml").iter("testcase")); \
+failed = [case.get("name") for case in cases if case.find("failure") is not None or case.find("error") is not None]; \
+print(f"four-state: {len(cases)} tests, {len(failed)} failed {failed}"); \
+sys.exit(0 if cases and not failed else 1)'
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+# $(call SYNTH_RUN,top,file list,output folder)
+SYNTH_RUN = $(call require_tool,$(SYNTH_EXE)); \
+    mkdir -p $(3); \
+    $(SYNTH_EXE) $(TOOLS_DIR)/synth.tcl $(1) $(2) $(SDC) $(3) $(NPROC) \
+        $(SLOW_LIBS) 2>&1 | tee $(3)/synth.log; \
+    $(call SYNTH_LOG_CHECK,$(3)/synth.log); \
+    test -s $(3)/$(1).v || { echo "error: no netlist in $(3)" >&2; exit 1; }
+
+# An SDC line that could not run is only a warning in synthesis, so it is
+# made fatal here. The report sections must all be present.
+SYNTH_LOG_CHECK = \
+    ! grep -n 'SDC-002\|^ERROR' $(1) || { echo "error: $(1) has failed constraints or errors" >&2; exit 1; }; \
+    for section in '^worst slack' '^total negative slack' '^wns ' '^tns ' '^cells '; do \
+        grep -q "$$section" $(1) || { echo "error: $(1) lacks '$$section'" >&2; exit 1; }; \
+    done
+
+# ============================================================================
+# Equivalence
+# ============================================================================
+
+# $(call EQUIV_RUN,top,netlist,synthesis folder,work folder)
+# The checker refuses inputs in its own folder and paths through links, so
+# the inputs are copied one folder below the real work folder.
+EQUIV_RUN = $(call require_tool,$(EQUIV_EXE)); \
+    rm -rf $(4) && mkdir -p $(4)/in && \
+    cp $(2) $(4)/in/netlist.v && \
+    cp $(3)/$(1).ref.v $(3)/$(1).ref.v.boxes $(4)/in/ && \
+    cp -r $(3)/stages $(4)/in/stages && \
+    { echo "input_paths:"; \
+      echo "  - ['in/$(1).ref.v', 'in/$(1).ref.v.boxes']"; \
+      echo "  - ['in/netlist.v', 'in/$(1).ref.v.boxes']"; \
+      echo "verilog_design1_top: '$(1)'"; \
+      echo "verilog_design2_top: '$(1)'"; \
+      echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(SLOW_LIBS),'$(lib)'))]"; \
+      echo "mode: replace"; \
+      echo "golden_x: free"; \
+      echo "coarse_cells: true"; \
+      echo "clock: ['i_clk']"; \
+      echo "hints: ['in/stages']"; \
+      echo "budget_wall_s: 3600"; \
+      echo "report_json: 'report.json'"; \
+    } > $(4)/job.yaml && \
+    cd $(4) && $(EQUIV_EXE) --config job.yaml 2>&1 | tee equiv.log
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+# $(call LAYOUT_RUN,top,netlist,work folder)
+# The router runs the stock flow from the synthesized netlist. The netlist
+# and SDC are placed as the flow's synthesis results and passed with -o, or
+# every call of make would redo every stage.
+LAYOUT_RESULTS = $(3)/results/asap7/$(1)/base
+LAYOUT_RUN = $(call require_tool,$(ROUTER_EXE)); \
+    mkdir -p $(LAYOUT_RESULTS) && \
+    cp $(2) $(LAYOUT_RESULTS)/1_2_yosys.v && \
+    cp $(SDC) $(LAYOUT_RESULTS)/1_2_yosys.sdc && \
+    $(MAKE) -f $(FLOW_HOME)/Makefile \
+        DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) \
+        DESIGN_NAME=$(1) \
+        WORK_HOME=$(abspath $(3)) \
+        FLOW_HOME=$(FLOW_HOME) \
+        OPENROAD_EXE=$$(command -v $(ROUTER_EXE)) \
+        SYNTH_NETLIST_FILES=$(abspath $(2)) \
+        NUM_CORES=$(NPROC) \
+        -o $(abspath $(LAYOUT_RESULTS))/1_2_yosys.v \
+        -o $(abspath $(LAYOUT_RESULTS))/1_2_yosys.sdc \
+        finish
