@@ -1,0 +1,122 @@
+// ============================================================================
+// tb_common.sv  Harness for the shared wrappers
+// ============================================================================
+
+module tb_common (
+    input  logic         clk,
+    input  logic         rst_n,
+    // Flop RAM, 12 x 8
+    input  logic         flop_ram_en,
+    input  logic         flop_ram_we,
+    input  logic [  3:0] flop_ram_addr,
+    input  logic [  7:0] flop_ram_wdata,
+    output logic [  7:0] flop_ram_rdata,
+    // Single macro, 176 x 112
+    input  logic         macro_ram_en,
+    input  logic         macro_ram_we,
+    input  logic [  7:0] macro_ram_addr,
+    input  logic [111:0] macro_ram_wdata,
+    output logic [111:0] macro_ram_rdata,
+    // Macro tile, 4096 x 192
+    input  logic         tiled_ram_en,
+    input  logic         tiled_ram_we,
+    input  logic [ 11:0] tiled_ram_addr,
+    input  logic [191:0] tiled_ram_wdata,
+    output logic [191:0] tiled_ram_rdata,
+    // FIFO, 5 x 8
+    input  logic         fifo_push,
+    input  logic [  7:0] fifo_wdata,
+    input  logic         fifo_pop,
+    output logic [  7:0] fifo_rdata,
+    output logic         fifo_full,
+    output logic         fifo_empty,
+    output logic [  2:0] fifo_count,
+    // Clock gate
+    input  logic         gate_en,
+    output logic [  7:0] free_count,
+    output logic [  7:0] gated_count,
+    output logic [  7:0] gated_sample
+);
+
+  gmb_ram_1rw #(
+      .DEPTH(12),
+      .WIDTH(8)
+  ) u_flop_ram (
+      .i_clk  (clk),
+      .i_en   (flop_ram_en),
+      .i_we   (flop_ram_we),
+      .i_addr (flop_ram_addr),
+      .i_wdata(flop_ram_wdata),
+      .o_rdata(flop_ram_rdata)
+  );
+
+  gmb_ram_1rw #(
+      .DEPTH(176),
+      .WIDTH(112)
+  ) u_macro_ram (
+      .i_clk  (clk),
+      .i_en   (macro_ram_en),
+      .i_we   (macro_ram_we),
+      .i_addr (macro_ram_addr),
+      .i_wdata(macro_ram_wdata),
+      .o_rdata(macro_ram_rdata)
+  );
+
+  gmb_ram_1rw #(
+      .DEPTH(4096),
+      .WIDTH(192)
+  ) u_tiled_ram (
+      .i_clk  (clk),
+      .i_en   (tiled_ram_en),
+      .i_we   (tiled_ram_we),
+      .i_addr (tiled_ram_addr),
+      .i_wdata(tiled_ram_wdata),
+      .o_rdata(tiled_ram_rdata)
+  );
+
+  gmb_sync_fifo #(
+      .DEPTH(5),
+      .WIDTH(8)
+  ) u_fifo (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_push (fifo_push),
+      .i_wdata(fifo_wdata),
+      .i_pop  (fifo_pop),
+      .o_rdata(fifo_rdata),
+      .o_full (fifo_full),
+      .o_empty(fifo_empty),
+      .o_count(fifo_count)
+  );
+
+  // Gated counter beside a free-running one
+  logic gated_clk;
+
+  gmb_clock_gate u_clock_gate (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_en   (gate_en),
+      .o_gclk (gated_clk)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_count <= '0;
+    end else begin
+      free_count <= free_count + 1'b1;
+    end
+  end
+
+  // The sample must see the free counter's value from before the shared
+  // edge, or the gated clock races its own source.
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      gated_count  <= '0;
+      gated_sample <= '0;
+    end else begin
+      gated_count  <= gated_count + 1'b1;
+      gated_sample <= free_count;
+    end
+  end
+
+endmodule

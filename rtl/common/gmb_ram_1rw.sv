@@ -1,0 +1,155 @@
+// ============================================================================
+// gmb_ram_1rw.sv  Single-port RAM wrapper
+// ============================================================================
+
+module gmb_ram_1rw #(
+    parameter int DEPTH = 256,
+    parameter int WIDTH = 128
+) (
+    input  logic                     i_clk,
+    input  logic                     i_en,
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_addr,
+    input  logic [        WIDTH-1:0] i_wdata,
+    output logic [        WIDTH-1:0] o_rdata
+);
+
+  localparam int ADDR_WIDTH = $clog2(DEPTH);
+  localparam int FLOP_MAX_BITS = 4096;
+
+  // Macro selection
+  localparam int KIND_FLOPS = 0;
+  localparam int KIND_RAM_256X128 = 1;
+  localparam int KIND_RAM7_2048X39 = 2;
+  localparam int KIND_NONE = 3;
+
+  localparam int KIND =
+      (DEPTH * WIDTH <= FLOP_MAX_BITS) ? KIND_FLOPS :
+      (DEPTH <= 256 && WIDTH <= 128) ? KIND_RAM_256X128 :
+      (DEPTH > 256 && DEPTH <= 4096 && WIDTH <= 5 * 39) ? KIND_RAM7_2048X39 :
+      KIND_NONE;
+
+  localparam int MACRO_DEPTH = (KIND == KIND_RAM7_2048X39) ? 2048 : 256;
+  localparam int MACRO_WIDTH = (KIND == KIND_RAM7_2048X39) ? 39 : 128;
+  localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
+  localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int TILE_WIDTH = COLUMNS * MACRO_WIDTH;
+  localparam int SHARED_ADDR_WIDTH =
+      (ADDR_WIDTH < MACRO_ADDR_WIDTH) ? ADDR_WIDTH : MACRO_ADDR_WIDTH;
+
+  if (KIND == KIND_FLOPS) begin : g_flops
+
+    // Flop array
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && i_we) begin
+        mem_r[i_addr] <= i_wdata;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        rdata_r <= mem_r[i_addr];
+      end
+    end
+
+    assign o_rdata = rdata_r;
+
+  end else if (KIND == KIND_RAM_256X128 || KIND == KIND_RAM7_2048X39) begin : g_macro
+
+    // Tile array
+    logic [      TILE_WIDTH-1:0] wdata_padded;
+    logic [MACRO_ADDR_WIDTH-1:0] macro_addr;
+    logic [      TILE_WIDTH-1:0] tile_rdata   [ROWS];
+    logic [            ROWS-1:0] row_select;
+
+    // Spare data and address bits tied to 0
+    always_comb begin
+      wdata_padded = '0;
+      wdata_padded[WIDTH-1:0] = i_wdata;
+      macro_addr = '0;
+      macro_addr[SHARED_ADDR_WIDTH-1:0] = i_addr[SHARED_ADDR_WIDTH-1:0];
+    end
+
+    if (ROWS > 1) begin : g_rows
+      logic [ROW_WIDTH-1:0] row;
+      logic [ROW_WIDTH-1:0] read_row_r;
+
+      assign row = ROW_WIDTH'(i_addr >> MACRO_ADDR_WIDTH);
+
+      // The macros hold rd_out between reads, so only the row mux
+      // needs to remember which row was read last.
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          read_row_r <= row;
+        end
+      end
+
+      for (genvar r = 0; r < ROWS; r++) begin : g_select
+        assign row_select[r] = (row == ROW_WIDTH'(r));
+      end
+
+      assign o_rdata = tile_rdata[read_row_r][WIDTH-1:0];
+    end else begin : g_single_row
+      assign row_select = 1'b1;
+      assign o_rdata = tile_rdata[0][WIDTH-1:0];
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        if (KIND == KIND_RAM_256X128) begin : g_ram_256x128
+          fakeram_256x128 u_macro (
+              .clk    (i_clk),
+              .ce_in  (i_en && row_select[r]),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_ram7_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (i_clk),
+              .ce_in  (i_en && row_select[r]),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+
+  end else begin : g_unsupported
+    $error("gmb_ram_1rw: no flop or macro mapping for %0d x %0d", DEPTH, WIDTH);
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The RAM has no reset, so the X check arms on the first cycle with known
+  // controls. Verilator is two-state, so the check only bites in four-state
+  // simulation.
+  logic controls_known_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!$isunknown({i_en, i_we})) begin
+      controls_known_r <= 1'b1;
+    end
+  end
+
+  a_controls_known :
+  assert property (@(posedge i_clk) controls_known_r |-> !$isunknown({i_en, i_we}));
+
+  if (DEPTH < 2 ** ADDR_WIDTH) begin : g_range_check
+    a_addr_in_range :
+    assert property (@(posedge i_clk) i_en |-> i_addr < ADDR_WIDTH'(DEPTH));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,50 @@
+// ============================================================================
+// gmb_bf64.f  Synthesizable sources of the small build, four streams
+// ============================================================================
+
+// Packages
+gmb_pkg.sv
+
+// Shared wrappers
+common/gmb_clock_gate.sv
+common/gmb_ram_1rw.sv
+common/gmb_sync_fifo.sv
+
+// Registers
+regs/gmb_regs.sv
+
+// Control
+control/gmb_record_check.sv
+control/gmb_sequencer.sv
+control/gmb_window_ctrl.sv
+
+// Sample ingress
+ingress/gmb_ingress_front.sv
+ingress/gmb_ingress_lane.sv
+
+// Sample buffer
+buffer/gmb_read_scheduler.sv
+
+// Delay generator
+delay/gmb_aperture_weight.sv
+delay/gmb_delay_gen.sv
+delay/gmb_tx_recursion.sv
+
+// Per-line offsets
+offsets/gmb_offset_gen.sv
+offsets/gmb_sqrt_engine.sv
+
+// Interpolator and apodizer
+engine/gmb_coeff_table.sv
+engine/gmb_window_table.sv
+
+// Summation cascade
+cascade/gmb_cascade_node.sv
+
+// Line-artifact corrector
+corrector/gmb_corrector.sv
+
+// Output DMA
+dma/gmb_dma_packer.sv
+dma/gmb_dma_writer.sv
+dma/gmb_output_dma.sv

@@ -1,0 +1,51 @@
+# ============================================================================
+# constraints.sdc  Core clock and port timing
+# ============================================================================
+
+# Units are those of the ASAP7 libraries: ps and fF.
+
+# ============================================================================
+# Clock
+# ============================================================================
+
+set clock_period       2778
+set clock_uncertainty  50
+set clock_transition   20
+
+create_clock -name i_clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks i_clk]
+set_clock_transition  $clock_transition  [get_clocks i_clk]
+
+# ============================================================================
+# Ports
+# ============================================================================
+
+# Every port is registered at both ends of the block, so the outside logic
+# gets 30 % of the period on the way in and out. The minimum values model
+# a flop-to-port hold margin.
+set input_delay_max    [expr {0.3 * $clock_period}]
+set input_delay_min    40
+set output_delay_max   [expr {0.3 * $clock_period}]
+set output_delay_min   -20
+set port_load          4.0
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -clock i_clk -max $input_delay_max  $data_inputs
+set_input_delay  -clock i_clk -min $input_delay_min  $data_inputs
+set_output_delay -clock i_clk -max $output_delay_max [all_outputs]
+set_output_delay -clock i_clk -min $output_delay_min [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load $port_load [all_outputs]
+
+# ============================================================================
+# Exceptions
+# ============================================================================
+
+# Synthesis sets sdc_pre_placement. The reset is one unbuffered net of very
+# high fanout until placement buffers it, so synthesis times data pins only
+# and leaves the reset tree to the layout, where it is timed in full.
+if {[info exists sdc_pre_placement] && $sdc_pre_placement} {
+  set_false_path -from [get_ports i_rst_n]
+}

@@ -1,0 +1,45 @@
+# ============================================================================
+# config.mk  ASAP7 layout settings of the stock flow
+# ============================================================================
+
+export PLATFORM        = asap7
+export DESIGN_NAME    ?= gmb_bf128
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+LAYOUT_HOME           := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PROJECT_HOME          := $(abspath $(LAYOUT_HOME)/../..)
+
+# Both builds list the same sources; the top is chosen by DESIGN_NAME.
+export VERILOG_FILES   = $(addprefix $(PROJECT_HOME)/rtl/,$(shell sed -e 's://.*$$::' $(PROJECT_HOME)/rtl/gmb_bf128.f))
+export SDC_FILE        = $(PROJECT_HOME)/syn/constraints.sdc
+
+# ============================================================================
+# Macros
+# ============================================================================
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+
+# The fakeram macros have no GDS view.
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY    = 0.55
+export TNS_END_PERCENT  = 100
