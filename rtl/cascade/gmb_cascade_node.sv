@@ -1,0 +1,350 @@
+// ============================================================================
+// gmb_cascade_node.sv  Tag-aligned summation node of the chain
+// ============================================================================
+
+module gmb_cascade_node
+  import gmb_pkg::*;
+#(
+    parameter int SLICE_INDEX = 0,
+    parameter bit IS_HEAD     = 1'b0
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // Slice partials
+    input  logic                          i_acc_valid,
+    output logic                          o_acc_stop,
+    input  tag_t                          i_acc_tag,
+    input  partial_t      [NUM_LINES-1:0] i_acc_partial,
+    // Chain in
+    input  logic                          i_chain_valid,
+    output logic                          o_chain_stop,
+    input  line_tag_t                     i_chain_tag,
+    input  sum_t                          i_chain_value,
+    // Chain out
+    output logic                          o_chain_valid,
+    input  logic                          i_chain_stop,
+    output line_tag_t                     o_chain_tag,
+    output sum_t                          o_chain_value,
+    // Window information
+    input  window_id_t                    i_window_id,
+    input  logic                          i_record_valid,
+    input  logic                          i_skip,
+    input  sample_index_t                 i_length,
+    input  sample_index_t                 i_wake_sample,
+    // Errors
+    output logic                          o_tag_error_event,
+    output window_id_t                    o_tag_error_window
+);
+
+  localparam int QUEUE_DEPTH = 2;
+  localparam int NUM_WINDOWS = 2 ** WINDOW_ID_WIDTH;
+  localparam int TOKEN_WIDTH = $bits(line_tag_t) + SUM_WIDTH;
+
+  typedef struct packed {
+    tag_t                     tag;
+    partial_t [NUM_LINES-1:0] partial;
+  } queue_entry_t;
+
+  // ==========================================================================
+  // Wake sample per window
+  // ==========================================================================
+
+  sample_index_t wake_r[NUM_WINDOWS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        wake_r[w] <= '0;
+      end
+    end else if (i_record_valid) begin
+      wake_r[i_window_id] <= i_wake_sample;
+    end
+  end
+
+  // ==========================================================================
+  // Partial queue
+  // ==========================================================================
+
+  queue_entry_t queue_r          [QUEUE_DEPTH];
+  logic         queue_valid_r    [QUEUE_DEPTH];
+  logic         queue_pop;
+  logic         queue_push;
+  queue_entry_t queue_head;
+  logic         queue_head_valid;
+
+  assign o_acc_stop       = queue_valid_r[QUEUE_DEPTH-1];
+  assign queue_push       = i_acc_valid && !o_acc_stop;
+  assign queue_head       = queue_r[0];
+  assign queue_head_valid = queue_valid_r[0];
+
+  // Shift queue, entry 0 is the head
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_valid_r[0] <= 1'b0;
+      queue_valid_r[1] <= 1'b0;
+    end else begin
+      case ({
+        queue_push, queue_pop
+      })
+        2'b10: begin
+          if (!queue_valid_r[0]) begin
+            queue_valid_r[0] <= 1'b1;
+          end else begin
+            queue_valid_r[1] <= 1'b1;
+          end
+        end
+        2'b01: begin
+          queue_valid_r[0] <= queue_valid_r[1];
+          queue_valid_r[1] <= 1'b0;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    case ({
+      queue_push, queue_pop
+    })
+      2'b10: begin
+        if (!queue_valid_r[0]) begin
+          queue_r[0] <= '{tag: i_acc_tag, partial: i_acc_partial};
+        end else begin
+          queue_r[1] <= '{tag: i_acc_tag, partial: i_acc_partial};
+        end
+      end
+      2'b01: begin
+        queue_r[0] <= queue_r[1];
+      end
+      2'b11: begin
+        if (queue_valid_r[1]) begin
+          queue_r[0] <= queue_r[1];
+          queue_r[1] <= '{tag: i_acc_tag, partial: i_acc_partial};
+        end else begin
+          queue_r[0] <= '{tag: i_acc_tag, partial: i_acc_partial};
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // ==========================================================================
+  // Token source
+  // ==========================================================================
+
+  logic      token_valid;
+  line_tag_t token_tag;
+  sum_t      token_value;
+  logic      token_take;
+
+  if (IS_HEAD) begin : g_head
+
+    // Token generator
+    logic                           active_r;
+    window_id_t                     window_r;
+    sample_index_t                  sample_r;
+    sample_index_t                  last_sample_r;
+    logic          [LINE_WIDTH-1:0] line_r;
+    logic                           pending_r;
+    window_id_t                     pending_window_r;
+    sample_index_t                  pending_last_r;
+    logic                           start;
+    logic                           finish;
+
+    assign start = i_record_valid && !i_skip;
+    assign finish = token_take && (sample_r == last_sample_r) && (line_r == LINE_WIDTH'(NUM_LINES - 1));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        active_r         <= 1'b0;
+        window_r         <= '0;
+        sample_r         <= '0;
+        last_sample_r    <= '0;
+        line_r           <= '0;
+        pending_r        <= 1'b0;
+        pending_window_r <= '0;
+        pending_last_r   <= '0;
+      end else begin
+        if (token_take) begin
+          line_r <= line_r + 1'b1;
+          if (line_r == LINE_WIDTH'(NUM_LINES - 1)) begin
+            sample_r <= sample_r + 1'b1;
+          end
+        end
+
+        // A window that starts while the last one still has tokens to
+        // create waits in the pending register.
+        if ((finish || !active_r) && (pending_r || start)) begin
+          if (pending_r) begin
+            active_r      <= 1'b1;
+            window_r      <= pending_window_r;
+            last_sample_r <= pending_last_r;
+            sample_r      <= '0;
+            line_r        <= '0;
+            pending_r     <= start;
+          end else begin
+            active_r      <= 1'b1;
+            window_r      <= i_window_id;
+            last_sample_r <= i_length - 1'b1;
+            sample_r      <= '0;
+            line_r        <= '0;
+          end
+        end else if (finish) begin
+          active_r <= 1'b0;
+        end else if (start) begin
+          pending_r <= 1'b1;
+        end
+
+        if (start) begin
+          pending_window_r <= i_window_id;
+          pending_last_r   <= i_length - 1'b1;
+        end
+      end
+    end
+
+    assign token_valid          = active_r;
+    assign token_tag.tag.window = window_r;
+    assign token_tag.tag.sample = sample_r;
+    assign token_tag.tag.last   = (sample_r == last_sample_r);
+    assign token_tag.line       = line_r;
+    assign token_value          = '0;
+    assign o_chain_stop         = 1'b0;
+
+    // Chain input is not connected at the head
+    logic unused_chain;
+    assign unused_chain = ^{i_chain_valid, i_chain_tag, i_chain_value};
+
+`ifndef SYNTHESIS
+    a_no_pending_overrun :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && active_r && !finish |-> !start);
+`endif
+
+  end else begin : g_body
+
+    // Input skid buffer, so that stop is a registered full flag
+    logic [TOKEN_WIDTH-1:0] input_rdata;
+    logic                   input_empty;
+    logic                   input_full;
+    logic [            1:0] input_count;
+
+    gmb_sync_fifo #(
+        .DEPTH(2),
+        .WIDTH(TOKEN_WIDTH)
+    ) u_input (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (i_chain_valid && !input_full),
+        .i_wdata({i_chain_tag, i_chain_value}),
+        .i_pop  (token_take),
+        .o_rdata(input_rdata),
+        .o_full (input_full),
+        .o_empty(input_empty),
+        .o_count(input_count)
+    );
+
+    assign o_chain_stop             = input_full;
+    assign token_valid              = !input_empty;
+    assign {token_tag, token_value} = input_rdata;
+
+    logic unused_window;
+    assign unused_window = ^{i_skip, i_length, input_count};
+
+  end
+
+  // ==========================================================================
+  // Alignment and add
+  // ==========================================================================
+
+  logic output_free;
+  logic owned;
+  logic head_match;
+  logic head_stale;
+  logic mismatch;
+  sum_t partial_extended;
+
+  assign output_free = !o_chain_valid || !i_chain_stop;
+  assign owned = (token_tag.tag.sample >= wake_r[token_tag.tag.window]);
+  assign head_match = queue_head_valid && (queue_head.tag == token_tag.tag);
+  assign mismatch = token_valid && owned && queue_head_valid && !head_match;
+
+  // A head from another window or an earlier sample can never match and is
+  // discarded. A head from a later sample lets the token pass unchanged.
+  assign head_stale  = (queue_head.tag.window != token_tag.tag.window) ||
+      (queue_head.tag.sample <= token_tag.tag.sample);
+
+  assign partial_extended = SUM_WIDTH'(queue_head.partial[token_tag.line]);
+
+  always_comb begin
+    token_take = 1'b0;
+    queue_pop  = 1'b0;
+
+    if (token_valid && output_free) begin
+      if (!owned) begin
+        token_take = 1'b1;
+      end else if (head_match) begin
+        token_take = 1'b1;
+        queue_pop  = (token_tag.line == LINE_WIDTH'(NUM_LINES - 1));
+      end else if (mismatch) begin
+        token_take = !head_stale;
+        queue_pop  = head_stale;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_chain_valid <= 1'b0;
+    end else if (output_free) begin
+      o_chain_valid <= token_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (token_take) begin
+      o_chain_tag   <= token_tag;
+      o_chain_value <= (owned && head_match) ? token_value + partial_extended : token_value;
+    end
+  end
+
+  // ==========================================================================
+  // Tag error
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_tag_error_event  <= 1'b0;
+      o_tag_error_window <= '0;
+    end else begin
+      o_tag_error_event  <= mismatch && output_free;
+      o_tag_error_window <= token_tag.tag.window;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_chain_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_chain_valid && i_chain_stop |=> o_chain_valid && $stable(
+      o_chain_tag
+  ) && $stable(
+      o_chain_value
+  ));
+
+  a_acc_no_push_when_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_stop |-> !queue_push);
+
+  a_queue_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid_r[1] |-> queue_valid_r[0]);
+
+  a_tag_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !mismatch)
+  else
+    $error(
+        "gmb_cascade_node %0d: token %p meets partial %p", SLICE_INDEX, token_tag, queue_head.tag
+    );
+`endif
+
+endmodule
