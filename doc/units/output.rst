@@ -1,0 +1,268 @@
+.. ============================================================================
+.. output.rst  Cascade, corrector and output DMA
+.. ============================================================================
+
+===========================================
+Output Path: Cascade, Corrector and DMA
+===========================================
+
+1 Design
+========
+
+The output path starts at the slice accumulators and ends at the host ring.
+One ``gmb_cascade_node`` per slice adds its slice's partial sums to a chain
+of line tokens. The last node feeds ``gmb_corrector``, which applies the
+per-line depth gain and hands one corrected sample per cycle to
+``gmb_output_dma``. The DMA packs each line into 16-byte beats, stages them
+in a line FIFO and writes line records into the host ring through the AXI4
+write channels. Arithmetic, ring layout and header fields are those of the
+design and interface specifications. This document gives the structure,
+the interfaces between the three units and the choices that the
+specifications leave open.
+
+.. table:: Modules
+
+   ========================= ================================================
+   Module                    Contents
+   ========================= ================================================
+   ``gmb_cascade_node``      partial queue, token generator (head), adder
+   ``gmb_corrector``         input FIFO, gain cache, six-stage gain pipeline
+   ``gmb_output_dma``        allocation, packers, line FIFO, contexts, ring
+   ``gmb_dma_packer``        one line's sample-to-beat packer
+   ``gmb_dma_writer``        AW register, job and response queues, W FIFO
+   ========================= ================================================
+
+2 Cascade node
+==============
+
+2.1 Operation
+-------------
+
+A node keeps a two-entry queue of its slice's partials. ``o_acc_stop`` is
+the queue's full flag. A token whose sample the slice owns waits until the
+queue head carries the same tag, adds the head's partial for the token's
+line, and pops the head with the line 3 token. A token whose sample the
+slice does not own passes unchanged. The owned range starts at the wake
+sample latched per window identifier at ``i_record_valid``.
+
+The head node creates the tokens. At ``i_record_valid`` without ``i_skip`` it
+produces ``4 W`` tokens, sample by sample and lines 0 to 3, at most one per
+cycle. A window that starts while the previous one still has tokens to
+create waits in a pending register, which holds one window.
+
+Every other node receives the chain through a two-entry skid buffer, so
+``o_chain_stop`` is a registered full flag and no stop travels
+combinationally along the chain. Each node adds one cycle of latency.
+
+2.2 Tag mismatch
+----------------
+
+A mismatch is an owned token that meets a queue head with another tag. The
+node raises ``o_tag_error_event`` with ``o_tag_error_window`` (the token's
+window) for the window control, and the assertion ``a_tag_match`` fails. To
+keep the chain moving, a head from another window or from an earlier or
+equal sample is discarded, and a head from a later sample lets the token
+pass unchanged.
+
+.. table:: Cascade node ports beyond the slice and chain handshakes
+
+   ======================== ===== ============ ================================
+   Port                     Dir   Width        Description
+   ======================== ===== ============ ================================
+   ``i_window_id``          in    2            window of the record deadline
+   ``i_record_valid``       in    1            pulse at the record deadline
+   ``i_skip``               in    1            window is skipped, no tokens
+   ``i_length``             in    15           ``W``
+   ``i_wake_sample``        in    15           first owned sample, 0 for now
+   ``o_tag_error_event``    out   1            mismatch pulse
+   ``o_tag_error_window``   out   2            window of the mismatch
+   ======================== ===== ============ ================================
+
+3 Corrector
+===========
+
+3.1 Gain cache
+--------------
+
+Tokens enter a 16-entry FIFO. A token is taken when the cache holds the
+points ``k`` and ``k + 1`` of its window's gain tables. At the first token
+of a window the cache loads both points of all four lines, eight reads of
+the table port, which takes ten cycles. While one segment of 256 samples is
+used, the point ``k + 2`` is prefetched, so a segment change does not stall.
+The last token of a window empties the cache. The FIFO absorbs the load at
+the start of a window, and ``o_chain_stop`` is its full flag, which stays low
+when the chain delivers at its specified rate.
+
+.. table:: Table read port (to the registers)
+
+   ================== ===== ======= ==============================================
+   Port               Dir   Width   Description
+   ================== ===== ======= ==============================================
+   ``o_table_req``    out   1       read request
+   ``o_table_bank``   out   1       bank of the window (``descriptor.bank``)
+   ``o_table_addr``   out   9       ``65 l + k`` for ``GAIN[l][k]``
+   ``i_table_data``   in    17      data, one cycle after the request
+   ================== ===== ======= ==============================================
+
+3.2 Pipeline
+------------
+
+The gain is interpolated and applied in six stages: table step, step times
+fraction, interpolated gain, two partial products of ``V`` (bits 13:0 and
+26:14) with the gain, the rounded sum of the two products, and saturation to
+24 bits. The split gives the same result as the formula of the design
+specification, because the low product is added before the 14-bit shift.
+
+3.3 Overlap mode
+----------------
+
+The overlap combiner and its line store are not built in this release. A
+record with the overlap bit set is processed exactly like a no-overlap
+record: four lines with their gains, direction ``4 t + line`` and
+``mode[0] = 0`` in the header. ``i_tx_per_frame`` and the depth-weight
+entries of the table port are not read yet.
+
+3.4 Interface to the DMA
+------------------------
+
+The corrector delivers at most one sample per cycle and the DMA never
+stops it. Header fields are valid with the first and the last sample of a
+line. The DMA takes the status from the last sample, so an event that sets a
+status bit after a line's last sample has left the corrector is not in that
+line's header.
+
+.. table:: Corrector to DMA
+
+   ====================== ======= ==================================================
+   Signal                 Width   Meaning
+   ====================== ======= ==================================================
+   ``line_valid``         1       one sample
+   ``line_record``        3       record of the window, equal to the line here
+   ``line_first``         1       sample 0 of the line
+   ``line_last``          1       sample ``W - 1`` of the line
+   ``line_value``         24      ``out_l(n)``
+   ``line_bank``          1       bank of the window, selects ``FORMAT``
+   ``line_frame``         16      frame number
+   ``line_tx_index``      12      transmit index
+   ``line_number``        2       line of the transmit
+   ``line_overlap``       1       header ``mode[0]``
+   ``line_direction``     16      header direction
+   ``line_angle``         16      sine of the line
+   ``line_length``        15      ``W``
+   ``line_status``        8       window status
+   ====================== ======= ==================================================
+
+``o_window_done`` pulses with ``o_window_done_id`` when the line 3 token of
+the window's last sample leaves the corrector.
+
+4 Output DMA
+============
+
+4.1 Records and slots
+---------------------
+
+At the first sample of a line the DMA takes the next slot and a record
+context. A line that finds no free slot, or all eight contexts in use, is
+dropped whole: nothing is written and ``o_line_drop_event`` pulses. Contexts
+are allocated and published in order, so a context also holds the slot's
+completion bit. A record whose header and data do not fit its slot gets a
+context with ``NO_FIT`` and no data, and it also counts as a dropped line.
+
+.. table:: Record size in beats of 16 bytes
+
+   ============ ==========================
+   Format       Data beats
+   ============ ==========================
+   24-bit       ``ceil(3 W / 16)``
+   16-bit       ``W / 8``
+   ============ ==========================
+
+A record fits when ``32 + 16 * beats`` is at most ``2^RING_SLOT_SHIFT``.
+
+4.2 Packing and line FIFO
+-------------------------
+
+Each record of a window has a packer and a region of 42 beats in the line
+FIFO, one ``gmb_ram_1rw`` of 256 x 128 bits. Region ``r`` covers rows
+``42 r`` to ``42 r + 41``. A 24-bit sample takes bytes ``3 p`` to ``3 p + 2``
+of a 48-byte group of three beats, and a 16-bit sample bytes ``2 p`` and
+``2 p + 1`` of a beat. A completed beat is written to its region in the next
+cycle. Writes take the RAM port first, and reads use the free cycles.
+
+A line is dropped when a beat completes and its region already holds 42
+beats. The context takes ``DROPPED``, later samples are discarded, the beats
+already in the region are still written, and the header carries
+``samples = 0``. A region can hold beats of a record and of the next record
+of the same index, so a region is a linked list of contexts.
+
+4.3 Bursts
+----------
+
+A planner computes, for the oldest context of every region, the next burst:
+up to 16 beats, ending at the next 4 KB boundary, and shorter only at the
+end of the record. A region issues when it holds the whole burst. A header
+is issued once every data burst of its record has its response. Headers go
+first, then regions in order of their index. Every burst is INCR on
+``awid = 0``. Write data follows the address order through a four-beat W
+FIFO. Up to 16 bursts can wait for a response.
+
+4.4 Completion and publication
+------------------------------
+
+Responses arrive in order. A data response with ``SLVERR`` or ``DECERR``
+sets ``BUS_ERROR`` in the context. A header response completes the context,
+and an error response on it pulses ``o_header_error`` with the slot. Both
+errors pulse ``o_bus_error_event``. The producer index advances over
+complete contexts from the oldest one, one slot per cycle, with a
+``o_record_done`` pulse per slot.
+
+.. table:: Ring and status ports of the DMA
+
+   ========================== ===== ======= ===========================================
+   Port                       Dir   Width   Description
+   ========================== ===== ======= ===========================================
+   ``i_ring_base``            in    40      ``RING_BASE``, bits 11:0 ignored
+   ``i_ring_slots``           in    16      ``RING_SLOTS``
+   ``i_ring_slot_shift``      in    5       ``RING_SLOT_SHIFT``, 12 to 16
+   ``i_ring_consumer``        in    16      ``RING_CONSUMER``
+   ``i_ring_clear``           in    1       geometry written, clears both indexes
+   ``i_format[b]``            in    1       ``FORMAT`` of bank ``b``
+   ``o_ring_producer``        out   16      ``RING_PRODUCER``
+   ``o_dma_idle``             out   1       no record open, nothing outstanding
+   ``o_record_done``          out   1       one pulse per published slot
+   ``o_line_drop_event``      out   1       one pulse per dropped line
+   ``o_bus_error_event``      out   1       one pulse per error response
+   ``o_header_error``         out   1       header write failed
+   ``o_header_error_slot``    out   16      its slot
+   ========================== ===== ======= ===========================================
+
+``o_axi_bready`` follows ``i_rst_n`` directly, so it is low in reset and high
+from the first cycle after it. ``i_ring_clear`` must only be asserted while
+``o_dma_idle`` is high.
+
+5 Verification
+==============
+
+Two unit tests run under ``make test``. Their expected values come from
+Python models written from the specifications.
+
+.. table:: Unit tests
+
+   ===================================== =====================================================
+   Test                                  What it checks
+   ===================================== =====================================================
+   ``test_output_dma`` records_exact     both formats, odd beat counts, 4 KB crossings,
+                                         random AW, W and B backpressure, every byte
+   ``test_output_dma`` ring_wrap         five-slot ring wrapping with a host consumer
+   ``test_output_dma`` ring_full_drops   lines without a free slot are written nowhere
+   ``test_output_dma`` no_fit            ``NO_FIT`` headers and no data
+   ``test_output_dma`` bus_errors        ``BUS_ERROR`` flag, header error slot, progress
+   ``test_output_dma`` overflow_drops    W stall of 4,000 cycles drops whole lines
+   ``test_output_dma`` reset_mid         reset in mid-window, ``bready`` after reset
+   ``test_cascade_corrector``            three nodes and the corrector, three windows,
+                                         a skipped window, gain and saturation
+   ===================================== =====================================================
+
+The cascade test does not inject a tag mismatch, because the mismatch is an
+assertion failure. The overlap mode, the limit of eight record contexts
+and the wake sample other than 0 are not tested.

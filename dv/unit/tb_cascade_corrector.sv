@@ -1,0 +1,141 @@
+// ============================================================================
+// tb_cascade_corrector.sv  Harness for three cascade nodes and the corrector
+// ============================================================================
+
+module tb_cascade_corrector
+  import gmb_pkg::*;
+#(
+    parameter int NODES = 3
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    // Slice partials
+    input  logic        [NODES-1:0]                acc_valid,
+    output logic        [NODES-1:0]                acc_stop,
+    input  tag_t        [NODES-1:0]                acc_tag,
+    input  partial_t    [NODES-1:0][NUM_LINES-1:0] acc_partial,
+    // Window information
+    input  logic        [      1:0]                window_id,
+    input  logic                                   record_valid,
+    input  logic                                   skip,
+    input  logic        [     14:0]                length,
+    input  descriptor_t [      3:0]                desc,
+    input  logic        [      3:0][          7:0] status,
+    input  logic        [      3:0][         15:0] angle,
+    // Table port
+    output logic                                   table_req,
+    output logic                                   table_bank,
+    output logic        [      8:0]                table_addr,
+    input  logic        [     16:0]                table_data,
+    // Output
+    output logic                                   line_valid,
+    output logic        [      2:0]                line_record,
+    output logic                                   line_first,
+    output logic                                   line_last,
+    output logic        [     23:0]                line_value,
+    output logic        [     15:0]                line_direction,
+    output logic        [     15:0]                line_angle,
+    output logic        [      7:0]                line_status,
+    output logic                                   window_done,
+    output logic        [      1:0]                window_done_id,
+    output logic        [NODES-1:0]                tag_error
+);
+
+  logic      chain_valid[NODES+1];
+  logic      chain_stop [NODES+1];
+  line_tag_t chain_tag  [NODES+1];
+  sum_t      chain_value[NODES+1];
+
+  assign chain_valid[0] = 1'b0;
+  assign chain_tag[0]   = '0;
+  assign chain_value[0] = '0;
+
+  for (genvar k = 0; k < NODES; k++) begin : g_node
+    window_id_t unused_error_window;
+
+    gmb_cascade_node #(
+        .SLICE_INDEX(k),
+        .IS_HEAD    (k == 0)
+    ) u_node (
+        .i_clk             (clk),
+        .i_rst_n           (rst_n),
+        .i_acc_valid       (acc_valid[k]),
+        .o_acc_stop        (acc_stop[k]),
+        .i_acc_tag         (acc_tag[k]),
+        .i_acc_partial     (acc_partial[k]),
+        .i_chain_valid     (chain_valid[k]),
+        .o_chain_stop      (chain_stop[k]),
+        .i_chain_tag       (chain_tag[k]),
+        .i_chain_value     (chain_value[k]),
+        .o_chain_valid     (chain_valid[k+1]),
+        .i_chain_stop      (chain_stop[k+1]),
+        .o_chain_tag       (chain_tag[k+1]),
+        .o_chain_value     (chain_value[k+1]),
+        .i_window_id       (window_id),
+        .i_record_valid    (record_valid),
+        .i_skip            (skip),
+        .i_length          (length),
+        .i_wake_sample     ('0),
+        .o_tag_error_event (tag_error[k]),
+        .o_tag_error_window(unused_error_window)
+    );
+  end
+
+  descriptor_t                    desc_array  [4];
+  record_t                        record_array[4];
+  status_t                        status_array[4];
+  logic        [TX_INDEX_WIDTH:0] tx_per_frame[2];
+
+  for (genvar w = 0; w < 4; w++) begin : g_window
+    assign desc_array[w]   = desc[w];
+    assign status_array[w] = status[w];
+    always_comb begin
+      record_array[w]      = '0;
+      record_array[w].sine = angle;
+    end
+  end
+
+  assign tx_per_frame[0] = 13'd1;
+  assign tx_per_frame[1] = 13'd1;
+
+  logic                               unused_bank;
+  logic          [   FRAME_WIDTH-1:0] unused_frame;
+  logic          [TX_INDEX_WIDTH-1:0] unused_tx_index;
+  logic          [    LINE_WIDTH-1:0] unused_number;
+  logic                               unused_overlap;
+  sample_index_t                      unused_length;
+
+  gmb_corrector u_corrector (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_chain_valid   (chain_valid[NODES]),
+      .o_chain_stop    (chain_stop[NODES]),
+      .i_chain_tag     (chain_tag[NODES]),
+      .i_chain_value   (chain_value[NODES]),
+      .i_desc          (desc_array),
+      .i_record        (record_array),
+      .i_status        (status_array),
+      .i_tx_per_frame  (tx_per_frame),
+      .o_table_req     (table_req),
+      .o_table_bank    (table_bank),
+      .o_table_addr    (table_addr),
+      .i_table_data    (table_data),
+      .o_line_valid    (line_valid),
+      .o_line_record   (line_record),
+      .o_line_first    (line_first),
+      .o_line_last     (line_last),
+      .o_line_value    (line_value),
+      .o_line_bank     (unused_bank),
+      .o_line_frame    (unused_frame),
+      .o_line_tx_index (unused_tx_index),
+      .o_line_number   (unused_number),
+      .o_line_overlap  (unused_overlap),
+      .o_line_direction(line_direction),
+      .o_line_angle    (line_angle),
+      .o_line_length   (unused_length),
+      .o_line_status   (line_status),
+      .o_window_done   (window_done),
+      .o_window_done_id(window_done_id)
+  );
+
+endmodule

@@ -1,0 +1,118 @@
+// ============================================================================
+// tb_output_dma.sv  Harness for the output DMA
+// ============================================================================
+
+module tb_output_dma
+  import gmb_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    // Line samples
+    input  logic         line_valid,
+    input  logic [  2:0] line_record,
+    input  logic         line_first,
+    input  logic         line_last,
+    input  logic [ 23:0] line_value,
+    input  logic         line_bank,
+    input  logic [ 15:0] line_frame,
+    input  logic [ 11:0] line_tx_index,
+    input  logic [  1:0] line_number,
+    input  logic         line_overlap,
+    input  logic [ 15:0] line_direction,
+    input  logic [ 15:0] line_angle,
+    input  logic [ 14:0] line_length,
+    input  logic [  7:0] line_status,
+    // AXI4 write channels
+    output logic [  3:0] m_axi_awid,
+    output logic [ 39:0] m_axi_awaddr,
+    output logic [  7:0] m_axi_awlen,
+    output logic [  2:0] m_axi_awsize,
+    output logic [  1:0] m_axi_awburst,
+    output logic         m_axi_awlock,
+    output logic [  3:0] m_axi_awcache,
+    output logic [  2:0] m_axi_awprot,
+    output logic         m_axi_awvalid,
+    input  logic         m_axi_awready,
+    output logic [127:0] m_axi_wdata,
+    output logic [ 15:0] m_axi_wstrb,
+    output logic         m_axi_wlast,
+    output logic         m_axi_wvalid,
+    input  logic         m_axi_wready,
+    input  logic [  3:0] m_axi_bid,
+    input  logic [  1:0] m_axi_bresp,
+    input  logic         m_axi_bvalid,
+    output logic         m_axi_bready,
+    // Ring
+    input  logic [ 39:0] ring_base,
+    input  logic [ 15:0] ring_slots,
+    input  logic [  4:0] ring_slot_shift,
+    input  logic [ 15:0] ring_consumer,
+    input  logic         ring_clear,
+    input  logic         format0,
+    input  logic         format1,
+    output logic [ 15:0] ring_producer,
+    output logic         dma_idle,
+    output logic         record_done,
+    output logic         line_drop_event,
+    output logic         bus_error_event,
+    output logic         header_error,
+    output logic [ 15:0] header_error_slot
+);
+
+  logic format[2];
+
+  assign format[0] = format0;
+  assign format[1] = format1;
+
+  gmb_output_dma u_dma (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_line_valid       (line_valid),
+      .i_line_record      (line_record),
+      .i_line_first       (line_first),
+      .i_line_last        (line_last),
+      .i_line_value       (line_value),
+      .i_line_bank        (line_bank),
+      .i_line_frame       (line_frame),
+      .i_line_tx_index    (line_tx_index),
+      .i_line_number      (line_number),
+      .i_line_overlap     (line_overlap),
+      .i_line_direction   (line_direction),
+      .i_line_angle       (line_angle),
+      .i_line_length      (line_length),
+      .i_line_status      (line_status),
+      .o_axi_awid         (m_axi_awid),
+      .o_axi_awaddr       (m_axi_awaddr),
+      .o_axi_awlen        (m_axi_awlen),
+      .o_axi_awsize       (m_axi_awsize),
+      .o_axi_awburst      (m_axi_awburst),
+      .o_axi_awlock       (m_axi_awlock),
+      .o_axi_awcache      (m_axi_awcache),
+      .o_axi_awprot       (m_axi_awprot),
+      .o_axi_awvalid      (m_axi_awvalid),
+      .i_axi_awready      (m_axi_awready),
+      .o_axi_wdata        (m_axi_wdata),
+      .o_axi_wstrb        (m_axi_wstrb),
+      .o_axi_wlast        (m_axi_wlast),
+      .o_axi_wvalid       (m_axi_wvalid),
+      .i_axi_wready       (m_axi_wready),
+      .i_axi_bid          (m_axi_bid),
+      .i_axi_bresp        (m_axi_bresp),
+      .i_axi_bvalid       (m_axi_bvalid),
+      .o_axi_bready       (m_axi_bready),
+      .i_ring_base        (ring_base),
+      .i_ring_slots       (ring_slots),
+      .i_ring_slot_shift  (ring_slot_shift),
+      .i_ring_consumer    (ring_consumer),
+      .i_ring_clear       (ring_clear),
+      .i_format           (format),
+      .o_ring_producer    (ring_producer),
+      .o_dma_idle         (dma_idle),
+      .o_record_done      (record_done),
+      .o_line_drop_event  (line_drop_event),
+      .o_bus_error_event  (bus_error_event),
+      .o_header_error     (header_error),
+      .o_header_error_slot(header_error_slot)
+  );
+
+endmodule

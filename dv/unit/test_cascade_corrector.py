@@ -1,0 +1,271 @@
+# ============================================================================
+# test_cascade_corrector.py  Cascade chain and gain equalization
+# ============================================================================
+
+import random
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+import simulation
+
+TOPLEVEL = "tb_cascade_corrector"
+NODES = 3
+LINES = 4
+POINTS = 65
+PERIOD = 9
+TAG_BITS = 18
+PARTIAL_BITS = 22
+WATCHDOG_CYCLES = 200_000
+
+
+# ============================================================================
+# Model
+# ============================================================================
+
+
+def saturate(value, bits):
+    low = -(1 << (bits - 1))
+    high = (1 << (bits - 1)) - 1
+    return max(low, min(high, value))
+
+
+def gain(table, line, sample):
+    """Depth gain, 65-point table with linear interpolation."""
+    point, fraction = sample >> 8, sample & 0xFF
+    low = table[line * POINTS + point]
+    high = table[line * POINTS + point + 1]
+    return low + (((high - low) * fraction + 128) >> 8)
+
+
+def corrected(value, table, line, sample):
+    return saturate((value * gain(table, line, sample) + 8192) >> 14, 24)
+
+
+def tag_value(window, sample, last):
+    return (window << 16) | (sample << 1) | int(last)
+
+
+def descriptor_value(bank, frame, tx_index, length):
+    return (bank << 44) | (frame << 28) | (tx_index << 16) | (length << 1)
+
+
+# ============================================================================
+# Drivers
+# ============================================================================
+
+
+class Partials:
+    """Each node offers one sample of partials per period, held under stop."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.queues = [[] for _ in range(NODES)]
+        self.current = [None] * NODES
+        self.accepted = [False] * NODES
+        self.wait = [0] * NODES
+
+    def add_window(self, window, partials):
+        length = len(partials[0])
+        for node in range(NODES):
+            for sample in range(length):
+                self.queues[node].append((window, sample, sample == length - 1, partials[node][sample]))
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            for node in range(NODES):
+                if self.accepted[node]:
+                    self.current[node] = None
+                    self.wait[node] = PERIOD - 1 + self.rng.choice((0, 0, 0, -3, 3))
+                if self.current[node] is None and self.queues[node] and self.wait[node] <= 0:
+                    self.current[node] = self.queues[node].pop(0)
+                self.wait[node] -= 1
+
+            valid = 0
+            tags = 0
+            partials = 0
+            for node, entry in enumerate(self.current):
+                if entry is None:
+                    continue
+                window, sample, last, values = entry
+                valid |= 1 << node
+                tags |= tag_value(window, sample, last) << (TAG_BITS * node)
+                for line, value in enumerate(values):
+                    partials |= (value & ((1 << PARTIAL_BITS) - 1)) << (PARTIAL_BITS * (LINES * node + line))
+            dut.acc_valid.value = valid
+            dut.acc_tag.value = tags
+            dut.acc_partial.value = partials
+
+            stop = int(dut.acc_stop.value)
+            self.accepted = [bool(valid >> node & 1) and not (stop >> node & 1) for node in range(NODES)]
+
+
+async def table_port(dut, tables):
+    """Registered read, data in the cycle after the request."""
+    while True:
+        await FallingEdge(dut.clk)
+        request = int(dut.table_req.value)
+        bank = int(dut.table_bank.value)
+        address = int(dut.table_addr.value)
+        await RisingEdge(dut.clk)
+        if request:
+            dut.table_data.value = tables[bank][address]
+
+
+async def collect(dut, outputs, counters):
+    cycles = 0
+    while True:
+        await FallingEdge(dut.clk)
+        cycles += 1
+        assert cycles < WATCHDOG_CYCLES, "watchdog: cycle limit reached"
+        assert int(dut.tag_error.value) == 0, "tag error event"
+        if int(dut.window_done.value):
+            counters["done"].append(int(dut.window_done_id.value))
+        if int(dut.line_valid.value):
+            value = int(dut.line_value.value)
+            outputs.append(
+                (
+                    int(dut.line_record.value),
+                    int(dut.line_first.value),
+                    int(dut.line_last.value),
+                    value - (1 << 24) if value >> 23 else value,
+                    int(dut.line_direction.value),
+                    int(dut.line_angle.value),
+                    int(dut.line_status.value),
+                )
+            )
+
+
+# ============================================================================
+# Test
+# ============================================================================
+
+
+@cocotb.test()
+async def chain_and_gain(dut):
+    """Three windows through three nodes, checked sample by sample."""
+    rng = random.Random(simulation.seed())
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    for name in ("acc_valid", "acc_tag", "acc_partial", "window_id", "record_valid", "skip", "length",
+                 "desc", "status", "angle", "table_data"):
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+
+    tables = []
+    for _ in range(2):
+        table = [rng.choice((0, 65535, 16384, rng.randrange(1 << 16))) for _ in range(LINES * POINTS)]
+        tables.append(table)
+
+    angles = [rng.randrange(-(1 << 15), 1 << 15) for _ in range(LINES)]
+    dut.angle.value = sum((a & 0xFFFF) << (16 * line) for line, a in enumerate(angles))
+
+    windows = [
+        {"id": 1, "bank": 0, "frame": 3, "tx": 17, "length": 768, "status": 0x41},
+        {"id": 2, "bank": 1, "frame": 3, "tx": 18, "length": 256, "status": 0x00},
+        {"id": 3, "bank": 0, "frame": 4, "tx": 0, "length": 520, "status": 0x02},
+    ]
+    limit = (1 << (PARTIAL_BITS - 1)) - 1
+    for window in windows:
+        window["partials"] = [
+            [[rng.choice((limit, -limit - 1, rng.randrange(-limit, limit))) for _ in range(LINES)]
+             for _ in range(window["length"])]
+            for _ in range(NODES)
+        ]
+
+    descriptors = 0
+    statuses = 0
+    for window in windows:
+        descriptors |= descriptor_value(window["bank"], window["frame"], window["tx"], window["length"]) << (
+            47 * window["id"])
+        statuses |= window["status"] << (8 * window["id"])
+    dut.desc.value = descriptors
+    dut.status.value = statuses
+
+    outputs = []
+    counters = {"done": []}
+    partials = Partials(dut, rng)
+    cocotb.start_soon(partials.run())
+    cocotb.start_soon(table_port(dut, tables))
+    cocotb.start_soon(collect(dut, outputs, counters))
+
+    # Windows start while the tail of the previous one is still in the
+    # chain, and a skipped window in between creates no tokens.
+    for index, window in enumerate(windows):
+        while any(len(queue) > 8 for queue in partials.queues):
+            await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.window_id.value = window["id"]
+        dut.length.value = window["length"]
+        dut.record_valid.value = 1
+        dut.skip.value = 0
+        await FallingEdge(dut.clk)
+        dut.record_valid.value = 0
+        partials.add_window(window["id"], window["partials"])
+        if index == 0:
+            await FallingEdge(dut.clk)
+            dut.window_id.value = 0
+            dut.record_valid.value = 1
+            dut.skip.value = 1
+            await FallingEdge(dut.clk)
+            dut.record_valid.value = 0
+            dut.skip.value = 0
+
+    expected = []
+    for window in windows:
+        table = tables[window["bank"]]
+        length = window["length"]
+        for sample in range(length):
+            for line in range(LINES):
+                value = sum(window["partials"][node][sample][line] for node in range(NODES))
+                expected.append(
+                    (
+                        line,
+                        int(sample == 0),
+                        int(sample == length - 1),
+                        corrected(value, table, line, sample),
+                        4 * window["tx"] + line,
+                        angles[line] & 0xFFFF,
+                        window["status"],
+                    )
+                )
+
+    while len(outputs) < len(expected):
+        await ClockCycles(dut.clk, 100)
+    await ClockCycles(dut.clk, 20)
+
+    assert len(outputs) == len(expected), f"{len(outputs)} outputs, {len(expected)} expected"
+    for index, (got, want) in enumerate(zip(outputs, expected)):
+        # Header fields are only defined at the ends of a line
+        if not (want[1] or want[2]):
+            got = got[:4]
+            want = want[:4]
+        assert got == want, f"output {index}: got {got}, want {want}"
+    assert counters["done"] == [window["id"] for window in windows]
+
+
+# ============================================================================
+# Runner
+# ============================================================================
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sources = [
+        simulation.RTL / "gmb_pkg.sv",
+        simulation.RTL / "common" / "gmb_sync_fifo.sv",
+        simulation.RTL / "cascade" / "gmb_cascade_node.sv",
+        simulation.RTL / "corrector" / "gmb_corrector.sv",
+        simulation.DV / "unit" / "tb_cascade_corrector.sv",
+    ]
+    return simulation.build(TOPLEVEL, sources, name="output_cascade_corrector")
+
+
+def test_cascade_corrector(runner):
+    simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="chain_and_gain")

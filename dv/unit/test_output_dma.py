@@ -1,0 +1,473 @@
+# ============================================================================
+# test_output_dma.py  Output DMA against a model of the ring layout
+# ============================================================================
+
+import itertools
+import random
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotbext.axi import AxiRamWrite, AxiWriteBus
+
+import simulation
+
+TOPLEVEL = "tb_output_dma"
+MEMORY_SIZE = 1 << 22
+RING_BASE = 0x10_0000
+PERIOD = 9
+LINES = 4
+WATCHDOG_CYCLES = 400_000
+
+ST_MISSING_SAMPLE = 0
+ST_WINDOW_FAULT = 1
+ST_DROPPED = 2
+ST_BUS_ERROR = 3
+ST_TAG_ERROR = 6
+ST_NO_FIT = 7
+
+
+# ============================================================================
+# Model
+# ============================================================================
+
+
+def saturate(value, bits):
+    low = -(1 << (bits - 1))
+    high = (1 << (bits - 1)) - 1
+    return max(low, min(high, value))
+
+
+def round16(value):
+    return saturate((value + 128) >> 8, 16)
+
+
+def data_bytes(samples, format16):
+    """Sample area of a record, padded with zeros to whole beats."""
+    if format16:
+        raw = b"".join((round16(v) & 0xFFFF).to_bytes(2, "little") for v in samples)
+    else:
+        raw = b"".join((v & 0xFFFFFF).to_bytes(3, "little") for v in samples)
+    return raw + bytes(-len(raw) % 16)
+
+
+def header_bytes(line, slot, status):
+    samples = 0 if status & ((1 << ST_DROPPED) | (1 << ST_NO_FIT)) else line["length"]
+    return b"".join(
+        (
+            line["frame"].to_bytes(2, "little"),
+            line["tx_index"].to_bytes(2, "little"),
+            line["line"].to_bytes(1, "little"),
+            (line["overlap"] | (line["format16"] << 1)).to_bytes(1, "little"),
+            line["direction"].to_bytes(2, "little"),
+            (line["angle"] & 0xFFFF).to_bytes(2, "little"),
+            bytes(2),
+            status.to_bytes(4, "little"),
+            samples.to_bytes(4, "little"),
+            line["length"].to_bytes(4, "little"),
+            slot.to_bytes(4, "little"),
+            bytes(4),
+        )
+    )
+
+
+def fits(line, shift):
+    return 32 + len(data_bytes(line["samples"], line["format16"])) <= (1 << shift)
+
+
+def make_window(rng, frame, tx_index, length, bank, format16, extremes=False):
+    lines = []
+    for number in range(LINES):
+        if extremes:
+            pool = [-(1 << 23), (1 << 23) - 1, (1 << 23) - 128, (1 << 23) - 129, -129, -128, -1, 0, 127, 128]
+            samples = [rng.choice(pool) if rng.random() < 0.3 else rng.randrange(-(1 << 23), 1 << 23)
+                       for _ in range(length)]
+        else:
+            samples = [rng.randrange(-(1 << 23), 1 << 23) for _ in range(length)]
+        status = rng.choice([0, 0, 1 << ST_MISSING_SAMPLE, 1 << ST_WINDOW_FAULT, 1 << ST_TAG_ERROR])
+        lines.append(
+            {
+                "frame": frame,
+                "tx_index": tx_index,
+                "line": number,
+                "overlap": 0,
+                "format16": format16,
+                "bank": bank,
+                "direction": 4 * tx_index + number,
+                "angle": rng.randrange(-(1 << 15), 1 << 15),
+                "length": length,
+                "status": status,
+                "samples": samples,
+            }
+        )
+    return lines
+
+
+# ============================================================================
+# Environment
+# ============================================================================
+
+
+class ErrorRam(AxiRamWrite):
+    """Memory that answers SLVERR for bursts touching chosen 16-byte beats."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.error_beats = set()
+
+    async def _write(self, address, data):
+        if (address >> 4) in self.error_beats:
+            raise ValueError("injected error")
+        await super()._write(address, data)
+
+
+class Env:
+    def __init__(self, dut, slots, shift, formats=(0, 1)):
+        self.dut = dut
+        self.slots = slots
+        self.shift = shift
+        self.formats = formats
+        self.ram = ErrorRam(AxiWriteBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                            reset_active_level=False, size=MEMORY_SIZE)
+        self.ram.log.setLevel("WARNING")
+        self.events = {"record_done": 0, "line_drop_event": 0, "bus_error_event": 0, "header_error": 0}
+        self.header_error_slots = []
+        self.consumer = 0
+        self.cycle = 0
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, cycles)
+        dut.rst_n.value = 1
+        await ReadOnly()
+        assert int(dut.m_axi_bready.value) == 1, "bready low in the first cycle after reset"
+        assert int(dut.dma_idle.value) == 1, "DMA not idle after reset"
+        self.consumer = 0
+
+    def configure(self):
+        dut = self.dut
+        dut.ring_base.value = RING_BASE
+        dut.ring_slots.value = self.slots
+        dut.ring_slot_shift.value = self.shift
+        dut.ring_consumer.value = self.consumer
+        dut.ring_clear.value = 0
+        dut.format0.value = self.formats[0]
+        dut.format1.value = self.formats[1]
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            assert self.cycle < WATCHDOG_CYCLES, "watchdog: cycle limit reached"
+            if int(dut.rst_n.value) == 0:
+                continue
+            for name in self.events:
+                if int(getattr(dut, name).value):
+                    self.events[name] += 1
+            if int(dut.header_error.value):
+                self.header_error_slots.append(int(dut.header_error_slot.value))
+
+    async def drive(self, windows, gap_periods=4, rate=PERIOD):
+        """Tokens in sample order, lines 0 to 3 in the first cycles of a period."""
+        dut = self.dut
+        for lines in windows:
+            length = lines[0]["length"]
+            for sample in range(length):
+                for line in lines:
+                    await RisingEdge(dut.clk)
+                    dut.line_valid.value = 1
+                    dut.line_record.value = line["line"]
+                    dut.line_first.value = int(sample == 0)
+                    dut.line_last.value = int(sample == length - 1)
+                    dut.line_value.value = line["samples"][sample] & 0xFFFFFF
+                    dut.line_bank.value = line["bank"]
+                    dut.line_frame.value = line["frame"]
+                    dut.line_tx_index.value = line["tx_index"]
+                    dut.line_number.value = line["line"]
+                    dut.line_overlap.value = line["overlap"]
+                    dut.line_direction.value = line["direction"]
+                    dut.line_angle.value = line["angle"] & 0xFFFF
+                    dut.line_length.value = length
+                    dut.line_status.value = line["status"]
+                await RisingEdge(dut.clk)
+                dut.line_valid.value = 0
+                for _ in range(rate - LINES - 1):
+                    await RisingEdge(dut.clk)
+            for _ in range(gap_periods * PERIOD):
+                await RisingEdge(dut.clk)
+
+    async def wait_idle(self, limit=200_000):
+        dut = self.dut
+        for _ in range(limit):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.dma_idle.value) and int(dut.ring_producer.value) == self.expected_producer:
+                # Events are registered one cycle after the index moves
+                await ClockCycles(dut.clk, 4)
+                return
+        raise AssertionError("DMA did not become idle")
+
+    def slot_address(self, slot):
+        return RING_BASE + (slot << self.shift)
+
+    def read_slot(self, slot, size):
+        return self.ram.read(self.slot_address(slot) % MEMORY_SIZE, size)
+
+
+def idle_inputs(dut):
+    for name in ("line_valid", "line_record", "line_first", "line_last", "line_value", "line_bank",
+                 "line_frame", "line_tx_index", "line_number", "line_overlap", "line_direction",
+                 "line_angle", "line_length", "line_status"):
+        getattr(dut, name).value = 0
+    dut.m_axi_awready.value = 0
+    dut.m_axi_wready.value = 0
+    dut.m_axi_bvalid.value = 0
+
+
+async def start(dut, slots, shift, formats=(0, 1)):
+    idle_inputs(dut)
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    env = Env(dut, slots, shift, formats)
+    env.configure()
+    await env.reset()
+    cocotb.start_soon(env.monitor())
+    return env
+
+
+def random_pauses(rng, busy):
+    while True:
+        yield rng.random() < busy
+
+
+def check_published(env, expected, slot_of):
+    """Compare every published record with the model."""
+    for index, (line, status, check_data) in enumerate(expected):
+        slot = slot_of[index]
+        header = header_bytes(line, slot, status)
+        got = env.read_slot(slot, 32)
+        assert got == header, (
+            f"record {index} slot {slot}: header\n got {got.hex()}\nwant {header.hex()}"
+        )
+        if check_data:
+            want = data_bytes(line["samples"], line["format16"])
+            got = env.read_slot(slot, 32 + len(want))[32:]
+            if got != want:
+                first = next(i for i in range(len(want)) if got[i] != want[i])
+                raise AssertionError(
+                    f"record {index} slot {slot}: data differs from byte {first}: "
+                    f"got {got[first:first + 16].hex()} want {want[first:first + 16].hex()}"
+                )
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+
+@cocotb.test()
+async def records_exact(dut):
+    """Both formats, odd beat counts and 4 KB crossings, with random backpressure."""
+    rng = random.Random(simulation.seed())
+    env = await start(dut, slots=64, shift=13)
+    env.ram.aw_channel.set_pause_generator(random_pauses(rng, 0.3))
+    env.ram.w_channel.set_pause_generator(random_pauses(rng, 0.3))
+    env.ram.b_channel.set_pause_generator(random_pauses(rng, 0.3))
+
+    windows = [
+        make_window(rng, 7, 0, 256, 0, 0, extremes=True),
+        make_window(rng, 7, 1, 264, 1, 1, extremes=True),
+        make_window(rng, 7, 2, 2040, 0, 0),
+        make_window(rng, 8, 0, 520, 1, 1),
+    ]
+    await env.drive(windows)
+
+    expected = [(line, line["status"], True) for lines in windows for line in lines]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+
+    check_published(env, expected, list(range(len(expected))))
+    assert env.events["record_done"] == len(expected)
+    assert env.events["line_drop_event"] == 0
+    assert env.events["bus_error_event"] == 0
+
+
+@cocotb.test()
+async def ring_wrap_and_consumer(dut):
+    """A small ring wraps while the host consumes behind the producer."""
+    rng = random.Random(simulation.seed() + 1)
+    env = await start(dut, slots=5, shift=12)
+    windows = [make_window(rng, 1, tx, 256, tx % 2, tx % 2) for tx in range(3)]
+
+    # The host frees every published slot after checking it
+    expected = [(line, line["status"], True) for lines in windows for line in lines]
+    checked = []
+
+    async def host():
+        producer_seen = 0
+        while len(checked) < len(expected):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            producer = int(dut.ring_producer.value)
+            while producer_seen != producer:
+                index = len(checked)
+                line, status, _ = expected[index]
+                assert producer_seen == index % 5
+                check_published(env, [expected[index]], [producer_seen])
+                checked.append(index)
+                producer_seen = (producer_seen + 1) % 5
+            await RisingEdge(dut.clk)
+            dut.ring_consumer.value = producer_seen
+
+    host_task = cocotb.start_soon(host())
+    await env.drive(windows, gap_periods=300)
+    env.expected_producer = len(expected) % 5
+    await env.wait_idle()
+    await host_task
+    assert env.events["record_done"] == len(expected)
+    assert env.events["line_drop_event"] == 0
+
+
+@cocotb.test()
+async def ring_full_drops(dut):
+    """Lines that find no free slot are written nowhere and counted."""
+    rng = random.Random(simulation.seed() + 2)
+    env = await start(dut, slots=3, shift=12)
+    windows = [make_window(rng, 2, 5, 256, 0, 0)]
+    await env.drive(windows)
+
+    # Two slots can be used, so lines 2 and 3 are dropped
+    expected = [(windows[0][0], windows[0][0]["status"], True), (windows[0][1], windows[0][1]["status"], True)]
+    env.expected_producer = 2
+    await env.wait_idle()
+    check_published(env, expected, [0, 1])
+    assert env.ram.read(env.slot_address(2) % MEMORY_SIZE, 64) == bytes(64), "dropped line was written"
+    assert env.events["line_drop_event"] == 2
+    assert env.events["record_done"] == 2
+
+
+@cocotb.test()
+async def no_fit(dut):
+    """A record larger than its slot gets a NO_FIT header and no data."""
+    rng = random.Random(simulation.seed() + 3)
+    env = await start(dut, slots=16, shift=12)
+    windows = [make_window(rng, 3, 9, 2048, 0, 0), make_window(rng, 3, 10, 2040, 1, 1)]
+    await env.drive(windows)
+
+    expected = []
+    for lines in windows:
+        for line in lines:
+            if fits(line, 12):
+                expected.append((line, line["status"], True))
+            else:
+                expected.append((line, line["status"] | (1 << ST_NO_FIT), False))
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    check_published(env, expected, list(range(len(expected))))
+    too_large = [index for index, (_, status, _) in enumerate(expected) if status & (1 << ST_NO_FIT)]
+    assert too_large, "the test has no record that does not fit"
+    for slot in too_large:
+        assert env.read_slot(slot, 4096)[32:] == bytes(4064), f"slot {slot}: data written for NO_FIT"
+    assert env.events["line_drop_event"] == len(too_large)
+
+
+@cocotb.test()
+async def bus_errors(dut):
+    """An error on a data burst flags the header, one on a header loads the slot."""
+    rng = random.Random(simulation.seed() + 4)
+    env = await start(dut, slots=16, shift=12)
+    windows = [make_window(rng, 4, 0, 256, 0, 0), make_window(rng, 4, 1, 256, 0, 0)]
+
+    # Record 1 gets a data error, record 6 a header error
+    data_error_slot = 1
+    header_error_slot = 6
+    env.ram.error_beats.add((env.slot_address(data_error_slot) + 32 + 16 * 20) >> 4)
+    env.ram.error_beats.add(env.slot_address(header_error_slot) >> 4)
+
+    await env.drive(windows)
+    expected = []
+    for index, line in enumerate(line for lines in windows for line in lines):
+        status = line["status"] | ((1 << ST_BUS_ERROR) if index == data_error_slot else 0)
+        expected.append((line, status, index not in (data_error_slot, header_error_slot)))
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+
+    # The failed header never reached memory, so only the others are compared
+    check_published(env, [e for i, e in enumerate(expected) if i != header_error_slot],
+                    [i for i in range(len(expected)) if i != header_error_slot])
+    assert env.events["bus_error_event"] == 2
+    assert env.header_error_slots == [header_error_slot]
+    assert env.events["record_done"] == len(expected)
+
+
+@cocotb.test()
+async def overflow_drops(dut):
+    """A write stall that outlasts the regions drops whole lines and recovers."""
+    rng = random.Random(simulation.seed() + 5)
+    env = await start(dut, slots=32, shift=12)
+    env.ram.w_channel.set_pause_generator(itertools.chain(itertools.repeat(True, 4000), itertools.repeat(False)))
+    windows = [make_window(rng, 5, 0, 512, 0, 0), make_window(rng, 5, 1, 256, 1, 1)]
+    await env.drive(windows, gap_periods=400)
+
+    # The first window stalls long enough to fill every region
+    expected = [(line, line["status"] | (1 << ST_DROPPED), False) for line in windows[0]]
+    expected += [(line, line["status"], True) for line in windows[1]]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    check_published(env, expected, list(range(len(expected))))
+    assert env.events["line_drop_event"] == 4
+    assert env.events["record_done"] == 8
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """A reset in mid-window abandons it, and the next window is exact."""
+    rng = random.Random(simulation.seed() + 6)
+    env = await start(dut, slots=16, shift=12)
+    env.ram.b_channel.set_pause_generator(random_pauses(rng, 0.5))
+    first = make_window(rng, 6, 0, 256, 0, 0)
+    drive = cocotb.start_soon(env.drive([first]))
+    await ClockCycles(dut.clk, 100 * PERIOD)
+    drive.cancel()
+    idle_inputs(dut)
+    await env.reset()
+    assert int(dut.ring_producer.value) == 0
+    await RisingEdge(dut.clk)
+    env.configure()
+
+    second = make_window(rng, 6, 1, 256, 1, 1)
+    await env.drive([second])
+    expected = [(line, line["status"], True) for line in second]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    check_published(env, expected, list(range(len(expected))))
+
+
+# ============================================================================
+# Runner
+# ============================================================================
+
+TESTS = ["records_exact", "ring_wrap_and_consumer", "ring_full_drops", "no_fit", "bus_errors",
+         "overflow_drops", "reset_mid_traffic"]
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sources = [
+        simulation.RTL / "gmb_pkg.sv",
+        simulation.RTL / "common" / "gmb_ram_1rw.sv",
+        simulation.RTL / "common" / "gmb_sync_fifo.sv",
+        simulation.RTL / "dma" / "gmb_dma_packer.sv",
+        simulation.RTL / "dma" / "gmb_dma_writer.sv",
+        simulation.RTL / "dma" / "gmb_output_dma.sv",
+        simulation.DV / "unit" / "tb_output_dma.sv",
+    ] + simulation.read_file_list(simulation.RTL / "sim_models.f")
+    return simulation.build(TOPLEVEL, sources, name="output_dma")
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_output_dma(runner, testcase):
+    simulation.run(runner, TOPLEVEL, "test_output_dma", testcase=testcase)

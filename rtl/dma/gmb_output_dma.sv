@@ -1,0 +1,828 @@
+// ============================================================================
+// gmb_output_dma.sv  Line records into the host ring
+// ============================================================================
+
+module gmb_output_dma
+  import gmb_pkg::*;
+#(
+    parameter int RECORD_WIDTH = $clog2(LINE_RECORDS)
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    // Line samples from the corrector
+    input  logic                               i_line_valid,
+    input  logic          [  RECORD_WIDTH-1:0] i_line_record,
+    input  logic                               i_line_first,
+    input  logic                               i_line_last,
+    input  out_t                               i_line_value,
+    input  logic                               i_line_bank,
+    input  logic          [   FRAME_WIDTH-1:0] i_line_frame,
+    input  logic          [TX_INDEX_WIDTH-1:0] i_line_tx_index,
+    input  logic          [    LINE_WIDTH-1:0] i_line_number,
+    input  logic                               i_line_overlap,
+    input  logic          [              15:0] i_line_direction,
+    input  sine_t                              i_line_angle,
+    input  sample_index_t                      i_line_length,
+    input  status_t                            i_line_status,
+    // AXI4 write channels
+    output logic          [  AXI_ID_WIDTH-1:0] o_axi_awid,
+    output logic          [AXI_ADDR_WIDTH-1:0] o_axi_awaddr,
+    output logic          [               7:0] o_axi_awlen,
+    output logic          [               2:0] o_axi_awsize,
+    output logic          [               1:0] o_axi_awburst,
+    output logic                               o_axi_awlock,
+    output logic          [               3:0] o_axi_awcache,
+    output logic          [               2:0] o_axi_awprot,
+    output logic                               o_axi_awvalid,
+    input  logic                               i_axi_awready,
+    output logic          [AXI_DATA_WIDTH-1:0] o_axi_wdata,
+    output logic          [              15:0] o_axi_wstrb,
+    output logic                               o_axi_wlast,
+    output logic                               o_axi_wvalid,
+    input  logic                               i_axi_wready,
+    input  logic          [  AXI_ID_WIDTH-1:0] i_axi_bid,
+    input  logic          [               1:0] i_axi_bresp,
+    input  logic                               i_axi_bvalid,
+    output logic                               o_axi_bready,
+    // Ring
+    input  logic          [AXI_ADDR_WIDTH-1:0] i_ring_base,
+    input  logic          [              15:0] i_ring_slots,
+    input  logic          [               4:0] i_ring_slot_shift,
+    input  logic          [              15:0] i_ring_consumer,
+    input  logic                               i_ring_clear,
+    input  logic                               i_format           [2],
+    output logic          [              15:0] o_ring_producer,
+    output logic                               o_dma_idle,
+    // Events
+    output logic                               o_record_done,
+    output logic                               o_line_drop_event,
+    output logic                               o_bus_error_event,
+    output logic                               o_header_error,
+    output logic          [              15:0] o_header_error_slot
+);
+
+  localparam int NUM_RECORDS = LINE_RECORDS;
+  localparam int RECORD_ENTRIES = 2 ** RECORD_WIDTH;
+  localparam int NUM_CONTEXTS = 8;
+  localparam int CONTEXT_WIDTH = $clog2(NUM_CONTEXTS);
+  localparam int FIFO_ADDR_WIDTH = $clog2(LINE_FIFO_DEPTH);
+  localparam int BEAT_COUNT_WIDTH = 12;
+  localparam int REGION_COUNT_WIDTH = $clog2(LINE_REGION_BEATS + 1);
+  localparam int INDEX_WIDTH = 16;
+  localparam int PAGE_SHIFT = 12;
+  localparam int PAGE_WIDTH = AXI_ADDR_WIDTH - PAGE_SHIFT;
+  localparam int BEAT_SHIFT = 4;
+  localparam int BEATS_PER_PAGE = 2 ** (PAGE_SHIFT - BEAT_SHIFT);
+  localparam int HEADER_BEATS = HEADER_BYTES / (AXI_DATA_WIDTH / 8);
+  localparam int LENGTH_WIDTH = 5;
+  localparam int SLOT_OFFSET_WIDTH = 16;
+
+  typedef logic [CONTEXT_WIDTH-1:0] context_t;
+  typedef logic [BEAT_COUNT_WIDTH-1:0] beats_t;
+  typedef logic [FIFO_ADDR_WIDTH-1:0] fifo_addr_t;
+
+  typedef struct packed {
+    logic [INDEX_WIDTH-1:0]    slot;
+    logic [FRAME_WIDTH-1:0]    frame;
+    logic [TX_INDEX_WIDTH-1:0] tx_index;
+    logic [LINE_WIDTH-1:0]     line;
+    logic                      overlap;
+    logic                      format16;
+    logic [15:0]               direction;
+    sine_t                     angle;
+    sample_index_t             length;
+  } header_fields_t;
+
+  function automatic fifo_addr_t region_base(input int region);
+    return fifo_addr_t'(region * LINE_REGION_BEATS);
+  endfunction
+
+  function automatic fifo_addr_t region_advance(input fifo_addr_t pointer, input int region);
+    return (pointer == region_base(region) + fifo_addr_t'(LINE_REGION_BEATS - 1)) ?
+        region_base(region) : pointer + 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  // Record contexts, allocated and published in order
+  logic                                    ctx_valid_r        [  NUM_CONTEXTS];
+  logic                                    ctx_input_done_r   [  NUM_CONTEXTS];
+  logic                                    ctx_beats_final_r  [  NUM_CONTEXTS];
+  logic                                    ctx_header_issued_r[  NUM_CONTEXTS];
+  logic                                    ctx_complete_r     [  NUM_CONTEXTS];
+  status_t                                 ctx_status_r       [  NUM_CONTEXTS];
+  beats_t                                  ctx_reserved_r     [  NUM_CONTEXTS];
+  beats_t                                  ctx_written_r      [  NUM_CONTEXTS];
+  beats_t                                  ctx_issued_r       [  NUM_CONTEXTS];
+  logic           [      LENGTH_WIDTH-1:0] ctx_outstanding_r  [  NUM_CONTEXTS];
+  logic           [        PAGE_WIDTH-1:0] ctx_page_r         [  NUM_CONTEXTS];
+  header_fields_t                          ctx_fields_r       [  NUM_CONTEXTS];
+  context_t                                ctx_next_r         [  NUM_CONTEXTS];
+  context_t                                alloc_ctx_r;
+  context_t                                publish_ctx_r;
+  logic           [       INDEX_WIDTH-1:0] alloc_slot_r;
+  logic           [       INDEX_WIDTH-1:0] producer_r;
+
+  // Per-record input state
+  logic                                    rec_active_r       [RECORD_ENTRIES];
+  logic                                    rec_has_ctx_r      [RECORD_ENTRIES];
+  logic                                    rec_discard_r      [RECORD_ENTRIES];
+  logic                                    rec_format16_r     [RECORD_ENTRIES];
+  context_t                                rec_ctx_r          [RECORD_ENTRIES];
+
+  // Line FIFO regions, each a ring of contexts with beats in it
+  fifo_addr_t                              write_ptr_r        [RECORD_ENTRIES];
+  fifo_addr_t                              read_ptr_r         [RECORD_ENTRIES];
+  logic           [REGION_COUNT_WIDTH-1:0] region_count_r     [RECORD_ENTRIES];
+  logic                                    region_busy_r      [   NUM_RECORDS];
+  context_t                                region_head_r      [   NUM_RECORDS];
+  context_t                                region_tail_r      [   NUM_RECORDS];
+
+  // ==========================================================================
+  // Allocation
+  // ==========================================================================
+
+  logic           [      RECORD_WIDTH-1:0] in_record;
+  logic                                    in_format16;
+  logic           [       INDEX_WIDTH-1:0] next_alloc_slot;
+  logic                                    slot_free;
+  logic                                    allocate;
+  logic                                    fits;
+  beats_t                                  total_beats;
+  beats_t                                  fit_limit;
+  logic           [        PAGE_WIDTH-1:0] slot_page;
+  logic           [         OUT16_WIDTH:0] rounded;
+  logic           [       OUT16_WIDTH-1:0] value16;
+  logic signed    [         OUT_WIDTH+1:0] round_sum;
+
+  assign in_record       = i_line_record;
+  assign in_format16     = i_line_first ? i_format[i_line_bank] : rec_format16_r[in_record];
+  assign next_alloc_slot = (alloc_slot_r + 1'b1 == i_ring_slots) ? '0 : alloc_slot_r + 1'b1;
+  assign slot_free       = (next_alloc_slot != i_ring_consumer) && !ctx_valid_r[alloc_ctx_r];
+  assign allocate        = i_line_valid && i_line_first && slot_free;
+
+  // Record size in beats, 2 W bytes or 3 W bytes rounded up to a beat
+  always_comb begin
+    if (i_format[i_line_bank]) begin
+      total_beats = beats_t'(i_line_length >> 3);
+    end else begin
+      total_beats = beats_t'(((17)'(i_line_length) * 17'd3 + 17'd15) >> BEAT_SHIFT);
+    end
+
+    case (i_ring_slot_shift)
+      5'd12:   fit_limit = beats_t'(2 ** (12 - BEAT_SHIFT) - HEADER_BEATS);
+      5'd13:   fit_limit = beats_t'(2 ** (13 - BEAT_SHIFT) - HEADER_BEATS);
+      5'd14:   fit_limit = beats_t'(2 ** (14 - BEAT_SHIFT) - HEADER_BEATS);
+      5'd15:   fit_limit = beats_t'(2 ** (15 - BEAT_SHIFT) - HEADER_BEATS);
+      default: fit_limit = '1;
+    endcase
+  end
+
+  assign fits = (total_beats <= fit_limit);
+  assign slot_page = i_ring_base[AXI_ADDR_WIDTH-1:PAGE_SHIFT] +
+      (PAGE_WIDTH'(alloc_slot_r) << (i_ring_slot_shift - 5'(PAGE_SHIFT)));
+
+  // 16-bit rounding, sat_16((out + 128) >>> 8)
+  assign round_sum = (OUT_WIDTH + 2)'($signed(i_line_value)) + (OUT_WIDTH + 2)'(128);
+  assign rounded = (OUT16_WIDTH + 1)'(round_sum >>> 8);
+  assign value16   = (rounded[OUT16_WIDTH] == rounded[OUT16_WIDTH-1]) ? rounded[OUT16_WIDTH-1:0] :
+      {rounded[OUT16_WIDTH], {(OUT16_WIDTH - 1) {!rounded[OUT16_WIDTH]}}};
+
+  // ==========================================================================
+  // Packing stage
+  // ==========================================================================
+
+  logic                        s2_valid_r;
+  logic     [RECORD_WIDTH-1:0] s2_record_r;
+  logic                        s2_first_r;
+  logic                        s2_last_r;
+  logic                        s2_format16_r;
+  out_t                        s2_value_r;
+  logic                        s2_keep_r;
+  logic                        s2_has_ctx_r;
+  logic                        s2_drop_first_r;
+  context_t                    s2_ctx_r;
+  status_t                     s2_status_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= i_line_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_line_valid) begin
+      s2_record_r   <= in_record;
+      s2_first_r    <= i_line_first;
+      s2_last_r     <= i_line_last;
+      s2_format16_r <= in_format16;
+      s2_value_r    <= in_format16 ? out_t'(value16) : i_line_value;
+      s2_status_r   <= i_line_status;
+      if (i_line_first) begin
+        s2_keep_r       <= allocate && fits;
+        s2_has_ctx_r    <= allocate;
+        s2_drop_first_r <= !(allocate && fits);
+        s2_ctx_r        <= alloc_ctx_r;
+      end else begin
+        s2_keep_r       <= rec_has_ctx_r[in_record] && !rec_discard_r[in_record];
+        s2_has_ctx_r    <= rec_has_ctx_r[in_record];
+        s2_drop_first_r <= 1'b0;
+        s2_ctx_r        <= rec_ctx_r[in_record];
+      end
+    end
+  end
+
+  logic                      packer_emit[RECORD_ENTRIES];
+  logic [AXI_DATA_WIDTH-1:0] packer_beat[RECORD_ENTRIES];
+
+  for (genvar r = NUM_RECORDS; r < RECORD_ENTRIES; r++) begin : g_spare_packer
+    assign packer_emit[r] = 1'b0;
+    assign packer_beat[r] = '0;
+  end
+
+  for (genvar r = 0; r < NUM_RECORDS; r++) begin : g_packer
+    gmb_dma_packer u_packer (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_valid   (s2_valid_r && s2_keep_r && (s2_record_r == RECORD_WIDTH'(r))),
+        .i_first   (s2_first_r),
+        .i_last    (s2_last_r),
+        .i_format16(s2_format16_r),
+        .i_value   (s2_value_r),
+        .o_emit    (packer_emit[r]),
+        .o_beat    (packer_beat[r])
+    );
+  end
+
+  logic emit;
+  logic reserve;
+  logic overflow;
+
+  assign emit     = packer_emit[s2_record_r];
+  assign reserve  = emit && (region_count_r[s2_record_r] < REGION_COUNT_WIDTH'(LINE_REGION_BEATS));
+  assign overflow = emit && !reserve;
+
+  // ==========================================================================
+  // Line FIFO
+  // ==========================================================================
+
+  logic                            write_valid_r;
+  fifo_addr_t                      write_addr_r;
+  logic       [AXI_DATA_WIDTH-1:0] write_data_r;
+  context_t                        write_ctx_r;
+  logic                            read_valid;
+  logic       [  RECORD_WIDTH-1:0] read_region;
+  logic                            read_grant;
+  logic       [AXI_DATA_WIDTH-1:0] read_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+    end else begin
+      write_valid_r <= reserve;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (reserve) begin
+      write_addr_r <= write_ptr_r[s2_record_r];
+      write_data_r <= packer_beat[s2_record_r];
+      write_ctx_r  <= s2_ctx_r;
+    end
+  end
+
+  // Writes come at most once a cycle and take the port first
+  assign read_grant = read_valid && !write_valid_r;
+
+  gmb_ram_1rw #(
+      .DEPTH(LINE_FIFO_DEPTH),
+      .WIDTH(AXI_DATA_WIDTH)
+  ) u_line_fifo (
+      .i_clk  (i_clk),
+      .i_en   (write_valid_r || read_grant),
+      .i_we   (write_valid_r),
+      .i_addr (write_valid_r ? write_addr_r : read_ptr_r[read_region]),
+      .i_wdata(write_data_r),
+      .o_rdata(read_data)
+  );
+
+  // ==========================================================================
+  // Burst planning
+  // ==========================================================================
+
+  logic                          plan_valid_r        [NUM_RECORDS];
+  logic     [  LENGTH_WIDTH-1:0] plan_length_r       [NUM_RECORDS];
+  logic     [AXI_ADDR_WIDTH-1:0] plan_address_r      [NUM_RECORDS];
+  context_t                      plan_ctx_r          [NUM_RECORDS];
+  logic                          header_plan_valid_r;
+  context_t                      header_plan_ctx_r;
+  logic                          region_done         [NUM_RECORDS];
+
+  logic                          issue_valid;
+  logic                          issue_ready;
+  logic                          issue;
+  logic                          issue_header;
+  logic     [  RECORD_WIDTH-1:0] issue_region;
+  context_t                      issue_ctx;
+  logic     [  LENGTH_WIDTH-1:0] issue_length;
+  logic     [AXI_ADDR_WIDTH-1:0] issue_address;
+
+  for (genvar r = 0; r < NUM_RECORDS; r++) begin : g_plan
+    context_t                           head;
+    beats_t                             available;
+    beats_t                             page_beat;
+    logic     [PAGE_SHIFT-BEAT_SHIFT:0] to_page_end;
+    logic     [       LENGTH_WIDTH-1:0] cap;
+    logic                               flush;
+    logic     [       LENGTH_WIDTH-1:0] length;
+    logic                               ready;
+    logic     [  SLOT_OFFSET_WIDTH-1:0] offset;
+
+    assign head = region_head_r[r];
+    assign available = ctx_written_r[head] - ctx_issued_r[head];
+    assign page_beat = ctx_issued_r[head] + beats_t'(HEADER_BEATS);
+    assign to_page_end = (PAGE_SHIFT - BEAT_SHIFT + 1)'(BEATS_PER_PAGE) -
+        (PAGE_SHIFT - BEAT_SHIFT + 1)'(page_beat[PAGE_SHIFT-BEAT_SHIFT-1:0]);
+    assign cap         = (to_page_end < (PAGE_SHIFT - BEAT_SHIFT + 1)'(MAX_BURST_BEATS)) ?
+        LENGTH_WIDTH'(to_page_end) : LENGTH_WIDTH'(MAX_BURST_BEATS);
+    assign flush = ctx_beats_final_r[head] && (ctx_reserved_r[head] == ctx_written_r[head]);
+    assign length = (flush && available < beats_t'(cap)) ? LENGTH_WIDTH'(available) : cap;
+    assign ready = region_busy_r[r] && (flush ? (available != '0) : (available >= beats_t'(cap)));
+    assign offset = SLOT_OFFSET_WIDTH'(page_beat) << BEAT_SHIFT;
+
+    assign region_done[r] = region_busy_r[r] && ctx_beats_final_r[head] &&
+        (ctx_issued_r[head] == ctx_reserved_r[head]);
+
+    // A plan is one cycle old when it issues, so a region that issued
+    // sits out the next cycle.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        plan_valid_r[r] <= 1'b0;
+      end else begin
+        plan_valid_r[r] <= ready && !(issue && !issue_header && issue_region == RECORD_WIDTH'(r));
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      plan_length_r[r] <= length;
+      plan_ctx_r[r] <= head;
+      plan_address_r[r] <= {
+        ctx_page_r[head] + PAGE_WIDTH'(offset[SLOT_OFFSET_WIDTH-1:PAGE_SHIFT]),
+        offset[PAGE_SHIFT-1:0]
+      };
+    end
+  end
+
+  // Header once every data write of the record has its response
+  logic     header_ready;
+  context_t header_ctx;
+
+  always_comb begin
+    header_ready = 1'b0;
+    header_ctx   = '0;
+    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
+      if (ctx_valid_r[c] && ctx_input_done_r[c] && ctx_beats_final_r[c] && !ctx_header_issued_r[c] &&
+          (ctx_issued_r[c] == ctx_reserved_r[c]) && (ctx_outstanding_r[c] == '0)) begin
+        header_ready = 1'b1;
+        header_ctx   = context_t'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      header_plan_valid_r <= 1'b0;
+      header_plan_ctx_r   <= '0;
+    end else begin
+      header_plan_valid_r <= header_ready && !(issue && issue_header);
+      header_plan_ctx_r   <= header_ctx;
+    end
+  end
+
+  // Issue, headers first, then regions in fixed order
+  always_comb begin
+    issue_valid   = header_plan_valid_r;
+    issue_header  = header_plan_valid_r;
+    issue_region  = '0;
+    issue_ctx     = header_plan_ctx_r;
+    issue_length  = LENGTH_WIDTH'(HEADER_BEATS);
+    issue_address = {ctx_page_r[header_plan_ctx_r], {PAGE_SHIFT{1'b0}}};
+    if (!header_plan_valid_r) begin
+      for (int r = NUM_RECORDS - 1; r >= 0; r--) begin
+        if (plan_valid_r[r]) begin
+          issue_valid   = 1'b1;
+          issue_region  = RECORD_WIDTH'(r);
+          issue_ctx     = plan_ctx_r[r];
+          issue_length  = plan_length_r[r];
+          issue_address = plan_address_r[r];
+        end
+      end
+    end
+  end
+
+  assign issue = issue_valid && issue_ready;
+
+  // ==========================================================================
+  // AXI write channels
+  // ==========================================================================
+
+  context_t                      header_read_ctx;
+  logic                          header_read_beat;
+  logic     [AXI_DATA_WIDTH-1:0] header_data;
+  logic                          response_valid;
+  context_t                      response_ctx;
+  logic                          response_header;
+  logic                          response_error;
+
+  gmb_dma_writer #(
+      .REGION_WIDTH (RECORD_WIDTH),
+      .CONTEXT_WIDTH(CONTEXT_WIDTH)
+  ) u_writer (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_issue_valid     (issue_valid),
+      .o_issue_ready     (issue_ready),
+      .i_issue_header    (issue_header),
+      .i_issue_region    (issue_region),
+      .i_issue_context   (issue_ctx),
+      .i_issue_length    (issue_length),
+      .i_issue_address   (issue_address),
+      .o_read_valid      (read_valid),
+      .o_read_region     (read_region),
+      .i_read_grant      (read_grant),
+      .i_read_data       (read_data),
+      .o_header_context  (header_read_ctx),
+      .o_header_beat     (header_read_beat),
+      .i_header_data     (header_data),
+      .o_axi_awid        (o_axi_awid),
+      .o_axi_awaddr      (o_axi_awaddr),
+      .o_axi_awlen       (o_axi_awlen),
+      .o_axi_awsize      (o_axi_awsize),
+      .o_axi_awburst     (o_axi_awburst),
+      .o_axi_awlock      (o_axi_awlock),
+      .o_axi_awcache     (o_axi_awcache),
+      .o_axi_awprot      (o_axi_awprot),
+      .o_axi_awvalid     (o_axi_awvalid),
+      .i_axi_awready     (i_axi_awready),
+      .o_axi_wdata       (o_axi_wdata),
+      .o_axi_wstrb       (o_axi_wstrb),
+      .o_axi_wlast       (o_axi_wlast),
+      .o_axi_wvalid      (o_axi_wvalid),
+      .i_axi_wready      (i_axi_wready),
+      .i_axi_bid         (i_axi_bid),
+      .i_axi_bresp       (i_axi_bresp),
+      .i_axi_bvalid      (i_axi_bvalid),
+      .o_axi_bready      (o_axi_bready),
+      .o_response_valid  (response_valid),
+      .o_response_context(response_ctx),
+      .o_response_header (response_header),
+      .o_response_error  (response_error)
+  );
+
+  // Header beats
+  header_fields_t        header_fields;
+  status_t               header_status;
+  logic           [31:0] header_samples;
+
+  assign header_fields = ctx_fields_r[header_read_ctx];
+  assign header_status = ctx_status_r[header_read_ctx];
+  assign header_samples = (header_status[ST_DROPPED] || header_status[ST_NO_FIT]) ? '0 :
+      32'(header_fields.length);
+
+  always_comb begin
+    if (!header_read_beat) begin
+      header_data = {
+        32'(header_status),
+        16'h0000,
+        header_fields.angle,
+        header_fields.direction,
+        6'd0,
+        header_fields.format16,
+        header_fields.overlap,
+        8'(header_fields.line),
+        16'(header_fields.tx_index),
+        header_fields.frame
+      };
+    end else begin
+      header_data = {
+        32'h0000_0000, 32'(header_fields.slot), 32'(header_fields.length), header_samples
+      };
+    end
+  end
+
+  // ==========================================================================
+  // Region bookkeeping
+  // ==========================================================================
+
+  logic append;
+
+  assign append = allocate && fits;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int r = 0; r < RECORD_ENTRIES; r++) begin
+        write_ptr_r[r]    <= region_base(r);
+        read_ptr_r[r]     <= region_base(r);
+        region_count_r[r] <= '0;
+      end
+      for (int r = 0; r < NUM_RECORDS; r++) begin
+        region_busy_r[r] <= 1'b0;
+        region_head_r[r] <= '0;
+        region_tail_r[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_RECORDS; r++) begin
+        logic busy_after_pop;
+        logic write_here;
+        logic read_here;
+
+        write_here = s2_valid_r && reserve && (s2_record_r == RECORD_WIDTH'(r));
+        read_here  = read_grant && (read_region == RECORD_WIDTH'(r));
+
+        if (write_here) begin
+          write_ptr_r[r] <= region_advance(write_ptr_r[r], r);
+        end
+        if (read_here) begin
+          read_ptr_r[r] <= region_advance(read_ptr_r[r], r);
+        end
+        if (write_here && !read_here) begin
+          region_count_r[r] <= region_count_r[r] + 1'b1;
+        end else if (read_here && !write_here) begin
+          region_count_r[r] <= region_count_r[r] - 1'b1;
+        end
+
+        // Context list of the region
+        busy_after_pop = region_busy_r[r];
+        if (region_done[r]) begin
+          if (region_head_r[r] == region_tail_r[r]) begin
+            busy_after_pop = 1'b0;
+          end else begin
+            region_head_r[r] <= ctx_next_r[region_head_r[r]];
+          end
+        end
+        region_busy_r[r] <= busy_after_pop;
+
+        if (append && in_record == RECORD_WIDTH'(r)) begin
+          region_busy_r[r] <= 1'b1;
+          region_tail_r[r] <= alloc_ctx_r;
+          if (!busy_after_pop) begin
+            region_head_r[r] <= alloc_ctx_r;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      if (append && in_record == RECORD_WIDTH'(r) && region_busy_r[r]) begin
+        ctx_next_r[region_tail_r[r]] <= alloc_ctx_r;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Records and contexts
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int r = 0; r < RECORD_ENTRIES; r++) begin
+        rec_active_r[r]   <= 1'b0;
+        rec_has_ctx_r[r]  <= 1'b0;
+        rec_discard_r[r]  <= 1'b0;
+        rec_format16_r[r] <= 1'b0;
+        rec_ctx_r[r]      <= '0;
+      end
+    end else begin
+      if (i_line_valid && i_line_first) begin
+        rec_active_r[in_record]   <= 1'b1;
+        rec_has_ctx_r[in_record]  <= allocate;
+        rec_discard_r[in_record]  <= !(allocate && fits);
+        rec_format16_r[in_record] <= in_format16;
+        rec_ctx_r[in_record]      <= alloc_ctx_r;
+      end
+      if (i_line_valid && i_line_last) begin
+        rec_active_r[in_record] <= 1'b0;
+      end
+      if (s2_valid_r && overflow) begin
+        rec_discard_r[s2_record_r] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        ctx_valid_r[c]         <= 1'b0;
+        ctx_input_done_r[c]    <= 1'b0;
+        ctx_beats_final_r[c]   <= 1'b0;
+        ctx_header_issued_r[c] <= 1'b0;
+        ctx_complete_r[c]      <= 1'b0;
+        ctx_status_r[c]        <= '0;
+        ctx_reserved_r[c]      <= '0;
+        ctx_written_r[c]       <= '0;
+        ctx_issued_r[c]        <= '0;
+        ctx_outstanding_r[c]   <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        logic here_alloc;
+        logic here_input;
+        logic here_write;
+        logic here_issue;
+        logic here_response;
+        logic here_publish;
+
+        here_alloc    = allocate && (alloc_ctx_r == context_t'(c));
+        here_input    = s2_valid_r && s2_has_ctx_r && (s2_ctx_r == context_t'(c));
+        here_write    = write_valid_r && (write_ctx_r == context_t'(c));
+        here_issue    = issue && (issue_ctx == context_t'(c));
+        here_response = response_valid && (response_ctx == context_t'(c));
+        here_publish  = ctx_valid_r[c] && ctx_complete_r[c] && (publish_ctx_r == context_t'(c));
+
+        if (here_alloc) begin
+          ctx_valid_r[c]         <= 1'b1;
+          ctx_input_done_r[c]    <= 1'b0;
+          ctx_beats_final_r[c]   <= !fits;
+          ctx_header_issued_r[c] <= 1'b0;
+          ctx_complete_r[c]      <= 1'b0;
+          ctx_status_r[c]        <= fits ? '0 : status_t'(1 << ST_NO_FIT);
+          ctx_reserved_r[c]      <= '0;
+          ctx_written_r[c]       <= '0;
+          ctx_issued_r[c]        <= '0;
+          ctx_outstanding_r[c]   <= '0;
+        end else begin
+          // Input side
+          if (here_input && reserve) begin
+            ctx_reserved_r[c] <= ctx_reserved_r[c] + 1'b1;
+          end
+          if (here_input && (overflow || s2_last_r)) begin
+            ctx_beats_final_r[c] <= 1'b1;
+          end
+          if (here_input && s2_last_r) begin
+            ctx_input_done_r[c] <= 1'b1;
+          end
+          if (here_write) begin
+            ctx_written_r[c] <= ctx_written_r[c] + 1'b1;
+          end
+
+          // Bursts and responses
+          if (here_issue && issue_header) begin
+            ctx_header_issued_r[c] <= 1'b1;
+          end
+          if (here_issue && !issue_header) begin
+            ctx_issued_r[c] <= ctx_issued_r[c] + beats_t'(issue_length);
+          end
+          if ((here_issue && !issue_header) && !(here_response && !response_header)) begin
+            ctx_outstanding_r[c] <= ctx_outstanding_r[c] + 1'b1;
+          end else if (!(here_issue && !issue_header) && (here_response && !response_header)) begin
+            ctx_outstanding_r[c] <= ctx_outstanding_r[c] - 1'b1;
+          end
+          if (here_response && response_header) begin
+            ctx_complete_r[c] <= 1'b1;
+          end
+
+          ctx_status_r[c] <= ctx_status_r[c] |
+              ((here_input && overflow) ? status_t'(1 << ST_DROPPED) : '0) |
+              ((here_input && s2_last_r) ? s2_status_r : '0) |
+              ((here_response && !response_header && response_error) ? status_t'(1 << ST_BUS_ERROR) : '0);
+
+          if (here_publish) begin
+            ctx_valid_r[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (allocate) begin
+      ctx_page_r[alloc_ctx_r] <= slot_page;
+      ctx_fields_r[alloc_ctx_r] <= '{
+          slot: alloc_slot_r,
+          frame: i_line_frame,
+          tx_index: i_line_tx_index,
+          line: i_line_number,
+          overlap: i_line_overlap,
+          format16: in_format16,
+          direction: i_line_direction,
+          angle: i_line_angle,
+          length: i_line_length
+      };
+    end
+  end
+
+  // ==========================================================================
+  // Ring indexes and events
+  // ==========================================================================
+
+  logic publish;
+
+  assign publish = ctx_valid_r[publish_ctx_r] && ctx_complete_r[publish_ctx_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_ctx_r   <= '0;
+      publish_ctx_r <= '0;
+      alloc_slot_r  <= '0;
+      producer_r    <= '0;
+    end else begin
+      if (allocate) begin
+        alloc_ctx_r  <= alloc_ctx_r + 1'b1;
+        alloc_slot_r <= next_alloc_slot;
+      end
+      if (publish) begin
+        publish_ctx_r <= publish_ctx_r + 1'b1;
+        producer_r    <= (producer_r + 1'b1 == i_ring_slots) ? '0 : producer_r + 1'b1;
+      end
+
+      // Geometry writes are accepted only while the DMA is idle
+      if (i_ring_clear) begin
+        alloc_slot_r <= '0;
+        producer_r   <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_record_done       <= 1'b0;
+      o_line_drop_event   <= 1'b0;
+      o_bus_error_event   <= 1'b0;
+      o_header_error      <= 1'b0;
+      o_header_error_slot <= '0;
+    end else begin
+      o_record_done     <= publish;
+      o_line_drop_event <= s2_valid_r && (s2_drop_first_r || overflow);
+      o_bus_error_event <= response_valid && response_error;
+      o_header_error    <= response_valid && response_error && response_header;
+      if (response_valid && response_error && response_header) begin
+        o_header_error_slot <= ctx_fields_r[response_ctx].slot;
+      end
+    end
+  end
+
+  logic any_ctx;
+  logic any_record;
+
+  always_comb begin
+    any_ctx    = 1'b0;
+    any_record = 1'b0;
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      any_ctx = any_ctx || ctx_valid_r[c];
+    end
+    for (int r = 0; r < RECORD_ENTRIES; r++) begin
+      any_record = any_record || rec_active_r[r];
+    end
+  end
+
+  // The ring base is page aligned
+  logic unused_base;
+  assign unused_base     = ^i_ring_base[PAGE_SHIFT-1:0];
+
+  assign o_ring_producer = producer_r;
+  assign o_dma_idle      = !any_ctx && !any_record && !s2_valid_r && !write_valid_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_record_opens_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_line_valid && i_line_first |-> !rec_active_r[i_line_record]);
+
+  a_sample_in_open_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_line_valid && !i_line_first |-> rec_active_r[i_line_record]);
+
+  a_record_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_line_valid |-> 32'(i_line_record) < NUM_RECORDS);
+
+  a_region_count_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      region_count_r[0] <= REGION_COUNT_WIDTH'(LINE_REGION_BEATS) &&
+      region_count_r[NUM_RECORDS-1] <= REGION_COUNT_WIDTH'(LINE_REGION_BEATS));
+
+  a_read_from_filled_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_grant |-> region_count_r[read_region] != '0);
+
+  a_response_for_live_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      response_valid |-> ctx_valid_r[response_ctx]);
+
+  a_clear_only_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ring_clear |-> o_dma_idle);
+
+  a_never_publish_past_allocation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) publish |-> producer_r != alloc_slot_r);
+`endif
+
+endmodule
