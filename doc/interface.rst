@@ -316,7 +316,7 @@ The trigger accepted in cycle ``c`` opens a window. Sample 0 of the window is
 the beat captured by the first tick after cycle ``c``, and the period that
 this tick starts is period 0 of the window. The window has ``W`` output
 samples per line (``WINDOW_LEN`` of the active bank), and the window records
-until the tick of period ``W + 272``. A trigger in the cycle of that tick is
+from the cycle after ``c`` until the tick of period ``W + 272``. A trigger in the cycle of that tick is
 accepted. While the window records, a missing beat gives the stream's 16
 channels a zero sample, increments ``CNT_MISSING[s]`` and sets
 ``MISSING_SAMPLE`` in the status of every line of the window, and a discarded
@@ -341,8 +341,9 @@ from the consumer index up to, but not including, the producer index (modulo
 ``RING_SLOTS``) hold published records. A line record takes the next free
 slot at its first sample, in the order of the lines' first samples. The next
 allocation index ``a`` is free when ``(a + 1) mod RING_SLOTS`` differs from
-``RING_CONSUMER``, so one slot always stays empty. A line that finds no free slot is dropped whole: it
-is written nowhere, ``CNT_LINE_DROP`` increments and ``LINE_DROP`` is raised.
+``RING_CONSUMER``, so one slot always stays empty. A line that finds no free slot, or that starts while
+eight records are still open in the DMA, is dropped whole: it is written
+nowhere, ``CNT_LINE_DROP`` increments and ``LINE_DROP`` is raised.
 
 A record's samples are written from byte 32 of its slot and its header last,
 once every data write of the record has its response. A record is complete
@@ -362,7 +363,7 @@ format each sample is rounded to 16 bits (specification, Output formats) and
 takes two bytes at ``32 + 2 m``. The data is written in whole 16-byte beats,
 and bytes past the last sample of the last beat are zero. A record whose
 header and data do not fit its slot is dropped with ``NO_FIT`` set in its
-header and no data written.
+header, ``samples = 0`` and no data written. It counts as a dropped line.
 
 6.3 Header
 ----------

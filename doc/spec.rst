@@ -565,6 +565,28 @@ The delay generator presents sample ``n`` of channel ``c`` no later than slot
    ``value``          27             running sum
    ================== ============== ===================================================
 
+The window control drives the signals in the next table to every unit. All
+of them change only in the cycle of a tick, except the record and skip flag,
+which are valid from the deadline pulse on.
+
+.. table:: Window control outputs
+
+   =================== ================ ==========================================================
+   Signal              Width            Meaning
+   =================== ================ ==========================================================
+   ``window_start``    1                high in the tick cycle (slot 0) that starts period 0
+   ``period``          16               period index of the newest window, 0 during period 0
+   ``recording``       1                high from the cycle after acceptance until the tick of ``W + L``
+   ``window_id``       2                identifier of the newest window
+   ``record_valid``    1                high in the tick cycle of period 240
+   ``record``          ``record_t``     record bound to the newest window
+   ``skip``            1                the newest window forms no lines
+   ``length``          15               ``W`` of the newest window
+   =================== ================ ==========================================================
+
+The ingress front presents the beat captured at the tick of period ``p`` in
+slot 1 of period ``p``, as sample ``p`` of the window.
+
 The head of the chain (node 0) creates one token per line and sample of every
 window that is not skipped, in sample order, whether or not any slice owns
 the sample. The window control publishes the current window's start, tick,

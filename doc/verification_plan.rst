@@ -1,0 +1,105 @@
+.. ============================================================================
+.. verification_plan.rst  Tests, cover points and sign-off checks
+.. ============================================================================
+
+============================
+Ganges-MLA Verification Plan
+============================
+
+1 Approach
+==========
+
+The block has one transaction-level reference model (``dv/model``), written
+in Python from the interface and design specifications. It produces the
+fixed-point output bit for bit, a double-precision output with exact delays
+and band-limited interpolation, the exact delay of every channel-line sample
+and the count of issued operations. The top-level testbench (``dv/tb``) runs
+cocotb on Verilator with assertions on and a random initial state. It drives
+the AFE streams through a transport model, the register port and a memory
+model with cocotbext-axi, and compares every line record of the ring with
+the model. Only the hardest units have testbenches of their own: the delay
+recursion, the sample buffer with its read scheduler, the square-root and
+offset generator, the registers and the output DMA. Expected values come
+from the model or from an independent Python implementation, never from the
+design.
+
+2 Targets
+=========
+
+Each target of the requirements is measured by a test, as listed below.
+
+.. table:: Targets and the tests that measure them
+
+   ======================================================= ===============================
+   Target                                                  Measured by
+   ======================================================= ===============================
+   No dropped or repeated sample, windows 256 to 16,384     ``test_back_to_back``
+   Output bit-exact to the fixed-point model                every top-level test
+   Error-to-signal at most -45 dB against the double model  ``test_one_transmit``
+   Every applied delay within 1/32 sample                   ``test_one_transmit``
+   At most 0.3 SRAM accesses per channel and input sample   ``test_sram_accesses``
+   Issued operations equal the model's count                ``test_one_transmit``
+   ======================================================= ===============================
+
+3 Tests
+=======
+
+The top-level tests run on the small build with windows of 512 to 2,048
+samples unless stated. The large build runs one full-width transmit in every
+CI run.
+
+.. table:: Top-level tests
+
+   ============================ ===================================================================
+   Test                         Checks
+   ============================ ===================================================================
+   ``test_one_transmit``        one transmit bit-exact, error-to-signal, delays, issued count
+   ``test_back_to_back``        triggers 64 cycles after the last output, windows 256 and 16,384
+   ``test_trigger_cases``       trigger with the tail in the cascade, overrun, held frame start
+   ``test_reset``               reset in mid-traffic, then an access on every port in the first cycle
+   ``test_sram_accesses``       SRAM accesses per channel and input sample
+   ``test_large_build``         one full-width transmit on ``gmb_bf128``
+   ``test_delay_bounds``        channels at relative delays of +248 and -248, no window fault
+   ``test_bus_errors``          ``SLVERR`` on a data burst and on a header, ring still advancing
+   ``test_long_window``         deepest samples of a 16,384-sample window through the gain table
+   ``test_mask_commit``         dead mask changed in the shadow bank mid-frame, applied at frame start
+   ``test_missing_beat``        missing AFE beat mid-window, counters and line status
+   ``test_fifo_overflow``       DMA stall past the line FIFO, whole lines dropped and flagged
+   ``test_stream_skew``         one stream one and four cycles late, bit-exact with no error
+   ``test_producer_order``      producer index never passes a record still being written
+   ============================ ===================================================================
+
+4 Cover points
+==============
+
+The cover points below are counted by the testbench and reported at the end
+of each run. A point that is not hit is a coverage hole.
+
+.. table:: Cover points
+
+   ===== ================================================================
+   Point Event
+   ===== ================================================================
+   C1    missing beat on each stream while recording
+   C2    extra beat discarded while recording
+   C3    stream skew of -4 and +4 cycles
+   C4    window advance, window fill and a zero-weight channel sample
+   C5    every window shape and every filter phase issued
+   C6    line FIFO region overflow, and no free ring slot
+   C7    data-write error and header-write error
+   C8    write to a locked shadow bank
+   C9    ``COMMIT`` in the cycle of an accepted frame-start trigger
+   C10   W1C in the cycle its cause sets, counter clear in the cycle it counts
+   C11   trigger overrun, held frame start, trigger in the cycle recording ends
+   C12   record rejected by each rule V1 to V11, record late, record read error
+   C13   reset in mid-window
+   C14   16-bit and 24-bit formats
+   ===== ================================================================
+
+5 Sign-off checks
+=================
+
+CI runs ``make lint``, ``make test``, ``make elab`` and the mutant rows of the
+units whose own tests pass. Line and branch coverage, the formal proofs and
+the full mutant set join CI once every unit runs at the top level. Synthesis,
+layout and equivalence (``make synth``, ``make pnr``) run outside CI.
