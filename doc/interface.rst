@@ -297,7 +297,9 @@ with 15 fraction bits, so 32,767 is just below 1.0.
    30     4      ``spacing[4]``    knot spacing of zones 0 to 3 as a power of two, 3 to 8
    ====== ====== ================= =============================================================
 
-Bytes 6, 7 and 34 to 63 are reserved and ignored. The window shapes are 0
+Each field is validated at its full width, so a set bit above the used
+range makes the record invalid. Bytes 6, 7 and 34 to 63 are reserved and
+ignored. The window shapes are 0
 rectangular, 1 Hann, 2 Hamming and 3 Tukey with a taper of one half. The
 validation rules are given in the specification, Record validation.
 
@@ -339,7 +341,10 @@ The host ring is ``RING_SLOTS`` slots of ``2^RING_SLOT_SHIFT`` bytes at
 The block owns ``RING_PRODUCER`` and the host owns ``RING_CONSUMER``. Slots
 from the consumer index up to, but not including, the producer index (modulo
 ``RING_SLOTS``) hold published records. A line record takes the next free
-slot at its first sample, in the order of the lines' first samples. The next
+slot at its first sample, in the order of the lines' first samples. Records
+that start on the same sample take slots in the order: stored lines 2 and 3
+of an earlier transmit written without a partner, then lines 0 to 3 of the
+window. The next
 allocation index ``a`` is free when ``(a + 1) mod RING_SLOTS`` differs from
 ``RING_CONSUMER``, so one slot always stays empty. A line that finds no free slot, or that starts while
 eight records are still open in the DMA, is dropped whole: it is written

@@ -402,7 +402,9 @@ Stored lines whose next accepted window is not their partner (including a
 skipped window and a no-overlap window) are written during that window as
 records of their own, directions ``2 t + 2`` and ``2 t + 3`` of their
 transmit, with ``NO_PARTNER``, their own status and their own transmit index,
-at one sample per period from the window's sample 0. When the stored window
+at one sample per period. Their samples go out with the window's own
+samples of the same index, or, in a skipped window, from period ``L`` of that
+window on. When the stored window
 length differs from the new window's length, they are dropped instead
 (``DROPPED``, no valid samples). A window can therefore carry up to six line
 records. The store keeps 2 x 16,384 samples of 24 bits as 4,096 words of 192

@@ -1,0 +1,333 @@
+# ============================================================================
+# block.py  Transaction model of windows, corrector and ring
+# ============================================================================
+
+import struct
+from collections import Counter
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .build import BEAT_BYTES, HEADER_BYTES, NUM_LINES, READ_LAG
+from .config import Ring, reset_bank
+from .fixed import beamform, combine, corrected_samples, equalize, format16, saturate
+from .records import Record, validate
+
+# ============================================================================
+# Line status flags
+# ============================================================================
+
+MISSING_SAMPLE = 1 << 0
+WINDOW_FAULT   = 1 << 1
+DROPPED        = 1 << 2
+BUS_ERROR      = 1 << 3
+NO_PARTNER     = 1 << 4
+COMBINED       = 1 << 5
+TAG_ERROR      = 1 << 6
+NO_FIT         = 1 << 7
+
+# ============================================================================
+# Line records
+# ============================================================================
+
+
+@dataclass
+class LineRecord:
+    frame: int
+    tx_index: int
+    line: int
+    overlap: bool
+    format16: bool
+    direction: int
+    angle: int
+    status: int
+    length: int
+    values: np.ndarray = field(repr=False)
+    slot: int = None
+
+    @property
+    def samples(self):
+        """Header samples field: W, or 0 when the record carries no valid samples."""
+        return 0 if self.status & (DROPPED | NO_FIT) else self.length
+
+    def data_length(self):
+        """Bytes of sample data as written, whole 16-byte beats."""
+        size = self.length * (2 if self.format16 else 3)
+        return -(-size // BEAT_BYTES) * BEAT_BYTES
+
+    def fits(self, slot_bytes):
+        return HEADER_BYTES + self.data_length() <= slot_bytes
+
+    def header_bytes(self):
+        mode = int(self.overlap) | int(self.format16) << 1
+        return struct.pack(
+            "<HHBBHhHIIIII",
+            self.frame & 0xFFFF,
+            self.tx_index & 0xFFFF,
+            self.line,
+            mode,
+            self.direction & 0xFFFF,
+            self.angle,
+            0,
+            self.status,
+            self.samples,
+            self.length,
+            self.slot if self.slot is not None else 0,
+            0,
+        )
+
+    def sample_words(self):
+        """Samples as carried in the record: out, or sat_16((out + 128) >>> 8)."""
+        return format16(self.values) if self.format16 else np.asarray(self.values, dtype=np.int64)
+
+    def data_bytes(self):
+        """Sample data from byte 32 of the slot, zero-padded to whole beats."""
+        words = self.sample_words()
+        width = 2 if self.format16 else 3
+        raw = (words & ((1 << (8 * width)) - 1)).astype("<u4").view(np.uint8).reshape(-1, 4)[:, :width]
+        data = raw.tobytes()
+        return data + bytes(self.data_length() - len(data))
+
+
+# ============================================================================
+# Window results
+# ============================================================================
+
+
+@dataclass
+class StoredLines:
+    frame: int
+    tx_index: int
+    length: int
+    format16: bool
+    sines: tuple
+    values: np.ndarray
+    status: int
+
+
+@dataclass
+class Window:
+    number: int
+    tx_index: int
+    frame: int
+    bank: object
+    generation: int
+    record: Record
+    failed_rules: list
+    skip: str
+    status: int
+    partner: bool
+    result: object
+    records: list
+    unplaced: list
+
+    @property
+    def skipped(self):
+        return self.skip is not None
+
+    @property
+    def issued(self):
+        return 0 if self.result is None else self.result.issued
+
+    @property
+    def lines(self):
+        """V_l(n) before the corrector, or None for a skipped window."""
+        return None if self.result is None else self.result.lines
+
+
+# ============================================================================
+# Block model
+# ============================================================================
+
+
+class BlockModel:
+    """Window-level model of the block for a sequence of accepted triggers."""
+
+    def __init__(self, build, bank=None, ring=None, sqrt_engine=True):
+        self.build = build
+        self.active = bank.copy() if bank is not None else reset_bank(build)
+        self.pending = None
+        self.generation = 0
+        self.frame = 0xFFFF
+        self.windows = 0
+        self.ring = ring if ring is not None else Ring()
+        self.sqrt_engine = sqrt_engine
+        self.stored = None
+        self.previous = None
+        self.counters = Counter()
+
+    def commit(self, bank):
+        """Shadow bank committed, applied at the next accepted frame start."""
+        self.pending = bank.copy()
+
+    def transmit(self, tx_index, frame_start=False, record=None, lanes=None, samples=None,
+                 missing=None, fetch="ok"):
+        """One accepted trigger and its window.
+
+        frame_start is the flag in force at acceptance (own or held). record is the
+        frame-table entry as a Record or 64 bytes. The window's data is given either as
+        captured lanes, shape (streams, W + 272, 16), or as corrected samples, shape
+        (channels, W + 272). missing marks missing beats per stream and period. fetch is
+        "ok", "late" or "bus_error".
+        """
+        if frame_start:
+            self.frame = (self.frame + 1) & 0xFFFF
+            if self.pending is not None:
+                self.active = self.pending
+                self.pending = None
+                self.generation += 1
+        bank = self.active
+        window = bank.window
+        number = self.windows
+        self.windows += 1
+        self.counters["transmits"] += 1
+
+        # Missing beats while recording
+        status = 0
+        if missing is not None:
+            missing = np.asarray(missing, dtype=bool)[:, : window + READ_LAG]
+            for stream, count in enumerate(missing.sum(axis=1)):
+                self.counters[f"missing{stream}"] += int(count)
+            if missing.any():
+                status |= MISSING_SAMPLE
+
+        # Record binding
+        if isinstance(record, (bytes, bytearray)):
+            record = Record.from_bytes(record)
+        failed = []
+        skip = None
+        if fetch == "late":
+            skip = "late"
+            self.counters["rec_late"] += 1
+        elif fetch == "bus_error":
+            skip = "bus_error"
+            self.counters["rec_bus_err"] += 1
+        else:
+            failed = validate(record, bank, tx_index, self.sqrt_engine)
+            if failed:
+                skip = "reject"
+                self.counters["rec_reject"] += 1
+
+        produced = []
+        result = None
+        partner = False
+        overlap = not skip and record.overlap
+        last = tx_index == bank.last_tx
+        stored = self.stored
+        self.stored = None
+        if overlap and stored is not None and self.previous is not None:
+            partner = (
+                self.previous["tx_index"] == tx_index - 1
+                and self.previous["frame"] == self.frame
+                and tuple(stored.sines) == tuple(record.sine[:2])
+            )
+
+        # Stored lines without their partner go out first
+        if stored is not None and not partner:
+            for line in range(2):
+                flush_status = stored.status | NO_PARTNER
+                if stored.length != window:
+                    flush_status |= DROPPED
+                produced.append(LineRecord(
+                    frame=stored.frame,
+                    tx_index=stored.tx_index,
+                    line=line + 2,
+                    overlap=True,
+                    format16=stored.format16,
+                    direction=2 * stored.tx_index + 2 + line,
+                    angle=stored.sines[line],
+                    status=flush_status,
+                    length=stored.length,
+                    values=stored.values[line],
+                ))
+
+        if not skip:
+            if samples is None:
+                samples = corrected_samples(lanes, bank, missing)
+            result = beamform(np.asarray(samples, dtype=np.int64), record, bank, self.build)
+            self.counters["issued"] += result.issued
+            self.counters["win_fault"] += result.fault_samples
+            if result.window_fault:
+                status |= WINDOW_FAULT
+            produced += self._lines(record, bank, tx_index, result.lines, status, stored if partner else None, last)
+            if overlap and not last:
+                self.stored = StoredLines(
+                    frame=self.frame,
+                    tx_index=tx_index,
+                    length=window,
+                    format16=bank.format16,
+                    sines=tuple(record.sine[2:]),
+                    values=saturate(result.lines[2:], 24),
+                    status=status,
+                )
+
+        placed, unplaced = self._place(produced)
+        self.previous = None if skip else {"tx_index": tx_index, "frame": self.frame}
+        return Window(
+            number=number,
+            tx_index=tx_index,
+            frame=self.frame,
+            bank=bank,
+            generation=self.generation,
+            record=record,
+            failed_rules=failed,
+            skip=skip,
+            status=status,
+            partner=partner,
+            result=result,
+            records=placed,
+            unplaced=unplaced,
+        )
+
+    def _lines(self, record, bank, tx_index, lines, status, partner, last):
+        def line_record(line, direction, values, flags):
+            return LineRecord(
+                frame=self.frame,
+                tx_index=tx_index,
+                line=line,
+                overlap=record.overlap,
+                format16=bank.format16,
+                direction=direction,
+                angle=record.sine[line],
+                status=flags,
+                length=bank.window,
+                values=values,
+            )
+
+        if not record.overlap:
+            out = equalize(lines, bank)
+            return [line_record(line, 4 * tx_index + line, out[line], status) for line in range(NUM_LINES)]
+
+        own = saturate(lines, 24)
+        produced = []
+        for line in range(2):
+            if partner is not None:
+                values = combine(own[line], partner.values[line], bank)
+                flags = status | partner.status | COMBINED
+            else:
+                values = own[line]
+                flags = status | NO_PARTNER
+            produced.append(line_record(line, 2 * tx_index + line, values, flags))
+        if last:
+            for line in (2, 3):
+                produced.append(line_record(line, 2 * tx_index + line, own[line], status | NO_PARTNER))
+        return produced
+
+    def _place(self, produced):
+        placed = []
+        unplaced = []
+        for line_record in produced:
+            slot = self.ring.take_slot()
+            if slot is None:
+                self.counters["line_drop"] += 1
+                unplaced.append(line_record)
+                continue
+            line_record.slot = slot
+            if not line_record.fits(self.ring.slot_bytes):
+                line_record.status |= NO_FIT
+            if line_record.status & DROPPED:
+                self.counters["line_drop"] += 1
+            placed.append(line_record)
+            self.counters["records"] += 1
+        self.ring.producer = self.ring.allocate
+        return placed, unplaced

@@ -1,0 +1,225 @@
+# ============================================================================
+# fixed.py  Bit-exact ingress, engine, cascade and corrector arithmetic
+# ============================================================================
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from .arithmetic import coefficient_table, line_delays, weights
+from .build import (CHANNELS_PER_SLICE, LANES_PER_STREAM, NUM_LINES, READ_LAG,
+                    RING_WORDS, WAKE_LEAD)
+
+
+def saturate(value, bits):
+    limit = 1 << (bits - 1)
+    return np.clip(value, -limit, limit - 1)
+
+
+def to_signed(value, bits):
+    value = np.asarray(value, dtype=np.int64) & ((1 << bits) - 1)
+    return np.where(value >= 1 << (bits - 1), value - (1 << bits), value)
+
+
+# ============================================================================
+# Ingress
+# ============================================================================
+
+
+def corrected_samples(lanes, bank, missing=None):
+    """Corrected samples x of every channel, shape (channels, samples).
+
+    lanes holds the captured 16-bit containers, shape (streams, samples, 16). missing is
+    an optional boolean (streams, samples) array of missing beats, which read as zero.
+    """
+    lanes = np.asarray(lanes, dtype=np.int64)
+    channels = np.arange(bank.channels)
+    raw = to_signed(lanes[channels // LANES_PER_STREAM, :, bank.lane[channels]], 14)
+    x = saturate(raw - bank.offset[:, None], 14)
+    if missing is not None:
+        flags = np.zeros((lanes.shape[0], x.shape[1]), dtype=bool)
+        missing = np.asarray(missing, dtype=bool)[:, : x.shape[1]]
+        flags[:, : missing.shape[1]] = missing
+        x = np.where(flags[channels // LANES_PER_STREAM], 0, x)
+    return x
+
+
+# ============================================================================
+# Line engines and slice accumulators
+# ============================================================================
+
+
+@dataclass
+class Beamformed:
+    delays: np.ndarray        # D_l, (channels, lines, W)
+    weights: np.ndarray       # w, (channels, W)
+    partials: np.ndarray      # P_l,k, (slices, lines, W)
+    lines: np.ndarray         # V_l, (lines, W)
+    issued: int               # issued channel-line operations
+    window_fault: bool
+    fault_samples: int        # channel samples with a window fault
+    sram: dict                # buffer accesses of the window
+
+    @property
+    def integer_delays(self):
+        return self.delays >> 6
+
+    @property
+    def phases(self):
+        return self.delays & 63
+
+
+def engine_outputs(x_channel, delays_channel, weight_channel):
+    """z of one channel for its four lines, shape (lines, W)."""
+    coefficients = coefficient_table()
+    integer = delays_channel >> 6
+    phase = delays_channel & 63
+    index = integer[:, :, None] + np.arange(-1, 3)[None, None, :]
+    inside = (index >= 0) & (index < x_channel.shape[0])
+    taps = np.where(inside, x_channel[np.clip(index, 0, x_channel.shape[0] - 1)], 0)
+    accumulator = np.sum(coefficients[phase] * taps, axis=2)
+    y = (accumulator + 8192) >> 14
+    z = (y * weight_channel[None, :] + 1024) >> 11
+    return np.where(weight_channel[None, :] != 0, z, 0)
+
+
+def beamform(x, record, bank, build):
+    """Fixed-point line values V_l(n) of one window from corrected samples x."""
+    window = bank.window
+    n = np.arange(window, dtype=np.int64)
+    delays = line_delays(record, bank.positions(), n)
+    weight = weights(record, bank, n)
+    partials = np.zeros((build.slices, NUM_LINES, window), dtype=np.int64)
+    for channel in range(build.channels):
+        if not weight[channel].any():
+            continue
+        partials[channel // CHANNELS_PER_SLICE] += engine_outputs(x[channel], delays[channel], weight[channel])
+    assert np.all(np.abs(partials) < 1 << 21), "partial sum exceeds 22 bits"
+    lines = partials.sum(axis=0)
+    assert np.all(np.abs(lines) < 1 << 26), "line value exceeds 27 bits"
+    faults, fault_samples, sram = buffer_schedule(delays, weight)
+    sram["writes"] = buffer_writes(bank)
+    sram["per_channel_sample"] = (sram["writes"] + sram["fill_reads"] + sram["advance_reads"]) / (
+        build.channels * (window + READ_LAG))
+    return Beamformed(
+        delays=delays,
+        weights=weight,
+        partials=partials,
+        lines=lines,
+        issued=int(np.count_nonzero(weight)) * NUM_LINES,
+        window_fault=faults,
+        fault_samples=fault_samples,
+        sram=sram,
+    )
+
+
+# ============================================================================
+# Sample buffer schedule
+# ============================================================================
+
+
+def buffer_schedule(delays, weight):
+    """Window faults and SRAM accesses of the read scheduler for one window.
+
+    Returns (any fault, faulted channel samples, access counts). Reads follow the
+    buffer's rules: a fill of three words at the first issued sample, then one read per
+    window advance. Words with a negative index are neither read nor counted.
+    """
+    channels = delays.shape[0]
+    fill_reads = advance_reads = 0
+    fault_samples = 0
+    for channel in range(channels):
+        slot = channel % CHANNELS_PER_SLICE
+        issued = np.nonzero(weight[channel])[0]
+        if issued.size == 0:
+            continue
+        n = issued
+        integer = delays[channel][:, n] >> 6
+        base = (integer.min(axis=0) - 1 + slot) >> 3
+        offsets = integer - 1 - (8 * base - slot)[None, :]
+        fault = np.any((offsets < 0) | (offsets > 20), axis=0)
+
+        # Words read per sample: fill at the first, the new top word on an advance
+        jump = np.diff(base, prepend=base[0] - 3)
+        fill = (jump > 1) | (np.arange(n.size) == 0)
+        advance = jump == 1
+        fault |= (jump < 0)
+        newest = (n + READ_LAG - 2 + slot - 7) >> 3
+        for first, mask in ((0, fill), (2, advance)):
+            for word_offset in range(first, 3):
+                word = base + word_offset
+                real = mask & (word >= 0)
+                fault |= real & ((word > newest) | (word < newest - (RING_WORDS - 1)))
+                count = int(np.count_nonzero(real))
+                if first == 0:
+                    fill_reads += count
+                else:
+                    advance_reads += count
+        fault_samples += int(np.count_nonzero(fault))
+    return fault_samples > 0, fault_samples, {"fill_reads": fill_reads, "advance_reads": advance_reads}
+
+
+def buffer_writes(bank):
+    """Words written into the buffer during one window, over every live channel."""
+    last_period = bank.window + READ_LAG - 1
+    slots = np.arange(bank.channels) % CHANNELS_PER_SLICE
+    counts = np.maximum((last_period - 7 + slots) // 8 + 1, 0)
+    return int(counts[~bank.dead].sum())
+
+
+def wake_samples(record, bank, build):
+    """Wake sample of every slice, or None for a slice whose channels are all dead."""
+    products = int(record.fnumber) * np.abs(bank.positions())
+    result = []
+    for slice_index in range(build.slices):
+        members = slice(CHANNELS_PER_SLICE * slice_index, CHANNELS_PER_SLICE * (slice_index + 1))
+        live = ~bank.dead[members]
+        if not live.any():
+            result.append(None)
+            continue
+        first = int((products[members][live] // 256).min()) + 1
+        result.append(max(first - WAKE_LEAD, 0))
+    return result
+
+
+# ============================================================================
+# Corrector and output formats
+# ============================================================================
+
+
+def depth_table(table, n):
+    """Linear interpolation of a 65-point table at depths n."""
+    n = np.asarray(n, dtype=np.int64)
+    table = np.asarray(table, dtype=np.int64)
+    index = n >> 8
+    fraction = n & 255
+    return table[index] + (((table[index + 1] - table[index]) * fraction + 128) >> 8)
+
+
+def equalize(lines, bank):
+    """No-overlap mode: out_l = sat_24((V_l g_l + 8192) >>> 14)."""
+    n = np.arange(lines.shape[1])
+    gains = np.stack([depth_table(bank.gain[line], n) for line in range(lines.shape[0])])
+    return saturate((lines * gains + 8192) >> 14, 24)
+
+
+def combine(own, stored, bank):
+    """Overlap mode: sat_24((v A + (32768 - v) B + 16384) >>> 15)."""
+    v = depth_table(bank.depth_weight, np.arange(own.shape[-1]))
+    return saturate((v * own + (32768 - v) * stored + 16384) >> 15, 24)
+
+
+def format16(out):
+    return saturate((np.asarray(out, dtype=np.int64) + 128) >> 8, 16)
+
+
+def delay_extremes(record, bank):
+    """Smallest and largest i_l - n over the issued channel-lines of a window."""
+    n = np.arange(bank.window, dtype=np.int64)
+    issued = weights(record, bank, n) != 0
+    if not issued.any():
+        return None
+    relative = (line_delays(record, bank.positions(), n) >> 6) - n[None, None, :]
+    relative = np.where(issued[:, None, :], relative, 0)
+    mask = np.broadcast_to(issued[:, None, :], relative.shape)
+    return int(relative[mask].min()), int(relative[mask].max())

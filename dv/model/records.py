@@ -1,0 +1,240 @@
+# ============================================================================
+# records.py  Frame-table records, validation and geometry helpers
+# ============================================================================
+
+import math
+import struct
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .build import NUM_LINES, SINE_LIMIT_45
+
+RECORD_BYTES = 64
+ZONE_MINIMUM = {3: 0, 4: 128, 5: 512, 6: 2048, 7: 8192, 8: 16384}
+
+# ============================================================================
+# Record
+# ============================================================================
+
+
+@dataclass
+class Record:
+    tx_index: int = 0
+    overlap: bool = False
+    shape: int = 0
+    fnumber: int = 16
+    sine_tx: int = 0
+    sine: tuple = (0, 0, 0, 0)
+    cosine: tuple = (32767, 32767, 32767, 32767)
+    zone_bound: tuple = (128, 512, 2048)
+    spacing: tuple = (3, 4, 5, 6)
+    raw: bytes = field(default=None, repr=False, compare=False)
+
+    def to_bytes(self):
+        data = bytearray(RECORD_BYTES)
+        struct.pack_into("<HBB", data, 0, self.tx_index & 0xFFFF,
+                         int(self.overlap) | (self.shape & 3) << 1, self.fnumber & 0xFF)
+        struct.pack_into("<h", data, 4, self.sine_tx)
+        struct.pack_into("<4h", data, 8, *self.sine)
+        struct.pack_into("<4h", data, 16, *self.cosine)
+        struct.pack_into("<3H", data, 24, *self.zone_bound)
+        struct.pack_into("<4B", data, 30, *self.spacing)
+        return bytes(data)
+
+    @classmethod
+    def from_bytes(cls, data):
+        """Decode 64 bytes. Reserved bytes and bits outside the fields are ignored."""
+        data = bytes(data)
+        if len(data) != RECORD_BYTES:
+            raise ValueError("a record is 64 bytes")
+        tx_index, mode, fnumber = struct.unpack_from("<HBB", data, 0)
+        return cls(
+            tx_index=tx_index & 0xFFF,
+            overlap=bool(mode & 1),
+            shape=mode >> 1 & 3,
+            fnumber=fnumber,
+            sine_tx=struct.unpack_from("<h", data, 4)[0],
+            sine=struct.unpack_from("<4h", data, 8),
+            cosine=struct.unpack_from("<4h", data, 16),
+            zone_bound=struct.unpack_from("<3H", data, 24),
+            spacing=struct.unpack_from("<4B", data, 30),
+            raw=data,
+        )
+
+
+def sine_value(degrees):
+    return min(32767, max(-32768, round(32768 * math.sin(math.radians(degrees)))))
+
+
+def cosine_for(sine):
+    """Cosine with 15 fraction bits whose square completes sine to 1 as closely as the format allows."""
+    return min(32767, math.isqrt((1 << 30) - min(sine * sine, 1 << 30)))
+
+
+def make_record(tx_index=0, sine_tx=0, sines=None, fnumber=16, shape=0, overlap=False,
+                zone_bound=(128, 512, 2048), spacing=(3, 4, 5, 6)):
+    """Record with cosines derived from the sines. Line sines default to sine_tx."""
+    sines = tuple(int(s) for s in (sines if sines is not None else [sine_tx] * NUM_LINES))
+    return Record(
+        tx_index=tx_index,
+        overlap=overlap,
+        shape=shape,
+        fnumber=fnumber,
+        sine_tx=int(sine_tx),
+        sine=sines,
+        cosine=tuple(cosine_for(s) for s in sines),
+        zone_bound=tuple(zone_bound),
+        spacing=tuple(spacing),
+    )
+
+
+def frame_table_bytes(records):
+    """Frame-table image: record t at offset 64 t."""
+    return b"".join(record.to_bytes() for record in records)
+
+
+# ============================================================================
+# Validation
+# ============================================================================
+
+
+def aperture_extent(record, bank):
+    """Xm: largest |X_g| over live channels with fnumber |X_g| < 256 (W - 1), 0 if none."""
+    positions = np.abs(bank.positions())
+    qualified = (~bank.dead) & (record.fnumber * positions < 256 * (bank.window - 1))
+    return int(positions[qualified].max()) if qualified.any() else 0
+
+
+def delay_range_holds(record, bank):
+    """V9, in exact integers."""
+    extent = aperture_extent(record, bank)
+    if extent == 0:
+        return True
+    f = record.fnumber
+    s5 = max(abs(record.sine_tx), *(abs(s) for s in record.sine))
+    first = extent * s5 <= 496 << 20
+    second = extent ** 2 * ((f * f << 13) + (1 << 19) + 4 * f * s5) <= (126976 + f * extent) ** 2 << 13
+    return first and second
+
+
+def spread_holds(record, bank, limit_sixteenths=207):
+    """V10, in exact integers. The limit is (spread - 1/16) in 1/16 sample, 207 for 13 samples."""
+    extent = aperture_extent(record, bank)
+    if extent == 0:
+        return True
+    f = record.fnumber
+    s4 = max(abs(s) for s in record.sine)
+    dsig = max(record.sine) - min(record.sine)
+    k2 = limit_sixteenths ** 2
+    if s4 * f <= 1 << 18:
+        return (dsig * extent) ** 2 <= k2 * 16 * ((1 << 30) - s4 * s4)
+    return (dsig * extent) ** 2 * f * f <= k2 * (1 << 19) * ((f * f << 15) + (1 << 21) - 16 * s4 * f)
+
+
+def spread_samples(record, bank):
+    """The record's four-line spread in samples, as a float."""
+    extent = aperture_extent(record, bank)
+    if extent == 0:
+        return 0.0
+    f = record.fnumber
+    s4 = max(abs(s) for s in record.sine)
+    dsig = max(record.sine) - min(record.sine)
+    if s4 * f <= 1 << 18:
+        m = 1 - s4 * s4 / 2 ** 30
+    else:
+        m = 1 + 64 / f ** 2 - 16 * s4 / (32768 * f)
+    return dsig / 32768 * (extent / 32) / (2 * math.sqrt(m)) + 1 / 16
+
+
+def validate(record, bank, trigger_tx, sqrt_engine=True):
+    """Failed rules in order, as a list of names. An empty list accepts the record."""
+    failed = []
+    if record.tx_index != trigger_tx & 0xFFF:
+        failed.append("V1")
+    if abs(record.sine_tx) > SINE_LIMIT_45:
+        failed.append("V2")
+    if record.fnumber < 8:
+        failed.append("V3")
+    if any(abs(s * s + c * c - (1 << 30)) > 1 << 21 for s, c in zip(record.sine, record.cosine)):
+        failed.append("V4")
+    spacing_ok = all(3 <= s <= 8 for s in record.spacing)
+    if not spacing_ok:
+        failed.append("V5")
+    bounds = record.zone_bound
+    if not 0 <= bounds[0] <= bounds[1] <= bounds[2] <= 16384:
+        failed.append("V6")
+    if spacing_ok:
+        if any(bounds[j] % (1 << max(record.spacing[j], record.spacing[j + 1])) for j in range(3)):
+            failed.append("V7")
+        starts = (0,) + tuple(bounds)
+        if any(starts[j] < ZONE_MINIMUM[record.spacing[j]] for j in range(4)):
+            failed.append("V8")
+    if not delay_range_holds(record, bank):
+        failed.append("V9")
+    if not spread_holds(record, bank):
+        failed.append("V10")
+    if not sqrt_engine and any(s != record.sine_tx for s in record.sine):
+        failed.append("V11")
+    return failed
+
+
+# ============================================================================
+# Corner-case geometry
+# ============================================================================
+
+
+def _spread_sines(centre, dsig):
+    low = centre - dsig // 2
+    return (low, low + dsig // 3, low + (2 * dsig) // 3, low + dsig)
+
+
+def spread_record(bank, centre_sine, fnumber=16, spread=13, tx_index=0, **options):
+    """Record around centre_sine with the largest line-sine spread Dsig whose V10 spread
+    is at most `spread` samples. spread=13 gives the accepted limit, spread=14 a record
+    about one sample beyond it. The transmit sine is centre_sine.
+    """
+    limit = 16 * spread - 1
+
+    def build(dsig):
+        return make_record(tx_index=tx_index, sine_tx=centre_sine,
+                           sines=_spread_sines(centre_sine, dsig), fnumber=fnumber, **options)
+
+    low, high = 0, 1
+    while high < 65535 and spread_holds(build(high), bank, limit) and max(map(abs, build(high).sine)) < 32767:
+        low, high = high, 2 * high
+    while high - low > 1:
+        middle = (low + high) // 2
+        if spread_holds(build(middle), bank, limit) and max(map(abs, build(middle).sine)) <= 32767:
+            low = middle
+        else:
+            high = middle
+    return build(low)
+
+
+def delay_bound_record(bank, fnumber=8, sign=1, tx_index=0, **options):
+    """Record steered as far as V9 accepts, or None when no steering passes.
+
+    With sign=+1 every sine is equal, so the aperture-edge excess comes close to the +248
+    sample limit. With sign=-1 the four line sines are equal and the transmit sine stays
+    within 45 degrees, so the deep deficit comes close to -248 on a deep window with a
+    large F-number. delay_extremes() gives the integer delays reached.
+    """
+    def build(sine):
+        transmit = sine if sign > 0 else min(sine, SINE_LIMIT_45)
+        return make_record(tx_index=tx_index, sine_tx=transmit, sines=[sine] * NUM_LINES,
+                           fnumber=fnumber, **options)
+
+    top = SINE_LIMIT_45 if sign > 0 else 32767
+    if not delay_range_holds(build(0), bank):
+        return None
+    if delay_range_holds(build(top), bank):
+        return build(top)
+    low, high = 0, top
+    while high - low > 1:
+        middle = (low + high) // 2
+        if delay_range_holds(build(middle), bank):
+            low = middle
+        else:
+            high = middle
+    return build(low)

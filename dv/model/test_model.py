@@ -1,0 +1,596 @@
+# ============================================================================
+# test_model.py  Self-tests of the reference model
+# ============================================================================
+
+import math
+import struct
+from fractions import Fraction
+
+import numpy as np
+import pytest
+
+from model import (BF64, BF128, COMBINED, DROPPED, MISSING_SAMPLE, NO_FIT, NO_PARTNER,
+                   BlockModel, Record, Ring, Scatterer, afe_lanes, aperture_extent,
+                   apply_bank_write, bank_from_registers, bank_register_writes, beamform,
+                   coefficient_table, corrected_samples, delay_bound_record, delay_errors,
+                   delay_extremes, double_lines, element_rf, error_to_signal_db, fine_root,
+                   frame_table_bytes, line_delays, make_record, pack_beats, reset_bank,
+                   sine_value, spread_holds, spread_record, spread_samples, transmit_root,
+                   transmit_root_recursion, unpack_beats, validate, wake_samples, weights,
+                   window_table)
+from model.fixed import depth_table, engine_outputs
+
+RNG_SEED = 20261220
+
+
+def bank_for(build=BF64, window=2048, pitch=256, **fields):
+    bank = reset_bank(build)
+    bank.window_len = window
+    bank.pitch = pitch
+    for name, value in fields.items():
+        setattr(bank, name, value)
+    return bank
+
+
+# ============================================================================
+# Roots and recursion
+# ============================================================================
+
+
+def test_roots_against_float_sqrt():
+    rng = np.random.default_rng(RNG_SEED)
+    n = rng.integers(0, 16384, 20000)
+    position = rng.integers(-(1 << 19) + 1, 1 << 19, 20000)
+    sine = int(rng.integers(-23170, 23171))
+    rho = np.sqrt(n.astype(float) ** 2 + (position / 32.0) ** 2 - 2 * n * (position / 32.0) * sine / 32768)
+    q = transmit_root(n, position, sine)
+    r = fine_root(n, position, sine)
+    assert np.all(np.abs(q - 32 * rho) <= 0.5 + 1e-6)
+    assert np.all(np.abs(r - 128 * rho) <= 0.5 + 1e-6)
+
+    # Defining inequalities in Python integers
+    for index in range(0, 20000, 97):
+        y = (int(n[index]) ** 2 << 19) + (int(position[index]) ** 2 << 9) - int(n[index]) * int(position[index]) * sine
+        qi, ri = int(q[index]), int(r[index])
+        assert 128 * (2 * qi - 1) ** 2 <= y < 128 * (2 * qi + 1) ** 2
+        assert 8 * (2 * ri - 1) ** 2 <= y < 8 * (2 * ri + 1) ** 2
+        assert qi == (math.isqrt(y // 128) + 1) // 2
+
+
+@pytest.mark.parametrize("pitch,sine", [(16, 23170), (16, -23170), (256, 23170), (4095, -23170), (4095, 0), (700, 12000)])
+def test_recursion_matches_roots(pitch, sine):
+    channels = 128
+    for channel in (0, 37, 64, 127):
+        position = (2 * channel - channels + 1) * pitch
+        roots, steps = transmit_root_recursion(position, sine, 4096)
+        direct = transmit_root(np.arange(4096), position, sine)
+        assert np.array_equal(roots, direct)
+        assert steps.min() >= -23 and steps.max() <= 32
+        assert roots[0] == abs(position) and roots.min() >= 11
+
+
+def test_recursion_full_window_extremes():
+    worst = []
+    for pitch, sine in ((4095, 23170), (4095, -23170), (16, 23170)):
+        position = 127 * pitch
+        roots, steps = transmit_root_recursion(position, sine, 16384)
+        assert np.array_equal(roots, transmit_root(np.arange(16384), position, sine))
+        worst += [steps.min(), steps.max()]
+    assert min(worst) >= -23 and max(worst) <= 32
+    assert min(worst) <= -22
+
+
+# ============================================================================
+# Tables
+# ============================================================================
+
+
+def test_coefficient_table():
+    table = coefficient_table()
+    assert np.array_equal(table[0], [0, 16384, 0, 0])
+    sums = table.sum(axis=1)
+    assert np.all(np.abs(sums - 16384) <= 2)
+    for phase in range(1, 64):
+        assert np.array_equal(table[64 - phase], table[phase][::-1])
+        f = phase / 64
+        exact = 16384 * np.array([-f * (f - 1) * (f - 2) / 6, (f + 1) * (f - 1) * (f - 2) / 2,
+                                  -(f + 1) * f * (f - 2) / 2, (f + 1) * f * (f - 1) / 6])
+        assert np.all(np.abs(table[phase] - exact) <= 0.5)
+    assert np.all(np.abs(table) < 1 << 15)
+
+    # A half-integer value must round up
+    value = 16384 * Fraction(-1, 6) * Fraction(1, 64) * Fraction(-63, 64) * Fraction(-127, 64)
+    assert table[1][0] == math.floor(value + Fraction(1, 2))
+
+
+def test_window_table():
+    table = window_table()
+    x = (np.arange(128) + 0.5) / 128
+    assert np.all(table[0] == 32767)
+    hann = 32767 * (1 + np.cos(np.pi * x)) / 2
+    hamming = 32767 * (0.54 + 0.46 * np.cos(np.pi * x))
+    tukey = np.where(x < 0.5, 32767, 32767 * (1 + np.cos(2 * np.pi * (x - 0.5))) / 2)
+    for shape, reference in ((1, hann), (2, hamming), (3, tukey)):
+        assert np.all(np.abs(table[shape] - reference) <= 0.5 + 1e-9)
+        assert np.all(np.diff(table[shape]) <= 0)
+    assert np.all(table > 0) and np.all(table < 1 << 15)
+
+    # A few entries from a rational cosine series, away from floating point
+    pi = Fraction(314159265358979323846264338327950288419716939937510, 10 ** 50)
+
+    def cosine(angle):
+        term, total = Fraction(1), Fraction(0)
+        for k in range(1, 60):
+            total += term
+            term *= -angle * angle / ((2 * k - 1) * (2 * k))
+        return total
+
+    for j in (0, 37, 64, 101, 127):
+        c = cosine(pi * Fraction(2 * j + 1, 256))
+        hann = 32767 * (1 + c) / 2
+        hamming = 32767 * (Fraction(54, 100) + Fraction(46, 100) * c)
+        assert table[1][j] == math.floor(hann + Fraction(1, 2))
+        assert table[2][j] == math.floor(hamming + Fraction(1, 2))
+
+
+def test_depth_table_interpolation():
+    rng = np.random.default_rng(RNG_SEED)
+    table = rng.integers(0, 1 << 16, 65)
+    n = np.arange(16384)
+    expected = [int(table[m >> 8]) + ((int(table[(m >> 8) + 1]) - int(table[m >> 8])) * (m & 255) + 128 >> 8)
+                for m in range(0, 16384, 7)]
+    assert np.array_equal(depth_table(table, n)[::7], expected)
+
+
+# ============================================================================
+# Delays and weights
+# ============================================================================
+
+
+def scalar_delay(record, bank, channel, n):
+    """D_l(n) for one channel and sample, written with Python integers."""
+    position = (2 * channel - bank.channels + 1) * bank.pitch
+
+    def y(m, sine):
+        return (m * m << 19) + (position * position << 9) - m * position * sine
+
+    def root(m, sine):
+        return (math.isqrt(y(m, sine) // 8) + 1) // 2
+
+    starts = [0] + list(record.zone_bound)
+    zone = max(j for j in range(4) if starts[j] <= n)
+    h = 1 << record.spacing[zone]
+    knot = starts[zone] + (n - starts[zone]) // h * h
+    q = (math.isqrt(y(n, record.sine_tx) // 128) + 1) // 2
+    result = []
+    for sine in record.sine:
+        low = root(knot, sine) - root(knot, record.sine_tx)
+        high = root(knot + h, sine) - root(knot + h, record.sine_tx)
+        offset = low + (((high - low) * (n - knot) + h // 2) >> record.spacing[zone])
+        result.append(32 * n + q + ((offset + 2) >> 2))
+    return result
+
+
+def test_delays_against_scalar_definition():
+    bank = bank_for(window=4096, pitch=256)
+    record = make_record(sine_tx=sine_value(30), sines=[sine_value(a) for a in (29.2, 29.7, 30.3, 30.8)],
+                         zone_bound=(128, 1024, 2048), spacing=(3, 4, 6, 7))
+    delays = line_delays(record, bank.positions(), np.arange(4096))
+    rng = np.random.default_rng(RNG_SEED)
+    for channel, n in zip(rng.integers(0, 64, 300), rng.integers(0, 4096, 300)):
+        assert list(delays[channel, :, n]) == scalar_delay(record, bank, int(channel), int(n))
+
+
+def test_weights_aperture():
+    bank = bank_for(window=2048, pitch=256)
+    bank.dead[5] = True
+    record = make_record(fnumber=24, shape=1)
+    w = weights(record, bank, np.arange(2048))
+    assert not w[:, 0].any()
+    assert not w[5].any()
+    for channel in (0, 20, 40, 63):
+        product = 24 * abs((2 * channel - 63) * 256)
+        first = product // 256 + 1
+        assert w[channel, first - 1] == 0 and w[channel, first] != 0
+        n = first + 100
+        assert w[channel, n] == window_table()[1][product // (2 * n)]
+
+
+@pytest.mark.parametrize("degrees,fnumber", [(0, 8), (25, 12), (-45, 16), (45, 8)])
+def test_delay_error_equal_sines(degrees, fnumber):
+    bank = bank_for(window=2048, pitch=256)
+    sine = sine_value(degrees)
+    record = make_record(sine_tx=sine, fnumber=fnumber)
+    n = np.arange(2048)
+    errors = delay_errors(line_delays(record, bank.positions(), n), record, bank, weights(record, bank, n))
+    assert np.nanmax(np.abs(errors)) <= 1 / 32
+
+
+def test_delay_error_spread_sines():
+    bank = bank_for(window=4096, pitch=256)
+    centre = 20.0
+    sines = [sine_value(centre + d) for d in (-0.6, -0.2, 0.2, 0.6)]
+    record = make_record(sine_tx=sine_value(centre), sines=sines, fnumber=8,
+                         zone_bound=(128, 512, 2048), spacing=(3, 4, 5, 6))
+    assert validate(record, bank, 0) == []
+    n = np.arange(4096)
+    errors = delay_errors(line_delays(record, bank.positions(), n), record, bank, weights(record, bank, n))
+    assert np.nanmax(np.abs(errors)) <= 1 / 32
+
+
+# ============================================================================
+# Engine
+# ============================================================================
+
+
+def test_engine_against_scalar_arithmetic():
+    rng = np.random.default_rng(RNG_SEED)
+    x = rng.integers(-8192, 8192, 600)
+    delays = rng.integers(64, 64 * 500, (4, 200))
+    w = rng.integers(0, 32768, 200)
+    w[::9] = 0
+    z = engine_outputs(x, delays, w)
+    table = coefficient_table()
+    for line in range(4):
+        for n in range(0, 200, 3):
+            i, phase = delays[line, n] >> 6, delays[line, n] & 63
+            acc = sum(int(table[phase][k]) * int(x[i - 1 + k]) for k in range(4))
+            y = (acc + 8192) >> 14
+            expected = (y * int(w[n]) + 1024) >> 11 if w[n] else 0
+            assert abs(y) <= 10240
+            assert z[line, n] == expected
+
+
+# ============================================================================
+# Error to signal
+# ============================================================================
+
+
+def point_case(build=BF64, window=2048, degrees=12.0, spread=0.0):
+    bank = bank_for(build, window=window, pitch=256)
+    sines = [sine_value(degrees + d) for d in (-1.5 * spread, -0.5 * spread, 0.5 * spread, 1.5 * spread)]
+    record = make_record(sine_tx=sine_value(degrees), sines=sines, fnumber=16, shape=1)
+    scatterers = [Scatterer(r, math.sin(math.radians(degrees)) + ds)
+                  for r, ds in ((600, 0.0), (1100, 0.01), (1700, -0.01))]
+    elements = element_rf(scatterers, bank, peak=6000)
+    x = corrected_samples(afe_lanes(elements, bank), bank)
+    return bank, record, x
+
+
+def test_error_to_signal_point_scatterers():
+    bank, record, x = point_case()
+    assert validate(record, bank, 0) == []
+    fixed = beamform(x, record, bank, BF64)
+    reference = double_lines(x, record, bank)
+    figure = error_to_signal_db(fixed.lines, reference)
+    print(f"error to signal, 64 channels, 2048 samples, Hann, F 1.0: {figure:.1f} dB")
+    assert figure <= -45.0
+
+
+def test_error_to_signal_spread_lines():
+    bank, record, x = point_case(degrees=-30.0, spread=0.4)
+    assert validate(record, bank, 0) == []
+    fixed = beamform(x, record, bank, BF64)
+    figure = error_to_signal_db(fixed.lines, double_lines(x, record, bank))
+    print(f"error to signal, line sines 0.4 degrees apart at -30 degrees: {figure:.1f} dB")
+    assert figure <= -45.0
+    errors = delay_errors(fixed.delays, record, bank, fixed.weights)
+    assert np.nanmax(np.abs(errors)) <= 1 / 32
+
+
+# ============================================================================
+# Validation
+# ============================================================================
+
+
+def test_validation_rules_one_at_a_time():
+    bank = bank_for(window=2048, pitch=256)
+    good = make_record(tx_index=5, sine_tx=sine_value(10))
+    assert validate(good, bank, 5) == []
+    cases = {
+        "V1": (good, 6),
+        "V2": (make_record(tx_index=5, sine_tx=23171, sines=[23170] * 4, fnumber=16), 5),
+        "V3": (make_record(tx_index=5, fnumber=7), 5),
+        "V5": (make_record(tx_index=5, spacing=(3, 4, 5, 9)), 5),
+        "V6": (make_record(tx_index=5, zone_bound=(512, 256, 2048), spacing=(3, 3, 3, 6)), 5),
+        "V7": (make_record(tx_index=5, zone_bound=(136, 512, 2048)), 5),
+        "V8": (make_record(tx_index=5, zone_bound=(128, 512, 2048), spacing=(3, 5, 5, 6)), 5),
+        "V9": (make_record(tx_index=5, fnumber=8), 5),
+    }
+    for rule, (record, trigger) in cases.items():
+        check_bank = bank_for(window=2048, pitch=1024) if rule == "V9" else bank
+        assert validate(record, check_bank, trigger) == [rule], rule
+
+    # V4 just inside and just outside 2^21
+    record = make_record(tx_index=5)
+    record.cosine = (32767, 32767, 32767, 32767)
+    assert validate(record, bank, 5) == []
+    record.sine = (0, 0, 0, 1470)
+    record.sine_tx = 0
+    assert validate(record, bank, 5) == []
+    record.sine = (0, 0, 0, 1471)
+    assert validate(record, bank, 5) == ["V4"]
+
+    # V11 only without the square-root engine
+    spread = make_record(tx_index=5, sine_tx=1000, sines=[990, 995, 1005, 1010])
+    assert validate(spread, bank, 5) == []
+    assert validate(spread, bank, 5, sqrt_engine=False) == ["V11"]
+
+    # Zones that start at their minimum depth, and an empty zone
+    edge = make_record(tx_index=5, zone_bound=(2048, 2048, 8192), spacing=(3, 6, 6, 7))
+    assert validate(edge, bank, 5) == []
+
+
+def test_dead_channels_and_short_windows_narrow_the_aperture():
+    bank = bank_for(window=2048, pitch=1024)
+    record = make_record(fnumber=8)
+    assert validate(record, bank, 0) == ["V9"]
+    extent = aperture_extent(record, bank)
+    bank.dead[:] = np.abs(bank.positions()) >= extent
+    assert aperture_extent(record, bank) < extent
+    bank.dead[:] = True
+    assert aperture_extent(record, bank) == 0 and validate(record, bank, 0) == []
+
+
+@pytest.mark.parametrize("degrees", [45, -45])
+def test_spread_limit_records(degrees):
+    bank = bank_for(window=2048, pitch=256)
+    centre = 23170 if degrees > 0 else -23170
+    limit = spread_record(bank, centre, fnumber=16, spread=13)
+    beyond = spread_record(bank, centre, fnumber=16, spread=14)
+    assert validate(limit, bank, 0) == []
+    assert validate(beyond, bank, 0) == ["V10"]
+    assert 12.98 < spread_samples(limit, bank) <= 13.0
+    assert 13.9 < spread_samples(beyond, bank) <= 14.0
+
+    # One more unit of sine spread crosses the limit
+    wider = make_record(sine_tx=limit.sine_tx, sines=list(limit.sine[:3]) + [limit.sine[3] + (1 if degrees > 0 else 0)],
+                        fnumber=16)
+    if degrees < 0:
+        wider = make_record(sine_tx=limit.sine_tx, sines=[limit.sine[0] - 1] + list(limit.sine[1:]), fnumber=16)
+    assert not spread_holds(wider, bank)
+
+    # The real integer spread stays within the window
+    n = np.arange(bank.window)
+    delays = line_delays(limit, bank.positions(), n) >> 6
+    issued = weights(limit, bank, n) != 0
+    spread = np.where(issued, delays.max(axis=1) - delays.min(axis=1), 0)
+    assert spread.max() == 13
+
+    # Had the record beyond the limit been bound, its taps would leave the window
+    samples = np.random.default_rng(RNG_SEED).integers(-4000, 4000, (64, 2048 + 272))
+    assert not beamform(samples, limit, bank, BF64).window_fault
+    assert beamform(samples, beyond, bank, BF64).window_fault
+
+
+def test_delay_bound_records():
+    bank = bank_for(window=2048, pitch=325)
+    positive = delay_bound_record(bank, fnumber=16)
+    assert validate(positive, bank, 0) == []
+    assert delay_extremes(positive, bank)[1] == 248
+    samples = np.random.default_rng(RNG_SEED).integers(-4000, 4000, (64, 2048 + 272))
+    assert not beamform(samples, positive, bank, BF64).window_fault
+    bank = bank_for(window=16384, pitch=256)
+    negative = delay_bound_record(bank, fnumber=255, sign=-1)
+    assert validate(negative, bank, 0) == []
+    low, high = delay_extremes(negative, bank)
+    assert low == -248 and high <= 248
+    samples = np.random.default_rng(RNG_SEED).integers(-4000, 4000, (64, 16384 + 272))
+    assert not beamform(samples, negative, bank, BF64).window_fault
+    assert delay_bound_record(bank_for(window=2048, pitch=1024), fnumber=8) is None
+
+
+# ============================================================================
+# Records, registers and AFE beats
+# ============================================================================
+
+
+def test_record_bytes_round_trip():
+    record = make_record(tx_index=0x123, sine_tx=-1234, sines=[-1240, -1236, -1232, -1228], fnumber=40,
+                         shape=3, overlap=True, zone_bound=(256, 1024, 4096), spacing=(3, 5, 6, 7))
+    data = bytearray(record.to_bytes())
+    data[6] = data[7] = 0xAA
+    data[34:] = bytes([0x55]) * 30
+    data[1] |= 0xF0
+    data[2] |= 0xF8
+    decoded = Record.from_bytes(bytes(data))
+    assert decoded == record
+    assert struct.unpack_from("<h", data, 4)[0] == -1234
+    assert frame_table_bytes([record, record])[64:] == record.to_bytes()
+
+
+def test_bank_register_round_trip():
+    rng = np.random.default_rng(RNG_SEED)
+    bank = reset_bank(BF128)
+    bank.window_len = 1000
+    bank.pitch = 300
+    bank.frame_table = 0x12_3456_7840
+    bank.lane = rng.permutation(128) % 16
+    bank.dead = rng.random(128) < 0.1
+    bank.offset = rng.integers(-8192, 8192, 128)
+    bank.gain = rng.integers(0, 1 << 16, (4, 65))
+    bank.depth_weight = rng.integers(0, 32769, 65)
+    again = bank_from_registers(BF128, dict(bank_register_writes(bank)))
+    assert bank.window == again.window == 1000 & ~7
+    for name in ("lane", "dead", "offset", "gain", "depth_weight"):
+        assert np.array_equal(getattr(bank, name), getattr(again, name))
+    assert again.frame_table == bank.frame_table and again.pitch == 300
+    assert not apply_bank_write(again, 0x1018, 1)
+
+
+def test_afe_packing_and_ingress():
+    rng = np.random.default_rng(RNG_SEED)
+    bank = bank_for(window=256)
+    bank.lane = np.concatenate([rng.permutation(16) for _ in range(4)])
+    bank.offset = rng.integers(-300, 300, 64)
+    elements = rng.integers(-8192, 8192, (64, 40))
+    lanes = afe_lanes(elements, bank, upper_bits=2)
+    beats = pack_beats(lanes)
+    assert np.array_equal(unpack_beats(beats), lanes)
+    channel = 21
+    lane = int(bank.lane[channel])
+    raw = beats[1][7] >> (16 * lane) & 0x3FFF
+    assert raw == (elements[channel, 7] + bank.offset[channel]) & 0x3FFF
+    x = corrected_samples(lanes, bank)
+    wrapped = ((elements + bank.offset[:, None] + 8192) % 16384) - 8192
+    assert np.array_equal(x, np.clip(wrapped - bank.offset[:, None], -8192, 8191))
+    fine = np.abs(elements + bank.offset[:, None]) < 8000
+    assert np.array_equal(x[fine], elements[fine])
+    assert fine.sum() > 0.9 * fine.size
+
+    missing = np.zeros((4, 40), dtype=bool)
+    missing[2, 11] = True
+    x = corrected_samples(lanes, bank, missing)
+    assert not x[32:48, 11].any() and x[48:, 11].any()
+
+
+# ============================================================================
+# Block sequence and ring
+# ============================================================================
+
+
+def small_sequence_bank(**fields):
+    bank = bank_for(window=256, pitch=256, **fields)
+    bank.depth_weight = np.linspace(0, 32768, 65).astype(np.int64)
+    return bank
+
+
+def random_samples(seed, bank):
+    return np.random.default_rng(seed).integers(-4000, 4000, (bank.channels, bank.window + 272))
+
+
+def test_overlap_sequence_and_ring():
+    bank = small_sequence_bank(tx_per_frame=3)
+    ring = Ring(base=0x1000_0000, slots=64, slot_shift=12)
+    model = BlockModel(BF64, bank, ring)
+    sines = [[sine_value(a + 0.1 * k) for k in range(4)] for a in (0.0, 0.2, 0.5)]
+    records = [make_record(tx_index=t, sine_tx=sines[t][1], sines=sines[t], overlap=True, fnumber=16)
+               for t in range(3)]
+
+    # Partner rule needs lines 2 and 3 of t - 1 to equal lines 0 and 1 of t
+    records[1].sine = (sines[0][2], sines[0][3], records[1].sine[2], records[1].sine[3])
+    records[1].cosine = (records[0].cosine[2], records[0].cosine[3]) + records[1].cosine[2:]
+
+    first = model.transmit(0, frame_start=True, record=records[0], samples=random_samples(1, bank))
+    assert [r.line for r in first.records] == [0, 1]
+    assert all(r.status == NO_PARTNER for r in first.records)
+
+    second = model.transmit(1, record=records[1], samples=random_samples(2, bank))
+    assert second.partner
+    assert [(r.line, r.direction) for r in second.records] == [(0, 2), (1, 3)]
+    assert all(r.status == COMBINED for r in second.records)
+    stored = np.clip(first.lines[2:], -(1 << 23), (1 << 23) - 1)
+    own = np.clip(second.lines[:2], -(1 << 23), (1 << 23) - 1)
+    v = np.linspace(0, 32768, 65).astype(np.int64)
+    n = np.arange(256)
+    weight = v[n >> 8] + (((v[(n >> 8) + 1] - v[n >> 8]) * (n & 255) + 128) >> 8)
+    expected = (weight * own + (32768 - weight) * stored + 16384) >> 15
+    assert np.array_equal(np.stack([r.values for r in second.records]), expected)
+
+    # Lines 0 and 1 of t = 2 have no partner (sines differ), so t = 1's stored lines go out first
+    third = model.transmit(2, record=records[2], samples=random_samples(3, bank))
+    assert [(r.tx_index, r.line, r.direction) for r in third.records] == [
+        (1, 2, 4), (1, 3, 5), (2, 0, 4), (2, 1, 5), (2, 2, 6), (2, 3, 7)]
+    assert all(r.status & NO_PARTNER for r in third.records)
+    assert [r.slot for r in first.records + second.records + third.records] == list(range(10))
+    assert ring.producer == 10
+
+
+def test_skip_flush_and_drop():
+    bank = small_sequence_bank(tx_per_frame=8)
+    model = BlockModel(BF64, bank, Ring(slots=8, slot_shift=12))
+    record = make_record(tx_index=0, overlap=True)
+    model.transmit(0, frame_start=True, record=record, samples=random_samples(4, bank))
+
+    # A late record skips the window but still flushes the stored lines
+    late = model.transmit(1, fetch="late")
+    assert late.skipped and [r.line for r in late.records] == [2, 3]
+    assert model.counters["rec_late"] == 1
+
+    # Stored lines of a different window length are dropped
+    model.transmit(2, record=make_record(tx_index=2, overlap=True), samples=random_samples(5, bank))
+    longer = bank.copy()
+    longer.window_len = 512
+    model.commit(longer)
+    flushed = model.transmit(0, frame_start=True, record=make_record(tx_index=0), samples=random_samples(6, longer))
+    assert flushed.generation == 1 and flushed.frame == 1
+    assert flushed.records[0].status == DROPPED | NO_PARTNER
+    assert flushed.records[0].samples == 0 and flushed.records[0].length == 256
+
+    # Seven slots of eight are usable, so the last five lines find no slot
+    assert [r.slot for r in flushed.records] == [6]
+    assert len(flushed.unplaced) == 5 and flushed.unplaced[0].status & DROPPED
+    assert model.counters["line_drop"] == 6
+    assert model.ring.producer == 7
+
+
+def test_missing_beat_status_and_format16_header():
+    bank = small_sequence_bank(format16=True)
+    model = BlockModel(BF64, bank, Ring(base=0x4000, slots=16, slot_shift=12))
+    elements = element_rf([Scatterer(200, 0.0)], bank)
+    lanes = afe_lanes(elements, bank)
+    missing = np.zeros((4, 256 + 272), dtype=bool)
+    missing[1, 100] = True
+    window = model.transmit(0, frame_start=True, record=make_record(), lanes=lanes, missing=missing)
+    record = window.records[0]
+    assert record.status == MISSING_SAMPLE and model.counters["missing1"] == 1
+    header = record.header_bytes()
+    frame, tx, line, mode, direction, angle, _, status, samples, length, slot, _ = struct.unpack("<HHBBHhHIIIII", header)
+    assert (frame, tx, line, mode, direction, status, samples, length, slot) == (0, 0, 0, 2, 0, 1, 256, 256, 0)
+    data = record.data_bytes()
+    assert len(data) == 512
+    words = np.frombuffer(data, dtype="<i2")
+    out = np.clip((window.lines[0] * 16384 + 8192) >> 14, -(1 << 23), (1 << 23) - 1)
+    assert np.array_equal(words, np.clip((out + 128) >> 8, -32768, 32767))
+
+
+def test_no_fit_record():
+    bank = small_sequence_bank()
+    bank.window_len = 1360
+    model = BlockModel(BF64, bank, Ring(slots=4, slot_shift=12))
+    window = model.transmit(0, frame_start=True, record=make_record(), samples=random_samples(7, bank))
+    assert window.records[0].status & NO_FIT and window.records[0].samples == 0
+    assert window.records[0].data_length() == 4080
+
+
+def test_twenty_four_bit_packing():
+    bank = small_sequence_bank()
+    model = BlockModel(BF64, bank, Ring(slots=16, slot_shift=12))
+    window = model.transmit(0, frame_start=True, record=make_record(), samples=random_samples(8, bank))
+    record = window.records[2]
+    data = record.data_bytes()
+    assert len(data) == 768
+    for m in (0, 17, 255):
+        value = int.from_bytes(data[3 * m:3 * m + 3], "little", signed=True)
+        assert value == record.values[m]
+
+
+# ============================================================================
+# Speed
+# ============================================================================
+
+
+def test_large_build_fixed_point_runs():
+    bank = bank_for(BF128, window=2048, pitch=256)
+    record = make_record(sine_tx=sine_value(-20), fnumber=24)
+    assert validate(record, bank, 0) == []
+    elements = element_rf([Scatterer(1200, -0.34)], bank)
+    result = beamform(corrected_samples(afe_lanes(elements, bank), bank), record, bank, BF128)
+    assert result.issued == 4 * int(np.count_nonzero(weights(record, bank, np.arange(2048))))
+    assert not result.window_fault
+    assert result.sram["writes"] == 128 * (2048 + 272) // 8
+    live = int(np.count_nonzero(result.weights.any(axis=1)))
+    assert 0 < live < 128 and result.sram["fill_reads"] == 3 * live
+    assert result.sram["per_channel_sample"] < 0.3
+
+
+def test_wake_samples():
+    bank = bank_for(window=2048, pitch=256)
+    bank.dead[8:16] = True
+    record = make_record(fnumber=16)
+    wake = wake_samples(record, bank, BF64)
+    assert wake[1] is None
+    assert wake[0] == 16 * 49 * 256 // 256 + 1 - 16
+    assert wake[3] == 16 * 1 * 256 // 256 + 1 - 16
+    first = np.argmax(weights(record, bank, np.arange(2048)) != 0, axis=1)
+    assert all(wake[k] is None or wake[k] < first[8 * k:8 * k + 8].min() for k in range(8))
