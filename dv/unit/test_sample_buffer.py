@@ -1,0 +1,734 @@
+# ============================================================================
+# test_sample_buffer.py  Ingress and sample buffer tests against a spec model
+# ============================================================================
+
+import random
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+import simulation
+
+TOPLEVEL = "tb_sample_buffer"
+
+# Time base and buffer geometry
+PERIOD = 9
+WRITE_SLOT = 8
+TICK_LEAD = 5
+READ_LAG = 272
+CHANNELS = 8
+LINES = 4
+LANES = 16
+SAMPLE_BITS = 14
+WORD_SAMPLES = 8
+WINDOW_SAMPLES = 24
+BANKS = 3
+ROWS = 22
+RING_WORDS = BANKS * ROWS
+MAX_TAP_OFFSET = WINDOW_SAMPLES - LINES
+MAX_RELATIVE = 248
+
+
+# ============================================================================
+# Spec model
+# ============================================================================
+
+
+def to_signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def saturate(value, bits):
+    high = (1 << (bits - 1)) - 1
+    return max(-high - 1, min(high, value))
+
+
+def pack(values, bits):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (value & ((1 << bits) - 1)) << (bits * index)
+    return word
+
+
+class Config:
+    """Channel configuration of the bank bound to the window."""
+
+    def __init__(self, rng, dead=()):
+        self.remap = [rng.randrange(LANES) for _ in range(CHANNELS)]
+        self.offset = [rng.randrange(-8192, 8192) for _ in range(CHANNELS)]
+        self.dead = [c in dead for c in range(CHANNELS)]
+
+    def corrected(self, beat, missing, channel):
+        """Corrected sample of one channel from one captured beat."""
+        if missing:
+            return 0
+        raw = to_signed(beat >> (16 * self.remap[channel]), SAMPLE_BITS)
+        return saturate(raw - self.offset[channel], SAMPLE_BITS)
+
+
+class Request:
+    def __init__(self, sample, channel, delays, phases, weight, window=1):
+        self.sample = sample
+        self.channel = channel
+        self.delays = list(delays)
+        self.phases = list(phases)
+        self.weight = weight
+        self.window = window
+        self.late = False
+        self.late_by = 0
+        self.planned = None
+
+    @property
+    def key(self):
+        return (self.sample, self.channel)
+
+
+class Expected:
+    def __init__(self, request, fault, window, offsets, reads):
+        self.request = request
+        self.fault = fault
+        self.window = window
+        self.offsets = offsets
+        self.reads = reads
+
+
+class BufferModel:
+    """Window bases, reads and faults of one slice as the spec states them."""
+
+    def __init__(self, samples):
+        # samples[c][j] is the corrected sample j of channel c
+        self.samples = samples
+        self.valid = [False] * CHANNELS
+        self.base = [0] * CHANNELS
+        self.reads = 0
+
+    def sample_value(self, channel, index):
+        if index < 0:
+            return 0
+        return self.samples[channel][index]
+
+    def step(self, request):
+        c = request.channel
+        n = request.sample
+        if request.weight == 0:
+            return Expected(request, False, None, None, 0)
+        if request.late:
+            self.valid[c] = False
+            return Expected(request, True, None, None, 0)
+
+        low = min(request.delays)
+        base = (low - 1 + c) // WORD_SAMPLES
+        start = WORD_SAMPLES * base - c
+        offsets = [d - 1 - start for d in request.delays]
+        fault = any(o < 0 or o > MAX_TAP_OFFSET for o in offsets)
+
+        if self.valid[c] and base == self.base[c]:
+            words = []
+        elif self.valid[c] and base == self.base[c] + 1:
+            words = [base + 2]
+        else:
+            words = [base, base + 1, base + 2]
+        words = [k for k in words if k >= 0]
+
+        # Word k of channel c is written in period 8 k - c + 7 and the reads
+        # for sample n are made in period n + L - 1.
+        newest = (n + READ_LAG - 2 - (WORD_SAMPLES - 1) + c) // WORD_SAMPLES
+        for k in words:
+            written_period = WORD_SAMPLES * k - c + WORD_SAMPLES - 1
+            if written_period > n + READ_LAG - 2:
+                fault = True
+            if newest - k > RING_WORDS - 1:
+                fault = True
+
+        self.valid[c] = True
+        self.base[c] = base
+        self.reads += len(words)
+        window = pack([self.sample_value(c, start + s) for s in range(WINDOW_SAMPLES)], SAMPLE_BITS)
+        return Expected(request, fault, window, offsets, len(words))
+
+
+# ============================================================================
+# Bench
+# ============================================================================
+
+
+class Bench:
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.cycle = 0
+        self.beats = {}
+        self.stream_on = False
+        self.next_beat = None
+        self.beat_jitter = 0
+        self.skip_beats = set()
+        self.extra_beats = set()
+        self.beat_index = 0
+        self.requests = []
+        self.request_index = 0
+        self.request_present = None
+        self.accepted = {}
+        self.window_start_cycle = None
+        self.recording_until = None
+        self.recording_from = None
+        self.transfers = []
+        self.presented = []
+        self.previous_valid = False
+        self.previous_transfer = False
+        self.stop_probability = 0.0
+        self.reads = 0
+        self.writes = 0
+        self.access_errors = []
+        self.fault_events = 0
+        self.missing_events = 0
+        self.extra_total = 0
+        self.ticks = []
+        self.early_max = 10
+
+    async def start(self, config):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.afe_tvalid.value = 0
+        dut.afe_tdata.value = 0
+        dut.enable.value = 1
+        dut.recording.value = 0
+        dut.window_start.value = 0
+        dut.remap.value = pack(config.remap, 4)
+        dut.offset.value = pack(config.offset, SAMPLE_BITS)
+        dut.dead.value = pack([int(d) for d in config.dead], 1)
+        dut.dly_valid.value = 0
+        dut.dly_window.value = 0
+        dut.dly_sample.value = 0
+        dut.dly_last.value = 0
+        dut.dly_channel.value = 0
+        dut.dly_int.value = 0
+        dut.dly_phase.value = 0
+        dut.dly_weight.value = 0
+        dut.eng_stop.value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+            assert int(dut.afe_tready.value) == 0, "tready high in reset"
+        dut.rst_n.value = 1
+
+    # ------------------------------------------------------------------
+    # Per-cycle drivers
+    # ------------------------------------------------------------------
+
+    def drive_stream(self):
+        dut = self.dut
+        send = False
+        if self.stream_on and self.cycle == self.next_beat:
+            index = self.beat_index
+            self.beat_index += 1
+            self.next_beat = self.cycle + PERIOD
+            if index in self.extra_beats:
+                self.extra_pending = self.cycle + 2
+            send = index not in self.skip_beats
+        if getattr(self, "extra_pending", None) == self.cycle:
+            send = True
+            self.extra_pending = None
+        if send:
+            data = self.rng.getrandbits(256)
+            self.beats[self.cycle] = data
+            dut.afe_tdata.value = data
+        dut.afe_tvalid.value = int(send)
+
+    def drive_window(self):
+        dut = self.dut
+        dut.window_start.value = int(self.cycle == self.window_start_cycle)
+        recording = (
+            self.recording_from is not None
+            and self.recording_from <= self.cycle < self.recording_until
+        )
+        dut.recording.value = int(recording)
+
+    def due_cycle(self, request):
+        return self.window_start_cycle + PERIOD * (request.sample + READ_LAG - 2) + request.channel
+
+    def drive_requests(self):
+        dut = self.dut
+        if self.request_present is None and self.request_index < len(self.requests):
+            request = self.requests[self.request_index]
+            early = self.rng.randrange(self.early_max + 1)
+            present = self.due_cycle(request) - early
+            if request.late_by:
+                present = self.due_cycle(request) + request.late_by
+            request.planned = present
+            self.request_present = max(present, self.cycle)
+        if self.request_present is not None and self.cycle >= self.request_present:
+            request = self.requests[self.request_index]
+            dut.dly_valid.value = 1
+            dut.dly_window.value = request.window
+            dut.dly_sample.value = request.sample
+            dut.dly_last.value = 0
+            dut.dly_channel.value = request.channel
+            dut.dly_int.value = pack(request.delays, 16)
+            dut.dly_phase.value = pack(request.phases, 6)
+            dut.dly_weight.value = request.weight
+            return True
+        dut.dly_valid.value = 0
+        return False
+
+    def sample_engine(self):
+        dut = self.dut
+        valid = int(dut.eng_valid.value)
+        stop = valid and self.rng.random() < self.stop_probability
+        dut.eng_stop.value = int(stop)
+        if valid and (self.previous_transfer or not self.previous_valid):
+            self.presented.append(self.cycle)
+        if valid and not stop:
+            self.transfers.append(
+                {
+                    "cycle": self.cycle,
+                    "sample": int(dut.eng_sample.value),
+                    "window_id": int(dut.eng_window_id.value),
+                    "channel": int(dut.eng_channel.value),
+                    "window": int(dut.eng_window.value),
+                    "offsets": [
+                        (int(dut.eng_tap_offset.value) >> (5 * l)) & 31 for l in range(LINES)
+                    ],
+                    "phases": [(int(dut.eng_phase.value) >> (6 * l)) & 63 for l in range(LINES)],
+                    "weight": int(dut.eng_weight.value),
+                    "fault": int(dut.eng_fault.value),
+                    "presented": self.presented[-1],
+                }
+            )
+        self.previous_valid = bool(valid)
+        self.previous_transfer = bool(valid and not stop)
+
+    def sample_banks(self):
+        dut = self.dut
+        slot = int(dut.slot.value)
+        enables = int(dut.bank_en.value)
+        writes = int(dut.bank_we.value)
+        addresses = int(dut.bank_addr.value)
+        for bank in range(BANKS):
+            if not (enables >> bank) & 1:
+                continue
+            address = (addresses >> (8 * bank)) & 0xFF
+            if (writes >> bank) & 1:
+                self.writes += 1
+                if slot != WRITE_SLOT:
+                    self.access_errors.append(f"cycle {self.cycle}: write in slot {slot}")
+            else:
+                self.reads += 1
+                if slot != address // ROWS:
+                    self.access_errors.append(
+                        f"cycle {self.cycle}: read of channel {address // ROWS} in slot {slot}"
+                    )
+
+    def sample_front(self):
+        dut = self.dut
+        if int(dut.tick.value):
+            self.ticks.append(self.cycle)
+        self.fault_events += int(dut.fault_event.value)
+        self.missing_events += int(dut.missing_event.value)
+        self.extra_total += int(dut.extra_count.value)
+
+    async def run(self, cycles):
+        dut = self.dut
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            self.sample_front()
+            self.sample_banks()
+            self.sample_engine()
+            self.drive_stream()
+            self.drive_window()
+            presenting = self.drive_requests()
+            await Timer(1, unit="ns")
+            if presenting and not int(dut.dly_stop.value):
+                request = self.requests[self.request_index]
+                self.accepted[request.key] = self.cycle
+                self.request_index += 1
+                self.request_present = None
+            self.cycle += 1
+
+    # ------------------------------------------------------------------
+    # Window set-up
+    # ------------------------------------------------------------------
+
+    async def align(self):
+        """Start the stream and check the tick lands TICK_LEAD cycles after
+        the first beat."""
+        self.stream_on = True
+        self.next_beat = self.cycle + 3
+        first = self.next_beat
+        await self.run(40)
+        expected = [first + TICK_LEAD + PERIOD * m for m in range(3)]
+        seen = [t for t in self.ticks if t >= first]
+        assert seen[:3] == expected, f"ticks {seen[:3]}, expected {expected}"
+        assert int(self.dut.tick_locked.value) == 1
+        return expected[0]
+
+    def open_window(self, first_tick, periods_ahead, length):
+        """Period 0 starts at a tick periods_ahead periods from now."""
+        passed = (self.cycle - first_tick) // PERIOD + 1
+        self.window_start_cycle = first_tick + PERIOD * (passed + periods_ahead)
+        self.recording_from = self.window_start_cycle - 4
+        self.recording_until = self.window_start_cycle + PERIOD * (length + READ_LAG)
+        self.length = length
+
+    def captured_samples(self, config, periods):
+        """Corrected samples per channel from the beats each tick captures."""
+        samples = [[0] * periods for _ in range(CHANNELS)]
+        missing = []
+        for j in range(periods):
+            tick = self.window_start_cycle + PERIOD * j
+            window = [t for t in self.beats if tick - PERIOD <= t < tick]
+            beat = self.beats[max(window)] if window else 0
+            if not window:
+                missing.append(j)
+            for c in range(CHANNELS):
+                samples[c][j] = config.corrected(beat, not window, c)
+        return samples, missing
+
+    def expected_writes(self, config, periods):
+        return sum(1 for p in range(periods) if not config.dead[CHANNELS - 1 - p % CHANNELS])
+
+
+# ============================================================================
+# Checks
+# ============================================================================
+
+
+def check_transfers(bench, model_results, clean_channels=None, exact_timing=True):
+    """Every request leaves once, in order, with the model's fields."""
+    transfers = bench.transfers
+    assert len(transfers) == len(model_results), (
+        f"{len(transfers)} transfers for {len(model_results)} requests"
+    )
+    data_checked = 0
+    for transfer, expected in zip(transfers, model_results):
+        request = expected.request
+        where = f"sample {request.sample} channel {request.channel}"
+        assert transfer["sample"] == request.sample, f"{where}: sample {transfer['sample']}"
+        assert transfer["channel"] == request.channel, f"{where}: channel {transfer['channel']}"
+        assert transfer["window_id"] == request.window, f"{where}: window id"
+        assert transfer["weight"] == request.weight, f"{where}: weight"
+        scheduled = bench.window_start_cycle + PERIOD * (request.sample + READ_LAG) + request.channel
+        late = transfer["presented"] > scheduled
+        if exact_timing:
+            assert transfer["presented"] == scheduled, (
+                f"{where}: presented in cycle {transfer['presented']}, scheduled {scheduled}"
+            )
+        fault = expected.fault or (late and request.weight != 0)
+        assert transfer["fault"] == int(fault), f"{where}: fault {transfer['fault']}, model {fault}"
+        if request.weight == 0 or fault:
+            continue
+        if clean_channels is not None and request.channel not in clean_channels:
+            continue
+        assert transfer["phases"] == request.phases, f"{where}: phases"
+        assert transfer["offsets"] == expected.offsets, (
+            f"{where}: tap offsets {transfer['offsets']}, model {expected.offsets}"
+        )
+        got = [to_signed(transfer["window"] >> (SAMPLE_BITS * s), SAMPLE_BITS) for s in range(WINDOW_SAMPLES)]
+        want = [to_signed(expected.window >> (SAMPLE_BITS * s), SAMPLE_BITS) for s in range(WINDOW_SAMPLES)]
+        assert got == want, f"{where}: window samples {got}, model {want}"
+        data_checked += 1
+    return data_checked
+
+
+def check_accepts(bench):
+    """A request is taken in its own slot of period n + L - 2, or at once
+    when it comes later. The ones taken after their slot are late."""
+    previous = None
+    for request in bench.requests:
+        assert request.planned is not None, f"request {request.key} never presented"
+        present = request.planned if previous is None else max(request.planned, previous + 1)
+        due = bench.due_cycle(request)
+        expected = max(due, present)
+        accepted = bench.accepted.get(request.key)
+        assert accepted == expected, f"request {request.key}: taken in {accepted}, expected {expected}"
+        request.late = expected > due
+        previous = expected
+
+
+def tracking_requests(rng, first, count, relative, spread, start, dead):
+    """Delays that advance by zero or one sample per output sample."""
+    requests = []
+    state = list(relative)
+    for n in range(first, first + count):
+        for c in range(CHANNELS):
+            if n > first and rng.random() < 0.3 and state[c] > -MAX_RELATIVE:
+                state[c] -= 1
+            low = n + state[c]
+            delays = [low + d for d in spread[c]]
+            weight = 0
+            if not dead[c] and n >= start[c] and low >= 1:
+                weight = rng.randrange(1, 1 << 15)
+            phases = [rng.randrange(64) for _ in range(LINES)]
+            requests.append(Request(n, c, [max(d, 0) for d in delays], phases, weight))
+    return requests
+
+
+async def run_window(bench, config, requests, length, extra_cycles=60):
+    first_tick = await bench.align()
+    bench.open_window(first_tick, 3, length)
+    bench.requests = requests
+    periods = length + READ_LAG
+    end = bench.window_start_cycle + PERIOD * (periods + 2) + extra_cycles
+    await bench.run(end - bench.cycle)
+    check_accepts(bench)
+    samples, missing = bench.captured_samples(config, periods)
+    model = BufferModel(samples)
+    results = [model.step(r) for r in requests]
+    return model, results, periods, missing
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+
+@cocotb.test()
+async def window_tracking(dut):
+    """Skewed packing, advances and fills, zero weights and a dead channel."""
+    rng = random.Random(simulation.seed())
+    config = Config(rng, dead=(5,))
+    bench = Bench(dut, rng)
+    await bench.start(config)
+
+    relative = [rng.randrange(-30, MAX_RELATIVE - 20) for _ in range(CHANNELS)]
+    relative[0] = 0
+    spread = [[0] + [rng.randrange(14) for _ in range(LINES - 1)] for _ in range(CHANNELS)]
+    rng.shuffle(spread[1])
+    start = [rng.randrange(0, 40) for _ in range(CHANNELS)]
+    start[2] = 0
+    dead = config.dead
+    length = 96
+    requests = tracking_requests(rng, 0, length, relative, spread, start, dead)
+    # One sample of channel 3 drops out of the aperture and comes back
+    for request in requests:
+        if request.channel == 3 and request.sample == 60:
+            request.weight = 0
+
+    model, results, periods, missing = await run_window(bench, config, requests, length)
+    assert not missing, f"samples {missing} missing"
+    assert not bench.access_errors, bench.access_errors[:5]
+    checked = check_transfers(bench, results)
+    assert checked > 400, f"only {checked} windows compared"
+    assert bench.reads == model.reads, f"{bench.reads} reads, model {model.reads}"
+    assert bench.writes == bench.expected_writes(config, periods), f"{bench.writes} writes"
+    assert bench.fault_events == 0
+    assert not any(r.fault for r in results)
+
+
+@cocotb.test()
+async def delay_bounds(dut):
+    """Delays at +248 and -248 samples with the 272-period lag, no fault."""
+    rng = random.Random(simulation.seed() + 1)
+    config = Config(rng)
+    bench = Bench(dut, rng)
+    await bench.start(config)
+
+    first = MAX_RELATIVE + 2
+    count = 40
+    requests = []
+    plans = {
+        0: (MAX_RELATIVE, [0, 0, 0, 0]),
+        1: (-MAX_RELATIVE, [0, 0, 0, 0]),
+        2: (MAX_RELATIVE - 13, [0, 13, 5, 13]),
+        3: (-MAX_RELATIVE, [13, 0, 7, 2]),
+        4: (MAX_RELATIVE, [0, 0, 0, 0]),
+        5: (-MAX_RELATIVE, [0, 1, 2, 3]),
+        6: (MAX_RELATIVE - 13, [13, 13, 0, 13]),
+        7: (-MAX_RELATIVE, [0, 13, 13, 13]),
+    }
+    for n in range(first, first + count):
+        for c in range(CHANNELS):
+            relative, spread = plans[c]
+            delays = [n + relative + d for d in spread]
+            phases = [rng.randrange(64) for _ in range(LINES)]
+            requests.append(Request(n, c, delays, phases, rng.randrange(1, 1 << 15)))
+
+    model, results, periods, _ = await run_window(bench, config, requests, first + count)
+    assert not bench.access_errors, bench.access_errors[:5]
+    assert not any(r.fault for r in results), "model flags a fault inside the bounds"
+    checked = check_transfers(bench, results)
+    assert checked == len(requests)
+    assert bench.reads == model.reads
+    assert bench.fault_events == 0
+
+
+@cocotb.test()
+async def window_faults(dut):
+    """Out-of-range delays, a spread past the window and a late request."""
+    rng = random.Random(simulation.seed() + 2)
+    config = Config(rng)
+    bench = Bench(dut, rng)
+    await bench.start(config)
+
+    first = 300
+    count = 24
+    plans = {
+        0: (MAX_RELATIVE + 1, [0, 0, 0, 0]),
+        1: (-MAX_RELATIVE - 24, [0, 0, 0, 0]),
+        2: (0, [0, 21, 3, 4]),
+        3: (0, [0, 1, 2, 3]),
+        4: (MAX_RELATIVE + 8, [0, 0, 0, 0]),
+        5: (-MAX_RELATIVE - 16, [0, 0, 0, 0]),
+        6: (10, [0, 2, 4, 6]),
+        7: (-5, [0, 0, 0, 0]),
+    }
+    requests = []
+    for n in range(first, first + count):
+        for c in range(CHANNELS):
+            relative, spread = plans[c]
+            delays = [n + relative + d for d in spread]
+            phases = [rng.randrange(64) for _ in range(LINES)]
+            requests.append(Request(n, c, delays, phases, rng.randrange(1, 1 << 15)))
+    late = next(r for r in requests if r.sample == first + 10 and r.channel == 3)
+    late.late_by = 2
+
+    model, results, periods, _ = await run_window(bench, config, requests, first + count)
+    assert not bench.access_errors, bench.access_errors[:5]
+    faulted = {(r.request.channel) for r in results if r.fault}
+    assert {0, 1, 2, 4, 5} <= faulted, f"faulted channels {sorted(faulted)}"
+    check_transfers(bench, results, clean_channels={6, 7})
+    assert bench.fault_events == sum(r.fault for r in results)
+    assert bench.reads == model.reads
+
+
+@cocotb.test()
+async def engine_stop(dut):
+    """Short stops from the engines: order kept, late issues flagged."""
+    rng = random.Random(simulation.seed() + 3)
+    config = Config(rng)
+    bench = Bench(dut, rng)
+    await bench.start(config)
+
+    relative = [rng.randrange(-200, 200) for _ in range(CHANNELS)]
+    spread = [[0] + [rng.randrange(14) for _ in range(LINES - 1)] for _ in range(CHANNELS)]
+    start = [rng.randrange(210, 230) for _ in range(CHANNELS)]
+    count = 40
+    requests = tracking_requests(rng, 220, count, relative, spread, start, config.dead)
+    first_tick = await bench.align()
+    bench.open_window(first_tick, 3, 220 + count)
+    bench.requests = requests
+    periods = 220 + count + READ_LAG
+    end = bench.window_start_cycle + PERIOD * (periods + 2) + 60
+
+    # Stops of one to three cycles, each followed by enough periods for the
+    # backlog to drain
+    first_issue = bench.window_start_cycle + PERIOD * (220 + READ_LAG)
+    for burst in range(4):
+        await bench.run(first_issue + PERIOD * (2 + 8 * burst) + rng.randrange(PERIOD) - bench.cycle)
+        bench.stop_probability = 1.0
+        await bench.run(1 + burst % 3)
+        bench.stop_probability = 0.0
+    await bench.run(end - bench.cycle)
+
+    check_accepts(bench)
+    samples, _ = bench.captured_samples(config, periods)
+    model = BufferModel(samples)
+    results = [model.step(r) for r in requests]
+    checked = check_transfers(bench, results, exact_timing=False)
+    assert checked > 100
+    assert any(t["fault"] for t in bench.transfers), "no stop made an issue late"
+    assert bench.fault_events == sum(t["fault"] for t in bench.transfers)
+
+
+@cocotb.test()
+async def stream_errors(dut):
+    """Missing and extra beats while recording, and zero samples for a gap."""
+    rng = random.Random(simulation.seed() + 4)
+    config = Config(rng)
+    bench = Bench(dut, rng)
+    await bench.start(config)
+    bench.skip_beats = {12, 20}
+    bench.extra_beats = {16}
+
+    relative = [rng.randrange(-10, 10) for _ in range(CHANNELS)]
+    spread = [[0, 1, 2, 3] for _ in range(CHANNELS)]
+    start = [20] * CHANNELS
+    requests = tracking_requests(rng, 20, 24, relative, spread, start, config.dead)
+    model, results, periods, missing = await run_window(bench, config, requests, 44)
+    assert len(missing) == 2, f"missing samples {missing}"
+    assert bench.missing_events == 2
+    assert bench.extra_total == 1
+    checked = check_transfers(bench, results)
+    assert checked > 100
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset mid-window, then a beat in the first cycle after reset."""
+    rng = random.Random(simulation.seed() + 5)
+    config = Config(rng)
+    bench = Bench(dut, rng)
+    await bench.start(config)
+    relative = [0] * CHANNELS
+    spread = [[0, 1, 2, 3] for _ in range(CHANNELS)]
+    requests = tracking_requests(rng, 0, 20, relative, spread, [1] * CHANNELS, config.dead)
+    first_tick = await bench.align()
+    bench.open_window(first_tick, 1, 20)
+    bench.requests = requests
+    await bench.run(PERIOD * 280)
+    assert bench.transfers, "no transfer before the reset"
+
+    # Reset with the stream running and a request waiting
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        assert int(dut.afe_tready.value) == 0
+        assert int(dut.dly_stop.value) == 1, "request accepted in reset"
+    assert int(dut.eng_valid.value) == 0
+    assert int(dut.tick_locked.value) == 0
+    dut.afe_tvalid.value = 1
+    dut.afe_tdata.value = rng.getrandbits(256)
+    dut.recording.value = 0
+    dut.window_start.value = 0
+    dut.dly_valid.value = 0
+    dut.rst_n.value = 1
+
+    # The beat in the first cycle after reset aligns the tick
+    await FallingEdge(dut.clk)
+    assert int(dut.afe_tready.value) == 1
+    dut.afe_tvalid.value = 0
+    ticks = []
+    for cycle in range(1, 20):
+        if int(dut.tick.value):
+            ticks.append(cycle)
+        assert int(dut.eng_valid.value) == 0
+        assert int(dut.bank_en.value) == 0
+        await FallingEdge(dut.clk)
+    assert ticks[:2] == [TICK_LEAD, TICK_LEAD + PERIOD], f"ticks after reset {ticks}"
+    assert int(dut.tick_locked.value) == 1
+
+
+# ============================================================================
+# Runner
+# ============================================================================
+
+TESTS = [
+    "window_tracking",
+    "delay_bounds",
+    "window_faults",
+    "engine_stop",
+    "stream_errors",
+    "reset_in_traffic",
+]
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sources = simulation.read_file_list(simulation.RTL / "sim_models.f") + [
+        simulation.RTL / "gmb_pkg.sv",
+        simulation.RTL / "common" / "gmb_ram_1rw.sv",
+        simulation.RTL / "common" / "gmb_sync_fifo.sv",
+        simulation.RTL / "ingress" / "gmb_ingress_front.sv",
+        simulation.RTL / "ingress" / "gmb_ingress_lane.sv",
+        simulation.RTL / "buffer" / "gmb_read_scheduler.sv",
+        simulation.RTL / "buffer" / "gmb_sample_buffer.sv",
+        simulation.DV / "unit" / "tb_sample_buffer.sv",
+    ]
+    return simulation.build(TOPLEVEL, sources, name="front_sample_buffer")
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_sample_buffer(runner, testcase):
+    simulation.run(runner, TOPLEVEL, "test_sample_buffer", testcase=testcase)

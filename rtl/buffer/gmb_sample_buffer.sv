@@ -1,0 +1,355 @@
+// ============================================================================
+// gmb_sample_buffer.sv  Three-bank sample store, windows and engine issue
+// ============================================================================
+
+module gmb_sample_buffer
+  import gmb_pkg::*;
+#(
+    localparam int CHANNEL_WIDTH    = $clog2(CHANNELS_PER_SLICE),
+    localparam int WORD_INDEX_WIDTH = 12
+) (
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    // Time base and window
+    input  logic                              i_tick,
+    input  logic       [      SLOT_WIDTH-1:0] i_slot,
+    input  logic                              i_window_start,
+    // Words from the ingress lane
+    input  logic                              i_word_valid,
+    input  logic       [   CHANNEL_WIDTH-1:0] i_word_channel,
+    input  logic       [WORD_INDEX_WIDTH-1:0] i_word_index,
+    input  word_t                             i_word,
+    // Delay requests
+    input  logic                              i_dly_valid,
+    output logic                              o_dly_stop,
+    input  tag_t                              i_dly_tag,
+    input  logic       [   CHANNEL_WIDTH-1:0] i_dly_channel,
+    input  delay_int_t                        i_dly_int       [NUM_LINES],
+    input  phase_t                            i_dly_phase     [NUM_LINES],
+    input  weight_t                           i_dly_weight,
+    // Line engines
+    output logic                              o_eng_valid,
+    input  logic                              i_eng_stop,
+    output tag_t                              o_eng_tag,
+    output logic       [   CHANNEL_WIDTH-1:0] o_eng_channel,
+    output window_t                           o_eng_window,
+    output logic       [TAP_OFFSET_WIDTH-1:0] o_eng_tap_offset[NUM_LINES],
+    output phase_t                            o_eng_phase     [NUM_LINES],
+    output weight_t                           o_eng_weight,
+    output logic                              o_eng_fault,
+    // Error event
+    output logic                              o_fault_event
+);
+
+  localparam int BANK_WIDTH = $clog2(NUM_BANKS);
+  localparam int ROW_WIDTH = $clog2(ROWS_PER_CHANNEL);
+  localparam int GROUP_WIDTH = $clog2(CHANNELS_PER_SLICE);
+  localparam logic [SLOT_WIDTH-1:0] WRITE_SLOT_INDEX = SLOT_WIDTH'(WRITE_SLOT);
+  localparam int BACKLOG_DEPTH = 4;
+
+  typedef logic [TAP_OFFSET_WIDTH-1:0] tap_offset_t;
+
+  typedef struct packed {
+    logic [CHANNEL_WIDTH-1:0]    channel;
+    tag_t                        tag;
+    tap_offset_t [NUM_LINES-1:0] tap_offset;
+    phase_t [NUM_LINES-1:0]      phase;
+    weight_t                     weight;
+    logic                        fault;
+  } issue_t;
+
+  localparam int ISSUE_WIDTH = $bits(issue_t);
+
+  // ==========================================================================
+  // Write pointer
+  // ==========================================================================
+
+  // Channel 7 - (p mod 8) completes word p / 8 in period p, so one bank and
+  // row counter serves the whole slice and steps after every eighth period.
+  logic [GROUP_WIDTH-1:0] group_phase_r;
+  logic [ BANK_WIDTH-1:0] write_bank_r;
+  logic [  ROW_WIDTH-1:0] write_row_r;
+  logic                   period_end;
+
+  assign period_end = (i_slot == WRITE_SLOT_INDEX);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_window_start) begin
+      group_phase_r <= '0;
+      write_bank_r  <= '0;
+      write_row_r   <= '0;
+    end else if (period_end) begin
+      group_phase_r <= group_phase_r + 1'b1;
+      if (group_phase_r == '1) begin
+        if (write_bank_r == BANK_WIDTH'(NUM_BANKS - 1)) begin
+          write_bank_r <= '0;
+          write_row_r  <= (write_row_r == ROW_WIDTH'(ROWS_PER_CHANNEL - 1)) ? '0 : write_row_r + 1'b1;
+        end else begin
+          write_bank_r <= write_bank_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read scheduler
+  // ==========================================================================
+
+  logic                              read_en         [NUM_BANKS];
+  logic        [BANK_ADDR_WIDTH-1:0] read_addr       [NUM_BANKS];
+  logic                              load_valid;
+  logic        [  CHANNEL_WIDTH-1:0] load_channel;
+  logic                              load_fill;
+  logic        [     BANK_WIDTH-1:0] load_bank;
+  logic                              load_zero_base;
+  logic                              issue_valid;
+  issue_t                            issue;
+  tap_offset_t                       issue_tap_offset[NUM_LINES];
+  phase_t                            issue_phase     [NUM_LINES];
+
+  gmb_read_scheduler u_scheduler (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_slot            (i_slot),
+      .i_window_start    (i_window_start),
+      .i_dly_valid       (i_dly_valid),
+      .o_dly_stop        (o_dly_stop),
+      .i_dly_tag         (i_dly_tag),
+      .i_dly_channel     (i_dly_channel),
+      .i_dly_int         (i_dly_int),
+      .i_dly_phase       (i_dly_phase),
+      .i_dly_weight      (i_dly_weight),
+      .o_read_en         (read_en),
+      .o_read_addr       (read_addr),
+      .o_load_valid      (load_valid),
+      .o_load_channel    (load_channel),
+      .o_load_fill       (load_fill),
+      .o_load_bank       (load_bank),
+      .o_load_zero_base  (load_zero_base),
+      .o_issue_valid     (issue_valid),
+      .o_issue_channel   (issue.channel),
+      .o_issue_tag       (issue.tag),
+      .o_issue_tap_offset(issue_tap_offset),
+      .o_issue_phase     (issue_phase),
+      .o_issue_weight    (issue.weight),
+      .o_issue_fault     (issue.fault)
+  );
+
+  always_comb begin
+    for (int l = 0; l < NUM_LINES; l++) begin
+      issue.tap_offset[l] = issue_tap_offset[l];
+      issue.phase[l]      = issue_phase[l];
+    end
+  end
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+
+  logic  [BANK_ADDR_WIDTH-1:0] write_addr;
+  word_t                       bank_rdata [NUM_BANKS];
+
+  assign write_addr = BANK_ADDR_WIDTH'(i_word_channel) * BANK_ADDR_WIDTH'(ROWS_PER_CHANNEL) +
+      BANK_ADDR_WIDTH'(write_row_r);
+
+  for (genvar j = 0; j < NUM_BANKS; j++) begin : g_bank
+    logic write;
+
+    assign write = i_word_valid && write_bank_r == BANK_WIDTH'(j);
+
+    gmb_ram_1rw #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(WORD_WIDTH)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (write || read_en[j]),
+        .i_we   (write),
+        .i_addr (write ? write_addr : read_addr[j]),
+        .i_wdata(i_word),
+        .o_rdata(bank_rdata[j])
+    );
+  end
+
+  // ==========================================================================
+  // Window registers
+  // ==========================================================================
+
+  window_t window_r[CHANNELS_PER_SLICE];
+  word_t base_word;
+  word_t middle_word;
+  word_t top_word;
+
+  // Word b sits in the base bank and the next two words follow it around
+  // the banks. Word -1 is never fetched and reads as zero.
+  always_comb begin
+    case (load_bank)
+      2'd1: begin
+        base_word   = bank_rdata[1];
+        middle_word = bank_rdata[2];
+        top_word    = bank_rdata[0];
+      end
+      2'd2: begin
+        base_word   = bank_rdata[2];
+        middle_word = bank_rdata[0];
+        top_word    = bank_rdata[1];
+      end
+      default: begin
+        base_word   = bank_rdata[0];
+        middle_word = bank_rdata[1];
+        top_word    = bank_rdata[2];
+      end
+    endcase
+    if (load_zero_base) begin
+      base_word = '0;
+    end
+  end
+
+  for (genvar c = 0; c < CHANNELS_PER_SLICE; c++) begin : g_window
+    always_ff @(posedge i_clk) begin
+      if (load_valid && load_channel == CHANNEL_WIDTH'(c)) begin
+        if (load_fill) begin
+          window_r[c] <= {top_word, middle_word, base_word};
+        end else begin
+          window_r[c] <= {top_word, window_r[c][WINDOW_WORDS*WORD_WIDTH-1:WORD_WIDTH]};
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Engine issue
+  // ==========================================================================
+
+  // An issue that meets a stopped output waits in the backlog and leaves
+  // late, so it is flagged as a window fault.
+  logic output_free;
+  logic direct;
+  logic backlog_push;
+  logic backlog_pop;
+  logic backlog_full;
+  logic backlog_empty;
+  logic load;
+  issue_t backlog_head;
+  issue_t next;
+  logic next_late;
+  logic next_fault;
+
+  logic [$clog2(BACKLOG_DEPTH+1)-1:0] backlog_count;
+
+  assign output_free = !o_eng_valid || !i_eng_stop;
+  assign direct = issue_valid && backlog_empty && output_free;
+  assign backlog_push = issue_valid && !direct;
+  assign backlog_pop = !backlog_empty && output_free;
+  assign load = direct || backlog_pop;
+
+  gmb_sync_fifo #(
+      .DEPTH(BACKLOG_DEPTH),
+      .WIDTH(ISSUE_WIDTH)
+  ) u_backlog (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (backlog_push),
+      .i_wdata(issue),
+      .i_pop  (backlog_pop),
+      .o_rdata(backlog_head),
+      .o_full (backlog_full),
+      .o_empty(backlog_empty),
+      .o_count(backlog_count)
+  );
+
+  always_comb begin
+    next = backlog_pop ? backlog_head : issue;
+    next_late = backlog_pop;
+    next_fault = next.fault || (next_late && next.weight != '0);
+  end
+
+  logic eng_valid_r;
+  logic fault_event_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eng_valid_r   <= 1'b0;
+      fault_event_r <= 1'b0;
+    end else begin
+      if (output_free) begin
+        eng_valid_r <= load;
+      end
+      fault_event_r <= load && next_fault;
+    end
+  end
+
+  // Operands of a zero-weight channel hold their previous value
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      o_eng_tag     <= next.tag;
+      o_eng_channel <= next.channel;
+      o_eng_weight  <= next.weight;
+      o_eng_fault   <= next_fault;
+      if (next.weight != '0) begin
+        o_eng_window <= window_r[next.channel];
+        for (int l = 0; l < NUM_LINES; l++) begin
+          o_eng_tap_offset[l] <= next.tap_offset[l];
+          o_eng_phase[l]      <= next.phase[l];
+        end
+      end
+    end
+  end
+
+  assign o_eng_valid   = eng_valid_r;
+  assign o_fault_event = fault_event_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [WORD_INDEX_WIDTH-1:0] write_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_window_start) begin
+      write_index_r <= '0;
+    end else if (period_end && group_phase_r == '1) begin
+      write_index_r <= write_index_r + 1'b1;
+    end
+  end
+
+  for (genvar j = 0; j < NUM_BANKS; j++) begin : g_bank_checks
+    a_one_access_per_cycle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_en[j] && g_bank[j].write));
+  end
+
+  a_write_in_write_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_valid |-> period_end);
+
+  a_write_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_word_valid |-> i_word_channel == ~group_phase_r && i_word_index == write_index_r);
+
+  a_tick_in_slot_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tick == (i_slot == '0));
+
+  a_window_start_at_tick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> i_tick);
+
+  a_backlog_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) backlog_push |-> !backlog_full);
+
+  a_engine_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_eng_valid && i_eng_stop |=> o_eng_valid && $stable(
+      o_eng_tag
+  ) && $stable(
+      o_eng_channel
+  ) && $stable(
+      o_eng_weight
+  ) && $stable(
+      o_eng_window
+  ));
+
+  a_backlog_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) backlog_count <= ($clog2(
+      BACKLOG_DEPTH + 1
+  ))'(BACKLOG_DEPTH));
+`endif
+
+endmodule
