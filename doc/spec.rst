@@ -177,7 +177,9 @@ been overwritten (more than 65 words older than the newest word written for
 that channel). A fault increments ``CNT_WIN_FAULT``, sets ``STICKY_ERR[0]``,
 raises ``FAULT`` and sets ``WINDOW_FAULT`` in the status of every line of the
 window. The channel sample is still issued, and the data of a faulted window
-is not specified.
+is not specified. A delay request that reaches the read scheduler after its
+read slot is taken at once and reads nothing. It is a fault when its weight
+is nonzero, and the channel's next sample refills the window.
 
 5 Geometry
 ==========
@@ -513,8 +515,11 @@ without the power controller keeps every slice awake from sample 0.
 Every interface from the read scheduler on uses valid and stop. A transfer
 happens in a cycle with valid high and stop low, and a stage holds its output
 while stop is high. Stop originates only in the cascade and is bounded by a
-few cycles. The read scheduler keeps its period schedule, and a stop that
-would delay an issue past its slot is a window fault.
+few cycles. The read scheduler keeps its period schedule. It presents each
+channel sample in its slot, and a transfer held there by stop waits in a
+backlog of four entries that drains at one entry per period. A stop long
+enough to overflow the backlog is outside the specified operation and fails
+an assertion.
 
 .. table:: Delay generator to read scheduler (one channel per transfer)
 
