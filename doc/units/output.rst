@@ -12,7 +12,8 @@ Output Path: Cascade, Corrector and DMA
 The output path starts at the slice accumulators and ends at the host ring.
 One ``gmb_cascade_node`` per slice adds its slice's partial sums to a chain
 of line tokens. The last node feeds ``gmb_corrector``, which applies the
-per-line depth gain and hands one corrected sample per cycle to
+per-line depth gain, or in overlap mode combines each line with the stored
+line of the previous transmit, and hands one corrected sample per cycle to
 ``gmb_output_dma``. The DMA packs each line into 16-byte beats, stages them
 in a line FIFO and writes line records into the host ring through the AXI4
 write channels. Arithmetic, ring layout and header fields are those of the
@@ -26,7 +27,8 @@ specifications leave open.
    Module                    Contents
    ========================= ================================================
    ``gmb_cascade_node``      partial queue, token generator (head), adder
-   ``gmb_corrector``         input FIFO, gain cache, six-stage gain pipeline
+   ``gmb_corrector``         input FIFO, window plans, table cache, pipeline
+   ``gmb_line_store``        line store RAM, word assembly, orphan flush
    ``gmb_output_dma``        allocation, packers, line FIFO, contexts, ring
    ``gmb_dma_packer``        one line's sample-to-beat packer
    ``gmb_dma_writer``        AW register, job and response queues, W FIFO
@@ -107,22 +109,132 @@ when the chain delivers at its specified rate.
 3.2 Pipeline
 ------------
 
-The gain is interpolated and applied in six stages: table step, step times
-fraction, interpolated gain, two partial products of ``V`` (bits 13:0 and
-26:14) with the gain, the rounded sum of the two products, and saturation to
-24 bits. The split gives the same result as the formula of the design
-specification, because the low product is added before the 14-bit shift.
+Every sample passes the same five stages whatever the mode: table step and
+entry, step times fraction, interpolated weight with the product operands,
+two partial products, and their rounded sum, followed by saturation to 24
+bits in the output register. In gain mode the operands are ``V`` cut at bit
+14 and the gain. The result equals the formula of the design specification,
+because the low product is added before the 14-bit shift. The multiplier
+operands and the step product are held for samples that need no weight, so
+the multipliers do not toggle for them.
 
 3.3 Overlap mode
 ----------------
 
-The overlap combiner and its line store are not built in this release. A
-record with the overlap bit set is processed exactly like a no-overlap
-record: four lines with their gains, direction ``4 t + line`` and
-``mode[0] = 0`` in the header. ``i_tx_per_frame`` and the depth-weight
-entries of the table port are not read yet.
+At the record deadline of every accepted window, skipped or not, the window
+control pulses ``i_record_valid`` with ``i_window_id`` and ``i_skip``. The
+corrector queues these events and turns each into a plan for the window once
+the previous window has left the corrector and no flush is running. The plan
+applies the partner rule of the design specification to the descriptor and
+record of the window and to the fields kept with the store (transmit, frame,
+bank, length, line sines 2 and 3 and status). The stored lines count only
+once the window that wrote them has left, so a plan always sees its
+predecessor's store. A skipped window never has its own lines, so it flushes
+whatever is stored.
 
-3.4 Interface to the DMA
+The table cache loads ``DEPTH_WEIGHT`` (table addresses 260 to 324) instead
+of the gains for an overlap window. Each sample of the window is then handled
+as in the next table.
+
+.. table:: Samples of an overlap window
+
+   ========================= ================================================ ===========================
+   Line                      Output                                           Status added
+   ========================= ================================================ ===========================
+   0, 1 with a partner       ``sat_24((v A + (32768 - v) B + 16384) >>> 15)`` stored status, ``COMBINED``
+   0, 1 without a partner    ``sat_24(V)``                                    ``NO_PARTNER``
+   2, 3 of the last transmit ``sat_24(V)``                                    ``NO_PARTNER``
+   2, 3 otherwise            written to the store, no output                  none
+   ========================= ================================================ ===========================
+
+The combined line is computed as ``B + ((v (A - B) + 16384) >>> 15)``, which
+is exact because ``32768 B`` is a multiple of ``2^15``. The 25-bit difference
+is cut at bit 15, so both partial products stay within 17 by 15 bits and 18
+by 13 bits. The header carries ``mode[0] = 1`` and direction ``2 t + line``.
+
+The store is one ``gmb_ram_1rw`` of 4,096 words of 192 bits. Word ``n >> 2``
+holds depth ``n mod 4`` of stored line 2 in bits ``48 (n mod 4) + 23 : 48 (n
+mod 4)`` and of line 3 in the next 24 bits. All accesses of a window's
+samples are made from the first pipeline stage, so they never meet in one
+cycle:
+
+* the line 0 sample of depth ``4 g`` of a window with a partner reads word
+  ``g``, and the RAM holds its read data for the next four depths;
+* lines 2 and 3 of a storing window are gathered in a register, and the line
+  3 sample of depth ``4 g + 3`` writes word ``g``, after its read in the same
+  window.
+
+The RAM is enabled only for these accesses and for the flush reads, so a
+window in gain mode leaves it idle unless it flushes. Per window of ``W``
+samples a partner window reads ``W / 4`` words, a storing window writes
+``W / 4`` words, and a flush reads ``W / 4`` words.
+
+3.4 Orphan flush
+----------------
+
+A plan whose window finds stored lines that are not its partner starts the
+flush. The flush reads one word every four samples, whenever the first
+stage makes no access, and emits sample ``m`` of stored line 2 and then of
+line 3 once ``m`` periods of nine cycles have passed since the plan. Flush
+samples enter the pipeline ahead of tokens, as pass-through entries, and go
+out as records 4 (line 2) and 5 (line 3) with the header fields and status
+kept with the store and ``NO_PARTNER``. Three rules order the flush against
+the window's own tokens:
+
+* no token of the window enters the pipeline before sample 0 of both stored
+  lines, so the orphans take their ring slots first, line 2 before line 3;
+* the token that would write store word ``g`` waits until the flush has read
+  the old word ``g``;
+* while such a token waits, the flush emits without waiting for its period
+  pace, so the wait lasts at most one word.
+
+With tokens at the rate of the cascade, which start 32 periods after the
+record deadline, neither wait occurs. When the stored length differs from
+the window's length, the flush reads nothing and emits one sample (value 0)
+per stored line, flagged first and last, with ``DROPPED`` added. The DMA
+takes such a sample as a record without data (section 4.1).
+
+A flush runs ``W`` periods from the record deadline and is therefore over
+before the window's timeline ends. A window can carry six records: four of
+its own in gain mode or as the last transmit, and two orphans.
+
+The corrector takes the window control signals in the next table.
+
+.. table:: Window control ports of the corrector
+
+   ===================== === ================ ====================================================
+   Port                  Dir Width            Description
+   ===================== === ================ ====================================================
+   ``i_record_valid``    in  1                record deadline of the newest window
+   ``i_window_id``       in  2                its window identifier
+   ``i_skip``            in  1                the window forms no lines
+   ``i_desc[w]``         in  ``descriptor_t`` descriptor of window ``w``
+   ``i_record[w]``       in  ``record_t``     record of window ``w``
+   ``i_status[w]``       in  8                status of window ``w``, read at a line's last sample
+   ``i_tx_per_frame[b]`` in  13               ``TX_PER_FRAME`` of bank ``b``
+   ===================== === ================ ====================================================
+
+3.5 Readings of the specification
+---------------------------------
+
+Where the specifications leave a choice, the corrector takes the reading in
+the next table.
+
+.. table:: Readings in overlap mode
+
+   ======================================================== ==============================================================================
+   Question                                                 Reading
+   ======================================================== ==============================================================================
+   status kept with the store                               the stored window's ``MISSING_SAMPLE``, ``WINDOW_FAULT`` and ``TAG_ERROR`` when its last token leaves
+   transmit ``t - 1`` for ``t = 0``                         none, the transmit index does not wrap
+   order of ring slots                                      orphans before the window's own lines, line 2 before line 3
+   frame, length and bank of an orphan record               those of the stored window, the bank selecting ``FORMAT`` when the record opens
+   orphan dropped on a length mismatch                      counts in ``CNT_LINE_DROP`` and raises ``LINE_DROP``
+   ``DEPTH_WEIGHT`` above 32,768                            enters the formula as stored (17 bits)
+   skipped window                                           flushes the store, has no done pulse
+   ======================================================== ==============================================================================
+
+3.6 Interface to the DMA
 ------------------------
 
 The corrector delivers at most one sample per cycle and the DMA never
@@ -137,7 +249,7 @@ line's header.
    Signal                 Width   Meaning
    ====================== ======= ==================================================
    ``line_valid``         1       one sample
-   ``line_record``        3       record of the window, equal to the line here
+   ``line_record``        3       line 0 to 3, or 4 and 5 for stored lines 2 and 3
    ``line_first``         1       sample 0 of the line
    ``line_last``          1       sample ``W - 1`` of the line
    ``line_value``         24      ``out_l(n)``
@@ -149,11 +261,12 @@ line's header.
    ``line_direction``     16      header direction
    ``line_angle``         16      sine of the line
    ``line_length``        15      ``W``
-   ``line_status``        8       window status
+   ``line_status``        8       status of the line, valid with the last sample
    ====================== ======= ==================================================
 
 ``o_window_done`` pulses with ``o_window_done_id`` when the line 3 token of
-the window's last sample leaves the corrector.
+the window's last sample leaves the corrector. A skipped window has no done
+pulse.
 
 4 Output DMA
 ============
@@ -167,6 +280,10 @@ dropped whole: nothing is written and ``o_line_drop_event`` pulses. Contexts
 are allocated and published in order, so a context also holds the slot's
 completion bit. A record whose header and data do not fit its slot gets a
 context with ``NO_FIT`` and no data, and it also counts as a dropped line.
+A line that arrives as a single sample, first and last at once, with
+``DROPPED`` in its status takes a slot and a context but writes no data. Its
+header carries ``samples = 0`` and it counts as a dropped line. The corrector
+sends such lines for stored lines dropped on a length mismatch.
 
 .. table:: Record size in beats of 16 bytes
 
@@ -243,26 +360,43 @@ from the first cycle after it. ``i_ring_clear`` must only be asserted while
 5 Verification
 ==============
 
-Two unit tests run under ``make test``. Their expected values come from
-Python models written from the specifications.
+Three unit test files run under ``make test``. Their expected values come
+from Python models written from the specifications, never from the RTL.
 
 .. table:: Unit tests
 
-   ===================================== =====================================================
-   Test                                  What it checks
-   ===================================== =====================================================
-   ``test_output_dma`` records_exact     both formats, odd beat counts, 4 KB crossings,
-                                         random AW, W and B backpressure, every byte
-   ``test_output_dma`` ring_wrap         five-slot ring wrapping with a host consumer
-   ``test_output_dma`` ring_full_drops   lines without a free slot are written nowhere
-   ``test_output_dma`` no_fit            ``NO_FIT`` headers and no data
-   ``test_output_dma`` bus_errors        ``BUS_ERROR`` flag, header error slot, progress
-   ``test_output_dma`` overflow_drops    W stall of 4,000 cycles drops whole lines
-   ``test_output_dma`` reset_mid         reset in mid-window, ``bready`` after reset
-   ``test_cascade_corrector``            three nodes and the corrector, three windows,
-                                         a skipped window, gain and saturation
-   ===================================== =====================================================
+   ================================================ =====================================================
+   Test                                             What it checks
+   ================================================ =====================================================
+   ``test_output_dma`` records_exact                both formats, odd beat counts, 4 KB crossings,
+                                                    random AW, W and B backpressure, every byte
+   ``test_output_dma`` ring_wrap                    five-slot ring wrapping with a host consumer
+   ``test_output_dma`` ring_full_drops              lines without a free slot are written nowhere
+   ``test_output_dma`` no_fit                       ``NO_FIT`` headers and no data
+   ``test_output_dma`` bus_errors                   ``BUS_ERROR`` flag, header error slot, progress
+   ``test_output_dma`` overflow_drops               W stall of 4,000 cycles drops whole lines
+   ``test_output_dma`` reset_mid                    reset in mid-window, ``bready`` after reset
+   ``test_cascade_corrector``                       three nodes and the corrector, three windows,
+                                                    a skipped window, gain and saturation
+   ``test_corrector_overlap`` overlap_sequence      14 windows over five frames: partners through a
+                                                    frame, the last transmit, a skipped transmit that
+                                                    flushes, a gain-mode transmit that flushes, a
+                                                    length-mismatch drop, a sine mismatch and a frame
+                                                    start that break the pair, status OR, every
+                                                    sample and header, store RAM accesses per window
+   ``test_corrector_overlap`` reset_mid_flush       reset during a flush, a record deadline in the
+                                                    first cycle after it, an empty store after it
+   ``test_corrector_overlap`` dma_overlap_records   one-sample ``DROPPED`` records through the DMA,
+                                                    headers, ring slots and drop events
+   ================================================ =====================================================
+
+Two windows of ``overlap_sequence`` deliver four tokens every eight cycles
+from the record deadline on, faster than the flush pace, and the test
+requires that both flush waits of section 3.4 occurred. The model of the
+overlap test follows the design specification only, and the test fails on a
+missing, extra or reordered record.
 
 The cascade test does not inject a tag mismatch, because the mismatch is an
-assertion failure. The overlap mode, the limit of eight record contexts
-and the wake sample other than 0 are not tested.
+assertion failure. The limit of eight record contexts, the wake sample other
+than 0 and tokens at one per cycle into a flushing window are not tested.
+The overlap tests drive the corrector alone and do not run at the top level.

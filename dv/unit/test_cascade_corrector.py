@@ -260,10 +260,12 @@ def runner():
     sources = [
         simulation.RTL / "gmb_pkg.sv",
         simulation.RTL / "common" / "gmb_sync_fifo.sv",
+        simulation.RTL / "common" / "gmb_ram_1rw.sv",
         simulation.RTL / "cascade" / "gmb_cascade_node.sv",
+        simulation.RTL / "corrector" / "gmb_line_store.sv",
         simulation.RTL / "corrector" / "gmb_corrector.sv",
         simulation.DV / "unit" / "tb_cascade_corrector.sv",
-    ]
+    ] + simulation.read_file_list(simulation.RTL / "sim_models.f")
     return simulation.build(TOPLEVEL, sources, name="output_cascade_corrector")
 
 

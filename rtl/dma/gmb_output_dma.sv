@@ -163,6 +163,12 @@ module gmb_output_dma
   assign slot_free       = (next_alloc_slot != i_ring_consumer) && !ctx_valid_r[alloc_ctx_r];
   assign allocate        = i_line_valid && i_line_first && slot_free;
 
+  // A lone sample flagged DROPPED opens a record with no data. The corrector
+  // sends one for each stored line dropped on a length mismatch.
+  logic in_empty;
+
+  assign in_empty = i_line_first && i_line_last && i_line_status[ST_DROPPED];
+
   // Record size in beats, 2 W bytes or 3 W bytes rounded up to a beat
   always_comb begin
     if (i_format[i_line_bank]) begin
@@ -223,9 +229,9 @@ module gmb_output_dma
       s2_value_r    <= in_format16 ? out_t'(value16) : i_line_value;
       s2_status_r   <= i_line_status;
       if (i_line_first) begin
-        s2_keep_r       <= allocate && fits;
+        s2_keep_r       <= allocate && fits && !in_empty;
         s2_has_ctx_r    <= allocate;
-        s2_drop_first_r <= !(allocate && fits);
+        s2_drop_first_r <= !(allocate && fits) || in_empty;
         s2_ctx_r        <= alloc_ctx_r;
       end else begin
         s2_keep_r       <= rec_has_ctx_r[in_record] && !rec_discard_r[in_record];
@@ -602,7 +608,7 @@ module gmb_output_dma
       if (i_line_valid && i_line_first) begin
         rec_active_r[in_record]   <= 1'b1;
         rec_has_ctx_r[in_record]  <= allocate;
-        rec_discard_r[in_record]  <= !(allocate && fits);
+        rec_discard_r[in_record]  <= !(allocate && fits) || in_empty;
         rec_format16_r[in_record] <= in_format16;
         rec_ctx_r[in_record]      <= alloc_ctx_r;
       end

@@ -1,0 +1,609 @@
+# ============================================================================
+# test_corrector_overlap.py  Overlap mode of the corrector
+# ============================================================================
+
+import random
+from dataclasses import dataclass, field
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+import simulation
+import test_output_dma as dma
+
+TOPLEVEL = "tb_corrector_overlap"
+LINES = 4
+POINTS = 65
+WEIGHT_BASE = LINES * POINTS
+PERIOD = 9
+RACING_CYCLES = 8
+READ_LAG_PERIODS = 32
+WATCHDOG_CYCLES = 400_000
+
+MISSING_SAMPLE = 1 << 0
+WINDOW_FAULT = 1 << 1
+DROPPED = 1 << 2
+NO_PARTNER = 1 << 4
+COMBINED = 1 << 5
+TAG_ERROR = 1 << 6
+CARRIED = MISSING_SAMPLE | WINDOW_FAULT | TAG_ERROR
+
+
+# ============================================================================
+# Model
+# ============================================================================
+
+
+def saturate(value, bits):
+    low = -(1 << (bits - 1))
+    high = (1 << (bits - 1)) - 1
+    return max(low, min(high, value))
+
+
+def interpolate(table, sample):
+    """65-point depth table, k = n >> 8, f = n mod 256."""
+    point, fraction = sample >> 8, sample & 0xFF
+    low, high = table[point], table[point + 1]
+    return low + (((high - low) * fraction + 128) >> 8)
+
+
+@dataclass
+class Bank:
+    length: int
+    tx_per_frame: int
+    gain: list
+    depth_weight: list
+
+
+@dataclass
+class WindowCase:
+    window_id: int
+    bank: int
+    frame: int
+    tx: int
+    overlap: bool
+    sines: tuple
+    status: int = 0
+    skip: bool = False
+    racing: bool = False
+    values: list = field(default=None, repr=False)
+
+
+@dataclass
+class Record:
+    record: int
+    bank: int
+    frame: int
+    tx: int
+    line: int
+    overlap: int
+    direction: int
+    angle: int
+    length: int
+    status: int
+    values: list = field(repr=False)
+
+
+def model(windows, banks):
+    """Line records and store accesses per window, in ring order.
+
+    Written from the overlap rules of the design specification: partner rule,
+    combined lines, lines without partner, the last transmit, orphan flush and
+    the length-mismatch drop.
+    """
+    store = None
+    records = []
+    accesses = []
+    for case in windows:
+        bank = banks[case.bank]
+        length = bank.length
+        reads = 0
+        writes = 0
+        overlap = case.overlap and not case.skip
+        last = case.tx == bank.tx_per_frame - 1
+        partner = (
+            overlap
+            and store is not None
+            and store["tx"] == case.tx - 1
+            and store["frame"] == case.frame
+            and store["sines"] == tuple(case.sines[:2])
+        )
+
+        # Stored lines without their partner, ahead of the window's own lines
+        if store is not None and not partner:
+            drop = store["length"] != length
+            for k in range(2):
+                records.append(Record(
+                    record=LINES + k,
+                    bank=store["bank"],
+                    frame=store["frame"],
+                    tx=store["tx"],
+                    line=2 + k,
+                    overlap=1,
+                    direction=2 * store["tx"] + 2 + k,
+                    angle=store["sines"][k],
+                    length=store["length"],
+                    status=store["status"] | NO_PARTNER | (DROPPED if drop else 0),
+                    values=[0] if drop else store["values"][k],
+                ))
+            if not drop:
+                reads += store["length"] // 4
+
+        new_store = None
+        if not case.skip:
+            def line_record(line, direction, values, status):
+                return Record(
+                    record=line,
+                    bank=case.bank,
+                    frame=case.frame,
+                    tx=case.tx,
+                    line=line,
+                    overlap=int(overlap),
+                    direction=direction,
+                    angle=case.sines[line],
+                    length=length,
+                    status=status,
+                    values=values,
+                )
+
+            if not overlap:
+                for line in range(LINES):
+                    gains = bank.gain[line * POINTS:(line + 1) * POINTS]
+                    values = [
+                        saturate((value * interpolate(gains, n) + 8192) >> 14, 24)
+                        for n, value in enumerate(case.values[line])
+                    ]
+                    records.append(line_record(line, 4 * case.tx + line, values, case.status))
+            else:
+                own = [[saturate(value, 24) for value in case.values[line]] for line in range(LINES)]
+                for line in range(2):
+                    if partner:
+                        stored = store["values"][line]
+                        values = []
+                        for n in range(length):
+                            weight = interpolate(bank.depth_weight, n)
+                            values.append(saturate(
+                                (weight * own[line][n] + (32768 - weight) * stored[n] + 16384) >> 15, 24))
+                        status = case.status | store["status"] | COMBINED
+                    else:
+                        values = own[line]
+                        status = case.status | NO_PARTNER
+                    records.append(line_record(line, 2 * case.tx + line, values, status))
+                if partner:
+                    reads += length // 4
+                if last:
+                    for line in (2, 3):
+                        records.append(line_record(line, 2 * case.tx + line, own[line], case.status | NO_PARTNER))
+                else:
+                    new_store = {
+                        "tx": case.tx,
+                        "frame": case.frame,
+                        "bank": case.bank,
+                        "length": length,
+                        "sines": tuple(case.sines[2:]),
+                        "status": case.status & CARRIED,
+                        "values": own[2:],
+                    }
+                    writes += length // 4
+        store = new_store
+        accesses.append((reads, writes))
+    return records, accesses
+
+
+# ============================================================================
+# Drivers and monitors
+# ============================================================================
+
+
+def tag_value(window, sample, last, line):
+    return (window << 18) | (sample << 3) | (int(last) << 2) | line
+
+
+def descriptor_value(bank, frame, tx, length, skip):
+    return (bank << 44) | (frame << 28) | (tx << 16) | (length << 1) | int(skip)
+
+
+async def table_port(dut, banks):
+    """Registered read, data in the cycle after the request."""
+    tables = [bank.gain + bank.depth_weight for bank in banks]
+    while True:
+        await FallingEdge(dut.clk)
+        request = int(dut.table_req.value)
+        bank = int(dut.table_bank.value)
+        address = int(dut.table_addr.value)
+        await RisingEdge(dut.clk)
+        if request:
+            dut.table_data.value = tables[bank][address]
+
+
+class Collector:
+    """Line samples grouped into records, in the order of their first samples."""
+
+    HEADER = ("line_bank", "line_frame", "line_tx_index", "line_number", "line_overlap", "line_direction",
+              "line_angle", "line_length")
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.open = {}
+        self.records = []
+        self.done = []
+        self.accesses = []
+        self.cycles = 0
+        self.holds = {"flush_hold": 0, "store_hold": 0, "chain_stop": 0}
+
+    def header(self):
+        return tuple(int(getattr(self.dut, name).value) for name in self.HEADER)
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycles += 1
+            assert self.cycles < WATCHDOG_CYCLES, "watchdog: cycle limit reached"
+            if self.accesses and int(dut.store_enable.value):
+                reads, writes = self.accesses[-1]
+                if int(dut.store_write.value):
+                    self.accesses[-1] = (reads, writes + 1)
+                else:
+                    self.accesses[-1] = (reads + 1, writes)
+            for name in ("flush_hold", "store_hold"):
+                self.holds[name] += int(getattr(dut.u_corrector, name).value)
+            self.holds["chain_stop"] += int(dut.chain_stop.value)
+            if int(dut.window_done.value):
+                self.done.append(int(dut.window_done_id.value))
+            if not int(dut.line_valid.value):
+                continue
+            record = int(dut.line_record.value)
+            value = int(dut.line_value.value)
+            value = value - (1 << 24) if value >> 23 else value
+            if int(dut.line_first.value):
+                assert record not in self.open, f"record {record} opened twice"
+                entry = {"record": record, "header": self.header(), "values": []}
+                self.open[record] = entry
+                self.records.append(entry)
+            assert record in self.open, f"sample for record {record}, which is not open"
+            entry = self.open[record]
+            entry["values"].append(value)
+            if int(dut.line_last.value):
+                entry["last_header"] = self.header()
+                entry["status"] = int(dut.line_status.value)
+                del self.open[record]
+
+    def complete(self):
+        return [entry for entry in self.records if "status" in entry]
+
+
+async def drive_tokens(dut, case, length, rng):
+    """Tokens of one window, four per period, or four per RACING_CYCLES.
+
+    Racing tokens stand for samples that no slice owns, which pass the chain
+    faster than the flush runs.
+    """
+    spacing = RACING_CYCLES if case.racing else PERIOD
+    for sample in range(length):
+        for line in range(LINES):
+            await FallingEdge(dut.clk)
+            value = case.values[line][sample]
+            dut.chain_valid.value = 1
+            dut.chain_tag.value = tag_value(case.window_id, sample, sample == length - 1, line)
+            dut.chain_value.value = value & ((1 << 27) - 1)
+            while int(dut.chain_stop.value):
+                await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.chain_valid.value = 0
+        await ClockCycles(dut.clk, spacing - LINES - 1 + rng.choice((0, 0, -1, 1)))
+
+
+# ============================================================================
+# Scenario
+# ============================================================================
+
+
+def make_banks(rng):
+    banks = []
+    for length, tx_per_frame in ((256, 4), (264, 3)):
+        gain = [rng.choice((16384, 65535, rng.randrange(1 << 16))) for _ in range(LINES * POINTS)]
+        weight = [rng.choice((0, 32768, rng.randrange(32769))) for _ in range(POINTS)]
+        weight[3] = 100_000
+        banks.append(Bank(length=length, tx_per_frame=tx_per_frame, gain=gain, depth_weight=weight))
+    return banks
+
+
+def make_windows(rng):
+    def sines(first):
+        return tuple((1000 * (first + k) - 9000) & 0xFFFF for k in range(LINES))
+
+    cases = [
+        # Frame 5, bank 0: partners through the frame, status carried by the store
+        WindowCase(0, 0, 5, 0, True, sines(0), status=MISSING_SAMPLE),
+        WindowCase(1, 0, 5, 1, True, sines(2)),
+        WindowCase(2, 0, 5, 2, True, sines(4), status=WINDOW_FAULT),
+        WindowCase(3, 0, 5, 3, True, sines(6)),
+        # Frame 6: a skipped transmit flushes, a no-overlap transmit flushes
+        WindowCase(0, 0, 6, 0, True, sines(0), status=TAG_ERROR),
+        WindowCase(1, 0, 6, 1, True, sines(2), skip=True),
+        WindowCase(2, 0, 6, 2, True, sines(4)),
+        WindowCase(3, 0, 6, 3, False, sines(6), status=MISSING_SAMPLE),
+        # Frame 7 into frame 8 on bank 1: length mismatch, sine mismatch
+        WindowCase(0, 0, 7, 0, True, sines(10)),
+        WindowCase(1, 1, 8, 0, True, sines(20)),
+        WindowCase(2, 1, 8, 1, True, sines(30), racing=True, status=WINDOW_FAULT),
+        WindowCase(3, 1, 8, 2, True, sines(32), racing=True),
+        # A frame start between transmits 0 and 1 breaks the pair
+        WindowCase(0, 1, 9, 0, True, sines(40)),
+        WindowCase(1, 1, 10, 1, True, sines(42), status=MISSING_SAMPLE),
+    ]
+    limit = (1 << 26) - 1
+    for case in cases:
+        length = 256 if case.bank == 0 else 264
+        case.values = [
+            [rng.choice((limit, -limit - 1, rng.randrange(-(1 << 24), 1 << 24), rng.randrange(-limit, limit)))
+             for _ in range(length)]
+            for _ in range(LINES)
+        ]
+    return cases
+
+
+class Harness:
+    """Window information ports and the record deadline of each window."""
+
+    def __init__(self, dut, banks, rng):
+        self.dut = dut
+        self.banks = banks
+        self.rng = rng
+        self.descriptors = [0] * 4
+        self.overlaps = [0] * 4
+        self.sine_words = [0] * 4
+        self.statuses = [0] * 4
+
+    def load(self, case):
+        dut = self.dut
+        length = self.banks[case.bank].length
+        self.descriptors[case.window_id] = descriptor_value(case.bank, case.frame, case.tx, length, case.skip)
+        self.overlaps[case.window_id] = int(case.overlap)
+        self.sine_words[case.window_id] = sum(s << (16 * line) for line, s in enumerate(case.sines))
+        self.statuses[case.window_id] = case.status
+        dut.desc.value = sum(d << (47 * w) for w, d in enumerate(self.descriptors))
+        dut.overlap.value = sum(o << w for w, o in enumerate(self.overlaps))
+        dut.sines.value = sum(s << (64 * w) for w, s in enumerate(self.sine_words))
+        dut.status.value = sum(s << (8 * w) for w, s in enumerate(self.statuses))
+
+    async def deadline(self, case, collector):
+        dut = self.dut
+        self.load(case)
+        await FallingEdge(dut.clk)
+        collector.accesses.append((0, 0))
+        dut.window_id.value = case.window_id
+        dut.skip.value = int(case.skip)
+        dut.record_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.record_valid.value = 0
+        dut.skip.value = 0
+
+    async def window(self, case, collector):
+        await self.deadline(case, collector)
+        if case.skip:
+            return
+        if not case.racing:
+            await ClockCycles(self.dut.clk, READ_LAG_PERIODS * PERIOD)
+        await drive_tokens(self.dut, case, self.banks[case.bank].length, self.rng)
+
+
+async def start(dut, rng):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    for name in ("chain_valid", "chain_tag", "chain_value", "record_valid", "window_id", "skip", "desc", "overlap",
+                 "sines", "status", "table_data"):
+        getattr(dut, name).value = 0
+    banks = make_banks(rng)
+    dut.tx_per_frame.value = banks[0].tx_per_frame | (banks[1].tx_per_frame << 13)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    collector = Collector(dut)
+    cocotb.start_soon(table_port(dut, banks))
+    cocotb.start_soon(collector.run())
+    return banks, collector, Harness(dut, banks, rng)
+
+
+def check_records(records, expected):
+    assert len(records) == len(expected), f"{len(records)} records, {len(expected)} expected"
+    for index, (got, want) in enumerate(zip(records, expected)):
+        header = (want.bank, want.frame, want.tx, want.line, want.overlap, want.direction, want.angle, want.length)
+        where = f"record {index} (tx {want.tx}, frame {want.frame}, line {want.line})"
+        assert got["record"] == want.record, f"{where}: record index {got['record']}, want {want.record}"
+        assert got["header"] == header, f"{where}: header {got['header']}, want {header}"
+        assert got["last_header"] == header, f"{where}: last header {got['last_header']}, want {header}"
+        assert got["status"] == want.status, f"{where}: status {got['status']:#x}, want {want.status:#x}"
+        assert len(got["values"]) == len(want.values), f"{where}: {len(got['values'])} samples"
+        for n, (a, b) in enumerate(zip(got["values"], want.values)):
+            assert a == b, f"{where}: sample {n} is {a}, want {b}"
+
+
+@cocotb.test()
+async def overlap_sequence(dut):
+    """Five frames of overlap transmits checked record by record."""
+    rng = random.Random(simulation.seed())
+    banks, collector, harness = await start(dut, rng)
+    windows = make_windows(rng)
+    expected, expected_accesses = model(windows, banks)
+
+    expected_count = 0
+    expected_done = []
+    for index, case in enumerate(windows):
+        # Each window starts once its predecessor's records are all out
+        while len(collector.complete()) < expected_count:
+            await FallingEdge(dut.clk)
+        await ClockCycles(dut.clk, 20)
+        expected_count = len(model(windows[:index + 1], banks)[0])
+        if not case.skip:
+            expected_done.append(case.window_id)
+        await harness.window(case, collector)
+
+    while len(collector.complete()) < len(expected):
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 50)
+
+    records = collector.complete()
+    assert len(collector.records) == len(records), "a record was left open"
+    check_records(records, expected)
+    assert collector.done == expected_done, f"window done {collector.done}, want {expected_done}"
+    assert collector.accesses == expected_accesses, \
+        f"store accesses {collector.accesses}, want {expected_accesses}"
+
+    # The racing windows ran into both flush interlocks
+    dut._log.info(f"{len(records)} records, holds {collector.holds}")
+    assert collector.holds["flush_hold"] > 0, "orphan-first hold never taken"
+    assert collector.holds["store_hold"] > 0, "store write never waited for the flush"
+
+    # Every kind of record was seen
+    statuses_seen = {record.status for record in expected}
+    assert any(s & COMBINED for s in statuses_seen)
+    assert any(s & DROPPED for s in statuses_seen)
+    assert any(record.record >= LINES for record in expected)
+    assert any(not record.overlap for record in expected)
+
+
+@cocotb.test()
+async def reset_mid_flush(dut):
+    """Reset during a flush and a stored window, then a deadline right after it."""
+    rng = random.Random(simulation.seed() + 2)
+    banks, collector, harness = await start(dut, rng)
+    windows = make_windows(rng)
+    before = [windows[0], windows[1]]
+    before[1] = WindowCase(1, 0, 5, 1, True, windows[1].sines, skip=True)
+
+    # Stored lines of transmit 0, then a skipped transmit that flushes them
+    await harness.window(before[0], collector)
+    while len(collector.complete()) < 2:
+        await FallingEdge(dut.clk)
+    await harness.deadline(before[1], collector)
+    await ClockCycles(dut.clk, 40 * PERIOD)
+    assert int(dut.u_corrector.flush_active.value), "flush not running when the reset came"
+
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    collector.open.clear()
+    collector.records.clear()
+    collector.done.clear()
+    collector.accesses.clear()
+
+    # The first deadline after the reset arrives in its first cycle. The
+    # store is empty then, so this transmit has no partner.
+    after = [windows[1], windows[2]]
+    harness.load(after[0])
+    collector.accesses.append((0, 0))
+    dut.rst_n.value = 1
+    dut.window_id.value = after[0].window_id
+    dut.record_valid.value = 1
+    await FallingEdge(dut.clk)
+    dut.record_valid.value = 0
+    assert not int(dut.line_valid.value), "output valid after reset"
+    assert not int(dut.chain_stop.value), "chain stopped after reset"
+    await ClockCycles(dut.clk, READ_LAG_PERIODS * PERIOD)
+    await drive_tokens(dut, after[0], banks[after[0].bank].length, rng)
+
+    while len(collector.complete()) < len(model(after[:1], banks)[0]):
+        await FallingEdge(dut.clk)
+    await harness.window(after[1], collector)
+    expected, expected_accesses = model(after, banks)
+    while len(collector.complete()) < len(expected):
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 50)
+    check_records(collector.complete(), expected)
+    assert collector.accesses == expected_accesses
+    assert any(record.status & COMBINED for record in expected)
+
+
+@cocotb.test()
+async def dma_overlap_records(dut):
+    """The DMA takes a one-sample DROPPED record as a drop with no data."""
+    rng = random.Random(simulation.seed() + 1)
+    env = await dma.start(dut, slots=16, shift=12)
+    length = 264
+    stored = dma.make_window(rng, 7, 0, 256, 0, 0)[2:]
+    own = dma.make_window(rng, 8, 0, length, 1, 1)[:2]
+    for k, line in enumerate(stored):
+        line.update(overlap=1, direction=2 * line["tx_index"] + 2 + k,
+                    status=line["status"] | NO_PARTNER | DROPPED, samples=[0])
+    for line in own:
+        line.update(overlap=1, direction=2 * line["tx_index"] + line["line"], status=line["status"] | NO_PARTNER)
+
+    def present(record, line, sample, first, last, value):
+        dut.line_valid.value = 1
+        dut.line_record.value = record
+        dut.line_first.value = int(first)
+        dut.line_last.value = int(last)
+        dut.line_value.value = value & 0xFFFFFF
+        dut.line_bank.value = line["bank"]
+        dut.line_frame.value = line["frame"]
+        dut.line_tx_index.value = line["tx_index"]
+        dut.line_number.value = line["line"]
+        dut.line_overlap.value = line["overlap"]
+        dut.line_direction.value = line["direction"]
+        dut.line_angle.value = line["angle"] & 0xFFFF
+        dut.line_length.value = line["length"]
+        dut.line_status.value = line["status"]
+
+    # Drop records of the orphans first, then the window's own lines
+    for k, line in enumerate(stored):
+        await RisingEdge(dut.clk)
+        present(LINES + k, line, 0, True, True, 0)
+    for sample in range(length):
+        for line in own:
+            await RisingEdge(dut.clk)
+            present(line["line"], line, sample, sample == 0, sample == length - 1, line["samples"][sample])
+        await RisingEdge(dut.clk)
+        dut.line_valid.value = 0
+        await ClockCycles(dut.clk, PERIOD - 3)
+
+    expected = [(line, line["status"], False) for line in stored] + [(line, line["status"], True) for line in own]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    dma.check_published(env, expected, list(range(len(expected))))
+    assert env.events["record_done"] == len(expected)
+    assert env.events["line_drop_event"] == len(stored)
+
+
+# ============================================================================
+# Runner
+# ============================================================================
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sources = [
+        simulation.RTL / "gmb_pkg.sv",
+        simulation.RTL / "common" / "gmb_sync_fifo.sv",
+        simulation.RTL / "common" / "gmb_ram_1rw.sv",
+        simulation.RTL / "corrector" / "gmb_line_store.sv",
+        simulation.RTL / "corrector" / "gmb_corrector.sv",
+        simulation.DV / "unit" / "tb_corrector_overlap.sv",
+    ] + simulation.read_file_list(simulation.RTL / "sim_models.f")
+    return simulation.build(TOPLEVEL, sources, name="overlap_corrector")
+
+
+@pytest.mark.parametrize("testcase", ["overlap_sequence", "reset_mid_flush"])
+def test_corrector_overlap(runner, testcase):
+    simulation.run(runner, TOPLEVEL, "test_corrector_overlap", testcase=testcase)
+
+
+@pytest.fixture(scope="module")
+def dma_runner():
+    sources = [
+        simulation.RTL / "gmb_pkg.sv",
+        simulation.RTL / "common" / "gmb_ram_1rw.sv",
+        simulation.RTL / "common" / "gmb_sync_fifo.sv",
+        simulation.RTL / "dma" / "gmb_dma_packer.sv",
+        simulation.RTL / "dma" / "gmb_dma_writer.sv",
+        simulation.RTL / "dma" / "gmb_output_dma.sv",
+        simulation.DV / "unit" / "tb_output_dma.sv",
+    ] + simulation.read_file_list(simulation.RTL / "sim_models.f")
+    return simulation.build(dma.TOPLEVEL, sources, name="overlap_dma")
+
+
+def test_dma_overlap_records(dma_runner):
+    simulation.run(dma_runner, dma.TOPLEVEL, "test_corrector_overlap", testcase="dma_overlap_records")
