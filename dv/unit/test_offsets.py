@@ -1,0 +1,703 @@
+# ============================================================================
+# test_offsets.py  Square-root engine and line-offset generator
+# ============================================================================
+
+import math
+import os
+import random
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+import simulation
+
+SQRT_TOPLEVEL = "gmb_sqrt_engine"
+OFFSET_TOPLEVEL = "gmb_offset_gen"
+SQRT_TAG_WIDTH = 8
+
+CHANNELS_PER_SLICE = 8
+NUM_LINES = 4
+CYCLES_PER_PERIOD = 9
+RECORD_PERIOD = 240
+DUE_LAG = 268
+SAMPLE_BITS = 15
+
+# Zone start minimum per spacing (Record validation rule V8)
+ZONE_MINIMUM = {3: 0, 4: 128, 5: 512, 6: 2048, 7: 8192, 8: 16384}
+
+# ============================================================================
+# Reference
+# ============================================================================
+
+
+def fine_root(n, position, sine):
+    """r = round(128 rho) from the scaled radicand Y(n)."""
+    radicand = (n * n << 19) + (position * position << 9) - n * position * sine
+    root = (math.isqrt(radicand >> 3) + 1) >> 1
+    assert 8 * (2 * root - 1) ** 2 <= radicand < 8 * (2 * root + 1) ** 2
+    return root
+
+
+def positions(channels, slice_index, pitch):
+    first = slice_index * CHANNELS_PER_SLICE
+    return [(2 * g - channels + 1) * pitch for g in range(first, first + CHANNELS_PER_SLICE)]
+
+
+def knot_schedule(zone_bound, spacing, length):
+    """Knots from 0 until the first one past sample length - 1."""
+    starts = [0] + list(zone_bound)
+    knots = [0]
+    while knots[-1] <= length - 1:
+        knot = knots[-1]
+        zone = max(j for j in range(len(starts)) if starts[j] <= knot)
+        knots.append(knot + (1 << spacing[zone]))
+    return knots
+
+
+def valid_zones(zone_bound, spacing):
+    """Rules V5 to V8 of the record validation."""
+    if any(not 3 <= s <= 8 for s in spacing):
+        return False
+    if not 0 <= zone_bound[0] <= zone_bound[1] <= zone_bound[2] <= 16384:
+        return False
+    for j in range(3):
+        if zone_bound[j] % (1 << max(spacing[j], spacing[j + 1])):
+            return False
+    starts = [0] + list(zone_bound)
+    return all(starts[j] >= ZONE_MINIMUM[spacing[j]] for j in range(4))
+
+
+def line_offsets(record, length, xs):
+    """O_l(n) in 1/256 sample, indexed [n][c][l]."""
+    knots = knot_schedule(record["zone_bound"], record["spacing"], length)
+    directions = [record["sine_tx"]] + list(record["sine"])
+    knot_values = []
+    for knot in knots:
+        values = []
+        for x in xs:
+            roots = [fine_root(knot, x, sine) for sine in directions]
+            values.append([root - roots[0] for root in roots[1:]])
+        knot_values.append(values)
+
+    result = []
+    k = 0
+    for n in range(length):
+        while knots[k + 1] <= n:
+            k += 1
+        low_knot = knots[k]
+        step = knots[k + 1] - low_knot
+        shift = step.bit_length() - 1
+        assert step == 1 << shift
+        low = knot_values[k]
+        high = knot_values[k + 1]
+        result.append([
+            [low[c][l] + (((high[c][l] - low[c][l]) * (n - low_knot) + step // 2) >> shift)
+             for l in range(NUM_LINES)]
+            for c in range(CHANNELS_PER_SLICE)
+        ])
+    return result
+
+
+def expected_transfers(record, length, pitch, channels, slice_index):
+    """(n, c, delta[4]) in transfer order, delta = (O + 2) >>> 2."""
+    xs = positions(channels, slice_index, pitch)
+    offsets = line_offsets(record, length, xs)
+    return [
+        (n, c, tuple((offsets[n][c][l] + 2) >> 2 for l in range(NUM_LINES)))
+        for n in range(length)
+        for c in range(CHANNELS_PER_SLICE)
+    ]
+
+
+def pack_record(record):
+    """record_t as one packed vector, first field most significant."""
+    fields = [
+        (12, record.get("tx_index", 0)),
+        (1, 0),
+        (2, 0),
+        (8, record.get("fnumber", 16)),
+        (16, record["sine_tx"]),
+    ]
+    fields += [(16, record["sine"][l]) for l in reversed(range(NUM_LINES))]
+    fields += [(16, 32767) for _ in range(NUM_LINES)]
+    fields += [(15, record["zone_bound"][j]) for j in reversed(range(3))]
+    fields += [(4, record["spacing"][j]) for j in reversed(range(4))]
+    value = 0
+    for width, field in fields:
+        value = (value << width) | (field & ((1 << width) - 1))
+    return value
+
+
+def make_record(sine_tx, line_delta, zone_bound, spacing):
+    record = {
+        "sine_tx": sine_tx,
+        "sine": tuple(max(-32768, min(32767, sine_tx + d)) for d in line_delta),
+        "zone_bound": tuple(zone_bound),
+        "spacing": tuple(spacing),
+    }
+    assert valid_zones(record["zone_bound"], record["spacing"]), record
+    return record
+
+
+def random_record(rng):
+    """Transmit axis within 45 degrees, lines within 0.02, zones obeying V5 to V8."""
+    while True:
+        spacing = [3] + [rng.randint(3, 8) for _ in range(3)]
+        bounds = []
+        previous = 0
+        for j in range(3):
+            unit = 1 << max(spacing[j], spacing[j + 1])
+            low = max(previous, ZONE_MINIMUM[spacing[j + 1]])
+            low = -(-low // unit) * unit
+            high = min(16384, low + rng.choice((0, 1024, 4096, 16384)))
+            bounds.append(rng.randrange(low, high + 1, unit) if high >= low else low)
+            previous = bounds[-1]
+        if valid_zones(bounds, spacing):
+            break
+    sine_tx = rng.randint(-23170, 23170)
+    deltas = [rng.randint(-655, 655) for _ in range(NUM_LINES)]
+    return make_record(sine_tx, deltas, bounds, spacing)
+
+
+# Directed records: transmit axis 0 and +-45 degrees, lines within 0.02
+DIRECTED = {
+    "dense_centre": make_record(0, (-655, -218, 218, 655), (0, 0, 0), (3, 3, 3, 3)),
+    "plus_45": make_record(23170, (-655, -200, 300, 655), (512, 1024, 2048), (3, 5, 4, 6)),
+    "minus_45": make_record(-23170, (655, 437, -437, -655), (128, 512, 2048), (3, 4, 5, 6)),
+    "empty_zone_1": make_record(11585, (-100, 0, 100, 655), (256, 256, 2048), (3, 4, 4, 6)),
+    "empty_zone_0": make_record(-5000, (-655, -300, 300, 655), (0, 512, 2048), (3, 3, 5, 6)),
+    "lines_on_axis": make_record(12345, (0, 0, 0, 0), (128, 512, 2048), (3, 4, 5, 6)),
+    "sparse_far": make_record(-23170, (-655, -218, 218, 655), (512, 8192, 16384), (3, 5, 7, 8)),
+}
+
+# Widest radicand: largest pitch, full-scale line sines
+EXTREME = {
+    "sine_tx": 23170,
+    "sine": (-32768, 32767, -23170, 0),
+    "zone_bound": (1024, 4096, 16384),
+    "spacing": (3, 4, 6, 8),
+}
+
+# ============================================================================
+# Square-root engine tests
+# ============================================================================
+
+
+def sqrt_width():
+    return int(os.environ["OFFSETS_RADICAND_WIDTH"])
+
+
+def sqrt_latency():
+    return (sqrt_width() + 1) // 2
+
+
+def edge_radicands(width):
+    top = (1 << width) - 1
+    values = [0, 1, 2, 3, 4, 5, 8, 9, 15, 16, 17, top, top - 1, 1 << (width - 1), (1 << (width - 1)) - 1]
+    largest_root = math.isqrt(top)
+    for root in (1, 2, 3, 255, 256, 4095, 65535, largest_root - 1, largest_root):
+        for value in (root * root - 1, root * root, root * root + 1, root * root + 2 * root):
+            if 0 <= value <= top:
+                values.append(value)
+    for bit in range(width):
+        values.append(1 << bit)
+        values.append((1 << bit) - 1)
+    return values
+
+
+async def sqrt_start(dut):
+    dut.i_clk.value = 0
+    dut.i_valid.value = 0
+    dut.i_radicand.value = 0
+    dut.i_tag.value = 0
+    dut.i_rst_n.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+
+async def sqrt_stream(dut, values, rng=None, gap_rate=0.0, reset_at=None):
+    """Drive values, one per accepted cycle, and check every result in order.
+
+    Results of values driven before a reset are dropped by the reset. A value
+    is also driven in the first cycle after the reset ends.
+    """
+    latency = sqrt_latency()
+    pending = {}
+    checked = 0
+    index = 0
+    cycle = 0
+    reset_cycles = set()
+    if reset_at is not None:
+        reset_cycles = {reset_at, reset_at + 1, reset_at + 2}
+
+    while index < len(values) or pending:
+        # Check the output first: it belongs to an input driven latency cycles ago
+        in_reset = cycle in reset_cycles
+        valid = int(dut.o_valid.value)
+        if cycle - 1 in reset_cycles:
+            assert valid == 0, f"cycle {cycle}: o_valid high during reset"
+        due = pending.pop(cycle, None)
+        if due is not None:
+            value, tag = due
+            assert valid == 1, f"cycle {cycle}: no result for radicand {value:#x}"
+            root = int(dut.o_root.value)
+            assert root == math.isqrt(value), f"radicand {value:#x}: root {root}, expected {math.isqrt(value)}"
+            assert int(dut.o_tag.value) == tag, f"radicand {value:#x}: tag"
+            checked += 1
+        else:
+            assert valid == 0, f"cycle {cycle}: unexpected o_valid"
+
+        if in_reset:
+            dut.i_rst_n.value = 0
+            dut.i_valid.value = rng.getrandbits(1) if rng else 0
+            dut.i_radicand.value = 0
+            if cycle == reset_at:
+                pending.clear()
+        else:
+            dut.i_rst_n.value = 1
+            drive = index < len(values) and (rng is None or rng.random() >= gap_rate or cycle - 1 in reset_cycles)
+            dut.i_valid.value = int(drive)
+            if drive:
+                tag = index % (1 << SQRT_TAG_WIDTH)
+                dut.i_radicand.value = values[index]
+                dut.i_tag.value = tag
+                pending[cycle + latency] = (values[index], tag)
+                index += 1
+
+        await FallingEdge(dut.i_clk)
+        cycle += 1
+
+    dut.i_valid.value = 0
+    for _ in range(latency + 2):
+        await FallingEdge(dut.i_clk)
+        assert int(dut.o_valid.value) == 0, "result without an input"
+    return checked
+
+
+@cocotb.test()
+async def sqrt_edges(dut):
+    """Zero, one, squares and their neighbours, powers of two and the full scale."""
+    await sqrt_start(dut)
+    values = edge_radicands(sqrt_width())
+    checked = await sqrt_stream(dut, values)
+    assert checked == len(values)
+
+
+@cocotb.test()
+async def sqrt_random(dut):
+    """Random radicands of random length with random gaps."""
+    await sqrt_start(dut)
+    rng = random.Random(simulation.seed() + 11)
+    width = sqrt_width()
+    values = [rng.getrandbits(rng.randint(1, width)) for _ in range(4000)]
+    checked = await sqrt_stream(dut, values, rng=rng, gap_rate=0.3)
+    assert checked == len(values)
+
+
+@cocotb.test()
+async def sqrt_reset(dut):
+    """A reset in mid-stream drops the results in flight, and an input in
+    the first cycle after it is served."""
+    await sqrt_start(dut)
+    rng = random.Random(simulation.seed() + 12)
+    width = sqrt_width()
+    values = [rng.getrandbits(width) for _ in range(200)]
+    await sqrt_stream(dut, values, rng=rng, gap_rate=0.1, reset_at=60)
+
+
+# ============================================================================
+# Offset generator bench
+# ============================================================================
+
+
+def bench_build():
+    return int(os.environ["OFFSETS_CHANNELS"]), int(os.environ["OFFSETS_SLICE"])
+
+
+class OffsetBench:
+    """Time base, window control and a consumer of the offset transfers."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.channels, self.slice_index = bench_build()
+
+    async def start(self):
+        dut = self.dut
+        dut.i_clk.value = 0
+        dut.i_tick.value = 0
+        dut.i_slot.value = 0
+        dut.i_window_start.value = 0
+        dut.i_window_id.value = 0
+        dut.i_period.value = 0
+        dut.i_record.value = 0
+        dut.i_record_valid.value = 0
+        dut.i_skip.value = 0
+        dut.i_length.value = 256
+        dut.i_pitch.value = 16
+        dut.i_off_stop.value = 1
+        dut.i_rst_n.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        for _ in range(3):
+            await self.next_cycle()
+        dut.i_rst_n.value = 1
+
+    async def next_cycle(self):
+        await FallingEdge(self.dut.i_clk)
+        self.cycle += 1
+
+    async def align(self):
+        while self.cycle % CYCLES_PER_PERIOD:
+            self.drive_time(0, self.cycle % CYCLES_PER_PERIOD)
+            await self.next_cycle()
+
+    def drive_time(self, period, slot):
+        dut = self.dut
+        dut.i_slot.value = slot
+        dut.i_tick.value = int(slot == 0)
+        dut.i_period.value = period & 0xFFFF
+
+    def read_transfer(self):
+        dut = self.dut
+        tag = int(dut.o_off_tag.value)
+        deltas = tuple(dut.o_off_delta[l].value.to_signed() for l in range(NUM_LINES))
+        return tag >> 16, (tag >> 1) & ((1 << SAMPLE_BITS) - 1), tag & 1, int(dut.o_off_channel.value), deltas
+
+    async def window(self, record, length, pitch, window_id, mode="eager", rng=None, stop_rate=0.0,
+                     skip=False, first_period=0, first_slot=0, record_first=False, abort_period=None,
+                     reset_period=None):
+        """Run one window and check every transfer against the reference.
+
+        mode "eager" takes each transfer as soon as it is offered, apart from
+        random stops. mode "deadline" takes sample n of channel c exactly in
+        slot c of period n + 268 and counts a miss when it is not offered then.
+        The window may start late (first_period, first_slot), with its record
+        in the first cycle (record_first), and may end early by a new window
+        start (abort_period) or by a reset (reset_period).
+        Returns the number of transfers checked.
+        """
+        dut = self.dut
+        expected = [] if skip else expected_transfers(record, length, pitch, self.channels, self.slice_index)
+        dut.i_record.value = pack_record(record)
+        dut.i_skip.value = int(skip)
+        dut.i_length.value = length
+        dut.i_pitch.value = pitch
+        dut.i_window_id.value = window_id
+        dut.i_off_stop.value = 1
+
+        index = 0
+        misses = 0
+        recorded = False
+        knots = knot_schedule(record["zone_bound"], record["spacing"], length)
+        knots_written = 0
+        self.margin = None
+        period, slot = first_period, first_slot
+        end_period = length + DUE_LAG + 4
+        watchdog_period = 3 * length + DUE_LAG + 64
+        while period < end_period or index < len(expected):
+            assert period < watchdog_period, f"watchdog: {index} of {len(expected)} transfers by period {period}"
+            if abort_period is not None and period == abort_period:
+                break
+            if reset_period is not None and period == reset_period:
+                break
+
+            self.drive_time(period, slot)
+            dut.i_window_start.value = int(period == 0 and slot == 0)
+            record_now = (period, slot) == (RECORD_PERIOD, 1) if not record_first else not recorded
+            dut.i_record_valid.value = int(record_now)
+
+            valid = int(dut.o_off_valid.value)
+            # Words of a window that was abandoned may still be offered in
+            # the cycle of the next window start or record.
+            first_cycle = (period, slot) == (first_period, first_slot)
+            if valid and not first_cycle and (skip or not recorded or index >= len(expected)):
+                raise AssertionError(f"period {period} slot {slot}: transfer offered outside the window's work")
+
+            if mode == "deadline" and recorded:
+                knots_written = self.probe_margin(knots, knots_written, period, slot)
+
+            if mode == "deadline" and index < len(expected):
+                due_n, due_c = divmod(index, CHANNELS_PER_SLICE)
+                at_due = (period, slot) == (due_n + DUE_LAG, due_c)
+                late = (period, slot) > (due_n + DUE_LAG, due_c)
+                take = at_due or late
+                if at_due and not valid:
+                    misses += 1
+            else:
+                take = not first_cycle and (rng is None or rng.random() >= stop_rate)
+            dut.i_off_stop.value = int(not take)
+
+            if valid and take:
+                window, sample, last, channel, deltas = self.read_transfer()
+                n, c, want = expected[index]
+                where = f"sample {n} channel {c}"
+                assert (window, sample, channel) == (window_id, n, c), \
+                    f"{where}: got window {window} sample {sample} channel {channel}"
+                assert last == int(n == length - 1), f"{where}: last flag {last}"
+                assert deltas == want, f"{where}: deltas {deltas}, expected {want}"
+                index += 1
+
+            recorded = recorded or record_now
+            await self.next_cycle()
+            slot += 1
+            if slot == CYCLES_PER_PERIOD:
+                slot = 0
+                period += 1
+
+        dut.i_window_start.value = 0
+        dut.i_record_valid.value = 0
+        dut.i_off_stop.value = 1
+        completed = abort_period is None and reset_period is None
+        if completed:
+            assert index == len(expected), f"{index} of {len(expected)} transfers"
+        assert misses == 0, f"{misses} transfers not offered by their deadline"
+        if mode == "deadline" and completed:
+            assert self.margin is not None and self.margin >= 0, f"margin {self.margin}"
+            dut._log.info("deadline margin %d cycles", self.margin)
+        return index
+
+    def probe_margin(self, knots, knots_written, period, slot):
+        """Cycles to spare between a knot's channel being written and the
+        deadline of the first sample that reads it, after the five cycles
+        that the write and the interpolation pipeline take. A knot other
+        than the first is first read by the second sample of the interval
+        that it ends. Reads the generator's write strobes, for this
+        measurement only."""
+        dut = self.dut
+        if not int(dut.channel_done.value):
+            return knots_written
+        channel = (int(dut.root_tag.value) >> 3) & (CHANNELS_PER_SLICE - 1)
+        first_reader = knots[knots_written - 1] + 1 if knots_written else 0
+        due = CYCLES_PER_PERIOD * (first_reader + DUE_LAG) + channel
+        spare = due - (CYCLES_PER_PERIOD * period + slot + 5)
+        self.margin = spare if self.margin is None else min(self.margin, spare)
+        return knots_written + int(dut.knot_done.value)
+
+    async def idle(self, periods, check_quiet=True):
+        """Time base only, with no window. Nothing may be offered."""
+        for _ in range(periods * CYCLES_PER_PERIOD):
+            self.drive_time(0, self.cycle % CYCLES_PER_PERIOD)
+            self.dut.i_off_stop.value = 0
+            if check_quiet:
+                assert int(self.dut.o_off_valid.value) == 0, "transfer offered with no window"
+            await self.next_cycle()
+        self.dut.i_off_stop.value = 1
+
+
+# ============================================================================
+# Offset generator tests
+# ============================================================================
+
+
+@cocotb.test()
+async def offsets_deadline(dut):
+    """Directed records, each sample taken exactly at its deadline."""
+    bench = OffsetBench(dut)
+    await bench.start()
+    window_id = 0
+    cases = [("dense_centre", 1024, 16), ("plus_45", 1024, 48), ("empty_zone_1", 512, 32)]
+    if bench.channels == 128:
+        cases = cases[:1]
+    for name, length, pitch in cases:
+        await bench.align()
+        await bench.window(DIRECTED[name], length, pitch, window_id, mode="deadline")
+        await bench.idle(2)
+        window_id = (window_id + 1) % 4
+
+
+@cocotb.test()
+async def offsets_directed(dut):
+    """Directed records, taken eagerly with random stops. Without stops the
+    densest record makes the output wait on the knot being written."""
+    bench = OffsetBench(dut)
+    await bench.start()
+    rng = random.Random(simulation.seed() + 21)
+    window_id = 3
+    for name, length, pitch, stop_rate in (("dense_centre", 512, 1000, 0.0), ("minus_45", 2048, 20, 0.3),
+                                           ("empty_zone_0", 1024, 4095, 0.3), ("lines_on_axis", 512, 64, 0.3),
+                                           ("sparse_far", 2048, 16, 0.3)):
+        await bench.align()
+        await bench.window(DIRECTED[name], length, pitch, window_id, rng=rng, stop_rate=stop_rate)
+        window_id = (window_id + 1) % 4
+
+
+@cocotb.test()
+async def offsets_random(dut):
+    """Random valid records, lengths and pitches, eager with random stops."""
+    bench = OffsetBench(dut)
+    await bench.start()
+    rng = random.Random(simulation.seed() + 22)
+    for index in range(4):
+        record = random_record(rng)
+        length = 8 * rng.randint(32, 256)
+        pitch = rng.choice((16, 17, 24, 32, 100, 4095, rng.randint(16, 4095)))
+        await bench.align()
+        await bench.window(record, length, pitch, index % 4, rng=rng, stop_rate=rng.choice((0.0, 0.2, 0.6)))
+
+
+@cocotb.test()
+async def offsets_full_window(dut):
+    """A 16,384-sample window with the widest radicands."""
+    bench = OffsetBench(dut)
+    await bench.start()
+    rng = random.Random(simulation.seed() + 23)
+    await bench.align()
+    await bench.window(EXTREME, 16384, 4095, 1, rng=rng, stop_rate=0.1)
+
+
+@cocotb.test()
+async def offsets_skip_abort_reset(dut):
+    """A skipped window offers nothing. A new window start or a new record
+    abandons the current window, and so does a reset in mid-window. A record
+    in the first cycle after the reset is served."""
+    bench = OffsetBench(dut)
+    await bench.start()
+    rng = random.Random(simulation.seed() + 24)
+    record = DIRECTED["plus_45"]
+
+    await bench.align()
+    await bench.window(record, 512, 32, 0, skip=True)
+
+    # New window start while offsets are being taken
+    await bench.align()
+    taken = await bench.window(record, 1024, 32, 1, rng=rng, stop_rate=0.2, abort_period=RECORD_PERIOD + 40)
+    assert taken > 0
+    await bench.align()
+    await bench.window(DIRECTED["dense_centre"], 512, 16, 2, mode="deadline")
+
+    # A new record while the knots of the current one are still in the
+    # square-root pipeline
+    await bench.align()
+    period = RECORD_PERIOD + 40
+    taken = await bench.window(record, 1024, 32, 3, rng=rng, stop_rate=0.2, abort_period=period)
+    assert taken > 0
+    await bench.window(DIRECTED["dense_centre"], 512, 1000, 0, rng=rng, stop_rate=0.2, first_period=RECORD_PERIOD,
+                       first_slot=0, record_first=True)
+
+    # Reset while offsets are being taken
+    await bench.align()
+    taken = await bench.window(record, 1024, 32, 3, rng=rng, stop_rate=0.2, reset_period=RECORD_PERIOD + 30)
+    assert taken > 0
+    dut.i_rst_n.value = 0
+    for cycle in range(3):
+        bench.drive_time(0, bench.cycle % CYCLES_PER_PERIOD)
+        dut.i_off_stop.value = 0
+        if cycle > 0:
+            assert int(dut.o_off_valid.value) == 0, "transfer offered during reset"
+        await bench.next_cycle()
+    dut.i_rst_n.value = 1
+
+    # The record arrives in the first cycle after the reset
+    slot = bench.cycle % CYCLES_PER_PERIOD
+    await bench.window(record, 512, 32, 0, rng=rng, stop_rate=0.2, first_period=RECORD_PERIOD,
+                       first_slot=slot, record_first=True)
+
+
+# ============================================================================
+# Reference self-checks
+# ============================================================================
+
+
+def test_reference_knots():
+    """Knots land on every zone start inside the window, for valid tables."""
+    rng = random.Random(simulation.seed() + 31)
+    records = list(DIRECTED.values()) + [EXTREME] + [random_record(rng) for _ in range(50)]
+    for record in records:
+        knots = knot_schedule(record["zone_bound"], record["spacing"], 16384)
+        for bound in record["zone_bound"]:
+            if bound < 16384:
+                assert bound in knots, (record, bound)
+
+
+def test_reference_matches_model():
+    """The reference above agrees with the fixed-point model's line offsets."""
+    import numpy as np
+    from model import arithmetic
+    from model.records import Record
+
+    rng = random.Random(simulation.seed() + 32)
+    cases = [(DIRECTED["plus_45"], 1024, 48, 64, 7), (EXTREME, 2048, 4095, 128, 0),
+             (random_record(rng), 512, 100, 128, 9)]
+    for record, length, pitch, channels, slice_index in cases:
+        xs = positions(channels, slice_index, pitch)
+        ours = line_offsets(record, length, xs)
+        model_record = Record(sine_tx=record["sine_tx"], sine=record["sine"],
+                              zone_bound=record["zone_bound"], spacing=record["spacing"])
+        theirs = arithmetic.line_offsets(model_record, xs, np.arange(length))
+        for n in range(length):
+            for c in range(CHANNELS_PER_SLICE):
+                for l in range(NUM_LINES):
+                    assert ours[n][c][l] == int(theirs[c, l, n]), (n, c, l)
+
+
+# ============================================================================
+# Runner
+# ============================================================================
+
+SOURCES = [
+    simulation.RTL / "gmb_pkg.sv",
+    simulation.RTL / "offsets" / "gmb_sqrt_engine.sv",
+    simulation.RTL / "offsets" / "gmb_offset_gen.sv",
+]
+
+SQRT_BUILDS = {"sqrt50": 50}
+OFFSET_BUILDS = {"n64_s7": (64, 7), "n128_s0": (128, 0)}
+
+
+@pytest.fixture(scope="module", params=sorted(SQRT_BUILDS))
+def sqrt_build(request):
+    width = SQRT_BUILDS[request.param]
+    runner = simulation.build(
+        SQRT_TOPLEVEL,
+        SOURCES[:2],
+        name=f"offsets_{request.param}",
+        parameters={"RADICAND_WIDTH": width, "TAG_WIDTH": SQRT_TAG_WIDTH},
+    )
+    return runner, width
+
+
+OFFSET_RUNNERS = {}
+
+
+def offset_runner(build):
+    if build not in OFFSET_RUNNERS:
+        channels, slice_index = OFFSET_BUILDS[build]
+        OFFSET_RUNNERS[build] = simulation.build(
+            OFFSET_TOPLEVEL,
+            SOURCES,
+            name=f"offsets_{build}",
+            parameters={"NUM_CHANNELS": channels, "SLICE_INDEX": slice_index},
+        )
+    return OFFSET_RUNNERS[build]
+
+
+@pytest.mark.parametrize("testcase", ["sqrt_edges", "sqrt_random", "sqrt_reset"])
+def test_sqrt_engine(sqrt_build, testcase):
+    runner, width = sqrt_build
+    simulation.run(runner, SQRT_TOPLEVEL, "test_offsets", testcase=testcase,
+                   extra_env={"OFFSETS_RADICAND_WIDTH": str(width)})
+
+
+# The full window runs on the large build, whose outer slice has the widest
+# radicands. The large build takes one deadline window to keep the run short.
+OFFSET_CASES = [
+    ("n64_s7", "offsets_deadline"),
+    ("n64_s7", "offsets_directed"),
+    ("n64_s7", "offsets_random"),
+    ("n64_s7", "offsets_skip_abort_reset"),
+    ("n128_s0", "offsets_deadline"),
+    ("n128_s0", "offsets_full_window"),
+]
+
+
+@pytest.mark.parametrize("build,testcase", OFFSET_CASES)
+def test_offset_gen(build, testcase):
+    channels, slice_index = OFFSET_BUILDS[build]
+    simulation.run(offset_runner(build), OFFSET_TOPLEVEL, "test_offsets", testcase=testcase,
+                   extra_env={"OFFSETS_CHANNELS": str(channels), "OFFSETS_SLICE": str(slice_index)})
