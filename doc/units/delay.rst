@@ -1,0 +1,249 @@
+.. ============================================================================
+.. delay.rst  Delay generator of a slice
+.. ============================================================================
+
+=====================
+Delay Generator
+=====================
+
+1 Design
+========
+
+Each slice has one ``gmb_delay_gen``. It delivers, for every sample ``n``
+of a window that is not skipped, one transfer per channel in channel order,
+holding the integer delay and phase of each line and the channel's aperture
+weight. The transmit-axis root comes from the exact recursion of the Design
+Specification, section Transmit-axis delay, and the weight from section
+Aperture and weights. Line offsets are not built in this release, so all
+four lines carry ``D_tx``.
+
+The unit contains three parts:
+
+* ``gmb_tx_recursion`` keeps ``q``, the first difference ``dY`` of the
+  radicand and the sum ``S = E + dY`` per channel and refines ``q`` by six
+  binary steps.
+* ``gmb_aperture_weight`` keeps ``A_g = F |X_g|`` and the live bit per
+  channel, tests the aperture, divides by a seven-step restoring divider and
+  looks the weight up in ``gmb_window_table``.
+* ``gmb_delay_gen`` latches the record at the deadline, computes the initial
+  state, paces the samples and holds results in a 24-entry output queue
+  (``gmb_sync_fifo``) towards the read scheduler.
+
+2 Window setup
+==============
+
+The window identifier is taken at ``i_window_start``. At the deadline pulse
+``i_record_valid`` with ``i_skip`` low, the transmit sine, F-number and shape
+of ``i_record`` are latched with ``i_length``, ``i_pitch`` and ``i_dead``.
+The pulse may come in any slot. A skipped window latches nothing and issues
+nothing.
+
+The initial state of every channel is written in the eight cycles after the
+pulse, one channel per cycle through a four-stage pipeline. With
+``K = 2 g - N + 1`` a constant of the channel and ``|X| = |K| PITCH``, the
+state is given in the table below.
+
+.. table:: Initial state at ``n = 0``
+
+   ============ ========================================== ==================
+   Register     Value                                      Width
+   ============ ========================================== ==================
+   ``q``        ``|X|``                                    21 bits
+   ``S``        ``(|X| + 1023) 2^9 + 384 - X sine_tx``     38 bits, signed
+   ``dY``       ``2^19 - X sine_tx``                       37 bits, signed
+   ``A``        ``F |X|``                                  27 bits
+   ``live``     ``not dead``                               1 bit
+   ============ ========================================== ==================
+
+``S`` is ``E + dY`` with ``E(0) = 512 |X| - 128``. The product
+``|X| sine_tx`` is formed as two 19 x 8 products that are added in the next
+stage, so no stage holds more than a short multiply or one add.
+
+3 Sample pacing
+===============
+
+The recursion of a window starts at the tick of period 256 (``i_period``)
+and admits its first sample at the next tick. A sample is admitted only at a
+tick, and only when the queue has room for all eight of its results counted
+with those still in flight. Channel ``c`` is then admitted in slot ``c`` of
+that period and enters the pipelines one cycle later from a register, so
+that the state multiplexers do not start at the slot counter of the ingress
+front. A channel comes back every nine cycles, and its new state is written
+eight cycles after entry. The results are pushed into the queue eight cycles
+after entry and are visible at the output from slot ``c + 1`` of the next
+period. The output tag and channel come from a pop counter, since the queue
+keeps the order of entry.
+
+The read scheduler accepts sample ``n`` of channel ``c`` only in slot ``c``
+of period ``n + 270``. The first three samples are admitted in periods 257
+to 259. With a queue of three samples, sample ``n + 3`` is admitted at the
+tick of period ``n + 271`` at the latest and is at the head from slot
+``c + 1`` of period ``n + 272``, eight cycles before its accept slot. Under a
+longer stop the recursion waits and no result is lost.
+
+4 Transmit-axis recursion
+=========================
+
+The state of a channel at sample ``n`` is ``q(n)``, ``dY = Y(n + 1) -
+Y(n)`` and ``S = E(n) + dY`` with ``E(n) = Y(n) - 128 (2 q - 1)^2``. The sum
+``S`` is kept instead of ``E`` so that the entry stage reads it without an
+add behind the channel multiplexer. A search for ``q(n + 1)`` starts at the
+lowest step ``-31``, where
+
+``E(-31) = S + 31744 q - 507904``
+
+and tests one more step of ``2^k`` for ``k`` from 5 down to 0. With ``d``
+the steps accepted so far above -31, the trial value is
+
+``E - 2^(9 + k) (2 q - 63) - 2^(9 + k) (2 d + 2^k)``
+
+and it is kept when it is not negative. Because ``d`` has no bit at ``k`` or
+below, ``2 d + 2^k`` is a plain bit pattern, and an accepted step only sets
+bit ``k`` of ``d``. No add therefore follows the decision, which keeps each
+step to one subtraction of at most 40 bits behind a carry-save input and a
+multiplexer. The first difference advances by ``2^20`` at entry, and the
+new value travels down the pipeline. The ninth cycle of the loop writes
+``q(n + 1) = (q - 31) + d`` and ``S(n + 1) = E(n + 1) + dY(n + 1)``.
+
+.. table:: Recursion pipeline of one channel, entered in cycle ``t``
+
+   ========= ==========================================================
+   Cycle     Step
+   ========= ==========================================================
+   t - 1     admitted in slot ``c``, channel and sample registered
+   t         state read, ``31744 q``, ``2 q - 63``, ``q - 31``, ``dY + 2^20``, ``D_tx(n) = 32 n + q``
+   t + 1     ``E(-31)``
+   t + 2     step ``k = 5``
+   ...       steps ``k = 4`` to 1
+   t + 7     step ``k = 0``
+   t + 8     ``q(n + 1)`` and ``S(n + 1)`` written, result pushed into the queue
+   ========= ==========================================================
+
+For a tested step ``s`` the trial value is ``E(s) = Y(n + 1) - 128 (2 (q +
+s) - 1)^2``, which is not negative exactly when ``1 - q(n + 1) <= q + s <=
+q(n + 1)``. The upper edge is the true step, which the Design Specification
+bounds to -23 to +32. Because ``q`` and ``q(n + 1)`` are at least 11, the
+lower edge lies at -21 or below. A step below -15 is tested only after the
+test at -15 has failed, and then ``q >= q(n + 1) + 16`` puts the lower edge
+below -36. Every tested step therefore sees a predicate that changes only at
+the true step, so the search is exact.
+
+5 Aperture weights
+==================
+
+For sample ``n`` a channel is inside the aperture when it is live and
+``A < 256 n``. Only then are the divider stages loaded, with the remainder
+``A`` and the divisor ``2 n``. Step ``k`` (6 down to 0) subtracts
+``2 n 2^k`` when it fits and sets quotient bit ``k``. The quotient ``j`` is
+below 128 because ``A < 128 (2 n)``. In cycle ``t + 8`` the window table
+gives ``WINDOW[shape][j]``, and the weight is zero outside the aperture.
+Every entry of the window table is at least 1, so a channel is issued exactly
+when it is inside the aperture.
+
+6 Ports
+=======
+
+The ports of ``gmb_delay_gen`` are listed below. ``NUM_CHANNELS`` is the
+channel count of the build and ``SLICE_INDEX`` the slice.
+
+.. table:: Ports of ``gmb_delay_gen``
+
+   ==================== ===== ==================== ================================================
+   Port                 Dir   Type                 Description
+   ==================== ===== ==================== ================================================
+   ``i_clk``            in    1                    core clock
+   ``i_rst_n``          in    1                    synchronous reset, active low
+   ``i_tick``           in    1                    period tick, slot 0
+   ``i_slot``           in    4                    slot 0 to 8
+   ``i_window_start``   in    1                    tick of period 0 of a window
+   ``i_window_id``      in    ``window_id_t``      identifier of the starting window
+   ``i_period``         in    16                   window period index, valid in the tick cycle
+   ``i_record``         in    ``record_t``         record of the window, read at the deadline
+   ``i_record_valid``   in    1                    deadline pulse (period 240)
+   ``i_skip``           in    1                    window is skipped, with ``i_record_valid``
+   ``i_length``         in    ``sample_index_t``   window length ``W``
+   ``i_pitch``          in    12                   element pitch of the bound bank
+   ``i_dead[8]``        in    1 each               dead bits of the slice's channels
+   ``o_dly_valid``      out   1                    a transfer is offered
+   ``i_dly_stop``       in    1                    the read scheduler holds the transfer
+   ``o_dly_tag``        out   ``tag_t``            window, sample ``n``, last
+   ``o_dly_channel``    out   3                    channel 0 to 7, in order per sample
+   ``o_dly_int[4]``     out   ``delay_int_t``      ``i_l``, equal on all lines
+   ``o_dly_phase[4]``   out   ``phase_t``          ``phi_l``, equal on all lines
+   ``o_dly_weight``     out   ``weight_t``         ``w``, zero outside the aperture
+   ==================== ===== ==================== ================================================
+
+7 Assertions
+============
+
+The concurrent assertions of the unit are listed below.
+
+.. table:: Assertions
+
+   ================================= ==========================================================
+   Assertion                         Property
+   ================================= ==========================================================
+   ``a_residue_bracket``             every new ``E`` lies in ``[0, 1024 q)``
+   ``a_root_floor``                  every new ``q`` is positive
+   ``a_no_init_during_search``       the initial state is never written while a search runs
+   ``a_channel_reentry``             a channel enters only after its state is written
+   ``a_quotient_fits``               the divider starts below 128 times the divisor
+   ``a_inside_weight_nonzero``       a channel inside the aperture gets a nonzero weight
+   ``a_results_aligned``             delay and weight leave their pipelines together
+   ``a_queue_reserved``              reservations never exceed the queue depth
+   ``a_queue_no_overflow``           no push into a full queue
+   ``a_queue_within_reserve``        the queue never holds more than was reserved
+   ``a_entry_in_channel_slot``       samples enter only in slots 0 to 7
+   ``a_setup_before_start``          the initial state is complete before period 256
+   ``a_drained_at_start``            the queue is empty when a window's recursion starts
+   ``a_drained_at_window``           the queue is empty and idle at every window start
+   ``a_stable_while_stopped``        a stopped transfer is held unchanged
+   ================================= ==========================================================
+
+8 Verification
+==============
+
+The unit test ``dv/unit/test_delay_recursion.py`` runs under ``make test``.
+Its harness ``dv/unit/tb_delay_gen.sv`` drives 24 delay generators in
+lockstep, one per slice of both builds, so every element position of
+``N = 64`` and ``N = 128`` is checked in each window. The expected delay
+``32 n + q(n)`` comes from an integer square root of ``floor(Y / 128)``
+(NumPy, corrected by exact integer compares and spot checked against
+``math.isqrt`` and the bracket definition), and the expected weight from the
+formula of the Design Specification with the window evaluated in Python. The
+cases are listed below.
+
+.. table:: Unit test cases
+
+   ========================== ======================================================================
+   Case                       Content
+   ========================== ======================================================================
+   ``steer_45_wide_pitch``    ``W = 16384``, sine 23170, pitch 4095, F 8, Hann
+   ``pitch_sweep``            ten windows of 512 to 2048 samples, sines 0, +-23170 and others,
+                              pitches 16 to 4095, all shapes, F 8 to 255, random dead masks,
+                              two windows with the aperture edge ``A = 256 n`` on whole samples
+   ``random_stop``            stop asserted at random, 40 percent of cycles
+   ``latest_consumer``        each transfer taken only in slot ``c`` of period ``n + 270``
+   ``skip_and_reset``         skipped window, reset in mid-window with outputs pending, and a
+                              window opened in the first cycle after reset
+   ========================== ======================================================================
+
+Every transfer is checked for value, tag, channel and order, nothing may
+appear before period 256 or after the last sample, and no transfer may miss
+its deadline slot. Because the element positions are symmetric, a sine of
+-23170 gives the same set of radicands as +23170, so the full-length window
+at +23170 also covers -23170 in value. Windows at -23170 run at up to 2,048
+samples. The line offsets, which are not built, are not tested.
+
+9 Interface readings
+====================
+
+The following readings were taken where the interfaces leave a choice.
+
+* ``i_period`` must already hold the new period index in the tick cycle, as
+  the window control publishes it.
+* The record, length, pitch and dead bits must be valid in the cycle of
+  ``i_record_valid``.
+* The queue must be empty at the next ``i_window_start``. This holds when
+  the read scheduler accepts each transfer by its deadline, which its
+  schedule guarantees, and an assertion checks it.

@@ -1,0 +1,198 @@
+.. ============================================================================
+.. engine.rst  Line engines, slice accumulator and slice
+.. ============================================================================
+
+==========================================
+Line Engines, Slice Accumulator and Slice
+==========================================
+
+1 Design
+========
+
+A slice has four ``gmb_line_engine`` instances, one per line, and one
+``gmb_slice_acc``. All four engines take the same transfer from the read
+scheduler (window, weight, tag and channel) with their own tap offset and
+phase, apply the 64-phase cubic Lagrange filter and the weight as in the
+Design Specification, section Engine arithmetic, and pass one contribution
+``z`` per channel to the accumulator. The accumulator adds the issued
+contributions of the eight channels into one 22-bit partial per line and
+hands one transfer per sample, with all four partials, to the cascade node.
+
+``gmb_slice`` wires the ingress lane, the sample buffer, the delay generator,
+the four engines and the accumulator of one slice. It has no clock gate in
+this release, so every slice runs from sample 0.
+
+2 Line engine
+=============
+
+2.1 Pipeline
+------------
+
+The engine has six stages. Every stage holds at most one 16 x 16 multiply
+or one add of up to 32 bits with a small multiplexer.
+
+.. table:: Engine stages
+
+   ======= ============ ===================================================================
+   Stage   Name         Work
+   ======= ============ ===================================================================
+   0       select       taps ``o`` to ``o + 3`` of the 24-sample window, ``COEFF[phi]``
+   1       multiply     four 14 x 16 tap products
+   2       pair         ``p0 + p1 + 8192`` and ``p2 + p3``
+   3       filter       ``y = (sum) >>> 14``, 16 bits
+   4       scale        ``y * w``, 16 x 15 bits
+   5       round        ``z = (y w + 1024) >>> 11``, 19 bits
+   ======= ============ ===================================================================
+
+A tap offset above 20 belongs to a faulted sample. It selects zeros instead
+of reading past the window, and the result is not specified.
+
+2.2 Issue rule
+--------------
+
+A transfer with a nonzero weight is issued. Each stage has two parts. The
+token part (valid, issued flag, tag, channel) moves with every transfer, so
+the accumulator sees the end of each sample whether or not its last channels
+were issued. The data part of a stage loads only when an issued token
+enters it, so a channel with zero weight leaves the tap, coefficient,
+product and weight registers unchanged and the multipliers see no new
+operands. ``o_issued`` marks a token whose ``o_z`` is valid.
+
+2.3 Stop
+--------
+
+The engine stops as a whole when its last stage holds a token and
+``i_stop`` is high. ``o_stop`` is then high towards the read scheduler.
+Because ``i_stop`` comes from the registered queue state of the accumulator,
+the stop path is one gate deep inside the engine.
+
+3 Slice accumulator
+===================
+
+The accumulator takes engine 0's token, tag and channel for all four lines,
+because the engines move in lockstep (checked by an assertion in the slice).
+For channel 0 the partial starts from zero. Each accepted token adds
+``z`` of every issued line. A line that is not issued keeps its partial
+register unchanged except at channel 0. At channel 7 the sums of the four
+lines are pushed with the tag into a two-sample queue (``gmb_sync_fifo``),
+whose head is the output to the cascade node.
+
+``o_stop`` is the queue's full flag, so the engines stop only when two
+finished samples wait for the cascade. ``o_issue_count`` is the registered
+count of issued channel-lines accepted in the previous cycle, 0 or 4 in this
+release since the weight is shared by the lines.
+
+4 Generated tables
+==================
+
+``gmb_coeff_table`` and ``gmb_window_table`` are constant tables written by
+``rtl/gen/gen_tables.py``, which is committed with them. The coefficients
+are rounded exactly from the rational Lagrange basis with
+``fractions.Fraction``. Every phase sums to 16384 and the largest sum of
+magnitudes is 20480, which gives ``|y| <= 10240``. The window values are
+computed in double precision. No value lies within 0.0035 of a rounding
+tie, so the rounding is not affected by the float error. Running the script
+with ``--check`` compares the committed tables with a fresh output.
+
+5 Ports
+=======
+
+The ports of ``gmb_line_engine`` are listed below.
+
+.. table:: Ports of ``gmb_line_engine``
+
+   ================== ===== ================== ==================================================
+   Port               Dir   Type               Description
+   ================== ===== ================== ==================================================
+   ``i_clk``          in    1                  core clock
+   ``i_rst_n``        in    1                  synchronous reset, active low
+   ``i_valid``        in    1                  transfer from the read scheduler
+   ``o_stop``         out   1                  transfer held
+   ``i_tag``          in    ``tag_t``          window, sample, last
+   ``i_channel``      in    3                  channel of the slice
+   ``i_window``       in    ``window_t``       three words, word ``b`` in bits 111:0
+   ``i_tap_offset``   in    5                  ``o_l``
+   ``i_phase``        in    ``phase_t``        ``phi_l``
+   ``i_weight``       in    ``weight_t``       ``w``, zero means not issued
+   ``o_valid``        out   1                  token for every transfer
+   ``i_stop``         in    1                  accumulator holds the token
+   ``o_issued``       out   1                  ``o_z`` is valid
+   ``o_tag``          out   ``tag_t``          tag of the token
+   ``o_channel``      out   3                  channel of the token
+   ``o_z``            out   19, signed         contribution
+   ================== ===== ================== ==================================================
+
+The ports of ``gmb_slice_acc`` are listed below.
+
+.. table:: Ports of ``gmb_slice_acc``
+
+   ================== ===== ======================== ============================================
+   Port               Dir   Type                     Description
+   ================== ===== ======================== ============================================
+   ``i_valid``        in    1                        token of engine 0
+   ``o_stop``         out   1                        output queue full
+   ``i_tag``          in    ``tag_t``                tag of the token
+   ``i_channel``      in    3                        channel of the token
+   ``i_issued[4]``    in    1 each                   line issued
+   ``i_z[4]``         in    19, signed, each         contributions
+   ``o_acc_valid``    out   1                        partials of one sample
+   ``i_acc_stop``     in    1                        cascade node holds the partials
+   ``o_acc_tag``      out   ``tag_t``                tag of the sample
+   ``o_acc_partial``  out   ``partial_t [3:0]``      ``P_l(n)``, packed, line ``l`` in element ``l``
+   ``o_issue_count``  out   3                        issued channel-lines in the previous cycle
+   ================== ===== ======================== ============================================
+
+``gmb_slice`` has the ports of the slice in the top level. Its partials are
+the packed ``partial_t [3:0]`` that the cascade node takes. The buffer's
+``o_eng_fault`` is left unused in the slice, because the buffer reports each
+fault through ``o_fault_event``.
+
+While ``i_rst_n`` is low every valid output of the delay generator, the
+engines and the accumulator is low and every stop output is high.
+
+6 Assertions
+============
+
+The concurrent assertions of the engine, the accumulator and the slice are
+listed below.
+
+.. table:: Assertions
+
+   ============================ ==============================================================
+   Assertion                    Property
+   ============================ ==============================================================
+   ``a_output_held``            an engine output or accumulator output under stop is held
+   ``a_idle_operands_held``     a transfer that is not issued leaves the multiplier operands
+   ``a_filter_range``           the filter sum gives ``|y| <= 10240``
+   ``a_issue_is_valid``         an issued token is a valid token
+   ``a_channel_order``          channels reach the accumulator 0 to 7 per sample
+   ``a_one_tag_per_sample``     the eight channels of a sample carry one tag
+   ``a_engines_in_lockstep``    the four engines agree on token, stop, tag, channel and issue
+   ============================ ==============================================================
+
+7 Verification
+==============
+
+``dv/unit/test_line_engine.py`` runs four engines and the accumulator in the
+harness ``dv/unit/tb_line_engine.sv`` under ``make test``. The expected
+partials come from a Python model of the Design Specification, with the
+coefficients rounded from ``fractions.Fraction`` in the test itself. Each
+partial and tag is compared bit for bit, and the sum of ``o_issue_count``
+must equal four times the number of channel samples with a nonzero weight.
+
+.. table:: Unit test cases
+
+   ====================== ==================================================================
+   Case                   Content
+   ====================== ==================================================================
+   ``arithmetic``         300 samples, random taps, offsets, phases, 30 percent zero weights
+   ``extremes``           200 samples of full-scale samples and weights, all issued
+   ``backpressure``       stop on 60 percent of cycles, gaps on 30 percent of transfers
+   ``reset_in_traffic``   reset with samples in flight, then 50 samples under stop
+   ====================== ==================================================================
+
+The same file holds ``test_tables_current``, which runs the generator with
+``--check`` and fails when a committed table differs from its output.
+
+The slice wrapper has no unit test of its own. Its connections are checked
+by lint of the whole design, and its behaviour only by the top-level tests.

@@ -1,0 +1,467 @@
+// ============================================================================
+// gmb_delay_gen.sv  Per-slice delays and aperture weights
+// ============================================================================
+
+module gmb_delay_gen
+  import gmb_pkg::*;
+#(
+    parameter  int NUM_CHANNELS        = 128,
+    parameter  int SLICE_INDEX         = 0,
+    localparam int PERIOD_WIDTH        = 16,
+    localparam int CHANNEL_INDEX_WIDTH = $clog2(CHANNELS_PER_SLICE)
+) (
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    // Time base and window
+    input  logic                                    i_tick,
+    input  logic          [         SLOT_WIDTH-1:0] i_slot,
+    input  logic                                    i_window_start,
+    input  window_id_t                              i_window_id,
+    input  logic          [       PERIOD_WIDTH-1:0] i_period,
+    // Record and bank at the deadline
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the transmit sine, F-number and shape are read here
+    input  record_t                                 i_record,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                    i_record_valid,
+    input  logic                                    i_skip,
+    input  sample_index_t                           i_length,
+    input  logic          [        PITCH_WIDTH-1:0] i_pitch,
+    input  logic                                    i_dead        [CHANNELS_PER_SLICE],
+    // Delays to the read scheduler
+    output logic                                    o_dly_valid,
+    input  logic                                    i_dly_stop,
+    output tag_t                                    o_dly_tag,
+    output logic          [CHANNEL_INDEX_WIDTH-1:0] o_dly_channel,
+    output delay_int_t                              o_dly_int     [         NUM_LINES],
+    output phase_t                                  o_dly_phase   [         NUM_LINES],
+    output weight_t                                 o_dly_weight
+);
+
+  localparam int ISSUE_START = RECORD_DEADLINE + 16;
+  localparam int QUEUE_DEPTH = 3 * CHANNELS_PER_SLICE;
+  localparam int QUEUE_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
+  localparam int MAGNITUDE_WIDTH = POSITION_WIDTH - 1;
+  localparam int ELEMENT_WIDTH = 7;
+  localparam int APERTURE_WIDTH = FNUMBER_WIDTH + MAGNITUDE_WIDTH;
+  localparam int DIFFERENCE_WIDTH = 37;
+  localparam int STATE_SUM_WIDTH = DIFFERENCE_WIDTH + 1;
+  localparam int PRODUCT_WIDTH = MAGNITUDE_WIDTH + SINE_WIDTH;
+  localparam int FIRST_DIFFERENCE = 2 ** 19;
+
+  typedef logic [CHANNEL_INDEX_WIDTH-1:0] channel_index_t;
+  typedef logic [MAGNITUDE_WIDTH-1:0] magnitude_t;
+  typedef logic signed [DIFFERENCE_WIDTH-1:0] difference_t;
+  typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
+  typedef logic [QUEUE_COUNT_WIDTH-1:0] queue_count_t;
+
+  // Element index 2g - N + 1 of every channel, split into magnitude and sign
+  function automatic logic [ELEMENT_WIDTH-1:0] element_magnitude(int channel);
+    int element;
+    element = 2 * (CHANNELS_PER_SLICE * SLICE_INDEX + channel) - NUM_CHANNELS + 1;
+    return ELEMENT_WIDTH'((element < 0) ? -element : element);
+  endfunction
+
+  function automatic logic element_negative(int channel);
+    return 2 * (CHANNELS_PER_SLICE * SLICE_INDEX + channel) < NUM_CHANNELS - 1;
+  endfunction
+
+  // ==========================================================================
+  // Window setup
+  // ==========================================================================
+
+  window_id_t                         window_id_r;
+  logic                               armed_r;
+  logic                               running_r;
+  logic                               setup_busy_r;
+  channel_index_t                     setup_channel_r;
+  sine_t                              sine_r;
+  logic           [FNUMBER_WIDTH-1:0] fnumber_r;
+  logic           [  SHAPE_WIDTH-1:0] shape_r;
+  sample_index_t                      last_sample_r;
+  logic           [  PITCH_WIDTH-1:0] pitch_r;
+  logic                               dead_r          [CHANNELS_PER_SLICE];
+  logic                               start;
+  logic                               setup_last;
+
+  assign start = i_tick && armed_r && i_period == PERIOD_WIDTH'(ISSUE_START);
+  assign setup_last = setup_channel_r == channel_index_t'(CHANNELS_PER_SLICE - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r         <= 1'b0;
+      setup_busy_r    <= 1'b0;
+      setup_channel_r <= '0;
+    end else begin
+      if (i_window_start) begin
+        armed_r <= 1'b0;
+      end else if (i_record_valid) begin
+        armed_r <= !i_skip;
+      end else if (start) begin
+        armed_r <= 1'b0;
+      end
+
+      if (i_record_valid && !i_skip) begin
+        setup_busy_r    <= 1'b1;
+        setup_channel_r <= '0;
+      end else if (setup_busy_r) begin
+        setup_busy_r    <= !setup_last;
+        setup_channel_r <= setup_channel_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_id_r   <= '0;
+      last_sample_r <= '0;
+    end else begin
+      if (i_window_start) begin
+        window_id_r <= i_window_id;
+      end
+      if (i_record_valid && !i_skip) begin
+        last_sample_r <= i_length - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_record_valid && !i_skip) begin
+      sine_r    <= i_record.sine_tx;
+      fnumber_r <= i_record.fnumber;
+      shape_r   <= i_record.shape;
+      pitch_r   <= i_pitch;
+      dead_r    <= i_dead;
+    end
+  end
+
+  // ==========================================================================
+  // Initial state
+  // ==========================================================================
+
+  // q(0) = |X|, E(0) = 512 |X| - 128 and dY(0) = 2^19 - X sine, one channel
+  // per cycle. The sine product is split in two byte products to keep each
+  // multiply short.
+  logic                               element_valid_r;
+  channel_index_t                     element_channel_r;
+  logic                               element_negative_r;
+  magnitude_t                         element_position_r;
+  logic           [ELEMENT_WIDTH-1:0] element_scale;
+  logic                               element_sign;
+
+  always_comb begin
+    element_scale = '0;
+    element_sign  = 1'b0;
+    for (int channel = 0; channel < CHANNELS_PER_SLICE; channel++) begin
+      if (setup_channel_r == channel_index_t'(channel)) begin
+        element_scale = element_magnitude(channel);
+        element_sign  = element_negative(channel);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      element_valid_r <= 1'b0;
+    end else begin
+      element_valid_r <= setup_busy_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup_busy_r) begin
+      element_channel_r  <= setup_channel_r;
+      element_negative_r <= element_sign;
+      element_position_r <= magnitude_t'(element_scale * pitch_r);
+    end
+  end
+
+  logic                                 product_valid_r;
+  channel_index_t                       product_channel_r;
+  logic                                 product_negative_r;
+  magnitude_t                           product_position_r;
+  logic           [STATE_SUM_WIDTH-1:0] product_offset_r;
+  logic           [ APERTURE_WIDTH-1:0] product_aperture_r;
+  logic signed    [  PRODUCT_WIDTH-1:0] product_high_r;
+  logic           [  PRODUCT_WIDTH-1:0] product_low_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      product_valid_r <= 1'b0;
+    end else begin
+      product_valid_r <= element_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (element_valid_r) begin
+      product_channel_r  <= element_channel_r;
+      product_negative_r <= element_negative_r;
+      product_position_r <= element_position_r;
+      product_offset_r   <= STATE_SUM_WIDTH'({element_position_r + magnitude_t'(1023), 9'd384});
+      product_aperture_r <= APERTURE_WIDTH'(fnumber_r * element_position_r);
+      product_high_r     <= product_t'($signed({1'b0, element_position_r}) * $signed(sine_r[15:8]));
+      product_low_r      <= PRODUCT_WIDTH'(element_position_r * sine_r[7:0]);
+    end
+  end
+
+  logic                                 sum_valid_r;
+  channel_index_t                       sum_channel_r;
+  logic                                 sum_negative_r;
+  magnitude_t                           sum_position_r;
+  logic           [STATE_SUM_WIDTH-1:0] sum_offset_r;
+  logic           [ APERTURE_WIDTH-1:0] sum_aperture_r;
+  difference_t                          sum_product_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_valid_r <= 1'b0;
+    end else begin
+      sum_valid_r <= product_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (product_valid_r) begin
+      sum_channel_r <= product_channel_r;
+      sum_negative_r <= product_negative_r;
+      sum_position_r <= product_position_r;
+      sum_offset_r <= product_offset_r;
+      sum_aperture_r <= product_aperture_r;
+      sum_product_r <= (difference_t'(product_high_r) <<< 8) + difference_t'($signed(
+          {1'b0, product_low_r}
+      ));
+    end
+  end
+
+  // S(0) = E(0) + dY(0) = ((|X| + 1023) 2^9 + 384) - X sine
+  difference_t                       init_difference;
+  logic signed [STATE_SUM_WIDTH-1:0] init_sum;
+
+  assign init_difference = sum_negative_r
+      ? difference_t'(FIRST_DIFFERENCE) + sum_product_r
+      : difference_t'(FIRST_DIFFERENCE) - sum_product_r;
+  assign init_sum = sum_negative_r ? $signed(
+      sum_offset_r
+  ) + STATE_SUM_WIDTH'(sum_product_r) : $signed(
+      sum_offset_r
+  ) - STATE_SUM_WIDTH'(sum_product_r);
+
+  // ==========================================================================
+  // Sample pacing
+  // ==========================================================================
+
+  // A sample enters in slots 0 to 7 of a period, channel c in slot c, only
+  // when the queue has room for all eight results of it.
+  logic          advance_r;
+  sample_index_t sample_r;
+  queue_count_t  reserved_r;
+  logic          go;
+  logic          enter;
+  logic          enter_last;
+  logic          pop;
+
+  assign go = i_tick && running_r && reserved_r <= queue_count_t'(QUEUE_DEPTH - CHANNELS_PER_SLICE);
+  assign enter = go || advance_r;
+  assign enter_last = advance_r && i_slot == SLOT_WIDTH'(CHANNELS_PER_SLICE - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r  <= 1'b0;
+      advance_r  <= 1'b0;
+      sample_r   <= '0;
+      reserved_r <= '0;
+    end else begin
+      if (i_window_start) begin
+        running_r <= 1'b0;
+      end else if (start) begin
+        running_r <= 1'b1;
+      end else if (go && sample_r == last_sample_r) begin
+        running_r <= 1'b0;
+      end
+
+      if (i_window_start) begin
+        advance_r <= 1'b0;
+      end else if (go) begin
+        advance_r <= 1'b1;
+      end else if (enter_last) begin
+        advance_r <= 1'b0;
+      end
+
+      if (start) begin
+        sample_r <= '0;
+      end else if (enter_last) begin
+        sample_r <= sample_r + 1'b1;
+      end
+
+      reserved_r <= reserved_r + (go ? queue_count_t'(CHANNELS_PER_SLICE) : '0) - queue_count_t'(pop);
+    end
+  end
+
+  // ==========================================================================
+  // Recursion and weights
+  // ==========================================================================
+
+  // The entry is registered so that the state multiplexers start from flops
+  // rather than from the slot counter of the ingress front.
+  logic           entry_r;
+  channel_index_t entry_channel_r;
+  sample_index_t  entry_sample_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_r <= 1'b0;
+    end else begin
+      entry_r <= enter;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enter) begin
+      entry_channel_r <= channel_index_t'(i_slot);
+      entry_sample_r  <= sample_r;
+    end
+  end
+
+  logic    delay_valid;
+  delay_t  delay;
+  logic    weight_valid;
+  weight_t weight;
+
+  gmb_tx_recursion #(
+      .DIFFERENCE_WIDTH(DIFFERENCE_WIDTH)
+  ) u_recursion (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_valid     (sum_valid_r),
+      .i_init_channel   (sum_channel_r),
+      .i_init_root      (ROOT_WIDTH'(sum_position_r)),
+      .i_init_sum       (init_sum),
+      .i_init_difference(init_difference),
+      .i_enter          (entry_r),
+      .i_channel        (entry_channel_r),
+      .i_sample         (entry_sample_r),
+      .o_valid          (delay_valid),
+      .o_delay          (delay)
+  );
+
+  gmb_aperture_weight #(
+      .APERTURE_WIDTH(APERTURE_WIDTH)
+  ) u_weight (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_init_valid   (sum_valid_r),
+      .i_init_channel (sum_channel_r),
+      .i_init_aperture(sum_aperture_r),
+      .i_init_live    (!dead_r[sum_channel_r]),
+      .i_shape        (shape_r),
+      .i_enter        (entry_r),
+      .i_channel      (entry_channel_r),
+      .i_sample       (entry_sample_r),
+      .o_valid        (weight_valid),
+      .o_weight       (weight)
+  );
+
+  // ==========================================================================
+  // Output queue
+  // ==========================================================================
+
+  logic           queue_full;
+  logic           queue_empty;
+  queue_count_t   queue_count;
+  delay_t         queue_delay;
+  weight_t        queue_weight;
+  sample_index_t  out_sample_r;
+  channel_index_t out_channel_r;
+
+  gmb_sync_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(DELAY_WIDTH + WEIGHT_WIDTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (delay_valid),
+      .i_wdata({delay, weight}),
+      .i_pop  (pop),
+      .o_rdata({queue_delay, queue_weight}),
+      .o_full (queue_full),
+      .o_empty(queue_empty),
+      .o_count(queue_count)
+  );
+
+  assign o_dly_valid = i_rst_n && !queue_empty;
+  assign pop = o_dly_valid && !i_dly_stop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_sample_r  <= '0;
+      out_channel_r <= '0;
+    end else if (start) begin
+      out_sample_r  <= '0;
+      out_channel_r <= '0;
+    end else if (pop) begin
+      out_channel_r <= out_channel_r + 1'b1;
+      if (out_channel_r == channel_index_t'(CHANNELS_PER_SLICE - 1)) begin
+        out_sample_r <= out_sample_r + 1'b1;
+      end
+    end
+  end
+
+  // Every line carries the transmit-axis delay until line offsets exist
+  assign o_dly_tag.window = window_id_r;
+  assign o_dly_tag.sample = out_sample_r;
+  assign o_dly_tag.last   = out_sample_r == last_sample_r;
+  assign o_dly_channel    = out_channel_r;
+  assign o_dly_weight     = queue_weight;
+
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
+    assign o_dly_int[line]   = queue_delay[DELAY_WIDTH-1:PHASE_WIDTH];
+    assign o_dly_phase[line] = queue_delay[PHASE_WIDTH-1:0];
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_results_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) delay_valid == weight_valid);
+
+  a_queue_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reserved_r <= queue_count_t'(QUEUE_DEPTH));
+
+  a_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) delay_valid |-> !queue_full);
+
+  a_queue_within_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count <= reserved_r);
+
+  a_entry_in_channel_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    enter |-> i_slot < SLOT_WIDTH'(CHANNELS_PER_SLICE));
+
+  a_setup_before_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !setup_busy_r);
+
+  a_drained_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> queue_empty);
+
+  a_drained_at_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_window_start |-> queue_empty && !running_r);
+
+  a_stable_while_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dly_valid && i_dly_stop |=> o_dly_valid && $stable(
+      o_dly_tag
+  ) && $stable(
+      o_dly_channel
+  ) && $stable(
+      queue_delay
+  ) && $stable(
+      queue_weight
+  ));
+`endif
+
+endmodule
