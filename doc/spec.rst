@@ -74,9 +74,9 @@ window records through period ``W + L - 1``, so its last captured sample is
 The record deadline is the tick of period 240. The window control samples the
 record slot state at that tick. Every unit that needs the record or the
 descriptor latches it there or later, and no unit issues any work for the
-window before it. The deadline lies 16 periods before the earliest issue of a
-delay request (period 256, section 6.1), which bounds the initial-state work
-of the delay generator.
+window before it. The deadline lies 30 periods before the first delay request is
+due (period 270, section 13), which bounds the initial-state work of the
+delay generator and the first two knots of the offset generator.
 
 2.3 Tags
 --------
@@ -338,8 +338,9 @@ With ``x_k`` the corrected samples of the four taps:
 
 The slice accumulator adds the ``z`` of the issued channels of a line into a
 22-bit partial sum ``P_l(n)`` and emits one partial per line and sample,
-issued or not. A channel-line that is not issued holds every engine register,
-so its multipliers see no new operands. Each issued channel-line adds one to
+issued or not. A channel-line that is not issued holds every data register of
+the engine, so its multipliers see no new operands. Only the thin token that
+marks the channel slot for the accumulator moves on. Each issued channel-line adds one to
 the issued-operation counter.
 
 9 Summation cascade
@@ -535,7 +536,10 @@ an assertion.
    ================== ============== ===================================================
 
 The delay generator presents sample ``n`` of channel ``c`` no later than slot
-``c`` of period ``n + L - 2``.
+``c`` of period ``n + L - 2``. Inside the delay generator the offset
+generator delivers, in the same order, the four rounded offsets
+``(O_l(n) + 2) >>> 2`` of each channel sample no later than slot ``c`` of
+period ``n + L - 4``.
 
 .. table:: Read scheduler to line engines (one channel per transfer)
 

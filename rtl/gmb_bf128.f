@@ -12,6 +12,7 @@ common/gmb_sync_fifo.sv
 
 // Registers
 regs/gmb_regs.sv
+regs/gmb_regs_table.sv
 
 // Control
 control/gmb_record_check.sv
@@ -24,6 +25,7 @@ ingress/gmb_ingress_lane.sv
 
 // Sample buffer
 buffer/gmb_read_scheduler.sv
+buffer/gmb_sample_buffer.sv
 
 // Delay generator
 delay/gmb_aperture_weight.sv
@@ -37,14 +39,25 @@ offsets/gmb_sqrt_engine.sv
 // Interpolator and apodizer
 engine/gmb_coeff_table.sv
 engine/gmb_window_table.sv
+engine/gmb_line_engine.sv
+engine/gmb_slice_acc.sv
+
+// Slice
+slice/gmb_slice.sv
 
 // Summation cascade
 cascade/gmb_cascade_node.sv
 
 // Line-artifact corrector
 corrector/gmb_corrector.sv
+corrector/gmb_line_store.sv
 
 // Output DMA
 dma/gmb_dma_packer.sv
 dma/gmb_dma_writer.sv
 dma/gmb_output_dma.sv
+
+// Top level
+top/gmb_top.sv
+top/gmb_bf64.sv
+top/gmb_bf128.sv

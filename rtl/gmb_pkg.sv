@@ -13,6 +13,9 @@ package gmb_pkg;
   localparam int WRITE_SLOT = 8;
   localparam int READ_LAG = 272;
   localparam int RECORD_DEADLINE = 240;
+  localparam int DELAY_LAG = READ_LAG - 2;
+  localparam int OFFSET_LAG = READ_LAG - 4;
+  localparam int PERIOD_WIDTH = 16;
   localparam int TICK_SKEW = 4;
   localparam int TICK_LEAD = TICK_SKEW + 1;
   localparam int MAX_WINDOW = 16384;
@@ -27,6 +30,7 @@ package gmb_pkg;
   localparam int SLICES_PER_STREAM = 2;
   localparam int NUM_LINES = 4;
   localparam int LINE_WIDTH = 2;
+  localparam int CHANNEL_INDEX_WIDTH = 3;
 
   // ==========================================================================
   // Samples and buffer words
@@ -86,6 +90,7 @@ package gmb_pkg;
   localparam int DELAY_INT_WIDTH = DELAY_WIDTH - 6;
   localparam int PHASE_WIDTH = 6;
   localparam int ROOT_WIDTH = 21;
+  localparam int FINE_ROOT_WIDTH = 24;
   localparam int OFFSET_WIDTH = 24;
   localparam int MAX_REL_DELAY = 248;
   localparam int MAX_SPREAD = 13;
