@@ -1,0 +1,284 @@
+.. ============================================================================
+.. control.rst  Registers, window control, sequencer and top level
+.. ============================================================================
+
+================================================
+Control: Registers, Window Control and Sequencer
+================================================
+
+1 Design
+========
+
+The control units bind every receive window to one register bank and one
+frame-table record. ``gmb_regs`` holds the two configuration banks and the
+global registers behind the AXI4-Lite port. ``gmb_window_ctrl`` accepts
+triggers, runs the window timeline, keeps one descriptor, record and status
+per window identifier and releases a window when the corrector reports it
+done. ``gmb_sequencer`` fetches records through the AXI4 read channels into
+four slots, validates them with ``gmb_record_check`` and hands the bound
+record to the window control at the record deadline. ``gmb_top`` connects
+these units to the ingress front, the slices, the cascade, the corrector and
+the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
+``NUM_STREAMS``.
+
+.. table:: Modules
+
+   ======================= ========================================================
+   Module                  Contents
+   ======================= ========================================================
+   ``gmb_regs``            AXI4-Lite slave, banks, interrupts, counters
+   ``gmb_regs_table``      gain and depth-weight RAMs of both banks, arbitration
+   ``gmb_window_ctrl``     trigger acceptance, timeline, per-window tables
+   ``gmb_sequencer``       AXI4 read master, four record slots, binding
+   ``gmb_record_check``    validation rules with one bit-serial multiplier
+   ``gmb_top``             all units, issued-operation adder tree
+   ``gmb_bf64``            ``NUM_STREAMS = 4``
+   ``gmb_bf128``           ``NUM_STREAMS = 8``
+   ======================= ========================================================
+
+2 Registers
+===========
+
+2.1 Register port
+-----------------
+
+A write is performed in the cycle in which the later of its address and data
+is accepted, and its response is valid from the next cycle. Until the
+response has been taken, neither ``awready`` nor ``wready`` is high. A read
+of a register outside the tables is accepted when no read response is
+pending, and its data is valid in the next cycle. A table read (``GAIN`` or
+``DEPTH_WEIGHT``) takes one more cycle, and longer while the corrector reads
+the same bank. A read accepted together with a write sees the state from
+before the write. Every ready and valid output is gated by ``i_rst_n``, so
+each is low in reset and high in the first cycle after it when its channel
+is free.
+
+Byte strobes apply to every writable field. A write to a counter clears it
+whatever the strobes are. ``COMMIT``, ``IRQ_STATUS`` and ``STICKY_ERR`` look
+only at bits whose strobe is set. Writes to read-only registers return
+``OKAY`` and change nothing.
+
+2.2 Banks
+---------
+
+Bank fields other than the tables are flops, and both banks are visible to
+the other units. The table of outputs below lists what each unit receives.
+
+.. table:: Bank outputs
+
+   =============================== =============== =====================================
+   Output                          Bank            Used by
+   =============================== =============== =====================================
+   ``o_window_len[b]``             both            window control, sequencer
+   ``o_tx_per_frame[b]``           both            sequencer, corrector
+   ``o_frame_table[b]``            both            sequencer
+   ``o_pitch[b]``                  both            sequencer, slices (active bank)
+   ``o_format[b]``                 both            output DMA
+   ``o_dead[b]``                   both            sequencer, slices (active bank)
+   ``o_remap[g]``, ``o_offset[g]`` active          slices
+   table read port                 requested       corrector
+   =============================== =============== =====================================
+
+The gain and depth-weight tables of a bank sit in one ``gmb_ram_1rw`` of 325
+words of 17 bits: word ``65 l + k`` holds ``GAIN[l][k]`` and word
+``260 + k`` holds ``DEPTH_WEIGHT[k]``. After reset both RAMs are loaded with
+the reset values in 325 cycles. A host access to a table waits until the
+load has finished, and the corrector must not read in that time. The
+corrector reads with ``i_table_req``, ``i_table_bank`` and ``i_table_addr``
+and gets the word on ``o_table_data`` in the next cycle, held until its next
+read. It has priority on its bank. The corrector only reads a bank to which a
+window in flight is bound, and such a bank is never the unlocked shadow bank,
+so a corrector read can only meet a host read, which then waits. A host write
+that sets only some bytes of a table entry reads the entry first and writes
+it in a later cycle, because the RAM has no write mask.
+
+2.3 Commit, swap and lock
+-------------------------
+
+``COMMIT`` sets the pending flag. The window control asserts ``o_swap`` in
+the cycle of an accepted trigger that carries a frame start while the flag
+is set. In that cycle the active bank toggles, ``BANK_GEN`` increments and
+the flag clears, and a ``COMMIT`` write of the same cycle sets it again. The
+shadow bank is locked while the flag is set or while
+``o_bank_busy[shadow]`` is high, that is while a window bound to it is in
+flight.
+
+2.4 Interrupts and counters
+---------------------------
+
+Every cause sets in the cycle of its event and is visible from the next
+cycle. ``RECORD_DONE`` sets in the cycle of the record that makes the
+unsignalled count reach ``IRQ_MOD_COUNT``, or ``IRQ_MOD_HOLDOFF`` cycles after
+the cycle of the first unsignalled record. ``o_irq`` is high while a
+cause is both set and enabled, and it is formed from registers alone.
+
+The table below lists the events that drive the counters.
+
+.. table:: Counter sources
+
+   ======================== ================================================ ========
+   Counter                  Source                                           Per cycle
+   ======================== ================================================ ========
+   ``CNT_TRIG_OVERRUN``     window control, trigger while recording          0 or 1
+   ``CNT_REC_REJECT``       window control at the deadline                   0 or 1
+   ``CNT_REC_LATE``         window control at the deadline                   0 or 1
+   ``CNT_REC_BUS_ERR``      window control at the deadline                   0 or 1
+   ``CNT_LINE_DROP``        output DMA                                       0 or 1
+   ``CNT_BUS_ERR``          output DMA, data and header errors               0 or 1
+   ``CNT_WIN_FAULT``        slices, one cycle later, summed over slices      0 to 16
+   ``CNT_TRANSMITS``        accepted triggers                                0 or 1
+   ``CNT_RECORDS``          output DMA, published slots                      0 or 1
+   ``CNT_MISSING[s]``       ingress front                                    0 or 1
+   ``CNT_EXTRA[s]``         ingress front                                    0 to 15
+   ======================== ================================================ ========
+
+The issued-operation counter is 48 bits. It is kept as a 32-bit low part and
+a 16-bit high part whose carry is added one cycle later, so that no add is
+wider than 32 bits. A read of ``ISSUED_LO`` latches the high part including
+that carry. The counter wraps at 2^48 instead of saturating.
+
+2.5 Ring registers
+------------------
+
+A successful write to ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SLOTS`` or
+``RING_SLOT_SHIFT`` pulses ``o_ring_clear`` in the cycle of the write. The
+DMA clears ``RING_PRODUCER`` on it, and the consumer index is cleared with
+it. ``RING_ERR_SLOT`` is loaded by ``i_header_error``.
+
+3 Window control
+================
+
+3.1 Timeline
+------------
+
+The period index moves in slot 8, so in the tick cycle that starts period
+``p`` it already reads ``p``. The table below gives the cycle of each event
+for a trigger accepted in cycle ``c``.
+
+.. table:: Window timeline
+
+   ============================= ======================================================
+   Event                         Cycle
+   ============================= ======================================================
+   ``o_recording`` rises         ``c + 1``
+   ``o_window_start``            first tick after ``c``, period 0
+   deadline evaluated            tick of period 240
+   ``o_record_valid``, skip      cycle after the tick of period 240
+   ``o_recording`` falls         in the tick of period ``W + 272``
+   next trigger accepted         from the tick of period ``W + 272``
+   ============================= ======================================================
+
+``o_recording`` is low in the tick cycle of period ``W + 272``, so the beat
+captured there is not counted and a trigger in that cycle is accepted.
+``o_window_id`` and ``o_length`` change at the accepted trigger.
+``o_record``, ``o_skip`` and ``o_record_valid`` change one cycle after the
+deadline tick.
+
+3.2 Deadline
+------------
+
+At the tick of period 240 the window control samples the sequencer's bound
+slot. A record is armed by the deadline when its slot reached the armed state
+in a cycle before that tick. A window without an armed record, with a record
+read with an error response or with a rejected record is skipped, and one
+of ``CNT_REC_LATE``, ``CNT_REC_BUS_ERR`` or ``CNT_REC_REJECT`` increments for
+it. Each skipped transmit is therefore counted once, under one reason.
+
+3.3 Per-window tables
+---------------------
+
+Each of the four window identifiers has a descriptor, a record and a status.
+The descriptor is written at the accepted trigger with ``skip`` set, and
+its ``slot`` and ``skip`` are written at the deadline. The record is copied
+from the slot at the deadline, so it stays valid for the corrector after the
+slot is released. The status is cleared at the trigger. A missing beat or a
+window fault sets ``MISSING_SAMPLE`` or ``WINDOW_FAULT`` of the window that
+records. A tag mismatch sets ``TAG_ERROR`` of the window that the cascade
+node reports. A window is in flight from its trigger until the corrector's
+``o_window_done`` for it, or until its deadline when it is skipped.
+``o_bank_busy[b]`` is high while a window in flight is bound to bank ``b``.
+
+4 Transmit sequencer
+====================
+
+4.1 Slots and binding
+---------------------
+
+A slot is free, fetching, checking or armed, and it carries the transmit
+index and bank generation it was fetched for. One cycle after an accepted
+trigger for transmit ``t`` the sequencer reads the active bank, the
+generation and the commit flag, which by then include the trigger's swap.
+It binds a slot that holds ``(t, gen)`` and is not bound to an earlier
+window. It then wants ``t + 1`` and ``t + 2`` modulo ``TX_PER_FRAME`` of the
+active bank. A wanted record past the end of the frame uses the shadow bank
+and ``gen + 1`` when a commit is pending, and the active bank otherwise.
+Unbound slots that hold neither wanted record are discarded. A slot that is
+still fetching when it is discarded becomes free after its last beat.
+
+Wanted records that no slot holds are fetched as soon as a slot is free,
+the demand record first. A demand fetch binds its slot at once. Each fetch is
+one INCR burst of four beats with ``arid`` equal to the slot, and bursts of
+different slots can be outstanding together. A bound slot is released by
+the window control when the corrector reports its window done, and at the
+deadline when its window is skipped.
+
+4.2 Validation
+--------------
+
+A slot is checked after its last beat, a bound slot first. The check applies
+rules V1 to V11 of the design specification to the bank that the slot's
+generation names. V11 is applied while ``LINE_OFFSETS`` of ``gmb_top`` is 0,
+which is the case in this release. The products are computed by one
+bit-serial multiplier into a carry-save accumulator, and every carry is
+resolved in 32-bit steps, so no add is wider than 32 bits. ``Xm`` is found by
+a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)`` with adds only.
+A check took 218 to 502 cycles on the small build and 250 to 534 cycles on
+the large build in the validation test of ``make test``, the low end when no
+channel lies inside the aperture.
+
+5 Top level
+===========
+
+``gmb_top`` has one parameter, ``NUM_STREAMS``. Slice ``k`` takes stream
+``k / 2`` and channels ``8 k`` to ``8 k + 7`` of the active bank. Node 0 of
+the cascade is the head and the last node feeds the corrector. The wake
+sample of every node is 0, because the power controller is not built in this
+release. The issued counts of the slices are summed by a registered adder
+tree, one level per register, so ``ISSUED_LO`` trails the slices by
+``1 + log2(NUM_SLICES)`` cycles. Read channels come from the sequencer and
+write channels from the output DMA.
+
+6 Verification
+==============
+
+Four unit tests run under ``make test``. Their expected values come from
+Python models written from the interface and design specifications.
+
+.. table:: Unit tests
+
+   =========================== ===============================================================
+   Test                        Checks
+   =========================== ===============================================================
+   ``test_regs.py``            reset values, unlisted addresses, byte strobes, commit, swap
+                               and lock, W1C with a cause in the clearing cycle, counter
+                               clear with an increment in the same cycle, moderation by count
+                               and holdoff, ring geometry rules, a read and a write in one
+                               cycle, the table port, reset in mid-traffic
+   ``test_record_check.py``    rules V1 to V11 on both builds, with each field rule broken
+                               alone and both sides of every accept-to-reject edge found
+                               along the pitch and along the line-sine difference
+   ``test_sequencer.py``       demand fetch and prefetch order, binding across a commit and
+                               a swap, refetch after a commit that follows a prefetch,
+                               rejected, failed and late records, slot release, a trigger
+                               that skips a transmit
+   ``test_window_ctrl.py``     trigger acceptance, overrun, held frame start, swap, frame
+                               count, period index, deadline and descriptors over random
+                               triggers for 45,000 cycles, against a cycle model
+   =========================== ===============================================================
+
+The following are not covered by these tests: counter saturation at
+0xFFFFFFFF, the carry into the high part of the issued counter, the window
+status bits and the slot release from the window control. Planted faults
+were applied to a copy of each module, outside the repository: four in
+``gmb_regs``, three in ``gmb_sequencer`` and two in ``gmb_window_ctrl``,
+and each was caught by these tests. They are not rows of the mutant table.

@@ -1,0 +1,313 @@
+# ============================================================================
+# test_record_check.py  Record validation against the rules in Python
+# ============================================================================
+
+import math
+import random
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import simulation
+
+TOPLEVEL = "gmb_record_check"
+WATCHDOG_CYCLES = 4000
+SINE_LIMIT = 23170
+ZMIN = {3: 0, 4: 128, 5: 512, 6: 2048, 7: 8192, 8: 16384}
+
+
+# ============================================================================
+# Reference rules
+# ============================================================================
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+class Record:
+    """The record fields the rules read, packed as the frame table holds them."""
+
+    def __init__(self, tx_index=0, mode=0, fnumber=16, sine_tx=0, sines=None, cosines=None,
+                 zone_bound=(0, 0, 0), spacing=(3, 3, 3, 3)):
+        self.tx_index = tx_index
+        self.mode = mode
+        self.fnumber = fnumber
+        self.sine_tx = sine_tx
+        self.sines = list(sines if sines is not None else [sine_tx] * 4)
+        self.cosines = list(cosines if cosines is not None else [cosine(s) for s in self.sines])
+        self.zone_bound = list(zone_bound)
+        self.spacing = list(spacing)
+
+    def to_bytes(self):
+        data = bytearray(64)
+        data[0:2] = (self.tx_index & 0xFFFF).to_bytes(2, "little")
+        data[2] = self.mode & 0xFF
+        data[3] = self.fnumber & 0xFF
+        data[4:6] = (self.sine_tx & 0xFFFF).to_bytes(2, "little")
+        for line in range(4):
+            data[8 + 2 * line:10 + 2 * line] = (self.sines[line] & 0xFFFF).to_bytes(2, "little")
+            data[16 + 2 * line:18 + 2 * line] = (self.cosines[line] & 0xFFFF).to_bytes(2, "little")
+        for zone in range(3):
+            data[24 + 2 * zone:26 + 2 * zone] = (self.zone_bound[zone] & 0xFFFF).to_bytes(2, "little")
+        for zone in range(4):
+            data[30 + zone] = self.spacing[zone] & 0xFF
+        return bytes(data)
+
+
+def cosine(sine):
+    return min(32767, round(math.sqrt(max(0, (1 << 30) - sine * sine))))
+
+
+def validate(data, expected_index, window_len, pitch, dead, channels, line_offsets):
+    """Rules V1 to V11 of the record validation, from the byte image."""
+
+    def u16(offset):
+        return data[offset] | data[offset + 1] << 8
+
+    tx_index = u16(0) & 0xFFF
+    fnumber = data[3]
+    sine_tx = signed16(u16(4))
+    sines = [signed16(u16(8 + 2 * line)) for line in range(4)]
+    cosines = [signed16(u16(16 + 2 * line)) for line in range(4)]
+    zone_bound = [u16(24 + 2 * zone) for zone in range(3)]
+    spacing = [data[30 + zone] for zone in range(4)]
+
+    rules = [
+        tx_index == expected_index,
+        abs(sine_tx) <= SINE_LIMIT,
+        fnumber >= 8,
+        all(abs(s * s + c * c - (1 << 30)) <= 1 << 21 for s, c in zip(sines, cosines)),
+        all(3 <= s <= 8 for s in spacing),
+        0 <= zone_bound[0] <= zone_bound[1] <= zone_bound[2] <= 16384,
+    ]
+    if not all(rules):
+        return False
+    if not all(zone_bound[j] % (1 << max(spacing[j], spacing[j + 1])) == 0 for j in range(3)):
+        return False
+    starts = [0] + zone_bound
+    if not all(starts[j] >= ZMIN[spacing[j]] for j in range(4)):
+        return False
+    if not line_offsets and any(s != sine_tx for s in sines):
+        return False
+
+    # Delay range and four-line spread over the dynamic aperture
+    length = window_len & 0x7FF8
+    inside = [abs((2 * g - channels + 1) * pitch) for g in range(channels)
+              if not dead[g] and fnumber * abs((2 * g - channels + 1) * pitch) < 256 * (length - 1)]
+    if not inside:
+        return True
+    xm = max(inside)
+    f = fnumber
+    s5 = max(abs(s) for s in sines + [sine_tx])
+    s4 = max(abs(s) for s in sines)
+    dsig = max(sines) - min(sines)
+    if xm * s5 > 496 << 20:
+        return False
+    if xm * xm * ((f * f << 13) + (1 << 19) + 4 * f * s5) > (126976 + f * xm) ** 2 << 13:
+        return False
+    if s4 * f <= 1 << 18:
+        return (dsig * xm) ** 2 <= 207 * 207 * 16 * ((1 << 30) - s4 * s4)
+    return (dsig * xm) ** 2 * f * f <= 207 * 207 * (1 << 19) * ((f * f << 15) + (1 << 21) - 16 * s4 * f)
+
+
+# ============================================================================
+# Cases
+# ============================================================================
+
+
+def valid_zones(rng):
+    """A zone table obeying V5 to V8."""
+    while True:
+        spacing = [3] + sorted(rng.randrange(3, 9) for _ in range(3))
+        bounds = []
+        start = 0
+        ok = True
+        for zone in range(1, 4):
+            step = 1 << max(spacing[zone - 1], spacing[zone])
+            low = max(start, ZMIN[spacing[zone]])
+            low = -(-low // step) * step
+            if low > 16384:
+                ok = False
+                break
+            high = min(16384, low + 4 * step)
+            start = rng.randrange(low, high + 1, step)
+            bounds.append(start)
+        if ok:
+            return bounds, spacing
+
+
+def geometry(rng, channels):
+    pitch = rng.choice((16, 17, 64, 255, 1000, 4095, rng.randrange(16, 4096)))
+    window_len = rng.choice((256, 512, 2048, 8192, 16384, rng.randrange(256, 16385)))
+    dead = [rng.random() < 0.1 for _ in range(channels)]
+    if rng.random() < 0.2:
+        edge = rng.randrange(1, channels // 2)
+        for g in list(range(edge)) + list(range(channels - edge, channels)):
+            dead[g] = True
+    return window_len, pitch, dead
+
+
+def build_cases(channels, line_offsets, seed):
+    rng = random.Random(seed)
+    cases = []
+
+    def add(record, index=None, window_len=2048, pitch=16, dead=None):
+        cases.append((record.to_bytes(), record.tx_index if index is None else index, window_len,
+                      pitch, dead or [False] * channels))
+
+    # Field rules, each broken alone from a valid record
+    for _ in range(6):
+        bounds, spacing = valid_zones(rng)
+        sine = rng.randrange(-SINE_LIMIT, SINE_LIMIT + 1)
+        base = dict(tx_index=rng.getrandbits(12), fnumber=rng.randrange(8, 256), sine_tx=sine,
+                    zone_bound=bounds, spacing=spacing, mode=rng.getrandbits(3))
+        add(Record(**base))
+        add(Record(**base), index=(base["tx_index"] + 1) % 4096)
+        add(Record(**dict(base, sine_tx=SINE_LIMIT)))
+        add(Record(**dict(base, sine_tx=-SINE_LIMIT - 1)))
+        add(Record(**dict(base, fnumber=7)))
+        add(Record(**dict(base, fnumber=8)))
+        bad_cosines = [cosine(sine)] * 4
+        bad_cosines[rng.randrange(4)] += rng.choice((-200, 200, 40))
+        add(Record(**base, cosines=bad_cosines))
+        add(Record(**dict(base, spacing=[3, 9] + spacing[2:])))
+        add(Record(**dict(base, zone_bound=[bounds[1] + 8, bounds[1], bounds[2]])))
+        add(Record(**dict(base, zone_bound=bounds[:2] + [16392])))
+        add(Record(**dict(base, zone_bound=[bounds[0] + 8] + bounds[1:])))
+        add(Record(**dict(base, spacing=[4] + spacing[1:])))
+        add(Record(**dict(base, zone_bound=[0x8000 | bounds[0]] + bounds[1:])))
+        other = sine + (1 if sine < SINE_LIMIT else -1)
+        add(Record(**base, sines=[sine, sine, other, sine]))
+
+    # Random geometry
+    for _ in range(40):
+        window_len, pitch, dead = geometry(rng, channels)
+        sine = rng.randrange(-SINE_LIMIT, SINE_LIMIT + 1)
+        sines = [sine] * 4
+        if line_offsets:
+            sines = [max(-32768, min(32767, sine + rng.randrange(-700, 701))) for _ in range(4)]
+        add(Record(tx_index=rng.getrandbits(12), fnumber=rng.choice((8, 9, 16, 40, 255)),
+                   sine_tx=sine, sines=sines), window_len=window_len, pitch=pitch, dead=dead)
+
+    # Both sides of every pass-to-fail edge along the pitch
+    for _ in range(6):
+        window_len = rng.choice((4096, 16384))
+        fnumber = rng.choice((8, 10, 12))
+        sine = rng.choice((0, SINE_LIMIT, -SINE_LIMIT, rng.randrange(-SINE_LIMIT, SINE_LIMIT)))
+        sines = [sine] * 4
+        if line_offsets:
+            sines = [sine, sine - 300, sine + 200, sine]
+        dead = [rng.random() < 0.05 for _ in range(channels)]
+        record = Record(fnumber=fnumber, sine_tx=sine, sines=sines)
+        data = record.to_bytes()
+        results = [validate(data, 0, window_len, p, dead, channels, line_offsets)
+                   for p in range(16, 4096)]
+        edges = [p + 16 for p in range(len(results) - 1) if results[p] != results[p + 1]]
+        for edge in edges[:4]:
+            for pitch in (edge, edge + 1):
+                add(record, window_len=window_len, pitch=pitch, dead=dead)
+
+    # Both sides of the four-line spread limit along the sine difference
+    if line_offsets:
+        for _ in range(8):
+            fnumber = rng.choice((8, 9, 16, 32, 64))
+            base_sine = rng.choice((SINE_LIMIT, 16000, 8000, 2000, 32767))
+            pitch = rng.choice((16, 40, 120, 400))
+            window_len = rng.choice((2048, 16384))
+            dead = [False] * channels
+            sine_tx = min(base_sine, SINE_LIMIT)
+
+            def spread_record(difference):
+                return Record(fnumber=fnumber, sine_tx=sine_tx,
+                              sines=[base_sine, base_sine - difference, base_sine, base_sine])
+
+            results = [validate(spread_record(d).to_bytes(), 0, window_len, pitch, dead, channels,
+                                line_offsets) for d in range(0, 2 * base_sine + 1, 1)]
+            edges = [d for d in range(len(results) - 1) if results[d] != results[d + 1]]
+            for edge in edges[:2]:
+                for difference in (edge, edge + 1):
+                    add(spread_record(difference), window_len=window_len, pitch=pitch, dead=dead)
+    return cases
+
+
+# ============================================================================
+# Test
+# ============================================================================
+
+
+@cocotb.test()
+async def rules(dut):
+    """Every case is accepted exactly when the rules in Python accept it."""
+    channels = int(dut.NUM_CHANNELS.value)
+    line_offsets = bool(int(dut.LINE_OFFSETS.value))
+    cases = build_cases(channels, line_offsets, simulation.seed() + channels + line_offsets)
+
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    dut.i_start.value = 0
+    dut.i_raw.value = 0
+    dut.i_tx_index.value = 0
+    dut.i_window_len.value = 0
+    dut.i_pitch.value = 16
+    dut.i_dead.value = 0
+    dut.i_rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+    accepted = 0
+    durations = []
+    for number, (data, index, window_len, pitch, dead) in enumerate(cases):
+        expected = validate(data, index, window_len, pitch, dead, channels, line_offsets)
+        dut.i_raw.value = int.from_bytes(data[:34], "little")
+        dut.i_tx_index.value = index
+        dut.i_window_len.value = window_len & 0x7FFF
+        dut.i_pitch.value = pitch
+        dut.i_dead.value = sum(1 << g for g in range(channels) if dead[g])
+        dut.i_start.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_start.value = 0
+        for cycle in range(WATCHDOG_CYCLES):
+            await RisingEdge(dut.i_clk)
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_done.value):
+                durations.append(cycle + 1)
+                break
+        else:
+            raise AssertionError(f"case {number}: no result in {WATCHDOG_CYCLES} cycles")
+        got = bool(int(dut.o_pass.value))
+        assert got == expected, (
+            f"case {number}: design {'accepts' if got else 'rejects'}, rules "
+            f"{'accept' if expected else 'reject'} (pitch {pitch}, length {window_len}, "
+            f"record {data[:34].hex()})"
+        )
+        accepted += expected
+        await FallingEdge(dut.i_clk)
+
+    dut._log.info(f"{len(cases)} cases, {accepted} accepted, check takes "
+                  f"{min(durations)} to {max(durations)} cycles")
+
+    # Both outcomes must appear, or the cases prove little
+    assert 0 < accepted < len(cases), f"{accepted} of {len(cases)} accepted"
+
+
+# ============================================================================
+# Runner
+# ============================================================================
+
+BUILDS = {
+    "n64": {"NUM_CHANNELS": 64, "LINE_OFFSETS": 0},
+    "n128_offsets": {"NUM_CHANNELS": 128, "LINE_OFFSETS": 1},
+}
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_record_check(build):
+    sources = [simulation.RTL / "gmb_pkg.sv", simulation.RTL / "control" / "gmb_record_check.sv"]
+    runner = simulation.build(
+        TOPLEVEL, sources, name=f"control_record_check_{build}", parameters=BUILDS[build]
+    )
+    simulation.run(runner, TOPLEVEL, "test_record_check", testcase="rules")

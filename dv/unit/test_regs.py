@@ -1,0 +1,911 @@
+# ============================================================================
+# test_regs.py  Register block against a model of the register map
+# ============================================================================
+
+import random
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+import simulation
+
+TOPLEVEL = "gmb_regs"
+STREAMS = 4
+CHANNELS = 16 * STREAMS
+SLICES = 2 * STREAMS
+OKAY = 0
+SLVERR = 2
+MASK32 = 0xFFFFFFFF
+
+# ============================================================================
+# Register map
+# ============================================================================
+
+ID = 0x0000
+BUILD = 0x0004
+CTRL = 0x0008
+COMMIT = 0x000C
+STATUS = 0x0010
+BANK_GEN = 0x0014
+LAST_TX = 0x0018
+FRAME = 0x001C
+IRQ_STATUS = 0x0020
+IRQ_ENABLE = 0x0024
+IRQ_MOD_COUNT = 0x0028
+IRQ_MOD_HOLDOFF = 0x002C
+RING_BASE_LO = 0x0030
+RING_BASE_HI = 0x0034
+RING_SLOTS = 0x0038
+RING_SLOT_SHIFT = 0x003C
+RING_PRODUCER = 0x0040
+RING_CONSUMER = 0x0044
+RING_ERR_SLOT = 0x0048
+COUNTERS = 0x0050
+STICKY_ERR = 0x0074
+ISSUED_LO = 0x0078
+ISSUED_HI = 0x007C
+CNT_MISSING = 0x0080
+CNT_EXTRA = 0x00A0
+WINDOW_LEN = 0x1000
+TX_PER_FRAME = 0x1004
+FRAME_TABLE_LO = 0x1008
+FRAME_TABLE_HI = 0x100C
+PITCH = 0x1010
+FORMAT = 0x1014
+CHANNEL = 0x1100
+GAIN = 0x1400
+DEPTH_WEIGHT = 0x1900
+
+# Counter order from CNT_TRIG_OVERRUN
+C_TRIG_OVERRUN, C_REC_REJECT, C_REC_LATE, C_REC_BUS_ERR = 0, 1, 2, 3
+C_LINE_DROP, C_BUS_ERR, C_WIN_FAULT, C_TRANSMITS, C_RECORDS = 4, 5, 6, 7, 8
+
+# Interrupt causes
+RECORD_DONE, TRIG_OVERRUN, RECORD_ERROR, LINE_DROP = 0, 1, 2, 3
+BUS_ERROR, STREAM_ERROR, FAULT = 4, 5, 6
+
+RING_REGISTERS = (RING_BASE_LO, RING_BASE_HI, RING_SLOTS, RING_SLOT_SHIFT)
+
+EVENT_DEFAULTS = {
+    "swap": 0,
+    "accept": 0,
+    "overrun": 0,
+    "reject": 0,
+    "late": 0,
+    "record_bus_error": 0,
+    "missing": 0,
+    "extra": (0,) * STREAMS,
+    "fault": 0,
+    "tag_error": 0,
+    "issue": 0,
+    "record_done": 0,
+    "line_drop": 0,
+    "bus_error": 0,
+    "header_error": 0,
+    "header_slot": 0,
+}
+
+
+def merge(old, data, strobe):
+    result = old
+    for byte in range(4):
+        if strobe >> byte & 1:
+            mask = 0xFF << (8 * byte)
+            result = (result & ~mask) | (data & mask)
+    return result & MASK32
+
+
+def strobe_bits(data, strobe):
+    return merge(0, data, strobe)
+
+
+# ============================================================================
+# Model
+# ============================================================================
+
+
+class RegsModel:
+    """The register map as the interface specification states it."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.enable = 0
+        self.commit = 0
+        self.active = 0
+        self.gen = 0
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.mod_count = 1
+        self.mod_holdoff = 0
+        self.ring = {RING_BASE_LO: 0, RING_BASE_HI: 0, RING_SLOTS: 0, RING_SLOT_SHIFT: 16}
+        self.consumer = 0
+        self.err_slot = 0
+        self.sticky = 0
+        self.counters = [0] * (9 + 2 * STREAMS)
+        self.issued = 0
+        self.issued_latch = 0
+        self.unsignalled = 0
+        self.holdoff_run = False
+        self.elapsed = 0
+        self.banks = [self.bank_reset() for _ in range(2)]
+
+    @staticmethod
+    def bank_reset():
+        return {
+            "window_len": 256,
+            "tpf": 1,
+            "ft_lo": 0,
+            "ft_hi": 0,
+            "pitch": 16,
+            "format": 0,
+            "channel": [g % 16 for g in range(CHANNELS)],
+            "table": [16384] * 260 + [0] * 65,
+        }
+
+    @property
+    def shadow(self):
+        return 1 - self.active
+
+    def locked(self, busy):
+        return bool(self.commit or (busy >> self.shadow) & 1)
+
+    @staticmethod
+    def table_index(addr):
+        if GAIN <= addr < GAIN + 4 * 260:
+            return (addr - GAIN) // 4
+        if DEPTH_WEIGHT <= addr < DEPTH_WEIGHT + 4 * 65:
+            return 260 + (addr - DEPTH_WEIGHT) // 4
+        return None
+
+    def listed(self, addr):
+        if addr & 3:
+            return False
+        if addr < 0x50:
+            return addr != 0x4C
+        if addr < 0x80:
+            return True
+        if CNT_MISSING <= addr < CNT_MISSING + 4 * STREAMS:
+            return True
+        if CNT_EXTRA <= addr < CNT_EXTRA + 4 * STREAMS:
+            return True
+        if WINDOW_LEN <= addr <= FORMAT:
+            return True
+        if CHANNEL <= addr < CHANNEL + 4 * CHANNELS:
+            return True
+        return self.table_index(addr) is not None
+
+    def read(self, addr, inputs):
+        if not self.listed(addr):
+            return 0, SLVERR
+        bank = self.banks[self.shadow]
+        counter_regs = {COUNTERS + 4 * k: k for k in range(9)}
+        counter_regs.update({CNT_MISSING + 4 * s: 9 + s for s in range(STREAMS)})
+        counter_regs.update({CNT_EXTRA + 4 * s: 9 + STREAMS + s for s in range(STREAMS)})
+        status = (
+            inputs["recording"]
+            | self.locked(inputs["busy"]) << 1
+            | self.commit << 2
+            | self.active << 3
+            | inputs["dma_idle"] << 4
+            | inputs["tick_locked"] << 5
+        )
+        fixed = {
+            ID: 0x474D4231,
+            BUILD: CHANNELS | STREAMS << 8 | SLICES << 12,
+            CTRL: self.enable,
+            COMMIT: self.commit,
+            STATUS: status,
+            BANK_GEN: self.gen,
+            LAST_TX: inputs["last_tx"],
+            FRAME: inputs["frame"],
+            IRQ_STATUS: self.irq_status,
+            IRQ_ENABLE: self.irq_enable,
+            IRQ_MOD_COUNT: self.mod_count,
+            IRQ_MOD_HOLDOFF: self.mod_holdoff,
+            RING_PRODUCER: inputs["producer"],
+            RING_CONSUMER: self.consumer,
+            RING_ERR_SLOT: self.err_slot,
+            STICKY_ERR: self.sticky,
+            ISSUED_LO: self.issued & MASK32,
+            ISSUED_HI: self.issued_latch,
+            WINDOW_LEN: bank["window_len"],
+            TX_PER_FRAME: bank["tpf"],
+            FRAME_TABLE_LO: bank["ft_lo"],
+            FRAME_TABLE_HI: bank["ft_hi"],
+            PITCH: bank["pitch"],
+            FORMAT: bank["format"],
+        }
+        fixed.update(self.ring)
+        if addr in fixed:
+            value = fixed[addr]
+        elif addr in counter_regs:
+            value = self.counters[counter_regs[addr]]
+        elif CHANNEL <= addr < CHANNEL + 4 * CHANNELS:
+            value = bank["channel"][(addr - CHANNEL) // 4]
+        else:
+            value = bank["table"][self.table_index(addr)]
+        if addr == ISSUED_LO:
+            self.issued_latch_next = self.issued >> 32
+        return value, OKAY
+
+    def cycle(self, inputs, events, write=None, read=None):
+        """One clock cycle: a read sees the state from before the cycle."""
+        self.issued_latch_next = None
+        read_result = self.read(read, inputs) if read is not None else None
+        busy = inputs["busy"]
+        write_resp = None
+        clears = set()
+        w1c_irq = 0
+        w1c_sticky = 0
+        commit_write = False
+        issued_clear = False
+
+        if write is not None:
+            addr, data, strobe = write
+            bits = strobe_bits(data, strobe)
+            if not self.listed(addr):
+                write_resp = SLVERR
+            elif addr in RING_REGISTERS and (self.enable or not inputs["dma_idle"]):
+                write_resp = SLVERR
+            elif addr >= WINDOW_LEN and self.locked(busy):
+                write_resp = SLVERR
+            else:
+                write_resp = OKAY
+                bank = self.banks[self.shadow]
+                if addr == CTRL:
+                    self.enable = merge(self.enable, data, strobe) & 1
+                elif addr == COMMIT:
+                    commit_write = bool(bits & 1)
+                elif addr == IRQ_STATUS:
+                    w1c_irq = bits & 0x7F
+                elif addr == IRQ_ENABLE:
+                    self.irq_enable = merge(self.irq_enable, data, strobe) & 0x7F
+                elif addr == IRQ_MOD_COUNT:
+                    self.mod_count = merge(self.mod_count, data, strobe) & 0xFFFF
+                elif addr == IRQ_MOD_HOLDOFF:
+                    self.mod_holdoff = merge(self.mod_holdoff, data, strobe) & 0xFFFFFF
+                elif addr in RING_REGISTERS:
+                    widths = {RING_BASE_LO: MASK32, RING_BASE_HI: 0xFF, RING_SLOTS: 0xFFFF,
+                              RING_SLOT_SHIFT: 0x1F}
+                    self.ring[addr] = merge(self.ring[addr], data, strobe) & widths[addr]
+                    self.consumer_clear = True
+                elif addr == RING_CONSUMER:
+                    self.consumer = merge(self.consumer, data, strobe) & 0xFFFF
+                elif COUNTERS <= addr < STICKY_ERR:
+                    clears.add((addr - COUNTERS) // 4)
+                elif addr == STICKY_ERR:
+                    w1c_sticky = bits & 3
+                elif addr == ISSUED_HI:
+                    issued_clear = True
+                elif CNT_MISSING <= addr < CNT_MISSING + 4 * STREAMS:
+                    clears.add(9 + (addr - CNT_MISSING) // 4)
+                elif CNT_EXTRA <= addr < CNT_EXTRA + 4 * STREAMS:
+                    clears.add(9 + STREAMS + (addr - CNT_EXTRA) // 4)
+                elif addr == WINDOW_LEN:
+                    bank["window_len"] = merge(bank["window_len"], data, strobe) & 0x7FFF
+                elif addr == TX_PER_FRAME:
+                    bank["tpf"] = merge(bank["tpf"], data, strobe) & 0x1FFF
+                elif addr == FRAME_TABLE_LO:
+                    bank["ft_lo"] = merge(bank["ft_lo"], data, strobe)
+                elif addr == FRAME_TABLE_HI:
+                    bank["ft_hi"] = merge(bank["ft_hi"], data, strobe) & 0xFF
+                elif addr == PITCH:
+                    bank["pitch"] = merge(bank["pitch"], data, strobe) & 0xFFF
+                elif addr == FORMAT:
+                    bank["format"] = merge(bank["format"], data, strobe) & 1
+                elif CHANNEL <= addr < CHANNEL + 4 * CHANNELS:
+                    g = (addr - CHANNEL) // 4
+                    bank["channel"][g] = merge(bank["channel"][g], data, strobe) & 0x3FFF010F
+                elif self.table_index(addr) is not None:
+                    index = self.table_index(addr)
+                    mask = 0xFFFF if index < 260 else 0x1FFFF
+                    bank["table"][index] = merge(bank["table"][index], data, strobe) & mask
+
+        if getattr(self, "consumer_clear", False):
+            self.consumer = 0
+            self.consumer_clear = False
+
+        # Counters, with the increment of a clearing cycle kept
+        increments = [0] * len(self.counters)
+        increments[C_TRIG_OVERRUN] = events["overrun"]
+        increments[C_REC_REJECT] = events["reject"]
+        increments[C_REC_LATE] = events["late"]
+        increments[C_REC_BUS_ERR] = events["record_bus_error"]
+        increments[C_LINE_DROP] = events["line_drop"]
+        increments[C_BUS_ERR] = events["bus_error"]
+        increments[C_WIN_FAULT] = bin(events["fault"]).count("1")
+        increments[C_TRANSMITS] = events["accept"]
+        increments[C_RECORDS] = events["record_done"]
+        for s in range(STREAMS):
+            increments[9 + s] = events["missing"] >> s & 1
+            increments[9 + STREAMS + s] = events["extra"][s]
+        for k, increment in enumerate(increments):
+            if k in clears:
+                self.counters[k] = increment
+            else:
+                self.counters[k] = min(self.counters[k] + increment, MASK32)
+
+        # Record-done moderation
+        moderated = False
+        if events["record_done"]:
+            self.unsignalled += 1
+            if self.unsignalled >= max(self.mod_count_before, 1):
+                moderated = True
+        if self.holdoff_run and self.mod_holdoff_before and self.elapsed == self.mod_holdoff_before:
+            moderated = True
+        if moderated:
+            self.unsignalled = 0
+            self.holdoff_run = False
+            self.elapsed = 0
+        elif events["record_done"] and not self.holdoff_run:
+            self.holdoff_run = True
+            self.elapsed = 1
+        elif self.holdoff_run:
+            self.elapsed += 1
+
+        causes = (
+            moderated << RECORD_DONE
+            | events["overrun"] << TRIG_OVERRUN
+            | (events["reject"] | events["late"] | events["record_bus_error"]) << RECORD_ERROR
+            | events["line_drop"] << LINE_DROP
+            | events["bus_error"] << BUS_ERROR
+            | bool(events["missing"] or any(events["extra"])) << STREAM_ERROR
+            | bool(events["fault"] or events["tag_error"]) << FAULT
+        )
+        self.irq_status = (self.irq_status & ~w1c_irq) | causes
+        self.sticky = (self.sticky & ~w1c_sticky) | bool(events["fault"]) | bool(events["tag_error"]) << 1
+
+        if events["header_error"]:
+            self.err_slot = 1 << 31 | events["header_slot"]
+
+        if issued_clear:
+            self.issued = events["issue"]
+        else:
+            self.issued = (self.issued + events["issue"]) % (1 << 48)
+        if self.issued_latch_next is not None:
+            self.issued_latch = self.issued_latch_next
+
+        # Commit and swap; a commit of the swap cycle stays pending
+        if events["swap"]:
+            self.active ^= 1
+            self.gen = (self.gen + 1) & 0xFFFF
+            self.commit = 0
+        if commit_write:
+            self.commit = 1
+        return read_result, write_resp
+
+    def irq(self):
+        return int(bool(self.irq_status & self.irq_enable))
+
+    def begin_cycle(self):
+        self.mod_count_before = self.mod_count
+        self.mod_holdoff_before = self.mod_holdoff
+
+
+# ============================================================================
+# Environment
+# ============================================================================
+
+
+class Env:
+    """Drives the DUT and the model in the same cycles."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = RegsModel()
+        self.inputs = {
+            "busy": 0,
+            "dma_idle": 1,
+            "recording": 0,
+            "tick_locked": 0,
+            "frame": 0xFFFF,
+            "last_tx": 0,
+            "producer": 0,
+        }
+        self.pending_reads = []
+        self.pending_writes = []
+        self.ring_clears = 0
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
+        self.drive_idle()
+        self.dut.i_rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        self.model.reset()
+        # The table RAMs load their reset values after reset
+        await self.idle(340)
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in ("awvalid", "wvalid", "arvalid"):
+            getattr(dut, f"i_axil_{name}").value = 0
+        dut.i_axil_awaddr.value = 0
+        dut.i_axil_awprot.value = 0
+        dut.i_axil_wdata.value = 0
+        dut.i_axil_wstrb.value = 0
+        dut.i_axil_araddr.value = 0
+        dut.i_axil_arprot.value = 0
+        dut.i_axil_bready.value = 1
+        dut.i_axil_rready.value = 1
+        dut.i_table_req.value = 0
+        dut.i_table_bank.value = 0
+        dut.i_table_addr.value = 0
+        self.drive_inputs(EVENT_DEFAULTS)
+
+    def drive_inputs(self, events):
+        dut = self.dut
+        dut.i_ring_producer.value = self.inputs["producer"]
+        dut.i_dma_idle.value = self.inputs["dma_idle"]
+        dut.i_recording.value = self.inputs["recording"]
+        dut.i_tick_locked.value = self.inputs["tick_locked"]
+        dut.i_frame.value = self.inputs["frame"]
+        dut.i_last_tx.value = self.inputs["last_tx"]
+        dut.i_bank_busy.value = self.inputs["busy"]
+        dut.i_swap.value = events["swap"]
+        dut.i_accept.value = events["accept"]
+        dut.i_overrun.value = events["overrun"]
+        dut.i_record_reject_event.value = events["reject"]
+        dut.i_record_late_event.value = events["late"]
+        dut.i_record_bus_error_event.value = events["record_bus_error"]
+        dut.i_missing_event.value = events["missing"]
+        for s in range(STREAMS):
+            dut.i_extra_count[s].value = events["extra"][s]
+        dut.i_fault_event.value = events["fault"]
+        dut.i_tag_error_event.value = events["tag_error"]
+        dut.i_issue_increment.value = events["issue"]
+        dut.i_record_done.value = events["record_done"]
+        dut.i_line_drop_event.value = events["line_drop"]
+        dut.i_bus_error_event.value = events["bus_error"]
+        dut.i_header_error.value = events["header_error"]
+        dut.i_header_error_slot.value = events["header_slot"]
+
+    async def cycle(self, write=None, read=None, **overrides):
+        """One cycle with optional write and read requests presented."""
+        dut = self.dut
+        events = dict(EVENT_DEFAULTS)
+        events.update(overrides)
+        self.drive_inputs(events)
+
+        if write is not None:
+            addr, data, strobe = write
+            dut.i_axil_awvalid.value = 1
+            dut.i_axil_wvalid.value = 1
+            dut.i_axil_awaddr.value = addr
+            dut.i_axil_wdata.value = data
+            dut.i_axil_wstrb.value = strobe
+        else:
+            dut.i_axil_awvalid.value = 0
+            dut.i_axil_wvalid.value = 0
+        if read is not None:
+            dut.i_axil_arvalid.value = 1
+            dut.i_axil_araddr.value = read
+        else:
+            dut.i_axil_arvalid.value = 0
+
+        # Handshakes and combinational outputs settle before the edge
+        await Timer(1, unit="ns")
+        write_taken = write is not None and bool(
+            int(dut.o_axil_awready.value) and int(dut.o_axil_wready.value)
+        )
+        read_taken = read is not None and bool(int(dut.o_axil_arready.value))
+        self.ring_clears += int(dut.o_ring_clear.value)
+
+        self.model.begin_cycle()
+        read_result, write_resp = self.model.cycle(
+            self.inputs, events, write if write_taken else None, read if read_taken else None
+        )
+        if read_taken:
+            self.pending_reads.append((read, read_result))
+        if write_taken:
+            self.pending_writes.append((write, write_resp))
+
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        if int(dut.o_axil_bvalid.value) and self.pending_writes:
+            write_done, expected = self.pending_writes.pop(0)
+            got = int(dut.o_axil_bresp.value)
+            assert got == expected, f"write {write_done[0]:#06x}: bresp {got}, model {expected}"
+        if int(dut.o_axil_rvalid.value) and self.pending_reads:
+            addr, (value, resp) = self.pending_reads.pop(0)
+            got = int(dut.o_axil_rdata.value)
+            got_resp = int(dut.o_axil_rresp.value)
+            assert got_resp == resp, f"read {addr:#06x}: rresp {got_resp}, model {resp}"
+            assert got == value, f"read {addr:#06x}: {got:#x}, model {value:#x}"
+        assert int(dut.o_irq.value) == self.model.irq(), "o_irq differs from the model"
+        return write_taken, read_taken
+
+    async def idle(self, cycles=1, **overrides):
+        for _ in range(cycles):
+            await self.cycle(**overrides)
+
+    async def write(self, addr, data, strobe=0xF, **overrides):
+        while True:
+            taken, _ = await self.cycle(write=(addr, data, strobe), **overrides)
+            if taken:
+                break
+        await self.drain()
+
+    async def read(self, addr, **overrides):
+        while True:
+            _, taken = await self.cycle(read=addr, **overrides)
+            if taken:
+                break
+        await self.drain()
+
+    async def drain(self):
+        for _ in range(8):
+            if not self.pending_reads and not self.pending_writes:
+                return
+            await self.cycle()
+        assert not self.pending_reads and not self.pending_writes, "response missing"
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+
+@cocotb.test()
+async def reset_values(dut):
+    """Every global register and a sample of banked entries read their reset values."""
+    env = Env(dut)
+    await env.start()
+    for addr in list(range(0, 0x50, 4)) + list(range(0x50, 0xC0, 4)):
+        await env.read(addr)
+    for addr in (WINDOW_LEN, TX_PER_FRAME, FRAME_TABLE_LO, FRAME_TABLE_HI, PITCH, FORMAT):
+        await env.read(addr)
+    for g in (0, 1, 15, 16, 17, CHANNELS - 1):
+        await env.read(CHANNEL + 4 * g)
+    for index in (0, 64, 65, 259):
+        await env.read(GAIN + 4 * index)
+    for k in (0, 64):
+        await env.read(DEPTH_WEIGHT + 4 * k)
+
+
+@cocotb.test()
+async def unlisted_addresses(dut):
+    """Addresses off the map return SLVERR on reads and writes and change nothing."""
+    env = Env(dut)
+    await env.start()
+    bad = [0x004C, 0x0002, 0x00C0, 0x0100, 0x0FFC, 0x1018, CHANNEL + 4 * CHANNELS,
+           GAIN + 4 * 260, 0x18FC, DEPTH_WEIGHT + 4 * 65, 0x2000, 0xFFFC,
+           CNT_MISSING + 4 * STREAMS, CNT_EXTRA + 4 * STREAMS]
+    for addr in bad:
+        await env.write(addr, 0xFFFFFFFF)
+        await env.read(addr)
+    for addr in (CTRL, IRQ_ENABLE, WINDOW_LEN, PITCH):
+        await env.read(addr)
+
+
+@cocotb.test()
+async def byte_strobes(dut):
+    """Bytes whose strobe is low keep their value, table entries included."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(simulation.seed() + 11)
+    targets = [IRQ_MOD_HOLDOFF, IRQ_MOD_COUNT, RING_BASE_LO, WINDOW_LEN, FRAME_TABLE_LO,
+               CHANNEL + 4 * 5, CHANNEL + 4 * (CHANNELS - 1), GAIN + 4 * 7, GAIN + 4 * 259,
+               DEPTH_WEIGHT, DEPTH_WEIGHT + 4 * 64]
+    for addr in targets:
+        for _ in range(4):
+            await env.write(addr, rng.getrandbits(32), rng.getrandbits(4))
+            await env.read(addr)
+
+
+@cocotb.test()
+async def commit_swap_lock(dut):
+    """COMMIT locks the shadow bank, a swap clears it, and in-flight windows keep the lock."""
+    env = Env(dut)
+    await env.start()
+
+    await env.write(PITCH, 77)
+    await env.write(COMMIT, 1)
+    await env.read(COMMIT)
+    await env.read(STATUS)
+    await env.write(PITCH, 99)
+    await env.write(GAIN + 4 * 3, 1234)
+    await env.write(CHANNEL + 8, 0x0100)
+    await env.read(PITCH)
+
+    # The swap makes bank 1 active; windows on bank 0 keep bank 0 locked
+    env.inputs["busy"] = 0b01
+    await env.cycle(swap=1)
+    await env.read(BANK_GEN)
+    await env.read(STATUS)
+    await env.write(PITCH, 55)
+    await env.read(PITCH)
+    env.inputs["busy"] = 0b10
+    await env.idle(1)
+    await env.write(PITCH, 55)
+    await env.write(GAIN + 4 * 3, 4321)
+    await env.read(PITCH)
+    await env.read(GAIN + 4 * 3)
+    await env.read(STATUS)
+    assert int(dut.o_active_bank.value) == 1
+    assert int(dut.o_pitch[1].value) == 77, "committed pitch is not active"
+
+    # A commit written in the swap cycle stays pending for the next frame start
+    await env.write(COMMIT, 1)
+    await env.idle(1)
+    taken, _ = await env.cycle(write=(COMMIT, 1, 0xF), swap=1)
+    assert taken, "write not accepted in the swap cycle"
+    await env.drain()
+    await env.read(COMMIT)
+    await env.read(BANK_GEN)
+    await env.read(STATUS)
+
+
+@cocotb.test()
+async def interrupts_and_sticky(dut):
+    """Causes are sticky, clear by W1C, and a cause set in the clearing cycle stays."""
+    env = Env(dut)
+    await env.start()
+    await env.write(IRQ_ENABLE, 0x7F)
+    await env.idle(1, overrun=1)
+    await env.idle(1, line_drop=1, fault=0b100)
+    await env.idle(1, extra=(0, 2, 0, 0), tag_error=0b1)
+    await env.read(IRQ_STATUS)
+    await env.read(STICKY_ERR)
+    await env.write(IRQ_STATUS, 1 << TRIG_OVERRUN)
+    await env.read(IRQ_STATUS)
+
+    # Clearing write in the cycle the cause sets again
+    taken = False
+    while not taken:
+        taken, _ = await env.cycle(write=(IRQ_STATUS, 1 << LINE_DROP, 0xF), line_drop=1)
+    await env.drain()
+    await env.read(IRQ_STATUS)
+    await env.write(STICKY_ERR, 0b11)
+    await env.read(STICKY_ERR)
+    await env.write(IRQ_ENABLE, 0)
+    await env.write(IRQ_STATUS, 0x7F)
+    await env.read(IRQ_STATUS)
+
+
+@cocotb.test()
+async def counters_clear(dut):
+    """Counters count events, clear on any write, and keep the increment of the clearing cycle."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(simulation.seed() + 12)
+    for _ in range(60):
+        await env.idle(
+            1,
+            overrun=rng.random() < 0.3,
+            reject=rng.random() < 0.2,
+            late=rng.random() < 0.2,
+            record_bus_error=rng.random() < 0.2,
+            line_drop=rng.random() < 0.3,
+            bus_error=rng.random() < 0.3,
+            header_error=rng.random() < 0.2,
+            header_slot=rng.getrandbits(16),
+            fault=rng.getrandbits(SLICES) if rng.random() < 0.3 else 0,
+            accept=rng.random() < 0.3,
+            record_done=rng.random() < 0.3,
+            missing=rng.getrandbits(STREAMS),
+            extra=tuple(rng.randrange(4) for _ in range(STREAMS)),
+            issue=rng.randrange(33),
+        )
+    await env.idle(3)
+    for addr in list(range(COUNTERS, STICKY_ERR, 4)) + [RING_ERR_SLOT]:
+        await env.read(addr)
+    for s in range(STREAMS):
+        await env.read(CNT_MISSING + 4 * s)
+        await env.read(CNT_EXTRA + 4 * s)
+    await env.read(ISSUED_LO)
+    await env.read(ISSUED_HI)
+
+    # Clear with an increment in the same cycle
+    for addr, event in ((COUNTERS + 4 * C_TRANSMITS, {"accept": 1}),
+                        (CNT_EXTRA + 4, {"extra": (0, 3, 0, 0)}),
+                        (COUNTERS + 4 * C_LINE_DROP, {})):
+        taken = False
+        while not taken:
+            taken, _ = await env.cycle(write=(addr, 0, 0x0), **event)
+        await env.drain()
+        await env.read(addr)
+
+    # ISSUED_HI clears all 48 bits and keeps the increment
+    taken = False
+    while not taken:
+        taken, _ = await env.cycle(write=(ISSUED_HI, 0, 0xF), issue=5)
+    await env.drain()
+    await env.read(ISSUED_LO)
+    await env.read(ISSUED_HI)
+
+
+@cocotb.test()
+async def moderation(dut):
+    """RECORD_DONE sets at IRQ_MOD_COUNT records or IRQ_MOD_HOLDOFF cycles after the first."""
+    env = Env(dut)
+    await env.start()
+    await env.write(IRQ_ENABLE, 1 << RECORD_DONE)
+    await env.write(IRQ_MOD_COUNT, 3)
+    for _ in range(2):
+        await env.idle(1, record_done=1)
+        await env.idle(2)
+    await env.read(IRQ_STATUS)
+    await env.idle(1, record_done=1)
+    await env.read(IRQ_STATUS)
+    await env.write(IRQ_STATUS, 1)
+
+    # Holdoff timer from the first unsignalled record
+    await env.write(IRQ_MOD_COUNT, 100)
+    await env.write(IRQ_MOD_HOLDOFF, 20)
+    await env.idle(1, record_done=1)
+    for _ in range(24):
+        await env.read(IRQ_STATUS)
+    await env.write(IRQ_STATUS, 1)
+
+    # Count of zero acts as one
+    await env.write(IRQ_MOD_COUNT, 0)
+    await env.write(IRQ_MOD_HOLDOFF, 0)
+    await env.idle(1, record_done=1)
+    await env.read(IRQ_STATUS)
+
+
+@cocotb.test()
+async def ring_geometry(dut):
+    """Ring registers take writes only while disabled and idle, and a write clears the indexes."""
+    env = Env(dut)
+    await env.start()
+    await env.write(RING_CONSUMER, 9)
+    await env.write(CTRL, 1)
+    await env.write(RING_SLOTS, 8)
+    await env.read(RING_SLOTS)
+    await env.write(CTRL, 0)
+    env.inputs["dma_idle"] = 0
+    await env.write(RING_SLOTS, 8)
+    env.inputs["dma_idle"] = 1
+    await env.idle(1)
+    clears = env.ring_clears
+    await env.write(RING_SLOTS, 8)
+    assert env.ring_clears == clears + 1, "no ring clear pulse"
+    await env.read(RING_SLOTS)
+    await env.read(RING_CONSUMER)
+    for addr in RING_REGISTERS:
+        await env.write(addr, 0xFFFFFFFF)
+        await env.read(addr)
+    env.inputs["producer"] = 5
+    await env.read(RING_PRODUCER)
+
+
+@cocotb.test()
+async def read_write_same_cycle(dut):
+    """A read accepted with a write in the same cycle returns the value from before the write."""
+    env = Env(dut)
+    await env.start()
+    for addr, data in ((IRQ_MOD_HOLDOFF, 0x1234), (PITCH, 300), (CHANNEL + 12, 0x00010105),
+                       (GAIN + 4 * 100, 777), (COUNTERS + 4 * C_TRANSMITS, 0)):
+        await env.idle(1, accept=1)
+        write_taken = read_taken = False
+        while not (write_taken and read_taken):
+            write_taken, read_taken = await env.cycle(write=(addr, data, 0xF), read=addr)
+        await env.drain()
+        await env.read(addr)
+
+
+@cocotb.test()
+async def table_port(dut):
+    """Corrector reads return the entry one cycle later and host table reads wait for them."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(simulation.seed() + 13)
+    entries = {}
+    for index in rng.sample(range(325), 12):
+        value = rng.getrandbits(16 if index < 260 else 17)
+        addr = GAIN + 4 * index if index < 260 else DEPTH_WEIGHT + 4 * (index - 260)
+        await env.write(addr, value)
+        entries[index] = value
+
+    # Commit and swap, so the written bank becomes active and the corrector reads it
+    await env.write(COMMIT, 1)
+    env.inputs["busy"] = 0b10
+    await env.idle(1)
+    await env.cycle(swap=1)
+    await env.idle(1)
+    for index, value in entries.items():
+        dut.i_table_req.value = 1
+        dut.i_table_bank.value = 1
+        dut.i_table_addr.value = index
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_table_req.value = 0
+        got = int(dut.o_table_data.value)
+        assert got == value, f"table entry {index}: {got}, expected {value}"
+
+    # A host read of the shadow bank waits while the corrector reads it
+    env.inputs["busy"] = 0b11
+    dut.i_table_req.value = 1
+    dut.i_table_bank.value = 0
+    dut.i_table_addr.value = 0
+    while True:
+        _, taken = await env.cycle(read=GAIN + 4 * 5)
+        if taken:
+            break
+    for _ in range(4):
+        await env.cycle()
+    assert env.pending_reads, "host read finished while the corrector held the bank"
+    dut.i_table_req.value = 0
+    await env.drain()
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset during traffic returns every register to reset, and the first cycle after accepts."""
+    env = Env(dut)
+    await env.start()
+    await env.write(CTRL, 1)
+    await env.write(IRQ_ENABLE, 0x7F)
+    await env.idle(3, overrun=1, record_done=1)
+    dut.i_axil_awvalid.value = 1
+    dut.i_axil_wvalid.value = 1
+    dut.i_axil_awaddr.value = PITCH
+    dut.i_axil_wdata.value = 123
+    dut.i_axil_wstrb.value = 0xF
+    dut.i_rst_n.value = 0
+    await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    for name in ("o_axil_awready", "o_axil_wready", "o_axil_arready", "o_axil_bvalid",
+                 "o_axil_rvalid", "o_irq"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    env.model.reset()
+    env.pending_reads.clear()
+    env.pending_writes.clear()
+    env.drive_idle()
+    await Timer(1, unit="ns")
+    assert int(dut.o_axil_awready.value) == 1, "write address not accepted after reset"
+    assert int(dut.o_axil_arready.value) == 1, "read address not accepted after reset"
+    await env.write(CTRL, 1)
+    await env.read(CTRL)
+    await env.read(IRQ_STATUS)
+    await env.read(COUNTERS + 4 * C_TRIG_OVERRUN)
+    await env.idle(340)
+    await env.read(PITCH)
+    await env.read(GAIN)
+
+
+# ============================================================================
+# Runner
+# ============================================================================
+
+TESTS = [
+    "reset_values",
+    "unlisted_addresses",
+    "byte_strobes",
+    "commit_swap_lock",
+    "interrupts_and_sticky",
+    "counters_clear",
+    "moderation",
+    "ring_geometry",
+    "read_write_same_cycle",
+    "table_port",
+    "reset_mid_traffic",
+]
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sources = simulation.read_file_list(simulation.RTL / "sim_models.f") + [
+        simulation.RTL / "gmb_pkg.sv",
+        simulation.RTL / "common" / "gmb_ram_1rw.sv",
+        simulation.RTL / "regs" / "gmb_regs_table.sv",
+        simulation.RTL / "regs" / "gmb_regs.sv",
+    ]
+    return simulation.build(
+        TOPLEVEL, sources, name="control_regs", parameters={"NUM_STREAMS": STREAMS}
+    )
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_regs(runner, testcase):
+    simulation.run(runner, TOPLEVEL, "test_regs", testcase=testcase)

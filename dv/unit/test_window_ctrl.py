@@ -1,0 +1,244 @@
+# ============================================================================
+# test_window_ctrl.py  Trigger acceptance and window timeline against a model
+# ============================================================================
+
+import random
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+import simulation
+
+TOPLEVEL = "gmb_window_ctrl"
+SLICES = 8
+PERIOD = 9
+LAG = 272
+DEADLINE = 240
+
+
+# ============================================================================
+# Model
+# ============================================================================
+
+
+class WindowModel:
+    """Trigger acceptance, held frame start, frame count and timeline."""
+
+    def __init__(self):
+        self.recording = False
+        self.pending_start = False
+        self.started = False
+        self.period = 0
+        self.end_period = 0
+        self.held = False
+        self.frame = 0xFFFF
+        self.last_tx = 0
+        self.window_id = 3
+        self.length = 0
+        self.record_valid_next = False
+
+    def cycle(self, tick, trig, tx_index, frame_start, enable, commit, active, lengths):
+        """Outputs of this cycle, then the state update at its end."""
+        # Period p starts at the p-th tick after period 0
+        if tick and self.started:
+            self.period += 1
+        window_start = self.pending_start and tick
+        end_tick = self.started and tick and self.period == self.end_period
+        deadline = self.started and tick and self.period == DEADLINE
+        accept = trig and enable and (not self.recording or end_tick)
+        overrun = trig and enable and self.recording and not end_tick
+        effective_start = frame_start or self.held
+        swap = accept and effective_start and commit
+        out = {
+            "accept": accept,
+            "overrun": overrun,
+            "swap": swap,
+            "recording": self.recording and not end_tick,
+            "window_start": window_start,
+            "deadline": deadline,
+            "frame": self.frame,
+            "last_tx": self.last_tx,
+            "period": 0 if window_start else (self.period if self.started else None),
+            "record_valid": self.record_valid_next,
+        }
+        self.record_valid_next = deadline
+
+        if window_start:
+            self.pending_start = False
+            self.started = True
+            self.period = 0
+        elif end_tick:
+            self.started = False
+        if accept:
+            bank = active ^ swap
+            self.held = False
+            self.frame = (self.frame + effective_start) & 0xFFFF
+            self.last_tx = tx_index
+            self.window_id = (self.window_id + 1) & 3
+            self.length = lengths[bank] & 0x7FF8
+            self.end_period = self.length + LAG
+            self.recording = True
+            self.pending_start = True
+            out["bank"] = bank
+        elif overrun and frame_start:
+            self.held = True
+        if end_tick and not accept:
+            self.recording = False
+        return out
+
+
+# ============================================================================
+# Test
+# ============================================================================
+
+
+async def reset(dut):
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    dut.i_tick.value = 0
+    dut.i_slot.value = 0
+    dut.i_trig_valid.value = 0
+    dut.i_trig_tx_index.value = 0
+    dut.i_trig_frame_start.value = 0
+    dut.i_enable.value = 0
+    dut.i_commit_pending.value = 0
+    dut.i_active_bank.value = 0
+    dut.i_window_len[0].value = 256
+    dut.i_window_len[1].value = 256
+    dut.i_bind_valid.value = 0
+    dut.i_bind_ready.value = 0
+    dut.i_bind_reject.value = 0
+    dut.i_bind_bus_error.value = 0
+    dut.i_bind_slot.value = 0
+    dut.i_bind_record.value = 0
+    dut.i_missing_event.value = 0
+    dut.i_fault_event.value = 0
+    dut.i_tag_error_event.value = 0
+    for k in range(SLICES):
+        dut.i_tag_error_window[k].value = 0
+    dut.i_window_done.value = 0
+    dut.i_window_done_id.value = 0
+    dut.i_rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+
+@cocotb.test()
+async def timeline(dut):
+    """Acceptance, overrun, held frame start, swap, timeline and deadline match the model."""
+    await reset(dut)
+    rng = random.Random(simulation.seed() + 31)
+    model = WindowModel()
+    slot = rng.randrange(PERIOD)
+    active = 0
+    commit = 0
+    lengths = [256, 264]
+    windows = []
+    accepted = overruns = swaps = ends = 0
+    cycles = 45000
+
+    for cycle in range(cycles):
+        tick = slot == 0
+        trig = rng.random() < 0.002 or (model.started and tick
+                                         and model.period + 1 == model.end_period
+                                         and rng.random() < 0.5)
+        tx_index = rng.getrandbits(12)
+        frame_start = rng.random() < 0.4
+        enable = 0 if 12000 <= cycle < 13000 else 1
+        if rng.random() < 0.001:
+            commit = 1
+        if rng.random() < 0.0005:
+            lengths[rng.randrange(2)] = rng.choice((256, 264, 300, 512, 0x7FFF & 511))
+        armed = rng.random() < 0.8
+
+        dut.i_tick.value = tick
+        dut.i_slot.value = slot
+        dut.i_trig_valid.value = trig
+        dut.i_trig_tx_index.value = tx_index
+        dut.i_trig_frame_start.value = frame_start
+        dut.i_enable.value = enable
+        dut.i_commit_pending.value = commit
+        dut.i_active_bank.value = active
+        dut.i_window_len[0].value = lengths[0]
+        dut.i_window_len[1].value = lengths[1]
+        dut.i_bind_valid.value = 1
+        dut.i_bind_ready.value = armed
+        dut.i_bind_slot.value = cycle & 3
+        await Timer(1, unit="ns")
+
+        out = model.cycle(tick, trig, tx_index, frame_start, enable, commit, active, lengths)
+        checks = {
+            "o_accept": out["accept"],
+            "o_overrun": out["overrun"],
+            "o_swap": out["swap"],
+            "o_recording": out["recording"],
+            "o_window_start": out["window_start"],
+            "o_deadline": out["deadline"],
+            "o_frame": out["frame"],
+            "o_last_tx": out["last_tx"],
+            "o_record_valid": out["record_valid"],
+        }
+        for name, expected in checks.items():
+            got = int(getattr(dut, name).value)
+            assert got == int(expected), f"cycle {cycle}: {name} {got}, model {int(expected)}"
+        if out["period"] is not None:
+            got = int(dut.o_period.value)
+            assert got == out["period"], f"cycle {cycle}: o_period {got}, model {out['period']}"
+
+        if out["accept"]:
+            accepted += 1
+            windows.append((model.window_id, out["bank"], model.frame, tx_index, model.length))
+        overruns += out["overrun"]
+        if out["swap"]:
+            swaps += 1
+            active ^= 1
+            commit = 0
+        if out["deadline"]:
+            ends += 1
+
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+
+        # Descriptor written at the trigger
+        if out["accept"]:
+            ident, bank, frame, tx, length = windows[-1]
+            assert int(dut.o_window_id.value) == ident
+            assert int(dut.o_length.value) == length
+            desc = int(dut.o_desc[ident].value)
+            assert desc >> 1 & 0x7FFF == length, f"descriptor length of window {ident}"
+            assert desc >> 16 & 0xFFF == tx, f"descriptor transmit of window {ident}"
+            assert desc >> 28 & 0xFFFF == frame, f"descriptor frame of window {ident}"
+            assert desc >> 44 & 1 == bank, f"descriptor bank of window {ident}"
+            assert desc & 1 == 1, "descriptor not skipped before the deadline"
+        if out["deadline"]:
+            assert int(dut.o_skip.value) == int(not armed), f"cycle {cycle}: skip"
+            # Windows leave at once, so the next trigger finds a free identifier
+            dut.i_window_done.value = 1
+            dut.i_window_done_id.value = model.window_id
+        else:
+            dut.i_window_done.value = 0
+        slot = (slot + 1) % PERIOD
+
+    dut._log.info(f"{accepted} accepted, {overruns} overruns, {swaps} swaps, {ends} deadlines")
+    assert accepted >= 4 and overruns >= 10 and swaps >= 1 and ends >= 4, (
+        f"{accepted} accepted, {overruns} overruns, {swaps} swaps, {ends} deadlines"
+    )
+
+
+# ============================================================================
+# Runner
+# ============================================================================
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sources = [simulation.RTL / "gmb_pkg.sv", simulation.RTL / "control" / "gmb_window_ctrl.sv"]
+    return simulation.build(
+        TOPLEVEL, sources, name="control_window_ctrl", parameters={"NUM_SLICES": SLICES}
+    )
+
+
+def test_window_ctrl(runner):
+    simulation.run(runner, TOPLEVEL, "test_window_ctrl", testcase="timeline")

@@ -1,0 +1,733 @@
+// ============================================================================
+// gmb_record_check.sv  Frame-table record validation with one shared multiplier
+// ============================================================================
+
+module gmb_record_check
+  import gmb_pkg::*;
+#(
+    parameter  int NUM_CHANNELS = 64,
+    parameter  bit LINE_OFFSETS = 1'b0,
+    localparam int RAW_WIDTH    = 272
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Request
+    input logic                          i_start,
+    input logic [         RAW_WIDTH-1:0] i_raw,
+    input logic [    TX_INDEX_WIDTH-1:0] i_tx_index,
+    input logic [SAMPLE_INDEX_WIDTH-1:0] i_window_len,
+    input logic [       PITCH_WIDTH-1:0] i_pitch,
+    input logic [      NUM_CHANNELS-1:0] i_dead,
+
+    // Result
+    output logic o_busy,
+    output logic o_done,
+    output logic o_pass
+);
+
+  localparam int HALF = NUM_CHANNELS / 2;
+  localparam int PAIR_WIDTH = $clog2(HALF + 1);
+  localparam int WIDE = 96;
+  localparam int CHUNK = 32;
+  localparam int CHUNKS = WIDE / CHUNK;
+  localparam int B_WIDTH = 40;
+  localparam int LEN_WIDTH = 6;
+  localparam int ABS_WIDTH = SINE_WIDTH;
+  localparam int ZONE_FIELD_WIDTH = 16;
+  localparam int SPACING_FIELD_WIDTH = 8;
+
+  // Rule constants
+  localparam logic [WIDE-1:0] RANGE_LIMIT = WIDE'(496) << 20;
+  localparam logic [WIDE-1:0] NORM_LOW = WIDE'((1 << 30) - (1 << 21));
+  localparam logic [WIDE-1:0] NORM_HIGH = WIDE'((1 << 30) + (1 << 21));
+  localparam logic [WIDE-1:0] EDGE_OFFSET = WIDE'(126976);
+  localparam logic [WIDE-1:0] SPREAD_SMALL = WIDE'(207 * 207 * 16);
+  localparam logic [WIDE-1:0] SPREAD_LARGE = WIDE'(207 * 207);
+  localparam logic [WIDE-1:0] S4F_LIMIT = WIDE'(1 << 18);
+  localparam logic [ZONE_FIELD_WIDTH-1:0] ZONE_MAX = ZONE_FIELD_WIDTH'(MAX_WINDOW);
+
+  // ==========================================================================
+  // Steps
+  // ==========================================================================
+
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_DECODE,
+    ST_EXTREMES,
+    ST_SPREAD,
+    ST_NORM_SINE,
+    ST_NORM_COSINE,
+    ST_PITCH_F,
+    ST_SCAN,
+    ST_RANGE,
+    ST_EDGE,
+    ST_EDGE_SQUARE,
+    ST_XM_SQUARE,
+    ST_F_SQUARE,
+    ST_F_S5,
+    ST_RANGE_LHS,
+    ST_RANGE_CMP,
+    ST_DX,
+    ST_DX_SQUARE,
+    ST_S4_F,
+    ST_S4_SQUARE,
+    ST_SMALL_RHS,
+    ST_LARGE_LHS,
+    ST_LARGE_RHS,
+    ST_SPREAD_CMP,
+    ST_FINISH
+  } step_e;
+
+  step_e                                               step_r;
+  logic                                                issued_r;
+
+  // ==========================================================================
+  // Record fields
+  // ==========================================================================
+
+  logic  [     RAW_WIDTH-1:0]                          raw_r;
+  logic  [TX_INDEX_WIDTH-1:0]                          tx_index_r;
+  logic  [ FNUMBER_WIDTH-1:0]                          fnumber;
+  sine_t                                               sine_tx;
+  sine_t [     NUM_LINES-1:0]                          sine;
+  sine_t [     NUM_LINES-1:0]                          cosine;
+  logic  [     NUM_ZONES-2:0][   ZONE_FIELD_WIDTH-1:0] zone_bound;
+  logic  [     NUM_ZONES-1:0][SPACING_FIELD_WIDTH-1:0] spacing;
+
+  always_comb begin
+    fnumber = raw_r[31:24];
+    sine_tx = raw_r[47:32];
+    for (int l = 0; l < NUM_LINES; l++) begin
+      sine[l]   = raw_r[64+16*l+:16];
+      cosine[l] = raw_r[128+16*l+:16];
+    end
+    for (int j = 0; j < NUM_ZONES - 1; j++) begin
+      zone_bound[j] = raw_r[192+16*j+:16];
+    end
+    for (int j = 0; j < NUM_ZONES; j++) begin
+      spacing[j] = raw_r[240+8*j+:8];
+    end
+  end
+
+  function automatic logic [ABS_WIDTH-1:0] magnitude(input sine_t value);
+    return value[SINE_WIDTH-1] ? ABS_WIDTH'(-value) : ABS_WIDTH'(value);
+  endfunction
+
+  function automatic logic [ZONE_FIELD_WIDTH-1:0] zone_min(input logic [SPACING_FIELD_WIDTH-1:0] s);
+    case (s)
+      8'd3: return 16'd0;
+      8'd4: return 16'd128;
+      8'd5: return 16'd512;
+      8'd6: return 16'd2048;
+      8'd7: return 16'd8192;
+      default: return 16'd16384;
+    endcase
+  endfunction
+
+  function automatic logic [ZONE_FIELD_WIDTH-1:0] spacing_mask(
+      input logic [SPACING_FIELD_WIDTH-1:0] a, input logic [SPACING_FIELD_WIDTH-1:0] b);
+    logic [SPACING_FIELD_WIDTH-1:0] larger;
+    larger = (a > b) ? a : b;
+    return (larger > 8'd15) ? '1 : ZONE_FIELD_WIDTH'((32'd1 << larger) - 32'd1);
+  endfunction
+
+  // Field rules V1 to V8 and V11
+  logic field_ok;
+
+  always_comb begin
+    field_ok = (raw_r[TX_INDEX_WIDTH-1:0] == tx_index_r);
+    field_ok &= (magnitude(sine_tx) <= ABS_WIDTH'(SINE_LIMIT_45));
+    field_ok &= (fnumber >= 8'd8);
+    for (int j = 0; j < NUM_ZONES; j++) begin
+      field_ok &= (spacing[j] >= 8'(MIN_SPACING_LOG2)) && (spacing[j] <= 8'(MAX_SPACING_LOG2));
+    end
+    field_ok &= (zone_bound[0] <= zone_bound[1]) && (zone_bound[1] <= zone_bound[2]) &&
+        (zone_bound[2] <= ZONE_MAX);
+    for (int j = 0; j < NUM_ZONES - 1; j++) begin
+      field_ok &= ((zone_bound[j] & spacing_mask(spacing[j], spacing[j+1])) == '0);
+      field_ok &= (zone_bound[j] >= zone_min(spacing[j+1]));
+    end
+    field_ok &= (spacing[0] == 8'(MIN_SPACING_LOG2));
+    if (!LINE_OFFSETS) begin
+      for (int l = 0; l < NUM_LINES; l++) begin
+        field_ok &= (sine[l] == sine_tx);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Shared multiplier
+  // ==========================================================================
+
+  // Bit-serial multiply into a carry-save accumulator, then a carry-propagate
+  // pass of three 32-bit chunks that leaves the accumulator intact for a
+  // following multiply-add. A compare runs the chunk pass alone on
+  // x + ~y + 1, whose carry out is x >= y.
+  typedef enum logic [1:0] {
+    MUL_IDLE,
+    MUL_SHIFT,
+    MUL_RESOLVE
+  } mul_state_e;
+
+  mul_state_e                 mul_state_r;
+  logic       [     WIDE-1:0] mul_a_r;
+  logic       [  B_WIDTH-1:0] mul_b_r;
+  logic       [LEN_WIDTH-1:0] mul_count_r;
+  logic       [     WIDE-1:0] mul_sum_r;
+  logic       [     WIDE-1:0] mul_carry_r;
+  logic       [     WIDE-1:0] mul_result_r;
+  logic       [          1:0] mul_chunk_r;
+  logic                       mul_cin_r;
+  logic                       mul_done_r;
+
+  logic                       mul_start;
+  logic                       mul_compare;
+  logic       [     WIDE-1:0] compare_y;
+  logic                       mul_accumulate;
+  logic       [     WIDE-1:0] mul_a;
+  logic       [  B_WIDTH-1:0] mul_b;
+  logic       [LEN_WIDTH-1:0] mul_len;
+  logic       [     WIDE-1:0] addend;
+  logic       [      CHUNK:0] chunk_sum;
+
+  assign addend = mul_b_r[0] ? mul_a_r : '0;
+  logic [CHUNK-1:0] sum_chunk;
+  logic [CHUNK-1:0] carry_chunk;
+
+  always_comb begin
+    case (mul_chunk_r)
+      2'd0: begin
+        sum_chunk   = mul_sum_r[0+:CHUNK];
+        carry_chunk = mul_carry_r[0+:CHUNK];
+      end
+      2'd1: begin
+        sum_chunk   = mul_sum_r[CHUNK+:CHUNK];
+        carry_chunk = mul_carry_r[CHUNK+:CHUNK];
+      end
+      default: begin
+        sum_chunk   = mul_sum_r[2*CHUNK+:CHUNK];
+        carry_chunk = mul_carry_r[2*CHUNK+:CHUNK];
+      end
+    endcase
+  end
+
+  assign chunk_sum = {1'b0, sum_chunk} + {1'b0, carry_chunk} + (CHUNK + 1)'(mul_cin_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_state_r <= MUL_IDLE;
+      mul_done_r  <= 1'b0;
+      mul_chunk_r <= '0;
+      mul_cin_r   <= 1'b0;
+      mul_count_r <= '0;
+    end else begin
+      mul_done_r <= 1'b0;
+      case (mul_state_r)
+        MUL_IDLE: begin
+          if (mul_start) begin
+            mul_a_r     <= mul_a;
+            mul_b_r     <= mul_b;
+            mul_count_r <= mul_len;
+            mul_chunk_r <= '0;
+            if (mul_compare) begin
+              mul_sum_r   <= mul_a;
+              mul_carry_r <= ~compare_y;
+              mul_cin_r   <= 1'b1;
+              mul_state_r <= MUL_RESOLVE;
+            end else begin
+              if (!mul_accumulate) begin
+                mul_sum_r   <= '0;
+                mul_carry_r <= '0;
+              end
+              mul_cin_r   <= 1'b0;
+              mul_state_r <= MUL_SHIFT;
+            end
+          end
+        end
+        MUL_SHIFT: begin
+          mul_sum_r <= mul_sum_r ^ mul_carry_r ^ addend;
+          mul_carry_r <= ((mul_sum_r & mul_carry_r) | (mul_sum_r & addend) |
+                          (mul_carry_r & addend)) << 1;
+          mul_a_r <= mul_a_r << 1;
+          mul_b_r <= mul_b_r >> 1;
+          mul_count_r <= mul_count_r - 1'b1;
+          if (mul_count_r == LEN_WIDTH'(1)) begin
+            mul_state_r <= MUL_RESOLVE;
+          end
+        end
+        default: begin
+          mul_result_r <= {chunk_sum[CHUNK-1:0], mul_result_r[WIDE-1:CHUNK]};
+          mul_cin_r    <= chunk_sum[CHUNK];
+          mul_chunk_r  <= mul_chunk_r + 1'b1;
+          if (mul_chunk_r == 2'(CHUNKS - 1)) begin
+            mul_state_r <= MUL_IDLE;
+            mul_done_r  <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Working registers
+  // ==========================================================================
+
+  logic  [     ABS_WIDTH-1:0] sine_abs_r    [NUM_LINES];
+  logic  [     ABS_WIDTH-1:0] cosine_abs_r  [NUM_LINES];
+  logic  [     ABS_WIDTH-1:0] tx_abs_r;
+  logic  [     ABS_WIDTH-1:0] s4_r;
+  logic  [     ABS_WIDTH-1:0] s5_r;
+  sine_t                      sine_max_r;
+  sine_t                      sine_min_r;
+  logic  [     ABS_WIDTH-1:0] dsig_r;
+  logic  [               1:0] line_r;
+  logic                       field_ok_r;
+  logic                       norm_ok_r;
+  logic                       range_ok_r;
+  logic                       edge_ok_r;
+  logic                       spread_ok_r;
+
+  logic  [    PAIR_WIDTH-1:0] pair_r;
+  logic  [POSITION_WIDTH-1:0] pitch_f_r;
+  logic  [POSITION_WIDTH-1:0] x_r;
+  logic  [              31:0] a_r;
+  logic  [              31:0] limit_r;
+  logic                       limit_valid_r;
+  logic  [POSITION_WIDTH-1:0] xm_r;
+  logic                       xm_valid_r;
+
+  logic  [              31:0] t_r;
+  logic  [              63:0] t2_r;
+  logic  [              47:0] x2_r;
+  logic  [              15:0] f2_r;
+  logic  [              31:0] k_r;
+  logic  [              39:0] dx_r;
+  logic  [              31:0] r_r;
+  logic  [          WIDE-1:0] wide_r;
+  logic  [          WIDE-1:0] rhs_r;
+
+  // Scan pair: channels HALF-1-p and HALF+p sit at |2g - N + 1| = 2p + 1
+  logic                       pair_live;
+  logic                       pair_inside;
+
+  assign pair_inside = limit_valid_r && (a_r < limit_r);
+
+  always_comb begin
+    pair_live = 1'b0;
+    for (int p = 0; p < HALF; p++) begin
+      if (pair_r == PAIR_WIDTH'(p)) begin
+        pair_live = !(i_dead[HALF-1-p] && i_dead[HALF+p]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Operands per step
+  // ==========================================================================
+
+  logic is_mul_step;
+
+  always_comb begin
+    is_mul_step = 1'b1;
+    mul_compare = 1'b0;
+    mul_accumulate = 1'b0;
+    mul_a = '0;
+    mul_b = '0;
+    mul_len = LEN_WIDTH'(16);
+    compare_y = '0;
+    case (step_r)
+      ST_NORM_SINE: begin
+        mul_a = WIDE'(sine_abs_r[line_r]);
+        mul_b = B_WIDTH'(sine_abs_r[line_r]);
+      end
+      ST_NORM_COSINE: begin
+        mul_a = WIDE'(cosine_abs_r[line_r]);
+        mul_b = B_WIDTH'(cosine_abs_r[line_r]);
+        mul_accumulate = 1'b1;
+      end
+      ST_PITCH_F: begin
+        mul_a   = WIDE'(i_pitch);
+        mul_b   = B_WIDTH'(fnumber);
+        mul_len = LEN_WIDTH'(FNUMBER_WIDTH);
+      end
+      ST_RANGE: begin
+        is_mul_step = xm_valid_r;
+        mul_a = WIDE'(xm_r);
+        mul_b = B_WIDTH'(s5_r);
+      end
+      ST_EDGE: begin
+        mul_a   = WIDE'(xm_r);
+        mul_b   = B_WIDTH'(fnumber);
+        mul_len = LEN_WIDTH'(FNUMBER_WIDTH);
+      end
+      ST_EDGE_SQUARE: begin
+        mul_a   = WIDE'(t_r);
+        mul_b   = B_WIDTH'(t_r);
+        mul_len = LEN_WIDTH'(28);
+      end
+      ST_XM_SQUARE: begin
+        mul_a   = WIDE'(xm_r);
+        mul_b   = B_WIDTH'(xm_r);
+        mul_len = LEN_WIDTH'(POSITION_WIDTH);
+      end
+      ST_F_SQUARE: begin
+        mul_a   = WIDE'(fnumber);
+        mul_b   = B_WIDTH'(fnumber);
+        mul_len = LEN_WIDTH'(FNUMBER_WIDTH);
+      end
+      ST_F_S5: begin
+        mul_a   = WIDE'(s5_r);
+        mul_b   = B_WIDTH'(fnumber);
+        mul_len = LEN_WIDTH'(FNUMBER_WIDTH);
+      end
+      ST_RANGE_LHS: begin
+        mul_a   = WIDE'(x2_r);
+        mul_b   = B_WIDTH'(k_r);
+        mul_len = LEN_WIDTH'(31);
+      end
+      ST_RANGE_CMP: begin
+        mul_compare = 1'b1;
+        mul_a = WIDE'(t2_r) << 13;
+        compare_y = wide_r;
+      end
+      ST_DX: begin
+        mul_a = WIDE'(xm_r);
+        mul_b = B_WIDTH'(dsig_r);
+      end
+      ST_DX_SQUARE: begin
+        mul_a   = WIDE'(dx_r);
+        mul_b   = dx_r;
+        mul_len = LEN_WIDTH'(36);
+      end
+      ST_S4_F: begin
+        mul_a   = WIDE'(s4_r);
+        mul_b   = B_WIDTH'(fnumber);
+        mul_len = LEN_WIDTH'(FNUMBER_WIDTH);
+      end
+      ST_S4_SQUARE: begin
+        mul_a = WIDE'(s4_r);
+        mul_b = B_WIDTH'(s4_r);
+      end
+      ST_SMALL_RHS: begin
+        mul_a   = WIDE'(r_r);
+        mul_b   = B_WIDTH'(SPREAD_SMALL);
+        mul_len = LEN_WIDTH'(20);
+      end
+      ST_LARGE_LHS: begin
+        mul_a = wide_r;
+        mul_b = B_WIDTH'(f2_r);
+      end
+      ST_LARGE_RHS: begin
+        mul_a = WIDE'(r_r);
+        mul_b = B_WIDTH'(SPREAD_LARGE);
+      end
+      ST_SPREAD_CMP: begin
+        mul_compare = 1'b1;
+        mul_a = rhs_r;
+        compare_y = wide_r;
+      end
+      default: is_mul_step = 1'b0;
+    endcase
+  end
+
+  assign mul_start = is_mul_step && !issued_r;
+
+  // ==========================================================================
+  // Step sequence
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r   <= ST_IDLE;
+      issued_r <= 1'b0;
+    end else begin
+      if (mul_start) begin
+        issued_r <= 1'b1;
+      end else if (mul_done_r) begin
+        issued_r <= 1'b0;
+      end
+
+      case (step_r)
+        ST_IDLE: begin
+          if (i_start) begin
+            step_r <= ST_DECODE;
+          end
+        end
+        ST_DECODE:   step_r <= ST_EXTREMES;
+        ST_EXTREMES: step_r <= ST_SPREAD;
+        ST_SPREAD:   step_r <= ST_NORM_SINE;
+        ST_NORM_SINE: begin
+          if (mul_done_r) begin
+            step_r <= ST_NORM_COSINE;
+          end
+        end
+        ST_NORM_COSINE: begin
+          if (mul_done_r) begin
+            step_r <= (line_r == 2'(NUM_LINES - 1)) ? ST_PITCH_F : ST_NORM_SINE;
+          end
+        end
+        ST_PITCH_F: begin
+          if (mul_done_r) begin
+            step_r <= ST_SCAN;
+          end
+        end
+        ST_SCAN: begin
+          if (pair_r == PAIR_WIDTH'(HALF - 1)) begin
+            step_r <= ST_RANGE;
+          end
+        end
+        ST_RANGE: begin
+          // No channel inside the aperture: V9 and V10 hold
+          if (!xm_valid_r) begin
+            step_r <= ST_FINISH;
+          end else if (mul_done_r) begin
+            step_r <= ST_EDGE;
+          end
+        end
+        ST_SPREAD_CMP: begin
+          if (mul_done_r) begin
+            step_r <= ST_FINISH;
+          end
+        end
+        ST_S4_F: begin
+          if (mul_done_r) begin
+            step_r <= (mul_result_r > S4F_LIMIT) ? ST_LARGE_LHS : ST_S4_SQUARE;
+          end
+        end
+        ST_SMALL_RHS: begin
+          if (mul_done_r) begin
+            step_r <= ST_SPREAD_CMP;
+          end
+        end
+        ST_FINISH:   step_r <= ST_IDLE;
+        default: begin
+          if (mul_done_r) begin
+            step_r <= step_e'(step_r + 1'b1);
+          end
+        end
+      endcase
+    end
+  end
+
+  // Working registers per step
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_r        <= '0;
+      pair_r        <= '0;
+      xm_valid_r    <= 1'b0;
+      limit_valid_r <= 1'b0;
+      field_ok_r    <= 1'b0;
+      norm_ok_r     <= 1'b0;
+      range_ok_r    <= 1'b0;
+      edge_ok_r     <= 1'b0;
+      spread_ok_r   <= 1'b0;
+    end else begin
+      case (step_r)
+        ST_IDLE: begin
+          if (i_start) begin
+            raw_r         <= i_raw;
+            tx_index_r    <= i_tx_index;
+            line_r        <= '0;
+            pair_r        <= '0;
+            xm_valid_r    <= 1'b0;
+            norm_ok_r     <= 1'b1;
+            range_ok_r    <= 1'b1;
+            edge_ok_r     <= 1'b1;
+            spread_ok_r   <= 1'b1;
+            limit_valid_r <= ((i_window_len >> 3) != '0);
+            limit_r       <= (32'({i_window_len[SAMPLE_INDEX_WIDTH-1:3], 3'b000}) - 32'd1) << 8;
+          end
+        end
+        ST_DECODE: begin
+          field_ok_r <= field_ok;
+          tx_abs_r   <= magnitude(sine_tx);
+          for (int l = 0; l < NUM_LINES; l++) begin
+            sine_abs_r[l]   <= magnitude(sine[l]);
+            cosine_abs_r[l] <= magnitude(cosine[l]);
+          end
+        end
+        ST_EXTREMES: begin
+          s4_r       <= max4(sine_abs_r[0], sine_abs_r[1], sine_abs_r[2], sine_abs_r[3]);
+          sine_max_r <= smax4(sine[0], sine[1], sine[2], sine[3]);
+          sine_min_r <= smin4(sine[0], sine[1], sine[2], sine[3]);
+        end
+        ST_SPREAD: begin
+          s5_r   <= (tx_abs_r > s4_r) ? tx_abs_r : s4_r;
+          dsig_r <= ABS_WIDTH'(17'(sine_max_r) - 17'(sine_min_r));
+        end
+        ST_NORM_COSINE: begin
+          if (mul_done_r) begin
+            line_r <= line_r + 1'b1;
+            if (mul_result_r < NORM_LOW || mul_result_r > NORM_HIGH) begin
+              norm_ok_r <= 1'b0;
+            end
+          end
+        end
+        ST_PITCH_F: begin
+          if (mul_done_r) begin
+            pitch_f_r <= POSITION_WIDTH'(mul_result_r);
+            a_r       <= 32'(mul_result_r);
+            x_r       <= POSITION_WIDTH'(i_pitch);
+          end
+        end
+        ST_SCAN: begin
+          if (pair_live && pair_inside) begin
+            xm_r       <= x_r;
+            xm_valid_r <= 1'b1;
+          end
+          a_r    <= a_r + (32'(pitch_f_r) << 1);
+          x_r    <= x_r + (POSITION_WIDTH'(i_pitch) << 1);
+          pair_r <= pair_r + 1'b1;
+        end
+        ST_RANGE: begin
+          if (mul_done_r && mul_result_r > RANGE_LIMIT) begin
+            range_ok_r <= 1'b0;
+          end
+        end
+        ST_EDGE: begin
+          if (mul_done_r) begin
+            t_r <= 32'(mul_result_r + EDGE_OFFSET);
+          end
+        end
+        ST_EDGE_SQUARE: begin
+          if (mul_done_r) begin
+            t2_r <= 64'(mul_result_r);
+          end
+        end
+        ST_XM_SQUARE: begin
+          if (mul_done_r) begin
+            x2_r <= 48'(mul_result_r);
+          end
+        end
+        ST_F_SQUARE: begin
+          if (mul_done_r) begin
+            f2_r <= 16'(mul_result_r);
+          end
+        end
+        ST_F_S5: begin
+          if (mul_done_r) begin
+            k_r <= (32'(f2_r) << 13) + (32'd1 << 19) + (32'(mul_result_r) << 2);
+          end
+        end
+        ST_RANGE_LHS: begin
+          if (mul_done_r) begin
+            wide_r <= mul_result_r;
+          end
+        end
+        ST_RANGE_CMP: begin
+          if (mul_done_r && !mul_cin_r) begin
+            edge_ok_r <= 1'b0;
+          end
+        end
+        ST_DX: begin
+          if (mul_done_r) begin
+            dx_r <= 40'(mul_result_r);
+          end
+        end
+        ST_DX_SQUARE: begin
+          if (mul_done_r) begin
+            wide_r <= mul_result_r;
+          end
+        end
+        ST_S4_F: begin
+          if (mul_done_r) begin
+            r_r <= (32'(f2_r) << 15) + (32'd1 << 21) - (32'(mul_result_r) << 4);
+          end
+        end
+        ST_S4_SQUARE: begin
+          if (mul_done_r) begin
+            r_r <= (32'd1 << 30) - 32'(mul_result_r);
+          end
+        end
+        ST_SMALL_RHS: begin
+          if (mul_done_r) begin
+            rhs_r <= mul_result_r;
+          end
+        end
+        ST_LARGE_LHS: begin
+          if (mul_done_r) begin
+            wide_r <= mul_result_r;
+          end
+        end
+        ST_LARGE_RHS: begin
+          if (mul_done_r) begin
+            rhs_r <= mul_result_r << 19;
+          end
+        end
+        ST_SPREAD_CMP: begin
+          if (mul_done_r && !mul_cin_r) begin
+            spread_ok_r <= 1'b0;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  function automatic logic [ABS_WIDTH-1:0] max4(
+      input logic [ABS_WIDTH-1:0] a, input logic [ABS_WIDTH-1:0] b, input logic [ABS_WIDTH-1:0] c,
+      input logic [ABS_WIDTH-1:0] d);
+    logic [ABS_WIDTH-1:0] ab;
+    logic [ABS_WIDTH-1:0] cd;
+    ab = (a > b) ? a : b;
+    cd = (c > d) ? c : d;
+    return (ab > cd) ? ab : cd;
+  endfunction
+
+  function automatic sine_t smax4(input sine_t a, input sine_t b, input sine_t c, input sine_t d);
+    sine_t ab;
+    sine_t cd;
+    ab = (a > b) ? a : b;
+    cd = (c > d) ? c : d;
+    return (ab > cd) ? ab : cd;
+  endfunction
+
+  function automatic sine_t smin4(input sine_t a, input sine_t b, input sine_t c, input sine_t d);
+    sine_t ab;
+    sine_t cd;
+    ab = (a < b) ? a : b;
+    cd = (c < d) ? c : d;
+    return (ab < cd) ? ab : cd;
+  endfunction
+
+  // ==========================================================================
+  // Result
+  // ==========================================================================
+
+  logic done_r;
+  logic pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r <= 1'b0;
+      pass_r <= 1'b0;
+    end else begin
+      done_r <= (step_r == ST_FINISH);
+      if (step_r == ST_FINISH) begin
+        pass_r <= field_ok_r && norm_ok_r && range_ok_r && edge_ok_r && spread_ok_r;
+      end
+    end
+  end
+
+  assign o_busy = (step_r != ST_IDLE) || done_r;
+  assign o_done = done_r;
+  assign o_pass = pass_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> step_r == ST_IDLE && !done_r);
+
+  a_mul_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_start |-> mul_state_r == MUL_IDLE);
+
+  a_mul_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mul_state_r == MUL_SHIFT |-> !(mul_b_r[0] && mul_a_r[WIDE-1]));
+`endif
+
+endmodule

@@ -1,0 +1,526 @@
+// ============================================================================
+// gmb_sequencer.sv  Record fetch, slots, binding and validation
+// ============================================================================
+
+module gmb_sequencer
+  import gmb_pkg::*;
+#(
+    parameter  int NUM_CHANNELS = 64,
+    parameter  bit LINE_OFFSETS = 1'b0,
+    localparam int GEN_WIDTH    = 16,
+    localparam int TPF_WIDTH    = 13
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Window control
+    input  logic                            i_accept,
+    input  logic    [   TX_INDEX_WIDTH-1:0] i_tx_index,
+    input  logic                            i_deadline,
+    output logic                            o_bind_valid,
+    output logic                            o_bind_ready,
+    output logic                            o_bind_reject,
+    output logic                            o_bind_bus_error,
+    output logic    [RECORD_SLOT_WIDTH-1:0] o_bind_slot,
+    output record_t                         o_bind_record,
+    input  logic                            i_release,
+    input  logic    [RECORD_SLOT_WIDTH-1:0] i_release_slot,
+
+    // Registers, both banks
+    input logic                          i_active_bank,
+    input logic [         GEN_WIDTH-1:0] i_bank_gen,
+    input logic                          i_commit_pending,
+    input logic [    AXI_ADDR_WIDTH-1:0] i_frame_table   [2],
+    input logic [         TPF_WIDTH-1:0] i_tx_per_frame  [2],
+    input logic [SAMPLE_INDEX_WIDTH-1:0] i_window_len    [2],
+    input logic [       PITCH_WIDTH-1:0] i_pitch         [2],
+    input logic [      NUM_CHANNELS-1:0] i_dead          [2],
+
+    // AXI4 read channels
+    output logic [  AXI_ID_WIDTH-1:0] o_axi_arid,
+    output logic [AXI_ADDR_WIDTH-1:0] o_axi_araddr,
+    output logic [               7:0] o_axi_arlen,
+    output logic [               2:0] o_axi_arsize,
+    output logic [               1:0] o_axi_arburst,
+    output logic                      o_axi_arlock,
+    output logic [               3:0] o_axi_arcache,
+    output logic [               2:0] o_axi_arprot,
+    output logic                      o_axi_arvalid,
+    input  logic                      i_axi_arready,
+    input  logic [  AXI_ID_WIDTH-1:0] i_axi_rid,
+    input  logic [AXI_DATA_WIDTH-1:0] i_axi_rdata,
+    input  logic [               1:0] i_axi_rresp,
+    input  logic                      i_axi_rlast,
+    input  logic                      i_axi_rvalid,
+    output logic                      o_axi_rready
+);
+
+  localparam int NUM_SLOTS = NUM_RECORD_SLOTS;
+  localparam int NUM_WANTS = 3;
+  localparam int RAW_WIDTH = 272;
+  localparam int RECORD_BEATS = RECORD_BYTES / (AXI_DATA_WIDTH / 8);
+  localparam int BEAT_WIDTH = $clog2(RECORD_BEATS);
+  localparam int RECORD_SHIFT = $clog2(RECORD_BYTES);
+  localparam logic [2:0] BEAT_SIZE = 3'($clog2(AXI_DATA_WIDTH / 8));
+
+  typedef enum logic [1:0] {
+    SLOT_FREE,
+    SLOT_FETCH,
+    SLOT_CHECK,
+    SLOT_ARMED
+  } slot_state_e;
+
+  typedef struct packed {
+    logic [TX_INDEX_WIDTH-1:0] index;
+    logic [GEN_WIDTH-1:0]      gen;
+  } record_tag_t;
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  slot_state_e                         state_r       [NUM_SLOTS];
+  record_tag_t                         tag_r         [NUM_SLOTS];
+  logic        [        NUM_SLOTS-1:0] bank_r;
+  logic        [        NUM_SLOTS-1:0] bound_r;
+  logic        [        NUM_SLOTS-1:0] drop_r;
+  logic        [        NUM_SLOTS-1:0] reject_r;
+  logic        [        NUM_SLOTS-1:0] bus_error_r;
+  logic        [       BEAT_WIDTH-1:0] beat_r        [NUM_SLOTS];
+  logic        [        RAW_WIDTH-1:0] raw_r         [NUM_SLOTS];
+
+  // Wanted records, 0 is the demand fetch of the newest window
+  logic        [        NUM_WANTS-1:0] want_valid_r;
+  record_tag_t                         want_tag_r    [NUM_WANTS];
+  logic        [        NUM_WANTS-1:0] want_bank_r;
+
+  // Binding of the newest window until its deadline
+  logic                                current_r;
+  logic                                bound_valid_r;
+  logic        [RECORD_SLOT_WIDTH-1:0] bound_slot_r;
+
+  logic                                accept_d_r;
+
+  // ==========================================================================
+  // Wanted records at an accepted trigger
+  // ==========================================================================
+
+  // The registers already show the bank, generation and commit flag that
+  // follow the trigger one cycle after it is accepted.
+  logic        [        TPF_WIDTH-1:0] tx_per_frame;
+  logic        [        TPF_WIDTH-1:0] next_one;
+  logic        [        TPF_WIDTH-1:0] next_two;
+  logic                                cross_one;
+  logic                                cross_two;
+  logic        [   TX_INDEX_WIDTH-1:0] index_one;
+  logic        [   TX_INDEX_WIDTH-1:0] index_two;
+  logic                                next_bank;
+  logic        [        GEN_WIDTH-1:0] next_gen;
+  record_tag_t                         demand_tag;
+  record_tag_t                         prefetch_tag  [      1:2];
+  logic                                prefetch_bank [      1:2];
+
+  always_comb begin
+    tx_per_frame = i_tx_per_frame[i_active_bank];
+    next_one = TPF_WIDTH'(i_tx_index) + 1'b1;
+    cross_one = (next_one >= tx_per_frame);
+    index_one = cross_one ? '0 : next_one[TX_INDEX_WIDTH-1:0];
+    next_two = TPF_WIDTH'(index_one) + 1'b1;
+    cross_two = cross_one || (next_two >= tx_per_frame);
+    index_two = (next_two >= tx_per_frame) ? '0 : next_two[TX_INDEX_WIDTH-1:0];
+
+    next_bank = i_active_bank ^ i_commit_pending;
+    next_gen = i_bank_gen + GEN_WIDTH'(i_commit_pending);
+
+    demand_tag.index = i_tx_index;
+    demand_tag.gen = i_bank_gen;
+    prefetch_tag[1].index = index_one;
+    prefetch_tag[1].gen = cross_one ? next_gen : i_bank_gen;
+    prefetch_bank[1] = cross_one ? next_bank : i_active_bank;
+    prefetch_tag[2].index = index_two;
+    prefetch_tag[2].gen = cross_two ? next_gen : i_bank_gen;
+    prefetch_bank[2] = cross_two ? next_bank : i_active_bank;
+  end
+
+  // Slots that can serve a new window: fetched or fetching, not bound,
+  // not dropped
+  logic [        NUM_SLOTS-1:0] usable;
+  logic [        NUM_SLOTS-1:0] match_demand;
+  logic [        NUM_SLOTS-1:0] match_one;
+  logic [        NUM_SLOTS-1:0] match_two;
+  logic                         demand_hit;
+  logic [RECORD_SLOT_WIDTH-1:0] demand_slot;
+
+  always_comb begin
+    demand_hit  = 1'b0;
+    demand_slot = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      usable[s] = (state_r[s] != SLOT_FREE) && !bound_r[s] && !drop_r[s];
+      match_demand[s] = usable[s] && (tag_r[s] == demand_tag);
+      match_one[s] = usable[s] && (tag_r[s] == prefetch_tag[1]);
+      match_two[s] = usable[s] && (tag_r[s] == prefetch_tag[2]);
+    end
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (match_demand[s]) begin
+        demand_hit  = 1'b1;
+        demand_slot = RECORD_SLOT_WIDTH'(s);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Allocation and read address
+  // ==========================================================================
+
+  logic                                ar_valid_r;
+  logic        [   AXI_ADDR_WIDTH-1:0] ar_addr_r;
+  logic        [RECORD_SLOT_WIDTH-1:0] ar_slot_r;
+  logic                                ar_free;
+  logic                                any_free;
+  logic        [RECORD_SLOT_WIDTH-1:0] free_slot;
+  logic                                any_want;
+  logic        [                  1:0] want_pick;
+  logic                                allocate;
+  record_tag_t                         alloc_tag;
+  logic                                alloc_bank;
+
+  assign ar_free = !ar_valid_r || i_axi_arready;
+
+  always_comb begin
+    any_free  = 1'b0;
+    free_slot = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (state_r[s] == SLOT_FREE && !bound_r[s]) begin
+        any_free  = 1'b1;
+        free_slot = RECORD_SLOT_WIDTH'(s);
+      end
+    end
+    any_want  = 1'b0;
+    want_pick = '0;
+    for (int w = NUM_WANTS - 1; w >= 0; w--) begin
+      if (want_valid_r[w]) begin
+        any_want  = 1'b1;
+        want_pick = 2'(w);
+      end
+    end
+  end
+
+  assign allocate = any_want && any_free && ar_free && !accept_d_r && !i_deadline;
+
+  always_comb begin
+    alloc_tag  = want_tag_r[0];
+    alloc_bank = want_bank_r[0];
+    for (int w = 1; w < NUM_WANTS; w++) begin
+      if (want_pick == 2'(w)) begin
+        alloc_tag  = want_tag_r[w];
+        alloc_bank = want_bank_r[w];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+      ar_addr_r  <= '0;
+      ar_slot_r  <= '0;
+    end else begin
+      if (i_axi_arready) begin
+        ar_valid_r <= 1'b0;
+      end
+      if (allocate) begin
+        ar_valid_r <= 1'b1;
+        ar_addr_r <= i_frame_table[alloc_bank] + (AXI_ADDR_WIDTH'(alloc_tag.index) << RECORD_SHIFT);
+        ar_slot_r <= free_slot;
+      end
+    end
+  end
+
+  assign o_axi_arid    = AXI_ID_WIDTH'(ar_slot_r);
+  assign o_axi_araddr  = ar_addr_r;
+  assign o_axi_arlen   = 8'(RECORD_BEATS - 1);
+  assign o_axi_arsize  = BEAT_SIZE;
+  assign o_axi_arburst = 2'b01;
+  assign o_axi_arlock  = 1'b0;
+  assign o_axi_arcache = 4'b0011;
+  assign o_axi_arprot  = 3'b000;
+  assign o_axi_arvalid = ar_valid_r && i_rst_n;
+  assign o_axi_rready  = i_rst_n;
+
+  // ==========================================================================
+  // Validation
+  // ==========================================================================
+
+  logic                         check_busy;
+  logic                         check_done;
+  logic                         check_pass;
+  logic                         check_start;
+  logic [RECORD_SLOT_WIDTH-1:0] check_pick;
+  logic                         check_any;
+  logic [RECORD_SLOT_WIDTH-1:0] check_slot_r;
+  logic                         check_bank;
+
+  // A bound slot goes first, because its deadline is nearest
+  always_comb begin
+    check_any  = 1'b0;
+    check_pick = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (state_r[s] == SLOT_CHECK && !drop_r[s]) begin
+        check_any  = 1'b1;
+        check_pick = RECORD_SLOT_WIDTH'(s);
+      end
+    end
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (state_r[s] == SLOT_CHECK && !drop_r[s] && bound_r[s]) begin
+        check_pick = RECORD_SLOT_WIDTH'(s);
+      end
+    end
+  end
+
+  assign check_start = check_any && !check_busy;
+  assign check_bank  = check_start ? bank_r[check_pick] : bank_r[check_slot_r];
+
+  gmb_record_check #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .LINE_OFFSETS(LINE_OFFSETS)
+  ) u_check (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (check_start),
+      .i_raw       (raw_r[check_pick]),
+      .i_tx_index  (tag_r[check_pick].index),
+      .i_window_len(i_window_len[check_bank]),
+      .i_pitch     (i_pitch[check_bank]),
+      .i_dead      (i_dead[check_bank]),
+      .o_busy      (check_busy),
+      .o_done      (check_done),
+      .o_pass      (check_pass)
+  );
+
+  // ==========================================================================
+  // Slot updates
+  // ==========================================================================
+
+  logic [RECORD_SLOT_WIDTH-1:0] read_slot;
+  logic [       BEAT_WIDTH-1:0] read_beat;
+  logic                         read_error;
+  logic                         unused_read_bits;
+
+  // SLVERR and DECERR both fail the record, OKAY and EXOKAY pass
+  assign read_slot        = RECORD_SLOT_WIDTH'(i_axi_rid);
+  assign read_beat        = beat_r[read_slot];
+  assign read_error       = i_axi_rresp[1];
+  assign unused_read_bits = i_axi_rresp[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_r      <= '0;
+      drop_r       <= '0;
+      reject_r     <= '0;
+      bus_error_r  <= '0;
+      bank_r       <= '0;
+      check_slot_r <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        state_r[s] <= SLOT_FREE;
+        tag_r[s]   <= '0;
+        beat_r[s]  <= '0;
+      end
+    end else begin
+      // Release after the window left the corrector
+      if (i_release) begin
+        bound_r[i_release_slot] <= 1'b0;
+        state_r[i_release_slot] <= SLOT_FREE;
+      end
+
+      // Late, rejected or failed record of a skipped window
+      if (i_deadline && bound_valid_r && !(o_bind_ready && !o_bind_reject && !o_bind_bus_error)) begin
+        bound_r[bound_slot_r] <= 1'b0;
+        drop_r[bound_slot_r]  <= 1'b1;
+      end
+
+      // Binding and discard one cycle after the trigger
+      if (accept_d_r) begin
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (usable[s] && !match_one[s] && !match_two[s] &&
+              !(demand_hit && demand_slot == RECORD_SLOT_WIDTH'(s))) begin
+            drop_r[s] <= 1'b1;
+          end
+        end
+        if (demand_hit) begin
+          bound_r[demand_slot] <= 1'b1;
+        end
+      end
+
+      if (allocate) begin
+        state_r[free_slot]     <= SLOT_FETCH;
+        tag_r[free_slot]       <= alloc_tag;
+        bank_r[free_slot]      <= alloc_bank;
+        beat_r[free_slot]      <= '0;
+        drop_r[free_slot]      <= 1'b0;
+        reject_r[free_slot]    <= 1'b0;
+        bus_error_r[free_slot] <= 1'b0;
+        bound_r[free_slot]     <= (want_pick == 2'd0);
+      end
+
+      // Read data
+      if (i_axi_rvalid) begin
+        beat_r[read_slot] <= read_beat + 1'b1;
+        if (read_error) begin
+          bus_error_r[read_slot] <= 1'b1;
+        end
+        if (i_axi_rlast) begin
+          state_r[read_slot] <= (read_error || bus_error_r[read_slot]) ? SLOT_ARMED : SLOT_CHECK;
+        end
+      end
+
+      // Validation result
+      if (check_start) begin
+        check_slot_r <= check_pick;
+      end
+      if (check_done) begin
+        state_r[check_slot_r]  <= SLOT_ARMED;
+        reject_r[check_slot_r] <= !check_pass;
+      end
+
+      // Dropped slots leave once no read or check is pending on them
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (drop_r[s] && !bound_r[s]) begin
+          if ((state_r[s] == SLOT_ARMED) ||
+              (state_r[s] == SLOT_CHECK && !(check_busy && check_slot_r == RECORD_SLOT_WIDTH'(s)))) begin
+            state_r[s] <= SLOT_FREE;
+            drop_r[s]  <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Record bytes 0 to 33 are kept, the rest is reserved
+  always_ff @(posedge i_clk) begin
+    if (i_axi_rvalid) begin
+      case (read_beat)
+        2'd0: raw_r[read_slot][127:0] <= i_axi_rdata;
+        2'd1: raw_r[read_slot][255:128] <= i_axi_rdata;
+        2'd2: raw_r[read_slot][271:256] <= i_axi_rdata[15:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Wants and binding
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_d_r    <= 1'b0;
+      want_valid_r  <= '0;
+      want_bank_r   <= '0;
+      current_r     <= 1'b0;
+      bound_valid_r <= 1'b0;
+      bound_slot_r  <= '0;
+      for (int w = 0; w < NUM_WANTS; w++) begin
+        want_tag_r[w] <= '0;
+      end
+    end else begin
+      accept_d_r <= i_accept;
+
+      if (allocate) begin
+        want_valid_r[want_pick] <= 1'b0;
+        if (want_pick == 2'd0) begin
+          bound_valid_r <= 1'b1;
+          bound_slot_r  <= free_slot;
+        end
+      end
+
+      if (accept_d_r) begin
+        current_r       <= 1'b1;
+        bound_valid_r   <= demand_hit;
+        bound_slot_r    <= demand_slot;
+        want_valid_r[0] <= !demand_hit;
+        want_tag_r[0]   <= demand_tag;
+        want_bank_r[0]  <= i_active_bank;
+        want_valid_r[1] <= !(|match_one);
+        want_tag_r[1]   <= prefetch_tag[1];
+        want_bank_r[1]  <= prefetch_bank[1];
+        want_valid_r[2] <= !(|match_two) && (prefetch_tag[2] != prefetch_tag[1]);
+        want_tag_r[2]   <= prefetch_tag[2];
+        want_bank_r[2]  <= prefetch_bank[2];
+      end
+
+      if (i_deadline) begin
+        current_r       <= 1'b0;
+        bound_valid_r   <= 1'b0;
+        want_valid_r[0] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bound record
+  // ==========================================================================
+
+  logic [RAW_WIDTH-1:0] bound_raw;
+
+  assign bound_raw        = raw_r[bound_slot_r];
+  assign o_bind_valid     = current_r && bound_valid_r;
+  assign o_bind_ready     = (state_r[bound_slot_r] == SLOT_ARMED);
+  assign o_bind_reject    = reject_r[bound_slot_r];
+  assign o_bind_bus_error = bus_error_r[bound_slot_r];
+  assign o_bind_slot      = bound_slot_r;
+
+  always_comb begin
+    o_bind_record.tx_index = bound_raw[TX_INDEX_WIDTH-1:0];
+    o_bind_record.overlap  = bound_raw[16];
+    o_bind_record.shape    = bound_raw[18:17];
+    o_bind_record.fnumber  = bound_raw[31:24];
+    o_bind_record.sine_tx  = bound_raw[47:32];
+    for (int l = 0; l < NUM_LINES; l++) begin
+      o_bind_record.sine[l]   = bound_raw[64+16*l+:16];
+      o_bind_record.cosine[l] = bound_raw[128+16*l+:16];
+    end
+    for (int j = 0; j < NUM_ZONES - 1; j++) begin
+      o_bind_record.zone_bound[j] = bound_raw[192+16*j+:ZONE_BOUND_WIDTH];
+    end
+    for (int j = 0; j < NUM_ZONES; j++) begin
+      o_bind_record.spacing_log2[j] = bound_raw[240+8*j+:SPACING_WIDTH];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      o_axi_araddr
+  ) && $stable(
+      o_axi_arid
+  ));
+
+  a_read_for_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_rvalid |-> state_r[read_slot] == SLOT_FETCH);
+
+  a_read_id_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_rvalid |-> i_axi_rid < AXI_ID_WIDTH'(NUM_SLOTS));
+
+  a_last_on_fourth_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_rvalid |-> i_axi_rlast == (read_beat == BEAT_WIDTH'(RECORD_BEATS - 1)));
+
+  a_release_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release |-> bound_r[i_release_slot] && state_r[i_release_slot] == SLOT_ARMED);
+
+  a_allocate_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      allocate |-> state_r[free_slot] == SLOT_FREE);
+
+  a_single_bound_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deadline |-> current_r);
+`endif
+
+endmodule
