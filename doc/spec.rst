@@ -589,7 +589,7 @@ which are valid from the deadline pulse on.
    ``period``          16               period index of the newest window, 0 during period 0
    ``recording``       1                high from the cycle after acceptance until the tick of ``W + L``
    ``window_id``       2                identifier of the newest window
-   ``record_valid``    1                high in the tick cycle of period 240
+   ``record_valid``    1                high in slot 1 of period 240
    ``record``          ``record_t``     record bound to the newest window
    ``skip``            1                the newest window forms no lines
    ``length``          15               ``W`` of the newest window

@@ -4,9 +4,7 @@
 
 module gmb_line_engine
   import gmb_pkg::*;
-#(
-    localparam int CHANNEL_INDEX_WIDTH = $clog2(CHANNELS_PER_SLICE)
-) (
+(
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     // Channel sample from the read scheduler

@@ -5,8 +5,7 @@
 module gmb_slice_acc
   import gmb_pkg::*;
 #(
-    localparam int CHANNEL_INDEX_WIDTH = $clog2(CHANNELS_PER_SLICE),
-    localparam int ISSUE_COUNT_WIDTH   = $clog2(NUM_LINES + 1)
+    localparam int ISSUE_COUNT_WIDTH = $clog2(NUM_LINES + 1)
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
