@@ -6,17 +6,21 @@
 import argparse
 import csv
 import os
+import re
 import shutil
 import signal
 import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 WORK = REPO / "build" / "mutants"
+WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
+MAX_WAIVERS = 2
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "kind", "test"]
 COPIED = ("rtl", "dv")
 
@@ -29,6 +33,7 @@ BUILD_ERROR = "build error"
 TIMEOUT = "time-out"
 NOT_RUN = "not run"
 LINE_GONE = "line gone"
+WAIVED = "waived"
 
 
 def read_table():
@@ -131,14 +136,53 @@ def run_test(folder, test, timeout):
     return NOT_RUN, f"the test stopped without a result, see {log}"
 
 
+def read_waivers():
+    """Waived survivors by id, each with its reason; at most two."""
+    if not WAIVERS.is_file():
+        return {}
+    waivers = {}
+    for line in WAIVERS.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        ident, _, reason = line.partition("\t")
+        if not reason.strip():
+            sys.exit(f"error: waiver {ident} in {WAIVERS} has no reason")
+        waivers[ident.strip()] = reason.strip()
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"error: {WAIVERS} waives {len(waivers)} mutants, at most {MAX_WAIVERS} are allowed")
+    return waivers
+
+
+def run_row(row, baseline, timeout):
+    start = time.monotonic()
+    folder = WORK / row["id"]
+    make_copy(folder)
+    if not baseline[row["test"]]:
+        outcome, note = NOT_RUN, "the test fails without the mutant"
+    elif not apply_mutant(folder, row):
+        outcome, note = LINE_GONE, f"{row['file']}:{row['line']} no longer holds the old text"
+    else:
+        outcome, note = run_test(folder, row["test"], timeout)
+    return row, outcome, note, time.monotonic() - start
+
+
+def run_baseline(test, timeout):
+    folder = WORK / ("baseline-" + re.sub(r"[^A-Za-z0-9]+", "-", test).strip("-"))
+    make_copy(folder)
+    outcome, note = run_test(folder, test, timeout)
+    return test, outcome, note
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", help="file listing the units to run")
     parser.add_argument("--ids", nargs="*", help="row ids to run")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per test, s")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="rows run at once")
     args = parser.parse_args()
 
     rows = read_table()
+    waivers = read_waivers()
     if args.units:
         units = read_units(args.units)
         rows = [row for row in rows if row["unit"] in units]
@@ -149,27 +193,20 @@ def main():
 
     # Each test must pass on the unchanged design first
     baseline = {}
-    for test in sorted({row["test"] for row in rows}):
-        folder = WORK / "baseline"
-        make_copy(folder)
-        outcome, note = run_test(folder, test, args.timeout)
-        baseline[test] = outcome == SURVIVED
-        print(f"baseline  {test}: {'passes' if baseline[test] else 'FAILS, ' + outcome + ', ' + note}")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, outcome, note in pool.map(
+            lambda test: run_baseline(test, args.timeout), sorted({row["test"] for row in rows})
+        ):
+            baseline[test] = outcome == SURVIVED
+            print(f"baseline  {test}: {'passes' if baseline[test] else 'FAILS, ' + outcome + ', ' + note}")
 
     results = []
-    for row in rows:
-        start = time.monotonic()
-        folder = WORK / row["id"]
-        make_copy(folder)
-        if not baseline[row["test"]]:
-            outcome, note = NOT_RUN, "the test fails without the mutant"
-        elif not apply_mutant(folder, row):
-            outcome, note = LINE_GONE, f"{row['file']}:{row['line']} no longer holds the old text"
-        else:
-            outcome, note = run_test(folder, row["test"], args.timeout)
-        seconds = time.monotonic() - start
-        results.append((row, outcome, note, seconds))
-        print(f"{row['id']:6} {row['unit']:12} {row['kind']:8} {outcome:12} {seconds:6.0f} s  {note}")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, note, seconds in pool.map(lambda row: run_row(row, baseline, args.timeout), rows):
+            if outcome == SURVIVED and row["id"] in waivers:
+                outcome, note = WAIVED, waivers[row["id"]]
+            results.append((row, outcome, note, seconds))
+            print(f"{row['id']:6} {row['unit']:12} {row['kind']:8} {outcome:12} {seconds:6.0f} s  {note}", flush=True)
 
     summary = WORK / "results.tsv"
     with summary.open("w") as output:
@@ -182,7 +219,7 @@ def main():
         counts[outcome] = counts.get(outcome, 0) + 1
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     print(f"mutants: results in {summary.relative_to(REPO)}")
-    if counts.get(KILLED, 0) != len(results):
+    if counts.get(KILLED, 0) + counts.get(WAIVED, 0) != len(results):
         sys.exit(1)
 
 
