@@ -61,14 +61,16 @@ check_sources = $(COMMON_SOURCES)
 endif
 
 .PHONY: help lint lint-lists test test-four-state elab mutants mutants-ci mutants-draw \
-        synth equiv pnr clean
+        formal synth equiv pnr clean
 
 help:
 	@echo "make lint              Verilator and slang lint of each build"
 	@echo "make test              cocotb tests of dv/ on the simulator"
 	@echo "make test-four-state   wrapper tests in four states from X"
+	@echo "make coverage          line and branch coverage of every test, 90 % over rtl/"
 	@echo "make elab              synthesis elaboration check of each build"
 	@echo "make mutants           every row of the mutant table"
+	@echo "make formal            every proof job under formal/"
 	@echo "make mutants-ci        rows of the units in dv/mutants/ci_units.txt"
 	@echo "make mutants-draw      append N drawn rows to the mutant table"
 	@echo "make synth             synthesis of $(SYNTH_TOP) at the slow corner"
@@ -124,6 +126,27 @@ test-four-state:
 	@$(call FOUR_STATE_RUN,tb_common,test_common,dv/unit/tb_common.f,$(BUILD)/four_state/tb_common,$(abspath dv/unit):$(abspath dv))
 
 # ============================================================================
+# Coverage
+# ============================================================================
+
+# Every cocotb test under dv/ runs again with line and branch points, in
+# builds of its own under build/coverage. A failed test still leaves its data
+# and is listed by the report, so pytest's status 1 does not stop the target.
+COVERAGE_DIR     := $(BUILD)/coverage
+COVERAGE_MINIMUM := 90
+
+.PHONY: coverage
+
+coverage:
+	@$(PYTHON) -c 'import cocotb, cocotb_tools.runner, pytest' || { echo "error: cocotb or pytest is not installed" >&2; exit 1; }
+	@command -v verilator_coverage >/dev/null || { echo "error: verilator_coverage is not on PATH" >&2; exit 1; }
+	rm -rf $(COVERAGE_DIR)
+	GMB_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) PYTHONPATH=dv:dv/coverage \
+	    $(PYTHON) -m pytest -p no:cacheprovider -p coverage_plugin -q -rfEs \
+	    --junitxml=$(COVERAGE_DIR)/tests.xml $(TEST_ARGS) dv || test $$? -eq 1
+	$(PYTHON) dv/coverage/coverage_report.py --data $(COVERAGE_DIR) --minimum $(COVERAGE_MINIMUM)
+
+# ============================================================================
 # Elaboration
 # ============================================================================
 
@@ -149,6 +172,30 @@ mutants-ci:
 mutants-draw:
 	@test -n "$(N)" || { echo "error: give the number of rows, as in make mutants-draw N=30" >&2; exit 1; }
 	$(PYTHON) dv/mutants/draw.py --count $(N)
+
+# ============================================================================
+# Formal
+# ============================================================================
+
+# The jobs run side by side. A job passes only when SymbiYosys returns 0,
+# so a failed, undecided or timed-out proof fails the target.
+FORMAL_JOBS := $(basename $(notdir $(sort $(wildcard formal/*.sby))))
+
+formal:
+	@command -v sby >/dev/null || { echo "error: sby is not on PATH" >&2; exit 1; }
+	@test -n "$(FORMAL_JOBS)" || { echo "error: no proof jobs under formal/" >&2; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@pids=""; \
+	for job in $(FORMAL_JOBS); do \
+	    sby -f -d $(BUILD)/formal/$$job formal/$$job.sby > $(BUILD)/formal/$$job.log 2>&1 & \
+	    pids="$$pids $$!:$$job"; \
+	done; \
+	status=0; \
+	for entry in $$pids; do \
+	    if wait $${entry%%:*}; then echo "formal: $${entry#*:} passed"; \
+	    else echo "formal: $${entry#*:} failed or undecided, see $(BUILD)/formal/$${entry#*:}.log" >&2; status=1; fi; \
+	done; \
+	exit $$status
 
 # ============================================================================
 # Synthesis and layout

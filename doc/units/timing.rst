@@ -1,0 +1,139 @@
+.. ============================================================================
+.. timing.rst  Synthesis timing of the units at 360 MHz
+.. ============================================================================
+
+=====================
+Timing at 360 MHz
+=====================
+
+1 Design
+========
+
+Every unit is synthesized alone, and the small build as a whole, at the slow
+corner of the ASAP7 libraries against ``syn/constraints.sdc``. The clock
+period is 2,778 ps with 50 ps of uncertainty, and every port gets 30 % of
+the period outside the block. The target is the single 360 MHz core clock
+of the requirements, so every setup slack must be zero or positive.
+
+A unit alone sees that port budget on its own ports. This is pessimistic
+where an input comes from a register of a neighbouring unit, as the slot
+counter, the trigger index and the ring geometry do. Such a path is marked
+as a port path below and is judged again inside the small build, where it
+runs from register to register.
+
+The slack in the tables is the one that synthesis reports with ideal clocks
+and wire loads taken from fan-out, before any buffering or resizing. Beside
+it is the slack that synthesis estimates for the placed design, with wires,
+clock tree and port buffers. The two differ in both directions, and neither
+replaces the layout run.
+
+2 Commands
+==========
+
+The figures of this document were measured by the synth target, one unit at
+a time, with a file list that names every source under ``rtl/`` except the
+macro models. The list of the small build holds the same sources, so each
+run is repeated by
+
+.. code-block:: sh
+
+   make synth SYNTH_TOP=gmb_delay_gen SYNTH_LIST=rtl/gmb_bf64.f
+
+with the unit in ``SYNTH_TOP``. The report of each run is
+``build/synth/<unit>/synth.log``. The figures hold for the sources they were
+measured on and must be measured again after a change to the unit.
+
+3 Results
+=========
+
+3.1 Units
+---------
+
+The table below gives, for each unit synthesized alone by ``make synth``,
+its size, its worst setup slack, its total negative slack and the slack
+estimated for the placed design. Slacks are in ps.
+
+.. table:: Units alone at 2,778 ps
+
+   ====================== ========= ========= ========= ========== ==========================================================
+   Unit                   Cells     Worst     Total     Placed     Worst path
+                                    slack     negative  estimate
+   ====================== ========= ========= ========= ========== ==========================================================
+   ``gmb_ingress_front``     12,840     1,207         0      1,137 port ``i_afe_tvalid`` to the arrival counter
+   ``gmb_sample_buffer``     19,737        33         0        166 ``e_base_r`` to ``f_quotient_r`` (read scheduler)
+   ``gmb_delay_gen``         38,128       -53      -333          6 ``i1_fraction_r`` to ``i2_slope_r`` (offset generator)
+   ``gmb_line_engine``        4,277        53         0        193 port ``i_phase`` to ``select_coeff_r``
+   ``gmb_slice_acc``          1,245       299         0        401 port ``i_channel`` to the partial queue
+   ``gmb_slice``             78,569      -125      -387         56 ``y1_sine_r`` to ``y2_product_low_r`` (offset generator)
+   ``gmb_offset_gen``        22,729      -179      -787         59 ``i1_fraction_r`` to ``i2_slope_r``
+   ``gmb_sqrt_engine``        5,009       854         0        906 stage 22 to the remainder of stage 23
+   ``gmb_cascade_node``       1,577       110         0         95 input queue ``read_ptr_r`` to ``o_chain_value``
+   ``gmb_corrector``          9,734       138         0        189 ``s3_x_low_r`` to ``s4_low_r``
+   ``gmb_output_dma``        19,829      -180    -4,383         37 port ``i_ring_slot_shift`` to ``ctx_page_r``
+   ``gmb_regs``              17,458       109         0         17 port ``i_extra_count`` to ``counter_r``
+   ``gmb_window_ctrl``        4,532       802         0        691 port ``i_tick`` to port ``o_deadline``
+   ``gmb_sequencer``         12,571      -183      -763         19 port ``i_tx_index`` to ``drop_r``
+   ====================== ========= ========= ========= ========== ==========================================================
+
+3.2 Builds
+----------
+
+The table below gives the two builds under ``make synth`` with
+``SYNTH_TOP=gmb_bf64`` and ``SYNTH_TOP=gmb_bf128``.
+
+.. table:: Builds at 2,778 ps
+
+   ============= ========= ========= ========= ========== ====================================================
+   Build         Cells     Worst     Total     Placed     Result
+                           slack     negative  estimate
+   ============= ========= ========= ========= ========== ====================================================
+   ``gmb_bf64``    707,809      -217    -7,732         20 worst path in the offset generator of slice 4
+   ``gmb_bf128``   none      none      none      none     stopped, see section 5
+   ============= ========= ========= ========= ========== ====================================================
+
+The report of ``gmb_bf64`` lists its five worst endpoints. Three are the
+knot difference ``i1_difference_r`` of the offset generator in slice 4, and
+two are the shared multiplier of the record check in the sequencer. The
+total negative slack of -7,732 ps holds further endpoints that the report
+does not name.
+
+4 Failing paths
+===============
+
+The table below gives the failing paths named in the reports of
+``make synth``, by unit. A port path starts at an input port of a unit
+alone. Each port path listed comes from a register of another unit inside
+the builds.
+
+.. table:: Failing paths
+
+   ===================== ========= ==================================================================
+   Unit                  Slack     Path and construct
+   ===================== ========= ==================================================================
+   ``gmb_offset_gen``    -217      ``head_slot_r`` to ``i1_difference_r``, in ``gmb_bf64``. The next
+                                   knot slot, the knot and channel select and the 25-bit difference
+                                   sit in one stage.
+   ``gmb_sequencer``     -170      ``mul_chunk_r`` to ``mul_result_r`` of the record check, in
+                                   ``gmb_bf64``. The chunk select, the 32-bit add and the carry sit
+                                   in one stage.
+   ``gmb_offset_gen``    -179      ``i1_fraction_r`` to ``i2_slope_r``, the 25 x 9 multiply of the
+                                   knot interpolation, unit alone.
+   ``gmb_offset_gen``    -125      ``y1_sine_r`` to ``y2_product_low_r``, the low half of the split
+                                   depth times sine multiply, in ``gmb_slice``.
+   ``gmb_sequencer``     -183      port path ``i_tx_index`` to ``drop_r``, through two wrapped
+                                   increments and the tag compares of four slots.
+   ``gmb_output_dma``    -180      port path ``i_ring_slot_shift`` to ``ctx_page_r``, through the
+                                   variable shift and add of the slot page.
+   ===================== ========= ==================================================================
+
+5 Not run
+=========
+
+The checks below were not run or did not finish.
+
+* ``gmb_bf128`` stops in synthesis because the channel table of
+  ``gmb_regs`` is an array of 4,864 bits, over the 4,096-bit limit for an
+  array built from registers. No figure of the large build is given.
+* Hold is not timed in synthesis, and the reset tree is left to layout.
+* Layout and its timing at the slow and fast corners (``make pnr``) were
+  not run.

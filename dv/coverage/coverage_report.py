@@ -1,0 +1,244 @@
+#!/usr/bin/env python3
+# ============================================================================
+# coverage_report.py  Merge, report and judge line and branch coverage
+# ============================================================================
+
+import argparse
+import shutil
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+from collections import defaultdict
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
+RTL = REPO / "rtl"
+LARGEST_HOLES = 15
+
+
+class CoverageError(RuntimeError):
+    pass
+
+
+# ============================================================================
+# Inputs
+# ============================================================================
+
+
+def listed_sources():
+    """Every source under rtl/ but the macro models, as the build lists must hold."""
+    sources = {path.resolve() for path in RTL.rglob("*.sv") if "macros" not in path.relative_to(RTL).parts}
+    if not sources:
+        raise CoverageError(f"no sources under {RTL}")
+    return sources
+
+
+def compiled_sources(coverage_dir):
+    """Sources that the simulator read, from the dependency file of each build."""
+    sources = set()
+    dependency_files = list((coverage_dir / "sim").glob("*/V*__ver.d"))
+    if not dependency_files:
+        raise CoverageError(f"no build records in {coverage_dir / 'sim'}")
+    for dependency_file in dependency_files:
+        _, _, inputs = dependency_file.read_text().partition(" : ")
+        sources.update(Path(word).resolve() for word in inputs.split() if word.endswith(".sv"))
+    return sources
+
+
+def merge(coverage_dir):
+    data_files = sorted((coverage_dir / "data").glob("*.dat"))
+    if not data_files:
+        raise CoverageError(f"no coverage data in {coverage_dir / 'data'}")
+    if shutil.which("verilator_coverage") is None:
+        raise CoverageError("verilator_coverage is not on PATH")
+
+    merged = coverage_dir / "merged.dat"
+    annotated = coverage_dir / "annotated"
+    shutil.rmtree(annotated, ignore_errors=True)
+    commands = [
+        ["verilator_coverage", "--write", str(merged)] + [str(path) for path in data_files],
+        ["verilator_coverage", "--annotate", str(annotated), "--annotate-min", "1", str(merged)],
+    ]
+    for command in commands:
+        result = subprocess.run(command, capture_output=True, text=True)
+        if result.returncode != 0:
+            raise CoverageError(f"{' '.join(command[:2])} failed: {result.stderr.strip()}")
+    return merged, len(data_files)
+
+
+# ============================================================================
+# Coverage points
+# ============================================================================
+
+
+def expand_spans(spans, line):
+    """Source lines of a point, from its span field such as 10-12,16."""
+    numbers = set()
+    for span in filter(None, spans.split(",")):
+        first, _, last = span.partition("-")
+        numbers.update(range(int(first), int(last or first) + 1))
+    return numbers or {line}
+
+
+def read_points(merged):
+    """Per-file line hits and branch hits, summed over every instance.
+
+    The point type of the simulator decides: line points are blocks and case
+    items, branch points are the arms of if and ?: statements. The same arm
+    in another instance or build has the same file, line, span and name, so
+    it is counted once.
+    """
+    lines = defaultdict(lambda: defaultdict(int))
+    branches = defaultdict(lambda: defaultdict(int))
+    for record in merged.read_text(errors="replace").splitlines():
+        if record.startswith("#") or not record.strip():
+            continue
+        if not record.startswith("C '"):
+            raise CoverageError(f"{merged}: line not understood: {record[:80]}")
+        key, _, count = record[3:].rpartition("' ")
+        fields = dict(field.split("\x02", 1) for field in key.split("\x01") if field)
+        try:
+            source = Path(fields["f"]).resolve()
+            line = int(fields["l"])
+            kind = fields["t"]
+            hits = int(count)
+        except (KeyError, ValueError) as error:
+            raise CoverageError(f"{merged}: point not understood: {record[:80]}") from error
+        spans = fields.get("S", "")
+        for number in expand_spans(spans, line):
+            lines[source][number] += hits
+        if kind == "branch":
+            branches[source][(line, spans, fields.get("o", ""))] += hits
+        elif kind != "line":
+            raise CoverageError(f"{merged}: point of type {kind} not expected: {record[:80]}")
+    return lines, branches
+
+
+def holes(line_hits):
+    """Runs of consecutive unhit lines, largest first."""
+    runs = []
+    start = previous = None
+    for number in sorted(line_hits):
+        if line_hits[number] == 0:
+            if start is not None and number == previous + 1:
+                previous = number
+                continue
+            if start is not None:
+                runs.append((start, previous))
+            start = previous = number
+        elif start is not None:
+            runs.append((start, previous))
+            start = previous = None
+    if start is not None:
+        runs.append((start, previous))
+    return sorted(runs, key=lambda run: (run[0] - run[1], run[0]))
+
+
+def percent(hit, found):
+    return 100.0 * hit / found if found else 0.0
+
+
+def figure(hit, found):
+    if not found:
+        return f"{'none':>18}"
+    return f"{hit:>5}/{found:<5} {percent(hit, found):5.1f}%"
+
+
+# ============================================================================
+# Report
+# ============================================================================
+
+
+def failed_tests(coverage_dir):
+    results = coverage_dir / "tests.xml"
+    if not results.is_file():
+        raise CoverageError(f"{results} is missing, so the test run did not finish")
+    failed = []
+    count = 0
+    for case in ElementTree.parse(results).iter("testcase"):
+        count += 1
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed.append(f"{case.get('classname')}::{case.get('name')}")
+    return count, failed
+
+
+def report(coverage_dir, minimum):
+    merged, data_count = merge(coverage_dir)
+    lines, branches = read_points(merged)
+    tests, failed = failed_tests(coverage_dir)
+    runs = (coverage_dir / "runs.tsv").read_text().splitlines()
+    no_data = [run.split("\t")[0] for run in runs if run.endswith("\tno data")]
+
+    sources = listed_sources()
+    compiled = compiled_sources(coverage_dir)
+    measured = {path for path in set(lines) | set(branches) if RTL in path.parents}
+    missing = sorted(sources - compiled)
+    without_points = sorted((sources & compiled) - measured)
+
+    rows = []
+    total = [0, 0, 0, 0]
+    for path in sorted(measured):
+        line_found = len(lines[path])
+        line_hit = sum(1 for count in lines[path].values() if count)
+        branch_found = len(branches[path])
+        branch_hit = sum(1 for count in branches[path].values() if count)
+        for index, value in enumerate((line_hit, line_found, branch_hit, branch_found)):
+            total[index] += value
+        rows.append((path.relative_to(REPO), line_hit, line_found, branch_hit, branch_found))
+
+    print(f"coverage: {data_count} simulation runs merged, {tests} tests, {len(failed)} failed")
+    for name in failed:
+        print(f"coverage: failed test, its data is partial or absent: {name}")
+    for name in no_data:
+        print(f"coverage: run wrote no data: {name}")
+    print()
+    print(f"{'File':<44} {'Lines':>18} {'Branches':>18}")
+    for name, line_hit, line_found, branch_hit, branch_found in rows:
+        print(f"{str(name):<44} {figure(line_hit, line_found)} {figure(branch_hit, branch_found)}")
+    line_percent = percent(total[0], total[1])
+    branch_percent = percent(total[2], total[3])
+    for path in without_points:
+        print(f"{str(path.relative_to(REPO)):<44} {'no points':>18} {'no points':>18}")
+    print(f"{'Total rtl/':<44} {figure(total[0], total[1])} {figure(total[2], total[3])}")
+    print("A file without points holds only constants, declarations or continuous assignments.")
+
+    print()
+    print("Largest uncovered line runs:")
+    everything = []
+    for path in measured:
+        for first, last in holes(lines[path]):
+            everything.append((last - first + 1, path.relative_to(REPO), first, last))
+    for size, name, first, last in sorted(everything, key=lambda hole: (-hole[0], str(hole[1])))[:LARGEST_HOLES]:
+        print(f"  {name}:{first}-{last} ({size} lines)")
+    print(f"Annotated sources: {coverage_dir / 'annotated'}")
+
+    problems = []
+    for path in missing:
+        problems.append(f"{path.relative_to(REPO)} is under rtl/ but no test build read it")
+    if line_percent < minimum:
+        problems.append(f"line coverage {line_percent:.1f}% is below {minimum}%")
+    if branch_percent < minimum:
+        problems.append(f"branch coverage {branch_percent:.1f}% is below {minimum}%")
+    return problems
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", type=Path, required=True, help="coverage build folder")
+    parser.add_argument("--minimum", type=float, required=True, help="lowest passing percentage")
+    arguments = parser.parse_args()
+    try:
+        problems = report(arguments.data, arguments.minimum)
+    except (CoverageError, OSError, ValueError, ElementTree.ParseError) as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 1
+    for problem in problems:
+        print(f"error: {problem}", file=sys.stderr)
+    if problems:
+        return 1
+    print("coverage: passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
