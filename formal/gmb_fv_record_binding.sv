@@ -1,0 +1,438 @@
+// ============================================================================
+// gmb_fv_record_binding.sv  Proof harness, one record per transmit
+// ============================================================================
+
+module gmb_fv_record_binding
+  import gmb_pkg::*;
+(
+    input logic i_clk,
+
+    // Free choices of the solver
+    input logic [        SLOT_WIDTH-1:0] i_slot,
+    input logic                          i_trig_valid,
+    input logic [    TX_INDEX_WIDTH-1:0] i_trig_tx_index,
+    input logic                          i_trig_frame_start,
+    input logic                          i_commit,
+    input logic [SAMPLE_INDEX_WIDTH-1:0] i_window_len      [2],
+    input logic [                  12:0] i_tx_per_frame    [2],
+    input logic                          i_done,
+    input logic [   WINDOW_ID_WIDTH-1:0] i_done_id,
+    input logic                          i_arready,
+    input logic                          i_rvalid,
+    input logic [      AXI_ID_WIDTH-1:0] i_rid,
+    input logic [    AXI_DATA_WIDTH-1:0] i_rdata,
+    input logic [                   1:0] i_rresp,
+    input logic                          i_check_finish,
+    input logic                          i_check_pass,
+    input logic                          i_watch_pick
+);
+
+  localparam int NUM_WINDOWS = 2 ** WINDOW_ID_WIDTH;
+  localparam int NUM_SLOTS = NUM_RECORD_SLOTS;
+  localparam int GEN_WIDTH = 16;
+  localparam int NUM_CHANNELS = 64;
+  localparam int RECORD_BEATS = RECORD_BYTES / (AXI_DATA_WIDTH / 8);
+  localparam int MAX_LENGTH = 16;
+  localparam logic [SLOT_WIDTH-1:0] LAST_SLOT = SLOT_WIDTH'(CYCLES_PER_PERIOD - 1);
+
+  typedef logic [RECORD_SLOT_WIDTH-1:0] slot_t;
+
+  // Unit signals
+  logic                           accept;
+  logic                           swap;
+  logic                           deadline;
+  logic                           bind_valid;
+  logic                           bind_ready;
+  logic                           bind_reject;
+  logic                           bind_bus_error;
+  slot_t                          bind_slot;
+  record_t                        bind_record;
+  logic                           release_valid;
+  slot_t                          release_slot;
+  window_id_t                     window_id;
+  logic                           record_valid;
+  logic                           skip;
+  record_t                        record;
+  descriptor_t                    desc           [NUM_RECORD_SLOTS];
+  record_t                        record_table   [NUM_RECORD_SLOTS];
+  logic        [AXI_ID_WIDTH-1:0] arid;
+  logic                           arvalid;
+  logic                           rlast;
+  logic                           check_start;
+
+  // ==========================================================================
+  // Reset and time base
+  // ==========================================================================
+
+  // The slot is free, so a period can be as short as one cycle. This
+  // contains every real slot sequence and brings the deadline within 240
+  // cycles of a trigger.
+  logic                           rst_n = 1'b0;
+  logic        [  SLOT_WIDTH-1:0] slot_r;
+  logic                           tick;
+
+  assign slot_r = i_slot;
+  assign tick   = (slot_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    rst_n <= 1'b1;
+  end
+
+  always_comb begin
+    assume (i_slot <= LAST_SLOT);
+  end
+
+  // ==========================================================================
+  // Register banks
+  // ==========================================================================
+
+  // Commit, swap and generation as the registers keep them. Window lengths
+  // are short, so a window lasts at most MAX_LENGTH + 272 periods.
+  logic                 active_bank_r;
+  logic                 commit_pending_r;
+  logic [GEN_WIDTH-1:0] bank_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      active_bank_r    <= 1'b0;
+      commit_pending_r <= 1'b0;
+      bank_gen_r       <= '0;
+    end else begin
+      if (swap) begin
+        active_bank_r <= !active_bank_r;
+        bank_gen_r    <= bank_gen_r + 1'b1;
+      end
+      commit_pending_r <= (commit_pending_r && !swap) || i_commit;
+    end
+  end
+
+  always_comb begin
+    assume (i_window_len[0] <= SAMPLE_INDEX_WIDTH'(MAX_LENGTH));
+    assume (i_window_len[1] <= SAMPLE_INDEX_WIDTH'(MAX_LENGTH));
+  end
+
+  // ==========================================================================
+  // Windows in flight, as the corrector sees them
+  // ==========================================================================
+
+  // A trigger is only given when the next identifier is free, and a window
+  // is reported done once, after its deadline, when it was not skipped.
+  logic       [NUM_WINDOWS-1:0] in_flight_r;
+  logic       [NUM_WINDOWS-1:0] formed_r;
+  window_id_t                   next_id_r;
+  logic                         trig_valid;
+  logic                         window_done;
+
+  assign trig_valid  = i_trig_valid && !in_flight_r[next_id_r];
+  assign window_done = rst_n && i_done && formed_r[i_done_id];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      in_flight_r <= '0;
+      formed_r    <= '0;
+      next_id_r   <= '0;
+    end else begin
+      if (window_done) begin
+        in_flight_r[i_done_id] <= 1'b0;
+        formed_r[i_done_id]    <= 1'b0;
+      end
+      if (record_valid) begin
+        if (skip) begin
+          in_flight_r[window_id] <= 1'b0;
+        end else begin
+          formed_r[window_id] <= 1'b1;
+        end
+      end
+      if (accept) begin
+        in_flight_r[next_id_r] <= 1'b1;
+        next_id_r              <= next_id_r + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Window control and sequencer
+  // ==========================================================================
+
+  logic [TX_INDEX_WIDTH-1:0] unused_last_tx;
+
+  gmb_window_ctrl #(
+      .NUM_SLICES(1)
+  ) u_window_ctrl (
+      .i_clk                   (i_clk),
+      .i_rst_n                 (rst_n),
+      .i_tick                  (tick),
+      .i_slot                  (slot_r),
+      .i_trig_valid            (trig_valid),
+      .i_trig_tx_index         (i_trig_tx_index),
+      .i_trig_frame_start      (i_trig_frame_start),
+      .i_enable                (1'b1),
+      .i_commit_pending        (commit_pending_r),
+      .i_active_bank           (active_bank_r),
+      .i_window_len            (i_window_len),
+      .o_accept                (accept),
+      .o_swap                  (swap),
+      .o_overrun               (),
+      .o_recording             (),
+      .o_frame                 (),
+      .o_last_tx               (unused_last_tx),
+      .o_bank_busy             (),
+      .o_deadline              (deadline),
+      .i_bind_valid            (bind_valid),
+      .i_bind_ready            (bind_ready),
+      .i_bind_reject           (bind_reject),
+      .i_bind_bus_error        (bind_bus_error),
+      .i_bind_slot             (bind_slot),
+      .i_bind_record           (bind_record),
+      .o_release               (release_valid),
+      .o_release_slot          (release_slot),
+      .o_record_reject_event   (),
+      .o_record_late_event     (),
+      .o_record_bus_error_event(),
+      .o_window_start          (),
+      .o_window_id             (window_id),
+      .o_period                (),
+      .o_record_valid          (record_valid),
+      .o_skip                  (skip),
+      .o_record                (record),
+      .o_length                (),
+      .o_desc                  (desc),
+      .o_record_table          (record_table),
+      .o_status                (),
+      .i_missing_event         (1'b0),
+      .i_fault_event           (1'b0),
+      .i_tag_error_event       ('0),
+      .i_tag_error_window      ('{default: '0}),
+      .i_window_done           (window_done),
+      .i_window_done_id        (i_done_id)
+  );
+
+  logic [AXI_ADDR_WIDTH-1:0] frame_table[2];
+  logic [   PITCH_WIDTH-1:0] pitch      [2];
+  logic [  NUM_CHANNELS-1:0] dead       [2];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      frame_table[b] = '0;
+      pitch[b]       = PITCH_WIDTH'(16);
+      dead[b]        = '0;
+    end
+  end
+
+  gmb_sequencer #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .LINE_OFFSETS(1'b0)
+  ) u_sequencer (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_accept        (accept),
+      .i_tx_index      (unused_last_tx),
+      .i_deadline      (deadline),
+      .o_bind_valid    (bind_valid),
+      .o_bind_ready    (bind_ready),
+      .o_bind_reject   (bind_reject),
+      .o_bind_bus_error(bind_bus_error),
+      .o_bind_slot     (bind_slot),
+      .o_bind_record   (bind_record),
+      .i_release       (release_valid),
+      .i_release_slot  (release_slot),
+      .i_active_bank   (active_bank_r),
+      .i_bank_gen      (bank_gen_r),
+      .i_commit_pending(commit_pending_r),
+      .i_frame_table   (frame_table),
+      .i_tx_per_frame  (i_tx_per_frame),
+      .i_window_len    (i_window_len),
+      .i_pitch         (pitch),
+      .i_dead          (dead),
+      .o_axi_arid      (arid),
+      .o_axi_araddr    (),
+      .o_axi_arlen     (),
+      .o_axi_arsize    (),
+      .o_axi_arburst   (),
+      .o_axi_arlock    (),
+      .o_axi_arcache   (),
+      .o_axi_arprot    (),
+      .o_axi_arvalid   (arvalid),
+      .i_axi_arready   (i_arready),
+      .i_axi_rid       (i_rid),
+      .i_axi_rdata     (i_rdata),
+      .i_axi_rresp     (i_rresp),
+      .i_axi_rlast     (rlast),
+      .i_axi_rvalid    (i_rvalid && rst_n),
+      .o_axi_rready    ()
+  );
+
+  // ==========================================================================
+  // Memory
+  // ==========================================================================
+
+  // Each accepted address gets four beats for its identifier. Beats of
+  // different identifiers may interleave.
+  logic [NUM_SLOTS-1:0] burst_open_r;
+  logic [          1:0] beat_r         [NUM_SLOTS];
+  logic                 new_address;
+  logic                 arvalid_held_r;
+
+  assign rlast = beat_r[i_rid[RECORD_SLOT_WIDTH-1:0]] == 2'(RECORD_BEATS - 1);
+  assign new_address = arvalid && !arvalid_held_r;
+
+  // Eight bits of each record vary, which is enough to tell fetches apart
+  always_comb begin
+    assume (i_rdata[AXI_DATA_WIDTH-1:8] == '0);
+    if (rst_n && i_rvalid) begin
+      assume (i_rid < AXI_ID_WIDTH'(NUM_SLOTS));
+      assume (burst_open_r[i_rid[RECORD_SLOT_WIDTH-1:0]]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      burst_open_r   <= '0;
+      arvalid_held_r <= 1'b0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        beat_r[s] <= '0;
+      end
+    end else begin
+      arvalid_held_r <= arvalid && !i_arready;
+      if (i_rvalid) begin
+        beat_r[i_rid[RECORD_SLOT_WIDTH-1:0]] <= beat_r[i_rid[RECORD_SLOT_WIDTH-1:0]] + 1'b1;
+        if (rlast) begin
+          burst_open_r[i_rid[RECORD_SLOT_WIDTH-1:0]] <= 1'b0;
+        end
+      end
+      if (arvalid && i_arready) begin
+        burst_open_r[arid[RECORD_SLOT_WIDTH-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Record check
+  // ==========================================================================
+
+  // The validation unit is cut out. In its place the solver ends each
+  // check at any time after its start, with any result.
+  logic check_running_r;
+  logic check_done_r;
+
+  assign check_start = u_sequencer.check_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      check_running_r <= 1'b0;
+      check_done_r    <= 1'b0;
+    end else begin
+      check_done_r <= check_running_r && i_check_finish;
+      if (check_start) begin
+        check_running_r <= 1'b1;
+      end else if (check_running_r && i_check_finish) begin
+        check_running_r <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    assume (u_sequencer.u_check.o_busy == (check_running_r || check_done_r));
+    assume (u_sequencer.u_check.o_done == check_done_r);
+    assume (u_sequencer.u_check.o_pass == i_check_pass);
+  end
+
+  // ==========================================================================
+  // Watched window
+  // ==========================================================================
+
+  // One window, picked by the solver at its trigger, is followed from its
+  // binding to its release.
+  typedef enum logic [1:0] {
+    WATCH_IDLE,
+    WATCH_BINDING,
+    WATCH_FLIGHT,
+    WATCH_DONE
+  } watch_e;
+
+  watch_e     watch_r;
+  window_id_t watch_id_r;
+  logic       watch_bound_r;
+  slot_t      watch_slot_r;
+  logic       watch_armed_r;
+  record_t    watch_record_r;
+  logic       accept_d_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      watch_r       <= WATCH_IDLE;
+      watch_id_r    <= '0;
+      watch_bound_r <= 1'b0;
+      watch_slot_r  <= '0;
+      watch_armed_r <= 1'b0;
+      accept_d_r    <= 1'b0;
+    end else begin
+      accept_d_r <= accept;
+
+      case (watch_r)
+        WATCH_IDLE: begin
+          if (accept && i_watch_pick) begin
+            watch_r    <= WATCH_BINDING;
+            watch_id_r <= next_id_r;
+          end
+        end
+        WATCH_BINDING: begin
+          if (bind_valid && !watch_bound_r) begin
+            watch_bound_r <= 1'b1;
+            watch_slot_r  <= bind_slot;
+          end
+          if (bind_valid && bind_ready && !bind_reject && !bind_bus_error && !watch_armed_r) begin
+            watch_armed_r  <= 1'b1;
+            watch_record_r <= bind_record;
+          end
+          if (record_valid) begin
+            watch_r <= skip ? WATCH_DONE : WATCH_FLIGHT;
+          end
+        end
+        WATCH_FLIGHT: begin
+          if (window_done && i_done_id == watch_id_r) begin
+            watch_r <= WATCH_DONE;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  logic in_binding;
+  logic in_flight;
+
+  assign in_binding = watch_r == WATCH_BINDING && !record_valid;
+  assign in_flight  = watch_r == WATCH_FLIGHT;
+
+  always_comb begin
+    if (rst_n) begin
+      if (in_binding && watch_bound_r) begin
+        a_bind_held : assert (bind_valid && bind_slot == watch_slot_r);
+      end
+      if (in_binding && watch_armed_r) begin
+        a_armed_record_held : assert (bind_ready && bind_record == watch_record_r);
+        a_armed_not_refetched : assert (!(new_address && arid == AXI_ID_WIDTH'(watch_slot_r)));
+      end
+      if (watch_r == WATCH_BINDING && record_valid && !skip) begin
+        a_armed_at_deadline : assert (watch_armed_r);
+        a_record_bound : assert (record == watch_record_r);
+        a_descriptor_slot : assert (desc[watch_id_r].slot == watch_slot_r);
+      end
+      if (in_flight) begin
+        a_flight_slot : assert (desc[watch_id_r].slot == watch_slot_r);
+        a_flight_record : assert (record_table[watch_id_r] == watch_record_r);
+        a_flight_not_refetched : assert (!(new_address && arid == AXI_ID_WIDTH'(watch_slot_r)));
+        a_flight_not_released_early : assert (!(release_valid && release_slot == watch_slot_r));
+      end
+      if (new_address) begin
+        a_no_open_burst_refetch : assert (!burst_open_r[arid[RECORD_SLOT_WIDTH-1:0]]);
+      end
+    end
+  end
+
+endmodule

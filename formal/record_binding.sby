@@ -1,0 +1,23 @@
+# ============================================================================
+# record_binding.sby  One parameter record per transmit
+# ============================================================================
+
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS gmb_pkg.sv gmb_record_check.sv gmb_sequencer.sv gmb_window_ctrl.sv gmb_fv_record_binding.sv --top gmb_fv_record_binding
+hierarchy -top gmb_fv_record_binding
+cutpoint w:u_sequencer.u_check.o_busy w:u_sequencer.u_check.o_done w:u_sequencer.u_check.o_pass
+prep -top gmb_fv_record_binding
+
+[files]
+rtl/gmb_pkg.sv
+rtl/control/gmb_record_check.sv
+rtl/control/gmb_sequencer.sv
+rtl/control/gmb_window_ctrl.sv
+formal/gmb_fv_record_binding.sv
