@@ -13,11 +13,15 @@ Each slice has one ``gmb_delay_gen``. It delivers, for every sample ``n``
 of a window that is not skipped, one transfer per channel in channel order,
 holding the integer delay and phase of each line and the channel's aperture
 weight. The transmit-axis root comes from the exact recursion of the Design
-Specification, section Transmit-axis delay, and the weight from section
-Aperture and weights. Line offsets are not built in this release, so all
-four lines carry ``D_tx``.
+Specification, section Transmit-axis delay, the line offsets from section
+Line offsets, and the weight from section Aperture and weights. Each line
+carries its own delay
 
-The unit contains three parts:
+``D_l(n) = 32 n + q(n) + ((O_l(n) + 2) >>> 2)``
+
+which equals ``D_tx`` on a line whose sine equals the transmit sine.
+
+The unit contains four parts:
 
 * ``gmb_tx_recursion`` keeps ``q``, the first difference ``dY`` of the
   radicand and the sum ``S = E + dY`` per channel and refines ``q`` by six
@@ -25,9 +29,14 @@ The unit contains three parts:
 * ``gmb_aperture_weight`` keeps ``A_g = F |X_g|`` and the live bit per
   channel, tests the aperture, divides by a seven-step restoring divider and
   looks the weight up in ``gmb_window_table``.
+* ``gmb_offset_gen`` computes the knot roots in the slice's
+  ``gmb_sqrt_engine`` and delivers ``(O_l(n) + 2) >>> 2`` for the four
+  lines, one channel sample per transfer. It is described in its own unit
+  document (Square-Root Engine and Line Offsets).
 * ``gmb_delay_gen`` latches the record at the deadline, computes the initial
-  state, paces the samples and holds results in a 24-entry output queue
-  (``gmb_sync_fifo``) towards the read scheduler.
+  state, paces the samples, holds results in a 24-entry output queue
+  (``gmb_sync_fifo``) and joins the queue with the offsets into a
+  registered output stage towards the read scheduler.
 
 2 Window setup
 ==============
@@ -70,16 +79,50 @@ that period and enters the pipelines one cycle later from a register, so
 that the state multiplexers do not start at the slot counter of the ingress
 front. A channel comes back every nine cycles, and its new state is written
 eight cycles after entry. The results are pushed into the queue eight cycles
-after entry and are visible at the output from slot ``c + 1`` of the next
-period. The output tag and channel come from a pop counter, since the queue
-keeps the order of entry.
+after entry.
+
+3.1 Join with the offsets
+-------------------------
+
+The queue and the offset generator both deliver sample by sample, channels
+0 to 7, so their heads always belong to the same channel sample. The two
+heads are taken together in the cycle in which both are valid and the output
+stage is empty or being emptied. The output stage then registers the tag and
+channel from a counter of taken transfers, the weight, and the four line
+delays ``D_tx + delta_l``, where ``delta_l`` is the sign-extended offset of
+line ``l``. The 22-bit add sits behind the queue's read multiplexer, which
+is why its result is registered. The stop towards the offset generator is
+the inverse of the join, and the join pops the queue. An assertion checks
+that the offset transfer carries the window, sample, last flag and channel
+of the counter.
+
+3.2 Deadlines
+-------------
 
 The read scheduler accepts sample ``n`` of channel ``c`` only in slot ``c``
-of period ``n + 270``. The first three samples are admitted in periods 257
-to 259. With a queue of three samples, sample ``n + 3`` is admitted at the
-tick of period ``n + 271`` at the latest and is at the head from slot
-``c + 1`` of period ``n + 272``, eight cycles before its accept slot. Under a
-longer stop the recursion waits and no result is lost.
+of period ``n + 270``. A consumer that takes every transfer exactly there
+gives the smallest margins, which are listed below. The knot margin is the
+one defined in the offsets unit document, counted against the offset
+generator's own deadline (slot ``c`` of period ``n + 268``). The recursion
+margin counts from two cycles after a result is pushed, the earliest cycle
+in which it can be offered, to its slot in period ``n + 270``.
+
+.. table:: Deadline margins with the latest consumer
+
+   =================================== ========= =============================================
+   Case                                Margin    Measured by
+   =================================== ========= =============================================
+   knot channel, spacing 8 samples      2 cycles  ``make test`` (``latest_consumer``)
+   recursion result                     7 cycles  ``make test`` (``latest_consumer``)
+   =================================== ========= =============================================
+
+The offsets reach the join through the same pipeline whatever the consumer
+does, so a consumer that is 17 cycles later than the offset generator's
+deadline moves the knot writes by the same amount. Its margin of 19 cycles
+against a consumer at period ``n + 268`` therefore drops to 2 cycles here.
+The first three samples are admitted in periods 257 to 259, and knot 0 is
+complete about 72 cycles after the record. Under a longer stop the recursion
+and the offset generator wait and no result is lost.
 
 4 Transmit-axis recursion
 =========================
@@ -168,8 +211,8 @@ channel count of the build and ``SLICE_INDEX`` the slice.
    ``i_dly_stop``       in    1                    the read scheduler holds the transfer
    ``o_dly_tag``        out   ``tag_t``            window, sample ``n``, last
    ``o_dly_channel``    out   3                    channel 0 to 7, in order per sample
-   ``o_dly_int[4]``     out   ``delay_int_t``      ``i_l``, equal on all lines
-   ``o_dly_phase[4]``   out   ``phase_t``          ``phi_l``, equal on all lines
+   ``o_dly_int[4]``     out   ``delay_int_t``      ``i_l = D_l >> 6`` of each line
+   ``o_dly_phase[4]``   out   ``phase_t``          ``phi_l = D_l mod 64`` of each line
    ``o_dly_weight``     out   ``weight_t``         ``w``, zero outside the aperture
    ==================== ===== ==================== ================================================
 
@@ -195,45 +238,65 @@ The concurrent assertions of the unit are listed below.
    ``a_queue_within_reserve``        the queue never holds more than was reserved
    ``a_entry_in_channel_slot``       samples enter only in slots 0 to 7
    ``a_setup_before_start``          the initial state is complete before period 256
-   ``a_drained_at_start``            the queue is empty when a window's recursion starts
-   ``a_drained_at_window``           the queue is empty and idle at every window start
+   ``a_drained_at_start``            queue and output stage are empty when the recursion starts
+   ``a_drained_at_window``           queue and output stage are empty and idle at every window start
+   ``a_join_aligned``                a joined offset carries the tag and channel of the counter
    ``a_stable_while_stopped``        a stopped transfer is held unchanged
+   ``a_delay_in_time``               the next transfer is offered by slot ``c`` of period ``n + 270``
    ================================= ==========================================================
 
 8 Verification
 ==============
 
 The unit test ``dv/unit/test_delay_recursion.py`` runs under ``make test``.
-Its harness ``dv/unit/tb_delay_gen.sv`` drives 24 delay generators in
-lockstep, one per slice of both builds, so every element position of
-``N = 64`` and ``N = 128`` is checked in each window. The expected delay
-``32 n + q(n)`` comes from an integer square root of ``floor(Y / 128)``
-(NumPy, corrected by exact integer compares and spot checked against
-``math.isqrt`` and the bracket definition), and the expected weight from the
-formula of the Design Specification with the window evaluated in Python. The
-cases are listed below.
+Its harness ``dv/unit/tb_delay_gen.sv`` drives delay generators in
+lockstep. One build holds 24 of them, one per slice of both builds, so every
+element position of ``N = 64`` and ``N = 128`` is checked in each window.
+A second build holds only slices 0 and 15 of the large build, whose
+positions are the largest of either sign, for the full-length window.
+Every transfer is compared on all four lines and the weight. The expected
+values are computed from the Design Specification in Python integers:
+``q`` and the knot roots ``r`` by ``math.isqrt`` (each ``r`` also checked
+against its bracket), the knots by the zone rule, the interpolation and
+``D_l`` by their formulas, and the weight with the window evaluated in
+Python. A pure-Python test compares that reference with the fixed-point
+model's line delays. The cases are listed below.
 
 .. table:: Unit test cases
 
    ========================== ======================================================================
    Case                       Content
    ========================== ======================================================================
-   ``steer_45_wide_pitch``    ``W = 16384``, sine 23170, pitch 4095, F 8, Hann
-   ``pitch_sweep``            ten windows of 512 to 2048 samples, sines 0, +-23170 and others,
-                              pitches 16 to 4095, all shapes, F 8 to 255, random dead masks,
-                              two windows with the aperture edge ``A = 256 n`` on whole samples
+   ``steer_45_full_window``   slices 0 and 15 of the large build, ``W = 16384``, sine 23170, lines
+                              within 0.02 of it, pitch 4095, F 8, Hann, zone spacings 3, 5, 7, 8
+   ``line_sweep``             ten windows of 512 to 1024 samples, transmit sines 0, +-23170 and
+                              others, line sines within 0.02 (one record with all lines on the
+                              axis), directed and random zone tables obeying V5 to V8, pitches 16
+                              to 4095, all shapes, F 8 to 255, random dead masks, two windows with
+                              the aperture edge ``A = 256 n`` on whole samples
    ``random_stop``            stop asserted at random, 40 percent of cycles
-   ``latest_consumer``        each transfer taken only in slot ``c`` of period ``n + 270``
+   ``latest_consumer``        each transfer taken only in slot ``c`` of period ``n + 270``, with the
+                              densest knots, margins measured (section 3.2)
    ``skip_and_reset``         skipped window, reset in mid-window with outputs pending, and a
                               window opened in the first cycle after reset
    ========================== ======================================================================
 
 Every transfer is checked for value, tag, channel and order, nothing may
 appear before period 256 or after the last sample, and no transfer may miss
-its deadline slot. Because the element positions are symmetric, a sine of
--23170 gives the same set of radicands as +23170, so the full-length window
-at +23170 also covers -23170 in value. Windows at -23170 run at up to 2,048
-samples. The line offsets, which are not built, are not tested.
+its deadline slot. The offset heads of all instances must also agree. Both
+margins of section 3.2 must be positive in every window taken without random
+stops. Negating every sine of a record mirrors the element positions, so the
+full-length window at +23170 also covers -23170 in value. Windows at -23170
+run at up to 1,024 samples. Seeds are fixed.
+
+Both builds of the harness are compiled at ``-O0``, set through the
+simulator's makefile for these builds only. At the default optimization
+the 24 generators take several minutes to compile.
+
+Not run for this unit: records that break V9 or V10 other than the
+full-length window, a simulation of the synthesized netlist and any formal
+proof. The delay error against the geometry is left to the top-level delay
+monitor.
 
 9 Interface readings
 ====================
@@ -244,6 +307,12 @@ The following readings were taken where the interfaces leave a choice.
   the window control publishes it.
 * The record, length, pitch and dead bits must be valid in the cycle of
   ``i_record_valid``.
-* The queue must be empty at the next ``i_window_start``. This holds when
-  the read scheduler accepts each transfer by its deadline, which its
-  schedule guarantees, and an assertion checks it.
+* The queue and output stage must be empty at the next ``i_window_start``.
+  This holds when the read scheduler accepts each transfer by its deadline,
+  which its schedule guarantees, and an assertion checks it.
+* The offset generator takes ``i_window_id`` at the record and the
+  recursion at the window start. Both read the same value, because the
+  window control changes it only at a window start.
+* A window start or record pulse in the middle of a running window is not
+  specified operation. The offset generator then abandons its window while
+  the queue keeps its results, and ``a_drained_at_window`` fails.

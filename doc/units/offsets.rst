@@ -166,6 +166,12 @@ The margin counts the five cycles from a knot channel's write to its first
 transfer. Without the first-sample rule of section 1.2 it would be nine
 cycles shorter.
 
+Inside the delay generator the consumer is the join with the recursion,
+which takes each transfer one cycle before the read scheduler's slot in
+period ``n + 270``. The knot writes then come 17 cycles later and the
+margin against the deadline above is 2 cycles, as measured by the delay
+generator's unit test (Delay Generator, section Deadlines).
+
 4 Arithmetic
 ============
 

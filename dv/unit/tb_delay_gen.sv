@@ -5,34 +5,41 @@
 module tb_delay_gen
   import gmb_pkg::*;
 #(
+    // Every slice of both builds, or the two outer slices of the large one
+    parameter  bit ALL_SLICES     = 1'b1,
     localparam int SMALL_CHANNELS = 64,
     localparam int LARGE_CHANNELS = 128,
     localparam int SMALL_SLICES   = SMALL_CHANNELS / CHANNELS_PER_SLICE,
     localparam int LARGE_SLICES   = LARGE_CHANNELS / CHANNELS_PER_SLICE,
-    localparam int INSTANCES      = LARGE_SLICES + SMALL_SLICES,
-    localparam int RESULT_WIDTH   = 64
+    localparam int INSTANCES      = ALL_SLICES ? LARGE_SLICES + SMALL_SLICES : 2,
+    localparam int RESULT_WIDTH   = 128,
+    localparam int PROBE_WIDTH    = 64
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
+    input logic clk,
+    input logic rst_n,
     // Window control
-    input  logic                                           open,
-    input  window_id_t                                     window_id,
-    input  logic                                           skip,
-    input  sine_t                                          sine_tx,
-    input  logic          [             FNUMBER_WIDTH-1:0] fnumber,
-    input  logic          [               SHAPE_WIDTH-1:0] shape,
-    input  sample_index_t                                  length,
-    input  logic          [               PITCH_WIDTH-1:0] pitch,
-    input  logic          [            LARGE_CHANNELS-1:0] dead_large,
-    input  logic          [            SMALL_CHANNELS-1:0] dead_small,
-    input  logic                                           stop,
+    input logic open,
+    input window_id_t window_id,
+    input logic skip,
+    input sine_t sine_tx,
+    input sine_t [NUM_LINES-1:0] sine_line,
+    input logic [NUM_ZONES-2:0][ZONE_BOUND_WIDTH-1:0] zone_bound,
+    input logic [NUM_ZONES-1:0][SPACING_WIDTH-1:0] spacing_log2,
+    input logic [FNUMBER_WIDTH-1:0] fnumber,
+    input logic [SHAPE_WIDTH-1:0] shape,
+    input sample_index_t length,
+    input logic [PITCH_WIDTH-1:0] pitch,
+    input logic [LARGE_CHANNELS-1:0] dead_large,
+    input logic [SMALL_CHANNELS-1:0] dead_small,
+    input logic stop,
     // Time base seen by the units, {period, slot}
-    output logic          [             16+SLOT_WIDTH-1:0] time_base,
-    output logic                                           window_start,
+    output logic [16+SLOT_WIDTH-1:0] time_base,
+    output logic window_start,
     // Outputs, large build first
-    output logic          [                 INSTANCES-1:0] valid,
-    // Instance results, then {mismatch, channel, tag} of instance 0
-    output logic          [(INSTANCES+1)*RESULT_WIDTH-1:0] result
+    output logic [INSTANCES-1:0] valid,
+    // Instance results and the status of instance 0
+    output logic [INSTANCES*RESULT_WIDTH-1:0] result,
+    output logic [PROBE_WIDTH-1:0] status
 );
 
   // ==========================================================================
@@ -72,27 +79,45 @@ module tb_delay_gen
     end
   end
 
-  record_t record;
+  // The window's parameters are registered, because the simulator evaluates
+  // all logic that hangs on a top-level input whenever any input changes.
+  record_t                            record_r;
+  logic                               skip_r;
+  sample_index_t                      length_r;
+  logic          [   PITCH_WIDTH-1:0] pitch_r;
+  logic          [LARGE_CHANNELS-1:0] dead_large_r;
+  logic          [SMALL_CHANNELS-1:0] dead_small_r;
 
-  always_comb begin
-    record         = '0;
-    record.sine_tx = sine_tx;
-    record.fnumber = fnumber;
-    record.shape   = shape;
+  always_ff @(posedge clk) begin
+    record_r              <= '0;
+    record_r.sine_tx      <= sine_tx;
+    record_r.sine         <= sine_line;
+    record_r.fnumber      <= fnumber;
+    record_r.shape        <= shape;
+    record_r.zone_bound   <= zone_bound;
+    record_r.spacing_log2 <= spacing_log2;
+    skip_r                <= skip;
+    length_r              <= length;
+    pitch_r               <= pitch;
+    dead_large_r          <= dead_large;
+    dead_small_r          <= dead_small;
   end
 
   // ==========================================================================
   // Units
   // ==========================================================================
 
-  logic [INSTANCES-1:0] unit_mismatch;
-  tag_t                 unit_tag      [INSTANCES];
-  logic [          2:0] unit_channel  [INSTANCES];
+  logic          [INSTANCES-1:0] unit_mismatch;
+  tag_t                          unit_tag      [INSTANCES];
+  logic          [          2:0] unit_channel  [INSTANCES];
+  logic                          offset_valid  [INSTANCES];
+  sample_index_t                 offset_sample [INSTANCES];
+  logic          [          2:0] offset_channel[INSTANCES];
 
   for (genvar unit = 0; unit < INSTANCES; unit++) begin : g_unit
-    localparam bit LARGE = unit < LARGE_SLICES;
+    localparam bit LARGE = !ALL_SLICES || unit < LARGE_SLICES;
     localparam int CHANNELS = LARGE ? LARGE_CHANNELS : SMALL_CHANNELS;
-    localparam int SLICE = LARGE ? unit : unit - LARGE_SLICES;
+    localparam int SLICE = !ALL_SLICES ? unit * (LARGE_SLICES - 1) : LARGE ? unit : unit - LARGE_SLICES;
 
     logic       dead       [CHANNELS_PER_SLICE];
     delay_int_t delay_int  [         NUM_LINES];
@@ -100,8 +125,8 @@ module tb_delay_gen
     weight_t    weight;
 
     for (genvar c = 0; c < CHANNELS_PER_SLICE; c++) begin : g_dead
-      assign dead[c] = LARGE ? dead_large[CHANNELS_PER_SLICE*SLICE+c]
-                             : dead_small[CHANNELS_PER_SLICE*SLICE+c];
+      assign dead[c] = LARGE ? dead_large_r[CHANNELS_PER_SLICE*SLICE+c]
+                             : dead_small_r[CHANNELS_PER_SLICE*SLICE+c];
     end
 
     gmb_delay_gen #(
@@ -115,11 +140,11 @@ module tb_delay_gen
         .i_window_start(window_start),
         .i_window_id   (window_id),
         .i_period      (period_now),
-        .i_record      (record),
+        .i_record      (record_r),
         .i_record_valid(record_valid),
-        .i_skip        (skip),
-        .i_length      (length),
-        .i_pitch       (pitch),
+        .i_skip        (skip_r),
+        .i_length      (length_r),
+        .i_pitch       (pitch_r),
         .i_dead        (dead),
         .o_dly_valid   (valid[unit]),
         .i_dly_stop    (stop),
@@ -130,26 +155,52 @@ module tb_delay_gen
         .o_dly_weight  (weight)
     );
 
-    assign result[unit*RESULT_WIDTH+:RESULT_WIDTH] = RESULT_WIDTH'({
-      delay_int[0], delay_phase[0], weight
-    });
-
-    // Lines of this release carry one delay
-    logic lines_differ;
+    // Line delays as {weight, D3, D2, D1, D0}
+    logic [NUM_LINES*DELAY_WIDTH-1:0] delays;
 
     always_comb begin
-      lines_differ = 1'b0;
-      for (int line = 1; line < NUM_LINES; line++) begin
-        lines_differ |= delay_int[line] != delay_int[0] || delay_phase[line] != delay_phase[0];
+      for (int line = 0; line < NUM_LINES; line++) begin
+        delays[line*DELAY_WIDTH+:DELAY_WIDTH] = {delay_int[line], delay_phase[line]};
       end
     end
 
-    assign unit_mismatch[unit] = valid[unit]
-        && (lines_differ || unit_tag[unit] != unit_tag[0] || unit_channel[unit] != unit_channel[0]);
+    assign result[unit*RESULT_WIDTH+:RESULT_WIDTH] = RESULT_WIDTH'({weight, delays});
+
+    // Offset head, for the deadline margin and the lockstep check
+    assign offset_valid[unit] = u_delay_gen.offset_valid;
+    assign offset_sample[unit] = u_delay_gen.offset_tag.sample;
+    assign offset_channel[unit] = u_delay_gen.offset_channel;
+
+    assign unit_mismatch[unit] = valid[unit] != valid[0] || offset_valid[unit] != offset_valid[0]
+        || (valid[unit] && (unit_tag[unit] != unit_tag[0] || unit_channel[unit] != unit_channel[0]))
+        || (offset_valid[unit] && (offset_sample[unit] != offset_sample[0]
+                                || offset_channel[unit] != offset_channel[0]));
   end
 
-  assign result[INSTANCES*RESULT_WIDTH+:RESULT_WIDTH] = RESULT_WIDTH'({
-    |unit_mismatch, unit_channel[0], unit_tag[0]
+  // Probes of instance 0 for the deadline margins
+  logic       knot_channel_written;
+  logic       knot_written;
+  logic [2:0] knot_channel;
+  logic       result_pushed;
+
+  assign knot_channel_written = g_unit[0].u_delay_gen.u_offset_gen.channel_done;
+  assign knot_written = g_unit[0].u_delay_gen.u_offset_gen.knot_done;
+  assign knot_channel = g_unit[0].u_delay_gen.u_offset_gen.root_tag.channel;
+  assign result_pushed = g_unit[0].u_delay_gen.delay_valid;
+
+  // {pushed, knot channel, knot written, channel written, offset channel,
+  //  offset sample, offset valid, mismatch, channel, tag}
+  assign status = PROBE_WIDTH'({
+    result_pushed,
+    knot_channel,
+    knot_written,
+    knot_channel_written,
+    offset_channel[0],
+    offset_sample[0],
+    offset_valid[0],
+    |unit_mismatch,
+    unit_channel[0],
+    unit_tag[0]
   });
 
 endmodule

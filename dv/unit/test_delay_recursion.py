@@ -1,8 +1,10 @@
 # ============================================================================
-# test_delay_recursion.py  Delay recursion and aperture weights
+# test_delay_recursion.py  Line delays and aperture weights of every slice
 # ============================================================================
 
+import contextlib
 import math
+import os
 import random
 
 import cocotb
@@ -14,17 +16,31 @@ from cocotb.triggers import FallingEdge
 import simulation
 
 TOPLEVEL = "tb_delay_gen"
-BUILD_NAME = "compute_delay"
+BUILD_NAME = "delay2_gen"
+OUTER_BUILD_NAME = "delay2_outer"
 
 CHANNELS_PER_SLICE = 8
+NUM_LINES = 4
+CYCLES_PER_PERIOD = 9
 BUILDS = ((128, 16), (64, 8))
-INSTANCES = [(channels, slice_index) for channels, slices in BUILDS for slice_index in range(slices)]
-RESULT_BYTES = 8 * (len(INSTANCES) + 1)
+ALL_INSTANCES = [(channels, slice_index) for channels, slices in BUILDS for slice_index in range(slices)]
+OUTER_INSTANCES = [(128, 0), (128, 15)]
+INSTANCES = OUTER_INSTANCES if os.environ.get("DELAY_SLICES") == "outer" else ALL_INSTANCES
+RESULT_BYTES = 16 * len(INSTANCES)
 
 READ_LAG = 272
+DELAY_LAG = READ_LAG - 2
+OFFSET_LAG = READ_LAG - 4
 ISSUE_START = 256
 SINE_45 = 23170
+LINE_SPREAD = 655
 IDLE_PERIOD = 0xFFFF
+
+DELAY_BITS = 22
+DELAY_MASK = (1 << DELAY_BITS) - 1
+
+# Zone start minimum per spacing (record validation rule V8)
+ZONE_MINIMUM = {3: 0, 4: 128, 5: 512, 6: 2048, 7: 8192, 8: 16384}
 
 # ============================================================================
 # Reference, written from the specification
@@ -37,28 +53,46 @@ def element_position(channels, channel, pitch):
 
 
 def radicand(n, position, sine):
-    """Scaled radicand Y(n), exact in int64 below 2^50."""
+    """Scaled radicand Y(n) in Python integers."""
     return (n * n << 19) + (position * position << 9) - n * position * sine
 
 
 def transmit_root(n, position, sine):
-    """q(n) for an array of samples: integer square root of floor(Y / 128),
-    started from the float root and corrected by exact integer compares."""
-    scaled = radicand(n, position, sine) // 128
-    root = np.floor(np.sqrt(scaled.astype(np.float64))).astype(np.int64)
-    for _ in range(2):
-        root -= root * root > scaled
-        root += (root + 1) * (root + 1) <= scaled
-    assert np.all(root * root <= scaled) and np.all((root + 1) * (root + 1) > scaled)
-    return (root + 1) // 2
-
-
-def transmit_root_scalar(n, position, sine):
-    """The same root by math.isqrt and the bracket, to check the array form."""
+    """q = round(32 rho): 128 (2q - 1)^2 <= Y < 128 (2q + 1)^2."""
     value = radicand(n, position, sine)
-    root = (math.isqrt(value // 128) + 1) // 2
-    assert 128 * (2 * root - 1) ** 2 <= value < 128 * (2 * root + 1) ** 2
+    return (math.isqrt(value >> 7) + 1) >> 1
+
+
+def fine_root(n, position, sine):
+    """r = round(128 rho): 8 (2r - 1)^2 <= Y < 8 (2r + 1)^2."""
+    value = radicand(n, position, sine)
+    root = (math.isqrt(value >> 3) + 1) >> 1
+    assert 8 * (2 * root - 1) ** 2 <= value < 8 * (2 * root + 1) ** 2
     return root
+
+
+def valid_zones(zone_bound, spacing):
+    """Rules V5 to V8 of the record validation."""
+    if any(not 3 <= s <= 8 for s in spacing):
+        return False
+    if not 0 <= zone_bound[0] <= zone_bound[1] <= zone_bound[2] <= 16384:
+        return False
+    for j in range(3):
+        if zone_bound[j] % (1 << max(spacing[j], spacing[j + 1])):
+            return False
+    starts = [0] + list(zone_bound)
+    return all(starts[j] >= ZONE_MINIMUM[spacing[j]] for j in range(4))
+
+
+def knot_schedule(zone_bound, spacing, length):
+    """Knots from 0 until the first one past sample length - 1."""
+    starts = [0] + list(zone_bound)
+    knots = [0]
+    while knots[-1] <= length - 1:
+        knot = knots[-1]
+        zone = max(j for j in range(4) if starts[j] <= knot)
+        knots.append(knot + (1 << spacing[zone]))
+    return knots
 
 
 def window_value(shape, index):
@@ -85,52 +119,113 @@ def aperture_weight(n, position, fnumber, shape, dead):
     return np.where(inside, WINDOW[shape][np.minimum(index, 127)], 0)
 
 
-class Window:
-    """Parameters of one window and its expected results, as 64-bit lanes
-    {delay, weight} indexed by sample, channel and instance."""
+class Record:
+    """The record fields that the delay generator reads."""
 
-    def __init__(self, length, sine, pitch, fnumber=16, shape=0, dead=None, window_id=0):
-        self.length = length
-        self.sine = sine
-        self.pitch = pitch
+    def __init__(self, sine_tx, line_delta=(0, 0, 0, 0), zone_bound=(0, 0, 0), spacing=(3, 3, 3, 3),
+                 fnumber=16, shape=0):
+        self.sine_tx = sine_tx
+        self.sine = tuple(max(-32768, min(32767, sine_tx + delta)) for delta in line_delta)
+        self.zone_bound = tuple(zone_bound)
+        self.spacing = tuple(spacing)
         self.fnumber = fnumber
         self.shape = shape
+        assert valid_zones(self.zone_bound, self.spacing), (zone_bound, spacing)
+
+
+def line_delays(record, length, position):
+    """D_l(n) for l = 0..3 and n = 0..length - 1, shape (lines, samples)."""
+    n = np.arange(length, dtype=np.int64)
+    q = np.array([transmit_root(sample, position, record.sine_tx) for sample in range(length)], dtype=np.int64)
+
+    knots = knot_schedule(record.zone_bound, record.spacing, length)
+    tx_roots = [fine_root(knot, position, record.sine_tx) for knot in knots]
+    low_index = np.searchsorted(np.array(knots), n, side="right") - 1
+    low_knot = np.array(knots, dtype=np.int64)[low_index]
+    step = np.array(knots, dtype=np.int64)[low_index + 1] - low_knot
+    shift = np.log2(step).astype(np.int64)
+    assert np.all(np.int64(1) << shift == step)
+
+    delays = np.empty((NUM_LINES, length), dtype=np.int64)
+    for line in range(NUM_LINES):
+        knot_offset = np.array(
+            [fine_root(knot, position, record.sine[line]) - tx for knot, tx in zip(knots, tx_roots)], dtype=np.int64
+        )
+        low = knot_offset[low_index]
+        high = knot_offset[low_index + 1]
+        offset = low + (((high - low) * (n - low_knot) + (step >> 1)) >> shift)
+        delays[line] = 32 * n + q + ((offset + 2) >> 2)
+    return delays
+
+
+class Window:
+    """Parameters of one window and its expected results, as two 64-bit
+    lanes per instance holding {weight, D3, D2, D1, D0}, indexed by sample,
+    channel and lane."""
+
+    def __init__(self, length, record, pitch, dead=None, window_id=0):
+        self.length = length
+        self.record = record
+        self.pitch = pitch
         self.window_id = window_id
         self.dead = dead or {128: 0, 64: 0}
 
         n = np.arange(length, dtype=np.int64)
-        self.lanes = np.zeros((length, CHANNELS_PER_SLICE, len(INSTANCES)), dtype=np.uint64)
+        cache = {}
+        self.lanes = np.zeros((length, CHANNELS_PER_SLICE, 2 * len(INSTANCES)), dtype=np.uint64)
         for unit, (channels, slice_index) in enumerate(INSTANCES):
             for c in range(CHANNELS_PER_SLICE):
                 channel = CHANNELS_PER_SLICE * slice_index + c
                 position = element_position(channels, channel, pitch)
-                delay = 32 * n + transmit_root(n, position, sine)
+                if position not in cache:
+                    cache[position] = line_delays(record, length, position)
+                delays = cache[position]
+                assert np.all(delays >= 0) and np.all(delays <= DELAY_MASK)
                 dead_bit = bool((self.dead[channels] >> channel) & 1)
-                weight = aperture_weight(n, position, fnumber, shape, dead_bit)
-                self.lanes[:, c, unit] = ((delay << 15) | weight).astype(np.uint64)
-
-        # Spot checks of the array root against math.isqrt
-        rng = random.Random(length * 7 + pitch)
-        for _ in range(200):
-            unit = rng.randrange(len(INSTANCES))
-            c = rng.randrange(CHANNELS_PER_SLICE)
-            sample = rng.randrange(length)
-            channels, slice_index = INSTANCES[unit]
-            position = element_position(channels, CHANNELS_PER_SLICE * slice_index + c, pitch)
-            want = 32 * sample + transmit_root_scalar(sample, position, sine)
-            assert int(self.lanes[sample, c, unit]) >> 15 == want
+                weight = aperture_weight(n, position, record.fnumber, record.shape, dead_bit)
+                low = delays[0] | (delays[1] << 22) | ((delays[2] & 0xFFFFF) << 44)
+                high = (delays[2] >> 20) | (delays[3] << 2) | (weight << 24)
+                self.lanes[:, c, 2 * unit] = low.astype(np.uint64)
+                self.lanes[:, c, 2 * unit + 1] = high.astype(np.uint64)
 
     def describe(self, got, sample, channel):
         """First differing instance, as text."""
-        for unit, (have, want) in enumerate(zip(got, self.lanes[sample, channel])):
-            if have != want:
-                channels, slice_index = INSTANCES[unit]
+        want = self.lanes[sample, channel]
+        for unit, (channels, slice_index) in enumerate(INSTANCES):
+            pair_got = int(got[2 * unit]) | int(got[2 * unit + 1]) << 64
+            pair_want = int(want[2 * unit]) | int(want[2 * unit + 1]) << 64
+            if pair_got != pair_want:
                 return (
                     f"N={channels} slice {slice_index} sample {sample} channel {channel}:"
-                    f" delay {int(have) >> 15} weight {int(have) & 0x7FFF},"
-                    f" expected delay {int(want) >> 15} weight {int(want) & 0x7FFF}"
+                    f" got {unpack(pair_got)}, expected {unpack(pair_want)} as (D0..D3, weight)"
                 )
         return "no difference"
+
+
+def unpack(pair):
+    delays = [(pair >> (DELAY_BITS * line)) & DELAY_MASK for line in range(NUM_LINES)]
+    return tuple(delays) + (pair >> (DELAY_BITS * NUM_LINES),)
+
+
+def random_zones(rng):
+    """A zone table obeying V5 to V8."""
+    while True:
+        spacing = [3] + [rng.randint(3, 8) for _ in range(3)]
+        bounds = []
+        previous = 0
+        for j in range(3):
+            unit = 1 << max(spacing[j], spacing[j + 1])
+            low = max(previous, ZONE_MINIMUM[spacing[j + 1]])
+            low = -(-low // unit) * unit
+            high = min(16384, low + rng.choice((0, 256, 1024, 4096)))
+            bounds.append(rng.randrange(low, high + 1, unit) if high >= low else low)
+            previous = bounds[-1]
+        if valid_zones(bounds, spacing):
+            return tuple(bounds), tuple(spacing)
+
+
+def random_deltas(rng):
+    return tuple(rng.randint(-LINE_SPREAD, LINE_SPREAD) for _ in range(NUM_LINES))
 
 
 # ============================================================================
@@ -152,6 +247,9 @@ async def start(dut):
     dut.skip.value = 0
     dut.stop.value = 0
     dut.sine_tx.value = 0
+    dut.sine_line.value = 0
+    dut.zone_bound.value = 0
+    dut.spacing_log2.value = 0x3333
     dut.fnumber.value = 16
     dut.shape.value = 0
     dut.length.value = 256
@@ -162,11 +260,15 @@ async def start(dut):
 
 
 def program(dut, window, skip=False):
+    record = window.record
     dut.window_id.value = window.window_id
     dut.skip.value = int(skip)
-    dut.sine_tx.value = window.sine & 0xFFFF
-    dut.fnumber.value = window.fnumber
-    dut.shape.value = window.shape
+    dut.sine_tx.value = record.sine_tx & 0xFFFF
+    dut.sine_line.value = sum((sine & 0xFFFF) << (16 * line) for line, sine in enumerate(record.sine))
+    dut.zone_bound.value = sum(bound << (15 * j) for j, bound in enumerate(record.zone_bound))
+    dut.spacing_log2.value = sum(spacing << (4 * j) for j, spacing in enumerate(record.spacing))
+    dut.fnumber.value = record.fnumber
+    dut.shape.value = record.shape
     dut.length.value = window.length
     dut.pitch.value = window.pitch
     dut.dead_large.value = window.dead[128]
@@ -174,7 +276,15 @@ def program(dut, window, skip=False):
 
 
 class Checker:
-    """Consumes and checks the outputs of one window, cycle by cycle."""
+    """Consumes and checks the outputs of one window, cycle by cycle.
+
+    It also measures, on instance 0, the cycles to spare of the two inputs
+    of the join. A knot channel is ready five cycles after its write and is
+    first read by the second sample of the interval that it ends, which is
+    due from the offset generator by slot c of period n + 268. A result of
+    the recursion can be offered two cycles after its push and is due at
+    the output by slot c of period n + 270.
+    """
 
     def __init__(self, dut, window, stop_mode="never", rng=None):
         self.dut = dut
@@ -186,6 +296,13 @@ class Checker:
         self.started = False
         self.checked = 0
         self.stopped = 0
+        record = window.record
+        self.knots = knot_schedule(record.zone_bound, record.spacing, window.length)
+        self.knots_written = 0
+        self.pushed = 0
+        self.offset_margin = None
+        self.delay_margin = None
+        self.stop = bool(int(dut.stop.value))
 
     @property
     def done(self):
@@ -195,34 +312,54 @@ class Checker:
         """True once the head item has reached its deadline slot."""
         if period == IDLE_PERIOD:
             return False
-        deadline = self.sample + READ_LAG - 2
-        return (period, slot) >= (deadline, self.channel)
+        return (period, slot) >= (self.sample + DELAY_LAG, self.channel)
+
+    def set_stop(self, stop):
+        """Writes stop only when it changes, since every write of an input
+        makes the simulator evaluate the logic behind all inputs."""
+        if stop != self.stop:
+            self.dut.stop.value = int(stop)
+            self.stop = stop
+
+    def measure(self, status, period, slot):
+        if period == IDLE_PERIOD:
+            return
+        now = CYCLES_PER_PERIOD * period + slot
+        if (status >> 41) & 1 and self.knots_written < len(self.knots):
+            channel = (status >> 43) & 7
+            reader = self.knots[self.knots_written - 1] + 1 if self.knots_written else 0
+            spare = CYCLES_PER_PERIOD * (reader + OFFSET_LAG) + channel - (now + 5)
+            self.offset_margin = spare if self.offset_margin is None else min(self.offset_margin, spare)
+            self.knots_written += (status >> 42) & 1
+        if (status >> 46) & 1:
+            sample, channel = divmod(self.pushed, CHANNELS_PER_SLICE)
+            spare = CYCLES_PER_PERIOD * (sample + DELAY_LAG) + channel - (now + 2)
+            self.delay_margin = spare if self.delay_margin is None else min(self.delay_margin, spare)
+            self.pushed += 1
 
     async def cycle(self):
         """Check one cycle at its falling edge and set stop for it."""
         dut = self.dut
         await FallingEdge(dut.clk)
         valid = int(dut.valid.value)
-        all_valid = (1 << len(INSTANCES)) - 1
-        if valid == 0 or not self.started or self.stop_mode == "latest":
-            period, slot = read_time(dut)
-        else:
-            period, slot = None, None
+        status = int(dut.status.value)
+        period, slot = read_time(dut)
+        assert not (status >> 21) & 1, "instances disagree on valid, tag, channel or offset head"
+        self.measure(status, period, slot)
 
         if self.done:
             assert valid == 0, f"output after the last sample of the window: {valid:#x}"
-            dut.stop.value = 0
+            self.set_stop(False)
             return
 
         if valid == 0:
             assert not self.due(period, slot), (
                 f"sample {self.sample} channel {self.channel} missed slot {self.channel}"
-                f" of period {self.sample + READ_LAG - 2}"
+                f" of period {self.sample + DELAY_LAG}"
             )
-            dut.stop.value = 0
+            self.set_stop(False)
             return
 
-        assert valid == all_valid, f"instances out of step: valid {valid:#x}"
         if not self.started:
             assert period >= ISSUE_START, f"first output in period {period}, before {ISSUE_START}"
             self.started = True
@@ -233,24 +370,21 @@ class Checker:
             stop = not self.due(period, slot)
         else:
             stop = False
-        dut.stop.value = int(stop)
+        self.set_stop(stop)
         if stop:
             self.stopped += 1
             return
 
-        raw = int(dut.result.value).to_bytes(RESULT_BYTES, "little")
-        lanes = np.frombuffer(raw, dtype="<u8")
-        status = int(lanes[-1])
         tag_window = (status >> 16) & 3
         tag_sample = (status >> 1) & 0x7FFF
         tag_last = status & 1
         channel = (status >> 18) & 7
-        assert not status >> 21, "instances disagree on tag or channel, or lines differ"
         assert tag_window == self.window.window_id, f"tag window {tag_window}"
         assert tag_sample == self.sample, f"tag sample {tag_sample}, expected {self.sample}"
         assert tag_last == int(self.sample == self.window.length - 1), f"last flag at sample {self.sample}"
         assert channel == self.channel, f"channel {channel} at sample {self.sample}, expected {self.channel}"
-        got = lanes[:-1]
+        raw = int(dut.result.value).to_bytes(RESULT_BYTES, "little")
+        got = np.frombuffer(raw, dtype="<u8")
         if not np.array_equal(got, self.window.lanes[self.sample, self.channel]):
             raise AssertionError(self.window.describe(got, self.sample, self.channel))
         self.checked += 1
@@ -266,10 +400,13 @@ def read_time(dut):
 
 
 async def open_window(dut):
+    """Request a window and return after the tick that starts it."""
     await FallingEdge(dut.clk)
     dut.open.value = 1
     await FallingEdge(dut.clk)
     dut.open.value = 0
+    while read_time(dut)[0] != 0:
+        await FallingEdge(dut.clk)
 
 
 async def run_window(dut, window, stop_mode="never", rng=None, tail_periods=4):
@@ -279,9 +416,14 @@ async def run_window(dut, window, stop_mode="never", rng=None, tail_periods=4):
     checker = Checker(dut, window, stop_mode, rng)
     while not checker.done:
         await checker.cycle()
-    for _ in range(tail_periods * 9):
+    for _ in range(tail_periods * CYCLES_PER_PERIOD):
         await checker.cycle()
     assert checker.checked == window.length * CHANNELS_PER_SLICE
+    assert checker.knots_written == len(checker.knots), f"{checker.knots_written} of {len(checker.knots)} knots"
+    assert checker.pushed == window.length * CHANNELS_PER_SLICE, f"{checker.pushed} results pushed"
+    if stop_mode != "random":
+        assert checker.offset_margin >= 0, f"a knot is ready {-checker.offset_margin} cycles late"
+        assert checker.delay_margin >= 0, f"a recursion result is ready {-checker.delay_margin} cycles late"
     return checker
 
 
@@ -291,41 +433,51 @@ def random_dead(rng, fraction):
     }
 
 
+# Directed zone tables obeying V5 to V8
+DENSE = ((0, 0, 0), (3, 3, 3, 3))
+NEAR_FAR = ((512, 2048, 8192), (3, 5, 6, 7))
+EMPTY_ZONE = ((256, 256, 2048), (3, 4, 4, 6))
+SPARSE_FAR = ((512, 8192, 16384), (3, 5, 7, 8))
+STEPPED = ((128, 512, 2048), (3, 4, 5, 6))
+
 # ============================================================================
 # Tests
 # ============================================================================
 
 
 @cocotb.test()
-async def steer_45_wide_pitch(dut):
-    """Largest pitch at 45 degrees, full window length. The element
-    positions are symmetric, so -45 degrees gives the same set of radicands."""
+async def steer_45_full_window(dut):
+    """Largest pitch at 45 degrees with lines 0.02 apart, full window
+    length. Negating every sine mirrors the element positions, so the
+    record at -45 degrees gives the same set of radicands."""
     await start(dut)
-    await run_window(dut, Window(16384, SINE_45, 4095, fnumber=8, shape=1))
+    record = Record(SINE_45, (-LINE_SPREAD, -218, 218, LINE_SPREAD), *SPARSE_FAR, fnumber=8, shape=1)
+    await run_window(dut, Window(16384, record, 4095))
 
 
 @cocotb.test()
-async def pitch_sweep(dut):
-    """Several pitches, sines, F-numbers, shapes and dead masks. F 16 with
-    pitches 16 and 64 puts the aperture edge A = 256 n on whole samples."""
+async def line_sweep(dut):
+    """Transmit axis 0 and +-45 degrees and others, line sines within 0.02,
+    directed and random zone tables, pitches, F-numbers, shapes and dead
+    masks. F 16 with pitches 16 and 64 puts the aperture edge on whole
+    samples."""
     await start(dut)
     rng = random.Random(simulation.seed())
     cases = [
-        (2048, 0, 4095, 255, 2),
-        (2048, -SINE_45, 16, 8, 3),
-        (1024, SINE_45, 100, 8, 1),
-        (1024, -SINE_45, 1000, 12, 2),
-        (1024, -SINE_45, 4095, 40, 3),
-        (1024, 12345, 2047, 20, 0),
-        (512, -777, 333, 9, 1),
-        (512, 0, 16, 8, 0),
-        (512, SINE_45, 16, 16, 1),
-        (512, 4000, 64, 16, 2),
+        (1024, 0, (-LINE_SPREAD, -218, 218, LINE_SPREAD), DENSE, 4095, 255, 2),
+        (1024, -SINE_45, (LINE_SPREAD, 437, -437, -LINE_SPREAD), STEPPED, 16, 8, 3),
+        (768, SINE_45, (-LINE_SPREAD, -200, 300, LINE_SPREAD), NEAR_FAR, 100, 8, 1),
+        (768, -SINE_45, random_deltas(rng), EMPTY_ZONE, 1000, 12, 2),
+        (768, -SINE_45, random_deltas(rng), random_zones(rng), 4095, 40, 3),
+        (512, 12345, (0, 0, 0, 0), STEPPED, 2047, 20, 0),
+        (512, -777, random_deltas(rng), random_zones(rng), 333, 9, 1),
+        (512, 0, (LINE_SPREAD, LINE_SPREAD, -LINE_SPREAD, -LINE_SPREAD), DENSE, 16, 8, 0),
+        (512, SINE_45, random_deltas(rng), random_zones(rng), 16, 16, 1),
+        (512, 4000, random_deltas(rng), random_zones(rng), 64, 16, 2),
     ]
-    for index, (length, sine, pitch, fnumber, shape) in enumerate(cases):
-        window = Window(
-            length, sine, pitch, fnumber, shape, dead=random_dead(rng, 0.2), window_id=index % 4
-        )
+    for index, (length, sine, deltas, zones, pitch, fnumber, shape) in enumerate(cases):
+        record = Record(sine, deltas, *zones, fnumber=fnumber, shape=shape)
+        window = Window(length, record, pitch, dead=random_dead(rng, 0.2), window_id=index % 4)
         await run_window(dut, window)
 
 
@@ -334,18 +486,30 @@ async def random_stop(dut):
     """Random stop on the output keeps order and values."""
     await start(dut)
     rng = random.Random(simulation.seed() + 1)
-    window = Window(768, -SINE_45, 700, fnumber=10, shape=1, dead=random_dead(rng, 0.3), window_id=2)
+    record = Record(-SINE_45, random_deltas(rng), *random_zones(rng), fnumber=10, shape=1)
+    window = Window(512, record, 700, dead=random_dead(rng, 0.3), window_id=2)
     checker = await run_window(dut, window, "random", rng)
-    assert checker.stopped > 1000
+    assert checker.stopped > 500
 
 
 @cocotb.test()
 async def latest_consumer(dut):
-    """A consumer that takes each delay only in its deadline slot finds it there."""
+    """A consumer that takes each delay only in its deadline slot finds it
+    there. The densest knots leave the offset generator the least time."""
     await start(dut)
-    window = Window(1024, SINE_45, 4095, fnumber=8, shape=3, window_id=1)
-    checker = await run_window(dut, window, "latest")
-    assert checker.stopped > 0
+    cases = [
+        (768, Record(SINE_45, (-LINE_SPREAD, -218, 218, LINE_SPREAD), *DENSE, fnumber=8, shape=3), 4095),
+        (512, Record(-SINE_45, (LINE_SPREAD, 0, -300, -LINE_SPREAD), *STEPPED, fnumber=8, shape=0), 2047),
+    ]
+    for index, (length, record, pitch) in enumerate(cases):
+        checker = await run_window(dut, Window(length, record, pitch, window_id=(index + 1) % 4), "latest")
+        assert checker.stopped > 0
+        dut._log.info(
+            "window %d: knot margin %d cycles, recursion margin %d cycles",
+            index,
+            checker.offset_margin,
+            checker.delay_margin,
+        )
 
 
 @cocotb.test()
@@ -355,20 +519,21 @@ async def skip_and_reset(dut):
     await start(dut)
 
     # Skipped window
-    window = Window(256, 0, 64, window_id=3)
+    window = Window(256, Record(0, (100, -100, 200, -200)), 64, window_id=3)
     program(dut, window, skip=True)
     await open_window(dut)
-    for _ in range((256 + READ_LAG + 8) * 9):
+    for _ in range((256 + READ_LAG + 8) * CYCLES_PER_PERIOD):
         await FallingEdge(dut.clk)
         assert int(dut.valid.value) == 0, "output from a skipped window"
+        assert not (int(dut.status.value) >> 22) & 1, "offset from a skipped window"
 
     # Reset in mid-window, with outputs pending under stop
-    window = Window(512, SINE_45, 900, fnumber=8, window_id=1)
+    window = Window(512, Record(SINE_45, (-LINE_SPREAD, 0, 0, LINE_SPREAD), *DENSE, fnumber=8), 900, window_id=1)
     program(dut, window)
     await open_window(dut)
     dut.stop.value = 1
     seen = False
-    for _ in range((ISSUE_START + 40) * 9):
+    for _ in range((ISSUE_START + 40) * CYCLES_PER_PERIOD):
         await FallingEdge(dut.clk)
         seen |= int(dut.valid.value) != 0
     assert seen, "no output before the reset"
@@ -379,7 +544,8 @@ async def skip_and_reset(dut):
     dut.stop.value = 0
 
     # Window opened in the first cycle after reset
-    window = Window(512, -SINE_45, 4095, fnumber=8, shape=2, window_id=0)
+    record = Record(-SINE_45, (LINE_SPREAD, 300, -300, -LINE_SPREAD), *NEAR_FAR, fnumber=8, shape=2)
+    window = Window(512, record, 4095, window_id=0)
     program(dut, window)
     dut.open.value = 1
     dut.rst_n.value = 1
@@ -393,33 +559,99 @@ async def skip_and_reset(dut):
 
 
 # ============================================================================
+# Reference self-checks
+# ============================================================================
+
+
+def test_reference_matches_model():
+    """The reference above agrees with the fixed-point model's line delays."""
+    from model import arithmetic
+    from model.records import Record as ModelRecord
+
+    rng = random.Random(simulation.seed() + 2)
+    cases = [
+        (Record(SINE_45, (-LINE_SPREAD, -218, 218, LINE_SPREAD), *SPARSE_FAR), 2048, 4095, 128, 0),
+        (Record(-SINE_45, random_deltas(rng), *random_zones(rng)), 1024, 333, 64, 7),
+        (Record(0, (0, 0, 0, 0), *DENSE), 512, 16, 128, 9),
+    ]
+    for record, length, pitch, channels, slice_index in cases:
+        first = slice_index * CHANNELS_PER_SLICE
+        positions = [element_position(channels, g, pitch) for g in range(first, first + CHANNELS_PER_SLICE)]
+        model_record = ModelRecord(
+            sine_tx=record.sine_tx, sine=record.sine, zone_bound=record.zone_bound, spacing=record.spacing
+        )
+        theirs = arithmetic.line_delays(model_record, positions, np.arange(length))
+        for c, position in enumerate(positions):
+            ours = line_delays(record, length, position)
+            assert np.array_equal(ours, theirs[c]), (record.sine, pitch, c)
+
+
+def test_reference_lines_on_axis():
+    """With every line on the transmit axis the line delay is 32 n + q."""
+    record = Record(-5000, (0, 0, 0, 0), *STEPPED)
+    for position in (-127 * 4095, -16, 16, 63 * 100):
+        delays = line_delays(record, 600, position)
+        transmit = [32 * n + transmit_root(n, position, record.sine_tx) for n in range(600)]
+        assert all(np.array_equal(delays[line], transmit) for line in range(NUM_LINES))
+
+
+# ============================================================================
 # Runner
 # ============================================================================
 
-TESTS = [
-    "steer_45_wide_pitch",
-    "pitch_sweep",
-    "random_stop",
-    "latest_consumer",
-    "skip_and_reset",
+# The full-length window runs on the two outer slices of the large build,
+# which hold the widest radicands of either sign. Every other case runs on
+# all 24 slices.
+OUTER_TESTS = ["steer_45_full_window"]
+TESTS = ["line_sweep", "random_stop", "latest_consumer", "skip_and_reset"]
+
+SOURCES = [
+    simulation.RTL / "gmb_pkg.sv",
+    simulation.RTL / "common" / "gmb_sync_fifo.sv",
+    simulation.RTL / "engine" / "gmb_window_table.sv",
+    simulation.RTL / "offsets" / "gmb_sqrt_engine.sv",
+    simulation.RTL / "offsets" / "gmb_offset_gen.sv",
+    simulation.RTL / "delay" / "gmb_tx_recursion.sv",
+    simulation.RTL / "delay" / "gmb_aperture_weight.sv",
+    simulation.RTL / "delay" / "gmb_delay_gen.sv",
+    simulation.DV / "unit" / "tb_delay_gen.sv",
 ]
+
+
+@contextlib.contextmanager
+def unoptimized_compile():
+    """The 24 generators make about 38 MB of C++, which takes minutes at the
+    default -Os. The simulator's makefile is told to compile it at -O0 for
+    these builds only, which is over ten times faster to compile."""
+    saved = os.environ.get("MAKEFLAGS")
+    os.environ["MAKEFLAGS"] = f"{saved or ''} OPT_FAST=-O0".strip()
+    try:
+        yield
+    finally:
+        if saved is None:
+            del os.environ["MAKEFLAGS"]
+        else:
+            os.environ["MAKEFLAGS"] = saved
 
 
 @pytest.fixture(scope="module")
 def runner():
-    rtl = simulation.RTL
-    sources = [
-        rtl / "gmb_pkg.sv",
-        rtl / "common" / "gmb_sync_fifo.sv",
-        rtl / "engine" / "gmb_window_table.sv",
-        rtl / "delay" / "gmb_tx_recursion.sv",
-        rtl / "delay" / "gmb_aperture_weight.sv",
-        rtl / "delay" / "gmb_delay_gen.sv",
-        simulation.DV / "unit" / "tb_delay_gen.sv",
-    ]
-    return simulation.build(TOPLEVEL, sources, name=BUILD_NAME)
+    with unoptimized_compile():
+        return simulation.build(TOPLEVEL, SOURCES, name=BUILD_NAME)
+
+
+@pytest.fixture(scope="module")
+def outer_runner():
+    with unoptimized_compile():
+        return simulation.build(TOPLEVEL, SOURCES, name=OUTER_BUILD_NAME, parameters={"ALL_SLICES": 0})
 
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_delay_recursion(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_delay_recursion", testcase=testcase)
+
+
+@pytest.mark.parametrize("testcase", OUTER_TESTS)
+def test_delay_outer_slices(outer_runner, testcase):
+    simulation.run(outer_runner, TOPLEVEL, "test_delay_recursion", testcase=testcase,
+                   extra_env={"DELAY_SLICES": "outer"})

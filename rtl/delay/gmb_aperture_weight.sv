@@ -5,8 +5,7 @@
 module gmb_aperture_weight
   import gmb_pkg::*;
 #(
-    parameter  int APERTURE_WIDTH      = FNUMBER_WIDTH + POSITION_WIDTH - 1,
-    localparam int CHANNEL_INDEX_WIDTH = $clog2(CHANNELS_PER_SLICE)
+    parameter int APERTURE_WIDTH = FNUMBER_WIDTH + POSITION_WIDTH - 1
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,

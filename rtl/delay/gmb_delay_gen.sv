@@ -5,10 +5,8 @@
 module gmb_delay_gen
   import gmb_pkg::*;
 #(
-    parameter  int NUM_CHANNELS        = 128,
-    parameter  int SLICE_INDEX         = 0,
-    localparam int PERIOD_WIDTH        = 16,
-    localparam int CHANNEL_INDEX_WIDTH = $clog2(CHANNELS_PER_SLICE)
+    parameter int NUM_CHANNELS = 128,
+    parameter int SLICE_INDEX  = 0
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
@@ -19,10 +17,7 @@ module gmb_delay_gen
     input  window_id_t                              i_window_id,
     input  logic          [       PERIOD_WIDTH-1:0] i_period,
     // Record and bank at the deadline
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the transmit sine, F-number and shape are read here
     input  record_t                                 i_record,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                    i_record_valid,
     input  logic                                    i_skip,
     input  sample_index_t                           i_length,
@@ -366,13 +361,11 @@ module gmb_delay_gen
   // Output queue
   // ==========================================================================
 
-  logic           queue_full;
-  logic           queue_empty;
-  queue_count_t   queue_count;
-  delay_t         queue_delay;
-  weight_t        queue_weight;
-  sample_index_t  out_sample_r;
-  channel_index_t out_channel_r;
+  logic         queue_full;
+  logic         queue_empty;
+  queue_count_t queue_count;
+  delay_t       queue_delay;
+  weight_t      queue_weight;
 
   gmb_sync_fifo #(
       .DEPTH(QUEUE_DEPTH),
@@ -389,34 +382,105 @@ module gmb_delay_gen
       .o_count(queue_count)
   );
 
-  assign o_dly_valid = i_rst_n && !queue_empty;
-  assign pop = o_dly_valid && !i_dly_stop;
+  // ==========================================================================
+  // Line offsets
+  // ==========================================================================
+
+  logic                             offset_valid;
+  logic                             offset_stop;
+  tag_t                             offset_tag;
+  channel_index_t                   offset_channel;
+  logic signed    [DELAY_WIDTH-1:0] offset_delta   [NUM_LINES];
+
+  gmb_offset_gen #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .SLICE_INDEX (SLICE_INDEX)
+  ) u_offset_gen (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tick        (i_tick),
+      .i_slot        (i_slot),
+      .i_window_start(i_window_start),
+      .i_window_id   (i_window_id),
+      .i_period      (i_period),
+      .i_record      (i_record),
+      .i_record_valid(i_record_valid),
+      .i_skip        (i_skip),
+      .i_length      (i_length),
+      .i_pitch       (i_pitch),
+      .o_off_valid   (offset_valid),
+      .i_off_stop    (offset_stop),
+      .o_off_tag     (offset_tag),
+      .o_off_channel (offset_channel),
+      .o_off_delta   (offset_delta)
+  );
+
+  // ==========================================================================
+  // Join and line delays
+  // ==========================================================================
+
+  // Both streams run sample by sample, channels 0 to 7, so the heads always
+  // belong to the same channel sample and are taken together. The line add
+  // sits behind the queue's read multiplexer, so its result is registered.
+  logic                           out_valid_r;
+  tag_t                           out_tag_r;
+  channel_index_t                 out_channel_r;
+  delay_t         [NUM_LINES-1:0] out_delay_r;
+  weight_t                        out_weight_r;
+  sample_index_t                  merge_sample_r;
+  channel_index_t                 merge_channel_r;
+  logic                           out_advance;
+  logic                           merge;
+
+  assign out_advance = !out_valid_r || !i_dly_stop;
+  assign merge       = out_advance && !queue_empty && offset_valid;
+  assign pop         = merge;
+  assign offset_stop = !merge;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_sample_r  <= '0;
-      out_channel_r <= '0;
+      merge_sample_r  <= '0;
+      merge_channel_r <= '0;
     end else if (start) begin
-      out_sample_r  <= '0;
-      out_channel_r <= '0;
-    end else if (pop) begin
-      out_channel_r <= out_channel_r + 1'b1;
-      if (out_channel_r == channel_index_t'(CHANNELS_PER_SLICE - 1)) begin
-        out_sample_r <= out_sample_r + 1'b1;
+      merge_sample_r  <= '0;
+      merge_channel_r <= '0;
+    end else if (merge) begin
+      merge_channel_r <= merge_channel_r + 1'b1;
+      if (merge_channel_r == channel_index_t'(CHANNELS_PER_SLICE - 1)) begin
+        merge_sample_r <= merge_sample_r + 1'b1;
       end
     end
   end
 
-  // Every line carries the transmit-axis delay until line offsets exist
-  assign o_dly_tag.window = window_id_r;
-  assign o_dly_tag.sample = out_sample_r;
-  assign o_dly_tag.last   = out_sample_r == last_sample_r;
-  assign o_dly_channel    = out_channel_r;
-  assign o_dly_weight     = queue_weight;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_advance) begin
+      out_valid_r <= merge;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (merge) begin
+      out_tag_r.window <= window_id_r;
+      out_tag_r.sample <= merge_sample_r;
+      out_tag_r.last   <= merge_sample_r == last_sample_r;
+      out_channel_r    <= merge_channel_r;
+      out_weight_r     <= queue_weight;
+      for (int line = 0; line < NUM_LINES; line++) begin
+        out_delay_r[line] <= queue_delay + delay_t'(offset_delta[line]);
+      end
+    end
+  end
+
+  assign o_dly_valid   = i_rst_n && out_valid_r;
+  assign o_dly_tag     = out_tag_r;
+  assign o_dly_channel = out_channel_r;
+  assign o_dly_weight  = out_weight_r;
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
-    assign o_dly_int[line]   = queue_delay[DELAY_WIDTH-1:PHASE_WIDTH];
-    assign o_dly_phase[line] = queue_delay[PHASE_WIDTH-1:0];
+    assign o_dly_int[line]   = out_delay_r[line][DELAY_WIDTH-1:PHASE_WIDTH];
+    assign o_dly_phase[line] = out_delay_r[line][PHASE_WIDTH-1:0];
   end
 
   // ==========================================================================
@@ -445,11 +509,17 @@ module gmb_delay_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !setup_busy_r);
 
   a_drained_at_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> queue_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> queue_empty && !out_valid_r);
 
   a_drained_at_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_window_start |-> queue_empty && !running_r);
+    i_window_start |-> queue_empty && !out_valid_r && !running_r);
+
+  a_join_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    merge |-> offset_tag.window == window_id_r && offset_tag.sample == merge_sample_r
+          && offset_tag.last == (merge_sample_r == last_sample_r)
+          && offset_channel == merge_channel_r);
 
   a_stable_while_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -458,10 +528,47 @@ module gmb_delay_gen
   ) && $stable(
       o_dly_channel
   ) && $stable(
-      queue_delay
+      out_delay_r
   ) && $stable(
-      queue_weight
+      o_dly_weight
   ));
+
+  // Sample n of channel c is offered by slot c of period n + 270
+  logic                              due_active_r;
+  sample_index_t                     due_sample_r;
+  channel_index_t                    due_channel_r;
+  logic                              taken;
+  logic                              past_due;
+  logic           [PERIOD_WIDTH-1:0] due_period;
+
+  assign taken = o_dly_valid && !i_dly_stop;
+  assign due_period = PERIOD_WIDTH'(due_sample_r) + PERIOD_WIDTH'(DELAY_LAG);
+  assign past_due = i_period > due_period || (i_period == due_period && i_slot >= SLOT_WIDTH'(due_channel_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_window_start) begin
+      due_active_r <= 1'b0;
+    end else if (start) begin
+      due_active_r <= 1'b1;
+    end else if (taken && o_dly_tag.last && o_dly_channel == channel_index_t'(CHANNELS_PER_SLICE - 1)) begin
+      due_active_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      due_sample_r  <= '0;
+      due_channel_r <= '0;
+    end else if (taken) begin
+      due_channel_r <= due_channel_r + 1'b1;
+      if (due_channel_r == channel_index_t'(CHANNELS_PER_SLICE - 1)) begin
+        due_sample_r <= due_sample_r + 1'b1;
+      end
+    end
+  end
+
+  a_delay_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) due_active_r && past_due |-> o_dly_valid);
 `endif
 
 endmodule

@@ -5,10 +5,9 @@
 module gmb_tx_recursion
   import gmb_pkg::*;
 #(
-    parameter  int DECISION_WIDTH      = 40,
-    parameter  int DIFFERENCE_WIDTH    = 37,
-    localparam int STATE_SUM_WIDTH     = DIFFERENCE_WIDTH + 1,
-    localparam int CHANNEL_INDEX_WIDTH = $clog2(CHANNELS_PER_SLICE)
+    parameter  int DECISION_WIDTH   = 40,
+    parameter  int DIFFERENCE_WIDTH = 37,
+    localparam int STATE_SUM_WIDTH  = DIFFERENCE_WIDTH + 1
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,

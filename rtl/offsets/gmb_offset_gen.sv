@@ -16,17 +16,17 @@ module gmb_offset_gen
     input logic [SLOT_WIDTH-1:0] i_slot,
 
     // Window
-    input logic                            i_window_start,
-    input window_id_t                      i_window_id,
-    input logic          [           15:0] i_period,
+    input logic                             i_window_start,
+    input window_id_t                       i_window_id,
+    input logic          [PERIOD_WIDTH-1:0] i_period,
     // The record also carries fields for other units
     /* verilator lint_off UNUSEDSIGNAL */
-    input record_t                         i_record,
+    input record_t                          i_record,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                            i_record_valid,
-    input logic                            i_skip,
-    input sample_index_t                   i_length,
-    input logic          [PITCH_WIDTH-1:0] i_pitch,
+    input logic                             i_record_valid,
+    input logic                             i_skip,
+    input sample_index_t                    i_length,
+    input logic          [ PITCH_WIDTH-1:0] i_pitch,
 
     // Offsets, one channel per transfer
     output logic                                         o_off_valid,
@@ -42,8 +42,6 @@ module gmb_offset_gen
   localparam int KNOT_SLOTS = 3;
   localparam int KNOT_SLOT_WIDTH = 2;
   localparam int FRACTION_WIDTH = MAX_SPACING_LOG2;
-  localparam int DUE_LAG = READ_LAG - 4;
-  localparam int PERIOD_WIDTH = 16;
 
   // Radicand widths
   localparam int ODD_WIDTH = $clog2(NUM_CHANNELS) + 1;
@@ -751,7 +749,7 @@ module gmb_offset_gen
     end
   end
 
-  assign due_period = PERIOD_WIDTH'(due_sample_r) + PERIOD_WIDTH'(DUE_LAG);
+  assign due_period = PERIOD_WIDTH'(due_sample_r) + PERIOD_WIDTH'(OFFSET_LAG);
   assign past_due = (i_period > due_period) ||
       ((i_period == due_period) && (i_slot >= SLOT_WIDTH'(due_channel_r)));
 

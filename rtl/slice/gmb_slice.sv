@@ -5,11 +5,9 @@
 module gmb_slice
   import gmb_pkg::*;
 #(
-    parameter  int NUM_CHANNELS        = 128,
-    parameter  int SLICE_INDEX         = 0,
-    localparam int PERIOD_WIDTH        = 16,
-    localparam int CHANNEL_INDEX_WIDTH = $clog2(CHANNELS_PER_SLICE),
-    localparam int ISSUE_COUNT_WIDTH   = $clog2(NUM_LINES + 1)
+    parameter  int NUM_CHANNELS      = 128,
+    parameter  int SLICE_INDEX       = 0,
+    localparam int ISSUE_COUNT_WIDTH = $clog2(NUM_LINES + 1)
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
