@@ -134,14 +134,14 @@ The path of one root and of one transfer is given below in cycles.
    radicand to root (default, 50 bits)                       25
    root to knot slot                                         1
    issue of one knot (40 roots)                              40
-   transfer started to ``o_off_valid``                       4
+   transfer started to ``o_off_valid``                       5
    ========================================================= ========
 
 Knots are issued back to back while a slot is free, so the first three
 knots of a window are computed together. Knot 0 is complete 72 cycles after
-the record pulse (3 + 39 + 30), and sample 0 is offered 4 cycles later,
+the record pulse (3 + 39 + 30), and sample 0 is offered 5 cycles later,
 against a deadline 251 cycles after the pulse.
-The output offers one transfer per cycle. Its four stages move
+The output offers one transfer per cycle. Its five stages move
 independently, so bubbles close up behind a held transfer.
 
 3.2 Deadline
@@ -162,9 +162,12 @@ time to spare over all knots and channels is given below.
    spacing 8 in every zone, W 1024  19 cycles      ``make test`` (offsets_deadline)
    ================================ ============== ============================
 
-The margin counts the five cycles from a knot channel's write to its first
+The margin counts the six cycles from a knot channel's write to its first
 transfer. Without the first-sample rule of section 1.2 it would be nine
-cycles shorter.
+cycles shorter. The knot-read stage added one cycle to that path and one
+transfer of buffering ahead of a held output, so with the consumer at its
+deadline the knots are freed one transfer earlier and the margin is
+unchanged.
 
 Inside the delay generator the consumer is the join with the recursion,
 which takes each transfer one cycle before the read scheduler's slot in
@@ -188,8 +191,8 @@ once per record.
    Stage  Operation
    ====== ================================================================================
    Y1     ``n X = (n PITCH) (2 g - N + 1)``, ``X^2`` as two products on 12-bit halves of ``PITCH^2``
-   Y2     ``n X sigma`` as two products of at most 18 x 16 bits, ``X^2`` summed
-   Y3     ``2^19 n^2 + 2^9 X^2`` and the whole product (31-bit and 34-bit adds)
+   Y2     ``n X sigma`` as three products of at most 13 x 16 bits on 12-bit pieces of ``n X``, ``X^2`` summed
+   Y3     ``2^19 n^2 + 2^9 X^2`` (31-bit add) and the whole product (three-input 40-bit add)
    Y4     low 25 bits of ``Y`` with borrow
    Y5     high 25 bits of ``Y``, radicand ``Y[49:3]``
    ====== ================================================================================
@@ -201,18 +204,23 @@ channel, so each line offset costs one add.
 4.2 Interpolation
 -----------------
 
-The four lines run in parallel through four stages.
+The four lines run in parallel through five stages.
 
 .. table:: Interpolation stages
 
    ====== ==========================================================================
    Stage  Operation
    ====== ==========================================================================
-   I1     knot reads, ``O_k+1 - O_k`` (zero at the first sample), ``O_k + 2``
-   I2     slope ``(O_k+1 - O_k) (n - n_k)``, 25 x 9 bits
-   I3     ``(slope + h / 2) >>> log2 h``
+   K1     knot reads of ``O_k`` and ``O_k+1`` from the head and next slots
+   I1     ``O_k+1 - O_k`` (zero at the first sample), ``O_k + 2``
+   I2     ``(O_k+1 - O_k) f_low`` and ``(O_k+1 - O_k) f_high``, 25 x 5 bits each,
+          with ``n - n_k = 16 f_high + f_low``, and the constant ``h / 2``
+   I3     ``(16 P_high + P_low + h / 2) >>> log2 h``
    out    ``(O_k + 2 + step) >>> 2``, 22 bits
    ====== ==========================================================================
+
+The slot after the head slot is kept in its own register, so the knot
+read starts from flops.
 
 Knot offsets are 24 bits and the delivered offset 22 bits with sign. Both
 hold every value that a record with sines in -1 to 1 and 12-bit pitch can

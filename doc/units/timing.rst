@@ -61,18 +61,19 @@ estimated for the placed design. Slacks are in ps.
    ====================== ========= ========= ========= ========== ==========================================================
    ``gmb_ingress_front``     12,840     1,207         0      1,137 port ``i_afe_tvalid`` to the arrival counter
    ``gmb_sample_buffer``     19,737        33         0        166 ``e_base_r`` to ``f_quotient_r`` (read scheduler)
-   ``gmb_delay_gen``         38,128       -53      -333          6 ``i1_fraction_r`` to ``i2_slope_r`` (offset generator)
+   ``gmb_delay_gen``         38,968        39         0         46 ``i1_fraction_r`` to ``i2_low_r`` (offset generator)
    ``gmb_line_engine``        4,277        53         0        193 port ``i_phase`` to ``select_coeff_r``
    ``gmb_slice_acc``          1,245       299         0        401 port ``i_channel`` to the partial queue
    ``gmb_slice``             78,569      -125      -387         56 ``y1_sine_r`` to ``y2_product_low_r`` (offset generator)
-   ``gmb_offset_gen``        22,729      -179      -787         59 ``i1_fraction_r`` to ``i2_slope_r``
+   ``gmb_offset_gen``        23,976        71         0        112 ``i1_fraction_r`` to ``i2_high_r``
    ``gmb_sqrt_engine``        5,009       854         0        906 stage 22 to the remainder of stage 23
    ``gmb_cascade_node``       1,577       110         0         95 input queue ``read_ptr_r`` to ``o_chain_value``
    ``gmb_corrector``          9,734       138         0        189 ``s3_x_low_r`` to ``s4_low_r``
    ``gmb_output_dma``        19,829      -180    -4,383         37 port ``i_ring_slot_shift`` to ``ctx_page_r``
    ``gmb_regs``              17,458       109         0         17 port ``i_extra_count`` to ``counter_r``
    ``gmb_window_ctrl``        4,532       802         0        691 port ``i_tick`` to port ``o_deadline``
-   ``gmb_sequencer``         12,571      -183      -763         19 port ``i_tx_index`` to ``drop_r``
+   ``gmb_sequencer``         12,812      -208      -770          8 port ``i_tx_index`` to ``drop_r``
+   ``gmb_record_check``       6,940       684         0        667 ``mul_cin_r`` to ``mul_result_r``
    ====================== ========= ========= ========= ========== ==========================================================
 
 3.2 Builds
@@ -87,18 +88,29 @@ The table below gives the two builds under ``make synth`` with
    Build         Cells     Worst     Total     Placed     Result
                            slack     negative  estimate
    ============= ========= ========= ========= ========== ====================================================
-   ``gmb_bf64``    707,809      -217    -7,732         20 worst path in the offset generator of slice 4
+   ``gmb_bf64``    717,066       -90      -290         90 worst path in the offset generator of slice 6
    ``gmb_bf128``   none      none      none      none     stopped, see section 5
    ============= ========= ========= ========= ========== ====================================================
 
-The report of ``gmb_bf64`` lists its five worst endpoints. Three are the
-knot difference ``i1_difference_r`` of the offset generator in slice 4, and
-two are the shared multiplier of the record check in the sequencer. The
-total negative slack of -7,732 ps holds further endpoints that the report
+The report of ``gmb_bf64`` lists its five worst endpoints. All five are in
+the Y1 stage of the offset generator radicand, from ``issue_channel_r``
+through the channel select of the position constants to the ``X^2`` halves
+(``y1_x_square_low_r``, ``y1_x_square_high_r``) and to ``y1_depth_x_r``.
+The total negative slack of -290 ps holds further endpoints that the report
 does not name.
 
 4 Failing paths
 ===============
+
+Four paths of the offset generator and the record check failed in earlier
+runs and were cut in the RTL. The knot read now has its own stage ahead of
+the difference, the 25 x 9 slope multiply is taken as two 25 x 5 partial
+products that the rounding stage adds, the depth times sine multiply is cut
+into three pieces of 12 bits, and the record check rotates its carry-save
+accumulator by one chunk per pass so that the chunk add always reads the low
+bits. ``gmb_offset_gen``, ``gmb_delay_gen`` and ``gmb_record_check`` alone
+then meet the clock (section 3.1). The ``gmb_slice`` row was measured
+before these changes.
 
 The table below gives the failing paths named in the reports of
 ``make synth``, by unit. A port path starts at an input port of a unit
@@ -110,17 +122,10 @@ the builds.
    ===================== ========= ==================================================================
    Unit                  Slack     Path and construct
    ===================== ========= ==================================================================
-   ``gmb_offset_gen``    -217      ``head_slot_r`` to ``i1_difference_r``, in ``gmb_bf64``. The next
-                                   knot slot, the knot and channel select and the 25-bit difference
-                                   sit in one stage.
-   ``gmb_sequencer``     -170      ``mul_chunk_r`` to ``mul_result_r`` of the record check, in
-                                   ``gmb_bf64``. The chunk select, the 32-bit add and the carry sit
-                                   in one stage.
-   ``gmb_offset_gen``    -179      ``i1_fraction_r`` to ``i2_slope_r``, the 25 x 9 multiply of the
-                                   knot interpolation, unit alone.
-   ``gmb_offset_gen``    -125      ``y1_sine_r`` to ``y2_product_low_r``, the low half of the split
-                                   depth times sine multiply, in ``gmb_slice``.
-   ``gmb_sequencer``     -183      port path ``i_tx_index`` to ``drop_r``, through two wrapped
+   ``gmb_offset_gen``    -90       ``issue_channel_r`` to ``y1_x_square_low_r``, in ``gmb_bf64``. The
+                                   channel select of the position constant feeds a 12 x 12 multiply
+                                   in the same stage.
+   ``gmb_sequencer``     -208      port path ``i_tx_index`` to ``drop_r``, through two wrapped
                                    increments and the tag compares of four slots.
    ``gmb_output_dma``    -180      port path ``i_ring_slot_shift`` to ``ctx_page_r``, through the
                                    variable shift and add of the slot page.

@@ -279,7 +279,7 @@ class Checker:
     """Consumes and checks the outputs of one window, cycle by cycle.
 
     It also measures, on instance 0, the cycles to spare of the two inputs
-    of the join. A knot channel is ready five cycles after its write and is
+    of the join. A knot channel is ready six cycles after its write and is
     first read by the second sample of the interval that it ends, which is
     due from the offset generator by slot c of period n + 268. A result of
     the recursion can be offered two cycles after its push and is due at
@@ -328,7 +328,7 @@ class Checker:
         if (status >> 41) & 1 and self.knots_written < len(self.knots):
             channel = (status >> 43) & 7
             reader = self.knots[self.knots_written - 1] + 1 if self.knots_written else 0
-            spare = CYCLES_PER_PERIOD * (reader + OFFSET_LAG) + channel - (now + 5)
+            spare = CYCLES_PER_PERIOD * (reader + OFFSET_LAG) + channel - (now + 6)
             self.offset_margin = spare if self.offset_margin is None else min(self.offset_margin, spare)
             self.knots_written += (status >> 42) & 1
         if (status >> 46) & 1:

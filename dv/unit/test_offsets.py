@@ -464,7 +464,7 @@ class OffsetBench:
 
     def probe_margin(self, knots, knots_written, period, slot):
         """Cycles to spare between a knot's channel being written and the
-        deadline of the first sample that reads it, after the five cycles
+        deadline of the first sample that reads it, after the six cycles
         that the write and the interpolation pipeline take. A knot other
         than the first is first read by the second sample of the interval
         that it ends. Reads the generator's write strobes, for this
@@ -475,7 +475,7 @@ class OffsetBench:
         channel = (int(dut.root_tag.value) >> 3) & (CHANNELS_PER_SLICE - 1)
         first_reader = knots[knots_written - 1] + 1 if knots_written else 0
         due = CYCLES_PER_PERIOD * (first_reader + DUE_LAG) + channel
-        spare = due - (CYCLES_PER_PERIOD * period + slot + 5)
+        spare = due - (CYCLES_PER_PERIOD * period + slot + 6)
         self.margin = spare if self.margin is None else min(self.margin, spare)
         return knots_written + int(dut.knot_done.value)
 

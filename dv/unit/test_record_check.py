@@ -183,6 +183,18 @@ def build_cases(channels, line_offsets, seed):
         other = sine + (1 if sine < SINE_LIMIT else -1)
         add(Record(**base, sines=[sine, sine, other, sine]))
 
+    # Zone start minimum (V8) broken alone, one spacing below ZMIN and at it.
+    # Zone j and the zones after it take spacing s, the zones before it 3.
+    for s in range(4, 9):
+        zone = 1 + s % 3
+        spacing = [3] * zone + [s] * (4 - zone)
+        for start, accepted in ((ZMIN[s] - (1 << s), False), (ZMIN[s], True)):
+            bounds = [0] * (zone - 1) + [start] * (4 - zone)
+            record = Record(tx_index=s, fnumber=16, zone_bound=bounds, spacing=spacing)
+            assert validate(record.to_bytes(), s, 2048, 16, [False] * channels, channels,
+                            line_offsets) == accepted, (s, zone, start)
+            add(record)
+
     # Random geometry
     for _ in range(40):
         window_len, pitch, dead = geometry(rng, channels)

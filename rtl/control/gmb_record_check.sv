@@ -115,14 +115,16 @@ module gmb_record_check
   endfunction
 
   function automatic logic [ZONE_FIELD_WIDTH-1:0] zone_min(input logic [SPACING_FIELD_WIDTH-1:0] s);
+    logic [ZONE_FIELD_WIDTH-1:0] minimum;
     case (s)
-      8'd3: return 16'd0;
-      8'd4: return 16'd128;
-      8'd5: return 16'd512;
-      8'd6: return 16'd2048;
-      8'd7: return 16'd8192;
-      default: return 16'd16384;
+      8'd3:    minimum = 16'd0;
+      8'd4:    minimum = 16'd128;
+      8'd5:    minimum = 16'd512;
+      8'd6:    minimum = 16'd2048;
+      8'd7:    minimum = 16'd8192;
+      default: minimum = 16'd16384;
     endcase
+    return minimum;
   endfunction
 
   function automatic logic [ZONE_FIELD_WIDTH-1:0] spacing_mask(
@@ -161,9 +163,10 @@ module gmb_record_check
   // ==========================================================================
 
   // Bit-serial multiply into a carry-save accumulator, then a carry-propagate
-  // pass of three 32-bit chunks that leaves the accumulator intact for a
-  // following multiply-add. A compare runs the chunk pass alone on
-  // x + ~y + 1, whose carry out is x >= y.
+  // pass of three 32-bit chunks. Each pass rotates the accumulator by one
+  // chunk, so the adder always reads the low bits and the accumulator is
+  // back in place for a following multiply-add. A compare runs the chunk
+  // pass alone on x + ~y + 1, whose carry out is x >= y.
   typedef enum logic [1:0] {
     MUL_IDLE,
     MUL_SHIFT,
@@ -192,27 +195,8 @@ module gmb_record_check
   logic       [      CHUNK:0] chunk_sum;
 
   assign addend = mul_b_r[0] ? mul_a_r : '0;
-  logic [CHUNK-1:0] sum_chunk;
-  logic [CHUNK-1:0] carry_chunk;
-
-  always_comb begin
-    case (mul_chunk_r)
-      2'd0: begin
-        sum_chunk   = mul_sum_r[0+:CHUNK];
-        carry_chunk = mul_carry_r[0+:CHUNK];
-      end
-      2'd1: begin
-        sum_chunk   = mul_sum_r[CHUNK+:CHUNK];
-        carry_chunk = mul_carry_r[CHUNK+:CHUNK];
-      end
-      default: begin
-        sum_chunk   = mul_sum_r[2*CHUNK+:CHUNK];
-        carry_chunk = mul_carry_r[2*CHUNK+:CHUNK];
-      end
-    endcase
-  end
-
-  assign chunk_sum = {1'b0, sum_chunk} + {1'b0, carry_chunk} + (CHUNK + 1)'(mul_cin_r);
+  assign chunk_sum = {1'b0, mul_sum_r[CHUNK-1:0]} + {1'b0, mul_carry_r[CHUNK-1:0]} +
+      (CHUNK + 1)'(mul_cin_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -257,6 +241,8 @@ module gmb_record_check
           end
         end
         default: begin
+          mul_sum_r    <= {mul_sum_r[CHUNK-1:0], mul_sum_r[WIDE-1:CHUNK]};
+          mul_carry_r  <= {mul_carry_r[CHUNK-1:0], mul_carry_r[WIDE-1:CHUNK]};
           mul_result_r <= {chunk_sum[CHUNK-1:0], mul_result_r[WIDE-1:CHUNK]};
           mul_cin_r    <= chunk_sum[CHUNK];
           mul_chunk_r  <= mul_chunk_r + 1'b1;

@@ -42,6 +42,7 @@ module gmb_offset_gen
   localparam int KNOT_SLOTS = 3;
   localparam int KNOT_SLOT_WIDTH = 2;
   localparam int FRACTION_WIDTH = MAX_SPACING_LOG2;
+  localparam int FRACTION_HALF = FRACTION_WIDTH / 2;
 
   // Radicand widths
   localparam int ODD_WIDTH = $clog2(NUM_CHANNELS) + 1;
@@ -51,11 +52,11 @@ module gmb_offset_gen
   localparam int DEPTH_PITCH_WIDTH = SAMPLE_INDEX_WIDTH + PITCH_WIDTH;
   localparam int DEPTH_X_WIDTH = DEPTH_PITCH_WIDTH + ODD_WIDTH;
   localparam int X_SQUARE_WIDTH = ODD_SQUARE_WIDTH + PITCH_SQUARE_WIDTH;
-  localparam int SPLIT = DEPTH_X_WIDTH / 2;
+  localparam int PIECE = 12;
   localparam int HALF_PITCH_SQUARE = PITCH_SQUARE_WIDTH / 2;
   localparam int X_PART_WIDTH = ODD_SQUARE_WIDTH + HALF_PITCH_SQUARE;
-  localparam int PRODUCT_LOW_WIDTH = SPLIT + 1 + SINE_WIDTH;
-  localparam int PRODUCT_HIGH_WIDTH = DEPTH_X_WIDTH - SPLIT + SINE_WIDTH;
+  localparam int PRODUCT_PIECE_WIDTH = PIECE + 1 + SINE_WIDTH;
+  localparam int PRODUCT_TOP_PIECE_WIDTH = DEPTH_X_WIDTH - 2 * PIECE + SINE_WIDTH;
   localparam int DEPTH_SHIFT = 19;
   localparam int POSITION_SHIFT = 9;
   localparam int FINE_SHIFT = 3;
@@ -63,6 +64,7 @@ module gmb_offset_gen
   localparam int Y_HALF = 25;
   localparam int PRODUCT_WIDTH = Y_WIDTH + 2;
   localparam int A_HIGH_WIDTH = Y_WIDTH - DEPTH_SHIFT;
+  localparam int PRODUCT_UPPER_WIDTH = PRODUCT_WIDTH - PIECE;
   localparam int PRODUCT_TOP_WIDTH = PRODUCT_WIDTH - Y_HALF;
   localparam int RADICAND_WIDTH = Y_WIDTH - FINE_SHIFT;
   localparam int ENGINE_ROOT_WIDTH = (RADICAND_WIDTH + 1) / 2;
@@ -70,6 +72,7 @@ module gmb_offset_gen
   // Interpolation widths
   localparam int DIFFERENCE_WIDTH = OFFSET_WIDTH + 1;
   localparam int SLOPE_WIDTH = DIFFERENCE_WIDTH + FRACTION_WIDTH + 1;
+  localparam int SLOPE_PART_WIDTH = DIFFERENCE_WIDTH + FRACTION_HALF + 1;
   localparam int ROUNDED_WIDTH = DIFFERENCE_WIDTH + 1;
 
   typedef logic [CHANNEL_WIDTH-1:0] channel_t;
@@ -82,6 +85,7 @@ module gmb_offset_gen
   typedef logic signed [OFFSET_WIDTH-1:0] offset_t;
   typedef logic signed [DIFFERENCE_WIDTH-1:0] difference_t;
   typedef logic signed [SLOPE_WIDTH-1:0] slope_t;
+  typedef logic signed [SLOPE_PART_WIDTH-1:0] slope_part_t;
 
   typedef struct packed {
     logic       epoch;
@@ -165,6 +169,7 @@ module gmb_offset_gen
   logic                                   free;
   knot_slot_t                             tail_slot_r;
   knot_slot_t                             head_slot_r;
+  knot_slot_t                             high_slot_r;
   logic          [   KNOT_SLOT_WIDTH-1:0] allocated_r;
   logic          [   KNOT_SLOT_WIDTH-1:0] completed_r;
   logic          [       CHANNEL_WIDTH:0] filled_r;
@@ -247,9 +252,10 @@ module gmb_offset_gen
   // Radicand pipeline
   // ==========================================================================
 
-  // Y = 2^19 n^2 + 2^9 X^2 - n X sigma. The wide products are taken in
-  // halves and the final 50-bit subtract in two 25-bit steps, so that no
-  // stage holds more than a 17x16 multiply or a 38-bit add.
+  // Y = 2^19 n^2 + 2^9 X^2 - n X sigma. The depth-position product is cut
+  // into 12-bit pieces before the sine multiply and the final 50-bit
+  // subtract is taken in two 25-bit steps, so that no stage holds more than
+  // a 13x16 multiply or a 40-bit add.
   logic                                      y1_valid_r;
   root_tag_t                                 y1_tag_r;
   logic signed [          DEPTH_X_WIDTH-1:0] y1_depth_x_r;
@@ -260,8 +266,9 @@ module gmb_offset_gen
 
   logic                                      y2_valid_r;
   root_tag_t                                 y2_tag_r;
-  logic signed [      PRODUCT_LOW_WIDTH-1:0] y2_product_low_r;
-  logic signed [     PRODUCT_HIGH_WIDTH-1:0] y2_product_high_r;
+  logic signed [    PRODUCT_PIECE_WIDTH-1:0] y2_product_low_r;
+  logic signed [    PRODUCT_PIECE_WIDTH-1:0] y2_product_middle_r;
+  logic signed [PRODUCT_TOP_PIECE_WIDTH-1:0] y2_product_high_r;
   logic        [         X_SQUARE_WIDTH-1:0] y2_x_square_r;
   logic        [     DEPTH_SQUARE_WIDTH-1:0] y2_depth_square_r;
 
@@ -282,8 +289,7 @@ module gmb_offset_gen
   logic        [         RADICAND_WIDTH-1:0] y5_radicand_r;
 
   logic        [           A_HIGH_WIDTH-1:0] square_high;
-  logic signed [PRODUCT_LOW_WIDTH-SPLIT-1:0] product_carry;
-  logic signed [    PRODUCT_WIDTH-SPLIT-1:0] product_high;
+  logic signed [    PRODUCT_UPPER_WIDTH-1:0] product_upper;
   logic        [                   Y_HALF:0] low_difference;
   logic        [                 Y_HALF-1:0] high_difference;
 
@@ -330,8 +336,9 @@ module gmb_offset_gen
   always_ff @(posedge i_clk) begin
     if (y1_valid_r) begin
       y2_tag_r <= y1_tag_r;
-      y2_product_low_r <= $signed({1'b0, y1_depth_x_r[SPLIT-1:0]}) * y1_sine_r;
-      y2_product_high_r <= $signed(y1_depth_x_r[DEPTH_X_WIDTH-1:SPLIT]) * y1_sine_r;
+      y2_product_low_r <= $signed({1'b0, y1_depth_x_r[PIECE-1:0]}) * y1_sine_r;
+      y2_product_middle_r <= $signed({1'b0, y1_depth_x_r[2*PIECE-1:PIECE]}) * y1_sine_r;
+      y2_product_high_r <= $signed(y1_depth_x_r[DEPTH_X_WIDTH-1:2*PIECE]) * y1_sine_r;
       y2_x_square_r     <= (X_SQUARE_WIDTH'(y1_x_square_high_r) << HALF_PITCH_SQUARE) +
           X_SQUARE_WIDTH'(y1_x_square_low_r);
       y2_depth_square_r <= y1_depth_square_r;
@@ -341,9 +348,11 @@ module gmb_offset_gen
   // Square terms and the whole product
   assign square_high = A_HIGH_WIDTH'(y2_depth_square_r) +
       A_HIGH_WIDTH'(y2_x_square_r >> (DEPTH_SHIFT - POSITION_SHIFT));
-  assign product_carry = y2_product_low_r[PRODUCT_LOW_WIDTH-1:SPLIT];
-  assign product_high  = (PRODUCT_WIDTH - SPLIT)'(y2_product_high_r) +
-      (PRODUCT_WIDTH - SPLIT)'(product_carry);
+  assign product_upper = (PRODUCT_UPPER_WIDTH'(y2_product_high_r) <<< PIECE) +
+      PRODUCT_UPPER_WIDTH'(y2_product_middle_r) +
+      PRODUCT_UPPER_WIDTH'($signed(
+      y2_product_low_r[PRODUCT_PIECE_WIDTH-1:PIECE]
+  ));
 
   always_ff @(posedge i_clk) begin
     if (y2_valid_r) begin
@@ -351,7 +360,7 @@ module gmb_offset_gen
       y3_square_sum_r <= {
         square_high, y2_x_square_r[DEPTH_SHIFT-POSITION_SHIFT-1:0], POSITION_SHIFT'(0)
       };
-      y3_product_r <= {product_high, y2_product_low_r[SPLIT-1:0]};
+      y3_product_r <= {product_upper, y2_product_low_r[PIECE-1:0]};
     end
   end
 
@@ -465,17 +474,14 @@ module gmb_offset_gen
   channel_t      out_channel_r;
   fraction_t     out_fraction_r;
   logic          ready;
-  logic          advance_i1;
+  logic          advance_k1;
   logic          fire;
   logic          interval_end;
   logic          sample_last;
   fraction_t     fraction_last;
-  knot_slot_t    high_slot;
   spacing_t      head_spacing;
   offset_t       low_offset     [NUM_LINES];
   offset_t       high_offset    [NUM_LINES];
-
-  assign high_slot = next_slot(head_slot_r);
 
   // Knot reads, as muxes that are defined for every select value
   always_comb begin
@@ -487,7 +493,7 @@ module gmb_offset_gen
         head_spacing = knot_spacing_r[slot];
         low_offset   = knot_offset_r[slot][out_channel_r];
       end
-      if (high_slot == knot_slot_t'(slot)) begin
+      if (high_slot_r == knot_slot_t'(slot)) begin
         high_offset = knot_offset_r[slot][out_channel_r];
       end
     end
@@ -503,7 +509,7 @@ module gmb_offset_gen
   assign ready = (completed_r >= 2'd2) ||
       ((completed_r == 2'd1) && (out_fraction_r == '0)) ||
       ((completed_r == 2'd1) && (filled_r > {1'b0, out_channel_r}));
-  assign fire = out_active_r && ready && advance_i1;
+  assign fire = out_active_r && ready && advance_k1;
   assign free = fire && interval_end;
 
   always_ff @(posedge i_clk) begin
@@ -522,6 +528,7 @@ module gmb_offset_gen
       out_channel_r  <= '0;
       out_fraction_r <= '0;
       head_slot_r    <= '0;
+      high_slot_r    <= knot_slot_t'(1);
     end else if (fire) begin
       out_channel_r <= out_channel_r + 1'b1;
       if (out_channel_r == LAST_CHANNEL) begin
@@ -529,7 +536,8 @@ module gmb_offset_gen
         out_fraction_r <= interval_end ? '0 : out_fraction_r + 1'b1;
       end
       if (interval_end) begin
-        head_slot_r <= high_slot;
+        head_slot_r <= high_slot_r;
+        high_slot_r <= next_slot(high_slot_r);
       end
     end
   end
@@ -540,6 +548,14 @@ module gmb_offset_gen
 
   // O(n) = O_k + ((O_k+1 - O_k) (n - n_k) + h/2) >>> log2 h, then
   // (O(n) + 2) >>> 2. The +2 is added to the base ahead of the sum.
+  logic                            k1_valid_r;
+  offset_t                         k1_low_r       [NUM_LINES];
+  offset_t                         k1_high_r      [NUM_LINES];
+  fraction_t                       k1_fraction_r;
+  spacing_t                        k1_spacing_r;
+  tag_t                            k1_tag_r;
+  channel_t                        k1_channel_r;
+
   logic                            i1_valid_r;
   difference_t                     i1_difference_r[NUM_LINES];
   difference_t                     i1_base_r      [NUM_LINES];
@@ -549,7 +565,9 @@ module gmb_offset_gen
   channel_t                        i1_channel_r;
 
   logic                            i2_valid_r;
-  slope_t                          i2_slope_r     [NUM_LINES];
+  slope_part_t                     i2_low_r       [NUM_LINES];
+  slope_part_t                     i2_high_r      [NUM_LINES];
+  slope_t                          i2_round_r;
   difference_t                     i2_base_r      [NUM_LINES];
   spacing_t                        i2_spacing_r;
   tag_t                            i2_tag_r;
@@ -562,9 +580,12 @@ module gmb_offset_gen
   channel_t                        i3_channel_r;
 
   logic                            out_valid_r;
+  logic                            advance_i1;
   logic                            advance_i2;
   logic                            advance_i3;
   logic                            advance_out;
+  slope_t                          round_half;
+  slope_t                          slope          [NUM_LINES];
   difference_t                     step           [NUM_LINES];
   logic signed [ROUNDED_WIDTH-1:0] sum            [NUM_LINES];
 
@@ -574,16 +595,21 @@ module gmb_offset_gen
   assign advance_i3  = !i3_valid_r || advance_out;
   assign advance_i2  = !i2_valid_r || advance_i3;
   assign advance_i1  = !i1_valid_r || advance_i2;
+  assign advance_k1  = !k1_valid_r || advance_i1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
+      k1_valid_r  <= 1'b0;
       i1_valid_r  <= 1'b0;
       i2_valid_r  <= 1'b0;
       i3_valid_r  <= 1'b0;
       out_valid_r <= 1'b0;
     end else begin
+      if (advance_k1) begin
+        k1_valid_r <= fire;
+      end
       if (advance_i1) begin
-        i1_valid_r <= fire;
+        i1_valid_r <= k1_valid_r;
       end
       if (advance_i2) begin
         i2_valid_r <= i1_valid_r;
@@ -597,27 +623,53 @@ module gmb_offset_gen
     end
   end
 
-  // Knot read and slope. The high knot is not read at the interval's first
-  // sample, where it may not be written yet.
+  // Knot read
   always_ff @(posedge i_clk) begin
     if (fire) begin
+      k1_low_r      <= low_offset;
+      k1_high_r     <= high_offset;
+      k1_fraction_r <= out_fraction_r;
+      k1_spacing_r  <= head_spacing;
+      k1_tag_r      <= '{window_r, out_sample_r, sample_last};
+      k1_channel_r  <= out_channel_r;
+    end
+  end
+
+  // The high knot may not be written yet at the interval's first sample, so
+  // its difference is forced to zero there
+  always_ff @(posedge i_clk) begin
+    if (advance_i1 && k1_valid_r) begin
       for (int line = 0; line < NUM_LINES; line++) begin
-        i1_difference_r[line] <= (out_fraction_r == '0) ? '0 :
-            difference_t'(high_offset[line]) - difference_t'(low_offset[line]);
-        i1_base_r[line] <= difference_t'(low_offset[line]) + difference_t'(2);
+        i1_difference_r[line] <= (k1_fraction_r == '0) ? '0 :
+            difference_t'(k1_high_r[line]) - difference_t'(k1_low_r[line]);
+        i1_base_r[line] <= difference_t'(k1_low_r[line]) + difference_t'(2);
       end
-      i1_fraction_r <= out_fraction_r;
-      i1_spacing_r  <= head_spacing;
-      i1_tag_r      <= '{window_r, out_sample_r, sample_last};
-      i1_channel_r  <= out_channel_r;
+      i1_fraction_r <= k1_fraction_r;
+      i1_spacing_r  <= k1_spacing_r;
+      i1_tag_r      <= k1_tag_r;
+      i1_channel_r  <= k1_channel_r;
+    end
+  end
+
+  // Slope as two partial products on the fraction halves
+  always_comb begin
+    round_half = '0;
+    for (int shift = MIN_SPACING_LOG2; shift <= MAX_SPACING_LOG2; shift++) begin
+      if (i1_spacing_r == spacing_t'(shift)) begin
+        round_half = slope_t'(1) << (shift - 1);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (advance_i2 && i1_valid_r) begin
       for (int line = 0; line < NUM_LINES; line++) begin
-        i2_slope_r[line] <= i1_difference_r[line] * $signed({1'b0, i1_fraction_r});
+        i2_low_r[line] <= i1_difference_r[line] * $signed({1'b0, i1_fraction_r[FRACTION_HALF-1:0]});
+        i2_high_r[line] <= i1_difference_r[line] * $signed(
+            {1'b0, i1_fraction_r[FRACTION_WIDTH-1:FRACTION_HALF]}
+        );
       end
+      i2_round_r   <= round_half;
       i2_base_r    <= i1_base_r;
       i2_spacing_r <= i1_spacing_r;
       i2_tag_r     <= i1_tag_r;
@@ -628,10 +680,12 @@ module gmb_offset_gen
   // Rounded shift by the knot spacing
   always_comb begin
     for (int line = 0; line < NUM_LINES; line++) begin
+      slope[line] = (slope_t'(i2_high_r[line]) <<< FRACTION_HALF) + slope_t'(i2_low_r[line]) +
+          i2_round_r;
       step[line] = '0;
       for (int shift = MIN_SPACING_LOG2; shift <= MAX_SPACING_LOG2; shift++) begin
         if (i2_spacing_r == spacing_t'(shift)) begin
-          step[line] = difference_t'((i2_slope_r[line] + (slope_t'(1) << (shift - 1))) >>> shift);
+          step[line] = difference_t'(slope[line] >>> shift);
         end
       end
     end
