@@ -1,0 +1,187 @@
+# ============================================================================
+# env.py  Testbench environment: clock, reset, ports and helpers
+# ============================================================================
+
+import os
+from collections import Counter
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
+
+from tb import regs
+from tb.memory import SystemMemory
+from tb.timeline import Timeline
+
+CLOCK_PERIOD_PS = 2778
+POLL_GAP = 4
+
+
+class CheckFailed(AssertionError):
+    pass
+
+
+class Testbench:
+    """Clock, reset, register port, memory, streams and trigger of the top."""
+
+    __test__ = False
+
+    def __init__(self, dut, large=None, phases=None, seed=1, read_latency=8):
+        self.dut = dut
+        if large is None:
+            large = os.environ.get("GMB_TB_BUILD", "gmb_bf64") == "gmb_bf128"
+        self.large = large
+        self.num_streams = 8 if large else 4
+        self.channels = 16 * self.num_streams
+        self.seed = seed
+        if phases is None:
+            phases = [0] + [(s * 3) % (regs.MAX_SKEW + 1) for s in range(1, self.num_streams)]
+        self.cover = Counter()
+        self.timeline = Timeline(dut, self.num_streams, phases, noise_seed=seed, cover=self.cover)
+        self.errors = []
+
+        dut.rst_n.value = 0
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        self.axil.write_if.log.setLevel("WARNING")
+        self.axil.read_if.log.setLevel("WARNING")
+        self.memory = SystemMemory(dut, dut.clk, dut.rst_n, read_latency=read_latency)
+        self._timeline_task = None
+        self._ready_task = None
+
+    # ========================================================================
+    # Clock and reset
+    # ========================================================================
+
+    async def start(self, reset_cycles=12):
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start())
+        self._timeline_task = cocotb.start_soon(self.timeline.run())
+        self._ready_task = cocotb.start_soon(self._ready_monitor())
+        await self.reset(reset_cycles)
+
+    async def reset(self, cycles=12):
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+
+    async def cycles(self, count):
+        await ClockCycles(self.dut.clk, count)
+
+    def check(self, condition, message):
+        """Record a failed check and carry on, so one run reports every fault."""
+        if not condition:
+            self.errors.append(message)
+            self.dut._log.error("check failed: %s", message)
+        return condition
+
+    def finish(self):
+        for point in sorted(self.cover):
+            self.dut._log.info("cover %s: %d", point, self.cover[point])
+        self.check(self.timeline.expired is None, f"{self.timeline.expired}")
+        for message in self.memory.protocol.errors:
+            self.check(False, f"memory port: {message}")
+        self.memory.protocol.errors.clear()
+        if self.errors:
+            raise CheckFailed(f"{len(self.errors)} checks failed, first: {self.errors[0]}")
+
+    async def _ready_monitor(self):
+        """bready, rready and tready never fall out of reset, and are high in
+        the first cycle after reset. Watched on their edges, not every cycle."""
+        dut = self.dut
+        readies = [dut.m_axi_bready, dut.m_axi_rready] + \
+            [getattr(dut, f"afe{s}_tready") for s in range(self.num_streams)]
+        cocotb.start_soon(self._first_cycle_monitor(readies))
+        while True:
+            await First(*[FallingEdge(handle) for handle in readies])
+            if int(dut.rst_n.value) == 1:
+                low = [h._name for h in readies if not h.value.is_resolvable or int(h.value) != 1]
+                self.check(False, f"{', '.join(low)} fell out of reset at stream cycle "
+                                  f"{self.timeline.stream_cycle()}")
+                return
+
+    async def _first_cycle_monitor(self, readies):
+        """In the second cycle of each reset every ready, valid and o_irq is low,
+        and in the first cycle after it the readies are high."""
+        dut = self.dut
+        quiet = readies + [dut.s_axil_awready, dut.s_axil_wready, dut.s_axil_arready, dut.s_axil_bvalid,
+                           dut.s_axil_rvalid, dut.m_axi_awvalid, dut.m_axi_wvalid, dut.m_axi_arvalid, dut.irq]
+        clock = RisingEdge(dut.clk)
+        while True:
+            if int(dut.rst_n.value) == 1:
+                await FallingEdge(dut.rst_n)
+            await clock
+            await clock
+            if int(dut.rst_n.value) == 0:
+                high = [h._name for h in quiet if not h.value.is_resolvable or int(h.value) != 0]
+                self.check(not high, f"{', '.join(high)} not low in the second cycle of reset")
+                await RisingEdge(dut.rst_n)
+            await clock
+            low = [h._name for h in readies if not h.value.is_resolvable or int(h.value) != 1]
+            self.check(not low, f"{', '.join(low)} low in the first cycle after reset")
+
+    # ========================================================================
+    # Register port
+    # ========================================================================
+
+    async def write(self, address, value, expect=AxiResp.OKAY):
+        response = await self.axil.write(address, int(value & 0xFFFFFFFF).to_bytes(4, "little"))
+        if response is None:
+            # A reset flushes an access in flight, which then has no response
+            if expect is not None:
+                self.check(False, f"write 0x{address:04x} flushed by a reset")
+            return None
+        if response.resp == AxiResp.SLVERR and address >= regs.WINDOW_LEN:
+            self.cover["C8 write to a locked shadow bank"] += 1
+        if expect is not None:
+            self.check(response.resp == expect,
+                       f"write 0x{address:04x} = 0x{value & 0xFFFFFFFF:x} answered {response.resp.name}, expected {expect.name}")
+        return response.resp
+
+    async def read(self, address, expect=AxiResp.OKAY):
+        response = await self.axil.read(address, 4)
+        if response is None:
+            if expect is not None:
+                self.check(False, f"read 0x{address:04x} flushed by a reset")
+            return None
+        if expect is not None:
+            self.check(response.resp == expect,
+                       f"read 0x{address:04x} answered {response.resp.name}, expected {expect.name}")
+        return int.from_bytes(response.data, "little")
+
+    async def write_many(self, writes):
+        for address, value in writes:
+            await self.write(address, value)
+
+    async def read_issued(self):
+        low = await self.read(regs.ISSUED_LO)
+        high = await self.read(regs.ISSUED_HI)
+        return (high & 0xFFFF) << 32 | low
+
+    async def wait_register(self, address, predicate, max_cycles, what):
+        """Poll a register until predicate(value) holds, failing past max_cycles."""
+        start = self.timeline.cycle
+        while True:
+            value = await self.read(address)
+            if predicate(value):
+                return value
+            if self.timeline.cycle - start > max_cycles:
+                self.check(False, f"{what} not reached within {max_cycles} cycles, last 0x{value:x}")
+                return None
+            await ClockCycles(self.dut.clk, POLL_GAP)
+
+    # ========================================================================
+    # Interrupt
+    # ========================================================================
+
+    async def check_irq_level(self):
+        """o_irq equals the OR of enabled causes, read around one status read."""
+        before = int(self.dut.irq.value)
+        status = await self.read(regs.IRQ_STATUS)
+        enable = await self.read(regs.IRQ_ENABLE)
+        after = int(self.dut.irq.value)
+        expected = int(status & enable != 0)
+        self.check(expected in (before, after),
+                   f"o_irq {before}/{after} while IRQ_STATUS 0x{status:x} and IRQ_ENABLE 0x{enable:x}")
+        return status

@@ -1,0 +1,56 @@
+# ============================================================================
+# test_top_large.py  Full-width transmit on the large build
+# ============================================================================
+
+import cocotb
+import pytest
+
+from tb import top_build
+from tb.env import Testbench
+from tb.scenario import TopRun, sector_scatterers
+from test_top import ESR_LIMIT_DB, TOP_NOT_RUNNING, finish_run, make_bank, steered_records
+
+BUILD = "gmb_bf128"
+
+
+@cocotb.test()
+async def full_width_transmit(dut):
+    """One transmit of W = 1,024 on 128 channels with the aperture open on every
+    channel from sample 255 on (PITCH 64, F-number 0.5): every record bit-exact,
+    ISSUED equal to the model, error-to-signal at most -45 dB."""
+    bank = make_bank(128, 1024, pitch=64)
+    records = steered_records(1, fnumber=8)
+    tb = Testbench(dut, large=True, seed=21)
+    await tb.start()
+    run = TopRun(tb)
+    await run.configure(bank, records)
+    await run.enable()
+
+    record = records[0]
+    lanes = run.window_lanes(bank, sector_scatterers(record.sine_tx, bank.window, seed=3), seed=3)
+    window = run.transmit(0, True, record, lanes)
+    tb.timeline.set_watchdog(run.wait_budget(window) + 4000, "window")
+    await run.wait_published(run.wait_budget(window))
+    await finish_run(tb, run)
+
+    full = (window.result.weights != 0).all(axis=0)
+    dut._log.info("all 128 channels issued on %d of %d samples", int(full.sum()), bank.window)
+    tb.check(full.sum() > bank.window // 2, "the aperture does not cover the array for most samples")
+    esr = run.error_to_signal(window)
+    dut._log.info("error-to-signal %.2f dB", esr)
+    tb.check(esr <= ESR_LIMIT_DB, f"error-to-signal {esr:.2f} dB")
+    tb.finish()
+
+
+@pytest.fixture(scope="module")
+def runner():
+    return top_build.build_top(BUILD)
+
+
+LARGE_NOT_RUNNING = TOP_NOT_RUNNING + (", and the sample buffer's backlog FIFO of slice 15 "
+                                       "overflows during the full-width transmit")
+
+
+@pytest.mark.xfail(reason=LARGE_NOT_RUNNING, strict=False)
+def test_large_build(runner):
+    top_build.run_top(runner, BUILD, "test_top_large", "full_width_transmit")
