@@ -90,7 +90,8 @@ A weighted request is faulted when a tap offset lies outside 0 to 20, when
 the newest word read ends after sample ``n + 270``, or when the oldest word
 read is more than 65 words older than the channel's newest written word.
 A fault is reported on ``o_eng_fault`` of that transfer and by one
-``o_fault_event`` pulse. The transfer still takes place.
+``o_fault_event`` pulse. The transfer still takes place. ``o_eng_fault`` is
+reset and is low whenever ``o_eng_valid`` is low.
 
 Two cases that the specification leaves open are handled as follows. A
 request that arrives after its accept slot is accepted at once, reads
@@ -194,6 +195,7 @@ The concurrent assertions in the table below are compiled in simulation.
    ``a_read_in_channel_slot``   a bank read happens in the slot of its channel
    ``a_read_address_range``     base bank below 3, base row below 22
    ``a_metadata_issued``        no issue metadata is overwritten before it leaves
+   ``a_fault_with_transfer``    ``o_eng_fault`` is high only with ``o_eng_valid``
    ``c_late_request``           cover: a request accepted after its slot
    ============================ ===============================================================
 

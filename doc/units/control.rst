@@ -141,9 +141,12 @@ that carry. The counter wraps at 2^48 instead of saturating.
 ------------------
 
 A successful write to ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SLOTS`` or
-``RING_SLOT_SHIFT`` pulses ``o_ring_clear`` in the cycle of the write. The
-DMA clears ``RING_PRODUCER`` on it, and the consumer index is cleared with
-it. ``RING_ERR_SLOT`` is loaded by ``i_header_error``.
+``RING_SLOT_SHIFT`` clears the consumer index in the cycle of the write and
+pulses ``o_ring_clear`` from a register in the next cycle, so that no path
+runs from the register port into the DMA. The DMA clears ``RING_PRODUCER``
+on the pulse, and a read of ``RING_PRODUCER`` returns 0 in the pulse cycle,
+so the cleared index is visible from the cycle after the write as before.
+``RING_ERR_SLOT`` is loaded by ``i_header_error``.
 
 3 Window control
 ================

@@ -137,7 +137,9 @@ is the one completed in period ``W + 271``.
 ============
 
 The concurrent assertions in the table below are compiled in simulation
-(``SYNTHESIS`` undefined).
+(``SYNTHESIS`` undefined). Each is disabled while ``i_rst_n`` is low. A
+realignment outside recording can shorten one period, so the beat spacing is
+checked only for beats that the lane takes.
 
 .. table:: Ingress assertions
 
@@ -152,7 +154,7 @@ The concurrent assertions in the table below are compiled in simulation
    ``a_extra_with_beat``     an extra count comes with a present beat
    ``a_one_word_per_period`` the lane never forms a second word before the first is written
    ``a_word_pulse``          ``o_word_valid`` lasts one cycle
-   ``a_beat_spacing``        ``i_beat_valid`` pulses are at least one period apart
+   ``a_beat_spacing``        a beat taken while recording is followed by no beat for a period
    ========================= ==================================================================
 
 6 Verification

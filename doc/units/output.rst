@@ -52,9 +52,13 @@ produces ``4 W`` tokens, sample by sample and lines 0 to 3, at most one per
 cycle. A window that starts while the previous one still has tokens to
 create waits in a pending register, which holds one window.
 
-Every other node receives the chain through a two-entry skid buffer, so
-``o_chain_stop`` is a registered full flag and no stop travels
-combinationally along the chain. Each node adds one cycle of latency.
+Every other node takes the token straight from the output register of the
+node before it, so each node adds one cycle of latency. A token that the
+node cannot take in its cycle is parked in a one-entry skid register, and
+``o_chain_stop`` is the registered flag of that register, so no stop travels
+combinationally along the chain. One cycle per node keeps the chain latency
+of the large build within the four samples of partials that the node queue
+and the slice accumulator queue hold together.
 
 2.2 Tag mismatch
 ----------------
@@ -127,7 +131,7 @@ corrector queues these events and turns each into a plan for the window once
 the previous window has left the corrector and no flush is running. The plan
 applies the partner rule of the design specification to the descriptor and
 record of the window and to the fields kept with the store (transmit, frame,
-bank, length, line sines 2 and 3 and status). The stored lines count only
+``FORMAT``, length, line sines 2 and 3 and status). The stored lines count only
 once the window that wrote them has left, so a plan always sees its
 predecessor's store. A skipped window never has its own lines, so it flushes
 whatever is stored.
@@ -211,6 +215,7 @@ The corrector takes the window control signals in the next table.
    ``i_desc[w]``         in  ``descriptor_t`` descriptor of window ``w``
    ``i_record[w]``       in  ``record_t``     record of window ``w``
    ``i_status[w]``       in  8                status of window ``w``, read at a line's last sample
+   ``i_format[b]``       in  1                ``FORMAT`` of bank ``b``
    ``i_tx_per_frame[b]`` in  13               ``TX_PER_FRAME`` of bank ``b``
    ===================== === ================ ====================================================
 
@@ -228,7 +233,7 @@ the next table.
    status kept with the store                               the stored window's ``MISSING_SAMPLE``, ``WINDOW_FAULT`` and ``TAG_ERROR`` when its last token leaves
    transmit ``t - 1`` for ``t = 0``                         none, the transmit index does not wrap
    order of ring slots                                      orphans before the window's own lines, line 2 before line 3
-   frame, length and bank of an orphan record               those of the stored window, the bank selecting ``FORMAT`` when the record opens
+   frame, length and ``FORMAT`` of an orphan record         those of the stored window, ``FORMAT`` taken when the window's plan stores its lines
    orphan dropped on a length mismatch                      counts in ``CNT_LINE_DROP`` and raises ``LINE_DROP``
    ``DEPTH_WEIGHT`` above 32,768                            enters the formula as stored (17 bits)
    skipped window                                           flushes the store, has no done pulse
@@ -239,9 +244,12 @@ the next table.
 
 The corrector delivers at most one sample per cycle and the DMA never
 stops it. Header fields are valid with the first and the last sample of a
-line. The DMA takes the status from the last sample, so an event that sets a
-status bit after a line's last sample has left the corrector is not in that
-line's header.
+line. The status of a line's last sample holds its window's status at that
+time. Because line 0 of the last sample leaves before a tag mismatch on line
+3 of that sample can be reported, the DMA reads the window status again,
+through ``i_window_status`` and ``line_window``, when it issues the header
+of one of the window's own lines (records 0 to 3). Orphan records keep the
+status that the corrector stored with them.
 
 .. table:: Corrector to DMA
 
@@ -253,7 +261,8 @@ line's header.
    ``line_first``         1       sample 0 of the line
    ``line_last``          1       sample ``W - 1`` of the line
    ``line_value``         24      ``out_l(n)``
-   ``line_bank``          1       bank of the window, selects ``FORMAT``
+   ``line_format16``      1       ``FORMAT`` of the line's window, 1 for 16-bit samples
+   ``line_window``        2       window of the line, for records 0 to 3
    ``line_frame``         16      frame number
    ``line_tx_index``      12      transmit index
    ``line_number``        2       line of the transmit
@@ -343,7 +352,7 @@ complete contexts from the oldest one, one slot per cycle, with a
    ``i_ring_slot_shift``      in    5       ``RING_SLOT_SHIFT``, 12 to 16
    ``i_ring_consumer``        in    16      ``RING_CONSUMER``
    ``i_ring_clear``           in    1       geometry written, clears both indexes
-   ``i_format[b]``            in    1       ``FORMAT`` of bank ``b``
+   ``i_window_status[w]``     in    8       status of window ``w``, read at header issue
    ``o_ring_producer``        out   16      ``RING_PRODUCER``
    ``o_dma_idle``             out   1       no record open, nothing outstanding
    ``o_record_done``          out   1       one pulse per published slot
@@ -376,6 +385,9 @@ from Python models written from the specifications, never from the RTL.
    ``test_output_dma`` bus_errors                   ``BUS_ERROR`` flag, header error slot, progress
    ``test_output_dma`` overflow_drops               W stall of 4,000 cycles drops whole lines
    ``test_output_dma`` reset_mid                    reset in mid-window, ``bready`` after reset
+   ``test_output_dma`` late_window_status           window status set after the lines' last samples and
+                                                    before their headers, taken by every header, the
+                                                    status of another window not taken
    ``test_cascade_corrector``                       three nodes and the corrector, three windows,
                                                     a skipped window, gain and saturation
    ``test_corrector_overlap`` overlap_sequence      14 windows over five frames: partners through a
@@ -384,6 +396,8 @@ from Python models written from the specifications, never from the RTL.
                                                     length-mismatch drop, a sine mismatch and a frame
                                                     start that break the pair, status OR, every
                                                     sample and header, store RAM accesses per window
+   ``test_corrector_overlap`` orphan_format         ``FORMAT`` of the stored lines' bank rewritten after
+                                                    their window has left, orphans keep the old value
    ``test_corrector_overlap`` reset_mid_flush       reset during a flush, a record deadline in the
                                                     first cycle after it, an empty store after it
    ``test_corrector_overlap`` dma_overlap_records   one-sample ``DROPPED`` records through the DMA,
@@ -400,3 +414,6 @@ The cascade test does not inject a tag mismatch, because the mismatch is an
 assertion failure. The limit of eight record contexts, the wake sample other
 than 0 and tokens at one per cycle into a flushing window are not tested.
 The overlap tests drive the corrector alone and do not run at the top level.
+A window identifier is reused four triggers later, so a header held back by
+the memory for longer than three further windows would take the newer
+window's status. No test covers that case.

@@ -98,7 +98,12 @@ module tb_cascade_corrector
   assign tx_per_frame[0] = 13'd1;
   assign tx_per_frame[1] = 13'd1;
 
-  logic                               unused_bank;
+  logic       unused_format16;
+  window_id_t unused_window;
+  logic       format_array    [2];
+
+  assign format_array[0] = 1'b0;
+  assign format_array[1] = 1'b0;
   logic          [   FRAME_WIDTH-1:0] unused_frame;
   logic          [TX_INDEX_WIDTH-1:0] unused_tx_index;
   logic          [    LINE_WIDTH-1:0] unused_number;
@@ -119,6 +124,7 @@ module tb_cascade_corrector
       .i_record        (record_array),
       .i_status        (status_array),
       .i_tx_per_frame  (tx_per_frame),
+      .i_format        (format_array),
       .o_table_req     (table_req),
       .o_table_bank    (table_bank),
       .o_table_addr    (table_addr),
@@ -128,7 +134,8 @@ module tb_cascade_corrector
       .o_line_first    (line_first),
       .o_line_last     (line_last),
       .o_line_value    (line_value),
-      .o_line_bank     (unused_bank),
+      .o_line_format16 (unused_format16),
+      .o_line_window   (unused_window),
       .o_line_frame    (unused_frame),
       .o_line_tx_index (unused_tx_index),
       .o_line_number   (unused_number),

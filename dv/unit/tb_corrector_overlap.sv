@@ -22,6 +22,8 @@ module tb_corrector_overlap
     input  logic        [ 3:0][NUM_LINES-1:0][15:0] sines,
     input  logic        [ 3:0][          7:0]       status,
     input  logic        [ 1:0][         12:0]       tx_per_frame,
+    input  logic                                    format0,
+    input  logic                                    format1,
     // Table port
     output logic                                    table_req,
     output logic                                    table_bank,
@@ -53,6 +55,11 @@ module tb_corrector_overlap
   record_t                        record_array      [4];
   status_t                        status_array      [4];
   logic        [TX_INDEX_WIDTH:0] tx_per_frame_array[2];
+  logic                           format_array      [2];
+  window_id_t                     unused_window;
+
+  assign format_array[0] = format0;
+  assign format_array[1] = format1;
 
   for (genvar w = 0; w < 4; w++) begin : g_window
     assign desc_array[w]   = desc[w];
@@ -83,6 +90,7 @@ module tb_corrector_overlap
       .i_record        (record_array),
       .i_status        (status_array),
       .i_tx_per_frame  (tx_per_frame_array),
+      .i_format        (format_array),
       .o_table_req     (table_req),
       .o_table_bank    (table_bank),
       .o_table_addr    (table_addr),
@@ -92,7 +100,8 @@ module tb_corrector_overlap
       .o_line_first    (line_first),
       .o_line_last     (line_last),
       .o_line_value    (line_value),
-      .o_line_bank     (line_bank),
+      .o_line_format16 (line_bank),
+      .o_line_window   (unused_window),
       .o_line_frame    (line_frame),
       .o_line_tx_index (line_tx_index),
       .o_line_number   (line_number),

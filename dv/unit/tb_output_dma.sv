@@ -22,6 +22,8 @@ module tb_output_dma
     input  logic [ 15:0] line_angle,
     input  logic [ 14:0] line_length,
     input  logic [  7:0] line_status,
+    input  logic [  1:0] line_window,
+    input  logic [ 31:0] window_status_word,
     // AXI4 write channels
     output logic [  3:0] m_axi_awid,
     output logic [ 39:0] m_axi_awaddr,
@@ -59,10 +61,15 @@ module tb_output_dma
     output logic [ 15:0] header_error_slot
 );
 
-  logic format[2];
+  logic    format       [2];
+  status_t window_status[4];
 
   assign format[0] = format0;
   assign format[1] = format1;
+
+  for (genvar w = 0; w < 4; w++) begin : g_window_status
+    assign window_status[w] = window_status_word[8*w+:8];
+  end
 
   gmb_output_dma u_dma (
       .i_clk              (clk),
@@ -72,7 +79,8 @@ module tb_output_dma
       .i_line_first       (line_first),
       .i_line_last        (line_last),
       .i_line_value       (line_value),
-      .i_line_bank        (line_bank),
+      .i_line_format16    (format[line_bank]),
+      .i_line_window      (line_window),
       .i_line_frame       (line_frame),
       .i_line_tx_index    (line_tx_index),
       .i_line_number      (line_number),
@@ -81,6 +89,7 @@ module tb_output_dma
       .i_line_angle       (line_angle),
       .i_line_length      (line_length),
       .i_line_status      (line_status),
+      .i_window_status    (window_status),
       .o_axi_awid         (m_axi_awid),
       .o_axi_awaddr       (m_axi_awaddr),
       .o_axi_awlen        (m_axi_awlen),
@@ -105,7 +114,6 @@ module tb_output_dma
       .i_ring_slot_shift  (ring_slot_shift),
       .i_ring_consumer    (ring_consumer),
       .i_ring_clear       (ring_clear),
-      .i_format           (format),
       .o_ring_producer    (ring_producer),
       .o_dma_idle         (dma_idle),
       .o_record_done      (record_done),

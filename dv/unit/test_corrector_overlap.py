@@ -396,6 +396,9 @@ async def start(dut, rng):
     for name in ("chain_valid", "chain_tag", "chain_value", "record_valid", "window_id", "skip", "desc", "overlap",
                  "sines", "status", "table_data"):
         getattr(dut, name).value = 0
+    # FORMAT of bank b is b, so the format output of a line names its bank
+    dut.format0.value = 0
+    dut.format1.value = 1
     banks = make_banks(rng)
     dut.tx_per_frame.value = banks[0].tx_per_frame | (banks[1].tx_per_frame << 13)
     dut.rst_n.value = 0
@@ -463,6 +466,32 @@ async def overlap_sequence(dut):
     assert any(s & DROPPED for s in statuses_seen)
     assert any(record.record >= LINES for record in expected)
     assert any(not record.overlap for record in expected)
+
+
+@cocotb.test()
+async def orphan_format(dut):
+    """FORMAT of the stored lines' bank is rewritten after their window has
+    left: the orphans, flushed by a window of the other bank, keep the FORMAT
+    of their own window."""
+    rng = random.Random(simulation.seed() + 3)
+    banks, collector, harness = await start(dut, rng)
+    windows = make_windows(rng)
+    cases = [windows[8], windows[9]]
+    expected, _ = model(cases, banks)
+
+    await harness.window(cases[0], collector)
+    while cases[0].window_id not in collector.done:
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 20)
+    dut.format0.value = 1
+    await harness.window(cases[1], collector)
+
+    while len(collector.complete()) < len(expected):
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 50)
+    records = collector.complete()
+    check_records(records, expected)
+    assert any(record.record >= LINES and record.bank == 0 for record in expected)
 
 
 @cocotb.test()
@@ -586,7 +615,7 @@ def runner():
     return simulation.build(TOPLEVEL, sources, name="overlap_corrector")
 
 
-@pytest.mark.parametrize("testcase", ["overlap_sequence", "reset_mid_flush"])
+@pytest.mark.parametrize("testcase", ["overlap_sequence", "orphan_format", "reset_mid_flush"])
 def test_corrector_overlap(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_corrector_overlap", testcase=testcase)
 

@@ -193,6 +193,7 @@ class Env:
                     dut.line_angle.value = line["angle"] & 0xFFFF
                     dut.line_length.value = length
                     dut.line_status.value = line["status"]
+                    dut.line_window.value = line.get("window", 0)
                 await RisingEdge(dut.clk)
                 dut.line_valid.value = 0
                 for _ in range(rate - LINES - 1):
@@ -221,7 +222,7 @@ class Env:
 def idle_inputs(dut):
     for name in ("line_valid", "line_record", "line_first", "line_last", "line_value", "line_bank",
                  "line_frame", "line_tx_index", "line_number", "line_overlap", "line_direction",
-                 "line_angle", "line_length", "line_status"):
+                 "line_angle", "line_length", "line_status", "line_window", "window_status_word"):
         getattr(dut, name).value = 0
     dut.m_axi_awready.value = 0
     dut.m_axi_wready.value = 0
@@ -423,6 +424,33 @@ async def overflow_drops(dut):
 
 
 @cocotb.test()
+async def late_window_status(dut):
+    """A tag mismatch reaches the window status after the lines' last samples
+    and before their headers: every header of the window carries it, and the
+    status of another window is not taken."""
+    rng = random.Random(simulation.seed() + 7)
+    env = await start(dut, slots=16, shift=12)
+    lines = make_window(rng, 3, 5, 256, 0, 0)
+    for line in lines:
+        line["window"] = 2
+        line["status"] = 0
+
+    # Responses are held back, so no header can be issued before the update
+    env.ram.b_channel.set_pause_generator(itertools.repeat(True))
+    await env.drive([lines], gap_periods=1)
+    dut.window_status_word.value = (1 << (8 * 2 + ST_TAG_ERROR)) | (1 << (8 * 1 + ST_MISSING_SAMPLE))
+    await ClockCycles(dut.clk, 20)
+    env.ram.b_channel.clear_pause_generator()
+    env.ram.b_channel.pause = False
+
+    expected = [(line, 1 << ST_TAG_ERROR, True) for line in lines]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    check_published(env, expected, list(range(len(expected))))
+    assert env.events["record_done"] == len(expected)
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     """A reset in mid-window abandons it, and the next window is exact."""
     rng = random.Random(simulation.seed() + 6)
@@ -451,7 +479,7 @@ async def reset_mid_traffic(dut):
 # ============================================================================
 
 TESTS = ["records_exact", "ring_wrap_and_consumer", "ring_full_drops", "no_fit", "bus_errors",
-         "overflow_drops", "reset_mid_traffic"]
+         "overflow_drops", "reset_mid_traffic", "late_window_status"]
 
 
 @pytest.fixture(scope="module")

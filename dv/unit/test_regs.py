@@ -766,6 +766,8 @@ async def ring_geometry(dut):
     await env.idle(1)
     clears = env.ring_clears
     await env.write(RING_SLOTS, 8)
+    # The clear pulse is registered and comes in the cycle after the write
+    await env.idle(1)
     assert env.ring_clears == clears + 1, "no ring clear pulse"
     await env.read(RING_SLOTS)
     await env.read(RING_CONSUMER)

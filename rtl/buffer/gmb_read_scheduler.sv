@@ -679,9 +679,12 @@ module gmb_read_scheduler
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       any_read |-> i_load_r && i_slot == SLOT_WIDTH'(i_channel_r));
 
+  // The split registers load only for weighted requests, so the address of
+  // a request without an action is not checked.
   a_read_address_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      h_valid_r |-> h_row_r < ROW_WIDTH'(ROWS_PER_CHANNEL) && h_bank_r < BANK_WIDTH'(NUM_BANKS));
+      h_valid_r && h_action_r != ACTION_NONE |->
+      h_row_r < ROW_WIDTH'(ROWS_PER_CHANNEL) && h_bank_r < BANK_WIDTH'(NUM_BANKS));
 
   a_metadata_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

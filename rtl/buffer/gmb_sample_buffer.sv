@@ -162,6 +162,7 @@ module gmb_sample_buffer
         .WIDTH(WORD_WIDTH)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (write || read_en[j]),
         .i_we   (write),
         .i_addr (write ? write_addr : read_addr[j]),
@@ -264,15 +265,18 @@ module gmb_sample_buffer
   end
 
   logic eng_valid_r;
+  logic eng_fault_r;
   logic fault_event_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eng_valid_r   <= 1'b0;
+      eng_fault_r   <= 1'b0;
       fault_event_r <= 1'b0;
     end else begin
       if (output_free) begin
         eng_valid_r <= load;
+        eng_fault_r <= load && next_fault;
       end
       fault_event_r <= load && next_fault;
     end
@@ -284,7 +288,6 @@ module gmb_sample_buffer
       o_eng_tag     <= next.tag;
       o_eng_channel <= next.channel;
       o_eng_weight  <= next.weight;
-      o_eng_fault   <= next_fault;
       if (next.weight != '0) begin
         o_eng_window <= window_r[next.channel];
         for (int l = 0; l < NUM_LINES; l++) begin
@@ -296,6 +299,7 @@ module gmb_sample_buffer
   end
 
   assign o_eng_valid   = eng_valid_r;
+  assign o_eng_fault   = eng_fault_r;
   assign o_fault_event = fault_event_r;
 
   // ==========================================================================
@@ -345,6 +349,9 @@ module gmb_sample_buffer
   ) && $stable(
       o_eng_window
   ));
+
+  a_fault_with_transfer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_eng_fault |-> o_eng_valid);
 
   a_backlog_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) backlog_count <= ($clog2(

@@ -38,7 +38,6 @@ module gmb_cascade_node
 
   localparam int QUEUE_DEPTH = 2;
   localparam int NUM_WINDOWS = 2 ** WINDOW_ID_WIDTH;
-  localparam int TOKEN_WIDTH = $bits(line_tag_t) + SUM_WIDTH;
 
   typedef struct packed {
     tag_t                     tag;
@@ -221,33 +220,40 @@ module gmb_cascade_node
 
   end else begin : g_body
 
-    // Input skid buffer, so that stop is a registered full flag
-    logic [TOKEN_WIDTH-1:0] input_rdata;
-    logic                   input_empty;
-    logic                   input_full;
-    logic [            1:0] input_count;
+    // Input skid register. A token is used straight from the upstream
+    // register, so a node adds one cycle of latency, and only a token that
+    // meets a busy node is parked. The stop is the registered park flag.
+    logic      skid_valid_r;
+    line_tag_t skid_tag_r;
+    sum_t      skid_value_r;
+    logic      input_transfer;
 
-    gmb_sync_fifo #(
-        .DEPTH(2),
-        .WIDTH(TOKEN_WIDTH)
-    ) u_input (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (i_chain_valid && !input_full),
-        .i_wdata({i_chain_tag, i_chain_value}),
-        .i_pop  (token_take),
-        .o_rdata(input_rdata),
-        .o_full (input_full),
-        .o_empty(input_empty),
-        .o_count(input_count)
-    );
+    assign input_transfer = i_chain_valid && !skid_valid_r;
 
-    assign o_chain_stop             = input_full;
-    assign token_valid              = !input_empty;
-    assign {token_tag, token_value} = input_rdata;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        skid_valid_r <= 1'b0;
+      end else if (skid_valid_r) begin
+        skid_valid_r <= !token_take;
+      end else begin
+        skid_valid_r <= input_transfer && !token_take;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (input_transfer && !token_take) begin
+        skid_tag_r   <= i_chain_tag;
+        skid_value_r <= i_chain_value;
+      end
+    end
+
+    assign o_chain_stop = skid_valid_r;
+    assign token_valid  = skid_valid_r || i_chain_valid;
+    assign token_tag    = skid_valid_r ? skid_tag_r : i_chain_tag;
+    assign token_value  = skid_valid_r ? skid_value_r : i_chain_value;
 
     logic unused_window;
-    assign unused_window = ^{i_skip, i_length, input_count};
+    assign unused_window = ^{i_skip, i_length};
 
   end
 

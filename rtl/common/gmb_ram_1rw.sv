@@ -7,6 +7,7 @@ module gmb_ram_1rw #(
     parameter int WIDTH = 128
 ) (
     input  logic                     i_clk,
+    input  logic                     i_rst_n,
     input  logic                     i_en,
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_addr,
@@ -132,23 +133,14 @@ module gmb_ram_1rw #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // The RAM has no reset, so the X check arms on the first cycle with known
-  // controls. Verilator is two-state, so the check only bites in four-state
-  // simulation.
-  logic controls_known_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!$isunknown({i_en, i_we})) begin
-      controls_known_r <= 1'b1;
-    end
-  end
-
+  // The RAM itself has no reset. i_rst_n only disables the checks, because
+  // the enable and address come from logic that is random until reset.
   a_controls_known :
-  assert property (@(posedge i_clk) controls_known_r |-> !$isunknown({i_en, i_we}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_en, i_we}));
 
   if (DEPTH < 2 ** ADDR_WIDTH) begin : g_range_check
     a_addr_in_range :
-    assert property (@(posedge i_clk) i_en |-> i_addr < ADDR_WIDTH'(DEPTH));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> i_addr < ADDR_WIDTH'(DEPTH));
   end
 `endif
 

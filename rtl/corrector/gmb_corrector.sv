@@ -23,6 +23,7 @@ module gmb_corrector
     input  record_t                            i_record        [4],
     input  status_t                            i_status        [4],
     input  logic          [  TX_INDEX_WIDTH:0] i_tx_per_frame  [2],
+    input  logic                               i_format        [2],
     // Table read port
     output logic                               o_table_req,
     output logic                               o_table_bank,
@@ -34,7 +35,8 @@ module gmb_corrector
     output logic                               o_line_first,
     output logic                               o_line_last,
     output out_t                               o_line_value,
-    output logic                               o_line_bank,
+    output logic                               o_line_format16,
+    output window_id_t                         o_line_window,
     output logic          [   FRAME_WIDTH-1:0] o_line_frame,
     output logic          [TX_INDEX_WIDTH-1:0] o_line_tx_index,
     output logic          [    LINE_WIDTH-1:0] o_line_number,
@@ -162,7 +164,7 @@ module gmb_corrector
   logic                               store_pending_r;
   logic          [TX_INDEX_WIDTH-1:0] store_tx_r;
   logic          [   FRAME_WIDTH-1:0] store_frame_r;
-  logic                               store_bank_r;
+  logic                               store_format16_r;
   sample_index_t                      store_length_r;
   sine_t         [               1:0] store_sine_r;
   status_t                            store_status_r;
@@ -170,7 +172,7 @@ module gmb_corrector
   // Lines being flushed
   logic          [TX_INDEX_WIDTH-1:0] flush_tx_r;
   logic          [   FRAME_WIDTH-1:0] flush_frame_r;
-  logic                               flush_bank_r;
+  logic                               flush_format16_r;
   sample_index_t                      flush_length_r;
   sine_t         [               1:0] flush_sine_r;
   status_t                            flush_status_r;
@@ -236,20 +238,22 @@ module gmb_corrector
     end
 
     if (event_pop && apply_flush) begin
-      flush_tx_r     <= store_tx_r;
-      flush_frame_r  <= store_frame_r;
-      flush_bank_r   <= store_bank_r;
-      flush_length_r <= store_length_r;
-      flush_sine_r   <= store_sine_r;
-      flush_status_r <= store_status_r | NO_PARTNER | (apply_drop ? DROPPED : '0);
+      flush_tx_r       <= store_tx_r;
+      flush_frame_r    <= store_frame_r;
+      flush_format16_r <= store_format16_r;
+      flush_length_r   <= store_length_r;
+      flush_sine_r     <= store_sine_r;
+      flush_status_r   <= store_status_r | NO_PARTNER | (apply_drop ? DROPPED : '0);
     end
 
     if (event_pop && apply_store) begin
-      store_tx_r     <= apply_desc.tx_index;
-      store_frame_r  <= apply_desc.frame;
-      store_bank_r   <= apply_desc.bank;
-      store_length_r <= apply_desc.length;
-      store_sine_r   <= apply_record.sine[3:2];
+      store_tx_r       <= apply_desc.tx_index;
+      store_frame_r    <= apply_desc.frame;
+      // FORMAT is kept with the stored lines, because their bank can be
+      // rewritten once their window has left.
+      store_format16_r <= i_format[apply_desc.bank];
+      store_length_r   <= apply_desc.length;
+      store_sine_r     <= apply_record.sine[3:2];
     end
 
     if (window_end && store_pending_r) begin
@@ -744,7 +748,7 @@ module gmb_corrector
   record_t                            out_record;
   plan_t                              out_plan;
   window_id_t                         out_window;
-  logic                               out_bank;
+  logic                               out_format16;
   logic          [   FRAME_WIDTH-1:0] out_frame;
   logic          [TX_INDEX_WIDTH-1:0] out_tx;
   logic                               out_overlap;
@@ -761,21 +765,21 @@ module gmb_corrector
   // Header fields of the line
   always_comb begin
     if (s5_entry_r.flush) begin
-      out_bank    = flush_bank_r;
-      out_frame   = flush_frame_r;
-      out_tx      = flush_tx_r;
-      out_overlap = 1'b1;
-      out_angle   = flush_sine_r[s5_entry_r.tag.line[0]];
-      out_length  = flush_length_r;
-      out_status  = flush_status_r;
+      out_format16 = flush_format16_r;
+      out_frame    = flush_frame_r;
+      out_tx       = flush_tx_r;
+      out_overlap  = 1'b1;
+      out_angle    = flush_sine_r[s5_entry_r.tag.line[0]];
+      out_length   = flush_length_r;
+      out_status   = flush_status_r;
     end else begin
-      out_bank    = out_desc.bank;
-      out_frame   = out_desc.frame;
-      out_tx      = out_desc.tx_index;
-      out_overlap = out_plan.overlap;
-      out_angle   = out_record.sine[s5_entry_r.tag.line];
-      out_length  = out_desc.length;
-      out_status  = i_status[out_window];
+      out_format16 = i_format[out_desc.bank];
+      out_frame    = out_desc.frame;
+      out_tx       = out_desc.tx_index;
+      out_overlap  = out_plan.overlap;
+      out_angle    = out_record.sine[s5_entry_r.tag.line];
+      out_length   = out_desc.length;
+      out_status   = i_status[out_window];
       if (s5_entry_r.op == OP_COMBINE) begin
         out_status = out_status | partner_status_r | COMBINED;
       end else if (out_plan.overlap) begin
@@ -817,7 +821,8 @@ module gmb_corrector
 
     // Header fields move only at the ends of a line
     if (s5_valid_r && s5_entry_r.emit && (s5_entry_r.first || s5_entry_r.last)) begin
-      o_line_bank      <= out_bank;
+      o_line_format16  <= out_format16;
+      o_line_window    <= out_window;
       o_line_frame     <= out_frame;
       o_line_tx_index  <= out_tx;
       o_line_number    <= s5_entry_r.tag.line;

@@ -92,6 +92,7 @@ module gmb_line_store
       .WIDTH(STORE_WIDTH)
   ) u_store (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (ram_en),
       .i_we   (i_write),
       .i_addr (ram_addr),

@@ -15,7 +15,8 @@ module gmb_output_dma
     input  logic                               i_line_first,
     input  logic                               i_line_last,
     input  out_t                               i_line_value,
-    input  logic                               i_line_bank,
+    input  logic                               i_line_format16,
+    input  window_id_t                         i_line_window,
     input  logic          [   FRAME_WIDTH-1:0] i_line_frame,
     input  logic          [TX_INDEX_WIDTH-1:0] i_line_tx_index,
     input  logic          [    LINE_WIDTH-1:0] i_line_number,
@@ -24,6 +25,8 @@ module gmb_output_dma
     input  sine_t                              i_line_angle,
     input  sample_index_t                      i_line_length,
     input  status_t                            i_line_status,
+    // Window status, indexed by window id
+    input  status_t                            i_window_status    [4],
     // AXI4 write channels
     output logic          [  AXI_ID_WIDTH-1:0] o_axi_awid,
     output logic          [AXI_ADDR_WIDTH-1:0] o_axi_awaddr,
@@ -50,7 +53,6 @@ module gmb_output_dma
     input  logic          [               4:0] i_ring_slot_shift,
     input  logic          [              15:0] i_ring_consumer,
     input  logic                               i_ring_clear,
-    input  logic                               i_format           [2],
     output logic          [              15:0] o_ring_producer,
     output logic                               o_dma_idle,
     // Events
@@ -113,6 +115,8 @@ module gmb_output_dma
   logic                                    ctx_header_issued_r[  NUM_CONTEXTS];
   logic                                    ctx_complete_r     [  NUM_CONTEXTS];
   status_t                                 ctx_status_r       [  NUM_CONTEXTS];
+  logic                                    ctx_own_r          [  NUM_CONTEXTS];
+  window_id_t                              ctx_window_r       [  NUM_CONTEXTS];
   beats_t                                  ctx_reserved_r     [  NUM_CONTEXTS];
   beats_t                                  ctx_written_r      [  NUM_CONTEXTS];
   beats_t                                  ctx_issued_r       [  NUM_CONTEXTS];
@@ -158,7 +162,7 @@ module gmb_output_dma
   logic signed    [         OUT_WIDTH+1:0] round_sum;
 
   assign in_record       = i_line_record;
-  assign in_format16     = i_line_first ? i_format[i_line_bank] : rec_format16_r[in_record];
+  assign in_format16     = i_line_first ? i_line_format16 : rec_format16_r[in_record];
   assign next_alloc_slot = (alloc_slot_r + 1'b1 == i_ring_slots) ? '0 : alloc_slot_r + 1'b1;
   assign slot_free       = (next_alloc_slot != i_ring_consumer) && !ctx_valid_r[alloc_ctx_r];
   assign allocate        = i_line_valid && i_line_first && slot_free;
@@ -171,7 +175,7 @@ module gmb_output_dma
 
   // Record size in beats, 2 W bytes or 3 W bytes rounded up to a beat
   always_comb begin
-    if (i_format[i_line_bank]) begin
+    if (i_line_format16) begin
       total_beats = beats_t'(i_line_length >> 3);
     end else begin
       total_beats = beats_t'(((17)'(i_line_length) * 17'd3 + 17'd15) >> BEAT_SHIFT);
@@ -309,6 +313,7 @@ module gmb_output_dma
       .WIDTH(AXI_DATA_WIDTH)
   ) u_line_fifo (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (write_valid_r || read_grant),
       .i_we   (write_valid_r),
       .i_addr (write_valid_r ? write_addr_r : read_ptr_r[read_region]),
@@ -595,6 +600,20 @@ module gmb_output_dma
   // Records and contexts
   // ==========================================================================
 
+  // A window's lines can leave the corrector before a later line of its last
+  // sample meets a tag mismatch, so the header takes the window status again
+  // when it is issued. Stored lines keep the status of their own window.
+  localparam status_t WINDOW_STATUS =
+      status_t'((1 << ST_MISSING_SAMPLE) | (1 << ST_WINDOW_FAULT) | (1 << ST_TAG_ERROR));
+
+  status_t window_status[NUM_CONTEXTS];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      window_status[c] = i_window_status[ctx_window_r[c]] & WINDOW_STATUS;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int r = 0; r < RECORD_ENTRIES; r++) begin
@@ -696,6 +715,7 @@ module gmb_output_dma
           ctx_status_r[c] <= ctx_status_r[c] |
               ((here_input && overflow) ? status_t'(1 << ST_DROPPED) : '0) |
               ((here_input && s2_last_r) ? s2_status_r : '0) |
+              ((here_issue && issue_header && ctx_own_r[c]) ? window_status[c] : '0) |
               ((here_response && !response_header && response_error) ? status_t'(1 << ST_BUS_ERROR) : '0);
 
           if (here_publish) begin
@@ -708,6 +728,8 @@ module gmb_output_dma
 
   always_ff @(posedge i_clk) begin
     if (allocate) begin
+      ctx_own_r[alloc_ctx_r] <= (32'(in_record) < NUM_LINES);
+      ctx_window_r[alloc_ctx_r] <= i_line_window;
       ctx_page_r[alloc_ctx_r] <= slot_page;
       ctx_fields_r[alloc_ctx_r] <= '{
           slot: alloc_slot_r,

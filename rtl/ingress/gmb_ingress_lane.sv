@@ -205,9 +205,11 @@ module gmb_ingress_lane
   a_word_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_word_valid |=> !o_word_valid);
 
+  // A realignment outside recording may shorten one period, so only the
+  // beats that the lane takes are checked.
   a_beat_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat_valid |=> !i_beat_valid [* (CYCLES_PER_PERIOD - 1)]);
+      take |=> !i_beat_valid [* (CYCLES_PER_PERIOD - 1)]);
 `endif
 
 endmodule

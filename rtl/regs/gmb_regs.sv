@@ -246,6 +246,7 @@ module gmb_regs
   logic     [                  15:0] ring_consumer_r;
   logic     [                  15:0] ring_err_slot_r;
   logic                              ring_err_valid_r;
+  logic                              ring_clear_r;
   logic     [                   1:0] sticky_r;
   logic     [                  31:0] counter_r        [NUM_COUNTERS];
 
@@ -442,7 +443,7 @@ module gmb_regs
           A_RING_BASE_HI:    read_value = 32'(ring_base_hi_r);
           A_RING_SLOTS:      read_value = 32'(ring_slots_r);
           A_RING_SLOT_SHIFT: read_value = 32'(ring_shift_r);
-          A_RING_PRODUCER:   read_value = 32'(i_ring_producer);
+          A_RING_PRODUCER:   read_value = ring_clear_r ? '0 : 32'(i_ring_producer);
           A_RING_CONSUMER:   read_value = 32'(ring_consumer_r);
           A_RING_ERR_SLOT:   read_value = {ring_err_valid_r, 15'd0, ring_err_slot_r};
           A_STICKY_ERR:      read_value = 32'(sticky_r);
@@ -613,7 +614,18 @@ module gmb_regs
   logic                  moderated_set;
 
   assign ring_write = write_effect && write_addr >= A_RING_BASE_LO && write_addr <= A_RING_SLOT_SHIFT;
-  assign o_ring_clear = ring_write;
+  // Registered so that no path runs from the register port into the DMA.
+  // The producer index therefore clears one cycle after the write and reads
+  // as 0 in that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_clear_r <= 1'b0;
+    end else begin
+      ring_clear_r <= ring_write;
+    end
+  end
+
+  assign o_ring_clear = ring_clear_r;
 
   assign mod_count_effective = (mod_count_r == '0) ? 16'd1 : mod_count_r;
   assign unsignalled_next = 17'(unsignalled_r) + 17'(i_record_done);

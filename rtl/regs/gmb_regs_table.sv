@@ -151,6 +151,7 @@ module gmb_regs_table
         .WIDTH(DEPTH_WEIGHT_WIDTH)
     ) u_table (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (ram_en[b]),
         .i_we   (ram_we[b]),
         .i_addr (ram_addr[b]),

@@ -189,7 +189,8 @@ module gmb_top
   logic                               line_first;
   logic                               line_last;
   out_t                               line_value;
-  logic                               line_bank;
+  logic                               line_format16;
+  window_id_t                         line_window;
   logic          [   FRAME_WIDTH-1:0] line_frame;
   logic          [TX_INDEX_WIDTH-1:0] line_tx_index;
   logic          [    LINE_WIDTH-1:0] line_number;
@@ -546,6 +547,7 @@ module gmb_top
       .i_record        (window_record),
       .i_status        (window_status),
       .i_tx_per_frame  (bank_tx_per_frame),
+      .i_format        (bank_format),
       .o_table_req     (table_req),
       .o_table_bank    (table_bank),
       .o_table_addr    (table_addr),
@@ -555,7 +557,8 @@ module gmb_top
       .o_line_first    (line_first),
       .o_line_last     (line_last),
       .o_line_value    (line_value),
-      .o_line_bank     (line_bank),
+      .o_line_format16 (line_format16),
+      .o_line_window   (line_window),
       .o_line_frame    (line_frame),
       .o_line_tx_index (line_tx_index),
       .o_line_number   (line_number),
@@ -576,7 +579,8 @@ module gmb_top
       .i_line_first       (line_first),
       .i_line_last        (line_last),
       .i_line_value       (line_value),
-      .i_line_bank        (line_bank),
+      .i_line_format16    (line_format16),
+      .i_line_window      (line_window),
       .i_line_frame       (line_frame),
       .i_line_tx_index    (line_tx_index),
       .i_line_number      (line_number),
@@ -585,6 +589,7 @@ module gmb_top
       .i_line_angle       (line_angle),
       .i_line_length      (line_length),
       .i_line_status      (line_status),
+      .i_window_status    (window_status),
       .o_axi_awid         (o_axi_awid),
       .o_axi_awaddr       (o_axi_awaddr),
       .o_axi_awlen        (o_axi_awlen),
@@ -609,7 +614,6 @@ module gmb_top
       .i_ring_slot_shift  (ring_slot_shift),
       .i_ring_consumer    (ring_consumer),
       .i_ring_clear       (ring_clear),
-      .i_format           (bank_format),
       .o_ring_producer    (ring_producer),
       .o_dma_idle         (dma_idle),
       .o_record_done      (record_done),
