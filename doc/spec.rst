@@ -261,9 +261,7 @@ for ``n_k <= n < n_k + h``. The line delay is
 
 and its integer part ``i_l = D_l >> 6`` and phase ``phi_l = D_l mod 64`` go to
 the read scheduler and the line engines. When all line sines equal the
-transmit sine every offset is zero and ``D_l = D_tx``. A first release without
-the square-root engine issues ``D_tx`` on every line and accepts only records
-whose four line sines equal ``sine_tx`` (section 11.2).
+transmit sine every offset is zero and ``D_l = D_tx``.
 
 7 Aperture and weights
 ======================
@@ -458,7 +456,6 @@ A record is accepted only when every rule below holds.
    V8    every zone starts at or after ``ZMIN(spacing)``: 0, 128, 512, 2048, 8192, 16384 for spacings 3 to 8
    V9    delay range, below
    V10   four-line spread, below
-   V11   the four line sines equal ``sine_tx`` while the square-root engine is not built
    ===== ==================================================================================
 
 The geometric rules V9 and V10 are taken over the dynamic aperture. Let

@@ -229,11 +229,11 @@ deadline when its window is skipped.
 --------------
 
 A slot is checked after its last beat, a bound slot first. The check applies
-rules V1 to V11 of the design specification to the bank that the slot's
-generation names. V11 is applied while ``LINE_OFFSETS`` of ``gmb_top`` is 0,
-which is the case in this release. The products are computed by one
-bit-serial multiplier into a carry-save accumulator, and every carry is
-resolved in 32-bit steps, so no add is wider than 32 bits. ``Xm`` is found by
+rules V1 to V10 of the design specification to the bank that the slot's
+generation names. The products are computed by one bit-serial multiplier
+into a carry-save accumulator that rotates by one 32-bit chunk per pass, so
+the adder always takes the low bits, and every carry is resolved in 32-bit
+steps, so no add is wider than 32 bits. ``Xm`` is found by
 a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)`` with adds only.
 A check took 218 to 502 cycles on the small build and 250 to 534 cycles on
 the large build in the validation test of ``make test``, the low end when no
@@ -267,7 +267,7 @@ Python models written from the interface and design specifications.
                                clear with an increment in the same cycle, moderation by count
                                and holdoff, ring geometry rules, a read and a write in one
                                cycle, the table port, reset in mid-traffic
-   ``test_record_check.py``    rules V1 to V11 on both builds, with each field rule broken
+   ``test_record_check.py``    rules V1 to V10 on both builds, with each field rule broken
                                alone and both sides of every accept-to-reject edge found
                                along the pitch and along the line-sine difference
    ``test_sequencer.py``       demand fetch and prefetch order, binding across a commit and

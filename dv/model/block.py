@@ -143,7 +143,7 @@ class Window:
 class BlockModel:
     """Window-level model of the block for a sequence of accepted triggers."""
 
-    def __init__(self, build, bank=None, ring=None, sqrt_engine=True):
+    def __init__(self, build, bank=None, ring=None):
         self.build = build
         self.active = bank.copy() if bank is not None else reset_bank(build)
         self.pending = None
@@ -151,7 +151,6 @@ class BlockModel:
         self.frame = 0xFFFF
         self.windows = 0
         self.ring = ring if ring is not None else Ring()
-        self.sqrt_engine = sqrt_engine
         self.stored = None
         self.previous = None
         self.counters = Counter()
@@ -203,7 +202,7 @@ class BlockModel:
             skip = "bus_error"
             self.counters["rec_bus_err"] += 1
         else:
-            failed = validate(record, bank, tx_index, self.sqrt_engine)
+            failed = validate(record, bank, tx_index)
             if failed:
                 skip = "reject"
                 self.counters["rec_reject"] += 1

@@ -147,7 +147,7 @@ def spread_samples(record, bank):
     return dsig / 32768 * (extent / 32) / (2 * math.sqrt(m)) + 1 / 16
 
 
-def validate(record, bank, trigger_tx, sqrt_engine=True):
+def validate(record, bank, trigger_tx):
     """Failed rules in order, as a list of names. An empty list accepts the record."""
     failed = []
     if record.tx_index != trigger_tx & 0xFFF:
@@ -174,8 +174,6 @@ def validate(record, bank, trigger_tx, sqrt_engine=True):
         failed.append("V9")
     if not spread_holds(record, bank):
         failed.append("V10")
-    if not sqrt_engine and any(s != record.sine_tx for s in record.sine):
-        failed.append("V11")
     return failed
 
 

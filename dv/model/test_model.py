@@ -311,10 +311,9 @@ def test_validation_rules_one_at_a_time():
     record.sine = (0, 0, 0, 1471)
     assert validate(record, bank, 5) == ["V4"]
 
-    # V11 only without the square-root engine
+    # Line sines that differ from the transmit axis
     spread = make_record(tx_index=5, sine_tx=1000, sines=[990, 995, 1005, 1010])
     assert validate(spread, bank, 5) == []
-    assert validate(spread, bank, 5, sqrt_engine=False) == ["V11"]
 
     # Zones that start at their minimum depth, and an empty zone
     edge = make_record(tx_index=5, zone_bound=(2048, 2048, 8192), spacing=(3, 6, 6, 7))

@@ -32,12 +32,12 @@ class TopRun:
     block fills.
     """
 
-    def __init__(self, tb, sqrt_engine=False):
+    def __init__(self, tb):
         self.tb = tb
         self.build = model.BF128 if tb.large else model.BF64
         self.shadow = model.reset_bank(self.build)
         self.active = model.reset_bank(self.build)
-        self.block = model.BlockModel(self.build, bank=self.active, sqrt_engine=sqrt_engine)
+        self.block = model.BlockModel(self.build, bank=self.active)
         self.ring = None
         self.windows = []
         self.frame_start_held = False

@@ -400,7 +400,7 @@ async def delay_bounds(dut):
     negative = model.make_record(tx_index=1, sine_tx=-positive.sine_tx, fnumber=8)
     records = [positive, negative]
     for record in records:
-        failed = model.validate(record, bank, record.tx_index, sqrt_engine=False)
+        failed = model.validate(record, bank, record.tx_index)
         assert not failed, f"bound record rejected by the model: {failed}"
     tb, run = await start(dut, bank, records)
     await run_transmits(tb, run, bank, records, 2)
@@ -754,6 +754,7 @@ async def record_errors(dut):
 PLAN = {
     "test_one_transmit": ["single_transmit"],
     "test_back_to_back": ["back_to_back_256", "back_to_back_16384"],
+    "test_long_window": ["long_window"],
     "test_trigger_cases": ["trigger_during_tail", "trigger_overrun_held_frame_start"],
     "test_reset": ["reset_mid_traffic"],
     "test_sram_accesses": ["sram_accesses"],
@@ -777,10 +778,7 @@ def runner():
 
 # Cases that fail on the current design, each with the symptom seen. An entry
 # is removed once its case passes.
-TOP_NOT_RUNNING = ("from a random initial state the sample buffer's RAM address assertion fails "
-                   "at the first clock edge, and the ingress lane's beat-spacing assertion fails "
-                   "when the tick is realigned by fewer than nine cycles")
-KNOWN_FAILURES = {case: TOP_NOT_RUNNING for cases_of_test in PLAN.values() for case in cases_of_test}
+KNOWN_FAILURES = {}
 
 
 def cases(name):
@@ -800,6 +798,11 @@ def test_one_transmit(runner, testcase):
 
 @cases("test_back_to_back")
 def test_back_to_back(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top", testcase)
+
+
+@cases("test_long_window")
+def test_long_window(runner, testcase):
     top_build.run_top(runner, BUILD, "test_top", testcase)
 
 

@@ -62,8 +62,8 @@ def cosine(sine):
     return min(32767, round(math.sqrt(max(0, (1 << 30) - sine * sine))))
 
 
-def validate(data, expected_index, window_len, pitch, dead, channels, line_offsets):
-    """Rules V1 to V11 of the record validation, from the byte image."""
+def validate(data, expected_index, window_len, pitch, dead, channels):
+    """Rules V1 to V10 of the record validation, from the byte image."""
 
     def u16(offset):
         return data[offset] | data[offset + 1] << 8
@@ -90,8 +90,6 @@ def validate(data, expected_index, window_len, pitch, dead, channels, line_offse
         return False
     starts = [0] + zone_bound
     if not all(starts[j] >= ZMIN[spacing[j]] for j in range(4)):
-        return False
-    if not line_offsets and any(s != sine_tx for s in sines):
         return False
 
     # Delay range and four-line spread over the dynamic aperture
@@ -151,7 +149,7 @@ def geometry(rng, channels):
     return window_len, pitch, dead
 
 
-def build_cases(channels, line_offsets, seed):
+def build_cases(channels, seed):
     rng = random.Random(seed)
     cases = []
 
@@ -191,17 +189,15 @@ def build_cases(channels, line_offsets, seed):
         for start, accepted in ((ZMIN[s] - (1 << s), False), (ZMIN[s], True)):
             bounds = [0] * (zone - 1) + [start] * (4 - zone)
             record = Record(tx_index=s, fnumber=16, zone_bound=bounds, spacing=spacing)
-            assert validate(record.to_bytes(), s, 2048, 16, [False] * channels, channels,
-                            line_offsets) == accepted, (s, zone, start)
+            assert validate(record.to_bytes(), s, 2048, 16, [False] * channels,
+                            channels) == accepted, (s, zone, start)
             add(record)
 
     # Random geometry
     for _ in range(40):
         window_len, pitch, dead = geometry(rng, channels)
         sine = rng.randrange(-SINE_LIMIT, SINE_LIMIT + 1)
-        sines = [sine] * 4
-        if line_offsets:
-            sines = [max(-32768, min(32767, sine + rng.randrange(-700, 701))) for _ in range(4)]
+        sines = [max(-32768, min(32767, sine + rng.randrange(-700, 701))) for _ in range(4)]
         add(Record(tx_index=rng.getrandbits(12), fnumber=rng.choice((8, 9, 16, 40, 255)),
                    sine_tx=sine, sines=sines), window_len=window_len, pitch=pitch, dead=dead)
 
@@ -210,39 +206,35 @@ def build_cases(channels, line_offsets, seed):
         window_len = rng.choice((4096, 16384))
         fnumber = rng.choice((8, 10, 12))
         sine = rng.choice((0, SINE_LIMIT, -SINE_LIMIT, rng.randrange(-SINE_LIMIT, SINE_LIMIT)))
-        sines = [sine] * 4
-        if line_offsets:
-            sines = [sine, sine - 300, sine + 200, sine]
+        sines = [sine, sine - 300, sine + 200, sine]
         dead = [rng.random() < 0.05 for _ in range(channels)]
         record = Record(fnumber=fnumber, sine_tx=sine, sines=sines)
         data = record.to_bytes()
-        results = [validate(data, 0, window_len, p, dead, channels, line_offsets)
-                   for p in range(16, 4096)]
+        results = [validate(data, 0, window_len, p, dead, channels) for p in range(16, 4096)]
         edges = [p + 16 for p in range(len(results) - 1) if results[p] != results[p + 1]]
         for edge in edges[:4]:
             for pitch in (edge, edge + 1):
                 add(record, window_len=window_len, pitch=pitch, dead=dead)
 
     # Both sides of the four-line spread limit along the sine difference
-    if line_offsets:
-        for _ in range(8):
-            fnumber = rng.choice((8, 9, 16, 32, 64))
-            base_sine = rng.choice((SINE_LIMIT, 16000, 8000, 2000, 32767))
-            pitch = rng.choice((16, 40, 120, 400))
-            window_len = rng.choice((2048, 16384))
-            dead = [False] * channels
-            sine_tx = min(base_sine, SINE_LIMIT)
+    for _ in range(8):
+        fnumber = rng.choice((8, 9, 16, 32, 64))
+        base_sine = rng.choice((SINE_LIMIT, 16000, 8000, 2000, 32767))
+        pitch = rng.choice((16, 40, 120, 400))
+        window_len = rng.choice((2048, 16384))
+        dead = [False] * channels
+        sine_tx = min(base_sine, SINE_LIMIT)
 
-            def spread_record(difference):
-                return Record(fnumber=fnumber, sine_tx=sine_tx,
-                              sines=[base_sine, base_sine - difference, base_sine, base_sine])
+        def spread_record(difference):
+            return Record(fnumber=fnumber, sine_tx=sine_tx,
+                          sines=[base_sine, base_sine - difference, base_sine, base_sine])
 
-            results = [validate(spread_record(d).to_bytes(), 0, window_len, pitch, dead, channels,
-                                line_offsets) for d in range(0, 2 * base_sine + 1, 1)]
-            edges = [d for d in range(len(results) - 1) if results[d] != results[d + 1]]
-            for edge in edges[:2]:
-                for difference in (edge, edge + 1):
-                    add(spread_record(difference), window_len=window_len, pitch=pitch, dead=dead)
+        results = [validate(spread_record(d).to_bytes(), 0, window_len, pitch, dead, channels)
+                   for d in range(0, 2 * base_sine + 1, 1)]
+        edges = [d for d in range(len(results) - 1) if results[d] != results[d + 1]]
+        for edge in edges[:2]:
+            for difference in (edge, edge + 1):
+                add(spread_record(difference), window_len=window_len, pitch=pitch, dead=dead)
     return cases
 
 
@@ -255,8 +247,7 @@ def build_cases(channels, line_offsets, seed):
 async def rules(dut):
     """Every case is accepted exactly when the rules in Python accept it."""
     channels = int(dut.NUM_CHANNELS.value)
-    line_offsets = bool(int(dut.LINE_OFFSETS.value))
-    cases = build_cases(channels, line_offsets, simulation.seed() + channels + line_offsets)
+    cases = build_cases(channels, simulation.seed() + channels)
 
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     dut.i_start.value = 0
@@ -273,7 +264,7 @@ async def rules(dut):
     accepted = 0
     durations = []
     for number, (data, index, window_len, pitch, dead) in enumerate(cases):
-        expected = validate(data, index, window_len, pitch, dead, channels, line_offsets)
+        expected = validate(data, index, window_len, pitch, dead, channels)
         dut.i_raw.value = int.from_bytes(data[:34], "little")
         dut.i_tx_index.value = index
         dut.i_window_len.value = window_len & 0x7FFF
@@ -311,8 +302,8 @@ async def rules(dut):
 # ============================================================================
 
 BUILDS = {
-    "n64": {"NUM_CHANNELS": 64, "LINE_OFFSETS": 0},
-    "n128_offsets": {"NUM_CHANNELS": 128, "LINE_OFFSETS": 1},
+    "n64": {"NUM_CHANNELS": 64},
+    "n128": {"NUM_CHANNELS": 128},
 }
 
 
@@ -320,6 +311,6 @@ BUILDS = {
 def test_record_check(build):
     sources = [simulation.RTL / "gmb_pkg.sv", simulation.RTL / "control" / "gmb_record_check.sv"]
     runner = simulation.build(
-        TOPLEVEL, sources, name=f"control_record_check_{build}", parameters=BUILDS[build]
+        TOPLEVEL, sources, name=f"record_check_{build}", parameters=BUILDS[build]
     )
     simulation.run(runner, TOPLEVEL, "test_record_check", testcase="rules")

@@ -6,7 +6,6 @@ module gmb_record_check
   import gmb_pkg::*;
 #(
     parameter  int NUM_CHANNELS = 64,
-    parameter  bit LINE_OFFSETS = 1'b0,
     localparam int RAW_WIDTH    = 272
 ) (
     input logic i_clk,
@@ -134,7 +133,7 @@ module gmb_record_check
     return (larger > 8'd15) ? '1 : ZONE_FIELD_WIDTH'((32'd1 << larger) - 32'd1);
   endfunction
 
-  // Field rules V1 to V8 and V11
+  // Field rules V1 to V8
   logic field_ok;
 
   always_comb begin
@@ -151,11 +150,6 @@ module gmb_record_check
       field_ok &= (zone_bound[j] >= zone_min(spacing[j+1]));
     end
     field_ok &= (spacing[0] == 8'(MIN_SPACING_LOG2));
-    if (!LINE_OFFSETS) begin
-      for (int l = 0; l < NUM_LINES; l++) begin
-        field_ok &= (sine[l] == sine_tx);
-      end
-    end
   end
 
   // ==========================================================================

@@ -6,7 +6,6 @@ module gmb_sequencer
   import gmb_pkg::*;
 #(
     parameter  int NUM_CHANNELS = 64,
-    parameter  bit LINE_OFFSETS = 1'b0,
     localparam int GEN_WIDTH    = 16,
     localparam int TPF_WIDTH    = 13
 ) (
@@ -280,8 +279,7 @@ module gmb_sequencer
   assign check_bank  = check_start ? bank_r[check_pick] : bank_r[check_slot_r];
 
   gmb_record_check #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .LINE_OFFSETS(LINE_OFFSETS)
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_check (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

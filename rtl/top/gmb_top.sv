@@ -91,7 +91,6 @@ module gmb_top
   localparam int SLICE_ISSUE_WIDTH = 3;
   localparam int EXTRA_WIDTH = 4;
   localparam int LEVELS = $clog2(NUM_SLICES);
-  localparam bit LINE_OFFSETS = 1'b0;
 
   // ==========================================================================
   // Registers
@@ -337,8 +336,7 @@ module gmb_top
   );
 
   gmb_sequencer #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .LINE_OFFSETS(LINE_OFFSETS)
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_sequencer (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
