@@ -16,7 +16,7 @@ TB_SOURCES = [
 
 # Bound probes write one package counter from several processes, which the
 # simulator otherwise reports as a lint warning.
-TB_BUILD_ARGS = ["-Wno-MULTIDRIVEN", "--x-initial-edge"]
+TB_BUILD_ARGS = ["-Wno-MULTIDRIVEN"]
 
 
 def build_top(build="gmb_bf64"):

@@ -8,7 +8,7 @@ import pytest
 from tb import top_build
 from tb.env import Testbench
 from tb.scenario import TopRun, sector_scatterers
-from test_top import ESR_LIMIT_DB, TOP_NOT_RUNNING, finish_run, make_bank, steered_records
+from test_top import ESR_LIMIT_DB, finish_run, make_bank, steered_records
 
 BUILD = "gmb_bf128"
 
@@ -47,10 +47,5 @@ def runner():
     return top_build.build_top(BUILD)
 
 
-LARGE_NOT_RUNNING = TOP_NOT_RUNNING + (", and the sample buffer's backlog FIFO of slice 15 "
-                                       "overflows during the full-width transmit")
-
-
-@pytest.mark.xfail(reason=LARGE_NOT_RUNNING, strict=False)
 def test_large_build(runner):
     top_build.run_top(runner, BUILD, "test_top_large", "full_width_transmit")

@@ -43,6 +43,7 @@ module tb_common (
       .WIDTH(8)
   ) u_flop_ram (
       .i_clk  (clk),
+      .i_rst_n(rst_n),
       .i_en   (flop_ram_en),
       .i_we   (flop_ram_we),
       .i_addr (flop_ram_addr),
@@ -55,6 +56,7 @@ module tb_common (
       .WIDTH(112)
   ) u_macro_ram (
       .i_clk  (clk),
+      .i_rst_n(rst_n),
       .i_en   (macro_ram_en),
       .i_we   (macro_ram_we),
       .i_addr (macro_ram_addr),
@@ -67,6 +69,7 @@ module tb_common (
       .WIDTH(192)
   ) u_tiled_ram (
       .i_clk  (clk),
+      .i_rst_n(rst_n),
       .i_en   (tiled_ram_en),
       .i_we   (tiled_ram_we),
       .i_addr (tiled_ram_addr),
