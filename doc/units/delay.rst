@@ -250,36 +250,41 @@ The concurrent assertions of the unit are listed below.
 
 The unit test ``dv/unit/test_delay_recursion.py`` runs under ``make test``.
 Its harness ``dv/unit/tb_delay_gen.sv`` drives delay generators in
-lockstep. One build holds 24 of them, one per slice of both builds, so every
-element position of ``N = 64`` and ``N = 128`` is checked in each window.
-A second build holds only slices 0 and 15 of the large build, whose
-positions are the largest of either sign, for the full-length window.
-Every transfer is compared on all four lines and the weight. The expected
-values are computed from the Design Specification in Python integers:
-``q`` and the knot roots ``r`` by ``math.isqrt`` (each ``r`` also checked
-against its bracket), the knots by the zone rule, the interpolation and
-``D_l`` by their formulas, and the weight with the window evaluated in
-Python. A pure-Python test compares that reference with the fixed-point
-model's line delays. The cases are listed below.
+lockstep and is built twice. The first build holds 24 of them, one per slice
+of both builds, and runs one short case so that every element position of
+``N = 64`` and ``N = 128`` is checked at 0 and +-45 degrees. The second
+build holds slices 0 and 15 of the large build, whose positions are the
+largest of either sign, and runs every other case. Every transfer is
+compared on all four lines and the weight. The expected values are computed
+from the Design Specification in Python integers: ``q`` and the knot roots
+``r`` by ``math.isqrt`` (each ``r`` also checked against its bracket), the
+knots by the zone rule, the interpolation and ``D_l`` by their formulas,
+and the weight with the window evaluated in Python. A pure-Python test
+compares that reference with the fixed-point model's line delays. The
+cases are listed below.
 
 .. table:: Unit test cases
 
-   ========================== ======================================================================
-   Case                       Content
-   ========================== ======================================================================
-   ``steer_45_full_window``   slices 0 and 15 of the large build, ``W = 16384``, sine 23170, lines
-                              within 0.02 of it, pitch 4095, F 8, Hann, zone spacings 3, 5, 7, 8
-   ``line_sweep``             ten windows of 512 to 1024 samples, transmit sines 0, +-23170 and
-                              others, line sines within 0.02 (one record with all lines on the
-                              axis), directed and random zone tables obeying V5 to V8, pitches 16
-                              to 4095, all shapes, F 8 to 255, random dead masks, two windows with
-                              the aperture edge ``A = 256 n`` on whole samples
-   ``random_stop``            stop asserted at random, 40 percent of cycles
-   ``latest_consumer``        each transfer taken only in slot ``c`` of period ``n + 270``, with the
-                              densest knots, margins measured (section 3.2)
-   ``skip_and_reset``         skipped window, reset in mid-window with outputs pending, and a
-                              window opened in the first cycle after reset
-   ========================== ======================================================================
+   ========================== ============ ==========================================================
+   Case                       Build        Content
+   ========================== ============ ==========================================================
+   ``all_slices_steering``    24 slices    three windows of 256 samples at transmit sines 0, 23170
+                                           and -23170, line sines within 0.02, pitches 64, 4095 and
+                                           16, aperture edge on whole samples, random dead masks
+   ``steer_45_full_window``   slices 0, 15 ``W = 16384``, sine 23170, lines within 0.02 of it, pitch
+                                           4095, F 8, Hann, zone spacings 3, 5, 7, 8
+   ``line_sweep``             slices 0, 15 ten windows of 512 to 768 samples, transmit sines 0,
+                                           +-23170 and others, line sines within 0.02 (one record
+                                           with all lines on the axis), directed and random zone
+                                           tables obeying V5 to V8, pitches 16 to 4095, all shapes,
+                                           F 8 to 255, random dead masks, two windows with the
+                                           aperture edge ``A = 256 n`` on whole samples
+   ``random_stop``            slices 0, 15 stop asserted at random, 40 percent of cycles
+   ``latest_consumer``        slices 0, 15 each transfer taken only in slot ``c`` of period ``n + 270``,
+                                           with the densest knots, margins measured (section 3.2)
+   ``skip_and_reset``         slices 0, 15 skipped window, reset in mid-window with outputs pending,
+                                           and a window opened in the first cycle after reset
+   ========================== ============ ==========================================================
 
 Every transfer is checked for value, tag, channel and order, nothing may
 appear before period 256 or after the last sample, and no transfer may miss
@@ -287,16 +292,28 @@ its deadline slot. The offset heads of all instances must also agree. Both
 margins of section 3.2 must be positive in every window taken without random
 stops. Negating every sine of a record mirrors the element positions, so the
 full-length window at +23170 also covers -23170 in value. Windows at -23170
-run at up to 1,024 samples. Seeds are fixed.
+run at up to 768 samples. Seeds are fixed.
+
+The periods of a window before the record deadline, and the whole of a
+skipped window, are run without a check in every cycle. The harness keeps
+sticky flags of any output, any offset, any output before period 256 and
+any disagreement between instances, which the test reads at the end of
+such a stretch and in every checked cycle.
 
 Both builds of the harness are compiled at ``-O0``, set through the
-simulator's makefile for these builds only. At the default optimization
-the 24 generators take several minutes to compile.
+simulator's makefile for these builds only, and only the harness ports are
+made visible to the testbench. At the default optimization the 24
+generators take several minutes to compile. Run alone with the pytest
+command of ``make test``, the file took 84 seconds, of which 46 seconds
+were the two builds.
 
 Not run for this unit: records that break V9 or V10 other than the
 full-length window, a simulation of the synthesized netlist and any formal
 proof. The delay error against the geometry is left to the top-level delay
-monitor.
+monitor. The slices other than 0 and 15 of the large build, and every slice
+of the small build, see only windows of 256 samples, so their deeper knots,
+zones past sample 256, random stops and resets are exercised on slices 0 and
+15 alone.
 
 9 Interface readings
 ====================

@@ -183,14 +183,21 @@ generator's unit test (Delay Generator, section Deadlines).
 
 ``Y = 2^19 n^2 + 2^9 X^2 - n X sigma`` is formed in five stages. The depth
 products ``n^2`` and ``n PITCH`` are taken once per knot, and ``PITCH^2``
-once per record.
+and the position ``X_0`` of the slice's channel 0 once per record.
+
+The product ``n X`` is not multiplied. An accumulator holds ``n X_0`` for
+the next knot to be allocated and advances by ``h X_0`` at each allocation.
+The issue stage loads it with the knot and adds ``2 n PITCH`` whenever the
+channel advances, because ``X`` grows by ``2 PITCH`` from one channel to the
+next. The squared channel constant ``(2 g - N + 1)^2`` is selected in the
+same cycle, so Y1 starts from flops and holds no channel select.
 
 .. table:: Radicand stages
 
    ====== ================================================================================
    Stage  Operation
    ====== ================================================================================
-   Y1     ``n X = (n PITCH) (2 g - N + 1)``, ``X^2`` as two products on 12-bit halves of ``PITCH^2``
+   Y1     ``n X`` from the issue stage, ``X^2`` as two products on 12-bit halves of ``PITCH^2``
    Y2     ``n X sigma`` as three products of at most 13 x 16 bits on 12-bit pieces of ``n X``, ``X^2`` summed
    Y3     ``2^19 n^2 + 2^9 X^2`` (31-bit add) and the whole product (three-input 40-bit add)
    Y4     low 25 bits of ``Y`` with borrow
@@ -262,6 +269,7 @@ random state.
    ``a_offset_order``       transfers run sample by sample, channels 0 to 7
    ``a_stop_holds``         a held transfer stays offered and unchanged
    ``a_tick_in_slot_0``     the tick comes in slot 0
+   ``a_position_terms``     issued ``n X`` and squared constant belong to the issued channel
    ``a_knot_counts``        completed knots never exceed allocated ones
    ``a_head_not_written``   no root is written into the slot being read as low knot
    ``a_record_zones``       the record obeys zone rules V5 to V7

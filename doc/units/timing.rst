@@ -61,11 +61,11 @@ estimated for the placed design. Slacks are in ps.
    ====================== ========= ========= ========= ========== ==========================================================
    ``gmb_ingress_front``     12,840     1,207         0      1,137 port ``i_afe_tvalid`` to the arrival counter
    ``gmb_sample_buffer``     19,737        33         0        166 ``e_base_r`` to ``f_quotient_r`` (read scheduler)
-   ``gmb_delay_gen``         38,968        39         0         46 ``i1_fraction_r`` to ``i2_low_r`` (offset generator)
+   ``gmb_delay_gen``         39,234        42         0         32 ``i1_fraction_r`` to ``i2_low_r`` (offset generator)
    ``gmb_line_engine``        4,277        53         0        193 port ``i_phase`` to ``select_coeff_r``
    ``gmb_slice_acc``          1,245       299         0        401 port ``i_channel`` to the partial queue
    ``gmb_slice``             78,569      -125      -387         56 ``y1_sine_r`` to ``y2_product_low_r`` (offset generator)
-   ``gmb_offset_gen``        23,976        71         0        112 ``i1_fraction_r`` to ``i2_high_r``
+   ``gmb_offset_gen``        24,209        33         0         65 ``i1_fraction_r`` to ``i2_low_r``
    ``gmb_sqrt_engine``        5,009       854         0        906 stage 22 to the remainder of stage 23
    ``gmb_cascade_node``       1,577       110         0         95 input queue ``read_ptr_r`` to ``o_chain_value``
    ``gmb_corrector``          9,734       138         0        189 ``s3_x_low_r`` to ``s4_low_r``
@@ -88,16 +88,17 @@ The table below gives the two builds under ``make synth`` with
    Build         Cells     Worst     Total     Placed     Result
                            slack     negative  estimate
    ============= ========= ========= ========= ========== ====================================================
-   ``gmb_bf64``    717,066       -90      -290         90 worst path in the offset generator of slice 6
+   ``gmb_bf64``    719,726       -41      -358          8 worst path in the read scheduler of slice 6
    ``gmb_bf128``   none      none      none      none     stopped, see section 5
    ============= ========= ========= ========= ========== ====================================================
 
 The report of ``gmb_bf64`` lists its five worst endpoints. All five are in
-the Y1 stage of the offset generator radicand, from ``issue_channel_r``
-through the channel select of the position constants to the ``X^2`` halves
-(``y1_x_square_low_r``, ``y1_x_square_high_r``) and to ``y1_depth_x_r``.
-The total negative slack of -290 ps holds further endpoints that the report
-does not name.
+the read scheduler of the sample buffer, from ``e_base_r`` to
+``f_quotient_r`` in slices 0, 2, 5, 6 and 7, at -41 ps to -34 ps. The
+total negative slack of -358 ps holds further endpoints that the report
+does not name, so the slack of the offset generator inside the build is
+known only to be above -34 ps. The estimate for the placed design puts the
+worst path in the cascade node (``skid_valid_r`` to ``o_chain_value``).
 
 4 Failing paths
 ===============
@@ -112,6 +113,16 @@ bits. ``gmb_offset_gen``, ``gmb_delay_gen`` and ``gmb_record_check`` alone
 then meet the clock (section 3.1). The ``gmb_slice`` row was measured
 before these changes.
 
+Inside ``gmb_bf64`` the Y1 stage of the offset generator then failed at
+-90 ps, from the channel select of the position constants through the
+``n X`` and ``X^2`` multiplies. Registering the selected constants in the
+issue stage alone made it worse (-106 ps), because synthesis merged the
+equal bits of the two constant registers into one flop of high fan-out
+ahead of the 27 x 8 multiply. The issue stage now accumulates ``n X``
+(Square-Root Engine and Line Offsets, section Radicand) and registers only
+the ``X^2`` constant, and the offset generator no longer appears among the
+worst endpoints of the build.
+
 The table below gives the failing paths named in the reports of
 ``make synth``, by unit. A port path starts at an input port of a unit
 alone. Each port path listed comes from a register of another unit inside
@@ -122,9 +133,8 @@ the builds.
    ===================== ========= ==================================================================
    Unit                  Slack     Path and construct
    ===================== ========= ==================================================================
-   ``gmb_offset_gen``    -90       ``issue_channel_r`` to ``y1_x_square_low_r``, in ``gmb_bf64``. The
-                                   channel select of the position constant feeds a 12 x 12 multiply
-                                   in the same stage.
+   ``gmb_sample_buffer`` -41       ``e_base_r`` to ``f_quotient_r`` of the read scheduler, in
+                                   ``gmb_bf64``.
    ``gmb_sequencer``     -208      port path ``i_tx_index`` to ``drop_r``, through two wrapped
                                    increments and the tag compares of four slots.
    ``gmb_output_dma``    -180      port path ``i_ring_slot_shift`` to ``ctx_page_r``, through the

@@ -13,7 +13,7 @@ module tb_delay_gen
     localparam int LARGE_SLICES   = LARGE_CHANNELS / CHANNELS_PER_SLICE,
     localparam int INSTANCES      = ALL_SLICES ? LARGE_SLICES + SMALL_SLICES : 2,
     localparam int RESULT_WIDTH   = 128,
-    localparam int PROBE_WIDTH    = 64
+    localparam int PROBE_WIDTH    = 96
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,6 +47,7 @@ module tb_delay_gen
   // ==========================================================================
 
   localparam logic [15:0] IDLE_PERIOD = 16'hffff;
+  localparam logic [15:0] ISSUE_START = 16'd256;
 
   logic        tick;
   logic        open_pending_r;
@@ -188,9 +189,36 @@ module tb_delay_gen
   assign knot_channel = g_unit[0].u_delay_gen.u_offset_gen.root_tag.channel;
   assign result_pushed = g_unit[0].u_delay_gen.delay_valid;
 
-  // {pushed, knot channel, knot written, channel written, offset channel,
-  //  offset sample, offset valid, mismatch, channel, tag}
+  // Sticky flags of the window, so that the testbench can skip idle periods
+  logic output_seen_r;
+  logic offset_seen_r;
+  logic early_output_r;
+  logic mismatch_seen_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || window_start) begin
+      output_seen_r   <= 1'b0;
+      offset_seen_r   <= 1'b0;
+      early_output_r  <= 1'b0;
+      mismatch_seen_r <= 1'b0;
+    end else begin
+      output_seen_r   <= output_seen_r || (|valid);
+      offset_seen_r   <= offset_seen_r || offset_valid[0];
+      early_output_r  <= early_output_r || ((|valid) && period_now < ISSUE_START);
+      mismatch_seen_r <= mismatch_seen_r || (|unit_mismatch);
+    end
+  end
+
+  // {period, slot, sticky flags, valid, pushed, knot channel, knot written,
+  //  channel written, offset channel, offset sample, offset valid, mismatch,
+  //  channel, tag}
   assign status = PROBE_WIDTH'({
+    time_base,
+    mismatch_seen_r,
+    early_output_r,
+    offset_seen_r,
+    output_seen_r,
+    valid[0],
     result_pushed,
     knot_channel,
     knot_written,

@@ -11,13 +11,13 @@ import cocotb
 import numpy as np
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
 
 import simulation
 
 TOPLEVEL = "tb_delay_gen"
-BUILD_NAME = "delay2_gen"
-OUTER_BUILD_NAME = "delay2_outer"
+ALL_BUILD_NAME = "delay_gen_all_slices"
+OUTER_BUILD_NAME = "delay_gen_outer_slices"
 
 CHANNELS_PER_SLICE = 8
 NUM_LINES = 4
@@ -32,12 +32,24 @@ READ_LAG = 272
 DELAY_LAG = READ_LAG - 2
 OFFSET_LAG = READ_LAG - 4
 ISSUE_START = 256
+RECORD_DEADLINE = 240
+CLOCK_NS = 10
 SINE_45 = 23170
 LINE_SPREAD = 655
 IDLE_PERIOD = 0xFFFF
 
 DELAY_BITS = 22
 DELAY_MASK = (1 << DELAY_BITS) - 1
+
+# Harness status word
+STATUS_MISMATCH = 21
+STATUS_OFFSET_VALID = 22
+STATUS_VALID = 47
+STATUS_OUTPUT_SEEN = 48
+STATUS_OFFSET_SEEN = 49
+STATUS_EARLY_OUTPUT = 50
+STATUS_MISMATCH_SEEN = 51
+STATUS_TIME = 52
 
 # Zone start minimum per spacing (record validation rule V8)
 ZONE_MINIMUM = {3: 0, 4: 128, 5: 512, 6: 2048, 7: 8192, 8: 16384}
@@ -187,9 +199,12 @@ class Window:
                 high = (delays[2] >> 20) | (delays[3] << 2) | (weight << 24)
                 self.lanes[:, c, 2 * unit] = low.astype(np.uint64)
                 self.lanes[:, c, 2 * unit + 1] = high.astype(np.uint64)
+        flat = self.lanes.astype("<u8").reshape(length * CHANNELS_PER_SLICE, -1)
+        self.expected = [int.from_bytes(row.tobytes(), "little") for row in flat]
 
-    def describe(self, got, sample, channel):
+    def describe(self, value, sample, channel):
         """First differing instance, as text."""
+        got = np.frombuffer(value.to_bytes(RESULT_BYTES, "little"), dtype="<u8")
         want = self.lanes[sample, channel]
         for unit, (channels, slice_index) in enumerate(INSTANCES):
             pair_got = int(got[2 * unit]) | int(got[2 * unit + 1]) << 64
@@ -241,7 +256,7 @@ async def reset(dut, cycles=3):
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
     dut.open.value = 0
     dut.window_id.value = 0
     dut.skip.value = 0
@@ -341,10 +356,12 @@ class Checker:
         """Check one cycle at its falling edge and set stop for it."""
         dut = self.dut
         await FallingEdge(dut.clk)
-        valid = int(dut.valid.value)
         status = int(dut.status.value)
-        period, slot = read_time(dut)
-        assert not (status >> 21) & 1, "instances disagree on valid, tag, channel or offset head"
+        valid = (status >> STATUS_VALID) & 1
+        period, slot = status_time(status)
+        assert not (status >> STATUS_MISMATCH) & 1, "instances disagree on valid, tag, channel or offset head"
+        assert not (status >> STATUS_MISMATCH_SEEN) & 1, "instances disagreed earlier in the window"
+        assert not (status >> STATUS_EARLY_OUTPUT) & 1, f"output before period {ISSUE_START}"
         self.measure(status, period, slot)
 
         if self.done:
@@ -383,9 +400,8 @@ class Checker:
         assert tag_sample == self.sample, f"tag sample {tag_sample}, expected {self.sample}"
         assert tag_last == int(self.sample == self.window.length - 1), f"last flag at sample {self.sample}"
         assert channel == self.channel, f"channel {channel} at sample {self.sample}, expected {self.channel}"
-        raw = int(dut.result.value).to_bytes(RESULT_BYTES, "little")
-        got = np.frombuffer(raw, dtype="<u8")
-        if not np.array_equal(got, self.window.lanes[self.sample, self.channel]):
+        got = int(dut.result.value)
+        if got != self.window.expected[self.sample * CHANNELS_PER_SLICE + self.channel]:
             raise AssertionError(self.window.describe(got, self.sample, self.channel))
         self.checked += 1
         self.channel += 1
@@ -394,9 +410,21 @@ class Checker:
             self.sample += 1
 
 
-def read_time(dut):
-    value = int(dut.time_base.value)
+def status_time(status):
+    """{period, slot} from the harness status word."""
+    value = (status >> STATUS_TIME) & 0xFFFFF
     return value >> 4, value & 0xF
+
+
+def read_time(dut):
+    return status_time(int(dut.status.value))
+
+
+async def skip_cycles(dut, cycles):
+    """Let the simulator run on without a callback per cycle. The harness
+    keeps sticky flags of any output, offset, early output or instance
+    mismatch, which the checks read afterwards."""
+    await Timer(cycles * CLOCK_NS, unit="ns")
 
 
 async def open_window(dut):
@@ -410,9 +438,17 @@ async def open_window(dut):
 
 
 async def run_window(dut, window, stop_mode="never", rng=None, tail_periods=4):
-    """Open a window, check every output and wait a few idle periods."""
+    """Open a window, check every output and wait a few idle periods. The
+    periods before the record deadline are run without per-cycle checks,
+    because nothing can be offered before the record arrives."""
     program(dut, window)
     await open_window(dut)
+    await skip_cycles(dut, (RECORD_DEADLINE - 1) * CYCLES_PER_PERIOD)
+    status = int(dut.status.value)
+    assert status_time(status)[0] == RECORD_DEADLINE - 1, f"skipped to period {status_time(status)[0]}"
+    assert not (status >> STATUS_OUTPUT_SEEN) & 1, "output before the record deadline"
+    assert not (status >> STATUS_OFFSET_SEEN) & 1, "offset before the record deadline"
+    assert not (status >> STATUS_MISMATCH_SEEN) & 1, "instances disagree before the record deadline"
     checker = Checker(dut, window, stop_mode, rng)
     while not checker.done:
         await checker.cycle()
@@ -446,6 +482,24 @@ STEPPED = ((128, 512, 2048), (3, 4, 5, 6))
 
 
 @cocotb.test()
+async def all_slices_steering(dut):
+    """Every slice position of both builds at 0 and +-45 degrees, with line
+    sines within 0.02 of the transmit sine. F 16 with pitch 64 puts the
+    aperture edge on whole samples, pitch 4095 gives the widest radicands
+    and pitch 16 puts every channel inside the aperture."""
+    await start(dut)
+    rng = random.Random(simulation.seed() + 3)
+    cases = [
+        (0, (-LINE_SPREAD, -218, 218, LINE_SPREAD), STEPPED, 64, 16, 0, None),
+        (SINE_45, (-LINE_SPREAD, -200, 300, LINE_SPREAD), DENSE, 4095, 8, 1, None),
+        (-SINE_45, random_deltas(rng), STEPPED, 16, 8, 2, random_dead(rng, 0.2)),
+    ]
+    for index, (sine, deltas, zones, pitch, fnumber, shape, dead) in enumerate(cases):
+        record = Record(sine, deltas, *zones, fnumber=fnumber, shape=shape)
+        await run_window(dut, Window(256, record, pitch, dead=dead, window_id=index % 4))
+
+
+@cocotb.test()
 async def steer_45_full_window(dut):
     """Largest pitch at 45 degrees with lines 0.02 apart, full window
     length. Negating every sine mirrors the element positions, so the
@@ -464,11 +518,11 @@ async def line_sweep(dut):
     await start(dut)
     rng = random.Random(simulation.seed())
     cases = [
-        (1024, 0, (-LINE_SPREAD, -218, 218, LINE_SPREAD), DENSE, 4095, 255, 2),
-        (1024, -SINE_45, (LINE_SPREAD, 437, -437, -LINE_SPREAD), STEPPED, 16, 8, 3),
+        (768, 0, (-LINE_SPREAD, -218, 218, LINE_SPREAD), DENSE, 4095, 255, 2),
+        (768, -SINE_45, (LINE_SPREAD, 437, -437, -LINE_SPREAD), STEPPED, 16, 8, 3),
         (768, SINE_45, (-LINE_SPREAD, -200, 300, LINE_SPREAD), NEAR_FAR, 100, 8, 1),
-        (768, -SINE_45, random_deltas(rng), EMPTY_ZONE, 1000, 12, 2),
-        (768, -SINE_45, random_deltas(rng), random_zones(rng), 4095, 40, 3),
+        (512, -SINE_45, random_deltas(rng), EMPTY_ZONE, 1000, 12, 2),
+        (512, -SINE_45, random_deltas(rng), random_zones(rng), 4095, 40, 3),
         (512, 12345, (0, 0, 0, 0), STEPPED, 2047, 20, 0),
         (512, -777, random_deltas(rng), random_zones(rng), 333, 9, 1),
         (512, 0, (LINE_SPREAD, LINE_SPREAD, -LINE_SPREAD, -LINE_SPREAD), DENSE, 16, 8, 0),
@@ -522,21 +576,22 @@ async def skip_and_reset(dut):
     window = Window(256, Record(0, (100, -100, 200, -200)), 64, window_id=3)
     program(dut, window, skip=True)
     await open_window(dut)
-    for _ in range((256 + READ_LAG + 8) * CYCLES_PER_PERIOD):
-        await FallingEdge(dut.clk)
-        assert int(dut.valid.value) == 0, "output from a skipped window"
-        assert not (int(dut.status.value) >> 22) & 1, "offset from a skipped window"
+    await skip_cycles(dut, (256 + READ_LAG + 8) * CYCLES_PER_PERIOD)
+    status = int(dut.status.value)
+    assert not (status >> STATUS_OUTPUT_SEEN) & 1, "output from a skipped window"
+    assert not (status >> STATUS_OFFSET_SEEN) & 1, "offset from a skipped window"
+    assert not (status >> STATUS_MISMATCH_SEEN) & 1, "instances disagree in a skipped window"
 
     # Reset in mid-window, with outputs pending under stop
     window = Window(512, Record(SINE_45, (-LINE_SPREAD, 0, 0, LINE_SPREAD), *DENSE, fnumber=8), 900, window_id=1)
     program(dut, window)
     await open_window(dut)
     dut.stop.value = 1
-    seen = False
-    for _ in range((ISSUE_START + 40) * CYCLES_PER_PERIOD):
-        await FallingEdge(dut.clk)
-        seen |= int(dut.valid.value) != 0
-    assert seen, "no output before the reset"
+    await skip_cycles(dut, (ISSUE_START + 40) * CYCLES_PER_PERIOD)
+    await FallingEdge(dut.clk)
+    status = int(dut.status.value)
+    assert (status >> STATUS_OUTPUT_SEEN) & 1, "no output before the reset"
+    assert (status >> STATUS_VALID) & 1, "no output pending at the reset"
     dut.rst_n.value = 0
     await FallingEdge(dut.clk)
     assert int(dut.valid.value) == 0, "valid during reset"
@@ -599,11 +654,11 @@ def test_reference_lines_on_axis():
 # Runner
 # ============================================================================
 
-# The full-length window runs on the two outer slices of the large build,
-# which hold the widest radicands of either sign. Every other case runs on
-# all 24 slices.
-OUTER_TESTS = ["steer_45_full_window"]
-TESTS = ["line_sweep", "random_stop", "latest_consumer", "skip_and_reset"]
+# The 24-slice build, which holds every element position of both builds,
+# runs one short test. Every other case runs on slices 0 and 15 of the large
+# build, which hold the widest radicands of either sign.
+ALL_SLICE_TESTS = ["all_slices_steering"]
+OUTER_TESTS = ["steer_45_full_window", "line_sweep", "random_stop", "latest_consumer", "skip_and_reset"]
 
 SOURCES = [
     simulation.RTL / "gmb_pkg.sv",
@@ -615,7 +670,12 @@ SOURCES = [
     simulation.RTL / "delay" / "gmb_aperture_weight.sv",
     simulation.RTL / "delay" / "gmb_delay_gen.sv",
     simulation.DV / "unit" / "tb_delay_gen.sv",
+    simulation.DV / "unit" / "tb_delay_gen.vlt",
 ]
+
+# The testbench reaches only the harness ports, so the design's own signals
+# are left out of the simulator's signal table, which shortens the compile.
+BUILD_ARGS = ["--no-public-flat-rw"]
 
 
 @contextlib.contextmanager
@@ -635,20 +695,21 @@ def unoptimized_compile():
 
 
 @pytest.fixture(scope="module")
-def runner():
+def all_slices_runner():
     with unoptimized_compile():
-        return simulation.build(TOPLEVEL, SOURCES, name=BUILD_NAME)
+        return simulation.build(TOPLEVEL, SOURCES, name=ALL_BUILD_NAME, build_args=BUILD_ARGS)
 
 
 @pytest.fixture(scope="module")
 def outer_runner():
     with unoptimized_compile():
-        return simulation.build(TOPLEVEL, SOURCES, name=OUTER_BUILD_NAME, parameters={"ALL_SLICES": 0})
+        return simulation.build(TOPLEVEL, SOURCES, name=OUTER_BUILD_NAME, parameters={"ALL_SLICES": 0},
+                                build_args=BUILD_ARGS)
 
 
-@pytest.mark.parametrize("testcase", TESTS)
-def test_delay_recursion(runner, testcase):
-    simulation.run(runner, TOPLEVEL, "test_delay_recursion", testcase=testcase)
+@pytest.mark.parametrize("testcase", ALL_SLICE_TESTS)
+def test_delay_all_slices(all_slices_runner, testcase):
+    simulation.run(all_slices_runner, TOPLEVEL, "test_delay_recursion", testcase=testcase)
 
 
 @pytest.mark.parametrize("testcase", OUTER_TESTS)

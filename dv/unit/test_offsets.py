@@ -646,7 +646,7 @@ SOURCES = [
     simulation.RTL / "offsets" / "gmb_offset_gen.sv",
 ]
 
-SQRT_BUILDS = {"sqrt50": 50}
+SQRT_BUILDS = {"radicand50": 50}
 OFFSET_BUILDS = {"n64_s7": (64, 7), "n128_s0": (128, 0)}
 
 
@@ -656,7 +656,7 @@ def sqrt_build(request):
     runner = simulation.build(
         SQRT_TOPLEVEL,
         SOURCES[:2],
-        name=f"offsets_{request.param}",
+        name=f"sqrt_engine_{request.param}",
         parameters={"RADICAND_WIDTH": width, "TAG_WIDTH": SQRT_TAG_WIDTH},
     )
     return runner, width
@@ -671,7 +671,7 @@ def offset_runner(build):
         OFFSET_RUNNERS[build] = simulation.build(
             OFFSET_TOPLEVEL,
             SOURCES,
-            name=f"offsets_{build}",
+            name=f"offset_gen_{build}",
             parameters={"NUM_CHANNELS": channels, "SLICE_INDEX": slice_index},
         )
     return OFFSET_RUNNERS[build]

@@ -126,6 +126,7 @@ module gmb_offset_gen
   sample_index_t                                                length_r;
   logic          [       PITCH_WIDTH-1:0]                       pitch_r;
   logic          [PITCH_SQUARE_WIDTH-1:0]                       pitch_square_r;
+  position_t                                                    first_position_r;
   window_id_t                                                   window_r;
 
   logic                                                         start;
@@ -155,7 +156,8 @@ module gmb_offset_gen
 
   always_ff @(posedge i_clk) begin
     if (setup_r) begin
-      pitch_square_r <= pitch_r * pitch_r;
+      pitch_square_r   <= pitch_r * pitch_r;
+      first_position_r <= $signed({1'b0, pitch_r}) * odd_table[0];
     end
   end
 
@@ -165,6 +167,7 @@ module gmb_offset_gen
 
   sample_index_t                          next_knot_r;
   spacing_t                               next_spacing;
+  spacing_t                               next_spacing_r;
   logic                                   allocate;
   logic                                   free;
   knot_slot_t                             tail_slot_r;
@@ -173,15 +176,19 @@ module gmb_offset_gen
   logic          [   KNOT_SLOT_WIDTH-1:0] allocated_r;
   logic          [   KNOT_SLOT_WIDTH-1:0] completed_r;
   logic          [       CHANNEL_WIDTH:0] filled_r;
-  spacing_t                               knot_spacing_r    [KNOT_SLOTS];
+  spacing_t                               knot_spacing_r     [KNOT_SLOTS];
 
   logic                                   issue_valid_r;
   channel_t                               issue_channel_r;
+  channel_t                               following_channel;
+  odd_square_t                            issue_odd_square_r;
   direction_t                             issue_direction_r;
   knot_slot_t                             issue_slot_r;
   logic                                   issue_last;
   logic          [DEPTH_SQUARE_WIDTH-1:0] knot_square_r;
   logic          [ DEPTH_PITCH_WIDTH-1:0] knot_pitch_r;
+  logic signed   [     DEPTH_X_WIDTH-1:0] next_depth_x_r;
+  logic signed   [     DEPTH_X_WIDTH-1:0] issue_depth_x_r;
 
   // Zone of the next knot
   always_comb begin
@@ -191,6 +198,14 @@ module gmb_offset_gen
         next_spacing = spacing_r[zone];
       end
     end
+  end
+
+  // The spacing of the next knot is also kept a cycle behind it for the
+  // n X accumulator. Knots are allocated at least 40 cycles apart, and the
+  // first one two cycles after the record, so the copy is current at every
+  // allocation.
+  always_ff @(posedge i_clk) begin
+    next_spacing_r <= next_spacing;
   end
 
   assign issue_last = (issue_channel_r == LAST_CHANNEL) && (issue_direction_r == LAST_DIRECTION);
@@ -226,22 +241,34 @@ module gmb_offset_gen
     end
   end
 
-  // Root order: channels 0 to 7, each with the transmit axis then lines 0 to 3
+  assign following_channel = issue_channel_r + 1'b1;
+
+  // Root order: channels 0 to 7, each with the transmit axis then lines 0 to 3.
+  // n X is accumulated instead of multiplied: it steps by h X_0 from knot to
+  // knot and by 2 n PITCH from channel to channel. The X^2 constant is
+  // selected when the channel count moves. Both keep the channel select and
+  // the depth multiply out of Y1.
   always_ff @(posedge i_clk) begin
     if (start) begin
-      next_knot_r <= '0;
+      next_knot_r    <= '0;
+      next_depth_x_r <= '0;
     end else if (allocate) begin
-      next_knot_r                 <= next_knot_r + (SAMPLE_INDEX_WIDTH'(1) << next_spacing);
+      next_knot_r <= next_knot_r + (SAMPLE_INDEX_WIDTH'(1) << next_spacing);
+      next_depth_x_r <= next_depth_x_r + (DEPTH_X_WIDTH'(first_position_r) <<< next_spacing_r);
       knot_spacing_r[tail_slot_r] <= next_spacing;
-      knot_square_r               <= next_knot_r * next_knot_r;
-      knot_pitch_r                <= next_knot_r * pitch_r;
-      issue_slot_r                <= tail_slot_r;
-      issue_channel_r             <= '0;
-      issue_direction_r           <= '0;
+      knot_square_r <= next_knot_r * next_knot_r;
+      knot_pitch_r <= next_knot_r * pitch_r;
+      issue_slot_r <= tail_slot_r;
+      issue_channel_r <= '0;
+      issue_direction_r <= '0;
+      issue_depth_x_r <= next_depth_x_r;
+      issue_odd_square_r <= odd_square_table[0];
     end else if (issue_valid_r) begin
       if (issue_direction_r == LAST_DIRECTION) begin
-        issue_direction_r <= '0;
-        issue_channel_r   <= issue_channel_r + 1'b1;
+        issue_direction_r  <= '0;
+        issue_channel_r    <= following_channel;
+        issue_depth_x_r    <= issue_depth_x_r + DEPTH_X_WIDTH'({knot_pitch_r, 1'b0});
+        issue_odd_square_r <= odd_square_table[following_channel];
       end else begin
         issue_direction_r <= issue_direction_r + 1'b1;
       end
@@ -324,10 +351,9 @@ module gmb_offset_gen
   always_ff @(posedge i_clk) begin
     if (issue_valid_r) begin
       y1_tag_r <= '{epoch_r, issue_slot_r, issue_channel_r, issue_direction_r};
-      y1_depth_x_r <= $signed({1'b0, knot_pitch_r}) * odd_table[issue_channel_r];
-      y1_x_square_high_r <= odd_square_table[issue_channel_r] *
-          pitch_square_r[PITCH_SQUARE_WIDTH-1:HALF_PITCH_SQUARE];
-      y1_x_square_low_r <= odd_square_table[issue_channel_r] * pitch_square_r[HALF_PITCH_SQUARE-1:0];
+      y1_depth_x_r <= issue_depth_x_r;
+      y1_x_square_high_r <= issue_odd_square_r * pitch_square_r[PITCH_SQUARE_WIDTH-1:HALF_PITCH_SQUARE];
+      y1_x_square_low_r <= issue_odd_square_r * pitch_square_r[HALF_PITCH_SQUARE-1:0];
       y1_depth_square_r <= knot_square_r;
       y1_sine_r <= issue_sine;
     end
@@ -824,6 +850,17 @@ module gmb_offset_gen
   a_tick_in_slot_0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
       i_tick |-> (i_slot == '0));
+
+  a_position_terms :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
+      issue_valid_r |->
+      (issue_depth_x_r == $signed(
+      {1'b0, knot_pitch_r}
+  ) * odd_table[issue_channel_r]) && (issue_odd_square_r == odd_square_table[issue_channel_r]));
+
+  a_spacing_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
+      allocate |-> (next_spacing_r == next_spacing));
 
   a_knot_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
