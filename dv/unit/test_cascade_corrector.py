@@ -266,7 +266,7 @@ def runner():
         simulation.RTL / "corrector" / "gmb_corrector.sv",
         simulation.DV / "unit" / "tb_cascade_corrector.sv",
     ] + simulation.read_file_list(simulation.RTL / "sim_models.f")
-    return simulation.build(TOPLEVEL, sources, name="output_cascade_corrector")
+    return simulation.build(TOPLEVEL, sources, name="cascade_corrector")
 
 
 def test_cascade_corrector(runner):

@@ -612,7 +612,7 @@ def runner():
         simulation.RTL / "corrector" / "gmb_corrector.sv",
         simulation.DV / "unit" / "tb_corrector_overlap.sv",
     ] + simulation.read_file_list(simulation.RTL / "sim_models.f")
-    return simulation.build(TOPLEVEL, sources, name="overlap_corrector")
+    return simulation.build(TOPLEVEL, sources, name="corrector_overlap")
 
 
 @pytest.mark.parametrize("testcase", ["overlap_sequence", "orphan_format", "reset_mid_flush"])
@@ -631,7 +631,7 @@ def dma_runner():
         simulation.RTL / "dma" / "gmb_output_dma.sv",
         simulation.DV / "unit" / "tb_output_dma.sv",
     ] + simulation.read_file_list(simulation.RTL / "sim_models.f")
-    return simulation.build(dma.TOPLEVEL, sources, name="overlap_dma")
+    return simulation.build(dma.TOPLEVEL, sources, name="corrector_overlap_dma")
 
 
 def test_dma_overlap_records(dma_runner):

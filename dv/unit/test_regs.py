@@ -904,7 +904,7 @@ def runner():
         simulation.RTL / "regs" / "gmb_regs.sv",
     ]
     return simulation.build(
-        TOPLEVEL, sources, name="control_regs", parameters={"NUM_STREAMS": STREAMS}
+        TOPLEVEL, sources, name="regs", parameters={"NUM_STREAMS": STREAMS}
     )
 
 

@@ -726,7 +726,7 @@ def runner():
         simulation.RTL / "buffer" / "gmb_sample_buffer.sv",
         simulation.DV / "unit" / "tb_sample_buffer.sv",
     ]
-    return simulation.build(TOPLEVEL, sources, name="front_sample_buffer")
+    return simulation.build(TOPLEVEL, sources, name="sample_buffer")
 
 
 @pytest.mark.parametrize("testcase", TESTS)

@@ -412,7 +412,7 @@ def runner():
         simulation.RTL / "control" / "gmb_sequencer.sv",
     ]
     return simulation.build(
-        TOPLEVEL, sources, name="control_sequencer", parameters={"NUM_CHANNELS": CHANNELS}
+        TOPLEVEL, sources, name="sequencer", parameters={"NUM_CHANNELS": CHANNELS}
     )
 
 

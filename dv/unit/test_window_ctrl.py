@@ -236,7 +236,7 @@ async def timeline(dut):
 def runner():
     sources = [simulation.RTL / "gmb_pkg.sv", simulation.RTL / "control" / "gmb_window_ctrl.sv"]
     return simulation.build(
-        TOPLEVEL, sources, name="control_window_ctrl", parameters={"NUM_SLICES": SLICES}
+        TOPLEVEL, sources, name="window_ctrl", parameters={"NUM_SLICES": SLICES}
     )
 
 
