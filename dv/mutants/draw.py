@@ -14,8 +14,29 @@ REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 SEED_FILE = REPO / "dv" / "tests" / "cases" / "mutant_draw_seed.bin"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "kind", "test"]
-# The shared wrappers and macro models belong to no unit.
-SKIPPED_FOLDERS = {"common", "macros"}
+# The shared wrappers, macro models, generated tables and the wiring of the
+# slice and top belong to no unit.
+SKIPPED_FOLDERS = {"common", "macros", "gen", "slice", "top"}
+SKIPPED_FILES = {"rtl/engine/gmb_coeff_table.sv", "rtl/engine/gmb_window_table.sv"}
+
+# Unit test that runs each source, by file, else by unit folder
+TESTS_BY_FILE = {
+    "rtl/control/gmb_record_check.sv": "dv/unit/test_record_check.py",
+    "rtl/control/gmb_sequencer.sv": "dv/unit/test_sequencer.py",
+    "rtl/control/gmb_window_ctrl.sv": "dv/unit/test_window_ctrl.py",
+    "rtl/regs/gmb_regs_table.sv": "dv/unit/test_regs.py",
+}
+TESTS_BY_UNIT = {
+    "ingress": "dv/unit/test_sample_buffer.py",
+    "buffer": "dv/unit/test_sample_buffer.py",
+    "delay": "dv/unit/test_delay_recursion.py",
+    "offsets": "dv/unit/test_offsets.py",
+    "engine": "dv/unit/test_line_engine.py",
+    "cascade": "dv/unit/test_cascade_corrector.py",
+    "corrector": "dv/unit/test_corrector_overlap.py",
+    "dma": "dv/unit/test_output_dma.py",
+    "regs": "dv/unit/test_regs.py",
+}
 
 # ============================================================================
 # Line selection
@@ -117,7 +138,7 @@ def candidates():
     for path in sorted((REPO / "rtl").glob("*/**/*.sv")):
         relative = path.relative_to(REPO)
         unit = relative.parts[1]
-        if unit in SKIPPED_FOLDERS:
+        if unit in SKIPPED_FOLDERS or str(relative) in SKIPPED_FILES:
             continue
 
         # Code under `ifndef SYNTHESIS is left out: it holds the assertions.
@@ -182,13 +203,13 @@ def read_table():
     return header, rows
 
 
-def test_for(unit, default_test):
-    unit_test = REPO / "dv" / "unit" / f"test_{unit}.py"
-    if unit_test.is_file():
-        return str(unit_test.relative_to(REPO))
+def test_for(file_name, unit, default_test):
+    test = TESTS_BY_FILE.get(file_name) or TESTS_BY_UNIT.get(unit)
+    if test and (REPO / test).is_file():
+        return test
     if default_test:
         return default_test
-    sys.exit(f"error: no dv/unit/test_{unit}.py, give --default-test")
+    sys.exit(f"error: no unit test is known for {file_name}, give --default-test")
 
 
 def main():
@@ -235,7 +256,7 @@ def main():
                     "new": new_text,
                     "operator": name,
                     "kind": kind,
-                    "test": test_for(unit, args.default_test),
+                    "test": test_for(file_name, unit, args.default_test),
                 }
             )
             taken.add((file_name, number))
