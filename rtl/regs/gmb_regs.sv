@@ -231,35 +231,37 @@ module gmb_regs
     logic [REMAP_WIDTH-1:0]         lane;
   } channel_t;
 
-  logic                              enable_r;
-  logic                              commit_r;
-  logic                              active_r;
-  logic     [         GEN_WIDTH-1:0] bank_gen_r;
-  logic     [        NUM_CAUSES-1:0] irq_status_r;
-  logic     [        NUM_CAUSES-1:0] irq_enable_r;
-  logic     [                  15:0] mod_count_r;
-  logic     [                  23:0] mod_holdoff_r;
-  logic     [                  31:0] ring_base_lo_r;
-  logic     [                   7:0] ring_base_hi_r;
-  logic     [                  15:0] ring_slots_r;
-  logic     [                   4:0] ring_shift_r;
-  logic     [                  15:0] ring_consumer_r;
-  logic     [                  15:0] ring_err_slot_r;
-  logic                              ring_err_valid_r;
-  logic                              ring_clear_r;
-  logic     [                   1:0] sticky_r;
-  logic     [                  31:0] counter_r        [NUM_COUNTERS];
+  logic                                                enable_r;
+  logic                                                commit_r;
+  logic                                                active_r;
+  logic     [         GEN_WIDTH-1:0]                   bank_gen_r;
+  logic     [        NUM_CAUSES-1:0]                   irq_status_r;
+  logic     [        NUM_CAUSES-1:0]                   irq_enable_r;
+  logic     [                  15:0]                   mod_count_r;
+  logic     [                  23:0]                   mod_holdoff_r;
+  logic     [                  31:0]                   ring_base_lo_r;
+  logic     [                   7:0]                   ring_base_hi_r;
+  logic     [                  15:0]                   ring_slots_r;
+  logic     [                   4:0]                   ring_shift_r;
+  logic     [                  15:0]                   ring_consumer_r;
+  logic     [                  15:0]                   ring_err_slot_r;
+  logic                                                ring_err_valid_r;
+  logic                                                ring_clear_r;
+  logic     [                   1:0]                   sticky_r;
+  logic     [                  31:0]                   counter_r        [NUM_COUNTERS];
 
-  logic     [SAMPLE_INDEX_WIDTH-1:0] window_len_r     [           2];
-  logic     [         TPF_WIDTH-1:0] tx_per_frame_r   [           2];
-  logic     [                  31:0] frame_table_lo_r [           2];
-  logic     [                   7:0] frame_table_hi_r [           2];
-  logic     [       PITCH_WIDTH-1:0] pitch_r          [           2];
-  logic                              format_r         [           2];
-  channel_t                          channel_r        [           2] [NUM_CHANNELS];
+  logic     [SAMPLE_INDEX_WIDTH-1:0]                   window_len_r     [           2];
+  logic     [         TPF_WIDTH-1:0]                   tx_per_frame_r   [           2];
+  logic     [                  31:0]                   frame_table_lo_r [           2];
+  logic     [                   7:0]                   frame_table_hi_r [           2];
+  logic     [       PITCH_WIDTH-1:0]                   pitch_r          [           2];
+  logic                                                format_r         [           2];
+  // Packed so that synthesis keeps both banks as registers and does not infer
+  // one memory over the size limit of the flow.
+  channel_t [                   1:0][NUM_CHANNELS-1:0] channel_r;
 
-  logic                              shadow;
-  logic                              locked;
+  logic                                                shadow;
+  logic                                                locked;
 
   assign shadow = !active_r;
   assign locked = commit_r || i_bank_busy[shadow];
