@@ -325,7 +325,7 @@ async def skip_reasons(dut):
     env.memory.latency[address(0, 3)] = 5 * CHECK_CYCLES
 
     expected_reject = not validate(bad.to_bytes(), 1, WINDOW_LEN, PITCH, [False] * CHANNELS,
-                                   CHANNELS, False)
+                                   CHANNELS)
     assert expected_reject
 
     await env.accept(0)
