@@ -37,7 +37,8 @@ The findings, their severity and their fixes are listed in the table below.
      - Read lag of 272 periods, at least the largest delay plus 24. Trigger
        spacing ``W + 272``.
      - Buffer unit test at +248 and -248 (``test_sample_buffer``); top-level
-       delay-bound test (``test_delay_bounds``).
+       ``test_delay_bounds`` reaches +248 (the -248 side is listed as K8).
+       Formal proof ``buffer_reads``.
    * - R2
      - Record 0 of the next frame is prefetched from bank A, the host commits
        bank B with a new table base and pitch, and the swap binds the stale
@@ -46,7 +47,8 @@ The findings, their severity and their fixes are listed in the table below.
      - Slots carry transmit index and bank generation. Binding needs both to
        match, otherwise a demand fetch. A cross-frame prefetch uses the bank
        that will be active.
-     - Not written (prefetch not built; demand fetch binds with the new bank).
+     - Sequencer unit test ``test_sequencer`` (``commit_after_prefetch``).
+       The top-level case is not written.
    * - R3
      - Slots freed only when every unit has latched them leak when outer
        slices never wake or a slice is all dead, and after four transmits every
@@ -55,7 +57,8 @@ The findings, their severity and their fixes are listed in the table below.
      - A slot is released per window when its last tag passes the corrector,
        or at the deadline of a skipped window. Non-matching armed slots are
        discarded.
-     - Not written (12-transmit run with a dead slice and a skipped index).
+     - Sequencer unit test ``test_sequencer`` (``index_jump``). The
+       12-transmit top-level run with a dead slice is not written.
    * - R4
      - The compute clock stops at the issue of the last sample while its
        partials are still in the engine pipeline, so the last lines never get
@@ -71,7 +74,7 @@ The findings, their severity and their fixes are listed in the table below.
      - high
      - Publish once every write has a response of any status, header last,
        with the bus-error flag. A failed header write loads ``RING_ERR_SLOT``.
-     - Top-level test ``test_bus_errors``.
+     - Top-level ``test_bus_errors``.
    * - R6
      - Spread and delay-range checks over the whole array at depth 0 reject a
        64-element probe at 0 degrees and a record whose real spread is exactly
@@ -79,15 +82,16 @@ The findings, their severity and their fixes are listed in the table below.
      - high
      - Both checks over the dynamic aperture by cross-multiplied squares with a
        stated margin. The record's spread is defined as that bound.
-     - Not written (corner records at 13 and 14 samples need per-line
-       offsets).
+     - Record-check unit test ``test_record_check`` (both sides of the
+       spread and delay-range edges); top-level ``test_spread_limit``.
    * - R7
      - A demand-fetched record armed just before a late deadline arrives after
        the centre slice had to wake, so that slice runs without delay state.
      - medium
      - The record deadline (period 240) lies before the earliest wake, and a
        late record skips the transmit before any slice starts.
-     - Not written (memory latency just inside and just past the deadline).
+     - Top-level ``test_record_errors`` (a record past the deadline). The
+       case just inside the deadline is not written.
    * - R8
      - Six refinement steps cover 64 candidates, not the 67 of a claimed
        range of -33 to +33.
@@ -100,14 +104,14 @@ The findings, their severity and their fixes are listed in the table below.
      - A gain table of 64 points cannot interpolate samples 16,128 to 16,383.
      - low
      - 65 points per table.
-     - Top-level test with a 16,384-sample window (``test_long_window``).
+     - Top-level ``test_long_window``.
    * - R10
      - An early frame-start trigger is ignored as an overrun, so the banks do
        not swap and later transmits carry the old frame number.
      - medium
      - The frame-start flag of an ignored trigger is held and applied at the
        next accepted trigger.
-     - Top-level test ``test_trigger_cases``.
+     - Top-level ``test_trigger_cases``.
    * - S1
      - A period tick whose phase comes from reset can fall between the beats
        of two skewed streams, so one stream is summed a whole sample late with
@@ -116,7 +120,7 @@ The findings, their severity and their fixes are listed in the table below.
      - The tick is aligned to the first beat after reset or enable, with four
        cycles of skew margin each side. Each tick uses the newest beat of its
        capture window and counts older ones as extra.
-     - Top-level test ``test_stream_skew``.
+     - Top-level ``test_stream_skew``.
    * - S2
      - A line dropped early in a window completes its record first, and a
        producer index that counts completed records publishes an earlier slot
@@ -124,7 +128,7 @@ The findings, their severity and their fixes are listed in the table below.
      - high
      - A completion bit per allocated slot. The producer index advances over
        consecutive complete slots from the oldest.
-     - Top-level test ``test_producer_order``.
+     - Top-level ``test_producer_order``.
    * - S3
      - Banked ring geometry swaps under unbanked ring indexes, so the next
        line is written far past the end of a smaller new ring.
@@ -132,7 +136,7 @@ The findings, their severity and their fixes are listed in the table below.
      - Ring base, slot count and slot size are not banked. They can be written
        only while the block is disabled and the DMA idle, and a write clears
        both indexes.
-     - Register unit test ``test_regs`` (write refused while enabled).
+     - Register unit test ``test_regs`` (``ring_geometry``).
    * - S4
      - In overlap mode the stored lines of a transmit are overwritten when the
        next transmit is skipped, in no-overlap mode or not the partner, and
@@ -141,11 +145,13 @@ The findings, their severity and their fixes are listed in the table below.
      - Stored lines without a partner are written during the next window as
        records of their own with ``NO_PARTNER``, or dropped with ``DROPPED``
        when the window lengths differ.
-     - Not written (overlap mode not built).
+     - Corrector unit test ``test_corrector_overlap``. The top-level case is
+       not written.
    * - S5
      - A combined overlap line carries only the status of its own window, so a
        missing beat in the partner's window is hidden.
      - medium
      - The line store keeps the status of its lines, and it is ORed into the
        header of each line combined with them.
-     - Not written (overlap mode not built).
+     - Corrector unit test ``test_corrector_overlap``. The top-level case is
+       not written.

@@ -35,7 +35,7 @@ Each target of the requirements is measured by a test, as listed below.
    ======================================================= ===============================
    No dropped or repeated sample, windows 256 to 16,384     ``test_back_to_back``
    Output bit-exact to the fixed-point model                every top-level test
-   Error-to-signal at most -45 dB against the double model  ``test_one_transmit``
+   Error-to-signal at most -45 dB against the double model  ``test_one_transmit``, ``test_large_build``
    Every applied delay within 1/32 sample                   ``test_one_transmit``
    At most 0.3 SRAM accesses per channel and input sample   ``test_sram_accesses``
    Issued operations equal the model's count                ``test_one_transmit``
@@ -55,25 +55,36 @@ CI run.
    ============================ ===================================================================
    ``test_one_transmit``        one transmit bit-exact, error-to-signal, delays, issued count
    ``test_back_to_back``        triggers 64 cycles after the last output, windows 256 and 16,384
+   ``test_long_window``         deepest samples of a 16,384-sample window through the gain table
    ``test_trigger_cases``       trigger with the tail in the cascade, overrun, held frame start
    ``test_reset``               reset in mid-traffic, then an access on every port in the first cycle
    ``test_sram_accesses``       SRAM accesses per channel and input sample
-   ``test_large_build``         one full-width transmit on ``gmb_bf128``
-   ``test_delay_bounds``        channels at relative delays of +248 and -248, no window fault
+   ``test_delay_bounds``        channels at the relative-delay bounds, no window fault
    ``test_bus_errors``          ``SLVERR`` on a data burst and on a header, ring still advancing
-   ``test_long_window``         deepest samples of a 16,384-sample window through the gain table
+   ``test_last_window``         the last window of a frame ends with every header written
    ``test_mask_commit``         dead mask changed in the shadow bank mid-frame, applied at frame start
-   ``test_missing_beat``        missing AFE beat mid-window, counters and line status
+   ``test_missing_beat``        missing and extra AFE beats mid-window, counters and line status
    ``test_fifo_overflow``       DMA stall past the line FIFO, whole lines dropped and flagged
    ``test_stream_skew``         one stream one and four cycles late, bit-exact with no error
    ``test_producer_order``      producer index never passes a record still being written
+   ``test_ring_full``           lines that find no free slot are dropped whole and counted
+   ``test_record_errors``       late, rejected and failed records skip their transmits
+   ``test_spread_limit``        four-line spread at 13 samples accepted, beyond it rejected
+   ``test_large_build``         one full-width transmit on ``gmb_bf128``
    ============================ ===================================================================
+
+The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
+``test_offsets``, ``test_line_engine``, ``test_cascade_corrector``,
+``test_corrector_overlap``, ``test_output_dma``, ``test_regs``,
+``test_record_check``, ``test_sequencer``, ``test_window_ctrl`` and
+``test_common``, all under ``dv/unit``.
 
 4 Cover points
 ==============
 
-The cover points below are counted by the testbench and reported at the end
-of each run. A point that is not hit is a coverage hole.
+The cover points below are the events that the tests must reach. The
+testbench does not count C4, C5, C9 and C10 yet, as the known-issues list
+records.
 
 .. table:: Cover points
 
@@ -100,6 +111,6 @@ of each run. A point that is not hit is a coverage hole.
 =================
 
 CI runs ``make lint``, ``make test``, ``make elab`` and the mutant rows of the
-units whose own tests pass. Line and branch coverage, the formal proofs and
-the full mutant set join CI once every unit runs at the top level. Synthesis,
+units whose own tests pass, which are all 30 rows of the table. Line and
+branch coverage and the formal proofs join CI once they pass. Synthesis,
 layout and equivalence (``make synth``, ``make pnr``) run outside CI.

@@ -746,6 +746,81 @@ async def record_errors(dut):
     tb.finish()
 
 
+@cocotb.test()
+async def spread_limit(dut):
+    """A frame of two transmits of W = 1,024 steered at +45 degrees. The first
+    record's four line sines sit at the largest spread that rule V10 accepts
+    (13 samples) and the second one sample beyond it. The first window's line
+    records are bit-exact with the model, its probed delays equal the model's,
+    and no window fault is counted. The second record is rejected: the ring
+    sees no write from its trigger on, RING_PRODUCER stays at 4,
+    CNT_REC_REJECT is 1 and RECORD_ERROR is raised."""
+    bank = make_bank(64, 1024, tx_per_frame=2, pitch=256)
+    limit = model.spread_record(bank, model.build.SINE_LIMIT_45, fnumber=16, spread=13, tx_index=0)
+    beyond = model.spread_record(bank, model.build.SINE_LIMIT_45, fnumber=16, spread=14, tx_index=1)
+    records = [limit, beyond]
+
+    # Model preconditions
+    assert model.validate(limit, bank, 0) == [], f"limit record rejected: {model.validate(limit, bank, 0)}"
+    assert model.validate(beyond, bank, 1) == ["V10"], f"beyond record fails {model.validate(beyond, bank, 1)}"
+    n = np.arange(bank.window)
+    spreads = []
+    for record in records:
+        integer = model.line_delays(record, bank.positions(), n) >> 6
+        issued = model.weights(record, bank, n) != 0
+        spreads.append(np.where(issued, integer.max(axis=1) - integer.min(axis=1), 0))
+    channel, sample = np.unravel_index(np.argmax(spreads[0]), spreads[0].shape)
+    for record, spread in zip(records, spreads):
+        dut._log.info("tx %d sines %s: rule spread %.4f samples, largest integer spread %d",
+                      record.tx_index, record.sine, model.spread_samples(record, bank), spread.max())
+    dut._log.info("integer spread %d first reached by channel %d at sample %d",
+                  spreads[0].max(), channel, sample)
+    assert spreads[0].max() == 13, f"limit record reaches an integer spread of {spreads[0].max()}"
+
+    tb, run = await start(dut, bank, records)
+    monitor = delay_probe(tb)
+    late_writes = []
+
+    def on_write(address, length):
+        offset = address - run.ring.base
+        if len(run.windows) == 2 and 0 <= offset < run.ring.slots * run.ring.slot_bytes:
+            if tb.timeline.stream_cycle() >= run.windows[1].trigger_cycle:
+                late_writes.append((address, length))
+
+    tb.memory.write_listeners.append(on_write)
+    await run_transmits(tb, run, bank, records, 2)
+    await tb.cycles(2000)
+
+    accepted, rejected = run.windows
+    tb.check(accepted.skip is None and len(accepted.records) == 4,
+             f"model: first window skip {accepted.skip}, {len(accepted.records)} records")
+    tb.check(not accepted.result.window_fault, "model: window fault at the spread limit")
+    tb.check(rejected.skip == "reject" and rejected.failed_rules == ["V10"] and not rejected.records,
+             f"model: second window skip {rejected.skip}, rules {rejected.failed_rules}")
+    tb.check(run.block.counters["rec_reject"] == 1,
+             f"model: {run.block.counters['rec_reject']} rejected records")
+
+    # Rejected window
+    first_write = f"0x{late_writes[0][0]:x}" if late_writes else "none"
+    tb.check(not late_writes, f"{len(late_writes)} ring writes after the rejected trigger, first at {first_write}")
+    producer = await tb.read(regs.RING_PRODUCER) & 0xFFFF
+    tb.check(producer == run.expected_producer == 4, f"RING_PRODUCER {producer}, model {run.expected_producer}")
+    rejects = await tb.read(regs.CNT_REC_REJECT)
+    dut._log.info("CNT_REC_REJECT %d, model %d", rejects, run.block.counters["rec_reject"])
+
+    # Accepted window delays
+    if monitor is not None:
+        worst, count, mismatches = monitor.check(accepted)
+        dut._log.info("probed delays: %d channel-line samples, worst error %.4f sample", count, worst)
+        tb.check(count == accepted.issued, f"{count} delays probed, {accepted.issued} issued")
+        tb.check(mismatches == 0, f"{mismatches} probed delays differ from the model")
+    else:
+        tb.check(False, "delay interface of the slices not found, applied delays not compared")
+
+    await finish_run(tb, run, irq_expected=regs.IRQ_RECORD_DONE | regs.IRQ_RECORD_ERROR)
+    tb.finish()
+
+
 # ============================================================================
 # Runner
 # ============================================================================
@@ -768,6 +843,7 @@ PLAN = {
     "test_producer_order": ["producer_never_ahead"],
     "test_ring_full": ["ring_full"],
     "test_record_errors": ["record_errors"],
+    "test_spread_limit": ["spread_limit"],
 }
 
 
@@ -868,4 +944,9 @@ def test_ring_full(runner, testcase):
 
 @cases("test_record_errors")
 def test_record_errors(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top", testcase)
+
+
+@cases("test_spread_limit")
+def test_spread_limit(runner, testcase):
     top_build.run_top(runner, BUILD, "test_top", testcase)
