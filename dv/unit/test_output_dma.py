@@ -135,6 +135,8 @@ class Env:
         self.header_error_slots = []
         self.consumer = 0
         self.cycle = 0
+        self.published = 0
+        self.producer_seen = 0
 
     async def reset(self, cycles=4):
         dut = self.dut
@@ -163,11 +165,23 @@ class Env:
             await ReadOnly()
             self.cycle += 1
             assert self.cycle < WATCHDOG_CYCLES, "watchdog: cycle limit reached"
-            if int(dut.rst_n.value) == 0:
+            if str(dut.rst_n.value) != "1":
+                self.producer_seen = 0
                 continue
+
+            # Slots passed by the producer index
+            producer = int(dut.ring_producer.value)
+            self.published += (producer - self.producer_seen) % self.slots
+            self.producer_seen = producer
+
             for name in self.events:
                 if int(getattr(dut, name).value):
                     self.events[name] += 1
+            if self.events["record_done"] > self.published:
+                raise AssertionError(
+                    f"cycle {self.cycle}: record-done pulse {self.events['record_done']} "
+                    f"with {self.published} slots published"
+                )
             if int(dut.header_error.value):
                 self.header_error_slots.append(int(dut.header_error_slot.value))
 
@@ -212,6 +226,12 @@ class Env:
                 return
         raise AssertionError("DMA did not become idle")
 
+    def check_record_done(self):
+        """One record-done pulse for each slot the producer index has passed."""
+        assert self.events["record_done"] == self.published, (
+            f"{self.events['record_done']} record-done pulses for {self.published} slots published"
+        )
+
     def slot_address(self, slot):
         return RING_BASE + (slot << self.shift)
 
@@ -234,8 +254,10 @@ async def start(dut, slots, shift, formats=(0, 1)):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     env = Env(dut, slots, shift, formats)
     env.configure()
-    await env.reset()
+
+    # Monitor through reset, so the first cycle after it is counted too
     cocotb.start_soon(env.monitor())
+    await env.reset()
     return env
 
 
@@ -289,6 +311,7 @@ async def records_exact(dut):
     expected = [(line, line["status"], True) for lines in windows for line in lines]
     env.expected_producer = len(expected)
     await env.wait_idle()
+    env.check_record_done()
 
     check_published(env, expected, list(range(len(expected))))
     assert env.events["record_done"] == len(expected)
@@ -327,6 +350,7 @@ async def ring_wrap_and_consumer(dut):
     await env.drive(windows, gap_periods=300)
     env.expected_producer = len(expected) % 5
     await env.wait_idle()
+    env.check_record_done()
     await host_task
     assert env.events["record_done"] == len(expected)
     assert env.events["line_drop_event"] == 0
@@ -344,6 +368,7 @@ async def ring_full_drops(dut):
     expected = [(windows[0][0], windows[0][0]["status"], True), (windows[0][1], windows[0][1]["status"], True)]
     env.expected_producer = 2
     await env.wait_idle()
+    env.check_record_done()
     check_published(env, expected, [0, 1])
     assert env.ram.read(env.slot_address(2) % MEMORY_SIZE, 64) == bytes(64), "dropped line was written"
     assert env.events["line_drop_event"] == 2
@@ -367,6 +392,7 @@ async def no_fit(dut):
                 expected.append((line, line["status"] | (1 << ST_NO_FIT), False))
     env.expected_producer = len(expected)
     await env.wait_idle()
+    env.check_record_done()
     check_published(env, expected, list(range(len(expected))))
     too_large = [index for index, (_, status, _) in enumerate(expected) if status & (1 << ST_NO_FIT)]
     assert too_large, "the test has no record that does not fit"
@@ -395,6 +421,7 @@ async def bus_errors(dut):
         expected.append((line, status, index not in (data_error_slot, header_error_slot)))
     env.expected_producer = len(expected)
     await env.wait_idle()
+    env.check_record_done()
 
     # The failed header never reached memory, so only the others are compared
     check_published(env, [e for i, e in enumerate(expected) if i != header_error_slot],
@@ -418,6 +445,7 @@ async def overflow_drops(dut):
     expected += [(line, line["status"], True) for line in windows[1]]
     env.expected_producer = len(expected)
     await env.wait_idle()
+    env.check_record_done()
     check_published(env, expected, list(range(len(expected))))
     assert env.events["line_drop_event"] == 4
     assert env.events["record_done"] == 8
@@ -446,6 +474,7 @@ async def late_window_status(dut):
     expected = [(line, 1 << ST_TAG_ERROR, True) for line in lines]
     env.expected_producer = len(expected)
     await env.wait_idle()
+    env.check_record_done()
     check_published(env, expected, list(range(len(expected))))
     assert env.events["record_done"] == len(expected)
 
@@ -471,6 +500,7 @@ async def reset_mid_traffic(dut):
     expected = [(line, line["status"], True) for line in second]
     env.expected_producer = len(expected)
     await env.wait_idle()
+    env.check_record_done()
     check_published(env, expected, list(range(len(expected))))
 
 

@@ -546,6 +546,31 @@ class Env:
         assert not self.pending_reads and not self.pending_writes, "response missing"
 
 
+class TableEnables:
+    """Counts the cycles in which each table RAM is enabled."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.rams = [dut.u_table.g_table[bank].u_table for bank in range(2)]
+        self.counts = [0, 0]
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            # Stimulus changes at the falling edge, so sample just before the rising edge
+            await FallingEdge(dut.i_clk)
+            await Timer(4, unit="ns")
+            if str(dut.i_rst_n.value) != "1":
+                continue
+            for bank, ram in enumerate(self.rams):
+                enable = str(ram.i_en.value)
+                assert enable in ("0", "1"), f"table RAM {bank}: enable {enable} after reset"
+                self.counts[bank] += enable == "1"
+
+    def expect(self, counts, step):
+        assert self.counts == counts, f"{step}: table RAM enables {self.counts}, expected {counts}"
+
+
 # ============================================================================
 # Tests
 # ============================================================================
@@ -839,6 +864,76 @@ async def table_port(dut):
 
 
 @cocotb.test()
+async def table_ram_enables(dut):
+    """Table RAMs are enabled only for the reset load and for real table accesses."""
+    env = Env(dut)
+    enables = TableEnables(dut)
+    cocotb.start_soon(enables.run())
+    await env.start()
+
+    # Reset load writes every entry of both banks once
+    expected = [325, 325]
+    enables.expect(expected, "reset load")
+    await env.idle(200)
+    enables.expect(expected, "idle")
+
+    # Other registers and unlisted table addresses
+    await env.write(PITCH, 40)
+    await env.read(PITCH)
+    await env.write(CHANNEL + 4 * 9, 0x0103)
+    await env.read(CHANNEL + 4 * 9)
+    await env.read(STATUS)
+    await env.write(GAIN + 4 * 260, 0x1234)
+    await env.read(GAIN + 4 * 260)
+    await env.write(DEPTH_WEIGHT + 4 * 65, 0x1234)
+    await env.read(DEPTH_WEIGHT + 4 * 65)
+    await env.idle(20)
+    enables.expect(expected, "non-table registers")
+
+    # Host accesses go to the shadow bank, one access each
+    rng = random.Random(simulation.seed() + 14)
+    indexes = rng.sample(range(325), 10)
+    for index in indexes:
+        addr = GAIN + 4 * index if index < 260 else DEPTH_WEIGHT + 4 * (index - 260)
+        await env.write(addr, rng.getrandbits(32))
+        expected[1] += 1
+    for index in indexes[:6]:
+        addr = GAIN + 4 * index if index < 260 else DEPTH_WEIGHT + 4 * (index - 260)
+        await env.read(addr)
+        expected[1] += 1
+    await env.idle(20)
+    enables.expect(expected, "host table writes and reads")
+
+    # A write of some bytes of an entry reads it first
+    await env.write(GAIN + 4 * 17, 0xAB00, 0b0010)
+    await env.read(GAIN + 4 * 17)
+    expected[1] += 3
+    await env.idle(20)
+    enables.expect(expected, "partial table write")
+
+    # Corrector reads of the active bank, one access each
+    env.inputs["busy"] = 0b01
+    await env.idle(1)
+    dut.i_table_bank.value = 0
+    for index in range(0, 325, 27):
+        dut.i_table_req.value = 1
+        dut.i_table_addr.value = index
+        await env.cycle()
+        expected[0] += 1
+    dut.i_table_req.value = 0
+    await env.idle(20)
+    enables.expect(expected, "corrector reads")
+
+    # A locked shadow bank refuses the write without an access
+    await env.write(COMMIT, 1)
+    await env.write(GAIN + 4 * 30, 0x5555)
+    await env.read(GAIN + 4 * 30)
+    expected[1] += 1
+    await env.idle(50)
+    enables.expect(expected, "locked bank")
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset during traffic returns every register to reset, and the first cycle after accepts."""
     env = Env(dut)
@@ -891,6 +986,7 @@ TESTS = [
     "ring_geometry",
     "read_write_same_cycle",
     "table_port",
+    "table_ram_enables",
     "reset_mid_traffic",
 ]
 
