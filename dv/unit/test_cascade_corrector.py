@@ -18,6 +18,7 @@ POINTS = 65
 PERIOD = 9
 TAG_BITS = 18
 PARTIAL_BITS = 22
+QUEUE_SAMPLES = 2
 WATCHDOG_CYCLES = 200_000
 
 
@@ -60,19 +61,38 @@ def descriptor_value(bank, frame, tx_index, length):
 class Partials:
     """Each node offers one sample of partials per period, held under stop."""
 
-    def __init__(self, dut, rng):
+    def __init__(self, dut, rng, periods=(PERIOD,) * NODES):
         self.dut = dut
         self.rng = rng
+        self.periods = list(periods)
         self.queues = [[] for _ in range(NODES)]
         self.current = [None] * NODES
         self.accepted = [False] * NODES
         self.wait = [0] * NODES
+        self.taken = [0] * NODES
+        self.full_cycles = [0] * NODES
 
     def add_window(self, window, partials):
         length = len(partials[0])
         for node in range(NODES):
             for sample in range(length):
                 self.queues[node].append((window, sample, sample == length - 1, partials[node][sample]))
+
+    def check_queue(self, stop):
+        # A node pops a sample only after every node before it has added its
+        # own partial of that sample. Samples taken beyond the fewest of
+        # those nodes are therefore still held, whatever the chain is doing,
+        # and the count is exact while none of them has taken any.
+        for node in range(1, NODES):
+            upstream = min(self.taken[:node])
+            held = self.taken[node] - upstream
+            stopped = bool(stop >> node & 1)
+            assert held <= QUEUE_SAMPLES, f"node {node}: {held} samples taken ahead of the chain"
+            if held == QUEUE_SAMPLES:
+                self.full_cycles[node] += 1
+                assert stopped, f"node {node}: queue full after {self.taken[node]} samples, stop low"
+            if upstream == 0 and held < QUEUE_SAMPLES:
+                assert not stopped, f"node {node}: stop high, {held} of {QUEUE_SAMPLES} samples queued"
 
     async def run(self):
         dut = self.dut
@@ -81,7 +101,7 @@ class Partials:
             for node in range(NODES):
                 if self.accepted[node]:
                     self.current[node] = None
-                    self.wait[node] = PERIOD - 1 + self.rng.choice((0, 0, 0, -3, 3))
+                    self.wait[node] = max(0, self.periods[node] - 1 + self.rng.choice((0, 0, 0, -3, 3)))
                 if self.current[node] is None and self.queues[node] and self.wait[node] <= 0:
                     self.current[node] = self.queues[node].pop(0)
                 self.wait[node] -= 1
@@ -101,8 +121,13 @@ class Partials:
             dut.acc_tag.value = tags
             dut.acc_partial.value = partials
 
+            # A partial met by stop stays on the port and counts only when
+            # taken, so one pushed under stop would be summed twice.
             stop = int(dut.acc_stop.value)
+            self.check_queue(stop)
             self.accepted = [bool(valid >> node & 1) and not (stop >> node & 1) for node in range(NODES)]
+            for node in range(NODES):
+                self.taken[node] += int(self.accepted[node])
 
 
 async def table_port(dut, tables):
@@ -146,10 +171,7 @@ async def collect(dut, outputs, counters):
 # ============================================================================
 
 
-@cocotb.test()
-async def chain_and_gain(dut):
-    """Three windows through three nodes, checked sample by sample."""
-    rng = random.Random(simulation.seed())
+async def reset(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in ("acc_valid", "acc_tag", "acc_partial", "window_id", "record_valid", "skip", "length",
                  "desc", "status", "angle", "table_data"):
@@ -158,19 +180,13 @@ async def chain_and_gain(dut):
     await ClockCycles(dut.clk, 3)
     dut.rst_n.value = 1
 
-    tables = []
-    for _ in range(2):
-        table = [rng.choice((0, 65535, 16384, rng.randrange(1 << 16))) for _ in range(LINES * POINTS)]
-        tables.append(table)
 
-    angles = [rng.randrange(-(1 << 15), 1 << 15) for _ in range(LINES)]
-    dut.angle.value = sum((a & 0xFFFF) << (16 * line) for line, a in enumerate(angles))
+def random_tables(rng):
+    return [[rng.choice((0, 65535, 16384, rng.randrange(1 << 16))) for _ in range(LINES * POINTS)]
+            for _ in range(2)]
 
-    windows = [
-        {"id": 1, "bank": 0, "frame": 3, "tx": 17, "length": 768, "status": 0x41},
-        {"id": 2, "bank": 1, "frame": 3, "tx": 18, "length": 256, "status": 0x00},
-        {"id": 3, "bank": 0, "frame": 4, "tx": 0, "length": 520, "status": 0x02},
-    ]
+
+def random_partials(rng, windows):
     limit = (1 << (PARTIAL_BITS - 1)) - 1
     for window in windows:
         window["partials"] = [
@@ -179,6 +195,8 @@ async def chain_and_gain(dut):
             for _ in range(NODES)
         ]
 
+
+def program_windows(dut, windows):
     descriptors = 0
     statuses = 0
     for window in windows:
@@ -188,35 +206,31 @@ async def chain_and_gain(dut):
     dut.desc.value = descriptors
     dut.status.value = statuses
 
-    outputs = []
-    counters = {"done": []}
-    partials = Partials(dut, rng)
-    cocotb.start_soon(partials.run())
-    cocotb.start_soon(table_port(dut, tables))
-    cocotb.start_soon(collect(dut, outputs, counters))
 
+async def record(dut, window_id, length, skip):
+    await FallingEdge(dut.clk)
+    dut.window_id.value = window_id
+    dut.length.value = length
+    dut.record_valid.value = 1
+    dut.skip.value = int(skip)
+    await FallingEdge(dut.clk)
+    dut.record_valid.value = 0
+    dut.skip.value = 0
+
+
+async def start_windows(dut, windows, partials, skip_after_first):
     # Windows start while the tail of the previous one is still in the
     # chain, and a skipped window in between creates no tokens.
     for index, window in enumerate(windows):
         while any(len(queue) > 8 for queue in partials.queues):
             await FallingEdge(dut.clk)
-        await FallingEdge(dut.clk)
-        dut.window_id.value = window["id"]
-        dut.length.value = window["length"]
-        dut.record_valid.value = 1
-        dut.skip.value = 0
-        await FallingEdge(dut.clk)
-        dut.record_valid.value = 0
+        await record(dut, window["id"], window["length"], skip=False)
         partials.add_window(window["id"], window["partials"])
-        if index == 0:
-            await FallingEdge(dut.clk)
-            dut.window_id.value = 0
-            dut.record_valid.value = 1
-            dut.skip.value = 1
-            await FallingEdge(dut.clk)
-            dut.record_valid.value = 0
-            dut.skip.value = 0
+        if index == 0 and skip_after_first:
+            await record(dut, 0, 0, skip=True)
 
+
+def expected_lines(windows, tables, angles):
     expected = []
     for window in windows:
         table = tables[window["bank"]]
@@ -235,7 +249,10 @@ async def chain_and_gain(dut):
                         window["status"],
                     )
                 )
+    return expected
 
+
+async def check_lines(dut, outputs, counters, expected, windows):
     while len(outputs) < len(expected):
         await ClockCycles(dut.clk, 100)
     await ClockCycles(dut.clk, 20)
@@ -248,6 +265,59 @@ async def chain_and_gain(dut):
             want = want[:4]
         assert got == want, f"output {index}: got {got}, want {want}"
     assert counters["done"] == [window["id"] for window in windows]
+
+
+async def run_windows(dut, rng, windows, periods=(PERIOD,) * NODES, head_delay=0, skip_after_first=False):
+    """Drive the windows through the chain and check every line value."""
+    await reset(dut)
+
+    tables = random_tables(rng)
+    angles = [rng.randrange(-(1 << 15), 1 << 15) for _ in range(LINES)]
+    dut.angle.value = sum((a & 0xFFFF) << (16 * line) for line, a in enumerate(angles))
+    random_partials(rng, windows)
+    program_windows(dut, windows)
+
+    outputs = []
+    counters = {"done": []}
+    partials = Partials(dut, rng, periods)
+    partials.wait[0] = head_delay
+    cocotb.start_soon(partials.run())
+    cocotb.start_soon(table_port(dut, tables))
+    cocotb.start_soon(collect(dut, outputs, counters))
+
+    await start_windows(dut, windows, partials, skip_after_first)
+    await check_lines(dut, outputs, counters, expected_lines(windows, tables, angles), windows)
+    return partials
+
+
+@cocotb.test()
+async def chain_and_gain(dut):
+    """Three windows through three nodes, checked sample by sample."""
+    rng = random.Random(simulation.seed())
+    windows = [
+        {"id": 1, "bank": 0, "frame": 3, "tx": 17, "length": 768, "status": 0x41},
+        {"id": 2, "bank": 1, "frame": 3, "tx": 18, "length": 256, "status": 0x00},
+        {"id": 3, "bank": 0, "frame": 4, "tx": 0, "length": 520, "status": 0x02},
+    ]
+    await run_windows(dut, rng, windows, skip_after_first=True)
+
+
+@cocotb.test()
+async def partials_ahead_of_chain(dut):
+    """Later nodes offer partials every cycle, ahead of the head's tokens."""
+    rng = random.Random(simulation.seed() + 1)
+    windows = [
+        {"id": 2, "bank": 1, "frame": 9, "tx": 5, "length": 300, "status": 0x08},
+        {"id": 3, "bank": 0, "frame": 9, "tx": 6, "length": 40, "status": 0x00},
+    ]
+
+    # The head holds back its first sample, so the later queues fill before
+    # any token arrives, and then falls behind at one sample per period.
+    partials = await run_windows(dut, rng, windows, periods=(PERIOD, 0, 0), head_delay=60)
+
+    for node in range(1, NODES):
+        assert partials.full_cycles[node] > 0, f"node {node}: queue never filled"
+    assert partials.taken == [sum(window["length"] for window in windows)] * NODES
 
 
 # ============================================================================
@@ -271,3 +341,7 @@ def runner():
 
 def test_cascade_corrector(runner):
     simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="chain_and_gain")
+
+
+def test_partial_queue_full(runner):
+    simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="partials_ahead_of_chain")
