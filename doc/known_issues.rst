@@ -116,3 +116,13 @@ corruption or hang.
        not recorded.
      - It needs the layout run of the full design.
 
+   * - K19
+     - The offset generator's unit test never lets a knot complete after its
+       consumer is ready, so mutant M025 (a readiness fault) survives and is
+       waived.
+     - A case with a consumer faster than the knot pipeline is not written.
+   * - K20
+     - A CI run takes about 35 minutes, over the ten-minute aim: ``make
+       test`` alone took 21 minutes, most of it in compiling and running the
+       small and large top levels.
+     - Measured by one run of ``.ci/run`` on a clean clone.

@@ -167,7 +167,8 @@ def run_row(row, baseline, timeout):
 
 
 def run_baseline(test, timeout):
-    folder = WORK / ("baseline-" + re.sub(r"[^A-Za-z0-9]+", "-", test).strip("-"))
+    # One baseline folder per run, so that runs side by side do not share one
+    folder = WORK / (f"baseline-{os.getpid()}-" + re.sub(r"[^A-Za-z0-9]+", "-", test).strip("-"))
     make_copy(folder)
     outcome, note = run_test(folder, test, timeout)
     return test, outcome, note
