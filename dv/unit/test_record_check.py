@@ -243,12 +243,39 @@ def build_cases(channels, seed):
 # ============================================================================
 
 
-@cocotb.test()
-async def rules(dut):
-    """Every case is accepted exactly when the rules in Python accept it."""
-    channels = int(dut.NUM_CHANNELS.value)
-    cases = build_cases(channels, simulation.seed() + channels)
+def present(dut, case, channels):
+    data, index, window_len, pitch, dead = case
+    dut.i_raw.value = int.from_bytes(data[:34], "little")
+    dut.i_tx_index.value = index
+    dut.i_window_len.value = window_len & 0x7FFF
+    dut.i_pitch.value = pitch
+    dut.i_dead.value = sum(1 << g for g in range(channels) if dead[g])
+    dut.i_start.value = 1
 
+
+async def result(dut, number, case, channels):
+    """Wait for the result of the check started this cycle and compare it."""
+    data, index, window_len, pitch, dead = case
+    expected = validate(data, index, window_len, pitch, dead, channels)
+    await FallingEdge(dut.i_clk)
+    dut.i_start.value = 0
+    for cycle in range(WATCHDOG_CYCLES):
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        if int(dut.o_done.value):
+            break
+    else:
+        raise AssertionError(f"case {number}: no result in {WATCHDOG_CYCLES} cycles")
+    got = bool(int(dut.o_pass.value))
+    assert got == expected, (
+        f"case {number}: design {'accepts' if got else 'rejects'}, rules "
+        f"{'accept' if expected else 'reject'} (pitch {pitch}, length {window_len}, "
+        f"record {data[:34].hex()})"
+    )
+    return expected, cycle + 1
+
+
+async def start_clock(dut):
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     dut.i_start.value = 0
     dut.i_raw.value = 0
@@ -261,33 +288,21 @@ async def rules(dut):
         await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
 
+
+@cocotb.test()
+async def rules(dut):
+    """Every case is accepted exactly when the rules in Python accept it."""
+    channels = int(dut.NUM_CHANNELS.value)
+    cases = build_cases(channels, simulation.seed() + channels)
+    await start_clock(dut)
+
     accepted = 0
     durations = []
-    for number, (data, index, window_len, pitch, dead) in enumerate(cases):
-        expected = validate(data, index, window_len, pitch, dead, channels)
-        dut.i_raw.value = int.from_bytes(data[:34], "little")
-        dut.i_tx_index.value = index
-        dut.i_window_len.value = window_len & 0x7FFF
-        dut.i_pitch.value = pitch
-        dut.i_dead.value = sum(1 << g for g in range(channels) if dead[g])
-        dut.i_start.value = 1
-        await FallingEdge(dut.i_clk)
-        dut.i_start.value = 0
-        for cycle in range(WATCHDOG_CYCLES):
-            await RisingEdge(dut.i_clk)
-            await FallingEdge(dut.i_clk)
-            if int(dut.o_done.value):
-                durations.append(cycle + 1)
-                break
-        else:
-            raise AssertionError(f"case {number}: no result in {WATCHDOG_CYCLES} cycles")
-        got = bool(int(dut.o_pass.value))
-        assert got == expected, (
-            f"case {number}: design {'accepts' if got else 'rejects'}, rules "
-            f"{'accept' if expected else 'reject'} (pitch {pitch}, length {window_len}, "
-            f"record {data[:34].hex()})"
-        )
+    for number, case in enumerate(cases):
+        present(dut, case, channels)
+        expected, duration = await result(dut, number, case, channels)
         accepted += expected
+        durations.append(duration)
         await FallingEdge(dut.i_clk)
 
     dut._log.info(f"{len(cases)} cases, {accepted} accepted, check takes "
@@ -295,6 +310,69 @@ async def rules(dut):
 
     # Both outcomes must appear, or the cases prove little
     assert 0 < accepted < len(cases), f"{accepted} of {len(cases)} accepted"
+
+
+def reset_pairs(channels, seed):
+    """Pairs of an abandoned check and the check after the reset, of opposite outcome."""
+    rng = random.Random(seed)
+    live = [False] * channels
+    dead = [True] * channels
+    steep = dict(fnumber=8, sine_tx=SINE_LIMIT, sines=[SINE_LIMIT] * 4)
+
+    # Deep aperture failing V9 against no channel inside the aperture
+    wide = (Record(**steep).to_bytes(), 0, 16384, 4095, live)
+    narrow = (Record(**dict(steep, fnumber=255)).to_bytes(), 0, 256, 4095, live)
+    unlit = (Record(**steep).to_bytes(), 0, 16384, 4095, dead)
+    pairs = [(wide, narrow), (narrow, wide), (wide, unlit), (unlit, wide)]
+    for first, second in pairs:
+        assert validate(*first, channels) != validate(*second, channels)
+
+    # Random cases of opposite outcome
+    cases = build_cases(channels, seed)
+    outcome = [validate(*case, channels) for case in cases]
+    for _ in range(6):
+        first = rng.randrange(len(cases))
+        others = [n for n in range(len(cases)) if outcome[n] != outcome[first]]
+        pairs.append((cases[first], cases[rng.choice(others)]))
+    return pairs, rng
+
+
+@cocotb.test()
+async def resets(dut):
+    """A reset abandons the check in flight and a check may start in the first cycle after it."""
+    channels = int(dut.NUM_CHANNELS.value)
+    pairs, rng = reset_pairs(channels, simulation.seed() + 7 * channels)
+    await start_clock(dut)
+
+    number = 0
+    for abandoned, following in pairs:
+        # Full length of the abandoned check
+        present(dut, abandoned, channels)
+        _, duration = await result(dut, number, abandoned, channels)
+        number += 1
+        await FallingEdge(dut.i_clk)
+
+        # Reset at the start, in the middle and at the end of the check
+        offsets = sorted({0, 1, duration - 2, duration - 1, rng.randrange(duration)})
+        for offset in (o for o in offsets if o >= 0):
+            present(dut, abandoned, channels)
+            await FallingEdge(dut.i_clk)
+            dut.i_start.value = 0
+            for _ in range(offset):
+                await FallingEdge(dut.i_clk)
+            dut.i_rst_n.value = 0
+            for _ in range(rng.choice((1, 1, 2, 5))):
+                await FallingEdge(dut.i_clk)
+                assert not int(dut.o_done.value), f"case {number}: result during reset"
+            dut.i_rst_n.value = 1
+
+            # The check after the reset starts in its first cycle
+            present(dut, following, channels)
+            await result(dut, number, following, channels)
+            number += 1
+            await FallingEdge(dut.i_clk)
+
+    dut._log.info(f"{len(pairs)} pairs, {number} checks")
 
 
 # ============================================================================
@@ -313,4 +391,4 @@ def test_record_check(build):
     runner = simulation.build(
         TOPLEVEL, sources, name=f"record_check_{build}", parameters=BUILDS[build]
     )
-    simulation.run(runner, TOPLEVEL, "test_record_check", testcase="rules")
+    simulation.run(runner, TOPLEVEL, "test_record_check", testcase=["rules", "resets"])
