@@ -117,10 +117,10 @@ corruption or hang.
      - It needs the layout run of the full design.
 
    * - K19
-     - The offset generator's unit test never lets a knot complete after its
-       consumer is ready, so mutant M025 (a readiness fault) survives and is
-       waived.
-     - A case with a consumer faster than the knot pipeline is not written.
+     - Mutant M025 of the offset generator is waived: it only delays the
+       later samples of a knot interval, which still meet their deadline, so
+       no check of values or deadlines can see it.
+     - A latency check of the readiness rule is not written.
    * - K20
      - A CI run takes about 35 minutes, over the ten-minute aim: ``make
        test`` alone took 21 minutes, most of it in compiling and running the

@@ -20,6 +20,7 @@ REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 WORK = REPO / "build" / "mutants"
 WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
+PROOFS = REPO / "dv" / "mutants" / "equivalence"
 MAX_WAIVERS = 2
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "kind", "test"]
 COPIED = ("rtl", "dv")
@@ -34,6 +35,7 @@ TIMEOUT = "time-out"
 NOT_RUN = "not run"
 LINE_GONE = "line gone"
 WAIVED = "waived"
+EQUIVALENT = "equivalent"
 
 
 def read_table():
@@ -153,6 +155,28 @@ def read_waivers():
     return waivers
 
 
+def prove_equivalent(folder, row, timeout):
+    """Run the row's equivalence job, gold from rtl/ and gate from the mutated copy."""
+    job = PROOFS / f"{row['id']}.eqy"
+    work = WORK / f"{row['id']}-equivalence"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copytree(REPO / "rtl", work / "gold")
+    shutil.copytree(folder / "rtl", work / "gate")
+    shutil.copy(job, work / job.name)
+    with (work / "eqy.log").open("w") as output:
+        try:
+            status = subprocess.run(
+                ["eqy", "-f", job.name], cwd=work, stdout=output, stderr=subprocess.STDOUT, timeout=timeout
+            ).returncode
+        except subprocess.TimeoutExpired:
+            return False, f"equivalence job ran past {timeout} s"
+    if status != 0:
+        return False, f"equivalence job ended with status {status}, see {work / 'eqy.log'}"
+    return True, f"proved equivalent by {job.relative_to(REPO)}"
+
+
 def run_row(row, baseline, timeout):
     start = time.monotonic()
     folder = WORK / row["id"]
@@ -163,6 +187,9 @@ def run_row(row, baseline, timeout):
         outcome, note = LINE_GONE, f"{row['file']}:{row['line']} no longer holds the old text"
     else:
         outcome, note = run_test(folder, row["test"], timeout)
+        if outcome == SURVIVED and (PROOFS / f"{row['id']}.eqy").is_file():
+            proved, proof_note = prove_equivalent(folder, row, timeout)
+            outcome, note = (EQUIVALENT, proof_note) if proved else (SURVIVED, proof_note)
     return row, outcome, note, time.monotonic() - start
 
 
@@ -220,7 +247,7 @@ def main():
         counts[outcome] = counts.get(outcome, 0) + 1
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     print(f"mutants: results in {summary.relative_to(REPO)}")
-    if counts.get(KILLED, 0) + counts.get(WAIVED, 0) != len(results):
+    if counts.get(KILLED, 0) + counts.get(WAIVED, 0) + counts.get(EQUIVALENT, 0) != len(results):
         sys.exit(1)
 
 
