@@ -111,6 +111,9 @@ records.
 =================
 
 CI runs ``make lint``, ``make test``, ``make elab`` and the mutant rows of the
-units whose own tests pass, which are all 30 rows of the table. Line and
+units whose own tests pass, which are all 30 rows of the table. A row passes
+when its test fails on the mutated copy, when its equivalence job under
+``dv/mutants/equivalence`` proves the copy equal to the design, or when it is
+one of at most two rows waived in ``dv/mutants/waivers.tsv`` with a reason. Line and
 branch coverage and the formal proofs join CI once they pass. Synthesis,
 layout and equivalence (``make synth``, ``make pnr``) run outside CI.
