@@ -117,10 +117,11 @@ corruption or hang.
      - It needs the layout run of the full design.
 
    * - K19
-     - Mutant M025 of the offset generator is waived: it only delays the
-       later samples of a knot interval, which still meet their deadline, so
-       no check of values or deadlines can see it.
-     - A latency check of the readiness rule is not written.
+     - Mutants M013 and M015 of the record check are waived as equivalent by
+       reasoning: each changes the reset value of a flag that is rewritten at
+       every check start before it is read.
+     - A sequential equivalence proof of the two was started and did not
+       finish, so the reasoning stands in for it.
    * - K20
      - A CI run takes about 35 minutes, over the ten-minute aim: ``make
        test`` alone took 21 minutes, most of it in compiling and running the

@@ -371,7 +371,7 @@ class OffsetBench:
 
     async def window(self, record, length, pitch, window_id, mode="eager", rng=None, stop_rate=0.0,
                      skip=False, first_period=0, first_slot=0, record_first=False, abort_period=None,
-                     reset_period=None):
+                     reset_period=None, readiness=False):
         """Run one window and check every transfer against the reference.
 
         mode "eager" takes each transfer as soon as it is offered, apart from
@@ -379,7 +379,8 @@ class OffsetBench:
         slot c of period n + 268 and counts a miss when it is not offered then.
         The window may start late (first_period, first_slot), with its record
         in the first cycle (record_first), and may end early by a new window
-        start (abort_period) or by a reset (reset_period).
+        start (abort_period) or by a reset (reset_period). readiness checks
+        the latency of the readiness rule, for a consumer that never stops.
         Returns the number of transfers checked.
         """
         dut = self.dut
@@ -397,6 +398,9 @@ class OffsetBench:
         knots = knot_schedule(record["zone_bound"], record["spacing"], length)
         knots_written = 0
         self.margin = None
+        channel_written = {}
+        last_offer = None
+        knot_bound = 0
         period, slot = first_period, first_slot
         end_period = length + DUE_LAG + 4
         watchdog_period = 3 * length + DUE_LAG + 64
@@ -421,6 +425,8 @@ class OffsetBench:
 
             if mode == "deadline" and recorded:
                 knots_written = self.probe_margin(knots, knots_written, period, slot)
+            if readiness and recorded:
+                knots_written = self.probe_writes(channel_written, knots_written)
 
             if mode == "deadline" and index < len(expected):
                 due_n, due_c = divmod(index, CHANNELS_PER_SLICE)
@@ -441,6 +447,9 @@ class OffsetBench:
                     f"{where}: got window {window} sample {sample} channel {channel}"
                 assert last == int(n == length - 1), f"{where}: last flag {last}"
                 assert deltas == want, f"{where}: deltas {deltas}, expected {want}"
+                if readiness:
+                    knot_bound += self.check_readiness(knots, channel_written, n, c, last_offer)
+                    last_offer = self.cycle
                 index += 1
 
             recorded = recorded or record_now
@@ -460,6 +469,9 @@ class OffsetBench:
         if mode == "deadline" and completed:
             assert self.margin is not None and self.margin >= 0, f"margin {self.margin}"
             dut._log.info("deadline margin %d cycles", self.margin)
+        if readiness and completed:
+            assert knot_bound > 0, "no later sample waited on its high knot, so the readiness latency went unchecked"
+            dut._log.info("%d later samples waited on their high knot", knot_bound)
         return index
 
     def probe_margin(self, knots, knots_written, period, slot):
@@ -478,6 +490,35 @@ class OffsetBench:
         spare = due - (CYCLES_PER_PERIOD * period + slot + 6)
         self.margin = spare if self.margin is None else min(self.margin, spare)
         return knots_written + int(dut.knot_done.value)
+
+    def probe_writes(self, channel_written, knots_written):
+        """Notes the cycle in which each channel of each knot has its four
+        lines written. Reads the generator's write strobes."""
+        dut = self.dut
+        if not int(dut.channel_done.value):
+            return knots_written
+        channel = (int(dut.root_tag.value) >> 3) & (CHANNELS_PER_SLICE - 1)
+        channel_written[(knots_written, channel)] = self.cycle
+        return knots_written + int(dut.knot_done.value)
+
+    def check_readiness(self, knots, channel_written, n, c, last_offer):
+        """A later sample of an interval is ready once channel c of its high
+        knot is written. The strobe cycle, one cycle to land in the slot and
+        five from start to o_off_valid give at most six cycles to the offer,
+        unless the transfer before it was offered no earlier than the cycle
+        before. Returns 1 when the high knot was the later of the two."""
+        k = max(j for j in range(len(knots)) if knots[j] <= n)
+        if n == knots[k]:
+            return 0
+        where = f"sample {n} channel {c}"
+        written = channel_written.get((k + 1, c))
+        assert written is not None, f"{where}: offered before channel {c} of knot {k + 1} was written"
+        queued = self.cycle if last_offer is None else last_offer + 1
+        bound = max(written + 6, queued)
+        assert self.cycle <= bound, \
+            f"{where}: offered {self.cycle - written} cycles after channel {c} of knot {k + 1} was written, " \
+            f"{self.cycle - bound} past the 6-cycle readiness bound (knot write 1, start to offer 5)"
+        return int(written + 6 >= queued)
 
     async def idle(self, periods, check_quiet=True):
         """Time base only, with no window. Nothing may be offered."""
@@ -523,7 +564,8 @@ async def offsets_directed(dut):
                                            ("empty_zone_0", 1024, 4095, 0.3), ("lines_on_axis", 512, 64, 0.3),
                                            ("sparse_far", 2048, 16, 0.3)):
         await bench.align()
-        await bench.window(DIRECTED[name], length, pitch, window_id, rng=rng, stop_rate=stop_rate)
+        await bench.window(DIRECTED[name], length, pitch, window_id, rng=rng, stop_rate=stop_rate,
+                           readiness=stop_rate == 0.0)
         window_id = (window_id + 1) % 4
 
 
