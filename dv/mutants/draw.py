@@ -14,6 +14,7 @@ REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 SEED_FILE = REPO / "dv" / "tests" / "cases" / "mutant_draw_seed.bin"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "kind", "test"]
+HIGHEST_ID = re.compile(r"# Highest id drawn: M(\d+)$")
 # The shared wrappers, macro models, generated tables and the wiring of the
 # slice and top belong to no unit.
 SKIPPED_FOLDERS = {"common", "macros", "gen", "slice", "top"}
@@ -221,9 +222,13 @@ def main():
     if not SEED_FILE.is_file():
         sys.exit(f"error: {SEED_FILE} is missing")
 
-    _, rows = read_table()
+    header, rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
-    next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
+
+    # Rows that left the table keep their ids, so numbering continues from the
+    # highest id ever drawn, which the header records.
+    drawn = [int(match.group(1)) for line in header if (match := HIGHEST_ID.match(line))]
+    next_id = 1 + max([int(row["id"].lstrip("M")) for row in rows] + drawn, default=0)
 
     quota = {"control": (args.count + 1) // 2, "data": args.count // 2}
     found = candidates()
@@ -266,9 +271,14 @@ def main():
         if picked < quota[kind]:
             sys.exit(f"error: only {picked} {kind} lines left, {quota[kind]} asked for")
 
-    with TABLE.open("a") as table:
-        for row in new_rows:
-            table.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    text = TABLE.read_text()
+    marker = f"# Highest id drawn: M{next_id - 1:03d}"
+    if any(HIGHEST_ID.match(line) for line in header):
+        text = re.sub(r"^# Highest id drawn: M\d+$", marker, text, count=1, flags=re.MULTILINE)
+    else:
+        text = text.replace(f"\n{chr(9).join(COLUMNS)}\n", f"\n{marker}\n{chr(9).join(COLUMNS)}\n", 1)
+    rows_text = "".join("\t".join(row[column] for column in COLUMNS) + "\n" for row in new_rows)
+    TABLE.write_text(text + rows_text)
     print(f"draw: appended {len(new_rows)} rows to {TABLE.relative_to(REPO)}")
 
 
