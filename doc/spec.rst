@@ -74,9 +74,9 @@ window records through period ``W + L - 1``, so its last captured sample is
 The record deadline is the tick of period 240. The window control samples the
 record slot state at that tick. Every unit that needs the record or the
 descriptor latches it there or later, and no unit issues any work for the
-window before it. The deadline lies 30 periods before the first delay request is
-due (period 270, section 13), which bounds the initial-state work of the
-delay generator and the first two knots of the offset generator.
+window before it. The record, skip flag and length then hold until the next
+window's deadline. The earliest wake of a slice is the tick of period 242
+(section 12.2), 28 periods before the first delay request is due.
 
 2.3 Tags
 --------
@@ -495,17 +495,106 @@ raises ``RECORD_ERROR``.
 12 Power
 ========
 
-Each slice has a recording clock (ingress lane, buffer write port) and a
-compute clock (delay generator, read scheduler, windows, line engines, slice
-accumulator), both through ``gmb_clock_gate``. The recording clock runs while
-a window records. The compute clock runs from the slice's wake sample until
-the slice accumulator has handed the window's last partials to its cascade
-node. The wake sample of a slice is ``min_g floor(A_g / 256) + 1`` over its
-live channels, less a wake lead of 16 samples, and not below 0. A slice whose
-channels are all dead never wakes. A slice owns every sample from its wake
-sample to the end of the window. Every gate enable is forced on while reset
-is asserted. RAM enables are asserted only for real accesses. A first release
-without the power controller keeps every slice awake from sample 0.
+12.1 Clocks
+-----------
+
+Each slice has two gated clocks, each through its own ``gmb_clock_gate``
+inside ``gmb_slice``. The gate enables come from ``gmb_power_ctrl``, which
+runs on the core clock with the registers, the window control, the
+sequencer, the ingress front, the cascade nodes, the corrector and the DMA.
+
+.. table:: Clock of every part of a slice
+
+   ====================== ================== =====================================================
+   Clock                  Gate instance      Parts
+   ====================== ================== =====================================================
+   recording clock        ``u_record_gate``  ingress lane, buffer write port
+   compute clock          ``u_compute_gate`` delay generator with the offset generator, square-root
+                                             engine and aperture weights, read scheduler and window
+                                             registers, line engines, slice accumulator
+   core clock             none               the three buffer banks
+   ====================== ================== =====================================================
+
+A gate enable that is high in a cycle lets the gated flops take the clock
+edge that ends that cycle, so it acts as a clock enable. Every gate enable is
+forced high while reset is asserted, so the synchronous reset reaches every
+gated flop. When a gated clock stops, every valid, event, count and RAM
+enable that leaves its domain is low. The buffer banks are clocked by the
+core clock and their enables are asserted only for a real read or write.
+
+12.2 Wake schedule
+------------------
+
+The power controller computes one wake sample per slice and window at the
+deadline, from the record and the bank bound to the window. For slice ``k``
+let ``f_k`` be the first sample at which any live channel of the slice has a
+nonzero weight (section 7),
+
+``f_k = min_g floor(A_g / 256) + 1`` over the live channels ``g`` of slice ``k``.
+
+The live channel with the smallest ``|X_g|`` gives the minimum, so one
+product per slice is formed. The wake sample is
+
+``w_k = max(f_k - 16, 0)``
+
+where 16 is the wake lead ``WAKE_LEAD``. A slice whose channels are all dead,
+a slice with ``f_k >= W`` and every slice of a skipped window never wake.
+Their wake sample is published as ``NEVER_WAKE`` (all ones, 32,767), which no
+sample index reaches. The wake samples of all slices are published with a
+single pulse no later than the tick of period ``RECORD_DEADLINE + 2``.
+
+A slice owns the samples ``w_k`` to ``W - 1`` of the window. Its compute clock
+is enabled from the tick of period ``w_k + WAKE_PERIOD``, with
+``WAKE_PERIOD = RECORD_DEADLINE + 2 = 242``, and a one-cycle wake pulse marks
+that cycle. The slice presents its first partial for sample ``w_k`` and one
+partial for every later sample. Its delay generator starts the transmit-axis
+recursion at depth ``w_k`` (section 12.3), and its read scheduler starts every
+channel with an empty window. Units on the compute clock take the window's
+start from the wake pulse, never from ``window_start``, which they do not
+see. Between the wake pulse and period ``w_k + DELAY_LAG`` (28 periods) the
+delay generator computes the initial state and the first two knots of every
+line. The aperture only grows with depth, so a woken slice stays awake to the
+end of the window.
+
+The compute clock stays enabled until the slice accumulator has handed the
+partials of sample ``W - 1`` (last flag) of the window to its cascade node,
+including the handover cycle. The next window can wake the slice while an
+earlier window drains, so the enable is the OR of both windows' needs. The
+recording clock is enabled while the window control's ``recording`` is high.
+
+12.3 Recursion start at depth
+-----------------------------
+
+At wake the delay generator sets, for each channel, the state that the
+recursion of section 6.2 would hold at sample ``w`` had it run from sample 0:
+
+``q(w)``, ``Y(w)`` through ``E(w) = Y(w) - 128 (2 q(w) - 1)^2`` and the first
+difference ``Y(w + 1) - Y(w) = 2^19 (2 w + 1) - X sine_tx``.
+
+The root comes from the slice's square-root engine, which also serves the
+knots of the line offsets. With ``s = isqrt(floor(Y / 8))`` from the engine,
+``q = ((s >> 2) + 1) >> 1``, because ``isqrt(floor(Y / 128)) = floor(s / 4)``.
+The first knot of each line is the last knot at or below ``w`` in the zone
+that holds ``w``, found with shifts by the zone's spacing.
+
+12.4 Memories and data registers
+--------------------------------
+
+RAM enables are asserted only for a real access. A gated slice's banks see
+no enable. The line store sees none in no-overlap mode except for the flush
+of stored lines (section 10.3), and the line FIFO and the register tables
+see none while idle. A data register loads only when its value will be used,
+so the ingress front's beat registers load only while a window records and
+pipeline data registers hold when their valid is low.
+
+12.5 Cascade pacing
+-------------------
+
+The head node creates the four tokens of sample ``n`` no earlier than a fixed
+period after ``n + L``, whether or not any slice owns the sample. The chain,
+the corrector and the flush of stored lines therefore see at most four tokens
+per period, and no queue downstream of the head can fill however the wake
+samples of the slices fall.
 
 13 Internal interfaces
 ======================
@@ -572,6 +661,23 @@ period ``n + L - 4``.
    ``tag``            ``line_tag_t`` window, sample, last, line
    ``value``          27             running sum
    ================== ============== ===================================================
+
+The power controller drives the signals in the next table to every slice
+and its cascade node. It watches each slice accumulator's handover (valid,
+stop and the last flag of the tag) to end the compute clock.
+
+.. table:: Power controller to slice ``k`` and cascade node ``k``
+
+   =================== ================ ==========================================================
+   Signal              Width            Meaning
+   =================== ================ ==========================================================
+   ``record_en``       1                recording clock enable of the slice
+   ``compute_en``      1                compute clock enable of the slice
+   ``wake``            1                high in the first enabled cycle of the window's compute clock
+   ``wake_window``     2                window identifier of that wake
+   ``wake_sample``     15               ``w_k``, held from ``wake_valid`` to the next ``wake_valid``
+   ``wake_valid``      1                one pulse per window when every ``wake_sample`` is set
+   =================== ================ ==========================================================
 
 The window control drives the signals in the next table to every unit. All
 of them change only in the cycle of a tick, except the record and skip flag,

@@ -15,6 +15,8 @@ package gmb_pkg;
   localparam int RECORD_DEADLINE = 240;
   localparam int DELAY_LAG = READ_LAG - 2;
   localparam int OFFSET_LAG = READ_LAG - 4;
+  localparam int WAKE_LEAD = 16;
+  localparam int WAKE_PERIOD = RECORD_DEADLINE + 2;
   localparam int PERIOD_WIDTH = 16;
   localparam int TICK_SKEW = 4;
   localparam int TICK_LEAD = TICK_SKEW + 1;
@@ -65,6 +67,8 @@ package gmb_pkg;
 
   typedef logic [SAMPLE_INDEX_WIDTH-1:0] sample_index_t;
   typedef logic [WINDOW_ID_WIDTH-1:0] window_id_t;
+
+  localparam sample_index_t NEVER_WAKE = '1;
 
   typedef struct packed {
     window_id_t    window;
