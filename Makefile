@@ -114,14 +114,24 @@ lint: lint-lists
 # Tests
 # ============================================================================
 
-# Each test file builds its own toplevel once, under build/sim/.
-test:
-	@$(PYTHON) -c 'import cocotb, cocotb_tools.runner, pytest' || { echo "error: cocotb or pytest is not installed" >&2; exit 1; }
-	@command -v verilator >/dev/null || { echo "error: verilator is not on PATH" >&2; exit 1; }
-	PYTHONPATH=dv $(PYTHON) -m pytest -p no:cacheprovider -q -rfEs $(TEST_ARGS) dv
+# Every toplevel is compiled once, under build/sim/, with line and branch
+# points, and its tests run side by side on every core. The same runs leave
+# the coverage data that make coverage reads, in build/coverage/.
+COVERAGE_DIR     := $(BUILD)/coverage
+COVERAGE_MINIMUM := 90
+TEST_JOBS        ?= $(NPROC)
+TEST_RESULTS     := $(COVERAGE_DIR)/tests.xml
 
-# The wrapper harness again, in four states from X, where the X checks of
-# the assertions take effect.
+test:
+	@$(PYTHON) -c 'import cocotb, cocotb_tools.runner, pytest, xdist' || { echo "error: cocotb, pytest or pytest-xdist is not installed" >&2; exit 1; }
+	@command -v verilator >/dev/null || { echo "error: verilator is not on PATH" >&2; exit 1; }
+	rm -rf $(COVERAGE_DIR) $(BUILD)/sim/*/runs
+	GMB_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) PYTHONPATH=dv $(PYTHON) -m pytest -p no:cacheprovider -q -rfEsxX \
+	    -n $(TEST_JOBS) --dist load --durations=15 --junitxml=$(TEST_RESULTS) $(TEST_ARGS) dv
+
+# The wrapper harness and one top-level case of each build again, in four
+# states from X and from a random start state, where the X checks of the
+# assertions take effect.
 test-four-state:
 	@$(call FOUR_STATE_RUN,tb_common,test_common,dv/unit/tb_common.f,$(BUILD)/four_state/tb_common,$(abspath dv/unit):$(abspath dv))
 
@@ -129,22 +139,15 @@ test-four-state:
 # Coverage
 # ============================================================================
 
-# Every cocotb test under dv/ runs again with line and branch points, in
-# builds of its own under build/coverage. A failed test still leaves its data
-# and is listed by the report, so pytest's status 1 does not stop the target.
-COVERAGE_DIR     := $(BUILD)/coverage
-COVERAGE_MINIMUM := 90
-
+# Line and branch coverage of the last make test, which runs first when it
+# has left no results. Failed tests are listed by the report, and their
+# data is partial.
 .PHONY: coverage
 
 coverage:
-	@$(PYTHON) -c 'import cocotb, cocotb_tools.runner, pytest' || { echo "error: cocotb or pytest is not installed" >&2; exit 1; }
 	@command -v verilator_coverage >/dev/null || { echo "error: verilator_coverage is not on PATH" >&2; exit 1; }
-	rm -rf $(COVERAGE_DIR)
-	GMB_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) PYTHONPATH=dv:dv/coverage \
-	    $(PYTHON) -m pytest -p no:cacheprovider -p coverage_plugin -q -rfEs \
-	    --junitxml=$(COVERAGE_DIR)/tests.xml $(TEST_ARGS) dv || test $$? -eq 1
-	$(PYTHON) dv/coverage/coverage_report.py --data $(COVERAGE_DIR) --minimum $(COVERAGE_MINIMUM)
+	@test -s $(TEST_RESULTS) || $(MAKE) test
+	$(PYTHON) dv/coverage/coverage_report.py --data $(COVERAGE_DIR) --builds $(BUILD)/sim --minimum $(COVERAGE_MINIMUM)
 
 # ============================================================================
 # Elaboration

@@ -2,5 +2,65 @@
 # conftest.py  Test root for the cocotb suite
 # ============================================================================
 
-# Present so that the simulation helpers in this folder import from every
-# test file below it.
+# Being at the root of dv/, this file lets the simulation helpers import
+# from every test file below it.
+
+import re
+from pathlib import Path
+
+import pytest
+
+DV = Path(__file__).resolve().parent
+EXPECTED_FAILURES = DV / "expected_failures.txt"
+KNOWN_ISSUES = DV.parent / "doc" / "known_issues.rst"
+
+# Test files that compile a large toplevel or run longest start first, so
+# that parallel workers do not end on them
+LONG_FIRST = [
+    "top/test_top_large.py",
+    "top/test_top.py",
+    "unit/test_delay_recursion.py",
+    "unit/test_offsets.py",
+    "unit/test_regs.py",
+    "unit/test_sample_buffer.py",
+    "unit/test_corrector_overlap.py",
+    "unit/test_output_dma.py",
+]
+
+
+def known_issue_ids():
+    text = KNOWN_ISSUES.read_text() if KNOWN_ISSUES.is_file() else ""
+    return set(re.findall(r"^\s*\*\s+-\s+(K\d+)\s*$", text, re.MULTILINE))
+
+
+def read_expected_failures():
+    """Test ids that fail on the current design, each with its known issue."""
+    if not EXPECTED_FAILURES.is_file():
+        return {}
+    issues = known_issue_ids()
+    expected = {}
+    for number, line in enumerate(EXPECTED_FAILURES.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) != 2 or not re.fullmatch(r"K\d+", fields[1]):
+            raise pytest.UsageError(f"{EXPECTED_FAILURES}:{number}: expected a test id and a known-issue number")
+        if fields[1] not in issues:
+            raise pytest.UsageError(f"{EXPECTED_FAILURES}:{number}: {fields[1]} is not in the known-issues list")
+        expected[fields[0]] = fields[1]
+    return expected
+
+
+def pytest_collection_modifyitems(session, config, items):
+    expected = read_expected_failures()
+    for item in items:
+        node = item.nodeid if item.nodeid.startswith("dv/") else f"dv/{item.nodeid}"
+        if node in expected:
+            item.add_marker(pytest.mark.xfail(reason=f"listed as {expected[node]}", strict=False))
+
+    def rank(item):
+        path = str(Path(item.fspath).resolve().relative_to(DV))
+        return LONG_FIRST.index(path) if path in LONG_FIRST else len(LONG_FIRST)
+
+    items.sort(key=rank)

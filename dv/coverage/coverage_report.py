@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import re
 import shutil
 import subprocess
 import sys
@@ -13,6 +14,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 RTL = REPO / "rtl"
+COVER_PLAN = Path(__file__).resolve().with_name("cover_points.tsv")
 LARGEST_HOLES = 15
 
 
@@ -33,12 +35,12 @@ def listed_sources():
     return sources
 
 
-def compiled_sources(coverage_dir):
+def compiled_sources(builds):
     """Sources that the simulator read, from the dependency file of each build."""
     sources = set()
-    dependency_files = list((coverage_dir / "sim").glob("*/V*__ver.d"))
+    dependency_files = list(builds.glob("*/V*__ver.d"))
     if not dependency_files:
-        raise CoverageError(f"no build records in {coverage_dir / 'sim'}")
+        raise CoverageError(f"no build records in {builds}")
     for dependency_file in dependency_files:
         _, _, inputs = dependency_file.read_text().partition(" : ")
         sources.update(Path(word).resolve() for word in inputs.split() if word.endswith(".sv"))
@@ -145,6 +147,63 @@ def figure(hit, found):
 
 
 # ============================================================================
+# Cover points of the verification plan
+# ============================================================================
+
+
+def read_cover_plan():
+    """Events that the tests must reach, as point, pattern and event text."""
+    plan = []
+    for number, line in enumerate(COVER_PLAN.read_text().splitlines(), 1):
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split("\t")
+        if fields[0] == "point":
+            continue
+        if len(fields) != 2 or not re.fullmatch(r"C\d+", fields[0]):
+            raise CoverageError(f"{COVER_PLAN}:{number}: expected a point and an event pattern")
+        plan.append((fields[0], re.compile(fields[1])))
+    if not plan:
+        raise CoverageError(f"{COVER_PLAN} lists no cover point")
+    return plan
+
+
+def read_cover_counts(coverage_dir):
+    counts = defaultdict(int)
+    files = list((coverage_dir / "cover").glob("*.tsv"))
+    if not files:
+        raise CoverageError(f"no cover counts in {coverage_dir / 'cover'}")
+    for path in files:
+        for line in path.read_text().splitlines():
+            event, _, count = line.rpartition("\t")
+            if not event or not count.isdigit():
+                raise CoverageError(f"{path}: line not understood: {line[:80]}")
+            counts[event] += int(count)
+    return counts
+
+
+def cover_point_report(coverage_dir):
+    """Print the hits of every planned event, and return the events missed."""
+    plan = read_cover_plan()
+    counts = read_cover_counts(coverage_dir)
+    problems = []
+    print()
+    print(f"{'Point':<6} {'Event':<58} {'Hits':>8}")
+    for point, pattern in plan:
+        hits = sum(count for event, count in counts.items() if pattern.fullmatch(event))
+        print(f"{point:<6} {pattern.pattern:<58} {hits:>8}")
+        if hits == 0:
+            problems.append(f"cover point {point} event '{pattern.pattern}' was not hit")
+    planned = {point for point, _ in plan}
+    for event in sorted(counts):
+        if not any(pattern.fullmatch(event) for _, pattern in plan):
+            problems.append(f"cover event '{event}' is not in {COVER_PLAN.name}")
+        elif event.split(" ", 1)[0] not in planned:
+            problems.append(f"cover event '{event}' names no planned point")
+    return problems
+
+
+# ============================================================================
 # Report
 # ============================================================================
 
@@ -162,15 +221,22 @@ def failed_tests(coverage_dir):
     return count, failed
 
 
-def report(coverage_dir, minimum):
+def runs_without_data(coverage_dir, builds):
+    """Simulation runs of the last test run that wrote no coverage data."""
+    labels = {folder.name for folder in builds.glob("*/runs/*") if folder.is_dir()}
+    if not labels:
+        raise CoverageError(f"no simulation runs in {builds}")
+    return sorted(label for label in labels if not (coverage_dir / "data" / f"{label}.dat").is_file())
+
+
+def report(coverage_dir, builds, minimum):
     merged, data_count = merge(coverage_dir)
     lines, branches = read_points(merged)
     tests, failed = failed_tests(coverage_dir)
-    runs = (coverage_dir / "runs.tsv").read_text().splitlines()
-    no_data = [run.split("\t")[0] for run in runs if run.endswith("\tno data")]
+    no_data = runs_without_data(coverage_dir, builds)
 
     sources = listed_sources()
-    compiled = compiled_sources(coverage_dir)
+    compiled = compiled_sources(builds)
     measured = {path for path in set(lines) | set(branches) if RTL in path.parents}
     missing = sorted(sources - compiled)
     without_points = sorted((sources & compiled) - measured)
@@ -212,7 +278,7 @@ def report(coverage_dir, minimum):
         print(f"  {name}:{first}-{last} ({size} lines)")
     print(f"Annotated sources: {coverage_dir / 'annotated'}")
 
-    problems = []
+    problems = cover_point_report(coverage_dir)
     for path in missing:
         problems.append(f"{path.relative_to(REPO)} is under rtl/ but no test build read it")
     if line_percent < minimum:
@@ -224,11 +290,12 @@ def report(coverage_dir, minimum):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--data", type=Path, required=True, help="coverage build folder")
+    parser.add_argument("--data", type=Path, required=True, help="coverage data folder")
+    parser.add_argument("--builds", type=Path, required=True, help="simulation build folder")
     parser.add_argument("--minimum", type=float, required=True, help="lowest passing percentage")
     arguments = parser.parse_args()
     try:
-        problems = report(arguments.data, arguments.minimum)
+        problems = report(arguments.data, arguments.builds, arguments.minimum)
     except (CoverageError, OSError, ValueError, ElementTree.ParseError) as error:
         print(f"error: {error}", file=sys.stderr)
         return 1

@@ -22,6 +22,8 @@ WORK = REPO / "build" / "mutants"
 WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
 PROOFS = REPO / "dv" / "mutants" / "equivalence"
 MAX_WAIVERS = 2
+# Seconds of each test module in the junit report of make test
+TEST_SECONDS = {}
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "kind", "test"]
 COPIED = ("rtl", "dv")
 
@@ -65,6 +67,74 @@ def make_copy(folder):
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
     for name in COPIED:
         shutil.copytree(REPO / name, folder / name, ignore=ignore)
+
+
+# ============================================================================
+# Moved lines
+# ============================================================================
+
+
+def lines_holding(path, text):
+    """Line numbers of a file whose text, stripped, is the given text."""
+    if not path.is_file():
+        return []
+    return [number for number, line in enumerate(path.read_text().splitlines(), 1) if line.strip() == text]
+
+
+def locate(row):
+    """File and line that hold the row's old text now, or None if it is gone.
+
+    A line that moved within its file is taken nearest its old place. A line
+    that left its file, as when a file is split, is looked for in the files
+    of the same unit whose names begin like the old one, then in the rest of
+    the unit, then anywhere under rtl/.
+    """
+    old_file = REPO / row["file"]
+    old_line = int(row["line"])
+    here = lines_holding(old_file, row["old"])
+    if old_line in here:
+        return row["file"], old_line
+    if here:
+        return row["file"], min(here, key=lambda number: (abs(number - old_line), number))
+
+    unit_folder = old_file.parent
+    stem = old_file.stem
+    rtl_files = sorted(path for path in (REPO / "rtl").rglob("*.sv") if path != old_file)
+    groups = [
+        [path for path in rtl_files if path.parent == unit_folder and path.stem.startswith(stem)],
+        [path for path in rtl_files if path.parent == unit_folder],
+        rtl_files,
+    ]
+    for group in groups:
+        for path in group:
+            found = lines_holding(path, row["old"])
+            if found:
+                return str(path.relative_to(REPO)), found[0]
+    return None
+
+
+def relocate(rows):
+    """Give every row whose line moved its new place; return the moves."""
+    moves = []
+    for row in rows:
+        place = locate(row)
+        if place is None or place == (row["file"], int(row["line"])):
+            continue
+        moves.append((row["id"], f"{row['file']}:{row['line']}", f"{place[0]}:{place[1]}"))
+        row["file"], row["line"] = place[0], str(place[1])
+    return moves
+
+
+def write_table(rows):
+    """Rewrite the table rows in place, keeping its header."""
+    header = [line for line in TABLE.read_text().splitlines() if line.startswith("#")]
+    body = ["\t".join(COLUMNS)] + ["\t".join(row[column] for column in COLUMNS) for row in rows]
+    TABLE.write_text("\n".join(header + body) + "\n")
+
+
+# ============================================================================
+# Runs
+# ============================================================================
 
 
 def apply_mutant(folder, row):
@@ -201,15 +271,44 @@ def run_baseline(test, timeout):
     return test, outcome, note
 
 
+def baseline_from_results(results, tests):
+    """Pass or fail of each test file from the junit report of make test.
+
+    A file passes when it ran at least one case and every case passed.
+    """
+    cases = {}
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        module = (case.get("classname") or "").replace(".", "/")
+        clean = not any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
+        cases.setdefault(module, []).append(clean)
+        TEST_SECONDS[module] = TEST_SECONDS.get(module, 0.0) + float(case.get("time") or 0)
+    baseline = {}
+    for test in tests:
+        module = test[:-3] if test.endswith(".py") else test
+        matched = [clean for name, outcomes in cases.items() if module.endswith(name) for clean in outcomes]
+        baseline[test] = bool(matched) and all(matched)
+    return baseline
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", help="file listing the units to run")
     parser.add_argument("--ids", nargs="*", help="row ids to run")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per test, s")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="rows run at once")
+    parser.add_argument("--baseline-results", type=Path, help="junit report of make test, instead of baseline runs")
+    parser.add_argument("--relocate", action="store_true", help="write moved lines into the table and stop")
     args = parser.parse_args()
 
     rows = read_table()
+    moves = relocate(rows)
+    for ident, old, new in moves:
+        print(f"moved     {ident}: {old} is now {new}")
+    if args.relocate:
+        write_table(rows)
+        print(f"mutants: {len(moves)} rows moved in {TABLE.relative_to(REPO)}")
+        return
+
     waivers = read_waivers()
     if args.units:
         units = read_units(args.units)
@@ -220,14 +319,23 @@ def main():
         sys.exit("error: no row of the mutant table is selected, so nothing was checked")
 
     # Each test must pass on the unchanged design first
-    baseline = {}
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, outcome, note in pool.map(
-            lambda test: run_baseline(test, args.timeout), sorted({row["test"] for row in rows})
-        ):
-            baseline[test] = outcome == SURVIVED
-            print(f"baseline  {test}: {'passes' if baseline[test] else 'FAILS, ' + outcome + ', ' + note}")
+    tests = sorted({row["test"] for row in rows})
+    if args.baseline_results:
+        if not args.baseline_results.is_file():
+            sys.exit(f"error: {args.baseline_results} is missing")
+        baseline = baseline_from_results(args.baseline_results, tests)
+        for test in tests:
+            print(f"baseline  {test}: {'passes' if baseline[test] else 'FAILS'} in {args.baseline_results}")
+    else:
+        baseline = {}
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            for test, outcome, note in pool.map(lambda test: run_baseline(test, args.timeout), tests):
+                baseline[test] = outcome == SURVIVED
+                print(f"baseline  {test}: {'passes' if baseline[test] else 'FAILS, ' + outcome + ', ' + note}")
 
+    # Rows of the slowest tests start first
+    rows.sort(key=lambda row: -max([seconds for module, seconds in TEST_SECONDS.items()
+                                    if row["test"][:-3].endswith(module)] + [0.0]))
     results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, note, seconds in pool.map(lambda row: run_row(row, baseline, args.timeout), rows):
@@ -245,9 +353,11 @@ def main():
     counts = {}
     for _, outcome, _, _ in results:
         counts[outcome] = counts.get(outcome, 0) + 1
+    passed = counts.get(KILLED, 0) + counts.get(WAIVED, 0) + counts.get(EQUIVALENT, 0)
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     print(f"mutants: results in {summary.relative_to(REPO)}")
-    if counts.get(KILLED, 0) + counts.get(WAIVED, 0) + counts.get(EQUIVALENT, 0) != len(results):
+    print(f"{passed} passed, {len(results) - passed} failed")
+    if passed != len(results):
         sys.exit(1)
 
 
