@@ -39,10 +39,11 @@ ELAB_CHECK = $(call require_tool,$(SYNTH_EXE)); \
 # Four-state simulation
 # ============================================================================
 
-# $(call FOUR_STATE_RUN,toplevel,test module,file list,work folder,python path)
+# $(call FOUR_STATE_RUN,toplevel,test module,file list,work folder,python path[,options])
 # cocotb on the four-state simulator, started from X. A failed assertion
 # ends the simulator with status 1, but a failed cocotb test does not, so
-# the results file is read as well.
+# the results file is read as well. The caller exports any further
+# variables of the test, such as COCOTB_TEST_FILTER.
 FOUR_STATE_RUN = $(call require_tool,$(SIMULATOR_EXE)); \
     rm -rf $(4) && mkdir -p $(4) && \
     python_bin=$$($(PYTHON) -c 'import sys; print(sys.executable)') && \
@@ -57,12 +58,18 @@ FOUR_STATE_RUN = $(call require_tool,$(SIMULATOR_EXE)); \
     COCOTB_RESULTS_FILE=results.xml \
     $(SIMULATOR_EXE) sim --timescale 1ns/1ps \
         -vpi $$(cocotb-config --lib-name-path vpi icarus) \
-        --top $(1) -F $(abspath $(3)) 2>&1 | tee simulation.log && \
+        --top $(1) $(6) -F $(abspath $(3)) 2>&1 | tee simulation.log && \
     $(PYTHON) -c 'import sys, xml.etree.ElementTree as tree; \
 cases = list(tree.parse("results.xml").iter("testcase")); \
 failed = [case.get("name") for case in cases if case.find("failure") is not None or case.find("error") is not None]; \
 print(f"four-state: {len(cases)} tests, {len(failed)} failed {failed}"); \
 sys.exit(0 if cases and not failed else 1)'
+
+# $(call FOUR_STATE_RANDOM,module,seed)
+# Options that start every register of the module from a random value in
+# place of X, drawn from the seed, so the run is checked from reset with a
+# random initial state.
+FOUR_STATE_RANDOM = --two-state=random:$(2) --two-state-module $(1)
 
 # ============================================================================
 # Synthesis
