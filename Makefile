@@ -26,6 +26,7 @@ PYTHON          ?= python3
 NPROC           := $(shell nproc)
 TEST_ARGS       ?=
 MUTANT_TIMEOUT  ?= 900
+MUTANT_ARGS     ?=
 
 # ============================================================================
 # PDK
@@ -60,7 +61,7 @@ CHECK_TOPS = $(COMMON_TOPS)
 check_sources = $(COMMON_SOURCES)
 endif
 
-.PHONY: help lint lint-lists test test-four-state elab mutants mutants-ci mutants-draw \
+.PHONY: help lint lint-lists test test-four-state elab mutants mutants-ci mutants-draw mutants-relocate \
         formal synth equiv pnr clean
 
 help:
@@ -72,7 +73,8 @@ help:
 	@echo "make mutants           every row of the mutant table"
 	@echo "make formal            every proof job under formal/"
 	@echo "make mutants-ci        rows of the units in dv/mutants/ci_units.txt"
-	@echo "make mutants-draw      append N drawn rows to the mutant table"
+	@echo "make mutants-draw      append N drawn rows to the mutant table (UNITS= limits the folders)"
+	@echo "make mutants-relocate  give rows whose line moved its new place in the table"
 	@echo "make synth             synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make equiv             equivalence of the synthesized netlist"
 	@echo "make pnr               layout of $(SYNTH_TOP) and equivalence of the result"
@@ -129,11 +131,23 @@ test:
 	GMB_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) PYTHONPATH=dv $(PYTHON) -m pytest -p no:cacheprovider -q -rfEsxX \
 	    -n $(TEST_JOBS) --dist load --durations=15 --junitxml=$(TEST_RESULTS) $(TEST_ARGS) dv
 
-# The wrapper harness and one top-level case of each build again, in four
-# states from X and from a random start state, where the X checks of the
-# assertions take effect.
+# The wrapper harness, and one top-level case of each build with the bound
+# property checkers, again on the four-state simulator. The wrapper runs
+# from X, where the X checks of the assertions take effect. The top-level
+# cases start the design from a random state and must leave reset with it.
+FOUR_STATE_CASE ?= single_transmit
+FOUR_STATE_SEED ?= 20261220
+
 test-four-state:
 	@$(call FOUR_STATE_RUN,tb_common,test_common,dv/unit/tb_common.f,$(BUILD)/four_state/tb_common,$(abspath dv/unit):$(abspath dv))
+	@for build in $(BUILDS); do \
+	    mkdir -p $(BUILD)/four_state/lists && \
+	    PYTHONPATH=dv $(PYTHON) dv/simulation.py $$build > $(BUILD)/four_state/lists/top_$$build.f || exit 1; \
+	done
+	@export COCOTB_TEST_FILTER='test_top\.$(FOUR_STATE_CASE)$$' GMB_TB_BUILD=gmb_bf64; \
+	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top,$(BUILD)/four_state/lists/top_gmb_bf64.f,$(BUILD)/four_state/top_gmb_bf64,$(abspath dv/top):$(abspath dv),$(call FOUR_STATE_RANDOM,gmb_bf64,$(FOUR_STATE_SEED)))
+	@export COCOTB_TEST_FILTER='test_top_large\.full_width_transmit$$' GMB_TB_BUILD=gmb_bf128; \
+	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top_large,$(BUILD)/four_state/lists/top_gmb_bf128.f,$(BUILD)/four_state/top_gmb_bf128,$(abspath dv/top):$(abspath dv),$(call FOUR_STATE_RANDOM,gmb_bf128,$(FOUR_STATE_SEED)) -DGMB_TB_LARGE=1)
 
 # ============================================================================
 # Coverage
@@ -167,38 +181,45 @@ elab: lint-lists
 # ============================================================================
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --timeout $(MUTANT_TIMEOUT)
+	$(PYTHON) dv/mutants/run.py --timeout $(MUTANT_TIMEOUT) $(MUTANT_ARGS)
+
+# Rows whose line moved get its new place in the table
+mutants-relocate:
+	$(PYTHON) dv/mutants/run.py --relocate
 
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py --timeout $(MUTANT_TIMEOUT) --units dv/mutants/ci_units.txt
 
 mutants-draw:
 	@test -n "$(N)" || { echo "error: give the number of rows, as in make mutants-draw N=30" >&2; exit 1; }
-	$(PYTHON) dv/mutants/draw.py --count $(N)
+	$(PYTHON) dv/mutants/draw.py --count $(N) $(if $(UNITS),--units $(UNITS))
 
 # ============================================================================
 # Formal
 # ============================================================================
 
-# The jobs run side by side. A job passes only when SymbiYosys returns 0,
-# so a failed, undecided or timed-out proof fails the target.
-FORMAL_JOBS := $(basename $(notdir $(sort $(wildcard formal/*.sby))))
+# Each job reads the package with the reduced sizes of formal/reduced_sizes.tsv,
+# written to build/formal/packages/<job>/ before the run. The jobs run side
+# by side, at most one per core. A job passes only when SymbiYosys returns
+# 0, so a failed, undecided or timed-out proof fails the target.
+FORMAL_JOBS     := $(basename $(notdir $(sort $(wildcard formal/*.sby))))
+FORMAL_PACKAGES := $(abspath $(BUILD)/formal/packages)
+FORMAL_AT_ONCE  ?= $(NPROC)
 
 formal:
 	@command -v sby >/dev/null || { echo "error: sby is not on PATH" >&2; exit 1; }
 	@test -n "$(FORMAL_JOBS)" || { echo "error: no proof jobs under formal/" >&2; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@pids=""; \
-	for job in $(FORMAL_JOBS); do \
-	    sby -f -d $(BUILD)/formal/$$job formal/$$job.sby > $(BUILD)/formal/$$job.log 2>&1 & \
-	    pids="$$pids $$!:$$job"; \
-	done; \
-	status=0; \
-	for entry in $$pids; do \
-	    if wait $${entry%%:*}; then echo "formal: $${entry#*:} passed"; \
-	    else echo "formal: $${entry#*:} failed or undecided, see $(BUILD)/formal/$${entry#*:}.log" >&2; status=1; fi; \
-	done; \
-	exit $$status
+	@for job in $(FORMAL_JOBS); do \
+	    $(PYTHON) formal/reduce_package.py $$job $(FORMAL_PACKAGES)/$$job/gmb_pkg.sv; \
+	done
+	@printf '%s\n' $(FORMAL_JOBS) | GMB_FORMAL_PACKAGES=$(FORMAL_PACKAGES) xargs -P $(FORMAL_AT_ONCE) -I{} \
+	    bash -c 'start=$$SECONDS; \
+	        if sby -f -d $(BUILD)/formal/{} formal/{}.sby > $(BUILD)/formal/{}.log 2>&1; \
+	        then echo "formal: {} passed in $$((SECONDS - start)) s"; \
+	        else echo "formal: {} failed, undecided or timed out after $$((SECONDS - start)) s, see $(BUILD)/formal/{}.log" >&2; \
+	            grep -h "summary\|Status\|DONE" $(BUILD)/formal/{}.log | tail -5 >&2; exit 1; fi' \
+	    && echo "formal: every job passed" || { echo "formal: failed" >&2; exit 1; }
 
 # ============================================================================
 # Synthesis and layout

@@ -7,6 +7,7 @@ import hashlib
 import os
 import re
 import shlex
+import shutil
 from contextlib import contextmanager
 from pathlib import Path
 
@@ -34,6 +35,8 @@ DEFAULT_SEED = 20261220
 # of every top-level build
 ASSERTION_SOURCES = [
     FORMAL / "gmb_fv_bind_buffer.sv",
+    FORMAL / "gmb_fv_sum_slice.sv",
+    FORMAL / "gmb_fv_sum_node.sv",
     FORMAL / "gmb_fv_bind_sum.sv",
     FORMAL / "gmb_fv_bind_record.sv",
 ]
@@ -41,7 +44,8 @@ ASSERTION_SOURCES = [
 # Lint warnings are judged by make lint against the waiver file, so the
 # test build does not stop on them. Every other warning stays fatal. Every
 # build carries line and branch points, so the test run also gives the
-# coverage data and no second run is needed.
+# coverage data and no second run is needed. The mutant runs leave them out
+# with GMB_COVERAGE=0.
 BUILD_ARGS = [
     "--assert",
     "--x-assign",
@@ -50,8 +54,16 @@ BUILD_ARGS = [
     "unique",
     "-Wno-lint",
     "-Wno-style",
-    "--coverage-line",
 ]
+if os.environ.get("GMB_COVERAGE", "1") != "0":
+    BUILD_ARGS.append("--coverage-line")
+
+# The simulator runtime is compiled again for every build, so a compiler
+# cache is used where one is installed. Mutant copies share the cache of the
+# repository through the environment.
+if shutil.which("ccache"):
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
 
 
 class SimBuildError(RuntimeError):
@@ -226,3 +238,27 @@ def record_cover_points(log, label):
     target = COVERAGE_DIR / "cover" / f"{label}.tsv"
     target.parent.mkdir(parents=True, exist_ok=True)
     target.write_text("".join(counts))
+
+
+# ============================================================================
+# File lists for other simulators
+# ============================================================================
+
+
+def main():
+    """Print the sources of the testbench top around one build, one a line."""
+    import argparse
+    import sys
+
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build", choices=["gmb_bf64", "gmb_bf128"])
+    arguments = parser.parse_args()
+    sys.path.insert(0, str(DV))
+    from tb import top_build
+
+    for source in design_sources(arguments.build) + top_build.TB_SOURCES:
+        print(source)
+
+
+if __name__ == "__main__":
+    main()

@@ -16,7 +16,7 @@ cutpoint w:*u_macro.rd_out
 prep -top gmb_fv_buffer_reads
 
 [files]
-rtl/gmb_pkg.sv
+gmb_pkg.sv $GMB_FORMAL_PACKAGES/buffer_reads/gmb_pkg.sv
 rtl/common/gmb_ram_1rw.sv
 rtl/macros/fakeram_256x128.sv
 rtl/common/gmb_sync_fifo.sv

@@ -14,7 +14,7 @@ read_slang -D SYNTHESIS gmb_pkg.sv gmb_sync_fifo.sv gmb_slice_acc.sv gmb_cascade
 prep -top gmb_fv_cascade_sum
 
 [files]
-rtl/gmb_pkg.sv
+gmb_pkg.sv $GMB_FORMAL_PACKAGES/cascade_sum/gmb_pkg.sv
 rtl/common/gmb_sync_fifo.sv
 rtl/engine/gmb_slice_acc.sv
 rtl/cascade/gmb_cascade_node.sv

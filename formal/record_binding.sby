@@ -16,7 +16,7 @@ cutpoint w:u_sequencer.u_check.o_busy w:u_sequencer.u_check.o_done w:u_sequencer
 prep -top gmb_fv_record_binding
 
 [files]
-rtl/gmb_pkg.sv
+gmb_pkg.sv $GMB_FORMAL_PACKAGES/record_binding/gmb_pkg.sv
 rtl/control/gmb_record_check.sv
 rtl/control/gmb_sequencer.sv
 rtl/control/gmb_window_ctrl.sv

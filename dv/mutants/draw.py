@@ -23,6 +23,7 @@ SKIPPED_FILES = {"rtl/engine/gmb_coeff_table.sv", "rtl/engine/gmb_window_table.s
 # Unit test that runs each source, by file, else by unit folder
 TESTS_BY_FILE = {
     "rtl/control/gmb_record_check.sv": "dv/unit/test_record_check.py",
+    "rtl/control/gmb_record_multiplier.sv": "dv/unit/test_record_check.py",
     "rtl/control/gmb_sequencer.sv": "dv/unit/test_sequencer.py",
     "rtl/control/gmb_window_ctrl.sv": "dv/unit/test_window_ctrl.py",
     "rtl/regs/gmb_regs_table.sv": "dv/unit/test_regs.py",
@@ -134,12 +135,14 @@ def applicable(code):
 # ============================================================================
 
 
-def candidates():
+def candidates(units=None):
     found = {"control": [], "data": []}
     for path in sorted((REPO / "rtl").glob("*/**/*.sv")):
         relative = path.relative_to(REPO)
         unit = relative.parts[1]
         if unit in SKIPPED_FOLDERS or str(relative) in SKIPPED_FILES:
+            continue
+        if units and unit not in units:
             continue
 
         # Code under `ifndef SYNTHESIS is left out: it holds the assertions.
@@ -217,6 +220,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--default-test", help="test of units without a unit test")
+    parser.add_argument("--units", nargs="*", help="draw from these unit folders only, as for a unit that joins")
     args = parser.parse_args()
 
     if not SEED_FILE.is_file():
@@ -231,7 +235,7 @@ def main():
     next_id = 1 + max([int(row["id"].lstrip("M")) for row in rows] + drawn, default=0)
 
     quota = {"control": (args.count + 1) // 2, "data": args.count // 2}
-    found = candidates()
+    found = candidates(args.units)
     new_rows = []
     draw_index = 0
     for kind in ("control", "data"):

@@ -170,7 +170,8 @@ def run_test(folder, test, timeout):
     """Run one pytest node in the copy; return the outcome and a note."""
     junit = folder / "junit.xml"
     log = folder / "test.log"
-    env = dict(os.environ, PYTHONPATH=str(folder / "dv"))
+    env = dict(os.environ, PYTHONPATH=str(folder / "dv"), GMB_COVERAGE="0")
+    env.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
     command = [
         sys.executable,
         "-m",
