@@ -365,6 +365,14 @@ module gmb_fv_cascade_sum
   // ==========================================================================
 
   logic watch_expected;
+  logic every_line_seen;
+
+  always_comb begin
+    every_line_seen = 1'b1;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      every_line_seen = every_line_seen && seen_r[l];
+    end
+  end
 
   assign watch_expected = watch_token && watch_issued_r[chain_tag[1].line];
 
@@ -378,7 +386,7 @@ module gmb_fv_cascade_sum
         a_contribution_first : assert (watch_fired_r || !watch_owned);
       end
       if (watch_closed_r && watch_sample < watch_length_r) begin
-        a_every_line_out : assert (seen_r[0] && seen_r[1] && seen_r[2] && seen_r[3]);
+        a_every_line_out : assert (every_line_seen);
       end
       a_no_tag_error : assert (!tag_error_event[0] && !tag_error_event[1]);
     end

@@ -220,8 +220,7 @@ module gmb_fv_record_binding
   end
 
   gmb_sequencer #(
-      .NUM_CHANNELS(NUM_CHANNELS),
-      .LINE_OFFSETS(1'b0)
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_sequencer (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),

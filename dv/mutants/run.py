@@ -81,21 +81,26 @@ def lines_holding(path, text):
     return [number for number, line in enumerate(path.read_text().splitlines(), 1) if line.strip() == text]
 
 
-def locate(row):
+def locate(row, shifts=()):
     """File and line that hold the row's old text now, or None if it is gone.
 
-    A line that moved within its file is taken nearest its old place. A line
-    that left its file, as when a file is split, is looked for in the files
-    of the same unit whose names begin like the old one, then in the rest of
-    the unit, then anywhere under rtl/.
+    A line that moved within its file is taken where the rows near it moved
+    to, given as (old line, shift) pairs of rows whose text is unique in the
+    file, or else nearest its old place. A line that left its file, as when
+    a file is split, is looked for in the files of the same unit whose names
+    begin like the old one, then in the rest of the unit, then anywhere
+    under rtl/.
     """
     old_file = REPO / row["file"]
     old_line = int(row["line"])
     here = lines_holding(old_file, row["old"])
-    if old_line in here:
-        return row["file"], old_line
+    if len(here) == 1 or old_line in here:
+        return row["file"], here[0] if len(here) == 1 else old_line
     if here:
-        return row["file"], min(here, key=lambda number: (abs(number - old_line), number))
+        expected = old_line
+        if shifts:
+            expected += min(shifts, key=lambda pair: (abs(pair[0] - old_line), pair[0]))[1]
+        return row["file"], min(here, key=lambda number: (abs(number - expected), number))
 
     unit_folder = old_file.parent
     stem = old_file.stem
@@ -114,10 +119,20 @@ def locate(row):
 
 
 def relocate(rows):
-    """Give every row whose line moved its new place; return the moves."""
+    """Give every row whose line moved its new place; return the moves.
+
+    Rows whose text is unique in their file are placed first, and their
+    shifts place the rows whose text occurs more than once.
+    """
+    shifts = {}
+    for row in rows:
+        here = lines_holding(REPO / row["file"], row["old"])
+        if len(here) == 1:
+            shifts.setdefault(row["file"], []).append((int(row["line"]), here[0] - int(row["line"])))
+
     moves = []
     for row in rows:
-        place = locate(row)
+        place = locate(row, shifts.get(row["file"], ()))
         if place is None or place == (row["file"], int(row["line"])):
             continue
         moves.append((row["id"], f"{row['file']}:{row['line']}", f"{place[0]}:{place[1]}"))
