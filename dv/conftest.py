@@ -18,7 +18,9 @@ KNOWN_ISSUES = DV.parent / "doc" / "known_issues.rst"
 # that parallel workers do not end on them
 LONG_FIRST = [
     "top/test_top_large.py",
+    "top/test_top_power_large.py",
     "top/test_top.py",
+    "top/test_top_power.py",
     "unit/test_delay_recursion.py",
     "unit/test_offsets.py",
     "unit/test_regs.py",
