@@ -210,15 +210,17 @@ formal:
 	@command -v sby >/dev/null || { echo "error: sby is not on PATH" >&2; exit 1; }
 	@test -n "$(FORMAL_JOBS)" || { echo "error: no proof jobs under formal/" >&2; exit 1; }
 	@mkdir -p $(BUILD)/formal
+	@rm -f $(BUILD)/formal/*.result
 	@for job in $(FORMAL_JOBS); do \
-	    $(PYTHON) formal/reduce_package.py $$job $(FORMAL_PACKAGES)/$$job/gmb_pkg.sv; \
+	    $(PYTHON) formal/reduce_package.py $$job $(FORMAL_PACKAGES)/$$job/gmb_pkg.sv || exit 1; \
 	done
 	@printf '%s\n' $(FORMAL_JOBS) | GMB_FORMAL_PACKAGES=$(FORMAL_PACKAGES) xargs -P $(FORMAL_AT_ONCE) -I{} \
 	    bash -c 'start=$$SECONDS; \
 	        if sby -f -d $(BUILD)/formal/{} formal/{}.sby > $(BUILD)/formal/{}.log 2>&1; \
-	        then echo "formal: {} passed in $$((SECONDS - start)) s"; \
-	        else echo "formal: {} failed, undecided or timed out after $$((SECONDS - start)) s, see $(BUILD)/formal/{}.log" >&2; \
-	            grep -h "summary\|Status\|DONE" $(BUILD)/formal/{}.log | tail -5 >&2; exit 1; fi' \
+	        then echo passed > $(BUILD)/formal/{}.result; echo "formal: {} passed in $$((SECONDS - start)) s"; \
+	        else echo failed > $(BUILD)/formal/{}.result; \
+	            echo "formal: {} failed, undecided or timed out after $$((SECONDS - start)) s, see $(BUILD)/formal/{}.log" >&2; \
+	            grep -h "summary\|DONE" $(BUILD)/formal/{}.log | tail -6 >&2; exit 1; fi' \
 	    && echo "formal: every job passed" || { echo "formal: failed" >&2; exit 1; }
 
 # ============================================================================

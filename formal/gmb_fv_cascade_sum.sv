@@ -4,7 +4,9 @@
 
 module gmb_fv_cascade_sum
   import gmb_pkg::*;
-(
+#(
+    parameter int MAX_LENGTH = 4
+) (
     input logic i_clk,
 
     // Free choices of the solver
@@ -354,10 +356,35 @@ module gmb_fv_cascade_sum
   // Reduced sizes
   // ==========================================================================
 
-  localparam int MAX_LENGTH = 4;
-
   always_comb begin
     assume (i_length <= SAMPLE_INDEX_WIDTH'(MAX_LENGTH));
+  end
+
+  // ==========================================================================
+  // Reach
+  // ==========================================================================
+
+  // Two windows of the longest length out of the chain, which sets the
+  // depth of a bounded run
+  sample_index_t       length_of_r  [NUM_WINDOWS];
+  logic          [1:0] full_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (record_valid) begin
+      length_of_r[window_id_r] <= i_length;
+    end
+    if (!rst_n) begin
+      full_out_r <= '0;
+    end else if (tail_window_end && full_out_r != 2'd3 &&
+                 length_of_r[chain_tag[1].tag.window] == SAMPLE_INDEX_WIDTH'(MAX_LENGTH)) begin
+      full_out_r <= full_out_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_two_full_windows : cover (full_out_r == 2'd2);
+    end
   end
 
   // ==========================================================================

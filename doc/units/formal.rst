@@ -19,6 +19,31 @@ solver picks freely, so that the proof covers every object of its kind.
 Sequence properties are tracked by harness registers and checked with
 immediate assertions, because the proof front end takes no sequences.
 
+A job may read the package with some sizes reduced. ``make formal`` writes
+that copy of ``rtl/gmb_pkg.sv`` to ``build/formal/packages/<job>/`` from the
+values in ``formal/reduced_sizes.tsv``, and the units are read unchanged
+against it. The reductions are listed below with the reason that each one
+keeps the property's behaviour.
+
+.. table:: Reduced package sizes
+
+   ================== ========================== ======== ========= =====================================================
+   Job                Parameter                  Design   Proof     Reason
+   ================== ========================== ======== ========= =====================================================
+   ``cascade_sum``    ``SAMPLE_INDEX_WIDTH``     15       3         windows of the harness are at most 4 samples long
+   ``cascade_sum``    ``CONTRIB_WIDTH``          19       4         contributions are 0 or 1 in the harness
+   ``cascade_sum``    ``PARTIAL_WIDTH``          22       5         a partial holds at most 8 contributions of 1
+   ``cascade_sum``    ``SUM_WIDTH``              27       6         a line value holds at most 2 partials of 8
+   ``cascade_sum``    ``WINDOW_ID_WIDTH``        2        1         at most two windows are in the chain
+   ``cascade_sum``    ``CHANNELS_PER_SLICE``     8        2         the accumulator order does not depend on the count
+   ``cascade_sum``    ``CHANNEL_INDEX_WIDTH``    3        1         follows ``CHANNELS_PER_SLICE``
+   ``record_binding`` ``RECORD_DEADLINE``        240      4         the deadline stays ahead of the window end
+   ``record_binding`` ``READ_LAG``               272      8         the window ends after the deadline, as in the design
+   ``record_binding`` ``PERIOD_WIDTH``           16       6         covers the longest window of the harness
+   ``record_binding`` ``SAMPLE_INDEX_WIDTH``     15       5         windows of the harness are at most 16 samples long
+   ``record_binding`` ``FRAME_WIDTH``            16       2         the frame count only wraps sooner
+   ================== ========================== ======== ========= =====================================================
+
 .. table:: Proof jobs
 
    ============================ ============================ ==================================================

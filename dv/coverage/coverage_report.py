@@ -15,6 +15,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[2]
 RTL = REPO / "rtl"
 COVER_PLAN = Path(__file__).resolve().with_name("cover_points.tsv")
+EXPECTED_FAILURES = REPO / "dv" / "expected_failures.txt"
 LARGEST_HOLES = 15
 
 
@@ -182,17 +183,35 @@ def read_cover_counts(coverage_dir):
     return counts
 
 
+def known_cover_misses():
+    """Cover points listed in the expected failures, each with its known issue."""
+    known = {}
+    if EXPECTED_FAILURES.is_file():
+        for line in EXPECTED_FAILURES.read_text().splitlines():
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 2 and fields[0].startswith("cover/"):
+                known[fields[0][len("cover/"):]] = fields[1]
+    return known
+
+
 def cover_point_report(coverage_dir):
-    """Print the hits of every planned event, and return the events missed."""
+    """Print the hits of every planned event, and return the events missed.
+
+    A point listed in the expected failures is reported when missed, with
+    its known issue, and does not fail the report.
+    """
     plan = read_cover_plan()
     counts = read_cover_counts(coverage_dir)
+    known = known_cover_misses()
     problems = []
     print()
     print(f"{'Point':<6} {'Event':<58} {'Hits':>8}")
     for point, pattern in plan:
         hits = sum(count for event, count in counts.items() if pattern.fullmatch(event))
         print(f"{point:<6} {pattern.pattern:<58} {hits:>8}")
-        if hits == 0:
+        if hits == 0 and point in known:
+            print(f"coverage: cover point {point} event '{pattern.pattern}' was not hit, listed as {known[point]}")
+        elif hits == 0:
             problems.append(f"cover point {point} event '{pattern.pattern}' was not hit")
     planned = {point for point, _ in plan}
     for event in sorted(counts):
