@@ -135,7 +135,7 @@ test:
 # property checkers, again on the four-state simulator. The wrapper runs
 # from X, where the X checks of the assertions take effect. The top-level
 # cases start the design from a random state and must leave reset with it.
-FOUR_STATE_CASE ?= single_transmit
+FOUR_STATE_CASE ?= stream_late_4
 FOUR_STATE_SEED ?= 20261220
 
 test-four-state:
