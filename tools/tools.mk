@@ -62,7 +62,8 @@ FOUR_STATE_RUN = $(call require_tool,$(SIMULATOR_EXE)); \
     $(PYTHON) -c 'import sys, xml.etree.ElementTree as tree; \
 cases = list(tree.parse("results.xml").iter("testcase")); \
 failed = [case.get("name") for case in cases if case.find("failure") is not None or case.find("error") is not None]; \
-print(f"four-state: {len(cases)} tests, {len(failed)} failed {failed}"); \
+print(f"four-state: failed cases {failed}" if failed else "four-state: no case failed"); \
+print(f"four-state: {len(cases) - len(failed)} passed, {len(failed)} failed"); \
 sys.exit(0 if cases and not failed else 1)'
 
 # $(call FOUR_STATE_RANDOM,module,seed)
