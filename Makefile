@@ -214,14 +214,18 @@ formal:
 	@for job in $(FORMAL_JOBS); do \
 	    $(PYTHON) formal/reduce_package.py $$job $(FORMAL_PACKAGES)/$$job/gmb_pkg.sv || exit 1; \
 	done
-	@printf '%s\n' $(FORMAL_JOBS) | GMB_FORMAL_PACKAGES=$(FORMAL_PACKAGES) xargs -P $(FORMAL_AT_ONCE) -I{} \
+	@status=0; \
+	printf '%s\n' $(FORMAL_JOBS) | GMB_FORMAL_PACKAGES=$(FORMAL_PACKAGES) xargs -P $(FORMAL_AT_ONCE) -I{} \
 	    bash -c 'start=$$SECONDS; \
 	        if sby -f -d $(BUILD)/formal/{} formal/{}.sby > $(BUILD)/formal/{}.log 2>&1; \
 	        then echo passed > $(BUILD)/formal/{}.result; echo "formal: {} passed in $$((SECONDS - start)) s"; \
 	        else echo failed > $(BUILD)/formal/{}.result; \
 	            echo "formal: {} failed, undecided or timed out after $$((SECONDS - start)) s, see $(BUILD)/formal/{}.log" >&2; \
 	            grep -h "summary\|DONE" $(BUILD)/formal/{}.log | tail -6 >&2; exit 1; fi' \
-	    && echo "formal: every job passed" || { echo "formal: failed" >&2; exit 1; }
+	    || status=$$?; \
+	passed=$$( (grep -lx passed $(BUILD)/formal/*.result 2>/dev/null || true) | wc -l); \
+	echo "formal: $$passed passed, $$(( $(words $(FORMAL_JOBS)) - passed )) failed"; \
+	exit $$status
 
 # ============================================================================
 # Synthesis and layout
