@@ -45,7 +45,9 @@ ASSERTION_SOURCES = [
 # test build does not stop on them. Every other warning stays fatal. Every
 # build carries line and branch points, so the test run also gives the
 # coverage data and no second run is needed. The mutant runs leave them out
-# with GMB_COVERAGE=0.
+# with GMB_COVERAGE=0. Large functions are split, because the compiler
+# takes many minutes over one evaluation function of a top-level build,
+# where the split parts compile side by side in a fraction of that.
 BUILD_ARGS = [
     "--assert",
     "--x-assign",
@@ -54,6 +56,10 @@ BUILD_ARGS = [
     "unique",
     "-Wno-lint",
     "-Wno-style",
+    "--output-split",
+    "10000",
+    "--output-split-cfuncs",
+    "2000",
 ]
 if os.environ.get("GMB_COVERAGE", "1") != "0":
     BUILD_ARGS.append("--coverage-line")
