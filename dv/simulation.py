@@ -180,11 +180,21 @@ def build(toplevel, sources, name=None, parameters=None, defines=None, build_arg
     return runner
 
 
+RUN_COUNTS = {}
+
+
 def run_label(build_dir, test_module, testcase):
-    """Name of one run, from its build and the pytest node that started it."""
+    """Name of one run, from its build and the pytest node that started it.
+
+    A second run from the same node gets a number, so that no run takes the
+    folder or the data of another.
+    """
     node = os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" ", 1)[0]
     name = node.rsplit("::", 1)[-1] if node else str(testcase or test_module)
-    return re.sub(r"[^A-Za-z0-9_.-]+", "_", f"{build_dir.name}_{name}").strip("_")
+    label = re.sub(r"[^A-Za-z0-9_.-]+", "_", f"{build_dir.name}_{name}").strip("_")
+    count = RUN_COUNTS.get(label, 0)
+    RUN_COUNTS[label] = count + 1
+    return f"{label}_{count}" if count else label
 
 
 def run(runner, toplevel, test_module, testcase=None, extra_env=None):
