@@ -190,7 +190,11 @@ def run_label(build_dir, test_module, testcase):
     folder or the data of another.
     """
     node = os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" ", 1)[0]
-    name = node.rsplit("::", 1)[-1] if node else str(testcase or test_module)
+    if node:
+        path, _, name = node.partition("::")
+        name = f"{Path(path).stem}_{name}"
+    else:
+        name = str(testcase or test_module)
     label = re.sub(r"[^A-Za-z0-9_.-]+", "_", f"{build_dir.name}_{name}").strip("_")
     count = RUN_COUNTS.get(label, 0)
     RUN_COUNTS[label] = count + 1
