@@ -366,7 +366,7 @@ module gmb_fv_cascade_sum
 
   // Two windows of the longest length out of the chain, which sets the
   // depth of a bounded run
-  sample_index_t       length_of_r  [NUM_WINDOWS];
+  sample_index_t       length_of_r[NUM_WINDOWS];
   logic          [1:0] full_out_r;
 
   always_ff @(posedge i_clk) begin

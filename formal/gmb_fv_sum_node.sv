@@ -50,14 +50,14 @@ module gmb_fv_sum_node
     sample_index_t last;
   } window_t;
 
-  logic           partial_in;
-  logic           token_in;
-  logic           token_out;
-  sample_index_t  wake_r      [NUM_WINDOWS];
-  partial_entry_t partial_q   [$];
-  token_t         token_q     [$];
-  window_t        window_q    [$];
-  sample_index_t  sample_r;
+  logic                            partial_in;
+  logic                            token_in;
+  logic                            token_out;
+  sample_index_t                   wake_r     [NUM_WINDOWS];
+  partial_entry_t                  partial_q  [          $];
+  token_t                          token_q    [          $];
+  window_t                         window_q   [          $];
+  sample_index_t                   sample_r;
   logic           [LINE_WIDTH-1:0] line_r;
 
   assign partial_in = i_rst_n && i_acc_valid && !i_acc_stop;
@@ -73,24 +73,24 @@ module gmb_fv_sum_node
   sum_t           expected_value;
 
   always_comb begin
-    expected_in = '0;
+    expected_in  = '0;
     expected_any = 1'b0;
     if (IS_HEAD) begin
       if (window_q.size() != 0) begin
-        expected_any                = 1'b1;
-        expected_in.tag.tag.window  = window_q[0].window;
-        expected_in.tag.tag.sample  = sample_r;
-        expected_in.tag.tag.last    = sample_r == window_q[0].last;
-        expected_in.tag.line        = line_r;
+        expected_any               = 1'b1;
+        expected_in.tag.tag.window = window_q[0].window;
+        expected_in.tag.tag.sample = sample_r;
+        expected_in.tag.tag.last   = sample_r == window_q[0].last;
+        expected_in.tag.line       = line_r;
       end
     end else if (token_q.size() != 0) begin
       expected_any = 1'b1;
       expected_in  = token_q[0];
     end
 
-    partial_any  = partial_q.size() != 0;
-    partial_head = partial_any ? partial_q[0] : '0;
-    owned        = expected_in.tag.tag.sample >= wake_r[expected_in.tag.tag.window];
+    partial_any    = partial_q.size() != 0;
+    partial_head   = partial_any ? partial_q[0] : '0;
+    owned          = expected_in.tag.tag.sample >= wake_r[expected_in.tag.tag.window];
     expected_value = expected_in.value;
     if (owned) begin
       expected_value = expected_in.value + SUM_WIDTH'(partial_head.partial[expected_in.tag.line]);

@@ -32,7 +32,7 @@ module gmb_fv_sum_slice
   logic                     leave;
   partial_t [NUM_LINES-1:0] running_r;
   partial_t [NUM_LINES-1:0] running;
-  entry_t                   expected_q   [$];
+  entry_t                   expected_q    [$];
   entry_t                   expected_head;
   logic                     expected_any;
 
