@@ -38,6 +38,7 @@ TESTS_BY_UNIT = {
     "corrector": "dv/unit/test_corrector_overlap.py",
     "dma": "dv/unit/test_output_dma.py",
     "regs": "dv/unit/test_regs.py",
+    "power": "dv/unit/test_power_ctrl.py",
 }
 
 # ============================================================================
