@@ -560,7 +560,9 @@ The compute clock stays enabled until the slice accumulator has handed the
 partials of sample ``W - 1`` (last flag) of the window to its cascade node,
 including the handover cycle. The next window can wake the slice while an
 earlier window drains, so the enable is the OR of both windows' needs. The
-recording clock is enabled while the window control's ``recording`` is high.
+recording clock is enabled while the window control's ``recording`` is high
+and until the first beat after it falls, that beat's cycle included, so that
+the ingress lane registers the end of recording before its clock stops.
 
 12.3 Recursion start at depth
 -----------------------------

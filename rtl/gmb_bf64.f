@@ -57,6 +57,9 @@ dma/gmb_dma_packer.sv
 dma/gmb_dma_writer.sv
 dma/gmb_output_dma.sv
 
+// Power controller
+power/gmb_power_ctrl.sv
+
 // Top level
 top/gmb_top.sv
 top/gmb_bf64.sv

@@ -1,0 +1,565 @@
+# ============================================================================
+# test_power_ctrl.py  Power controller: wake schedule and gate enables
+# ============================================================================
+
+import os
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+import simulation
+from model import Bank, Build, Record, wake_samples
+
+TOPLEVEL = "tb_power_ctrl"
+
+PERIOD = 9
+READ_LAG = 272
+RECORD_DEADLINE = 240
+WAKE_PERIOD = RECORD_DEADLINE + 2
+WAKE_LEAD = 16
+NEVER_WAKE = 0x7FFF
+SAMPLE_BITS = 15
+EDGE_BITS = 16
+CHANNELS_PER_SLICE = 8
+
+# Partial n of a woken slice is offered in this slot of period n + L + 1
+PARTIAL_SLOT = 3
+
+
+def channels():
+    return int(os.environ.get("POWER_CHANNELS", "64"))
+
+
+# ============================================================================
+# Scenario
+# ============================================================================
+
+
+@dataclass
+class Window:
+    """One window as the window control and the slices present it."""
+
+    length: int
+    fnumber: int
+    pitch: int
+    dead: np.ndarray
+    skip: bool = False
+    gap: int = 0                 # cycles from the earliest acceptance
+    hold_last: int = 0           # cycles the last partial of every slice is stopped
+    stop_rate: float = 0.2
+    accept: int = 0
+    start: int = 0
+    ident: int = 0
+    expected: list = field(default_factory=list)
+    aborted: bool = False
+
+    def tick_cycle(self, period):
+        return self.start + PERIOD * period
+
+    @property
+    def record_valid_cycle(self):
+        return self.tick_cycle(RECORD_DEADLINE) + 1
+
+    @property
+    def dead_bits(self):
+        return sum(1 << g for g, bit in enumerate(self.dead) if bit)
+
+    @property
+    def end_cycle(self):
+        return self.tick_cycle(self.length + READ_LAG)
+
+
+def expected_wakes(window, slices):
+    """Wake sample of every slice from the reference model, None where it never wakes."""
+    build = Build(slices * CHANNELS_PER_SLICE)
+    bank = Bank(channels=build.channels, window_len=window.length, pitch=window.pitch,
+                dead=window.dead.copy())
+    record = Record(fnumber=window.fnumber)
+    result = []
+    for wake in wake_samples(record, bank, build):
+        if window.skip or wake is None or (wake > 0 and wake + WAKE_LEAD >= window.length):
+            result.append(None)
+        else:
+            result.append(wake)
+    return result
+
+
+def first_nonzero_weight(window, slices):
+    """f_k by brute force over every live channel, independent of the model."""
+    n_channels = slices * CHANNELS_PER_SLICE
+    first = []
+    for k in range(slices):
+        best = None
+        for g in range(CHANNELS_PER_SLICE * k, CHANNELS_PER_SLICE * (k + 1)):
+            if window.dead[g]:
+                continue
+            aperture = window.fnumber * abs((2 * g - n_channels + 1) * window.pitch)
+            candidate = aperture // 256 + 1
+            best = candidate if best is None else min(best, candidate)
+        first.append(best)
+    return first
+
+
+def random_window(rng, slices, length=None):
+    n_channels = slices * CHANNELS_PER_SLICE
+    fnumber = rng.randint(8, 96)
+    scale = rng.choice([rng.randint(20, 400), rng.randint(400, 3000), rng.randint(3000, 40000)])
+    pitch = min(4095, max(16, scale // fnumber))
+    dead = np.array([rng.random() < 0.3 for _ in range(n_channels)], dtype=bool)
+    # One slice all dead and one with only its outermost channel live
+    whole = rng.randrange(slices)
+    dead[CHANNELS_PER_SLICE * whole:CHANNELS_PER_SLICE * (whole + 1)] = True
+    outer = rng.randrange(slices)
+    if outer != whole:
+        dead[CHANNELS_PER_SLICE * outer:CHANNELS_PER_SLICE * (outer + 1)] = True
+        far = CHANNELS_PER_SLICE * outer + (0 if outer < slices // 2 else CHANNELS_PER_SLICE - 1)
+        dead[far] = False
+    return Window(
+        length=length or rng.choice([256, 300, 384, 512]),
+        fnumber=fnumber,
+        pitch=pitch,
+        dead=dead,
+        gap=rng.choice([0, 0, 1, rng.randint(2, 40)]),
+    )
+
+
+# ============================================================================
+# Environment
+# ============================================================================
+
+
+class Bench:
+    """Window control, ingress beats and slice accumulators around the DUT, and the checks."""
+
+    def __init__(self, dut, slices, rng):
+        self.dut = dut
+        self.slices = slices
+        self.rng = rng
+        self.cycle = 0
+        self.reset_cycles = set()
+        self.windows = []
+        self.queue = []
+        # Register model of the enables
+        self.open = [0] * slices
+        self.compute_en = [0] * slices
+        self.wake = [0] * slices
+        self.record_tail = 0
+        self.scheduled = [dict() for _ in range(slices)]
+        self.published = None
+        self.publish_cycle = None
+        # Slice accumulators
+        self.partials = [deque() for _ in range(slices)]
+        self.handovers = [0] * slices
+        self.wakes_seen = [0] * slices
+        self.max_open = 0
+        self.written = {}
+
+    # ------------------------------------------------------------------------
+    # Window control
+    # ------------------------------------------------------------------------
+
+    def plan(self, windows, first_accept):
+        accept = first_accept
+        for index, window in enumerate(windows):
+            window.accept = accept
+            window.start = accept + 1 + (-(accept + 1)) % PERIOD
+            window.ident = index % 4
+            window.expected = expected_wakes(window, self.slices)
+            brute = first_nonzero_weight(window, self.slices)
+            for k in range(self.slices):
+                if window.expected[k] is not None:
+                    assert window.expected[k] == max(brute[k] - WAKE_LEAD, 0), "model and brute force differ"
+                elif not window.skip and brute[k] is not None:
+                    assert brute[k] >= window.length, "model and brute force differ"
+            if index + 1 < len(windows):
+                accept = window.end_cycle + windows[index + 1].gap
+        self.windows = windows
+
+    def current(self):
+        """Newest accepted window at this cycle, or None."""
+        newest = None
+        for window in self.windows:
+            if window.accept <= self.cycle and not window.aborted:
+                newest = window
+        return newest
+
+    def set(self, name, value):
+        if self.written.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.written[name] = value
+
+    def drive(self):
+        cycle = self.cycle
+        in_reset = cycle in self.reset_cycles
+        slot = cycle % PERIOD
+        window = self.current()
+
+        recording = 0
+        window_start = 0
+        period = 0
+        record_valid = 0
+        if window is not None and not in_reset:
+            recording = int(window.accept < cycle < window.end_cycle)
+            window_start = int(cycle == window.start)
+            if cycle >= window.start:
+                period = min((cycle - window.start) // PERIOD, 0xFFFF)
+            record_valid = int(cycle == window.record_valid_cycle)
+
+        self.set('rst_n', 0 if in_reset else 1)
+        self.set('tick', int(slot == 0))
+        self.set('slot', slot)
+        self.set('period', period)
+        self.set('window_start', window_start)
+        self.set('recording', recording)
+        self.set('beat_valid', int(slot == 1))
+        self.set('record_valid', record_valid)
+
+        if window is not None:
+            self.set('window_id', window.ident if cycle >= window.start else (window.ident - 1) % 4)
+            self.set('pitch', window.pitch)
+            self.set('dead', window.dead_bits)
+            self.set('length', window.length)
+            # The record and skip flag are valid from the deadline on, not before
+            if cycle >= window.record_valid_cycle:
+                self.set('fnumber', window.fnumber)
+                self.set('skip', int(window.skip))
+            elif slot == 0:
+                self.set('fnumber', self.rng.randrange(256))
+                self.set('skip', self.rng.randrange(2))
+        elif slot == 0:
+            self.set('window_id', 0)
+            self.set('pitch', self.rng.randrange(16, 4096))
+            self.set('dead', self.rng.getrandbits(self.slices * CHANNELS_PER_SLICE))
+            self.set('length', 256)
+            self.set('fnumber', self.rng.randrange(256))
+            self.set('skip', 0)
+
+        # Partials of the woken slices
+        valid = stop = last = 0
+        self.offered = [None] * self.slices
+        if not in_reset:
+            for k in range(self.slices):
+                queue = self.partials[k]
+                if queue and queue[0][0] <= cycle:
+                    _, sample, is_last, release = queue[0]
+                    held = cycle < release
+                    stopped = held or self.rng.random() < self.current_stop_rate()
+                    valid |= 1 << k
+                    stop |= int(stopped) << k
+                    last |= int(is_last) << k
+                    self.offered[k] = (is_last, not stopped)
+        self.set('acc_valid', valid)
+        self.set('acc_stop', stop)
+        self.set('acc_last', last)
+        self.inputs = dict(recording=recording, record_valid=record_valid, beat=int(slot == 1),
+                           reset=in_reset, window=window)
+
+    def current_stop_rate(self):
+        window = self.current()
+        return window.stop_rate if window is not None else 0.0
+
+    # ------------------------------------------------------------------------
+    # Checks in the cycle
+    # ------------------------------------------------------------------------
+
+    def check(self):
+        dut = self.dut
+        cycle = self.cycle
+        inputs = self.inputs
+        if cycle == 0:
+            # Registers are random until the first reset edge
+            self.offered = [None] * self.slices
+            return
+
+        compute_en = int(dut.compute_en.value)
+        wake = int(dut.wake.value)
+        for k in range(self.slices):
+            assert (compute_en >> k) & 1 == self.compute_en[k], (
+                f"cycle {cycle}: slice {k} compute enable {(compute_en >> k) & 1}, expected {self.compute_en[k]}")
+            assert (wake >> k) & 1 == self.wake[k], (
+                f"cycle {cycle}: slice {k} wake {(wake >> k) & 1}, expected {self.wake[k]}")
+            if self.wake[k]:
+                self.wakes_seen[k] += 1
+                window = inputs["window"]
+                assert int(dut.wake_window.value) == window.ident, f"cycle {cycle}: wake window"
+
+        expected_record_en = int(inputs["recording"] or self.record_tail)
+        assert int(dut.record_en.value) == expected_record_en, (
+            f"cycle {cycle}: record enable {int(dut.record_en.value)}, expected {expected_record_en}")
+
+        samples = int(dut.wake_sample.value)
+        values = [(samples >> (SAMPLE_BITS * k)) & NEVER_WAKE for k in range(self.slices)]
+        if int(dut.wake_valid.value):
+            window = self.current()
+            assert window is not None and not inputs["reset"], f"cycle {cycle}: wake valid outside a window"
+            assert window.record_valid_cycle < cycle <= window.tick_cycle(WAKE_PERIOD), (
+                f"cycle {cycle}: wake valid outside the deadline periods")
+            assert self.publish_cycle is None or self.publish_cycle < window.record_valid_cycle, (
+                f"cycle {cycle}: second wake valid in one window")
+            expected = [NEVER_WAKE if w is None else w for w in window.expected]
+            assert values == expected, f"cycle {cycle}: wake samples {values}, expected {expected}"
+            self.publish_cycle = cycle
+            self.published = values
+            for k, w in enumerate(window.expected):
+                if w is not None:
+                    self.scheduled[k][window.tick_cycle(w + WAKE_PERIOD)] = window
+        elif self.published is not None and not inputs["reset"]:
+            assert values == self.published, f"cycle {cycle}: wake samples changed between publishes"
+
+        for k in range(self.slices):
+            if self.offered[k] is not None and self.offered[k][1]:
+                assert (compute_en >> k) & 1, f"cycle {cycle}: slice {k} hands over while its clock is off"
+
+    # ------------------------------------------------------------------------
+    # Register model at the clock edge
+    # ------------------------------------------------------------------------
+
+    def advance(self):
+        cycle = self.cycle
+        inputs = self.inputs
+        if inputs["reset"]:
+            self.open = [0] * self.slices
+            self.compute_en = [0] * self.slices
+            self.wake = [0] * self.slices
+            self.record_tail = 0
+            for k in range(self.slices):
+                self.partials[k].clear()
+                self.scheduled[k] = {c: w for c, w in self.scheduled[k].items() if c <= cycle}
+            self.published = None
+            window = self.current()
+            if window is not None and cycle < window.end_cycle:
+                window.aborted = True
+        else:
+            self.record_tail = int(inputs["recording"] or (self.record_tail and not inputs["beat"]))
+            for k in range(self.slices):
+                wake_next = cycle + 1 in self.scheduled[k]
+                handover = 0
+                if self.offered[k] is not None and self.offered[k][1]:
+                    handover = int(self.offered[k][0])
+                    self.partials[k].popleft()
+                    if handover:
+                        self.handovers[k] += 1
+                self.open[k] += int(wake_next) - handover
+                assert self.open[k] >= 0
+                self.max_open = max(self.max_open, self.open[k])
+                self.compute_en[k] = int(self.open[k] > 0)
+                self.wake[k] = int(wake_next)
+                if wake_next:
+                    self.queue_partials(k, self.scheduled[k][cycle + 1])
+        self.cycle += 1
+
+    def queue_partials(self, k, window):
+        wake = window.expected[k]
+        for sample in range(wake, window.length):
+            offer = window.tick_cycle(sample + READ_LAG + 1) + PARTIAL_SLOT
+            is_last = sample == window.length - 1
+            release = offer + window.hold_last if is_last else 0
+            self.partials[k].append((offer, sample, is_last, release))
+
+
+# ============================================================================
+# Helpers
+# ============================================================================
+
+
+async def run_bench(dut, bench, cycles):
+    dut.rst_n.value = 0
+    for name in ("tick", "slot", "period", "window_start", "window_id", "recording", "beat_valid",
+                 "record_valid", "fnumber", "skip", "length", "pitch", "dead",
+                 "acc_valid", "acc_stop", "acc_last"):
+        getattr(dut, name).value = 0
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    await FallingEdge(dut.clk)
+
+    # The gate passes the edge that ends a cycle whose enable was high, and
+    # every edge in reset. The harness counts the edges of each gated clock.
+    previous = None
+    record_count = int(dut.record_edges.value)
+    compute_count = split(int(dut.compute_edges.value), bench.slices, EDGE_BITS)
+    for _ in range(cycles):
+        bench.drive()
+        await Timer(1, unit="ps")
+        if previous is not None:
+            enables, record_enable, in_reset = previous
+            record_now = int(dut.record_edges.value)
+            compute_now = split(int(dut.compute_edges.value), bench.slices, EDGE_BITS)
+            for k in range(bench.slices):
+                edges = (compute_now[k] - compute_count[k]) % (1 << EDGE_BITS)
+                assert edges == int(enables[k] or in_reset), (
+                    f"cycle {bench.cycle - 1}: slice {k} compute clock edges {edges}")
+            edges = (record_now - record_count) % (1 << EDGE_BITS)
+            assert edges == int(record_enable or in_reset), f"cycle {bench.cycle - 1}: recording clock edges"
+            record_count, compute_count = record_now, compute_now
+        bench.check()
+        previous = (list(bench.compute_en), int(bench.inputs["recording"] or bench.record_tail),
+                    bench.inputs["reset"])
+        bench.advance()
+        await FallingEdge(dut.clk)
+
+
+def split(value, count, width):
+    return [(value >> (width * index)) & ((1 << width) - 1) for index in range(count)]
+
+
+def reset_span(start, length):
+    return set(range(start, start + length))
+
+
+def summary(dut, bench):
+    dut._log.info(f"wakes {bench.wakes_seen}, handovers {bench.handovers}, most open {bench.max_open}")
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+
+@cocotb.test()
+async def wake_schedule(dut):
+    """Random records, dead masks and lengths over back-to-back windows."""
+    slices = channels() // CHANNELS_PER_SLICE
+    rng = random.Random(simulation.seed())
+    bench = Bench(dut, slices, rng)
+    bench.reset_cycles = reset_span(0, 4)
+    windows = [random_window(rng, slices) for _ in range(4)]
+    bench.plan(windows, first_accept=rng.randint(10, 40))
+    await run_bench(dut, bench, windows[-1].end_cycle + 400)
+    summary(dut, bench)
+    woken = sum(1 for w in windows for x in w.expected if x is not None)
+    mid = sum(1 for w in windows for x in w.expected if x)
+    never = sum(1 for w in windows for x in w.expected if x is None)
+    assert woken and mid and never, "the windows did not mix early, late and missing wakes"
+    assert sum(bench.wakes_seen) == woken
+    assert sum(bench.handovers) == woken
+
+
+@cocotb.test()
+async def never_wake(dut):
+    """All-dead slices, first weights at or past W, and a skipped window."""
+    slices = channels() // CHANNELS_PER_SLICE
+    n_channels = slices * CHANNELS_PER_SLICE
+    rng = random.Random(simulation.seed() + 1)
+    bench = Bench(dut, slices, rng)
+    bench.reset_cycles = reset_span(0, 3)
+
+    # f_k = 8 |e| + 1, so the outer slices reach W only past its end
+    dead = np.zeros(n_channels, dtype=bool)
+    dead[0:CHANNELS_PER_SLICE] = True
+    far = Window(length=256, fnumber=16, pitch=128, dead=dead)
+    skipped = Window(length=256, fnumber=16, pitch=16, dead=np.zeros(n_channels, dtype=bool), skip=True)
+    # f_k = 16 |e| + 1 puts the slices next to the central ones on W, then
+    # one sample inside it
+    on_edge = Window(length=273, fnumber=16, pitch=256, dead=np.zeros(n_channels, dtype=bool))
+    inside = Window(length=274, fnumber=16, pitch=256, dead=np.zeros(n_channels, dtype=bool))
+    everything_dead = Window(length=256, fnumber=8, pitch=16, dead=np.ones(n_channels, dtype=bool))
+    windows = [far, skipped, on_edge, inside, everything_dead]
+    bench.plan(windows, first_accept=20)
+
+    assert far.expected[0] is None and far.expected[slices - 1] is None
+    assert any(x is not None for x in far.expected)
+    assert all(x is None for x in skipped.expected)
+    assert all(x is None for x in everything_dead.expected)
+    neighbour = slices // 2 + 1
+    assert first_nonzero_weight(on_edge, slices)[neighbour] == 273
+    assert on_edge.expected[neighbour] is None and inside.expected[neighbour] == 257
+    await run_bench(dut, bench, windows[-1].end_cycle + 200)
+    summary(dut, bench)
+    assert sum(bench.wakes_seen) == sum(1 for w in windows for x in w.expected if x is not None)
+
+
+@cocotb.test()
+async def drain_overlaps_wake(dut):
+    """The last partial of a window is held until the next window has woken the slice."""
+    slices = channels() // CHANNELS_PER_SLICE
+    n_channels = slices * CHANNELS_PER_SLICE
+    rng = random.Random(simulation.seed() + 2)
+    bench = Bench(dut, slices, rng)
+    bench.reset_cycles = reset_span(0, 3)
+    first = Window(length=256, fnumber=8, pitch=16, dead=np.zeros(n_channels, dtype=bool),
+                   hold_last=PERIOD * (WAKE_PERIOD + 20))
+    second = Window(length=256, fnumber=8, pitch=16, dead=np.zeros(n_channels, dtype=bool))
+    bench.plan([first, second], first_accept=15)
+    assert all(x is not None for x in first.expected + second.expected)
+    await run_bench(dut, bench, second.end_cycle + 400)
+    summary(dut, bench)
+    assert bench.max_open == 2, "no slice held two windows at once"
+    assert sum(bench.handovers) == 2 * slices
+
+
+@cocotb.test()
+async def reset_mid_window(dut):
+    """Reset with slices awake and one wake still pending, then a clean window."""
+    slices = channels() // CHANNELS_PER_SLICE
+    rng = random.Random(simulation.seed() + 3)
+    bench = Bench(dut, slices, rng)
+    first = random_window(rng, slices, length=512)
+    first.fnumber, first.pitch = 16, 64
+    first.dead[:] = False
+    second = random_window(rng, slices, length=256)
+    bench.plan([first], first_accept=12)
+    wakes = sorted(x for x in first.expected if x is not None)
+    assert wakes[0] < wakes[-1], "the first window needs early and late wakes"
+    # Reset after the earliest wake and before the latest
+    reset_at = first.tick_cycle((wakes[0] + wakes[-1]) // 2 + WAKE_PERIOD) + 4
+    bench.reset_cycles = reset_span(0, 3) | reset_span(reset_at, 7)
+    second_accept = reset_at + 7 + 30
+    bench.windows.append(second)
+    second.accept = second_accept
+    second.start = second_accept + 1 + (-(second_accept + 1)) % PERIOD
+    second.ident = 0
+    second.expected = expected_wakes(second, slices)
+    await run_bench(dut, bench, second.end_cycle + 300)
+    summary(dut, bench)
+    assert first.aborted
+    assert any(bench.wakes_seen)
+
+
+@cocotb.test()
+async def trigger_after_reset(dut):
+    """A trigger accepted in the first cycle after reset."""
+    slices = channels() // CHANNELS_PER_SLICE
+    rng = random.Random(simulation.seed() + 4)
+    bench = Bench(dut, slices, rng)
+    bench.reset_cycles = reset_span(0, 5)
+    window = random_window(rng, slices, length=256)
+    bench.plan([window], first_accept=5)
+    await run_bench(dut, bench, window.end_cycle + 300)
+    summary(dut, bench)
+    assert sum(bench.wakes_seen) == sum(1 for x in window.expected if x is not None)
+
+
+# ============================================================================
+# Runner
+# ============================================================================
+
+
+BUILDS = {"bf64": 64, "bf128": 128}
+
+
+@pytest.fixture(scope="module", params=sorted(BUILDS))
+def runner(request):
+    count = BUILDS[request.param]
+    sources = [
+        simulation.RTL / "gmb_pkg.sv",
+        simulation.RTL / "common" / "gmb_clock_gate.sv",
+        simulation.RTL / "power" / "gmb_power_ctrl.sv",
+        simulation.DV / "unit" / "tb_power_ctrl.sv",
+    ]
+    runner = simulation.build(TOPLEVEL, sources, name=f"power_ctrl_{request.param}",
+                              parameters={"NUM_CHANNELS": count})
+    return runner, count
+
+
+@pytest.mark.parametrize("testcase", [
+    "wake_schedule", "never_wake", "drain_overlaps_wake", "reset_mid_window", "trigger_after_reset",
+])
+def test_power_ctrl(runner, testcase):
+    build_runner, count = runner
+    simulation.run(build_runner, TOPLEVEL, "test_power_ctrl", testcase=testcase,
+                   extra_env={"POWER_CHANNELS": str(count)})

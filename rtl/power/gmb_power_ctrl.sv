@@ -1,0 +1,424 @@
+// ============================================================================
+// gmb_power_ctrl.sv  Slice wake schedule and clock-gate enables
+// ============================================================================
+
+module gmb_power_ctrl
+  import gmb_pkg::*;
+#(
+    parameter  int NUM_CHANNELS = 128,
+    localparam int NUM_SLICES   = NUM_CHANNELS / CHANNELS_PER_SLICE
+) (
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    // Time base and window
+    input  logic                              i_tick,
+    input  logic          [   SLOT_WIDTH-1:0] i_slot,
+    input  logic          [ PERIOD_WIDTH-1:0] i_period,
+    input  logic                              i_window_start,
+    input  window_id_t                        i_window_id,
+    input  logic                              i_recording,
+    input  logic                              i_beat_valid,
+    // Record and bank at the deadline
+    input  logic                              i_record_valid,
+    input  logic          [FNUMBER_WIDTH-1:0] i_fnumber,
+    input  logic                              i_skip,
+    input  sample_index_t                     i_length,
+    input  logic          [  PITCH_WIDTH-1:0] i_pitch,
+    input  logic          [ NUM_CHANNELS-1:0] i_dead,
+    // Slice accumulator handover
+    input  logic          [   NUM_SLICES-1:0] i_acc_valid,
+    input  logic          [   NUM_SLICES-1:0] i_acc_stop,
+    input  logic          [   NUM_SLICES-1:0] i_acc_last,
+    // Slice clocks and wake
+    output logic                              o_record_en,
+    output logic          [   NUM_SLICES-1:0] o_compute_en,
+    output logic          [   NUM_SLICES-1:0] o_wake,
+    output window_id_t                        o_wake_window,
+    output sample_index_t                     o_wake_sample [NUM_SLICES],
+    output logic                              o_wake_valid
+);
+
+  // Two slices per pass keep the publish inside the two periods after the
+  // record, where one multiplier over sixteen slices would not.
+  localparam int LANES = 2;
+  localparam int PASSES = NUM_SLICES / LANES;
+  localparam int PASS_WIDTH = (PASSES > 1) ? $clog2(PASSES) : 1;
+  localparam int SLICE_WIDTH = $clog2(NUM_SLICES);
+  localparam int ELEMENT_WIDTH = 7;
+  localparam int SCALE_WIDTH = FNUMBER_WIDTH + PITCH_WIDTH;
+  localparam int PRODUCT_WIDTH = SCALE_WIDTH + ELEMENT_WIDTH;
+  localparam int APERTURE_SHIFT = 8;
+  localparam int FIRST_WIDTH = PRODUCT_WIDTH - APERTURE_SHIFT + 1;
+  localparam int OPEN_WIDTH = 2;
+  localparam int PUBLISH_LATENCY = PASSES + 4;
+  localparam int WAKE_CHECK_LATENCY = 2 * CYCLES_PER_PERIOD - 2;
+  localparam logic [SLOT_WIDTH-1:0] LAST_SLOT = SLOT_WIDTH'(CYCLES_PER_PERIOD - 1);
+
+  typedef logic [ELEMENT_WIDTH-1:0] element_t;
+  typedef logic [SLICE_WIDTH-1:0] slice_index_t;
+
+  if (NUM_SLICES % LANES != 0 || NUM_SLICES / 2 * 2 != NUM_SLICES) begin : g_bad_slices
+    $error("gmb_power_ctrl: the slice count must be even");
+  end
+
+  if (NUM_CHANNELS > 2 ** ELEMENT_WIDTH) begin : g_bad_channels
+    $error("gmb_power_ctrl: element indexes wider than ELEMENT_WIDTH");
+  end
+
+  if (PUBLISH_LATENCY + 1 > WAKE_CHECK_LATENCY) begin : g_bad_latency
+    $error("gmb_power_ctrl: the wake samples would be published after the first wake check");
+  end
+
+  // ==========================================================================
+  // Product sequencing
+  // ==========================================================================
+
+  logic                            run_r;
+  logic          [ PASS_WIDTH-1:0] pass_r;
+  logic          [SCALE_WIDTH-1:0] scale_r;
+  logic                            skip_r;
+  sample_index_t                   length_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r  <= 1'b0;
+      pass_r <= '0;
+    end else if (i_record_valid) begin
+      run_r  <= 1'b1;
+      pass_r <= '0;
+    end else if (run_r) begin
+      run_r  <= (pass_r != PASS_WIDTH'(PASSES - 1));
+      pass_r <= pass_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_record_valid) begin
+      scale_r  <= SCALE_WIDTH'(i_fnumber) * SCALE_WIDTH'(i_pitch);
+      skip_r   <= i_skip;
+      length_r <= i_length;
+    end
+  end
+
+  // ==========================================================================
+  // Nearest live channel
+  // ==========================================================================
+
+  // The live channel closest to the array centre has the smallest |X_g| and
+  // so the first nonzero weight of its slice.
+  logic         element_valid_r;
+  element_t     element_r       [LANES];
+  logic         all_dead_r      [LANES];
+  slice_index_t element_slice_r [LANES];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_nearest
+    slice_index_t                           slice_index;
+    logic         [ CHANNELS_PER_SLICE-1:0] slice_dead;
+    logic         [CHANNEL_INDEX_WIDTH-1:0] nearest;
+    logic                                   lower_half;
+    logic         [        ELEMENT_WIDTH:0] doubled;
+    element_t                               element;
+
+    assign slice_index = slice_index_t'(pass_r) * slice_index_t'(LANES) + slice_index_t'(lane);
+    assign slice_dead  = i_dead[CHANNELS_PER_SLICE*slice_index+:CHANNELS_PER_SLICE];
+    assign lower_half  = (slice_index < slice_index_t'(NUM_SLICES / 2));
+
+    // Highest live channel below the centre, lowest above it
+    always_comb begin
+      nearest = '0;
+      if (lower_half) begin
+        for (int c = 0; c < CHANNELS_PER_SLICE; c++) begin
+          if (!slice_dead[c]) begin
+            nearest = CHANNEL_INDEX_WIDTH'(c);
+          end
+        end
+      end else begin
+        for (int c = CHANNELS_PER_SLICE - 1; c >= 0; c--) begin
+          if (!slice_dead[c]) begin
+            nearest = CHANNEL_INDEX_WIDTH'(c);
+          end
+        end
+      end
+    end
+
+    // |2 g - N + 1| with g = 8 k + c
+    assign doubled = (ELEMENT_WIDTH + 1)'({slice_index, nearest}) << 1;
+
+    always_comb begin
+      if (lower_half) begin
+        element = element_t'((ELEMENT_WIDTH + 1)'(NUM_CHANNELS - 1) - doubled);
+      end else begin
+        element = element_t'(doubled - (ELEMENT_WIDTH + 1)'(NUM_CHANNELS - 1));
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (run_r) begin
+        element_r[lane]       <= element;
+        all_dead_r[lane]      <= &slice_dead;
+        element_slice_r[lane] <= slice_index;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      element_valid_r <= 1'b0;
+    end else begin
+      element_valid_r <= run_r;
+    end
+  end
+
+  // ==========================================================================
+  // Aperture product
+  // ==========================================================================
+
+  logic                             product_valid_r;
+  logic         [PRODUCT_WIDTH-1:0] product_r       [LANES];
+  logic                             product_dead_r  [LANES];
+  slice_index_t                     product_slice_r [LANES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      product_valid_r <= 1'b0;
+    end else begin
+      product_valid_r <= element_valid_r;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_product
+    always_ff @(posedge i_clk) begin
+      if (element_valid_r) begin
+        product_r[lane]       <= PRODUCT_WIDTH'(element_r[lane]) * PRODUCT_WIDTH'(scale_r);
+        product_dead_r[lane]  <= all_dead_r[lane];
+        product_slice_r[lane] <= element_slice_r[lane];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Wake samples
+  // ==========================================================================
+
+  // f_k = floor(A / 256) + 1 and w_k = max(f_k - WAKE_LEAD, 0)
+  sample_index_t staged_r  [NUM_SLICES];
+  logic          publish_r;
+  sample_index_t lane_wake [     LANES];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_wake
+    logic [FIRST_WIDTH-1:0] first;
+    logic                   never;
+
+    assign first = FIRST_WIDTH'(product_r[lane] >> APERTURE_SHIFT) + 1'b1;
+    assign never = product_dead_r[lane] || skip_r || first >= FIRST_WIDTH'(length_r);
+
+    always_comb begin
+      if (never) begin
+        lane_wake[lane] = NEVER_WAKE;
+      end else if (first > FIRST_WIDTH'(WAKE_LEAD)) begin
+        lane_wake[lane] = sample_index_t'(first - FIRST_WIDTH'(WAKE_LEAD));
+      end else begin
+        lane_wake[lane] = '0;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_stage
+    always_ff @(posedge i_clk) begin
+      if (product_valid_r && product_slice_r[k%LANES] == slice_index_t'(k)) begin
+        staged_r[k] <= lane_wake[k%LANES];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      publish_r <= 1'b0;
+    end else begin
+      publish_r <= product_valid_r && product_slice_r[LANES-1] == slice_index_t'(NUM_SLICES - 1);
+    end
+  end
+
+  // Published samples hold until the next window's publish
+  sample_index_t wake_sample_r[NUM_SLICES];
+  window_id_t    record_window_r;
+  window_id_t    wake_window_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_record_valid) begin
+      record_window_r <= i_window_id;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        wake_sample_r[k] <= NEVER_WAKE;
+      end
+      wake_window_r <= '0;
+    end else if (publish_r) begin
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        wake_sample_r[k] <= staged_r[k];
+      end
+      wake_window_r <= record_window_r;
+    end
+  end
+
+  logic wake_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_valid_r <= 1'b0;
+    end else begin
+      wake_valid_r <= publish_r;
+    end
+  end
+
+  // ==========================================================================
+  // Wake timing
+  // ==========================================================================
+
+  // wake_index_r is the current period minus WAKE_PERIOD - 1, the sample
+  // whose wake falls on the next tick. Below period 241 it wraps past every
+  // 15-bit sample index, so no compare matches there.
+  logic [PERIOD_WIDTH-1:0] wake_index_r;
+  logic                    wake_check;
+  logic [  NUM_SLICES-1:0] pending_r;
+  logic [  NUM_SLICES-1:0] wake_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (i_tick && i_recording) begin
+      wake_index_r <= i_period - PERIOD_WIDTH'(WAKE_PERIOD - 1);
+    end
+  end
+
+  assign wake_check = (i_slot == LAST_SLOT);
+
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_wake_check
+    assign wake_nxt[k] = pending_r[k] && wake_check &&
+        wake_index_r == PERIOD_WIDTH'(wake_sample_r[k]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        if (wake_valid_r) begin
+          pending_r[k] <= (wake_sample_r[k] != NEVER_WAKE);
+        end else if (wake_nxt[k]) begin
+          pending_r[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Compute clock enables
+  // ==========================================================================
+
+  // A slice counts the windows it has woken for and not yet drained. The
+  // last handover of the older window can meet the wake of the newer one.
+  logic [OPEN_WIDTH-1:0] open_r       [NUM_SLICES];
+  logic [OPEN_WIDTH-1:0] open_nxt     [NUM_SLICES];
+  logic [NUM_SLICES-1:0] handover;
+  logic [NUM_SLICES-1:0] wake_r;
+  logic [NUM_SLICES-1:0] compute_en_r;
+
+  assign handover = i_acc_valid & ~i_acc_stop & i_acc_last;
+
+  always_comb begin
+    for (int k = 0; k < NUM_SLICES; k++) begin
+      open_nxt[k] = open_r[k];
+      if (wake_nxt[k] && !handover[k]) begin
+        open_nxt[k] = open_r[k] + 1'b1;
+      end else if (handover[k] && !wake_nxt[k]) begin
+        open_nxt[k] = open_r[k] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        open_r[k] <= '0;
+      end
+      wake_r       <= '0;
+      compute_en_r <= '0;
+    end else begin
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        open_r[k]       <= open_nxt[k];
+        compute_en_r[k] <= (open_nxt[k] != '0);
+      end
+      wake_r <= wake_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Recording clock enable
+  // ==========================================================================
+
+  // The enable outlasts recording until the first beat after it falls, so
+  // the ingress lane registers the end of recording and closes its window
+  // before its clock stops.
+  logic record_tail_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      record_tail_r <= 1'b0;
+    end else begin
+      record_tail_r <= i_recording || (record_tail_r && !i_beat_valid);
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign o_record_en   = i_recording || record_tail_r;
+  assign o_compute_en  = compute_en_r;
+  assign o_wake        = wake_r;
+  assign o_wake_window = wake_window_r;
+  assign o_wake_sample = wake_sample_r;
+  assign o_wake_valid  = wake_valid_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_publish_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_record_valid |-> ##PUBLISH_LATENCY o_wake_valid);
+
+  a_record_while_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_record_valid |-> !run_r && !element_valid_r && !product_valid_r && !publish_r);
+
+  a_wake_valid_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wake_valid |=> !o_wake_valid);
+
+  a_woken_before_next_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> pending_r == '0);
+
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_slice_checks
+    a_wake_at_tick :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wake[k] |-> i_tick && o_compute_en[k]);
+
+    a_wake_at_sample :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_wake[k] |-> i_period == PERIOD_WIDTH'(o_wake_sample[k]) + PERIOD_WIDTH'(WAKE_PERIOD));
+
+    a_two_windows_at_most :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        open_r[k] <= OPEN_WIDTH'(2) && !(open_r[k] == OPEN_WIDTH'(2) && wake_nxt[k]));
+
+    a_handover_while_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) handover[k] |-> open_r[k] != '0);
+
+    a_valid_while_clocked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_valid[k] |-> o_compute_en[k]);
+  end
+`endif
+
+endmodule
