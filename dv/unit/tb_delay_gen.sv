@@ -139,6 +139,8 @@ module tb_delay_gen
         .i_tick        (tick),
         .i_slot        (slot_r),
         .i_window_start(window_start),
+        .i_wake        (1'b0),
+        .i_wake_sample ('0),
         .i_window_id   (window_id),
         .i_period      (period_now),
         .i_record      (record_r),

@@ -14,6 +14,11 @@ module gmb_delay_gen
     input  logic                                    i_tick,
     input  logic          [         SLOT_WIDTH-1:0] i_slot,
     input  logic                                    i_window_start,
+    // Wake of the compute clock, not read yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                    i_wake,
+    input  sample_index_t                           i_wake_sample,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  window_id_t                              i_window_id,
     input  logic          [       PERIOD_WIDTH-1:0] i_period,
     // Record and bank at the deadline
