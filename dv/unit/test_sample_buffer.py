@@ -18,6 +18,7 @@ PERIOD = 9
 WRITE_SLOT = 8
 TICK_LEAD = 5
 READ_LAG = 272
+WAKE_PERIOD = 242
 CHANNELS = 8
 LINES = 4
 LANES = 16
@@ -172,6 +173,7 @@ class Bench:
         self.request_present = None
         self.accepted = {}
         self.window_start_cycle = None
+        self.wake_sample = 0
         self.recording_until = None
         self.recording_from = None
         self.transfers = []
@@ -197,6 +199,8 @@ class Bench:
         dut.enable.value = 1
         dut.recording.value = 0
         dut.window_start.value = 0
+        dut.wake.value = 0
+        dut.wake_sample.value = 0
         dut.remap.value = pack(config.remap, 4)
         dut.offset.value = pack(config.offset, SAMPLE_BITS)
         dut.dead.value = pack([int(d) for d in config.dead], 1)
@@ -240,11 +244,17 @@ class Bench:
     def drive_window(self):
         dut = self.dut
         dut.window_start.value = int(self.cycle == self.window_start_cycle)
+        wake = self.window_start_cycle is not None and self.cycle == self.wake_cycle()
+        dut.wake.value = int(wake)
+        dut.wake_sample.value = self.wake_sample if wake else 0
         recording = (
             self.recording_from is not None
             and self.recording_from <= self.cycle < self.recording_until
         )
         dut.recording.value = int(recording)
+
+    def wake_cycle(self):
+        return self.window_start_cycle + PERIOD * (self.wake_sample + WAKE_PERIOD)
 
     def due_cycle(self, request):
         return self.window_start_cycle + PERIOD * (request.sample + READ_LAG - 2) + request.channel

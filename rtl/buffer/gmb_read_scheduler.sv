@@ -8,39 +8,45 @@ module gmb_read_scheduler
     localparam int CHANNEL_WIDTH = $clog2(CHANNELS_PER_SLICE),
     localparam int BANK_WIDTH    = $clog2(NUM_BANKS)
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // Time base
-    input  logic       [      SLOT_WIDTH-1:0] i_slot,
-    input  logic                              i_window_start,
+    input  logic          [      SLOT_WIDTH-1:0] i_slot,
+    // Wake of the compute clock
+    input  logic                                 i_wake,
+    input  sample_index_t                        i_wake_sample,
     // Delay requests
-    input  logic                              i_dly_valid,
-    output logic                              o_dly_stop,
-    input  tag_t                              i_dly_tag,
-    input  logic       [   CHANNEL_WIDTH-1:0] i_dly_channel,
-    input  delay_int_t                        i_dly_int         [NUM_LINES],
-    input  phase_t                            i_dly_phase       [NUM_LINES],
-    input  weight_t                           i_dly_weight,
+    input  logic                                 i_dly_valid,
+    output logic                                 o_dly_stop,
+    input  tag_t                                 i_dly_tag,
+    input  logic          [   CHANNEL_WIDTH-1:0] i_dly_channel,
+    input  delay_int_t                           i_dly_int         [NUM_LINES],
+    input  phase_t                               i_dly_phase       [NUM_LINES],
+    input  weight_t                              i_dly_weight,
     // Bank reads
-    output logic                              o_read_en         [NUM_BANKS],
-    output logic       [ BANK_ADDR_WIDTH-1:0] o_read_addr       [NUM_BANKS],
+    output logic                                 o_read_en         [NUM_BANKS],
+    output logic          [ BANK_ADDR_WIDTH-1:0] o_read_addr       [NUM_BANKS],
     // Window load, in the cycle after the read
-    output logic                              o_load_valid,
-    output logic       [   CHANNEL_WIDTH-1:0] o_load_channel,
-    output logic                              o_load_fill,
-    output logic       [      BANK_WIDTH-1:0] o_load_bank,
-    output logic                              o_load_zero_base,
-    // Scheduled issue, one cycle before the channel slot
-    output logic                              o_issue_valid,
-    output logic       [   CHANNEL_WIDTH-1:0] o_issue_channel,
-    output tag_t                              o_issue_tag,
-    output logic       [TAP_OFFSET_WIDTH-1:0] o_issue_tap_offset[NUM_LINES],
-    output phase_t                            o_issue_phase     [NUM_LINES],
-    output weight_t                           o_issue_weight,
-    output logic                              o_issue_fault
+    output logic                                 o_load_valid,
+    output logic          [   CHANNEL_WIDTH-1:0] o_load_channel,
+    output logic                                 o_load_fill,
+    output logic          [      BANK_WIDTH-1:0] o_load_bank,
+    output logic                                 o_load_zero_base,
+    // Issue into the engine stage, one cycle before the channel slot
+    output logic                                 o_issue_valid,
+    input  logic                                 i_issue_stop,
+    output logic          [   CHANNEL_WIDTH-1:0] o_issue_channel,
+    output tag_t                                 o_issue_tag,
+    output logic          [TAP_OFFSET_WIDTH-1:0] o_issue_tap_offset[NUM_LINES],
+    output phase_t                               o_issue_phase     [NUM_LINES],
+    output weight_t                              o_issue_weight,
+    output logic                                 o_issue_fault,
+    // Error event
+    output logic                                 o_fault_event
 );
 
   localparam int ACCEPT_LAG = READ_LAG - 2;
+  localparam int BACKLOG_DEPTH = 8;
   localparam int SCHEDULE_WIDTH = SAMPLE_INDEX_WIDTH + 2;
   localparam int TAP_POSITION_WIDTH = DELAY_INT_WIDTH + 2;
   localparam int WORD_SHIFT = $clog2(SAMPLES_PER_WORD);
@@ -58,17 +64,19 @@ module gmb_read_scheduler
   localparam int WINDOW_END = WINDOW_SAMPLES - 1;
   localparam int OVERWRITE_LIMIT = SAMPLES_PER_WORD * RING_WORDS - (LATEST_END - SAMPLES_PER_WORD + 1);
 
-  // Bank and row of a base word come from the word index by reciprocal
-  // multiplication, exact for every index the base can take. The index is
-  // offset by one ring so that base -1 splits like any other.
-  localparam int SPLIT_WIDTH = BASE_WIDTH;
-  localparam int QUOTIENT_WIDTH = SPLIT_WIDTH - 1;
-  localparam int RING_QUOTIENT_WIDTH = $clog2(RING_WORDS);
-  localparam int DIVIDE_3_MULTIPLIER = 10923;
-  localparam int DIVIDE_3_SHIFT = 15;
-  localparam int DIVIDE_22_MULTIPLIER = 2979;
-  localparam int DIVIDE_22_SHIFT = 16;
-  localparam int PRODUCT_WIDTH = 30;
+  // Bank and row of a base word. With x = b + 66 = 64 h + l, x / 3 is
+  // 21 h + (h + l) / 3 and 21 h is -h modulo 22, so only 8-bit steps remain.
+  // The ring offset keeps x positive for base -1 and changes neither split.
+  localparam int SPLIT_WIDTH = BASE_WIDTH - 1;
+  localparam int DIGIT_SHIFT = 6;
+  localparam int DIGIT_WIDTH = SPLIT_WIDTH - DIGIT_SHIFT;
+  localparam int DIGIT_SUM_WIDTH = DIGIT_WIDTH;
+  localparam int THIRD_WIDTH = DIGIT_SUM_WIDTH - 1;
+  localparam int THIRD_MULTIPLIER = 171;
+  localparam int THIRD_SHIFT = 9;
+  localparam int THIRD_PRODUCT_WIDTH = DIGIT_SUM_WIDTH + 8;
+  localparam int ROW_BIAS = ROWS_PER_CHANNEL * 6;
+  localparam int ROW_STEPS = 4;
 
   typedef enum logic [1:0] {
     ACTION_NONE,
@@ -85,6 +93,9 @@ module gmb_read_scheduler
   // Window period
   // ==========================================================================
 
+  // The wake comes with the tick of period w + WAKE_PERIOD, which is the
+  // accept period of sample w + WAKE_PERIOD - ACCEPT_LAG.
+
   logic                             running_r;
   logic signed [SCHEDULE_WIDTH-1:0] accept_sample_r;
 
@@ -92,9 +103,9 @@ module gmb_read_scheduler
     if (!i_rst_n) begin
       running_r       <= 1'b0;
       accept_sample_r <= '0;
-    end else if (i_window_start) begin
-      running_r       <= 1'b1;
-      accept_sample_r <= SCHEDULE_WIDTH'(-ACCEPT_LAG);
+    end else if (i_wake) begin
+      running_r <= 1'b1;
+      accept_sample_r <= SCHEDULE_WIDTH'(i_wake_sample) + SCHEDULE_WIDTH'(WAKE_PERIOD - ACCEPT_LAG);
     end else if (i_slot == LAST_SLOT && accept_sample_r != SCHEDULE_MAX) begin
       accept_sample_r <= accept_sample_r + 1'b1;
     end
@@ -312,7 +323,7 @@ module gmb_read_scheduler
   // A late request reads nothing, so the next one refills the window
   for (genvar c = 0; c < CHANNELS_PER_SLICE; c++) begin : g_window_state
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_window_start) begin
+      if (!i_rst_n || i_wake) begin
         window_valid_r[c] <= 1'b0;
       end else if (d_valid_r && d_channel_r == CHANNEL_WIDTH'(c)) begin
         if (d_late_r) begin
@@ -370,15 +381,15 @@ module gmb_read_scheduler
   // Stage F: written and overwritten checks, first split step
   // ==========================================================================
 
-  logic signed [  CHECK_WIDTH-1:0] base_start;
-  logic signed [  CHECK_WIDTH-1:0] oldest_start;
-  logic signed [  CHECK_WIDTH-1:0] sample_channel;
-  logic                            reads;
-  logic                            not_written;
-  logic                            overwritten;
-  logic                            fault;
-  logic        [  SPLIT_WIDTH-1:0] split_index;
-  logic        [PRODUCT_WIDTH-1:0] quotient_product;
+  logic signed [    CHECK_WIDTH-1:0] base_start;
+  logic signed [    CHECK_WIDTH-1:0] oldest_start;
+  logic signed [    CHECK_WIDTH-1:0] sample_channel;
+  logic                              reads;
+  logic                              not_written;
+  logic                              overwritten;
+  logic                              fault;
+  logic        [    SPLIT_WIDTH-1:0] split_index;
+  logic        [DIGIT_SUM_WIDTH-1:0] digit_sum;
 
   always_comb begin
     base_start = CHECK_WIDTH'(e_base_r) <<< WORD_SHIFT;
@@ -399,17 +410,18 @@ module gmb_read_scheduler
     fault = e_weighted_r && (e_late_r || e_range_fault_r || (reads && (not_written || overwritten)));
 
     split_index = SPLIT_WIDTH'(e_base_r) + SPLIT_WIDTH'(RING_WORDS);
-    quotient_product = PRODUCT_WIDTH'(split_index) * PRODUCT_WIDTH'(DIVIDE_3_MULTIPLIER);
+    digit_sum = DIGIT_SUM_WIDTH'(split_index >> DIGIT_SHIFT) +
+        DIGIT_SUM_WIDTH'(split_index[DIGIT_SHIFT-1:0]);
   end
 
-  logic                             f_valid_r;
-  logic                             f_fault_r;
-  action_e                          f_action_r;
-  logic        [ CHANNEL_WIDTH-1:0] f_channel_r;
-  logic                             f_zero_base_r;
-  logic        [   SPLIT_WIDTH-1:0] f_index_r;
-  logic        [QUOTIENT_WIDTH-1:0] f_quotient_r;
-  tap_offset_t                      f_tap_offset_r[NUM_LINES];
+  logic                              f_valid_r;
+  logic                              f_fault_r;
+  action_e                           f_action_r;
+  logic        [  CHANNEL_WIDTH-1:0] f_channel_r;
+  logic                              f_zero_base_r;
+  logic        [    DIGIT_WIDTH-1:0] f_high_r;
+  logic        [DIGIT_SUM_WIDTH-1:0] f_digit_sum_r;
+  tap_offset_t                       f_tap_offset_r[NUM_LINES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -425,33 +437,40 @@ module gmb_read_scheduler
       f_action_r  <= e_action_r;
       f_channel_r <= e_channel_r;
       if (e_weighted_r) begin
-        f_zero_base_r  <= (e_base_r < 0);
-        f_index_r      <= split_index;
-        f_quotient_r   <= QUOTIENT_WIDTH'(quotient_product >> DIVIDE_3_SHIFT);
         f_tap_offset_r <= e_tap_offset_r;
+      end
+      if (reads) begin
+        f_zero_base_r <= (e_base_r < 0);
+        f_high_r      <= DIGIT_WIDTH'(split_index >> DIGIT_SHIFT);
+        f_digit_sum_r <= digit_sum;
       end
     end
   end
 
   // ==========================================================================
-  // Stage G: base bank and ring quotient
+  // Stage G: base bank and row before the wrap
   // ==========================================================================
 
-  logic [PRODUCT_WIDTH-1:0] ring_product;
-  logic [   BANK_WIDTH-1:0] bank_remainder;
+  logic [THIRD_PRODUCT_WIDTH-1:0] third_product;
+  logic [        THIRD_WIDTH-1:0] third;
+  logic [         BANK_WIDTH-1:0] bank_remainder;
+  logic [        DIGIT_WIDTH-1:0] row_unwrapped;
 
-  assign ring_product = PRODUCT_WIDTH'(f_quotient_r) * PRODUCT_WIDTH'(DIVIDE_22_MULTIPLIER);
-  assign bank_remainder = BANK_WIDTH'(f_index_r - SPLIT_WIDTH'(f_quotient_r) * SPLIT_WIDTH'(NUM_BANKS));
+  always_comb begin
+    third_product = THIRD_PRODUCT_WIDTH'(f_digit_sum_r) * THIRD_PRODUCT_WIDTH'(THIRD_MULTIPLIER);
+    third = THIRD_WIDTH'(third_product >> THIRD_SHIFT);
+    bank_remainder = BANK_WIDTH'(f_digit_sum_r - DIGIT_SUM_WIDTH'(third) * DIGIT_SUM_WIDTH'(NUM_BANKS));
+    row_unwrapped = DIGIT_WIDTH'(third) - f_high_r + DIGIT_WIDTH'(ROW_BIAS);
+  end
 
-  logic                                  g_valid_r;
-  logic                                  g_fault_r;
-  action_e                               g_action_r;
-  logic        [      CHANNEL_WIDTH-1:0] g_channel_r;
-  logic                                  g_zero_base_r;
-  logic        [         BANK_WIDTH-1:0] g_bank_r;
-  logic        [     QUOTIENT_WIDTH-1:0] g_quotient_r;
-  logic        [RING_QUOTIENT_WIDTH-1:0] g_ring_r;
-  tap_offset_t                           g_tap_offset_r[NUM_LINES];
+  logic                            g_valid_r;
+  logic                            g_fault_r;
+  action_e                         g_action_r;
+  logic        [CHANNEL_WIDTH-1:0] g_channel_r;
+  logic                            g_zero_base_r;
+  logic        [   BANK_WIDTH-1:0] g_bank_r;
+  logic        [  DIGIT_WIDTH-1:0] g_row_r;
+  tap_offset_t                     g_tap_offset_r[NUM_LINES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -466,11 +485,12 @@ module gmb_read_scheduler
       g_fault_r      <= f_fault_r;
       g_action_r     <= f_action_r;
       g_channel_r    <= f_channel_r;
-      g_zero_base_r  <= f_zero_base_r;
-      g_bank_r       <= bank_remainder;
-      g_quotient_r   <= f_quotient_r;
-      g_ring_r       <= RING_QUOTIENT_WIDTH'(ring_product >> DIVIDE_22_SHIFT);
       g_tap_offset_r <= f_tap_offset_r;
+      if (f_action_r == ACTION_ADVANCE || f_action_r == ACTION_FILL) begin
+        g_zero_base_r <= f_zero_base_r;
+        g_bank_r <= bank_remainder;
+        g_row_r <= row_unwrapped;
+      end
     end
   end
 
@@ -478,9 +498,16 @@ module gmb_read_scheduler
   // Stage H: base row
   // ==========================================================================
 
-  logic [ROW_WIDTH-1:0] row_remainder;
+  logic [DIGIT_WIDTH-1:0] row_remainder;
 
-  assign row_remainder = ROW_WIDTH'(g_quotient_r - QUOTIENT_WIDTH'(g_ring_r) * QUOTIENT_WIDTH'(ROWS_PER_CHANNEL));
+  always_comb begin
+    row_remainder = g_row_r;
+    for (int step = ROW_STEPS - 1; step >= 0; step--) begin
+      if (row_remainder >= DIGIT_WIDTH'(ROWS_PER_CHANNEL << step)) begin
+        row_remainder = row_remainder - DIGIT_WIDTH'(ROWS_PER_CHANNEL << step);
+      end
+    end
+  end
 
   logic                            h_valid_r;
   logic                            h_fault_r;
@@ -504,10 +531,12 @@ module gmb_read_scheduler
       h_fault_r      <= g_fault_r;
       h_action_r     <= g_action_r;
       h_channel_r    <= g_channel_r;
-      h_zero_base_r  <= g_zero_base_r;
-      h_bank_r       <= g_bank_r;
-      h_row_r        <= row_remainder;
       h_tap_offset_r <= g_tap_offset_r;
+      if (g_action_r == ACTION_ADVANCE || g_action_r == ACTION_FILL) begin
+        h_zero_base_r <= g_zero_base_r;
+        h_bank_r <= g_bank_r;
+        h_row_r <= ROW_WIDTH'(row_remainder);
+      end
     end
   end
 
@@ -591,13 +620,96 @@ module gmb_read_scheduler
     end
   end
 
-  assign o_issue_valid = issue_slot && armed_r[issue_channel];
-  assign o_issue_channel = issue_channel;
-  assign o_issue_tag = meta_tag_r[issue_channel];
-  assign o_issue_weight = meta_weight_r[issue_channel];
-  assign o_issue_fault = meta_fault_r[issue_channel];
-  assign o_issue_phase = meta_phase_r[issue_channel];
-  assign o_issue_tap_offset = meta_tap_offset_r[issue_channel];
+  // ==========================================================================
+  // Issue backlog
+  // ==========================================================================
+
+  // A due issue that meets a held engine stage waits in the backlog and
+  // leaves late, so it is a fault when weighted. A due issue that finds the
+  // backlog full is lost and reported as a fault of its own.
+  typedef struct packed {
+    logic [CHANNEL_WIDTH-1:0]    channel;
+    tag_t                        tag;
+    tap_offset_t [NUM_LINES-1:0] tap_offset;
+    phase_t [NUM_LINES-1:0]      phase;
+    weight_t                     weight;
+    logic                        fault;
+  } issue_t;
+
+  localparam int ISSUE_WIDTH = $bits(issue_t);
+  localparam int BACKLOG_COUNT_WIDTH = $clog2(BACKLOG_DEPTH + 1);
+
+  issue_t                           due_issue;
+  issue_t                           backlog_head;
+  issue_t                           next_issue;
+  logic                             issue_due;
+  logic                             direct;
+  logic                             backlog_request;
+  logic                             backlog_push;
+  logic                             backlog_pop;
+  logic                             backlog_full;
+  logic                             backlog_empty;
+  logic                             overflow;
+  logic                             next_fault;
+  logic   [BACKLOG_COUNT_WIDTH-1:0] backlog_count;
+
+  always_comb begin
+    due_issue.channel = issue_channel;
+    due_issue.tag     = meta_tag_r[issue_channel];
+    due_issue.weight  = meta_weight_r[issue_channel];
+    due_issue.fault   = meta_fault_r[issue_channel];
+    for (int l = 0; l < NUM_LINES; l++) begin
+      due_issue.tap_offset[l] = meta_tap_offset_r[issue_channel][l];
+      due_issue.phase[l]      = meta_phase_r[issue_channel][l];
+    end
+  end
+
+  assign issue_due = issue_slot && armed_r[issue_channel];
+  assign direct = issue_due && backlog_empty && !i_issue_stop;
+  assign backlog_request = issue_due && !direct;
+  assign backlog_push = backlog_request && !backlog_full;
+  assign overflow = backlog_request && backlog_full;
+  assign backlog_pop = !backlog_empty && !i_issue_stop;
+
+  gmb_sync_fifo #(
+      .DEPTH(BACKLOG_DEPTH),
+      .WIDTH(ISSUE_WIDTH)
+  ) u_backlog (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (backlog_push),
+      .i_wdata(due_issue),
+      .i_pop  (backlog_pop),
+      .o_rdata(backlog_head),
+      .o_full (backlog_full),
+      .o_empty(backlog_empty),
+      .o_count(backlog_count)
+  );
+
+  assign next_issue = backlog_pop ? backlog_head : due_issue;
+  assign next_fault = next_issue.fault || (backlog_pop && next_issue.weight != '0);
+
+  logic fault_event_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_event_r <= 1'b0;
+    end else begin
+      fault_event_r <= ((direct || backlog_pop) && next_fault) || overflow;
+    end
+  end
+
+  assign o_issue_valid = direct || backlog_pop;
+  assign o_issue_channel = next_issue.channel;
+  assign o_issue_tag = next_issue.tag;
+  assign o_issue_weight = next_issue.weight;
+  assign o_issue_fault = next_fault;
+  assign o_fault_event = fault_event_r;
+
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_issue_line
+    assign o_issue_tap_offset[l] = next_issue.tap_offset[l];
+    assign o_issue_phase[l]      = next_issue.phase[l];
+  end
 
   // ==========================================================================
   // Stage J: window load after the read
@@ -679,12 +791,24 @@ module gmb_read_scheduler
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       any_read |-> i_load_r && i_slot == SLOT_WIDTH'(i_channel_r));
 
-  // The split registers load only for weighted requests, so the address of
-  // a request without an action is not checked.
+  // The split registers load only for reads
   a_read_address_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      h_valid_r && h_action_r != ACTION_NONE |->
+      h_valid_r && (h_action_r == ACTION_ADVANCE || h_action_r == ACTION_FILL) |->
       h_row_r < ROW_WIDTH'(ROWS_PER_CHANNEL) && h_bank_r < BANK_WIDTH'(NUM_BANKS));
+
+  a_issue_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_stop |-> !o_issue_valid);
+
+  c_backlog_used :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) backlog_push);
+
+  c_backlog_overflow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) overflow);
+
+  a_backlog_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      backlog_count <= BACKLOG_COUNT_WIDTH'(BACKLOG_DEPTH));
 
   a_metadata_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
