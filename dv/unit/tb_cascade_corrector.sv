@@ -9,6 +9,7 @@ module tb_cascade_corrector
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
+    input  logic                                   tick,
     // Slice partials
     input  logic        [NODES-1:0]                acc_valid,
     output logic        [NODES-1:0]                acc_stop,
@@ -19,6 +20,8 @@ module tb_cascade_corrector
     input  logic                                   record_valid,
     input  logic                                   skip,
     input  logic        [     14:0]                length,
+    input  logic                                   wake_valid,
+    input  logic        [NODES-1:0][         14:0] wake_sample,
     input  descriptor_t [      3:0]                desc,
     input  logic        [      3:0][          7:0] status,
     input  logic        [      3:0][         15:0] angle,
@@ -38,7 +41,11 @@ module tb_cascade_corrector
     output logic        [      7:0]                line_status,
     output logic                                   window_done,
     output logic        [      1:0]                window_done_id,
-    output logic        [NODES-1:0]                tag_error
+    output logic        [NODES-1:0]                tag_error,
+    // Chain probes
+    output logic                                   head_valid,
+    output logic        [     14:0]                head_sample,
+    output logic                                   corrector_stop
 );
 
   logic      chain_valid[NODES+1];
@@ -59,6 +66,7 @@ module tb_cascade_corrector
     ) u_node (
         .i_clk             (clk),
         .i_rst_n           (rst_n),
+        .i_tick            (tick),
         .i_acc_valid       (acc_valid[k]),
         .o_acc_stop        (acc_stop[k]),
         .i_acc_tag         (acc_tag[k]),
@@ -75,11 +83,17 @@ module tb_cascade_corrector
         .i_record_valid    (record_valid),
         .i_skip            (skip),
         .i_length          (length),
-        .i_wake_sample     ('0),
+        .i_wake_valid      (wake_valid),
+        .i_wake_sample     (wake_sample[k]),
         .o_tag_error_event (tag_error[k]),
         .o_tag_error_window(unused_error_window)
     );
   end
+
+  // A token leaves the head when node 1 takes it
+  assign head_valid     = chain_valid[1] && !chain_stop[1];
+  assign head_sample    = chain_tag[1].tag.sample;
+  assign corrector_stop = chain_stop[NODES];
 
   descriptor_t                    desc_array  [4];
   record_t                        record_array[4];

@@ -20,6 +20,10 @@ TAG_BITS = 18
 PARTIAL_BITS = 22
 QUEUE_SAMPLES = 2
 WATCHDOG_CYCLES = 200_000
+READ_LAG = 272
+RECORD_DEADLINE = 240
+CASCADE_PACE = 2
+NEVER_WAKE = (1 << 15) - 1
 
 
 # ============================================================================
@@ -71,11 +75,15 @@ class Partials:
         self.wait = [0] * NODES
         self.taken = [0] * NODES
         self.full_cycles = [0] * NODES
+        # The queue check counts samples per node, which holds only while
+        # every node owns every sample.
+        self.check = True
 
-    def add_window(self, window, partials):
+    def add_window(self, window, partials, wakes=(0,) * NODES):
         length = len(partials[0])
         for node in range(NODES):
-            for sample in range(length):
+            self.check = self.check and wakes[node] == 0
+            for sample in range(wakes[node], length):
                 self.queues[node].append((window, sample, sample == length - 1, partials[node][sample]))
 
     def check_queue(self, stop):
@@ -124,10 +132,38 @@ class Partials:
             # A partial met by stop stays on the port and counts only when
             # taken, so one pushed under stop would be summed twice.
             stop = int(dut.acc_stop.value)
-            self.check_queue(stop)
+            if self.check:
+                self.check_queue(stop)
             self.accepted = [bool(valid >> node & 1) and not (stop >> node & 1) for node in range(NODES)]
             for node in range(NODES):
                 self.taken[node] += int(self.accepted[node])
+
+
+class TimeBase:
+    """Period tick every ninth cycle, and the tokens that leave the head."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.head = []
+        self.corrector_stops = 0
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if int(dut.head_valid.value):
+                self.head.append((self.cycle, int(dut.head_sample.value)))
+            self.corrector_stops += int(dut.corrector_stop.value)
+            dut.tick.value = int(self.cycle % PERIOD == 0)
+
+    async def next_slot_one(self):
+        """Falling edge that starts slot 1, the slot of the record pulse."""
+        while True:
+            await FallingEdge(self.dut.clk)
+            if self.cycle % PERIOD == 1:
+                return self.cycle
 
 
 async def table_port(dut, tables):
@@ -173,8 +209,8 @@ async def collect(dut, outputs, counters):
 
 async def reset(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    for name in ("acc_valid", "acc_tag", "acc_partial", "window_id", "record_valid", "skip", "length",
-                 "desc", "status", "angle", "table_data"):
+    for name in ("tick", "acc_valid", "acc_tag", "acc_partial", "window_id", "record_valid", "skip", "length",
+                 "wake_valid", "wake_sample", "desc", "status", "angle", "table_data"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 3)
@@ -207,8 +243,14 @@ def program_windows(dut, windows):
     dut.status.value = statuses
 
 
-async def record(dut, window_id, length, skip):
-    await FallingEdge(dut.clk)
+def wake_value(wakes):
+    return sum(w << (15 * node) for node, w in enumerate(wakes))
+
+
+async def record(dut, time_base, window_id, length, skip, wakes=(0,) * NODES):
+    """Record pulse in slot 1 of period RECORD_DEADLINE, wake samples one
+    period later. Returns the cycle of the tick of that period."""
+    cycle = await time_base.next_slot_one()
     dut.window_id.value = window_id
     dut.length.value = length
     dut.record_valid.value = 1
@@ -216,18 +258,34 @@ async def record(dut, window_id, length, skip):
     await FallingEdge(dut.clk)
     dut.record_valid.value = 0
     dut.skip.value = 0
+    if not skip:
+        await ClockCycles(dut.clk, PERIOD - 1, rising=False)
+        dut.wake_sample.value = wake_value(wakes)
+        dut.wake_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.wake_valid.value = 0
+    return cycle - 1
 
 
-async def start_windows(dut, windows, partials, skip_after_first):
+async def start_windows(dut, time_base, windows, partials, skip_after_first, spaced):
     # Windows start while the tail of the previous one is still in the
-    # chain, and a skipped window in between creates no tokens.
+    # chain, and a skipped window in between creates no tokens. Spaced
+    # windows follow back to back at the specified distance instead, one
+    # window length plus the read lag from deadline to deadline.
     for index, window in enumerate(windows):
-        while any(len(queue) > 8 for queue in partials.queues):
+        if spaced and index > 0:
+            previous = windows[index - 1]
+            due = previous["deadline_tick"] + PERIOD * (previous["length"] + READ_LAG)
+            while time_base.cycle < due - 2:
+                await FallingEdge(dut.clk)
+        while not spaced and any(len(queue) > 8 for queue in partials.queues):
             await FallingEdge(dut.clk)
-        await record(dut, window["id"], window["length"], skip=False)
-        partials.add_window(window["id"], window["partials"])
+        wakes = window.get("wakes", (0,) * NODES)
+        partials.add_window(window["id"], window["partials"], wakes)
+        window["deadline_tick"] = await record(
+            dut, time_base, window["id"], window["length"], skip=False, wakes=wakes)
         if index == 0 and skip_after_first:
-            await record(dut, 0, 0, skip=True)
+            await record(dut, time_base, 0, 0, skip=True)
 
 
 def expected_lines(windows, tables, angles):
@@ -235,9 +293,11 @@ def expected_lines(windows, tables, angles):
     for window in windows:
         table = tables[window["bank"]]
         length = window["length"]
+        wakes = window.get("wakes", (0,) * NODES)
         for sample in range(length):
             for line in range(LINES):
-                value = sum(window["partials"][node][sample][line] for node in range(NODES))
+                value = sum(window["partials"][node][sample][line] for node in range(NODES)
+                            if sample >= wakes[node])
                 expected.append(
                     (
                         line,
@@ -267,7 +327,8 @@ async def check_lines(dut, outputs, counters, expected, windows):
     assert counters["done"] == [window["id"] for window in windows]
 
 
-async def run_windows(dut, rng, windows, periods=(PERIOD,) * NODES, head_delay=0, skip_after_first=False):
+async def run_windows(dut, rng, windows, periods=(PERIOD,) * NODES, head_delay=0, skip_after_first=False,
+                      spaced=False):
     """Drive the windows through the chain and check every line value."""
     await reset(dut)
 
@@ -281,13 +342,15 @@ async def run_windows(dut, rng, windows, periods=(PERIOD,) * NODES, head_delay=0
     counters = {"done": []}
     partials = Partials(dut, rng, periods)
     partials.wait[0] = head_delay
+    time_base = TimeBase(dut)
+    cocotb.start_soon(time_base.run())
     cocotb.start_soon(partials.run())
     cocotb.start_soon(table_port(dut, tables))
     cocotb.start_soon(collect(dut, outputs, counters))
 
-    await start_windows(dut, windows, partials, skip_after_first)
+    await start_windows(dut, time_base, windows, partials, skip_after_first, spaced)
     await check_lines(dut, outputs, counters, expected_lines(windows, tables, angles), windows)
-    return partials
+    return partials, time_base
 
 
 @cocotb.test()
@@ -313,11 +376,52 @@ async def partials_ahead_of_chain(dut):
 
     # The head holds back its first sample, so the later queues fill before
     # any token arrives, and then falls behind at one sample per period.
-    partials = await run_windows(dut, rng, windows, periods=(PERIOD, 0, 0), head_delay=60)
+    partials, _ = await run_windows(dut, rng, windows, periods=(PERIOD, 0, 0), head_delay=60)
 
     for node in range(1, NODES):
         assert partials.full_cycles[node] > 0, f"node {node}: queue never filled"
     assert partials.taken == [sum(window["length"] for window in windows)] * NODES
+
+
+@cocotb.test()
+async def wake_and_pace(dut):
+    """Late-waking nodes and a window that no node owns, at the head's pace."""
+    rng = random.Random(simulation.seed() + 2)
+    windows = [
+        {"id": 0, "bank": 0, "frame": 2, "tx": 7, "length": 300, "status": 0x00,
+         "wakes": (0, 37, 130)},
+        {"id": 1, "bank": 1, "frame": 2, "tx": 8, "length": 260, "status": 0x00,
+         "wakes": (NEVER_WAKE,) * NODES},
+        {"id": 2, "bank": 0, "frame": 2, "tx": 9, "length": 280, "status": 0x04,
+         "wakes": (5, NEVER_WAKE, 0)},
+    ]
+    # Partials are offered faster than the pace, so no token waits for one
+    partials, time_base = await run_windows(dut, rng, windows, periods=(PERIOD - 3,) * NODES, spaced=True)
+
+    # Tokens of sample n leave no earlier than the tick of period
+    # n + READ_LAG + CASCADE_PACE, counted from the record pulse in period
+    # RECORD_DEADLINE, and never more than four in a period.
+    tokens = list(time_base.head)
+    for window in windows:
+        first = window["deadline_tick"] + PERIOD * (READ_LAG + CASCADE_PACE - RECORD_DEADLINE)
+        count = LINES * window["length"]
+        leaving, tokens = tokens[:count], tokens[count:]
+        assert [sample for _, sample in leaving] == [n for n in range(window["length"]) for _ in range(LINES)]
+        for cycle, sample in leaving:
+            assert cycle >= first + PERIOD * sample, f"sample {sample} left in cycle {cycle}, before its pace"
+        per_period = {}
+        for cycle, _ in leaving:
+            period = (cycle - first) // PERIOD
+            per_period[period] = per_period.get(period, 0) + 1
+        worst = max(per_period, key=per_period.get)
+        assert per_period[worst] == LINES, (
+            f"window {window['id']}: {per_period[worst]} tokens in period {worst}, "
+            f"{[(c - first, n) for c, n in leaving if abs((c - first) // PERIOD - worst) <= 1]}")
+
+    assert time_base.corrector_stops == 0, f"corrector stopped the chain for {time_base.corrector_stops} cycles"
+    for node in range(NODES):
+        owned = sum(max(0, w["length"] - w["wakes"][node]) for w in windows)
+        assert partials.taken[node] == owned, f"node {node}: {partials.taken[node]} partials, {owned} owned"
 
 
 # ============================================================================
@@ -345,3 +449,7 @@ def test_cascade_corrector(runner):
 
 def test_partial_queue_full(runner):
     simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="partials_ahead_of_chain")
+
+
+def test_wake_and_pace(runner):
+    simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="wake_and_pace")

@@ -10,6 +10,7 @@ module gmb_cascade_node
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
+    input  logic                          i_tick,
     // Slice partials
     input  logic                          i_acc_valid,
     output logic                          o_acc_stop,
@@ -30,6 +31,7 @@ module gmb_cascade_node
     input  logic                          i_record_valid,
     input  logic                          i_skip,
     input  sample_index_t                 i_length,
+    input  logic                          i_wake_valid,
     input  sample_index_t                 i_wake_sample,
     // Errors
     output logic                          o_tag_error_event,
@@ -38,6 +40,7 @@ module gmb_cascade_node
 
   localparam int QUEUE_DEPTH = 2;
   localparam int NUM_WINDOWS = 2 ** WINDOW_ID_WIDTH;
+  localparam int CASCADE_PACE = 2;
 
   typedef struct packed {
     tag_t                     tag;
@@ -55,7 +58,7 @@ module gmb_cascade_node
       for (int w = 0; w < NUM_WINDOWS; w++) begin
         wake_r[w] <= '0;
       end
-    end else if (i_record_valid) begin
+    end else if (i_wake_valid) begin
       wake_r[i_window_id] <= i_wake_sample;
     end
   end
@@ -140,30 +143,76 @@ module gmb_cascade_node
 
     // Token generator
     logic                           active_r;
+    logic                           current_r;
+    logic                           current_nxt;
     window_id_t                     window_r;
     sample_index_t                  sample_r;
     sample_index_t                  last_sample_r;
     logic          [LINE_WIDTH-1:0] line_r;
     logic                           pending_r;
+    logic                           pending_current_r;
     window_id_t                     pending_window_r;
     sample_index_t                  pending_last_r;
     logic                           start;
     logic                           finish;
+    logic                           promote_pending;
+    logic                           promote_start;
+    logic                           paced;
 
     assign start = i_record_valid && !i_skip;
     assign finish = token_take && (sample_r == last_sample_r) && (line_r == LINE_WIDTH'(NUM_LINES - 1));
+    assign promote_pending = (finish || !active_r) && pending_r;
+    assign promote_start = (finish || !active_r) && !pending_r && start;
+
+    // Pace of the newest window. The limit is the last sample whose tokens
+    // may leave in the current period, set for period RECORD_DEADLINE at
+    // the record pulse and stepped at every tick. Any later record pulse
+    // puts the window behind it past its pace, so only the newest waits.
+    localparam int LIMIT_WIDTH = SAMPLE_INDEX_WIDTH + 2;
+    localparam logic signed [LIMIT_WIDTH-1:0] LIMIT_START =
+        LIMIT_WIDTH'(RECORD_DEADLINE - READ_LAG - CASCADE_PACE);
+    localparam logic signed [LIMIT_WIDTH-1:0] LIMIT_MAX = {1'b0, {(LIMIT_WIDTH - 1) {1'b1}}};
+
+    logic signed [LIMIT_WIDTH-1:0] limit_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_record_valid) begin
+        limit_r <= LIMIT_START;
+      end else if (i_tick && limit_r != LIMIT_MAX) begin
+        limit_r <= limit_r + 1'b1;
+      end
+    end
+
+    logic signed [LIMIT_WIDTH-1:0] sample_signed;
+
+    assign sample_signed = $signed({2'b00, sample_r});
+    assign paced = !current_r || (sample_signed <= limit_r);
+
+    always_comb begin
+      current_nxt = current_r && !i_record_valid;
+      if (promote_pending) begin
+        current_nxt = pending_current_r && !i_record_valid;
+      end else if (promote_start) begin
+        current_nxt = 1'b1;
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        active_r         <= 1'b0;
-        window_r         <= '0;
-        sample_r         <= '0;
-        last_sample_r    <= '0;
-        line_r           <= '0;
-        pending_r        <= 1'b0;
-        pending_window_r <= '0;
-        pending_last_r   <= '0;
+        active_r          <= 1'b0;
+        current_r         <= 1'b0;
+        window_r          <= '0;
+        sample_r          <= '0;
+        last_sample_r     <= '0;
+        line_r            <= '0;
+        pending_r         <= 1'b0;
+        pending_current_r <= 1'b0;
+        pending_window_r  <= '0;
+        pending_last_r    <= '0;
       end else begin
+        current_r         <= current_nxt;
+        pending_current_r <= start || (pending_current_r && !i_record_valid);
+
         if (token_take) begin
           line_r <= line_r + 1'b1;
           if (line_r == LINE_WIDTH'(NUM_LINES - 1)) begin
@@ -173,21 +222,19 @@ module gmb_cascade_node
 
         // A window that starts while the last one still has tokens to
         // create waits in the pending register.
-        if ((finish || !active_r) && (pending_r || start)) begin
-          if (pending_r) begin
-            active_r      <= 1'b1;
-            window_r      <= pending_window_r;
-            last_sample_r <= pending_last_r;
-            sample_r      <= '0;
-            line_r        <= '0;
-            pending_r     <= start;
-          end else begin
-            active_r      <= 1'b1;
-            window_r      <= i_window_id;
-            last_sample_r <= i_length - 1'b1;
-            sample_r      <= '0;
-            line_r        <= '0;
-          end
+        if (promote_pending) begin
+          active_r      <= 1'b1;
+          window_r      <= pending_window_r;
+          last_sample_r <= pending_last_r;
+          sample_r      <= '0;
+          line_r        <= '0;
+          pending_r     <= start;
+        end else if (promote_start) begin
+          active_r      <= 1'b1;
+          window_r      <= i_window_id;
+          last_sample_r <= i_length - 1'b1;
+          sample_r      <= '0;
+          line_r        <= '0;
         end else if (finish) begin
           active_r <= 1'b0;
         end else if (start) begin
@@ -201,7 +248,7 @@ module gmb_cascade_node
       end
     end
 
-    assign token_valid          = active_r;
+    assign token_valid          = active_r && paced;
     assign token_tag.tag.window = window_r;
     assign token_tag.tag.sample = sample_r;
     assign token_tag.tag.last   = (sample_r == last_sample_r);
@@ -216,6 +263,13 @@ module gmb_cascade_node
 `ifndef SYNTHESIS
     a_no_pending_overrun :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && active_r && !finish |-> !start);
+
+    a_paced :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        token_take && current_r |-> sample_signed <= limit_r);
+
+    c_pace_wait :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) active_r && !paced);
 `endif
 
   end else begin : g_body
@@ -253,7 +307,7 @@ module gmb_cascade_node
     assign token_value  = skid_valid_r ? skid_value_r : i_chain_value;
 
     logic unused_window;
-    assign unused_window = ^{i_skip, i_length};
+    assign unused_window = ^{i_tick, i_skip, i_length};
 
   end
 
@@ -269,7 +323,8 @@ module gmb_cascade_node
   sum_t partial_extended;
 
   assign output_free = !o_chain_valid || !i_chain_stop;
-  assign owned = (token_tag.tag.sample >= wake_r[token_tag.tag.window]);
+  assign owned = (wake_r[token_tag.tag.window] != NEVER_WAKE) &&
+      (token_tag.tag.sample >= wake_r[token_tag.tag.window]);
   assign head_match = queue_head_valid && (queue_head.tag == token_tag.tag);
   assign mismatch = token_valid && owned && queue_head_valid && !head_match;
 
@@ -278,7 +333,19 @@ module gmb_cascade_node
   assign head_stale  = (queue_head.tag.window != token_tag.tag.window) ||
       (queue_head.tag.sample <= token_tag.tag.sample);
 
-  assign partial_extended = SUM_WIDTH'(queue_head.partial[token_tag.line]);
+  // The lines of a sample arrive in order, so the partial is selected by a
+  // local line count rather than by the token's line, which is late.
+  logic [LINE_WIDTH-1:0] next_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || queue_pop) begin
+      next_line_r <= '0;
+    end else if (token_take && owned && head_match) begin
+      next_line_r <= next_line_r + 1'b1;
+    end
+  end
+
+  assign partial_extended = SUM_WIDTH'(queue_head.partial[next_line_r]);
 
   always_comb begin
     token_take = 1'b0;
@@ -305,9 +372,14 @@ module gmb_cascade_node
     end
   end
 
+  // The value register loads with every offered token while the output is
+  // free, so that its enable does not wait for the tag compare. A token
+  // that is not taken leaves the output invalid.
   always_ff @(posedge i_clk) begin
     if (token_take) begin
-      o_chain_tag   <= token_tag;
+      o_chain_tag <= token_tag;
+    end
+    if (token_valid && output_free) begin
       o_chain_value <= (owned && head_match) ? token_value + partial_extended : token_value;
     end
   end
@@ -321,8 +393,10 @@ module gmb_cascade_node
       o_tag_error_event  <= 1'b0;
       o_tag_error_window <= '0;
     end else begin
-      o_tag_error_event  <= mismatch && output_free;
-      o_tag_error_window <= token_tag.tag.window;
+      o_tag_error_event <= mismatch && output_free;
+      if (mismatch && output_free) begin
+        o_tag_error_window <= token_tag.tag.window;
+      end
     end
   end
 
@@ -338,6 +412,10 @@ module gmb_cascade_node
   ) && $stable(
       o_chain_value
   ));
+
+  a_line_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      token_take && owned && head_match |-> token_tag.line == next_line_r);
 
   a_acc_no_push_when_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_stop |-> !queue_push);
