@@ -8,44 +8,47 @@ module gmb_sample_buffer
     localparam int CHANNEL_WIDTH    = $clog2(CHANNELS_PER_SLICE),
     localparam int WORD_INDEX_WIDTH = 12
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                                 i_clk,
+    input  logic                                 i_record_clk,
+    input  logic                                 i_compute_clk,
+    input  logic                                 i_rst_n,
     // Time base and window
-    input  logic                              i_tick,
-    input  logic       [      SLOT_WIDTH-1:0] i_slot,
-    input  logic                              i_window_start,
+    input  logic                                 i_tick,
+    input  logic          [      SLOT_WIDTH-1:0] i_slot,
+    input  logic                                 i_window_start,
+    input  logic                                 i_wake,
+    input  sample_index_t                        i_wake_sample,
     // Words from the ingress lane
-    input  logic                              i_word_valid,
-    input  logic       [   CHANNEL_WIDTH-1:0] i_word_channel,
-    input  logic       [WORD_INDEX_WIDTH-1:0] i_word_index,
-    input  word_t                             i_word,
+    input  logic                                 i_word_valid,
+    input  logic          [   CHANNEL_WIDTH-1:0] i_word_channel,
+    input  logic          [WORD_INDEX_WIDTH-1:0] i_word_index,
+    input  word_t                                i_word,
     // Delay requests
-    input  logic                              i_dly_valid,
-    output logic                              o_dly_stop,
-    input  tag_t                              i_dly_tag,
-    input  logic       [   CHANNEL_WIDTH-1:0] i_dly_channel,
-    input  delay_int_t                        i_dly_int       [NUM_LINES],
-    input  phase_t                            i_dly_phase     [NUM_LINES],
-    input  weight_t                           i_dly_weight,
+    input  logic                                 i_dly_valid,
+    output logic                                 o_dly_stop,
+    input  tag_t                                 i_dly_tag,
+    input  logic          [   CHANNEL_WIDTH-1:0] i_dly_channel,
+    input  delay_int_t                           i_dly_int       [NUM_LINES],
+    input  phase_t                               i_dly_phase     [NUM_LINES],
+    input  weight_t                              i_dly_weight,
     // Line engines
-    output logic                              o_eng_valid,
-    input  logic                              i_eng_stop,
-    output tag_t                              o_eng_tag,
-    output logic       [   CHANNEL_WIDTH-1:0] o_eng_channel,
-    output window_t                           o_eng_window,
-    output logic       [TAP_OFFSET_WIDTH-1:0] o_eng_tap_offset[NUM_LINES],
-    output phase_t                            o_eng_phase     [NUM_LINES],
-    output weight_t                           o_eng_weight,
-    output logic                              o_eng_fault,
+    output logic                                 o_eng_valid,
+    input  logic                                 i_eng_stop,
+    output tag_t                                 o_eng_tag,
+    output logic          [   CHANNEL_WIDTH-1:0] o_eng_channel,
+    output window_t                              o_eng_window,
+    output logic          [TAP_OFFSET_WIDTH-1:0] o_eng_tap_offset[NUM_LINES],
+    output phase_t                               o_eng_phase     [NUM_LINES],
+    output weight_t                              o_eng_weight,
+    output logic                                 o_eng_fault,
     // Error event
-    output logic                              o_fault_event
+    output logic                                 o_fault_event
 );
 
   localparam int BANK_WIDTH = $clog2(NUM_BANKS);
   localparam int ROW_WIDTH = $clog2(ROWS_PER_CHANNEL);
   localparam int GROUP_WIDTH = $clog2(CHANNELS_PER_SLICE);
   localparam logic [SLOT_WIDTH-1:0] WRITE_SLOT_INDEX = SLOT_WIDTH'(WRITE_SLOT);
-  localparam int BACKLOG_DEPTH = 4;
 
   typedef logic [TAP_OFFSET_WIDTH-1:0] tap_offset_t;
 
@@ -57,8 +60,6 @@ module gmb_sample_buffer
     weight_t                     weight;
     logic                        fault;
   } issue_t;
-
-  localparam int ISSUE_WIDTH = $bits(issue_t);
 
   // ==========================================================================
   // Write pointer
@@ -73,7 +74,7 @@ module gmb_sample_buffer
 
   assign period_end = (i_slot == WRITE_SLOT_INDEX);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_record_clk) begin
     if (!i_rst_n || i_window_start) begin
       group_phase_r <= '0;
       write_bank_r  <= '0;
@@ -103,15 +104,17 @@ module gmb_sample_buffer
   logic        [     BANK_WIDTH-1:0] load_bank;
   logic                              load_zero_base;
   logic                              issue_valid;
+  logic                              issue_stop;
   issue_t                            issue;
   tap_offset_t                       issue_tap_offset[NUM_LINES];
   phase_t                            issue_phase     [NUM_LINES];
 
   gmb_read_scheduler u_scheduler (
-      .i_clk             (i_clk),
+      .i_clk             (i_compute_clk),
       .i_rst_n           (i_rst_n),
       .i_slot            (i_slot),
-      .i_window_start    (i_window_start),
+      .i_wake            (i_wake),
+      .i_wake_sample     (i_wake_sample),
       .i_dly_valid       (i_dly_valid),
       .o_dly_stop        (o_dly_stop),
       .i_dly_tag         (i_dly_tag),
@@ -127,12 +130,14 @@ module gmb_sample_buffer
       .o_load_bank       (load_bank),
       .o_load_zero_base  (load_zero_base),
       .o_issue_valid     (issue_valid),
+      .i_issue_stop      (issue_stop),
       .o_issue_channel   (issue.channel),
       .o_issue_tag       (issue.tag),
       .o_issue_tap_offset(issue_tap_offset),
       .o_issue_phase     (issue_phase),
       .o_issue_weight    (issue.weight),
-      .o_issue_fault     (issue.fault)
+      .o_issue_fault     (issue.fault),
+      .o_fault_event     (o_fault_event)
   );
 
   always_comb begin
@@ -206,7 +211,7 @@ module gmb_sample_buffer
   end
 
   for (genvar c = 0; c < CHANNELS_PER_SLICE; c++) begin : g_window
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge i_compute_clk) begin
       if (load_valid && load_channel == CHANNEL_WIDTH'(c)) begin
         if (load_fill) begin
           window_r[c] <= {top_word, middle_word, base_word};
@@ -221,86 +226,39 @@ module gmb_sample_buffer
   // Engine issue
   // ==========================================================================
 
-  // An issue that meets a stopped output waits in the backlog and leaves
-  // late, so it is flagged as a window fault.
-  logic output_free;
-  logic direct;
-  logic backlog_push;
-  logic backlog_pop;
-  logic backlog_full;
-  logic backlog_empty;
-  logic load;
-  issue_t backlog_head;
-  issue_t next;
-  logic next_late;
-  logic next_fault;
-
-  logic [$clog2(BACKLOG_DEPTH+1)-1:0] backlog_count;
-
-  assign output_free = !o_eng_valid || !i_eng_stop;
-  assign direct = issue_valid && backlog_empty && output_free;
-  assign backlog_push = issue_valid && !direct;
-  assign backlog_pop = !backlog_empty && output_free;
-  assign load = direct || backlog_pop;
-
-  gmb_sync_fifo #(
-      .DEPTH(BACKLOG_DEPTH),
-      .WIDTH(ISSUE_WIDTH)
-  ) u_backlog (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (backlog_push),
-      .i_wdata(issue),
-      .i_pop  (backlog_pop),
-      .o_rdata(backlog_head),
-      .o_full (backlog_full),
-      .o_empty(backlog_empty),
-      .o_count(backlog_count)
-  );
-
-  always_comb begin
-    next = backlog_pop ? backlog_head : issue;
-    next_late = backlog_pop;
-    next_fault = next.fault || (next_late && next.weight != '0);
-  end
-
   logic eng_valid_r;
   logic eng_fault_r;
-  logic fault_event_r;
 
-  always_ff @(posedge i_clk) begin
+  assign issue_stop = eng_valid_r && i_eng_stop;
+
+  always_ff @(posedge i_compute_clk) begin
     if (!i_rst_n) begin
-      eng_valid_r   <= 1'b0;
-      eng_fault_r   <= 1'b0;
-      fault_event_r <= 1'b0;
-    end else begin
-      if (output_free) begin
-        eng_valid_r <= load;
-        eng_fault_r <= load && next_fault;
-      end
-      fault_event_r <= load && next_fault;
+      eng_valid_r <= 1'b0;
+      eng_fault_r <= 1'b0;
+    end else if (!issue_stop) begin
+      eng_valid_r <= issue_valid;
+      eng_fault_r <= issue_valid && issue.fault;
     end
   end
 
   // Operands of a zero-weight channel hold their previous value
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      o_eng_tag     <= next.tag;
-      o_eng_channel <= next.channel;
-      o_eng_weight  <= next.weight;
-      if (next.weight != '0) begin
-        o_eng_window <= window_r[next.channel];
+  always_ff @(posedge i_compute_clk) begin
+    if (issue_valid) begin
+      o_eng_tag     <= issue.tag;
+      o_eng_channel <= issue.channel;
+      o_eng_weight  <= issue.weight;
+      if (issue.weight != '0) begin
+        o_eng_window <= window_r[issue.channel];
         for (int l = 0; l < NUM_LINES; l++) begin
-          o_eng_tap_offset[l] <= next.tap_offset[l];
-          o_eng_phase[l]      <= next.phase[l];
+          o_eng_tap_offset[l] <= issue.tap_offset[l];
+          o_eng_phase[l]      <= issue.phase[l];
         end
       end
     end
   end
 
-  assign o_eng_valid   = eng_valid_r;
-  assign o_eng_fault   = eng_fault_r;
-  assign o_fault_event = fault_event_r;
+  assign o_eng_valid = eng_valid_r;
+  assign o_eng_fault = eng_fault_r;
 
   // ==========================================================================
   // Assertions
@@ -309,7 +267,7 @@ module gmb_sample_buffer
 `ifndef SYNTHESIS
   logic [WORD_INDEX_WIDTH-1:0] write_index_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_record_clk) begin
     if (!i_rst_n || i_window_start) begin
       write_index_r <= '0;
     end else if (period_end && group_phase_r == '1) begin
@@ -335,11 +293,8 @@ module gmb_sample_buffer
   a_window_start_at_tick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> i_tick);
 
-  a_backlog_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) backlog_push |-> !backlog_full);
-
   a_engine_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_compute_clk) disable iff (!i_rst_n)
       o_eng_valid && i_eng_stop |=> o_eng_valid && $stable(
       o_eng_tag
   ) && $stable(
@@ -351,12 +306,8 @@ module gmb_sample_buffer
   ));
 
   a_fault_with_transfer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_eng_fault |-> o_eng_valid);
+  assert property (@(posedge i_compute_clk) disable iff (!i_rst_n) o_eng_fault |-> o_eng_valid);
 
-  a_backlog_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) backlog_count <= ($clog2(
-      BACKLOG_DEPTH + 1
-  ))'(BACKLOG_DEPTH));
 `endif
 
 endmodule

@@ -18,6 +18,12 @@ module gmb_slice
     input  window_id_t                            i_window_id,
     input  logic          [     PERIOD_WIDTH-1:0] i_period,
     input  logic                                  i_recording,
+    // Clock enables and wake of the slice
+    input  logic                                  i_record_en,
+    input  logic                                  i_compute_en,
+    input  logic                                  i_wake,
+    input  window_id_t                            i_wake_window,
+    input  sample_index_t                         i_wake_sample,
     // Record and bank of the window
     input  record_t                               i_record,
     input  logic                                  i_record_valid,
@@ -44,6 +50,27 @@ module gmb_slice
   localparam int WORD_INDEX_WIDTH = 12;
 
   // ==========================================================================
+  // Clock gates
+  // ==========================================================================
+
+  logic record_clk;
+  logic compute_clk;
+
+  gmb_clock_gate u_record_gate (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_record_en),
+      .o_gclk (record_clk)
+  );
+
+  gmb_clock_gate u_compute_gate (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_compute_en),
+      .o_gclk (compute_clk)
+  );
+
+  // ==========================================================================
   // Ingress lane and sample buffer
   // ==========================================================================
 
@@ -55,7 +82,7 @@ module gmb_slice
   gmb_ingress_lane #(
       .SLICE_INDEX(SLICE_INDEX)
   ) u_lane (
-      .i_clk         (i_clk),
+      .i_clk         (record_clk),
       .i_rst_n       (i_rst_n),
       .i_beat_valid  (i_beat_valid),
       .i_beat        (i_beat),
@@ -95,10 +122,14 @@ module gmb_slice
 
   gmb_sample_buffer u_buffer (
       .i_clk           (i_clk),
+      .i_record_clk    (record_clk),
+      .i_compute_clk   (compute_clk),
       .i_rst_n         (i_rst_n),
       .i_tick          (i_tick),
       .i_slot          (i_slot),
       .i_window_start  (i_window_start),
+      .i_wake          (i_wake),
+      .i_wake_sample   (i_wake_sample),
       .i_word_valid    (word_valid),
       .i_word_channel  (word_channel),
       .i_word_index    (word_index),
@@ -130,13 +161,15 @@ module gmb_slice
       .NUM_CHANNELS(NUM_CHANNELS),
       .SLICE_INDEX (SLICE_INDEX)
   ) u_delay_gen (
-      .i_clk         (i_clk),
+      .i_clk         (compute_clk),
       .i_rst_n       (i_rst_n),
       .i_tick        (i_tick),
       .i_slot        (i_slot),
       .i_window_start(i_window_start),
       .i_window_id   (i_window_id),
       .i_period      (i_period),
+      .i_wake        (i_wake),
+      .i_wake_sample (i_wake_sample),
       .i_record      (i_record),
       .i_record_valid(i_record_valid),
       .i_skip        (i_skip),
@@ -168,7 +201,7 @@ module gmb_slice
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
     gmb_line_engine u_engine (
-        .i_clk       (i_clk),
+        .i_clk       (compute_clk),
         .i_rst_n     (i_rst_n),
         .i_valid     (eng_valid),
         .o_stop      (line_stop[line]),
@@ -194,7 +227,7 @@ module gmb_slice
   // ==========================================================================
 
   gmb_slice_acc u_acc (
-      .i_clk        (i_clk),
+      .i_clk        (compute_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (line_valid[0]),
       .o_stop       (acc_stop),
@@ -228,6 +261,27 @@ module gmb_slice
 
   a_engines_in_lockstep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !lines_apart);
+
+  // Nothing leaves a gated domain while its clock is stopped
+  logic bank_read;
+
+  always_comb begin
+    bank_read = 1'b0;
+    for (int j = 0; j < NUM_BANKS; j++) begin
+      bank_read |= u_buffer.read_en[j];
+    end
+  end
+
+  a_record_quiet_when_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_record_en |-> !word_valid);
+
+  a_compute_quiet_when_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_compute_en |-> !o_acc_valid && o_issue_count == '0 && !o_fault_event && !bank_read);
+
+  a_wake_with_clock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wake |-> i_compute_en && i_wake_window == i_window_id);
 `endif
 
 endmodule

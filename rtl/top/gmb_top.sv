@@ -168,6 +168,17 @@ module gmb_top
   logic          [       EXTRA_WIDTH-1:0] extra_count            [     NUM_STREAMS];
   logic          [       NUM_STREAMS-1:0] missing_events;
 
+  // Power controller
+  logic                                   record_en;
+  logic          [        NUM_SLICES-1:0] compute_en;
+  logic          [        NUM_SLICES-1:0] wake;
+  window_id_t                             wake_window;
+  sample_index_t                          wake_sample            [      NUM_SLICES];
+  logic                                   wake_valid;
+  logic          [        NUM_SLICES-1:0] handover_valid;
+  logic          [        NUM_SLICES-1:0] handover_stop;
+  logic          [        NUM_SLICES-1:0] handover_last;
+
   // Slices and cascade
   logic          [        NUM_SLICES-1:0] fault_events;
   logic          [        NUM_SLICES-1:0] tag_error_events;
@@ -408,6 +419,39 @@ module gmb_top
   end
 
   // ==========================================================================
+  // Power controller
+  // ==========================================================================
+
+  gmb_power_ctrl #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_power_ctrl (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tick        (tick),
+      .i_slot        (slot),
+      .i_period      (period),
+      .i_window_start(window_start),
+      .i_window_id   (window_id),
+      .i_recording   (recording),
+      .i_beat_valid  (beat_valid),
+      .i_record_valid(record_valid),
+      .i_fnumber     (record.fnumber),
+      .i_skip        (skip),
+      .i_length      (length),
+      .i_pitch       (active_pitch),
+      .i_dead        (active_dead),
+      .i_acc_valid   (handover_valid),
+      .i_acc_stop    (handover_stop),
+      .i_acc_last    (handover_last),
+      .o_record_en   (record_en),
+      .o_compute_en  (compute_en),
+      .o_wake        (wake),
+      .o_wake_window (wake_window),
+      .o_wake_sample (wake_sample),
+      .o_wake_valid  (wake_valid)
+  );
+
+  // ==========================================================================
   // Slices and cascade
   // ==========================================================================
 
@@ -418,14 +462,13 @@ module gmb_top
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_slice
     localparam int STREAM = k / SLICES_PER_STREAM;
 
-    logic        [ REMAP_WIDTH-1:0] remap             [CHANNELS_PER_SLICE];
-    logic signed [SAMPLE_WIDTH-1:0] offset            [CHANNELS_PER_SLICE];
-    logic                           dead              [CHANNELS_PER_SLICE];
+    logic        [ REMAP_WIDTH-1:0] remap       [CHANNELS_PER_SLICE];
+    logic signed [SAMPLE_WIDTH-1:0] offset      [CHANNELS_PER_SLICE];
+    logic                           dead        [CHANNELS_PER_SLICE];
     logic                           acc_valid;
     logic                           acc_stop;
     tag_t                           acc_tag;
     partial_t    [   NUM_LINES-1:0] acc_partial;
-    logic                           unused_chain_stop;
 
     always_comb begin
       for (int c = 0; c < CHANNELS_PER_SLICE; c++) begin
@@ -447,6 +490,11 @@ module gmb_top
         .i_window_id   (window_id),
         .i_period      (period),
         .i_recording   (recording),
+        .i_record_en   (record_en),
+        .i_compute_en  (compute_en[k]),
+        .i_wake        (wake[k]),
+        .i_wake_window (wake_window),
+        .i_wake_sample (wake_sample[k]),
         .i_record      (record),
         .i_record_valid(record_valid),
         .i_skip        (skip),
@@ -466,12 +514,17 @@ module gmb_top
         .o_fault_event (fault_events[k])
     );
 
+    assign handover_valid[k] = acc_valid;
+    assign handover_stop[k]  = acc_stop;
+    assign handover_last[k]  = acc_tag.last;
+
     gmb_cascade_node #(
         .SLICE_INDEX(k),
         .IS_HEAD    (k == 0)
     ) u_cascade_node (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
+        .i_tick            (tick),
         .i_acc_valid       (acc_valid),
         .o_acc_stop        (acc_stop),
         .i_acc_tag         (acc_tag),
@@ -488,7 +541,8 @@ module gmb_top
         .i_record_valid    (record_valid),
         .i_skip            (skip),
         .i_length          (length),
-        .i_wake_sample     ('0),
+        .i_wake_valid      (wake_valid),
+        .i_wake_sample     (wake_sample[k]),
         .o_tag_error_event (tag_error_events[k]),
         .o_tag_error_window(tag_error_window[k])
     );
