@@ -30,10 +30,14 @@ buffer/gmb_sample_buffer.sv
 // Delay generator
 delay/gmb_aperture_weight.sv
 delay/gmb_delay_gen.sv
+delay/gmb_depth_start.sv
 delay/gmb_tx_recursion.sv
 
 // Per-line offsets
+offsets/gmb_knot_schedule.sv
 offsets/gmb_offset_gen.sv
+offsets/gmb_offset_interp.sv
+offsets/gmb_radicand.sv
 offsets/gmb_sqrt_engine.sv
 
 // Interpolator and apodizer

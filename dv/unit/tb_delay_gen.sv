@@ -19,6 +19,9 @@ module tb_delay_gen
     input logic rst_n,
     // Window control
     input logic open,
+    // Period index at the window start, above 0 to skip idle periods
+    input logic [15:0] first_period,
+    input sample_index_t wake_sample,
     input window_id_t window_id,
     input logic skip,
     input sine_t sine_tx,
@@ -47,11 +50,13 @@ module tb_delay_gen
   // ==========================================================================
 
   localparam logic [15:0] IDLE_PERIOD = 16'hffff;
-  localparam logic [15:0] ISSUE_START = 16'd256;
 
   logic        tick;
   logic        open_pending_r;
   logic        record_valid;
+  logic        wake;
+  logic        wake_due_r;
+  logic [15:0] wake_period;
   logic [ 3:0] slot_r;
   logic [15:0] period_r;
   logic [15:0] period_now;
@@ -59,9 +64,13 @@ module tb_delay_gen
   // The period index is that of the period in progress, tick cycle included
   assign tick = slot_r == 4'd0;
   assign window_start = tick && (open || open_pending_r);
-  assign period_now = window_start ? 16'd0
+  assign period_now = window_start ? first_period
                     : (tick && period_r != IDLE_PERIOD) ? period_r + 1'b1 : period_r;
   assign record_valid = tick && period_now == 16'(RECORD_DEADLINE);
+
+  // One wake per window that is not skipped, at the tick of period w + 242
+  assign wake_period = 16'(wake_sample) + 16'(WAKE_PERIOD);
+  assign wake = tick && wake_due_r && !window_start && period_now == wake_period;
   assign time_base = {period_now, slot_r};
 
   always_ff @(posedge clk) begin
@@ -69,7 +78,13 @@ module tb_delay_gen
       slot_r         <= '0;
       period_r       <= IDLE_PERIOD;
       open_pending_r <= 1'b0;
+      wake_due_r     <= 1'b0;
     end else begin
+      if (window_start) begin
+        wake_due_r <= !skip_r;
+      end else if (wake) begin
+        wake_due_r <= 1'b0;
+      end
       slot_r   <= (slot_r == 4'(CYCLES_PER_PERIOD - 1)) ? '0 : slot_r + 1'b1;
       period_r <= period_now;
       if (window_start) begin
@@ -139,13 +154,13 @@ module tb_delay_gen
         .i_tick        (tick),
         .i_slot        (slot_r),
         .i_window_start(window_start),
-        .i_wake        (1'b0),
-        .i_wake_sample ('0),
+        .i_record_valid(record_valid),
+        .i_skip        (skip_r),
+        .i_wake        (wake),
+        .i_wake_sample (wake_sample),
         .i_window_id   (window_id),
         .i_period      (period_now),
         .i_record      (record_r),
-        .i_record_valid(record_valid),
-        .i_skip        (skip_r),
         .i_length      (length_r),
         .i_pitch       (pitch_r),
         .i_dead        (dead),
@@ -196,6 +211,7 @@ module tb_delay_gen
   logic offset_seen_r;
   logic early_output_r;
   logic mismatch_seen_r;
+  logic woken_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n || window_start) begin
@@ -203,11 +219,13 @@ module tb_delay_gen
       offset_seen_r   <= 1'b0;
       early_output_r  <= 1'b0;
       mismatch_seen_r <= 1'b0;
+      woken_r         <= 1'b0;
     end else begin
       output_seen_r   <= output_seen_r || (|valid);
       offset_seen_r   <= offset_seen_r || offset_valid[0];
-      early_output_r  <= early_output_r || ((|valid) && period_now < ISSUE_START);
+      early_output_r  <= early_output_r || ((|valid) && !woken_r);
       mismatch_seen_r <= mismatch_seen_r || (|unit_mismatch);
+      woken_r         <= woken_r || wake;
     end
   end
 

@@ -31,10 +31,12 @@ RESULT_BYTES = 16 * len(INSTANCES)
 READ_LAG = 272
 DELAY_LAG = READ_LAG - 2
 OFFSET_LAG = READ_LAG - 4
-ISSUE_START = 256
 RECORD_DEADLINE = 240
+WAKE_PERIOD = RECORD_DEADLINE + 2
+MAX_WINDOW = 16384
 CLOCK_NS = 10
 SINE_45 = 23170
+SINE_30 = 16384
 LINE_SPREAD = 655
 IDLE_PERIOD = 0xFFFF
 
@@ -83,8 +85,8 @@ def fine_root(n, position, sine):
     return root
 
 
-def valid_zones(zone_bound, spacing):
-    """Rules V5 to V8 of the record validation."""
+def valid_zones(zone_bound, spacing, minimum=True):
+    """Rules V5 to V8 of the record validation, or V5 to V7 alone."""
     if any(not 3 <= s <= 8 for s in spacing):
         return False
     if not 0 <= zone_bound[0] <= zone_bound[1] <= zone_bound[2] <= 16384:
@@ -93,7 +95,7 @@ def valid_zones(zone_bound, spacing):
         if zone_bound[j] % (1 << max(spacing[j], spacing[j + 1])):
             return False
     starts = [0] + list(zone_bound)
-    return all(starts[j] >= ZONE_MINIMUM[spacing[j]] for j in range(4))
+    return not minimum or all(starts[j] >= ZONE_MINIMUM[spacing[j]] for j in range(4))
 
 
 def knot_schedule(zone_bound, spacing, length):
@@ -135,20 +137,26 @@ class Record:
     """The record fields that the delay generator reads."""
 
     def __init__(self, sine_tx, line_delta=(0, 0, 0, 0), zone_bound=(0, 0, 0), spacing=(3, 3, 3, 3),
-                 fnumber=16, shape=0):
+                 fnumber=16, shape=0, minimum=True):
         self.sine_tx = sine_tx
         self.sine = tuple(max(-32768, min(32767, sine_tx + delta)) for delta in line_delta)
         self.zone_bound = tuple(zone_bound)
         self.spacing = tuple(spacing)
         self.fnumber = fnumber
         self.shape = shape
-        assert valid_zones(self.zone_bound, self.spacing), (zone_bound, spacing)
+        assert valid_zones(self.zone_bound, self.spacing, minimum), (zone_bound, spacing)
 
 
-def line_delays(record, length, position):
-    """D_l(n) for l = 0..3 and n = 0..length - 1, shape (lines, samples)."""
-    n = np.arange(length, dtype=np.int64)
-    q = np.array([transmit_root(sample, position, record.sine_tx) for sample in range(length)], dtype=np.int64)
+def line_delays(record, length, position, first=0, roots=None):
+    """D_l(n) for l = 0..3 and n = first..length - 1, shape (lines, samples).
+    The transmit roots q(n) are given for n = 0..length - 1 by roots, or
+    else taken from the closed form."""
+    n = np.arange(first, length, dtype=np.int64)
+    if roots is None:
+        q = np.array([transmit_root(sample, position, record.sine_tx) for sample in range(first, length)],
+                     dtype=np.int64)
+    else:
+        q = np.asarray(roots[first:length], dtype=np.int64)
 
     knots = knot_schedule(record.zone_bound, record.spacing, length)
     tx_roots = [fine_root(knot, position, record.sine_tx) for knot in knots]
@@ -158,7 +166,7 @@ def line_delays(record, length, position):
     shift = np.log2(step).astype(np.int64)
     assert np.all(np.int64(1) << shift == step)
 
-    delays = np.empty((NUM_LINES, length), dtype=np.int64)
+    delays = np.empty((NUM_LINES, len(n)), dtype=np.int64)
     for line in range(NUM_LINES):
         knot_offset = np.array(
             [fine_root(knot, position, record.sine[line]) - tx for knot, tx in zip(knots, tx_roots)], dtype=np.int64
@@ -172,25 +180,29 @@ def line_delays(record, length, position):
 
 class Window:
     """Parameters of one window and its expected results, as two 64-bit
-    lanes per instance holding {weight, D3, D2, D1, D0}, indexed by sample,
-    channel and lane."""
+    lanes per instance holding {weight, D3, D2, D1, D0}, indexed by sample
+    from the wake sample on, channel and lane. roots, when given, maps a
+    position to its transmit roots from sample 0."""
 
-    def __init__(self, length, record, pitch, dead=None, window_id=0):
+    def __init__(self, length, record, pitch, dead=None, window_id=0, wake=0, roots=None):
         self.length = length
         self.record = record
         self.pitch = pitch
         self.window_id = window_id
+        self.wake = wake
         self.dead = dead or {128: 0, 64: 0}
+        assert 0 <= wake < length <= MAX_WINDOW
 
-        n = np.arange(length, dtype=np.int64)
+        n = np.arange(wake, length, dtype=np.int64)
         cache = {}
-        self.lanes = np.zeros((length, CHANNELS_PER_SLICE, 2 * len(INSTANCES)), dtype=np.uint64)
+        self.lanes = np.zeros((length - wake, CHANNELS_PER_SLICE, 2 * len(INSTANCES)), dtype=np.uint64)
         for unit, (channels, slice_index) in enumerate(INSTANCES):
             for c in range(CHANNELS_PER_SLICE):
                 channel = CHANNELS_PER_SLICE * slice_index + c
                 position = element_position(channels, channel, pitch)
                 if position not in cache:
-                    cache[position] = line_delays(record, length, position)
+                    cache[position] = line_delays(record, length, position, wake,
+                                                  None if roots is None else roots[position])
                 delays = cache[position]
                 assert np.all(delays >= 0) and np.all(delays <= DELAY_MASK)
                 dead_bit = bool((self.dead[channels] >> channel) & 1)
@@ -199,13 +211,16 @@ class Window:
                 high = (delays[2] >> 20) | (delays[3] << 2) | (weight << 24)
                 self.lanes[:, c, 2 * unit] = low.astype(np.uint64)
                 self.lanes[:, c, 2 * unit + 1] = high.astype(np.uint64)
-        flat = self.lanes.astype("<u8").reshape(length * CHANNELS_PER_SLICE, -1)
+        flat = self.lanes.astype("<u8").reshape((length - wake) * CHANNELS_PER_SLICE, -1)
         self.expected = [int.from_bytes(row.tobytes(), "little") for row in flat]
+
+    def expect(self, sample, channel):
+        return self.expected[(sample - self.wake) * CHANNELS_PER_SLICE + channel]
 
     def describe(self, value, sample, channel):
         """First differing instance, as text."""
         got = np.frombuffer(value.to_bytes(RESULT_BYTES, "little"), dtype="<u8")
-        want = self.lanes[sample, channel]
+        want = self.lanes[sample - self.wake, channel]
         for unit, (channels, slice_index) in enumerate(INSTANCES):
             pair_got = int(got[2 * unit]) | int(got[2 * unit + 1]) << 64
             pair_want = int(want[2 * unit]) | int(want[2 * unit + 1]) << 64
@@ -258,6 +273,8 @@ async def reset(dut, cycles=3):
 async def start(dut):
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
     dut.open.value = 0
+    dut.first_period.value = 0
+    dut.wake_sample.value = 0
     dut.window_id.value = 0
     dut.skip.value = 0
     dut.stop.value = 0
@@ -277,6 +294,7 @@ async def start(dut):
 def program(dut, window, skip=False):
     record = window.record
     dut.window_id.value = window.window_id
+    dut.wake_sample.value = window.wake
     dut.skip.value = int(skip)
     dut.sine_tx.value = record.sine_tx & 0xFFFF
     dut.sine_line.value = sum((sine & 0xFFFF) << (16 * line) for line, sine in enumerate(record.sine))
@@ -296,9 +314,12 @@ class Checker:
     It also measures, on instance 0, the cycles to spare of the two inputs
     of the join. A knot channel is ready six cycles after its write and is
     first read by the second sample of the interval that it ends, which is
-    due from the offset generator by slot c of period n + 268. A result of
-    the recursion can be offered two cycles after its push and is due at
-    the output by slot c of period n + 270.
+    due from the offset generator by slot c of period n + 268. The first
+    knot is read first by the wake sample, and so is the second when the
+    wake sample is not a knot. A result of the recursion can be offered two
+    cycles after its push and is due at the output by slot c of period
+    n + 270. Finally it keeps, for the wake sample, the cycles between the
+    first offer of each channel and its deadline.
     """
 
     def __init__(self, dut, window, stop_mode="never", rng=None):
@@ -306,13 +327,16 @@ class Checker:
         self.window = window
         self.stop_mode = stop_mode
         self.rng = rng or random.Random(0)
-        self.sample = 0
+        self.sample = window.wake
         self.channel = 0
         self.started = False
         self.checked = 0
         self.stopped = 0
         record = window.record
-        self.knots = knot_schedule(record.zone_bound, record.spacing, window.length)
+        knots = knot_schedule(record.zone_bound, record.spacing, window.length)
+        first = max(k for k in knots if k <= window.wake)
+        self.knots = [k for k in knots if k >= first]
+        self.first_offer = {}
         self.knots_written = 0
         self.pushed = 0
         self.offset_margin = None
@@ -342,12 +366,14 @@ class Checker:
         now = CYCLES_PER_PERIOD * period + slot
         if (status >> 41) & 1 and self.knots_written < len(self.knots):
             channel = (status >> 43) & 7
-            reader = self.knots[self.knots_written - 1] + 1 if self.knots_written else 0
+            reader = max(self.knots[self.knots_written - 1] + 1, self.window.wake) if self.knots_written \
+                else self.window.wake
             spare = CYCLES_PER_PERIOD * (reader + OFFSET_LAG) + channel - (now + 6)
             self.offset_margin = spare if self.offset_margin is None else min(self.offset_margin, spare)
             self.knots_written += (status >> 42) & 1
         if (status >> 46) & 1:
             sample, channel = divmod(self.pushed, CHANNELS_PER_SLICE)
+            sample += self.window.wake
             spare = CYCLES_PER_PERIOD * (sample + DELAY_LAG) + channel - (now + 2)
             self.delay_margin = spare if self.delay_margin is None else min(self.delay_margin, spare)
             self.pushed += 1
@@ -361,7 +387,7 @@ class Checker:
         period, slot = status_time(status)
         assert not (status >> STATUS_MISMATCH) & 1, "instances disagree on valid, tag, channel or offset head"
         assert not (status >> STATUS_MISMATCH_SEEN) & 1, "instances disagreed earlier in the window"
-        assert not (status >> STATUS_EARLY_OUTPUT) & 1, f"output before period {ISSUE_START}"
+        assert not (status >> STATUS_EARLY_OUTPUT) & 1, "output before the wake"
         self.measure(status, period, slot)
 
         if self.done:
@@ -378,8 +404,11 @@ class Checker:
             return
 
         if not self.started:
-            assert period >= ISSUE_START, f"first output in period {period}, before {ISSUE_START}"
+            assert period > self.window.wake + WAKE_PERIOD, f"first output in period {period}, before the wake"
             self.started = True
+        if self.sample == self.window.wake and self.channel not in self.first_offer:
+            due = CYCLES_PER_PERIOD * (self.sample + DELAY_LAG) + self.channel
+            self.first_offer[self.channel] = due - (CYCLES_PER_PERIOD * period + slot)
 
         if self.stop_mode == "random":
             stop = self.rng.random() < 0.4
@@ -401,7 +430,7 @@ class Checker:
         assert tag_last == int(self.sample == self.window.length - 1), f"last flag at sample {self.sample}"
         assert channel == self.channel, f"channel {channel} at sample {self.sample}, expected {self.channel}"
         got = int(dut.result.value)
-        if got != self.window.expected[self.sample * CHANNELS_PER_SLICE + self.channel]:
+        if got != self.window.expect(self.sample, self.channel):
             raise AssertionError(self.window.describe(got, self.sample, self.channel))
         self.checked += 1
         self.channel += 1
@@ -427,39 +456,45 @@ async def skip_cycles(dut, cycles):
     await Timer(cycles * CLOCK_NS, unit="ns")
 
 
-async def open_window(dut):
+async def open_window(dut, first_period=0):
     """Request a window and return after the tick that starts it."""
+    dut.first_period.value = first_period
     await FallingEdge(dut.clk)
     dut.open.value = 1
     await FallingEdge(dut.clk)
     dut.open.value = 0
-    while read_time(dut)[0] != 0:
+    while read_time(dut)[0] != first_period:
         await FallingEdge(dut.clk)
 
 
 async def run_window(dut, window, stop_mode="never", rng=None, tail_periods=4):
     """Open a window, check every output and wait a few idle periods. The
-    periods before the record deadline are run without per-cycle checks,
-    because nothing can be offered before the record arrives."""
+    periods before the wake are run without per-cycle checks, because
+    nothing can be offered before it. A deep wake opens the window at a
+    later period index, so that the idle periods are not simulated."""
     program(dut, window)
-    await open_window(dut)
-    await skip_cycles(dut, (RECORD_DEADLINE - 1) * CYCLES_PER_PERIOD)
+    wake_period = window.wake + WAKE_PERIOD
+    first_period = 0 if window.wake < 256 else wake_period - 16
+    await open_window(dut, first_period)
+    await skip_cycles(dut, (wake_period - first_period - 1) * CYCLES_PER_PERIOD)
     status = int(dut.status.value)
-    assert status_time(status)[0] == RECORD_DEADLINE - 1, f"skipped to period {status_time(status)[0]}"
-    assert not (status >> STATUS_OUTPUT_SEEN) & 1, "output before the record deadline"
-    assert not (status >> STATUS_OFFSET_SEEN) & 1, "offset before the record deadline"
-    assert not (status >> STATUS_MISMATCH_SEEN) & 1, "instances disagree before the record deadline"
+    assert status_time(status)[0] == wake_period - 1, f"skipped to period {status_time(status)[0]}"
+    assert not (status >> STATUS_OUTPUT_SEEN) & 1, "output before the wake"
+    assert not (status >> STATUS_OFFSET_SEEN) & 1, "offset before the wake"
+    assert not (status >> STATUS_MISMATCH_SEEN) & 1, "instances disagree before the wake"
     checker = Checker(dut, window, stop_mode, rng)
     while not checker.done:
         await checker.cycle()
     for _ in range(tail_periods * CYCLES_PER_PERIOD):
         await checker.cycle()
-    assert checker.checked == window.length * CHANNELS_PER_SLICE
+    samples = window.length - window.wake
+    assert checker.checked == samples * CHANNELS_PER_SLICE
     assert checker.knots_written == len(checker.knots), f"{checker.knots_written} of {len(checker.knots)} knots"
-    assert checker.pushed == window.length * CHANNELS_PER_SLICE, f"{checker.pushed} results pushed"
+    assert checker.pushed == samples * CHANNELS_PER_SLICE, f"{checker.pushed} results pushed"
     if stop_mode != "random":
         assert checker.offset_margin >= 0, f"a knot is ready {-checker.offset_margin} cycles late"
         assert checker.delay_margin >= 0, f"a recursion result is ready {-checker.delay_margin} cycles late"
+    assert sorted(checker.first_offer) == list(range(CHANNELS_PER_SLICE))
     return checker
 
 
@@ -587,7 +622,7 @@ async def skip_and_reset(dut):
     program(dut, window)
     await open_window(dut)
     dut.stop.value = 1
-    await skip_cycles(dut, (ISSUE_START + 40) * CYCLES_PER_PERIOD)
+    await skip_cycles(dut, (WAKE_PERIOD + 40) * CYCLES_PER_PERIOD)
     await FallingEdge(dut.clk)
     status = int(dut.status.value)
     assert (status >> STATUS_OUTPUT_SEEN) & 1, "no output before the reset"
@@ -611,6 +646,91 @@ async def skip_and_reset(dut):
     while not checker.done:
         await checker.cycle()
     assert checker.checked == window.length * CHANNELS_PER_SLICE
+
+
+def model_roots(windows):
+    """Transmit roots of every position of every instance from the
+    reference model's recursion run from sample 0, for (sine, pitch,
+    length) triples. A position and sine share the roots of the negated
+    pair, so each is run once, to the longest length that needs it."""
+    from model import arithmetic
+
+    counts = {}
+    for sine, pitch, length in windows:
+        for channels, slice_index in INSTANCES:
+            for c in range(CHANNELS_PER_SLICE):
+                position = element_position(channels, CHANNELS_PER_SLICE * slice_index + c, pitch)
+                key = (position, sine) if (sine, position) >= (0, 0) else (-position, -sine)
+                counts[key] = max(counts.get(key, 0), length)
+    runs = {key: arithmetic.transmit_root_recursion(*key, count)[0] for key, count in counts.items()}
+    roots = {}
+    for sine, pitch, length in windows:
+        table = roots.setdefault((sine, pitch), {})
+        for channels, slice_index in INSTANCES:
+            for c in range(CHANNELS_PER_SLICE):
+                position = element_position(channels, CHANNELS_PER_SLICE * slice_index + c, pitch)
+                key = (position, sine) if (sine, position) >= (0, 0) else (-position, -sine)
+                table[position] = runs[key]
+    return roots
+
+
+# Wake samples over the whole window, each with the steering that takes it
+DEPTH_CASES = [
+    (0, 0), (0, 5000), (0, 16383),
+    (SINE_30, 1), (SINE_30, 8191), (SINE_30, 12345),
+    (-SINE_30, 255), (-SINE_30, 9000), (-SINE_30, 16320),
+    (SINE_45, 7), (SINE_45, 2048), (SINE_45, 16000),
+    (-SINE_45, 100), (-SINE_45, 4097), (-SINE_45, 16383),
+]
+DEPTH_PITCH = {0: 1000, SINE_30: 2047, -SINE_30: 2047, SINE_45: 4095, -SINE_45: 4095}
+DEPTH_SPAN = 40
+
+
+@cocotb.test()
+async def depth_start(dut):
+    """Every slice of both builds started at wake samples spread over the
+    window, at 0, +-30 and +-45 degrees. Expected delays take their
+    transmit roots from the reference model's recursion run from sample 0,
+    and the first sample presented is the wake sample. Zone tables with
+    spacings up to 128 put the first knot up to 127 samples before it."""
+    await start(dut)
+    rng = random.Random(simulation.seed() + 5)
+    lengths = [min(MAX_WINDOW, wake + DEPTH_SPAN) for _, wake in DEPTH_CASES]
+    roots = model_roots([(sine, DEPTH_PITCH[sine], length) for (sine, _), length in zip(DEPTH_CASES, lengths)])
+    zones = [NEAR_FAR, SPARSE_FAR, STEPPED, DENSE, EMPTY_ZONE]
+    for index, ((sine, wake), length) in enumerate(zip(DEPTH_CASES, lengths)):
+        pitch = DEPTH_PITCH[sine]
+        record = Record(sine, random_deltas(rng), *zones[index % len(zones)], fnumber=8, shape=index % 4)
+        window = Window(length, record, pitch, dead=random_dead(rng, 0.1), window_id=index % 4, wake=wake,
+                        roots=roots[(sine, pitch)])
+        await run_window(dut, window)
+
+
+# Every zone at 256-sample knots, which V8 allows only past the window
+WIDEST = ((0, 0, 0), (8, 8, 8, 8))
+
+
+@cocotb.test()
+async def depth_margin(dut):
+    """Cycles between the first offer of each channel of the wake sample
+    and its deadline, slot c of period w + 270, with 256-sample knots at
+    +-45 degrees. The consumer takes every offer at once. The wake samples
+    are a knot, the middle of an interval and the last sample of a full
+    window."""
+    await start(dut)
+    rng = random.Random(simulation.seed() + 6)
+    smallest = None
+    for index, (sine, wake) in enumerate([(SINE_45, 0), (SINE_45, 1000), (SINE_45, 16383), (-SINE_45, 0),
+                                          (-SINE_45, 1000), (-SINE_45, 16383)]):
+        length = min(MAX_WINDOW, wake + DEPTH_SPAN)
+        record = Record(sine, random_deltas(rng), *WIDEST, fnumber=8, shape=1, minimum=False)
+        window = Window(length, record, 4095, window_id=index % 4, wake=wake)
+        checker = await run_window(dut, window)
+        margins = [checker.first_offer[c] for c in range(CHANNELS_PER_SLICE)]
+        dut._log.info("sine %d, wake %d: first offers %s cycles before their deadlines", sine, wake, margins)
+        assert min(margins) > 0, f"sine {sine}, wake {wake}: a first offer missed its deadline, {margins}"
+        smallest = min(margins) if smallest is None else min(smallest, min(margins))
+    dut._log.info("smallest first-offer margin %d cycles", smallest)
 
 
 # ============================================================================
@@ -657,7 +777,7 @@ def test_reference_lines_on_axis():
 # The 24-slice build, which holds every element position of both builds,
 # runs one short test. Every other case runs on slices 0 and 15 of the large
 # build, which hold the widest radicands of either sign.
-ALL_SLICE_TESTS = ["all_slices_steering"]
+ALL_SLICE_TESTS = ["all_slices_steering", "depth_start", "depth_margin"]
 OUTER_TESTS = ["steer_45_full_window", "line_sweep", "random_stop", "latest_consumer", "skip_and_reset"]
 
 SOURCES = [
@@ -665,7 +785,11 @@ SOURCES = [
     simulation.RTL / "common" / "gmb_sync_fifo.sv",
     simulation.RTL / "engine" / "gmb_window_table.sv",
     simulation.RTL / "offsets" / "gmb_sqrt_engine.sv",
+    simulation.RTL / "offsets" / "gmb_knot_schedule.sv",
+    simulation.RTL / "offsets" / "gmb_radicand.sv",
+    simulation.RTL / "offsets" / "gmb_offset_interp.sv",
     simulation.RTL / "offsets" / "gmb_offset_gen.sv",
+    simulation.RTL / "delay" / "gmb_depth_start.sv",
     simulation.RTL / "delay" / "gmb_tx_recursion.sv",
     simulation.RTL / "delay" / "gmb_aperture_weight.sv",
     simulation.RTL / "delay" / "gmb_delay_gen.sv",

@@ -20,7 +20,7 @@ SQRT_TAG_WIDTH = 8
 CHANNELS_PER_SLICE = 8
 NUM_LINES = 4
 CYCLES_PER_PERIOD = 9
-RECORD_PERIOD = 240
+WAKE_PERIOD = 242
 DUE_LAG = 268
 SAMPLE_BITS = 15
 
@@ -69,8 +69,8 @@ def valid_zones(zone_bound, spacing):
     return all(starts[j] >= ZONE_MINIMUM[spacing[j]] for j in range(4))
 
 
-def line_offsets(record, length, xs):
-    """O_l(n) in 1/256 sample, indexed [n][c][l]."""
+def line_offsets(record, length, xs, first=0):
+    """O_l(n) in 1/256 sample for n = first..length - 1, indexed [n - first][c][l]."""
     knots = knot_schedule(record["zone_bound"], record["spacing"], length)
     directions = [record["sine_tx"]] + list(record["sine"])
     knot_values = []
@@ -83,7 +83,7 @@ def line_offsets(record, length, xs):
 
     result = []
     k = 0
-    for n in range(length):
+    for n in range(first, length):
         while knots[k + 1] <= n:
             k += 1
         low_knot = knots[k]
@@ -100,15 +100,31 @@ def line_offsets(record, length, xs):
     return result
 
 
-def expected_transfers(record, length, pitch, channels, slice_index):
-    """(n, c, delta[4]) in transfer order, delta = (O + 2) >>> 2."""
+def expected_transfers(record, length, pitch, channels, slice_index, wake=0):
+    """(n, c, delta[4]) in transfer order from the wake sample on,
+    delta = (O + 2) >>> 2."""
     xs = positions(channels, slice_index, pitch)
-    offsets = line_offsets(record, length, xs)
+    offsets = line_offsets(record, length, xs, wake)
     return [
-        (n, c, tuple((offsets[n][c][l] + 2) >> 2 for l in range(NUM_LINES)))
-        for n in range(length)
+        (n, c, tuple((offsets[n - wake][c][l] + 2) >> 2 for l in range(NUM_LINES)))
+        for n in range(wake, length)
         for c in range(CHANNELS_PER_SLICE)
     ]
+
+
+def start_roots(record, pitch, channels, slice_index, wake):
+    """Engine results for the transmit axis at the wake sample, per channel:
+    s = isqrt(floor(Y / 8)), floor(Y / 8) - s^2 and Y mod 8."""
+    results = []
+    for x in positions(channels, slice_index, pitch):
+        radicand = (wake * wake << 19) + (x * x << 9) - wake * x * record["sine_tx"]
+        root = math.isqrt(radicand >> 3)
+        results.append((root, (radicand >> 3) - root * root, radicand & 7))
+    return results
+
+
+def first_knot(record, knots, wake):
+    return max(k for k in knots if k <= wake)
 
 
 def pack_record(record):
@@ -247,6 +263,8 @@ async def sqrt_stream(dut, values, rng=None, gap_rate=0.0, reset_at=None):
             assert valid == 1, f"cycle {cycle}: no result for radicand {value:#x}"
             root = int(dut.o_root.value)
             assert root == math.isqrt(value), f"radicand {value:#x}: root {root}, expected {math.isqrt(value)}"
+            remainder = int(dut.o_remainder.value)
+            assert remainder == value - root * root, f"radicand {value:#x}: remainder {remainder}"
             assert int(dut.o_tag.value) == tag, f"radicand {value:#x}: tag"
             checked += 1
         else:
@@ -332,12 +350,11 @@ class OffsetBench:
         dut.i_clk.value = 0
         dut.i_tick.value = 0
         dut.i_slot.value = 0
-        dut.i_window_start.value = 0
+        dut.i_wake.value = 0
+        dut.i_wake_sample.value = 0
         dut.i_window_id.value = 0
         dut.i_period.value = 0
         dut.i_record.value = 0
-        dut.i_record_valid.value = 0
-        dut.i_skip.value = 0
         dut.i_length.value = 256
         dut.i_pitch.value = 16
         dut.i_off_stop.value = 1
@@ -370,38 +387,44 @@ class OffsetBench:
         return tag >> 16, (tag >> 1) & ((1 << SAMPLE_BITS) - 1), tag & 1, int(dut.o_off_channel.value), deltas
 
     async def window(self, record, length, pitch, window_id, mode="eager", rng=None, stop_rate=0.0,
-                     skip=False, first_period=0, first_slot=0, record_first=False, abort_period=None,
-                     reset_period=None, readiness=False):
+                     skip=False, wake=0, wake_first=False, abort_period=None, reset_period=None,
+                     readiness=False):
         """Run one window and check every transfer against the reference.
 
+        The slice wakes at the tick of period wake + 242, and the bench
+        starts two periods earlier, or at the wake itself with wake_first.
         mode "eager" takes each transfer as soon as it is offered, apart from
         random stops. mode "deadline" takes sample n of channel c exactly in
         slot c of period n + 268 and counts a miss when it is not offered then.
-        The window may start late (first_period, first_slot), with its record
-        in the first cycle (record_first), and may end early by a new window
-        start (abort_period) or by a reset (reset_period). readiness checks
-        the latency of the readiness rule, for a consumer that never stops.
-        Returns the number of transfers checked.
+        The window may end early by a new wake (abort_period) or by a reset
+        (reset_period). readiness checks the latency of the readiness rule,
+        for a consumer that never stops. The start roots are checked as
+        they leave the engine. Returns the number of transfers checked.
         """
         dut = self.dut
-        expected = [] if skip else expected_transfers(record, length, pitch, self.channels, self.slice_index)
+        expected = [] if skip else expected_transfers(record, length, pitch, self.channels, self.slice_index, wake)
+        roots = start_roots(record, pitch, self.channels, self.slice_index, wake)
         dut.i_record.value = pack_record(record)
-        dut.i_skip.value = int(skip)
         dut.i_length.value = length
         dut.i_pitch.value = pitch
         dut.i_window_id.value = window_id
+        dut.i_wake_sample.value = wake
         dut.i_off_stop.value = 1
 
         index = 0
         misses = 0
-        recorded = False
-        knots = knot_schedule(record["zone_bound"], record["spacing"], length)
+        woken = False
+        started = 0
+        all_knots = knot_schedule(record["zone_bound"], record["spacing"], length)
+        knots = [k for k in all_knots if k >= first_knot(record, all_knots, wake)]
         knots_written = 0
         self.margin = None
         channel_written = {}
         last_offer = None
         knot_bound = 0
-        period, slot = first_period, first_slot
+        wake_period = wake + WAKE_PERIOD
+        period, slot = (wake_period, 0) if wake_first else (wake_period - 2, 0)
+        first_period = period
         end_period = length + DUE_LAG + 4
         watchdog_period = 3 * length + DUE_LAG + 64
         while period < end_period or index < len(expected):
@@ -412,24 +435,32 @@ class OffsetBench:
                 break
 
             self.drive_time(period, slot)
-            dut.i_window_start.value = int(period == 0 and slot == 0)
-            record_now = (period, slot) == (RECORD_PERIOD, 1) if not record_first else not recorded
-            dut.i_record_valid.value = int(record_now)
+            wake_now = not skip and (period, slot) == (wake_period, 0)
+            dut.i_wake.value = int(wake_now)
 
             valid = int(dut.o_off_valid.value)
             # Words of a window that was abandoned may still be offered in
-            # the cycle of the next window start or record.
-            first_cycle = (period, slot) == (first_period, first_slot)
-            if valid and not first_cycle and (skip or not recorded or index >= len(expected)):
+            # the cycle of the next wake.
+            first_cycle = (period, slot) == (first_period, 0)
+            if valid and not first_cycle and (skip or not woken or index >= len(expected)):
                 raise AssertionError(f"period {period} slot {slot}: transfer offered outside the window's work")
 
-            if mode == "deadline" and recorded:
-                knots_written = self.probe_margin(knots, knots_written, period, slot)
-            if readiness and recorded:
+            if int(dut.o_start_valid.value):
+                assert woken and started < CHANNELS_PER_SLICE, f"period {period} slot {slot}: start root unexpected"
+                channel = int(dut.o_start_channel.value)
+                got = (int(dut.o_start_root.value), int(dut.o_start_remainder.value), int(dut.o_start_fine.value))
+                assert channel == started, f"start root of channel {channel}, expected {started}"
+                assert got == roots[channel], f"start root of channel {channel}: {got}, expected {roots[channel]}"
+                started += 1
+
+            if mode == "deadline" and woken:
+                knots_written = self.probe_margin(knots, knots_written, period, slot, wake)
+            if readiness and woken:
                 knots_written = self.probe_writes(channel_written, knots_written)
 
             if mode == "deadline" and index < len(expected):
                 due_n, due_c = divmod(index, CHANNELS_PER_SLICE)
+                due_n += wake
                 at_due = (period, slot) == (due_n + DUE_LAG, due_c)
                 late = (period, slot) > (due_n + DUE_LAG, due_c)
                 take = at_due or late
@@ -452,19 +483,19 @@ class OffsetBench:
                     last_offer = self.cycle
                 index += 1
 
-            recorded = recorded or record_now
+            woken = woken or wake_now
             await self.next_cycle()
             slot += 1
             if slot == CYCLES_PER_PERIOD:
                 slot = 0
                 period += 1
 
-        dut.i_window_start.value = 0
-        dut.i_record_valid.value = 0
+        dut.i_wake.value = 0
         dut.i_off_stop.value = 1
         completed = abort_period is None and reset_period is None
         if completed:
             assert index == len(expected), f"{index} of {len(expected)} transfers"
+            assert started == (0 if skip else CHANNELS_PER_SLICE), f"{started} start roots"
         assert misses == 0, f"{misses} transfers not offered by their deadline"
         if mode == "deadline" and completed:
             assert self.margin is not None and self.margin >= 0, f"margin {self.margin}"
@@ -474,18 +505,19 @@ class OffsetBench:
             dut._log.info("%d later samples waited on their high knot", knot_bound)
         return index
 
-    def probe_margin(self, knots, knots_written, period, slot):
+    def probe_margin(self, knots, knots_written, period, slot, wake):
         """Cycles to spare between a knot's channel being written and the
         deadline of the first sample that reads it, after the six cycles
         that the write and the interpolation pipeline take. A knot other
         than the first is first read by the second sample of the interval
-        that it ends. Reads the generator's write strobes, for this
+        that it ends, or by the wake sample when that lies inside the
+        interval. Reads the generator's write strobes, for this
         measurement only."""
         dut = self.dut
         if not int(dut.channel_done.value):
             return knots_written
         channel = (int(dut.root_tag.value) >> 3) & (CHANNELS_PER_SLICE - 1)
-        first_reader = knots[knots_written - 1] + 1 if knots_written else 0
+        first_reader = max(knots[knots_written - 1] + 1, wake) if knots_written else wake
         due = CYCLES_PER_PERIOD * (first_reader + DUE_LAG) + channel
         spare = due - (CYCLES_PER_PERIOD * period + slot + 6)
         self.margin = spare if self.margin is None else min(self.margin, spare)
@@ -571,7 +603,8 @@ async def offsets_directed(dut):
 
 @cocotb.test()
 async def offsets_random(dut):
-    """Random valid records, lengths and pitches, eager with random stops."""
+    """Random valid records, lengths, pitches and wake samples, eager with
+    random stops."""
     bench = OffsetBench(dut)
     await bench.start()
     rng = random.Random(simulation.seed() + 22)
@@ -579,8 +612,28 @@ async def offsets_random(dut):
         record = random_record(rng)
         length = 8 * rng.randint(32, 256)
         pitch = rng.choice((16, 17, 24, 32, 100, 4095, rng.randint(16, 4095)))
+        wake = rng.choice((0, rng.randrange(length), length - 1))
         await bench.align()
-        await bench.window(record, length, pitch, index % 4, rng=rng, stop_rate=rng.choice((0.0, 0.2, 0.6)))
+        await bench.window(record, length, pitch, index % 4, rng=rng, stop_rate=rng.choice((0.0, 0.2, 0.6)),
+                           wake=wake)
+
+
+@cocotb.test()
+async def offsets_depth(dut):
+    """Wake samples over the whole window, at knots, inside intervals of
+    every spacing and on the last sample, each taken at its deadline."""
+    bench = OffsetBench(dut)
+    await bench.start()
+    rng = random.Random(simulation.seed() + 25)
+    widest = {"sine_tx": -23170, "sine": (-23825, -23388, -22952, -22515), "zone_bound": (0, 0, 0),
+              "spacing": (8, 8, 8, 8)}
+    cases = [("sparse_far", 1), ("sparse_far", 700), ("sparse_far", 8192 + 77), ("sparse_far", 16383),
+             ("plus_45", 2048 + 15), ("minus_45", 127), ("empty_zone_1", 256 + 9), (None, 1000), (None, 16000)]
+    for index, (name, wake) in enumerate(cases):
+        record = widest if name is None else DIRECTED[name]
+        length = min(16384, wake + rng.choice((1, 64, 300)))
+        await bench.align()
+        await bench.window(record, length, rng.choice((16, 1000, 4095)), index % 4, mode="deadline", wake=wake)
 
 
 @cocotb.test()
@@ -595,9 +648,10 @@ async def offsets_full_window(dut):
 
 @cocotb.test()
 async def offsets_skip_abort_reset(dut):
-    """A skipped window offers nothing. A new window start or a new record
-    abandons the current window, and so does a reset in mid-window. A record
-    in the first cycle after the reset is served."""
+    """A skipped window offers nothing. A new wake abandons the current
+    window, both while offsets are taken and while the roots of the start
+    and the first knots are still in the engine, and so does a reset in
+    mid-window. A wake in the first cycle after the reset is served."""
     bench = OffsetBench(dut)
     await bench.start()
     rng = random.Random(simulation.seed() + 24)
@@ -606,39 +660,37 @@ async def offsets_skip_abort_reset(dut):
     await bench.align()
     await bench.window(record, 512, 32, 0, skip=True)
 
-    # New window start while offsets are being taken
+    # New wake while offsets are being taken
     await bench.align()
-    taken = await bench.window(record, 1024, 32, 1, rng=rng, stop_rate=0.2, abort_period=RECORD_PERIOD + 40)
+    taken = await bench.window(record, 1024, 32, 1, rng=rng, stop_rate=0.2, abort_period=WAKE_PERIOD + 40)
     assert taken > 0
-    await bench.align()
-    await bench.window(DIRECTED["dense_centre"], 512, 16, 2, mode="deadline")
+    await bench.window(DIRECTED["dense_centre"], 512, 16, 2, mode="deadline", wake=0, wake_first=True)
 
-    # A new record while the knots of the current one are still in the
-    # square-root pipeline
+    # New wake while the first roots are in the square-root pipeline
     await bench.align()
-    period = RECORD_PERIOD + 40
-    taken = await bench.window(record, 1024, 32, 3, rng=rng, stop_rate=0.2, abort_period=period)
-    assert taken > 0
-    await bench.window(DIRECTED["dense_centre"], 512, 1000, 0, rng=rng, stop_rate=0.2, first_period=RECORD_PERIOD,
-                       first_slot=0, record_first=True)
+    taken = await bench.window(record, 1024, 32, 3, rng=rng, stop_rate=0.2, wake=300,
+                               abort_period=300 + WAKE_PERIOD + 5)
+    assert taken == 0
+    await bench.window(DIRECTED["dense_centre"], 512, 1000, 0, rng=rng, stop_rate=0.2, wake=100, wake_first=True)
 
     # Reset while offsets are being taken
     await bench.align()
-    taken = await bench.window(record, 1024, 32, 3, rng=rng, stop_rate=0.2, reset_period=RECORD_PERIOD + 30)
+    taken = await bench.window(record, 1024, 32, 3, rng=rng, stop_rate=0.2, reset_period=WAKE_PERIOD + 30)
     assert taken > 0
     dut.i_rst_n.value = 0
-    for cycle in range(3):
+    cycle = 0
+    while cycle < 3 or bench.cycle % CYCLES_PER_PERIOD:
         bench.drive_time(0, bench.cycle % CYCLES_PER_PERIOD)
         dut.i_off_stop.value = 0
         if cycle > 0:
             assert int(dut.o_off_valid.value) == 0, "transfer offered during reset"
+            assert int(dut.o_start_valid.value) == 0, "start root during reset"
         await bench.next_cycle()
+        cycle += 1
     dut.i_rst_n.value = 1
 
-    # The record arrives in the first cycle after the reset
-    slot = bench.cycle % CYCLES_PER_PERIOD
-    await bench.window(record, 512, 32, 0, rng=rng, stop_rate=0.2, first_period=RECORD_PERIOD,
-                       first_slot=slot, record_first=True)
+    # The wake arrives in the first cycle after the reset
+    await bench.window(record, 512, 32, 0, rng=rng, stop_rate=0.2, wake=37, wake_first=True)
 
 
 # ============================================================================
@@ -685,6 +737,9 @@ def test_reference_matches_model():
 SOURCES = [
     simulation.RTL / "gmb_pkg.sv",
     simulation.RTL / "offsets" / "gmb_sqrt_engine.sv",
+    simulation.RTL / "offsets" / "gmb_knot_schedule.sv",
+    simulation.RTL / "offsets" / "gmb_radicand.sv",
+    simulation.RTL / "offsets" / "gmb_offset_interp.sv",
     simulation.RTL / "offsets" / "gmb_offset_gen.sv",
 ]
 
@@ -732,6 +787,7 @@ OFFSET_CASES = [
     ("n64_s7", "offsets_deadline"),
     ("n64_s7", "offsets_directed"),
     ("n64_s7", "offsets_random"),
+    ("n64_s7", "offsets_depth"),
     ("n64_s7", "offsets_skip_abort_reset"),
     ("n128_s0", "offsets_deadline"),
     ("n128_s0", "offsets_full_window"),

@@ -10,21 +10,22 @@ module gmb_delay_gen
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
-    // Time base and window
+    // Time base
     input  logic                                    i_tick,
     input  logic          [         SLOT_WIDTH-1:0] i_slot,
-    input  logic                                    i_window_start,
-    // Wake of the compute clock, not read yet
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                    i_wake,
-    input  sample_index_t                           i_wake_sample,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  window_id_t                              i_window_id,
     input  logic          [       PERIOD_WIDTH-1:0] i_period,
-    // Record and bank at the deadline
-    input  record_t                                 i_record,
+    // Window events of the core clock, which the compute clock does not
+    // see. They stay on the port list for the slice's wiring.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                    i_window_start,
     input  logic                                    i_record_valid,
     input  logic                                    i_skip,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Wake, with the record and bank of the window
+    input  logic                                    i_wake,
+    input  sample_index_t                           i_wake_sample,
+    input  window_id_t                              i_window_id,
+    input  record_t                                 i_record,
     input  sample_index_t                           i_length,
     input  logic          [        PITCH_WIDTH-1:0] i_pitch,
     input  logic                                    i_dead        [CHANNELS_PER_SLICE],
@@ -38,16 +39,17 @@ module gmb_delay_gen
     output weight_t                                 o_dly_weight
 );
 
-  localparam int ISSUE_START = RECORD_DEADLINE + 16;
   localparam int QUEUE_DEPTH = 3 * CHANNELS_PER_SLICE;
   localparam int QUEUE_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
   localparam int MAGNITUDE_WIDTH = POSITION_WIDTH - 1;
   localparam int ELEMENT_WIDTH = 7;
   localparam int APERTURE_WIDTH = FNUMBER_WIDTH + MAGNITUDE_WIDTH;
+  localparam int DECISION_WIDTH = 40;
   localparam int DIFFERENCE_WIDTH = 37;
-  localparam int STATE_SUM_WIDTH = DIFFERENCE_WIDTH + 1;
   localparam int PRODUCT_WIDTH = MAGNITUDE_WIDTH + SINE_WIDTH;
-  localparam int FIRST_DIFFERENCE = 2 ** 19;
+  localparam int DEPTH_SHIFT = 19;
+  localparam int ENGINE_ROOT_WIDTH = 24;
+  localparam int FINE_SHIFT = 3;
 
   typedef logic [CHANNEL_INDEX_WIDTH-1:0] channel_index_t;
   typedef logic [MAGNITUDE_WIDTH-1:0] magnitude_t;
@@ -70,38 +72,29 @@ module gmb_delay_gen
   // Window setup
   // ==========================================================================
 
+  // The compute clock starts with the wake pulse, so the window is taken
+  // there. The record, length and bank hold from the deadline on.
   window_id_t                         window_id_r;
-  logic                               armed_r;
   logic                               running_r;
   logic                               setup_busy_r;
   channel_index_t                     setup_channel_r;
   sine_t                              sine_r;
   logic           [FNUMBER_WIDTH-1:0] fnumber_r;
   logic           [  SHAPE_WIDTH-1:0] shape_r;
+  sample_index_t                      first_sample_r;
   sample_index_t                      last_sample_r;
   logic           [  PITCH_WIDTH-1:0] pitch_r;
   logic                               dead_r          [CHANNELS_PER_SLICE];
-  logic                               start;
   logic                               setup_last;
 
-  assign start = i_tick && armed_r && i_period == PERIOD_WIDTH'(ISSUE_START);
   assign setup_last = setup_channel_r == channel_index_t'(CHANNELS_PER_SLICE - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      armed_r         <= 1'b0;
       setup_busy_r    <= 1'b0;
       setup_channel_r <= '0;
     end else begin
-      if (i_window_start) begin
-        armed_r <= 1'b0;
-      end else if (i_record_valid) begin
-        armed_r <= !i_skip;
-      end else if (start) begin
-        armed_r <= 1'b0;
-      end
-
-      if (i_record_valid && !i_skip) begin
+      if (i_wake) begin
         setup_busy_r    <= 1'b1;
         setup_channel_r <= '0;
       end else if (setup_busy_r) begin
@@ -112,36 +105,25 @@ module gmb_delay_gen
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      window_id_r   <= '0;
-      last_sample_r <= '0;
-    end else begin
-      if (i_window_start) begin
-        window_id_r <= i_window_id;
-      end
-      if (i_record_valid && !i_skip) begin
-        last_sample_r <= i_length - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_record_valid && !i_skip) begin
-      sine_r    <= i_record.sine_tx;
-      fnumber_r <= i_record.fnumber;
-      shape_r   <= i_record.shape;
-      pitch_r   <= i_pitch;
-      dead_r    <= i_dead;
+    if (i_wake) begin
+      window_id_r    <= i_window_id;
+      first_sample_r <= i_wake_sample;
+      last_sample_r  <= i_length - 1'b1;
+      sine_r         <= i_record.sine_tx;
+      fnumber_r      <= i_record.fnumber;
+      shape_r        <= i_record.shape;
+      pitch_r        <= i_pitch;
+      dead_r         <= i_dead;
     end
   end
 
   // ==========================================================================
-  // Initial state
+  // Per-channel setup
   // ==========================================================================
 
-  // q(0) = |X|, E(0) = 512 |X| - 128 and dY(0) = 2^19 - X sine, one channel
-  // per cycle. The sine product is split in two byte products to keep each
-  // multiply short.
+  // |X|, F |X| and dY(w) = 2^19 (2 w + 1) - X sine, one channel per cycle.
+  // The sine product is split in two byte products to keep each multiply
+  // short.
   logic                               element_valid_r;
   channel_index_t                     element_channel_r;
   logic                               element_negative_r;
@@ -176,14 +158,12 @@ module gmb_delay_gen
     end
   end
 
-  logic                                 product_valid_r;
-  channel_index_t                       product_channel_r;
-  logic                                 product_negative_r;
-  magnitude_t                           product_position_r;
-  logic           [STATE_SUM_WIDTH-1:0] product_offset_r;
-  logic           [ APERTURE_WIDTH-1:0] product_aperture_r;
-  logic signed    [  PRODUCT_WIDTH-1:0] product_high_r;
-  logic           [  PRODUCT_WIDTH-1:0] product_low_r;
+  logic                                product_valid_r;
+  channel_index_t                      product_channel_r;
+  logic                                product_negative_r;
+  logic           [APERTURE_WIDTH-1:0] product_aperture_r;
+  logic signed    [ PRODUCT_WIDTH-1:0] product_high_r;
+  logic           [ PRODUCT_WIDTH-1:0] product_low_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -197,21 +177,17 @@ module gmb_delay_gen
     if (element_valid_r) begin
       product_channel_r  <= element_channel_r;
       product_negative_r <= element_negative_r;
-      product_position_r <= element_position_r;
-      product_offset_r   <= STATE_SUM_WIDTH'({element_position_r + magnitude_t'(1023), 9'd384});
       product_aperture_r <= APERTURE_WIDTH'(fnumber_r * element_position_r);
       product_high_r     <= product_t'($signed({1'b0, element_position_r}) * $signed(sine_r[15:8]));
       product_low_r      <= PRODUCT_WIDTH'(element_position_r * sine_r[7:0]);
     end
   end
 
-  logic                                 sum_valid_r;
-  channel_index_t                       sum_channel_r;
-  logic                                 sum_negative_r;
-  magnitude_t                           sum_position_r;
-  logic           [STATE_SUM_WIDTH-1:0] sum_offset_r;
-  logic           [ APERTURE_WIDTH-1:0] sum_aperture_r;
-  difference_t                          sum_product_r;
+  logic                                sum_valid_r;
+  channel_index_t                      sum_channel_r;
+  logic                                sum_negative_r;
+  logic           [APERTURE_WIDTH-1:0] sum_aperture_r;
+  difference_t                         sum_product_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -225,8 +201,6 @@ module gmb_delay_gen
     if (product_valid_r) begin
       sum_channel_r <= product_channel_r;
       sum_negative_r <= product_negative_r;
-      sum_position_r <= product_position_r;
-      sum_offset_r <= product_offset_r;
       sum_aperture_r <= product_aperture_r;
       sum_product_r <= (difference_t'(product_high_r) <<< 8) + difference_t'($signed(
           {1'b0, product_low_r}
@@ -234,18 +208,70 @@ module gmb_delay_gen
     end
   end
 
-  // S(0) = E(0) + dY(0) = ((|X| + 1023) 2^9 + 384) - X sine
-  difference_t                       init_difference;
-  logic signed [STATE_SUM_WIDTH-1:0] init_sum;
+  difference_t depth_difference;
+  difference_t init_difference;
 
-  assign init_difference = sum_negative_r
-      ? difference_t'(FIRST_DIFFERENCE) + sum_product_r
-      : difference_t'(FIRST_DIFFERENCE) - sum_product_r;
-  assign init_sum = sum_negative_r ? $signed(
-      sum_offset_r
-  ) + STATE_SUM_WIDTH'(sum_product_r) : $signed(
-      sum_offset_r
-  ) - STATE_SUM_WIDTH'(sum_product_r);
+  assign depth_difference = difference_t'({first_sample_r, 1'b1}) <<< DEPTH_SHIFT;
+  assign init_difference = sum_negative_r ? depth_difference + sum_product_r
+                                          : depth_difference - sum_product_r;
+
+  // ==========================================================================
+  // Start at the wake sample
+  // ==========================================================================
+
+  // The slice's square-root engine returns the transmit root of every
+  // channel at the wake sample, from which q(w) and E(w) follow.
+  logic                                   root_valid;
+  channel_index_t                         root_channel;
+  logic           [ENGINE_ROOT_WIDTH-1:0] root;
+  logic           [  ENGINE_ROOT_WIDTH:0] root_remainder;
+  logic           [       FINE_SHIFT-1:0] root_fine;
+  logic                                   depth_valid;
+  channel_index_t                         depth_channel;
+  logic           [       ROOT_WIDTH-1:0] depth_root;
+  logic signed    [   DECISION_WIDTH-1:0] depth_residue;
+  channel_index_t                         start_channel_r;
+  logic                                   start_ready_r;
+  logic                                   start;
+
+  gmb_depth_start #(
+      .ENGINE_ROOT_WIDTH(ENGINE_ROOT_WIDTH),
+      .RESIDUE_WIDTH    (DECISION_WIDTH)
+  ) u_depth_start (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (root_valid),
+      .i_channel  (root_channel),
+      .i_root     (root),
+      .i_remainder(root_remainder),
+      .i_fine     (root_fine),
+      .o_valid    (depth_valid),
+      .o_channel  (depth_channel),
+      .o_root     (depth_root),
+      .o_residue  (depth_residue)
+  );
+
+  // The roots arrive in channel order. The recursion runs from the first
+  // tick after the last one, whose state is written in the next cycle and
+  // first read at the following tick.
+  assign start = i_tick && start_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_wake) begin
+      start_channel_r <= '0;
+      start_ready_r   <= 1'b0;
+    end else begin
+      if (depth_valid) begin
+        start_channel_r <= start_channel_r + 1'b1;
+      end
+
+      if (start) begin
+        start_ready_r <= 1'b0;
+      end else if (depth_valid && start_channel_r == channel_index_t'(CHANNELS_PER_SLICE - 1)) begin
+        start_ready_r <= 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Sample pacing
@@ -269,10 +295,9 @@ module gmb_delay_gen
     if (!i_rst_n) begin
       running_r  <= 1'b0;
       advance_r  <= 1'b0;
-      sample_r   <= '0;
       reserved_r <= '0;
     end else begin
-      if (i_window_start) begin
+      if (i_wake) begin
         running_r <= 1'b0;
       end else if (start) begin
         running_r <= 1'b1;
@@ -280,7 +305,7 @@ module gmb_delay_gen
         running_r <= 1'b0;
       end
 
-      if (i_window_start) begin
+      if (i_wake) begin
         advance_r <= 1'b0;
       end else if (go) begin
         advance_r <= 1'b1;
@@ -288,13 +313,15 @@ module gmb_delay_gen
         advance_r <= 1'b0;
       end
 
-      if (start) begin
-        sample_r <= '0;
-      end else if (enter_last) begin
-        sample_r <= sample_r + 1'b1;
-      end
-
       reserved_r <= reserved_r + (go ? queue_count_t'(CHANNELS_PER_SLICE) : '0) - queue_count_t'(pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      sample_r <= first_sample_r;
+    end else if (enter_last) begin
+      sample_r <= sample_r + 1'b1;
     end
   end
 
@@ -335,9 +362,11 @@ module gmb_delay_gen
       .i_rst_n          (i_rst_n),
       .i_init_valid     (sum_valid_r),
       .i_init_channel   (sum_channel_r),
-      .i_init_root      (ROOT_WIDTH'(sum_position_r)),
-      .i_init_sum       (init_sum),
       .i_init_difference(init_difference),
+      .i_start_valid    (depth_valid),
+      .i_start_channel  (depth_channel),
+      .i_start_root     (depth_root),
+      .i_start_residue  (depth_residue),
       .i_enter          (entry_r),
       .i_channel        (entry_channel_r),
       .i_sample         (entry_sample_r),
@@ -401,23 +430,27 @@ module gmb_delay_gen
       .NUM_CHANNELS(NUM_CHANNELS),
       .SLICE_INDEX (SLICE_INDEX)
   ) u_offset_gen (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_tick        (i_tick),
-      .i_slot        (i_slot),
-      .i_window_start(i_window_start),
-      .i_window_id   (i_window_id),
-      .i_period      (i_period),
-      .i_record      (i_record),
-      .i_record_valid(i_record_valid),
-      .i_skip        (i_skip),
-      .i_length      (i_length),
-      .i_pitch       (i_pitch),
-      .o_off_valid   (offset_valid),
-      .i_off_stop    (offset_stop),
-      .o_off_tag     (offset_tag),
-      .o_off_channel (offset_channel),
-      .o_off_delta   (offset_delta)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_tick           (i_tick),
+      .i_slot           (i_slot),
+      .i_period         (i_period),
+      .i_wake           (i_wake),
+      .i_wake_sample    (i_wake_sample),
+      .i_window_id      (i_window_id),
+      .i_record         (i_record),
+      .i_length         (i_length),
+      .i_pitch          (i_pitch),
+      .o_start_valid    (root_valid),
+      .o_start_channel  (root_channel),
+      .o_start_root     (root),
+      .o_start_remainder(root_remainder),
+      .o_start_fine     (root_fine),
+      .o_off_valid      (offset_valid),
+      .i_off_stop       (offset_stop),
+      .o_off_tag        (offset_tag),
+      .o_off_channel    (offset_channel),
+      .o_off_delta      (offset_delta)
   );
 
   // ==========================================================================
@@ -427,18 +460,28 @@ module gmb_delay_gen
   // Both streams run sample by sample, channels 0 to 7, so the heads always
   // belong to the same channel sample and are taken together. The line add
   // sits behind the queue's read multiplexer, so its result is registered.
-  logic                           out_valid_r;
-  tag_t                           out_tag_r;
-  channel_index_t                 out_channel_r;
-  delay_t         [NUM_LINES-1:0] out_delay_r;
-  weight_t                        out_weight_r;
-  sample_index_t                  merge_sample_r;
-  channel_index_t                 merge_channel_r;
-  logic                           out_advance;
-  logic                           merge;
+  // A skid register behind the output stage lets the join decide from
+  // registers alone, because the stop input would otherwise run through the
+  // join into every stage of the offset generator.
+  typedef struct packed {
+    tag_t                   tag;
+    channel_index_t         channel;
+    weight_t                weight;
+    delay_t [NUM_LINES-1:0] delay;
+  } out_word_t;
 
-  assign out_advance = !out_valid_r || !i_dly_stop;
-  assign merge       = out_advance && !queue_empty && offset_valid;
+  logic           out_valid_r;
+  out_word_t      out_word_r;
+  logic           skid_valid_r;
+  out_word_t      skid_word_r;
+  out_word_t      merge_word;
+  sample_index_t  merge_sample_r;
+  channel_index_t merge_channel_r;
+  logic           out_free;
+  logic           merge;
+
+  assign out_free    = !out_valid_r || !i_dly_stop;
+  assign merge       = !skid_valid_r && !queue_empty && offset_valid;
   assign pop         = merge;
   assign offset_stop = !merge;
 
@@ -446,8 +489,8 @@ module gmb_delay_gen
     if (!i_rst_n) begin
       merge_sample_r  <= '0;
       merge_channel_r <= '0;
-    end else if (start) begin
-      merge_sample_r  <= '0;
+    end else if (i_wake) begin
+      merge_sample_r  <= i_wake_sample;
       merge_channel_r <= '0;
     end else if (merge) begin
       merge_channel_r <= merge_channel_r + 1'b1;
@@ -457,35 +500,53 @@ module gmb_delay_gen
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else if (out_advance) begin
-      out_valid_r <= merge;
+  always_comb begin
+    merge_word.tag.window = window_id_r;
+    merge_word.tag.sample = merge_sample_r;
+    merge_word.tag.last   = merge_sample_r == last_sample_r;
+    merge_word.channel    = merge_channel_r;
+    merge_word.weight     = queue_weight;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      merge_word.delay[line] = queue_delay + delay_t'(offset_delta[line]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (merge) begin
-      out_tag_r.window <= window_id_r;
-      out_tag_r.sample <= merge_sample_r;
-      out_tag_r.last   <= merge_sample_r == last_sample_r;
-      out_channel_r    <= merge_channel_r;
-      out_weight_r     <= queue_weight;
-      for (int line = 0; line < NUM_LINES; line++) begin
-        out_delay_r[line] <= queue_delay + delay_t'(offset_delta[line]);
+    if (!i_rst_n) begin
+      out_valid_r  <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      if (out_free) begin
+        out_valid_r <= merge || skid_valid_r;
+      end
+
+      if (skid_valid_r) begin
+        skid_valid_r <= !out_free;
+      end else begin
+        skid_valid_r <= merge && !out_free;
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (out_free && skid_valid_r) begin
+      out_word_r <= skid_word_r;
+    end else if (out_free && merge) begin
+      out_word_r <= merge_word;
+    end
+    if (!out_free && merge) begin
+      skid_word_r <= merge_word;
+    end
+  end
+
   assign o_dly_valid   = i_rst_n && out_valid_r;
-  assign o_dly_tag     = out_tag_r;
-  assign o_dly_channel = out_channel_r;
-  assign o_dly_weight  = out_weight_r;
+  assign o_dly_tag     = out_word_r.tag;
+  assign o_dly_channel = out_word_r.channel;
+  assign o_dly_weight  = out_word_r.weight;
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
-    assign o_dly_int[line]   = out_delay_r[line][DELAY_WIDTH-1:PHASE_WIDTH];
-    assign o_dly_phase[line] = out_delay_r[line][PHASE_WIDTH-1:0];
+    assign o_dly_int[line]   = out_word_r.delay[line][DELAY_WIDTH-1:PHASE_WIDTH];
+    assign o_dly_phase[line] = out_word_r.delay[line][PHASE_WIDTH-1:0];
   end
 
   // ==========================================================================
@@ -516,9 +577,16 @@ module gmb_delay_gen
   a_drained_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> queue_empty && !out_valid_r);
 
-  a_drained_at_window :
+  a_drained_at_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_window_start |-> queue_empty && !out_valid_r && !running_r);
+    i_wake |-> queue_empty && !out_valid_r && !skid_valid_r && !running_r && !advance_r);
+
+  a_skid_behind_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r);
+
+  a_start_roots_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    depth_valid |-> depth_channel == start_channel_r && !setup_busy_r && !sum_valid_r);
 
   a_join_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -533,7 +601,7 @@ module gmb_delay_gen
   ) && $stable(
       o_dly_channel
   ) && $stable(
-      out_delay_r
+      out_word_r
   ) && $stable(
       o_dly_weight
   ));
@@ -551,9 +619,9 @@ module gmb_delay_gen
   assign past_due = i_period > due_period || (i_period == due_period && i_slot >= SLOT_WIDTH'(due_channel_r));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_window_start) begin
+    if (!i_rst_n) begin
       due_active_r <= 1'b0;
-    end else if (start) begin
+    end else if (i_wake) begin
       due_active_r <= 1'b1;
     end else if (taken && o_dly_tag.last && o_dly_channel == channel_index_t'(CHANNELS_PER_SLICE - 1)) begin
       due_active_r <= 1'b0;
@@ -561,8 +629,8 @@ module gmb_delay_gen
   end
 
   always_ff @(posedge i_clk) begin
-    if (start) begin
-      due_sample_r  <= '0;
+    if (i_wake) begin
+      due_sample_r  <= i_wake_sample;
       due_channel_r <= '0;
     end else if (taken) begin
       due_channel_r <= due_channel_r + 1'b1;

@@ -11,12 +11,15 @@ module gmb_tx_recursion
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
-    // Initial state
+    // First difference at the wake sample
     input  logic                                    i_init_valid,
     input  logic          [CHANNEL_INDEX_WIDTH-1:0] i_init_channel,
-    input  logic          [         ROOT_WIDTH-1:0] i_init_root,
-    input  logic signed   [    STATE_SUM_WIDTH-1:0] i_init_sum,
     input  logic signed   [   DIFFERENCE_WIDTH-1:0] i_init_difference,
+    // Root and decision variable at the wake sample
+    input  logic                                    i_start_valid,
+    input  logic          [CHANNEL_INDEX_WIDTH-1:0] i_start_channel,
+    input  logic          [         ROOT_WIDTH-1:0] i_start_root,
+    input  logic signed   [     DECISION_WIDTH-1:0] i_start_residue,
     // Sample entry
     input  logic                                    i_enter,
     input  logic          [CHANNEL_INDEX_WIDTH-1:0] i_channel,
@@ -70,20 +73,48 @@ module gmb_tx_recursion
   assign difference_read = difference_r[i_channel];
   assign difference_next = difference_read + difference_t'(SECOND_DIFFERENCE);
 
+  // The start state is written in the cycle after its arrival, when the
+  // channel's first difference has been read, as S = E + dY.
+  logic                                  start_valid_r;
+  logic        [CHANNEL_INDEX_WIDTH-1:0] start_channel_r;
+  root_t                                 start_root_r;
+  decision_t                             start_residue_r;
+  difference_t                           start_difference_r;
+  state_sum_t                            start_sum;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_valid_r <= 1'b0;
+    end else begin
+      start_valid_r <= i_start_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start_valid) begin
+      start_channel_r    <= i_start_channel;
+      start_root_r       <= i_start_root;
+      start_residue_r    <= i_start_residue;
+      start_difference_r <= difference_r[i_start_channel];
+    end
+  end
+
+  assign start_sum = state_sum_t'(start_residue_r + decision_t'(start_difference_r));
+
   always_ff @(posedge i_clk) begin
     for (int channel = 0; channel < CHANNELS_PER_SLICE; channel++) begin
+      if (start_valid_r && start_channel_r == CHANNEL_INDEX_WIDTH'(channel)) begin
+        q_r[channel]   <= start_root_r;
+        sum_r[channel] <= start_sum;
+      end else if (write_valid && write_channel == CHANNEL_INDEX_WIDTH'(channel)) begin
+        q_r[channel]   <= write_root;
+        sum_r[channel] <= write_sum;
+      end
+
       if (i_init_valid && i_init_channel == CHANNEL_INDEX_WIDTH'(channel)) begin
-        q_r[channel]          <= i_init_root;
-        sum_r[channel]        <= i_init_sum;
         difference_r[channel] <= i_init_difference;
-      end else begin
-        if (write_valid && write_channel == CHANNEL_INDEX_WIDTH'(channel)) begin
-          q_r[channel]   <= write_root;
-          sum_r[channel] <= write_sum;
-        end
-        if (i_enter && i_channel == CHANNEL_INDEX_WIDTH'(channel)) begin
-          difference_r[channel] <= difference_next;
-        end
+      end else if (i_enter && i_channel == CHANNEL_INDEX_WIDTH'(channel)) begin
+        difference_r[channel] <= difference_next;
       end
     end
   end
@@ -265,7 +296,11 @@ module gmb_tx_recursion
 
   a_no_init_during_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_init_valid |-> !i_enter && !entry_valid_r && !base_valid_r && !write_valid);
+    i_init_valid || i_start_valid || start_valid_r |->
+      !i_enter && !entry_valid_r && !base_valid_r && !write_valid);
+
+  a_start_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_valid |-> !i_init_valid);
 
   // A channel may enter again only after its new state is written, which is
   // in the cycle after the last step

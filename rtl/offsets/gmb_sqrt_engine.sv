@@ -16,6 +16,7 @@ module gmb_sqrt_engine #(
 
     output logic                  o_valid,
     output logic [ROOT_WIDTH-1:0] o_root,
+    output logic [  ROOT_WIDTH:0] o_remainder,
     output logic [ TAG_WIDTH-1:0] o_tag
 );
 
@@ -131,9 +132,10 @@ module gmb_sqrt_engine #(
     end
   end
 
-  assign o_valid = g_stage[ROOT_WIDTH-1].valid_r;
-  assign o_root  = g_stage[ROOT_WIDTH-1].root_r;
-  assign o_tag   = g_stage[ROOT_WIDTH-1].tag_r;
+  assign o_valid     = g_stage[ROOT_WIDTH-1].valid_r;
+  assign o_root      = g_stage[ROOT_WIDTH-1].root_r;
+  assign o_remainder = g_stage[ROOT_WIDTH-1].remainder_r;
+  assign o_tag       = g_stage[ROOT_WIDTH-1].tag_r;
 
   // ==========================================================================
   // Assertions
@@ -155,7 +157,7 @@ module gmb_sqrt_engine #(
   // The final remainder is radicand - root^2, which lies in 0 to 2 root
   a_remainder_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
-      o_valid |-> (g_stage[ROOT_WIDTH-1].remainder_r <= {o_root, 1'b0}));
+      o_valid |-> (o_remainder <= {o_root, 1'b0}));
 `endif
 
 endmodule
