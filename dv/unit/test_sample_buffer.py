@@ -643,6 +643,110 @@ async def engine_stop(dut):
 
 
 @cocotb.test()
+async def late_wake(dut):
+    """Wake at sample 60: empty windows, schedule and range checks from there."""
+    rng = random.Random(simulation.seed() + 7)
+    config = Config(rng)
+    bench = Bench(dut, rng)
+    bench.wake_sample = 60
+    await bench.start(config)
+
+    first = 60
+    count = 32
+    plans = {
+        0: (MAX_RELATIVE, [0, 0, 0, 0]),
+        1: (-MAX_RELATIVE, [0, 3, 6, 13]),
+        2: (MAX_RELATIVE + 1, [0, 0, 0, 0]),
+        3: (-MAX_RELATIVE - 24, [0, 0, 0, 0]),
+        4: (0, [0, 1, 2, 22]),
+        5: (-40, [13, 0, 7, 2]),
+        6: (MAX_RELATIVE - 13, [13, 13, 0, 13]),
+        7: (17, [0, 0, 0, 0]),
+    }
+    requests = []
+    for n in range(first, first + count):
+        for c in range(CHANNELS):
+            relative, spread = plans[c]
+            delays = [max(n + relative + d, 0) for d in spread]
+            phases = [rng.randrange(64) for _ in range(LINES)]
+            weight = rng.randrange(1, 1 << 15) if n >= first + c else 0
+            requests.append(Request(n, c, delays, phases, weight))
+
+    model, results, periods, _ = await run_window(bench, config, requests, first + count)
+    assert not bench.access_errors, bench.access_errors[:5]
+    faulted = {r.request.channel for r in results if r.fault}
+    # Channel 2 reads a word not yet written, channel 4 spreads past the
+    # window, and channel 3 clips to sample 0, which is still held.
+    assert faulted == {2, 4}, f"faulted channels {sorted(faulted)}"
+    checked = check_transfers(bench, results, clean_channels={0, 1, 3, 5, 6, 7})
+    assert checked > 150
+    assert bench.reads == model.reads, f"{bench.reads} reads, model {model.reads}"
+    assert bench.fault_events == sum(r.fault for r in results)
+
+
+@cocotb.test()
+async def backlog_overflow(dut):
+    """A stop longer than the backlog: lost issues are counted as faults."""
+    rng = random.Random(simulation.seed() + 6)
+    config = Config(rng)
+    bench = Bench(dut, rng)
+    await bench.start(config)
+
+    relative = [rng.randrange(-100, 100) for _ in range(CHANNELS)]
+    spread = [[0] + [rng.randrange(14) for _ in range(LINES - 1)] for _ in range(CHANNELS)]
+    count = 24
+    requests = tracking_requests(rng, 100, count, relative, spread, [100] * CHANNELS, config.dead)
+    first_tick = await bench.align()
+    bench.open_window(first_tick, 3, 100 + count)
+    bench.requests = requests
+    periods = 100 + count + READ_LAG
+    end = bench.window_start_cycle + PERIOD * (periods + 2) + 60
+
+    # One stop of 20 cycles while every channel issues, then none
+    first_issue = bench.window_start_cycle + PERIOD * (100 + READ_LAG)
+    await bench.run(first_issue + PERIOD * 4 + 2 - bench.cycle)
+    bench.stop_probability = 1.0
+    await bench.run(20)
+    bench.stop_probability = 0.0
+    await bench.run(end - bench.cycle)
+    check_accepts(bench)
+
+    # Transfers are the requests in order with the lost ones left out
+    keys = [(t["sample"], t["channel"]) for t in bench.transfers]
+    remaining = iter(requests)
+    lost = []
+    for key in keys:
+        for request in remaining:
+            if request.key == key:
+                break
+            lost.append(request.key)
+        else:
+            raise AssertionError(f"transfer {key} out of order")
+    lost += [r.key for r in remaining]
+    faulted = sum(t["fault"] for t in bench.transfers)
+    assert lost, "no issue was lost"
+    assert len(lost) + len(keys) == len(requests)
+    assert bench.fault_events == faulted + len(lost), (
+        f"{bench.fault_events} fault events, {faulted} faulted transfers and {len(lost)} lost issues")
+
+    # Issues that left the backlog late are faulted when weighted, and the
+    # ones before the stop are exact.
+    samples, _ = bench.captured_samples(config, periods)
+    model = BufferModel(samples)
+    results = {r.key: model.step(r) for r in requests}
+    stop_start = first_issue + PERIOD * 4 + 2
+    clean = [t for t in bench.transfers if t["presented"] < stop_start]
+    assert len(clean) > 8
+    for transfer in clean:
+        expected = results[(transfer["sample"], transfer["channel"])]
+        assert transfer["fault"] == int(expected.fault)
+        if expected.window is not None and not expected.fault:
+            assert transfer["window"] == expected.window
+    late = [t for t in bench.transfers if t["presented"] >= stop_start and t["weight"]]
+    assert any(t["fault"] for t in late), "no late issue flagged"
+
+
+@cocotb.test()
 async def stream_errors(dut):
     """Missing and extra beats while recording, and zero samples for a gap."""
     rng = random.Random(simulation.seed() + 4)
@@ -719,6 +823,8 @@ TESTS = [
     "delay_bounds",
     "window_faults",
     "engine_stop",
+    "backlog_overflow",
+    "late_wake",
     "stream_errors",
     "reset_in_traffic",
 ]

@@ -173,9 +173,9 @@ module gmb_read_scheduler
       a_weighted_r <= weighted;
       a_late_r     <= late;
       a_channel_r  <= i_dly_channel;
-      a_sample_r   <= i_dly_tag.sample;
       if (weighted) begin
-        a_int_r <= i_dly_int;
+        a_sample_r <= i_dly_tag.sample;
+        a_int_r    <= i_dly_int;
       end
     end
   end
@@ -206,8 +206,8 @@ module gmb_read_scheduler
       b_weighted_r <= a_weighted_r;
       b_late_r <= a_late_r;
       b_channel_r <= a_channel_r;
-      b_sample_channel_r <= (SAMPLE_INDEX_WIDTH + 1)'(a_sample_r) + (SAMPLE_INDEX_WIDTH + 1)'(a_channel_r);
       if (a_weighted_r) begin
+        b_sample_channel_r <= (SAMPLE_INDEX_WIDTH + 1)'(a_sample_r) + (SAMPLE_INDEX_WIDTH + 1)'(a_channel_r);
         for (int l = 0; l < NUM_LINES; l++) begin
           b_position_r[l] <= position_t'(a_int_r[l]) + position_t'(a_channel_r) - position_t'(1);
         end
@@ -237,14 +237,14 @@ module gmb_read_scheduler
 
   always_ff @(posedge i_clk) begin
     if (b_valid_r) begin
-      c_weighted_r       <= b_weighted_r;
-      c_late_r           <= b_late_r;
-      c_channel_r        <= b_channel_r;
-      c_sample_channel_r <= b_sample_channel_r;
+      c_weighted_r <= b_weighted_r;
+      c_late_r     <= b_late_r;
+      c_channel_r  <= b_channel_r;
       if (b_weighted_r) begin
+        c_sample_channel_r <= b_sample_channel_r;
         c_position_r <= b_position_r;
-        c_low_r[0]   <= (b_position_r[1] < b_position_r[0]) ? b_position_r[1] : b_position_r[0];
-        c_low_r[1]   <= (b_position_r[3] < b_position_r[2]) ? b_position_r[3] : b_position_r[2];
+        c_low_r[0] <= (b_position_r[1] < b_position_r[0]) ? b_position_r[1] : b_position_r[0];
+        c_low_r[1] <= (b_position_r[3] < b_position_r[2]) ? b_position_r[3] : b_position_r[2];
       end
     end
   end
@@ -274,13 +274,13 @@ module gmb_read_scheduler
 
   always_ff @(posedge i_clk) begin
     if (c_valid_r) begin
-      d_weighted_r       <= c_weighted_r;
-      d_late_r           <= c_late_r;
-      d_channel_r        <= c_channel_r;
-      d_sample_channel_r <= c_sample_channel_r;
+      d_weighted_r <= c_weighted_r;
+      d_late_r     <= c_late_r;
+      d_channel_r  <= c_channel_r;
       if (c_weighted_r) begin
-        d_position_r <= c_position_r;
-        d_base_r     <= base_t'(lowest >>> WORD_SHIFT);
+        d_sample_channel_r <= c_sample_channel_r;
+        d_position_r       <= c_position_r;
+        d_base_r           <= base_t'(lowest >>> WORD_SHIFT);
       end
     end
   end
@@ -362,14 +362,14 @@ module gmb_read_scheduler
 
   always_ff @(posedge i_clk) begin
     if (d_valid_r) begin
-      e_weighted_r       <= d_weighted_r;
-      e_late_r           <= d_late_r;
-      e_action_r         <= action;
-      e_channel_r        <= d_channel_r;
-      e_sample_channel_r <= d_sample_channel_r;
+      e_weighted_r <= d_weighted_r;
+      e_late_r     <= d_late_r;
+      e_action_r   <= action;
+      e_channel_r  <= d_channel_r;
       if (d_weighted_r) begin
-        e_range_fault_r <= range_fault;
-        e_base_r        <= d_base_r;
+        e_sample_channel_r <= d_sample_channel_r;
+        e_range_fault_r    <= range_fault;
+        e_base_r           <= d_base_r;
         for (int l = 0; l < NUM_LINES; l++) begin
           e_tap_offset_r[l] <= tap_offset_t'(tap_position[l]);
         end
@@ -689,13 +689,21 @@ module gmb_read_scheduler
   assign next_issue = backlog_pop ? backlog_head : due_issue;
   assign next_fault = next_issue.fault || (backlog_pop && next_issue.weight != '0);
 
-  logic fault_event_r;
+  // A full backlog can lose a due issue in the cycle in which a faulted
+  // issue leaves it, so a second event of a cycle is sent one cycle later.
+  logic       fault_event_r;
+  logic       deferred_r;
+  logic [1:0] event_total;
+
+  assign event_total = 2'(deferred_r) + 2'((direct || backlog_pop) && next_fault) + 2'(overflow);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fault_event_r <= 1'b0;
+      deferred_r    <= 1'b0;
     end else begin
-      fault_event_r <= ((direct || backlog_pop) && next_fault) || overflow;
+      fault_event_r <= (event_total != '0);
+      deferred_r    <= (event_total > 2'd1);
     end
   end
 
@@ -805,6 +813,9 @@ module gmb_read_scheduler
 
   c_backlog_overflow :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) overflow);
+
+  a_no_third_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_total < 2'd3);
 
   a_backlog_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
