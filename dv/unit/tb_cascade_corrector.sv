@@ -25,6 +25,8 @@ module tb_cascade_corrector
     input  descriptor_t [      3:0]                desc,
     input  logic        [      3:0][          7:0] status,
     input  logic        [      3:0][         15:0] angle,
+    input  logic        [      3:0]                overlap,
+    input  logic        [     12:0]                tx_per_frame,
     // Table port
     output logic                                   table_req,
     output logic                                   table_bank,
@@ -45,7 +47,8 @@ module tb_cascade_corrector
     // Chain probes
     output logic                                   head_valid,
     output logic        [     14:0]                head_sample,
-    output logic                                   corrector_stop
+    output logic                                   corrector_stop,
+    output logic        [      4:0]                corrector_fill
 );
 
   logic      chain_valid[NODES+1];
@@ -94,23 +97,25 @@ module tb_cascade_corrector
   assign head_valid     = chain_valid[1] && !chain_stop[1];
   assign head_sample    = chain_tag[1].tag.sample;
   assign corrector_stop = chain_stop[NODES];
+  assign corrector_fill = u_corrector.input_count;
 
-  descriptor_t                    desc_array  [4];
-  record_t                        record_array[4];
-  status_t                        status_array[4];
-  logic        [TX_INDEX_WIDTH:0] tx_per_frame[2];
+  descriptor_t                    desc_array        [4];
+  record_t                        record_array      [4];
+  status_t                        status_array      [4];
+  logic        [TX_INDEX_WIDTH:0] tx_per_frame_array[2];
 
   for (genvar w = 0; w < 4; w++) begin : g_window
     assign desc_array[w]   = desc[w];
     assign status_array[w] = status[w];
     always_comb begin
-      record_array[w]      = '0;
-      record_array[w].sine = angle;
+      record_array[w]         = '0;
+      record_array[w].sine    = angle;
+      record_array[w].overlap = overlap[w];
     end
   end
 
-  assign tx_per_frame[0] = 13'd1;
-  assign tx_per_frame[1] = 13'd1;
+  assign tx_per_frame_array[0] = tx_per_frame;
+  assign tx_per_frame_array[1] = tx_per_frame;
 
   logic       unused_format16;
   window_id_t unused_window;
@@ -137,7 +142,7 @@ module tb_cascade_corrector
       .i_desc          (desc_array),
       .i_record        (record_array),
       .i_status        (status_array),
-      .i_tx_per_frame  (tx_per_frame),
+      .i_tx_per_frame  (tx_per_frame_array),
       .i_format        (format_array),
       .o_table_req     (table_req),
       .o_table_bank    (table_bank),

@@ -147,6 +147,7 @@ class TimeBase:
         self.cycle = 0
         self.head = []
         self.corrector_stops = 0
+        self.corrector_fill = 0
 
     async def run(self):
         dut = self.dut
@@ -156,6 +157,7 @@ class TimeBase:
             if int(dut.head_valid.value):
                 self.head.append((self.cycle, int(dut.head_sample.value)))
             self.corrector_stops += int(dut.corrector_stop.value)
+            self.corrector_fill = max(self.corrector_fill, int(dut.corrector_fill.value))
             dut.tick.value = int(self.cycle % PERIOD == 0)
 
     async def next_slot_one(self):
@@ -212,13 +214,16 @@ async def reset(dut):
     for name in ("tick", "acc_valid", "acc_tag", "acc_partial", "window_id", "record_valid", "skip", "length",
                  "wake_valid", "wake_sample", "desc", "status", "angle", "table_data"):
         getattr(dut, name).value = 0
+    dut.overlap.value = 0
+    dut.tx_per_frame.value = 1
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 3)
     dut.rst_n.value = 1
 
 
 def random_tables(rng):
-    return [[rng.choice((0, 65535, 16384, rng.randrange(1 << 16))) for _ in range(LINES * POINTS)]
+    # Four gain tables, then the depth weights of overlap mode
+    return [[rng.choice((0, 65535, 16384, rng.randrange(1 << 16))) for _ in range((LINES + 1) * POINTS)]
             for _ in range(2)]
 
 
@@ -424,6 +429,86 @@ async def wake_and_pace(dut):
         assert partials.taken[node] == owned, f"node {node}: {partials.taken[node]} partials, {owned} owned"
 
 
+@cocotb.test()
+async def overlap_flush_pace(dut):
+    """Stored lines flushed beside an unowned window and in a skipped one."""
+    rng = random.Random(simulation.seed() + 3)
+    await reset(dut)
+    windows = [
+        {"id": 0, "bank": 0, "frame": 5, "tx": 0, "length": 280, "status": 0x00, "overlap": True,
+         "wakes": (0, 20, 90)},
+        {"id": 1, "bank": 0, "frame": 6, "tx": 0, "length": 280, "status": 0x00, "overlap": True,
+         "wakes": (NEVER_WAKE,) * NODES},
+        {"id": 2, "bank": 0, "frame": 6, "tx": 1, "length": 280, "status": 0x00, "overlap": True,
+         "skip": True},
+        {"id": 3, "bank": 1, "frame": 6, "tx": 2, "length": 280, "status": 0x00, "overlap": False,
+         "wakes": (0, 3, 0)},
+    ]
+    tables = random_tables(rng)
+    angles = [rng.randrange(-(1 << 15), 1 << 15) for _ in range(LINES)]
+    dut.angle.value = sum((a & 0xFFFF) << (16 * line) for line, a in enumerate(angles))
+    dut.overlap.value = sum(int(w["overlap"]) << w["id"] for w in windows)
+    dut.tx_per_frame.value = 4
+    random_partials(rng, windows)
+    program_windows(dut, windows)
+
+    outputs = []
+    counters = {"done": []}
+    partials = Partials(dut, rng, (PERIOD - 3,) * NODES)
+    time_base = TimeBase(dut)
+    cocotb.start_soon(time_base.run())
+    cocotb.start_soon(partials.run())
+    cocotb.start_soon(table_port(dut, tables))
+    cocotb.start_soon(collect(dut, outputs, counters))
+
+    for index, window in enumerate(windows):
+        if index > 0:
+            previous = windows[index - 1]
+            due = previous["deadline_tick"] + PERIOD * (previous["length"] + READ_LAG)
+            while time_base.cycle < due - 2:
+                await FallingEdge(dut.clk)
+        skip = window.get("skip", False)
+        wakes = window.get("wakes", (0,) * NODES)
+        if not skip:
+            partials.add_window(window["id"], window["partials"], wakes)
+        window["deadline_tick"] = await record(
+            dut, time_base, window["id"], window["length"], skip=skip, wakes=wakes)
+
+    # Overlap windows without a partner pass lines 0 and 1 and store lines 2
+    # and 3, which the next window flushes as records 4 and 5. The last
+    # window equalizes its own four lines.
+    def line_sum(window, line, sample):
+        wakes = window.get("wakes", (0,) * NODES)
+        return sum(window["partials"][node][sample][line] for node in range(NODES) if sample >= wakes[node])
+
+    expected = {record_id: [] for record_id in range(LINES + 2)}
+    for window in windows[:2]:
+        for line in range(2):
+            expected[line] += [saturate(line_sum(window, line, n), 24) for n in range(window["length"])]
+        for line in range(2, LINES):
+            expected[LINES + line - 2] += [saturate(line_sum(window, line, n), 24) for n in range(window["length"])]
+    last = windows[3]
+    for line in range(LINES):
+        expected[line] += [corrected(line_sum(last, line, n), tables[last["bank"]], line, n)
+                           for n in range(last["length"])]
+
+    total = sum(len(values) for values in expected.values())
+    while len(outputs) < total:
+        await ClockCycles(dut.clk, 100)
+    await ClockCycles(dut.clk, 20)
+    assert len(outputs) == total, f"{len(outputs)} outputs, {total} expected"
+    for record_id, values in expected.items():
+        got = [output[3] for output in outputs if output[0] == record_id]
+        first = next((i for i, (a, b) in enumerate(zip(got, values)) if a != b), min(len(got), len(values)))
+        assert got == values, f"record {record_id}: {len(got)} values, {len(values)} expected, first difference at {first}"
+    assert counters["done"] == [0, 1, 3], f"windows done {counters['done']}"
+
+    # The corrector keeps up at the head's pace, flushes included
+    assert time_base.corrector_stops == 0, f"corrector stopped the chain for {time_base.corrector_stops} cycles"
+    assert time_base.corrector_fill < 16, f"corrector input reached {time_base.corrector_fill} tokens"
+    dut._log.info("largest corrector input fill %d tokens", time_base.corrector_fill)
+
+
 # ============================================================================
 # Runner
 # ============================================================================
@@ -453,3 +538,7 @@ def test_partial_queue_full(runner):
 
 def test_wake_and_pace(runner):
     simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="wake_and_pace")
+
+
+def test_overlap_flush_pace(runner):
+    simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="overlap_flush_pace")
