@@ -160,8 +160,11 @@ module gmb_ingress_front
       end
     end
 
+    // The beat that a trigger makes sample 0 can arrive before the trigger
+    // is accepted, so the hold register also loads while the block is
+    // enabled and idle.
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && arrival) begin
+      if (i_rst_n && arrival && (i_recording || i_enable)) begin
         hold_r <= i_afe_tdata[s];
       end
     end
