@@ -747,6 +747,36 @@ async def backlog_overflow(dut):
 
 
 @cocotb.test()
+async def idle_hold(dut):
+    """The beat hold register keeps its value while the block is disabled."""
+    rng = random.Random(simulation.seed() + 8)
+    config = Config(rng)
+    bench = Bench(dut, rng)
+    await bench.start(config)
+    hold = dut.u_front.g_stream[0].hold_r
+
+    first = rng.getrandbits(256)
+    dut.afe_tvalid.value = 1
+    dut.afe_tdata.value = first
+    await FallingEdge(dut.clk)
+    assert int(hold.value) == first, "beat not held while enabled"
+
+    dut.enable.value = 0
+    for _ in range(3 * PERIOD):
+        dut.afe_tvalid.value = 1
+        dut.afe_tdata.value = rng.getrandbits(256)
+        await FallingEdge(dut.clk)
+        assert int(hold.value) == first, "hold register loaded while disabled"
+
+    last = rng.getrandbits(256)
+    dut.enable.value = 1
+    dut.afe_tdata.value = last
+    await FallingEdge(dut.clk)
+    dut.afe_tvalid.value = 0
+    assert int(hold.value) == last, "beat not held after enable"
+
+
+@cocotb.test()
 async def stream_errors(dut):
     """Missing and extra beats while recording, and zero samples for a gap."""
     rng = random.Random(simulation.seed() + 4)
@@ -825,6 +855,7 @@ TESTS = [
     "engine_stop",
     "backlog_overflow",
     "late_wake",
+    "idle_hold",
     "stream_errors",
     "reset_in_traffic",
 ]

@@ -116,7 +116,9 @@ module gmb_cascade_node
         end
       end
       2'b01: begin
-        queue_r[0] <= queue_r[1];
+        if (queue_valid_r[1]) begin
+          queue_r[0] <= queue_r[1];
+        end
       end
       2'b11: begin
         if (queue_valid_r[1]) begin
