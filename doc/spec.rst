@@ -92,8 +92,11 @@ cascade and later also carry the line (2 bits).
 3.1 Capture
 -----------
 
-The front keeps one holding register per stream. Every arriving beat
-overwrites it, and an arrival counter counts beats since the last tick. At
+The front keeps one holding register per stream. Every beat that arrives
+while the block is enabled or a window records overwrites it, and an
+arrival counter counts beats since the last tick. The beat that becomes
+sample 0 can arrive before its trigger is accepted, so the register also
+loads while the block is enabled and idle. At
 each tick the holding register and counter are captured and the counter is
 cleared. A count of 0 is a missing beat and a count above 1 adds ``count -
 1`` discarded beats. While the window records, both are counted as in the
@@ -135,8 +138,12 @@ written for a dead channel.
 Each slice has three banks, each a 1RW RAM of 176 words of 112 bits. Word
 ``k`` of channel ``c`` is stored in bank ``k mod 3`` at row
 ``22 c + ((k / 3) mod 22)``. A channel therefore keeps its newest 66 words.
-The write and read pointers carry bank and row as separate counters. The write
-pointers restart at every accepted trigger.
+The write pointer carries bank and row as separate counters, which restart
+at every accepted trigger. The read scheduler splits each base word it reads
+without a divider. With ``x = k + 66 = 64 h + l`` (``0 <= l < 64``), the bank
+is ``(h + l) mod 3`` and the row offset is ``((h + l) / 3 - h) mod 22``,
+because 64 is 1 modulo 3 and 21 is -1 modulo 22. Every step has at most
+8 bits, and the offset of 66 words keeps ``x`` positive for word ``-1``.
 
 4.2 Windows
 -----------
@@ -163,7 +170,8 @@ is valid, the window base can only stay or advance by one word, because
 every integer delay advances by at most one sample per output sample. An
 advance reads the one new top word. A channel whose window is not valid (its
 first nonzero weight in the window) fills the window by reading the three
-words in one slot, one from each bank. All reads for output sample ``n`` are
+words in one slot, one from each bank. Every window of a slice is invalid
+at the slice's wake (section 12.2). All reads for output sample ``n`` are
 made in the channel's slot of period ``n + L - 1``. The new top word ends at
 sample ``i_min + 22 <= n + 270``, which was written in period ``n + 270``.
 
@@ -177,7 +185,10 @@ been overwritten (more than 65 words older than the newest word written for
 that channel). A fault increments ``CNT_WIN_FAULT``, sets ``STICKY_ERR[0]``,
 raises ``FAULT`` and sets ``WINDOW_FAULT`` in the status of every line of the
 window. The channel sample is still issued, and the data of a faulted window
-is not specified. A delay request that reaches the read scheduler after its
+is not specified. A channel sample that waits in the issue backlog of
+section 13 and leaves it after its slot is a fault when its weight is
+nonzero, and a channel sample that finds the backlog full is lost and
+counted as one fault. A delay request that reaches the read scheduler after its
 read slot is taken at once and reads nothing. It is a fault when its weight
 is nonzero, and the channel's next sample refills the window.
 
@@ -354,7 +365,10 @@ from slice 0 to the last slice, in the order of sample, then line. Each node
 keeps a queue of two samples of its slice's partials and adds the head only
 when its tag matches the chain token, and stops the chain until it does. A
 node whose slice does not own sample ``n`` (asleep, section 12) passes the
-token on unchanged. A tag mismatch is an assertion failure, sets
+token on unchanged. Each node latches its slice's wake sample ``w_k`` for
+the newest window at ``wake_valid`` and owns the samples from ``w_k`` on.
+A node whose wake sample is ``NEVER_WAKE`` owns no sample. The head node
+creates the tokens at the pace of section 12.5. A tag mismatch is an assertion failure, sets
 ``STICKY_ERR[1]``, raises ``FAULT`` and sets ``TAG_ERROR`` in the status of
 the window's lines.
 
@@ -590,23 +604,47 @@ pipeline data registers hold when their valid is low.
 12.5 Cascade pacing
 -------------------
 
-The head node creates the four tokens of sample ``n`` no earlier than a fixed
-period after ``n + L``, whether or not any slice owns the sample. The chain,
-the corrector and the flush of stored lines therefore see at most four tokens
-per period, and no queue downstream of the head can fill however the wake
-samples of the slices fall.
+The head node creates the four tokens of sample ``n`` no earlier than the
+tick of period ``n + L + CASCADE_PACE``, with ``CASCADE_PACE = 2``, whether
+or not any slice owns the sample. The chain, the corrector and the flush of
+stored lines therefore see at most four tokens per period, and no queue
+downstream of the head can fill however the wake samples of the slices fall.
+
+The pace follows from the slice pipeline. Channel 7 of sample ``n`` is
+issued in slot 7 of period ``n + L`` and leaves the six engine stages in
+cycle 13 after the tick, the accumulator queues the partials in cycle 14
+and they head the node queue from cycle 15. The first token of sample ``n``
+reaches node ``k`` in cycle ``18 + k``, so no token waits for a partial.
+The head takes the period from the record pulse, which comes in period
+``RECORD_DEADLINE``. Only the newest window is paced. A window behind a
+later record pulse is past its pace and its remaining tokens leave at up
+to one per cycle.
 
 13 Internal interfaces
 ======================
 
 Every interface from the read scheduler on uses valid and stop. A transfer
 happens in a cycle with valid high and stop low, and a stage holds its output
-while stop is high. Stop originates only in the cascade and is bounded by a
-few cycles. The read scheduler keeps its period schedule. It presents each
-channel sample in its slot, and a transfer held there by stop waits in a
-backlog of four entries that drains at one entry per period. A stop long
-enough to overflow the backlog is outside the specified operation and fails
-an assertion.
+while stop is high. Stop originates only in the cascade. The read
+scheduler keeps its period schedule. It presents each channel sample in its
+slot, and a transfer held there by stop waits in a backlog of eight entries
+that drains at one entry per period. A transfer that leaves the backlog late,
+or that finds it full and is lost, is a window fault (section 4.4).
+
+In specified operation no stop reaches the read scheduler. At the pace of
+section 12.5 no node waits for a partial, and the corrector's 16-token input
+FIFO never fills. Per period the corrector takes four tokens and two flushed
+samples at most in nine cycles, and its longest pause, the table load at a
+window's first token (ten cycles), queues at most five tokens. This holds in
+both builds, for back-to-back windows, slices that wake late, a window that
+no slice owns and overlap mode with the flush of stored lines. The node queue
+and the accumulator queue of slice ``k`` hold four samples, of which the pace
+uses ``ceil((8 + k) / 9)``. A chain held at the corrector for ``D`` cycles
+therefore stops the line engines of slice ``k`` only when ``D >= 20 - k``,
+which is 5 cycles for slice 15 of the large build and 13 for slice 7 of the
+small build. Each further stopped cycle puts at most one transfer into the
+backlog, so the backlog absorbs a further stop of nine cycles (eight
+transfers) before it loses one.
 
 .. table:: Delay generator to read scheduler (one channel per transfer)
 

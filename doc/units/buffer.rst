@@ -13,8 +13,11 @@ Each slice has one ``gmb_sample_buffer``. It holds the three banks (one
 ``gmb_ram_1rw`` of 176 x 112 bits each), the write pointer, the eight
 window registers, the engine issue stage and one ``gmb_read_scheduler``.
 The scheduler takes one delay request per channel and sample, finds the
-window base, decides between hold, advance and fill, checks the window and
-issues the bank reads in the channel's slot. Storage, windows, reads and
+window base, decides between hold, advance and fill, checks the window,
+issues the bank reads in the channel's slot and feeds the engine issue
+stage through its issue backlog. The write pointer runs on the slice's
+recording clock, and the scheduler, the window registers and the issue
+stage run on its compute clock, which starts at the slice's wake. Storage, windows, reads and
 faults follow the Design Specification, section Sample buffer.
 
 Every request follows the same schedule, counted from the accept cycle
@@ -30,9 +33,9 @@ Every request follows the same schedule, counted from the accept cycle
    T + 2    pairwise minimum
    T + 3    base ``b = floor((i_min - 1 + c) / 8)``
    T + 4    tap offsets, range check, hold, advance or fill, base register updated
-   T + 5    written and overwritten checks, ``(b + 66) / 3`` by reciprocal product
-   T + 6    base bank, ``/ 22`` by reciprocal product
-   T + 7    base row
+   T + 5    written and overwritten checks, ``x = b + 66 = 64 h + l``, ``h + l``
+   T + 6    ``(h + l) / 3`` by a constant product, bank, ``(h + l) / 3 - h + 132``
+   T + 7    row, modulo 22 by four conditional subtractions
    T + 8    bank enables and addresses registered, issue metadata stored per channel
    T + 9    bank reads (slot ``c`` of period ``n + 271``)
    T + 10   read data into the channel's window register
@@ -59,10 +62,13 @@ channel.
 2.2 Read addresses
 ------------------
 
-The bank and row of base word ``b`` are computed from ``b`` for every read,
-as ``b mod 3`` and ``floor(b / 3) mod 22``, by two reciprocal
-multiplications on ``b + 66`` (exact for every base that a 16-bit delay
-gives). A fill reads the three banks at the rows of words ``b``, ``b + 1``
+The bank and row of base word ``b`` are split from ``b`` for every read, as
+in the Design Specification, section Storage. With ``x = b + 66 = 64 h + l``
+the bank is ``(h + l) mod 3`` and the row ``((h + l) / 3 - h) mod 22``.
+Every base that a 16-bit delay gives has ``x < 2^14``, so ``h <= 129``,
+``h + l <= 192`` and the three stages work on 8-bit values. The quotient
+``(h + l) / 3`` is ``((h + l) * 171) >> 9``, exact below 256. The split
+registers load only for a read. A fill reads the three banks at the rows of words ``b``, ``b + 1``
 and ``b + 2``, except the bank of word ``-1``, which is never fetched and
 enters the window as zero. An advance reads only the bank of the new top
 word ``b + 2``. Holds and zero-weight requests read nothing.
@@ -79,7 +85,8 @@ The action of a weighted request follows this rule:
    otherwise (first weight, jump, refill)       fill
    ============================================ ===========
 
-The window valid flags clear at ``i_window_start``. A base that moves back
+The window valid flags clear at ``i_wake``, so every channel starts the
+window empty and fills at its first nonzero weight. A base that moves back
 or jumps by more than one word (outside the validated range) is handled by
 a fill, which reads correct data but costs three accesses.
 
@@ -93,13 +100,19 @@ A fault is reported on ``o_eng_fault`` of that transfer and by one
 ``o_fault_event`` pulse. The transfer still takes place. ``o_eng_fault`` is
 reset and is low whenever ``o_eng_valid`` is low.
 
-Two cases that the specification leaves open are handled as follows. A
-request that arrives after its accept slot is accepted at once, reads
+A request that arrives after its accept slot is accepted at once, reads
 nothing, clears the channel's window valid flag and is a fault when its
 weight is nonzero. A transfer that could not be presented in its slot
-because the engines held the stage (``i_eng_stop``) is queued, leaves later
-and is a fault when its weight is nonzero. The data of both is not
+because the engines held the stage (``i_eng_stop``) waits in the issue
+backlog, leaves later and is a fault when its weight is nonzero. A
+transfer that finds the backlog full is lost and raises one
+``o_fault_event`` pulse of its own. The data of all three is not
 specified.
+
+The written and overwritten checks are computed from the request's sample
+and the base, with the fixed schedule of the write pointer, which runs on
+the recording clock from ``i_window_start`` whether or not the compute
+clock runs. They are therefore exact for a scheduler that wakes in mid-window.
 
 3 Issue stage
 =============
@@ -110,12 +123,22 @@ zero-weight transfer only the tag, channel, weight and fault are loaded,
 and the window, tap offsets and phases keep their previous values so that
 the engine operands do not toggle.
 
-When ``i_eng_stop`` holds the stage in a cycle in which the next channel is
-due, the due metadata enters a backlog of four entries and leaves, in
-order, as soon as the stage is free. The backlog drains by one entry per
-period (the cycle before slot 8 has no issue), so a stop of a few cycles is
-absorbed. An overflow of the backlog would lose a transfer and is caught by
-the assertion ``a_backlog_room``.
+The scheduler offers the due channel in the cycle before its slot. When the
+stage holds a transfer under ``i_eng_stop`` (``i_issue_stop`` of the
+scheduler), or the backlog is not empty, the due metadata enters the issue
+backlog of eight entries and leaves, in order, as soon as the stage is free.
+The backlog drains by one entry per period (the cycle before slot 8 has no
+issue), so it absorbs a stop of nine cycles. In specified operation no stop
+reaches the buffer (Design Specification, section Internal interfaces).
+
+A due transfer that finds the backlog full is dropped. The drop raises one
+``o_fault_event`` pulse, which the registers count in ``CNT_WIN_FAULT`` and
+the window control turns into ``STICKY_ERR[0]``, ``FAULT`` and
+``WINDOW_FAULT`` of the recording window, as for any window fault. When a
+drop and a faulted issue leaving the backlog fall in one cycle, the second
+pulse follows in the next cycle. The slice accumulator then misses a channel
+of that sample, which its assertion ``a_channel_order`` reports in
+simulation, and the partials of that sample are not specified.
 
 4 Ports
 =======
@@ -130,7 +153,9 @@ types are those of ``gmb_pkg``.
    ========================= ===== ========= ======================================================
    ``i_tick``                in    1         period tick
    ``i_slot``                in    4         slot, 0 to 8
-   ``i_window_start``        in    1         pulse with the tick of period 0
+   ``i_window_start``        in    1         pulse with the tick of period 0, write pointer restart
+   ``i_wake``                in    1         wake pulse of the compute clock
+   ``i_wake_sample``         in    15        ``w_k``, read in the cycle of ``i_wake``
    ``i_word_valid``          in    1         lane word, slot 8
    ``i_word_channel``        in    3         channel of the word
    ``i_word_index``          in    12        word index ``k`` (checked by assertion)
@@ -154,6 +179,26 @@ types are those of ``gmb_pkg``.
    ``o_fault_event``         out   1         one pulse per faulted channel sample
    ========================= ===== ========= ======================================================
 
+The scheduler's own ports beyond those of the buffer are the bank read
+enables and addresses, the window load fields (valid, channel, fill, base
+bank, base word ``-1``) and the issue port in the table below.
+
+.. table:: ``gmb_read_scheduler`` issue port
+
+   ========================= ===== ========= ======================================================
+   Port                      Dir   Width     Description
+   ========================= ===== ========= ======================================================
+   ``o_issue_valid``         out   1         a transfer enters the engine issue stage in this cycle
+   ``i_issue_stop``          in    1         the issue stage holds its transfer
+   ``o_issue_channel``       out   3         channel
+   ``o_issue_tag``           out   tag_t     tag
+   ``o_issue_tap_offset[l]`` out   4 x 5     ``o_l``
+   ``o_issue_phase[l]``      out   4 x 6     phases
+   ``o_issue_weight``        out   15        weight
+   ``o_issue_fault``         out   1         window fault, lateness included
+   ``o_fault_event``         out   1         one pulse per faulted or lost transfer
+   ========================= ===== ========= ======================================================
+
 ``o_dly_stop`` depends combinationally on ``i_dly_tag`` and
 ``i_dly_channel`` (an equality with the scheduled sample and channel), and
 the request must not depend combinationally on ``o_dly_stop``. It is high
@@ -162,12 +207,23 @@ while ``i_rst_n`` is low.
 5 Timing
 ========
 
-A request for sample ``n`` of channel ``c`` is accepted in slot ``c`` of
+The scheduler starts its schedule at ``i_wake``, which comes with the tick
+of period ``w + 242``. It then sets the accept sample to ``w - 28``, so its
+periods count from the window's start although its clock did not run
+before. A request for sample ``n`` of channel ``c`` is accepted in slot ``c`` of
 period ``n + 270`` when it is presented then or earlier, and held with
 ``o_dly_stop`` until that slot. The bank reads are made in slot ``c`` of
 period ``n + 271`` and ``o_eng_valid`` rises for the transfer in slot ``c``
 of period ``n + 272``. Writes are made only in slot 8 and reads only in
 slots 0 to 7, so no bank sees two accesses in a cycle.
+
+The compute clock stops only after the slice accumulator has handed over
+the partials of the window's last sample, at least six cycles after the
+last issue of the window. Every transfer of that sample has then left the
+backlog, every issue flag is clear, the read enables and the load valid
+returned low one cycle after the last read and a deferred fault event has
+been sent. Every valid, event and RAM enable that leaves the scheduler is
+therefore low while its clock is stopped.
 
 The SRAM accesses per channel are one write per period for a live channel,
 one read per advance, three reads per fill (two when the base is word
@@ -188,8 +244,9 @@ The concurrent assertions in the table below are compiled in simulation.
    ``a_write_order``            the word's channel and index match the write pointer
    ``a_tick_in_slot_zero``      the tick and slot 0 coincide
    ``a_window_start_at_tick``   ``i_window_start`` comes with a tick
-   ``a_backlog_room``           no issue meets a full backlog
+   ``a_issue_held``             no transfer is offered while the issue stage holds one
    ``a_backlog_count``          the backlog count stays within its depth
+   ``a_no_third_event``         at most two fault events meet in one cycle
    ``a_engine_hold``            the issue stage holds under ``i_eng_stop``
    ``a_request_held``           a stopped request stays valid and unchanged
    ``a_read_in_channel_slot``   a bank read happens in the slot of its channel
@@ -197,6 +254,8 @@ The concurrent assertions in the table below are compiled in simulation.
    ``a_metadata_issued``        no issue metadata is overwritten before it leaves
    ``a_fault_with_transfer``    ``o_eng_fault`` is high only with ``o_eng_valid``
    ``c_late_request``           cover: a request accepted after its slot
+   ``c_backlog_used``           cover: a transfer enters the backlog
+   ``c_backlog_overflow``       cover: a transfer finds the backlog full
    ============================ ===============================================================
 
 7 Verification
@@ -221,12 +280,18 @@ from the Design Specification, section Sample buffer. It runs with
    ``window_faults``    delays beyond both bounds, a 21-sample spread, one late request and
                         the late requests behind it, fault flags and fault events
    ``engine_stop``      stops of one to three cycles, order kept, late issues faulted
+   ``backlog_overflow`` a stop of 20 cycles: lost transfers left out in order, one fault event
+                        per lost or late weighted transfer, exact transfers before the stop
+   ``late_wake``        wake at sample 60: accept schedule, empty windows, bounds at
+                        ``+248`` and ``-248``, a word not yet written, a spread past the window
+   ``idle_hold``        the ingress hold register keeps its value while ``i_enable`` is low
    ``stream_errors``    two missing beats and one extra beat while recording
    ``reset_in_traffic`` reset in mid-window, ports quiet in reset, tick aligned by a beat in
                         the first cycle after reset
    ==================== ==========================================================================
 
-The tests use windows of 20 to 324 samples. The two-stream pair of a slice,
-a new window after a completed one, a stop long enough to overflow the
-backlog and reset while a request is held mid-pipeline with a check of the
-following window are not tested here.
+The tests use windows of 20 to 324 samples. The harness drives
+``i_wake`` on the same clock as the rest of the buffer, so a stopped compute
+clock is not simulated here. The two-stream pair of a slice, a new window
+after a completed one and reset while a request is held mid-pipeline with a
+check of the following window are not tested here.

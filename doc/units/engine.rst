@@ -19,8 +19,11 @@ contributions of the eight channels into one 22-bit partial per line and
 hands one transfer per sample, with all four partials, to the cascade node.
 
 ``gmb_slice`` wires the ingress lane, the sample buffer, the delay generator,
-the four engines and the accumulator of one slice. It has no clock gate in
-this release, so every slice runs from sample 0.
+the four engines and the accumulator of one slice. The engines and the
+accumulator run on the slice's compute clock (Design Specification, section
+Clocks). They hold no window state, so they need no wake input. Their
+pipelines are empty when the clock stops, because the clock runs until the
+accumulator has handed over the window's last partials.
 
 2 Line engine
 =============
@@ -78,7 +81,11 @@ lines are pushed with the tag into a two-sample queue (``gmb_sync_fifo``),
 whose head is the output to the cascade node.
 
 ``o_stop`` is the queue's full flag, so the engines stop only when two
-finished samples wait for the cascade. ``o_issue_count`` is the registered
+finished samples wait for the cascade. With the cascade at its pace this
+never happens in specified operation (Design Specification, section
+Internal interfaces). The partial registers load only for an accepted token
+of an issued line or of channel 0, and the queue only at the end of a
+sample. ``o_issue_count`` is the registered
 count of issued channel-lines accepted in the previous cycle, 0 or 4 in this
 release since the weight is shared by the lines.
 

@@ -38,9 +38,14 @@ the table below. Slot ``s`` is cycle ``s`` after the tick.
    ====== ================================ ============================================
 
 A beat that arrives in the tick cycle belongs to the next tick. The holding
-register of a stream is loaded by every arriving beat, and the captured beat
-register (``o_beat``) is loaded only at ticks in which ``i_recording`` is
-high, because the lanes use no other beat.
+register of a stream is loaded by a beat that arrives while ``i_enable`` or
+``i_recording`` is high, and keeps its value otherwise. It must also load
+while the block is enabled and idle, because the beat that becomes sample 0
+can arrive before its trigger is accepted. The captured beat register
+(``o_beat``) is loaded only at ticks in which ``i_recording`` is high,
+because the lanes use no other beat. In the lane the select, sample and word
+registers load only for a beat taken while recording, and for a live
+channel.
 
 Each lane channel keeps seven samples. The eighth sample of a word is taken
 straight from the correction stage, so no second word register per channel
@@ -165,6 +170,7 @@ the sample buffer (Sample Buffer and Read Scheduler, section Verification).
 It checks tick alignment after reset, zero samples and ``o_missing_event``
 for dropped beats, ``o_extra_count`` for an extra beat, and, through the
 buffer windows, every corrected and packed sample of one stream against a
-Python model of the specification. Only one stream and lane 0 of the slice
+Python model of the specification. ``idle_hold`` checks that the holding
+register keeps its value while ``i_enable`` is low. Only one stream and lane 0 of the slice
 pair are instantiated there, and the realignment on a rising ``i_enable``
 with beats already flowing is not tested.
