@@ -309,7 +309,7 @@ module gmb_cascade_node
     assign token_value  = skid_valid_r ? skid_value_r : i_chain_value;
 
     logic unused_window;
-    assign unused_window = ^{i_tick, i_skip, i_length};
+    assign unused_window = ^{i_tick, i_record_valid, i_skip, i_length};
 
   end
 
