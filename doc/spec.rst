@@ -635,9 +635,10 @@ or that finds it full and is lost, is a window fault (section 4.4).
 
 In specified operation no stop reaches the read scheduler. At the pace of
 section 12.5 no node waits for a partial, and the corrector's 16-token input
-FIFO never fills. Per period the corrector takes four tokens and two flushed
-samples at most in nine cycles, and its longest pause, the table load at a
-window's first token (ten cycles), queues at most five tokens. This holds in
+FIFO never fills. Per period the corrector takes four tokens and at most the
+two line samples of one flushed sample in nine cycles, and its longest pause,
+the table load at a window's first token (ten cycles), queues at most five
+tokens. This holds in
 both builds, for back-to-back windows, slices that wake late, a window that
 no slice owns and overlap mode with the flush of stored lines. The node queue
 and the accumulator queue of slice ``k`` hold four samples, of which the pace
