@@ -78,6 +78,11 @@ class Partials:
         # The queue check counts samples per node, which holds only while
         # every node owns every sample.
         self.check = True
+        # Windows whose partials follow the slice schedule: sample n is
+        # offered from cycle 14 after the tick of period n + READ_LAG.
+        self.time_base = None
+        self.schedule = {}
+        self.stopped_offers = [0] * NODES
 
     def add_window(self, window, partials, wakes=(0,) * NODES):
         length = len(partials[0])
@@ -102,6 +107,14 @@ class Partials:
             if upstream == 0 and held < QUEUE_SAMPLES:
                 assert not stopped, f"node {node}: stop high, {held} of {QUEUE_SAMPLES} samples queued"
 
+    def released(self, entry):
+        window, sample = entry[0], entry[1]
+        if self.time_base is None:
+            return True
+        if window not in self.schedule:
+            return False
+        return self.time_base.cycle >= self.schedule[window] + PERIOD * sample + 14
+
     async def run(self):
         dut = self.dut
         while True:
@@ -110,7 +123,8 @@ class Partials:
                 if self.accepted[node]:
                     self.current[node] = None
                     self.wait[node] = max(0, self.periods[node] - 1 + self.rng.choice((0, 0, 0, -3, 3)))
-                if self.current[node] is None and self.queues[node] and self.wait[node] <= 0:
+                if self.current[node] is None and self.queues[node] and self.wait[node] <= 0 and \
+                        self.released(self.queues[node][0]):
                     self.current[node] = self.queues[node].pop(0)
                 self.wait[node] -= 1
 
@@ -136,6 +150,8 @@ class Partials:
                 self.check_queue(stop)
             self.accepted = [bool(valid >> node & 1) and not (stop >> node & 1) for node in range(NODES)]
             for node in range(NODES):
+                self.stopped_offers[node] += int(bool(valid >> node & 1) and bool(stop >> node & 1))
+            for node in range(NODES):
                 self.taken[node] += int(self.accepted[node])
 
 
@@ -148,6 +164,14 @@ class TimeBase:
         self.head = []
         self.corrector_stops = 0
         self.corrector_fill = 0
+
+    def released(self, entry):
+        window, sample = entry[0], entry[1]
+        if self.time_base is None:
+            return True
+        if window not in self.schedule:
+            return False
+        return self.time_base.cycle >= self.schedule[window] + PERIOD * sample + 14
 
     async def run(self):
         dut = self.dut
@@ -431,7 +455,8 @@ async def wake_and_pace(dut):
 
 @cocotb.test()
 async def overlap_flush_pace(dut):
-    """Stored lines flushed beside an unowned window and in a skipped one."""
+    """Stored lines flushed beside an unowned window and in a skipped one,
+    with partials on the slice schedule."""
     rng = random.Random(simulation.seed() + 3)
     await reset(dut)
     windows = [
@@ -454,8 +479,9 @@ async def overlap_flush_pace(dut):
 
     outputs = []
     counters = {"done": []}
-    partials = Partials(dut, rng, (PERIOD - 3,) * NODES)
+    partials = Partials(dut, rng, (0,) * NODES)
     time_base = TimeBase(dut)
+    partials.time_base = time_base
     cocotb.start_soon(time_base.run())
     cocotb.start_soon(partials.run())
     cocotb.start_soon(table_port(dut, tables))
@@ -473,6 +499,7 @@ async def overlap_flush_pace(dut):
             partials.add_window(window["id"], window["partials"], wakes)
         window["deadline_tick"] = await record(
             dut, time_base, window["id"], window["length"], skip=skip, wakes=wakes)
+        partials.schedule[window["id"]] = window["deadline_tick"] + PERIOD * (READ_LAG - RECORD_DEADLINE)
 
     # Overlap windows without a partner pass lines 0 and 1 and store lines 2
     # and 3, which the next window flushes as records 4 and 5. The last
@@ -503,9 +530,11 @@ async def overlap_flush_pace(dut):
         assert got == values, f"record {record_id}: {len(got)} values, {len(values)} expected, first difference at {first}"
     assert counters["done"] == [0, 1, 3], f"windows done {counters['done']}"
 
-    # The corrector keeps up at the head's pace, flushes included
+    # The corrector keeps up at the head's pace, flushes included, and with
+    # partials on the slice schedule no node ever stops its slice.
     assert time_base.corrector_stops == 0, f"corrector stopped the chain for {time_base.corrector_stops} cycles"
     assert time_base.corrector_fill < 16, f"corrector input reached {time_base.corrector_fill} tokens"
+    assert partials.stopped_offers == [0] * NODES, f"partials held by stop: {partials.stopped_offers}"
     dut._log.info("largest corrector input fill %d tokens", time_base.corrector_fill)
 
 
