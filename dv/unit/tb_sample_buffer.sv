@@ -157,6 +157,8 @@ module tb_sample_buffer
 
   gmb_sample_buffer u_buffer (
       .i_clk           (clk),
+      .i_record_clk    (clk),
+      .i_compute_clk   (clk),
       .i_rst_n         (rst_n),
       .i_tick          (tick),
       .i_slot          (slot),
