@@ -282,16 +282,18 @@ from the Design Specification, section Sample buffer. It runs with
    ``engine_stop``      stops of one to three cycles, order kept, late issues faulted
    ``backlog_overflow`` a stop of 20 cycles: lost transfers left out in order, one fault event
                         per lost or late weighted transfer, exact transfers before the stop
-   ``late_wake``        wake at sample 60: accept schedule, empty windows, bounds at
-                        ``+248`` and ``-248``, a word not yet written, a spread past the window
+   ``late_wake``        compute clock gated until the wake at sample 60: no edge before it,
+                        accept schedule, empty windows, bounds at ``+248`` and ``-248``, a word
+                        not yet written, a spread past the window, scheduler outputs and bank
+                        enables low once the clock stops again
    ``idle_hold``        the ingress hold register keeps its value while ``i_enable`` is low
    ``stream_errors``    two missing beats and one extra beat while recording
    ``reset_in_traffic`` reset in mid-window, ports quiet in reset, tick aligned by a beat in
                         the first cycle after reset
    ==================== ==========================================================================
 
-The tests use windows of 20 to 324 samples. The harness drives
-``i_wake`` on the same clock as the rest of the buffer, so a stopped compute
-clock is not simulated here. The two-stream pair of a slice, a new window
+The tests use windows of 20 to 324 samples. The harness gates the compute
+clock through ``gmb_clock_gate`` and ties the recording clock to the core
+clock. Every test but ``late_wake`` keeps the compute clock enabled. The two-stream pair of a slice, a new window
 after a completed one and reset while a request is held mid-pipeline with a
 check of the following window are not tested here.

@@ -14,6 +14,7 @@ module tb_sample_buffer
     input  logic                                       enable,
     input  logic                                       recording,
     input  logic                                       window_start,
+    input  logic                                       compute_enable,
     input  logic                                       wake,
     input  logic [             SAMPLE_INDEX_WIDTH-1:0] wake_sample,
     input  logic [ CHANNELS_PER_SLICE*REMAP_WIDTH-1:0] remap,
@@ -155,10 +156,20 @@ module tb_sample_buffer
     assign eng_phase[PHASE_WIDTH*l+:PHASE_WIDTH] = eng_phase_array[l];
   end
 
+  // Compute clock, gated as in the slice
+  logic compute_clk;
+
+  gmb_clock_gate u_compute_gate (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_en   (compute_enable),
+      .o_gclk (compute_clk)
+  );
+
   gmb_sample_buffer u_buffer (
       .i_clk           (clk),
       .i_record_clk    (clk),
-      .i_compute_clk   (clk),
+      .i_compute_clk   (compute_clk),
       .i_rst_n         (rst_n),
       .i_tick          (tick),
       .i_slot          (slot),

@@ -174,6 +174,9 @@ class Bench:
         self.accepted = {}
         self.window_start_cycle = None
         self.wake_sample = 0
+        # Compute clock enabled from reset on, or only from the wake cycle
+        self.gate_from_wake = False
+        self.compute_until = None
         self.recording_until = None
         self.recording_from = None
         self.transfers = []
@@ -201,6 +204,7 @@ class Bench:
         dut.window_start.value = 0
         dut.wake.value = 0
         dut.wake_sample.value = 0
+        dut.compute_enable.value = 1
         dut.remap.value = pack(config.remap, 4)
         dut.offset.value = pack(config.offset, SAMPLE_BITS)
         dut.dead.value = pack([int(d) for d in config.dead], 1)
@@ -247,6 +251,15 @@ class Bench:
         wake = self.window_start_cycle is not None and self.cycle == self.wake_cycle()
         dut.wake.value = int(wake)
         dut.wake_sample.value = self.wake_sample if wake else 0
+        enabled = True
+        if self.gate_from_wake:
+            enabled = self.window_start_cycle is not None and self.cycle >= self.wake_cycle()
+            # The schedule counter steps every period on a running clock
+            if self.cycle > 2 and not enabled:
+                assert int(dut.u_buffer.u_scheduler.accept_sample_r.value) == 0, "compute clock ran before the wake"
+        if self.compute_until is not None and self.cycle >= self.compute_until:
+            enabled = False
+        dut.compute_enable.value = int(enabled)
         recording = (
             self.recording_from is not None
             and self.recording_from <= self.cycle < self.recording_until
@@ -644,11 +657,13 @@ async def engine_stop(dut):
 
 @cocotb.test()
 async def late_wake(dut):
-    """Wake at sample 60: empty windows, schedule and range checks from there."""
+    """Compute clock from the wake at sample 60: empty windows, schedule and
+    range checks from there, quiet outputs once the clock stops."""
     rng = random.Random(simulation.seed() + 7)
     config = Config(rng)
     bench = Bench(dut, rng)
     bench.wake_sample = 60
+    bench.gate_from_wake = True
     await bench.start(config)
 
     first = 60
@@ -682,6 +697,16 @@ async def late_wake(dut):
     assert checked > 150
     assert bench.reads == model.reads, f"{bench.reads} reads, model {model.reads}"
     assert bench.fault_events == sum(r.fault for r in results)
+
+    # Once the compute clock stops, everything that leaves the scheduler is low
+    bench.compute_until = bench.cycle + 3
+    for _ in range(3 * PERIOD):
+        await bench.run(1)
+        assert int(dut.eng_valid.value) == 0
+        assert int(dut.fault_event.value) == 0
+        assert int(dut.bank_en.value) == 0
+        assert int(dut.u_buffer.u_scheduler.o_issue_valid.value) == 0
+        assert int(dut.u_buffer.u_scheduler.o_load_valid.value) == 0
 
 
 @cocotb.test()
@@ -867,6 +892,7 @@ def runner():
         simulation.RTL / "gmb_pkg.sv",
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
         simulation.RTL / "common" / "gmb_sync_fifo.sv",
+        simulation.RTL / "common" / "gmb_clock_gate.sv",
         simulation.RTL / "ingress" / "gmb_ingress_front.sv",
         simulation.RTL / "ingress" / "gmb_ingress_lane.sv",
         simulation.RTL / "buffer" / "gmb_read_scheduler.sv",
