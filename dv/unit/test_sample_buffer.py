@@ -174,6 +174,9 @@ class Bench:
         self.accepted = {}
         self.window_start_cycle = None
         self.wake_sample = 0
+        # Compute clock enabled from reset on, or only from the wake cycle
+        self.gate_from_wake = False
+        self.compute_until = None
         self.recording_until = None
         self.recording_from = None
         self.transfers = []
@@ -201,6 +204,7 @@ class Bench:
         dut.window_start.value = 0
         dut.wake.value = 0
         dut.wake_sample.value = 0
+        dut.compute_enable.value = 1
         dut.remap.value = pack(config.remap, 4)
         dut.offset.value = pack(config.offset, SAMPLE_BITS)
         dut.dead.value = pack([int(d) for d in config.dead], 1)
@@ -247,6 +251,15 @@ class Bench:
         wake = self.window_start_cycle is not None and self.cycle == self.wake_cycle()
         dut.wake.value = int(wake)
         dut.wake_sample.value = self.wake_sample if wake else 0
+        enabled = True
+        if self.gate_from_wake:
+            enabled = self.window_start_cycle is not None and self.cycle >= self.wake_cycle()
+            # The schedule counter steps every period on a running clock
+            if self.cycle > 2 and not enabled:
+                assert int(dut.u_buffer.u_scheduler.accept_sample_r.value) == 0, "compute clock ran before the wake"
+        if self.compute_until is not None and self.cycle >= self.compute_until:
+            enabled = False
+        dut.compute_enable.value = int(enabled)
         recording = (
             self.recording_from is not None
             and self.recording_from <= self.cycle < self.recording_until
@@ -643,6 +656,152 @@ async def engine_stop(dut):
 
 
 @cocotb.test()
+async def late_wake(dut):
+    """Compute clock from the wake at sample 60: empty windows, schedule and
+    range checks from there, quiet outputs once the clock stops."""
+    rng = random.Random(simulation.seed() + 7)
+    config = Config(rng)
+    bench = Bench(dut, rng)
+    bench.wake_sample = 60
+    bench.gate_from_wake = True
+    await bench.start(config)
+
+    first = 60
+    count = 32
+    plans = {
+        0: (MAX_RELATIVE, [0, 0, 0, 0]),
+        1: (-MAX_RELATIVE, [0, 3, 6, 13]),
+        2: (MAX_RELATIVE + 1, [0, 0, 0, 0]),
+        3: (-MAX_RELATIVE - 24, [0, 0, 0, 0]),
+        4: (0, [0, 1, 2, 22]),
+        5: (-40, [13, 0, 7, 2]),
+        6: (MAX_RELATIVE - 13, [13, 13, 0, 13]),
+        7: (17, [0, 0, 0, 0]),
+    }
+    requests = []
+    for n in range(first, first + count):
+        for c in range(CHANNELS):
+            relative, spread = plans[c]
+            delays = [max(n + relative + d, 0) for d in spread]
+            phases = [rng.randrange(64) for _ in range(LINES)]
+            weight = rng.randrange(1, 1 << 15) if n >= first + c else 0
+            requests.append(Request(n, c, delays, phases, weight))
+
+    model, results, periods, _ = await run_window(bench, config, requests, first + count)
+    assert not bench.access_errors, bench.access_errors[:5]
+    faulted = {r.request.channel for r in results if r.fault}
+    # Channel 2 reads a word not yet written, channel 4 spreads past the
+    # window, and channel 3 clips to sample 0, which is still held.
+    assert faulted == {2, 4}, f"faulted channels {sorted(faulted)}"
+    checked = check_transfers(bench, results, clean_channels={0, 1, 3, 5, 6, 7})
+    assert checked > 150
+    assert bench.reads == model.reads, f"{bench.reads} reads, model {model.reads}"
+    assert bench.fault_events == sum(r.fault for r in results)
+
+    # Once the compute clock stops, everything that leaves the scheduler is low
+    bench.compute_until = bench.cycle + 3
+    for _ in range(3 * PERIOD):
+        await bench.run(1)
+        assert int(dut.eng_valid.value) == 0
+        assert int(dut.fault_event.value) == 0
+        assert int(dut.bank_en.value) == 0
+        assert int(dut.u_buffer.u_scheduler.o_issue_valid.value) == 0
+        assert int(dut.u_buffer.u_scheduler.o_load_valid.value) == 0
+
+
+@cocotb.test()
+async def backlog_overflow(dut):
+    """A stop longer than the backlog: lost issues are counted as faults."""
+    rng = random.Random(simulation.seed() + 6)
+    config = Config(rng)
+    bench = Bench(dut, rng)
+    await bench.start(config)
+
+    relative = [rng.randrange(-100, 100) for _ in range(CHANNELS)]
+    spread = [[0] + [rng.randrange(14) for _ in range(LINES - 1)] for _ in range(CHANNELS)]
+    count = 24
+    requests = tracking_requests(rng, 100, count, relative, spread, [100] * CHANNELS, config.dead)
+    first_tick = await bench.align()
+    bench.open_window(first_tick, 3, 100 + count)
+    bench.requests = requests
+    periods = 100 + count + READ_LAG
+    end = bench.window_start_cycle + PERIOD * (periods + 2) + 60
+
+    # One stop of 20 cycles while every channel issues, then none
+    first_issue = bench.window_start_cycle + PERIOD * (100 + READ_LAG)
+    await bench.run(first_issue + PERIOD * 4 + 2 - bench.cycle)
+    bench.stop_probability = 1.0
+    await bench.run(20)
+    bench.stop_probability = 0.0
+    await bench.run(end - bench.cycle)
+    check_accepts(bench)
+
+    # Transfers are the requests in order with the lost ones left out
+    keys = [(t["sample"], t["channel"]) for t in bench.transfers]
+    remaining = iter(requests)
+    lost = []
+    for key in keys:
+        for request in remaining:
+            if request.key == key:
+                break
+            lost.append(request.key)
+        else:
+            raise AssertionError(f"transfer {key} out of order")
+    lost += [r.key for r in remaining]
+    faulted = sum(t["fault"] for t in bench.transfers)
+    assert lost, "no issue was lost"
+    assert len(lost) + len(keys) == len(requests)
+    assert bench.fault_events == faulted + len(lost), (
+        f"{bench.fault_events} fault events, {faulted} faulted transfers and {len(lost)} lost issues")
+
+    # Issues that left the backlog late are faulted when weighted, and the
+    # ones before the stop are exact.
+    samples, _ = bench.captured_samples(config, periods)
+    model = BufferModel(samples)
+    results = {r.key: model.step(r) for r in requests}
+    stop_start = first_issue + PERIOD * 4 + 2
+    clean = [t for t in bench.transfers if t["presented"] < stop_start]
+    assert len(clean) > 8
+    for transfer in clean:
+        expected = results[(transfer["sample"], transfer["channel"])]
+        assert transfer["fault"] == int(expected.fault)
+        if expected.window is not None and not expected.fault:
+            assert transfer["window"] == expected.window
+    late = [t for t in bench.transfers if t["presented"] >= stop_start and t["weight"]]
+    assert any(t["fault"] for t in late), "no late issue flagged"
+
+
+@cocotb.test()
+async def idle_hold(dut):
+    """The beat hold register keeps its value while the block is disabled."""
+    rng = random.Random(simulation.seed() + 8)
+    config = Config(rng)
+    bench = Bench(dut, rng)
+    await bench.start(config)
+    hold = dut.u_front.g_stream[0].hold_r
+
+    first = rng.getrandbits(256)
+    dut.afe_tvalid.value = 1
+    dut.afe_tdata.value = first
+    await FallingEdge(dut.clk)
+    assert int(hold.value) == first, "beat not held while enabled"
+
+    dut.enable.value = 0
+    for _ in range(3 * PERIOD):
+        dut.afe_tvalid.value = 1
+        dut.afe_tdata.value = rng.getrandbits(256)
+        await FallingEdge(dut.clk)
+        assert int(hold.value) == first, "hold register loaded while disabled"
+
+    last = rng.getrandbits(256)
+    dut.enable.value = 1
+    dut.afe_tdata.value = last
+    await FallingEdge(dut.clk)
+    dut.afe_tvalid.value = 0
+    assert int(hold.value) == last, "beat not held after enable"
+
+
+@cocotb.test()
 async def stream_errors(dut):
     """Missing and extra beats while recording, and zero samples for a gap."""
     rng = random.Random(simulation.seed() + 4)
@@ -719,6 +878,9 @@ TESTS = [
     "delay_bounds",
     "window_faults",
     "engine_stop",
+    "backlog_overflow",
+    "late_wake",
+    "idle_hold",
     "stream_errors",
     "reset_in_traffic",
 ]
@@ -730,6 +892,7 @@ def runner():
         simulation.RTL / "gmb_pkg.sv",
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
         simulation.RTL / "common" / "gmb_sync_fifo.sv",
+        simulation.RTL / "common" / "gmb_clock_gate.sv",
         simulation.RTL / "ingress" / "gmb_ingress_front.sv",
         simulation.RTL / "ingress" / "gmb_ingress_lane.sv",
         simulation.RTL / "buffer" / "gmb_read_scheduler.sv",

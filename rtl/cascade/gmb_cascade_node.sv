@@ -116,7 +116,9 @@ module gmb_cascade_node
         end
       end
       2'b01: begin
-        queue_r[0] <= queue_r[1];
+        if (queue_valid_r[1]) begin
+          queue_r[0] <= queue_r[1];
+        end
       end
       2'b11: begin
         if (queue_valid_r[1]) begin
@@ -307,7 +309,7 @@ module gmb_cascade_node
     assign token_value  = skid_valid_r ? skid_value_r : i_chain_value;
 
     logic unused_window;
-    assign unused_window = ^{i_tick, i_skip, i_length};
+    assign unused_window = ^{i_tick, i_record_valid, i_skip, i_length};
 
   end
 
