@@ -57,7 +57,7 @@ module gmb_power_ctrl
   typedef logic [ELEMENT_WIDTH-1:0] element_t;
   typedef logic [SLICE_WIDTH-1:0] slice_index_t;
 
-  if (NUM_SLICES % LANES != 0 || NUM_SLICES / 2 * 2 != NUM_SLICES) begin : g_bad_slices
+  if (NUM_SLICES % 2 != 0 || NUM_SLICES % LANES != 0) begin : g_bad_slices
     $error("gmb_power_ctrl: the slice count must be even");
   end
 
