@@ -90,9 +90,9 @@ The table below lists each crossing and the reason it holds.
    ============================ =========== ===============================================
    Signal                       From        Why it is low when the clock stops
    ============================ =========== ===============================================
-   word valid, bank write       recording   written in slot 8, cleared by the edge of the
-                                            next slot, which runs within recording
-   bank read enables            compute     issued up to period ``W + 271``, long before
+   word valid, bank write       recording   high in slot 8 only, cleared by the edge that
+                                            ends slot 8 while recording is still high
+   bank read enables            compute     issued up to period ``W + 270``, long before
                                             the last handover
    accumulator valid            compute     the clock stops only after the last handover
    issue count                  compute     registered once per accepted channel, cleared
