@@ -530,9 +530,10 @@ sequencer, the ingress front, the cascade nodes, the corrector and the DMA.
    ====================== ================== =====================================================
 
 A gate enable that is high in a cycle lets the gated flops take the clock
-edge that ends that cycle, so it acts as a clock enable. Every gate enable is
-forced high while reset is asserted, so the synchronous reset reaches every
-gated flop. When a gated clock stops, every valid, event, count and RAM
+edge that ends that cycle, so it acts as a clock enable. Each
+``gmb_clock_gate`` forces its enable high while reset is asserted, so the
+synchronous reset reaches every gated flop. The enables that the power
+controller drives to the gates are low in reset. When a gated clock stops, every valid, event, count and RAM
 enable that leaves its domain is low. The buffer banks are clocked by the
 core clock and their enables are asserted only for a real read or write.
 
