@@ -24,6 +24,7 @@ module tb_output_dma
     input  logic [  7:0] line_status,
     input  logic [  1:0] line_window,
     input  logic [ 31:0] window_status_word,
+    input  logic [  3:0] window_final,
     // AXI4 write channels
     output logic [  3:0] m_axi_awid,
     output logic [ 39:0] m_axi_awaddr,
@@ -90,6 +91,7 @@ module tb_output_dma
       .i_line_length      (line_length),
       .i_line_status      (line_status),
       .i_window_status    (window_status),
+      .i_window_final     (window_final),
       .o_axi_awid         (m_axi_awid),
       .o_axi_awaddr       (m_axi_awaddr),
       .o_axi_awlen        (m_axi_awlen),

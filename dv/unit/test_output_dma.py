@@ -244,6 +244,8 @@ def idle_inputs(dut):
                  "line_frame", "line_tx_index", "line_number", "line_overlap", "line_direction",
                  "line_angle", "line_length", "line_status", "line_window", "window_status_word"):
         getattr(dut, name).value = 0
+    # Every window status final unless a test models the window control
+    dut.window_final.value = 0xF
     dut.m_axi_awready.value = 0
     dut.m_axi_wready.value = 0
     dut.m_axi_bvalid.value = 0
@@ -453,9 +455,9 @@ async def overflow_drops(dut):
 
 @cocotb.test()
 async def late_window_status(dut):
-    """A tag mismatch reaches the window status after the lines' last samples
-    and before their headers: every header of the window carries it, and the
-    status of another window is not taken."""
+    """A tag mismatch reaches the window status after the lines' last samples:
+    the headers wait until the window status is final, every header of the
+    window carries it, and the status of another window is not taken."""
     rng = random.Random(simulation.seed() + 7)
     env = await start(dut, slots=16, shift=12)
     lines = make_window(rng, 3, 5, 256, 0, 0)
@@ -463,13 +465,17 @@ async def late_window_status(dut):
         line["window"] = 2
         line["status"] = 0
 
-    # Responses are held back, so no header can be issued before the update
-    env.ram.b_channel.set_pause_generator(itertools.repeat(True))
-    await env.drive([lines], gap_periods=1)
+    await RisingEdge(dut.clk)
+    dut.window_final.value = 0xF & ~(1 << 2)
+    await env.drive([lines], gap_periods=20)
+    await ReadOnly()
+    assert int(dut.ring_producer.value) == 0, "a record was published before its status was final"
+    assert env.read_slot(0, 32) == bytes(32), "a header was written before the status was final"
+
+    await RisingEdge(dut.clk)
     dut.window_status_word.value = (1 << (8 * 2 + ST_TAG_ERROR)) | (1 << (8 * 1 + ST_MISSING_SAMPLE))
-    await ClockCycles(dut.clk, 20)
-    env.ram.b_channel.clear_pause_generator()
-    env.ram.b_channel.pause = False
+    await RisingEdge(dut.clk)
+    dut.window_final.value = 0xF
 
     expected = [(line, 1 << ST_TAG_ERROR, True) for line in lines]
     env.expected_producer = len(expected)
@@ -477,6 +483,61 @@ async def late_window_status(dut):
     env.check_record_done()
     check_published(env, expected, list(range(len(expected))))
     assert env.events["record_done"] == len(expected)
+
+
+@cocotb.test()
+async def stall_spans_window_reuse(dut):
+    """Write responses held over six windows, so the identifiers of the first
+    two windows are reused while their headers wait: each header carries the
+    final status of its own window, never that of the newer window."""
+    rng = random.Random(simulation.seed() + 8)
+    env = await start(dut, slots=32, shift=12, formats=(1, 1))
+    env.ram.b_channel.set_pause_generator(itertools.repeat(True))
+    await RisingEdge(dut.clk)
+
+    final_status = [1 << ST_TAG_ERROR, 1 << ST_WINDOW_FAULT, 1 << ST_MISSING_SAMPLE,
+                    1 << ST_TAG_ERROR, 1 << ST_MISSING_SAMPLE, (1 << ST_WINDOW_FAULT) | (1 << ST_TAG_ERROR)]
+    windows = []
+    status_word = 0
+    final = 0
+    dut.window_final.value = final
+    for index, status in enumerate(final_status):
+        window_id = index % 4
+        lines = make_window(rng, 9, index, 128, 1, 1)
+        for line in lines:
+            line["window"] = window_id
+            line["status"] = 0
+        windows.append(lines)
+
+        # Acceptance clears the identifier's status and final flag
+        status_word &= ~(0xFF << (8 * window_id))
+        final &= ~(1 << window_id)
+        dut.window_status_word.value = status_word
+        dut.window_final.value = final
+        await env.drive([lines], gap_periods=0)
+
+        # The status completes after the last samples and then becomes final
+        status_word |= status << (8 * window_id)
+        dut.window_status_word.value = status_word
+        await ClockCycles(dut.clk, 3)
+        final |= 1 << window_id
+        dut.window_final.value = final
+        await ClockCycles(dut.clk, 30 * PERIOD)
+
+    await ReadOnly()
+    assert int(dut.ring_producer.value) == 0, "a record was published while responses were held"
+    await RisingEdge(dut.clk)
+    env.ram.b_channel.clear_pause_generator()
+    env.ram.b_channel.pause = False
+
+    # Eight contexts hold the first two windows, so the later windows are dropped
+    expected = [(line, final_status[index], True) for index in range(2) for line in windows[index]]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    env.check_record_done()
+    check_published(env, expected, list(range(len(expected))))
+    assert env.events["record_done"] == len(expected)
+    assert env.events["line_drop_event"] == 4 * (len(final_status) - 2)
 
 
 @cocotb.test()
@@ -509,7 +570,7 @@ async def reset_mid_traffic(dut):
 # ============================================================================
 
 TESTS = ["records_exact", "ring_wrap_and_consumer", "ring_full_drops", "no_fit", "bus_errors",
-         "overflow_drops", "reset_mid_traffic", "late_window_status"]
+         "overflow_drops", "reset_mid_traffic", "late_window_status", "stall_spans_window_reuse"]
 
 
 @pytest.fixture(scope="module")

@@ -56,9 +56,10 @@ module gmb_window_ctrl
     output sample_index_t        o_length,
 
     // Per-window tables
-    output descriptor_t o_desc        [NUM_RECORD_SLOTS],
-    output record_t     o_record_table[NUM_RECORD_SLOTS],
-    output status_t     o_status      [NUM_RECORD_SLOTS],
+    output descriptor_t                        o_desc        [NUM_RECORD_SLOTS],
+    output record_t                            o_record_table[NUM_RECORD_SLOTS],
+    output status_t                            o_status      [NUM_RECORD_SLOTS],
+    output logic        [NUM_RECORD_SLOTS-1:0] o_status_final,
 
     // Status events
     input logic                        i_missing_event,
@@ -232,6 +233,8 @@ module gmb_window_ctrl
   record_t                       records_r   [NUM_WINDOWS];
   status_t                       status_r    [NUM_WINDOWS];
   logic        [NUM_WINDOWS-1:0] in_flight_r;
+  logic        [NUM_WINDOWS-1:0] done_seen_r;
+  logic        [NUM_WINDOWS-1:0] final_r;
 
   // Window faults and missing beats belong to the window that records
   always_ff @(posedge i_clk) begin
@@ -290,6 +293,33 @@ module gmb_window_ctrl
     end
   end
 
+  // Final status
+  // A window's status is final once its last token has left the corrector
+  // and it records no more. It then holds until the identifier is reused,
+  // so the DMA takes it from here and never sees a newer window's status.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_seen_r <= '0;
+      final_r     <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        if (accept && new_id == window_id_t'(w)) begin
+          done_seen_r[w] <= 1'b0;
+          final_r[w]     <= 1'b0;
+        end else begin
+          if (i_window_done && i_window_done_id == window_id_t'(w)) begin
+            done_seen_r[w] <= 1'b1;
+          end
+          if (done_seen_r[w] && !(recording_r && newest_id_r == window_id_t'(w))) begin
+            final_r[w] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_status_final = final_r;
+
   always_comb begin
     for (int w = 0; w < NUM_WINDOWS; w++) begin
       o_desc[w] = desc_r[w];
@@ -345,6 +375,9 @@ module gmb_window_ctrl
 
   a_deadline_before_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_tick |-> !start_pending_r);
+
+  a_final_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (final_r & ~done_seen_r) == '0);
 
   a_overrun_not_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_overrun && accept));

@@ -27,6 +27,7 @@ module gmb_output_dma
     input  status_t                            i_line_status,
     // Window status, indexed by window id
     input  status_t                            i_window_status    [4],
+    input  logic          [               3:0] i_window_final,
     // AXI4 write channels
     output logic          [  AXI_ID_WIDTH-1:0] o_axi_awid,
     output logic          [AXI_ADDR_WIDTH-1:0] o_axi_awaddr,
@@ -114,8 +115,8 @@ module gmb_output_dma
   logic                                    ctx_beats_final_r  [  NUM_CONTEXTS];
   logic                                    ctx_header_issued_r[  NUM_CONTEXTS];
   logic                                    ctx_complete_r     [  NUM_CONTEXTS];
+  logic                                    ctx_final_r        [  NUM_CONTEXTS];
   status_t                                 ctx_status_r       [  NUM_CONTEXTS];
-  logic                                    ctx_own_r          [  NUM_CONTEXTS];
   window_id_t                              ctx_window_r       [  NUM_CONTEXTS];
   beats_t                                  ctx_reserved_r     [  NUM_CONTEXTS];
   beats_t                                  ctx_written_r      [  NUM_CONTEXTS];
@@ -396,8 +397,9 @@ module gmb_output_dma
     header_ready = 1'b0;
     header_ctx   = '0;
     for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
-      if (ctx_valid_r[c] && ctx_input_done_r[c] && ctx_beats_final_r[c] && !ctx_header_issued_r[c] &&
-          (ctx_issued_r[c] == ctx_reserved_r[c]) && (ctx_outstanding_r[c] == '0)) begin
+      if (ctx_valid_r[c] && ctx_input_done_r[c] && ctx_beats_final_r[c] && ctx_final_r[c] &&
+          !ctx_header_issued_r[c] && (ctx_issued_r[c] == ctx_reserved_r[c]) &&
+          (ctx_outstanding_r[c] == '0)) begin
         header_ready = 1'b1;
         header_ctx   = context_t'(c);
       end
@@ -601,16 +603,21 @@ module gmb_output_dma
   // ==========================================================================
 
   // A window's lines can leave the corrector before a later line of its last
-  // sample meets a tag mismatch, so the header takes the window status again
-  // when it is issued. Stored lines keep the status of their own window.
+  // sample meets a tag mismatch, so a record of the window's own lines takes
+  // the window status again once the window control marks it final, and its
+  // header waits for that. The final status holds until the identifier is
+  // reused, which cannot happen before the record has taken it, however
+  // long the header waits for memory. Stored lines keep their own status.
   localparam status_t WINDOW_STATUS =
       status_t'((1 << ST_MISSING_SAMPLE) | (1 << ST_WINDOW_FAULT) | (1 << ST_TAG_ERROR));
 
   status_t window_status[NUM_CONTEXTS];
+  logic    window_final [NUM_CONTEXTS];
 
   always_comb begin
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       window_status[c] = i_window_status[ctx_window_r[c]] & WINDOW_STATUS;
+      window_final[c]  = i_window_final[ctx_window_r[c]];
     end
   end
 
@@ -648,6 +655,7 @@ module gmb_output_dma
         ctx_beats_final_r[c]   <= 1'b0;
         ctx_header_issued_r[c] <= 1'b0;
         ctx_complete_r[c]      <= 1'b0;
+        ctx_final_r[c]         <= 1'b0;
         ctx_status_r[c]        <= '0;
         ctx_reserved_r[c]      <= '0;
         ctx_written_r[c]       <= '0;
@@ -662,6 +670,7 @@ module gmb_output_dma
         logic here_issue;
         logic here_response;
         logic here_publish;
+        logic take_final;
 
         here_alloc    = allocate && (alloc_ctx_r == context_t'(c));
         here_input    = s2_valid_r && s2_has_ctx_r && (s2_ctx_r == context_t'(c));
@@ -669,6 +678,7 @@ module gmb_output_dma
         here_issue    = issue && (issue_ctx == context_t'(c));
         here_response = response_valid && (response_ctx == context_t'(c));
         here_publish  = ctx_valid_r[c] && ctx_complete_r[c] && (publish_ctx_r == context_t'(c));
+        take_final    = ctx_valid_r[c] && !ctx_final_r[c] && window_final[c];
 
         if (here_alloc) begin
           ctx_valid_r[c]         <= 1'b1;
@@ -676,6 +686,7 @@ module gmb_output_dma
           ctx_beats_final_r[c]   <= !fits;
           ctx_header_issued_r[c] <= 1'b0;
           ctx_complete_r[c]      <= 1'b0;
+          ctx_final_r[c]         <= !(32'(in_record) < NUM_LINES);
           ctx_status_r[c]        <= fits ? '0 : status_t'(1 << ST_NO_FIT);
           ctx_reserved_r[c]      <= '0;
           ctx_written_r[c]       <= '0;
@@ -711,11 +722,14 @@ module gmb_output_dma
           if (here_response && response_header) begin
             ctx_complete_r[c] <= 1'b1;
           end
+          if (take_final) begin
+            ctx_final_r[c] <= 1'b1;
+          end
 
           ctx_status_r[c] <= ctx_status_r[c] |
               ((here_input && overflow) ? status_t'(1 << ST_DROPPED) : '0) |
               ((here_input && s2_last_r) ? s2_status_r : '0) |
-              ((here_issue && issue_header && ctx_own_r[c]) ? window_status[c] : '0) |
+              (take_final ? window_status[c] : '0) |
               ((here_response && !response_header && response_error) ? status_t'(1 << ST_BUS_ERROR) : '0);
 
           if (here_publish) begin
@@ -728,7 +742,6 @@ module gmb_output_dma
 
   always_ff @(posedge i_clk) begin
     if (allocate) begin
-      ctx_own_r[alloc_ctx_r] <= (32'(in_record) < NUM_LINES);
       ctx_window_r[alloc_ctx_r] <= i_line_window;
       ctx_page_r[alloc_ctx_r] <= slot_page;
       ctx_fields_r[alloc_ctx_r] <= '{
@@ -845,6 +858,10 @@ module gmb_output_dma
   a_response_for_live_context :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       response_valid |-> ctx_valid_r[response_ctx]);
+
+  a_header_after_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && issue_header |-> ctx_final_r[issue_ctx]);
 
   a_clear_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ring_clear |-> o_dma_idle);
