@@ -179,9 +179,13 @@ The registers in the next table are not banked.
    0x00A0  ``CNT_EXTRA[s]``     RC     0            discarded extra beats of stream s, at 0x00A0 + 4 s
    ======= ==================== ====== ============ ==============================================
 
-RW\* registers can be written only while ``ENABLE`` is clear and the output
-DMA is idle (``STATUS.DMA_IDLE``). Otherwise the write gets ``SLVERR`` and has
-no effect. A successful write to any of them clears ``RING_PRODUCER`` and
+RW\* registers can be written only while ``ENABLE`` is clear and
+``STATUS.IDLE`` is set, and only with a value in the range of the table
+above: ``RING_BASE_LO`` with bits 11:0 zero, ``RING_SLOTS`` [15:0] of 2 or
+more and ``RING_SLOT_SHIFT`` [4:0] from 12 to 16. The range applies to the
+register value after the byte strobes are merged, and bits outside the fields
+are ignored. Any other RW\* write gets ``SLVERR`` and has no effect. A
+successful write to any of them clears ``RING_PRODUCER`` and
 ``RING_CONSUMER``. The ring geometry is not banked so that the indexes always
 refer to one ring.
 
@@ -199,7 +203,18 @@ by a write. Stream counters exist for the streams of the build only.
    3     ``ACTIVE_BANK``    bank in use by the newest window
    4     ``DMA_IDLE``       no line record is open or has writes outstanding
    5     ``TICK_LOCKED``    the period tick has been aligned to the streams
+   6     ``IDLE``           no window is recording, in flight or in the DMA
    ===== ================== =====================================================
+
+``IDLE`` is set when no window records (``RECORDING`` clear), every accepted
+window has left the line-artifact corrector, or has passed its record deadline
+skipped, and ``DMA_IDLE`` is set. It therefore stays clear from the cycle
+after a trigger is accepted until the last record of that window is
+published. While ``ENABLE`` is clear no trigger is accepted, so ``IDLE`` then
+stays set once it is set. Stored overlap lines that wait for a partner (lines
+2 and 3 of an overlap transmit other than the frame's last) do not clear
+``IDLE``. They are written, without a partner, into the ring that is in
+place when the next window flushes them.
 
 3.3 Banked registers
 --------------------
@@ -408,6 +423,14 @@ The header is 32 bytes at the start of the slot, written as two beats.
    6     ``TAG_ERROR``       a tag mismatch was detected in the window
    7     ``NO_FIT``          the record does not fit its slot, no data written
    ===== =================== =====================================================================
+
+The status of a record of a window's own lines (lines 0 to 3) is taken
+once the window's status is final, which is when the window has stopped
+recording and its last line sample has left the line-artifact corrector. The
+header is written only after that, so it carries every flag of its own
+window and never one of a later window, however long the memory holds back
+the write responses. Stored lines written without a partner carry the status
+kept with them.
 
 A line whose FIFO region is full when a sample arrives is dropped: its
 remaining samples are discarded, its header is written with ``DROPPED`` and

@@ -192,6 +192,7 @@ class RegsModel:
             | self.active << 3
             | inputs["dma_idle"] << 4
             | inputs["tick_locked"] << 5
+            | self.pipeline_idle(inputs) << 6
         )
         fixed = {
             ID: 0x474D4231,
@@ -232,6 +233,20 @@ class RegsModel:
             self.issued_latch_next = self.issued >> 32
         return value, OKAY
 
+    @staticmethod
+    def pipeline_idle(inputs):
+        return int(not inputs["recording"] and inputs["busy"] == 0 and inputs["dma_idle"])
+
+    def ring_in_range(self, addr, data, strobe):
+        value = merge(self.ring[addr], data, strobe)
+        if addr == RING_BASE_LO:
+            return value & 0xFFF == 0
+        if addr == RING_SLOTS:
+            return value & 0xFFFF >= 2
+        if addr == RING_SLOT_SHIFT:
+            return 12 <= value & 0x1F <= 16
+        return True
+
     def cycle(self, inputs, events, write=None, read=None):
         """One clock cycle: a read sees the state from before the cycle."""
         self.issued_latch_next = None
@@ -249,7 +264,8 @@ class RegsModel:
             bits = strobe_bits(data, strobe)
             if not self.listed(addr):
                 write_resp = SLVERR
-            elif addr in RING_REGISTERS and (self.enable or not inputs["dma_idle"]):
+            elif addr in RING_REGISTERS and (self.enable or not self.pipeline_idle(inputs)
+                                             or not self.ring_in_range(addr, data, strobe)):
                 write_resp = SLVERR
             elif addr >= WINDOW_LEN and self.locked(busy):
                 write_resp = SLVERR
@@ -804,6 +820,80 @@ async def ring_geometry(dut):
 
 
 @cocotb.test()
+async def ring_idle_rule(dut):
+    """Ring writes are refused with no effect while any window is between
+    acceptance and the ring, and the idle status bit shows when they are taken."""
+    env = Env(dut)
+    await env.start()
+    await env.write(RING_SLOTS, 8)
+    await env.write(RING_CONSUMER, 5)
+    busy_states = [
+        {"recording": 1},
+        {"busy": 0b01},
+        {"busy": 0b10},
+        {"dma_idle": 0},
+        {"recording": 1, "busy": 0b11, "dma_idle": 0},
+    ]
+    for state in busy_states:
+        env.inputs.update({"recording": 0, "busy": 0, "dma_idle": 1})
+        env.inputs.update(state)
+        await env.idle(1)
+        clears = env.ring_clears
+        await env.read(STATUS)
+        for addr, value in ((RING_SLOTS, 12), (RING_SLOT_SHIFT, 13), (RING_BASE_LO, 0x2000),
+                            (RING_BASE_HI, 0x3)):
+            await env.write(addr, value)
+            await env.read(addr)
+        await env.idle(2)
+        assert env.ring_clears == clears, f"ring cleared by a refused write in {state}"
+        await env.read(RING_CONSUMER)
+
+    # A window that has not opened its first line still holds the write off
+    env.inputs.update({"recording": 0, "busy": 0b01, "dma_idle": 1})
+    await env.write(RING_SLOTS, 16)
+    env.inputs.update({"busy": 0})
+    await env.read(STATUS)
+    clears = env.ring_clears
+    await env.write(RING_SLOTS, 16)
+    await env.idle(2)
+    assert env.ring_clears == clears + 1, "no ring clear pulse"
+    await env.read(RING_SLOTS)
+    await env.read(RING_CONSUMER)
+
+
+@cocotb.test()
+async def ring_ranges(dut):
+    """Ring geometry outside its ranges is refused and leaves every register unchanged."""
+    env = Env(dut)
+    await env.start()
+    cases = [
+        (RING_SLOTS, 2, 0xF), (RING_SLOTS, 1, 0xF), (RING_SLOTS, 0, 0xF), (RING_SLOTS, 0xFFFF, 0xF),
+        (RING_SLOTS, 0x0100, 0xF), (RING_SLOTS, 0x0000, 0b0010), (RING_SLOTS, 0x0001, 0b0001),
+        (RING_SLOTS, 0xABCD0003, 0xF),
+        (RING_SLOT_SHIFT, 12, 0xF), (RING_SLOT_SHIFT, 11, 0xF), (RING_SLOT_SHIFT, 16, 0xF),
+        (RING_SLOT_SHIFT, 17, 0xF), (RING_SLOT_SHIFT, 0, 0xF), (RING_SLOT_SHIFT, 31, 0xF),
+        (RING_SLOT_SHIFT, 0x2D, 0xF), (RING_SLOT_SHIFT, 0x0E00, 0b0010),
+        (RING_BASE_LO, 0x1000, 0xF), (RING_BASE_LO, 0x1001, 0xF), (RING_BASE_LO, 0x800, 0xF),
+        (RING_BASE_LO, 0xFFFFF000, 0xF), (RING_BASE_LO, 0x0000_0F00, 0b0010),
+        (RING_BASE_LO, 0x0012_0000, 0b0100),
+        (RING_BASE_HI, 0xFF, 0xF), (RING_BASE_HI, 0xFFFFFFFF, 0xF),
+    ]
+    outcomes = set()
+    for addr, value, strobe in cases:
+        await env.write(RING_CONSUMER, 7)
+        clears = env.ring_clears
+        in_range = env.model.ring_in_range(addr, value, strobe)
+        outcomes.add((addr, in_range))
+        await env.write(addr, value, strobe)
+        await env.idle(2)
+        assert env.ring_clears == clears + int(in_range), f"ring clear for {addr:#x} = {value:#x}"
+        for register in RING_REGISTERS + (RING_CONSUMER,):
+            await env.read(register)
+    for addr in (RING_SLOTS, RING_SLOT_SHIFT, RING_BASE_LO):
+        assert {(addr, True), (addr, False)} <= outcomes, f"{addr:#x}: both outcomes not exercised"
+
+
+@cocotb.test()
 async def read_write_same_cycle(dut):
     """A read accepted with a write in the same cycle returns the value from before the write."""
     env = Env(dut)
@@ -984,6 +1074,8 @@ TESTS = [
     "counters_clear",
     "moderation",
     "ring_geometry",
+    "ring_idle_rule",
+    "ring_ranges",
     "read_write_same_cycle",
     "table_port",
     "table_ram_enables",

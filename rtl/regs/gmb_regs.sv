@@ -104,6 +104,12 @@ module gmb_regs
 
   localparam int GAIN_ENTRIES = NUM_LINES * TABLE_POINTS;
 
+  // Ring geometry ranges
+  localparam int RING_PAGE_SHIFT = 12;
+  localparam logic [15:0] RING_MIN_SLOTS = 16'd2;
+  localparam logic [4:0] RING_MIN_SHIFT = 5'd12;
+  localparam logic [4:0] RING_MAX_SHIFT = 5'd16;
+
   // Register offsets
   localparam logic [15:0] A_ID = 16'h0000;
   localparam logic [15:0] A_BUILD = 16'h0004;
@@ -303,15 +309,45 @@ module gmb_regs
   assign write_ready    = (aw_held_r || aw_fire) && (w_held_r || w_fire) && !b_valid_r;
   assign write_go       = write_ready && !table_write_blocked;
 
-  // Ring geometry only while disabled and idle, banked fields only while
-  // the shadow bank is unlocked
+  // Pipeline idle, no window between acceptance and the ring
+  logic pipeline_idle;
+
+  assign pipeline_idle = !i_recording && (i_bank_busy == '0) && i_dma_idle;
+
+  // Ring geometry within its ranges
+  logic [31:0] ring_merged;
+  logic        ring_in_range;
+  logic        unused_ring_bits;
+
+  assign unused_ring_bits = ^ring_merged[31:16];
+
+  always_comb begin
+    case (write_addr)
+      A_RING_BASE_LO:    ring_merged = merge(ring_base_lo_r, write_data, write_strb);
+      A_RING_SLOTS:      ring_merged = merge(32'(ring_slots_r), write_data, write_strb);
+      A_RING_SLOT_SHIFT: ring_merged = merge(32'(ring_shift_r), write_data, write_strb);
+      default:           ring_merged = '0;
+    endcase
+
+    case (write_addr)
+      A_RING_BASE_LO: ring_in_range = (ring_merged[RING_PAGE_SHIFT-1:0] == '0);
+      A_RING_SLOTS:   ring_in_range = (ring_merged[15:0] >= RING_MIN_SLOTS);
+      A_RING_SLOT_SHIFT: begin
+        ring_in_range = (ring_merged[4:0] >= RING_MIN_SHIFT) && (ring_merged[4:0] <= RING_MAX_SHIFT);
+      end
+      default:        ring_in_range = 1'b1;
+    endcase
+  end
+
+  // Ring geometry only while disabled and idle and within range, banked
+  // fields only while the shadow bank is unlocked
   always_comb begin
     write_ok = 1'b1;
     case (write_decode.kind)
       K_NONE:  write_ok = 1'b0;
       K_GLOBAL: begin
         if (write_addr >= A_RING_BASE_LO && write_addr <= A_RING_SLOT_SHIFT) begin
-          write_ok = !enable_r && i_dma_idle;
+          write_ok = !enable_r && pipeline_idle && ring_in_range;
         end
       end
       default: write_ok = !locked;
@@ -432,7 +468,9 @@ module gmb_regs
           A_CTRL:            read_value = 32'(enable_r);
           A_COMMIT:          read_value = 32'(commit_r);
           A_STATUS: begin
-            read_value = 32'({i_tick_locked, i_dma_idle, active_r, commit_r, locked, i_recording});
+            read_value = 32'({
+              pipeline_idle, i_tick_locked, i_dma_idle, active_r, commit_r, locked, i_recording
+            });
           end
           A_BANK_GEN:        read_value = 32'(bank_gen_r);
           A_LAST_TX:         read_value = 32'(i_last_tx);
