@@ -20,6 +20,8 @@ WEIGHT_BASE = LINES * POINTS
 PERIOD = 9
 RACING_CYCLES = 8
 READ_LAG_PERIODS = 32
+UNOWNED_SAMPLES = 96
+INPUT_DEPTH = 16
 WATCHDOG_CYCLES = 400_000
 
 MISSING_SAMPLE = 1 << 0
@@ -68,6 +70,7 @@ class WindowCase:
     status: int = 0
     skip: bool = False
     racing: bool = False
+    paced: bool = False
     values: list = field(default=None, repr=False)
 
 
@@ -281,6 +284,9 @@ async def drive_tokens(dut, case, length, rng):
     Racing tokens stand for samples that no slice owns, which pass the chain
     faster than the flush runs.
     """
+    if case.paced:
+        await drive_paced(dut, case, length)
+        return
     spacing = RACING_CYCLES if case.racing else PERIOD
     for sample in range(length):
         for line in range(LINES):
@@ -294,6 +300,38 @@ async def drive_tokens(dut, case, length, rng):
         await FallingEdge(dut.clk)
         dut.chain_valid.value = 0
         await ClockCycles(dut.clk, spacing - LINES - 1 + rng.choice((0, 0, -1, 1)))
+
+
+async def drive_paced(dut, case, length):
+    """Tokens at the cascade's pacing limit, four per period, from the record
+    deadline on.
+
+    The first UNOWNED_SAMPLES stand for samples that no slice owns, so the
+    head creates them as early as it may. Their four tokens sit at the end of
+    even periods and at the start of odd ones, so eight arrive back to back.
+    Later samples come at a random place in their period.
+    """
+    rng = random.Random(case.tx)
+    cycle = 0
+    for sample in range(length):
+        if sample < UNOWNED_SAMPLES:
+            offset = PERIOD - LINES if sample % 2 == 0 else 0
+        else:
+            offset = rng.randrange(PERIOD - LINES + 1)
+        start = PERIOD * sample + offset
+        if start > cycle:
+            await FallingEdge(dut.clk)
+            dut.chain_valid.value = 0
+            await ClockCycles(dut.clk, start - cycle - 1)
+        for line in range(LINES):
+            await FallingEdge(dut.clk)
+            assert not int(dut.chain_stop.value), f"chain stopped at sample {sample} line {line}"
+            dut.chain_valid.value = 1
+            dut.chain_tag.value = tag_value(case.window_id, sample, sample == length - 1, line)
+            dut.chain_value.value = case.values[line][sample] & ((1 << 27) - 1)
+        cycle = start + LINES
+    await FallingEdge(dut.clk)
+    dut.chain_valid.value = 0
 
 
 # ============================================================================
@@ -386,7 +424,7 @@ class Harness:
         await self.deadline(case, collector)
         if case.skip:
             return
-        if not case.racing:
+        if not case.racing and not case.paced:
             await ClockCycles(self.dut.clk, READ_LAG_PERIODS * PERIOD)
         await drive_tokens(self.dut, case, self.banks[case.bank].length, self.rng)
 
@@ -466,6 +504,54 @@ async def overlap_sequence(dut):
     assert any(s & DROPPED for s in statuses_seen)
     assert any(record.record >= LINES for record in expected)
     assert any(not record.overlap for record in expected)
+
+
+@cocotb.test()
+async def paced_flush_unowned(dut):
+    """A flush runs while the window's early samples, which no slice owns,
+    arrive at the cascade's pacing limit from the record deadline on. The
+    input queue never fills, the chain is never stopped, and the flushed,
+    stored and combined lines are exact."""
+    rng = random.Random(simulation.seed() + 4)
+    banks, collector, harness = await start(dut, rng)
+    windows = make_windows(rng)
+    sines = windows[0].sines
+    cases = [
+        WindowCase(0, 0, 5, 0, True, sines),
+        WindowCase(1, 0, 5, 1, True, tuple((s + 3) & 0xFFFF for s in sines), paced=True),
+        WindowCase(2, 0, 5, 2, True, tuple((s + 3) & 0xFFFF for s in sines[2:] + sines[:2]), paced=True,
+                   status=WINDOW_FAULT),
+    ]
+    for case in cases:
+        case.values = windows[0].values
+    expected, expected_accesses = model(cases, banks)
+
+    deepest = 0
+
+    async def watch_queue():
+        nonlocal deepest
+        while True:
+            await FallingEdge(dut.clk)
+            deepest = max(deepest, int(dut.u_corrector.input_count.value))
+
+    cocotb.start_soon(watch_queue())
+    for index, case in enumerate(cases):
+        while len(collector.complete()) < len(model(cases[:index], banks)[0]):
+            await FallingEdge(dut.clk)
+        await ClockCycles(dut.clk, 20)
+        await harness.window(case, collector)
+
+    while len(collector.complete()) < len(expected):
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 50)
+    check_records(collector.complete(), expected)
+    assert collector.accesses == expected_accesses, \
+        f"store accesses {collector.accesses}, want {expected_accesses}"
+    dut._log.info(f"deepest input queue {deepest}, holds {collector.holds}")
+    assert collector.holds["chain_stop"] == 0, "the chain was stopped"
+    assert deepest < INPUT_DEPTH, f"input queue reached {deepest} entries"
+    assert any(record.record >= LINES for record in expected), "no flush in the scenario"
+    assert any(record.status & COMBINED for record in expected), "no combined line in the scenario"
 
 
 @cocotb.test()
@@ -615,7 +701,8 @@ def runner():
     return simulation.build(TOPLEVEL, sources, name="corrector_overlap")
 
 
-@pytest.mark.parametrize("testcase", ["overlap_sequence", "orphan_format", "reset_mid_flush"])
+@pytest.mark.parametrize("testcase", ["overlap_sequence", "orphan_format", "reset_mid_flush",
+                                      "paced_flush_unowned"])
 def test_corrector_overlap(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_corrector_overlap", testcase=testcase)
 

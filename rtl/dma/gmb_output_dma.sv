@@ -191,9 +191,24 @@ module gmb_output_dma
     endcase
   end
 
-  assign fits = (total_beats <= fit_limit);
-  assign slot_page = i_ring_base[AXI_ADDR_WIDTH-1:PAGE_SHIFT] +
-      (PAGE_WIDTH'(alloc_slot_r) << (i_ring_slot_shift - 5'(PAGE_SHIFT)));
+  // Ring geometry, taken at reset and at every geometry write, which the
+  // registers accept only while the DMA is idle. The slot page then follows
+  // the allocation index by one add, so no port reaches the context pages.
+  logic   [PAGE_WIDTH-1:0] base_page_r;
+  logic   [PAGE_WIDTH-1:0] slot_pages_r;
+  logic   [PAGE_WIDTH-1:0] slot_offset_r;
+  beats_t                  fit_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ring_clear) begin
+      base_page_r  <= i_ring_base[AXI_ADDR_WIDTH-1:PAGE_SHIFT];
+      slot_pages_r <= PAGE_WIDTH'(1) << (i_ring_slot_shift - 5'(PAGE_SHIFT));
+      fit_limit_r  <= fit_limit;
+    end
+  end
+
+  assign fits = (total_beats <= fit_limit_r);
+  assign slot_page = base_page_r + slot_offset_r;
 
   // 16-bit rounding, sat_16((out + 128) >>> 8)
   assign round_sum = (OUT_WIDTH + 2)'($signed(i_line_value)) + (OUT_WIDTH + 2)'(128);
@@ -771,11 +786,13 @@ module gmb_output_dma
       alloc_ctx_r   <= '0;
       publish_ctx_r <= '0;
       alloc_slot_r  <= '0;
+      slot_offset_r <= '0;
       producer_r    <= '0;
     end else begin
       if (allocate) begin
-        alloc_ctx_r  <= alloc_ctx_r + 1'b1;
-        alloc_slot_r <= next_alloc_slot;
+        alloc_ctx_r   <= alloc_ctx_r + 1'b1;
+        alloc_slot_r  <= next_alloc_slot;
+        slot_offset_r <= (next_alloc_slot == '0) ? '0 : slot_offset_r + slot_pages_r;
       end
       if (publish) begin
         publish_ctx_r <= publish_ctx_r + 1'b1;
@@ -784,8 +801,9 @@ module gmb_output_dma
 
       // Geometry writes are accepted only while the DMA is idle
       if (i_ring_clear) begin
-        alloc_slot_r <= '0;
-        producer_r   <= '0;
+        alloc_slot_r  <= '0;
+        slot_offset_r <= '0;
+        producer_r    <= '0;
       end
     end
   end
@@ -865,6 +883,10 @@ module gmb_output_dma
 
   a_clear_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ring_clear |-> o_dma_idle);
+
+  a_slot_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      allocate |-> slot_offset_r == PAGE_WIDTH'(alloc_slot_r) * slot_pages_r);
 
   a_never_publish_past_allocation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) publish |-> producer_r != alloc_slot_r);
