@@ -50,6 +50,8 @@ cascade/gmb_cascade_node.sv
 
 // Line-artifact corrector
 corrector/gmb_corrector.sv
+corrector/gmb_corrector_cache.sv
+corrector/gmb_corrector_plan.sv
 corrector/gmb_line_store.sv
 
 // Output DMA

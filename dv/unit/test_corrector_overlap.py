@@ -695,6 +695,8 @@ def runner():
         simulation.RTL / "common" / "gmb_sync_fifo.sv",
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
         simulation.RTL / "corrector" / "gmb_line_store.sv",
+        simulation.RTL / "corrector" / "gmb_corrector_cache.sv",
+        simulation.RTL / "corrector" / "gmb_corrector_plan.sv",
         simulation.RTL / "corrector" / "gmb_corrector.sv",
         simulation.DV / "unit" / "tb_corrector_overlap.sv",
     ] + simulation.read_file_list(simulation.RTL / "sim_models.f")

@@ -347,8 +347,10 @@ module gmb_window_ctrl
       release_r      <= 1'b0;
       release_slot_r <= '0;
     end else begin
-      release_r      <= i_window_done && in_flight_r[i_window_done_id];
-      release_slot_r <= desc_r[i_window_done_id].slot;
+      release_r <= i_window_done && in_flight_r[i_window_done_id];
+      if (i_window_done) begin
+        release_slot_r <= desc_r[i_window_done_id].slot;
+      end
     end
   end
 
@@ -376,8 +378,14 @@ module gmb_window_ctrl
   a_deadline_before_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_tick |-> !start_pending_r);
 
-  a_final_after_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (final_r & ~done_seen_r) == '0);
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_final
+    a_final_after_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !final_r[w] ##1 final_r[w] |-> $past(
+        done_seen_r[w]
+    ) && !$past(
+        recording_r && newest_id_r == window_id_t'(w)
+    ));
+  end
 
   a_overrun_not_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_overrun && accept));

@@ -53,16 +53,11 @@ module gmb_corrector
   localparam int NUM_WINDOWS = 2 ** WINDOW_ID_WIDTH;
   localparam int INPUT_DEPTH = 16;
   localparam int TOKEN_WIDTH = $bits(line_tag_t) + SUM_WIDTH;
-  localparam int EVENT_WIDTH = WINDOW_ID_WIDTH + 1;
   localparam int TABLE_VALUE_WIDTH = DEPTH_WEIGHT_WIDTH + 1;
   localparam int FRACTION_WIDTH = TABLE_STEP_SHIFT;
   localparam int POINT_WIDTH = TABLE_INDEX_WIDTH;
   localparam int STEP_PRODUCT_WIDTH = TABLE_VALUE_WIDTH + FRACTION_WIDTH + 1;
-  localparam int TABLE_ADDR_WIDTH = 9;
-  localparam int RELOAD_READS = 2 * NUM_LINES;
-  localparam int LOAD_INDEX_WIDTH = $clog2(RELOAD_READS);
   localparam logic [POINT_WIDTH-1:0] LAST_POINT = POINT_WIDTH'(TABLE_POINTS - 1);
-  localparam logic [TABLE_ADDR_WIDTH-1:0] WEIGHT_BASE = TABLE_ADDR_WIDTH'(NUM_LINES * TABLE_POINTS);
 
   // Split products: gain mode cuts V at bit 14, overlap mode cuts A - B at 15
   localparam int GAIN_SPLIT = GAIN_FRAC;
@@ -79,11 +74,8 @@ module gmb_corrector
   localparam logic signed [RESULT_WIDTH-1:0] OUT_MAX = (1 << (OUT_WIDTH - 1)) - 1;
   localparam logic signed [RESULT_WIDTH-1:0] OUT_MIN = -(1 << (OUT_WIDTH - 1));
   localparam logic [RECORD_WIDTH-1:0] FLUSH_RECORD = RECORD_WIDTH'(NUM_LINES);
-  localparam status_t CARRIED_STATUS =
-      status_t'((1 << ST_MISSING_SAMPLE) | (1 << ST_WINDOW_FAULT) | (1 << ST_TAG_ERROR));
   localparam status_t NO_PARTNER = status_t'(1 << ST_NO_PARTNER);
   localparam status_t COMBINED = status_t'(1 << ST_COMBINED);
-  localparam status_t DROPPED = status_t'(1 << ST_DROPPED);
 
   typedef logic signed [TABLE_VALUE_WIDTH-1:0] table_value_t;
 
@@ -98,7 +90,6 @@ module gmb_corrector
   typedef struct packed {
     logic overlap;
     logic partner;
-    logic last;
     logic store;
   } plan_t;
 
@@ -126,140 +117,61 @@ module gmb_corrector
   // Record deadlines and window plans
   // ==========================================================================
 
-  // Deadlines queue up while an earlier window still has tokens or a flush
-  // in the corrector, so that every plan sees the store as its predecessor
-  // left it.
-  logic       [EVENT_WIDTH-1:0] event_rdata;
-  logic       [EVENT_WIDTH-1:0] event_count;
-  logic                         event_empty;
-  logic                         event_full;
-  logic                         event_pop;
-  window_id_t                   apply_id;
-  logic                         apply_skip;
-
-  gmb_sync_fifo #(
-      .DEPTH(NUM_WINDOWS),
-      .WIDTH(EVENT_WIDTH)
-  ) u_events (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_record_valid),
-      .i_wdata({i_window_id, i_skip}),
-      .i_pop  (event_pop),
-      .o_rdata(event_rdata),
-      .o_full (event_full),
-      .o_empty(event_empty),
-      .o_count(event_count)
-  );
-
-  assign {apply_id, apply_skip} = event_rdata;
-
-  plan_t                              plan_r           [NUM_WINDOWS];
-  logic          [   NUM_WINDOWS-1:0] plan_valid_r;
-  logic                               window_open_r;
-  status_t                            partner_status_r;
-
-  // Lines in the store
-  logic                               store_valid_r;
-  logic                               store_pending_r;
-  logic          [TX_INDEX_WIDTH-1:0] store_tx_r;
-  logic          [   FRAME_WIDTH-1:0] store_frame_r;
-  logic                               store_format16_r;
-  sample_index_t                      store_length_r;
-  sine_t         [               1:0] store_sine_r;
-  status_t                            store_status_r;
-
-  // Lines being flushed
-  logic          [TX_INDEX_WIDTH-1:0] flush_tx_r;
-  logic          [   FRAME_WIDTH-1:0] flush_frame_r;
-  logic                               flush_format16_r;
-  sample_index_t                      flush_length_r;
-  sine_t         [               1:0] flush_sine_r;
-  status_t                            flush_status_r;
-
-  descriptor_t                        apply_desc;
-  record_t                            apply_record;
-  logic                               apply_overlap;
-  logic                               apply_last;
-  logic                               apply_follows;
-  logic                               apply_partner;
-  logic                               apply_flush;
-  logic                               apply_drop;
-  logic                               apply_store;
+  logic          [   NUM_WINDOWS-1:0] plan_valid;
+  logic          [   NUM_WINDOWS-1:0] plan_overlap;
+  logic          [   NUM_WINDOWS-1:0] plan_partner;
+  logic          [   NUM_WINDOWS-1:0] plan_store;
+  logic                               window_open;
+  status_t                            partner_status;
+  logic                               flush_start;
+  logic                               flush_drop;
+  sample_index_t                      store_length;
+  logic          [TX_INDEX_WIDTH-1:0] flush_tx;
+  logic          [   FRAME_WIDTH-1:0] flush_frame;
+  logic                               flush_format16;
+  sample_index_t                      flush_length;
+  sine_t         [               1:0] flush_sine;
+  status_t                            flush_status;
   logic                               flush_busy;
   logic                               window_end;
   window_id_t                         end_id;
 
-  assign apply_desc = i_desc[apply_id];
-  assign apply_record = i_record[apply_id];
-  assign apply_overlap = !apply_skip && apply_record.overlap;
-  assign apply_last = ({1'b0, apply_desc.tx_index} == i_tx_per_frame[apply_desc.bank] - 1'b1);
-  assign apply_follows = ({1'b0, store_tx_r} + 1'b1 == {1'b0, apply_desc.tx_index});
-  assign apply_partner = apply_overlap && store_valid_r && apply_follows &&
-      (store_frame_r == apply_desc.frame) && (store_sine_r == apply_record.sine[1:0]);
-  assign apply_flush = store_valid_r && !apply_partner;
-  assign apply_drop = (store_length_r != apply_desc.length);
-  assign apply_store = apply_overlap && !apply_last;
-  assign event_pop = !event_empty && !window_open_r && !flush_busy;
+  gmb_corrector_plan u_plan (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_record_valid  (i_record_valid),
+      .i_window_id     (i_window_id),
+      .i_skip          (i_skip),
+      .i_desc          (i_desc),
+      .i_record        (i_record),
+      .i_status        (i_status),
+      .i_tx_per_frame  (i_tx_per_frame),
+      .i_format        (i_format),
+      .i_window_end    (window_end),
+      .i_end_id        (end_id),
+      .i_flush_busy    (flush_busy),
+      .o_plan_valid    (plan_valid),
+      .o_plan_overlap  (plan_overlap),
+      .o_plan_partner  (plan_partner),
+      .o_plan_store    (plan_store),
+      .o_window_open   (window_open),
+      .o_partner_status(partner_status),
+      .o_flush_start   (flush_start),
+      .o_flush_drop    (flush_drop),
+      .o_store_length  (store_length),
+      .o_flush_tx      (flush_tx),
+      .o_flush_frame   (flush_frame),
+      .o_flush_format16(flush_format16),
+      .o_flush_length  (flush_length),
+      .o_flush_sine    (flush_sine),
+      .o_flush_status  (flush_status)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      plan_valid_r    <= '0;
-      window_open_r   <= 1'b0;
-      store_valid_r   <= 1'b0;
-      store_pending_r <= 1'b0;
-    end else begin
-      if (event_pop) begin
-        plan_valid_r[apply_id] <= !apply_skip;
-        window_open_r          <= !apply_skip;
-        store_valid_r          <= 1'b0;
-        store_pending_r        <= apply_store;
-      end
-
-      // The stored lines count once their window has left
-      if (window_end) begin
-        plan_valid_r[end_id] <= 1'b0;
-        window_open_r        <= 1'b0;
-        store_valid_r        <= store_pending_r;
-        store_pending_r      <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (event_pop) begin
-      plan_r[apply_id] <= '{
-          overlap: apply_overlap,
-          partner: apply_partner,
-          last: apply_last,
-          store: apply_store
-      };
-      partner_status_r <= store_status_r;
-    end
-
-    if (event_pop && apply_flush) begin
-      flush_tx_r       <= store_tx_r;
-      flush_frame_r    <= store_frame_r;
-      flush_format16_r <= store_format16_r;
-      flush_length_r   <= store_length_r;
-      flush_sine_r     <= store_sine_r;
-      flush_status_r   <= store_status_r | NO_PARTNER | (apply_drop ? DROPPED : '0);
-    end
-
-    if (event_pop && apply_store) begin
-      store_tx_r       <= apply_desc.tx_index;
-      store_frame_r    <= apply_desc.frame;
-      // FORMAT is kept with the stored lines, because their bank can be
-      // rewritten once their window has left.
-      store_format16_r <= i_format[apply_desc.bank];
-      store_length_r   <= apply_desc.length;
-      store_sine_r     <= apply_record.sine[3:2];
-    end
-
-    if (window_end && store_pending_r) begin
-      store_status_r <= i_status[end_id] & CARRIED_STATUS;
-    end
-  end
+  function automatic plan_t plan_of(input window_id_t window);
+    return
+    '{overlap: plan_overlap[window], partner: plan_partner[window], store: plan_store[window]}
+    ;
+  endfunction
 
   // ==========================================================================
   // Input FIFO
@@ -297,180 +209,44 @@ module gmb_corrector
   // Table cache
   // ==========================================================================
 
-  // Gain windows cache GAIN[l], overlap windows DEPTH_WEIGHT in every line
-  logic                                loaded_valid_r;
-  window_id_t                          loaded_window_r;
-  logic                                loaded_bank_r;
-  logic                                loaded_overlap_r;
-  logic         [     POINT_WIDTH-1:0] loaded_point_r;
-  table_value_t                        low_r              [NUM_LINES];
-  table_value_t                        high_r             [NUM_LINES];
-  table_value_t                        next_r             [NUM_LINES];
-  logic                                next_valid_r;
+  plan_t                             head_plan;
+  logic                              head_planned;
+  logic         [   POINT_WIDTH-1:0] head_point;
+  logic         [FRACTION_WIDTH-1:0] head_fraction;
+  logic                              hit;
+  logic                              shift_hit;
+  logic                              cache_drop;
+  table_value_t                      head_low;
+  table_value_t                      head_high;
 
-  logic                                load_active_r;
-  logic                                load_prefetch_r;
-  logic         [LOAD_INDEX_WIDTH-1:0] load_index_r;
-  logic         [     POINT_WIDTH-1:0] load_point_r;
-  logic                                capture_valid_r;
-  logic                                capture_prefetch_r;
-  logic         [LOAD_INDEX_WIDTH-1:0] capture_index_r;
-
-  plan_t                               head_plan;
-  logic                                head_planned;
-  logic         [     POINT_WIDTH-1:0] head_point;
-  logic         [  FRACTION_WIDTH-1:0] head_fraction;
-  logic                                head_window_match;
-  logic                                hit;
-  logic                                shift_hit;
-  logic                                start_reload;
-  logic                                cache_drop;
-  logic                                load_last;
-  logic                                capture_last;
-  logic                                start_prefetch;
-  logic         [     POINT_WIDTH-1:0] prefetch_point;
-  logic         [      LINE_WIDTH-1:0] request_line;
-  logic         [     POINT_WIDTH-1:0] request_point;
-  table_value_t                        table_value;
-
-  assign head_plan = plan_r[head_tag.tag.window];
-  assign head_planned = plan_valid_r[head_tag.tag.window];
+  assign head_plan = plan_of(head_tag.tag.window);
+  assign head_planned = plan_valid[head_tag.tag.window];
   assign head_point = head_tag.tag.sample[SAMPLE_INDEX_WIDTH-1:TABLE_STEP_SHIFT];
   assign head_fraction = head_tag.tag.sample[TABLE_STEP_SHIFT-1:0];
-  assign head_window_match = loaded_valid_r && (head_tag.tag.window == loaded_window_r);
-  assign hit = head_window_match && (head_point == loaded_point_r);
-  assign shift_hit = head_window_match && next_valid_r && (head_point == loaded_point_r + 1'b1);
-  assign start_reload = !input_empty && head_planned && !hit && !shift_hit && !load_active_r &&
-      !capture_valid_r;
   assign cache_drop = input_pop && head_tag.tag.last && (head_tag.line == LINE_WIDTH'(NUM_LINES - 1));
 
-  assign load_last         = load_prefetch_r ? (load_index_r == LOAD_INDEX_WIDTH'(NUM_LINES - 1)) :
-                                               (load_index_r == LOAD_INDEX_WIDTH'(RELOAD_READS - 1));
-  assign capture_last      = capture_prefetch_r ? (capture_index_r == LOAD_INDEX_WIDTH'(NUM_LINES - 1)) :
-                                                  (capture_index_r == LOAD_INDEX_WIDTH'(RELOAD_READS - 1));
-
-  // Prefetch the point after the high one, once a load or shift settles
-  always_comb begin
-    start_prefetch = 1'b0;
-    prefetch_point = loaded_point_r + POINT_WIDTH'(2);
-    if (input_pop && shift_hit && !cache_drop) begin
-      start_prefetch = (loaded_point_r + POINT_WIDTH'(2) < LAST_POINT);
-      prefetch_point = loaded_point_r + POINT_WIDTH'(3);
-    end else if (capture_valid_r && !capture_prefetch_r && capture_last) begin
-      start_prefetch = (load_point_r + 1'b1 < LAST_POINT);
-      prefetch_point = load_point_r + POINT_WIDTH'(2);
-    end
-  end
-
-  // Request address
-  always_comb begin
-    if (load_prefetch_r) begin
-      request_line  = load_index_r[LINE_WIDTH-1:0];
-      request_point = load_point_r;
-    end else begin
-      request_line  = load_index_r[LOAD_INDEX_WIDTH-1:1];
-      request_point = load_point_r + POINT_WIDTH'(load_index_r[0]);
-    end
-  end
-
-  assign o_table_req = load_active_r;
-  assign o_table_bank = loaded_bank_r;
-  assign o_table_addr = loaded_overlap_r ? WEIGHT_BASE + TABLE_ADDR_WIDTH'(request_point) :
-      TABLE_ADDR_WIDTH'(request_line) * TABLE_ADDR_WIDTH'(TABLE_POINTS) + TABLE_ADDR_WIDTH'(request_point);
-  assign table_value = loaded_overlap_r ? table_value_t'(i_table_data[DEPTH_WEIGHT_WIDTH-1:0]) :
-      table_value_t'(i_table_data[GAIN_WIDTH-1:0]);
-
-  // Load sequencer
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      loaded_valid_r     <= 1'b0;
-      loaded_window_r    <= '0;
-      loaded_bank_r      <= 1'b0;
-      loaded_overlap_r   <= 1'b0;
-      loaded_point_r     <= '0;
-      next_valid_r       <= 1'b0;
-      load_active_r      <= 1'b0;
-      load_prefetch_r    <= 1'b0;
-      load_index_r       <= '0;
-      load_point_r       <= '0;
-      capture_valid_r    <= 1'b0;
-      capture_prefetch_r <= 1'b0;
-      capture_index_r    <= '0;
-    end else begin
-      capture_valid_r    <= load_active_r;
-      capture_prefetch_r <= load_prefetch_r;
-      capture_index_r    <= load_index_r;
-
-      if (load_active_r) begin
-        load_index_r <= load_index_r + 1'b1;
-        if (load_last) begin
-          load_active_r <= 1'b0;
-        end
-      end
-
-      if (start_reload) begin
-        loaded_valid_r   <= 1'b0;
-        next_valid_r     <= 1'b0;
-        loaded_window_r  <= head_tag.tag.window;
-        loaded_bank_r    <= i_desc[head_tag.tag.window].bank;
-        loaded_overlap_r <= head_plan.overlap;
-        load_active_r    <= 1'b1;
-        load_prefetch_r  <= 1'b0;
-        load_index_r     <= '0;
-        load_point_r     <= head_point;
-      end
-
-      if (capture_valid_r && capture_last) begin
-        if (capture_prefetch_r) begin
-          next_valid_r <= 1'b1;
-        end else begin
-          loaded_valid_r <= 1'b1;
-          loaded_point_r <= load_point_r;
-        end
-      end
-
-      if (input_pop && shift_hit) begin
-        loaded_point_r <= loaded_point_r + 1'b1;
-        next_valid_r   <= 1'b0;
-      end
-
-      if (start_prefetch) begin
-        load_active_r   <= 1'b1;
-        load_prefetch_r <= 1'b1;
-        load_index_r    <= '0;
-        load_point_r    <= prefetch_point;
-      end
-
-      // The last token of a window drops the cache, so that a later window
-      // with the same id loads its own bank.
-      if (cache_drop) begin
-        loaded_valid_r  <= 1'b0;
-        next_valid_r    <= 1'b0;
-        load_active_r   <= 1'b0;
-        capture_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  // Cached points
-  always_ff @(posedge i_clk) begin
-    if (capture_valid_r) begin
-      if (capture_prefetch_r) begin
-        next_r[capture_index_r[LINE_WIDTH-1:0]] <= table_value;
-      end else if (capture_index_r[0]) begin
-        high_r[capture_index_r[LOAD_INDEX_WIDTH-1:1]] <= table_value;
-      end else begin
-        low_r[capture_index_r[LOAD_INDEX_WIDTH-1:1]] <= table_value;
-      end
-    end
-
-    if (input_pop && shift_hit) begin
-      for (int l = 0; l < NUM_LINES; l++) begin
-        low_r[l]  <= high_r[l];
-        high_r[l] <= next_r[l];
-      end
-    end
-  end
+  // The last token of a window drops the cache, so that a later window
+  // with the same id loads its own bank.
+  gmb_corrector_cache u_cache (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_head_valid  (!input_empty && head_planned),
+      .i_head_window (head_tag.tag.window),
+      .i_head_point  (head_point),
+      .i_head_line   (head_tag.line),
+      .i_head_bank   (i_desc[head_tag.tag.window].bank),
+      .i_head_overlap(head_plan.overlap),
+      .i_pop         (input_pop),
+      .i_drop        (cache_drop),
+      .o_hit         (hit),
+      .o_shift_hit   (shift_hit),
+      .o_low         (head_low),
+      .o_high        (head_high),
+      .o_table_req   (o_table_req),
+      .o_table_bank  (o_table_bank),
+      .o_table_addr  (o_table_addr),
+      .i_table_data  (i_table_data)
+  );
 
   // ==========================================================================
   // Pipeline entry
@@ -571,9 +347,9 @@ module gmb_corrector
       .i_partner_sample(s2_entry_r.tag.tag.sample),
       .i_partner_line  (s2_entry_r.tag.line[0]),
       .o_partner       (partner_value),
-      .i_flush_start   (event_pop && apply_flush),
-      .i_flush_drop    (apply_drop),
-      .i_flush_length  (store_length_r),
+      .i_flush_start   (flush_start),
+      .i_flush_drop    (flush_drop),
+      .i_flush_length  (store_length),
       .i_flush_hurry   (store_hold && !input_empty && head_planned),
       .i_flush_take    (flush_take),
       .o_flush_valid   (flush_valid),
@@ -619,22 +395,10 @@ module gmb_corrector
   entry_t                                s5_entry_r;
   logic signed  [      RESULT_WIDTH-1:0] s5_result_r;
 
-  table_value_t                          head_low;
-  table_value_t                          head_high;
   table_value_t                          rounded_step;
   logic signed  [        DIFF_WIDTH-1:0] difference;
   logic         [ LOW_ROUNDED_WIDTH-1:0] low_rounded;
   logic                                  s3_weighted;
-
-  always_comb begin
-    if (shift_hit) begin
-      head_low  = high_r[head_tag.line];
-      head_high = next_r[head_tag.line];
-    end else begin
-      head_low  = low_r[head_tag.line];
-      head_high = high_r[head_tag.line];
-    end
-  end
 
   assign s1_weighted = (s1_entry_r.op == OP_GAIN) || (s1_entry_r.op == OP_COMBINE);
   assign s3_weighted = (s3_entry_r.op == OP_GAIN) || (s3_entry_r.op == OP_COMBINE);
@@ -760,18 +524,18 @@ module gmb_corrector
   assign out_window = s5_entry_r.tag.tag.window;
   assign out_desc   = i_desc[out_window];
   assign out_record = i_record[out_window];
-  assign out_plan   = plan_r[out_window];
+  assign out_plan   = plan_of(out_window);
 
   // Header fields of the line
   always_comb begin
     if (s5_entry_r.flush) begin
-      out_format16 = flush_format16_r;
-      out_frame    = flush_frame_r;
-      out_tx       = flush_tx_r;
+      out_format16 = flush_format16;
+      out_frame    = flush_frame;
+      out_tx       = flush_tx;
       out_overlap  = 1'b1;
-      out_angle    = flush_sine_r[s5_entry_r.tag.line[0]];
-      out_length   = flush_length_r;
-      out_status   = flush_status_r;
+      out_angle    = flush_sine[s5_entry_r.tag.line[0]];
+      out_length   = flush_length;
+      out_status   = flush_status;
     end else begin
       out_format16 = i_format[out_desc.bank];
       out_frame    = out_desc.frame;
@@ -781,7 +545,7 @@ module gmb_corrector
       out_length   = out_desc.length;
       out_status   = i_status[out_window];
       if (s5_entry_r.op == OP_COMBINE) begin
-        out_status = out_status | partner_status_r | COMBINED;
+        out_status = out_status | partner_status | COMBINED;
       end else if (out_plan.overlap) begin
         out_status = out_status | NO_PARTNER;
       end
@@ -852,22 +616,10 @@ module gmb_corrector
     out_record.cosine,
     out_record.zone_bound,
     out_record.spacing_log2,
-    apply_desc.slot,
-    apply_desc.skip,
-    apply_record.tx_index,
-    apply_record.shape,
-    apply_record.fnumber,
-    apply_record.sine_tx,
-    apply_record.cosine,
-    apply_record.zone_bound,
-    apply_record.spacing_log2,
-    head_plan.last,
     s5_entry_r.store,
     out_plan.partner,
-    out_plan.last,
     out_plan.store,
     s1_entry_r.first,
-    event_count,
     input_count
   };
 
@@ -879,31 +631,18 @@ module gmb_corrector
   a_input_never_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chain_valid |-> !input_full);
 
-  a_events_never_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> !event_full);
-
   a_point_in_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) input_pop |-> head_point < LAST_POINT);
 
-  a_table_address_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_table_req |-> o_table_addr < WEIGHT_BASE + TABLE_ADDR_WIDTH'(TABLE_POINTS));
-
-  a_no_reload_while_loading :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_reload |-> !capture_valid_r);
-
   a_token_of_open_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) input_pop |-> window_open_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) input_pop |-> window_open);
 
   a_plan_only_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_pop |-> !flush_active && !window_open_r);
-
-  a_end_of_open_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_end |-> window_open_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_start |-> !flush_active && !window_open);
 
   a_store_within_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      store_collect |-> s1_entry_r.tag.tag.sample < store_length_r);
+      store_collect |-> s1_entry_r.tag.tag.sample < store_length);
 `endif
 
 endmodule

@@ -395,12 +395,14 @@ module gmb_output_dma
     end
 
     always_ff @(posedge i_clk) begin
-      plan_length_r[r] <= length;
-      plan_ctx_r[r] <= head;
-      plan_address_r[r] <= {
-        ctx_page_r[head] + PAGE_WIDTH'(offset[SLOT_OFFSET_WIDTH-1:PAGE_SHIFT]),
-        offset[PAGE_SHIFT-1:0]
-      };
+      if (ready) begin
+        plan_length_r[r] <= length;
+        plan_ctx_r[r] <= head;
+        plan_address_r[r] <= {
+          ctx_page_r[head] + PAGE_WIDTH'(offset[SLOT_OFFSET_WIDTH-1:PAGE_SHIFT]),
+          offset[PAGE_SHIFT-1:0]
+        };
+      end
     end
   end
 
@@ -427,7 +429,9 @@ module gmb_output_dma
       header_plan_ctx_r   <= '0;
     end else begin
       header_plan_valid_r <= header_ready && !(issue && issue_header);
-      header_plan_ctx_r   <= header_ctx;
+      if (header_ready) begin
+        header_plan_ctx_r <= header_ctx;
+      end
     end
   end
 

@@ -192,8 +192,10 @@ module gmb_regs_table
       end else if (host_read_go) begin
         read_pending_r <= 1'b0;
       end
-      capture_r      <= host_read_go;
-      capture_bank_r <= i_shadow;
+      capture_r <= host_read_go;
+      if (host_read_go) begin
+        capture_bank_r <= i_shadow;
+      end
 
       case (rmw_r)
         RMW_IDLE: begin
