@@ -12,6 +12,8 @@ common/gmb_sync_fifo.sv
 
 // Registers
 regs/gmb_regs.sv
+regs/gmb_regs_banks.sv
+regs/gmb_regs_events.sv
 regs/gmb_regs_table.sv
 
 // Control
@@ -55,7 +57,9 @@ corrector/gmb_corrector_plan.sv
 corrector/gmb_line_store.sv
 
 // Output DMA
+dma/gmb_dma_line_fifo.sv
 dma/gmb_dma_packer.sv
+dma/gmb_dma_planner.sv
 dma/gmb_dma_writer.sv
 dma/gmb_output_dma.sv
 

@@ -68,21 +68,16 @@ module gmb_output_dma
   localparam int RECORD_ENTRIES = 2 ** RECORD_WIDTH;
   localparam int NUM_CONTEXTS = 8;
   localparam int CONTEXT_WIDTH = $clog2(NUM_CONTEXTS);
-  localparam int FIFO_ADDR_WIDTH = $clog2(LINE_FIFO_DEPTH);
   localparam int BEAT_COUNT_WIDTH = 12;
-  localparam int REGION_COUNT_WIDTH = $clog2(LINE_REGION_BEATS + 1);
   localparam int INDEX_WIDTH = 16;
   localparam int PAGE_SHIFT = 12;
   localparam int PAGE_WIDTH = AXI_ADDR_WIDTH - PAGE_SHIFT;
   localparam int BEAT_SHIFT = 4;
-  localparam int BEATS_PER_PAGE = 2 ** (PAGE_SHIFT - BEAT_SHIFT);
   localparam int HEADER_BEATS = HEADER_BYTES / (AXI_DATA_WIDTH / 8);
   localparam int LENGTH_WIDTH = 5;
-  localparam int SLOT_OFFSET_WIDTH = 16;
 
   typedef logic [CONTEXT_WIDTH-1:0] context_t;
   typedef logic [BEAT_COUNT_WIDTH-1:0] beats_t;
-  typedef logic [FIFO_ADDR_WIDTH-1:0] fifo_addr_t;
 
   typedef struct packed {
     logic [INDEX_WIDTH-1:0]    slot;
@@ -96,71 +91,54 @@ module gmb_output_dma
     sample_index_t             length;
   } header_fields_t;
 
-  function automatic fifo_addr_t region_base(input int region);
-    return fifo_addr_t'(region * LINE_REGION_BEATS);
-  endfunction
-
-  function automatic fifo_addr_t region_advance(input fifo_addr_t pointer, input int region);
-    return (pointer == region_base(region) + fifo_addr_t'(LINE_REGION_BEATS - 1)) ?
-        region_base(region) : pointer + 1'b1;
-  endfunction
-
   // ==========================================================================
   // State
   // ==========================================================================
 
   // Record contexts, allocated and published in order
-  logic                                    ctx_valid_r        [  NUM_CONTEXTS];
-  logic                                    ctx_input_done_r   [  NUM_CONTEXTS];
-  logic                                    ctx_beats_final_r  [  NUM_CONTEXTS];
-  logic                                    ctx_header_issued_r[  NUM_CONTEXTS];
-  logic                                    ctx_complete_r     [  NUM_CONTEXTS];
-  logic                                    ctx_final_r        [  NUM_CONTEXTS];
-  status_t                                 ctx_status_r       [  NUM_CONTEXTS];
-  window_id_t                              ctx_window_r       [  NUM_CONTEXTS];
-  beats_t                                  ctx_reserved_r     [  NUM_CONTEXTS];
-  beats_t                                  ctx_written_r      [  NUM_CONTEXTS];
-  beats_t                                  ctx_issued_r       [  NUM_CONTEXTS];
-  logic           [      LENGTH_WIDTH-1:0] ctx_outstanding_r  [  NUM_CONTEXTS];
-  logic           [        PAGE_WIDTH-1:0] ctx_page_r         [  NUM_CONTEXTS];
-  header_fields_t                          ctx_fields_r       [  NUM_CONTEXTS];
-  context_t                                ctx_next_r         [  NUM_CONTEXTS];
-  context_t                                alloc_ctx_r;
-  context_t                                publish_ctx_r;
-  logic           [       INDEX_WIDTH-1:0] alloc_slot_r;
-  logic           [       INDEX_WIDTH-1:0] producer_r;
+  logic                              ctx_valid_r        [  NUM_CONTEXTS];
+  logic                              ctx_input_done_r   [  NUM_CONTEXTS];
+  logic                              ctx_beats_final_r  [  NUM_CONTEXTS];
+  logic                              ctx_header_issued_r[  NUM_CONTEXTS];
+  logic                              ctx_complete_r     [  NUM_CONTEXTS];
+  logic                              ctx_final_r        [  NUM_CONTEXTS];
+  status_t                           ctx_status_r       [  NUM_CONTEXTS];
+  window_id_t                        ctx_window_r       [  NUM_CONTEXTS];
+  beats_t                            ctx_reserved_r     [  NUM_CONTEXTS];
+  beats_t                            ctx_written_r      [  NUM_CONTEXTS];
+  beats_t                            ctx_issued_r       [  NUM_CONTEXTS];
+  logic           [LENGTH_WIDTH-1:0] ctx_outstanding_r  [  NUM_CONTEXTS];
+  logic           [  PAGE_WIDTH-1:0] ctx_page_r         [  NUM_CONTEXTS];
+  header_fields_t                    ctx_fields_r       [  NUM_CONTEXTS];
+  context_t                          alloc_ctx_r;
+  context_t                          publish_ctx_r;
+  logic           [ INDEX_WIDTH-1:0] alloc_slot_r;
+  logic           [ INDEX_WIDTH-1:0] producer_r;
 
   // Per-record input state
-  logic                                    rec_active_r       [RECORD_ENTRIES];
-  logic                                    rec_has_ctx_r      [RECORD_ENTRIES];
-  logic                                    rec_discard_r      [RECORD_ENTRIES];
-  logic                                    rec_format16_r     [RECORD_ENTRIES];
-  context_t                                rec_ctx_r          [RECORD_ENTRIES];
+  logic                              rec_active_r       [RECORD_ENTRIES];
+  logic                              rec_has_ctx_r      [RECORD_ENTRIES];
+  logic                              rec_discard_r      [RECORD_ENTRIES];
+  logic                              rec_format16_r     [RECORD_ENTRIES];
+  context_t                          rec_ctx_r          [RECORD_ENTRIES];
 
-  // Line FIFO regions, each a ring of contexts with beats in it
-  fifo_addr_t                              write_ptr_r        [RECORD_ENTRIES];
-  fifo_addr_t                              read_ptr_r         [RECORD_ENTRIES];
-  logic           [REGION_COUNT_WIDTH-1:0] region_count_r     [RECORD_ENTRIES];
-  logic                                    region_busy_r      [   NUM_RECORDS];
-  context_t                                region_head_r      [   NUM_RECORDS];
-  context_t                                region_tail_r      [   NUM_RECORDS];
 
   // ==========================================================================
   // Allocation
   // ==========================================================================
 
-  logic           [      RECORD_WIDTH-1:0] in_record;
-  logic                                    in_format16;
-  logic           [       INDEX_WIDTH-1:0] next_alloc_slot;
-  logic                                    slot_free;
-  logic                                    allocate;
-  logic                                    fits;
-  beats_t                                  total_beats;
-  beats_t                                  fit_limit;
-  logic           [        PAGE_WIDTH-1:0] slot_page;
-  logic           [         OUT16_WIDTH:0] rounded;
-  logic           [       OUT16_WIDTH-1:0] value16;
-  logic signed    [         OUT_WIDTH+1:0] round_sum;
+  logic           [RECORD_WIDTH-1:0] in_record;
+  logic                              in_format16;
+  logic           [ INDEX_WIDTH-1:0] next_alloc_slot;
+  logic                              slot_free;
+  logic                              allocate;
+  logic                              fits;
+  beats_t                            total_beats;
+  beats_t                            fit_limit;
+  logic           [  PAGE_WIDTH-1:0] slot_page;
+  logic           [   OUT16_WIDTH:0] rounded;
+  logic           [ OUT16_WIDTH-1:0] value16;
+  logic signed    [   OUT_WIDTH+1:0] round_sum;
 
   assign in_record       = i_line_record;
   assign in_format16     = i_line_first ? i_line_format16 : rec_format16_r[in_record];
@@ -289,66 +267,51 @@ module gmb_output_dma
   logic overflow;
 
   assign emit     = packer_emit[s2_record_r];
-  assign reserve  = emit && (region_count_r[s2_record_r] < REGION_COUNT_WIDTH'(LINE_REGION_BEATS));
   assign overflow = emit && !reserve;
 
   // ==========================================================================
   // Line FIFO
   // ==========================================================================
 
-  logic                            write_valid_r;
-  fifo_addr_t                      write_addr_r;
-  logic       [AXI_DATA_WIDTH-1:0] write_data_r;
-  context_t                        write_ctx_r;
-  logic                            read_valid;
-  logic       [  RECORD_WIDTH-1:0] read_region;
-  logic                            read_grant;
-  logic       [AXI_DATA_WIDTH-1:0] read_data;
+  logic                          write_valid;
+  context_t                      write_ctx;
+  logic                          read_valid;
+  logic     [  RECORD_WIDTH-1:0] read_region;
+  logic                          read_grant;
+  logic     [AXI_DATA_WIDTH-1:0] read_data;
+  logic                          region_busy [NUM_RECORDS];
+  context_t                      region_head [NUM_RECORDS];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_valid_r <= 1'b0;
-    end else begin
-      write_valid_r <= reserve;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (reserve) begin
-      write_addr_r <= write_ptr_r[s2_record_r];
-      write_data_r <= packer_beat[s2_record_r];
-      write_ctx_r  <= s2_ctx_r;
-    end
-  end
-
-  // Writes come at most once a cycle and take the port first
-  assign read_grant = read_valid && !write_valid_r;
-
-  gmb_ram_1rw #(
-      .DEPTH(LINE_FIFO_DEPTH),
-      .WIDTH(AXI_DATA_WIDTH)
-  ) u_line_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (write_valid_r || read_grant),
-      .i_we   (write_valid_r),
-      .i_addr (write_valid_r ? write_addr_r : read_ptr_r[read_region]),
-      .i_wdata(write_data_r),
-      .o_rdata(read_data)
+  gmb_dma_line_fifo #(
+      .RECORD_WIDTH (RECORD_WIDTH),
+      .CONTEXT_WIDTH(CONTEXT_WIDTH)
+  ) u_regions (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_beat_valid    (emit),
+      .i_beat_region   (s2_record_r),
+      .i_beat_data     (packer_beat[s2_record_r]),
+      .i_beat_context  (s2_ctx_r),
+      .o_reserve       (reserve),
+      .o_write_valid   (write_valid),
+      .o_write_context (write_ctx),
+      .i_append        (allocate && fits),
+      .i_append_region (in_record),
+      .i_append_context(alloc_ctx_r),
+      .i_region_done   (region_done),
+      .o_region_busy   (region_busy),
+      .o_region_head   (region_head),
+      .i_read_valid    (read_valid),
+      .i_read_region   (read_region),
+      .o_read_grant    (read_grant),
+      .o_read_data     (read_data)
   );
 
   // ==========================================================================
   // Burst planning
   // ==========================================================================
 
-  logic                          plan_valid_r        [NUM_RECORDS];
-  logic     [  LENGTH_WIDTH-1:0] plan_length_r       [NUM_RECORDS];
-  logic     [AXI_ADDR_WIDTH-1:0] plan_address_r      [NUM_RECORDS];
-  context_t                      plan_ctx_r          [NUM_RECORDS];
-  logic                          header_plan_valid_r;
-  context_t                      header_plan_ctx_r;
-  logic                          region_done         [NUM_RECORDS];
-
+  logic                          region_done   [NUM_RECORDS];
   logic                          issue_valid;
   logic                          issue_ready;
   logic                          issue;
@@ -358,103 +321,35 @@ module gmb_output_dma
   logic     [  LENGTH_WIDTH-1:0] issue_length;
   logic     [AXI_ADDR_WIDTH-1:0] issue_address;
 
-  for (genvar r = 0; r < NUM_RECORDS; r++) begin : g_plan
-    context_t                           head;
-    beats_t                             available;
-    beats_t                             page_beat;
-    logic     [PAGE_SHIFT-BEAT_SHIFT:0] to_page_end;
-    logic     [       LENGTH_WIDTH-1:0] cap;
-    logic                               flush;
-    logic     [       LENGTH_WIDTH-1:0] length;
-    logic                               ready;
-    logic     [  SLOT_OFFSET_WIDTH-1:0] offset;
-
-    assign head = region_head_r[r];
-    assign available = ctx_written_r[head] - ctx_issued_r[head];
-    assign page_beat = ctx_issued_r[head] + beats_t'(HEADER_BEATS);
-    assign to_page_end = (PAGE_SHIFT - BEAT_SHIFT + 1)'(BEATS_PER_PAGE) -
-        (PAGE_SHIFT - BEAT_SHIFT + 1)'(page_beat[PAGE_SHIFT-BEAT_SHIFT-1:0]);
-    assign cap         = (to_page_end < (PAGE_SHIFT - BEAT_SHIFT + 1)'(MAX_BURST_BEATS)) ?
-        LENGTH_WIDTH'(to_page_end) : LENGTH_WIDTH'(MAX_BURST_BEATS);
-    assign flush = ctx_beats_final_r[head] && (ctx_reserved_r[head] == ctx_written_r[head]);
-    assign length = (flush && available < beats_t'(cap)) ? LENGTH_WIDTH'(available) : cap;
-    assign ready = region_busy_r[r] && (flush ? (available != '0) : (available >= beats_t'(cap)));
-    assign offset = SLOT_OFFSET_WIDTH'(page_beat) << BEAT_SHIFT;
-
-    assign region_done[r] = region_busy_r[r] && ctx_beats_final_r[head] &&
-        (ctx_issued_r[head] == ctx_reserved_r[head]);
-
-    // A plan is one cycle old when it issues, so a region that issued
-    // sits out the next cycle.
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        plan_valid_r[r] <= 1'b0;
-      end else begin
-        plan_valid_r[r] <= ready && !(issue && !issue_header && issue_region == RECORD_WIDTH'(r));
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (ready) begin
-        plan_length_r[r] <= length;
-        plan_ctx_r[r] <= head;
-        plan_address_r[r] <= {
-          ctx_page_r[head] + PAGE_WIDTH'(offset[SLOT_OFFSET_WIDTH-1:PAGE_SHIFT]),
-          offset[PAGE_SHIFT-1:0]
-        };
-      end
-    end
-  end
-
-  // Header once every data write of the record has its response
-  logic     header_ready;
-  context_t header_ctx;
-
-  always_comb begin
-    header_ready = 1'b0;
-    header_ctx   = '0;
-    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
-      if (ctx_valid_r[c] && ctx_input_done_r[c] && ctx_beats_final_r[c] && ctx_final_r[c] &&
-          !ctx_header_issued_r[c] && (ctx_issued_r[c] == ctx_reserved_r[c]) &&
-          (ctx_outstanding_r[c] == '0)) begin
-        header_ready = 1'b1;
-        header_ctx   = context_t'(c);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      header_plan_valid_r <= 1'b0;
-      header_plan_ctx_r   <= '0;
-    end else begin
-      header_plan_valid_r <= header_ready && !(issue && issue_header);
-      if (header_ready) begin
-        header_plan_ctx_r <= header_ctx;
-      end
-    end
-  end
-
-  // Issue, headers first, then regions in fixed order
-  always_comb begin
-    issue_valid   = header_plan_valid_r;
-    issue_header  = header_plan_valid_r;
-    issue_region  = '0;
-    issue_ctx     = header_plan_ctx_r;
-    issue_length  = LENGTH_WIDTH'(HEADER_BEATS);
-    issue_address = {ctx_page_r[header_plan_ctx_r], {PAGE_SHIFT{1'b0}}};
-    if (!header_plan_valid_r) begin
-      for (int r = NUM_RECORDS - 1; r >= 0; r--) begin
-        if (plan_valid_r[r]) begin
-          issue_valid   = 1'b1;
-          issue_region  = RECORD_WIDTH'(r);
-          issue_ctx     = plan_ctx_r[r];
-          issue_length  = plan_length_r[r];
-          issue_address = plan_address_r[r];
-        end
-      end
-    end
-  end
+  gmb_dma_planner #(
+      .RECORD_WIDTH    (RECORD_WIDTH),
+      .CONTEXT_WIDTH   (CONTEXT_WIDTH),
+      .BEAT_COUNT_WIDTH(BEAT_COUNT_WIDTH),
+      .LENGTH_WIDTH    (LENGTH_WIDTH)
+  ) u_planner (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_region_busy      (region_busy),
+      .i_region_head      (region_head),
+      .i_ctx_valid        (ctx_valid_r),
+      .i_ctx_input_done   (ctx_input_done_r),
+      .i_ctx_beats_final  (ctx_beats_final_r),
+      .i_ctx_final        (ctx_final_r),
+      .i_ctx_header_issued(ctx_header_issued_r),
+      .i_ctx_reserved     (ctx_reserved_r),
+      .i_ctx_written      (ctx_written_r),
+      .i_ctx_issued       (ctx_issued_r),
+      .i_ctx_outstanding  (ctx_outstanding_r),
+      .i_ctx_page         (ctx_page_r),
+      .o_region_done      (region_done),
+      .o_issue_valid      (issue_valid),
+      .i_issue_ready      (issue_ready),
+      .o_issue_header     (issue_header),
+      .o_issue_region     (issue_region),
+      .o_issue_context    (issue_ctx),
+      .o_issue_length     (issue_length),
+      .o_issue_address    (issue_address)
+  );
 
   assign issue = issue_valid && issue_ready;
 
@@ -547,77 +442,6 @@ module gmb_output_dma
   end
 
   // ==========================================================================
-  // Region bookkeeping
-  // ==========================================================================
-
-  logic append;
-
-  assign append = allocate && fits;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int r = 0; r < RECORD_ENTRIES; r++) begin
-        write_ptr_r[r]    <= region_base(r);
-        read_ptr_r[r]     <= region_base(r);
-        region_count_r[r] <= '0;
-      end
-      for (int r = 0; r < NUM_RECORDS; r++) begin
-        region_busy_r[r] <= 1'b0;
-        region_head_r[r] <= '0;
-        region_tail_r[r] <= '0;
-      end
-    end else begin
-      for (int r = 0; r < NUM_RECORDS; r++) begin
-        logic busy_after_pop;
-        logic write_here;
-        logic read_here;
-
-        write_here = s2_valid_r && reserve && (s2_record_r == RECORD_WIDTH'(r));
-        read_here  = read_grant && (read_region == RECORD_WIDTH'(r));
-
-        if (write_here) begin
-          write_ptr_r[r] <= region_advance(write_ptr_r[r], r);
-        end
-        if (read_here) begin
-          read_ptr_r[r] <= region_advance(read_ptr_r[r], r);
-        end
-        if (write_here && !read_here) begin
-          region_count_r[r] <= region_count_r[r] + 1'b1;
-        end else if (read_here && !write_here) begin
-          region_count_r[r] <= region_count_r[r] - 1'b1;
-        end
-
-        // Context list of the region
-        busy_after_pop = region_busy_r[r];
-        if (region_done[r]) begin
-          if (region_head_r[r] == region_tail_r[r]) begin
-            busy_after_pop = 1'b0;
-          end else begin
-            region_head_r[r] <= ctx_next_r[region_head_r[r]];
-          end
-        end
-        region_busy_r[r] <= busy_after_pop;
-
-        if (append && in_record == RECORD_WIDTH'(r)) begin
-          region_busy_r[r] <= 1'b1;
-          region_tail_r[r] <= alloc_ctx_r;
-          if (!busy_after_pop) begin
-            region_head_r[r] <= alloc_ctx_r;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int r = 0; r < NUM_RECORDS; r++) begin
-      if (append && in_record == RECORD_WIDTH'(r) && region_busy_r[r]) begin
-        ctx_next_r[region_tail_r[r]] <= alloc_ctx_r;
-      end
-    end
-  end
-
-  // ==========================================================================
   // Records and contexts
   // ==========================================================================
 
@@ -693,7 +517,7 @@ module gmb_output_dma
 
         here_alloc    = allocate && (alloc_ctx_r == context_t'(c));
         here_input    = s2_valid_r && s2_has_ctx_r && (s2_ctx_r == context_t'(c));
-        here_write    = write_valid_r && (write_ctx_r == context_t'(c));
+        here_write    = write_valid && (write_ctx == context_t'(c));
         here_issue    = issue && (issue_ctx == context_t'(c));
         here_response = response_valid && (response_ctx == context_t'(c));
         here_publish  = ctx_valid_r[c] && ctx_complete_r[c] && (publish_ctx_r == context_t'(c));
@@ -849,7 +673,7 @@ module gmb_output_dma
   assign unused_base     = ^i_ring_base[PAGE_SHIFT-1:0];
 
   assign o_ring_producer = producer_r;
-  assign o_dma_idle      = !any_ctx && !any_record && !s2_valid_r && !write_valid_r;
+  assign o_dma_idle      = !any_ctx && !any_record && !s2_valid_r && !write_valid;
 
   // ==========================================================================
   // Assertions
@@ -868,22 +692,9 @@ module gmb_output_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_line_valid |-> 32'(i_line_record) < NUM_RECORDS);
 
-  a_region_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      region_count_r[0] <= REGION_COUNT_WIDTH'(LINE_REGION_BEATS) &&
-      region_count_r[NUM_RECORDS-1] <= REGION_COUNT_WIDTH'(LINE_REGION_BEATS));
-
-  a_read_from_filled_region :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_grant |-> region_count_r[read_region] != '0);
-
   a_response_for_live_context :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       response_valid |-> ctx_valid_r[response_ctx]);
-
-  a_header_after_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && issue_header |-> ctx_final_r[issue_ctx]);
 
   a_clear_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ring_clear |-> o_dma_idle);

@@ -137,30 +137,16 @@ module gmb_regs
   localparam logic [15:0] A_CNT_MISSING = 16'h0080;
   localparam logic [15:0] A_CNT_EXTRA = 16'h00A0;
   localparam logic [15:0] A_WINDOW_LEN = 16'h1000;
-  localparam logic [15:0] A_TX_PER_FRAME = 16'h1004;
-  localparam logic [15:0] A_FRAME_TABLE_LO = 16'h1008;
-  localparam logic [15:0] A_FRAME_TABLE_HI = 16'h100C;
-  localparam logic [15:0] A_PITCH = 16'h1010;
   localparam logic [15:0] A_FORMAT = 16'h1014;
   localparam logic [15:0] A_CHANNEL = 16'h1100;
   localparam logic [15:0] A_GAIN = 16'h1400;
   localparam logic [15:0] A_DEPTH_WEIGHT = 16'h1900;
 
   // Counters in register order, then the stream counters
-  localparam int C_TRIG_OVERRUN = 0;
-  localparam int C_REC_REJECT = 1;
-  localparam int C_REC_LATE = 2;
-  localparam int C_REC_BUS_ERR = 3;
-  localparam int C_LINE_DROP = 4;
-  localparam int C_BUS_ERR = 5;
-  localparam int C_WIN_FAULT = 6;
-  localparam int C_TRANSMITS = 7;
-  localparam int C_RECORDS = 8;
   localparam int NUM_GLOBAL_COUNTERS = 9;
   localparam int C_MISSING = NUM_GLOBAL_COUNTERS;
   localparam int C_EXTRA = C_MISSING + NUM_STREAMS;
   localparam int NUM_COUNTERS = C_EXTRA + NUM_STREAMS;
-  localparam int INC_WIDTH = 6;
 
   // ==========================================================================
   // Address decode
@@ -231,43 +217,27 @@ module gmb_regs
   // State
   // ==========================================================================
 
-  typedef struct packed {
-    logic                           dead;
-    logic signed [SAMPLE_WIDTH-1:0] offset;
-    logic [REMAP_WIDTH-1:0]         lane;
-  } channel_t;
+  logic                  enable_r;
+  logic                  commit_r;
+  logic                  active_r;
+  logic [ GEN_WIDTH-1:0] bank_gen_r;
+  logic [NUM_CAUSES-1:0] irq_status;
+  logic [NUM_CAUSES-1:0] irq_enable_r;
+  logic [          15:0] mod_count_r;
+  logic [          23:0] mod_holdoff_r;
+  logic [          31:0] ring_base_lo_r;
+  logic [           7:0] ring_base_hi_r;
+  logic [          15:0] ring_slots_r;
+  logic [           4:0] ring_shift_r;
+  logic [          15:0] ring_consumer_r;
+  logic [          15:0] ring_err_slot_r;
+  logic                  ring_err_valid_r;
+  logic                  ring_clear_r;
+  logic [           1:0] sticky;
+  logic [          31:0] counter          [NUM_COUNTERS];
 
-  logic                                                enable_r;
-  logic                                                commit_r;
-  logic                                                active_r;
-  logic     [         GEN_WIDTH-1:0]                   bank_gen_r;
-  logic     [        NUM_CAUSES-1:0]                   irq_status_r;
-  logic     [        NUM_CAUSES-1:0]                   irq_enable_r;
-  logic     [                  15:0]                   mod_count_r;
-  logic     [                  23:0]                   mod_holdoff_r;
-  logic     [                  31:0]                   ring_base_lo_r;
-  logic     [                   7:0]                   ring_base_hi_r;
-  logic     [                  15:0]                   ring_slots_r;
-  logic     [                   4:0]                   ring_shift_r;
-  logic     [                  15:0]                   ring_consumer_r;
-  logic     [                  15:0]                   ring_err_slot_r;
-  logic                                                ring_err_valid_r;
-  logic                                                ring_clear_r;
-  logic     [                   1:0]                   sticky_r;
-  logic     [                  31:0]                   counter_r        [NUM_COUNTERS];
-
-  logic     [SAMPLE_INDEX_WIDTH-1:0]                   window_len_r     [           2];
-  logic     [         TPF_WIDTH-1:0]                   tx_per_frame_r   [           2];
-  logic     [                  31:0]                   frame_table_lo_r [           2];
-  logic     [                   7:0]                   frame_table_hi_r [           2];
-  logic     [       PITCH_WIDTH-1:0]                   pitch_r          [           2];
-  logic                                                format_r         [           2];
-  // Packed so that synthesis keeps both banks as registers and does not infer
-  // one memory over the size limit of the flow.
-  channel_t [                   1:0][NUM_CHANNELS-1:0] channel_r;
-
-  logic                                                shadow;
-  logic                                                locked;
+  logic                  shadow;
+  logic                  locked;
 
   assign shadow = !active_r;
   assign locked = commit_r || i_bank_busy[shadow];
@@ -436,17 +406,15 @@ module gmb_regs
   logic [31:0] r_data_r;
   logic [ 1:0] r_resp_r;
   logic [31:0] read_value;
-  logic [15:0] issued_latch_r;
-  logic [31:0] issued_lo_r;
-  logic [15:0] issued_hi_r;
-  logic        issued_carry_r;
+  logic [15:0] issued_latch;
+  logic [31:0] issued_lo;
 
   // Counters seen through a power-of-two view for the read mux
-  logic [31:0] counter_view   [32];
+  logic [31:0] counter_view [32];
 
   always_comb begin
     for (int k = 0; k < 32; k++) begin
-      counter_view[k] = (k < NUM_COUNTERS) ? counter_r[k%NUM_COUNTERS] : '0;
+      counter_view[k] = (k < NUM_COUNTERS) ? counter[k%NUM_COUNTERS] : '0;
     end
   end
 
@@ -456,9 +424,7 @@ module gmb_regs
 
   always_comb begin
     logic [15:0] addr;
-    channel_t    channel;
     addr       = i_axil_araddr;
-    channel    = channel_r[shadow][read_decode.index[$clog2(NUM_CHANNELS)-1:0]];
     read_value = '0;
     case (read_decode.kind)
       K_GLOBAL: begin
@@ -475,7 +441,7 @@ module gmb_regs
           A_BANK_GEN:        read_value = 32'(bank_gen_r);
           A_LAST_TX:         read_value = 32'(i_last_tx);
           A_FRAME:           read_value = 32'(i_frame);
-          A_IRQ_STATUS:      read_value = 32'(irq_status_r);
+          A_IRQ_STATUS:      read_value = 32'(irq_status);
           A_IRQ_ENABLE:      read_value = 32'(irq_enable_r);
           A_IRQ_MOD_COUNT:   read_value = 32'(mod_count_r);
           A_IRQ_MOD_HOLDOFF: read_value = 32'(mod_holdoff_r);
@@ -486,9 +452,9 @@ module gmb_regs
           A_RING_PRODUCER:   read_value = ring_clear_r ? '0 : 32'(i_ring_producer);
           A_RING_CONSUMER:   read_value = 32'(ring_consumer_r);
           A_RING_ERR_SLOT:   read_value = {ring_err_valid_r, 15'd0, ring_err_slot_r};
-          A_STICKY_ERR:      read_value = 32'(sticky_r);
-          A_ISSUED_LO:       read_value = issued_lo_r;
-          A_ISSUED_HI:       read_value = 32'(issued_latch_r);
+          A_STICKY_ERR:      read_value = 32'(sticky);
+          A_ISSUED_LO:       read_value = issued_lo;
+          A_ISSUED_HI:       read_value = 32'(issued_latch);
           default: begin
             if (addr >= A_COUNTERS && addr < A_STICKY_ERR) begin
               read_value = counter_view[(addr[6:2]-A_COUNTERS[6:2])];
@@ -501,17 +467,10 @@ module gmb_regs
         endcase
       end
       K_BANK: begin
-        case (addr)
-          A_WINDOW_LEN:     read_value = 32'(window_len_r[shadow]);
-          A_TX_PER_FRAME:   read_value = 32'(tx_per_frame_r[shadow]);
-          A_FRAME_TABLE_LO: read_value = frame_table_lo_r[shadow];
-          A_FRAME_TABLE_HI: read_value = 32'(frame_table_hi_r[shadow]);
-          A_PITCH:          read_value = 32'(pitch_r[shadow]);
-          default:          read_value = 32'(format_r[shadow]);
-        endcase
+        read_value = bank_read_value;
       end
       K_CHANNEL: begin
-        read_value = channel_word(channel);
+        read_value = channel_read_value;
       end
       default: read_value = '0;
     endcase
@@ -571,89 +530,105 @@ module gmb_regs
     end
   end
 
-  function automatic logic [31:0] channel_word(input channel_t channel);
-    return {2'b00, channel.offset, 7'd0, channel.dead, 4'd0, channel.lane};
-  endfunction
+  // ==========================================================================
+  // Banked configuration
+  // ==========================================================================
 
-  // Channel word fields
-  logic     [$clog2(NUM_CHANNELS)-1:0] write_channel;
-  logic     [                    31:0] channel_merged;
-  channel_t                            channel_written;
-  logic                                unused_channel_bits;
+  logic [31:0] bank_read_value;
+  logic [31:0] channel_read_value;
 
-  assign write_channel = write_decode.index[$clog2(NUM_CHANNELS)-1:0];
-  assign channel_merged = merge(
-      channel_word(channel_r[shadow][write_channel]), write_data, write_strb
+  gmb_regs_banks #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_banks (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_shadow            (shadow),
+      .i_active            (active_r),
+      .i_bank_write        (write_effect && write_decode.kind == K_BANK),
+      .i_bank_index        (write_addr[4:2]),
+      .i_channel_write     (write_effect && write_decode.kind == K_CHANNEL),
+      .i_channel_index     (write_decode.index[$clog2(NUM_CHANNELS)-1:0]),
+      .i_write_data        (write_data),
+      .i_write_strb        (write_strb),
+      .i_read_bank_index   (i_axil_araddr[4:2]),
+      .i_read_channel_index(read_decode.index[$clog2(NUM_CHANNELS)-1:0]),
+      .o_read_bank_value   (bank_read_value),
+      .o_read_channel_value(channel_read_value),
+      .o_window_len        (o_window_len),
+      .o_tx_per_frame      (o_tx_per_frame),
+      .o_frame_table       (o_frame_table),
+      .o_pitch             (o_pitch),
+      .o_format            (o_format),
+      .o_dead              (o_dead),
+      .o_remap             (o_remap),
+      .o_offset            (o_offset)
   );
-  assign channel_written.lane = channel_merged[REMAP_WIDTH-1:0];
-  assign channel_written.dead = channel_merged[8];
-  assign channel_written.offset = channel_merged[16+:SAMPLE_WIDTH];
-  assign unused_channel_bits = ^{channel_merged[31:30], channel_merged[15:9], channel_merged[7:4]};
 
-  // Banked scalars and channels
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int b = 0; b < 2; b++) begin
-        window_len_r[b]     <= SAMPLE_INDEX_WIDTH'(MIN_WINDOW);
-        tx_per_frame_r[b]   <= TPF_WIDTH'(1);
-        frame_table_lo_r[b] <= '0;
-        frame_table_hi_r[b] <= '0;
-        pitch_r[b]          <= PITCH_WIDTH'(16);
-        format_r[b]         <= 1'b0;
-        for (int g = 0; g < NUM_CHANNELS; g++) begin
-          channel_r[b][g].lane   <= REMAP_WIDTH'(g % LANES_PER_STREAM);
-          channel_r[b][g].dead   <= 1'b0;
-          channel_r[b][g].offset <= '0;
-        end
-      end
-    end else if (write_effect && write_decode.kind == K_BANK) begin
-      case (write_addr)
-        A_WINDOW_LEN: begin
-          window_len_r[shadow] <=
-              SAMPLE_INDEX_WIDTH'(merge(32'(window_len_r[shadow]), write_data, write_strb));
-        end
-        A_TX_PER_FRAME: begin
-          tx_per_frame_r[shadow] <=
-              TPF_WIDTH'(merge(32'(tx_per_frame_r[shadow]), write_data, write_strb));
-        end
-        A_FRAME_TABLE_LO: begin
-          frame_table_lo_r[shadow] <= merge(frame_table_lo_r[shadow], write_data, write_strb);
-        end
-        A_FRAME_TABLE_HI: begin
-          frame_table_hi_r[shadow] <=
-              8'(merge(32'(frame_table_hi_r[shadow]), write_data, write_strb));
-        end
-        A_PITCH: begin
-          pitch_r[shadow] <= PITCH_WIDTH'(merge(32'(pitch_r[shadow]), write_data, write_strb));
-        end
-        default: begin
-          if (write_strb[0]) begin
-            format_r[shadow] <= write_data[0];
-          end
-        end
-      endcase
-    end else if (write_effect && write_decode.kind == K_CHANNEL) begin
-      channel_r[shadow][write_channel] <= channel_written;
+  // ==========================================================================
+  // Events, counters and interrupts
+  // ==========================================================================
+
+  logic [  NUM_CAUSES-1:0] irq_clear;
+  logic [             1:0] sticky_clear;
+  logic [NUM_COUNTERS-1:0] counter_clear;
+  logic                    issued_clear;
+
+  assign irq_clear = (write_effect && write_addr == A_IRQ_STATUS) ? write_bits[NUM_CAUSES-1:0] : '0;
+  assign sticky_clear = (write_effect && write_addr == A_STICKY_ERR) ? write_bits[1:0] : '0;
+  assign issued_clear = write_effect && write_addr == A_ISSUED_HI;
+
+  always_comb begin
+    for (int k = 0; k < NUM_GLOBAL_COUNTERS; k++) begin
+      counter_clear[k] = (write_effect && write_addr == A_COUNTERS + 16'(4 * k));
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      counter_clear[C_MISSING+s] = (write_effect && write_addr == A_CNT_MISSING + 16'(4 * s));
+      counter_clear[C_EXTRA+s]   = (write_effect && write_addr == A_CNT_EXTRA + 16'(4 * s));
     end
   end
 
+  gmb_regs_events #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_events (
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_accept                (i_accept),
+      .i_overrun               (i_overrun),
+      .i_record_reject_event   (i_record_reject_event),
+      .i_record_late_event     (i_record_late_event),
+      .i_record_bus_error_event(i_record_bus_error_event),
+      .i_missing_event         (i_missing_event),
+      .i_extra_count           (i_extra_count),
+      .i_fault_event           (i_fault_event),
+      .i_tag_error_event       (i_tag_error_event),
+      .i_issue_increment       (i_issue_increment),
+      .i_record_done           (i_record_done),
+      .i_line_drop_event       (i_line_drop_event),
+      .i_bus_error_event       (i_bus_error_event),
+      .i_mod_count             (mod_count_r),
+      .i_mod_holdoff           (mod_holdoff_r),
+      .i_irq_clear             (irq_clear),
+      .i_sticky_clear          (sticky_clear),
+      .i_counter_clear         (counter_clear),
+      .i_issued_clear          (issued_clear),
+      .i_issued_latch          (ar_fire && i_axil_araddr == A_ISSUED_LO),
+      .o_irq_status            (irq_status),
+      .o_sticky                (sticky),
+      .o_counter               (counter),
+      .o_issued_lo             (issued_lo),
+      .o_issued_latch          (issued_latch)
+  );
+
+  assign o_irq = i_rst_n && |(irq_status & irq_enable_r);
 
   // ==========================================================================
-  // Interrupts, ring and moderation
+  // Ring and interrupt settings
   // ==========================================================================
 
-  logic [NUM_CAUSES-1:0] cause_set;
-  logic                  extra_any;
-  logic [NUM_CAUSES-1:0] cause_clear;
-  logic                  ring_write;
-  logic [          15:0] unsignalled_r;
-  logic [          23:0] holdoff_elapsed_r;
-  logic                  holdoff_run_r;
-  logic [          16:0] unsignalled_next;
-  logic [          15:0] mod_count_effective;
-  logic                  moderated_set;
+  logic ring_write;
 
   assign ring_write = write_effect && write_addr >= A_RING_BASE_LO && write_addr <= A_RING_SLOT_SHIFT;
+
   // Registered so that no path runs from the register port into the DMA.
   // The producer index therefore clears one cycle after the write and reads
   // as 0 in that cycle.
@@ -667,52 +642,8 @@ module gmb_regs
 
   assign o_ring_clear = ring_clear_r;
 
-  assign mod_count_effective = (mod_count_r == '0) ? 16'd1 : mod_count_r;
-  assign unsignalled_next = 17'(unsignalled_r) + 17'(i_record_done);
-  assign moderated_set = (i_record_done && unsignalled_next >= 17'(mod_count_effective)) ||
-      (holdoff_run_r && mod_holdoff_r != '0 && holdoff_elapsed_r == mod_holdoff_r);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      unsignalled_r     <= '0;
-      holdoff_elapsed_r <= '0;
-      holdoff_run_r     <= 1'b0;
-    end else if (moderated_set) begin
-      unsignalled_r     <= '0;
-      holdoff_elapsed_r <= '0;
-      holdoff_run_r     <= 1'b0;
-    end else begin
-      unsignalled_r <= unsignalled_next[15:0];
-      if (i_record_done && !holdoff_run_r) begin
-        holdoff_run_r     <= 1'b1;
-        holdoff_elapsed_r <= 24'd1;
-      end else if (holdoff_run_r) begin
-        holdoff_elapsed_r <= holdoff_elapsed_r + 1'b1;
-      end
-    end
-  end
-
-  assign cause_set[IRQ_RECORD_DONE] = moderated_set;
-  assign cause_set[IRQ_TRIG_OVERRUN] = i_overrun;
-  assign cause_set[IRQ_RECORD_ERROR] = i_record_reject_event || i_record_late_event ||
-      i_record_bus_error_event;
-  assign cause_set[IRQ_LINE_DROP] = i_line_drop_event;
-  // The DMA pulses its bus-error event for header errors too
-  assign cause_set[IRQ_BUS_ERROR] = i_bus_error_event;
-  assign cause_set[IRQ_STREAM_ERROR] = (|i_missing_event) || extra_any;
-  assign cause_set[IRQ_FAULT] = (|i_fault_event) || (|i_tag_error_event);
-  assign cause_clear = (write_effect && write_addr == A_IRQ_STATUS) ? write_bits[NUM_CAUSES-1:0] : '0;
-
-  always_comb begin
-    extra_any = 1'b0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      extra_any |= (i_extra_count[s] != '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      irq_status_r     <= '0;
       irq_enable_r     <= '0;
       mod_count_r      <= 16'd1;
       mod_holdoff_r    <= '0;
@@ -723,137 +654,38 @@ module gmb_regs
       ring_consumer_r  <= '0;
       ring_err_slot_r  <= '0;
       ring_err_valid_r <= 1'b0;
-      sticky_r         <= '0;
     end else begin
-      irq_status_r <= (irq_status_r & ~cause_clear) | cause_set;
-      sticky_r[0] <= (sticky_r[0] && !((write_effect && write_addr == 
-          A_STICKY_ERR
-      ) && write_bits[0])) || (|i_fault_event);
-      sticky_r[1] <= (sticky_r[1] && !((write_effect && write_addr == 
-          A_STICKY_ERR
-      ) && write_bits[1])) || (|i_tag_error_event);
-
-      if ((write_effect && write_addr == A_IRQ_ENABLE)) begin
+      if (write_effect && write_addr == A_IRQ_ENABLE) begin
         irq_enable_r <= NUM_CAUSES'(merge(32'(irq_enable_r), write_data, write_strb));
       end
-      if ((write_effect && write_addr == A_IRQ_MOD_COUNT)) begin
+      if (write_effect && write_addr == A_IRQ_MOD_COUNT) begin
         mod_count_r <= 16'(merge(32'(mod_count_r), write_data, write_strb));
       end
-      if ((write_effect && write_addr == A_IRQ_MOD_HOLDOFF)) begin
+      if (write_effect && write_addr == A_IRQ_MOD_HOLDOFF) begin
         mod_holdoff_r <= 24'(merge(32'(mod_holdoff_r), write_data, write_strb));
       end
-      if ((write_effect && write_addr == A_RING_BASE_LO)) begin
-        ring_base_lo_r <= merge(ring_base_lo_r, write_data, write_strb);
+      if (write_effect && write_addr == A_RING_BASE_LO) begin
+        ring_base_lo_r <= ring_merged;
       end
-      if ((write_effect && write_addr == A_RING_BASE_HI)) begin
+      if (write_effect && write_addr == A_RING_BASE_HI) begin
         ring_base_hi_r <= 8'(merge(32'(ring_base_hi_r), write_data, write_strb));
       end
-      if ((write_effect && write_addr == A_RING_SLOTS)) begin
-        ring_slots_r <= 16'(merge(32'(ring_slots_r), write_data, write_strb));
+      if (write_effect && write_addr == A_RING_SLOTS) begin
+        ring_slots_r <= ring_merged[15:0];
       end
-      if ((write_effect && write_addr == A_RING_SLOT_SHIFT)) begin
-        ring_shift_r <= 5'(merge(32'(ring_shift_r), write_data, write_strb));
+      if (write_effect && write_addr == A_RING_SLOT_SHIFT) begin
+        ring_shift_r <= ring_merged[4:0];
       end
 
       if (ring_write) begin
         ring_consumer_r <= '0;
-      end else if ((write_effect && write_addr == A_RING_CONSUMER)) begin
+      end else if (write_effect && write_addr == A_RING_CONSUMER) begin
         ring_consumer_r <= 16'(merge(32'(ring_consumer_r), write_data, write_strb));
       end
 
       if (i_header_error) begin
         ring_err_slot_r  <= i_header_error_slot;
         ring_err_valid_r <= 1'b1;
-      end
-    end
-  end
-
-  assign o_irq = i_rst_n && |(irq_status_r & irq_enable_r);
-
-  // ==========================================================================
-  // Counters
-  // ==========================================================================
-
-  // Window faults of all slices are summed one cycle ahead of the counter
-  localparam int FAULT_SUM_WIDTH = $clog2(NUM_SLICES + 1);
-
-  logic [FAULT_SUM_WIDTH-1:0] fault_sum_r;
-  logic [      INC_WIDTH-1:0] increment     [NUM_COUNTERS];
-  logic [   NUM_COUNTERS-1:0] counter_clear;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fault_sum_r <= '0;
-    end else begin
-      fault_sum_r <= FAULT_SUM_WIDTH'($countones(i_fault_event));
-    end
-  end
-
-  always_comb begin
-    increment[C_TRIG_OVERRUN] = INC_WIDTH'(i_overrun);
-    increment[C_REC_REJECT]   = INC_WIDTH'(i_record_reject_event);
-    increment[C_REC_LATE]     = INC_WIDTH'(i_record_late_event);
-    increment[C_REC_BUS_ERR]  = INC_WIDTH'(i_record_bus_error_event);
-    increment[C_LINE_DROP]    = INC_WIDTH'(i_line_drop_event);
-    increment[C_BUS_ERR]      = INC_WIDTH'(i_bus_error_event);
-    increment[C_WIN_FAULT]    = INC_WIDTH'(fault_sum_r);
-    increment[C_TRANSMITS]    = INC_WIDTH'(i_accept);
-    increment[C_RECORDS]      = INC_WIDTH'(i_record_done);
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      increment[C_MISSING+s] = INC_WIDTH'(i_missing_event[s]);
-      increment[C_EXTRA+s]   = INC_WIDTH'(i_extra_count[s]);
-    end
-
-    for (int k = 0; k < NUM_GLOBAL_COUNTERS; k++) begin
-      counter_clear[k] = (write_effect && write_addr == A_COUNTERS + 16'(4 * k));
-    end
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      counter_clear[C_MISSING+s] = (write_effect && write_addr == A_CNT_MISSING + 16'(4 * s));
-      counter_clear[C_EXTRA+s]   = (write_effect && write_addr == A_CNT_EXTRA + 16'(4 * s));
-    end
-  end
-
-  for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
-    logic [32:0] sum;
-
-    assign sum = 33'(counter_r[k]) + 33'(increment[k]);
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        counter_r[k] <= '0;
-      end else if (counter_clear[k]) begin
-        counter_r[k] <= 32'(increment[k]);
-      end else if (sum[32]) begin
-        counter_r[k] <= '1;
-      end else begin
-        counter_r[k] <= sum[31:0];
-      end
-    end
-  end
-
-  // Issued operations, 48 bits with the upper carry one cycle late
-  logic [32:0] issued_sum;
-
-  assign issued_sum = 33'(issued_lo_r) + 33'(i_issue_increment);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      issued_lo_r    <= '0;
-      issued_hi_r    <= '0;
-      issued_carry_r <= 1'b0;
-      issued_latch_r <= '0;
-    end else begin
-      if ((write_effect && write_addr == A_ISSUED_HI)) begin
-        issued_lo_r    <= 32'(i_issue_increment);
-        issued_hi_r    <= '0;
-        issued_carry_r <= 1'b0;
-      end else begin
-        issued_lo_r    <= issued_sum[31:0];
-        issued_carry_r <= issued_sum[32];
-        issued_hi_r    <= issued_hi_r + 16'(issued_carry_r);
-      end
-      if (ar_fire && i_axil_araddr == A_ISSUED_LO) begin
-        issued_latch_r <= issued_hi_r + 16'(issued_carry_r);
       end
     end
   end
@@ -870,23 +702,6 @@ module gmb_regs
   assign o_ring_slots      = ring_slots_r;
   assign o_ring_slot_shift = ring_shift_r;
   assign o_ring_consumer   = ring_consumer_r;
-
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      o_window_len[b]   = window_len_r[b];
-      o_tx_per_frame[b] = tx_per_frame_r[b];
-      o_frame_table[b]  = {frame_table_hi_r[b], frame_table_lo_r[b]};
-      o_pitch[b]        = pitch_r[b];
-      o_format[b]       = format_r[b];
-      for (int g = 0; g < NUM_CHANNELS; g++) begin
-        o_dead[b][g] = channel_r[b][g].dead;
-      end
-    end
-    for (int g = 0; g < NUM_CHANNELS; g++) begin
-      o_remap[g]  = channel_r[active_r][g].lane;
-      o_offset[g] = channel_r[active_r][g].offset;
-    end
-  end
 
   // ==========================================================================
   // Assertions

@@ -1,0 +1,192 @@
+// ============================================================================
+// gmb_regs_banks.sv  Banked configuration registers of both banks
+// ============================================================================
+
+module gmb_regs_banks
+  import gmb_pkg::*;
+#(
+    parameter  int NUM_STREAMS   = 4,
+    localparam int NUM_CHANNELS  = NUM_STREAMS * LANES_PER_STREAM,
+    localparam int CHANNEL_WIDTH = $clog2(NUM_CHANNELS),
+    localparam int TPF_WIDTH     = 13
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_shadow,
+    input logic i_active,
+
+    // Host writes of the shadow bank
+    input logic                     i_bank_write,
+    input logic [              2:0] i_bank_index,
+    input logic                     i_channel_write,
+    input logic [CHANNEL_WIDTH-1:0] i_channel_index,
+    input logic [             31:0] i_write_data,
+    input logic [              3:0] i_write_strb,
+
+    // Host reads of the shadow bank
+    input  logic [              2:0] i_read_bank_index,
+    input  logic [CHANNEL_WIDTH-1:0] i_read_channel_index,
+    output logic [             31:0] o_read_bank_value,
+    output logic [             31:0] o_read_channel_value,
+
+    // Both banks
+    output logic [SAMPLE_INDEX_WIDTH-1:0] o_window_len  [2],
+    output logic [         TPF_WIDTH-1:0] o_tx_per_frame[2],
+    output logic [    AXI_ADDR_WIDTH-1:0] o_frame_table [2],
+    output logic [       PITCH_WIDTH-1:0] o_pitch       [2],
+    output logic                          o_format      [2],
+    output logic [      NUM_CHANNELS-1:0] o_dead        [2],
+
+    // Channel configuration of the active bank
+    output logic        [ REMAP_WIDTH-1:0] o_remap [NUM_CHANNELS],
+    output logic signed [SAMPLE_WIDTH-1:0] o_offset[NUM_CHANNELS]
+);
+
+  // Register index within the bank, byte offset / 4
+  localparam logic [2:0] R_WINDOW_LEN = 3'd0;
+  localparam logic [2:0] R_TX_PER_FRAME = 3'd1;
+  localparam logic [2:0] R_FRAME_TABLE_LO = 3'd2;
+  localparam logic [2:0] R_FRAME_TABLE_HI = 3'd3;
+  localparam logic [2:0] R_PITCH = 3'd4;
+
+  typedef struct packed {
+    logic                           dead;
+    logic signed [SAMPLE_WIDTH-1:0] offset;
+    logic [REMAP_WIDTH-1:0]         lane;
+  } channel_t;
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strobe);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) begin
+      result[8*b+:8] = strobe[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [31:0] channel_word(input channel_t channel);
+    return {2'b00, channel.offset, 7'd0, channel.dead, 4'd0, channel.lane};
+  endfunction
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  logic     [SAMPLE_INDEX_WIDTH-1:0]                   window_len_r        [2];
+  logic     [         TPF_WIDTH-1:0]                   tx_per_frame_r      [2];
+  logic     [                  31:0]                   frame_table_lo_r    [2];
+  logic     [                   7:0]                   frame_table_hi_r    [2];
+  logic     [       PITCH_WIDTH-1:0]                   pitch_r             [2];
+  logic                                                format_r            [2];
+  // Packed so that synthesis keeps both banks as registers and does not infer
+  // one memory over the size limit of the flow.
+  channel_t [                   1:0][NUM_CHANNELS-1:0] channel_r;
+
+  // Channel word fields
+  logic     [                  31:0]                   channel_merged;
+  channel_t                                            channel_written;
+  logic                                                unused_channel_bits;
+
+  assign channel_merged = merge(
+      channel_word(channel_r[i_shadow][i_channel_index]), i_write_data, i_write_strb
+  );
+  assign channel_written.lane = channel_merged[REMAP_WIDTH-1:0];
+  assign channel_written.dead = channel_merged[8];
+  assign channel_written.offset = channel_merged[16+:SAMPLE_WIDTH];
+  assign unused_channel_bits = ^{channel_merged[31:30], channel_merged[15:9], channel_merged[7:4]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        window_len_r[b]     <= SAMPLE_INDEX_WIDTH'(MIN_WINDOW);
+        tx_per_frame_r[b]   <= TPF_WIDTH'(1);
+        frame_table_lo_r[b] <= '0;
+        frame_table_hi_r[b] <= '0;
+        pitch_r[b]          <= PITCH_WIDTH'(16);
+        format_r[b]         <= 1'b0;
+        for (int g = 0; g < NUM_CHANNELS; g++) begin
+          channel_r[b][g].lane   <= REMAP_WIDTH'(g % LANES_PER_STREAM);
+          channel_r[b][g].dead   <= 1'b0;
+          channel_r[b][g].offset <= '0;
+        end
+      end
+    end else if (i_bank_write) begin
+      case (i_bank_index)
+        R_WINDOW_LEN: begin
+          window_len_r[i_shadow] <=
+              SAMPLE_INDEX_WIDTH'(merge(32'(window_len_r[i_shadow]), i_write_data, i_write_strb));
+        end
+        R_TX_PER_FRAME: begin
+          tx_per_frame_r[i_shadow] <=
+              TPF_WIDTH'(merge(32'(tx_per_frame_r[i_shadow]), i_write_data, i_write_strb));
+        end
+        R_FRAME_TABLE_LO: begin
+          frame_table_lo_r[i_shadow] <=
+              merge(frame_table_lo_r[i_shadow], i_write_data, i_write_strb);
+        end
+        R_FRAME_TABLE_HI: begin
+          frame_table_hi_r[i_shadow] <=
+              8'(merge(32'(frame_table_hi_r[i_shadow]), i_write_data, i_write_strb));
+        end
+        R_PITCH: begin
+          pitch_r[i_shadow] <=
+              PITCH_WIDTH'(merge(32'(pitch_r[i_shadow]), i_write_data, i_write_strb));
+        end
+        default: begin
+          if (i_write_strb[0]) begin
+            format_r[i_shadow] <= i_write_data[0];
+          end
+        end
+      endcase
+    end else if (i_channel_write) begin
+      channel_r[i_shadow][i_channel_index] <= channel_written;
+    end
+  end
+
+  // ==========================================================================
+  // Reads and outputs
+  // ==========================================================================
+
+  always_comb begin
+    case (i_read_bank_index)
+      R_WINDOW_LEN:     o_read_bank_value = 32'(window_len_r[i_shadow]);
+      R_TX_PER_FRAME:   o_read_bank_value = 32'(tx_per_frame_r[i_shadow]);
+      R_FRAME_TABLE_LO: o_read_bank_value = frame_table_lo_r[i_shadow];
+      R_FRAME_TABLE_HI: o_read_bank_value = 32'(frame_table_hi_r[i_shadow]);
+      R_PITCH:          o_read_bank_value = 32'(pitch_r[i_shadow]);
+      default:          o_read_bank_value = 32'(format_r[i_shadow]);
+    endcase
+  end
+
+  assign o_read_channel_value = channel_word(channel_r[i_shadow][i_read_channel_index]);
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      o_window_len[b]   = window_len_r[b];
+      o_tx_per_frame[b] = tx_per_frame_r[b];
+      o_frame_table[b]  = {frame_table_hi_r[b], frame_table_lo_r[b]};
+      o_pitch[b]        = pitch_r[b];
+      o_format[b]       = format_r[b];
+      for (int g = 0; g < NUM_CHANNELS; g++) begin
+        o_dead[b][g] = channel_r[b][g].dead;
+      end
+    end
+    for (int g = 0; g < NUM_CHANNELS; g++) begin
+      o_remap[g]  = channel_r[i_active][g].lane;
+      o_offset[g] = channel_r[i_active][g].offset;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_bank_write && i_channel_write));
+
+  a_bank_index_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_write |-> i_bank_index <= 3'd5);
+`endif
+
+endmodule

@@ -1,0 +1,251 @@
+// ============================================================================
+// gmb_regs_events.sv  Event counters, interrupt causes and sticky errors
+// ============================================================================
+
+module gmb_regs_events
+  import gmb_pkg::*;
+#(
+    parameter  int NUM_STREAMS  = 4,
+    localparam int NUM_SLICES   = NUM_STREAMS * SLICES_PER_STREAM,
+    localparam int NUM_COUNTERS = 9 + 2 * NUM_STREAMS,
+    localparam int ISSUE_WIDTH  = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Events
+    input logic                   i_accept,
+    input logic                   i_overrun,
+    input logic                   i_record_reject_event,
+    input logic                   i_record_late_event,
+    input logic                   i_record_bus_error_event,
+    input logic [NUM_STREAMS-1:0] i_missing_event,
+    input logic [            3:0] i_extra_count           [NUM_STREAMS],
+    input logic [ NUM_SLICES-1:0] i_fault_event,
+    input logic [ NUM_SLICES-1:0] i_tag_error_event,
+    input logic [ISSUE_WIDTH-1:0] i_issue_increment,
+    input logic                   i_record_done,
+    input logic                   i_line_drop_event,
+    input logic                   i_bus_error_event,
+
+    // Moderation settings
+    input logic [15:0] i_mod_count,
+    input logic [23:0] i_mod_holdoff,
+
+    // Clearing writes and reads, decoded by the register port
+    input logic [  NUM_CAUSES-1:0] i_irq_clear,
+    input logic [             1:0] i_sticky_clear,
+    input logic [NUM_COUNTERS-1:0] i_counter_clear,
+    input logic                    i_issued_clear,
+    input logic                    i_issued_latch,
+
+    // Register values
+    output logic [NUM_CAUSES-1:0] o_irq_status,
+    output logic [           1:0] o_sticky,
+    output logic [          31:0] o_counter     [NUM_COUNTERS],
+    output logic [          31:0] o_issued_lo,
+    output logic [          15:0] o_issued_latch
+);
+
+  // Counters in register order, then the stream counters
+  localparam int C_TRIG_OVERRUN = 0;
+  localparam int C_REC_REJECT = 1;
+  localparam int C_REC_LATE = 2;
+  localparam int C_REC_BUS_ERR = 3;
+  localparam int C_LINE_DROP = 4;
+  localparam int C_BUS_ERR = 5;
+  localparam int C_WIN_FAULT = 6;
+  localparam int C_TRANSMITS = 7;
+  localparam int C_RECORDS = 8;
+  localparam int C_MISSING = 9;
+  localparam int C_EXTRA = C_MISSING + NUM_STREAMS;
+  localparam int INC_WIDTH = 6;
+  localparam int FAULT_SUM_WIDTH = $clog2(NUM_SLICES + 1);
+
+  // ==========================================================================
+  // Moderation
+  // ==========================================================================
+
+  logic [15:0] unsignalled_r;
+  logic [23:0] holdoff_elapsed_r;
+  logic        holdoff_run_r;
+  logic [16:0] unsignalled_next;
+  logic [15:0] mod_count_effective;
+  logic        moderated_set;
+
+  assign mod_count_effective = (i_mod_count == '0) ? 16'd1 : i_mod_count;
+  assign unsignalled_next = 17'(unsignalled_r) + 17'(i_record_done);
+  assign moderated_set = (i_record_done && unsignalled_next >= 17'(mod_count_effective)) ||
+      (holdoff_run_r && i_mod_holdoff != '0 && holdoff_elapsed_r == i_mod_holdoff);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unsignalled_r     <= '0;
+      holdoff_elapsed_r <= '0;
+      holdoff_run_r     <= 1'b0;
+    end else if (moderated_set) begin
+      unsignalled_r     <= '0;
+      holdoff_elapsed_r <= '0;
+      holdoff_run_r     <= 1'b0;
+    end else begin
+      if (i_record_done) begin
+        unsignalled_r <= unsignalled_next[15:0];
+      end
+      if (i_record_done && !holdoff_run_r) begin
+        holdoff_run_r     <= 1'b1;
+        holdoff_elapsed_r <= 24'd1;
+      end else if (holdoff_run_r) begin
+        holdoff_elapsed_r <= holdoff_elapsed_r + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Interrupt causes and sticky errors
+  // ==========================================================================
+
+  logic [NUM_CAUSES-1:0] cause_set;
+  logic                  extra_any;
+  logic [NUM_CAUSES-1:0] irq_status_r;
+  logic [           1:0] sticky_r;
+
+  always_comb begin
+    extra_any = 1'b0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      extra_any |= (i_extra_count[s] != '0);
+    end
+  end
+
+  assign cause_set[IRQ_RECORD_DONE] = moderated_set;
+  assign cause_set[IRQ_TRIG_OVERRUN] = i_overrun;
+  assign cause_set[IRQ_RECORD_ERROR] = i_record_reject_event || i_record_late_event ||
+      i_record_bus_error_event;
+  assign cause_set[IRQ_LINE_DROP] = i_line_drop_event;
+  // The DMA pulses its bus-error event for header errors too
+  assign cause_set[IRQ_BUS_ERROR] = i_bus_error_event;
+  assign cause_set[IRQ_STREAM_ERROR] = (|i_missing_event) || extra_any;
+  assign cause_set[IRQ_FAULT] = (|i_fault_event) || (|i_tag_error_event);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      sticky_r     <= '0;
+    end else begin
+      irq_status_r <= (irq_status_r & ~i_irq_clear) | cause_set;
+      sticky_r[0]  <= (sticky_r[0] && !i_sticky_clear[0]) || (|i_fault_event);
+      sticky_r[1]  <= (sticky_r[1] && !i_sticky_clear[1]) || (|i_tag_error_event);
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  logic [FAULT_SUM_WIDTH-1:0] fault_sum_r;
+  logic [      INC_WIDTH-1:0] increment   [NUM_COUNTERS];
+  logic [               31:0] counter_r   [NUM_COUNTERS];
+
+  // Window faults of all slices are summed one cycle ahead of the counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_sum_r <= '0;
+    end else if ((|i_fault_event) || fault_sum_r != '0) begin
+      fault_sum_r <= FAULT_SUM_WIDTH'($countones(i_fault_event));
+    end
+  end
+
+  always_comb begin
+    increment[C_TRIG_OVERRUN] = INC_WIDTH'(i_overrun);
+    increment[C_REC_REJECT]   = INC_WIDTH'(i_record_reject_event);
+    increment[C_REC_LATE]     = INC_WIDTH'(i_record_late_event);
+    increment[C_REC_BUS_ERR]  = INC_WIDTH'(i_record_bus_error_event);
+    increment[C_LINE_DROP]    = INC_WIDTH'(i_line_drop_event);
+    increment[C_BUS_ERR]      = INC_WIDTH'(i_bus_error_event);
+    increment[C_WIN_FAULT]    = INC_WIDTH'(fault_sum_r);
+    increment[C_TRANSMITS]    = INC_WIDTH'(i_accept);
+    increment[C_RECORDS]      = INC_WIDTH'(i_record_done);
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      increment[C_MISSING+s] = INC_WIDTH'(i_missing_event[s]);
+      increment[C_EXTRA+s]   = INC_WIDTH'(i_extra_count[s]);
+    end
+  end
+
+  for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
+    logic [32:0] sum;
+
+    assign sum = 33'(counter_r[k]) + 33'(increment[k]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        counter_r[k] <= '0;
+      end else if (i_counter_clear[k]) begin
+        counter_r[k] <= 32'(increment[k]);
+      end else if (increment[k] != '0) begin
+        counter_r[k] <= sum[32] ? '1 : sum[31:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Issued operations
+  // ==========================================================================
+
+  // 48 bits, with the carry into the upper half one cycle late
+  logic [31:0] issued_lo_r;
+  logic [15:0] issued_hi_r;
+  logic        issued_carry_r;
+  logic [15:0] issued_latch_r;
+  logic [32:0] issued_sum;
+
+  assign issued_sum = 33'(issued_lo_r) + 33'(i_issue_increment);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_lo_r    <= '0;
+      issued_hi_r    <= '0;
+      issued_carry_r <= 1'b0;
+      issued_latch_r <= '0;
+    end else begin
+      if (i_issued_clear) begin
+        issued_lo_r    <= 32'(i_issue_increment);
+        issued_hi_r    <= '0;
+        issued_carry_r <= 1'b0;
+      end else begin
+        if (i_issue_increment != '0) begin
+          issued_lo_r <= issued_sum[31:0];
+        end
+        issued_carry_r <= (i_issue_increment != '0) && issued_sum[32];
+        if (issued_carry_r) begin
+          issued_hi_r <= issued_hi_r + 1'b1;
+        end
+      end
+      if (i_issued_latch) begin
+        issued_latch_r <= issued_hi_r + 16'(issued_carry_r);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign o_irq_status   = irq_status_r;
+  assign o_sticky       = sticky_r;
+  assign o_counter      = counter_r;
+  assign o_issued_lo    = issued_lo_r;
+  assign o_issued_latch = issued_latch_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_one_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issued_carry_r |=> !issued_carry_r);
+
+  a_moderation_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      moderated_set |=> unsignalled_r == '0 && !holdoff_run_r);
+`endif
+
+endmodule
