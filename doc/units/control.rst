@@ -26,7 +26,9 @@ the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
    ======================= ========================================================
    Module                  Contents
    ======================= ========================================================
-   ``gmb_regs``            AXI4-Lite slave, banks, interrupts, counters
+   ``gmb_regs``            AXI4-Lite slave, address decode, global registers
+   ``gmb_regs_banks``      banked scalars and channel words of both banks
+   ``gmb_regs_events``     counters, interrupt causes, moderation, sticky errors
    ``gmb_regs_table``      gain and depth-weight RAMs of both banks, arbitration
    ``gmb_window_ctrl``     trigger acceptance, timeline, per-window tables
    ``gmb_sequencer``       AXI4 read master, four record slots, binding
@@ -140,8 +142,21 @@ that carry. The counter wraps at 2^48 instead of saturating.
 2.5 Ring registers
 ------------------
 
-A successful write to ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SLOTS`` or
-``RING_SLOT_SHIFT`` clears the consumer index in the cycle of the write and
+A write to ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SLOTS`` or
+``RING_SLOT_SHIFT`` succeeds only while ``ENABLE`` is clear, ``STATUS.IDLE``
+is set and the merged value lies in its range. The registers form ``IDLE``
+from inputs they already have:
+
+``IDLE = !i_recording && i_bank_busy == 0 && i_dma_idle``
+
+``i_bank_busy`` covers every window from the cycle after its trigger until
+the corrector's done pulse (or its deadline when skipped), ``i_recording``
+covers a skipped window until its timeline ends, which is after the flush
+that it carries, and ``i_dma_idle`` covers the records from their first
+sample to their publication. The done pulse and the last line sample leave
+the corrector in the same cycle, so the DMA is busy when ``i_bank_busy``
+falls. With ``ENABLE`` clear no trigger is accepted, so ``IDLE`` does not
+fall again once set. A successful write clears the consumer index in the cycle of the write and
 pulses ``o_ring_clear`` from a register in the next cycle, so that no path
 runs from the register port into the DMA. The DMA clears ``RING_PRODUCER``
 on the pulse, and a read of ``RING_PRODUCER`` returns 0 in the pulse cycle,
@@ -200,6 +215,16 @@ records. A tag mismatch sets ``TAG_ERROR`` of the window that the cascade
 node reports. A window is in flight from its trigger until the corrector's
 ``o_window_done`` for it, or until its deadline when it is skipped.
 ``o_bank_busy[b]`` is high while a window in flight is bound to bank ``b``.
+
+Bit ``w`` of ``o_status_final`` sets once window ``w`` has had its done
+pulse and no longer records, and clears when identifier ``w`` is taken by
+the next accepted trigger. Every event that sets a status bit of the window
+comes before that: missing beats and window faults while it records, and
+tag mismatches in the cascade before its last token reaches the corrector.
+The status of window ``w`` therefore does not change while the bit is set.
+The output DMA takes the status of a window's own records at that point,
+because the identifier is reused four triggers later and a header can be
+held back by memory for longer than that.
 
 4 Transmit sequencer
 ====================
@@ -265,8 +290,11 @@ Python models written from the interface and design specifications.
    ``test_regs.py``            reset values, unlisted addresses, byte strobes, commit, swap
                                and lock, W1C with a cause in the clearing cycle, counter
                                clear with an increment in the same cycle, moderation by count
-                               and holdoff, ring geometry rules, a read and a write in one
-                               cycle, the table port, reset in mid-traffic
+                               and holdoff, ring geometry rules, ``IDLE`` and the refusal of
+                               ring writes while a window is in flight, recording or in the
+                               DMA, each range bound of the ring geometry with byte strobes,
+                               a read and a write in one cycle, the table port, reset in
+                               mid-traffic
    ``test_record_check.py``    rules V1 to V10 on both builds, with each field rule broken
                                alone and both sides of every accept-to-reject edge found
                                along the pitch and along the line-sine difference
@@ -276,7 +304,8 @@ Python models written from the interface and design specifications.
                                that skips a transmit
    ``test_window_ctrl.py``     trigger acceptance, overrun, held frame start, swap, frame
                                count, period index, deadline and descriptors over random
-                               triggers for 45,000 cycles, against a cycle model
+                               triggers for 45,000 cycles, against a cycle model; the final
+                               status flag against done pulses, recording and reuse
    =========================== ===============================================================
 
 The following are not covered by these tests: counter saturation at

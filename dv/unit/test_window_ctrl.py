@@ -139,6 +139,12 @@ async def timeline(dut):
     accepted = overruns = swaps = ends = 0
     cycles = 45000
 
+    # Final status flags: done seen since acceptance, and no longer recording
+    done_seen = [False] * 4
+    final = [False] * 4
+    done_id = None
+    finals = 0
+
     for cycle in range(cycles):
         tick = slot == 0
         trig = rng.random() < 0.002 or (model.started and tick
@@ -168,7 +174,23 @@ async def timeline(dut):
         dut.i_bind_slot.value = cycle & 3
         await Timer(1, unit="ns")
 
+        recording_before = model.recording
+        newest_before = model.window_id
+        got_final = int(dut.o_status_final.value)
+        want_final = sum(int(f) << w for w, f in enumerate(final))
+        assert got_final == want_final, f"cycle {cycle}: o_status_final {got_final:#x}, model {want_final:#x}"
+
         out = model.cycle(tick, trig, tx_index, frame_start, enable, commit, active, lengths)
+        new_id = (newest_before + 1) & 3
+        for w in range(4):
+            if out["accept"] and w == new_id:
+                done_seen[w] = final[w] = False
+                continue
+            if done_seen[w] and not (recording_before and newest_before == w):
+                finals += not final[w]
+                final[w] = True
+            if done_id == w:
+                done_seen[w] = True
         checks = {
             "o_accept": out["accept"],
             "o_overrun": out["overrun"],
@@ -217,11 +239,14 @@ async def timeline(dut):
             # Windows leave at once, so the next trigger finds a free identifier
             dut.i_window_done.value = 1
             dut.i_window_done_id.value = model.window_id
+            done_id = model.window_id
         else:
             dut.i_window_done.value = 0
+            done_id = None
         slot = (slot + 1) % PERIOD
 
     dut._log.info(f"{accepted} accepted, {overruns} overruns, {swaps} swaps, {ends} deadlines")
+    assert finals >= 4, f"{finals} final status flags set"
     assert accepted >= 4 and overruns >= 10 and swaps >= 1 and ends >= 4, (
         f"{accepted} accepted, {overruns} overruns, {swaps} swaps, {ends} deadlines"
     )

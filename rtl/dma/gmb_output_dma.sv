@@ -280,6 +280,7 @@ module gmb_output_dma
   logic                          read_grant;
   logic     [AXI_DATA_WIDTH-1:0] read_data;
   logic                          region_busy [NUM_RECORDS];
+  logic                          region_done [NUM_RECORDS];
   context_t                      region_head [NUM_RECORDS];
 
   gmb_dma_line_fifo #(
@@ -311,7 +312,6 @@ module gmb_output_dma
   // Burst planning
   // ==========================================================================
 
-  logic                          region_done   [NUM_RECORDS];
   logic                          issue_valid;
   logic                          issue_ready;
   logic                          issue;

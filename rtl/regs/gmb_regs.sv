@@ -234,10 +234,12 @@ module gmb_regs
   logic                  ring_err_valid_r;
   logic                  ring_clear_r;
   logic [           1:0] sticky;
-  logic [          31:0] counter          [NUM_COUNTERS];
+  logic [          31:0] counter            [NUM_COUNTERS];
 
   logic                  shadow;
   logic                  locked;
+  logic [          31:0] bank_read_value;
+  logic [          31:0] channel_read_value;
 
   assign shadow = !active_r;
   assign locked = commit_r || i_bank_busy[shadow];
@@ -533,9 +535,6 @@ module gmb_regs
   // ==========================================================================
   // Banked configuration
   // ==========================================================================
-
-  logic [31:0] bank_read_value;
-  logic [31:0] channel_read_value;
 
   gmb_regs_banks #(
       .NUM_STREAMS(NUM_STREAMS)
