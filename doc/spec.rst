@@ -418,6 +418,18 @@ such a flush.
 A 24-bit record carries ``out``. A 16-bit record carries
 ``sat_16((out + 128) >>> 8)``.
 
+10.5 Record status
+------------------
+
+The window status of a line record (``MISSING_SAMPLE``, ``WINDOW_FAULT``,
+``TAG_ERROR``) is the status of its window once that status is final, which
+is when the window records no more and its last line sample has left the
+corrector. The window control marks it final then and keeps it until the
+window identifier is taken by a later trigger, and the DMA takes it into the
+record before the header is issued. A header held back by memory over any
+number of windows therefore carries its own window's status. Stored lines
+written without a partner carry the status kept with them.
+
 11 Transmit sequencer
 =====================
 

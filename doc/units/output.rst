@@ -27,10 +27,14 @@ specifications leave open.
    Module                    Contents
    ========================= ================================================
    ``gmb_cascade_node``      partial queue, token generator (head), adder
-   ``gmb_corrector``         input FIFO, window plans, table cache, pipeline
+   ``gmb_corrector``         input FIFO, pipeline, header fields, window done
+   ``gmb_corrector_plan``    deadline queue, window plans, stored-line fields
+   ``gmb_corrector_cache``   gain and depth-weight table cache, table port
    ``gmb_line_store``        line store RAM, word assembly, orphan flush
-   ``gmb_output_dma``        allocation, packers, line FIFO, contexts, ring
+   ``gmb_output_dma``        allocation, packing stage, contexts, ring
    ``gmb_dma_packer``        one line's sample-to-beat packer
+   ``gmb_dma_line_fifo``     line FIFO RAM, regions and their context lists
+   ``gmb_dma_planner``       burst and header planning, issue order
    ``gmb_dma_writer``        AW register, job and response queues, W FIFO
    ========================= ================================================
 
@@ -93,11 +97,25 @@ pass unchanged.
 Tokens enter a 16-entry FIFO. A token is taken when the cache holds the
 points ``k`` and ``k + 1`` of its window's gain tables. At the first token
 of a window the cache loads both points of all four lines, eight reads of
-the table port, which takes ten cycles. While one segment of 256 samples is
+the table port, which takes ten cycles. An overlap window has one
+``DEPTH_WEIGHT`` table for all lines, so its cache reads each point once and
+fills every line with it (two reads per load, one per prefetch). While one segment of 256 samples is
 used, the point ``k + 2`` is prefetched, so a segment change does not stall.
 The last token of a window empties the cache. The FIFO absorbs the load at
 the start of a window, and ``o_chain_stop`` is its full flag, which stays low
 when the chain delivers at its specified rate.
+
+The cascade head creates at most four tokens per period, whether or not a
+slice owns the sample. A flush takes two entry cycles per period, so tokens
+and flush together need six of the nine cycles of a period, and a backlog
+drains. The deepest queue comes at the start of a window whose early samples
+no slice owns: its tokens can arrive from the record deadline on, eight back
+to back across a period boundary, while the table load takes ten cycles and
+the window's tokens wait for the first flush sample. A token that must wait
+for the flush to read a store word waits for at most one word, because the
+flush then runs without its period pace. ``paced_flush_unowned`` drives
+exactly this case and measured a deepest queue of 8 of the 16 entries, with
+the chain never stopped (``make test``).
 
 .. table:: Table read port (to the registers)
 
@@ -246,10 +264,15 @@ The corrector delivers at most one sample per cycle and the DMA never
 stops it. Header fields are valid with the first and the last sample of a
 line. The status of a line's last sample holds its window's status at that
 time. Because line 0 of the last sample leaves before a tag mismatch on line
-3 of that sample can be reported, the DMA reads the window status again,
-through ``i_window_status`` and ``line_window``, when it issues the header
-of one of the window's own lines (records 0 to 3). Orphan records keep the
-status that the corrector stored with them.
+3 of that sample can be reported, a record of one of the window's own lines
+(records 0 to 3) takes the window status again, through
+``i_window_status`` and ``line_window``, in the cycle after the window
+control sets ``i_window_final`` for its window, and its header is not issued
+before that. The flag stays set until the identifier is reused, which
+happens only after the window's last token has left and four triggers later,
+so the record cannot miss it, and a later window's status cannot reach it
+however long the header waits for memory. Orphan records keep the status
+that the corrector stored with them and do not wait.
 
 .. table:: Corrector to DMA
 
@@ -352,7 +375,8 @@ complete contexts from the oldest one, one slot per cycle, with a
    ``i_ring_slot_shift``      in    5       ``RING_SLOT_SHIFT``, 12 to 16
    ``i_ring_consumer``        in    16      ``RING_CONSUMER``
    ``i_ring_clear``           in    1       geometry written, clears both indexes
-   ``i_window_status[w]``     in    8       status of window ``w``, read at header issue
+   ``i_window_status[w]``     in    8       status of window ``w``
+   ``i_window_final``         in    4       bit ``w``: status of window ``w`` is final
    ``o_ring_producer``        out   16      ``RING_PRODUCER``
    ``o_dma_idle``             out   1       no record open, nothing outstanding
    ``o_record_done``          out   1       one pulse per published slot
@@ -364,7 +388,11 @@ complete contexts from the oldest one, one slot per cycle, with a
 
 ``o_axi_bready`` follows ``i_rst_n`` directly, so it is low in reset and high
 from the first cycle after it. ``i_ring_clear`` must only be asserted while
-``o_dma_idle`` is high.
+``o_dma_idle`` is high. The DMA takes the ring base, the slot size and the
+fit limit into registers in reset and on ``i_ring_clear``, and follows the
+page of the next slot with one add per allocation, so no port path reaches
+the context registers. The registers accept a geometry write only while no
+window is in flight, so the ports do not change between those two events.
 
 5 Verification
 ==============
@@ -385,9 +413,12 @@ from Python models written from the specifications, never from the RTL.
    ``test_output_dma`` bus_errors                   ``BUS_ERROR`` flag, header error slot, progress
    ``test_output_dma`` overflow_drops               W stall of 4,000 cycles drops whole lines
    ``test_output_dma`` reset_mid                    reset in mid-window, ``bready`` after reset
-   ``test_output_dma`` late_window_status           window status set after the lines' last samples and
-                                                    before their headers, taken by every header, the
-                                                    status of another window not taken
+   ``test_output_dma`` late_window_status           window status set after the lines' last samples,
+                                                    headers held until the status is final, taken by
+                                                    every header, the status of another window not taken
+   ``test_output_dma`` stall_spans_window_reuse     write responses held over six windows, identifiers
+                                                    of the first two reused with other statuses while
+                                                    their headers wait, each header with its own status
    ``test_cascade_corrector``                       three nodes and the corrector, three windows,
                                                     a skipped window, gain and saturation
    ``test_corrector_overlap`` overlap_sequence      14 windows over five frames: partners through a
@@ -400,6 +431,10 @@ from Python models written from the specifications, never from the RTL.
                                                     their window has left, orphans keep the old value
    ``test_corrector_overlap`` reset_mid_flush       reset during a flush, a record deadline in the
                                                     first cycle after it, an empty store after it
+   ``test_corrector_overlap`` paced_flush_unowned   flush while unowned early samples arrive at four
+                                                    tokens per period from the record deadline, eight
+                                                    back to back, a stored window and its partner, queue
+                                                    never full, chain never stopped, every record exact
    ``test_corrector_overlap`` dma_overlap_records   one-sample ``DROPPED`` records through the DMA,
                                                     headers, ring slots and drop events
    ================================================ =====================================================
@@ -411,9 +446,7 @@ overlap test follows the design specification only, and the test fails on a
 missing, extra or reordered record.
 
 The cascade test does not inject a tag mismatch, because the mismatch is an
-assertion failure. The limit of eight record contexts, the wake sample other
-than 0 and tokens at one per cycle into a flushing window are not tested.
-The overlap tests drive the corrector alone and do not run at the top level.
-A window identifier is reused four triggers later, so a header held back by
-the memory for longer than three further windows would take the newer
-window's status. No test covers that case.
+assertion failure. The limit of eight record contexts is reached only by
+``stall_spans_window_reuse``, and tokens faster than four per period, which
+the cascade pacing excludes, are not tested. The overlap tests drive the
+corrector alone and do not run at the top level.
