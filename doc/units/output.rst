@@ -49,11 +49,18 @@ the queue's full flag. A token whose sample the slice owns waits until the
 queue head carries the same tag, adds the head's partial for the token's
 line, and pops the head with the line 3 token. A token whose sample the
 slice does not own passes unchanged. The owned range starts at the wake
-sample latched per window identifier at ``i_record_valid``.
+sample latched for window ``i_window_id`` at ``i_wake_valid``. A wake sample
+of ``NEVER_WAKE`` owns no sample. The partial for a token is selected by a
+local line count, which the assertion ``a_line_order`` ties to the token's
+line, and the value register loads for every offered token while the output
+is free, to keep the tag compare off its enable.
 
 The head node creates the tokens. At ``i_record_valid`` without ``i_skip`` it
 produces ``4 W`` tokens, sample by sample and lines 0 to 3, at most one per
-cycle. A window that starts while the previous one still has tokens to
+cycle and those of sample ``n`` no earlier than the tick of period
+``n + L + 2`` (Design Specification, Cascade pacing). The period is counted
+from the record pulse, which comes in period 240. A window behind a later
+record pulse is no longer paced. A window that starts while the previous one still has tokens to
 create waits in a pending register, which holds one window.
 
 Every other node takes the token straight from the output register of the
@@ -83,7 +90,9 @@ pass unchanged.
    ``i_record_valid``       in    1            pulse at the record deadline
    ``i_skip``               in    1            window is skipped, no tokens
    ``i_length``             in    15           ``W``
-   ``i_wake_sample``        in    15           first owned sample, 0 for now
+   ``i_wake_sample``        in    15           first owned sample
+   ``i_wake_valid``         in    1            loads ``i_wake_sample`` for window ``i_window_id``
+   ``i_tick``               in    1            period tick
    ``o_tag_error_event``    out   1            mismatch pulse
    ``o_tag_error_window``   out   2            window of the mismatch
    ======================== ===== ============ ================================
@@ -210,7 +219,7 @@ the window's own tokens:
 * while such a token waits, the flush emits without waiting for its period
   pace, so the wait lasts at most one word.
 
-With tokens at the rate of the cascade, which start 32 periods after the
+With tokens at the rate of the cascade, which start 34 periods after the
 record deadline, neither wait occurs. When the stored length differs from
 the window's length, the flush reads nothing and emits one sample (value 0)
 per stored line, flagged first and last, with ``DROPPED`` added. The DMA
@@ -421,6 +430,12 @@ from Python models written from the specifications, never from the RTL.
                                                     their headers wait, each header with its own status
    ``test_cascade_corrector``                       three nodes and the corrector, three windows,
                                                     a skipped window, gain and saturation
+   ``test_cascade_corrector`` wake_and_pace         wake samples 37 and 130, a window no node owns,
+                                                    tokens at four per period and never before their
+                                                    pace, no corrector stop
+   ``test_cascade_corrector`` overlap_flush_pace    late-waking nodes in an overlap window, an unowned
+                                                    overlap window and a skipped window that flush,
+                                                    a gain window, every value, input fill below 16
    ``test_corrector_overlap`` overlap_sequence      14 windows over five frames: partners through a
                                                     frame, the last transmit, a skipped transmit that
                                                     flushes, a gain-mode transmit that flushes, a
