@@ -153,9 +153,9 @@ from inputs they already have:
 the corrector's done pulse (or its deadline when skipped), ``i_recording``
 covers a skipped window until its timeline ends, which is after the flush
 that it carries, and ``i_dma_idle`` covers the records from their first
-sample to their publication. The done pulse and the last line sample leave
-the corrector in the same cycle, so the DMA is busy when ``i_bank_busy``
-falls. With ``ENABLE`` clear no trigger is accepted, so ``IDLE`` does not
+sample to their publication. The done pulse leaves the corrector with or
+after the window's last line sample, so when ``i_bank_busy`` falls the DMA
+holds the window's records or has dropped them. With ``ENABLE`` clear no trigger is accepted, so ``IDLE`` does not
 fall again once set. A successful write clears the consumer index in the cycle of the write and
 pulses ``o_ring_clear`` from a register in the next cycle, so that no path
 runs from the register port into the DMA. The DMA clears ``RING_PRODUCER``
