@@ -146,6 +146,7 @@ module gmb_top
   descriptor_t                            window_desc            [NUM_RECORD_SLOTS];
   record_t                                window_record          [NUM_RECORD_SLOTS];
   status_t                                window_status          [NUM_RECORD_SLOTS];
+  logic          [  NUM_RECORD_SLOTS-1:0] window_final;
 
   // Sequencer
   logic                                   bind_valid;
@@ -338,6 +339,7 @@ module gmb_top
       .o_desc                  (window_desc),
       .o_record_table          (window_record),
       .o_status                (window_status),
+      .o_status_final          (window_final),
       .i_missing_event         (|missing_events),
       .i_fault_event           (|fault_events),
       .i_tag_error_event       (tag_error_events),
@@ -642,6 +644,7 @@ module gmb_top
       .i_line_length      (line_length),
       .i_line_status      (line_status),
       .i_window_status    (window_status),
+      .i_window_final     (window_final),
       .o_axi_awid         (o_axi_awid),
       .o_axi_awaddr       (o_axi_awaddr),
       .o_axi_awlen        (o_axi_awlen),
