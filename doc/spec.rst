@@ -231,7 +231,9 @@ only. Because ``rho`` changes by ``-|s|`` to ``+1`` per sample and
 ``|s| <= sin 45 deg``, the true step lies in -23 to +32, so the recursion is
 exact for every ``n``.
 
-The transmit-axis delay is ``D_tx(n) = 32 n + q(n)`` in 1/64 sample.
+The transmit-axis delay is ``D_tx(n) = 32 n + q(n)`` in 1/64 sample. A slice
+that wakes at sample ``w`` starts the recursion there with the state it
+would hold had it run from sample 0 (section 12.3).
 
 6.3 Line offsets
 ----------------
@@ -574,8 +576,21 @@ difference ``Y(w + 1) - Y(w) = 2^19 (2 w + 1) - X sine_tx``.
 The root comes from the slice's square-root engine, which also serves the
 knots of the line offsets. With ``s = isqrt(floor(Y / 8))`` from the engine,
 ``q = ((s >> 2) + 1) >> 1``, because ``isqrt(floor(Y / 128)) = floor(s / 4)``.
+The decision variable follows from the engine's remainder
+``R = floor(Y / 8) - s^2`` and the low bits of ``Y`` as
+
+``E = 8 (R + d (2 s - d)) + (Y mod 8)``
+
+with ``d = s - 4 (2 q - 1)``, which lies in 0 to 7. The transmit roots of
+the eight channels at ``w`` are computed ahead of the first knot.
+
 The first knot of each line is the last knot at or below ``w`` in the zone
-that holds ``w``, found with shifts by the zone's spacing.
+that holds ``w``. Zone starts are multiples of their zone's spacing, so it
+is ``w`` with its low ``spacing[j]`` bits cleared. The knot that follows it
+is the second knot, and the interpolation of sample ``w`` uses both unless
+``w`` is itself a knot. The delay generator reads the window identifier,
+record, length, pitch and dead mask at the wake pulse and uses no other
+window event.
 
 12.4 Memories and data registers
 --------------------------------

@@ -9,90 +9,139 @@ Delay Generator
 1 Design
 ========
 
-Each slice has one ``gmb_delay_gen``. It delivers, for every sample ``n``
-of a window that is not skipped, one transfer per channel in channel order,
-holding the integer delay and phase of each line and the channel's aperture
-weight. The transmit-axis root comes from the exact recursion of the Design
-Specification, section Transmit-axis delay, the line offsets from section
-Line offsets, and the weight from section Aperture and weights. Each line
-carries its own delay
+Each slice has one ``gmb_delay_gen`` on its compute clock. From the slice's
+wake sample ``w`` to the last sample of the window it delivers one transfer
+per channel and sample, in channel order, holding the integer delay and
+phase of each line and the channel's aperture weight. The transmit-axis root
+comes from the exact recursion of the Design Specification, section
+Transmit-axis delay, started at ``w`` as in section Recursion start at depth.
+The line offsets follow section Line offsets and the weight section Aperture
+and weights. Each line carries its own delay
 
 ``D_l(n) = 32 n + q(n) + ((O_l(n) + 2) >>> 2)``
 
 which equals ``D_tx`` on a line whose sine equals the transmit sine.
 
-The unit contains four parts:
+The unit contains five parts:
 
 * ``gmb_tx_recursion`` keeps ``q``, the first difference ``dY`` of the
   radicand and the sum ``S = E + dY`` per channel and refines ``q`` by six
   binary steps.
+* ``gmb_depth_start`` turns the transmit root of a channel at ``w``, as the
+  square-root engine delivers it, into ``q(w)`` and ``E(w)``.
 * ``gmb_aperture_weight`` keeps ``A_g = F |X_g|`` and the live bit per
   channel, tests the aperture, divides by a seven-step restoring divider and
   looks the weight up in ``gmb_window_table``.
-* ``gmb_offset_gen`` computes the knot roots in the slice's
-  ``gmb_sqrt_engine`` and delivers ``(O_l(n) + 2) >>> 2`` for the four
-  lines, one channel sample per transfer. It is described in its own unit
-  document (Square-Root Engine and Line Offsets).
-* ``gmb_delay_gen`` latches the record at the deadline, computes the initial
-  state, paces the samples, holds results in a 24-entry output queue
-  (``gmb_sync_fifo``) and joins the queue with the offsets into a
-  registered output stage towards the read scheduler.
+* ``gmb_offset_gen`` holds the slice's ``gmb_sqrt_engine``. It computes the
+  start roots and the knot roots and delivers ``(O_l(n) + 2) >>> 2`` for the
+  four lines, one channel sample per transfer. It is described in its own
+  unit document (Square-Root Engine and Line Offsets).
+* ``gmb_delay_gen`` latches the window at the wake pulse, computes the
+  per-channel setup, paces the samples, holds results in a 24-entry output
+  queue (``gmb_sync_fifo``) and joins the queue with the offsets into a
+  registered output stage with a skid register towards the read scheduler.
 
-2 Window setup
-==============
+2 Wake and setup
+================
 
-The window identifier is taken at ``i_window_start``. At the deadline pulse
-``i_record_valid`` with ``i_skip`` low, the transmit sine, F-number and shape
-of ``i_record`` are latched with ``i_length``, ``i_pitch`` and ``i_dead``.
-The pulse may come in any slot. A skipped window latches nothing and issues
-nothing.
+The compute clock starts with the wake pulse ``i_wake``, which comes in the
+tick cycle of period ``w + 242``. In that cycle the unit takes the window
+identifier, ``i_wake_sample``, the transmit sine, F-number and shape of
+``i_record``, ``i_length``, ``i_pitch`` and ``i_dead``. These hold from the
+record deadline on. The unit reads no other window event, so
+``i_window_start``, ``i_record_valid`` and ``i_skip`` are left unread. A
+slice of a skipped window gets no wake and issues nothing.
 
-The initial state of every channel is written in the eight cycles after the
-pulse, one channel per cycle through a four-stage pipeline. With
-``K = 2 g - N + 1`` a constant of the channel and ``|X| = |K| PITCH``, the
-state is given in the table below.
+In the eight cycles after the pulse the per-channel setup runs, one channel
+per cycle through a three-stage pipeline. With ``K = 2 g - N + 1`` a constant
+of the channel and ``|X| = |K| PITCH``, it writes the values of the table
+below. The product ``|X| sine_tx`` is formed as two 19 x 8 products that are
+added in the next stage, so no stage holds more than a short multiply or one
+add.
 
-.. table:: Initial state at ``n = 0``
+.. table:: Per-channel setup
 
    ============ ========================================== ==================
    Register     Value                                      Width
    ============ ========================================== ==================
-   ``q``        ``|X|``                                    21 bits
-   ``S``        ``(|X| + 1023) 2^9 + 384 - X sine_tx``     38 bits, signed
-   ``dY``       ``2^19 - X sine_tx``                       37 bits, signed
+   ``dY``       ``2^19 (2 w + 1) - X sine_tx``             37 bits, signed
    ``A``        ``F |X|``                                  27 bits
    ``live``     ``not dead``                               1 bit
    ============ ========================================== ==================
 
-``S`` is ``E + dY`` with ``E(0) = 512 |X| - 128``. The product
-``|X| sine_tx`` is formed as two 19 x 8 products that are added in the next
-stage, so no stage holds more than a short multiply or one add.
+2.1 Start at depth
+------------------
+
+The offset generator issues the transmit root of channels 0 to 7 at ``w``
+before its first knot and returns, in channel order, the engine's root
+``s = isqrt(floor(Y / 8))``, its remainder ``R = floor(Y / 8) - s^2`` and
+``Y mod 8``. The depth start forms, in three stages,
+
+``q = ((s >> 2) + 1) >> 1``
+
+``E = 8 R + (Y mod 8) - 8 d^2 + 16 d s`` with ``d = {~s[2], s[1:0]}``
+
+where ``16 d s`` is the sum of up to three shifted copies of ``s``. This is
+the Design Specification's ``E = 8 (R + d (2 s - d)) + (Y mod 8)``. The
+recursion reads the channel's ``dY`` in the cycle after the result arrives
+and writes ``q`` and ``S = E + dY`` in the next. ``E`` lies in
+``[0, 1024 q)``, which an assertion checks. The state is the one the
+recursion would hold at ``w`` had it run from sample 0, because the
+recursion is exact and ``q``, ``E`` and ``dY`` are functions of the sample
+alone.
 
 3 Sample pacing
 ===============
 
-The recursion of a window starts at the tick of period 256 (``i_period``)
-and admits its first sample at the next tick. A sample is admitted only at a
-tick, and only when the queue has room for all eight of its results counted
-with those still in flight. Channel ``c`` is then admitted in slot ``c`` of
-that period and enters the pipelines one cycle later from a register, so
-that the state multiplexers do not start at the slot counter of the ingress
-front. A channel comes back every nine cycles, and its new state is written
-eight cycles after entry. The results are pushed into the queue eight cycles
-after entry.
+The recursion of a window starts at the first tick after the last start
+state arrives and admits sample ``w`` at the next tick. A sample is admitted
+only at a tick, and only when the queue has room for all eight of its
+results counted with those still in flight. Channel ``c`` is then admitted in
+slot ``c`` of that period and enters the pipelines one cycle later from a
+register, so that the state multiplexers do not start at the slot counter of
+the ingress front. A channel comes back every nine cycles, and its new state
+is written eight cycles after entry. The results are pushed into the queue
+eight cycles after entry.
+
+The table below gives the start of a window in cycles after the wake pulse.
+The start roots are checked at these cycles by the offsets unit test and
+the first offers are measured by ``depth_margin``. The other rows follow
+from the pipelines above.
+
+.. table:: Start of a window
+
+   ================================================= ==========================
+   Step                                              Cycle
+   ================================================= ==========================
+   start roots leave the engine, channel ``c``       ``34 + c``
+   last start state written                          45
+   recursion started (tick)                          45
+   sample ``w`` admitted (tick)                      54
+   first offer of sample ``w``, ``w`` a knot         ``88 + c``
+   first offer of sample ``w``, otherwise            ``93 + 5 c``
+   deadline of sample ``w``, channel ``c``           ``252 + c``
+   ================================================= ==========================
+
+The first offers wait for the offsets, not for the recursion. A wake sample
+that is a knot needs the whole first knot, and any other needs channel ``c``
+of the second knot, whose roots leave the engine five cycles apart per
+channel.
 
 3.1 Join with the offsets
 -------------------------
 
 The queue and the offset generator both deliver sample by sample, channels
 0 to 7, so their heads always belong to the same channel sample. The two
-heads are taken together in the cycle in which both are valid and the output
-stage is empty or being emptied. The output stage then registers the tag and
-channel from a counter of taken transfers, the weight, and the four line
+heads are taken together in a cycle in which both are valid and the skid
+register is empty. The joined word holds the tag and channel from a counter
+of taken transfers, which starts at ``w``, the weight, and the four line
 delays ``D_tx + delta_l``, where ``delta_l`` is the sign-extended offset of
-line ``l``. The 22-bit add sits behind the queue's read multiplexer, which
-is why its result is registered. The stop towards the offset generator is
-the inverse of the join, and the join pops the queue. An assertion checks
+line ``l``. It goes to the output stage when that stage is empty or being
+emptied and to the skid register otherwise, and the skid register moves to
+the output stage first. The join thus depends on registers and the two heads
+only, not on ``i_dly_stop``, which would otherwise run through the join into
+every stage of the offset generator. The stop towards the offset generator
+is the inverse of the join, and the join pops the queue. An assertion checks
 that the offset transfer carries the window, sample, last flag and channel
 of the counter.
 
@@ -100,29 +149,37 @@ of the counter.
 -------------
 
 The read scheduler accepts sample ``n`` of channel ``c`` only in slot ``c``
-of period ``n + 270``. A consumer that takes every transfer exactly there
-gives the smallest margins, which are listed below. The knot margin is the
-one defined in the offsets unit document, counted against the offset
-generator's own deadline (slot ``c`` of period ``n + 268``). The recursion
-margin counts from two cycles after a result is pushed, the earliest cycle
-in which it can be offered, to its slot in period ``n + 270``.
+of period ``n + 270``. The table below lists the smallest margins measured
+by the unit test. The first offer is counted from the cycle in which a
+channel of sample ``w`` is first offered to its deadline slot, with a
+consumer that takes every offer at once. The knot margin is the one defined
+in the offsets unit document, counted against the offset generator's own
+deadline (slot ``c`` of period ``n + 268``) with the latest consumer. The
+recursion margin counts from two cycles after a result is pushed, the
+earliest cycle in which it can be offered, to its slot in period ``n + 270``.
 
-.. table:: Deadline margins with the latest consumer
+.. table:: Deadline margins
 
-   =================================== ========= =============================================
-   Case                                Margin    Measured by
-   =================================== ========= =============================================
-   knot channel, spacing 8 samples      2 cycles  ``make test`` (``latest_consumer``)
-   recursion result                     7 cycles  ``make test`` (``latest_consumer``)
-   =================================== ========= =============================================
+   ======================================== ========== ==============================================
+   Case                                     Margin     Measured by
+   ======================================== ========== ==============================================
+   first offer of sample ``w``, spacing 256 131 cycles ``make test`` (``depth_margin``)
+   knot channel, spacing 8 samples          2 cycles   ``make test`` (``latest_consumer``)
+   recursion result                         7 cycles   ``make test`` (``latest_consumer``)
+   ======================================== ========== ==============================================
+
+The first-offer margin was measured at +-45 degrees with 256-sample knots
+for wake samples 0, 1,000 and 16,383. Wake sample 0 gave 164 cycles for every
+channel and the others ``159 - 4 c`` cycles for channel ``c``. The knot
+spacing does not enter these figures, because the first two knots are
+computed back to back whatever their distance.
 
 The offsets reach the join through the same pipeline whatever the consumer
 does, so a consumer that is 17 cycles later than the offset generator's
 deadline moves the knot writes by the same amount. Its margin of 19 cycles
 against a consumer at period ``n + 268`` therefore drops to 2 cycles here.
-The first three samples are admitted in periods 257 to 259, and knot 0 is
-complete about 72 cycles after the record. Under a longer stop the recursion
-and the offset generator wait and no result is lost.
+Under a longer stop the recursion and the offset generator wait and no
+result is lost.
 
 4 Transmit-axis recursion
 =========================
@@ -183,6 +240,11 @@ gives ``WINDOW[shape][j]``, and the weight is zero outside the aperture.
 Every entry of the window table is at least 1, so a channel is issued exactly
 when it is inside the aperture.
 
+Data registers load only when their value is used: the window registers at
+the wake, the setup and depth-start stages with their valid, the pipeline
+stages with their valid, the divider only inside the aperture, and the
+counters only when they change.
+
 6 Ports
 =======
 
@@ -194,19 +256,21 @@ channel count of the build and ``SLICE_INDEX`` the slice.
    ==================== ===== ==================== ================================================
    Port                 Dir   Type                 Description
    ==================== ===== ==================== ================================================
-   ``i_clk``            in    1                    core clock
+   ``i_clk``            in    1                    compute clock of the slice
    ``i_rst_n``          in    1                    synchronous reset, active low
    ``i_tick``           in    1                    period tick, slot 0
    ``i_slot``           in    4                    slot 0 to 8
-   ``i_window_start``   in    1                    tick of period 0 of a window
-   ``i_window_id``      in    ``window_id_t``      identifier of the starting window
    ``i_period``         in    16                   window period index, valid in the tick cycle
-   ``i_record``         in    ``record_t``         record of the window, read at the deadline
-   ``i_record_valid``   in    1                    deadline pulse (period 240)
-   ``i_skip``           in    1                    window is skipped, with ``i_record_valid``
-   ``i_length``         in    ``sample_index_t``   window length ``W``
-   ``i_pitch``          in    12                   element pitch of the bound bank
-   ``i_dead[8]``        in    1 each               dead bits of the slice's channels
+   ``i_window_start``   in    1                    not read
+   ``i_record_valid``   in    1                    not read
+   ``i_skip``           in    1                    not read
+   ``i_wake``           in    1                    wake pulse, first cycle of the compute clock
+   ``i_wake_sample``    in    ``sample_index_t``   wake sample ``w``, read with ``i_wake``
+   ``i_window_id``      in    ``window_id_t``      identifier of the window, read with ``i_wake``
+   ``i_record``         in    ``record_t``         record of the window, read with ``i_wake``
+   ``i_length``         in    ``sample_index_t``   window length ``W``, read with ``i_wake``
+   ``i_pitch``          in    12                   element pitch of the bound bank, read with ``i_wake``
+   ``i_dead[8]``        in    1 each               dead bits of the slice's channels, read with ``i_wake``
    ``o_dly_valid``      out   1                    a transfer is offered
    ``i_dly_stop``       in    1                    the read scheduler holds the transfer
    ``o_dly_tag``        out   ``tag_t``            window, sample ``n``, last
@@ -226,9 +290,12 @@ The concurrent assertions of the unit are listed below.
    ================================= ==========================================================
    Assertion                         Property
    ================================= ==========================================================
-   ``a_residue_bracket``             every new ``E`` lies in ``[0, 1024 q)``
+   ``a_residue_bracket``             every new ``E`` lies in ``[0, 1024 q)``, in the recursion
+                                     and in the depth start
+   ``a_remainder_bound``             a start root's remainder is at most twice the root
    ``a_root_floor``                  every new ``q`` is positive
-   ``a_no_init_during_search``       the initial state is never written while a search runs
+   ``a_no_init_during_search``       no setup or start state is written while a search runs
+   ``a_start_after_init``            a start state never meets a setup write
    ``a_channel_reentry``             a channel enters only after its state is written
    ``a_quotient_fits``               the divider starts below 128 times the divisor
    ``a_inside_weight_nonzero``       a channel inside the aperture gets a nonzero weight
@@ -237,9 +304,11 @@ The concurrent assertions of the unit are listed below.
    ``a_queue_no_overflow``           no push into a full queue
    ``a_queue_within_reserve``        the queue never holds more than was reserved
    ``a_entry_in_channel_slot``       samples enter only in slots 0 to 7
-   ``a_setup_before_start``          the initial state is complete before period 256
+   ``a_setup_before_start``          the setup is complete when the recursion starts
+   ``a_start_roots_in_order``        start results arrive in channel order, after the setup
    ``a_drained_at_start``            queue and output stage are empty when the recursion starts
-   ``a_drained_at_window``           queue and output stage are empty and idle at every window start
+   ``a_drained_at_wake``             queue, output and skid are empty and idle at every wake
+   ``a_skid_behind_output``          the skid register holds a word only behind a full output
    ``a_join_aligned``                a joined offset carries the tag and channel of the counter
    ``a_stable_while_stopped``        a stopped transfer is held unchanged
    ``a_delay_in_time``               the next transfer is offered by slot ``c`` of period ``n + 270``
@@ -250,18 +319,21 @@ The concurrent assertions of the unit are listed below.
 
 The unit test ``dv/unit/test_delay_recursion.py`` runs under ``make test``.
 Its harness ``dv/unit/tb_delay_gen.sv`` drives delay generators in
-lockstep and is built twice. The first build holds 24 of them, one per slice
-of both builds, and runs one short case so that every element position of
-``N = 64`` and ``N = 128`` is checked at 0 and +-45 degrees. The second
-build holds slices 0 and 15 of the large build, whose positions are the
-largest of either sign, and runs every other case. Every transfer is
-compared on all four lines and the weight. The expected values are computed
-from the Design Specification in Python integers: ``q`` and the knot roots
-``r`` by ``math.isqrt`` (each ``r`` also checked against its bracket), the
-knots by the zone rule, the interpolation and ``D_l`` by their formulas,
-and the weight with the window evaluated in Python. A pure-Python test
-compares that reference with the fixed-point model's line delays. The
-cases are listed below.
+lockstep and is built twice. The harness gives the wake pulse at the tick of
+period ``w + 242`` of every window that is not skipped, and can open a
+window at a later period index so that the idle periods before a deep wake
+are not simulated. The first build holds 24 generators, one per slice of
+both builds, so that every element position of ``N = 64`` and ``N = 128``
+is checked. The second build holds slices 0 and 15 of the large build, whose
+positions are the largest of either sign. Every transfer is compared on all
+four lines and the weight. The expected values are computed from the Design
+Specification in Python integers: ``q`` and the knot roots ``r`` by
+``math.isqrt`` (each ``r`` also checked against its bracket), the knots by
+the zone rule, the interpolation and ``D_l`` by their formulas, and the
+weight with the window evaluated in Python. In ``depth_start`` the roots
+``q(n)`` come instead from the reference model's recursion run from sample
+0 up to the end of the window. A pure-Python test compares the reference
+with the fixed-point model's line delays. The cases are listed below.
 
 .. table:: Unit test cases
 
@@ -271,6 +343,12 @@ cases are listed below.
    ``all_slices_steering``    24 slices    three windows of 256 samples at transmit sines 0, 23170
                                            and -23170, line sines within 0.02, pitches 64, 4095 and
                                            16, aperture edge on whole samples, random dead masks
+   ``depth_start``            24 slices    fifteen windows woken at samples 0 to 16,383 at sines 0,
+                                           +-16384 and +-23170, pitches 1,000 to 4,095, zone tables
+                                           obeying V5 to V8, up to 40 samples from the wake sample
+   ``depth_margin``           24 slices    six windows woken at samples 0, 1,000 and 16,383 at
+                                           +-23170 with 256-sample knots in every zone, first-offer
+                                           margins measured (section 3.2)
    ``steer_45_full_window``   slices 0, 15 ``W = 16384``, sine 23170, lines within 0.02 of it, pitch
                                            4095, F 8, Hann, zone spacings 3, 5, 7, 8
    ``line_sweep``             slices 0, 15 ten windows of 512 to 768 samples, transmit sines 0,
@@ -286,50 +364,63 @@ cases are listed below.
                                            and a window opened in the first cycle after reset
    ========================== ============ ==========================================================
 
-Every transfer is checked for value, tag, channel and order, nothing may
-appear before period 256 or after the last sample, and no transfer may miss
-its deadline slot. The offset heads of all instances must also agree. Both
-margins of section 3.2 must be positive in every window taken without random
-stops. Negating every sine of a record mirrors the element positions, so the
-full-length window at +23170 also covers -23170 in value. Windows at -23170
-run at up to 768 samples. Seeds are fixed.
+Every transfer is checked for value, tag, channel and order, from the wake
+sample on. Nothing may appear before the wake or after the last sample, and
+no transfer may miss its deadline slot. The offset heads of all instances
+must also agree. Both margins of section 3.2 must be positive in every
+window taken without random stops, and every channel of the wake sample must
+be offered before its deadline. Negating every sine of a record mirrors the
+element positions, so the full-length window at +23170 also covers -23170 in
+value. Windows at -23170 run at up to 768 samples from sample 0. Seeds are
+fixed.
 
-The periods of a window before the record deadline, and the whole of a
-skipped window, are run without a check in every cycle. The harness keeps
-sticky flags of any output, any offset, any output before period 256 and
-any disagreement between instances, which the test reads at the end of
-such a stretch and in every checked cycle.
+The periods of a window before the wake, and the whole of a skipped window,
+are run without a check in every cycle. The harness keeps sticky flags of any
+output, any offset, any output before the wake and any disagreement between
+instances, which the test reads at the end of such a stretch and in every
+checked cycle.
 
 Both builds of the harness are compiled at ``-O0``, set through the
 simulator's makefile for these builds only, and only the harness ports are
 made visible to the testbench. At the default optimization the 24
-generators take several minutes to compile. Run alone with the pytest
-command of ``make test``, the file took 84 seconds, of which 46 seconds
-were the two builds.
+generators take several minutes to compile. ``depth_start`` alone took
+116 seconds, of which about 30 are the model's recursion over 320 element
+positions and sines.
 
 Not run for this unit: records that break V9 or V10 other than the
-full-length window, a simulation of the synthesized netlist and any formal
-proof. The delay error against the geometry is left to the top-level delay
-monitor. The slices other than 0 and 15 of the large build, and every slice
-of the small build, see only windows of 256 samples, so their deeper knots,
-zones past sample 256, random stops and resets are exercised on slices 0 and
-15 alone.
+full-length window, a gated compute clock in the harness (the clock runs
+throughout), a simulation of the synthesized netlist and any formal proof.
+The delay error against the geometry is left to the top-level delay monitor.
+The slices other than 0 and 15 of the large build, and every slice of the
+small build, see windows of 256 samples from sample 0 and the deep starts of
+``depth_start``, so their other zones, random stops and resets are exercised
+on slices 0 and 15 alone.
 
-9 Interface readings
-====================
+9 Synthesis
+===========
+
+``make synth SYNTH_TOP=gmb_delay_gen SYNTH_LIST=rtl/gmb_bf64.f`` takes the
+unit alone with its default parameters, which are those of slice 0 of the
+large build, at the slow corner with ports at 30 % of the period. The worst
+endpoint is a slope product of the offset generator's interpolation
+(``i2_low_r``) at +127 ps. Before the skid register the stop input failed
+by 46 ps into the knot-read stage of the offset generator, and before the
+knot depth products were multiplied per knot, the position accumulator of
+the offset generator failed by 60 ps in ``make synth`` of the large build.
+The large build has not been synthesized with this tree.
+
+10 Interface readings
+=====================
 
 The following readings were taken where the interfaces leave a choice.
 
 * ``i_period`` must already hold the new period index in the tick cycle, as
-  the window control publishes it.
-* The record, length, pitch and dead bits must be valid in the cycle of
-  ``i_record_valid``.
-* The queue and output stage must be empty at the next ``i_window_start``.
-  This holds when the read scheduler accepts each transfer by its deadline,
-  which its schedule guarantees, and an assertion checks it.
-* The offset generator takes ``i_window_id`` at the record and the
-  recursion at the window start. Both read the same value, because the
-  window control changes it only at a window start.
-* A window start or record pulse in the middle of a running window is not
-  specified operation. The offset generator then abandons its window while
-  the queue keeps its results, and ``a_drained_at_window`` fails.
+  the window control publishes it. It feeds only the deadline assertion.
+* The record, length, pitch, dead bits and window identifier must be valid
+  in the cycle of ``i_wake``, which they are from the deadline on.
+* The queue, output stage and skid register must be empty at the next
+  wake. This holds when the read scheduler accepts each transfer by its
+  deadline, which its schedule guarantees, and an assertion checks it.
+* A wake in the middle of a running window is not specified operation.
+  The offset generator then abandons its window while the queue keeps its
+  results, and ``a_drained_at_wake`` fails.

@@ -10,13 +10,30 @@ Square-Root Engine and Line Offsets
 ========
 
 Each slice's delay generator holds one ``gmb_offset_gen``, which holds the
-slice's only ``gmb_sqrt_engine``. When the window's record arrives, the
-generator computes the line offsets ``O_l`` of its eight channels exactly at
-the depth knots of the record's four zones. Between knots it interpolates
-them and delivers ``(O_l(n) + 2) >>> 2`` in 1/64 sample for the four lines,
-one channel sample per transfer, in the order of the delay requests (sample
-``n``, channels 0 to 7). The arithmetic is that of the Design Specification,
-sections Scaled radicand and Line offsets, and is bit-exact to it.
+slice's only ``gmb_sqrt_engine``. When the slice wakes at sample ``w``, the
+generator first computes the transmit root of its eight channels at ``w``
+for the delay recursion. It then computes the line offsets ``O_l`` of its
+eight channels exactly at the depth knots of the record's four zones, from
+the last knot at or below ``w`` on. Between knots it interpolates them and
+delivers ``(O_l(n) + 2) >>> 2`` in 1/64 sample for the four lines, one
+channel sample per transfer, in the order of the delay requests (sample
+``n`` from ``w`` on, channels 0 to 7). The arithmetic is that of the Design
+Specification, sections Scaled radicand, Line offsets and Recursion start at
+depth, and is bit-exact to it.
+
+The generator is split into the modules of the table below.
+
+.. table:: Modules of the offset generator
+
+   ======================== ==================================================================
+   Module                   Content
+   ======================== ==================================================================
+   ``gmb_offset_gen``       window taken at the wake, root routing, knot offsets, epoch
+   ``gmb_knot_schedule``    root jobs, knot depths and their products, knot slots, issue order
+   ``gmb_radicand``         the five-stage radicand pipeline
+   ``gmb_sqrt_engine``      the pipelined integer square root
+   ``gmb_offset_interp``    knot store, readiness, sample order and interpolation
+   ======================== ==================================================================
 
 A knot costs 40 roots, one per channel and direction (the transmit axis,
 then lines 0 to 3). The roots of one channel leave the engine back to back,
@@ -27,12 +44,28 @@ reads the two slots that bound the current interval, and the third slot
 fills with the knot after next. A slot is freed when the last channel of
 its interval's last sample has been read.
 
-The knot schedule starts at sample 0. The next knot is the current one plus
-the spacing of the zone that contains the current one, where zone ``j`` is
-the last zone whose start is at or below it. Knots are computed until the
-first knot past sample ``W - 1``, which closes the last interval.
+1.1 Root jobs
+-------------
 
-1.1 Square-root engine
+The schedule issues jobs of roots. The first job of a window is the start
+job: the transmit axis of channels 0 to 7 at ``w``, eight roots. The engine's
+root, remainder and ``Y mod 8`` of each go to the delay generator, which
+forms ``q(w)`` and ``E(w)`` from them. The knot jobs follow. The first knot
+is ``w`` with its low ``spacing[j]`` bits cleared, ``j`` being the zone that
+holds ``w``, because zone starts are multiples of their spacing. The next
+knot is the current one plus the spacing of the zone that contains the
+current one, where zone ``j`` is the last zone whose start is at or below it.
+Knots are computed until the first knot past sample ``W - 1``, which closes
+the last interval. The output starts at sample ``w`` with the fraction
+``w - n_0`` into the interval of the first knot.
+
+A job's depth products ``n^2``, ``n PITCH`` and ``n X_0`` are computed in
+the two cycles after its depth is set, where ``X_0`` is the position of the
+slice's channel 0. ``X_0`` is a constant multiple of the pitch, so ``n X_0``
+is a constant multiply of ``n PITCH``. A job issues for at least eight
+cycles, so the products of the next job are ready at its allocation.
+
+1.2 Square-root engine
 ----------------------
 
 The engine is a radix-2 restoring digit recurrence with one stage per root
@@ -40,11 +73,12 @@ bit, ``ceil(RADICAND_WIDTH / 2)`` stages in all. Stage ``k`` shifts two
 radicand bits into its remainder and subtracts ``4 q + 1``. The remainder
 never exceeds twice the partial root, so each stage is sized to ``k + 2``
 remainder bits and only the last stages reach the full root width. The
+final remainder, radicand minus the square of the root, is an output. The
 engine accepts one radicand per cycle and has no stall. A tag of
 ``TAG_WIDTH`` bits travels with each radicand. Registers load only with a
 valid input.
 
-1.2 Readiness
+1.3 Readiness
 -------------
 
 A transfer of sample ``n``, channel ``c`` is started when its interval's low
@@ -57,41 +91,46 @@ knot is complete and one of these holds:
 
 The last two rules let the output run while the knot after next is still
 landing. At the first sample of an interval the slope is forced to zero,
-so a slot that has not been written is never read into the result.
+so a slot that has not been written is never read into the result. A wake
+sample inside an interval needs the high knot like any later sample.
 
 2 Ports
 =======
 
 The generator has the ports in the table below. Widths come from
-``gmb_pkg``. The window inputs are those that the window control publishes.
+``gmb_pkg``.
 
 .. table:: gmb_offset_gen ports
 
-   ==================== ===== ================ ============================================================
-   Port                 Dir   Width            Description
-   ==================== ===== ================ ============================================================
-   ``i_clk``            in    1                core clock
-   ``i_rst_n``          in    1                synchronous reset, active low
-   ``i_tick``           in    1                period tick, slot 0
-   ``i_slot``           in    4                slot of the period, 0 to 8
-   ``i_window_start``   in    1                tick of period 0 of a window
-   ``i_window_id``      in    ``window_id_t``  identifier of the newest window, taken with the record
-   ``i_period``         in    16               period of the window, already ``p`` in the tick of ``p``
-   ``i_record``         in    ``record_t``     record, taken at ``i_record_valid``
-   ``i_record_valid``   in    1                one-cycle pulse after the record deadline
-   ``i_skip``           in    1                the window is skipped, taken at ``i_record_valid``
-   ``i_length``         in    15               window length ``W``, taken at ``i_record_valid``
-   ``i_pitch``          in    12               element pitch, taken at ``i_record_valid``
-   ``o_off_valid``      out   1                a transfer is offered
-   ``i_off_stop``       in    1                the transfer is held
-   ``o_off_tag``        out   ``tag_t``        window, sample ``n``, last flag on ``W - 1``
-   ``o_off_channel``    out   3                channel of the slice
-   ``o_off_delta[l]``   out   4 x 22 signed    ``(O_l(n) + 2) >>> 2`` in 1/64 sample
-   ==================== ===== ================ ============================================================
+   ======================== ===== ================ ============================================================
+   Port                     Dir   Width            Description
+   ======================== ===== ================ ============================================================
+   ``i_clk``                in    1                compute clock of the slice
+   ``i_rst_n``              in    1                synchronous reset, active low
+   ``i_tick``               in    1                period tick, slot 0
+   ``i_slot``               in    4                slot of the period, 0 to 8
+   ``i_period``             in    16               period of the window, already ``p`` in the tick of ``p``
+   ``i_wake``               in    1                wake pulse, first cycle of the compute clock
+   ``i_wake_sample``        in    15               wake sample ``w``, taken at ``i_wake``
+   ``i_window_id``          in    ``window_id_t``  identifier of the window, taken at ``i_wake``
+   ``i_record``             in    ``record_t``     record, taken at ``i_wake``
+   ``i_length``             in    15               window length ``W``, taken at ``i_wake``
+   ``i_pitch``              in    12               element pitch, taken at ``i_wake``
+   ``o_start_valid``        out   1                a start root is presented, channels 0 to 7 in order
+   ``o_start_channel``      out   3                channel of the start root
+   ``o_start_root``         out   24               ``s = isqrt(floor(Y(w) / 8))`` on the transmit axis
+   ``o_start_remainder``    out   25               ``floor(Y(w) / 8) - s^2``
+   ``o_start_fine``         out   3                ``Y(w) mod 8``
+   ``o_off_valid``          out   1                a transfer is offered
+   ``i_off_stop``           in    1                the transfer is held
+   ``o_off_tag``            out   ``tag_t``        window, sample ``n``, last flag on ``W - 1``
+   ``o_off_channel``        out   3                channel of the slice
+   ``o_off_delta[l]``       out   4 x 22 signed    ``(O_l(n) + 2) >>> 2`` in 1/64 sample
+   ======================== ===== ================ ============================================================
 
 Parameters ``NUM_CHANNELS`` (64 or 128) and ``SLICE_INDEX`` fix the element
 positions ``X = (2 g - N + 1) PITCH`` of channels ``g = 8 SLICE_INDEX + c``.
-``i_tick`` and ``i_period`` feed only the assertions.
+``i_tick``, ``i_slot`` and ``i_period`` feed only the assertions.
 
 The engine has the ports in the next table.
 
@@ -100,20 +139,21 @@ The engine has the ports in the next table.
    ================ ===== ==================== ==================================================
    Port             Dir   Width                Description
    ================ ===== ==================== ==================================================
-   ``i_clk``        in    1                    core clock
+   ``i_clk``        in    1                    clock
    ``i_rst_n``      in    1                    synchronous reset, active low
    ``i_valid``      in    1                    a radicand is presented
    ``i_radicand``   in    ``RADICAND_WIDTH``   unsigned radicand (``floor(Y / 8)`` here)
    ``i_tag``        in    ``TAG_WIDTH``        passed through with the root
    ``o_valid``      out   1                    a root is presented
    ``o_root``       out   ``ROOT_WIDTH``       ``isqrt(i_radicand)``
+   ``o_remainder``  out   ``ROOT_WIDTH + 1``   ``i_radicand - o_root^2``
    ``o_tag``        out   ``TAG_WIDTH``        tag of the radicand
    ================ ===== ==================== ==================================================
 
 ``RADICAND_WIDTH`` defaults to 50 and ``ROOT_WIDTH`` to
 ``ceil(RADICAND_WIDTH / 2)``. The generator uses 47 radicand bits, because
 ``Y`` stays below ``2^50`` for every sine, pitch and knot up to sample
-16,639.
+16,639. The low three bits of ``Y`` ride with the tag.
 
 3 Timing
 ========
@@ -128,19 +168,22 @@ The path of one root and of one transfer is given below in cycles.
    ========================================================= ========
    Step                                                      Cycles
    ========================================================= ========
-   record pulse to first root issued                         3
+   wake pulse to first start root issued                     5
    root issued to radicand at the engine                     5
    radicand to root (generator, 47 bits)                     24
    radicand to root (default, 50 bits)                       25
+   wake pulse to start root of channel ``c``                 ``34 + c``
    root to knot slot                                         1
+   issue of the start job (8 roots)                          8
    issue of one knot (40 roots)                              40
    transfer started to ``o_off_valid``                       5
    ========================================================= ========
 
-Knots are issued back to back while a slot is free, so the first three
-knots of a window are computed together. Knot 0 is complete 72 cycles after
-the record pulse (3 + 39 + 30), and sample 0 is offered 5 cycles later,
-against a deadline 251 cycles after the pulse.
+Jobs are issued back to back while a knot slot is free, so the start job and
+the first three knots of a window are computed together. The start-root
+latency is checked by the unit test. From it the first knot is complete 81
+cycles after the wake, channel ``c`` of the second knot 86 + 5 ``c``
+cycles after it, against a deadline for sample ``w`` of 234 + ``c`` cycles.
 The output offers one transfer per cycle. Its five stages move
 independently, so bubbles close up behind a held transfer.
 
@@ -148,22 +191,24 @@ independently, so bubbles close up behind a held transfer.
 ------------
 
 Sample ``n`` of channel ``c`` must be offered by slot ``c`` of period
-``n + 268``. The tightest case is spacing 8, where knot ``k + 2`` is
-computed in the slot that the interval before knot ``k`` frees, and must
-be ready one interval later, by the second sample of that interval. With
-the consumer taking every transfer exactly at its deadline, the smallest
-time to spare over all knots and channels is given below.
+``n + 268``. In steady state the tightest case is spacing 8, where knot
+``k + 2`` is computed in the slot that the interval before knot ``k`` frees,
+and must be ready one interval later, by the second sample of that interval.
+At the wake the first two knots must be ready by sample ``w``. With the
+consumer taking every transfer exactly at its deadline, the smallest time to
+spare over all knots and channels is given below.
 
 .. table:: Deadline margin
 
-   ================================ ============== ============================
-   Case                             Margin         Measured by
-   ================================ ============== ============================
-   spacing 8 in every zone, W 1024  19 cycles      ``make test`` (offsets_deadline)
-   ================================ ============== ============================
+   ======================================== ============== ============================
+   Case                                     Margin         Measured by
+   ======================================== ============== ============================
+   spacing 8 in every zone, W 1024          19 cycles      ``make test`` (offsets_deadline)
+   nine wake samples, spacings 3 to 8       91 cycles      ``make test`` (offsets_depth)
+   ======================================== ============== ============================
 
 The margin counts the six cycles from a knot channel's write to its first
-transfer. Without the first-sample rule of section 1.2 it would be nine
+transfer. Without the first-sample rule of section 1.3 it would be nine
 cycles shorter. The knot-read stage added one cycle to that path and one
 transfer of buffering ahead of a held output, so with the consumer at its
 deadline the knots are freed one transfer earlier and the margin is
@@ -175,6 +220,17 @@ period ``n + 270``. The knot writes then come 17 cycles later and the
 margin against the deadline above is 2 cycles, as measured by the delay
 generator's unit test (Delay Generator, section Deadlines).
 
+3.3 Synthesis
+-------------
+
+``make synth SYNTH_TOP=gmb_offset_gen SYNTH_LIST=rtl/gmb_bf64.f`` meets the
+clock at the slow corner with a worst slack of +53 ps, on the slope products
+``i2_low_r``. The fraction that selects the partial products drives a
+hundred gates. It is copied per line and the copies are kept apart in
+synthesis, which inside ``gmb_delay_gen`` brought the same endpoints to
++127 ps. The position accumulator ``n X`` that missed the clock by 60 ps in
+the large build is gone: each knot now multiplies its own depth.
+
 4 Arithmetic
 ============
 
@@ -182,15 +238,12 @@ generator's unit test (Delay Generator, section Deadlines).
 ------------
 
 ``Y = 2^19 n^2 + 2^9 X^2 - n X sigma`` is formed in five stages. The depth
-products ``n^2`` and ``n PITCH`` are taken once per knot, and ``PITCH^2``
-and the position ``X_0`` of the slice's channel 0 once per record.
-
-The product ``n X`` is not multiplied. An accumulator holds ``n X_0`` for
-the next knot to be allocated and advances by ``h X_0`` at each allocation.
-The issue stage loads it with the knot and adds ``2 n PITCH`` whenever the
-channel advances, because ``X`` grows by ``2 PITCH`` from one channel to the
-next. The squared channel constant ``(2 g - N + 1)^2`` is selected in the
-same cycle, so Y1 starts from flops and holds no channel select.
+products ``n^2``, ``n PITCH`` and ``n X_0`` are taken once per job, and
+``PITCH^2`` once per window. The issue stage loads ``n X_0`` with the job
+and adds ``2 n PITCH`` whenever the channel advances, because ``X`` grows by
+``2 PITCH`` from one channel to the next. The squared channel constant
+``(2 g - N + 1)^2`` is selected in the same cycle, so Y1 starts from flops
+and holds no channel select.
 
 .. table:: Radicand stages
 
@@ -201,7 +254,7 @@ same cycle, so Y1 starts from flops and holds no channel select.
    Y2     ``n X sigma`` as three products of at most 13 x 16 bits on 12-bit pieces of ``n X``, ``X^2`` summed
    Y3     ``2^19 n^2 + 2^9 X^2`` (31-bit add) and the whole product (three-input 40-bit add)
    Y4     low 25 bits of ``Y`` with borrow
-   Y5     high 25 bits of ``Y``, radicand ``Y[49:3]``
+   Y5     high 25 bits of ``Y``, radicand ``Y[49:3]`` and ``Y[2:0]``
    ====== ================================================================================
 
 The root ``m = isqrt(floor(Y / 8))`` gives ``r = (m + 1) >> 1``, taken as
@@ -219,7 +272,7 @@ The four lines run in parallel through five stages.
    Stage  Operation
    ====== ==========================================================================
    K1     knot reads of ``O_k`` and ``O_k+1`` from the head and next slots
-   I1     ``O_k+1 - O_k`` (zero at the first sample), ``O_k + 2``
+   I1     ``O_k+1 - O_k`` (zero at the first sample), ``O_k + 2``, fraction per line
    I2     ``(O_k+1 - O_k) f_low`` and ``(O_k+1 - O_k) f_high``, 25 x 5 bits each,
           with ``n - n_k = 16 f_high + f_low``, and the constant ``h / 2``
    I3     ``(16 P_high + P_low + h / 2) >>> log2 h``
@@ -236,18 +289,17 @@ give, so no saturation is needed.
 5 Special cases
 ===============
 
-A skipped window (``i_skip`` at the record pulse) offers nothing. A window
-start or a new record pulse abandons the current window at once: the
-output and interpolation stages are emptied, knot counts restart, and the
-roots still inside the engine are retired by an epoch bit in their tag.
-A transfer offered in the cycle of the window start or record pulse is
-the old window's, and a consumer should not take it. In specified
-operation neither event meets a running window, because the previous
+A slice of a skipped window gets no wake and offers nothing. A wake
+abandons any window in progress at once: the output and interpolation
+stages are emptied, knot counts restart, and the roots still inside the
+engine are retired by an epoch bit in their tag. A transfer offered in the
+cycle of the wake is the old window's, and a consumer should not take it.
+In specified operation no wake meets a running window, because the previous
 window's last offset is taken by period ``W + 267``.
 
 Reset empties every valid flag. The outputs are valid low from the first
-edge of reset, and a record pulse in the first cycle after reset starts a
-window normally.
+edge of reset, and a wake in the first cycle after reset starts a window
+normally.
 
 Offsets are computed for all eight channels, dead or outside the aperture,
 because the generator does not see the weights.
@@ -266,12 +318,16 @@ random state.
    ======================== ==================================================================
    ``a_remainder_bound``    the engine's final remainder (radicand minus ``m^2``) is at most ``2 m``
    ``a_offset_in_time``     the next transfer is offered by slot ``c`` of period ``n + 268``
-   ``a_offset_order``       transfers run sample by sample, channels 0 to 7
+   ``a_offset_order``       transfers run sample by sample from ``w``, channels 0 to 7
    ``a_stop_holds``         a held transfer stays offered and unchanged
    ``a_tick_in_slot_0``     the tick comes in slot 0
+   ``a_start_roots_first``  every start root leaves the engine before the first knot root
    ``a_position_terms``     issued ``n X`` and squared constant belong to the issued channel
+   ``a_first_knot_set``     the first knot is known when the first job is allocated
    ``a_knot_counts``        completed knots never exceed allocated ones
+   ``a_filled_bound``       at most seven channels of a knot are counted as written
    ``a_head_not_written``   no root is written into the slot being read as low knot
+   ``a_first_fraction``     the fraction stays inside the interval of the head knot
    ``a_record_zones``       the record obeys zone rules V5 to V7
    ======================== ==================================================================
 
@@ -281,30 +337,38 @@ random state.
 The unit test (``dv/unit/test_offsets.py``, run by ``make test``) compares
 the design with a reference written from the Design Specification in
 Python integers (``math.isqrt``, the knot rule and the interpolation
-formula). A pure-Python check also compares that reference with the
-fixed-point model's line offsets. All cases below pass.
+formula). The bench gives the wake at the tick of period ``w + 242`` and
+starts two periods earlier. Every start root is checked for value, channel
+order and its cycle. A pure-Python check also compares the reference with
+the fixed-point model's line offsets. All cases below pass.
 
 .. table:: Unit test cases
 
    ============================ =============== ==================================================================
    Case                         Build           Content
    ============================ =============== ==================================================================
-   ``sqrt_edges``               50-bit engine   0, 1, squares and their neighbours, powers of two, ``2^50 - 1``
+   ``sqrt_edges``               50-bit engine   0, 1, squares and their neighbours, powers of two, ``2^50 - 1``,
+                                                root and remainder
    ``sqrt_random``              50-bit engine   4,000 random radicands of random length with gaps
    ``sqrt_reset``               50-bit engine   reset in mid-stream, input in the first cycle after it
    ``offsets_deadline``         64 ch slice 7,  records taken exactly at their deadlines (margin above), three
                                 128 ch slice 0  on the small build and the spacing-8 record on the large one
    ``offsets_directed``         64 ch slice 7   transmit axis 0 and +-45 degrees, empty zones, lines on axis,
                                                 sparse far zones, eager with and without stops
-   ``offsets_random``           64 ch slice 7   random records obeying V5 to V8, pitches 16 to 4,095
+   ``offsets_random``           64 ch slice 7   random records obeying V5 to V8, pitches 16 to 4,095, wake
+                                                samples at 0, random and on the last sample
+   ``offsets_depth``            64 ch slice 7   nine wake samples from 1 to 16,383, at knots and inside
+                                                intervals of spacings 3 to 8, taken at their deadlines
    ``offsets_full_window``      128 ch slice 0  W 16,384, pitch 4,095, line sines at full scale
-   ``offsets_skip_abort_reset`` 64 ch slice 7   skipped window, new window start and new record mid-window,
-                                                reset mid-window, record in the first cycle after reset
+   ``offsets_skip_abort_reset`` 64 ch slice 7   skipped window, a new wake while offsets are taken and while
+                                                the first roots are in the engine, reset mid-window, wake in
+                                                the first cycle after reset
    ============================ =============== ==================================================================
 
 Line sines lie within 0.02 of the transmit sine in the directed and random
-records, and the full-window record reaches the full sine range. Seeds are
-fixed.
+records, and the full-window record reaches the full sine range. The record
+with 256-sample knots in every zone breaks V8 only, which the generator does
+not rely on. Seeds are fixed.
 
 Not run for this unit: a simulation of the synthesized netlist, a
 four-state simulation and any formal proof. The test checks bit-exactness
@@ -316,11 +380,10 @@ monitor.
 
 The points below were not fixed by the specification and are settled here.
 
-- ``i_window_id`` was added to the port set, because the transfer tag
-  carries the window identifier.
+- ``i_window_id`` is a port, because the transfer tag carries the window
+  identifier.
 - ``i_period`` and ``i_slot`` are read as the window control publishes
   them, so period ``p`` is already shown in the tick cycle of ``p``.
-- A record pulse restarts the generator even without a window start.
-- The generator starts at sample 0. A slice that wakes at a later sample,
-  once the power controller exists, would need a start knot, which the
-  ports do not carry yet.
+- A wake restarts the generator whatever it was doing.
+- The start roots leave the generator as the engine delivers them, and the
+  delay generator turns them into ``q`` and ``E``.

@@ -68,7 +68,9 @@ module tb_delay_gen
                     : (tick && period_r != IDLE_PERIOD) ? period_r + 1'b1 : period_r;
   assign record_valid = tick && period_now == 16'(RECORD_DEADLINE);
 
-  // One wake per window that is not skipped, at the tick of period w + 242
+  // One wake per window that is not skipped, at the tick of period w + 242.
+  // The skip input is read directly, because a window can open in the cycle
+  // in which the testbench sets it.
   assign wake_period = 16'(wake_sample) + 16'(WAKE_PERIOD);
   assign wake = tick && wake_due_r && !window_start && period_now == wake_period;
   assign time_base = {period_now, slot_r};
@@ -81,7 +83,7 @@ module tb_delay_gen
       wake_due_r     <= 1'b0;
     end else begin
       if (window_start) begin
-        wake_due_r <= !skip_r;
+        wake_due_r <= !skip;
       end else if (wake) begin
         wake_due_r <= 1'b0;
       end

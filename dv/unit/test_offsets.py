@@ -22,6 +22,7 @@ NUM_LINES = 4
 CYCLES_PER_PERIOD = 9
 WAKE_PERIOD = 242
 DUE_LAG = 268
+START_ROOT_LATENCY = 34
 SAMPLE_BITS = 15
 
 # Zone start minimum per spacing (Record validation rule V8)
@@ -399,7 +400,8 @@ class OffsetBench:
         The window may end early by a new wake (abort_period) or by a reset
         (reset_period). readiness checks the latency of the readiness rule,
         for a consumer that never stops. The start roots are checked as
-        they leave the engine. Returns the number of transfers checked.
+        they leave the engine, 34 cycles after the wake for channel 0 and
+        one cycle more per channel. Returns the number of transfers checked.
         """
         dut = self.dut
         expected = [] if skip else expected_transfers(record, length, pitch, self.channels, self.slice_index, wake)
@@ -414,6 +416,7 @@ class OffsetBench:
         index = 0
         misses = 0
         woken = False
+        wake_cycle = None
         started = 0
         all_knots = knot_schedule(record["zone_bound"], record["spacing"], length)
         knots = [k for k in all_knots if k >= first_knot(record, all_knots, wake)]
@@ -451,6 +454,8 @@ class OffsetBench:
                 got = (int(dut.o_start_root.value), int(dut.o_start_remainder.value), int(dut.o_start_fine.value))
                 assert channel == started, f"start root of channel {channel}, expected {started}"
                 assert got == roots[channel], f"start root of channel {channel}: {got}, expected {roots[channel]}"
+                assert self.cycle - wake_cycle == START_ROOT_LATENCY + channel, \
+                    f"start root of channel {channel} {self.cycle - wake_cycle} cycles after the wake"
                 started += 1
 
             if mode == "deadline" and woken:
@@ -483,7 +488,9 @@ class OffsetBench:
                     last_offer = self.cycle
                 index += 1
 
-            woken = woken or wake_now
+            if wake_now:
+                woken = True
+                wake_cycle = self.cycle
             await self.next_cycle()
             slot += 1
             if slot == CYCLES_PER_PERIOD:

@@ -313,7 +313,9 @@ module gmb_delay_gen
         advance_r <= 1'b0;
       end
 
-      reserved_r <= reserved_r + (go ? queue_count_t'(CHANNELS_PER_SLICE) : '0) - queue_count_t'(pop);
+      if (go || pop) begin
+        reserved_r <= reserved_r + (go ? queue_count_t'(CHANNELS_PER_SLICE) : '0) - queue_count_t'(pop);
+      end
     end
   end
 

@@ -198,7 +198,9 @@ module gmb_knot_schedule
       if (allocate_knot) begin
         tail_slot_r <= next_slot(tail_slot_r);
       end
-      allocated_r <= allocated_r + knot_slot_t'(allocate_knot) - knot_slot_t'(i_free);
+      if (allocate_knot || i_free) begin
+        allocated_r <= allocated_r + knot_slot_t'(allocate_knot) - knot_slot_t'(i_free);
+      end
     end
   end
 

@@ -91,7 +91,9 @@ module gmb_offset_interp
       completed_r <= '0;
       filled_r    <= '0;
     end else begin
-      completed_r <= completed_r + knot_slot_t'(i_knot_done) - knot_slot_t'(free);
+      if (i_knot_done || free) begin
+        completed_r <= completed_r + knot_slot_t'(i_knot_done) - knot_slot_t'(free);
+      end
 
       if (i_knot_done) begin
         filled_r <= '0;
