@@ -320,7 +320,9 @@ The concurrent assertions of the unit are listed below.
 The unit test ``dv/unit/test_delay_recursion.py`` runs under ``make test``.
 Its harness ``dv/unit/tb_delay_gen.sv`` drives delay generators in
 lockstep and is built twice. The harness gives the wake pulse at the tick of
-period ``w + 242`` of every window that is not skipped, and can open a
+period ``w + 242`` of every window that is not skipped and runs the
+generators on a compute clock through ``gmb_clock_gate``, enabled from the
+wake pulse to the next window start and forced on in reset. It can open a
 window at a later period index so that the idle periods before a deep wake
 are not simulated. The first build holds 24 generators, one per slice of
 both builds, so that every element position of ``N = 64`` and ``N = 128``
@@ -383,13 +385,14 @@ checked cycle.
 Both builds of the harness are compiled at ``-O0``, set through the
 simulator's makefile for these builds only, and only the harness ports are
 made visible to the testbench. At the default optimization the 24
-generators take several minutes to compile. ``depth_start`` alone took
-116 seconds, of which about 30 are the model's recursion over 320 element
-positions and sines.
+generators take several minutes to compile. Run alone with the pytest
+command of ``make test``, the file took 174 seconds with both builds
+already compiled, ``depth_start`` 45 seconds of it, most of which is the
+model's recursion over 320 element positions and sines.
 
 Not run for this unit: records that break V9 or V10 other than the
-full-length window, a gated compute clock in the harness (the clock runs
-throughout), a simulation of the synthesized netlist and any formal proof.
+full-length window, a simulation of the synthesized netlist and any formal
+proof.
 The delay error against the geometry is left to the top-level delay monitor.
 The slices other than 0 and 15 of the large build, and every slice of the
 small build, see windows of 256 samples from sample 0 and the deep starts of
@@ -403,7 +406,9 @@ on slices 0 and 15 alone.
 unit alone with its default parameters, which are those of slice 0 of the
 large build, at the slow corner with ports at 30 % of the period. The worst
 endpoint is a slope product of the offset generator's interpolation
-(``i2_low_r``) at +127 ps. Before the skid register the stop input failed
+(``i2_low_r``) at +94 ps, a 29-bit ripple add behind the partial products.
+The aperture product ``F |X|`` of the setup was the worst endpoint of the
+run before, at +85 ps, and is now formed as two nibble products. Before the skid register the stop input failed
 by 46 ps into the knot-read stage of the offset generator, and before the
 knot depth products were multiplied per knot, the position accumulator of
 the offset generator failed by 60 ps in ``make synth`` of the large build.

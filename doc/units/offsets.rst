@@ -224,12 +224,16 @@ generator's unit test (Delay Generator, section Deadlines).
 -------------
 
 ``make synth SYNTH_TOP=gmb_offset_gen SYNTH_LIST=rtl/gmb_bf64.f`` meets the
-clock at the slow corner with a worst slack of +53 ps, on the slope products
-``i2_low_r``. The fraction that selects the partial products drives a
-hundred gates. It is copied per line and the copies are kept apart in
-synthesis, which inside ``gmb_delay_gen`` brought the same endpoints to
-+127 ps. The position accumulator ``n X`` that missed the clock by 60 ps in
-the large build is gone: each knot now multiplies its own depth.
+clock at the slow corner with a worst slack of +262 ps, on a sine product of
+the radicand stage Y2, and +285 ps on the slope products ``i2_low_r``.
+Inside ``gmb_delay_gen`` the slope products are the worst endpoint of the
+delay generator, at +94 ps (Delay Generator, section Synthesis). The
+fraction that selects their partial products drove a hundred gates, and
+its slew took a fifth of the cycle. It is now copied per line and the
+copies are kept apart in synthesis, which took these endpoints of the unit
+alone from +53 ps to
+the figure above. The position accumulator ``n X`` that missed the clock by
+60 ps in the large build is gone: each job multiplies its own depth.
 
 4 Arithmetic
 ============

@@ -122,6 +122,33 @@ module tb_delay_gen
   end
 
   // ==========================================================================
+  // Compute clock
+  // ==========================================================================
+
+  // As in the slice, the generators run on a gated clock that starts with
+  // the wake pulse. It stops at the next window start, after the last
+  // transfer of the window.
+  logic compute_en_r;
+  logic compute_clk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      compute_en_r <= 1'b0;
+    end else if (window_start) begin
+      compute_en_r <= 1'b0;
+    end else if (wake) begin
+      compute_en_r <= 1'b1;
+    end
+  end
+
+  gmb_clock_gate u_compute_gate (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_en   (wake || compute_en_r),
+      .o_gclk (compute_clk)
+  );
+
+  // ==========================================================================
   // Units
   // ==========================================================================
 
@@ -151,7 +178,7 @@ module tb_delay_gen
         .NUM_CHANNELS(CHANNELS),
         .SLICE_INDEX (SLICE)
     ) u_delay_gen (
-        .i_clk         (clk),
+        .i_clk         (compute_clk),
         .i_rst_n       (rst_n),
         .i_tick        (tick),
         .i_slot        (slot_r),

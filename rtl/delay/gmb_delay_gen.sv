@@ -44,6 +44,7 @@ module gmb_delay_gen
   localparam int MAGNITUDE_WIDTH = POSITION_WIDTH - 1;
   localparam int ELEMENT_WIDTH = 7;
   localparam int APERTURE_WIDTH = FNUMBER_WIDTH + MAGNITUDE_WIDTH;
+  localparam int FNUMBER_HALF = FNUMBER_WIDTH / 2;
   localparam int DECISION_WIDTH = 40;
   localparam int DIFFERENCE_WIDTH = 37;
   localparam int PRODUCT_WIDTH = MAGNITUDE_WIDTH + SINE_WIDTH;
@@ -122,8 +123,8 @@ module gmb_delay_gen
   // ==========================================================================
 
   // |X|, F |X| and dY(w) = 2^19 (2 w + 1) - X sine, one channel per cycle.
-  // The sine product is split in two byte products to keep each multiply
-  // short.
+  // The sine product is split in two byte products and F |X| in two nibble
+  // products to keep each multiply short.
   logic                               element_valid_r;
   channel_index_t                     element_channel_r;
   logic                               element_negative_r;
@@ -161,7 +162,8 @@ module gmb_delay_gen
   logic                                product_valid_r;
   channel_index_t                      product_channel_r;
   logic                                product_negative_r;
-  logic           [APERTURE_WIDTH-1:0] product_aperture_r;
+  logic           [APERTURE_WIDTH-1:0] product_aperture_high_r;
+  logic           [APERTURE_WIDTH-1:0] product_aperture_low_r;
   logic signed    [ PRODUCT_WIDTH-1:0] product_high_r;
   logic           [ PRODUCT_WIDTH-1:0] product_low_r;
 
@@ -175,11 +177,13 @@ module gmb_delay_gen
 
   always_ff @(posedge i_clk) begin
     if (element_valid_r) begin
-      product_channel_r  <= element_channel_r;
+      product_channel_r <= element_channel_r;
       product_negative_r <= element_negative_r;
-      product_aperture_r <= APERTURE_WIDTH'(fnumber_r * element_position_r);
-      product_high_r     <= product_t'($signed({1'b0, element_position_r}) * $signed(sine_r[15:8]));
-      product_low_r      <= PRODUCT_WIDTH'(element_position_r * sine_r[7:0]);
+      product_aperture_high_r <= APERTURE_WIDTH'(fnumber_r[FNUMBER_WIDTH-1:FNUMBER_HALF] *
+                                                 element_position_r);
+      product_aperture_low_r <= APERTURE_WIDTH'(fnumber_r[FNUMBER_HALF-1:0] * element_position_r);
+      product_high_r <= product_t'($signed({1'b0, element_position_r}) * $signed(sine_r[15:8]));
+      product_low_r <= PRODUCT_WIDTH'(element_position_r * sine_r[7:0]);
     end
   end
 
@@ -201,7 +205,7 @@ module gmb_delay_gen
     if (product_valid_r) begin
       sum_channel_r <= product_channel_r;
       sum_negative_r <= product_negative_r;
-      sum_aperture_r <= product_aperture_r;
+      sum_aperture_r <= (product_aperture_high_r << FNUMBER_HALF) + product_aperture_low_r;
       sum_product_r <= (difference_t'(product_high_r) <<< 8) + difference_t'($signed(
           {1'b0, product_low_r}
       ));
