@@ -231,9 +231,9 @@ delay generator, at +94 ps (Delay Generator, section Synthesis). The
 fraction that selects their partial products drove a hundred gates, and
 its slew took a fifth of the cycle. It is now copied per line and the
 copies are kept apart in synthesis, which took these endpoints of the unit
-alone from +53 ps to
-the figure above. The position accumulator ``n X`` that missed the clock by
-60 ps in the large build is gone: each job multiplies its own depth.
+alone from +53 ps to +285 ps. The position accumulator ``n X`` that missed
+the clock by 60 ps in the large build is gone: each job multiplies its own
+depth.
 
 4 Arithmetic
 ============
