@@ -359,7 +359,8 @@ with the fixed-point model's line delays. The cases are listed below.
                                            tables obeying V5 to V8, pitches 16 to 4095, all shapes,
                                            F 8 to 255, random dead masks, two windows with the
                                            aperture edge ``A = 256 n`` on whole samples
-   ``random_stop``            slices 0, 15 stop asserted at random, 40 percent of cycles
+   ``random_stop``            slices 0, 15 stop asserted at random, 40 percent of cycles, in a window
+                                           from sample 0 and one woken at sample 9,000
    ``latest_consumer``        slices 0, 15 each transfer taken only in slot ``c`` of period ``n + 270``,
                                            with the densest knots, margins measured (section 3.2)
    ``skip_and_reset``         slices 0, 15 skipped window, reset in mid-window with outputs pending,

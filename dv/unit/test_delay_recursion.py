@@ -572,11 +572,16 @@ async def line_sweep(dut):
 
 @cocotb.test()
 async def random_stop(dut):
-    """Random stop on the output keeps order and values."""
+    """Random stop on the output keeps order and values, from sample 0 and
+    from a deep wake sample inside a 128-sample interval."""
     await start(dut)
     rng = random.Random(simulation.seed() + 1)
     record = Record(-SINE_45, random_deltas(rng), *random_zones(rng), fnumber=10, shape=1)
     window = Window(512, record, 700, dead=random_dead(rng, 0.3), window_id=2)
+    checker = await run_window(dut, window, "random", rng)
+    assert checker.stopped > 500
+    record = Record(SINE_45, random_deltas(rng), *NEAR_FAR, fnumber=8, shape=2)
+    window = Window(9300, record, 4095, dead=random_dead(rng, 0.3), window_id=3, wake=9000)
     checker = await run_window(dut, window, "random", rng)
     assert checker.stopped > 500
 
