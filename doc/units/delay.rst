@@ -364,7 +364,9 @@ with the fixed-point model's line delays. The cases are listed below.
    ``latest_consumer``        slices 0, 15 each transfer taken only in slot ``c`` of period ``n + 270``,
                                            with the densest knots, margins measured (section 3.2)
    ``skip_and_reset``         slices 0, 15 skipped window, reset in mid-window with outputs pending,
-                                           and a window opened in the first cycle after reset
+                                           reset while the start roots of wake sample 5,000 are in
+                                           the engine followed by a window woken at 4,999, and a
+                                           window opened in the first cycle after reset
    ========================== ============ ==========================================================
 
 Every transfer is checked for value, tag, channel and order, from the wake

@@ -638,10 +638,29 @@ async def skip_and_reset(dut):
     await FallingEdge(dut.clk)
     dut.stop.value = 0
 
+    # Reset while the start roots of a deep wake are in the square-root
+    # engine, then a window woken deep inside a zone
+    window = Window(5100, Record(-SINE_45, (LINE_SPREAD, 0, 0, -LINE_SPREAD), *STEPPED, fnumber=8), 2000,
+                    window_id=2, wake=5000)
+    program(dut, window)
+    await open_window(dut, window.wake + WAKE_PERIOD - 4)
+    await skip_cycles(dut, 4 * CYCLES_PER_PERIOD + 20)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    status = int(dut.status.value)
+    assert not (status >> STATUS_OUTPUT_SEEN) & 1, "output before the reset"
+    window = Window(5064, Record(SINE_45, random_deltas(random.Random(7)), *STEPPED, fnumber=8), 1500,
+                    window_id=3, wake=4999)
+    await run_window(dut, window)
+
     # Window opened in the first cycle after reset
     record = Record(-SINE_45, (LINE_SPREAD, 300, -300, -LINE_SPREAD), *NEAR_FAR, fnumber=8, shape=2)
     window = Window(512, record, 4095, window_id=0)
     program(dut, window)
+    dut.first_period.value = 0
     dut.open.value = 1
     dut.rst_n.value = 1
     await FallingEdge(dut.clk)
