@@ -572,11 +572,16 @@ async def line_sweep(dut):
 
 @cocotb.test()
 async def random_stop(dut):
-    """Random stop on the output keeps order and values."""
+    """Random stop on the output keeps order and values, from sample 0 and
+    from a deep wake sample inside a 128-sample interval."""
     await start(dut)
     rng = random.Random(simulation.seed() + 1)
     record = Record(-SINE_45, random_deltas(rng), *random_zones(rng), fnumber=10, shape=1)
     window = Window(512, record, 700, dead=random_dead(rng, 0.3), window_id=2)
+    checker = await run_window(dut, window, "random", rng)
+    assert checker.stopped > 500
+    record = Record(SINE_45, random_deltas(rng), *NEAR_FAR, fnumber=8, shape=2)
+    window = Window(9300, record, 4095, dead=random_dead(rng, 0.3), window_id=3, wake=9000)
     checker = await run_window(dut, window, "random", rng)
     assert checker.stopped > 500
 
@@ -633,10 +638,29 @@ async def skip_and_reset(dut):
     await FallingEdge(dut.clk)
     dut.stop.value = 0
 
+    # Reset while the start roots of a deep wake are in the square-root
+    # engine, then a window woken deep inside a zone
+    window = Window(5100, Record(-SINE_45, (LINE_SPREAD, 0, 0, -LINE_SPREAD), *STEPPED, fnumber=8), 2000,
+                    window_id=2, wake=5000)
+    program(dut, window)
+    await open_window(dut, window.wake + WAKE_PERIOD - 4)
+    await skip_cycles(dut, 4 * CYCLES_PER_PERIOD + 20)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    status = int(dut.status.value)
+    assert not (status >> STATUS_OUTPUT_SEEN) & 1, "output before the reset"
+    window = Window(5064, Record(SINE_45, random_deltas(random.Random(7)), *STEPPED, fnumber=8), 1500,
+                    window_id=3, wake=4999)
+    await run_window(dut, window)
+
     # Window opened in the first cycle after reset
     record = Record(-SINE_45, (LINE_SPREAD, 300, -300, -LINE_SPREAD), *NEAR_FAR, fnumber=8, shape=2)
     window = Window(512, record, 4095, window_id=0)
     program(dut, window)
+    dut.first_period.value = 0
     dut.open.value = 1
     dut.rst_n.value = 1
     await FallingEdge(dut.clk)
@@ -782,6 +806,7 @@ OUTER_TESTS = ["steer_45_full_window", "line_sweep", "random_stop", "latest_cons
 
 SOURCES = [
     simulation.RTL / "gmb_pkg.sv",
+    simulation.RTL / "common" / "gmb_clock_gate.sv",
     simulation.RTL / "common" / "gmb_sync_fifo.sv",
     simulation.RTL / "engine" / "gmb_window_table.sv",
     simulation.RTL / "offsets" / "gmb_sqrt_engine.sv",
