@@ -551,6 +551,8 @@ def runner():
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
         simulation.RTL / "cascade" / "gmb_cascade_node.sv",
         simulation.RTL / "corrector" / "gmb_line_store.sv",
+        simulation.RTL / "corrector" / "gmb_corrector_cache.sv",
+        simulation.RTL / "corrector" / "gmb_corrector_plan.sv",
         simulation.RTL / "corrector" / "gmb_corrector.sv",
         simulation.DV / "unit" / "tb_cascade_corrector.sv",
     ] + simulation.read_file_list(simulation.RTL / "sim_models.f")
