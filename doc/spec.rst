@@ -96,9 +96,8 @@ The front keeps one holding register per stream. Every beat that arrives
 while the block is enabled or a window records overwrites it, and an
 arrival counter counts beats since the last tick. The beat that becomes
 sample 0 can arrive before its trigger is accepted, so the register also
-loads while the block is enabled and idle. At
-each tick the holding register and counter are captured and the counter is
-cleared. A count of 0 is a missing beat and a count above 1 adds ``count -
+loads while the block is enabled and idle. At each tick the holding
+register and counter are captured and the counter is cleared. A count of 0 is a missing beat and a count above 1 adds ``count -
 1`` discarded beats. While the window records, both are counted as in the
 interface specification. The captured beat, or zero for a missing beat, goes
 to the two slices of the stream with a per-stream missing flag.
@@ -188,9 +187,9 @@ window. The channel sample is still issued, and the data of a faulted window
 is not specified. A channel sample that waits in the issue backlog of
 section 13 and leaves it after its slot is a fault when its weight is
 nonzero, and a channel sample that finds the backlog full is lost and
-counted as one fault. A delay request that reaches the read scheduler after its
-read slot is taken at once and reads nothing. It is a fault when its weight
-is nonzero, and the channel's next sample refills the window.
+counted as one fault. A delay request that reaches the read scheduler after
+its read slot is taken at once and reads nothing. It is a fault when its
+weight is nonzero, and the channel's next sample refills the window.
 
 5 Geometry
 ==========
@@ -368,9 +367,9 @@ node whose slice does not own sample ``n`` (asleep, section 12) passes the
 token on unchanged. Each node latches its slice's wake sample ``w_k`` for
 the newest window at ``wake_valid`` and owns the samples from ``w_k`` on.
 A node whose wake sample is ``NEVER_WAKE`` owns no sample. The head node
-creates the tokens at the pace of section 12.5. A tag mismatch is an assertion failure, sets
-``STICKY_ERR[1]``, raises ``FAULT`` and sets ``TAG_ERROR`` in the status of
-the window's lines.
+creates the tokens at the pace of section 12.5. A tag mismatch is an
+assertion failure, sets ``STICKY_ERR[1]``, raises ``FAULT`` and sets
+``TAG_ERROR`` in the status of the window's lines.
 
 10 Line-artifact corrector
 ==========================
