@@ -266,6 +266,11 @@ the next table.
    skipped window                                           flushes the store, has no done pulse
    ======================================================== ==============================================================================
 
+The stored status is taken when the window's last token leaves, which is
+after the window stops recording, because the cascade creates the tokens of
+sample ``W - 1`` no earlier than period ``W + L + 1``. Tag mismatches of the
+window are reported before its last token reaches the corrector.
+
 3.6 Interface to the DMA
 ------------------------
 
@@ -415,7 +420,8 @@ from Python models written from the specifications, never from the RTL.
    Test                                             What it checks
    ================================================ =====================================================
    ``test_output_dma`` records_exact                both formats, odd beat counts, 4 KB crossings,
-                                                    random AW, W and B backpressure, every byte
+                                                    random AW, W and B backpressure, every byte,
+                                                    line FIFO enabled twice per data beat, never idle
    ``test_output_dma`` ring_wrap                    five-slot ring wrapping with a host consumer
    ``test_output_dma`` ring_full_drops              lines without a free slot are written nowhere
    ``test_output_dma`` no_fit                       ``NO_FIT`` headers and no data

@@ -137,6 +137,7 @@ class Env:
         self.cycle = 0
         self.published = 0
         self.producer_seen = 0
+        self.fifo_enables = 0
 
     async def reset(self, cycles=4):
         dut = self.dut
@@ -168,6 +169,7 @@ class Env:
             if str(dut.rst_n.value) != "1":
                 self.producer_seen = 0
                 continue
+            self.fifo_enables += int(dut.u_dma.u_regions.u_line_fifo.i_en.value)
 
             # Slots passed by the producer index
             producer = int(dut.ring_producer.value)
@@ -319,6 +321,12 @@ async def records_exact(dut):
     assert env.events["record_done"] == len(expected)
     assert env.events["line_drop_event"] == 0
     assert env.events["bus_error_event"] == 0
+
+    # The line FIFO is enabled once to write and once to read each data beat
+    beats = sum(len(data_bytes(line["samples"], line["format16"])) // 16 for line, _, _ in expected)
+    assert env.fifo_enables == 2 * beats, f"{env.fifo_enables} line FIFO enables for {beats} beats"
+    await ClockCycles(dut.clk, 500)
+    assert env.fifo_enables == 2 * beats, "line FIFO enabled while idle"
 
 
 @cocotb.test()
