@@ -571,7 +571,7 @@ module gmb_corrector
     end else begin
       o_line_valid     <= s5_valid_r && s5_entry_r.emit;
       o_window_done    <= window_end;
-      o_window_done_id <= end_id;
+      o_window_done_id <= window_end ? end_id : o_window_done_id;
     end
   end
 

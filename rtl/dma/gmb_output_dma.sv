@@ -569,11 +569,14 @@ module gmb_output_dma
             ctx_final_r[c] <= 1'b1;
           end
 
-          ctx_status_r[c] <= ctx_status_r[c] |
-              ((here_input && overflow) ? status_t'(1 << ST_DROPPED) : '0) |
-              ((here_input && s2_last_r) ? s2_status_r : '0) |
-              (take_final ? window_status[c] : '0) |
-              ((here_response && !response_header && response_error) ? status_t'(1 << ST_BUS_ERROR) : '0);
+          if ((here_input && (overflow || s2_last_r)) || take_final ||
+              (here_response && !response_header && response_error)) begin
+            ctx_status_r[c] <= ctx_status_r[c] |
+                ((here_input && overflow) ? status_t'(1 << ST_DROPPED) : '0) |
+                ((here_input && s2_last_r) ? s2_status_r : '0) |
+                (take_final ? window_status[c] : '0) |
+                ((here_response && !response_header && response_error) ? status_t'(1 << ST_BUS_ERROR) : '0);
+          end
 
           if (here_publish) begin
             ctx_valid_r[c] <= 1'b0;
