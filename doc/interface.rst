@@ -209,8 +209,8 @@ by a write. Stream counters exist for the streams of the build only.
 ``IDLE`` is set when no window records (``RECORDING`` clear), every accepted
 window has left the line-artifact corrector, or has passed its record deadline
 skipped, and ``DMA_IDLE`` is set. It therefore stays clear from the cycle
-after a trigger is accepted until the last record of that window is
-published. While ``ENABLE`` is clear no trigger is accepted, so ``IDLE`` then
+after a trigger is accepted until every record written during that window
+is published. While ``ENABLE`` is clear no trigger is accepted, so ``IDLE`` then
 stays set once it is set. Stored overlap lines that wait for a partner (lines
 2 and 3 of an overlap transmit other than the frame's last) do not clear
 ``IDLE``. They are written, without a partner, into the ring that is in
