@@ -423,6 +423,8 @@ from Python models written from the specifications, never from the RTL.
                                                     random AW, W and B backpressure, every byte,
                                                     line FIFO enabled twice per data beat, never idle
    ``test_output_dma`` ring_wrap                    five-slot ring wrapping with a host consumer
+   ``test_output_dma`` geometry_change              new base, slot size and slot count taken with the
+                                                    clear pulse, records from slot 0 at the new base
    ``test_output_dma`` ring_full_drops              lines without a free slot are written nowhere
    ``test_output_dma`` no_fit                       ``NO_FIT`` headers and no data
    ``test_output_dma`` bus_errors                   ``BUS_ERROR`` flag, header error slot, progress

@@ -127,6 +127,7 @@ class Env:
         self.dut = dut
         self.slots = slots
         self.shift = shift
+        self.base = RING_BASE
         self.formats = formats
         self.ram = ErrorRam(AxiWriteBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
                             reset_active_level=False, size=MEMORY_SIZE)
@@ -151,7 +152,7 @@ class Env:
 
     def configure(self):
         dut = self.dut
-        dut.ring_base.value = RING_BASE
+        dut.ring_base.value = self.base
         dut.ring_slots.value = self.slots
         dut.ring_slot_shift.value = self.shift
         dut.ring_consumer.value = self.consumer
@@ -235,7 +236,7 @@ class Env:
         )
 
     def slot_address(self, slot):
-        return RING_BASE + (slot << self.shift)
+        return self.base + (slot << self.shift)
 
     def read_slot(self, slot, size):
         return self.ram.read(self.slot_address(slot) % MEMORY_SIZE, size)
@@ -549,6 +550,39 @@ async def stall_spans_window_reuse(dut):
 
 
 @cocotb.test()
+async def geometry_change(dut):
+    """A new ring geometry, taken with the clear pulse while idle, places the
+    next records at the new base and slot size from slot 0."""
+    rng = random.Random(simulation.seed() + 9)
+    env = await start(dut, slots=8, shift=12)
+    first = make_window(rng, 1, 0, 256, 0, 0)
+    await env.drive([first])
+    env.expected_producer = LINES
+    await env.wait_idle()
+    check_published(env, [(line, line["status"], True) for line in first], list(range(LINES)))
+
+    # Geometry write as the registers make it: ports change, then one clear pulse
+    await RisingEdge(dut.clk)
+    env.base = 0x20_0000
+    env.shift = 13
+    env.slots = 6
+    env.configure()
+    dut.ring_clear.value = 1
+    await RisingEdge(dut.clk)
+    dut.ring_clear.value = 0
+    await ReadOnly()
+    assert int(dut.ring_producer.value) == 0, "producer index not cleared"
+    env.producer_seen = 0
+
+    second = make_window(rng, 1, 1, 2040, 0, 0)
+    await env.drive([second])
+    env.expected_producer = LINES
+    await env.wait_idle()
+    check_published(env, [(line, line["status"], True) for line in second], list(range(LINES)))
+    assert fits(second[0], 13) and not fits(second[0], 12), "the window does not tell the slot sizes apart"
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     """A reset in mid-window abandons it, and the next window is exact."""
     rng = random.Random(simulation.seed() + 6)
@@ -578,7 +612,8 @@ async def reset_mid_traffic(dut):
 # ============================================================================
 
 TESTS = ["records_exact", "ring_wrap_and_consumer", "ring_full_drops", "no_fit", "bus_errors",
-         "overflow_drops", "reset_mid_traffic", "late_window_status", "stall_spans_window_reuse"]
+         "overflow_drops", "reset_mid_traffic", "late_window_status", "stall_spans_window_reuse",
+         "geometry_change"]
 
 
 @pytest.fixture(scope="module")
