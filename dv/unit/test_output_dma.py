@@ -550,6 +550,70 @@ async def stall_spans_window_reuse(dut):
 
 
 @cocotb.test()
+async def held_over_four_triggers(dut):
+    """Window A (identifier 0, W = 256) waits for its write responses while
+    triggers B, C, D and E are accepted, the last reusing identifier 0 with a
+    missing beat. The identifier's flags follow the window control: cleared
+    at acceptance, set while the window records and final once its lines have
+    left the corrector. A's headers carry A's status, never E's."""
+    rng = random.Random(simulation.seed() + 10)
+    env = await start(dut, slots=32, shift=12)
+    env.ram.b_channel.set_pause_generator(itertools.repeat(True))
+    await RisingEdge(dut.clk)
+
+    length = 256
+    lag_periods = 272
+    own_status = [1 << ST_WINDOW_FAULT, 1 << ST_TAG_ERROR, 0, 0, 1 << ST_MISSING_SAMPLE]
+    windows = []
+    status_word = 0
+    final = 0
+    dut.window_final.value = final
+    cycle_accepted = []
+    for index, status in enumerate(own_status):
+        window_id = index % 4
+        lines = make_window(rng, 7, index, length, 0, 0)
+        for line in lines:
+            line["window"] = window_id
+            line["status"] = status
+        windows.append(lines)
+
+        # Acceptance clears the identifier, the window records for L periods
+        # before its first line sample and sets its flags while it records
+        status_word &= ~(0xFF << (8 * window_id))
+        final &= ~(1 << window_id)
+        dut.window_status_word.value = status_word
+        dut.window_final.value = final
+        cycle_accepted.append(env.cycle)
+        await ClockCycles(dut.clk, PERIOD * lag_periods // 2)
+        status_word |= status << (8 * window_id)
+        dut.window_status_word.value = status_word
+        await ClockCycles(dut.clk, PERIOD * lag_periods // 2)
+        await env.drive([lines], gap_periods=2)
+        final |= 1 << window_id
+        dut.window_final.value = final
+
+    await ReadOnly()
+    held = env.cycle - cycle_accepted[1]
+    dut._log.info(f"responses held for {held} cycles after the second trigger")
+    assert held >= 19_000, f"hold of {held} cycles is shorter than four windows"
+    assert int(dut.ring_producer.value) == 0, "a record was published while responses were held"
+    assert (int(dut.window_status_word.value) & 0xFF) == 1 << ST_MISSING_SAMPLE
+    await RisingEdge(dut.clk)
+    env.ram.b_channel.clear_pause_generator()
+    env.ram.b_channel.pause = False
+
+    # A's bursts fill the response queue, so B overflows its regions. Eight
+    # contexts hold A and B, so C, D and E find none.
+    expected = [(line, own_status[0], True) for line in windows[0]]
+    expected += [(line, own_status[1] | (1 << ST_DROPPED), False) for line in windows[1]]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    env.check_record_done()
+    check_published(env, expected, list(range(len(expected))))
+    assert env.events["line_drop_event"] == 4 * 4
+
+
+@cocotb.test()
 async def geometry_change(dut):
     """A new ring geometry, taken with the clear pulse while idle, places the
     next records at the new base and slot size from slot 0."""
@@ -613,7 +677,7 @@ async def reset_mid_traffic(dut):
 
 TESTS = ["records_exact", "ring_wrap_and_consumer", "ring_full_drops", "no_fit", "bus_errors",
          "overflow_drops", "reset_mid_traffic", "late_window_status", "stall_spans_window_reuse",
-         "geometry_change"]
+         "held_over_four_triggers", "geometry_change"]
 
 
 @pytest.fixture(scope="module")

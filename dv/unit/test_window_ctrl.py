@@ -7,7 +7,7 @@ import random
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import simulation
 
@@ -252,6 +252,96 @@ async def timeline(dut):
     )
 
 
+async def time_base(dut):
+    """Period tick in slot 0, slot counter 0 to 8."""
+    slot = 0
+    while True:
+        dut.i_tick.value = int(slot == 0)
+        dut.i_slot.value = slot
+        await FallingEdge(dut.i_clk)
+        slot = (slot + 1) % PERIOD
+
+
+@cocotb.test()
+async def status_held_until_reuse(dut):
+    """Window A (identifier 0, W = 256) leaves the corrector with a window
+    fault while B, C, D and E are accepted, E reusing identifier 0 with a
+    missing beat. A's final flag and status hold from A's done pulse to E's
+    acceptance, so a DMA that copies them once the flag rises takes A's
+    flags, and E's acceptance clears both."""
+    await reset(dut)
+    await FallingEdge(dut.i_clk)
+    cocotb.start_soon(time_base(dut))
+    dut.i_enable.value = 1
+    dut.i_bind_valid.value = 1
+    dut.i_bind_ready.value = 1
+    fault = 1 << 1
+    missing = 1 << 0
+
+    async def pulse(name, value=1):
+        getattr(dut, name).value = value
+        await FallingEdge(dut.i_clk)
+        getattr(dut, name).value = 0
+
+    async def trigger(tx_index):
+        while int(dut.o_recording.value):
+            await FallingEdge(dut.i_clk)
+        dut.i_trig_tx_index.value = tx_index
+        dut.i_trig_valid.value = 1
+        await Timer(1, unit="ns")
+        assert int(dut.o_accept.value), f"trigger {tx_index} not accepted"
+        await FallingEdge(dut.i_clk)
+        dut.i_trig_valid.value = 0
+        return int(dut.o_window_id.value)
+
+    # Window A records with a fault, then B starts and A's last token leaves
+    assert await trigger(0) == 0
+    await ClockCycles(dut.i_clk, 100 * PERIOD, rising=False)
+    await pulse("i_fault_event")
+    assert await trigger(1) == 1
+    await ClockCycles(dut.i_clk, 20 * PERIOD, rising=False)
+    dut.i_window_done_id.value = 0
+    await pulse("i_window_done")
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_status_final.value) & 1, "A not final after its done pulse"
+    final_cycle = 0
+
+    async def watch_a():
+        nonlocal final_cycle
+        while True:
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_window_id.value) == 0:
+                return
+            final_cycle += 1
+            assert int(dut.o_status_final.value) & 1, "A's final flag fell before its identifier was reused"
+            assert int(dut.o_status[0].value) == fault, f"A's status changed to {int(dut.o_status[0].value):#x}"
+
+    watcher = cocotb.start_soon(watch_a())
+
+    # B, C and D leave in turn, each during its successor
+    for tx_index, done_id in ((2, 1), (3, 2)):
+        assert await trigger(tx_index) == done_id + 1
+        await ClockCycles(dut.i_clk, 20 * PERIOD, rising=False)
+        dut.i_window_done_id.value = done_id
+        await pulse("i_window_done")
+    window_id = await trigger(4)
+    assert window_id == 0, "E does not reuse identifier 0"
+    await watcher
+    dut._log.info(f"A final for {final_cycle} cycles before E's acceptance")
+    assert final_cycle >= (3 * 528 - 20) * PERIOD, f"A held final for {final_cycle} cycles only"
+
+    # E's acceptance clears identifier 0, and E's missing beat is its own
+    assert not int(dut.o_status_final.value) & 1, "final flag not cleared by E's acceptance"
+    assert int(dut.o_status[0].value) == 0, "status not cleared by E's acceptance"
+    await ClockCycles(dut.i_clk, 50 * PERIOD, rising=False)
+    await pulse("i_missing_event")
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_status[0].value) == missing
+    assert not int(dut.o_status_final.value) & 1, "E final while it records"
+    dut.i_window_done_id.value = 3
+    await pulse("i_window_done")
+
+
 # ============================================================================
 # Runner
 # ============================================================================
@@ -265,5 +355,6 @@ def runner():
     )
 
 
-def test_window_ctrl(runner):
-    simulation.run(runner, TOPLEVEL, "test_window_ctrl", testcase="timeline")
+@pytest.mark.parametrize("testcase", ["timeline", "status_held_until_reuse"])
+def test_window_ctrl(runner, testcase):
+    simulation.run(runner, TOPLEVEL, "test_window_ctrl", testcase=testcase)
