@@ -633,6 +633,67 @@ async def reset_mid_flush(dut):
     assert any(record.status & COMBINED for record in expected)
 
 
+def fill_values(rng, cases, banks):
+    limit = (1 << 26) - 1
+    for case in cases:
+        case.values = [
+            [rng.randrange(-limit, limit) for _ in range(banks[case.bank].length)]
+            for _ in range(LINES)
+        ]
+
+
+async def run_windows(dut, cases, banks, collector, harness):
+    """Windows one after another, each once its predecessor's records are out."""
+    expected, expected_accesses = model(cases, banks)
+    for index, case in enumerate(cases):
+        while len(collector.complete()) < len(model(cases[:index], banks)[0]):
+            await FallingEdge(dut.clk)
+        await ClockCycles(dut.clk, 20)
+        await harness.window(case, collector)
+    while len(collector.complete()) < len(expected):
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 50)
+    check_records(collector.complete(), expected)
+    assert len(collector.records) == len(collector.complete()), "a record was left open"
+    assert collector.accesses == expected_accesses, \
+        f"store accesses {collector.accesses}, want {expected_accesses}"
+    return expected
+
+
+@cocotb.test()
+async def last_transmit_breaks_pair(dut):
+    """TX_PER_FRAME = 4 in overlap mode with no frame start: transmit 3 is the
+    frame's last and stores nothing, so transmit 4, which meets the index,
+    frame, mode and sine conditions, has no partner although the store still
+    holds the lines of transmit 2. Transmit 4095 stores its lines and the
+    following transmit 0 of the same frame is not its partner, because the
+    index does not wrap."""
+    rng = random.Random(simulation.seed() + 5)
+    banks, collector, harness = await start(dut, rng)
+
+    def sines(first):
+        return tuple((1000 * (first + k) - 9000) & 0xFFFF for k in range(LINES))
+
+    cases = [
+        WindowCase(0, 0, 5, 2, True, sines(4)),
+        WindowCase(1, 0, 5, 3, True, sines(6)),
+        WindowCase(2, 0, 5, 4, True, sines(8)),
+        WindowCase(3, 0, 5, 4095, True, sines(20)),
+        WindowCase(0, 0, 5, 0, True, sines(22)),
+    ]
+    fill_values(rng, cases, banks)
+    assert banks[0].tx_per_frame == 4
+    expected = await run_windows(dut, cases, banks, collector, harness)
+
+    # Directions 8 and 9 come once from transmit 3 and once, alone, from transmit 4
+    tx4 = [record for record in expected if record.tx == 4 and record.record < LINES]
+    assert [record.direction for record in tx4] == [8, 9]
+    assert all(record.status & NO_PARTNER and not record.status & COMBINED for record in tx4)
+    wrapped = [record for record in expected if record.tx == 4095]
+    assert [record.direction for record in wrapped] == [8190, 8191, 8192, 8193]
+    assert sum(bool(record.status & COMBINED) for record in expected) == 2
+
+
 @cocotb.test()
 async def dma_overlap_records(dut):
     """The DMA takes a one-sample DROPPED record as a drop with no data."""
@@ -704,7 +765,7 @@ def runner():
 
 
 @pytest.mark.parametrize("testcase", ["overlap_sequence", "orphan_format", "reset_mid_flush",
-                                      "paced_flush_unowned"])
+                                      "paced_flush_unowned", "last_transmit_breaks_pair"])
 def test_corrector_overlap(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_corrector_overlap", testcase=testcase)
 
