@@ -239,13 +239,19 @@ class RegsModel:
 
     def ring_in_range(self, addr, data, strobe):
         value = merge(self.ring[addr], data, strobe)
-        if addr == RING_BASE_LO:
-            return value & 0xFFF == 0
-        if addr == RING_SLOTS:
-            return value & 0xFFFF >= 2
-        if addr == RING_SLOT_SHIFT:
-            return 12 <= value & 0x1F <= 16
-        return True
+        if addr == RING_BASE_LO and value & 0xFFF != 0:
+            return False
+        if addr == RING_SLOTS and value & 0xFFFF < 2:
+            return False
+        if addr == RING_SLOT_SHIFT and not 12 <= value & 0x1F <= 16:
+            return False
+
+        # The ring with the written value must end at or below 2^40
+        ring = dict(self.ring)
+        ring[addr] = value
+        base = ((ring[RING_BASE_HI] & 0xFF) << 32) | (ring[RING_BASE_LO] & MASK32)
+        end = base + (ring[RING_SLOTS] & 0xFFFF) * (1 << (ring[RING_SLOT_SHIFT] & 0x1F))
+        return end <= 1 << 40
 
     def cycle(self, inputs, events, write=None, read=None):
         """One clock cycle: a read sees the state from before the cycle."""
@@ -894,6 +900,41 @@ async def ring_ranges(dut):
 
 
 @cocotb.test()
+async def ring_end(dut):
+    """A ring that would run past 2^40 is refused, whichever register the write
+    completes it with, and a ring that ends exactly at 2^40 is taken."""
+    env = Env(dut)
+    await env.start()
+    cases = [
+        (RING_SLOTS, 2, True),
+        (RING_BASE_LO, 0xFFFFF000, True),
+        (RING_BASE_HI, 0xFF, False),
+        (RING_BASE_LO, 0xFFFE0000, True),
+        (RING_BASE_HI, 0xFF, True),
+        (RING_SLOTS, 3, False),
+        (RING_SLOT_SHIFT, 15, True),
+        (RING_SLOTS, 4, True),
+        (RING_SLOTS, 5, False),
+        (RING_SLOT_SHIFT, 16, False),
+        (RING_BASE_LO, 0xFFFF0000, False),
+        (RING_BASE_LO, 0, True),
+        (RING_SLOTS, 0xFFFF, True),
+        (RING_SLOT_SHIFT, 16, True),
+        (RING_BASE_HI, 0xFE, True),
+        (RING_BASE_LO, 0xFFFFF000, True),
+        (RING_BASE_HI, 0xFF, False),
+    ]
+    for addr, value, accepted in cases:
+        assert env.model.ring_in_range(addr, value, 0xF) == accepted, f"case {addr:#x} = {value:#x}"
+        clears = env.ring_clears
+        await env.write(addr, value)
+        await env.idle(2)
+        assert env.ring_clears == clears + int(accepted), f"ring clear for {addr:#x} = {value:#x}"
+        for register in RING_REGISTERS:
+            await env.read(register)
+
+
+@cocotb.test()
 async def read_write_same_cycle(dut):
     """A read accepted with a write in the same cycle returns the value from before the write."""
     env = Env(dut)
@@ -1067,6 +1108,7 @@ async def reset_mid_traffic(dut):
 
 TESTS = [
     "reset_values",
+    "ring_end",
     "unlisted_addresses",
     "byte_strobes",
     "commit_swap_lock",

@@ -109,6 +109,9 @@ module gmb_regs
   localparam logic [15:0] RING_MIN_SLOTS = 16'd2;
   localparam logic [4:0] RING_MIN_SHIFT = 5'd12;
   localparam logic [4:0] RING_MAX_SHIFT = 5'd16;
+  localparam int RING_PAGE_WIDTH = AXI_ADDR_WIDTH - RING_PAGE_SHIFT;
+  localparam int RING_SPAN_WIDTH = RING_PAGE_WIDTH + 1;
+  localparam logic [RING_SPAN_WIDTH-1:0] RING_ALL_PAGES = RING_SPAN_WIDTH'(1) << RING_PAGE_WIDTH;
 
   // Register offsets
   localparam logic [15:0] A_ID = 16'h0000;
@@ -293,9 +296,42 @@ module gmb_regs
 
   assign unused_ring_bits = ^ring_merged[31:16];
 
+  // Ring size in pages, slots << (shift - 12)
+  function automatic logic [RING_SPAN_WIDTH-1:0] ring_pages(input logic [15:0] slots,
+                                                            input logic [4:0] shift);
+    case (shift)
+      5'd12:   return RING_SPAN_WIDTH'(slots);
+      5'd13:   return RING_SPAN_WIDTH'({slots, 1'b0});
+      5'd14:   return RING_SPAN_WIDTH'({slots, 2'b0});
+      5'd15:   return RING_SPAN_WIDTH'({slots, 3'b0});
+      5'd16:   return RING_SPAN_WIDTH'({slots, 4'b0});
+      default: return '0;
+    endcase
+  endfunction
+
+  // The ring must end at or below 2^40. The room above the base and the
+  // highest base page are registered from the geometry, so a write compares
+  // its merged value against a register instead of adding on the port path.
+  // Ring writes are at least two cycles apart, because the response of one
+  // is given before the next is taken.
+  logic [RING_SPAN_WIDTH-1:0] ring_room_r;
+  logic [RING_SPAN_WIDTH-1:0] ring_limit_r;
+  logic                       ring_in_space;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_room_r  <= RING_ALL_PAGES;
+      ring_limit_r <= RING_ALL_PAGES;
+    end else begin
+      ring_room_r  <= RING_ALL_PAGES - {1'b0, ring_base_hi_r, ring_base_lo_r[31:RING_PAGE_SHIFT]};
+      ring_limit_r <= RING_ALL_PAGES - ring_pages(ring_slots_r, ring_shift_r);
+    end
+  end
+
   always_comb begin
     case (write_addr)
       A_RING_BASE_LO:    ring_merged = merge(ring_base_lo_r, write_data, write_strb);
+      A_RING_BASE_HI:    ring_merged = merge(32'(ring_base_hi_r), write_data, write_strb);
       A_RING_SLOTS:      ring_merged = merge(32'(ring_slots_r), write_data, write_strb);
       A_RING_SLOT_SHIFT: ring_merged = merge(32'(ring_shift_r), write_data, write_strb);
       default:           ring_merged = '0;
@@ -309,6 +345,18 @@ module gmb_regs
       end
       default:        ring_in_range = 1'b1;
     endcase
+
+    case (write_addr)
+      A_RING_BASE_LO: begin
+        ring_in_space = {1'b0, ring_base_hi_r, ring_merged[31:RING_PAGE_SHIFT]} <= ring_limit_r;
+      end
+      A_RING_BASE_HI: begin
+        ring_in_space = {1'b0, ring_merged[7:0], ring_base_lo_r[31:RING_PAGE_SHIFT]} <= ring_limit_r;
+      end
+      A_RING_SLOTS:      ring_in_space = ring_pages(ring_merged[15:0], ring_shift_r) <= ring_room_r;
+      A_RING_SLOT_SHIFT: ring_in_space = ring_pages(ring_slots_r, ring_merged[4:0]) <= ring_room_r;
+      default:           ring_in_space = 1'b1;
+    endcase
   end
 
   // Ring geometry only while disabled and idle and within range, banked
@@ -319,7 +367,7 @@ module gmb_regs
       K_NONE:  write_ok = 1'b0;
       K_GLOBAL: begin
         if (write_addr >= A_RING_BASE_LO && write_addr <= A_RING_SLOT_SHIFT) begin
-          write_ok = !enable_r && pipeline_idle && ring_in_range;
+          write_ok = !enable_r && pipeline_idle && ring_in_range && ring_in_space;
         end
       end
       default: write_ok = !locked;
@@ -667,7 +715,7 @@ module gmb_regs
         ring_base_lo_r <= ring_merged;
       end
       if (write_effect && write_addr == A_RING_BASE_HI) begin
-        ring_base_hi_r <= 8'(merge(32'(ring_base_hi_r), write_data, write_strb));
+        ring_base_hi_r <= ring_merged[7:0];
       end
       if (write_effect && write_addr == A_RING_SLOTS) begin
         ring_slots_r <= ring_merged[15:0];
@@ -721,6 +769,14 @@ module gmb_regs
 
   a_swap_needs_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> commit_r);
+
+  a_ring_writes_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_write |=> !ring_write);
+
+  a_ring_in_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_pages(
+      ring_slots_r, ring_shift_r
+  ) + {1'b0, ring_base_hi_r, ring_base_lo_r[31:RING_PAGE_SHIFT]} <= RING_ALL_PAGES);
 
   a_one_read_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
