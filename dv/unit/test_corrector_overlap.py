@@ -71,6 +71,7 @@ class WindowCase:
     skip: bool = False
     racing: bool = False
     paced: bool = False
+    length: int = 0
     values: list = field(default=None, repr=False)
 
 
@@ -101,7 +102,7 @@ def model(windows, banks):
     accesses = []
     for case in windows:
         bank = banks[case.bank]
-        length = bank.length
+        length = case.length or bank.length
         reads = 0
         writes = 0
         overlap = case.overlap and not case.skip
@@ -263,7 +264,7 @@ class Collector:
             value = value - (1 << 24) if value >> 23 else value
             if int(dut.line_first.value):
                 assert record not in self.open, f"record {record} opened twice"
-                entry = {"record": record, "header": self.header(), "values": []}
+                entry = {"record": record, "header": self.header(), "values": [], "cycle": self.cycles}
                 self.open[record] = entry
                 self.records.append(entry)
             assert record in self.open, f"sample for record {record}, which is not open"
@@ -398,7 +399,7 @@ class Harness:
 
     def load(self, case):
         dut = self.dut
-        length = self.banks[case.bank].length
+        length = case.length or self.banks[case.bank].length
         self.descriptors[case.window_id] = descriptor_value(case.bank, case.frame, case.tx, length, case.skip)
         self.overlaps[case.window_id] = int(case.overlap)
         self.sine_words[case.window_id] = sum(s << (16 * line) for line, s in enumerate(case.sines))
@@ -426,7 +427,7 @@ class Harness:
             return
         if not case.racing and not case.paced:
             await ClockCycles(self.dut.clk, READ_LAG_PERIODS * PERIOD)
-        await drive_tokens(self.dut, case, self.banks[case.bank].length, self.rng)
+        await drive_tokens(self.dut, case, case.length or self.banks[case.bank].length, self.rng)
 
 
 async def start(dut, rng):
@@ -637,7 +638,7 @@ def fill_values(rng, cases, banks):
     limit = (1 << 26) - 1
     for case in cases:
         case.values = [
-            [rng.randrange(-limit, limit) for _ in range(banks[case.bank].length)]
+            [rng.randrange(-limit, limit) for _ in range(case.length or banks[case.bank].length)]
             for _ in range(LINES)
         ]
 
@@ -692,6 +693,66 @@ async def last_transmit_breaks_pair(dut):
     wrapped = [record for record in expected if record.tx == 4095]
     assert [record.direction for record in wrapped] == [8190, 8191, 8192, 8193]
     assert sum(bool(record.status & COMBINED) for record in expected) == 2
+
+
+@cocotb.test()
+async def bank_swap_flush(dut):
+    """Frame 7 on bank 0 (24-bit) stores the lines of transmit 5. A frame start
+    swaps to bank 1 (16-bit), and FORMAT of bank 0 is rewritten once the
+    window has left. Transmit 0 of frame 8, with the same length, flushes the
+    stored lines with frame 7, transmit 5, their own sines, length and the
+    24-bit format, ahead of its own lines. A skipped window of another length
+    then drops the lines of transmit 0: two records without data, taken as
+    soon as its plan is made and before any token of a later window, with the
+    stored length."""
+    rng = random.Random(simulation.seed() + 6)
+    banks, collector, harness = await start(dut, rng)
+
+    def sines(first):
+        return tuple((1000 * (first + k) - 9000) & 0xFFFF for k in range(LINES))
+
+    cases = [
+        WindowCase(0, 0, 7, 5, True, sines(10), status=WINDOW_FAULT),
+        WindowCase(1, 1, 8, 0, True, sines(30), length=256, status=MISSING_SAMPLE),
+        WindowCase(2, 0, 8, 1, True, sines(32), skip=True, length=264),
+        WindowCase(3, 1, 8, 2, False, sines(40), length=264),
+    ]
+    fill_values(rng, cases, banks)
+    expected, expected_accesses = model(cases, banks)
+
+    # Window A, then the FORMAT rewrite once it has left
+    await harness.window(cases[0], collector)
+    while cases[0].window_id not in collector.done:
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 20)
+    dut.format0.value = 1
+
+    # B flushes A's lines, the skipped C drops B's, D has its own lines only
+    await harness.window(cases[1], collector)
+    while len(collector.complete()) < len(model(cases[:2], banks)[0]):
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 20)
+    deadline = collector.cycles
+    await harness.window(cases[2], collector)
+    await ClockCycles(dut.clk, 20)
+    dropped = [entry for entry in collector.complete() if entry["record"] >= LINES][-2:]
+    assert all(entry["cycle"] - deadline < 20 for entry in dropped), "dropped lines not taken at the plan"
+    await harness.window(cases[3], collector)
+
+    while len(collector.complete()) < len(expected):
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 50)
+    check_records(collector.complete(), expected)
+    assert collector.accesses == expected_accesses, \
+        f"store accesses {collector.accesses}, want {expected_accesses}"
+
+    # The flushed lines of A, in 24-bit format, come before B's own lines
+    flushed = expected[2:4]
+    assert [(r.frame, r.tx, r.bank, r.length, r.record) for r in flushed] == [(7, 5, 0, 256, 4), (7, 5, 0, 256, 5)]
+    assert all(r.status == WINDOW_FAULT | NO_PARTNER for r in flushed)
+    assert [(r.tx, r.record) for r in expected[4:6]] == [(0, 0), (0, 1)]
+    drops = [r for r in expected if r.status & DROPPED]
+    assert [(r.frame, r.tx, r.bank, r.length) for r in drops] == [(8, 0, 1, 256)] * 2
 
 
 @cocotb.test()
@@ -765,7 +826,8 @@ def runner():
 
 
 @pytest.mark.parametrize("testcase", ["overlap_sequence", "orphan_format", "reset_mid_flush",
-                                      "paced_flush_unowned", "last_transmit_breaks_pair"])
+                                      "paced_flush_unowned", "last_transmit_breaks_pair",
+                                      "bank_swap_flush"])
 def test_corrector_overlap(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_corrector_overlap", testcase=testcase)
 

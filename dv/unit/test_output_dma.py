@@ -614,6 +614,29 @@ async def held_over_four_triggers(dut):
 
 
 @cocotb.test()
+async def format_fixed_at_first_sample(dut):
+    """FORMAT of the window's bank is rewritten while its records are open and
+    draining: every record keeps the format and length it had at its first
+    sample."""
+    rng = random.Random(simulation.seed() + 11)
+    env = await start(dut, slots=16, shift=12, formats=(0, 1))
+    env.ram.w_channel.set_pause_generator(random_pauses(rng, 0.5))
+    lines = make_window(rng, 7, 5, 256, 0, 0)
+
+    async def rewrite():
+        await ClockCycles(dut.clk, 40 * PERIOD)
+        dut.format0.value = 1
+
+    cocotb.start_soon(rewrite())
+    await env.drive([lines])
+    expected = [(line, line["status"], True) for line in lines]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    env.check_record_done()
+    check_published(env, expected, list(range(len(expected))))
+
+
+@cocotb.test()
 async def geometry_change(dut):
     """A new ring geometry, taken with the clear pulse while idle, places the
     next records at the new base and slot size from slot 0."""
@@ -677,7 +700,7 @@ async def reset_mid_traffic(dut):
 
 TESTS = ["records_exact", "ring_wrap_and_consumer", "ring_full_drops", "no_fit", "bus_errors",
          "overflow_drops", "reset_mid_traffic", "late_window_status", "stall_spans_window_reuse",
-         "held_over_four_triggers", "geometry_change"]
+         "held_over_four_triggers", "format_fixed_at_first_sample", "geometry_change"]
 
 
 @pytest.fixture(scope="module")
