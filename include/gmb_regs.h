@@ -113,6 +113,7 @@
 #define GMB_RING_SLOTS_MIN           2u
 #define GMB_RING_SLOT_SHIFT_MIN      12u
 #define GMB_RING_SLOT_SHIFT_MAX      16u
+#define GMB_RING_END_MAX             0x10000000000ull
 #define GMB_RING_PRODUCER_SHIFT      0
 #define GMB_RING_PRODUCER_MASK       0x0000FFFFu
 #define GMB_RING_CONSUMER_SHIFT      0
