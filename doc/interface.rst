@@ -2,9 +2,9 @@
 .. interface.rst  Ports, registers, records and ring of the block
 .. ============================================================================
 
-=================================
+==================================
 Ganges-MLA Interface Specification
-=================================
+==================================
 
 1 Overview
 ==========
@@ -182,9 +182,14 @@ The registers in the next table are not banked.
 RW\* registers can be written only while ``ENABLE`` is clear and
 ``STATUS.IDLE`` is set, and only with a value in the range of the table
 above: ``RING_BASE_LO`` with bits 11:0 zero, ``RING_SLOTS`` [15:0] of 2 or
-more and ``RING_SLOT_SHIFT`` [4:0] from 12 to 16. The range applies to the
-register value after the byte strobes are merged, and bits outside the fields
-are ignored. Any other RW\* write gets ``SLVERR`` and has no effect. A
+more and ``RING_SLOT_SHIFT`` [4:0] from 12 to 16. The ring must also end
+within the 40-bit address space, ``RING_BASE + RING_SLOTS * 2^RING_SLOT_SHIFT``
+at most 2^40, judged with the written value and the current values of the
+other ring registers. The host therefore orders its writes so that every
+step stays within the address space (for example ``RING_BASE_HI`` to 0
+first when a ring moves down). The ranges apply to the register value after
+the byte strobes are merged, and bits outside the fields are ignored. Any
+other RW\* write gets ``SLVERR`` and has no effect. A
 successful write to any of them clears ``RING_PRODUCER`` and
 ``RING_CONSUMER``. The ring geometry is not banked so that the indexes always
 refer to one ring.
@@ -258,8 +263,10 @@ bank.
 
 The shadow bank is locked while ``COMMIT_PENDING`` is set and while any window
 in flight is bound to it, which after a swap lasts until the last window bound
-to the old bank has left the line-artifact corrector. A write to a locked bank
-gets ``SLVERR`` and has no effect. ``STATUS.SHADOW_LOCKED`` shows the lock.
+to the old bank has left the line-artifact corrector. Records of that window
+still draining to memory and its stored overlap lines do not hold the lock,
+because they keep their own copy of every field they need (section 6.3). A
+write to a locked bank gets ``SLVERR`` and has no effect. ``STATUS.SHADOW_LOCKED`` shows the lock.
 A ``COMMIT`` write that completes in the cycle in which a frame-start trigger
 is accepted is not applied by that trigger. It stays pending for the next
 frame start.
@@ -356,10 +363,10 @@ The host ring is ``RING_SLOTS`` slots of ``2^RING_SLOT_SHIFT`` bytes at
 The block owns ``RING_PRODUCER`` and the host owns ``RING_CONSUMER``. Slots
 from the consumer index up to, but not including, the producer index (modulo
 ``RING_SLOTS``) hold published records. A line record takes the next free
-slot at its first sample, in the order of the lines' first samples. Records
-that start on the same sample take slots in the order: stored lines 2 and 3
-of an earlier transmit written without a partner, then lines 0 to 3 of the
-window. The next
+slot at its first sample, in the order of the lines' first samples. Stored
+lines 2 and 3 of an earlier transmit written without a partner, dropped ones
+included, take their slots after every line of the transmit that stored them
+and before any line of the window that flushes them, line 2 first. The next
 allocation index ``a`` is free when ``(a + 1) mod RING_SLOTS`` differs from
 ``RING_CONSUMER``, so one slot always stays empty. A line that finds no free slot, or that starts while
 eight records are still open in the DMA, is dropped whole: it is written
@@ -404,7 +411,7 @@ The header is 32 bytes at the start of the slot, written as two beats.
    10     2      reserved        0
    12     4      ``status``      flags, see below
    16     4      ``samples``     valid samples in the record, ``W`` or 0
-   20     4      ``length``     window length ``W``
+   20     4      ``length``      window length ``W``
    24     4      ``slot``        slot index of the record
    28     4      reserved        0
    ====== ====== =============== ==================================================================
@@ -416,7 +423,7 @@ The header is 32 bytes at the start of the slot, written as two beats.
    ===== =================== =====================================================================
    0     ``MISSING_SAMPLE``  a beat was missing while the window (or its stored partner) recorded
    1     ``WINDOW_FAULT``    a window fault was detected in the window (or its stored partner)
-   2     ``DROPPED``         the line overflowed its FIFO region, no valid samples
+   2     ``DROPPED``         FIFO region overflow or stored line of another length, no samples
    3     ``BUS_ERROR``       a data write of the record got an error response
    4     ``NO_PARTNER``      overlap mode, the line went out without its partner
    5     ``COMBINED``        overlap mode, the line is the weighted sum of two lines
@@ -424,13 +431,21 @@ The header is 32 bytes at the start of the slot, written as two beats.
    7     ``NO_FIT``          the record does not fit its slot, no data written
    ===== =================== =====================================================================
 
-The status of a record of a window's own lines (lines 0 to 3) is taken
-once the window's status is final, which is when the window has stopped
-recording and its last line sample has left the line-artifact corrector. The
-header is written only after that, so it carries every flag of its own
-window and never one of a later window, however long the memory holds back
-the write responses. Stored lines written without a partner carry the status
-kept with them.
+The status of a record of a window's own lines (lines 0 to 3) is copied
+into the record once, in the cycle after the window's status becomes final,
+which is when the window has stopped recording and its last line sample has
+left the line-artifact corrector. The header is written only after that and
+carries only the copy, so it holds every flag of its own window and never
+one of a later window, however long the memory holds back the write
+responses and whether or not a later trigger has reused the window
+identifier. Stored lines written without a partner carry the status kept
+with them.
+
+Every other header field and the sample format of a record are fixed when
+its first sample reaches the DMA, and a later write to the bank does not
+change them. The records of stored lines take ``frame``, ``tx_index``,
+``angle``, ``length`` and the format of the transmit that stored them, never
+of the window that flushes them.
 
 A line whose FIFO region is full when a sample arrives is dropped: its
 remaining samples are discarded, its header is written with ``DROPPED`` and
@@ -449,4 +464,8 @@ lines of its partner, or alone with ``NO_PARTNER``) and stores lines 2 and 3.
 The last transmit of a frame (``tx_index = TX_PER_FRAME - 1``) also writes its
 lines 2 and 3 directly. Stored lines that find no partner in the next window
 are written during that window as records of their own with ``NO_PARTNER``.
-The specification gives the partner rule and the arithmetic.
+When the next window has another length ``W``, they are dropped instead and
+written as two records with ``DROPPED``, ``samples = 0`` and the stored
+length. A transmit that follows the frame's last without a frame start has no
+partner. The specification gives the partner rule, the timing of the flush
+and the arithmetic.

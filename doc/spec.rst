@@ -382,12 +382,16 @@ Each line is equalized with its own gain:
 -----------------
 
 In overlap mode transmit ``t`` has a partner when the previous accepted
-window was not skipped, had transmit index ``t - 1``, the same frame number
-and overlap mode, and line sines 2 and 3 equal to this record's sines 0 and 1.
-Lines 2 and 3 of every overlap transmit are written to the line store as
-``sat_24(V)``, except for the frame's last transmit. With ``B_k`` the stored
-line ``k + 2`` of the partner and ``A_k = sat_24(V_k)``, line ``k`` (0 or 1)
-of a transmit with a partner is
+window was not skipped, stored its lines 2 and 3, had transmit index
+``t - 1``, the same frame number and overlap mode, and line sines 2 and 3
+equal to this record's sines 0 and 1. The index ``t - 1`` does not wrap, so
+transmit 0 never has a partner. Lines 2 and 3 of every overlap transmit are
+written to the line store as ``sat_24(V)``, except for the frame's last
+transmit (``tx_index = TX_PER_FRAME - 1`` of the window's bank), which
+stores nothing. A transmit that follows the frame's last without a frame
+start therefore has no partner. With ``B_k`` the stored line ``k + 2`` of
+the partner and ``A_k = sat_24(V_k)``, line ``k`` (0 or 1) of a transmit with
+a partner is
 
 ``out_k(n) = sat_24((v(n) * A_k + (32768 - v(n)) * B_k + 16384) >>> 15)``
 
@@ -397,20 +401,32 @@ and the stored lines' status (``MISSING_SAMPLE``, ``WINDOW_FAULT``,
 ``NO_PARTNER``. The frame's last transmit writes its lines 2 and 3 as
 ``sat_24(V)`` with ``NO_PARTNER``. Output direction ``2 t + k`` is line ``k``
 of transmit ``t``, and lines 2 and 3 of the last transmit are directions
-``2 t + 2`` and ``2 t + 3``.
+``2 t + 2`` and ``2 t + 3``. A transmit index at or above ``TX_PER_FRAME`` is
+not the frame's last, so it stores its lines, and its directions repeat those
+of transmits of the frame.
 
-Stored lines whose next accepted window is not their partner (including a
-skipped window and a no-overlap window) are written during that window as
-records of their own, directions ``2 t + 2`` and ``2 t + 3`` of their
-transmit, with ``NO_PARTNER``, their own status and their own transmit index,
-at one sample per period. Their samples go out with the window's own
-samples of the same index, or, in a skipped window, from period ``L`` of that
-window on. When the stored window
-length differs from the new window's length, they are dropped instead
-(``DROPPED``, no valid samples). A window can therefore carry up to six line
-records. The store keeps 2 x 16,384 samples of 24 bits as 4,096 words of 192
-bits (four depths of two lines) and is idle in no-overlap mode except for
-such a flush.
+The stored lines keep the frame number, transmit index, length ``W``, line
+sines 2 and 3 and ``FORMAT`` of their transmit, taken when the corrector
+plans that window, and its status, taken when the window leaves the
+corrector. Stored lines whose next accepted window is not their partner
+(including a skipped window and a no-overlap window) are written as records
+of their own, directions ``2 t + 2`` and ``2 t + 3`` of their transmit, with
+``NO_PARTNER``. Every header field of these records and their sample format
+come from the kept values, never from the window that flushes them or from
+the bank registers. The flush starts when the corrector plans the flushing
+window, which is at its record deadline, or later once the previous window
+has left the corrector. It emits sample ``m`` of stored line 2 and then of
+line 3 once ``m`` periods have passed since the start, earlier only while a
+sample of the window waits to overwrite a store word that the flush has not
+yet read. Both records take their ring slots after every line of the storing
+window and before any line of the flushing window. When the stored length
+differs from the flushing window's length, the stored lines are dropped
+instead: at the start of the flush each of them becomes a record with
+``DROPPED`` added, ``samples = 0``, ``length`` equal to the stored ``W`` and
+no data, with the same slot order. A window can therefore carry up to six
+line records. The store keeps 2 x 16,384 samples of 24 bits as 4,096 words
+of 192 bits (four depths of two lines) and is idle in no-overlap mode except
+for such a flush.
 
 10.4 Output formats
 -------------------
@@ -424,11 +440,20 @@ A 24-bit record carries ``out``. A 16-bit record carries
 The window status of a line record (``MISSING_SAMPLE``, ``WINDOW_FAULT``,
 ``TAG_ERROR``) is the status of its window once that status is final, which
 is when the window records no more and its last line sample has left the
-corrector. The window control marks it final then and keeps it until the
-window identifier is taken by a later trigger, and the DMA takes it into the
-record before the header is issued. A header held back by memory over any
-number of windows therefore carries its own window's status. Stored lines
-written without a partner carry the status kept with them.
+corrector. The window control then sets the window's final flag, which stays
+set until the window identifier is taken by a later trigger. In the cycle
+after the flag rises, the DMA copies the window status into every open
+record of the window's lines 0 to 3. The header carries only that copy, and
+the record never reads the window status again, so a header held back by
+memory over any number of windows, past the reuse of its identifier
+included, carries its own window's status. The header of such a record is
+not issued before the copy. Stored lines written without a partner carry the
+status kept with them.
+
+Every other header field and the sample format of a record are taken when
+its first sample reaches the DMA. A bank that is rewritten after its last
+window has left the corrector therefore changes no record that is still
+open or draining, and no stored line.
 
 11 Transmit sequencer
 =====================

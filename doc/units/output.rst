@@ -222,8 +222,9 @@ the window's own tokens:
 With tokens at the rate of the cascade, which start 34 periods after the
 record deadline, neither wait occurs. When the stored length differs from
 the window's length, the flush reads nothing and emits one sample (value 0)
-per stored line, flagged first and last, with ``DROPPED`` added. The DMA
-takes such a sample as a record without data (section 4.1).
+per stored line, flagged first and last, with ``DROPPED`` added, at the start
+of the flush and so before any token of the window. The DMA takes such a
+sample as a record without data and with the stored length (section 4.1).
 
 A flush runs ``W`` periods from the record deadline and is therefore over
 before the window's timeline ends. A window can carry six records: four of
@@ -259,6 +260,7 @@ the next table.
    ======================================================== ==============================================================================
    status kept with the store                               the stored window's ``MISSING_SAMPLE``, ``WINDOW_FAULT`` and ``TAG_ERROR`` when its last token leaves
    transmit ``t - 1`` for ``t = 0``                         none, the transmit index does not wrap
+   transmit after the frame's last, no frame start          no partner, the frame's last stored nothing
    order of ring slots                                      orphans before the window's own lines, line 2 before line 3
    frame, length and ``FORMAT`` of an orphan record         those of the stored window, ``FORMAT`` taken when the window's plan stores its lines
    orphan dropped on a length mismatch                      counts in ``CNT_LINE_DROP`` and raises ``LINE_DROP``
@@ -282,7 +284,8 @@ time. Because line 0 of the last sample leaves before a tag mismatch on line
 (records 0 to 3) takes the window status again, through
 ``i_window_status`` and ``line_window``, in the cycle after the window
 control sets ``i_window_final`` for its window, and its header is not issued
-before that. The flag stays set until the identifier is reused, which
+before that. The context copies the status once, when it sees the flag
+rise, and never reads ``i_window_status`` again. The flag stays set until the identifier is reused, which
 happens only after the window's last token has left and four triggers later,
 so the record cannot miss it, and a later window's status cannot reach it
 however long the header waits for memory. Orphan records keep the status
@@ -416,51 +419,66 @@ from Python models written from the specifications, never from the RTL.
 
 .. table:: Unit tests
 
-   ================================================ =====================================================
-   Test                                             What it checks
-   ================================================ =====================================================
-   ``test_output_dma`` records_exact                both formats, odd beat counts, 4 KB crossings,
-                                                    random AW, W and B backpressure, every byte,
-                                                    line FIFO enabled twice per data beat, never idle
-   ``test_output_dma`` ring_wrap                    five-slot ring wrapping with a host consumer
-   ``test_output_dma`` geometry_change              new base, slot size and slot count taken with the
-                                                    clear pulse, records from slot 0 at the new base
-   ``test_output_dma`` ring_full_drops              lines without a free slot are written nowhere
-   ``test_output_dma`` no_fit                       ``NO_FIT`` headers and no data
-   ``test_output_dma`` bus_errors                   ``BUS_ERROR`` flag, header error slot, progress
-   ``test_output_dma`` overflow_drops               W stall of 4,000 cycles drops whole lines
-   ``test_output_dma`` reset_mid                    reset in mid-window, ``bready`` after reset
-   ``test_output_dma`` late_window_status           window status set after the lines' last samples,
-                                                    headers held until the status is final, taken by
-                                                    every header, the status of another window not taken
-   ``test_output_dma`` stall_spans_window_reuse     write responses held over six windows, identifiers
-                                                    of the first two reused with other statuses while
-                                                    their headers wait, each header with its own status
-   ``test_cascade_corrector``                       three nodes and the corrector, three windows,
-                                                    a skipped window, gain and saturation
-   ``test_cascade_corrector`` wake_and_pace         wake samples 37 and 130, a window no node owns,
-                                                    tokens at four per period and never before their
-                                                    pace, no corrector stop
-   ``test_cascade_corrector`` overlap_flush_pace    late-waking nodes in an overlap window, an unowned
-                                                    overlap window and a skipped window that flush,
-                                                    a gain window, every value, input fill below 16
-   ``test_corrector_overlap`` overlap_sequence      14 windows over five frames: partners through a
-                                                    frame, the last transmit, a skipped transmit that
-                                                    flushes, a gain-mode transmit that flushes, a
-                                                    length-mismatch drop, a sine mismatch and a frame
-                                                    start that break the pair, status OR, every
-                                                    sample and header, store RAM accesses per window
-   ``test_corrector_overlap`` orphan_format         ``FORMAT`` of the stored lines' bank rewritten after
-                                                    their window has left, orphans keep the old value
-   ``test_corrector_overlap`` reset_mid_flush       reset during a flush, a record deadline in the
-                                                    first cycle after it, an empty store after it
-   ``test_corrector_overlap`` paced_flush_unowned   flush while unowned early samples arrive at four
-                                                    tokens per period from the record deadline, eight
-                                                    back to back, a stored window and its partner, queue
-                                                    never full, chain never stopped, every record exact
-   ``test_corrector_overlap`` dma_overlap_records   one-sample ``DROPPED`` records through the DMA,
-                                                    headers, ring slots and drop events
-   ================================================ =====================================================
+   ==================================================== =====================================================
+   Test                                                 What it checks
+   ==================================================== =====================================================
+   ``test_output_dma`` records_exact                    both formats, odd beat counts, 4 KB crossings,
+                                                        random AW, W and B backpressure, every byte,
+                                                        line FIFO enabled twice per data beat, never idle
+   ``test_output_dma`` ring_wrap                        five-slot ring wrapping with a host consumer
+   ``test_output_dma`` held_over_four_triggers          W = 256, responses of window A held about 19,000
+                                                        cycles while B to E are accepted, E reusing A's
+                                                        identifier with a missing beat, A's headers with
+                                                        A's status, B dropped on overflow
+   ``test_output_dma`` format_fixed_at_first_sample     ``FORMAT`` rewritten while records are open and
+                                                        draining, format and length kept from the first
+                                                        sample
+   ``test_output_dma`` geometry_change                  new base, slot size and slot count taken with the
+                                                        clear pulse, records from slot 0 at the new base
+   ``test_output_dma`` ring_full_drops                  lines without a free slot are written nowhere
+   ``test_output_dma`` no_fit                           ``NO_FIT`` headers and no data
+   ``test_output_dma`` bus_errors                       ``BUS_ERROR`` flag, header error slot, progress
+   ``test_output_dma`` overflow_drops                   W stall of 4,000 cycles drops whole lines
+   ``test_output_dma`` reset_mid                        reset in mid-window, ``bready`` after reset
+   ``test_output_dma`` late_window_status               window status set after the lines' last samples,
+                                                        headers held until the status is final, taken by
+                                                        every header, the status of another window not taken
+   ``test_output_dma`` stall_spans_window_reuse         write responses held over six windows, identifiers
+                                                        of the first two reused with other statuses while
+                                                        their headers wait, each header with its own status
+   ``test_cascade_corrector``                           three nodes and the corrector, three windows,
+                                                        a skipped window, gain and saturation
+   ``test_cascade_corrector`` wake_and_pace             wake samples 37 and 130, a window no node owns,
+                                                        tokens at four per period and never before their
+                                                        pace, no corrector stop
+   ``test_cascade_corrector`` overlap_flush_pace        late-waking nodes in an overlap window, an unowned
+                                                        overlap window and a skipped window that flush,
+                                                        a gain window, every value, input fill below 16
+   ``test_corrector_overlap`` overlap_sequence          14 windows over five frames: partners through a
+                                                        frame, the last transmit, a skipped transmit that
+                                                        flushes, a gain-mode transmit that flushes, a
+                                                        length-mismatch drop, a sine mismatch and a frame
+                                                        start that break the pair, status OR, every
+                                                        sample and header, store RAM accesses per window
+   ``test_corrector_overlap`` orphan_format             ``FORMAT`` of the stored lines' bank rewritten after
+                                                        their window has left, orphans keep the old value
+   ``test_corrector_overlap`` reset_mid_flush           reset during a flush, a record deadline in the
+                                                        first cycle after it, an empty store after it
+   ``test_corrector_overlap`` paced_flush_unowned       flush while unowned early samples arrive at four
+                                                        tokens per period from the record deadline, eight
+                                                        back to back, a stored window and its partner, queue
+                                                        never full, chain never stopped, every record exact
+   ``test_corrector_overlap`` last_transmit_breaks_pair ``TX_PER_FRAME = 4``, transmits 2, 3, 4, 4095, 0
+                                                        without a frame start, no partner after the
+                                                        frame's last nor across 4095 to 0
+   ``test_corrector_overlap`` bank_swap_flush           stored lines of frame 7 (24-bit bank) flushed after
+                                                        a swap to a 16-bit bank with ``FORMAT`` rewritten,
+                                                        kept header fields and format, slot order, a
+                                                        skipped window of another length dropping stored
+                                                        lines right after its record deadline
+   ``test_corrector_overlap`` dma_overlap_records       one-sample ``DROPPED`` records through the DMA,
+                                                        headers, ring slots and drop events
+   ==================================================== =====================================================
 
 Two windows of ``overlap_sequence`` deliver four tokens every eight cycles
 from the record deadline on, faster than the flush pace, and the test
