@@ -290,11 +290,12 @@ module gmb_regs
   assign pipeline_idle = !i_recording && (i_bank_busy == '0) && i_dma_idle;
 
   // Ring geometry within its ranges
-  logic [31:0] ring_merged;
+  logic [31:0] base_lo_merged;
+  logic [ 7:0] base_hi_merged;
+  logic [15:0] slots_merged;
+  logic [ 4:0] shift_merged;
   logic        ring_in_range;
-  logic        unused_ring_bits;
-
-  assign unused_ring_bits = ^ring_merged[31:16];
+  logic        ring_in_space;
 
   // Ring size in pages, slots << (shift - 12)
   function automatic logic [RING_SPAN_WIDTH-1:0] ring_pages(input logic [15:0] slots,
@@ -316,7 +317,6 @@ module gmb_regs
   // is given before the next is taken.
   logic [RING_SPAN_WIDTH-1:0] ring_room_r;
   logic [RING_SPAN_WIDTH-1:0] ring_limit_r;
-  logic                       ring_in_space;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,49 +328,70 @@ module gmb_regs
     end
   end
 
+  // Each register's value and checks are formed from the write data alone,
+  // in parallel with the address decode, which only selects the result.
+  assign base_lo_merged = merge(ring_base_lo_r, write_data, write_strb);
+  assign base_hi_merged = 8'(merge(32'(ring_base_hi_r), write_data, write_strb));
+  assign slots_merged   = 16'(merge(32'(ring_slots_r), write_data, write_strb));
+  assign shift_merged   = 5'(merge(32'(ring_shift_r), write_data, write_strb));
+
+  logic base_lo_in_space;
+  logic base_hi_in_space;
+  logic slots_in_space;
+  logic shift_in_space;
+
+  assign base_lo_in_space = {1'b0, ring_base_hi_r, base_lo_merged[31:RING_PAGE_SHIFT]} <= ring_limit_r;
+  assign base_hi_in_space = {1'b0, base_hi_merged, ring_base_lo_r[31:RING_PAGE_SHIFT]} <= ring_limit_r;
+  assign slots_in_space = ring_pages(slots_merged, ring_shift_r) <= ring_room_r;
+  assign shift_in_space = ring_pages(ring_slots_r, shift_merged) <= ring_room_r;
+
   always_comb begin
     case (write_addr)
-      A_RING_BASE_LO:    ring_merged = merge(ring_base_lo_r, write_data, write_strb);
-      A_RING_BASE_HI:    ring_merged = merge(32'(ring_base_hi_r), write_data, write_strb);
-      A_RING_SLOTS:      ring_merged = merge(32'(ring_slots_r), write_data, write_strb);
-      A_RING_SLOT_SHIFT: ring_merged = merge(32'(ring_shift_r), write_data, write_strb);
-      default:           ring_merged = '0;
-    endcase
-
-    case (write_addr)
-      A_RING_BASE_LO: ring_in_range = (ring_merged[RING_PAGE_SHIFT-1:0] == '0);
-      A_RING_SLOTS:   ring_in_range = (ring_merged[15:0] >= RING_MIN_SLOTS);
-      A_RING_SLOT_SHIFT: begin
-        ring_in_range = (ring_merged[4:0] >= RING_MIN_SHIFT) && (ring_merged[4:0] <= RING_MAX_SHIFT);
-      end
-      default:        ring_in_range = 1'b1;
-    endcase
-
-    case (write_addr)
       A_RING_BASE_LO: begin
-        ring_in_space = {1'b0, ring_base_hi_r, ring_merged[31:RING_PAGE_SHIFT]} <= ring_limit_r;
+        ring_in_range = (base_lo_merged[RING_PAGE_SHIFT-1:0] == '0);
+        ring_in_space = base_lo_in_space;
       end
       A_RING_BASE_HI: begin
-        ring_in_space = {1'b0, ring_merged[7:0], ring_base_lo_r[31:RING_PAGE_SHIFT]} <= ring_limit_r;
+        ring_in_range = 1'b1;
+        ring_in_space = base_hi_in_space;
       end
-      A_RING_SLOTS:      ring_in_space = ring_pages(ring_merged[15:0], ring_shift_r) <= ring_room_r;
-      A_RING_SLOT_SHIFT: ring_in_space = ring_pages(ring_slots_r, ring_merged[4:0]) <= ring_room_r;
-      default:           ring_in_space = 1'b1;
+      A_RING_SLOTS: begin
+        ring_in_range = (slots_merged >= RING_MIN_SLOTS);
+        ring_in_space = slots_in_space;
+      end
+      A_RING_SLOT_SHIFT: begin
+        ring_in_range = (shift_merged >= RING_MIN_SHIFT) && (shift_merged <= RING_MAX_SHIFT);
+        ring_in_space = shift_in_space;
+      end
+      default: begin
+        ring_in_range = 1'b1;
+        ring_in_space = 1'b1;
+      end
     endcase
   end
 
   // Ring geometry only while disabled and idle and within range, banked
-  // fields only while the shadow bank is unlocked
+  // fields only while the shadow bank is unlocked. The range checks of the
+  // written value gate the ring registers and the response only, to keep
+  // them off the write enables of every other register.
+  logic ring_address;
+  logic ring_value_ok;
+  logic write_allowed;
+
+  assign ring_address  = (write_addr >= A_RING_BASE_LO) && (write_addr <= A_RING_SLOT_SHIFT);
+  assign ring_value_ok = ring_in_range && ring_in_space;
+  assign write_ok      = write_allowed && (!ring_address || ring_value_ok);
+
   always_comb begin
-    write_ok = 1'b1;
+    write_allowed = 1'b1;
     case (write_decode.kind)
-      K_NONE:  write_ok = 1'b0;
+      K_NONE:  write_allowed = 1'b0;
       K_GLOBAL: begin
-        if (write_addr >= A_RING_BASE_LO && write_addr <= A_RING_SLOT_SHIFT) begin
-          write_ok = !enable_r && pipeline_idle && ring_in_range && ring_in_space;
+        if (ring_address) begin
+          write_allowed = !enable_r && pipeline_idle;
         end
       end
-      default: write_ok = !locked;
+      default: write_allowed = !locked;
     endcase
   end
 
@@ -413,7 +434,7 @@ module gmb_regs
   logic                  write_effect;
   logic [NUM_CAUSES-1:0] write_bits;
 
-  assign write_effect = write_go && write_ok;
+  assign write_effect = write_go && write_allowed;
   assign write_bits   = NUM_CAUSES'(write_data & strobe_mask(write_strb));
 
   // ==========================================================================
@@ -439,7 +460,7 @@ module gmb_regs
       .o_read_busy    (table_read_busy),
       .o_read_valid   (table_read_valid),
       .o_read_data    (table_read_data),
-      .i_write_request(write_ready && write_ok && write_decode.kind == K_TABLE),
+      .i_write_request(write_ready && write_allowed && write_decode.kind == K_TABLE),
       .i_write_index  (write_decode.index),
       .i_write_data   (write_data),
       .i_write_strb   (write_strb),
@@ -674,7 +695,7 @@ module gmb_regs
 
   logic ring_write;
 
-  assign ring_write = write_effect && write_addr >= A_RING_BASE_LO && write_addr <= A_RING_SLOT_SHIFT;
+  assign ring_write = write_effect && ring_address && ring_value_ok;
 
   // Registered so that no path runs from the register port into the DMA.
   // The producer index therefore clears one cycle after the write and reads
@@ -711,17 +732,17 @@ module gmb_regs
       if (write_effect && write_addr == A_IRQ_MOD_HOLDOFF) begin
         mod_holdoff_r <= 24'(merge(32'(mod_holdoff_r), write_data, write_strb));
       end
-      if (write_effect && write_addr == A_RING_BASE_LO) begin
-        ring_base_lo_r <= ring_merged;
+      if (ring_write && write_addr == A_RING_BASE_LO) begin
+        ring_base_lo_r <= base_lo_merged;
       end
-      if (write_effect && write_addr == A_RING_BASE_HI) begin
-        ring_base_hi_r <= ring_merged[7:0];
+      if (ring_write && write_addr == A_RING_BASE_HI) begin
+        ring_base_hi_r <= base_hi_merged;
       end
-      if (write_effect && write_addr == A_RING_SLOTS) begin
-        ring_slots_r <= ring_merged[15:0];
+      if (ring_write && write_addr == A_RING_SLOTS) begin
+        ring_slots_r <= slots_merged;
       end
-      if (write_effect && write_addr == A_RING_SLOT_SHIFT) begin
-        ring_shift_r <= ring_merged[4:0];
+      if (ring_write && write_addr == A_RING_SLOT_SHIFT) begin
+        ring_shift_r <= shift_merged;
       end
 
       if (ring_write) begin
