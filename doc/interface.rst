@@ -466,6 +466,6 @@ lines 2 and 3 directly. Stored lines that find no partner in the next window
 are written during that window as records of their own with ``NO_PARTNER``.
 When the next window has another length ``W``, they are dropped instead and
 written as two records with ``DROPPED``, ``samples = 0`` and the stored
-length. A transmit that follows the frame's last without a frame start has no
+length, each of which counts as a dropped line. A transmit that follows the frame's last without a frame start has no
 partner. The specification gives the partner rule, the timing of the flush
 and the arithmetic.
