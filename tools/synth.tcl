@@ -58,6 +58,9 @@ report_results
 report_memories
 report_cell_usage
 report_checks -path_count 5 -path_delay min_max
+
+# Every failing endpoint, one line each with its start point
+report_checks -path_count 1000 -slack_max 0 -format end
 report_wns
 report_tns
 
