@@ -210,13 +210,16 @@ node reports. A window is in flight from its trigger until the corrector's
 A slot is free, fetching, checking or armed, and it carries the transmit
 index and bank generation it was fetched for. One cycle after an accepted
 trigger for transmit ``t`` the sequencer reads the active bank, the
-generation and the commit flag, which by then include the trigger's swap.
-It binds a slot that holds ``(t, gen)`` and is not bound to an earlier
-window. It then wants ``t + 1`` and ``t + 2`` modulo ``TX_PER_FRAME`` of the
-active bank. A wanted record past the end of the frame uses the shadow bank
-and ``gen + 1`` when a commit is pending, and the active bank otherwise.
-Unbound slots that hold neither wanted record are discarded. A slot that is
-still fetching when it is discarded becomes free after its last beat.
+generation and the commit flag, which by then include the trigger's swap,
+and registers the tags of ``t``, ``t + 1`` and ``t + 2`` modulo
+``TX_PER_FRAME`` of the active bank. A wanted record past the end of the
+frame uses the shadow bank and ``gen + 1`` when a commit is pending, and the
+active bank otherwise. In the next cycle, two cycles after the trigger, the
+sequencer binds a slot that holds ``(t, gen)`` and is not bound to an
+earlier window, and wants the two following records. Unbound slots that hold
+neither wanted record are discarded. A slot that is still fetching when it
+is discarded becomes free after its last beat. No fetch starts in these two
+cycles, and no trigger or deadline may fall in them.
 
 Wanted records that no slot holds are fetched as soon as a slot is free,
 the demand record first. A demand fetch binds its slot at once. Each fetch is

@@ -105,12 +105,16 @@ module gmb_sequencer
   // ==========================================================================
 
   // The registers already show the bank, generation and commit flag that
-  // follow the trigger one cycle after it is accepted.
+  // follow the trigger one cycle after it is accepted. The tags are
+  // registered in that cycle and matched against the slots in the next, to
+  // keep the index wrap and the tag compares out of one cycle.
+  logic                                bind_step_r;
   logic        [        TPF_WIDTH-1:0] tx_per_frame;
   logic        [        TPF_WIDTH-1:0] next_one;
   logic        [        TPF_WIDTH-1:0] next_two;
   logic                                cross_one;
   logic                                cross_two;
+  logic                                two_from_one;
   logic        [   TX_INDEX_WIDTH-1:0] index_one;
   logic        [   TX_INDEX_WIDTH-1:0] index_two;
   logic                                next_bank;
@@ -119,14 +123,22 @@ module gmb_sequencer
   record_tag_t                         prefetch_tag  [      1:2];
   logic                                prefetch_bank [      1:2];
 
+  // Both wraps are taken from the trigger index side by side. After a wrap
+  // at t + 1 the second prefetch is index 1, or 0 in a one-transmit frame.
   always_comb begin
     tx_per_frame = i_tx_per_frame[i_active_bank];
-    next_one = TPF_WIDTH'(i_tx_index) + 1'b1;
+    next_one = TPF_WIDTH'(i_tx_index) + TPF_WIDTH'(1);
+    next_two = TPF_WIDTH'(i_tx_index) + TPF_WIDTH'(2);
     cross_one = (next_one >= tx_per_frame);
+    two_from_one = (tx_per_frame > TPF_WIDTH'(1));
     index_one = cross_one ? '0 : next_one[TX_INDEX_WIDTH-1:0];
-    next_two = TPF_WIDTH'(index_one) + 1'b1;
-    cross_two = cross_one || (next_two >= tx_per_frame);
-    index_two = (next_two >= tx_per_frame) ? '0 : next_two[TX_INDEX_WIDTH-1:0];
+    if (cross_one) begin
+      cross_two = 1'b1;
+      index_two = two_from_one ? TX_INDEX_WIDTH'(1) : '0;
+    end else begin
+      cross_two = (next_two >= tx_per_frame);
+      index_two = cross_two ? '0 : next_two[TX_INDEX_WIDTH-1:0];
+    end
 
     next_bank = i_active_bank ^ i_commit_pending;
     next_gen = i_bank_gen + GEN_WIDTH'(i_commit_pending);
@@ -139,6 +151,36 @@ module gmb_sequencer
     prefetch_tag[2].index = index_two;
     prefetch_tag[2].gen = cross_two ? next_gen : i_bank_gen;
     prefetch_bank[2] = cross_two ? next_bank : i_active_bank;
+  end
+
+  record_tag_t demand_tag_r;
+  logic        demand_bank_r;
+  record_tag_t prefetch_tag_r  [1:2];
+  logic        prefetch_bank_r [1:2];
+  logic        prefetch_same_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bind_step_r     <= 1'b0;
+      demand_tag_r    <= '0;
+      demand_bank_r   <= 1'b0;
+      prefetch_same_r <= 1'b0;
+      for (int w = 1; w <= 2; w++) begin
+        prefetch_tag_r[w]  <= '0;
+        prefetch_bank_r[w] <= 1'b0;
+      end
+    end else begin
+      bind_step_r <= accept_d_r;
+      if (accept_d_r) begin
+        demand_tag_r    <= demand_tag;
+        demand_bank_r   <= i_active_bank;
+        prefetch_same_r <= (prefetch_tag[2] == prefetch_tag[1]);
+        for (int w = 1; w <= 2; w++) begin
+          prefetch_tag_r[w]  <= prefetch_tag[w];
+          prefetch_bank_r[w] <= prefetch_bank[w];
+        end
+      end
+    end
   end
 
   // Slots that can serve a new window: fetched or fetching, not bound,
@@ -155,9 +197,9 @@ module gmb_sequencer
     demand_slot = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       usable[s] = (state_r[s] != SLOT_FREE) && !bound_r[s] && !drop_r[s];
-      match_demand[s] = usable[s] && (tag_r[s] == demand_tag);
-      match_one[s] = usable[s] && (tag_r[s] == prefetch_tag[1]);
-      match_two[s] = usable[s] && (tag_r[s] == prefetch_tag[2]);
+      match_demand[s] = usable[s] && (tag_r[s] == demand_tag_r);
+      match_one[s] = usable[s] && (tag_r[s] == prefetch_tag_r[1]);
+      match_two[s] = usable[s] && (tag_r[s] == prefetch_tag_r[2]);
     end
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
       if (match_demand[s]) begin
@@ -204,7 +246,7 @@ module gmb_sequencer
     end
   end
 
-  assign allocate = any_want && any_free && ar_free && !accept_d_r && !i_deadline;
+  assign allocate = any_want && any_free && ar_free && !accept_d_r && !bind_step_r && !i_deadline;
 
   always_comb begin
     alloc_tag  = want_tag_r[0];
@@ -335,8 +377,8 @@ module gmb_sequencer
         drop_r[bound_slot_r]  <= 1'b1;
       end
 
-      // Binding and discard one cycle after the trigger
-      if (accept_d_r) begin
+      // Binding and discard two cycles after the trigger
+      if (bind_step_r) begin
         for (int s = 0; s < NUM_SLOTS; s++) begin
           if (usable[s] && !match_one[s] && !match_two[s] &&
               !(demand_hit && demand_slot == RECORD_SLOT_WIDTH'(s))) begin
@@ -430,19 +472,19 @@ module gmb_sequencer
         end
       end
 
-      if (accept_d_r) begin
+      if (bind_step_r) begin
         current_r       <= 1'b1;
         bound_valid_r   <= demand_hit;
         bound_slot_r    <= demand_slot;
         want_valid_r[0] <= !demand_hit;
-        want_tag_r[0]   <= demand_tag;
-        want_bank_r[0]  <= i_active_bank;
+        want_tag_r[0]   <= demand_tag_r;
+        want_bank_r[0]  <= demand_bank_r;
         want_valid_r[1] <= !(|match_one);
-        want_tag_r[1]   <= prefetch_tag[1];
-        want_bank_r[1]  <= prefetch_bank[1];
-        want_valid_r[2] <= !(|match_two) && (prefetch_tag[2] != prefetch_tag[1]);
-        want_tag_r[2]   <= prefetch_tag[2];
-        want_bank_r[2]  <= prefetch_bank[2];
+        want_tag_r[1]   <= prefetch_tag_r[1];
+        want_bank_r[1]  <= prefetch_bank_r[1];
+        want_valid_r[2] <= !(|match_two) && !prefetch_same_r;
+        want_tag_r[2]   <= prefetch_tag_r[2];
+        want_bank_r[2]  <= prefetch_bank_r[2];
       end
 
       if (i_deadline) begin
@@ -516,6 +558,10 @@ module gmb_sequencer
   a_allocate_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       allocate |-> state_r[free_slot] == SLOT_FREE);
+
+  a_bind_steps_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept_d_r || bind_step_r |-> !i_accept && !i_deadline);
 
   a_single_bound_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deadline |-> current_r);
