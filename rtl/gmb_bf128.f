@@ -16,6 +16,7 @@ regs/gmb_regs_table.sv
 
 // Control
 control/gmb_record_check.sv
+control/gmb_record_multiplier.sv
 control/gmb_sequencer.sv
 control/gmb_window_ctrl.sv
 

@@ -23,18 +23,19 @@ the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
 
 .. table:: Modules
 
-   ======================= ========================================================
-   Module                  Contents
-   ======================= ========================================================
-   ``gmb_regs``            AXI4-Lite slave, banks, interrupts, counters
-   ``gmb_regs_table``      gain and depth-weight RAMs of both banks, arbitration
-   ``gmb_window_ctrl``     trigger acceptance, timeline, per-window tables
-   ``gmb_sequencer``       AXI4 read master, four record slots, binding
-   ``gmb_record_check``    validation rules with one bit-serial multiplier
-   ``gmb_top``             all units, issued-operation adder tree
-   ``gmb_bf64``            ``NUM_STREAMS = 4``
-   ``gmb_bf128``           ``NUM_STREAMS = 8``
-   ======================= ========================================================
+   =========================== ========================================================
+   Module                      Contents
+   =========================== ========================================================
+   ``gmb_regs``                AXI4-Lite slave, banks, interrupts, counters
+   ``gmb_regs_table``          gain and depth-weight RAMs of both banks, arbitration
+   ``gmb_window_ctrl``         trigger acceptance, timeline, per-window tables
+   ``gmb_sequencer``           AXI4 read master, four record slots, binding
+   ``gmb_record_check``        validation rules V1 to V10, step sequence
+   ``gmb_record_multiplier``   bit-serial multiply-add and compare of the check
+   ``gmb_top``                 all units, issued-operation adder tree
+   ``gmb_bf64``                ``NUM_STREAMS = 4``
+   ``gmb_bf128``               ``NUM_STREAMS = 8``
+   =========================== ========================================================
 
 2 Registers
 ===========
@@ -234,10 +235,11 @@ deadline when its window is skipped.
 A slot is checked after its last beat, a bound slot first. The check applies
 rules V1 to V10 of the design specification to the bank that the slot's
 generation names. The products are computed by one bit-serial multiplier
-into a carry-save accumulator that rotates by one 32-bit chunk per pass, so
-the adder always takes the low bits, and every carry is resolved in 32-bit
-steps, so no add is wider than 32 bits. ``Xm`` is found by
-a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)`` with adds only.
+(``gmb_record_multiplier``) into a carry-save accumulator that rotates by
+one 32-bit chunk per pass. The adder always takes the low bits, and every
+carry is resolved in 32-bit steps, so no add is wider than 32 bits. ``Xm``
+is found by a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)``
+with adds only.
 A check took 218 to 502 cycles on the small build and 250 to 534 cycles on
 the large build in the validation test of ``make test``, the low end when no
 channel lies inside the aperture.

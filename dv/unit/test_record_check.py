@@ -387,7 +387,11 @@ BUILDS = {
 
 @pytest.mark.parametrize("build", BUILDS)
 def test_record_check(build):
-    sources = [simulation.RTL / "gmb_pkg.sv", simulation.RTL / "control" / "gmb_record_check.sv"]
+    sources = [
+        simulation.RTL / "gmb_pkg.sv",
+        simulation.RTL / "control" / "gmb_record_multiplier.sv",
+        simulation.RTL / "control" / "gmb_record_check.sv",
+    ]
     runner = simulation.build(
         TOPLEVEL, sources, name=f"record_check_{build}", parameters=BUILDS[build]
     )

@@ -408,6 +408,7 @@ TESTS = ["prefetch_and_binding", "commit_after_prefetch", "skip_reasons", "index
 def runner():
     sources = [
         simulation.RTL / "gmb_pkg.sv",
+        simulation.RTL / "control" / "gmb_record_multiplier.sv",
         simulation.RTL / "control" / "gmb_record_check.sv",
         simulation.RTL / "control" / "gmb_sequencer.sv",
     ]

@@ -1,5 +1,5 @@
 // ============================================================================
-// gmb_record_check.sv  Frame-table record validation with one shared multiplier
+// gmb_record_check.sv  Frame-table record validation rules V1 to V10
 // ============================================================================
 
 module gmb_record_check
@@ -29,7 +29,6 @@ module gmb_record_check
   localparam int PAIR_WIDTH = $clog2(HALF + 1);
   localparam int WIDE = 96;
   localparam int CHUNK = 32;
-  localparam int CHUNKS = WIDE / CHUNK;
   localparam int B_WIDTH = 40;
   localparam int LEN_WIDTH = 6;
   localparam int ABS_WIDTH = SINE_WIDTH;
@@ -156,98 +155,38 @@ module gmb_record_check
   // Shared multiplier
   // ==========================================================================
 
-  // Bit-serial multiply into a carry-save accumulator, then a carry-propagate
-  // pass of three 32-bit chunks. Each pass rotates the accumulator by one
-  // chunk, so the adder always reads the low bits and the accumulator is
-  // back in place for a following multiply-add. A compare runs the chunk
-  // pass alone on x + ~y + 1, whose carry out is x >= y.
-  typedef enum logic [1:0] {
-    MUL_IDLE,
-    MUL_SHIFT,
-    MUL_RESOLVE
-  } mul_state_e;
+  logic                 mul_start;
+  logic                 mul_compare;
+  logic                 mul_accumulate;
+  logic [     WIDE-1:0] mul_a;
+  logic [  B_WIDTH-1:0] mul_b;
+  logic [LEN_WIDTH-1:0] mul_len;
+  logic [     WIDE-1:0] compare_y;
+  logic                 mul_idle;
+  logic                 mul_done;
+  logic [     WIDE-1:0] mul_result;
+  logic                 mul_carry;
 
-  mul_state_e                 mul_state_r;
-  logic       [     WIDE-1:0] mul_a_r;
-  logic       [  B_WIDTH-1:0] mul_b_r;
-  logic       [LEN_WIDTH-1:0] mul_count_r;
-  logic       [     WIDE-1:0] mul_sum_r;
-  logic       [     WIDE-1:0] mul_carry_r;
-  logic       [     WIDE-1:0] mul_result_r;
-  logic       [          1:0] mul_chunk_r;
-  logic                       mul_cin_r;
-  logic                       mul_done_r;
-
-  logic                       mul_start;
-  logic                       mul_compare;
-  logic       [     WIDE-1:0] compare_y;
-  logic                       mul_accumulate;
-  logic       [     WIDE-1:0] mul_a;
-  logic       [  B_WIDTH-1:0] mul_b;
-  logic       [LEN_WIDTH-1:0] mul_len;
-  logic       [     WIDE-1:0] addend;
-  logic       [      CHUNK:0] chunk_sum;
-
-  assign addend = mul_b_r[0] ? mul_a_r : '0;
-  assign chunk_sum = {1'b0, mul_sum_r[CHUNK-1:0]} + {1'b0, mul_carry_r[CHUNK-1:0]} +
-      (CHUNK + 1)'(mul_cin_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mul_state_r <= MUL_IDLE;
-      mul_done_r  <= 1'b0;
-      mul_chunk_r <= '0;
-      mul_cin_r   <= 1'b0;
-      mul_count_r <= '0;
-    end else begin
-      mul_done_r <= 1'b0;
-      case (mul_state_r)
-        MUL_IDLE: begin
-          if (mul_start) begin
-            mul_a_r     <= mul_a;
-            mul_b_r     <= mul_b;
-            mul_count_r <= mul_len;
-            mul_chunk_r <= '0;
-            if (mul_compare) begin
-              mul_sum_r   <= mul_a;
-              mul_carry_r <= ~compare_y;
-              mul_cin_r   <= 1'b1;
-              mul_state_r <= MUL_RESOLVE;
-            end else begin
-              if (!mul_accumulate) begin
-                mul_sum_r   <= '0;
-                mul_carry_r <= '0;
-              end
-              mul_cin_r   <= 1'b0;
-              mul_state_r <= MUL_SHIFT;
-            end
-          end
-        end
-        MUL_SHIFT: begin
-          mul_sum_r <= mul_sum_r ^ mul_carry_r ^ addend;
-          mul_carry_r <= ((mul_sum_r & mul_carry_r) | (mul_sum_r & addend) |
-                          (mul_carry_r & addend)) << 1;
-          mul_a_r <= mul_a_r << 1;
-          mul_b_r <= mul_b_r >> 1;
-          mul_count_r <= mul_count_r - 1'b1;
-          if (mul_count_r == LEN_WIDTH'(1)) begin
-            mul_state_r <= MUL_RESOLVE;
-          end
-        end
-        default: begin
-          mul_sum_r    <= {mul_sum_r[CHUNK-1:0], mul_sum_r[WIDE-1:CHUNK]};
-          mul_carry_r  <= {mul_carry_r[CHUNK-1:0], mul_carry_r[WIDE-1:CHUNK]};
-          mul_result_r <= {chunk_sum[CHUNK-1:0], mul_result_r[WIDE-1:CHUNK]};
-          mul_cin_r    <= chunk_sum[CHUNK];
-          mul_chunk_r  <= mul_chunk_r + 1'b1;
-          if (mul_chunk_r == 2'(CHUNKS - 1)) begin
-            mul_state_r <= MUL_IDLE;
-            mul_done_r  <= 1'b1;
-          end
-        end
-      endcase
-    end
-  end
+  gmb_record_multiplier #(
+      .WIDTH           (WIDE),
+      .CHUNK_WIDTH     (CHUNK),
+      .MULTIPLIER_WIDTH(B_WIDTH),
+      .COUNT_WIDTH     (LEN_WIDTH)
+  ) u_multiplier (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (mul_start),
+      .i_compare   (mul_compare),
+      .i_accumulate(mul_accumulate),
+      .i_a         (mul_a),
+      .i_b         (mul_b),
+      .i_length    (mul_len),
+      .i_compare_y (compare_y),
+      .o_idle      (mul_idle),
+      .o_done      (mul_done),
+      .o_result    (mul_result),
+      .o_carry     (mul_carry)
+  );
 
   // ==========================================================================
   // Working registers
@@ -424,7 +363,7 @@ module gmb_record_check
     end else begin
       if (mul_start) begin
         issued_r <= 1'b1;
-      end else if (mul_done_r) begin
+      end else if (mul_done) begin
         issued_r <= 1'b0;
       end
 
@@ -438,17 +377,17 @@ module gmb_record_check
         ST_EXTREMES: step_r <= ST_SPREAD;
         ST_SPREAD:   step_r <= ST_NORM_SINE;
         ST_NORM_SINE: begin
-          if (mul_done_r) begin
+          if (mul_done) begin
             step_r <= ST_NORM_COSINE;
           end
         end
         ST_NORM_COSINE: begin
-          if (mul_done_r) begin
+          if (mul_done) begin
             step_r <= (line_r == 2'(NUM_LINES - 1)) ? ST_PITCH_F : ST_NORM_SINE;
           end
         end
         ST_PITCH_F: begin
-          if (mul_done_r) begin
+          if (mul_done) begin
             step_r <= ST_SCAN;
           end
         end
@@ -461,28 +400,28 @@ module gmb_record_check
           // No channel inside the aperture: V9 and V10 hold
           if (!xm_valid_r) begin
             step_r <= ST_FINISH;
-          end else if (mul_done_r) begin
+          end else if (mul_done) begin
             step_r <= ST_EDGE;
           end
         end
         ST_SPREAD_CMP: begin
-          if (mul_done_r) begin
+          if (mul_done) begin
             step_r <= ST_FINISH;
           end
         end
         ST_S4_F: begin
-          if (mul_done_r) begin
-            step_r <= (mul_result_r > S4F_LIMIT) ? ST_LARGE_LHS : ST_S4_SQUARE;
+          if (mul_done) begin
+            step_r <= (mul_result > S4F_LIMIT) ? ST_LARGE_LHS : ST_S4_SQUARE;
           end
         end
         ST_SMALL_RHS: begin
-          if (mul_done_r) begin
+          if (mul_done) begin
             step_r <= ST_SPREAD_CMP;
           end
         end
         ST_FINISH:   step_r <= ST_IDLE;
         default: begin
-          if (mul_done_r) begin
+          if (mul_done) begin
             step_r <= step_e'(step_r + 1'b1);
           end
         end
@@ -537,17 +476,17 @@ module gmb_record_check
           dsig_r <= ABS_WIDTH'(17'(sine_max_r) - 17'(sine_min_r));
         end
         ST_NORM_COSINE: begin
-          if (mul_done_r) begin
+          if (mul_done) begin
             line_r <= line_r + 1'b1;
-            if (mul_result_r < NORM_LOW || mul_result_r > NORM_HIGH) begin
+            if (mul_result < NORM_LOW || mul_result > NORM_HIGH) begin
               norm_ok_r <= 1'b0;
             end
           end
         end
         ST_PITCH_F: begin
-          if (mul_done_r) begin
-            pitch_f_r <= POSITION_WIDTH'(mul_result_r);
-            a_r       <= 32'(mul_result_r);
+          if (mul_done) begin
+            pitch_f_r <= POSITION_WIDTH'(mul_result);
+            a_r       <= 32'(mul_result);
             x_r       <= POSITION_WIDTH'(i_pitch);
           end
         end
@@ -561,82 +500,82 @@ module gmb_record_check
           pair_r <= pair_r + 1'b1;
         end
         ST_RANGE: begin
-          if (mul_done_r && mul_result_r > RANGE_LIMIT) begin
+          if (mul_done && mul_result > RANGE_LIMIT) begin
             range_ok_r <= 1'b0;
           end
         end
         ST_EDGE: begin
-          if (mul_done_r) begin
-            t_r <= 32'(mul_result_r + EDGE_OFFSET);
+          if (mul_done) begin
+            t_r <= 32'(mul_result + EDGE_OFFSET);
           end
         end
         ST_EDGE_SQUARE: begin
-          if (mul_done_r) begin
-            t2_r <= 64'(mul_result_r);
+          if (mul_done) begin
+            t2_r <= 64'(mul_result);
           end
         end
         ST_XM_SQUARE: begin
-          if (mul_done_r) begin
-            x2_r <= 48'(mul_result_r);
+          if (mul_done) begin
+            x2_r <= 48'(mul_result);
           end
         end
         ST_F_SQUARE: begin
-          if (mul_done_r) begin
-            f2_r <= 16'(mul_result_r);
+          if (mul_done) begin
+            f2_r <= 16'(mul_result);
           end
         end
         ST_F_S5: begin
-          if (mul_done_r) begin
-            k_r <= (32'(f2_r) << 13) + (32'd1 << 19) + (32'(mul_result_r) << 2);
+          if (mul_done) begin
+            k_r <= (32'(f2_r) << 13) + (32'd1 << 19) + (32'(mul_result) << 2);
           end
         end
         ST_RANGE_LHS: begin
-          if (mul_done_r) begin
-            wide_r <= mul_result_r;
+          if (mul_done) begin
+            wide_r <= mul_result;
           end
         end
         ST_RANGE_CMP: begin
-          if (mul_done_r && !mul_cin_r) begin
+          if (mul_done && !mul_carry) begin
             edge_ok_r <= 1'b0;
           end
         end
         ST_DX: begin
-          if (mul_done_r) begin
-            dx_r <= 40'(mul_result_r);
+          if (mul_done) begin
+            dx_r <= 40'(mul_result);
           end
         end
         ST_DX_SQUARE: begin
-          if (mul_done_r) begin
-            wide_r <= mul_result_r;
+          if (mul_done) begin
+            wide_r <= mul_result;
           end
         end
         ST_S4_F: begin
-          if (mul_done_r) begin
-            r_r <= (32'(f2_r) << 15) + (32'd1 << 21) - (32'(mul_result_r) << 4);
+          if (mul_done) begin
+            r_r <= (32'(f2_r) << 15) + (32'd1 << 21) - (32'(mul_result) << 4);
           end
         end
         ST_S4_SQUARE: begin
-          if (mul_done_r) begin
-            r_r <= (32'd1 << 30) - 32'(mul_result_r);
+          if (mul_done) begin
+            r_r <= (32'd1 << 30) - 32'(mul_result);
           end
         end
         ST_SMALL_RHS: begin
-          if (mul_done_r) begin
-            rhs_r <= mul_result_r;
+          if (mul_done) begin
+            rhs_r <= mul_result;
           end
         end
         ST_LARGE_LHS: begin
-          if (mul_done_r) begin
-            wide_r <= mul_result_r;
+          if (mul_done) begin
+            wide_r <= mul_result;
           end
         end
         ST_LARGE_RHS: begin
-          if (mul_done_r) begin
-            rhs_r <= mul_result_r << 19;
+          if (mul_done) begin
+            rhs_r <= mul_result << 19;
           end
         end
         ST_SPREAD_CMP: begin
-          if (mul_done_r && !mul_cin_r) begin
+          if (mul_done && !mul_carry) begin
             spread_ok_r <= 1'b0;
           end
         end
@@ -703,11 +642,10 @@ module gmb_record_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> step_r == ST_IDLE && !done_r);
 
   a_mul_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_start |-> mul_state_r == MUL_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_start |-> mul_idle);
 
-  a_mul_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mul_state_r == MUL_SHIFT |-> !(mul_b_r[0] && mul_a_r[WIDE-1]));
+  a_mul_done_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_done |-> issued_r);
 `endif
 
 endmodule
