@@ -242,7 +242,11 @@ is found by a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)``
 with adds only.
 A check took 218 to 502 cycles on the small build and 250 to 534 cycles on
 the large build in the validation test of ``make test``, the low end when no
-channel lies inside the aperture.
+channel lies inside the aperture. The check takes one record at a time. A
+transmit lasts at least 528 periods (4,752 cycles), because the next trigger
+is accepted from period ``W + 272`` with ``W`` at least 256. No more checks
+can wait than there are slots, four, so one multiplier is enough. The demand record of a transmit must still be fetched and checked
+before the deadline at period 240 (2,160 cycles).
 
 5 Top level
 ===========
