@@ -64,6 +64,11 @@ def cosine(sine):
 
 def validate(data, expected_index, window_len, pitch, dead, channels):
     """Rules V1 to V10 of the record validation, from the byte image."""
+    return first_broken_rule(data, expected_index, window_len, pitch, dead, channels) == 0
+
+
+def first_broken_rule(data, expected_index, window_len, pitch, dead, channels):
+    """Number n of the first rule Vn that the record breaks, 0 when it holds all ten."""
 
     def u16(offset):
         return data[offset] | data[offset + 1] << 8
@@ -84,32 +89,36 @@ def validate(data, expected_index, window_len, pitch, dead, channels):
         all(3 <= s <= 8 for s in spacing),
         0 <= zone_bound[0] <= zone_bound[1] <= zone_bound[2] <= 16384,
     ]
-    if not all(rules):
-        return False
+    for number, holds in enumerate(rules, start=1):
+        if not holds:
+            return number
     if not all(zone_bound[j] % (1 << max(spacing[j], spacing[j + 1])) == 0 for j in range(3)):
-        return False
+        return 7
     starts = [0] + zone_bound
     if not all(starts[j] >= ZMIN[spacing[j]] for j in range(4)):
-        return False
+        return 8
 
     # Delay range and four-line spread over the dynamic aperture
     length = window_len & 0x7FF8
     inside = [abs((2 * g - channels + 1) * pitch) for g in range(channels)
               if not dead[g] and fnumber * abs((2 * g - channels + 1) * pitch) < 256 * (length - 1)]
     if not inside:
-        return True
+        return 0
     xm = max(inside)
     f = fnumber
     s5 = max(abs(s) for s in sines + [sine_tx])
     s4 = max(abs(s) for s in sines)
     dsig = max(sines) - min(sines)
     if xm * s5 > 496 << 20:
-        return False
+        return 9
     if xm * xm * ((f * f << 13) + (1 << 19) + 4 * f * s5) > (126976 + f * xm) ** 2 << 13:
-        return False
+        return 9
     if s4 * f <= 1 << 18:
-        return (dsig * xm) ** 2 <= 207 * 207 * 16 * ((1 << 30) - s4 * s4)
-    return (dsig * xm) ** 2 * f * f <= 207 * 207 * (1 << 19) * ((f * f << 15) + (1 << 21) - 16 * s4 * f)
+        spread_holds = (dsig * xm) ** 2 <= 207 * 207 * 16 * ((1 << 30) - s4 * s4)
+    else:
+        spread_holds = ((dsig * xm) ** 2 * f * f <=
+                        207 * 207 * (1 << 19) * ((f * f << 15) + (1 << 21) - 16 * s4 * f))
+    return 0 if spread_holds else 10
 
 
 # ============================================================================
@@ -298,15 +307,22 @@ async def rules(dut):
 
     accepted = 0
     durations = []
+    rejected_by = {rule: 0 for rule in range(1, 11)}
     for number, case in enumerate(cases):
         present(dut, case, channels)
         expected, duration = await result(dut, number, case, channels)
         accepted += expected
         durations.append(duration)
+        if not expected:
+            rejected_by[first_broken_rule(*case, channels)] += 1
         await FallingEdge(dut.i_clk)
 
     dut._log.info(f"{len(cases)} cases, {accepted} accepted, check takes "
                   f"{min(durations)} to {max(durations)} cycles")
+
+    # Rejections by the first rule broken, as cover point C12 counts them
+    for rule, count in rejected_by.items():
+        dut._log.info("cover %s: %d", f"C12 record rejected by V{rule}", count)
 
     # Both outcomes must appear, or the cases prove little
     assert 0 < accepted < len(cases), f"{accepted} of {len(cases)} accepted"
