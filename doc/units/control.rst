@@ -278,7 +278,8 @@ Python models written from the interface and design specifications.
                                cycle, the table port, reset in mid-traffic
    ``test_record_check.py``    rules V1 to V10 on both builds, with each field rule broken
                                alone and both sides of every accept-to-reject edge found
-                               along the pitch and along the line-sine difference
+                               along the pitch and along the line-sine difference, and the
+                               count of rejections by the first rule broken (C12)
    ``test_sequencer.py``       demand fetch and prefetch order, binding across a commit and
                                a swap, refetch after a commit that follows a prefetch,
                                rejected, failed and late records, slot release, a trigger
