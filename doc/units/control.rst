@@ -23,20 +23,21 @@ the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
 
 .. table:: Modules
 
-   ======================= ========================================================
-   Module                  Contents
-   ======================= ========================================================
-   ``gmb_regs``            AXI4-Lite slave, address decode, global registers
-   ``gmb_regs_banks``      banked scalars and channel words of both banks
-   ``gmb_regs_events``     counters, interrupt causes, moderation, sticky errors
-   ``gmb_regs_table``      gain and depth-weight RAMs of both banks, arbitration
-   ``gmb_window_ctrl``     trigger acceptance, timeline, per-window tables
-   ``gmb_sequencer``       AXI4 read master, four record slots, binding
-   ``gmb_record_check``    validation rules with one bit-serial multiplier
-   ``gmb_top``             all units, issued-operation adder tree
-   ``gmb_bf64``            ``NUM_STREAMS = 4``
-   ``gmb_bf128``           ``NUM_STREAMS = 8``
-   ======================= ========================================================
+   =========================== ========================================================
+   Module                      Contents
+   =========================== ========================================================
+   ``gmb_regs``                AXI4-Lite slave, address decode, global registers
+   ``gmb_regs_banks``          banked scalars and channel words of both banks
+   ``gmb_regs_events``         counters, interrupt causes, moderation, sticky errors
+   ``gmb_regs_table``          gain and depth-weight RAMs of both banks, arbitration
+   ``gmb_window_ctrl``         trigger acceptance, timeline, per-window tables
+   ``gmb_sequencer``           AXI4 read master, four record slots, binding
+   ``gmb_record_check``        validation rules V1 to V10, step sequence
+   ``gmb_record_multiplier``   bit-serial multiply-add and compare of the check
+   ``gmb_top``                 all units, issued-operation adder tree
+   ``gmb_bf64``                ``NUM_STREAMS = 4``
+   ``gmb_bf128``               ``NUM_STREAMS = 8``
+   =========================== ========================================================
 
 2 Registers
 ===========
@@ -235,13 +236,16 @@ held back by memory for longer than that.
 A slot is free, fetching, checking or armed, and it carries the transmit
 index and bank generation it was fetched for. One cycle after an accepted
 trigger for transmit ``t`` the sequencer reads the active bank, the
-generation and the commit flag, which by then include the trigger's swap.
-It binds a slot that holds ``(t, gen)`` and is not bound to an earlier
-window. It then wants ``t + 1`` and ``t + 2`` modulo ``TX_PER_FRAME`` of the
-active bank. A wanted record past the end of the frame uses the shadow bank
-and ``gen + 1`` when a commit is pending, and the active bank otherwise.
-Unbound slots that hold neither wanted record are discarded. A slot that is
-still fetching when it is discarded becomes free after its last beat.
+generation and the commit flag, which by then include the trigger's swap,
+and registers the tags of ``t``, ``t + 1`` and ``t + 2`` modulo
+``TX_PER_FRAME`` of the active bank. A wanted record past the end of the
+frame uses the shadow bank and ``gen + 1`` when a commit is pending, and the
+active bank otherwise. In the next cycle, two cycles after the trigger, the
+sequencer binds a slot that holds ``(t, gen)`` and is not bound to an
+earlier window, and wants the two following records. Unbound slots that hold
+neither wanted record are discarded. A slot that is still fetching when it
+is discarded becomes free after its last beat. No fetch starts in these two
+cycles, and no trigger or deadline may fall in them.
 
 Wanted records that no slot holds are fetched as soon as a slot is free,
 the demand record first. A demand fetch binds its slot at once. Each fetch is
@@ -256,13 +260,18 @@ deadline when its window is skipped.
 A slot is checked after its last beat, a bound slot first. The check applies
 rules V1 to V10 of the design specification to the bank that the slot's
 generation names. The products are computed by one bit-serial multiplier
-into a carry-save accumulator that rotates by one 32-bit chunk per pass, so
-the adder always takes the low bits, and every carry is resolved in 32-bit
-steps, so no add is wider than 32 bits. ``Xm`` is found by
-a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)`` with adds only.
+(``gmb_record_multiplier``) into a carry-save accumulator that rotates by
+one 32-bit chunk per pass. The adder always takes the low bits, and every
+carry is resolved in 32-bit steps, so no add is wider than 32 bits. ``Xm``
+is found by a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)``
+with adds only.
 A check took 218 to 502 cycles on the small build and 250 to 534 cycles on
 the large build in the validation test of ``make test``, the low end when no
-channel lies inside the aperture.
+channel lies inside the aperture. The check takes one record at a time. A
+transmit lasts at least 528 periods (4,752 cycles), because the next trigger
+is accepted from period ``W + 272`` with ``W`` at least 256. No more checks
+can wait than there are slots, four, so one multiplier is enough. The demand record of a transmit must still be fetched and checked
+before the deadline at period 240 (2,160 cycles).
 
 5 Top level
 ===========
@@ -297,7 +306,8 @@ Python models written from the interface and design specifications.
                                mid-traffic
    ``test_record_check.py``    rules V1 to V10 on both builds, with each field rule broken
                                alone and both sides of every accept-to-reject edge found
-                               along the pitch and along the line-sine difference
+                               along the pitch and along the line-sine difference, and the
+                               count of rejections by the first rule broken (C12)
    ``test_sequencer.py``       demand fetch and prefetch order, binding across a commit and
                                a swap, refetch after a commit that follows a prefetch,
                                rejected, failed and late records, slot release, a trigger
