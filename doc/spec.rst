@@ -604,7 +604,7 @@ partial for every later sample. Its delay generator starts the transmit-axis
 recursion at depth ``w_k`` (section 12.3), and its read scheduler starts every
 channel with an empty window. Units on the compute clock take the window's
 start from the wake pulse, never from ``window_start``, which they do not
-see. Between the wake pulse and period ``w_k + DELAY_LAG`` (28 periods) the
+see. Between the wake pulse and period ``w_k + L - 2`` (28 periods later) the
 delay generator computes the initial state and the first two knots of every
 line. The aperture only grows with depth, so a woken slice stays awake to the
 end of the window.
