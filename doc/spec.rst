@@ -92,10 +92,12 @@ cascade and later also carry the line (2 bits).
 3.1 Capture
 -----------
 
-The front keeps one holding register per stream. Every arriving beat
-overwrites it, and an arrival counter counts beats since the last tick. At
-each tick the holding register and counter are captured and the counter is
-cleared. A count of 0 is a missing beat and a count above 1 adds ``count -
+The front keeps one holding register per stream. Every beat that arrives
+while the block is enabled or a window records overwrites it, and an
+arrival counter counts beats since the last tick. The beat that becomes
+sample 0 can arrive before its trigger is accepted, so the register also
+loads while the block is enabled and idle. At each tick the holding
+register and counter are captured and the counter is cleared. A count of 0 is a missing beat and a count above 1 adds ``count -
 1`` discarded beats. While the window records, both are counted as in the
 interface specification. The captured beat, or zero for a missing beat, goes
 to the two slices of the stream with a per-stream missing flag.
@@ -135,8 +137,12 @@ written for a dead channel.
 Each slice has three banks, each a 1RW RAM of 176 words of 112 bits. Word
 ``k`` of channel ``c`` is stored in bank ``k mod 3`` at row
 ``22 c + ((k / 3) mod 22)``. A channel therefore keeps its newest 66 words.
-The write and read pointers carry bank and row as separate counters. The write
-pointers restart at every accepted trigger.
+The write pointer carries bank and row as separate counters, which restart
+at every accepted trigger. The read scheduler splits each base word it reads
+without a divider. With ``x = k + 66 = 64 h + l`` (``0 <= l < 64``), the bank
+is ``(h + l) mod 3`` and the row offset is ``((h + l) / 3 - h) mod 22``,
+because 64 is 1 modulo 3 and 21 is -1 modulo 22. Every step has at most
+8 bits, and the offset of 66 words keeps ``x`` positive for word ``-1``.
 
 4.2 Windows
 -----------
@@ -163,7 +169,8 @@ is valid, the window base can only stay or advance by one word, because
 every integer delay advances by at most one sample per output sample. An
 advance reads the one new top word. A channel whose window is not valid (its
 first nonzero weight in the window) fills the window by reading the three
-words in one slot, one from each bank. All reads for output sample ``n`` are
+words in one slot, one from each bank. Every window of a slice is invalid
+at the slice's wake (section 12.2). All reads for output sample ``n`` are
 made in the channel's slot of period ``n + L - 1``. The new top word ends at
 sample ``i_min + 22 <= n + 270``, which was written in period ``n + 270``.
 
@@ -177,9 +184,12 @@ been overwritten (more than 65 words older than the newest word written for
 that channel). A fault increments ``CNT_WIN_FAULT``, sets ``STICKY_ERR[0]``,
 raises ``FAULT`` and sets ``WINDOW_FAULT`` in the status of every line of the
 window. The channel sample is still issued, and the data of a faulted window
-is not specified. A delay request that reaches the read scheduler after its
-read slot is taken at once and reads nothing. It is a fault when its weight
-is nonzero, and the channel's next sample refills the window.
+is not specified. A channel sample that waits in the issue backlog of
+section 13 and leaves it after its slot is a fault when its weight is
+nonzero, and a channel sample that finds the backlog full is lost and
+counted as one fault. A delay request that reaches the read scheduler after
+its read slot is taken at once and reads nothing. It is a fault when its
+weight is nonzero, and the channel's next sample refills the window.
 
 5 Geometry
 ==========
@@ -231,7 +241,9 @@ only. Because ``rho`` changes by ``-|s|`` to ``+1`` per sample and
 ``|s| <= sin 45 deg``, the true step lies in -23 to +32, so the recursion is
 exact for every ``n``.
 
-The transmit-axis delay is ``D_tx(n) = 32 n + q(n)`` in 1/64 sample.
+The transmit-axis delay is ``D_tx(n) = 32 n + q(n)`` in 1/64 sample. A slice
+that wakes at sample ``w`` starts the recursion there with the state it
+would hold had it run from sample 0 (section 12.3).
 
 6.3 Line offsets
 ----------------
@@ -354,9 +366,12 @@ from slice 0 to the last slice, in the order of sample, then line. Each node
 keeps a queue of two samples of its slice's partials and adds the head only
 when its tag matches the chain token, and stops the chain until it does. A
 node whose slice does not own sample ``n`` (asleep, section 12) passes the
-token on unchanged. A tag mismatch is an assertion failure, sets
-``STICKY_ERR[1]``, raises ``FAULT`` and sets ``TAG_ERROR`` in the status of
-the window's lines.
+token on unchanged. Each node latches its slice's wake sample ``w_k`` for
+the newest window at ``wake_valid`` and owns the samples from ``w_k`` on.
+A node whose wake sample is ``NEVER_WAKE`` owns no sample. The head node
+creates the tokens at the pace of section 12.5. A tag mismatch is an
+assertion failure, sets ``STICKY_ERR[1]``, raises ``FAULT`` and sets
+``TAG_ERROR`` in the status of the window's lines.
 
 10 Line-artifact corrector
 ==========================
@@ -382,12 +397,16 @@ Each line is equalized with its own gain:
 -----------------
 
 In overlap mode transmit ``t`` has a partner when the previous accepted
-window was not skipped, had transmit index ``t - 1``, the same frame number
-and overlap mode, and line sines 2 and 3 equal to this record's sines 0 and 1.
-Lines 2 and 3 of every overlap transmit are written to the line store as
-``sat_24(V)``, except for the frame's last transmit. With ``B_k`` the stored
-line ``k + 2`` of the partner and ``A_k = sat_24(V_k)``, line ``k`` (0 or 1)
-of a transmit with a partner is
+window was not skipped, stored its lines 2 and 3, had transmit index
+``t - 1``, the same frame number and overlap mode, and line sines 2 and 3
+equal to this record's sines 0 and 1. The index ``t - 1`` does not wrap, so
+transmit 0 never has a partner. Lines 2 and 3 of every overlap transmit are
+written to the line store as ``sat_24(V)``, except for the frame's last
+transmit (``tx_index = TX_PER_FRAME - 1`` of the window's bank), which
+stores nothing. A transmit that follows the frame's last without a frame
+start therefore has no partner. With ``B_k`` the stored line ``k + 2`` of
+the partner and ``A_k = sat_24(V_k)``, line ``k`` (0 or 1) of a transmit with
+a partner is
 
 ``out_k(n) = sat_24((v(n) * A_k + (32768 - v(n)) * B_k + 16384) >>> 15)``
 
@@ -397,26 +416,59 @@ and the stored lines' status (``MISSING_SAMPLE``, ``WINDOW_FAULT``,
 ``NO_PARTNER``. The frame's last transmit writes its lines 2 and 3 as
 ``sat_24(V)`` with ``NO_PARTNER``. Output direction ``2 t + k`` is line ``k``
 of transmit ``t``, and lines 2 and 3 of the last transmit are directions
-``2 t + 2`` and ``2 t + 3``.
+``2 t + 2`` and ``2 t + 3``. A transmit index at or above ``TX_PER_FRAME`` is
+not the frame's last, so it stores its lines, and its directions repeat those
+of transmits of the frame.
 
-Stored lines whose next accepted window is not their partner (including a
-skipped window and a no-overlap window) are written during that window as
-records of their own, directions ``2 t + 2`` and ``2 t + 3`` of their
-transmit, with ``NO_PARTNER``, their own status and their own transmit index,
-at one sample per period. Their samples go out with the window's own
-samples of the same index, or, in a skipped window, from period ``L`` of that
-window on. When the stored window
-length differs from the new window's length, they are dropped instead
-(``DROPPED``, no valid samples). A window can therefore carry up to six line
-records. The store keeps 2 x 16,384 samples of 24 bits as 4,096 words of 192
-bits (four depths of two lines) and is idle in no-overlap mode except for
-such a flush.
+The stored lines keep the frame number, transmit index, length ``W``, line
+sines 2 and 3 and ``FORMAT`` of their transmit, taken when the corrector
+plans that window, and its status, taken when the window leaves the
+corrector. Stored lines whose next accepted window is not their partner
+(including a skipped window and a no-overlap window) are written as records
+of their own, directions ``2 t + 2`` and ``2 t + 3`` of their transmit, with
+``NO_PARTNER``. Every header field of these records and their sample format
+come from the kept values, never from the window that flushes them or from
+the bank registers. The flush starts when the corrector plans the flushing
+window, which is at its record deadline, or later once the previous window
+has left the corrector. It emits sample ``m`` of stored line 2 and then of
+line 3 once ``m`` periods have passed since the start, earlier only while a
+sample of the window waits to overwrite a store word that the flush has not
+yet read. Both records take their ring slots after every line of the storing
+window and before any line of the flushing window. When the stored length
+differs from the flushing window's length, the stored lines are dropped
+instead: at the start of the flush each of them becomes a record with
+``DROPPED`` added, ``samples = 0``, ``length`` equal to the stored ``W`` and
+no data, with the same slot order. A window can therefore carry up to six
+line records. The store keeps 2 x 16,384 samples of 24 bits as 4,096 words
+of 192 bits (four depths of two lines) and is idle in no-overlap mode except
+for such a flush.
 
 10.4 Output formats
 -------------------
 
 A 24-bit record carries ``out``. A 16-bit record carries
 ``sat_16((out + 128) >>> 8)``.
+
+10.5 Record status
+------------------
+
+The window status of a line record (``MISSING_SAMPLE``, ``WINDOW_FAULT``,
+``TAG_ERROR``) is the status of its window once that status is final, which
+is when the window records no more and its last line sample has left the
+corrector. The window control then sets the window's final flag, which stays
+set until the window identifier is taken by a later trigger. In the cycle
+after the flag rises, the DMA copies the window status into every open
+record of the window's lines 0 to 3. The header carries only that copy, and
+the record never reads the window status again, so a header held back by
+memory over any number of windows, past the reuse of its identifier
+included, carries its own window's status. The header of such a record is
+not issued before the copy. Stored lines written without a partner carry the
+status kept with them.
+
+Every other header field and the sample format of a record are taken when
+its first sample reaches the DMA. A bank that is rewritten after its last
+window has left the corrector therefore changes no record that is still
+open or draining, and no stored line.
 
 11 Transmit sequencer
 =====================
@@ -516,9 +568,10 @@ sequencer, the ingress front, the cascade nodes, the corrector and the DMA.
    ====================== ================== =====================================================
 
 A gate enable that is high in a cycle lets the gated flops take the clock
-edge that ends that cycle, so it acts as a clock enable. Every gate enable is
-forced high while reset is asserted, so the synchronous reset reaches every
-gated flop. When a gated clock stops, every valid, event, count and RAM
+edge that ends that cycle, so it acts as a clock enable. Each
+``gmb_clock_gate`` forces its enable high while reset is asserted, so the
+synchronous reset reaches every gated flop. The enables that the power
+controller drives to the gates are low in reset. When a gated clock stops, every valid, event, count and RAM
 enable that leaves its domain is low. The buffer banks are clocked by the
 core clock and their enables are asserted only for a real read or write.
 
@@ -551,7 +604,7 @@ partial for every later sample. Its delay generator starts the transmit-axis
 recursion at depth ``w_k`` (section 12.3), and its read scheduler starts every
 channel with an empty window. Units on the compute clock take the window's
 start from the wake pulse, never from ``window_start``, which they do not
-see. Between the wake pulse and period ``w_k + DELAY_LAG`` (28 periods) the
+see. Between the wake pulse and period ``w_k + L - 2`` (28 periods later) the
 delay generator computes the initial state and the first two knots of every
 line. The aperture only grows with depth, so a woken slice stays awake to the
 end of the window.
@@ -560,7 +613,9 @@ The compute clock stays enabled until the slice accumulator has handed the
 partials of sample ``W - 1`` (last flag) of the window to its cascade node,
 including the handover cycle. The next window can wake the slice while an
 earlier window drains, so the enable is the OR of both windows' needs. The
-recording clock is enabled while the window control's ``recording`` is high.
+recording clock is enabled while the window control's ``recording`` is high
+and until the first beat after it falls, that beat's cycle included, so that
+the ingress lane registers the end of recording before its clock stops.
 
 12.3 Recursion start at depth
 -----------------------------
@@ -574,8 +629,21 @@ difference ``Y(w + 1) - Y(w) = 2^19 (2 w + 1) - X sine_tx``.
 The root comes from the slice's square-root engine, which also serves the
 knots of the line offsets. With ``s = isqrt(floor(Y / 8))`` from the engine,
 ``q = ((s >> 2) + 1) >> 1``, because ``isqrt(floor(Y / 128)) = floor(s / 4)``.
+The decision variable follows from the engine's remainder
+``R = floor(Y / 8) - s^2`` and the low bits of ``Y`` as
+
+``E = 8 (R + d (2 s - d)) + (Y mod 8)``
+
+with ``d = s - 4 (2 q - 1)``, which lies in 0 to 7. The transmit roots of
+the eight channels at ``w`` are computed ahead of the first knot.
+
 The first knot of each line is the last knot at or below ``w`` in the zone
-that holds ``w``, found with shifts by the zone's spacing.
+that holds ``w``. Zone starts are multiples of their zone's spacing, so it
+is ``w`` with its low ``spacing[j]`` bits cleared. The knot that follows it
+is the second knot, and the interpolation of sample ``w`` uses both unless
+``w`` is itself a knot. The delay generator reads the window identifier,
+record, length, pitch and dead mask at the wake pulse and uses no other
+window event.
 
 12.4 Memories and data registers
 --------------------------------
@@ -590,23 +658,48 @@ pipeline data registers hold when their valid is low.
 12.5 Cascade pacing
 -------------------
 
-The head node creates the four tokens of sample ``n`` no earlier than a fixed
-period after ``n + L``, whether or not any slice owns the sample. The chain,
-the corrector and the flush of stored lines therefore see at most four tokens
-per period, and no queue downstream of the head can fill however the wake
-samples of the slices fall.
+The head node creates the four tokens of sample ``n`` no earlier than the
+tick of period ``n + L + CASCADE_PACE``, with ``CASCADE_PACE = 2``, whether
+or not any slice owns the sample. The chain, the corrector and the flush of
+stored lines therefore see at most four tokens per period, and no queue
+downstream of the head can fill however the wake samples of the slices fall.
+
+The pace follows from the slice pipeline. Channel 7 of sample ``n`` is
+issued in slot 7 of period ``n + L`` and leaves the six engine stages in
+cycle 13 after the tick, the accumulator queues the partials in cycle 14
+and they head the node queue from cycle 15. The first token of sample ``n``
+reaches node ``k`` in cycle ``18 + k``, so no token waits for a partial.
+The head takes the period from the record pulse, which comes in period
+``RECORD_DEADLINE``. Only the newest window is paced. A window behind a
+later record pulse is past its pace and its remaining tokens leave at up
+to one per cycle.
 
 13 Internal interfaces
 ======================
 
 Every interface from the read scheduler on uses valid and stop. A transfer
 happens in a cycle with valid high and stop low, and a stage holds its output
-while stop is high. Stop originates only in the cascade and is bounded by a
-few cycles. The read scheduler keeps its period schedule. It presents each
-channel sample in its slot, and a transfer held there by stop waits in a
-backlog of four entries that drains at one entry per period. A stop long
-enough to overflow the backlog is outside the specified operation and fails
-an assertion.
+while stop is high. Stop originates only in the cascade. The read
+scheduler keeps its period schedule. It presents each channel sample in its
+slot, and a transfer held there by stop waits in a backlog of eight entries
+that drains at one entry per period. A transfer that leaves the backlog late,
+or that finds it full and is lost, is a window fault (section 4.4).
+
+In specified operation no stop reaches the read scheduler. At the pace of
+section 12.5 no node waits for a partial, and the corrector's 16-token input
+FIFO never fills. Per period the corrector takes four tokens and at most the
+two line samples of one flushed sample in nine cycles, and its longest pause,
+the table load at a window's first token (ten cycles), queues at most five
+tokens. This holds in
+both builds, for back-to-back windows, slices that wake late, a window that
+no slice owns and overlap mode with the flush of stored lines. The node queue
+and the accumulator queue of slice ``k`` hold four samples, of which the pace
+uses ``ceil((8 + k) / 9)``. A chain held at the corrector for ``D`` cycles
+therefore stops the line engines of slice ``k`` only when ``D >= 20 - k``,
+which is 5 cycles for slice 15 of the large build and 13 for slice 7 of the
+small build. Each further stopped cycle puts at most one transfer into the
+backlog, so the backlog absorbs a further stop of nine cycles (eight
+transfers) before it loses one.
 
 .. table:: Delay generator to read scheduler (one channel per transfer)
 

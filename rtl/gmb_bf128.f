@@ -12,10 +12,13 @@ common/gmb_sync_fifo.sv
 
 // Registers
 regs/gmb_regs.sv
+regs/gmb_regs_banks.sv
+regs/gmb_regs_events.sv
 regs/gmb_regs_table.sv
 
 // Control
 control/gmb_record_check.sv
+control/gmb_record_multiplier.sv
 control/gmb_sequencer.sv
 control/gmb_window_ctrl.sv
 
@@ -30,10 +33,14 @@ buffer/gmb_sample_buffer.sv
 // Delay generator
 delay/gmb_aperture_weight.sv
 delay/gmb_delay_gen.sv
+delay/gmb_depth_start.sv
 delay/gmb_tx_recursion.sv
 
 // Per-line offsets
+offsets/gmb_knot_schedule.sv
 offsets/gmb_offset_gen.sv
+offsets/gmb_offset_interp.sv
+offsets/gmb_radicand.sv
 offsets/gmb_sqrt_engine.sv
 
 // Interpolator and apodizer
@@ -50,12 +57,19 @@ cascade/gmb_cascade_node.sv
 
 // Line-artifact corrector
 corrector/gmb_corrector.sv
+corrector/gmb_corrector_cache.sv
+corrector/gmb_corrector_plan.sv
 corrector/gmb_line_store.sv
 
 // Output DMA
+dma/gmb_dma_line_fifo.sv
 dma/gmb_dma_packer.sv
+dma/gmb_dma_planner.sv
 dma/gmb_dma_writer.sv
 dma/gmb_output_dma.sv
+
+// Power controller
+power/gmb_power_ctrl.sv
 
 // Top level
 top/gmb_top.sv

@@ -23,18 +23,21 @@ the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
 
 .. table:: Modules
 
-   ======================= ========================================================
-   Module                  Contents
-   ======================= ========================================================
-   ``gmb_regs``            AXI4-Lite slave, banks, interrupts, counters
-   ``gmb_regs_table``      gain and depth-weight RAMs of both banks, arbitration
-   ``gmb_window_ctrl``     trigger acceptance, timeline, per-window tables
-   ``gmb_sequencer``       AXI4 read master, four record slots, binding
-   ``gmb_record_check``    validation rules with one bit-serial multiplier
-   ``gmb_top``             all units, issued-operation adder tree
-   ``gmb_bf64``            ``NUM_STREAMS = 4``
-   ``gmb_bf128``           ``NUM_STREAMS = 8``
-   ======================= ========================================================
+   =========================== ========================================================
+   Module                      Contents
+   =========================== ========================================================
+   ``gmb_regs``                AXI4-Lite slave, address decode, global registers
+   ``gmb_regs_banks``          banked scalars and channel words of both banks
+   ``gmb_regs_events``         counters, interrupt causes, moderation, sticky errors
+   ``gmb_regs_table``          gain and depth-weight RAMs of both banks, arbitration
+   ``gmb_window_ctrl``         trigger acceptance, timeline, per-window tables
+   ``gmb_sequencer``           AXI4 read master, four record slots, binding
+   ``gmb_record_check``        validation rules V1 to V10, step sequence
+   ``gmb_record_multiplier``   bit-serial multiply-add and compare of the check
+   ``gmb_top``                 all units, issued-operation adder tree
+   ``gmb_bf64``                ``NUM_STREAMS = 4``
+   ``gmb_bf128``               ``NUM_STREAMS = 8``
+   =========================== ========================================================
 
 2 Registers
 ===========
@@ -140,8 +143,21 @@ that carry. The counter wraps at 2^48 instead of saturating.
 2.5 Ring registers
 ------------------
 
-A successful write to ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SLOTS`` or
-``RING_SLOT_SHIFT`` clears the consumer index in the cycle of the write and
+A write to ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SLOTS`` or
+``RING_SLOT_SHIFT`` succeeds only while ``ENABLE`` is clear, ``STATUS.IDLE``
+is set and the merged value lies in its range. The registers form ``IDLE``
+from inputs they already have:
+
+``IDLE = !i_recording && i_bank_busy == 0 && i_dma_idle``
+
+``i_bank_busy`` covers every window from the cycle after its trigger until
+the corrector's done pulse (or its deadline when skipped), ``i_recording``
+covers a skipped window until its timeline ends, which is after the flush
+that it carries, and ``i_dma_idle`` covers the records from their first
+sample to their publication. The done pulse leaves the corrector with or
+after the window's last line sample, so when ``i_bank_busy`` falls the DMA
+holds the window's records or has dropped them. With ``ENABLE`` clear no trigger is accepted, so ``IDLE`` does not
+fall again once set. A successful write clears the consumer index in the cycle of the write and
 pulses ``o_ring_clear`` from a register in the next cycle, so that no path
 runs from the register port into the DMA. The DMA clears ``RING_PRODUCER``
 on the pulse, and a read of ``RING_PRODUCER`` returns 0 in the pulse cycle,
@@ -201,6 +217,16 @@ node reports. A window is in flight from its trigger until the corrector's
 ``o_window_done`` for it, or until its deadline when it is skipped.
 ``o_bank_busy[b]`` is high while a window in flight is bound to bank ``b``.
 
+Bit ``w`` of ``o_status_final`` sets once window ``w`` has had its done
+pulse and no longer records, and clears when identifier ``w`` is taken by
+the next accepted trigger. Every event that sets a status bit of the window
+comes before that: missing beats and window faults while it records, and
+tag mismatches in the cascade before its last token reaches the corrector.
+The status of window ``w`` therefore does not change while the bit is set.
+The output DMA takes the status of a window's own records at that point,
+because the identifier is reused four triggers later and a header can be
+held back by memory for longer than that.
+
 4 Transmit sequencer
 ====================
 
@@ -210,13 +236,16 @@ node reports. A window is in flight from its trigger until the corrector's
 A slot is free, fetching, checking or armed, and it carries the transmit
 index and bank generation it was fetched for. One cycle after an accepted
 trigger for transmit ``t`` the sequencer reads the active bank, the
-generation and the commit flag, which by then include the trigger's swap.
-It binds a slot that holds ``(t, gen)`` and is not bound to an earlier
-window. It then wants ``t + 1`` and ``t + 2`` modulo ``TX_PER_FRAME`` of the
-active bank. A wanted record past the end of the frame uses the shadow bank
-and ``gen + 1`` when a commit is pending, and the active bank otherwise.
-Unbound slots that hold neither wanted record are discarded. A slot that is
-still fetching when it is discarded becomes free after its last beat.
+generation and the commit flag, which by then include the trigger's swap,
+and registers the tags of ``t``, ``t + 1`` and ``t + 2`` modulo
+``TX_PER_FRAME`` of the active bank. A wanted record past the end of the
+frame uses the shadow bank and ``gen + 1`` when a commit is pending, and the
+active bank otherwise. In the next cycle, two cycles after the trigger, the
+sequencer binds a slot that holds ``(t, gen)`` and is not bound to an
+earlier window, and wants the two following records. Unbound slots that hold
+neither wanted record are discarded. A slot that is still fetching when it
+is discarded becomes free after its last beat. No fetch starts in these two
+cycles, and no trigger or deadline may fall in them.
 
 Wanted records that no slot holds are fetched as soon as a slot is free,
 the demand record first. A demand fetch binds its slot at once. Each fetch is
@@ -231,13 +260,18 @@ deadline when its window is skipped.
 A slot is checked after its last beat, a bound slot first. The check applies
 rules V1 to V10 of the design specification to the bank that the slot's
 generation names. The products are computed by one bit-serial multiplier
-into a carry-save accumulator that rotates by one 32-bit chunk per pass, so
-the adder always takes the low bits, and every carry is resolved in 32-bit
-steps, so no add is wider than 32 bits. ``Xm`` is found by
-a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)`` with adds only.
+(``gmb_record_multiplier``) into a carry-save accumulator that rotates by
+one 32-bit chunk per pass. The adder always takes the low bits, and every
+carry is resolved in 32-bit steps, so no add is wider than 32 bits. ``Xm``
+is found by a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)``
+with adds only.
 A check took 218 to 502 cycles on the small build and 250 to 534 cycles on
 the large build in the validation test of ``make test``, the low end when no
-channel lies inside the aperture.
+channel lies inside the aperture. The check takes one record at a time. A
+transmit lasts at least 528 periods (4,752 cycles), because the next trigger
+is accepted from period ``W + 272`` with ``W`` at least 256. No more checks
+can wait than there are slots, four, so one multiplier is enough. The demand record of a transmit must still be fetched and checked
+before the deadline at period 240 (2,160 cycles).
 
 5 Top level
 ===========
@@ -265,18 +299,23 @@ Python models written from the interface and design specifications.
    ``test_regs.py``            reset values, unlisted addresses, byte strobes, commit, swap
                                and lock, W1C with a cause in the clearing cycle, counter
                                clear with an increment in the same cycle, moderation by count
-                               and holdoff, ring geometry rules, a read and a write in one
-                               cycle, the table port, reset in mid-traffic
+                               and holdoff, ring geometry rules, ``IDLE`` and the refusal of
+                               ring writes while a window is in flight, recording or in the
+                               DMA, each range bound of the ring geometry with byte strobes,
+                               a read and a write in one cycle, the table port, reset in
+                               mid-traffic
    ``test_record_check.py``    rules V1 to V10 on both builds, with each field rule broken
                                alone and both sides of every accept-to-reject edge found
-                               along the pitch and along the line-sine difference
+                               along the pitch and along the line-sine difference, and the
+                               count of rejections by the first rule broken (C12)
    ``test_sequencer.py``       demand fetch and prefetch order, binding across a commit and
                                a swap, refetch after a commit that follows a prefetch,
                                rejected, failed and late records, slot release, a trigger
                                that skips a transmit
    ``test_window_ctrl.py``     trigger acceptance, overrun, held frame start, swap, frame
                                count, period index, deadline and descriptors over random
-                               triggers for 45,000 cycles, against a cycle model
+                               triggers for 45,000 cycles, against a cycle model; the final
+                               status flag against done pulses, recording and reuse
    =========================== ===============================================================
 
 The following are not covered by these tests: counter saturation at

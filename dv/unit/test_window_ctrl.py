@@ -7,7 +7,7 @@ import random
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import simulation
 
@@ -139,6 +139,12 @@ async def timeline(dut):
     accepted = overruns = swaps = ends = 0
     cycles = 45000
 
+    # Final status flags: done seen since acceptance, and no longer recording
+    done_seen = [False] * 4
+    final = [False] * 4
+    done_id = None
+    finals = 0
+
     for cycle in range(cycles):
         tick = slot == 0
         trig = rng.random() < 0.002 or (model.started and tick
@@ -168,7 +174,23 @@ async def timeline(dut):
         dut.i_bind_slot.value = cycle & 3
         await Timer(1, unit="ns")
 
+        recording_before = model.recording
+        newest_before = model.window_id
+        got_final = int(dut.o_status_final.value)
+        want_final = sum(int(f) << w for w, f in enumerate(final))
+        assert got_final == want_final, f"cycle {cycle}: o_status_final {got_final:#x}, model {want_final:#x}"
+
         out = model.cycle(tick, trig, tx_index, frame_start, enable, commit, active, lengths)
+        new_id = (newest_before + 1) & 3
+        for w in range(4):
+            if out["accept"] and w == new_id:
+                done_seen[w] = final[w] = False
+                continue
+            if done_seen[w] and not (recording_before and newest_before == w):
+                finals += not final[w]
+                final[w] = True
+            if done_id == w:
+                done_seen[w] = True
         checks = {
             "o_accept": out["accept"],
             "o_overrun": out["overrun"],
@@ -217,14 +239,107 @@ async def timeline(dut):
             # Windows leave at once, so the next trigger finds a free identifier
             dut.i_window_done.value = 1
             dut.i_window_done_id.value = model.window_id
+            done_id = model.window_id
         else:
             dut.i_window_done.value = 0
+            done_id = None
         slot = (slot + 1) % PERIOD
 
     dut._log.info(f"{accepted} accepted, {overruns} overruns, {swaps} swaps, {ends} deadlines")
+    assert finals >= 4, f"{finals} final status flags set"
     assert accepted >= 4 and overruns >= 10 and swaps >= 1 and ends >= 4, (
         f"{accepted} accepted, {overruns} overruns, {swaps} swaps, {ends} deadlines"
     )
+
+
+async def time_base(dut):
+    """Period tick in slot 0, slot counter 0 to 8."""
+    slot = 0
+    while True:
+        dut.i_tick.value = int(slot == 0)
+        dut.i_slot.value = slot
+        await FallingEdge(dut.i_clk)
+        slot = (slot + 1) % PERIOD
+
+
+@cocotb.test()
+async def status_held_until_reuse(dut):
+    """Window A (identifier 0, W = 256) leaves the corrector with a window
+    fault while B, C, D and E are accepted, E reusing identifier 0 with a
+    missing beat. A's final flag and status hold from A's done pulse to E's
+    acceptance, so a DMA that copies them once the flag rises takes A's
+    flags, and E's acceptance clears both."""
+    await reset(dut)
+    await FallingEdge(dut.i_clk)
+    cocotb.start_soon(time_base(dut))
+    dut.i_enable.value = 1
+    dut.i_bind_valid.value = 1
+    dut.i_bind_ready.value = 1
+    fault = 1 << 1
+    missing = 1 << 0
+
+    async def pulse(name, value=1):
+        getattr(dut, name).value = value
+        await FallingEdge(dut.i_clk)
+        getattr(dut, name).value = 0
+
+    async def trigger(tx_index):
+        while int(dut.o_recording.value):
+            await FallingEdge(dut.i_clk)
+        dut.i_trig_tx_index.value = tx_index
+        dut.i_trig_valid.value = 1
+        await Timer(1, unit="ns")
+        assert int(dut.o_accept.value), f"trigger {tx_index} not accepted"
+        await FallingEdge(dut.i_clk)
+        dut.i_trig_valid.value = 0
+        return int(dut.o_window_id.value)
+
+    # Window A records with a fault, then B starts and A's last token leaves
+    assert await trigger(0) == 0
+    await ClockCycles(dut.i_clk, 100 * PERIOD, rising=False)
+    await pulse("i_fault_event")
+    assert await trigger(1) == 1
+    await ClockCycles(dut.i_clk, 20 * PERIOD, rising=False)
+    dut.i_window_done_id.value = 0
+    await pulse("i_window_done")
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_status_final.value) & 1, "A not final after its done pulse"
+    final_cycle = 0
+
+    async def watch_a():
+        nonlocal final_cycle
+        while True:
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_window_id.value) == 0:
+                return
+            final_cycle += 1
+            assert int(dut.o_status_final.value) & 1, "A's final flag fell before its identifier was reused"
+            assert int(dut.o_status[0].value) == fault, f"A's status changed to {int(dut.o_status[0].value):#x}"
+
+    watcher = cocotb.start_soon(watch_a())
+
+    # B, C and D leave in turn, each during its successor
+    for tx_index, done_id in ((2, 1), (3, 2)):
+        assert await trigger(tx_index) == done_id + 1
+        await ClockCycles(dut.i_clk, 20 * PERIOD, rising=False)
+        dut.i_window_done_id.value = done_id
+        await pulse("i_window_done")
+    window_id = await trigger(4)
+    assert window_id == 0, "E does not reuse identifier 0"
+    await watcher
+    dut._log.info(f"A final for {final_cycle} cycles before E's acceptance")
+    assert final_cycle >= (3 * 528 - 20) * PERIOD, f"A held final for {final_cycle} cycles only"
+
+    # E's acceptance clears identifier 0, and E's missing beat is its own
+    assert not int(dut.o_status_final.value) & 1, "final flag not cleared by E's acceptance"
+    assert int(dut.o_status[0].value) == 0, "status not cleared by E's acceptance"
+    await ClockCycles(dut.i_clk, 50 * PERIOD, rising=False)
+    await pulse("i_missing_event")
+    await FallingEdge(dut.i_clk)
+    assert int(dut.o_status[0].value) == missing
+    assert not int(dut.o_status_final.value) & 1, "E final while it records"
+    dut.i_window_done_id.value = 3
+    await pulse("i_window_done")
 
 
 # ============================================================================
@@ -240,5 +355,6 @@ def runner():
     )
 
 
-def test_window_ctrl(runner):
-    simulation.run(runner, TOPLEVEL, "test_window_ctrl", testcase="timeline")
+@pytest.mark.parametrize("testcase", ["timeline", "status_held_until_reuse"])
+def test_window_ctrl(runner, testcase):
+    simulation.run(runner, TOPLEVEL, "test_window_ctrl", testcase=testcase)
