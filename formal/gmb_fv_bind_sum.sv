@@ -38,5 +38,6 @@ bind gmb_cascade_node gmb_fv_sum_node #(
     .i_record_valid(i_record_valid),
     .i_skip        (i_skip),
     .i_length      (i_length),
+    .i_wake_valid  (i_wake_valid),
     .i_wake_sample (i_wake_sample)
 );

@@ -118,6 +118,34 @@ module gmb_fv_buffer_reads
   end
 
   // ==========================================================================
+  // Wake
+  // ==========================================================================
+
+  // The slice wakes for sample 0 of every window, at the tick of period
+  // WAKE_PERIOD, as the power controller wakes a slice whose aperture is
+  // open from the first sample. Delay requests start only after the wake,
+  // as the delay generator starts from it.
+  logic wake;
+  logic awake_r;
+  logic window_awake_r;
+
+  assign wake = running_r && tick && period_r == PERIOD_WIDTH'(WAKE_PERIOD);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      awake_r        <= 1'b0;
+      window_awake_r <= 1'b0;
+    end else begin
+      if (wake) begin
+        awake_r        <= 1'b1;
+        window_awake_r <= 1'b1;
+      end else if (window_start) begin
+        window_awake_r <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Lane writes
   // ==========================================================================
 
@@ -180,8 +208,8 @@ module gmb_fv_buffer_reads
       next_sample_r   <= '0;
       next_channel_r  <= '0;
     end else if (request_load) begin
-      request_valid_r <= i_request_go && !requests_done_r;
-      if (i_request_go && !requests_done_r) begin
+      request_valid_r <= i_request_go && !requests_done_r && window_awake_r;
+      if (i_request_go && !requests_done_r && window_awake_r) begin
         next_channel_r <= next_channel_r + 1'b1;
         if (next_channel_r == '1) begin
           next_sample_r <= next_sample_r + 1'b1;
@@ -192,7 +220,7 @@ module gmb_fv_buffer_reads
   end
 
   always_ff @(posedge i_clk) begin
-    if (request_load && i_request_go && !requests_done_r) begin
+    if (request_load && i_request_go && !requests_done_r && window_awake_r) begin
       request_sample_r  <= next_sample_r;
       request_channel_r <= next_channel_r;
       request_lowest_r  <= i_lowest;
@@ -213,7 +241,8 @@ module gmb_fv_buffer_reads
     for (int l = 0; l < NUM_LINES; l++) begin
       offset_zero = offset_zero || i_offset[l] == '0;
     end
-    if (rst_n && request_load && i_request_go && !requests_done_r && load_weight != '0) begin
+    if (rst_n && request_load && i_request_go && !requests_done_r && window_awake_r &&
+        load_weight != '0) begin
       assume (offset_zero);
       assume (lowest_wide + wide_t'(MAX_REL_DELAY) >= sample_wide);
       for (int l = 0; l < NUM_LINES; l++) begin
@@ -241,6 +270,10 @@ module gmb_fv_buffer_reads
 
   gmb_sample_buffer dut (
       .i_clk           (i_clk),
+      .i_record_clk    (i_clk),
+      .i_compute_clk   (i_clk),
+      .i_wake          (wake),
+      .i_wake_sample   ('0),
       .i_rst_n         (rst_n),
       .i_tick          (tick),
       .i_slot          (slot_r),
@@ -466,9 +499,15 @@ module gmb_fv_buffer_reads
       assert (watch_bank < 2'(NUM_BANKS) &&
           watch_row < 5'(ROWS_PER_CHANNEL) && active[0] != active[1]);
       inv_slot : assert (slot_r <= LAST_SLOT);
-      inv_running : assert (dut.u_scheduler.running_r == running_r);
-      if (running_r) begin
+      inv_running : assert (dut.u_scheduler.running_r == awake_r);
+      inv_awake :
+      assert (!window_awake_r || (running_r && awake_r && period_r >= PERIOD_WIDTH'(WAKE_PERIOD)));
+      inv_request_awake : assert (!request_valid_r || window_awake_r);
+      inv_served_awake : assert (window_awake_r || (!served_r[0] && !served_r[1]));
+      if (window_awake_r) begin
         inv_accept_sample : assert (dut.u_scheduler.accept_sample_r == accept_sample);
+      end
+      if (running_r) begin
         inv_ring_range :
         assert (ring_bank_r < 2'(NUM_BANKS) && ring_row_r < 5'(ROWS_PER_CHANNEL) &&
             ring_turns_r < PERIOD_WIDTH'(256));

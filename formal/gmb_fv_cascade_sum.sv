@@ -10,6 +10,7 @@ module gmb_fv_cascade_sum
     input logic i_clk,
 
     // Free choices of the solver
+    input logic                              i_tick,
     input logic                              i_record,
     input logic                              i_skip,
     input sample_index_t                     i_length,
@@ -216,6 +217,7 @@ module gmb_fv_cascade_sum
   ) u_head (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
+      .i_tick            (i_tick),
       .i_acc_valid       (acc_valid[0]),
       .o_acc_stop        (acc_out_stop[0]),
       .i_acc_tag         (acc_tag[0]),
@@ -232,6 +234,7 @@ module gmb_fv_cascade_sum
       .i_record_valid    (record_valid),
       .i_skip            (i_skip),
       .i_length          (i_length),
+      .i_wake_valid      (record_valid),
       .i_wake_sample     (i_wake[0]),
       .o_tag_error_event (tag_error_event[0]),
       .o_tag_error_window(tag_error_window[0])
@@ -243,6 +246,7 @@ module gmb_fv_cascade_sum
   ) u_tail (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
+      .i_tick            (i_tick),
       .i_acc_valid       (acc_valid[1]),
       .o_acc_stop        (acc_out_stop[1]),
       .i_acc_tag         (acc_tag[1]),
@@ -259,6 +263,7 @@ module gmb_fv_cascade_sum
       .i_record_valid    (record_valid),
       .i_skip            (i_skip),
       .i_length          (i_length),
+      .i_wake_valid      (record_valid),
       .i_wake_sample     (i_wake[1]),
       .o_tag_error_event (tag_error_event[1]),
       .o_tag_error_window(tag_error_window[1])

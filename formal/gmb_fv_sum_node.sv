@@ -29,6 +29,7 @@ module gmb_fv_sum_node
     input logic                          i_record_valid,
     input logic                          i_skip,
     input sample_index_t                 i_length,
+    input logic                          i_wake_valid,
     input sample_index_t                 i_wake_sample
 );
 
@@ -88,9 +89,10 @@ module gmb_fv_sum_node
       expected_in  = token_q[0];
     end
 
-    partial_any    = partial_q.size() != 0;
-    partial_head   = partial_any ? partial_q[0] : '0;
-    owned          = expected_in.tag.tag.sample >= wake_r[expected_in.tag.tag.window];
+    partial_any = partial_q.size() != 0;
+    partial_head = partial_any ? partial_q[0] : '0;
+    owned = wake_r[expected_in.tag.tag.window] != NEVER_WAKE &&
+        expected_in.tag.tag.sample >= wake_r[expected_in.tag.tag.window];
     expected_value = expected_in.value;
     if (owned) begin
       expected_value = expected_in.value + SUM_WIDTH'(partial_head.partial[expected_in.tag.line]);
@@ -109,7 +111,7 @@ module gmb_fv_sum_node
       sample_r <= '0;
       line_r   <= '0;
     end else begin
-      if (i_record_valid) begin
+      if (i_wake_valid) begin
         wake_r[i_window_id] <= i_wake_sample;
       end
 

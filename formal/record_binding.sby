@@ -10,13 +10,14 @@ timeout 300
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS gmb_pkg.sv gmb_record_check.sv gmb_sequencer.sv gmb_window_ctrl.sv gmb_fv_record_binding.sv --top gmb_fv_record_binding
+read_slang -D SYNTHESIS gmb_pkg.sv gmb_record_multiplier.sv gmb_record_check.sv gmb_sequencer.sv gmb_window_ctrl.sv gmb_fv_record_binding.sv --top gmb_fv_record_binding
 hierarchy -top gmb_fv_record_binding
 cutpoint w:u_sequencer.u_check.o_busy w:u_sequencer.u_check.o_done w:u_sequencer.u_check.o_pass
 prep -top gmb_fv_record_binding
 
 [files]
 gmb_pkg.sv $GMB_FORMAL_PACKAGES/record_binding/gmb_pkg.sv
+rtl/control/gmb_record_multiplier.sv
 rtl/control/gmb_record_check.sv
 rtl/control/gmb_sequencer.sv
 rtl/control/gmb_window_ctrl.sv

@@ -74,18 +74,40 @@ def make_copy(folder):
 # ============================================================================
 
 
+def same_code(line, text):
+    """Whether a line holds the text, whatever its spacing."""
+    return line.split() == text.split()
+
+
 def lines_holding(path, text):
-    """Line numbers of a file whose text, stripped, is the given text."""
+    """Line numbers of a file that hold the given text, whatever the spacing."""
     if not path.is_file():
         return []
-    return [number for number, line in enumerate(path.read_text().splitlines(), 1) if line.strip() == text]
+    return [number for number, line in enumerate(path.read_text().splitlines(), 1) if same_code(line, text)]
+
+
+def committed_lines_holding(file_name, text):
+    """Line numbers holding the text in the file as it was when the table was
+    last committed, when the table's places were right; empty without git."""
+    try:
+        commit = subprocess.run(
+            ["git", "log", "-1", "--format=%H", "--", str(TABLE.relative_to(REPO))],
+            cwd=REPO, capture_output=True, text=True, check=True,
+        ).stdout.strip()
+        content = subprocess.run(
+            ["git", "show", f"{commit}:{file_name}"], cwd=REPO, capture_output=True, text=True, check=True
+        ).stdout
+    except (OSError, subprocess.CalledProcessError):
+        return []
+    return [number for number, line in enumerate(content.splitlines(), 1) if same_code(line, text)]
 
 
 def locate(row, shifts=()):
     """File and line that hold the row's old text now, or None if it is gone.
 
-    A line that moved within its file is taken where the rows near it moved
-    to, given as (old line, shift) pairs of rows whose text is unique in the
+    A line whose text occurs several times in its file is taken by its rank
+    among them when the file held as many when the table was committed, or
+    else where the rows near it moved to, given as (old line, shift) pairs of rows whose text is unique in the
     file, or else nearest its old place. A line that left its file, as when
     a file is split, is looked for in the files of the same unit whose names
     begin like the old one, then in the rest of the unit, then anywhere
@@ -96,6 +118,9 @@ def locate(row, shifts=()):
     here = lines_holding(old_file, row["old"])
     if len(here) == 1 or old_line in here:
         return row["file"], here[0] if len(here) == 1 else old_line
+    before = committed_lines_holding(row["file"], row["old"])
+    if here and old_line in before and len(before) == len(here):
+        return row["file"], here[before.index(old_line)]
     if here:
         expected = old_line
         if shifts:
@@ -156,7 +181,7 @@ def apply_mutant(folder, row):
     path = folder / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if index >= len(lines) or not same_code(lines[index], row["old"]):
         return False
     line = lines[index]
     indent = line[: len(line) - len(line.lstrip())]
