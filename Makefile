@@ -138,16 +138,40 @@ test:
 FOUR_STATE_CASE ?= stream_late_4
 FOUR_STATE_SEED ?= 20261220
 
+FOUR_STATE_RUNS := tb_common $(addprefix top_,$(BUILDS))
+
+# Every run goes ahead when another fails, and each leaves its result in
+# build/four_state/<run>.result.
 test-four-state:
+	@mkdir -p $(BUILD)/four_state && rm -f $(BUILD)/four_state/*.result
+	@status=0; \
+	for run in $(FOUR_STATE_RUNS); do \
+	    if $(MAKE) four-state-$$run; then echo passed > $(BUILD)/four_state/$$run.result; \
+	    else echo failed > $(BUILD)/four_state/$$run.result; echo "four-state: $$run failed" >&2; status=1; fi; \
+	done; \
+	passed=$$( (grep -lx passed $(BUILD)/four_state/*.result || true) | wc -l); \
+	echo "four-state: $$passed passed, $$(( $(words $(FOUR_STATE_RUNS)) - passed )) failed"; \
+	exit $$status
+
+.PHONY: $(addprefix four-state-,$(FOUR_STATE_RUNS))
+
+four-state-tb_common:
 	@$(call FOUR_STATE_RUN,tb_common,test_common,dv/unit/tb_common.f,$(BUILD)/four_state/tb_common,$(abspath dv/unit):$(abspath dv))
-	@for build in $(BUILDS); do \
-	    mkdir -p $(BUILD)/four_state/lists && \
-	    PYTHONPATH=dv $(PYTHON) dv/simulation.py $$build > $(BUILD)/four_state/lists/top_$$build.f || exit 1; \
-	done
+
+$(BUILD)/four_state/lists/top_%.f: FORCE
+	@mkdir -p $(dir $@)
+	PYTHONPATH=dv $(PYTHON) dv/simulation.py $* > $@
+
+four-state-top_gmb_bf64: $(BUILD)/four_state/lists/top_gmb_bf64.f
 	@export COCOTB_TEST_FILTER='test_top\.$(FOUR_STATE_CASE)$$' GMB_TB_BUILD=gmb_bf64; \
-	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top,$(BUILD)/four_state/lists/top_gmb_bf64.f,$(BUILD)/four_state/top_gmb_bf64,$(abspath dv/top):$(abspath dv),$(call FOUR_STATE_RANDOM,gmb_bf64,$(FOUR_STATE_SEED)))
+	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top,$<,$(BUILD)/four_state/top_gmb_bf64,$(abspath dv/top):$(abspath dv),$(call FOUR_STATE_RANDOM,gmb_bf64,$(FOUR_STATE_SEED)))
+
+four-state-top_gmb_bf128: $(BUILD)/four_state/lists/top_gmb_bf128.f
 	@export COCOTB_TEST_FILTER='test_top_large\.full_width_transmit$$' GMB_TB_BUILD=gmb_bf128; \
-	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top_large,$(BUILD)/four_state/lists/top_gmb_bf128.f,$(BUILD)/four_state/top_gmb_bf128,$(abspath dv/top):$(abspath dv),$(call FOUR_STATE_RANDOM,gmb_bf128,$(FOUR_STATE_SEED)) -DGMB_TB_LARGE=1)
+	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top_large,$<,$(BUILD)/four_state/top_gmb_bf128,$(abspath dv/top):$(abspath dv),$(call FOUR_STATE_RANDOM,gmb_bf128,$(FOUR_STATE_SEED)) -DGMB_TB_LARGE=1)
+
+.PHONY: FORCE
+FORCE:
 
 # ============================================================================
 # Coverage
