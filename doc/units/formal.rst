@@ -95,7 +95,11 @@ data is free and only addresses are checked.
 
 The step of at most one sample per sample is not assumed, so the proof
 also covers a base that jumps. The read engine stop is held low in the
-harness, so the backlog path is not part of this proof.
+harness, so the backlog path is not part of this proof. Both clocks of the
+buffer are the harness clock. The slice wakes for sample 0 of every window
+at the tick of period ``WAKE_PERIOD``, and requests start only after the
+wake, as the delay generator starts from it. A slice that wakes later is not
+covered.
 
 2.3 Induction invariants
 ------------------------
@@ -130,7 +134,9 @@ each slice hand over eight channels per sample from the slice's wake sample
 to the end of the window, with free valid timing and free stops at the
 tail. The window control is modelled: a record may arrive while the last
 window still has tokens in the chain, but at most one window waits at the
-head and window identifiers are not reused while in the chain. Partials of
+head and window identifiers are not reused while in the chain. The wake
+samples are published with the record, and the pacing tick of the head is a
+free input. Partials of
 a window start only after the previous window has left the chain, as the
 272-period lag guarantees. Windows are up to four samples long.
 
@@ -166,10 +172,14 @@ are at most 16 samples.
 
 None of the three jobs ends with a decided result within its 5-minute limit,
 so ``make formal`` fails, and the three jobs are listed in
-``dv/expected_failures.txt`` under the known issue of the open proofs. The
-buffer job is the one decided proof: it passes without a depth bound in
-about 9 minutes. No counterexample to a property was found at the design
-sizes. The table lists what each run reached. The runs of this table were
+``dv/expected_failures.txt`` under the known issue of the open proofs. Before
+the slices were woken by the power controller, the buffer job passed without
+a depth bound in about 9 minutes. With the wake, its induction step finds an
+unreachable state in which the read scheduler still runs on from the last
+window when the next one starts. Helper assertions for the awake window
+(``inv_request_awake``, ``inv_served_awake``) were added and that run had
+not ended when this was written. No counterexample to a property was found
+at the design sizes. The table lists what each run reached. The runs of this table were
 made on a machine shared with other work, so a wall-clock time gives a
 fraction of a processor, and the processor time is given where it was read.
 
