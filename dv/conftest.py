@@ -21,6 +21,8 @@ LONG_FIRST = [
     "top/test_top_power_large.py",
     "top/test_top.py",
     "top/test_top_power.py",
+    "top/test_top_random.py",
+    "top/test_top_overlap.py",
     "unit/test_delay_recursion.py",
     "unit/test_offsets.py",
     "unit/test_regs.py",
