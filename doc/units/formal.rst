@@ -197,6 +197,8 @@ fraction of a processor, and the processor time is given where it was read.
    ``record_binding``      design                PDR                       undecided at the 300 s limit
    ``record_binding``      design                bounded, ABC ``bmc3``     no failure through step 18
    ``record_binding``      deadline 4, lag 8     bounded, ABC ``bmc3``     assertion ``a_armed_not_refetched`` or its neighbour fails in step 13
+   ``record_binding``      deadline 4, lag 12    bounded, ABC ``bmc3``     the same failure in step 17
+   ``record_binding``      as above, length 8 on bounded, ABC ``bmc3``     no failure through step 23
    ======================= ===================== ========================= ===================================================================
 
 A cover run of ``cascade_sum`` at the reduced sizes with windows of 2
@@ -208,7 +210,10 @@ depth for the record job, whose window ends 272 periods after its trigger.
 The failure of the record job at reduced sizes shows only when the read lag
 is cut below its design value (8 or 12 periods against 272). It moves by
 exactly the change of the lag, so it follows the end of a window, which the
-harness reaches only with a short lag. It has not been analysed, because the
+harness reaches only with a short lag. The harness lets a window length be
+0, which the registers never give (windows are 256 samples or more). With
+lengths of 8 or more, deadline 4 and lag 12, the same bounded run found no
+failure through step 23, where the failure had shown in step 17. It has not been analysed, because the
 solver's trace could not be converted to a waveform, and the reduced sizes
 of that job are not used by ``make formal`` for that reason. It may be a
 fault of the harness at that size or a real refetch of a slot near the end
