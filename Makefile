@@ -67,8 +67,8 @@ endif
 help:
 	@echo "make lint              Verilator and slang lint of each build"
 	@echo "make test              cocotb tests of dv/ on the simulator"
-	@echo "make test-four-state   wrapper tests in four states from X"
-	@echo "make coverage          line and branch coverage of every test, 90 % over rtl/"
+	@echo "make test-four-state   wrapper tests from X and one top-level case of each build from a random state, four states"
+	@echo "make coverage          line and branch coverage and cover points of the make test runs, 90 % over rtl/"
 	@echo "make elab              synthesis elaboration check of each build"
 	@echo "make mutants           every row of the mutant table"
 	@echo "make formal            every proof job under formal/"
