@@ -50,6 +50,10 @@ def read_expected_failures():
         fields = line.split()
         if len(fields) != 2 or not re.fullmatch(r"K\d+", fields[1]):
             raise pytest.UsageError(f"{EXPECTED_FAILURES}:{number}: expected a test id and a known-issue number")
+        # Proof jobs, four-state runs, cover points and mutant rows are
+        # checked by their own runners.
+        if not fields[0].startswith("dv/"):
+            continue
         if fields[1] not in issues:
             raise pytest.UsageError(f"{EXPECTED_FAILURES}:{number}: {fields[1]} is not in the known-issues list")
         expected[fields[0]] = fields[1]

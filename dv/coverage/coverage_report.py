@@ -186,10 +186,15 @@ def read_cover_counts(coverage_dir):
 def known_cover_misses():
     """Cover points listed in the expected failures, each with its known issue."""
     known = {}
+    issues_file = REPO / "doc" / "known_issues.rst"
+    issues = set(re.findall(r"^\s*\*\s+-\s+(K\d+)\s*$", issues_file.read_text(), re.MULTILINE))
     if EXPECTED_FAILURES.is_file():
         for line in EXPECTED_FAILURES.read_text().splitlines():
             fields = line.split("#", 1)[0].split()
             if len(fields) == 2 and fields[0].startswith("cover/"):
+                if fields[1] not in issues:
+                    raise CoverageError(f"{EXPECTED_FAILURES} lists {fields[0]} as {fields[1]}, "
+                                        "which is not in the known-issues list")
                 known[fields[0][len("cover/"):]] = fields[1]
     return known
 

@@ -21,6 +21,7 @@ TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 WORK = REPO / "build" / "mutants"
 WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
 PROOFS = REPO / "dv" / "mutants" / "equivalence"
+EXPECTED_FAILURES = REPO / "dv" / "expected_failures.txt"
 MAX_WAIVERS = 2
 # Seconds of each test module in the junit report of make test
 TEST_SECONDS = {}
@@ -266,6 +267,22 @@ def read_waivers():
     return waivers
 
 
+def read_known_survivors():
+    """Rows listed in the expected failures, each with its known issue."""
+    known = {}
+    issues_file = REPO / "doc" / "known_issues.rst"
+    issues = set(re.findall(r"^\s*\*\s+-\s+(K\d+)\s*$", issues_file.read_text(), re.MULTILINE))
+    if EXPECTED_FAILURES.is_file():
+        for line in EXPECTED_FAILURES.read_text().splitlines():
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 2 and fields[0].startswith("mutants/"):
+                if fields[1] not in issues:
+                    sys.exit(f"error: {EXPECTED_FAILURES} lists {fields[0]} as {fields[1]}, "
+                             f"which is not in the known-issues list")
+                known[fields[0][len("mutants/"):]] = fields[1]
+    return known
+
+
 def prove_equivalent(folder, row, timeout):
     """Run the row's equivalence job, gold from rtl/ and gate from the mutated copy."""
     job = PROOFS / f"{row['id']}.eqy"
@@ -351,6 +368,7 @@ def main():
         return
 
     waivers = read_waivers()
+    known = read_known_survivors()
     if args.units:
         units = read_units(args.units)
         rows = [row for row in rows if row["unit"] in units]
@@ -397,8 +415,20 @@ def main():
     passed = counts.get(KILLED, 0) + counts.get(WAIVED, 0) + counts.get(EQUIVALENT, 0)
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     print(f"mutants: results in {summary.relative_to(REPO)}")
-    print(f"{passed} passed, {len(results) - passed} failed")
-    if passed != len(results):
+
+    # A survivor listed in the expected failures is reported with its known
+    # issue and does not fail the run. Every other row that did not pass does.
+    unlisted = []
+    for row, outcome, _, _ in results:
+        if outcome in (KILLED, WAIVED, EQUIVALENT):
+            continue
+        if outcome == SURVIVED and row["id"] in known:
+            print(f"mutants: {row['id']} survived, listed as {known[row['id']]}")
+        else:
+            unlisted.append(row["id"])
+    print(f"mutants: {passed} passed, {len(results) - passed} failed")
+    if unlisted:
+        print(f"mutants: rows that fail and are not listed: {' '.join(unlisted)}")
         sys.exit(1)
 
 
