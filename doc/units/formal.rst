@@ -172,13 +172,13 @@ are at most 16 samples.
 
 None of the three jobs ends with a decided result within its 5-minute limit,
 so ``make formal`` fails, and the three jobs are listed in
-``dv/expected_failures.txt`` under the known issue of the open proofs. Before
-the slices were woken by the power controller, the buffer job passed without
-a depth bound in about 9 minutes. With the wake, its induction step finds an
-unreachable state in which the read scheduler still runs on from the last
-window when the next one starts. Helper assertions for the awake window
-(``inv_request_awake``, ``inv_served_awake``) were added and that run had
-not ended when this was written. No counterexample to a property was found
+``dv/expected_failures.txt`` under the known issue of the open proofs. The buffer
+job is decided: with the slices woken by the power controller it passes
+without a depth bound, in 6.2 minutes of processor time (371 s), over the
+5-minute limit, so it runs with a limit of 900 s and stays listed. Its
+induction step first found an unreachable state in which the read scheduler
+still ran on from the last window when the next one started, which the
+helper assertions ``inv_request_awake`` and ``inv_served_awake`` exclude. No counterexample to a property was found
 at the design sizes. The table lists what each run reached. The runs of this table were
 made on a machine shared with other work, so a wall-clock time gives a
 fraction of a processor, and the processor time is given where it was read.
@@ -188,7 +188,8 @@ fraction of a processor, and the processor time is given where it was read.
    ======================= ===================== ========================= ===================================================================
    Job                     Sizes                 Engine, depth             Result
    ======================= ===================== ========================= ===================================================================
-   ``buffer_reads``        design                k-induction, Bitwuzla, 10 passed, unbounded, about 9 min on an idle 8-core machine
+   ``buffer_reads``        design                k-induction, Bitwuzla, 10 passed, unbounded, 371 s of processor time, with the wake
+   ``buffer_reads``        design, before wake   k-induction, Bitwuzla, 10 passed, unbounded, about 9 min on an idle 8-core machine
    ``buffer_reads``        design                PDR                       undecided, 5 of the assertions proved after 170 s of processor time
    ``cascade_sum``         reduced, 4 lines      PDR                       undecided at the 300 s limit
    ``cascade_sum``         reduced, 2 lines      PDR                       undecided at the 300 s limit, about 50 s of processor time
