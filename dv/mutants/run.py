@@ -296,7 +296,7 @@ def prove_equivalent(folder, row, timeout):
     with (work / "eqy.log").open("w") as output:
         try:
             status = subprocess.run(
-                ["eqy", "-f", job.name], cwd=work, stdout=output, stderr=subprocess.STDOUT, timeout=timeout
+                ["eqy", "-j", "2", "-f", job.name], cwd=work, stdout=output, stderr=subprocess.STDOUT, timeout=timeout
             ).returncode
         except subprocess.TimeoutExpired:
             return False, f"equivalence job ran past {timeout} s"

@@ -14,6 +14,10 @@ prep -top gmb_record_check
 memory_map
 opt_clean
 
+[strategy sat]
+use sat
+depth 5
+
 [strategy sby]
 use sby
 depth 4
