@@ -1,5 +1,5 @@
 .. ============================================================================
-.. timing.rst  Synthesis timing of the units at 360 MHz
+.. timing.rst  Synthesis timing of the units and builds at 360 MHz
 .. ============================================================================
 
 =====================
@@ -9,17 +9,18 @@ Timing at 360 MHz
 1 Design
 ========
 
-Every unit is synthesized alone, and the small build as a whole, at the slow
-corner of the ASAP7 libraries against ``syn/constraints.sdc``. The clock
-period is 2,778 ps with 50 ps of uncertainty, and every port gets 30 % of
-the period outside the block. The target is the single 360 MHz core clock
-of the requirements, so every setup slack must be zero or positive.
+Both builds, and every unit alone, are synthesized at the slow corner of the
+ASAP7 libraries against ``syn/constraints.sdc``. The clock period is
+2,778 ps with 50 ps of uncertainty, and every port gets 30 % of the period
+outside the block. The target is the single 360 MHz core clock of the
+requirements, so every setup slack must be zero or positive. The SDC holds
+one exception, the false path from ``i_rst_n``, whose reason is given there.
 
-A unit alone sees that port budget on its own ports. This is pessimistic
-where an input comes from a register of a neighbouring unit, as the slot
-counter, the trigger index and the ring geometry do. Such a path is marked
-as a port path below and is judged again inside the small build, where it
-runs from register to register.
+A unit alone sees the same 30 % budget on its own ports. This is
+pessimistic where an input comes from a register of a neighbouring unit. A
+path that starts at a port of a unit alone is called a port path below, and
+it is judged again inside the builds, where it runs from register to
+register or from a port of the block.
 
 The slack in the tables is the one that synthesis reports with ideal clocks
 and wire loads taken from fan-out, before any buffering or resizing. Beside
@@ -30,125 +31,145 @@ replaces the layout run.
 2 Commands
 ==========
 
-The figures of this document were measured by the synth target, one unit at
-a time, with a file list that names every source under ``rtl/`` except the
-macro models. The list of the small build holds the same sources, so each
-run is repeated by
+The figures of this document were measured by the synth target. The large
+build is the default top and the small build is named with its list:
 
 .. code-block:: sh
 
-   make synth SYNTH_TOP=gmb_delay_gen SYNTH_LIST=rtl/gmb_bf64.f
+   make synth
+   make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f
 
-with the unit in ``SYNTH_TOP``. The report of each run is
-``build/synth/<unit>/synth.log``. The figures hold for the sources they were
-measured on and must be measured again after a change to the unit.
+A unit is synthesized alone with the small build's list, which holds every
+source the unit needs, for example:
+
+.. code-block:: sh
+
+   make synth SYNTH_TOP=gmb_sequencer SYNTH_LIST=rtl/gmb_bf64.f
+
+The report is ``build/synth/<top>/synth.log``. Its last timing report lists
+every failing endpoint with its start point, one line each. All runs below
+used two threads (``NPROC=2``), which changes the run time but not the
+netlist. ``gmb_bf64`` took 3.1 GB of memory and about 6 minutes, and
+``gmb_bf128`` 5.5 GB and about 11 minutes, on a shared machine. The figures
+hold for the sources that this document is committed with and must be
+measured again after a change.
 
 3 Results
 =========
 
-3.1 Units
----------
-
-The table below gives, for each unit synthesized alone by ``make synth``,
-its size, its worst setup slack, its total negative slack and the slack
-estimated for the placed design. Slacks are in ps.
-
-.. table:: Units alone at 2,778 ps
-
-   ====================== ========= ========= ========= ========== ==========================================================
-   Unit                   Cells     Worst     Total     Placed     Worst path
-                                    slack     negative  estimate
-   ====================== ========= ========= ========= ========== ==========================================================
-   ``gmb_ingress_front``     12,840     1,207         0      1,137 port ``i_afe_tvalid`` to the arrival counter
-   ``gmb_sample_buffer``     19,737        33         0        166 ``e_base_r`` to ``f_quotient_r`` (read scheduler)
-   ``gmb_delay_gen``         39,234        42         0         32 ``i1_fraction_r`` to ``i2_low_r`` (offset generator)
-   ``gmb_line_engine``        4,277        53         0        193 port ``i_phase`` to ``select_coeff_r``
-   ``gmb_slice_acc``          1,245       299         0        401 port ``i_channel`` to the partial queue
-   ``gmb_slice``             78,569      -125      -387         56 ``y1_sine_r`` to ``y2_product_low_r`` (offset generator)
-   ``gmb_offset_gen``        24,209        33         0         65 ``i1_fraction_r`` to ``i2_low_r``
-   ``gmb_sqrt_engine``        5,009       854         0        906 stage 22 to the remainder of stage 23
-   ``gmb_cascade_node``       1,577       110         0         95 input queue ``read_ptr_r`` to ``o_chain_value``
-   ``gmb_corrector``          9,734       138         0        189 ``s3_x_low_r`` to ``s4_low_r``
-   ``gmb_output_dma``        19,829      -180    -4,383         37 port ``i_ring_slot_shift`` to ``ctx_page_r``
-   ``gmb_regs``              17,458       109         0         17 port ``i_extra_count`` to ``counter_r``
-   ``gmb_window_ctrl``        4,532       802         0        691 port ``i_tick`` to port ``o_deadline``
-   ``gmb_sequencer``         12,812      -208      -770          8 port ``i_tx_index`` to ``drop_r``
-   ``gmb_record_check``       6,940       684         0        667 ``mul_cin_r`` to ``mul_result_r``
-   ====================== ========= ========= ========= ========== ==========================================================
-
-3.2 Builds
+3.1 Builds
 ----------
 
-The table below gives the two builds under ``make synth`` with
-``SYNTH_TOP=gmb_bf64`` and ``SYNTH_TOP=gmb_bf128``.
+The table below gives the two builds. Slacks are in ps.
 
 .. table:: Builds at 2,778 ps
 
-   ============= ========= ========= ========= ========== ====================================================
-   Build         Cells     Worst     Total     Placed     Result
-                           slack     negative  estimate
-   ============= ========= ========= ========= ========== ====================================================
-   ``gmb_bf64``    719,726       -41      -358          8 worst path in the read scheduler of slice 6
-   ``gmb_bf128``   none      none      none      none     stopped, see section 5
-   ============= ========= ========= ========= ========== ====================================================
+   ============= ================================================== ========= ======= ======== ========== ====================================================
+   Build         Make target                                        Cells     Worst   Total    Placed     Worst path
+                                                                              slack   negative estimate
+   ============= ================================================== ========= ======= ======== ========== ====================================================
+   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      762,778      20        0         49 line engine ``filter_weight_r`` to
+                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``scale_product_r``, slice 7
+   ``gmb_bf128`` ``make synth``                                     1,478,168     -44   -1,170         32 port ``i_axil_awaddr`` to ``channel_r`` of
+                                                                                                          ``gmb_regs_banks``
+   ============= ================================================== ========= ======= ======== ========== ====================================================
 
-The report of ``gmb_bf64`` lists its five worst endpoints. All five are in
-the read scheduler of the sample buffer, from ``e_base_r`` to
-``f_quotient_r`` in slices 0, 2, 5, 6 and 7, at -41 ps to -34 ps. The
-total negative slack of -358 ps holds further endpoints that the report
-does not name, so the slack of the offset generator inside the build is
-known only to be above -34 ps. The estimate for the placed design puts the
-worst path in the cascade node (``skid_valid_r`` to ``o_chain_value``).
+The small build meets the clock. The large build misses it on 38 endpoints,
+all in the channel table of the register banks, which is twice as large as
+in the small build. Section 4 gives the path.
+
+3.2 Units
+---------
+
+The table below gives, for each unit synthesized alone by
+``make synth SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f``, its size, its
+worst setup slack, its total negative slack, the slack estimated for the
+placed design and its worst path. Slacks are in ps. A worst path that starts
+at an input (``i_``) is a port path.
+
+.. table:: Units alone at 2,778 ps
+
+   ======================== ========= ========= ========= ========== ==================================================================================
+   Unit                     Cells     Worst     Total     Placed     Worst path
+                                      slack     negative  estimate
+   ======================== ========= ========= ========= ========== ==================================================================================
+   ``gmb_regs``                21,153       -22      -294         19 port ``i_record_bus_error_event`` to ``u_events.counter_r``
+   ``gmb_regs_banks``          12,682       262         0         30 port ``i_read_channel_index`` to ``o_read_channel_value``
+   ``gmb_regs_events``          3,504       264         0        478 port ``i_record_late_event`` to ``counter_r``
+   ``gmb_window_ctrl``          4,567       802         0        693 port ``i_tick`` to ``o_deadline``
+   ``gmb_sequencer``           12,919        72         0        229 ``want_valid_r`` to ``ar_addr_r``
+   ``gmb_record_check``         6,913       683         0        648 multiplier ``sum_r`` to ``result_r``
+   ``gmb_ingress_front``       12,854     1,178         0      1,117 port ``i_afe_tvalid`` to ``count_r``
+   ``gmb_sample_buffer``       21,104       611         0        532 port ``i_dly_tag`` to ``o_dly_stop``
+   ``gmb_read_scheduler``       9,395       102         0         40 port ``i_slot`` to ``o_issue_fault``
+   ``gmb_delay_gen``           41,737        94         0        211 offset interpolation ``i1_fraction_r`` to ``i2_low_r``
+   ``gmb_offset_gen``          25,132       262         0        272 radicand ``y1_depth_x_r`` to ``y2_product_low_r``
+   ``gmb_sqrt_engine``          5,117       804         0        852 stage 23 to the remainder of stage 24
+   ``gmb_line_engine``          4,277        53         0        193 port ``i_phase`` to ``select_coeff_r``
+   ``gmb_slice_acc``            1,245       299         0        401 port ``i_channel`` to the partial queue
+   ``gmb_slice``               83,289       138         0        293 offset interpolation ``i1_fraction_r`` to ``i2_low_r``
+   ``gmb_cascade_node``         1,430       340         0        404 port ``i_chain_value`` to ``o_chain_value``
+   ``gmb_corrector``            9,692       116         0        110 ``s3_x_low_r`` to ``s4_low_r``
+   ``gmb_line_store``           1,578       703         0        641 port ``i_partner_sample`` to ``o_partner``
+   ``gmb_output_dma``          20,817       363         0        142 port ``i_ring_slots`` to ``ctx_issued_r``
+   ``gmb_dma_planner``          4,083       -66      -111         67 port ``i_region_head`` to ``plan_address_r``
+   ``gmb_dma_writer``           3,332       951         0        876 port ``i_axi_awready`` to ``o_issue_ready``
+   ``gmb_dma_packer``             667       119         0        110 port ``i_first`` to ``o_emit``
+   ``gmb_power_ctrl``           3,559       231         0        366 port ``i_fnumber`` to ``scale_r``
+   ======================== ========= ========= ========= ========== ==================================================================================
 
 4 Failing paths
 ===============
 
-Four paths of the offset generator and the record check failed in earlier
-runs and were cut in the RTL. The knot read now has its own stage ahead of
-the difference, the 25 x 9 slope multiply is taken as two 25 x 5 partial
-products that the rounding stage adds, the depth times sine multiply is cut
-into three pieces of 12 bits, and the record check rotates its carry-save
-accumulator by one chunk per pass so that the chunk add always reads the low
-bits. ``gmb_offset_gen``, ``gmb_delay_gen`` and ``gmb_record_check`` alone
-then meet the clock (section 3.1). The ``gmb_slice`` row was measured
-before these changes.
-
-Inside ``gmb_bf64`` the Y1 stage of the offset generator then failed at
--90 ps, from the channel select of the position constants through the
-``n X`` and ``X^2`` multiplies. Registering the selected constants in the
-issue stage alone made it worse (-106 ps), because synthesis merged the
-equal bits of the two constant registers into one flop of high fan-out
-ahead of the 27 x 8 multiply. The issue stage now accumulates ``n X``
-(Square-Root Engine and Line Offsets, section Radicand) and registers only
-the ``X^2`` constant, and the offset generator no longer appears among the
-worst endpoints of the build.
-
-The table below gives the failing paths named in the reports of
-``make synth``, by unit. A port path starts at an input port of a unit
-alone. Each port path listed comes from a register of another unit inside
-the builds.
+The table below lists every path that still fails in a run above, with its
+best figure. The first is a path of the large build from a port of the
+block. The other two are port paths of a unit alone and do not fail inside
+the builds, where their inputs come from registers.
 
 .. table:: Failing paths
 
-   ===================== ========= ==================================================================
-   Unit                  Slack     Path and construct
-   ===================== ========= ==================================================================
-   ``gmb_sample_buffer`` -41       ``e_base_r`` to ``f_quotient_r`` of the read scheduler, in
-                                   ``gmb_bf64``.
-   ``gmb_sequencer``     -208      port path ``i_tx_index`` to ``drop_r``, through two wrapped
-                                   increments and the tag compares of four slots.
-   ``gmb_output_dma``    -180      port path ``i_ring_slot_shift`` to ``ctx_page_r``, through the
-                                   variable shift and add of the slot page.
-   ===================== ========= ==================================================================
+   ==================== ========= ===========================================================================
+   Unit                 Slack     Path
+   ==================== ========= ===========================================================================
+   ``gmb_bf128``        -44       port ``i_axil_awaddr`` through the write address decode and a write enable
+                                  of fan-out 114 to ``channel_r`` of ``gmb_regs_banks`` (38 endpoints,
+                                  total -1,170). The small build meets (+20).
+   ``gmb_regs``         -22       port ``i_record_bus_error_event`` to ``u_events.counter_r`` (12 endpoints),
+                                  and -5 from port ``i_missing_event`` (14 endpoints). Total -294.
+   ``gmb_dma_planner``  -66       port ``i_region_head`` to ``plan_address_r`` (4 endpoints, total -111).
+                                  It is a part of ``gmb_output_dma``, which meets alone (+363).
+   ==================== ========= ===========================================================================
+
+The paths below failed in earlier runs and were cut in the RTL. The table
+gives each earlier slack and the worst slack of the same unit or build in
+section 3, where the path no longer fails.
+
+.. table:: Paths cut since the earlier runs
+
+   ==================== ============================================================= ========= =========
+   Unit                 Path                                                          Earlier   Now
+   ==================== ============================================================= ========= =========
+   ``gmb_bf128``        offset generator, knot position accumulator                   -60       -44
+   ``gmb_bf64``         read scheduler, ``e_base_r`` to ``f_quotient_r``              -41       20
+   ``gmb_slice``        offset generator, ``y1_sine_r`` to ``y2_product_low_r``       -125      138
+   ``gmb_output_dma``   port ``i_ring_slot_shift`` to ``ctx_page_r``                  -180      363
+   ``gmb_sequencer``    port ``i_tx_index`` to ``want_valid_r`` and ``drop_r``        -208      72
+   ==================== ============================================================= ========= =========
+
+The sequencer wrapped the trigger index twice and compared the result with
+the tags of four slots in the cycle after the trigger. It now registers the
+tags of the transmit and its two successors in that cycle, taking both
+wraps side by side, and matches them against the slots in the next cycle.
+Binding therefore comes two cycles after the trigger, which is far ahead of
+the record deadline.
 
 5 Not run
 =========
 
-The checks below were not run or did not finish.
+The checks below were not run.
 
-* ``gmb_bf128`` stops in synthesis because the channel table of
-  ``gmb_regs`` is an array of 4,864 bits, over the 4,096-bit limit for an
-  array built from registers. No figure of the large build is given.
 * Hold is not timed in synthesis, and the reset tree is left to layout.
 * Layout and its timing at the slow and fast corners (``make pnr``) were
+  not run for either build.
+* The equivalence of the build netlists with the RTL (``make equiv``) was
   not run.
