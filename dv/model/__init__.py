@@ -57,6 +57,7 @@ from .fixed import (
     saturate,
     wake_samples,
 )
+from .power import NEVER_WAKE, WAKE_PERIOD, WindowPower, issued_before_wake, wake_schedule, window_power
 from .records import (
     Record,
     aperture_extent,

@@ -1,0 +1,192 @@
+# ============================================================================
+# power.py  Wake schedule, gated clock spans, per-slice SRAM accesses
+# ============================================================================
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from .arithmetic import aperture_products, weights
+from .build import CHANNELS_PER_SLICE, READ_LAG, WAKE_LEAD
+from .fixed import buffer_schedule
+
+# ============================================================================
+# Constants
+# ============================================================================
+
+CYCLES_PER_PERIOD = 9
+RECORD_DEADLINE   = 240
+WAKE_PERIOD       = RECORD_DEADLINE + 2
+NEVER_WAKE        = (1 << 15) - 1
+WRITE_SLOT        = 8
+LAST_READ_SLOT    = CHANNELS_PER_SLICE - 1
+
+
+def period_cycle(period, slot=0):
+    """Cycle of a slot counted from the tick of period 0 of the window."""
+    return CYCLES_PER_PERIOD * period + slot
+
+
+# ============================================================================
+# Wake samples
+# ============================================================================
+
+
+def first_samples(record, bank, build):
+    """f_k of every slice from its live channel nearest the array centre, None when all are dead."""
+    products = aperture_products(record, bank)
+    result = []
+    for index in range(build.slices):
+        members = slice(CHANNELS_PER_SLICE * index, CHANNELS_PER_SLICE * (index + 1))
+        live = ~bank.dead[members]
+        if not live.any():
+            result.append(None)
+            continue
+        result.append(int(products[members][live].min()) // 256 + 1)
+    return result
+
+
+def wake_schedule(record, bank, build, skip=False):
+    """w_k of every slice as published by the power controller.
+
+    A dead slice, a slice whose first nonzero weight lies at or past W and every
+    slice of a skipped window get NEVER_WAKE.
+    """
+    if skip:
+        return [NEVER_WAKE] * build.slices
+    result = []
+    for first in first_samples(record, bank, build):
+        if first is None or first >= bank.window:
+            result.append(NEVER_WAKE)
+        else:
+            result.append(max(first - WAKE_LEAD, 0))
+    return result
+
+
+# ============================================================================
+# SRAM accesses of each slice
+# ============================================================================
+
+
+def slice_writes(bank, build):
+    """Buffer words each slice writes in one window (slot 8 of every recorded period)."""
+    last_period = bank.window + READ_LAG - 1
+    slots = np.arange(bank.channels) % CHANNELS_PER_SLICE
+    counts = np.maximum((last_period - 7 + slots) // 8 + 1, 0)
+    counts = np.where(bank.dead, 0, counts)
+    return [int(counts[CHANNELS_PER_SLICE * k:CHANNELS_PER_SLICE * (k + 1)].sum())
+            for k in range(build.slices)]
+
+
+def slice_reads(delays, weight, build):
+    """Fill and advance reads of each slice's read scheduler in one window."""
+    result = []
+    for index in range(build.slices):
+        members = slice(CHANNELS_PER_SLICE * index, CHANNELS_PER_SLICE * (index + 1))
+        _, _, counts = buffer_schedule(delays[members], weight[members])
+        result.append(counts["fill_reads"] + counts["advance_reads"])
+    return result
+
+
+# ============================================================================
+# Clock spans of one window
+# ============================================================================
+
+
+@dataclass
+class SlicePower:
+    wake: int
+    compute_first: int      # first compute-enabled cycle, None when the slice never wakes
+    compute_last_min: int   # earliest cycle the handover of sample W - 1 can fall in
+    writes: int
+    reads: int
+
+    @property
+    def awake(self):
+        return self.wake != NEVER_WAKE
+
+    @property
+    def compute_cycles_min(self):
+        if not self.awake:
+            return 0
+        return self.compute_last_min - self.compute_first + 1
+
+
+@dataclass
+class WindowPower:
+    """Gate enables of every slice for one window.
+
+    Cycles count from the tick of period 0. The recording clock runs from the
+    cycle after the accepted trigger to the cycle before the tick of period
+    W + L. The compute clock of an awake slice starts exactly at the tick of
+    period w_k + 242 and ends with the handover of sample W - 1, whose cycle
+    depends on the cascade's stop, so only its earliest cycle is given: slot 7
+    of period W - 1 + L, in which the last channel sample is presented to the
+    line engines.
+    """
+
+    length: int
+    skip: bool
+    record_last: int
+    slices: list
+
+    @property
+    def wake(self):
+        return [item.wake for item in self.slices]
+
+    def record_cycles(self, accept_offset):
+        """Recording-clock cycles of one slice, with the trigger accepted
+        ``accept_offset`` cycles from the tick of period 0 (a negative number)."""
+        return self.record_last - (accept_offset + 1) + 1
+
+    @property
+    def compute_cycles_min(self):
+        return sum(item.compute_cycles_min for item in self.slices)
+
+    @property
+    def sram_accesses(self):
+        return sum(item.writes + item.reads for item in self.slices)
+
+
+def window_power(record, bank, build, result=None, skip=False):
+    """Power schedule of one window. result is the fixed-point model's Beamformed
+    output, needed for the read counts of a window that is not skipped."""
+    window = bank.window
+    wake = wake_schedule(record, bank, build, skip=skip)
+    writes = slice_writes(bank, build)
+    if skip:
+        reads = [0] * build.slices
+    else:
+        if result is None:
+            raise ValueError("the read counts need the model's delays and weights")
+        reads = slice_reads(result.delays, result.weights, build)
+
+    slices = []
+    for index in range(build.slices):
+        awake = wake[index] != NEVER_WAKE
+        slices.append(SlicePower(
+            wake=wake[index],
+            compute_first=period_cycle(wake[index] + WAKE_PERIOD) if awake else None,
+            compute_last_min=period_cycle(window - 1 + READ_LAG, LAST_READ_SLOT) if awake else None,
+            writes=writes[index],
+            reads=reads[index],
+        ))
+        if not awake and reads[index]:
+            raise AssertionError(f"slice {index} reads without waking")
+    return WindowPower(
+        length=window,
+        skip=skip,
+        record_last=period_cycle(window + READ_LAG) - 1,
+        slices=slices,
+    )
+
+
+def issued_before_wake(record, bank, build, wake):
+    """Channel samples with a nonzero weight before their slice's wake sample, which must be none."""
+    n = np.arange(bank.window, dtype=np.int64)
+    weight = weights(record, bank, n) != 0
+    count = 0
+    for index, sample in enumerate(wake):
+        members = weight[CHANNELS_PER_SLICE * index:CHANNELS_PER_SLICE * (index + 1)]
+        count += int(np.count_nonzero(members[:, :min(sample, bank.window)]))
+    return count

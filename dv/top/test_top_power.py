@@ -1,0 +1,446 @@
+# ============================================================================
+# test_top_power.py  Slice clock gating of the small build
+# ============================================================================
+
+import cocotb
+import numpy as np
+import pytest
+
+import model
+from tb import regs, top_build
+from tb.env import Testbench
+from tb.power_monitor import PowerMonitor
+from tb.scenario import TopRun
+from test_top import finish_run, lanes_for, make_bank
+
+BUILD = "gmb_bf64"
+SRAM_LIMIT = 0.3
+
+# ============================================================================
+# Helpers
+# ============================================================================
+
+
+LINE_SINE_STEP = 150
+
+
+def gated_record(tx_index, fnumber, degrees=10, shape=1):
+    """Four distinct lines around the transmit axis, so that every line has offsets."""
+    axis = model.sine_value(degrees)
+    sines = [axis + LINE_SINE_STEP * step for step in (-3, -1, 1, 3)]
+    return model.make_record(tx_index=tx_index, sine_tx=axis, sines=sines, fnumber=fnumber, shape=shape)
+
+
+def schedule_of(window, build):
+    return model.window_power(window.record, window.bank, build, window.result, skip=window.skipped)
+
+
+async def start_gated(dut, bank, records, seed=31, large=None):
+    """Reset, configure, enable and attach the power monitor."""
+    tb = Testbench(dut, large=large, seed=seed)
+    await tb.start()
+    run = TopRun(tb)
+    for record in records:
+        failed = model.validate(record, bank, record.tx_index)
+        assert not failed, f"record {record.tx_index} rejected by the model: {failed}"
+    await run.configure(bank, records)
+    await run.enable()
+    monitor = PowerMonitor.attach(tb)
+    if monitor is None:
+        tb.finish()
+    return tb, run, monitor
+
+
+def transmit(run, tx_index, frame_start, record, lanes, cycle=None):
+    window = run.transmit(tx_index, frame_start, record, lanes, cycle=cycle)
+    window.origin = run.tb.timeline.origin
+    window.published = None
+    return window
+
+
+def accept_cycle(window):
+    return window.origin + window.trigger_cycle
+
+
+def tick0_cycle(tb, window):
+    return window.origin + tb.timeline.tick_cycle(window.first_beat)
+
+
+async def publish(tb, run, window):
+    tb.timeline.set_watchdog(run.wait_budget(window) + 4000, f"tx {window.tx_index}")
+    await run.wait_recorded(window)
+    await run.wait_published(run.wait_budget(window))
+    window.published = tb.timeline.cycle
+
+
+def check_power(tb, run, monitor, windows=None):
+    """Every window's gate enables and bank accesses against the model."""
+    windows = run.windows if windows is None else windows
+    now = tb.timeline.cycle
+    schedules = []
+    if monitor is None:
+        tb.check(False, "power monitor not attached, gate enables not compared")
+        return [schedule_of(window, run.build) for window in windows]
+    for index, window in enumerate(windows):
+        power = schedule_of(window, run.build)
+        schedules.append(power)
+        later = windows[index + 1] if index + 1 < len(windows) else None
+        next_accept = accept_cycle(later) if later is not None else now
+        deadline = window.published if window.published is not None else now
+        tb.dut._log.info("tx %d F-number %d/16: wake samples %s", window.tx_index, window.record.fnumber,
+                         power.wake)
+        monitor.check_window(window, power, accept_cycle(window), tick0_cycle(tb, window), next_accept,
+                             deadline)
+    monitor.finish()
+    return schedules
+
+
+def report_figures(tb, run, monitor, window, power, accesses):
+    """Clock fractions over the transmit and SRAM accesses per channel and input sample."""
+    first, last = accept_cycle(window), window.published
+    if monitor is None:
+        tb.check(False, "power monitor not attached, clock shares not measured")
+        return
+    measured = monitor.fractions(first, last)
+    span = monitor.slices * (last - first + 1)
+    modelled_compute = power.compute_cycles_min / span
+    modelled_record = monitor.slices * power.record_cycles(accept_cycle(window) - tick0_cycle(tb, window)) / span
+    tb.dut._log.info("%s, W = %d, F-number %d/16, %d cycles from trigger to last record: compute clock on "
+                     "%.4f of slice-cycles (model at least %.4f), recording clock on %.4f (model %.4f)",
+                     run.build.name, power.length, window.record.fnumber, last - first + 1,
+                     measured["compute"], modelled_compute, measured["record"], modelled_record)
+    inputs = run.build.channels * (power.length + model.READ_LAG)
+    rate = accesses / inputs
+    tb.dut._log.info("%s SRAM accesses %d over %d channel samples with gating: %.4f per channel per input "
+                     "sample (slice banks in the model %.4f, limit %.1f)", run.build.name, accesses, inputs,
+                     rate, power.sram_accesses / inputs, SRAM_LIMIT)
+    tb.check(accesses > 0, "no SRAM access counted")
+    tb.check(rate <= SRAM_LIMIT, f"{rate:.4f} SRAM accesses per channel per input sample")
+
+
+# ============================================================================
+# 1 Deep wake
+# ============================================================================
+
+
+@cocotb.test()
+async def deep_wake(dut):
+    """One transmit of W = 1,024 at F-number 3 (PITCH 64), so the slices wake at
+    samples 573, 381, 189 and 0 from the array edge inwards: every record
+    bit-exact, ISSUED equal to the model, and for every slice the recording
+    clock from the cycle after the trigger to the cycle before the tick of
+    period W + 272, the compute clock from the tick of period w_k + 242 to the
+    handover of sample W - 1, and its bank reads and writes equal to the
+    model's."""
+    bank = make_bank(64, 1024, pitch=64)
+    record = gated_record(0, 48)
+    tb, run, monitor = await start_gated(dut, bank, [record])
+    window = transmit(run, 0, True, record, lanes_for(run, bank, record, 3))
+    await publish(tb, run, window)
+    await finish_run(tb, run)
+
+    (power,) = check_power(tb, run, monitor)
+    tb.check(power.wake == [573, 381, 189, 0, 0, 189, 381, 573], f"model wake samples {power.wake}")
+    tb.cover["C15 slice woken mid-window"] += sum(1 for w in power.wake if 0 < w < model.NEVER_WAKE)
+    tb.finish()
+
+
+# ============================================================================
+# 2 Dead slice
+# ============================================================================
+
+
+@cocotb.test()
+async def dead_slice(dut):
+    """The dead mask kills channels 16 to 23, every channel of slice 2: slice 2
+    never enables its compute clock and its banks see no access, the other
+    slices follow the model's wake schedule, and every record is bit-exact with
+    ISSUED equal to the model."""
+    bank = make_bank(64, 512, pitch=64)
+    bank.dead[16:24] = True
+    record = gated_record(0, 16)
+    tb, run, monitor = await start_gated(dut, bank, [record])
+    window = transmit(run, 0, True, record, lanes_for(run, bank, record, 5))
+    await publish(tb, run, window)
+    await finish_run(tb, run)
+
+    (power,) = check_power(tb, run, monitor)
+    tb.check(power.wake[2] == model.NEVER_WAKE and power.slices[2].writes == 0,
+             f"model: slice 2 wakes at {power.wake[2]} with {power.slices[2].writes} writes")
+    if tb.check(monitor.enabled_cycles("compute", 2, accept_cycle(window), window.published) == 0,
+                "slice 2 compute clock enabled"):
+        tb.cover["C16 slice never woken by the dead mask"] += 1
+    tb.finish()
+
+
+# ============================================================================
+# 3 Drain and the next trigger
+# ============================================================================
+
+
+@cocotb.test()
+async def trigger_after_gated_window(dut):
+    """Two windows of W = 512 with F-numbers 3 and 1.5. The first leaves slices 0
+    and 7 asleep (f_k at or past W) and wakes slices 1, 2, 5 and 6 late. The
+    second trigger arrives in the cycle of the tick of period W + 272 of the
+    first, the earliest accepted cycle, while the first window drains: both
+    windows bit-exact, ISSUED equal to the model, no sample lost, and the gate
+    enables of both windows as the model schedules them."""
+    bank = make_bank(64, 512, tx_per_frame=2, pitch=64)
+    records = [gated_record(0, 48), gated_record(1, 24, degrees=-15)]
+    tb, run, monitor = await start_gated(dut, bank, records)
+
+    first = transmit(run, 0, True, records[0], lanes_for(run, bank, records[0], 11))
+    second = transmit(run, 1, False, records[1], lanes_for(run, bank, records[1], 12),
+                      cycle=run.window_end_cycle(first))
+    tb.cover["C11 trigger in the cycle recording ends"] += 1
+    tb.timeline.set_watchdog(3 * run.wait_budget(first), "two windows")
+    await run.wait_published(2 * run.wait_budget(first))
+    first.published = second.published = tb.timeline.cycle
+    await finish_run(tb, run)
+
+    schedules = check_power(tb, run, monitor)
+    tb.check(schedules[0].wake[0] == schedules[0].wake[7] == model.NEVER_WAKE,
+             f"model: first window wakes {schedules[0].wake}")
+    tb.check(schedules[1].wake != schedules[0].wake, "model: both windows share one schedule")
+    for k in (0, 7):
+        if not monitor.runs_from("compute", k, accept_cycle(first), accept_cycle(second) - 1):
+            tb.cover["C16 slice never woken past the window"] += 1
+
+    # Drain of the first window against the second window's recording clock
+    drain = [monitor.runs_from("compute", k, accept_cycle(first), accept_cycle(second) - 1)
+             for k in range(run.build.slices)]
+    late = [k for k, runs in enumerate(drain) if runs and runs[0][1] is not None
+            and runs[0][1] >= accept_cycle(second)]
+    tb.dut._log.info("slices still draining the first window when the second is accepted: %s", late)
+    tb.cover["C17 compute clock on across the next trigger"] += len(late)
+    tb.finish()
+
+
+# ============================================================================
+# 4 Reset with slices gated
+# ============================================================================
+
+
+@cocotb.test()
+async def reset_with_gated_slices(dut):
+    """Reset asserted at period 300 of a window of W = 1,024 at F-number 3, while
+    slices 0 to 2 and 5 to 7 are still asleep and 3 and 4 compute: every gate
+    enable is high from the second cycle of reset, the window's clocks end where
+    reset starts, no enable is high in the first cycle after reset, in which a
+    register write, a register read and a trigger are presented (the trigger is
+    ignored because ENABLE is clear, and no clock turns on for it). A new
+    transmit after reconfiguration is bit-exact and gated as the model
+    schedules it."""
+    bank = make_bank(64, 1024, pitch=64)
+    record = gated_record(0, 48)
+    tb, run, monitor = await start_gated(dut, bank, [record])
+    timeline = tb.timeline
+
+    first = transmit(run, 0, True, record, lanes_for(run, bank, record, 21))
+    power = schedule_of(first, run.build)
+    reset_tau = timeline.tick_cycle(first.first_beat + 300) + 4
+    reset_cycle = first.origin + reset_tau
+    timeline.actions[reset_tau] = lambda: setattr(dut.rst_n, "value", 0)
+    timeline.set_watchdog(9 * 400 + 4000, "reset")
+    await tb.cycles(reset_cycle - timeline.cycle + 12)
+    tb.cover["C13 reset in mid-window"] += 1
+
+    # The first window up to reset
+    accept, tick0 = accept_cycle(first), tick0_cycle(tb, first)
+    for k, expected in enumerate(power.slices):
+        record_runs = monitor.runs_from("record", k, accept, reset_cycle)
+        tb.check(record_runs == [(accept + 1, reset_cycle - 1)],
+                 f"slice {k}: recording clock runs {record_runs} before reset")
+        compute_runs = monitor.runs_from("compute", k, accept, reset_cycle)
+        want = []
+        if expected.awake and tick0 + expected.compute_first < reset_cycle:
+            want = [(tick0 + expected.compute_first, reset_cycle - 1)]
+        tb.check(compute_runs == want, f"slice {k}: compute clock runs {compute_runs} before reset, "
+                                       f"model {want} (wake sample {expected.wake})")
+    asleep = [k for k, item in enumerate(power.slices)
+              if not item.awake or tick0 + item.compute_first >= reset_cycle]
+    tb.check(asleep == [0, 1, 2, 5, 6, 7], f"model: slices {asleep} asleep at reset")
+
+    # First cycle after reset: write, read and trigger
+    timeline.stop_streams()
+    await tb.cycles(4)
+    seen = {}
+
+    def release():
+        dut.rst_n.value = 1
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_awaddr.value = regs.IRQ_ENABLE
+        dut.s_axil_awprot.value = 0
+        dut.s_axil_wvalid.value = 1
+        dut.s_axil_wdata.value = 0x21
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_arvalid.value = 1
+        dut.s_axil_araddr.value = regs.ID
+        dut.s_axil_arprot.value = 0
+
+    def sample():
+        for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready"):
+            seen[name] = int(getattr(dut, name).value)
+        for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid"):
+            getattr(dut, name).value = 0
+
+    timeline.start_streams(delay=3)
+    released = timeline.origin
+    timeline.actions[0] = release
+    timeline.actions[1] = sample
+    timeline.schedule_trigger(0, 1, True)
+    await tb.cycles(12)
+    tb.check(seen and all(value == 1 for value in seen.values()), f"readies in the first cycle: {seen}")
+    response = await tb.axil.write_if.b_channel.recv()
+    tb.check(int(response.bresp) == 0, f"first-cycle write answered {int(response.bresp)}")
+    response = await tb.axil.read_if.r_channel.recv()
+    tb.check(int(response.rdata) == regs.ID_VALUE, f"first-cycle read of ID gave 0x{int(response.rdata):x}")
+    enable = await tb.read(regs.IRQ_ENABLE)
+    tb.check(enable == 0x21, f"IRQ_ENABLE 0x{enable:x} after the first-cycle write")
+
+    # Fresh run, then no clock may have run between reset and its trigger
+    run = TopRun(tb)
+    await run.configure(bank, [record])
+    await run.enable()
+    window = transmit(run, 0, True, record, lanes_for(run, bank, record, 22))
+    quiet_end = accept_cycle(window)
+    await publish(tb, run, window)
+    await finish_run(tb, run)
+    for k in range(run.build.slices):
+        for kind in ("record", "compute"):
+            runs = monitor.runs_from(kind, k, reset_cycle, quiet_end)
+            tb.check(not runs, f"slice {k} {kind} clock runs {runs} between reset and the next trigger "
+                               f"(released in cycle {released})")
+    check_power(tb, run, monitor)
+    tb.check(tb.cover["C18 gate enables high in reset"] > 0, "no reset cycle sampled")
+    tb.finish()
+
+
+# ============================================================================
+# 5 Figures
+# ============================================================================
+
+
+@cocotb.test()
+async def power_figures(dut):
+    """A representative transmit of W = 2,048 at F-number 1 with half-wavelength
+    pitch (PITCH 256): bit-exact, gated as the model schedules it, the shares
+    of slice-cycles with the compute and recording clocks on printed, and
+    SRAM accesses per channel and input sample at most 0.3 with gating on."""
+    bank = make_bank(64, 2048, pitch=256)
+    record = gated_record(0, 16)
+    tb, run, monitor = await start_gated(dut, bank, [record])
+    before = int(dut.ram_accesses.value)
+    window = transmit(run, 0, True, record, lanes_for(run, bank, record, 41))
+    await publish(tb, run, window)
+    accesses = int(dut.ram_accesses.value) - before
+    await finish_run(tb, run)
+    (power,) = check_power(tb, run, monitor)
+    report_figures(tb, run, monitor, window, power, accesses)
+    tb.finish()
+
+
+# ============================================================================
+# Model checks
+# ============================================================================
+
+
+def bank_with(build, window, pitch):
+    bank = model.reset_bank(build)
+    bank.window_len = window
+    bank.pitch = pitch
+    return bank
+
+
+@pytest.mark.parametrize("build", [model.BF64, model.BF128], ids=lambda b: b.name)
+@pytest.mark.parametrize("fnumber", [8, 16, 48, 96])
+def test_power_model_wake(build, fnumber):
+    """w_k against the first nonzero weight of each slice, and NEVER_WAKE cases."""
+    bank = bank_with(build, 1024, 64)
+    bank.dead[8:16] = True
+    record = gated_record(0, fnumber)
+    wake = model.wake_schedule(record, bank, build)
+    weight = model.weights(record, bank, np.arange(bank.window)) != 0
+    for k, sample in enumerate(wake):
+        members = weight[8 * k:8 * k + 8].any(axis=0)
+        if not members.any():
+            assert sample == model.NEVER_WAKE
+        else:
+            assert sample == max(int(np.argmax(members)) - 16, 0)
+    assert model.issued_before_wake(record, bank, build, wake) == 0
+    assert model.wake_schedule(record, bank, build, skip=True) == [model.NEVER_WAKE] * build.slices
+
+
+def test_power_model_spans():
+    bank = bank_with(model.BF64, 512, 64)
+    record = gated_record(0, 48)
+    lanes = np.zeros((4, 512 + model.READ_LAG, 16), dtype=np.int64)
+    result = model.beamform(model.corrected_samples(lanes, bank), record, bank, model.BF64)
+    power = model.window_power(record, bank, model.BF64, result)
+    assert power.wake == [model.NEVER_WAKE, 381, 189, 0, 0, 189, 381, model.NEVER_WAKE]
+    assert power.record_last == 9 * (512 + 272) - 1
+    assert power.slices[3].compute_first == 9 * 242
+    assert power.slices[1].compute_first == 9 * (381 + 242)
+    assert power.slices[1].compute_last_min == 9 * (511 + 272) + 7
+    assert power.slices[0].compute_first is None and power.slices[0].reads == 0
+    assert sum(item.writes for item in power.slices) == result.sram["writes"]
+    reads = result.sram["fill_reads"] + result.sram["advance_reads"]
+    assert sum(item.reads for item in power.slices) == reads
+
+
+# ============================================================================
+# Runner
+# ============================================================================
+
+PLAN = {
+    "test_power_wake": ["deep_wake"],
+    "test_power_dead_slice": ["dead_slice"],
+    "test_power_drain": ["trigger_after_gated_window"],
+    "test_power_reset": ["reset_with_gated_slices"],
+    "test_power_figures": ["power_figures"],
+}
+
+# Cases that fail on the current design, each with the symptom seen. An entry
+# is removed once its case passes.
+KNOWN_FAILURES = {}
+
+
+@pytest.fixture(scope="module")
+def runner():
+    return top_build.build_top(BUILD)
+
+
+def cases(name):
+    params = []
+    for case in PLAN[name]:
+        marks = []
+        if case in KNOWN_FAILURES:
+            marks.append(pytest.mark.xfail(reason=KNOWN_FAILURES[case], strict=False))
+        params.append(pytest.param(case, marks=marks, id=case))
+    return pytest.mark.parametrize("testcase", params)
+
+
+@cases("test_power_wake")
+def test_power_wake(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top_power", testcase)
+
+
+@cases("test_power_dead_slice")
+def test_power_dead_slice(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top_power", testcase)
+
+
+@cases("test_power_drain")
+def test_power_drain(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top_power", testcase)
+
+
+@cases("test_power_reset")
+def test_power_reset(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top_power", testcase)
+
+
+@cases("test_power_figures")
+def test_power_figures(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top_power", testcase)
