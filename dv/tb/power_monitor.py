@@ -26,6 +26,12 @@ HANDOVER_PORTS = {
 }
 
 
+def runs_text(runs):
+    if len(runs) <= 3:
+        return str(runs)
+    return f"{len(runs)} runs {runs[0]}, {runs[1]} .. {runs[-1]}"
+
+
 def _value(handle):
     value = handle.value
     return int(value) if value.is_resolvable else None
@@ -273,12 +279,12 @@ class PowerMonitor:
         for k, expected in enumerate(power.slices):
             record = self.runs_from("record", k, accept, last)
             want = [(accept + 1, tick0 + power.record_last)]
-            tb.check(record == want, f"{where} slice {k}: recording clock runs {record}, model {want}")
+            tb.check(record == want, f"{where} slice {k}: recording clock runs {runs_text(record)}, model {want}")
 
             compute = self.runs_from("compute", k, accept, last)
             if not expected.awake:
-                tb.check(not compute, f"{where} slice {k}: compute clock runs {compute}, model never wakes")
-            elif tb.check(len(compute) == 1, f"{where} slice {k}: compute clock runs {compute}, model one run "
+                tb.check(not compute, f"{where} slice {k}: compute clock runs {runs_text(compute)}, model never wakes")
+            elif tb.check(len(compute) == 1, f"{where} slice {k}: compute clock runs {runs_text(compute)}, model one run "
                                              f"from cycle {tick0 + expected.compute_first}"):
                 start, end = compute[0]
                 tb.check(start == tick0 + expected.compute_first,
@@ -293,7 +299,7 @@ class PowerMonitor:
                                 if start <= cycle <= end and sample == power.length - 1]
                     tb.check(handover and handover[-1] == end,
                              f"{where} slice {k}: compute clock stops in cycle {end}, handover of sample "
-                             f"{power.length - 1} in {handover}")
+                             f"{power.length - 1} in {handover[-3:]}")
 
             reads, writes, unknown = self.ram_accesses(k, accept, last)
             tb.check((reads, writes, unknown) == (expected.reads, expected.writes, 0),

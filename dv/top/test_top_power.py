@@ -9,7 +9,7 @@ import pytest
 import model
 from tb import regs, top_build
 from tb.env import Testbench
-from tb.power_monitor import PowerMonitor
+from tb.power_monitor import PowerMonitor, runs_text
 from tb.scenario import TopRun
 from test_top import finish_run, lanes_for, make_bank
 
@@ -251,12 +251,12 @@ async def reset_with_gated_slices(dut):
     for k, expected in enumerate(power.slices):
         record_runs = monitor.runs_from("record", k, accept, reset_cycle)
         tb.check(record_runs == [(accept + 1, reset_cycle - 1)],
-                 f"slice {k}: recording clock runs {record_runs} before reset")
+                 f"slice {k}: recording clock runs {runs_text(record_runs)} before reset")
         compute_runs = monitor.runs_from("compute", k, accept, reset_cycle)
         want = []
         if expected.awake and tick0 + expected.compute_first < reset_cycle:
             want = [(tick0 + expected.compute_first, reset_cycle - 1)]
-        tb.check(compute_runs == want, f"slice {k}: compute clock runs {compute_runs} before reset, "
+        tb.check(compute_runs == want, f"slice {k}: compute clock runs {runs_text(compute_runs)} before reset, "
                                        f"model {want} (wake sample {expected.wake})")
     asleep = [k for k, item in enumerate(power.slices)
               if not item.awake or tick0 + item.compute_first >= reset_cycle]
@@ -310,7 +310,7 @@ async def reset_with_gated_slices(dut):
     for k in range(run.build.slices):
         for kind in ("record", "compute"):
             runs = monitor.runs_from(kind, k, reset_cycle, quiet_end)
-            tb.check(not runs, f"slice {k} {kind} clock runs {runs} between reset and the next trigger "
+            tb.check(not runs, f"slice {k} {kind} clock runs {runs_text(runs)} between reset and the next trigger "
                                f"(released in cycle {released})")
     check_power(tb, run, monitor)
     tb.check(tb.cover["C18 gate enables high in reset"] > 0, "no reset cycle sampled")
