@@ -30,10 +30,14 @@ buffer/gmb_sample_buffer.sv
 // Delay generator
 delay/gmb_aperture_weight.sv
 delay/gmb_delay_gen.sv
+delay/gmb_depth_start.sv
 delay/gmb_tx_recursion.sv
 
 // Per-line offsets
+offsets/gmb_knot_schedule.sv
 offsets/gmb_offset_gen.sv
+offsets/gmb_offset_interp.sv
+offsets/gmb_radicand.sv
 offsets/gmb_sqrt_engine.sv
 
 // Interpolator and apodizer
@@ -56,6 +60,9 @@ corrector/gmb_line_store.sv
 dma/gmb_dma_packer.sv
 dma/gmb_dma_writer.sv
 dma/gmb_output_dma.sv
+
+// Power controller
+power/gmb_power_ctrl.sv
 
 // Top level
 top/gmb_top.sv

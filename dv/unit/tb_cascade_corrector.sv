@@ -9,6 +9,7 @@ module tb_cascade_corrector
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
+    input  logic                                   tick,
     // Slice partials
     input  logic        [NODES-1:0]                acc_valid,
     output logic        [NODES-1:0]                acc_stop,
@@ -19,9 +20,13 @@ module tb_cascade_corrector
     input  logic                                   record_valid,
     input  logic                                   skip,
     input  logic        [     14:0]                length,
+    input  logic                                   wake_valid,
+    input  logic        [NODES-1:0][         14:0] wake_sample,
     input  descriptor_t [      3:0]                desc,
     input  logic        [      3:0][          7:0] status,
     input  logic        [      3:0][         15:0] angle,
+    input  logic        [      3:0]                overlap,
+    input  logic        [     12:0]                tx_per_frame,
     // Table port
     output logic                                   table_req,
     output logic                                   table_bank,
@@ -38,7 +43,12 @@ module tb_cascade_corrector
     output logic        [      7:0]                line_status,
     output logic                                   window_done,
     output logic        [      1:0]                window_done_id,
-    output logic        [NODES-1:0]                tag_error
+    output logic        [NODES-1:0]                tag_error,
+    // Chain probes
+    output logic                                   head_valid,
+    output logic        [     14:0]                head_sample,
+    output logic                                   corrector_stop,
+    output logic        [      4:0]                corrector_fill
 );
 
   logic      chain_valid[NODES+1];
@@ -59,6 +69,7 @@ module tb_cascade_corrector
     ) u_node (
         .i_clk             (clk),
         .i_rst_n           (rst_n),
+        .i_tick            (tick),
         .i_acc_valid       (acc_valid[k]),
         .o_acc_stop        (acc_stop[k]),
         .i_acc_tag         (acc_tag[k]),
@@ -75,28 +86,36 @@ module tb_cascade_corrector
         .i_record_valid    (record_valid),
         .i_skip            (skip),
         .i_length          (length),
-        .i_wake_sample     ('0),
+        .i_wake_valid      (wake_valid),
+        .i_wake_sample     (wake_sample[k]),
         .o_tag_error_event (tag_error[k]),
         .o_tag_error_window(unused_error_window)
     );
   end
 
-  descriptor_t                    desc_array  [4];
-  record_t                        record_array[4];
-  status_t                        status_array[4];
-  logic        [TX_INDEX_WIDTH:0] tx_per_frame[2];
+  // A token leaves the head when node 1 takes it
+  assign head_valid     = chain_valid[1] && !chain_stop[1];
+  assign head_sample    = chain_tag[1].tag.sample;
+  assign corrector_stop = chain_stop[NODES];
+  assign corrector_fill = u_corrector.input_count;
+
+  descriptor_t                    desc_array        [4];
+  record_t                        record_array      [4];
+  status_t                        status_array      [4];
+  logic        [TX_INDEX_WIDTH:0] tx_per_frame_array[2];
 
   for (genvar w = 0; w < 4; w++) begin : g_window
     assign desc_array[w]   = desc[w];
     assign status_array[w] = status[w];
     always_comb begin
-      record_array[w]      = '0;
-      record_array[w].sine = angle;
+      record_array[w]         = '0;
+      record_array[w].sine    = angle;
+      record_array[w].overlap = overlap[w];
     end
   end
 
-  assign tx_per_frame[0] = 13'd1;
-  assign tx_per_frame[1] = 13'd1;
+  assign tx_per_frame_array[0] = tx_per_frame;
+  assign tx_per_frame_array[1] = tx_per_frame;
 
   logic       unused_format16;
   window_id_t unused_window;
@@ -123,7 +142,7 @@ module tb_cascade_corrector
       .i_desc          (desc_array),
       .i_record        (record_array),
       .i_status        (status_array),
-      .i_tx_per_frame  (tx_per_frame),
+      .i_tx_per_frame  (tx_per_frame_array),
       .i_format        (format_array),
       .o_table_req     (table_req),
       .o_table_bank    (table_bank),
