@@ -220,12 +220,15 @@ class PowerMonitor:
         self._reset_cycles += 1
         if self._reset_cycles < 2:
             return
-        self.tb.cover["C18 gate enables high in reset"] += 1
+        high = True
         for probe in self.probes:
             for kind in KINDS:
                 if _value(probe.enable[kind]) != 1:
+                    high = False
                     self._violation("enable low in reset", f"slice {probe.index} {kind} enable not high in "
                                                            f"reset, cycle {cycle}")
+        if high:
+            self.tb.cover["C18 gate enables high in reset"] += 1
 
     # ========================================================================
     # Queries
