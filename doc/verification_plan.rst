@@ -72,7 +72,7 @@ CI run.
    ``test_spread_limit``        four-line spread at 13 samples accepted, beyond it rejected
    ``test_large_build``         one full-width transmit on ``gmb_bf128``
    ``test_power_wake``          outer slices woken hundreds of samples into the window, clocks per slice
-   ``test_power_dead_slice``    every channel of one slice dead, its compute clock never enabled
+   ``test_power_dead_slice``    no compute clock for a slice with every channel dead or in a rejected window
    ``test_power_drain``         trigger in the first accepted cycle after a gated window, two F-numbers
    ``test_power_reset``         reset with slices gated, register access and trigger in the first cycle
    ``test_power_figures``       shares of slice-cycles with each clock on, SRAM accesses with gating
@@ -125,7 +125,7 @@ records.
    C13   reset in mid-window
    C14   16-bit and 24-bit formats
    C15   slice woken mid-window (wake sample above 0)
-   C16   slice that never wakes, by the dead mask and by ``f_k`` at or past ``W``
+   C16   slice never woken by the dead mask, by ``f_k`` at or past ``W`` and in a skipped window
    C17   compute clock of a draining window on across the next accepted trigger
    C18   gate enables high in reset
    ===== ================================================================

@@ -35,14 +35,15 @@ def schedule_of(window, build):
     return model.window_power(window.record, window.bank, build, window.result, skip=window.skipped)
 
 
-async def start_gated(dut, bank, records, seed=31, large=None):
+async def start_gated(dut, bank, records, seed=31, large=None, rejected=()):
     """Reset, configure, enable and attach the power monitor."""
     tb = Testbench(dut, large=large, seed=seed)
     await tb.start()
     run = TopRun(tb)
     for record in records:
         failed = model.validate(record, bank, record.tx_index)
-        assert not failed, f"record {record.tx_index} rejected by the model: {failed}"
+        assert bool(failed) == (record.tx_index in rejected), \
+            f"record {record.tx_index}: model rules failed {failed}"
     await run.configure(bank, records)
     await run.enable()
     monitor = PowerMonitor.attach(tb)
@@ -155,16 +156,26 @@ async def dead_slice(dut):
     """The dead mask kills channels 16 to 23, every channel of slice 2: slice 2
     never enables its compute clock and its banks see no access, the other
     slices follow the model's wake schedule, and every record is bit-exact with
-    ISSUED equal to the model."""
-    bank = make_bank(64, 512, pitch=64)
+    ISSUED equal to the model. A second transmit, whose record steers beyond
+    45 degrees and is rejected, records its window but wakes no slice and
+    reads no bank."""
+    bank = make_bank(64, 512, tx_per_frame=2, pitch=64)
     bank.dead[16:24] = True
-    record = gated_record(0, 16)
-    tb, run, monitor = await start_gated(dut, bank, [record])
-    window = transmit(run, 0, True, record, lanes_for(run, bank, record, 5))
+    records = [gated_record(0, 16), gated_record(1, 16, degrees=50)]
+    tb, run, monitor = await start_gated(dut, bank, records, rejected=(1,))
+    window = transmit(run, 0, True, records[0], lanes_for(run, bank, records[0], 5))
     await publish(tb, run, window)
-    await finish_run(tb, run)
+    cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+    skipped = transmit(run, 1, False, records[1], lanes_for(run, bank, records[1], 6), cycle=cycle)
+    await publish(tb, run, skipped)
+    await tb.cycles(9 * 40)
+    await finish_run(tb, run, irq_expected=regs.IRQ_RECORD_DONE | regs.IRQ_RECORD_ERROR)
 
-    (power,) = check_power(tb, run, monitor)
+    power, skipped_power = check_power(tb, run, monitor)
+    tb.check(skipped.skip == "reject" and skipped_power.wake == [model.NEVER_WAKE] * 8,
+             f"model: second window skip {skipped.skip}, wake samples {skipped_power.wake}")
+    if not monitor.runs_from("compute", 0, accept_cycle(skipped), tb.timeline.cycle):
+        tb.cover["C16 slice never woken in a skipped window"] += 1
     tb.check(power.wake[2] == model.NEVER_WAKE and power.slices[2].writes == 0,
              f"model: slice 2 wakes at {power.wake[2]} with {power.slices[2].writes} writes")
     if tb.check(monitor.enabled_cycles("compute", 2, accept_cycle(window), window.published) == 0,
@@ -313,7 +324,7 @@ async def reset_with_gated_slices(dut):
             tb.check(not runs, f"slice {k} {kind} clock runs {runs_text(runs)} between reset and the next trigger "
                                f"(released in cycle {released})")
     check_power(tb, run, monitor)
-    tb.check(tb.cover["C18 gate enables high in reset"] > 0, "no reset cycle sampled")
+    tb.check(tb.cover["C18 gate enables high in reset"] > 0, "no reset cycle with every gate enable high")
     tb.finish()
 
 
