@@ -432,6 +432,18 @@ such a flush.
 A 24-bit record carries ``out``. A 16-bit record carries
 ``sat_16((out + 128) >>> 8)``.
 
+10.5 Record status
+------------------
+
+The window status of a line record (``MISSING_SAMPLE``, ``WINDOW_FAULT``,
+``TAG_ERROR``) is the status of its window once that status is final, which
+is when the window records no more and its last line sample has left the
+corrector. The window control marks it final then and keeps it until the
+window identifier is taken by a later trigger, and the DMA takes it into the
+record before the header is issued. A header held back by memory over any
+number of windows therefore carries its own window's status. Stored lines
+written without a partner carry the status kept with them.
+
 11 Transmit sequencer
 =====================
 
@@ -530,9 +542,10 @@ sequencer, the ingress front, the cascade nodes, the corrector and the DMA.
    ====================== ================== =====================================================
 
 A gate enable that is high in a cycle lets the gated flops take the clock
-edge that ends that cycle, so it acts as a clock enable. Every gate enable is
-forced high while reset is asserted, so the synchronous reset reaches every
-gated flop. When a gated clock stops, every valid, event, count and RAM
+edge that ends that cycle, so it acts as a clock enable. Each
+``gmb_clock_gate`` forces its enable high while reset is asserted, so the
+synchronous reset reaches every gated flop. The enables that the power
+controller drives to the gates are low in reset. When a gated clock stops, every valid, event, count and RAM
 enable that leaves its domain is low. The buffer banks are clocked by the
 core clock and their enables are asserted only for a real read or write.
 
