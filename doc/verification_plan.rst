@@ -81,15 +81,17 @@ CI run.
 
 The power tests sample the enables of both clock gates of every slice in
 every cycle and compare them with the model's wake schedule. The recording
-clock must run from the cycle after the accepted trigger to the cycle before
-the tick of period ``W + 272``. The compute clock of a slice must start at the
+clock must run from the cycle after the accepted trigger to slot 1 of period
+``W + 272``, in which the first beat after recording is presented. The
+compute clock of a slice must start at the
 tick of period ``w_k + 242`` and stop in the cycle of the handover of sample
 ``W - 1`` to its cascade node, which must not come before slot 7 of period
 ``W + 271``. A slice that never wakes must not enable it. Each slice's bank
 reads (slots 0 to 7) and writes (slot 8) must equal the model's, no bank may
 be enabled in a slot whose clock is off, and the slice's handover outputs
-must hold while its compute clock is off. Every gate enable must be high
-from the second cycle of a reset. The tests print the shares of
+must hold while its compute clock is off. From the second cycle of a reset
+the power controller's enables must be low and every gated clock must
+pulse. The tests print the shares of
 slice-cycles with each clock on as measured figures.
 
 The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
@@ -127,7 +129,7 @@ records.
    C15   slice woken mid-window (wake sample above 0)
    C16   slice never woken by the dead mask, by ``f_k`` at or past ``W`` and in a skipped window
    C17   compute clock of a draining window on across the next accepted trigger
-   C18   gate enables high in reset
+   C18   gated clocks running in reset
    ===== ================================================================
 
 5 Sign-off checks

@@ -19,6 +19,7 @@ RECORD_DEADLINE   = 240
 WAKE_PERIOD       = RECORD_DEADLINE + 2
 NEVER_WAKE        = (1 << 15) - 1
 WRITE_SLOT        = 8
+BEAT_SLOT         = 1
 LAST_READ_SLOT    = CHANNELS_PER_SLICE - 1
 
 
@@ -117,8 +118,10 @@ class WindowPower:
     """Gate enables of every slice for one window.
 
     Cycles count from the tick of period 0. The recording clock runs from the
-    cycle after the accepted trigger to the cycle before the tick of period
-    W + L. The compute clock of an awake slice starts exactly at the tick of
+    cycle after the accepted trigger until the first beat after recording
+    ends at the tick of period W + L, that beat's cycle included. The ingress
+    front presents a beat in slot 1 of every period while the block is
+    enabled, so the run ends in slot 1 of period W + L. The compute clock of an awake slice starts exactly at the tick of
     period w_k + 242 and ends with the handover of sample W - 1, whose cycle
     depends on the cascade's stop, so only its earliest cycle is given: slot 7
     of period W - 1 + L, in which the last channel sample is presented to the
@@ -176,7 +179,7 @@ def window_power(record, bank, build, result=None, skip=False):
     return WindowPower(
         length=window,
         skip=skip,
-        record_last=period_cycle(window + READ_LAG) - 1,
+        record_last=period_cycle(window + READ_LAG, BEAT_SLOT),
         slices=slices,
     )
 

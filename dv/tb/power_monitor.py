@@ -12,6 +12,7 @@ from tb import regs
 
 KINDS = ("record", "compute")
 RAM_PROBE = "u_tb_ram_probe"
+GATED_CLOCK = "o_gclk"
 WRITE_SLOT = 8
 TAG_LAST_MASK = 1
 TAG_SAMPLE_SHIFT = 1
@@ -43,10 +44,9 @@ class SliceProbe:
     def __init__(self, index, node):
         self.index = index
         self.path = node._path
-        self.enable = {
-            "record": node.u_record_gate.i_en,
-            "compute": node.u_compute_gate.i_en,
-        }
+        gates = {"record": node.u_record_gate, "compute": node.u_compute_gate}
+        self.enable = {kind: gate.i_en for kind, gate in gates.items()}
+        self.clock = {kind: gate._get(GATED_CLOCK) for kind, gate in gates.items()}
         self.rams = []
         self.handover = {}
         self._search(node)
@@ -77,8 +77,10 @@ class PowerMonitor:
     slice whose clock for that access is off (slot 8 is the write slot of the
     recording clock, slots 0 to 7 are read slots of the compute clock), a
     change of the slice's handover outputs over an edge at which its compute
-    clock was off, a handover valid while the compute clock is off, and a gate
-    enable that is low or unknown while reset is asserted.
+    clock was off, a handover valid while the compute clock is off, and, from
+    the second cycle of a reset, a gate enable that is not low or a gated
+    clock that did not pulse. The gated clock is sampled just after the core
+    clock's rising edge, where it is high only if that edge passed the gate.
     """
 
     def __init__(self, tb, probes):
@@ -112,6 +114,9 @@ class PowerMonitor:
                 tb.check(False, f"{probe.path}: handover port {missing} not found")
             if not probe.rams:
                 tb.check(False, f"{probe.path}: no RAM probe found")
+            for kind, clock in probe.clock.items():
+                if clock is None:
+                    tb.check(False, f"{probe.path}: {kind} gate has no {GATED_CLOCK}")
         tb.dut._log.info("power monitor: %d slices, %d RAMs in slice 0 (%s), handover at %s", len(probes),
                          len(probes[0].rams), ", ".join(path for path, _ in probes[0].rams),
                          getattr(probes[0], "handover_path", None))
@@ -220,15 +225,19 @@ class PowerMonitor:
         self._reset_cycles += 1
         if self._reset_cycles < 2:
             return
-        high = True
+        forced = True
         for probe in self.probes:
             for kind in KINDS:
-                if _value(probe.enable[kind]) != 1:
-                    high = False
-                    self._violation("enable low in reset", f"slice {probe.index} {kind} enable not high in "
-                                                           f"reset, cycle {cycle}")
-        if high:
-            self.tb.cover["C18 gate enables high in reset"] += 1
+                if _value(probe.enable[kind]) != 0:
+                    self._violation("enable high in reset", f"slice {probe.index} {kind} enable not low in "
+                                                            f"reset, cycle {cycle}")
+                clock = probe.clock[kind]
+                if clock is not None and _value(clock) != 1:
+                    forced = False
+                    self._violation("gated clock stopped in reset", f"slice {probe.index} {kind} clock "
+                                                                    f"edge missing in reset, cycle {cycle}")
+        if forced:
+            self.tb.cover["C18 gated clocks running in reset"] += 1
 
     # ========================================================================
     # Queries
@@ -280,10 +289,6 @@ class PowerMonitor:
         last = next_accept - 1
         where = f"tx {window.tx_index}"
         for k, expected in enumerate(power.slices):
-            record = self.runs_from("record", k, accept, last)
-            want = [(accept + 1, tick0 + power.record_last)]
-            tb.check(record == want, f"{where} slice {k}: recording clock runs {runs_text(record)}, model {want}")
-
             compute = self.runs_from("compute", k, accept, last)
             if not expected.awake:
                 tb.check(not compute, f"{where} slice {k}: compute clock runs {runs_text(compute)}, model never wakes")
@@ -308,6 +313,20 @@ class PowerMonitor:
             tb.check((reads, writes, unknown) == (expected.reads, expected.writes, 0),
                      f"{where} slice {k}: {reads} bank reads and {writes} writes ({unknown} outside a "
                      f"period), model {expected.reads} and {expected.writes}")
+
+    def check_recording(self, spans, first, last):
+        """Recording-clock runs of every slice that start in cycles first to last
+        against the windows' spans, which join where one ends as the next begins."""
+        joined = []
+        for start, end in sorted(spans):
+            if joined and start <= joined[-1][1] + 1:
+                joined[-1] = (joined[-1][0], max(end, joined[-1][1]))
+            else:
+                joined.append((start, end))
+        for k in range(self.slices):
+            runs = self.runs_from("record", k, first, last)
+            self.tb.check(runs == joined, f"slice {k}: recording clock runs {runs_text(runs)}, "
+                                          f"model {runs_text(joined)}")
 
     def finish(self):
         """Report every invariant broken during the run, first instance of each."""

@@ -92,6 +92,9 @@ def check_power(tb, run, monitor, windows=None):
                          power.wake)
         monitor.check_window(window, power, accept_cycle(window), tick0_cycle(tb, window), next_accept,
                              deadline)
+    spans = [(accept_cycle(window) + 1, tick0_cycle(tb, window) + power.record_last)
+             for window, power in zip(windows, schedules)]
+    monitor.check_recording(spans, accept_cycle(windows[0]), now)
     monitor.finish()
     return schedules
 
@@ -236,9 +239,10 @@ async def trigger_after_gated_window(dut):
 @cocotb.test()
 async def reset_with_gated_slices(dut):
     """Reset asserted at period 300 of a window of W = 1,024 at F-number 3, while
-    slices 0 to 2 and 5 to 7 are still asleep and 3 and 4 compute: every gate
-    enable is high from the second cycle of reset, the window's clocks end where
-    reset starts, no enable is high in the first cycle after reset, in which a
+    slices 0 to 2 and 5 to 7 are still asleep and 3 and 4 compute: from the
+    second cycle of reset every gate enable is low and every gated clock still
+    pulses, the window's clocks end where reset starts, and no enable is high
+    in the first cycle after reset, in which a
     register write, a register read and a trigger are presented (the trigger is
     ignored because ENABLE is clear, and no clock turns on for it). A new
     transmit after reconfiguration is bit-exact and gated as the model
@@ -324,7 +328,7 @@ async def reset_with_gated_slices(dut):
             tb.check(not runs, f"slice {k} {kind} clock runs {runs_text(runs)} between reset and the next trigger "
                                f"(released in cycle {released})")
     check_power(tb, run, monitor)
-    tb.check(tb.cover["C18 gate enables high in reset"] > 0, "no reset cycle with every gate enable high")
+    tb.check(tb.cover["C18 gated clocks running in reset"] > 0, "no reset cycle with every gated clock running")
     tb.finish()
 
 
@@ -390,7 +394,7 @@ def test_power_model_spans():
     result = model.beamform(model.corrected_samples(lanes, bank), record, bank, model.BF64)
     power = model.window_power(record, bank, model.BF64, result)
     assert power.wake == [model.NEVER_WAKE, 381, 189, 0, 0, 189, 381, model.NEVER_WAKE]
-    assert power.record_last == 9 * (512 + 272) - 1
+    assert power.record_last == 9 * (512 + 272) + 1
     assert power.slices[3].compute_first == 9 * 242
     assert power.slices[1].compute_first == 9 * (381 + 242)
     assert power.slices[1].compute_last_min == 9 * (511 + 272) + 7
