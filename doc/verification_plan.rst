@@ -30,16 +30,16 @@ Each target of the requirements is measured by a test, as listed below.
 
 .. table:: Targets and the tests that measure them
 
-   ======================================================= ===========================================================
+   ======================================================= ===============================
    Target                                                  Measured by
-   ======================================================= ===========================================================
+   ======================================================= ===============================
    No dropped or repeated sample, windows 256 to 16,384     ``test_back_to_back``
    Output bit-exact to the fixed-point model                every top-level test
    Error-to-signal at most -45 dB against the double model  ``test_one_transmit``, ``test_large_build``
    Every applied delay within 1/32 sample                   ``test_one_transmit``
    At most 0.3 SRAM accesses per channel and input sample   ``test_sram_accesses``, ``test_power_figures``, ``test_power_large``
    Issued operations equal the model's count                ``test_one_transmit``
-   ======================================================= ===========================================================
+   ======================================================= ===============================
 
 3 Tests
 =======
@@ -71,19 +71,19 @@ CI run.
    ``test_record_errors``       late, rejected and failed records skip their transmits
    ``test_spread_limit``        four-line spread at 13 samples accepted, beyond it rejected
    ``test_large_build``         one full-width transmit on ``gmb_bf128``
-   ``test_power_wake``          outer slices woken hundreds of samples into the window, clocks per slice
-   ``test_power_dead_slice``    no compute clock for a slice with every channel dead or in a rejected window
-   ``test_power_drain``         trigger in the first accepted cycle after a gated window, two F-numbers
-   ``test_power_reset``         reset with slices gated, register access and trigger in the first cycle
-   ``test_power_figures``       shares of slice-cycles with each clock on, SRAM accesses with gating
-   ``test_power_large``         one gated transmit on ``gmb_bf128``, clocks per slice and figures
    ============================ ===================================================================
 
-The power tests sample the enables of both clock gates of every slice in
-every cycle and compare them with the model's wake schedule. The recording
-clock must run from the cycle after the accepted trigger to slot 1 of period
-``W + 272``, in which the first beat after recording is presented. The
-compute clock of a slice must start at the
+The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
+``test_offsets``, ``test_line_engine``, ``test_cascade_corrector``,
+``test_corrector_overlap``, ``test_output_dma``, ``test_regs``,
+``test_record_check``, ``test_sequencer``, ``test_window_ctrl`` and
+``test_common``, all under ``dv/unit``.
+
+The power tests in the next table attach a monitor to both clock gates of
+every slice, sample their enables in every cycle and compare them with the
+model's wake schedule. The recording clock must run from the cycle after the
+accepted trigger to slot 1 of period ``W + 272``, in which the first beat
+after recording is presented. The compute clock of a slice must start at the
 tick of period ``w_k + 242`` and stop in the cycle of the handover of sample
 ``W - 1`` to its cascade node, which must not come before slot 7 of period
 ``W + 271``. A slice that never wakes must not enable it. Each slice's bank
@@ -91,14 +91,21 @@ reads (slots 0 to 7) and writes (slot 8) must equal the model's, no bank may
 be enabled in a slot whose clock is off, and the slice's handover outputs
 must hold while its compute clock is off. From the second cycle of a reset
 the power controller's enables must be low and every gated clock must
-pulse. The tests print the shares of
-slice-cycles with each clock on as measured figures.
+pulse. Every power test is also bit-exact with the model and checks the
+issued-operation count.
 
-The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
-``test_offsets``, ``test_line_engine``, ``test_cascade_corrector``,
-``test_corrector_overlap``, ``test_output_dma``, ``test_regs``,
-``test_record_check``, ``test_sequencer``, ``test_window_ctrl`` and
-``test_common``, all under ``dv/unit``.
+.. table:: Power tests
+
+   ============================ ===================================================================
+   Test                         Checks
+   ============================ ===================================================================
+   ``test_power_wake``          outer slices woken hundreds of samples into the window
+   ``test_power_dead_slice``    no compute clock for a slice with every channel dead or in a rejected window
+   ``test_power_drain``         trigger in the first accepted cycle after a gated window, two F-numbers
+   ``test_power_reset``         reset with slices gated, register access and trigger in the first cycle
+   ``test_power_figures``       shares of slice-cycles with each clock on, SRAM accesses with gating
+   ``test_power_large``         one gated transmit on ``gmb_bf128``, with its figures
+   ============================ ===================================================================
 
 4 Cover points
 ==============
