@@ -121,11 +121,11 @@ class WindowPower:
     cycle after the accepted trigger until the first beat after recording
     ends at the tick of period W + L, that beat's cycle included. The ingress
     front presents a beat in slot 1 of every period while the block is
-    enabled, so the run ends in slot 1 of period W + L. The compute clock of an awake slice starts exactly at the tick of
-    period w_k + 242 and ends with the handover of sample W - 1, whose cycle
-    depends on the cascade's stop, so only its earliest cycle is given: slot 7
-    of period W - 1 + L, in which the last channel sample is presented to the
-    line engines.
+    enabled, so the run ends in slot 1 of period W + L. The compute clock of
+    an awake slice starts exactly at the tick of period w_k + 242 and ends
+    with the handover of sample W - 1, whose cycle depends on the cascade's
+    stop, so only its earliest cycle is given: slot 7 of period W - 1 + L, in
+    which the last channel sample is presented to the line engines.
     """
 
     length: int

@@ -278,7 +278,7 @@ class PowerMonitor:
     # ========================================================================
 
     def check_window(self, window, power, accept, tick0, next_accept, deadline):
-        """Gate enables and bank accesses of one window against the model's schedule.
+        """Compute-clock runs and bank accesses of one window against the model's schedule.
 
         accept is the cycle of the accepted trigger, tick0 that of the tick of
         period 0, next_accept the cycle of the next accepted trigger (or the end
@@ -291,9 +291,11 @@ class PowerMonitor:
         for k, expected in enumerate(power.slices):
             compute = self.runs_from("compute", k, accept, last)
             if not expected.awake:
-                tb.check(not compute, f"{where} slice {k}: compute clock runs {runs_text(compute)}, model never wakes")
-            elif tb.check(len(compute) == 1, f"{where} slice {k}: compute clock runs {runs_text(compute)}, model one run "
-                                             f"from cycle {tick0 + expected.compute_first}"):
+                tb.check(not compute,
+                         f"{where} slice {k}: compute clock runs {runs_text(compute)}, model never wakes")
+            elif tb.check(len(compute) == 1,
+                          f"{where} slice {k}: compute clock runs {runs_text(compute)}, model one run "
+                          f"from cycle {tick0 + expected.compute_first}"):
                 start, end = compute[0]
                 tb.check(start == tick0 + expected.compute_first,
                          f"{where} slice {k}: compute clock from cycle {start}, model "
