@@ -264,6 +264,9 @@ sample buffer and the binding signals of ``gmb_top``), which must keep their
 names.
 
 With a cascade node that adds the partial of the last line twice, the node
-checker's ``a_sum_exact`` failed in the cascade unit test. The top-level
-runs of the checkers on both builds and on the four-state simulator are
-reported with the test results.
+checker's ``a_sum_exact`` failed in the cascade unit test. In one ``make
+test`` of the merged design before the power tests joined (165 tests, both
+builds) no bound checker failed. On the four-state simulator, one case of
+each build ran with the checkers from a random start state. The cocotb
+cases passed, but the line engines' own ``a_output_held`` failed in both, so
+those runs are listed as expected failures until that is resolved.
