@@ -92,15 +92,18 @@ cascade and later also carry the line (2 bits).
 3.1 Capture
 -----------
 
-The front keeps one holding register per stream. Every beat that arrives
-while the block is enabled or a window records overwrites it, and an
-arrival counter counts beats since the last tick. The beat that becomes
-sample 0 can arrive before its trigger is accepted, so the register also
-loads while the block is enabled and idle. At each tick the holding
-register and counter are captured and the counter is cleared. A count of 0 is a missing beat and a count above 1 adds ``count -
-1`` discarded beats. While the window records, both are counted as in the
-interface specification. The captured beat, or zero for a missing beat, goes
-to the two slices of the stream with a per-stream missing flag.
+The front keeps one holding register and one arrival counter per stream.
+While the block is enabled or a window records, every arriving beat
+overwrites the holding register and the counter counts beats since the
+last tick. They must run while the block is enabled and idle too, because
+the beat that becomes sample 0 can arrive before its trigger is accepted. While
+the block is disabled and no window records, both hold, and the counter
+restarts at the first tick or realignment after the block is enabled. At
+each tick the holding register and counter are captured and the counter is
+cleared. A count of 0 is a missing beat and a count above 1 adds
+``count - 1`` discarded beats. While the window records, both are counted as
+in the interface specification. The captured beat, or zero for a missing
+beat, goes to the two slices of the stream with a per-stream missing flag.
 
 3.2 Remap, offset and mask
 --------------------------

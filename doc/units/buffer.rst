@@ -286,7 +286,10 @@ from the Design Specification, section Sample buffer. It runs with
                         accept schedule, empty windows, bounds at ``+248`` and ``-248``, a word
                         not yet written, a spread past the window, scheduler outputs and bank
                         enables low once the clock stops again
-   ``idle_hold``        the ingress hold register keeps its value while ``i_enable`` is low
+   ``idle_hold``        the ingress hold register and arrival count keep their values while
+                        ``i_enable`` is low
+   ``trigger_phase``    triggers one to nine cycles before the tick of period 0: sample 0
+                        captured, no missing beat, every window compared
    ``stream_errors``    two missing beats and one extra beat while recording
    ``reset_in_traffic`` reset in mid-window, ports quiet in reset, tick aligned by a beat in
                         the first cycle after reset

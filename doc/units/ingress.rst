@@ -39,7 +39,9 @@ the table below. Slot ``s`` is cycle ``s`` after the tick.
 
 A beat that arrives in the tick cycle belongs to the next tick. The holding
 register of a stream is loaded by a beat that arrives while ``i_enable`` or
-``i_recording`` is high, and keeps its value otherwise. It must also load
+``i_recording`` is high, and keeps its value otherwise. The arrival counter
+holds under the same condition, and the beat history used for a
+realignment (four flops per stream) always runs. It must also load
 while the block is enabled and idle, because the beat that becomes sample 0
 can arrive before its trigger is accepted. The captured beat register
 (``o_beat``) is loaded only at ticks in which ``i_recording`` is high,
@@ -171,6 +173,9 @@ It checks tick alignment after reset, zero samples and ``o_missing_event``
 for dropped beats, ``o_extra_count`` for an extra beat, and, through the
 buffer windows, every corrected and packed sample of one stream against a
 Python model of the specification. ``idle_hold`` checks that the holding
-register keeps its value while ``i_enable`` is low. Only one stream and lane 0 of the slice
+register and the arrival counter keep their values while ``i_enable`` is
+low, and ``trigger_phase`` accepts the trigger one to nine cycles before
+the tick of period 0, before and after the beat of sample 0, and checks
+that sample 0 is captured and not missing. Only one stream and lane 0 of the slice
 pair are instantiated there, and the realignment on a rising ``i_enable``
 with beats already flowing is not tested.

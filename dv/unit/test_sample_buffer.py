@@ -193,9 +193,10 @@ class Bench:
         self.ticks = []
         self.early_max = 10
 
-    async def start(self, config):
+    async def start(self, config, clock=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
         dut.afe_tvalid.value = 0
         dut.afe_tdata.value = 0
@@ -387,11 +388,12 @@ class Bench:
         assert int(self.dut.tick_locked.value) == 1
         return expected[0]
 
-    def open_window(self, first_tick, periods_ahead, length):
-        """Period 0 starts at a tick periods_ahead periods from now."""
+    def open_window(self, first_tick, periods_ahead, length, accept_lead=5):
+        """Period 0 starts at a tick periods_ahead periods from now, and the
+        trigger is accepted accept_lead cycles before that tick."""
         passed = (self.cycle - first_tick) // PERIOD + 1
         self.window_start_cycle = first_tick + PERIOD * (passed + periods_ahead)
-        self.recording_from = self.window_start_cycle - 4
+        self.recording_from = self.window_start_cycle - accept_lead + 1
         self.recording_until = self.window_start_cycle + PERIOD * (length + READ_LAG)
         self.length = length
 
@@ -773,7 +775,8 @@ async def backlog_overflow(dut):
 
 @cocotb.test()
 async def idle_hold(dut):
-    """The beat hold register keeps its value while the block is disabled."""
+    """The beat hold register and the arrival count keep their values while
+    the block is disabled."""
     rng = random.Random(simulation.seed() + 8)
     config = Config(rng)
     bench = Bench(dut, rng)
@@ -787,11 +790,14 @@ async def idle_hold(dut):
     assert int(hold.value) == first, "beat not held while enabled"
 
     dut.enable.value = 0
+    await FallingEdge(dut.clk)
+    count = int(dut.u_front.g_stream[0].count_r.value)
     for _ in range(3 * PERIOD):
         dut.afe_tvalid.value = 1
         dut.afe_tdata.value = rng.getrandbits(256)
         await FallingEdge(dut.clk)
         assert int(hold.value) == first, "hold register loaded while disabled"
+        assert int(dut.u_front.g_stream[0].count_r.value) == count, "arrival count moved while disabled"
 
     last = rng.getrandbits(256)
     dut.enable.value = 1
@@ -799,6 +805,37 @@ async def idle_hold(dut):
     await FallingEdge(dut.clk)
     dut.afe_tvalid.value = 0
     assert int(hold.value) == last, "beat not held after enable"
+
+
+@cocotb.test()
+async def trigger_phase(dut):
+    """Triggers accepted one to nine cycles before the tick of period 0, so
+    the beat of sample 0 arrives before or after the trigger."""
+    rng = random.Random(simulation.seed() + 9)
+    length = 12
+    for accept_lead in range(1, PERIOD + 1):
+        config = Config(rng)
+        bench = Bench(dut, rng)
+        await bench.start(config, clock=accept_lead == 1)
+        spread = [[0, 1, 2, 3] for _ in range(CHANNELS)]
+        requests = tracking_requests(rng, 0, length, [1] * CHANNELS, spread, [0] * CHANNELS, config.dead)
+        first_tick = await bench.align()
+        bench.open_window(first_tick, 3, length, accept_lead=accept_lead)
+        bench.requests = requests
+        periods = length + READ_LAG
+        await bench.run(bench.window_start_cycle + PERIOD * (periods + 2) + 40 - bench.cycle)
+        check_accepts(bench)
+
+        # The beat of sample 0 arrives five cycles before the tick
+        first_beat = max(t for t in bench.beats if t < bench.window_start_cycle)
+        where = f"trigger {accept_lead} cycles before the tick, sample 0 beat {bench.window_start_cycle - first_beat} before"
+        samples, missing = bench.captured_samples(config, periods)
+        assert not missing, f"{where}: samples {missing} missing"
+        assert bench.missing_events == 0, f"{where}: {bench.missing_events} missing events"
+        model = BufferModel(samples)
+        results = [model.step(r) for r in requests]
+        checked = check_transfers(bench, results)
+        assert checked > 6 * length, f"{where}: {checked} windows compared"
 
 
 @cocotb.test()
@@ -881,6 +918,7 @@ TESTS = [
     "backlog_overflow",
     "late_wake",
     "idle_hold",
+    "trigger_phase",
     "stream_errors",
     "reset_in_traffic",
 ]

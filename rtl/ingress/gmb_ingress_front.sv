@@ -45,6 +45,7 @@ module gmb_ingress_front
   logic                  locked_r;
   logic                  locked_nxt;
   logic                  enable_rise;
+  logic                  capture_enable;
   logic                  any_beat;
   logic                  realign;
   logic                  tick;
@@ -57,6 +58,7 @@ module gmb_ingress_front
   end
 
   assign enable_rise = i_enable && !enable_r;
+  assign capture_enable = i_enable || i_recording;
   assign realign = (!locked_r || enable_rise) && any_beat && !i_recording;
   assign tick = (slot_r == '0);
 
@@ -150,21 +152,24 @@ module gmb_ingress_front
       end
     end
 
+    // The beat that a trigger makes sample 0 can arrive before the trigger
+    // is accepted, so the count and the hold register also load while the
+    // block is enabled and idle. A frozen count is replaced at the first
+    // tick or realignment after the block is enabled again.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         count_r   <= '0;
         history_r <= '0;
       end else begin
-        count_r   <= count_nxt;
+        if (capture_enable) begin
+          count_r <= count_nxt;
+        end
         history_r <= {history_r[HISTORY_CYCLES-2:0], arrival};
       end
     end
 
-    // The beat that a trigger makes sample 0 can arrive before the trigger
-    // is accepted, so the hold register also loads while the block is
-    // enabled and idle.
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && arrival && (i_recording || i_enable)) begin
+      if (i_rst_n && arrival && capture_enable) begin
         hold_r <= i_afe_tdata[s];
       end
     end
