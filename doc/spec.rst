@@ -655,10 +655,11 @@ RAM enables are asserted only for a real access. A gated slice's banks see
 no enable. The line store sees none in no-overlap mode except for the flush
 of stored lines (section 10.3), and the line FIFO and the register tables
 see none while idle. A data register loads only when its value will be used,
-so the ingress front's beat registers load only while the block is enabled
-or a window records, and pipeline data registers hold when their valid is
-low. The beat registers must load while the block is enabled and idle,
-because the beats of sample 0 can arrive before the trigger is accepted.
+so the ingress front's beat registers and arrival counters load only while
+the block is enabled or a window records, and pipeline data registers hold
+when their valid is low. The beat registers must load while the block is
+enabled and idle, because the beats of sample 0 can arrive before the
+trigger is accepted.
 
 12.5 Cascade pacing
 -------------------
