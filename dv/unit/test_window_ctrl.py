@@ -342,6 +342,26 @@ async def status_held_until_reuse(dut):
     await pulse("i_window_done")
 
 
+@cocotb.test()
+async def events_quiet_in_reset(dut):
+    """No event, pulse or valid output is high in reset or before any trigger."""
+    events = ["o_accept", "o_swap", "o_overrun", "o_deadline", "o_release",
+              "o_record_reject_event", "o_record_late_event", "o_record_bus_error_event",
+              "o_window_start", "o_record_valid"]
+    reset_task = cocotb.start_soon(reset(dut))
+    await RisingEdge(dut.i_clk)
+    seen = []
+    for cycle in range(40):
+        await FallingEdge(dut.i_clk)
+        in_reset = int(dut.i_rst_n.value) == 0
+        for name in events:
+            value = getattr(dut, name).value
+            if not value.is_resolvable or int(value) != 0:
+                seen.append((cycle, "reset" if in_reset else "idle", name, str(value)))
+    await reset_task
+    assert not seen, f"event outputs high without an event: {seen[:8]}"
+
+
 # ============================================================================
 # Runner
 # ============================================================================
@@ -355,6 +375,6 @@ def runner():
     )
 
 
-@pytest.mark.parametrize("testcase", ["timeline", "status_held_until_reuse"])
+@pytest.mark.parametrize("testcase", ["timeline", "status_held_until_reuse", "events_quiet_in_reset"])
 def test_window_ctrl(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_window_ctrl", testcase=testcase)

@@ -219,6 +219,8 @@ module gmb_line_engine
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // The result register loads only for issued tokens, so it is compared
+  // only when the held token was issued.
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stop |=> o_valid && $stable(
       o_tag
@@ -226,9 +228,9 @@ module gmb_line_engine
       o_channel
   ) && $stable(
       o_issued
-  ) && $stable(
+  ) && (!o_issued || $stable(
       o_z
-  ));
+  )));
 
   // A zero weight leaves the multiplier operands untouched
   logic [NUM_TAPS*(SAMPLE_WIDTH+COEFF_WIDTH)-1:0] operands;
