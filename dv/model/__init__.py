@@ -63,12 +63,18 @@ from .records import (
     cosine_for,
     delay_bound_record,
     delay_range_holds,
+    direction_degrees,
     frame_table_bytes,
     make_record,
+    nearest_transmit,
+    sector_frame,
+    sector_record,
+    sector_transmits,
     sine_value,
     spread_holds,
     spread_record,
     spread_samples,
+    transmit_degrees,
     validate,
 )
 from .scatterers import Scatterer, afe_lanes, element_positions, element_rf, pack_beats, unpack_beats

@@ -13,6 +13,11 @@ from .build import NUM_LINES, SINE_LIMIT_45
 RECORD_BYTES = 64
 ZONE_MINIMUM = {3: 0, 4: 128, 5: 512, 6: 2048, 7: 8192, 8: 16384}
 
+# Cardiac sector of the requirements: 128 lines over +-45 degrees, 16 cm deep
+SECTOR_LINES       = 128
+SECTOR_HALF_ANGLE  = 45.0
+SECTOR_DEPTH       = 8312
+
 # ============================================================================
 # Record
 # ============================================================================
@@ -87,6 +92,56 @@ def make_record(tx_index=0, sine_tx=0, sines=None, fnumber=16, shape=0, overlap=
         zone_bound=tuple(zone_bound),
         spacing=tuple(spacing),
     )
+
+
+# ============================================================================
+# Sector geometry
+# ============================================================================
+
+
+def direction_degrees(position):
+    """Angle of sector line position ``position`` (0 to 127, fractions allowed)."""
+    return -SECTOR_HALF_ANGLE + 2 * SECTOR_HALF_ANGLE * position / (SECTOR_LINES - 1)
+
+
+def sector_transmits(overlap=False):
+    """Transmits per frame: 32 without overlap, 63 with it."""
+    return SECTOR_LINES // NUM_LINES if not overlap else SECTOR_LINES // 2 - 1
+
+
+def first_direction(transmit, overlap=False):
+    return 2 * transmit if overlap else NUM_LINES * transmit
+
+
+def sector_record(transmit, overlap=False, tx_index=None, fnumber=16, shape=0, **options):
+    """Record of sector transmit ``transmit``.
+
+    Its four lines take consecutive sector directions from 4 t (2 t in overlap
+    mode), so they are spaced at the line pitch and centred on the transmit
+    axis. In overlap mode lines 2 and 3 of transmit t have the sines of lines
+    0 and 1 of transmit t + 1, which makes them partners. ``tx_index``
+    defaults to ``transmit``.
+    """
+    first = first_direction(transmit, overlap)
+    sines = [sine_value(direction_degrees(first + line)) for line in range(NUM_LINES)]
+    sine_tx = sine_value(direction_degrees(first + (NUM_LINES - 1) / 2))
+    return make_record(tx_index=transmit if tx_index is None else tx_index, sine_tx=sine_tx,
+                       sines=sines, fnumber=fnumber, shape=shape, overlap=overlap, **options)
+
+
+def transmit_degrees(transmit, overlap=False):
+    return direction_degrees(first_direction(transmit, overlap) + (NUM_LINES - 1) / 2)
+
+
+def nearest_transmit(degrees, overlap=False):
+    """Sector transmit whose axis lies nearest ``degrees``."""
+    count = sector_transmits(overlap)
+    return min(range(count), key=lambda t: abs(transmit_degrees(t, overlap) - degrees))
+
+
+def sector_frame(count, overlap=False, first=0, **options):
+    """Records of ``count`` consecutive sector transmits from ``first``, transmit indices 0 on."""
+    return [sector_record(first + t, overlap=overlap, tx_index=t, **options) for t in range(count)]
 
 
 def frame_table_bytes(records):

@@ -76,6 +76,11 @@ class Testbench:
             self.dut._log.error("check failed: %s", message)
         return condition
 
+    def require_cover(self, points):
+        """Fail for every named cover point that was not hit."""
+        for point in points:
+            self.check(self.cover[point] > 0, f"cover point {point} not hit")
+
     def finish(self):
         for point in sorted(self.cover):
             self.dut._log.info("cover %s: %d", point, self.cover[point])
@@ -149,6 +154,34 @@ class Testbench:
             self.check(response.resp == expect,
                        f"read 0x{address:04x} answered {response.resp.name}, expected {expect.name}")
         return int.from_bytes(response.data, "little")
+
+    def timed_write(self, stream_cycle, address, value, log):
+        """Present a register write from ``stream_cycle`` so that, with awready and
+        wready high, it is accepted on the next edge, together with whatever the
+        timeline drives in that cycle. ``log`` receives True when both readies
+        were high. The response is left for ``take_response``. The register
+        master must be idle for writes."""
+        dut = self.dut
+
+        def present():
+            dut.s_axil_awaddr.value = address
+            dut.s_axil_awprot.value = 0
+            dut.s_axil_wdata.value = value & 0xFFFFFFFF
+            dut.s_axil_wstrb.value = 0xF
+            dut.s_axil_awvalid.value = 1
+            dut.s_axil_wvalid.value = 1
+            log.append(int(dut.s_axil_awready.value) == 1 and int(dut.s_axil_wready.value) == 1)
+
+        def withdraw():
+            dut.s_axil_awvalid.value = 0
+            dut.s_axil_wvalid.value = 0
+
+        self.timeline.actions[stream_cycle] = present
+        self.timeline.actions[stream_cycle + 1] = withdraw
+
+    async def take_response(self):
+        response = await self.axil.write_if.b_channel.recv()
+        return int(response.bresp)
 
     async def write_many(self, writes):
         for address, value in writes:

@@ -44,6 +44,9 @@ class SystemMemory:
         self.write_fault = None
         self.read_fault = None
         self.read_delay = {}
+        self.read_gate = {}
+        self.latency_random = None
+        self.latency_range = (read_latency, read_latency)
         self.protocol = ProtocolLog()
         self.write_bursts = []
         self.read_bursts = []
@@ -91,6 +94,11 @@ class SystemMemory:
         for name in channels:
             names[name].set_pause_generator(pattern())
 
+    def random_latency(self, seed, low, high):
+        """Draw each read burst's latency uniformly from low to high cycles."""
+        self.latency_random = random.Random(seed)
+        self.latency_range = (low, high)
+
     def stall_writes(self, cycles):
         """Hold awready and wready low for ``cycles`` cycles, then release."""
         def pattern():
@@ -123,7 +131,13 @@ class SystemMemory:
 
     async def read(self, address, length):
         if self._read_beat == 0:
-            latency = self.read_delay.get(address, self.read_latency)
+            gate = self.read_gate.get(address)
+            if gate is not None:
+                await gate.wait()
+            latency = self.read_latency
+            if self.latency_random is not None:
+                latency = self.latency_random.randint(*self.latency_range)
+            latency = self.read_delay.get(address, latency)
             if latency:
                 await ClockCycles(self.clock, latency)
         self._read_beat = (self._read_beat + 1) % 4

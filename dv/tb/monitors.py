@@ -82,3 +82,31 @@ class DelayMonitor:
             count += LINES
             mismatches += int(np.count_nonzero(applied != expected[channel, :, sample]))
         return worst, count, mismatches
+
+    def cover_points(self, cover, window):
+        """Count C4 and C5 from the delays of one window.
+
+        The window base of an issued channel sample is floor((i_min - 1 + c) / 8).
+        A channel's first issued sample fills its window, and a later base one
+        word higher advances it.
+        """
+        bases = {}
+        issued = False
+        for channel, sample, weight, delays in self.transfers:
+            if sample >= window.bank.window:
+                continue
+            if weight == 0:
+                cover["C4 zero-weight channel sample"] += 1
+                continue
+            issued = True
+            base = ((min(delays) >> 6) - 1 + channel % 8) >> 3
+            previous = bases.get(channel)
+            if previous is None:
+                cover["C4 window fill"] += 1
+            elif base > previous:
+                cover["C4 window advance"] += 1
+            bases[channel] = base
+            for delay in delays:
+                cover[f"C5 filter phase {delay & 63}"] += 1
+        if issued:
+            cover[f"C5 window shape {window.record.shape}"] += 1

@@ -26,16 +26,42 @@ SRAM_LIMIT = 0.3
 # ============================================================================
 
 
-def make_bank(channels, window, tx_per_frame=1, pitch=256, format16=False, gain=None, dead=None):
+def default_remap(channels):
+    """Lane of each channel: a permutation of the 16 lanes inside every stream."""
+    return np.array([(7 * (c % 16) + 5 * (c // 16) + 3) % 16 for c in range(channels)])
+
+
+def default_offsets(channels):
+    """Nonzero offsets of both signs, at most 60 codes."""
+    return np.array([(37 * c + 11) % 121 - 60 or 17 for c in range(channels)])
+
+
+def make_bank(channels, window, tx_per_frame=1, pitch=256, format16=False, gain=None, dead=None,
+              lane=None, offset=None):
+    """Bank of the top-level tests. Lanes are remapped and offsets set unless given."""
     return model.Bank(channels=channels, window_len=window, tx_per_frame=tx_per_frame,
                       frame_table=FRAME_TABLE_BASE, pitch=pitch, format16=format16,
-                      gain=gain, dead=dead)
+                      gain=gain, dead=dead,
+                      lane=default_remap(channels) if lane is None else lane,
+                      offset=default_offsets(channels) if offset is None else offset)
 
 
-def steered_records(count, degrees=(10, -20, 30, -5), fnumber=16, shape=1):
-    return [model.make_record(tx_index=t, sine_tx=model.sine_value(degrees[t % len(degrees)]),
-                              fnumber=fnumber, shape=shape)
-            for t in range(count)]
+# Sector transmits used by frames of a few transmits, by axis angle
+DEFAULT_ANGLES = (10, -20, 30, -5)
+
+
+def sector_records(count, angles=DEFAULT_ANGLES, fnumber=16, shape=1, overlap=False):
+    """Records of the sector transmits nearest ``angles``, transmit indices 0 on.
+
+    Every record has four distinct line directions at the sector's line pitch,
+    centred on its transmit axis.
+    """
+    records = []
+    for t in range(count):
+        transmit = model.nearest_transmit(angles[t % len(angles)], overlap)
+        records.append(model.sector_record(transmit, overlap=overlap, tx_index=t,
+                                           fnumber=fnumber, shape=shape))
+    return records
 
 
 async def start(dut, bank, records, phases=None, seed=11, ring_slots=32, read_latency=8,
@@ -107,6 +133,29 @@ def delay_probe(tb):
     return DelayMonitor.attach(tb)
 
 
+def measure_window(tb, run, window, monitor, label):
+    """Error-to-signal and worst applied delay error of one window, logged and checked.
+
+    The monitor's transfers must hold this window's delays only.
+    """
+    esr = run.error_to_signal(window)
+    tb.check(esr <= ESR_LIMIT_DB, f"{label}: error-to-signal {esr:.2f} dB above {ESR_LIMIT_DB} dB")
+    worst = float("nan")
+    if monitor is not None:
+        worst, count, mismatches = monitor.check(window)
+        tb.check(count == window.issued, f"{label}: {count} delays probed, {window.issued} issued")
+        tb.check(worst <= DELAY_TOLERANCE, f"{label}: applied delay {worst:.4f} sample from the exact geometry")
+        tb.check(mismatches == 0, f"{label}: {mismatches} probed delays differ from the model")
+        monitor.cover_points(tb.cover, window)
+    else:
+        tb.check(False, "delay interface of the slices not found, applied delays not measured")
+    modelled = run.model_delay_error(window)
+    tb.check(modelled <= DELAY_TOLERANCE, f"{label}: model delay {modelled:.4f} sample from the exact geometry")
+    tb.dut._log.info("%s: error-to-signal %.2f dB, worst applied delay error %.4f sample "
+                     "(model %.4f) over %d channel-line samples", label, esr, worst, modelled, window.issued)
+    return esr, worst
+
+
 # ============================================================================
 # 1 One transmit
 # ============================================================================
@@ -119,29 +168,55 @@ async def single_transmit(dut):
     delay within 1/32 sample of the exact geometry, ISSUED equal to the model's
     count of nonzero-weight channel-line samples, RECORD_DONE and o_irq."""
     bank = make_bank(64, 1024)
-    records = steered_records(1)
+    records = sector_records(1)
     tb, run = await start(dut, bank, records)
     monitor = delay_probe(tb)
 
     await run_transmits(tb, run, bank, records, 1)
     await finish_run(tb, run)
 
-    window = run.windows[0]
-    esr = run.error_to_signal(window)
-    dut._log.info("error-to-signal %.2f dB (limit %.1f dB)", esr, ESR_LIMIT_DB)
-    tb.check(esr <= ESR_LIMIT_DB, f"error-to-signal {esr:.2f} dB above {ESR_LIMIT_DB} dB")
+    measure_window(tb, run, run.windows[0], monitor, "single transmit")
+    tb.finish()
 
-    if monitor is not None:
-        worst, count, mismatches = monitor.check(window)
-        dut._log.info("probed delays: %d channel-line samples, worst error %.4f sample", count, worst)
-        tb.check(count == window.issued, f"{count} delays probed, {window.issued} issued")
-        tb.check(worst <= DELAY_TOLERANCE, f"applied delay {worst:.4f} sample from the exact geometry")
-        tb.check(mismatches == 0, f"{mismatches} probed delays differ from the model")
-    else:
-        tb.check(False, "delay interface of the slices not found, applied delays not measured")
-    modelled = run.model_delay_error(window)
-    dut._log.info("model delays: worst error %.4f sample", modelled)
-    tb.check(modelled <= DELAY_TOLERANCE, f"model delay {modelled:.4f} sample from the exact geometry")
+
+STEERING_ANGLES = (0, 30, -30, 45, -45)
+
+
+@cocotb.test()
+async def steering_sweep(dut):
+    """A frame of five transmits of W = 1,024, taken from the sector frame, with
+    window shapes 0 to 3 and 0: the
+    transmits whose axes lie nearest 0, +30 and -30 degrees, and the two edge
+    transmits, whose outer lines are the sector's +-45 degree lines. Each
+    transmit's four lines are distinct. For each: records bit-exact,
+    error-to-signal at most -45 dB against the double model, and every applied
+    delay of every issued channel-line sample of all four lines within 1/32
+    sample of the exact geometry and equal to the model's. The worst figures
+    over the frame are logged."""
+    bank = make_bank(64, 1024, tx_per_frame=len(STEERING_ANGLES))
+    records = [model.sector_record(model.nearest_transmit(angle), tx_index=t, fnumber=16, shape=t % 4)
+               for t, angle in enumerate(STEERING_ANGLES)]
+    tb, run = await start(dut, bank, records)
+    monitor = delay_probe(tb)
+
+    figures = []
+    for t, record in enumerate(records):
+        if monitor is not None:
+            monitor.transfers.clear()
+        cycle = None if t == 0 else run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+        window = run.transmit(t, t == 0, record, lanes_for(run, bank, record, 200 + t), cycle=cycle)
+        tb.timeline.set_watchdog(run.wait_budget(window) + 4000, f"transmit {t}")
+        await run.wait_recorded(window)
+        await run.wait_published(run.wait_budget(window))
+        axis = model.transmit_degrees(model.nearest_transmit(STEERING_ANGLES[t]))
+        figures.append(measure_window(tb, run, window, monitor, f"steering {axis:+.2f} degrees"))
+    await finish_run(tb, run)
+
+    dut._log.info("steering 0, +-30, +-45 degrees: worst error-to-signal %.2f dB, worst applied delay "
+                  "error %.4f sample", max(f[0] for f in figures), max(f[1] for f in figures))
+    tb.require_cover(["C4 window fill", "C4 window advance", "C4 zero-weight channel sample"]
+                     + [f"C5 window shape {shape}" for shape in range(4)]
+                     + [f"C5 filter phase {phase}" for phase in range(64)])
     tb.finish()
 
 
@@ -157,7 +232,7 @@ async def back_to_back_256(dut):
     (no dropped or repeated sample), no overrun, ISSUED equal to the model. The
     streams run from reset, in phase, so ENABLE rises while beats arrive."""
     bank = make_bank(64, 256, tx_per_frame=3, pitch=32)
-    records = steered_records(3, fnumber=8)
+    records = sector_records(3, fnumber=8)
     tb, run = await start(dut, bank, records, streams_from_reset=True)
     await run_transmits(tb, run, bank, records, 3)
     await finish_run(tb, run)
@@ -177,7 +252,7 @@ async def back_to_back_16384(dut):
     gain[:, 63] = [12000, 14000, 18000, 20000]
     gain[:, 64] = [20000, 9000, 16384, 11000]
     bank = make_bank(64, 16384, tx_per_frame=2, pitch=64, gain=gain)
-    records = steered_records(2, fnumber=8)
+    records = sector_records(2, fnumber=8)
     tb, run = await start(dut, bank, records, ring_slots=16)
     await run_transmits(tb, run, bank, records, 2)
     await finish_run(tb, run)
@@ -203,7 +278,7 @@ async def trigger_during_tail(dut):
     first window, the earliest accepted cycle, while the first window's tail is
     still in the engines and the cascade: both windows bit-exact, no overrun."""
     bank = make_bank(64, 512, tx_per_frame=2, pitch=128)
-    records = steered_records(2, fnumber=12)
+    records = sector_records(2, fnumber=12)
     tb, run = await start(dut, bank, records)
 
     first = run.transmit(0, True, records[0], lanes_for(run, bank, records[0], 1))
@@ -225,7 +300,7 @@ async def trigger_overrun_held_frame_start(dut):
     its frame-start flag is held and applied by the next accepted trigger, which
     swaps the banks and starts a new frame. Both windows bit-exact."""
     bank = make_bank(64, 512, tx_per_frame=2, pitch=128)
-    records = steered_records(2, fnumber=12)
+    records = sector_records(2, fnumber=12)
     tb, run = await start(dut, bank, records)
 
     first = run.transmit(0, True, records[0], lanes_for(run, bank, records[0], 1))
@@ -277,7 +352,7 @@ async def reset_mid_traffic(dut):
     that cycle, registers read their reset values, a trigger is ignored, and a new
     transmit after reconfiguration is bit-exact."""
     bank = make_bank(64, 512, pitch=128)
-    records = steered_records(1, fnumber=12)
+    records = sector_records(1, fnumber=12)
     tb, run = await start(dut, bank, records)
     timeline = tb.timeline
 
@@ -366,7 +441,7 @@ async def sram_accesses(dut):
     """SRAM accesses (every gmb_ram_1rw enable) per channel per input sample over one
     transmit of W = 1,024 with four lines active, at most 0.3."""
     bank = make_bank(64, 1024, pitch=64)
-    records = steered_records(1, fnumber=8)
+    records = sector_records(1, fnumber=8)
     tb, run = await start(dut, bank, records)
     before = int(dut.ram_accesses.value)
     await run_transmits(tb, run, bank, records, 1)
@@ -424,7 +499,7 @@ async def last_window_complete(dut):
     last window is written, RING_PRODUCER is final and stays there, CNT_RECORDS is
     12, STATUS.DMA_IDLE is set and RECORDING clear."""
     bank = make_bank(64, 256, tx_per_frame=3, pitch=64)
-    records = steered_records(3, fnumber=8)
+    records = sector_records(3, fnumber=8)
     tb, run = await start(dut, bank, records)
     await run_transmits(tb, run, bank, records, 3)
     await tb.cycles(2000)
@@ -445,7 +520,7 @@ async def bus_errors(dut):
     is 2, BUS_ERROR is raised, and the ring keeps advancing through a further
     transmit whose records are bit-exact."""
     bank = make_bank(64, 512, tx_per_frame=2, pitch=128)
-    records = steered_records(2, fnumber=12)
+    records = sector_records(2, fnumber=12)
     tb, run = await start(dut, bank, records)
     ring = run.ring
     data_slot, header_slot = 1, 2
@@ -497,7 +572,7 @@ async def dead_mask_commit(dut):
     old mask, and the next frame start swaps it in. Every record bit-exact, ISSUED
     equal to the model, BANK_GEN counts the swap."""
     bank = make_bank(64, 256, tx_per_frame=3, pitch=64)
-    records = steered_records(3, fnumber=8)
+    records = sector_records(3, fnumber=8)
     tb, run = await start(dut, bank, records)
 
     masked = bank.copy()
@@ -534,7 +609,7 @@ async def missing_beat(dut):
     has MISSING_SAMPLE and is otherwise bit-exact, CNT_MISSING[1] and CNT_EXTRA[2]
     are 1, STREAM_ERROR is raised."""
     bank = make_bank(64, 512, pitch=128)
-    records = steered_records(1, fnumber=12)
+    records = sector_records(1, fnumber=12)
     tb, run = await start(dut, bank, records)
     record = records[0]
     window = run.transmit(0, True, record, lanes_for(run, bank, record, 5),
@@ -555,7 +630,7 @@ async def dma_stall_overflow(dut):
     line is dropped whole (DROPPED, samples 0), CNT_LINE_DROP counts them, LINE_DROP
     is raised, and the next transmit is bit-exact."""
     bank = make_bank(64, 512, tx_per_frame=2, pitch=128)
-    records = steered_records(2, fnumber=12)
+    records = sector_records(2, fnumber=12)
     tb, run = await start(dut, bank, records)
 
     stall = 9 * (model.READ_LAG + 8) + 4000
@@ -588,7 +663,7 @@ async def dma_stall_overflow(dut):
 
 async def late_stream(dut, lateness, format16=False):
     bank = make_bank(64, 512, pitch=128, format16=format16)
-    records = steered_records(1, fnumber=12)
+    records = sector_records(1, fnumber=12)
     phases = [0, 0, lateness, 0]
     tb, run = await start(dut, bank, records, phases=phases)
     await run_transmits(tb, run, bank, records, 1)
@@ -627,7 +702,7 @@ async def producer_never_ahead(dut):
     producer index covers has its whole header in memory before the read returns,
     dropped lines are whole (samples 0), and the rest is bit-exact."""
     bank = make_bank(64, 512, tx_per_frame=2, pitch=128)
-    records = steered_records(2, fnumber=12)
+    records = sector_records(2, fnumber=12)
     tb, run = await start(dut, bank, records)
     header_cycle = {}
 
@@ -695,7 +770,7 @@ async def ring_full(dut):
     After the host releases the ring a third transmit wraps over slots 5 and 0
     to 2 and is bit-exact."""
     bank = make_bank(64, 256, tx_per_frame=3, pitch=64)
-    records = steered_records(3, fnumber=8)
+    records = sector_records(3, fnumber=8)
     tb, run = await start(dut, bank, records, ring_slots=6)
     await run_transmits(tb, run, bank, records[:2], 2)
     tb.check(len(run.windows[1].records) == 1 and len(run.windows[1].unplaced) == 3,
@@ -724,7 +799,7 @@ async def record_errors(dut):
     and write nothing, CNT_REC_LATE, CNT_REC_REJECT and CNT_REC_BUS_ERR are 1,
     RECORD_ERROR is raised and the fourth window is bit-exact."""
     bank = make_bank(64, 256, tx_per_frame=4, pitch=64)
-    records = steered_records(4, fnumber=8)
+    records = sector_records(4, fnumber=8)
     records[1] = model.make_record(tx_index=1, sine_tx=24000, fnumber=8, shape=1)
     tb, run = await start(dut, bank, records)
     tb.memory.read_delay[FRAME_TABLE_BASE] = 2600
@@ -748,34 +823,35 @@ async def record_errors(dut):
 
 @cocotb.test()
 async def spread_limit(dut):
-    """A frame of two transmits of W = 1,024 steered at +45 degrees. The first
-    record's four line sines sit at the largest spread that rule V10 accepts
-    (13 samples) and the second one sample beyond it. The first window's line
-    records are bit-exact with the model, its probed delays equal the model's,
-    and no window fault is counted. The second record is rejected: the ring
-    sees no write from its trigger on, RING_PRODUCER stays at 4,
-    CNT_REC_REJECT is 1 and RECORD_ERROR is raised."""
-    bank = make_bank(64, 1024, tx_per_frame=2, pitch=256)
-    limit = model.spread_record(bank, model.build.SINE_LIMIT_45, fnumber=16, spread=13, tx_index=0)
-    beyond = model.spread_record(bank, model.build.SINE_LIMIT_45, fnumber=16, spread=14, tx_index=1)
-    records = [limit, beyond]
+    """A frame of four transmits of W = 1,024, the first two steered at +45 degrees
+    and the last two at -45 degrees. At each steering the first record's four line
+    sines sit at the largest spread that rule V10 accepts (13 samples) and the
+    second's one sample beyond it, so these records are not sector transmits.
+    The accepted windows' records are bit-exact, their probed delays equal the
+    model's and no window fault is counted. Each rejected record writes nothing to
+    the ring from its trigger on, RING_PRODUCER ends at 8, CNT_REC_REJECT is 2 and
+    RECORD_ERROR is raised."""
+    bank = make_bank(64, 1024, tx_per_frame=4, pitch=256)
+    limit = model.build.SINE_LIMIT_45
+    records = []
+    for centre in (limit, -limit):
+        for spread in (13, 14):
+            records.append(model.spread_record(bank, centre, fnumber=16, spread=spread,
+                                               tx_index=len(records)))
 
     # Model preconditions
-    assert model.validate(limit, bank, 0) == [], f"limit record rejected: {model.validate(limit, bank, 0)}"
-    assert model.validate(beyond, bank, 1) == ["V10"], f"beyond record fails {model.validate(beyond, bank, 1)}"
     n = np.arange(bank.window)
-    spreads = []
     for record in records:
+        failed = model.validate(record, bank, record.tx_index)
+        want = [] if record.tx_index % 2 == 0 else ["V10"]
+        assert failed == want, f"tx {record.tx_index} fails {failed}, wanted {want}"
         integer = model.line_delays(record, bank.positions(), n) >> 6
         issued = model.weights(record, bank, n) != 0
-        spreads.append(np.where(issued, integer.max(axis=1) - integer.min(axis=1), 0))
-    channel, sample = np.unravel_index(np.argmax(spreads[0]), spreads[0].shape)
-    for record, spread in zip(records, spreads):
+        spread = np.where(issued, integer.max(axis=1) - integer.min(axis=1), 0)
         dut._log.info("tx %d sines %s: rule spread %.4f samples, largest integer spread %d",
                       record.tx_index, record.sine, model.spread_samples(record, bank), spread.max())
-    dut._log.info("integer spread %d first reached by channel %d at sample %d",
-                  spreads[0].max(), channel, sample)
-    assert spreads[0].max() == 13, f"limit record reaches an integer spread of {spreads[0].max()}"
+        if not failed:
+            assert spread.max() == 13, f"limit record reaches an integer spread of {spread.max()}"
 
     tb, run = await start(dut, bank, records)
     monitor = delay_probe(tb)
@@ -783,41 +859,242 @@ async def spread_limit(dut):
 
     def on_write(address, length):
         offset = address - run.ring.base
-        if len(run.windows) == 2 and 0 <= offset < run.ring.slots * run.ring.slot_bytes:
-            if tb.timeline.stream_cycle() >= run.windows[1].trigger_cycle:
-                late_writes.append((address, length))
+        if run.windows and run.windows[-1].skip and 0 <= offset < run.ring.slots * run.ring.slot_bytes:
+            if tb.timeline.stream_cycle() >= run.windows[-1].trigger_cycle:
+                late_writes.append((run.windows[-1].tx_index, address))
 
     tb.memory.write_listeners.append(on_write)
-    await run_transmits(tb, run, bank, records, 2)
-    await tb.cycles(2000)
+    for t, record in enumerate(records):
+        if monitor is not None:
+            monitor.transfers.clear()
+        cycle = None if t == 0 else run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+        window = run.transmit(t, t == 0, record, lanes_for(run, bank, record, 300 + t), cycle=cycle)
+        tb.timeline.set_watchdog(run.wait_budget(window) + 4000, f"transmit {t}")
+        await run.wait_recorded(window)
+        await run.wait_published(run.wait_budget(window))
+        await tb.cycles(1000)
+        if window.skip is None:
+            tb.check(len(window.records) == 4 and not window.result.window_fault,
+                     f"model: tx {t} has {len(window.records)} records, window fault {window.result.window_fault}")
+            if monitor is not None:
+                worst, count, mismatches = monitor.check(window)
+                dut._log.info("tx %d probed delays: %d channel-line samples, worst error %.4f sample",
+                              t, count, worst)
+                tb.check(count == window.issued, f"tx {t}: {count} delays probed, {window.issued} issued")
+                tb.check(mismatches == 0, f"tx {t}: {mismatches} probed delays differ from the model")
+            else:
+                tb.check(False, "delay interface of the slices not found, applied delays not compared")
+        else:
+            tb.check(window.skip == "reject" and window.failed_rules == ["V10"] and not window.records,
+                     f"model: tx {t} skip {window.skip}, rules {window.failed_rules}")
 
-    accepted, rejected = run.windows
-    tb.check(accepted.skip is None and len(accepted.records) == 4,
-             f"model: first window skip {accepted.skip}, {len(accepted.records)} records")
-    tb.check(not accepted.result.window_fault, "model: window fault at the spread limit")
-    tb.check(rejected.skip == "reject" and rejected.failed_rules == ["V10"] and not rejected.records,
-             f"model: second window skip {rejected.skip}, rules {rejected.failed_rules}")
-    tb.check(run.block.counters["rec_reject"] == 1,
-             f"model: {run.block.counters['rec_reject']} rejected records")
-
-    # Rejected window
-    first_write = f"0x{late_writes[0][0]:x}" if late_writes else "none"
-    tb.check(not late_writes, f"{len(late_writes)} ring writes after the rejected trigger, first at {first_write}")
+    tb.check(not late_writes, f"{len(late_writes)} ring writes after a rejected trigger, first {late_writes[:1]}")
     producer = await tb.read(regs.RING_PRODUCER) & 0xFFFF
-    tb.check(producer == run.expected_producer == 4, f"RING_PRODUCER {producer}, model {run.expected_producer}")
-    rejects = await tb.read(regs.CNT_REC_REJECT)
-    dut._log.info("CNT_REC_REJECT %d, model %d", rejects, run.block.counters["rec_reject"])
-
-    # Accepted window delays
-    if monitor is not None:
-        worst, count, mismatches = monitor.check(accepted)
-        dut._log.info("probed delays: %d channel-line samples, worst error %.4f sample", count, worst)
-        tb.check(count == accepted.issued, f"{count} delays probed, {accepted.issued} issued")
-        tb.check(mismatches == 0, f"{mismatches} probed delays differ from the model")
-    else:
-        tb.check(False, "delay interface of the slices not found, applied delays not compared")
-
+    tb.check(producer == run.expected_producer == 8, f"RING_PRODUCER {producer}, model {run.expected_producer}")
+    tb.check(run.block.counters["rec_reject"] == 2, f"model: {run.block.counters['rec_reject']} rejected records")
     await finish_run(tb, run, irq_expected=regs.IRQ_RECORD_DONE | regs.IRQ_RECORD_ERROR)
+    tb.finish()
+
+
+# ============================================================================
+# Registers and banks at the top level
+# ============================================================================
+
+
+@cocotb.test()
+async def commit_after_prefetch(dut):
+    """Design-review finding R2 at the top level. In a frame of two transmits of
+    W = 512, once the second trigger has prefetched the next frame's first record
+    with the active bank, a new bank is committed whose frame-table base and PITCH
+    differ, and whose table holds another record 0. The next frame start swaps
+    the banks: its window is bit-exact with the model for the new bank and the
+    new table's record, and the new base is read."""
+    bank = make_bank(64, 512, tx_per_frame=2, pitch=256)
+    records = sector_records(2, fnumber=12)
+    tb, run = await start(dut, bank, records)
+    new_bank = bank.copy()
+    new_bank.pitch = 192
+    new_bank.frame_table = FRAME_TABLE_BASE + 0x10000
+    new_records = sector_records(2, angles=(-35, 25), fnumber=12)
+    run.load_frame_table(new_records, new_bank.frame_table)
+
+    first = run.transmit(0, True, records[0], lanes_for(run, bank, records[0], 1))
+    tb.timeline.set_watchdog(3 * run.wait_budget(first) + 8000, "three windows")
+    await run.wait_recorded(first)
+    await run.wait_published(run.wait_budget(first))
+    second = run.transmit(1, False, records[1], lanes_for(run, bank, records[1], 2),
+                          cycle=run.trigger_cycle(tb.timeline.stream_cycle() + 64))
+    await tb.cycles(9 * 60)
+    old_reads = [address for address, _ in tb.memory.read_bursts if address == FRAME_TABLE_BASE]
+    dut._log.info("record 0 of the old table read %d times before the commit", len(old_reads))
+    tb.check(len(old_reads) >= 2, "the next frame's first record was not prefetched before the commit")
+    await run.write_shadow(new_bank)
+    await run.commit()
+    await run.wait_recorded(second)
+    await run.wait_published(run.wait_budget(second))
+
+    third = run.transmit(0, True, new_records[0], lanes_for(run, new_bank, new_records[0], 3),
+                         cycle=run.trigger_cycle(tb.timeline.stream_cycle() + 64))
+    tb.check(third.bank.pitch == 192 and third.record is new_records[0], "model: new bank not in force")
+    await run.wait_recorded(third)
+    await run.wait_published(run.wait_budget(third))
+    new_reads = [address for address, _ in tb.memory.read_bursts if address == new_bank.frame_table]
+    tb.check(new_reads, "the new frame table was never read")
+    generation = await tb.read(regs.BANK_GEN)
+    tb.check(generation == 2, f"BANK_GEN {generation}")
+    await finish_run(tb, run)
+    tb.finish()
+
+
+@cocotb.test()
+async def interrupt_moderation(dut):
+    """IRQ_MOD_COUNT 3 and IRQ_MOD_HOLDOFF 3,000 with only RECORD_DONE enabled. One
+    transmit publishes four records: RECORD_DONE is set by the count when the
+    producer index reads 4. After the host clears it, the fourth record's timer
+    sets it again no earlier than 3,000 cycles after that record's header write
+    and no later than 3,000 cycles after the producer index was seen at 4, plus
+    the polling gap. o_irq follows the cause."""
+    holdoff = 3000
+    bank = make_bank(64, 512, pitch=128)
+    records = sector_records(1, fnumber=12)
+    tb, run = await start(dut, bank, records)
+    await run.setup_interrupts(enable=regs.IRQ_RECORD_DONE, count=3, holdoff=holdoff)
+    header_cycles = []
+
+    def on_write(address, length):
+        offset = address - run.ring.base
+        if 0 <= offset < run.ring.slots * run.ring.slot_bytes and offset % run.ring.slot_bytes < regs.HEADER_BYTES:
+            header_cycles.append(tb.timeline.cycle)
+
+    tb.memory.write_listeners.append(on_write)
+    window = run.transmit(0, True, records[0], lanes_for(run, bank, records[0], 4))
+    tb.timeline.set_watchdog(run.wait_budget(window) + holdoff + 8000, "window and hold-off")
+    await run.wait_recorded(window)
+    await run.wait_published(run.wait_budget(window))
+    seen = tb.timeline.cycle
+    status = await tb.read(regs.IRQ_STATUS)
+    tb.check(status & regs.IRQ_RECORD_DONE, f"IRQ_STATUS 0x{status:x}: count of 3 did not set RECORD_DONE")
+    tb.check(int(dut.irq.value) == 1, "o_irq low with RECORD_DONE set and enabled")
+    await tb.write(regs.IRQ_STATUS, regs.IRQ_RECORD_DONE)
+    last_header = max(header_cycles)
+
+    set_at = None
+    while tb.timeline.cycle < seen + holdoff + 400:
+        value = await tb.read(regs.IRQ_STATUS)
+        if value & regs.IRQ_RECORD_DONE:
+            set_at = tb.timeline.cycle
+            break
+        await tb.cycles(8)
+    dut._log.info("last header write at cycle %d, producer seen at %d, RECORD_DONE set again by %s",
+                  last_header, seen, set_at)
+    tb.check(set_at is not None, "the hold-off timer never set RECORD_DONE")
+    if set_at is not None:
+        tb.check(set_at >= last_header + holdoff, f"RECORD_DONE set {last_header + holdoff - set_at} cycles early")
+        tb.check(set_at <= seen + holdoff + 40, f"RECORD_DONE set {set_at - seen - holdoff} cycles late")
+        tb.check(int(dut.irq.value) == 1, "o_irq low after the hold-off")
+    tb.cover["C10 interrupt moderation by count and hold-off"] += int(set_at is not None)
+    await run.setup_interrupts()
+    await finish_run(tb, run)
+    tb.finish()
+
+
+@cocotb.test()
+async def commit_in_trigger_cycle(dut):
+    """A COMMIT write accepted in the cycle of an accepted frame-start trigger
+    (cover point C9) is not applied by that trigger: BANK_GEN stays at 1,
+    COMMIT_PENDING stays set and the window uses the old bank. The next frame
+    start applies it. Five transmits of W = 256 in frames of two, the new bank
+    having other gains, every record bit-exact."""
+    bank = make_bank(64, 256, tx_per_frame=2, pitch=64)
+    records = sector_records(2, fnumber=8)
+    tb, run = await start(dut, bank, records)
+    new_bank = bank.copy()
+    new_bank.gain[:, :] = 11000
+
+    for t in range(5):
+        record = records[t % 2]
+        cycle = None if t == 0 else run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+        if t == 2:
+            await run.write_shadow(new_bank)
+            accepted = []
+            tb.timed_write(cycle, regs.COMMIT, 1, accepted)
+        window = run.transmit(t % 2, t % 2 == 0, record, lanes_for(run, run.block.active, record, 80 + t),
+                              cycle=cycle)
+        if t == 2:
+            response = await tb.take_response()
+            tb.check(accepted == [True], f"COMMIT not accepted in the trigger cycle ({accepted})")
+            tb.check(response == 0, f"COMMIT answered {response}")
+            tb.cover["C9 COMMIT in the cycle of an accepted frame-start trigger"] += int(accepted == [True])
+            run.block.commit(run.shadow)
+            run.commit_pending = True
+            status = await tb.read(regs.STATUS)
+            tb.check(status & regs.STATUS_COMMIT_PENDING, f"STATUS 0x{status:x}: commit applied by its own trigger")
+            generation = await tb.read(regs.BANK_GEN)
+            tb.check(generation == 1, f"BANK_GEN {generation} after the trigger of the commit cycle")
+        tb.timeline.set_watchdog(run.wait_budget(window) + 4000, f"transmit {t}")
+        await run.wait_recorded(window)
+        await run.wait_published(run.wait_budget(window))
+    tb.check([w.generation for w in run.windows] == [1, 1, 1, 1, 2],
+             f"model generations {[w.generation for w in run.windows]}")
+    generation = await tb.read(regs.BANK_GEN)
+    tb.check(generation == 2, f"BANK_GEN {generation} at the end")
+    tb.require_cover(["C9 COMMIT in the cycle of an accepted frame-start trigger"])
+    await finish_run(tb, run)
+    tb.finish()
+
+
+CLEAR_OFFSETS = range(-2, 9)
+
+
+@cocotb.test()
+async def clear_in_event_cycle(dut):
+    """Overrun triggers during one window of W = 2,048, each met by a counter clear
+    of CNT_TRIG_OVERRUN, or a W1C of TRIG_OVERRUN, accepted on the trigger's edge
+    plus -2 to 8 cycles. For each kind the value read afterwards is 1 (or set) up
+    to some offset and 0 (or clear) beyond it, with exactly one step. The last
+    offset that keeps the event is the cycle in which it counts or sets, so the
+    step places a clear in that cycle (cover point C10). At the ports this cannot
+    be told apart from a design in which the clear wins one cycle earlier, so the
+    rule itself is checked by the register unit test."""
+    bank = make_bank(64, 2048, pitch=256)
+    records = sector_records(1, fnumber=16)
+    tb, run = await start(dut, bank, records)
+    await run.setup_interrupts(enable=regs.IRQ_RECORD_DONE)
+    window = run.transmit(0, True, records[0], lanes_for(run, bank, records[0], 9))
+    tb.timeline.set_watchdog(run.wait_budget(window) + 8000, "window")
+    await tb.cycles(9 * 20)
+
+    for kind, address, value in (("counter", regs.CNT_TRIG_OVERRUN, 0), ("cause", regs.IRQ_STATUS,
+                                                                          regs.IRQ_TRIG_OVERRUN)):
+        results = []
+        for offset in CLEAR_OFFSETS:
+            await tb.write(address, value if kind == "cause" else 0)
+            cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 12)
+            accepted = []
+            tb.timed_write(cycle + offset, address, value, accepted)
+            run.overrun_trigger(cycle, 0, False)
+            await tb.cycles(max(cycle + offset - tb.timeline.stream_cycle(), 0) + 4)
+            response = await tb.take_response()
+            tb.check(accepted == [True] and response == 0, f"{kind} clear at offset {offset}: "
+                                                            f"accepted {accepted}, response {response}")
+            await tb.cycles(20)
+            read = await tb.read(address)
+            results.append(int(read & regs.IRQ_TRIG_OVERRUN != 0) if kind == "cause" else read)
+        dut._log.info("%s after a clear at trigger offsets %s: %s", kind, list(CLEAR_OFFSETS), results)
+        steps = sum(1 for a, b in zip(results, results[1:]) if a != b)
+        tb.check(set(results) <= {0, 1} and results[0] == 1 and results[-1] == 0 and steps == 1,
+                 f"{kind}: values {results} after clears around the event")
+        tb.cover[f"C10 {kind} clear in the cycle of its event"] += int(steps == 1 and results[0] == 1)
+    tb.require_cover(["C10 counter clear in the cycle of its event", "C10 cause clear in the cycle of its event"])
+
+    # The model counts every overrun, the block only those after the last clear
+    await tb.write(regs.CNT_TRIG_OVERRUN, 0)
+    await tb.write(regs.IRQ_STATUS, regs.IRQ_TRIG_OVERRUN)
+    run.block.counters["trig_overrun"] = 0
+    await run.wait_recorded(window)
+    await run.wait_published(run.wait_budget(window))
+    await run.setup_interrupts()
+    await finish_run(tb, run)
     tb.finish()
 
 
@@ -844,6 +1121,9 @@ PLAN = {
     "test_ring_full": ["ring_full"],
     "test_record_errors": ["record_errors"],
     "test_spread_limit": ["spread_limit"],
+    "test_steering": ["steering_sweep"],
+    "test_commit_after_prefetch": ["commit_after_prefetch"],
+    "test_register_races": ["interrupt_moderation", "commit_in_trigger_cycle", "clear_in_event_cycle"],
 }
 
 
@@ -949,4 +1229,19 @@ def test_record_errors(runner, testcase):
 
 @cases("test_spread_limit")
 def test_spread_limit(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top", testcase)
+
+
+@cases("test_steering")
+def test_steering(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top", testcase)
+
+
+@cases("test_commit_after_prefetch")
+def test_commit_after_prefetch(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top", testcase)
+
+
+@cases("test_register_races")
+def test_register_races(runner, testcase):
     top_build.run_top(runner, BUILD, "test_top", testcase)
