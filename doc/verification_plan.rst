@@ -30,16 +30,16 @@ Each target of the requirements is measured by a test, as listed below.
 
 .. table:: Targets and the tests that measure them
 
-   ======================================================= ===============================
+   ======================================================= ===================================================
    Target                                                  Measured by
-   ======================================================= ===============================
+   ======================================================= ===================================================
    No dropped or repeated sample, windows 256 to 16,384     ``test_back_to_back``
    Output bit-exact to the fixed-point model                every top-level test
-   Error-to-signal at most -45 dB against the double model  ``test_one_transmit``, ``test_large_build``
-   Every applied delay within 1/32 sample                   ``test_one_transmit``
+   Error-to-signal at most -45 dB against the double model  ``test_steering``, ``test_one_transmit``, ``test_large_build``
+   Every applied delay within 1/32 sample                   ``test_steering``, ``test_one_transmit``, ``test_large_build``
    At most 0.3 SRAM accesses per channel and input sample   ``test_sram_accesses``
-   Issued operations equal the model's count                ``test_one_transmit``
-   ======================================================= ===============================
+   Issued operations equal the model's count                every top-level test
+   ======================================================= ===================================================
 
 3 Tests
 =======
@@ -48,30 +48,48 @@ The top-level tests run on the small build with windows of 512 to 2,048
 samples unless stated. The large build runs one full-width transmit in every
 CI run.
 
+Records follow the acquisition of the requirements unless a test states
+otherwise. The sector is 16 cm deep and holds 128 lines over +-45 degrees,
+with the line directions equally spaced in angle. A frame has 32 transmits in
+no-overlap mode and 63 in overlap mode. The four lines of a transmit take
+consecutive sector directions (from ``4 t``, or ``2 t`` in overlap mode), so
+they are spaced at the line pitch and centred on the transmit axis, and in
+overlap mode lines 2 and 3 of one transmit have the sines of lines 0 and 1 of
+the next. A test frame of a few transmits takes sector transmits and numbers
+them from 0. The default bank remaps the lanes of every stream by a
+permutation and gives every channel a nonzero offset.
+
 .. table:: Top-level tests
 
-   ============================ ===================================================================
-   Test                         Checks
-   ============================ ===================================================================
-   ``test_one_transmit``        one transmit bit-exact, error-to-signal, delays, issued count
-   ``test_back_to_back``        triggers 64 cycles after the last output, windows 256 and 16,384
-   ``test_long_window``         deepest samples of a 16,384-sample window through the gain table
-   ``test_trigger_cases``       trigger with the tail in the cascade, overrun, held frame start
-   ``test_reset``               reset in mid-traffic, then an access on every port in the first cycle
-   ``test_sram_accesses``       SRAM accesses per channel and input sample
-   ``test_delay_bounds``        channels at the relative-delay bounds, no window fault
-   ``test_bus_errors``          ``SLVERR`` on a data burst and on a header, ring still advancing
-   ``test_last_window``         the last window of a frame ends with every header written
-   ``test_mask_commit``         dead mask changed in the shadow bank mid-frame, applied at frame start
-   ``test_missing_beat``        missing and extra AFE beats mid-window, counters and line status
-   ``test_fifo_overflow``       DMA stall past the line FIFO, whole lines dropped and flagged
-   ``test_stream_skew``         one stream one and four cycles late, bit-exact with no error
-   ``test_producer_order``      producer index never passes a record still being written
-   ``test_ring_full``           lines that find no free slot are dropped whole and counted
-   ``test_record_errors``       late, rejected and failed records skip their transmits
-   ``test_spread_limit``        four-line spread at 13 samples accepted, beyond it rejected
-   ``test_large_build``         one full-width transmit on ``gmb_bf128``
-   ============================ ===================================================================
+   =============================== ===================================================================================
+   Test                            Checks
+   =============================== ===================================================================================
+   ``test_one_transmit``           one transmit bit-exact, error-to-signal, delays, issued count
+   ``test_back_to_back``           triggers 64 cycles after the last output, windows 256 and 16,384, deepest samples
+   ``test_trigger_cases``          trigger with the tail in the cascade, overrun, held frame start
+   ``test_reset``                  reset in mid-traffic, then an access on every port in the first cycle
+   ``test_sram_accesses``          SRAM accesses per channel and input sample
+   ``test_delay_bounds``           channels at the relative-delay bounds, no window fault
+   ``test_bus_errors``             ``SLVERR`` on a data burst and on a header, ring still advancing
+   ``test_last_window``            the last window of a frame ends with every header written
+   ``test_mask_commit``            dead mask changed in the shadow bank mid-frame, applied at frame start
+   ``test_missing_beat``           missing and extra AFE beats mid-window, counters and line status
+   ``test_fifo_overflow``          DMA stall past the line FIFO, whole lines dropped and flagged
+   ``test_stream_skew``            one stream one and four cycles late, bit-exact with no error
+   ``test_producer_order``         producer index never passes a record still being written
+   ``test_ring_full``              lines that find no free slot are dropped whole and counted
+   ``test_record_errors``          late, rejected and failed records skip their transmits
+   ``test_spread_limit``           four-line spread at 13 samples accepted, beyond it rejected, at +45 and -45 degrees
+   ``test_steering``               sector transmits at 0, +-30 and +-45 degrees: error-to-signal, delays, C4, C5
+   ``test_commit_after_prefetch``  commit with a new table base and pitch after the next frame's record was prefetched
+   ``test_register_races``         interrupt moderation by count and hold-off, C9, C10
+   ``test_overlap_frame``          six overlap transmits, 2T + 2 records in ring order, partner flags
+   ``test_overlap_skips``          rejected record, late record and a no-overlap record inside an overlap frame
+   ``test_overlap_errors``         missing beat carried by the stored lines, DMA stall dropping combined lines
+   ``test_overlap_frame_swap``     frame start and bank swap between overlap transmits, no pairing across frames
+   ``test_random_frame``           seeded random frames, one case per seed of the seed list
+   ``test_large_build``            one full-width transmit on ``gmb_bf128``: error-to-signal, delays
+   =============================== ===================================================================================
 
 The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
 ``test_offsets``, ``test_line_engine``, ``test_cascade_corrector``,
@@ -83,8 +101,14 @@ The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
 ==============
 
 The cover points below are the events that the tests must reach. The
-testbench does not count C4, C5, C9 and C10 yet, as the known-issues list
-records.
+testbench counts each one and logs the counts at the end of every test. C4
+and C5 are counted from the probed delay interface of the slices: the first
+issued sample of a channel fills its window, a window base one word above the
+channel's previous one advances it, and the phases of issued channel-lines
+and the shapes of windows with issued samples are tallied. ``test_steering``
+asserts every C4 event, all four window shapes and all 64 phases.
+``test_register_races`` drives the C9 and C10 writes at the register port pins
+so that they are accepted on a chosen edge, and asserts both points.
 
 .. table:: Cover points
 

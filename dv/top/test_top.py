@@ -1013,9 +1013,10 @@ async def commit_in_trigger_cycle(dut):
 
     for t in range(5):
         record = records[t % 2]
-        cycle = None if t == 0 else run.trigger_cycle(tb.timeline.stream_cycle() + 64)
         if t == 2:
             await run.write_shadow(new_bank)
+        cycle = None if t == 0 else run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+        if t == 2:
             accepted = []
             tb.timed_write(cycle, regs.COMMIT, 1, accepted)
         window = run.transmit(t % 2, t % 2 == 0, record, lanes_for(run, run.block.active, record, 80 + t),
@@ -1106,7 +1107,6 @@ async def clear_in_event_cycle(dut):
 PLAN = {
     "test_one_transmit": ["single_transmit"],
     "test_back_to_back": ["back_to_back_256", "back_to_back_16384"],
-    "test_long_window": ["long_window"],
     "test_trigger_cases": ["trigger_during_tail", "trigger_overrun_held_frame_start"],
     "test_reset": ["reset_mid_traffic"],
     "test_sram_accesses": ["sram_accesses"],
@@ -1154,11 +1154,6 @@ def test_one_transmit(runner, testcase):
 
 @cases("test_back_to_back")
 def test_back_to_back(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_long_window")
-def test_long_window(runner, testcase):
     top_build.run_top(runner, BUILD, "test_top", testcase)
 
 

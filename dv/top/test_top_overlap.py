@@ -103,7 +103,6 @@ async def overlap_frame_of_six(dut):
     for slot, expected_record in enumerate(order):
         got = run.ring.read_slot(slot)
         tb.check(got.direction == expected_record.direction, f"slot {slot} direction {got.direction}")
-    tb.cover["C15 overlap frame"] += 1
     tb.finish()
 
 
