@@ -19,6 +19,8 @@ from model import (BF64, BF128, COMBINED, DROPPED, MISSING_SAMPLE, NO_FIT, NO_PA
                    transmit_root_recursion, unpack_beats, validate, wake_samples, weights,
                    window_table)
 from model.fixed import depth_table, engine_outputs
+from model.records import (direction_degrees, nearest_transmit, sector_frame, sector_record,
+                           sector_transmits, transmit_degrees)
 
 RNG_SEED = 20261220
 
@@ -593,3 +595,37 @@ def test_wake_samples():
     assert wake[3] == 16 * 1 * 256 // 256 + 1 - 16
     first = np.argmax(weights(record, bank, np.arange(2048)) != 0, axis=1)
     assert all(wake[k] is None or wake[k] < first[8 * k:8 * k + 8].min() for k in range(8))
+
+
+# ============================================================================
+# Sector geometry
+# ============================================================================
+
+
+@pytest.mark.parametrize("overlap", [False, True])
+def test_sector_frame_geometry(overlap):
+    """128 directions over +-45 degrees, four lines per transmit at the line pitch
+    around the axis, every record valid on both builds, partners in overlap mode."""
+    count = sector_transmits(overlap)
+    assert count == (63 if overlap else 32)
+    assert direction_degrees(0) == -45 and direction_degrees(127) == 45
+    pitch = 90 / 127
+    directions = set()
+    records = sector_frame(count, overlap=overlap)
+    for t, record in enumerate(records):
+        first = (2 if overlap else 4) * t
+        angles = [math.degrees(math.asin(s / 32768)) for s in record.sine]
+        axis = math.degrees(math.asin(record.sine_tx / 32768))
+        assert np.allclose(np.diff(angles), pitch, atol=0.01)
+        assert abs(np.mean(angles) - axis) < 0.01
+        assert abs(axis - transmit_degrees(t, overlap)) < 0.005
+        directions.update(range(first, first + 4))
+        for build in (BF64, BF128):
+            assert validate(record, bank_for(build, window=1024), t) == []
+    assert directions == set(range(128))
+    if overlap:
+        for current, following in zip(records, records[1:]):
+            assert current.sine[2:] == following.sine[:2]
+    assert transmit_degrees(nearest_transmit(-45, overlap), overlap) < -43.9
+    assert abs(transmit_degrees(nearest_transmit(30, overlap), overlap) - 30) < 0.75
+    assert sector_record(5, overlap=overlap, tx_index=0).tx_index == 0

@@ -466,7 +466,8 @@ async def sram_accesses(dut):
 
 @cocotb.test()
 async def delay_bounds(dut):
-    """Records steered as far as the delay-range rule accepts, with channels at the
+    """Records steered as far as the delay-range rule accepts, with four equal line
+    sines instead of sector transmits, and channels at the
     +248 sample relative-delay bound on both array edges (W = 1,024): bit-exact,
     no window fault. The -248 side is approached as far as a 1,024-sample window
     allows and the reached values are logged."""
