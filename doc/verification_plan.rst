@@ -75,7 +75,7 @@ permutation and gives every channel a nonzero offset.
    ``test_mask_commit``            dead mask changed in the shadow bank mid-frame, applied at frame start
    ``test_missing_beat``           missing and extra AFE beats mid-window, counters and line status
    ``test_fifo_overflow``          DMA stall past the line FIFO, whole lines dropped and flagged
-   ``test_stream_skew``            one stream one and four cycles late, bit-exact with no error
+   ``test_stream_skew``            one stream one and four cycles late and four early, bit-exact with no error
    ``test_producer_order``         producer index never passes a record still being written
    ``test_ring_full``              lines that find no free slot are dropped whole and counted
    ``test_record_errors``          late, rejected and failed records skip their transmits

@@ -49,6 +49,7 @@ class Testbench:
         self.memory = SystemMemory(dut, dut.clk, dut.rst_n, read_latency=read_latency)
         self._timeline_task = None
         self._ready_task = None
+        self.power = None
 
     # ========================================================================
     # Clock and reset
@@ -76,12 +77,19 @@ class Testbench:
             self.dut._log.error("check failed: %s", message)
         return condition
 
+    def attach_power_monitor(self):
+        from tb.power_monitor import PowerMonitor
+        self.power = PowerMonitor.attach(self)
+        return self.power
+
     def require_cover(self, points):
         """Fail for every named cover point that was not hit."""
         for point in points:
             self.check(self.cover[point] > 0, f"cover point {point} not hit")
 
     def finish(self):
+        if self.power is not None:
+            self.power.finish()
         for point in sorted(self.cover):
             self.dut._log.info("cover %s: %d", point, self.cover[point])
         self.check(self.timeline.expired is None, f"{self.timeline.expired}")
@@ -100,7 +108,7 @@ class Testbench:
         cocotb.start_soon(self._first_cycle_monitor(readies))
         while True:
             await First(*[FallingEdge(handle) for handle in readies])
-            if int(dut.rst_n.value) == 1:
+            if dut.rst_n.value == 1:
                 low = [h._name for h in readies if not h.value.is_resolvable or int(h.value) != 1]
                 self.check(False, f"{', '.join(low)} fell out of reset at stream cycle "
                                   f"{self.timeline.stream_cycle()}")
@@ -114,11 +122,11 @@ class Testbench:
                            dut.s_axil_rvalid, dut.m_axi_awvalid, dut.m_axi_wvalid, dut.m_axi_arvalid, dut.irq]
         clock = RisingEdge(dut.clk)
         while True:
-            if int(dut.rst_n.value) == 1:
+            if dut.rst_n.value == 1:
                 await FallingEdge(dut.rst_n)
             await clock
             await clock
-            if int(dut.rst_n.value) == 0:
+            if dut.rst_n.value == 0:
                 high = [h._name for h in quiet if not h.value.is_resolvable or int(h.value) != 0]
                 self.check(not high, f"{', '.join(high)} not low in the second cycle of reset")
                 await RisingEdge(dut.rst_n)
@@ -210,10 +218,10 @@ class Testbench:
 
     async def check_irq_level(self):
         """o_irq equals the OR of enabled causes, read around one status read."""
-        before = int(self.dut.irq.value)
+        before = int(self.dut.irq.value == 1)
         status = await self.read(regs.IRQ_STATUS)
         enable = await self.read(regs.IRQ_ENABLE)
-        after = int(self.dut.irq.value)
+        after = int(self.dut.irq.value == 1)
         expected = int(status & enable != 0)
         self.check(expected in (before, after),
                    f"o_irq {before}/{after} while IRQ_STATUS 0x{status:x} and IRQ_ENABLE 0x{enable:x}")

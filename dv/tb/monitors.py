@@ -11,6 +11,8 @@ import model
 LINES = 4
 TAG_SAMPLE_SHIFT = 1
 TAG_SAMPLE_MASK = (1 << 15) - 1
+SHAPES = 4
+PHASES = 64
 
 
 class DelayMonitor:
@@ -28,6 +30,8 @@ class DelayMonitor:
         self.tb = tb
         self.slices = slices
         self.transfers = []
+        self.phases = set()
+        self.shapes = set()
         self._task = cocotb.start_soon(self._run())
 
     @classmethod
@@ -88,7 +92,8 @@ class DelayMonitor:
 
         The window base of an issued channel sample is floor((i_min - 1 + c) / 8).
         A channel's first issued sample fills its window, and a later base one
-        word higher advances it.
+        word higher advances it. Shapes and phases accumulate over the run, and
+        the C5 events count once every shape or phase has been issued.
         """
         bases = {}
         issued = False
@@ -106,7 +111,10 @@ class DelayMonitor:
             elif base > previous:
                 cover["C4 window advance"] += 1
             bases[channel] = base
-            for delay in delays:
-                cover[f"C5 filter phase {delay & 63}"] += 1
+            self.phases.update(delay & 63 for delay in delays)
         if issued:
-            cover[f"C5 window shape {window.record.shape}"] += 1
+            self.shapes.add(window.record.shape)
+        if len(self.shapes) == SHAPES and "C5 every window shape issued" not in cover:
+            cover["C5 every window shape issued"] += 1
+        if len(self.phases) == PHASES and "C5 every filter phase issued" not in cover:
+            cover["C5 every filter phase issued"] += 1

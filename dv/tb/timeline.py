@@ -54,6 +54,8 @@ class Timeline:
         self.cover = Counter() if cover is None else cover
         if max(self.phases) == regs.MAX_SKEW:
             self.cover["C3 skew of 4 cycles"] += 1
+        if num_streams > 1 and sorted(self.phases)[1] - min(self.phases) == regs.MAX_SKEW:
+            self.cover["C3 skew of -4 cycles"] += 1
         self.beats_sent = [0] * num_streams
         self.limit = None
         self.limit_reason = ""

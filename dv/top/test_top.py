@@ -214,9 +214,8 @@ async def steering_sweep(dut):
 
     dut._log.info("steering 0, +-30, +-45 degrees: worst error-to-signal %.2f dB, worst applied delay "
                   "error %.4f sample", max(f[0] for f in figures), max(f[1] for f in figures))
-    tb.require_cover(["C4 window fill", "C4 window advance", "C4 zero-weight channel sample"]
-                     + [f"C5 window shape {shape}" for shape in range(4)]
-                     + [f"C5 filter phase {phase}" for phase in range(64)])
+    tb.require_cover(["C4 window fill", "C4 window advance", "C4 zero-weight channel sample",
+                      "C5 every window shape issued", "C5 every filter phase issued"])
     tb.finish()
 
 
@@ -665,7 +664,7 @@ async def dma_stall_overflow(dut):
 async def late_stream(dut, lateness, format16=False):
     bank = make_bank(64, 512, pitch=128, format16=format16)
     records = sector_records(1, fnumber=12)
-    phases = [0, 0, lateness, 0]
+    phases = [0, 0, lateness, 0] if lateness >= 0 else [-lateness, -lateness, 0, -lateness]
     tb, run = await start(dut, bank, records, phases=phases)
     await run_transmits(tb, run, bank, records, 1)
     for stream in range(4):
@@ -688,6 +687,13 @@ async def stream_late_4(dut):
     """Stream 2 arrives four cycles after the others for the whole run: no missing or
     extra beat, no stream error, every record bit-exact."""
     await late_stream(dut, 4)
+
+
+@cocotb.test()
+async def stream_early_4(dut):
+    """Stream 2 arrives four cycles before the others for the whole run: no
+    missing or extra beat, no stream error, every record bit-exact."""
+    await late_stream(dut, -4)
 
 
 # ============================================================================
@@ -975,7 +981,7 @@ async def interrupt_moderation(dut):
     seen = tb.timeline.cycle
     status = await tb.read(regs.IRQ_STATUS)
     tb.check(status & regs.IRQ_RECORD_DONE, f"IRQ_STATUS 0x{status:x}: count of 3 did not set RECORD_DONE")
-    tb.check(int(dut.irq.value) == 1, "o_irq low with RECORD_DONE set and enabled")
+    tb.check(dut.irq.value == 1, "o_irq low with RECORD_DONE set and enabled")
     await tb.write(regs.IRQ_STATUS, regs.IRQ_RECORD_DONE)
     last_header = max(header_cycles)
 
@@ -992,8 +998,7 @@ async def interrupt_moderation(dut):
     if set_at is not None:
         tb.check(set_at >= last_header + holdoff, f"RECORD_DONE set {last_header + holdoff - set_at} cycles early")
         tb.check(set_at <= seen + holdoff + 40, f"RECORD_DONE set {set_at - seen - holdoff} cycles late")
-        tb.check(int(dut.irq.value) == 1, "o_irq low after the hold-off")
-    tb.cover["C10 interrupt moderation by count and hold-off"] += int(set_at is not None)
+        tb.check(dut.irq.value == 1, "o_irq low after the hold-off")
     await run.setup_interrupts()
     await finish_run(tb, run)
     tb.finish()
@@ -1026,7 +1031,7 @@ async def commit_in_trigger_cycle(dut):
             response = await tb.take_response()
             tb.check(accepted == [True], f"COMMIT not accepted in the trigger cycle ({accepted})")
             tb.check(response == 0, f"COMMIT answered {response}")
-            tb.cover["C9 COMMIT in the cycle of an accepted frame-start trigger"] += int(accepted == [True])
+            tb.cover["C9 commit in the cycle of an accepted frame-start trigger"] += int(accepted == [True])
             run.block.commit(run.shadow)
             run.commit_pending = True
             status = await tb.read(regs.STATUS)
@@ -1040,12 +1045,16 @@ async def commit_in_trigger_cycle(dut):
              f"model generations {[w.generation for w in run.windows]}")
     generation = await tb.read(regs.BANK_GEN)
     tb.check(generation == 2, f"BANK_GEN {generation} at the end")
-    tb.require_cover(["C9 COMMIT in the cycle of an accepted frame-start trigger"])
+    tb.require_cover(["C9 commit in the cycle of an accepted frame-start trigger"])
     await finish_run(tb, run)
     tb.finish()
 
 
 CLEAR_OFFSETS = range(-2, 9)
+CLEAR_POINTS = {
+    "counter": "C10 counter clear in the cycle it counts",
+    "cause": "C10 W1C in the cycle its cause sets",
+}
 
 
 @cocotb.test()
@@ -1086,8 +1095,8 @@ async def clear_in_event_cycle(dut):
         steps = sum(1 for a, b in zip(results, results[1:]) if a != b)
         tb.check(set(results) <= {0, 1} and results[0] == 1 and results[-1] == 0 and steps == 1,
                  f"{kind}: values {results} after clears around the event")
-        tb.cover[f"C10 {kind} clear in the cycle of its event"] += int(steps == 1 and results[0] == 1)
-    tb.require_cover(["C10 counter clear in the cycle of its event", "C10 cause clear in the cycle of its event"])
+        tb.cover[CLEAR_POINTS[kind]] += int(steps == 1 and results[0] == 1)
+    tb.require_cover(list(CLEAR_POINTS.values()))
 
     # The model counts every overrun, the block only those after the last clear
     await tb.write(regs.CNT_TRIG_OVERRUN, 0)
@@ -1117,7 +1126,7 @@ PLAN = {
     "test_mask_commit": ["dead_mask_commit"],
     "test_missing_beat": ["missing_beat"],
     "test_fifo_overflow": ["dma_stall_overflow"],
-    "test_stream_skew": ["stream_late_1", "stream_late_4"],
+    "test_stream_skew": ["stream_late_1", "stream_late_4", "stream_early_4"],
     "test_producer_order": ["producer_never_ahead"],
     "test_ring_full": ["ring_full"],
     "test_record_errors": ["record_errors"],
