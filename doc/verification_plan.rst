@@ -91,6 +91,16 @@ permutation and gives every channel a nonzero offset.
    ``test_large_build``            one full-width transmit on ``gmb_bf128``: error-to-signal, delays
    =============================== ===================================================================================
 
+``test_random_frame`` draws one frame per seed of
+``dv/tests/cases/top_random_frame_seeds.txt`` on the small build. The frame
+has three or four transmits in overlap mode, in no-overlap mode, or in overlap
+mode with one no-overlap transmit in the middle. Every record passes the
+validation rules, with random sines, F-numbers, window shapes, zone bounds
+and spacings. The bank has a random dead mask, lane remap, offsets, gain and
+depth-weight tables, sample format and a window of 256 to 2,048 samples. The
+memory answers reads after a random latency and stalls every channel of both
+directions at random. A seed that fails stays in the list.
+
 The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
 ``test_offsets``, ``test_line_engine``, ``test_cascade_corrector``,
 ``test_corrector_overlap``, ``test_output_dma``, ``test_regs``,
