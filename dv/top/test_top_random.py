@@ -8,7 +8,7 @@ import cocotb
 import pytest
 
 import simulation
-from tb import random_frame, regs, top_build
+from tb import random_frame, top_build
 from test_top import finish_run, lanes_for, start
 
 BUILD = "gmb_bf64"
