@@ -118,7 +118,11 @@ channel's previous one advances it, and the phases of issued channel-lines
 and the shapes of windows with issued samples are tallied. ``test_steering``
 asserts every C4 event, all four window shapes and all 64 phases.
 ``test_register_races`` drives the C9 and C10 writes at the register port pins
-so that they are accepted on a chosen edge, and asserts both points.
+so that they are accepted on a chosen edge, and asserts both points. For C10
+it sweeps the clear over the cycles around the event and finds the last one
+that keeps the event. At the ports that outcome cannot be told apart from a
+design in which the clear wins one cycle later, so the rule itself is checked
+by ``test_regs``, which drives the register block cycle by cycle.
 
 .. table:: Cover points
 
