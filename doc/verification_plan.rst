@@ -121,7 +121,7 @@ asserts every C4 event, all four window shapes and all 64 phases.
 so that they are accepted on a chosen edge, and asserts both points. For C10
 it sweeps the clear over the cycles around the event and finds the last one
 that keeps the event. At the ports that outcome cannot be told apart from a
-design in which the clear wins one cycle later, so the rule itself is checked
+design whose event comes one cycle later and whose clear wins, so the rule is checked
 by ``test_regs``, which drives the register block cycle by cycle.
 
 .. table:: Cover points

@@ -1065,8 +1065,8 @@ async def clear_in_event_cycle(dut):
     to some offset and 0 (or clear) beyond it, with exactly one step. The last
     offset that keeps the event is the cycle in which it counts or sets, so the
     step places a clear in that cycle (cover point C10). At the ports this cannot
-    be told apart from a design in which the clear wins one cycle earlier, so the
-    rule itself is checked by the register unit test."""
+    be told apart from a design whose event comes one cycle later and whose
+    clear wins, so the rule itself is checked by the register unit test."""
     bank = make_bank(64, 2048, pitch=256)
     records = sector_records(1, fnumber=16)
     tb, run = await start(dut, bank, records)
