@@ -127,6 +127,7 @@ class Env:
         self.dut = dut
         self.slots = slots
         self.shift = shift
+        self.base = RING_BASE
         self.formats = formats
         self.ram = ErrorRam(AxiWriteBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
                             reset_active_level=False, size=MEMORY_SIZE)
@@ -137,6 +138,7 @@ class Env:
         self.cycle = 0
         self.published = 0
         self.producer_seen = 0
+        self.fifo_enables = 0
 
     async def reset(self, cycles=4):
         dut = self.dut
@@ -150,7 +152,7 @@ class Env:
 
     def configure(self):
         dut = self.dut
-        dut.ring_base.value = RING_BASE
+        dut.ring_base.value = self.base
         dut.ring_slots.value = self.slots
         dut.ring_slot_shift.value = self.shift
         dut.ring_consumer.value = self.consumer
@@ -168,6 +170,7 @@ class Env:
             if str(dut.rst_n.value) != "1":
                 self.producer_seen = 0
                 continue
+            self.fifo_enables += int(dut.u_dma.u_regions.u_line_fifo.i_en.value)
 
             # Slots passed by the producer index
             producer = int(dut.ring_producer.value)
@@ -233,7 +236,7 @@ class Env:
         )
 
     def slot_address(self, slot):
-        return RING_BASE + (slot << self.shift)
+        return self.base + (slot << self.shift)
 
     def read_slot(self, slot, size):
         return self.ram.read(self.slot_address(slot) % MEMORY_SIZE, size)
@@ -244,6 +247,8 @@ def idle_inputs(dut):
                  "line_frame", "line_tx_index", "line_number", "line_overlap", "line_direction",
                  "line_angle", "line_length", "line_status", "line_window", "window_status_word"):
         getattr(dut, name).value = 0
+    # Every window status final unless a test models the window control
+    dut.window_final.value = 0xF
     dut.m_axi_awready.value = 0
     dut.m_axi_wready.value = 0
     dut.m_axi_bvalid.value = 0
@@ -317,6 +322,12 @@ async def records_exact(dut):
     assert env.events["record_done"] == len(expected)
     assert env.events["line_drop_event"] == 0
     assert env.events["bus_error_event"] == 0
+
+    # The line FIFO is enabled once to write and once to read each data beat
+    beats = sum(len(data_bytes(line["samples"], line["format16"])) // 16 for line, _, _ in expected)
+    assert env.fifo_enables == 2 * beats, f"{env.fifo_enables} line FIFO enables for {beats} beats"
+    await ClockCycles(dut.clk, 500)
+    assert env.fifo_enables == 2 * beats, "line FIFO enabled while idle"
 
 
 @cocotb.test()
@@ -453,9 +464,9 @@ async def overflow_drops(dut):
 
 @cocotb.test()
 async def late_window_status(dut):
-    """A tag mismatch reaches the window status after the lines' last samples
-    and before their headers: every header of the window carries it, and the
-    status of another window is not taken."""
+    """A tag mismatch reaches the window status after the lines' last samples:
+    the headers wait until the window status is final, every header of the
+    window carries it, and the status of another window is not taken."""
     rng = random.Random(simulation.seed() + 7)
     env = await start(dut, slots=16, shift=12)
     lines = make_window(rng, 3, 5, 256, 0, 0)
@@ -463,13 +474,17 @@ async def late_window_status(dut):
         line["window"] = 2
         line["status"] = 0
 
-    # Responses are held back, so no header can be issued before the update
-    env.ram.b_channel.set_pause_generator(itertools.repeat(True))
-    await env.drive([lines], gap_periods=1)
+    await RisingEdge(dut.clk)
+    dut.window_final.value = 0xF & ~(1 << 2)
+    await env.drive([lines], gap_periods=20)
+    await ReadOnly()
+    assert int(dut.ring_producer.value) == 0, "a record was published before its status was final"
+    assert env.read_slot(0, 32) == bytes(32), "a header was written before the status was final"
+
+    await RisingEdge(dut.clk)
     dut.window_status_word.value = (1 << (8 * 2 + ST_TAG_ERROR)) | (1 << (8 * 1 + ST_MISSING_SAMPLE))
-    await ClockCycles(dut.clk, 20)
-    env.ram.b_channel.clear_pause_generator()
-    env.ram.b_channel.pause = False
+    await RisingEdge(dut.clk)
+    dut.window_final.value = 0xF
 
     expected = [(line, 1 << ST_TAG_ERROR, True) for line in lines]
     env.expected_producer = len(expected)
@@ -477,6 +492,181 @@ async def late_window_status(dut):
     env.check_record_done()
     check_published(env, expected, list(range(len(expected))))
     assert env.events["record_done"] == len(expected)
+
+
+@cocotb.test()
+async def stall_spans_window_reuse(dut):
+    """Write responses held over six windows, so the identifiers of the first
+    two windows are reused while their headers wait: each header carries the
+    final status of its own window, never that of the newer window."""
+    rng = random.Random(simulation.seed() + 8)
+    env = await start(dut, slots=32, shift=12, formats=(1, 1))
+    env.ram.b_channel.set_pause_generator(itertools.repeat(True))
+    await RisingEdge(dut.clk)
+
+    final_status = [1 << ST_TAG_ERROR, 1 << ST_WINDOW_FAULT, 1 << ST_MISSING_SAMPLE,
+                    1 << ST_TAG_ERROR, 1 << ST_MISSING_SAMPLE, (1 << ST_WINDOW_FAULT) | (1 << ST_TAG_ERROR)]
+    windows = []
+    status_word = 0
+    final = 0
+    dut.window_final.value = final
+    for index, status in enumerate(final_status):
+        window_id = index % 4
+        lines = make_window(rng, 9, index, 128, 1, 1)
+        for line in lines:
+            line["window"] = window_id
+            line["status"] = 0
+        windows.append(lines)
+
+        # Acceptance clears the identifier's status and final flag
+        status_word &= ~(0xFF << (8 * window_id))
+        final &= ~(1 << window_id)
+        dut.window_status_word.value = status_word
+        dut.window_final.value = final
+        await env.drive([lines], gap_periods=0)
+
+        # The status completes after the last samples and then becomes final
+        status_word |= status << (8 * window_id)
+        dut.window_status_word.value = status_word
+        await ClockCycles(dut.clk, 3)
+        final |= 1 << window_id
+        dut.window_final.value = final
+        await ClockCycles(dut.clk, 30 * PERIOD)
+
+    await ReadOnly()
+    assert int(dut.ring_producer.value) == 0, "a record was published while responses were held"
+    await RisingEdge(dut.clk)
+    env.ram.b_channel.clear_pause_generator()
+    env.ram.b_channel.pause = False
+
+    # Eight contexts hold the first two windows, so the later windows are dropped
+    expected = [(line, final_status[index], True) for index in range(2) for line in windows[index]]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    env.check_record_done()
+    check_published(env, expected, list(range(len(expected))))
+    assert env.events["record_done"] == len(expected)
+    assert env.events["line_drop_event"] == 4 * (len(final_status) - 2)
+
+
+@cocotb.test()
+async def held_over_four_triggers(dut):
+    """Window A (identifier 0, W = 256) waits for its write responses while
+    triggers B, C, D and E are accepted, the last reusing identifier 0 with a
+    missing beat. The identifier's flags follow the window control: cleared
+    at acceptance, set while the window records and final once its lines have
+    left the corrector. A's headers carry A's status, never E's."""
+    rng = random.Random(simulation.seed() + 10)
+    env = await start(dut, slots=32, shift=12)
+    env.ram.b_channel.set_pause_generator(itertools.repeat(True))
+    await RisingEdge(dut.clk)
+
+    length = 256
+    lag_periods = 272
+    own_status = [1 << ST_WINDOW_FAULT, 1 << ST_TAG_ERROR, 0, 0, 1 << ST_MISSING_SAMPLE]
+    windows = []
+    status_word = 0
+    final = 0
+    dut.window_final.value = final
+    cycle_accepted = []
+    for index, status in enumerate(own_status):
+        window_id = index % 4
+        lines = make_window(rng, 7, index, length, 0, 0)
+        for line in lines:
+            line["window"] = window_id
+            line["status"] = status
+        windows.append(lines)
+
+        # Acceptance clears the identifier, the window records for L periods
+        # before its first line sample and sets its flags while it records
+        status_word &= ~(0xFF << (8 * window_id))
+        final &= ~(1 << window_id)
+        dut.window_status_word.value = status_word
+        dut.window_final.value = final
+        cycle_accepted.append(env.cycle)
+        await ClockCycles(dut.clk, PERIOD * lag_periods // 2)
+        status_word |= status << (8 * window_id)
+        dut.window_status_word.value = status_word
+        await ClockCycles(dut.clk, PERIOD * lag_periods // 2)
+        await env.drive([lines], gap_periods=2)
+        final |= 1 << window_id
+        dut.window_final.value = final
+
+    await ReadOnly()
+    held = env.cycle - cycle_accepted[1]
+    dut._log.info(f"responses held for {held} cycles after the second trigger")
+    assert held >= 19_000, f"hold of {held} cycles is shorter than four windows"
+    assert int(dut.ring_producer.value) == 0, "a record was published while responses were held"
+    assert (int(dut.window_status_word.value) & 0xFF) == 1 << ST_MISSING_SAMPLE
+    await RisingEdge(dut.clk)
+    env.ram.b_channel.clear_pause_generator()
+    env.ram.b_channel.pause = False
+
+    # A's bursts fill the response queue, so B overflows its regions. Eight
+    # contexts hold A and B, so C, D and E find none.
+    expected = [(line, own_status[0], True) for line in windows[0]]
+    expected += [(line, own_status[1] | (1 << ST_DROPPED), False) for line in windows[1]]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    env.check_record_done()
+    check_published(env, expected, list(range(len(expected))))
+    assert env.events["line_drop_event"] == 4 * 4
+
+
+@cocotb.test()
+async def format_fixed_at_first_sample(dut):
+    """FORMAT of the window's bank is rewritten while its records are open and
+    draining: every record keeps the format and length it had at its first
+    sample."""
+    rng = random.Random(simulation.seed() + 11)
+    env = await start(dut, slots=16, shift=12, formats=(0, 1))
+    env.ram.w_channel.set_pause_generator(random_pauses(rng, 0.5))
+    lines = make_window(rng, 7, 5, 256, 0, 0)
+
+    async def rewrite():
+        await ClockCycles(dut.clk, 40 * PERIOD)
+        dut.format0.value = 1
+
+    cocotb.start_soon(rewrite())
+    await env.drive([lines])
+    expected = [(line, line["status"], True) for line in lines]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    env.check_record_done()
+    check_published(env, expected, list(range(len(expected))))
+
+
+@cocotb.test()
+async def geometry_change(dut):
+    """A new ring geometry, taken with the clear pulse while idle, places the
+    next records at the new base and slot size from slot 0."""
+    rng = random.Random(simulation.seed() + 9)
+    env = await start(dut, slots=8, shift=12)
+    first = make_window(rng, 1, 0, 256, 0, 0)
+    await env.drive([first])
+    env.expected_producer = LINES
+    await env.wait_idle()
+    check_published(env, [(line, line["status"], True) for line in first], list(range(LINES)))
+
+    # Geometry write as the registers make it: ports change, then one clear pulse
+    await RisingEdge(dut.clk)
+    env.base = 0x20_0000
+    env.shift = 13
+    env.slots = 6
+    env.configure()
+    dut.ring_clear.value = 1
+    await RisingEdge(dut.clk)
+    dut.ring_clear.value = 0
+    await ReadOnly()
+    assert int(dut.ring_producer.value) == 0, "producer index not cleared"
+    env.producer_seen = 0
+
+    second = make_window(rng, 1, 1, 2040, 0, 0)
+    await env.drive([second])
+    env.expected_producer = LINES
+    await env.wait_idle()
+    check_published(env, [(line, line["status"], True) for line in second], list(range(LINES)))
+    assert fits(second[0], 13) and not fits(second[0], 12), "the window does not tell the slot sizes apart"
 
 
 @cocotb.test()
@@ -509,7 +699,8 @@ async def reset_mid_traffic(dut):
 # ============================================================================
 
 TESTS = ["records_exact", "ring_wrap_and_consumer", "ring_full_drops", "no_fit", "bus_errors",
-         "overflow_drops", "reset_mid_traffic", "late_window_status"]
+         "overflow_drops", "reset_mid_traffic", "late_window_status", "stall_spans_window_reuse",
+         "held_over_four_triggers", "format_fixed_at_first_sample", "geometry_change"]
 
 
 @pytest.fixture(scope="module")
@@ -518,7 +709,9 @@ def runner():
         simulation.RTL / "gmb_pkg.sv",
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
         simulation.RTL / "common" / "gmb_sync_fifo.sv",
+        simulation.RTL / "dma" / "gmb_dma_line_fifo.sv",
         simulation.RTL / "dma" / "gmb_dma_packer.sv",
+        simulation.RTL / "dma" / "gmb_dma_planner.sv",
         simulation.RTL / "dma" / "gmb_dma_writer.sv",
         simulation.RTL / "dma" / "gmb_output_dma.sv",
         simulation.DV / "unit" / "tb_output_dma.sv",
