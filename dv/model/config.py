@@ -229,9 +229,15 @@ class Ring:
         return slot
 
     def register_writes(self):
+        """Ring writes in an order that every step accepts.
+
+        Each write is refused when the ring it leaves would end above 2^40, so
+        the high base is cleared first and written last.
+        """
         return [
+            (REG_RING_BASE_HI, 0),
             (REG_RING_BASE_LO, self.base & 0xFFFFFFFF),
-            (REG_RING_BASE_HI, self.base >> 32 & 0xFF),
             (REG_RING_SLOTS, self.slots & 0xFFFF),
             (REG_RING_SLOT_SHIFT, self.slot_shift & 0x1F),
+            (REG_RING_BASE_HI, self.base >> 32 & 0xFF),
         ]
