@@ -11,6 +11,8 @@ import model
 LINES = 4
 TAG_SAMPLE_SHIFT = 1
 TAG_SAMPLE_MASK = (1 << 15) - 1
+SHAPES = 4
+PHASES = 64
 
 
 class DelayMonitor:
@@ -28,6 +30,8 @@ class DelayMonitor:
         self.tb = tb
         self.slices = slices
         self.transfers = []
+        self.phases = set()
+        self.shapes = set()
         self._task = cocotb.start_soon(self._run())
 
     @classmethod
@@ -82,3 +86,35 @@ class DelayMonitor:
             count += LINES
             mismatches += int(np.count_nonzero(applied != expected[channel, :, sample]))
         return worst, count, mismatches
+
+    def cover_points(self, cover, window):
+        """Count C4 and C5 from the delays of one window.
+
+        The window base of an issued channel sample is floor((i_min - 1 + c) / 8).
+        A channel's first issued sample fills its window, and a later base one
+        word higher advances it. Shapes and phases accumulate over the run, and
+        the C5 events count once every shape or phase has been issued.
+        """
+        bases = {}
+        issued = False
+        for channel, sample, weight, delays in self.transfers:
+            if sample >= window.bank.window:
+                continue
+            if weight == 0:
+                cover["C4 zero-weight channel sample"] += 1
+                continue
+            issued = True
+            base = ((min(delays) >> 6) - 1 + channel % 8) >> 3
+            previous = bases.get(channel)
+            if previous is None:
+                cover["C4 window fill"] += 1
+            elif base > previous:
+                cover["C4 window advance"] += 1
+            bases[channel] = base
+            self.phases.update(delay & 63 for delay in delays)
+        if issued:
+            self.shapes.add(window.record.shape)
+        if len(self.shapes) == SHAPES and "C5 every window shape issued" not in cover:
+            cover["C5 every window shape issued"] += 1
+        if len(self.phases) == PHASES and "C5 every filter phase issued" not in cover:
+            cover["C5 every filter phase issued"] += 1
