@@ -166,12 +166,14 @@ The concurrent assertions in the table below are compiled in simulation.
 6 Verification
 ==============
 
-``dv/unit/test_power_ctrl.py`` runs the controller with its clock gates in
-both builds. The testbench plays the window control, the ingress beats and
-the slice accumulators. It takes the expected wake samples from the
-reference model (``wake_samples``), checks them against a brute-force
-minimum over every live channel, and checks every cycle the wake pulses,
-both enables, the held samples and the edges that each gated clock passes.
+``dv/unit/test_power_ctrl.py`` runs the controller with its clock gates.
+Every case runs on the small build, and ``wake_schedule`` and ``never_wake``
+also on the large build. The testbench plays the window control, the
+ingress beats and the slice accumulators. It takes the expected wake samples
+from the reference model (``wake_samples``) and checks them against a
+brute-force minimum over every live channel. In every cycle it checks the
+wake pulses, both enables, the held samples and the edges that each gated
+clock passes.
 
 .. table:: Unit test cases
 

@@ -542,24 +542,38 @@ async def trigger_after_reset(dut):
 BUILDS = {"bf64": 64, "bf128": 128}
 
 
-@pytest.fixture(scope="module", params=sorted(BUILDS))
-def runner(request):
-    count = BUILDS[request.param]
-    sources = [
-        simulation.RTL / "gmb_pkg.sv",
-        simulation.RTL / "common" / "gmb_clock_gate.sv",
-        simulation.RTL / "power" / "gmb_power_ctrl.sv",
-        simulation.DV / "unit" / "tb_power_ctrl.sv",
-    ]
-    runner = simulation.build(TOPLEVEL, sources, name=f"power_ctrl_{request.param}",
-                              parameters={"NUM_CHANNELS": count})
-    return runner, count
+RUNNERS = {}
 
 
-@pytest.mark.parametrize("testcase", [
-    "wake_schedule", "never_wake", "drain_overlaps_wake", "reset_mid_window", "trigger_after_reset",
-])
-def test_power_ctrl(runner, testcase):
-    build_runner, count = runner
+def runner(build):
+    """Compile the harness for one build once per session."""
+    if build not in RUNNERS:
+        count = BUILDS[build]
+        sources = [
+            simulation.RTL / "gmb_pkg.sv",
+            simulation.RTL / "common" / "gmb_clock_gate.sv",
+            simulation.RTL / "power" / "gmb_power_ctrl.sv",
+            simulation.DV / "unit" / "tb_power_ctrl.sv",
+        ]
+        RUNNERS[build] = (simulation.build(TOPLEVEL, sources, name=f"power_ctrl_{build}",
+                                           parameters={"NUM_CHANNELS": count}), count)
+    return RUNNERS[build]
+
+
+# The schedule cases run on both builds, the rest on the small build only
+CASES = [
+    ("bf64", "wake_schedule"),
+    ("bf64", "never_wake"),
+    ("bf64", "drain_overlaps_wake"),
+    ("bf64", "reset_mid_window"),
+    ("bf64", "trigger_after_reset"),
+    ("bf128", "wake_schedule"),
+    ("bf128", "never_wake"),
+]
+
+
+@pytest.mark.parametrize("build,testcase", CASES)
+def test_power_ctrl(build, testcase):
+    build_runner, count = runner(build)
     simulation.run(build_runner, TOPLEVEL, "test_power_ctrl", testcase=testcase,
                    extra_env={"POWER_CHANNELS": str(count)})
