@@ -586,10 +586,15 @@ end of the window.
 The compute clock stays enabled until the slice accumulator has handed the
 partials of sample ``W - 1`` (last flag) of the window to its cascade node,
 including the handover cycle. The next window can wake the slice while an
-earlier window drains, so the enable is the OR of both windows' needs. The
-recording clock is enabled while the window control's ``recording`` is high
-and until the first beat after it falls, that beat's cycle included, so that
-the ingress lane registers the end of recording before its clock stops.
+earlier window drains, so the enable is the OR of both windows' needs.
+
+The recording clock of a slice is enabled while the window control's
+``recording`` is high, except that a slice that never wakes in the window
+stops recording from the tick of period ``WAKE_PERIOD``. Its lane writes in
+slot 8, so it is idle in that cycle. After ``recording`` falls the recording
+clock of every slice stays enabled until the first beat, that beat's cycle
+included, and for at most two periods, so that the ingress lane registers
+the end of recording before its clock stops.
 
 12.3 Recursion start at depth
 -----------------------------
@@ -609,8 +614,9 @@ that holds ``w``, found with shifts by the zone's spacing.
 12.4 Memories and data registers
 --------------------------------
 
-RAM enables are asserted only for a real access. A gated slice's banks see
-no enable. The line store sees none in no-overlap mode except for the flush
+RAM enables are asserted only for a real access. A bank sees a write enable
+only while its slice's recording clock runs and a read enable only while its
+compute clock runs. The line store sees none in no-overlap mode except for the flush
 of stored lines (section 10.3), and the line FIFO and the register tables
 see none while idle. A data register loads only when its value will be used,
 so the ingress front's beat registers load only while a window records and

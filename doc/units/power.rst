@@ -10,7 +10,8 @@ Power Controller and Slice Clocking
 ========
 
 ``gmb_power_ctrl`` runs on the core clock and drives two clock-gate enables
-per slice. The recording clock of every slice runs while a window records.
+per slice. The recording clock of a slice runs while a window records, and stops early
+in a slice that never wakes in the window.
 The compute clock of slice ``k`` starts at the slice's wake and stops once
 its slice accumulator has handed the last partial of the window to the
 cascade node. Clocks, wake rule and the recursion start at depth are given
@@ -61,10 +62,16 @@ overlaps the next wake keeps the clock running.
 2.2 Recording clock
 -------------------
 
-``o_record_en`` is ``i_recording`` extended until the first beat after
-recording falls, that beat's cycle included. The ingress lane closes its
-window on that beat, so its state is correct when the clock stops and again
-when it restarts at the next acceptance.
+``o_record_en[k]`` follows ``i_recording``, except in a slice whose wake
+sample is ``NEVER_WAKE``. Such a slice stops recording from the tick of
+period 242 (``o_wake_valid`` marks it, and the flag takes effect in slot 8 of
+period 241, after the lane's last write). Its lane and write pointer hold in
+an idle state until recording ends.
+
+When ``i_recording`` falls, the enable of every slice stays high until the
+first beat, that beat's cycle included, or for at most two periods. The
+ingress lane closes its window on that beat, so its state is correct when
+the clock stops and again when it restarts at the next acceptance.
 
 3 Slice clock domains
 =====================
@@ -91,7 +98,8 @@ The table below lists each crossing and the reason it holds.
    Signal                       From        Why it is low when the clock stops
    ============================ =========== ===============================================
    word valid, bank write       recording   high in slot 8 only, cleared by the edge that
-                                            ends slot 8 while recording is still high
+                                            ends slot 8, and the clock stops only in or
+                                            after a tick cycle
    bank read enables            compute     issued up to period ``W + 270``, long before
                                             the last handover
    accumulator valid            compute     the clock stops only after the last handover
@@ -130,7 +138,7 @@ slice ``k``.
    ``i_acc_valid``       in    slices           accumulator valid of each slice
    ``i_acc_stop``        in    slices           cascade node's stop to each slice
    ``i_acc_last``        in    slices           last flag of each accumulator's tag
-   ``o_record_en``       out   1                recording clock enable, shared
+   ``o_record_en``       out   slices           recording clock enables
    ``o_compute_en``      out   slices           compute clock enables
    ``o_wake``            out   slices           wake pulse, first enabled cycle
    ``o_wake_window``     out   2                window identifier of the wake
@@ -155,6 +163,7 @@ The concurrent assertions in the table below are compiled in simulation.
    ``a_publish_latency``          ``o_wake_valid`` follows ``i_record_valid`` after the latency
    ``a_record_while_idle``        no deadline while a computation runs
    ``a_wake_valid_pulse``         ``o_wake_valid`` lasts one cycle
+   ``a_asleep_only_never``        a slice that stopped recording has no pending wake
    ``a_woken_before_next_window`` every wake has happened before the next window starts
    ``a_wake_at_tick``             a wake falls on a tick, with its enable
    ``a_wake_at_sample``           the wake period is ``w_k + 242``
@@ -183,9 +192,10 @@ clock passes.
    ``wake_schedule``        four back-to-back windows, random F-number, pitch and dead mask,
                             one all-dead slice, one slice with only its outer channel live
    ``never_wake``           outer slices past ``W``, a skipped window, ``f_k`` equal to ``W``
-                            and one below it, every channel dead
+                            and one below it, every channel dead, recording stopped early
    ``drain_overlaps_wake``  the last partial of every slice is stopped until 20 periods after
                             the next window's wake
    ``reset_mid_window``     reset between the earliest and the latest wake, then a new window
-   ``trigger_after_reset``  trigger accepted in the first cycle after reset
+   ``trigger_after_reset``  trigger accepted in the first cycle after reset, beats dropped
+                            after the window so that the recording tail ends at its limit
    ======================== ==================================================================

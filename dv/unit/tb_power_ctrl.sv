@@ -30,14 +30,14 @@ module tb_power_ctrl
     input  logic [                   NUM_SLICES-1:0] acc_stop,
     input  logic [                   NUM_SLICES-1:0] acc_last,
     // Controller outputs
-    output logic                                     record_en,
+    output logic [                   NUM_SLICES-1:0] record_en,
     output logic [                   NUM_SLICES-1:0] compute_en,
     output logic [                   NUM_SLICES-1:0] wake,
     output logic [              WINDOW_ID_WIDTH-1:0] wake_window,
     output logic [NUM_SLICES*SAMPLE_INDEX_WIDTH-1:0] wake_sample,
     output logic                                     wake_valid,
     // Edges of the gated clocks, counted from a random start
-    output logic [                   EDGE_WIDTH-1:0] record_edges,
+    output logic [        NUM_SLICES*EDGE_WIDTH-1:0] record_edges,
     output logic [        NUM_SLICES*EDGE_WIDTH-1:0] compute_edges
 );
 
@@ -82,22 +82,24 @@ module tb_power_ctrl
   // Clock gates
   // ==========================================================================
 
-  logic record_gclk;
-
-  gmb_clock_gate u_record_gate (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_en   (record_en),
-      .o_gclk (record_gclk)
-  );
-
-  always_ff @(posedge record_gclk) begin
-    record_edges <= record_edges + 1'b1;
-  end
-
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_slice
+    logic                  record_gclk;
     logic                  compute_gclk;
+    logic [EDGE_WIDTH-1:0] record_edges_r;
     logic [EDGE_WIDTH-1:0] edges_r;
+
+    gmb_clock_gate u_record_gate (
+        .i_clk  (clk),
+        .i_rst_n(rst_n),
+        .i_en   (record_en[k]),
+        .o_gclk (record_gclk)
+    );
+
+    always_ff @(posedge record_gclk) begin
+      record_edges_r <= record_edges_r + 1'b1;
+    end
+
+    assign record_edges[EDGE_WIDTH*k+:EDGE_WIDTH] = record_edges_r;
 
     gmb_clock_gate u_compute_gate (
         .i_clk  (clk),

@@ -26,6 +26,7 @@ WAKE_LEAD = 16
 NEVER_WAKE = 0x7FFF
 SAMPLE_BITS = 15
 EDGE_BITS = 16
+TAIL_LIMIT = 2 * PERIOD
 CHANNELS_PER_SLICE = 8
 
 # Partial n of a woken slice is offered in this slot of period n + L + 1
@@ -149,7 +150,9 @@ class Bench:
         self.open = [0] * slices
         self.compute_en = [0] * slices
         self.wake = [0] * slices
-        self.record_tail = 0
+        self.tail_left = 0
+        self.published_window = None
+        self.record_en = [0] * slices
         self.scheduled = [dict() for _ in range(slices)]
         self.published = None
         self.publish_cycle = None
@@ -159,6 +162,9 @@ class Bench:
         self.wakes_seen = [0] * slices
         self.max_open = 0
         self.written = {}
+        self.dropped_beats = set()
+        self.asleep_cycles = 0
+        self.tail_cycles = 0
 
     # ------------------------------------------------------------------------
     # Window control
@@ -217,7 +223,8 @@ class Bench:
         self.set('period', period)
         self.set('window_start', window_start)
         self.set('recording', recording)
-        self.set('beat_valid', int(slot == 1))
+        beat = int(slot == 1 and cycle not in self.dropped_beats)
+        self.set('beat_valid', beat)
         self.set('record_valid', record_valid)
 
         if window is not None:
@@ -257,7 +264,7 @@ class Bench:
         self.set('acc_valid', valid)
         self.set('acc_stop', stop)
         self.set('acc_last', last)
-        self.inputs = dict(recording=recording, record_valid=record_valid, beat=int(slot == 1),
+        self.inputs = dict(recording=recording, record_valid=record_valid, beat=beat,
                            reset=in_reset, window=window)
 
     def current_stop_rate(self):
@@ -289,9 +296,21 @@ class Bench:
                 window = inputs["window"]
                 assert int(dut.wake_window.value) == window.ident, f"cycle {cycle}: wake window"
 
-        expected_record_en = int(inputs["recording"] or self.record_tail)
-        assert int(dut.record_en.value) == expected_record_en, (
-            f"cycle {cycle}: record enable {int(dut.record_en.value)}, expected {expected_record_en}")
+        # Recording clock: off from period 242 in a slice that never wakes,
+        # then on again from the fall of recording to the first beat
+        record_en = int(dut.record_en.value)
+        window = inputs["window"]
+        for k in range(self.slices):
+            if inputs["recording"]:
+                asleep = (window is not None and self.published_window is window
+                          and window.expected[k] is None and cycle >= window.tick_cycle(WAKE_PERIOD))
+                self.record_en[k] = int(not asleep)
+                self.asleep_cycles += int(asleep)
+            else:
+                self.record_en[k] = int(self.tail_left > 0)
+                self.tail_cycles += int(self.tail_left > 0)
+            assert (record_en >> k) & 1 == self.record_en[k], (
+                f"cycle {cycle}: slice {k} record enable {(record_en >> k) & 1}, expected {self.record_en[k]}")
 
         samples = int(dut.wake_sample.value)
         values = [(samples >> (SAMPLE_BITS * k)) & NEVER_WAKE for k in range(self.slices)]
@@ -306,6 +325,7 @@ class Bench:
             assert values == expected, f"cycle {cycle}: wake samples {values}, expected {expected}"
             self.publish_cycle = cycle
             self.published = values
+            self.published_window = window
             for k, w in enumerate(window.expected):
                 if w is not None:
                     self.scheduled[k][window.tick_cycle(w + WAKE_PERIOD)] = window
@@ -327,7 +347,8 @@ class Bench:
             self.open = [0] * self.slices
             self.compute_en = [0] * self.slices
             self.wake = [0] * self.slices
-            self.record_tail = 0
+            self.tail_left = 0
+            self.published_window = None
             for k in range(self.slices):
                 self.partials[k].clear()
                 self.scheduled[k] = {c: w for c, w in self.scheduled[k].items() if c <= cycle}
@@ -336,7 +357,10 @@ class Bench:
             if window is not None and cycle < window.end_cycle:
                 window.aborted = True
         else:
-            self.record_tail = int(inputs["recording"] or (self.record_tail and not inputs["beat"]))
+            if inputs["recording"]:
+                self.tail_left = TAIL_LIMIT
+            elif self.tail_left:
+                self.tail_left = 0 if inputs["beat"] else self.tail_left - 1
             for k in range(self.slices):
                 wake_next = cycle + 1 in self.scheduled[k]
                 handover = 0
@@ -380,24 +404,26 @@ async def run_bench(dut, bench, cycles):
     # The gate passes the edge that ends a cycle whose enable was high, and
     # every edge in reset. The harness counts the edges of each gated clock.
     previous = None
-    record_count = int(dut.record_edges.value)
+    record_count = split(int(dut.record_edges.value), bench.slices, EDGE_BITS)
     compute_count = split(int(dut.compute_edges.value), bench.slices, EDGE_BITS)
     for _ in range(cycles):
         bench.drive()
         await Timer(1, unit="ps")
         if previous is not None:
-            enables, record_enable, in_reset = previous
-            record_now = int(dut.record_edges.value)
+            enables, record_enables, in_reset = previous
+            record_now = split(int(dut.record_edges.value), bench.slices, EDGE_BITS)
             compute_now = split(int(dut.compute_edges.value), bench.slices, EDGE_BITS)
             for k in range(bench.slices):
                 edges = (compute_now[k] - compute_count[k]) % (1 << EDGE_BITS)
                 assert edges == int(enables[k] or in_reset), (
                     f"cycle {bench.cycle - 1}: slice {k} compute clock edges {edges}")
-            edges = (record_now - record_count) % (1 << EDGE_BITS)
-            assert edges == int(record_enable or in_reset), f"cycle {bench.cycle - 1}: recording clock edges"
+            for k in range(bench.slices):
+                edges = (record_now[k] - record_count[k]) % (1 << EDGE_BITS)
+                assert edges == int(record_enables[k] or in_reset), (
+                    f"cycle {bench.cycle - 1}: slice {k} recording clock edges {edges}")
             record_count, compute_count = record_now, compute_now
         bench.check()
-        previous = (list(bench.compute_en), int(bench.inputs["recording"] or bench.record_tail),
+        previous = (list(bench.compute_en), list(bench.record_en),
                     bench.inputs["reset"])
         bench.advance()
         await FallingEdge(dut.clk)
@@ -471,6 +497,7 @@ async def never_wake(dut):
     await run_bench(dut, bench, windows[-1].end_cycle + 200)
     summary(dut, bench)
     assert sum(bench.wakes_seen) == sum(1 for w in windows for x in w.expected if x is not None)
+    assert bench.asleep_cycles > 0, "no slice stopped recording"
 
 
 @cocotb.test()
@@ -522,14 +549,18 @@ async def reset_mid_window(dut):
 
 @cocotb.test()
 async def trigger_after_reset(dut):
-    """A trigger accepted in the first cycle after reset."""
+    """A trigger accepted in the first cycle after reset. The beats after the
+    window are dropped for three periods, so the recording tail ends at its
+    limit."""
     slices = channels() // CHANNELS_PER_SLICE
     rng = random.Random(simulation.seed() + 4)
     bench = Bench(dut, slices, rng)
     bench.reset_cycles = reset_span(0, 5)
     window = random_window(rng, slices, length=256)
     bench.plan([window], first_accept=5)
+    bench.dropped_beats = set(range(window.end_cycle, window.end_cycle + 3 * PERIOD))
     await run_bench(dut, bench, window.end_cycle + 300)
+    assert bench.tail_cycles == slices * TAIL_LIMIT, f"tail of {bench.tail_cycles} slice-cycles"
     summary(dut, bench)
     assert sum(bench.wakes_seen) == sum(1 for x in window.expected if x is not None)
 

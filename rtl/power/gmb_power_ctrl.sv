@@ -30,7 +30,7 @@ module gmb_power_ctrl
     input  logic          [   NUM_SLICES-1:0] i_acc_stop,
     input  logic          [   NUM_SLICES-1:0] i_acc_last,
     // Slice clocks and wake
-    output logic                              o_record_en,
+    output logic          [   NUM_SLICES-1:0] o_record_en,
     output logic          [   NUM_SLICES-1:0] o_compute_en,
     output logic          [   NUM_SLICES-1:0] o_wake,
     output window_id_t                        o_wake_window,
@@ -50,6 +50,8 @@ module gmb_power_ctrl
   localparam int APERTURE_SHIFT = 8;
   localparam int FIRST_WIDTH = PRODUCT_WIDTH - APERTURE_SHIFT + 1;
   localparam int OPEN_WIDTH = 2;
+  localparam int TAIL_LIMIT = 2 * CYCLES_PER_PERIOD;
+  localparam int TAIL_WIDTH = $clog2(TAIL_LIMIT + 1);
   localparam int PUBLISH_LATENCY = PASSES + 4;
   localparam int WAKE_CHECK_LATENCY = 2 * CYCLES_PER_PERIOD - 2;
   localparam logic [SLOT_WIDTH-1:0] LAST_SLOT = SLOT_WIDTH'(CYCLES_PER_PERIOD - 1);
@@ -355,19 +357,59 @@ module gmb_power_ctrl
   end
 
   // ==========================================================================
-  // Recording clock enable
+  // Recording clock enables
   // ==========================================================================
 
   // The enable outlasts recording until the first beat after it falls, so
   // the ingress lane registers the end of recording and closes its window
-  // before its clock stops.
-  logic record_tail_r;
+  // before its clock stops. Two periods bound the tail when a realignment
+  // drops that beat.
+  logic [TAIL_WIDTH-1:0] tail_left_r;
+  logic                  tail;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      record_tail_r <= 1'b0;
+      tail_left_r <= '0;
+    end else if (i_recording) begin
+      tail_left_r <= TAIL_WIDTH'(TAIL_LIMIT);
+    end else if (tail_left_r != '0) begin
+      tail_left_r <= i_beat_valid ? '0 : tail_left_r - 1'b1;
+    end
+  end
+
+  assign tail = (tail_left_r != '0);
+
+  // A slice that never wakes stops recording from the tick of period
+  // WAKE_PERIOD. Its lane is idle in that cycle, because words are written
+  // in slot 8, and it runs again for the tail to close its window.
+  logic [NUM_SLICES-1:0] sleep_pending_r;
+  logic [NUM_SLICES-1:0] asleep_r;
+  logic [NUM_SLICES-1:0] record_en;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sleep_pending_r <= '0;
+      asleep_r        <= '0;
     end else begin
-      record_tail_r <= i_recording || (record_tail_r && !i_beat_valid);
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        if (wake_valid_r) begin
+          sleep_pending_r[k] <= (wake_sample_r[k] == NEVER_WAKE);
+        end else if (wake_check) begin
+          sleep_pending_r[k] <= 1'b0;
+        end
+
+        if (!i_recording) begin
+          asleep_r[k] <= 1'b0;
+        end else if (wake_check && sleep_pending_r[k]) begin
+          asleep_r[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_SLICES; k++) begin
+      record_en[k] = i_recording ? !asleep_r[k] : tail;
     end
   end
 
@@ -375,7 +417,7 @@ module gmb_power_ctrl
   // Outputs
   // ==========================================================================
 
-  assign o_record_en   = i_recording || record_tail_r;
+  assign o_record_en   = record_en;
   assign o_compute_en  = compute_en_r;
   assign o_wake        = wake_r;
   assign o_wake_window = wake_window_r;
@@ -397,6 +439,9 @@ module gmb_power_ctrl
 
   a_wake_valid_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wake_valid |=> !o_wake_valid);
+
+  a_asleep_only_never :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (asleep_r & pending_r) == '0);
 
   a_woken_before_next_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> pending_r == '0);

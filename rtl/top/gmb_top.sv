@@ -170,7 +170,7 @@ module gmb_top
   logic          [       NUM_STREAMS-1:0] missing_events;
 
   // Power controller
-  logic                                   record_en;
+  logic          [        NUM_SLICES-1:0] record_en;
   logic          [        NUM_SLICES-1:0] compute_en;
   logic          [        NUM_SLICES-1:0] wake;
   window_id_t                             wake_window;
@@ -492,7 +492,7 @@ module gmb_top
         .i_window_id   (window_id),
         .i_period      (period),
         .i_recording   (recording),
-        .i_record_en   (record_en),
+        .i_record_en   (record_en[k]),
         .i_compute_en  (compute_en[k]),
         .i_wake        (wake[k]),
         .i_wake_window (wake_window),
