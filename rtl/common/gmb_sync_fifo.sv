@@ -90,6 +90,13 @@ module gmb_sync_fifo #(
   a_no_pop_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty |-> !i_pop);
 
+  // The storage is indexed by the pointers alone, so a depth that is not a
+  // power of two relies on their wrap at LAST.
+  if (DEPTH < 2 ** POINTER_WIDTH) begin : g_pointer_check
+    a_pointers_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) read_ptr_r <= LAST && write_ptr_r <= LAST);
+  end
+
   if (DEPTH < 2 ** COUNT_WIDTH - 1) begin : g_count_check
     a_count_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_WIDTH'(DEPTH));
