@@ -96,9 +96,8 @@ The front keeps one holding register per stream. Every beat that arrives
 while the block is enabled or a window records overwrites it, and an
 arrival counter counts beats since the last tick. The beat that becomes
 sample 0 can arrive before its trigger is accepted, so the register also
-loads while the block is enabled and idle. At
-each tick the holding register and counter are captured and the counter is
-cleared. A count of 0 is a missing beat and a count above 1 adds ``count -
+loads while the block is enabled and idle. At each tick the holding
+register and counter are captured and the counter is cleared. A count of 0 is a missing beat and a count above 1 adds ``count -
 1`` discarded beats. While the window records, both are counted as in the
 interface specification. The captured beat, or zero for a missing beat, goes
 to the two slices of the stream with a per-stream missing flag.
@@ -188,9 +187,9 @@ window. The channel sample is still issued, and the data of a faulted window
 is not specified. A channel sample that waits in the issue backlog of
 section 13 and leaves it after its slot is a fault when its weight is
 nonzero, and a channel sample that finds the backlog full is lost and
-counted as one fault. A delay request that reaches the read scheduler after its
-read slot is taken at once and reads nothing. It is a fault when its weight
-is nonzero, and the channel's next sample refills the window.
+counted as one fault. A delay request that reaches the read scheduler after
+its read slot is taken at once and reads nothing. It is a fault when its
+weight is nonzero, and the channel's next sample refills the window.
 
 5 Geometry
 ==========
@@ -242,7 +241,9 @@ only. Because ``rho`` changes by ``-|s|`` to ``+1`` per sample and
 ``|s| <= sin 45 deg``, the true step lies in -23 to +32, so the recursion is
 exact for every ``n``.
 
-The transmit-axis delay is ``D_tx(n) = 32 n + q(n)`` in 1/64 sample.
+The transmit-axis delay is ``D_tx(n) = 32 n + q(n)`` in 1/64 sample. A slice
+that wakes at sample ``w`` starts the recursion there with the state it
+would hold had it run from sample 0 (section 12.3).
 
 6.3 Line offsets
 ----------------
@@ -368,9 +369,9 @@ node whose slice does not own sample ``n`` (asleep, section 12) passes the
 token on unchanged. Each node latches its slice's wake sample ``w_k`` for
 the newest window at ``wake_valid`` and owns the samples from ``w_k`` on.
 A node whose wake sample is ``NEVER_WAKE`` owns no sample. The head node
-creates the tokens at the pace of section 12.5. A tag mismatch is an assertion failure, sets
-``STICKY_ERR[1]``, raises ``FAULT`` and sets ``TAG_ERROR`` in the status of
-the window's lines.
+creates the tokens at the pace of section 12.5. A tag mismatch is an
+assertion failure, sets ``STICKY_ERR[1]``, raises ``FAULT`` and sets
+``TAG_ERROR`` in the status of the window's lines.
 
 10 Line-artifact corrector
 ==========================
@@ -396,12 +397,16 @@ Each line is equalized with its own gain:
 -----------------
 
 In overlap mode transmit ``t`` has a partner when the previous accepted
-window was not skipped, had transmit index ``t - 1``, the same frame number
-and overlap mode, and line sines 2 and 3 equal to this record's sines 0 and 1.
-Lines 2 and 3 of every overlap transmit are written to the line store as
-``sat_24(V)``, except for the frame's last transmit. With ``B_k`` the stored
-line ``k + 2`` of the partner and ``A_k = sat_24(V_k)``, line ``k`` (0 or 1)
-of a transmit with a partner is
+window was not skipped, stored its lines 2 and 3, had transmit index
+``t - 1``, the same frame number and overlap mode, and line sines 2 and 3
+equal to this record's sines 0 and 1. The index ``t - 1`` does not wrap, so
+transmit 0 never has a partner. Lines 2 and 3 of every overlap transmit are
+written to the line store as ``sat_24(V)``, except for the frame's last
+transmit (``tx_index = TX_PER_FRAME - 1`` of the window's bank), which
+stores nothing. A transmit that follows the frame's last without a frame
+start therefore has no partner. With ``B_k`` the stored line ``k + 2`` of
+the partner and ``A_k = sat_24(V_k)``, line ``k`` (0 or 1) of a transmit with
+a partner is
 
 ``out_k(n) = sat_24((v(n) * A_k + (32768 - v(n)) * B_k + 16384) >>> 15)``
 
@@ -411,20 +416,32 @@ and the stored lines' status (``MISSING_SAMPLE``, ``WINDOW_FAULT``,
 ``NO_PARTNER``. The frame's last transmit writes its lines 2 and 3 as
 ``sat_24(V)`` with ``NO_PARTNER``. Output direction ``2 t + k`` is line ``k``
 of transmit ``t``, and lines 2 and 3 of the last transmit are directions
-``2 t + 2`` and ``2 t + 3``.
+``2 t + 2`` and ``2 t + 3``. A transmit index at or above ``TX_PER_FRAME`` is
+not the frame's last, so it stores its lines, and its directions repeat those
+of transmits of the frame.
 
-Stored lines whose next accepted window is not their partner (including a
-skipped window and a no-overlap window) are written during that window as
-records of their own, directions ``2 t + 2`` and ``2 t + 3`` of their
-transmit, with ``NO_PARTNER``, their own status and their own transmit index,
-at one sample per period. Their samples go out with the window's own
-samples of the same index, or, in a skipped window, from period ``L`` of that
-window on. When the stored window
-length differs from the new window's length, they are dropped instead
-(``DROPPED``, no valid samples). A window can therefore carry up to six line
-records. The store keeps 2 x 16,384 samples of 24 bits as 4,096 words of 192
-bits (four depths of two lines) and is idle in no-overlap mode except for
-such a flush.
+The stored lines keep the frame number, transmit index, length ``W``, line
+sines 2 and 3 and ``FORMAT`` of their transmit, taken when the corrector
+plans that window, and its status, taken when the window leaves the
+corrector. Stored lines whose next accepted window is not their partner
+(including a skipped window and a no-overlap window) are written as records
+of their own, directions ``2 t + 2`` and ``2 t + 3`` of their transmit, with
+``NO_PARTNER``. Every header field of these records and their sample format
+come from the kept values, never from the window that flushes them or from
+the bank registers. The flush starts when the corrector plans the flushing
+window, which is at its record deadline, or later once the previous window
+has left the corrector. It emits sample ``m`` of stored line 2 and then of
+line 3 once ``m`` periods have passed since the start, earlier only while a
+sample of the window waits to overwrite a store word that the flush has not
+yet read. Both records take their ring slots after every line of the storing
+window and before any line of the flushing window. When the stored length
+differs from the flushing window's length, the stored lines are dropped
+instead: at the start of the flush each of them becomes a record with
+``DROPPED`` added, ``samples = 0``, ``length`` equal to the stored ``W`` and
+no data, with the same slot order. A window can therefore carry up to six
+line records. The store keeps 2 x 16,384 samples of 24 bits as 4,096 words
+of 192 bits (four depths of two lines) and is idle in no-overlap mode except
+for such a flush.
 
 10.4 Output formats
 -------------------
@@ -438,11 +455,20 @@ A 24-bit record carries ``out``. A 16-bit record carries
 The window status of a line record (``MISSING_SAMPLE``, ``WINDOW_FAULT``,
 ``TAG_ERROR``) is the status of its window once that status is final, which
 is when the window records no more and its last line sample has left the
-corrector. The window control marks it final then and keeps it until the
-window identifier is taken by a later trigger, and the DMA takes it into the
-record before the header is issued. A header held back by memory over any
-number of windows therefore carries its own window's status. Stored lines
-written without a partner carry the status kept with them.
+corrector. The window control then sets the window's final flag, which stays
+set until the window identifier is taken by a later trigger. In the cycle
+after the flag rises, the DMA copies the window status into every open
+record of the window's lines 0 to 3. The header carries only that copy, and
+the record never reads the window status again, so a header held back by
+memory over any number of windows, past the reuse of its identifier
+included, carries its own window's status. The header of such a record is
+not issued before the copy. Stored lines written without a partner carry the
+status kept with them.
+
+Every other header field and the sample format of a record are taken when
+its first sample reaches the DMA. A bank that is rewritten after its last
+window has left the corrector therefore changes no record that is still
+open or draining, and no stored line.
 
 11 Transmit sequencer
 =====================
@@ -578,7 +604,7 @@ partial for every later sample. Its delay generator starts the transmit-axis
 recursion at depth ``w_k`` (section 12.3), and its read scheduler starts every
 channel with an empty window. Units on the compute clock take the window's
 start from the wake pulse, never from ``window_start``, which they do not
-see. Between the wake pulse and period ``w_k + DELAY_LAG`` (28 periods) the
+see. Between the wake pulse and period ``w_k + L - 2`` (28 periods later) the
 delay generator computes the initial state and the first two knots of every
 line. The aperture only grows with depth, so a woken slice stays awake to the
 end of the window.
@@ -608,8 +634,21 @@ difference ``Y(w + 1) - Y(w) = 2^19 (2 w + 1) - X sine_tx``.
 The root comes from the slice's square-root engine, which also serves the
 knots of the line offsets. With ``s = isqrt(floor(Y / 8))`` from the engine,
 ``q = ((s >> 2) + 1) >> 1``, because ``isqrt(floor(Y / 128)) = floor(s / 4)``.
+The decision variable follows from the engine's remainder
+``R = floor(Y / 8) - s^2`` and the low bits of ``Y`` as
+
+``E = 8 (R + d (2 s - d)) + (Y mod 8)``
+
+with ``d = s - 4 (2 q - 1)``, which lies in 0 to 7. The transmit roots of
+the eight channels at ``w`` are computed ahead of the first knot.
+
 The first knot of each line is the last knot at or below ``w`` in the zone
-that holds ``w``, found with shifts by the zone's spacing.
+that holds ``w``. Zone starts are multiples of their zone's spacing, so it
+is ``w`` with its low ``spacing[j]`` bits cleared. The knot that follows it
+is the second knot, and the interpolation of sample ``w`` uses both unless
+``w`` is itself a knot. The delay generator reads the window identifier,
+record, length, pitch and dead mask at the wake pulse and uses no other
+window event.
 
 12.4 Memories and data registers
 --------------------------------
@@ -619,8 +658,10 @@ only while its slice's recording clock runs and a read enable only while its
 compute clock runs. The line store sees none in no-overlap mode except for the flush
 of stored lines (section 10.3), and the line FIFO and the register tables
 see none while idle. A data register loads only when its value will be used,
-so the ingress front's beat registers load only while a window records and
-pipeline data registers hold when their valid is low.
+so the ingress front's beat registers load only while the block is enabled
+or a window records, and pipeline data registers hold when their valid is
+low. The beat registers must load while the block is enabled and idle,
+because the beats of sample 0 can arrive before the trigger is accepted.
 
 12.5 Cascade pacing
 -------------------
