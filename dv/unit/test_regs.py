@@ -689,6 +689,45 @@ async def commit_swap_lock(dut):
 
 
 @cocotb.test()
+async def channel_write_then_commit(dut):
+    """A channel word written just before a COMMIT and a swap is in the bank that becomes active."""
+    env = Env(dut)
+    await env.start()
+    model = env.model
+
+    def check_channels(step):
+        active = model.active
+        assert int(dut.o_active_bank.value) == active, f"{step}: active bank"
+        for bank in range(2):
+            dead = int(dut.o_dead[bank].value)
+            for g in range(CHANNELS):
+                word = model.banks[bank]["channel"][g]
+                assert (dead >> g & 1) == (word >> 8 & 1), f"{step}: dead bit {g} of bank {bank}"
+        for g in range(CHANNELS):
+            word = model.banks[active]["channel"][g]
+            offset = word >> 16 & 0x3FFF
+            offset -= 0x4000 if offset & 0x2000 else 0
+            assert int(dut.o_remap[g].value) == word & 0xF, f"{step}: lane of channel {g}"
+            assert dut.o_offset[g].value.to_signed() == offset, f"{step}: offset of channel {g}"
+
+    # Each write is presented again as soon as the previous response is taken,
+    # and the swap follows the COMMIT in the next cycle.
+    await env.write(CHANNEL + 4 * 5, 0x2ABC_0107)
+    await env.write(CHANNEL + 4 * (CHANNELS - 1), 0x0000_0100, strobe=0x2)
+    await env.write(COMMIT, 1)
+    await env.cycle(swap=1)
+    await env.idle(1)
+    check_channels("after the swap")
+    await env.read(CHANNEL + 4 * 5)
+
+    # The new shadow bank takes a write and a read right behind it
+    await env.write(CHANNEL + 4 * 6, 0x1FFF_0003, strobe=0xC)
+    await env.read(CHANNEL + 4 * 6)
+    await env.idle(1)
+    check_channels("shadow write")
+
+
+@cocotb.test()
 async def interrupts_and_sticky(dut):
     """Causes are sticky, clear by W1C, and a cause set in the clearing cycle stays."""
     env = Env(dut)
@@ -1112,6 +1151,7 @@ TESTS = [
     "unlisted_addresses",
     "byte_strobes",
     "commit_swap_lock",
+    "channel_write_then_commit",
     "interrupts_and_sticky",
     "counters_clear",
     "moderation",

@@ -444,6 +444,7 @@ module gmb_regs
   logic                             ar_fire;
   decode_t                          read_decode;
   logic                             table_read_busy;
+  logic                             channel_write_pending;
   logic                             table_read_valid;
   logic    [DEPTH_WEIGHT_WIDTH-1:0] table_read_data;
 
@@ -489,7 +490,9 @@ module gmb_regs
     end
   end
 
-  assign o_axil_arready = i_rst_n && !r_valid_r && !table_read_busy;
+  // No read is taken while a channel word is still being written, so that a
+  // read issued with the write response already sees the new word.
+  assign o_axil_arready = i_rst_n && !r_valid_r && !table_read_busy && !channel_write_pending;
   assign ar_fire        = i_axil_arvalid && o_axil_arready;
   assign read_decode    = decode(i_axil_araddr);
 
@@ -618,6 +621,7 @@ module gmb_regs
       .i_channel_index     (write_decode.index[$clog2(NUM_CHANNELS)-1:0]),
       .i_write_data        (write_data),
       .i_write_strb        (write_strb),
+      .o_channel_pending   (channel_write_pending),
       .i_read_bank_index   (i_axil_araddr[4:2]),
       .i_read_channel_index(read_decode.index[$clog2(NUM_CHANNELS)-1:0]),
       .o_read_bank_value   (bank_read_value),

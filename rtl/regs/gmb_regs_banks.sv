@@ -16,12 +16,13 @@ module gmb_regs_banks
     input logic i_active,
 
     // Host writes of the shadow bank
-    input logic                     i_bank_write,
-    input logic [              2:0] i_bank_index,
-    input logic                     i_channel_write,
-    input logic [CHANNEL_WIDTH-1:0] i_channel_index,
-    input logic [             31:0] i_write_data,
-    input logic [              3:0] i_write_strb,
+    input  logic                     i_bank_write,
+    input  logic [              2:0] i_bank_index,
+    input  logic                     i_channel_write,
+    input  logic [CHANNEL_WIDTH-1:0] i_channel_index,
+    input  logic [             31:0] i_write_data,
+    input  logic [              3:0] i_write_strb,
+    output logic                     o_channel_pending,
 
     // Host reads of the shadow bank
     input  logic [              2:0] i_read_bank_index,
@@ -72,23 +73,53 @@ module gmb_regs_banks
   // Registers
   // ==========================================================================
 
-  logic     [SAMPLE_INDEX_WIDTH-1:0]                   window_len_r        [2];
-  logic     [         TPF_WIDTH-1:0]                   tx_per_frame_r      [2];
-  logic     [                  31:0]                   frame_table_lo_r    [2];
-  logic     [                   7:0]                   frame_table_hi_r    [2];
-  logic     [       PITCH_WIDTH-1:0]                   pitch_r             [2];
-  logic                                                format_r            [2];
+  logic     [SAMPLE_INDEX_WIDTH-1:0]                   window_len_r    [2];
+  logic     [         TPF_WIDTH-1:0]                   tx_per_frame_r  [2];
+  logic     [                  31:0]                   frame_table_lo_r[2];
+  logic     [                   7:0]                   frame_table_hi_r[2];
+  logic     [       PITCH_WIDTH-1:0]                   pitch_r         [2];
+  logic                                                format_r        [2];
   // Packed so that synthesis keeps both banks as registers and does not infer
   // one memory over the size limit of the flow.
   channel_t [                   1:0][NUM_CHANNELS-1:0] channel_r;
 
+  // A channel word is written one cycle after the host write is taken, from
+  // registers, to keep the address decode of the port off the write enables
+  // of every channel. The response of a write is taken before the next write
+  // is accepted, so no write can meet a pending one.
+  logic                                                channel_write_r;
+  logic                                                channel_bank_r;
+  logic     [     CHANNEL_WIDTH-1:0]                   channel_index_r;
+  logic     [                  31:0]                   channel_data_r;
+  logic     [                   3:0]                   channel_strb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      channel_write_r <= 1'b0;
+      channel_bank_r  <= 1'b0;
+      channel_index_r <= '0;
+      channel_data_r  <= '0;
+      channel_strb_r  <= '0;
+    end else begin
+      channel_write_r <= i_channel_write;
+      if (i_channel_write) begin
+        channel_bank_r  <= i_shadow;
+        channel_index_r <= i_channel_index;
+        channel_data_r  <= i_write_data;
+        channel_strb_r  <= i_write_strb;
+      end
+    end
+  end
+
+  assign o_channel_pending = channel_write_r;
+
   // Channel word fields
-  logic     [                  31:0]                   channel_merged;
-  channel_t                                            channel_written;
-  logic                                                unused_channel_bits;
+  logic     [31:0] channel_merged;
+  channel_t        channel_written;
+  logic            unused_channel_bits;
 
   assign channel_merged = merge(
-      channel_word(channel_r[i_shadow][i_channel_index]), i_write_data, i_write_strb
+      channel_word(channel_r[channel_bank_r][channel_index_r]), channel_data_r, channel_strb_r
   );
   assign channel_written.lane = channel_merged[REMAP_WIDTH-1:0];
   assign channel_written.dead = channel_merged[8];
@@ -110,36 +141,39 @@ module gmb_regs_banks
           channel_r[b][g].offset <= '0;
         end
       end
-    end else if (i_bank_write) begin
-      case (i_bank_index)
-        R_WINDOW_LEN: begin
-          window_len_r[i_shadow] <=
-              SAMPLE_INDEX_WIDTH'(merge(32'(window_len_r[i_shadow]), i_write_data, i_write_strb));
-        end
-        R_TX_PER_FRAME: begin
-          tx_per_frame_r[i_shadow] <=
-              TPF_WIDTH'(merge(32'(tx_per_frame_r[i_shadow]), i_write_data, i_write_strb));
-        end
-        R_FRAME_TABLE_LO: begin
-          frame_table_lo_r[i_shadow] <=
-              merge(frame_table_lo_r[i_shadow], i_write_data, i_write_strb);
-        end
-        R_FRAME_TABLE_HI: begin
-          frame_table_hi_r[i_shadow] <=
-              8'(merge(32'(frame_table_hi_r[i_shadow]), i_write_data, i_write_strb));
-        end
-        R_PITCH: begin
-          pitch_r[i_shadow] <=
-              PITCH_WIDTH'(merge(32'(pitch_r[i_shadow]), i_write_data, i_write_strb));
-        end
-        default: begin
-          if (i_write_strb[0]) begin
-            format_r[i_shadow] <= i_write_data[0];
+    end else begin
+      if (i_bank_write) begin
+        case (i_bank_index)
+          R_WINDOW_LEN: begin
+            window_len_r[i_shadow] <=
+                SAMPLE_INDEX_WIDTH'(merge(32'(window_len_r[i_shadow]), i_write_data, i_write_strb));
           end
-        end
-      endcase
-    end else if (i_channel_write) begin
-      channel_r[i_shadow][i_channel_index] <= channel_written;
+          R_TX_PER_FRAME: begin
+            tx_per_frame_r[i_shadow] <=
+                TPF_WIDTH'(merge(32'(tx_per_frame_r[i_shadow]), i_write_data, i_write_strb));
+          end
+          R_FRAME_TABLE_LO: begin
+            frame_table_lo_r[i_shadow] <=
+                merge(frame_table_lo_r[i_shadow], i_write_data, i_write_strb);
+          end
+          R_FRAME_TABLE_HI: begin
+            frame_table_hi_r[i_shadow] <=
+                8'(merge(32'(frame_table_hi_r[i_shadow]), i_write_data, i_write_strb));
+          end
+          R_PITCH: begin
+            pitch_r[i_shadow] <=
+                PITCH_WIDTH'(merge(32'(pitch_r[i_shadow]), i_write_data, i_write_strb));
+          end
+          default: begin
+            if (i_write_strb[0]) begin
+              format_r[i_shadow] <= i_write_data[0];
+            end
+          end
+        endcase
+      end
+      if (channel_write_r) begin
+        channel_r[channel_bank_r][channel_index_r] <= channel_written;
+      end
     end
   end
 
@@ -184,6 +218,14 @@ module gmb_regs_banks
 `ifndef SYNTHESIS
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_bank_write && i_channel_write));
+
+  a_channel_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      channel_write_r |-> !i_bank_write && !i_channel_write);
+
+  a_channel_bank_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      channel_write_r |-> channel_bank_r == i_shadow);
 
   a_bank_index_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_write |-> i_bank_index <= 3'd5);
