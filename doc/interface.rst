@@ -130,7 +130,9 @@ write-only bit returns 0.
 
 The slave accepts one write and one read at a time. ``awvalid`` and ``wvalid``
 may arrive in either order. When a read and a write are accepted in the same
-cycle, the read returns the value from before the write. Counters are
+cycle, the read returns the value from before the write. No read is accepted
+in the cycle after a ``CHANNEL`` write is accepted, so every later read
+returns the written word. Counters are
 cleared by a write of any value. An increment in the cycle of the clearing
 write is kept, so the counter then reads 1.
 

@@ -47,14 +47,22 @@ the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
 
 A write is performed in the cycle in which the later of its address and data
 is accepted, and its response is valid from the next cycle. Until the
-response has been taken, neither ``awready`` nor ``wready`` is high. A read
-of a register outside the tables is accepted when no read response is
-pending, and its data is valid in the next cycle. A table read (``GAIN`` or
-``DEPTH_WEIGHT``) takes one more cycle, and longer while the corrector reads
-the same bank. A read accepted together with a write sees the state from
-before the write. Every ready and valid output is gated by ``i_rst_n``, so
-each is low in reset and high in the first cycle after it when its channel
-is free.
+response has been taken, neither ``awready`` nor ``wready`` is high. A
+``CHANNEL`` word is the exception. Its decoded write, index, data and
+strobes are registered, and the word is written in the next cycle, because
+the address decode of the port cannot also drive the write enables of every
+channel word of the large build within one cycle. The lock and the response
+are still decided in the accepting cycle. No other write, a ``COMMIT``
+included, can be accepted before the word is written, and a swap needs the
+pending flag. The word therefore lands in the bank that was the unlocked
+shadow bank when the write was accepted. ``arready`` is low in the cycle in
+which the word is written. A read of a register outside the tables is
+accepted when no read response is pending, and its data is valid in the next
+cycle. A table read (``GAIN`` or ``DEPTH_WEIGHT``) takes one more cycle, and
+longer while the corrector reads the same bank. A read accepted together
+with a write sees the state from before the write. Every ready and valid
+output is gated by ``i_rst_n``, so each is low in reset and high in the
+first cycle after it when its channel is free.
 
 Byte strobes apply to every writable field. A write to a counter clears it
 whatever the strobes are. ``COMMIT``, ``IRQ_STATUS`` and ``STICKY_ERR`` look
@@ -302,7 +310,8 @@ Python models written from the interface and design specifications.
                                and holdoff, ring geometry rules, ``IDLE`` and the refusal of
                                ring writes while a window is in flight, recording or in the
                                DMA, each range bound of the ring geometry with byte strobes,
-                               a read and a write in one cycle, the table port, reset in
+                               a read and a write in one cycle, channel writes directly
+                               followed by a commit and a swap, the table port, reset in
                                mid-traffic
    ``test_record_check.py``    rules V1 to V10 on both builds, with each field rule broken
                                alone and both sides of every accept-to-reject edge found
