@@ -488,6 +488,13 @@ will be active then: the shadow bank when a commit is pending, otherwise the
 active bank. A slot is released when its window's last tag has passed the
 corrector, or at the deadline when the window is skipped.
 
+Each record read carries its slot number as ``arid``. A slot that is released
+at the deadline or discarded at a frame start while its read is outstanding
+stays allocated until the read's last beat, because responses of one ID
+return in order and a new read with the same ID would receive the old
+record. The data of that read is dropped, and the slot is free after its
+last beat.
+
 11.2 Validation
 ---------------
 

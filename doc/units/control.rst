@@ -260,7 +260,10 @@ the demand record first. A demand fetch binds its slot at once. Each fetch is
 one INCR burst of four beats with ``arid`` equal to the slot, and bursts of
 different slots can be outstanding together. A bound slot is released by
 the window control when the corrector reports its window done, and at the
-deadline when its window is skipped.
+deadline when its window is skipped. A slot released at the deadline while
+its burst is outstanding is kept like a discarded one until the last beat,
+and the data of the burst is dropped, so its ``arid`` is never reused while
+that burst is in flight.
 
 4.2 Validation
 --------------
@@ -320,7 +323,8 @@ Python models written from the interface and design specifications.
    ``test_sequencer.py``       demand fetch and prefetch order, binding across a commit and
                                a swap, refetch after a commit that follows a prefetch,
                                rejected, failed and late records, slot release, a trigger
-                               that skips a transmit
+                               that skips a transmit, a late or discarded read still
+                               outstanding when the next prefetch starts
    ``test_window_ctrl.py``     trigger acceptance, overrun, held frame start, swap, frame
                                count, period index, deadline and descriptors over random
                                triggers for 45,000 cycles, against a cycle model; the final

@@ -78,13 +78,18 @@ class Memory:
                 assert int(dut.o_axi_arburst.value) == 1, "burst is not INCR"
                 assert int(dut.o_axi_arcache.value) == 0b0011, "arcache"
                 assert int(dut.o_axi_arprot.value) == 0 and int(dut.o_axi_arlock.value) == 0
+                ident = int(dut.o_axi_arid.value)
+                outstanding = [item[1] for item in self.queue] + [beat[0] for beat in beats[:1]]
+                assert ident not in outstanding, f"arid {ident} reused while its burst is outstanding"
                 self.requests.append(address)
                 due = cycle + self.latency.get(address, self.rng.randrange(4, 40))
-                self.queue.append((due, int(dut.o_axi_arid.value), address))
+                self.queue.append((due, ident, address))
 
             dut.i_axi_rvalid.value = 0
             if not beats:
-                due = [item for item in self.queue if item[0] <= cycle]
+                # Bursts of one ID return in the order of their requests
+                due = [item for k, item in enumerate(self.queue) if item[0] <= cycle
+                       and all(other[1] != item[1] for other in self.queue[:k])]
                 if due:
                     item = due[0]
                     self.queue.remove(item)
@@ -397,11 +402,92 @@ async def index_jump(dut):
     assert result["ready"] and record_fields(result["record"])["tx_index"] == 1
 
 
+@cocotb.test()
+async def late_read_keeps_id(dut):
+    """A slot whose read is still outstanding when it is skipped or discarded keeps its ID."""
+    env = Env(dut)
+    await env.start()
+    rng = env.rng
+    records = {}
+    for bank in range(2):
+        for t in range(TX_PER_FRAME):
+            records[(bank, t)] = good_record(rng, t)
+            env.memory.put(address(bank, t), records[(bank, t)])
+
+    def check_bound(result, bank, t):
+        assert result["valid"] and result["ready"], f"transmit {t} not ready"
+        assert not result["reject"] and not result["bus_error"], f"transmit {t} skipped"
+        fields = record_fields(result["record"])
+        expected = decode(records[(bank, t)].to_bytes())
+        for name in ("tx_index", "overlap", "shape", "fnumber", "sine_tx", "sine"):
+            assert fields[name] == expected[name], f"transmit {t}: record field {name}"
+
+    # The demand read of transmit 0 is still outstanding at its deadline, so
+    # the window is skipped and the next trigger prefetches record 3 while
+    # the read of record 0 has not returned.
+    env.memory.latency[address(0, 0)] = 2 * CHECK_CYCLES
+    await env.accept(0)
+    await env.wait(CHECK_CYCLES // 2)
+    result = await env.deadline()
+    assert result["valid"] and not result["ready"], "late record reported ready"
+    env.memory.latency.clear()
+    await env.accept(1)
+    await env.wait(CHECK_CYCLES)
+    assert env.take_requests() == [address(0, 0), address(0, 1), address(0, 2), address(0, 3)]
+    result = await env.deadline()
+    check_bound(result, 0, 1)
+    slot = result["slot"]
+
+    # The late burst returns, then transmits 2, 3 and 0 bind their own records
+    await env.wait(2 * CHECK_CYCLES)
+    for t in (2, 3, 0):
+        await env.release(slot)
+        await env.accept(t)
+        await env.wait(CHECK_CYCLES)
+        result = await env.deadline()
+        check_bound(result, 0, t)
+        slot = result["slot"]
+
+    # Prefetches of records 2 and 3 are stalled when a commit and a frame start
+    # discard them, and the refetches from bank 1 must not reuse their IDs
+    env.take_requests()
+    env.memory.latency[address(0, 2)] = 2 * CHECK_CYCLES
+    env.memory.latency[address(0, 3)] = 2 * CHECK_CYCLES
+    await env.release(slot)
+    await env.accept(1)
+    await env.wait(CHECK_CYCLES // 2)
+    result = await env.deadline()
+    check_bound(result, 0, 1)
+    env.memory.latency.clear()
+    env.commit = 1
+    env.drive_bank()
+    await env.release(result["slot"])
+    await env.accept(0, swap=True)
+    await env.wait(CHECK_CYCLES)
+    result = await env.deadline()
+    check_bound(result, 1, 0)
+    slot = result["slot"]
+    await env.wait(2 * CHECK_CYCLES)
+    for t in (1, 2):
+        await env.release(slot)
+        await env.accept(t)
+        await env.wait(CHECK_CYCLES)
+        result = await env.deadline()
+        check_bound(result, 1, t)
+        slot = result["slot"]
+
+
 # ============================================================================
 # Runner
 # ============================================================================
 
-TESTS = ["prefetch_and_binding", "commit_after_prefetch", "skip_reasons", "index_jump"]
+TESTS = [
+    "prefetch_and_binding",
+    "commit_after_prefetch",
+    "skip_reasons",
+    "index_jump",
+    "late_read_keeps_id",
+]
 
 
 @pytest.fixture(scope="module")
