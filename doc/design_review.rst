@@ -47,8 +47,8 @@ The findings, their severity and their fixes are listed in the table below.
      - Slots carry transmit index and bank generation. Binding needs both to
        match, otherwise a demand fetch. A cross-frame prefetch uses the bank
        that will be active.
-     - Sequencer unit test ``test_sequencer`` (``commit_after_prefetch``).
-       The top-level case is not written.
+     - Sequencer unit test ``test_sequencer`` (``commit_after_prefetch``)
+       and top-level ``test_commit_after_prefetch``.
    * - R3
      - Slots freed only when every unit has latched them leak when outer
        slices never wake or a slice is all dead, and after four transmits every
@@ -58,7 +58,8 @@ The findings, their severity and their fixes are listed in the table below.
        or at the deadline of a skipped window. Non-matching armed slots are
        discarded.
      - Sequencer unit test ``test_sequencer`` (``index_jump``). The
-       12-transmit top-level run with a dead slice is not written.
+       12-transmit top-level run with a dead slice and a skipping transmit
+       index is not written (known issues list).
    * - R4
      - The compute clock stops at the issue of the last sample while its
        partials are still in the engine pipeline, so the last lines never get
@@ -66,8 +67,10 @@ The findings, their severity and their fixes are listed in the table below.
      - high
      - The compute clock runs until the accumulator has handed the last
        partials to its cascade node.
-     - Every top-level test ends with all headers written. The gated case is
-       not written (power controller not built).
+     - Every top-level test ends with all headers written, with gating on.
+       Top-level ``test_power_drain`` runs back-to-back windows whose slices
+       wake at different depths, and the power monitor checks that each
+       compute clock stops in the cycle of its last handover.
    * - R5
      - One data burst returns ``SLVERR``. A producer index that waits for
        all-OKAY responses stalls the ring until reset.
@@ -91,7 +94,7 @@ The findings, their severity and their fixes are listed in the table below.
      - The record deadline (period 240) lies before the earliest wake, and a
        late record skips the transmit before any slice starts.
      - Top-level ``test_record_errors`` (a record past the deadline). The
-       case just inside the deadline is not written.
+       case just inside the deadline is not written (known issues list).
    * - R8
      - Six refinement steps cover 64 candidates, not the 67 of a claimed
        range of -33 to +33.
@@ -104,7 +107,7 @@ The findings, their severity and their fixes are listed in the table below.
      - A gain table of 64 points cannot interpolate samples 16,128 to 16,383.
      - low
      - 65 points per table.
-     - Top-level ``test_long_window``.
+     - Top-level ``test_back_to_back`` (``back_to_back_16384``).
    * - R10
      - An early frame-start trigger is ignored as an overrun, so the banks do
        not swap and later transmits carry the old frame number.
@@ -145,13 +148,118 @@ The findings, their severity and their fixes are listed in the table below.
      - Stored lines without a partner are written during the next window as
        records of their own with ``NO_PARTNER``, or dropped with ``DROPPED``
        when the window lengths differ.
-     - Corrector unit test ``test_corrector_overlap``. The top-level case is
-       not written.
+     - Corrector unit test ``test_corrector_overlap`` and top-level
+       ``test_top_overlap``.
    * - S5
      - A combined overlap line carries only the status of its own window, so a
        missing beat in the partner's window is hidden.
      - medium
      - The line store keeps the status of its lines, and it is ORed into the
        header of each line combined with them.
-     - Corrector unit test ``test_corrector_overlap``. The top-level case is
-       not written.
+     - Corrector unit test ``test_corrector_overlap`` and top-level
+       ``test_top_overlap``.
+
+3 Review of the power controller
+================================
+
+The power controller, the recursion start at depth, the paced cascade head,
+the final window status and the ring-geometry rules changed the plan, so
+the changed sections of the design and interface specifications were
+reviewed again against the requirements alone, without the RTL. The
+findings are listed in the table below.
+
+.. list-table:: Findings of the second review
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The beat registers of the ingress front loaded only while a window
+       records. With the tick five cycles after the first beat of sample 0
+       and a trigger accepted two cycles before the tick, the earliest
+       stream's beat is lost and sample 0 becomes a missing beat.
+     - high
+     - The beat registers and arrival counters load while the block is
+       enabled or a window records, and the specification says so.
+     - Buffer unit test ``test_sample_buffer`` (``trigger_phase``, trigger
+       accepted 1 to 9 cycles before the tick, and ``idle_hold``). No
+       top-level case (known issues list).
+   * - P2
+     - Slices that never wake in a window still record the whole window,
+       because every recording clock follows ``recording`` alone, and every
+       slice of a skipped window records as well.
+     - medium
+     - One recording enable per slice. A slice whose wake sample is
+       ``NEVER_WAKE`` stops its recording clock from the tick of period 242
+       until recording falls. Bank write enables are asserted only while the
+       recording clock runs, read enables only while the compute clock runs.
+     - Power controller unit test ``test_power_ctrl`` (``never_wake``) and
+       the top-level power tests.
+   * - P3
+     - A window's final status is kept only until its identifier is reused,
+       so a header issued after a long write-response hold could take a
+       newer window's flags.
+     - medium
+     - None needed. The DMA copies the status into each open record of the
+       window once, in the cycle after the final flag rises, and the header
+       uses only that copy. The documents now say so.
+     - ``test_window_ctrl`` (``status_held_until_reuse``),
+       ``test_output_dma`` (``held_over_four_triggers``).
+   * - P4
+     - Stored overlap lines flushed after a frame-start bank swap had no
+       specified header frame, angle or sample format, the old bank's format
+       could be rewritten while its records drain, and the slot order of
+       length-dropped flush records was open.
+     - medium
+     - The corrector sends format and length with every line sample, the
+       stored lines keep frame, transmit, sines, format, length and status,
+       and the DMA fixes every header field at a record's first sample.
+       Length-dropped stored lines become two ``DROPPED`` records at the
+       flushing window's deadline, ahead of its own lines.
+     - ``test_corrector_overlap`` (``bank_swap_flush``), ``test_output_dma``
+       (``format_fixed_at_first_sample``).
+   * - P5
+     - A record slot released at the deadline while its read is outstanding
+       lets the next prefetch reuse its read identifier, so the late record
+       lands in the new record's slot.
+     - medium
+     - None needed in the design, which frees a released or discarded slot
+       only after the last beat of its read, so its identifier is not reused
+       while the read is pending. The rule is now stated in the
+       specification.
+     - Sequencer unit test ``test_sequencer`` (``late_read_keeps_id``).
+   * - P6
+     - The partner rule did not check that the previous transmit stored its
+       lines. Transmit 4 after the last transmit 3 of a four-transmit frame
+       combined with stale store data.
+     - low
+     - None needed in the design, which pairs only with a window that stored
+       its lines and compares transmit indexes without wrap. The rule in the
+       specification now says so.
+     - ``test_corrector_overlap`` (``last_transmit_breaks_pair``).
+   * - P7
+     - The start-up bound of the delay generator was written as period
+       ``w_k + DELAY_LAG``, 214 periods before the wake.
+     - low
+     - The bound is period ``w_k + L - 2``, 28 periods after the wake.
+     - Delay unit test ``test_delay_recursion`` (``depth_margin``).
+   * - P8
+     - The recording clock stayed on until the first beat after ``recording``
+       fell, so with the streams stopped after the last window no slice was
+       gated between windows.
+     - low
+     - After recording falls the recording clock runs until the first beat,
+       for at most 18 cycles.
+     - Power controller unit test ``test_power_ctrl``
+       (``trigger_after_reset``, beats dropped after a window).
+   * - P9
+     - The ring-geometry rules accepted a ring that ends above 2^40.
+     - low
+     - A ring-register write that would end the ring above 2^40, judged with
+       the current values of the other ring registers, gets SLVERR and has
+       no effect.
+     - Register unit test ``test_regs`` (``ring_end``).

@@ -168,7 +168,7 @@ by ``test_regs``, which drives the register block cycle by cycle.
    C9    ``COMMIT`` in the cycle of an accepted frame-start trigger
    C10   W1C in the cycle its cause sets, counter clear in the cycle it counts
    C11   trigger overrun, held frame start, trigger in the cycle recording ends
-   C12   record rejected by each rule V1 to V11, record late, record read error
+   C12   record rejected by each rule V1 to V10, record late, record read error
    C13   reset in mid-window
    C14   16-bit and 24-bit formats
    C15   slice woken mid-window (wake sample above 0)
@@ -180,10 +180,15 @@ by ``test_regs``, which drives the register block cycle by cycle.
 5 Sign-off checks
 =================
 
-CI runs ``make lint``, ``make test``, ``make elab`` and the mutant rows of the
-units whose own tests pass, which are all 30 rows of the table. A row passes
-when its test fails on the mutated copy, when its equivalence job under
-``dv/mutants/equivalence`` proves the copy equal to the design, or when it is
-one of at most two rows waived in ``dv/mutants/waivers.tsv`` with a reason. Line and
-branch coverage and the formal proofs join CI once they pass. Synthesis,
-layout and equivalence (``make synth``, ``make pnr``) run outside CI.
+CI runs ``make lint``, ``make test``, ``make coverage``, ``make elab``,
+``make test-four-state``, ``make mutants`` and ``make formal``. The mutant
+table holds 32 rows. A row passes when its test fails on the mutated copy,
+when its equivalence job under ``dv/mutants/equivalence`` proves the copy
+equal to the design, or when it is one of at most two rows waived in
+``dv/mutants/waivers.tsv`` with a reason. Coverage is taken from the
+instrumented run of ``make test`` and must reach 90 % of the lines and the
+branches of ``rtl/``, and every cover point must be hit. A check that fails
+on the current design is listed with its known issue in
+``dv/expected_failures.txt``, still runs and is reported, and does not fail
+CI. Synthesis, layout and equivalence (``make synth``, ``make pnr``) run
+outside CI.

@@ -70,13 +70,14 @@ The table below gives the two builds. Slacks are in ps.
    ============= ================================================== ========= ======= ======== ========== ====================================================
    ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      762,778      20        0         49 line engine ``filter_weight_r`` to
                  SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``scale_product_r``, slice 7
-   ``gmb_bf128`` ``make synth``                                     1,478,168     -44   -1,170         32 port ``i_axil_awaddr`` to ``channel_r`` of
-                                                                                                          ``gmb_regs_banks``
+   ``gmb_bf128`` ``make synth``                                     1,477,279     9.8        0         95 offset interpolator ``i2_low_r``, slice 11
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
-The small build meets the clock. The large build misses it on 38 endpoints,
-all in the channel table of the register banks, which is twice as large as
-in the small build. Section 4 gives the path.
+Both builds meet the clock. The large build first missed it by 44 ps on 38
+endpoints, from port ``i_axil_awaddr`` through the write decode to the
+channel table of the register banks (section 4). The channel word is now
+written one cycle after the host write, from registers, and the figure above
+was measured after that change. The small build was measured before it.
 
 3.2 Units
 ---------
