@@ -119,9 +119,12 @@ EQUIV_RUN = $(call require_tool,$(EQUIV_EXE)); \
 # $(call LAYOUT_RUN,top,netlist,work folder)
 # The router runs the stock flow from the synthesized netlist. The netlist
 # and SDC are placed as the flow's synthesis results and passed with -o, or
-# every call of make would redo every stage.
+# every call of make would redo every stage. The work folder is emptied
+# first, because the stages left from an older netlist would otherwise count
+# as up to date.
 LAYOUT_RESULTS = $(3)/results/asap7/$(1)/base
 LAYOUT_RUN = $(call require_tool,$(ROUTER_EXE)); \
+    rm -rf $(3) && \
     mkdir -p $(LAYOUT_RESULTS) && \
     cp $(2) $(LAYOUT_RESULTS)/1_2_yosys.v && \
     cp $(SDC) $(LAYOUT_RESULTS)/1_2_yosys.sdc && \
