@@ -21,10 +21,13 @@ set_clock_transition  $clock_transition  [get_clocks i_clk]
 # ============================================================================
 
 # Every port is registered at both ends of the block, so the outside logic
-# gets 30 % of the period on the way in and out. The minimum values model
-# a flop-to-port hold margin.
+# gets 30 % of the period on the way in and out. The minimum input delay
+# stands for the launching register of the neighbouring unit, which sits at
+# the end of a clock tree like this one: about 100 ps of insertion delay and
+# 50 ps of clock-to-output delay. The minimum output delay is a 20 ps hold
+# margin at the capturing register.
 set input_delay_max    [expr {0.3 * $clock_period}]
-set input_delay_min    40
+set input_delay_min    150
 set output_delay_max   [expr {0.3 * $clock_period}]
 set output_delay_min   -20
 set port_load          4.0
