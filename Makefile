@@ -203,10 +203,11 @@ formal:
 
 # A single unit can be taken alone, as in SYNTH_TOP=gmb_sync_fifo
 # SYNTH_LIST=rtl/gmb_bf128.f.
-SYNTH_LIST  ?= rtl/$(SYNTH_TOP).f
-SYNTH_DIR   := $(BUILD)/synth/$(SYNTH_TOP)
-NETLIST     := $(SYNTH_DIR)/$(SYNTH_TOP).v
-LAYOUT_DIR  := $(BUILD)/pnr/$(SYNTH_TOP)
+SYNTH_LIST     ?= rtl/$(SYNTH_TOP).f
+SYNTH_DIR      := $(BUILD)/synth/$(SYNTH_TOP)
+NETLIST        := $(SYNTH_DIR)/$(SYNTH_TOP).v
+LAYOUT_DIR     := $(BUILD)/pnr/$(SYNTH_TOP)
+LAYOUT_NETLIST := $(LAYOUT_DIR)/results/asap7/$(SYNTH_TOP)/base/6_final.v
 
 # $(call LAYOUT_CHECK,reports,logs)
 # The final report must hold its timing sections with no negative setup or
@@ -240,7 +241,19 @@ equiv:
 pnr: synth
 	@$(call LAYOUT_RUN,$(SYNTH_TOP),$(NETLIST),$(LAYOUT_DIR))
 	@$(call LAYOUT_CHECK,$(LAYOUT_DIR)/reports/asap7/$(SYNTH_TOP)/base,$(LAYOUT_DIR)/logs/asap7/$(SYNTH_TOP)/base)
-	@$(call EQUIV_RUN,$(SYNTH_TOP),$(LAYOUT_DIR)/results/asap7/$(SYNTH_TOP)/base/6_final.v,$(SYNTH_DIR),$(BUILD)/equiv/$(SYNTH_TOP)/layout)
+	@$(PYTHON) syn/layout/results.py --layout-dir $(BUILD)/pnr --check $(SYNTH_TOP)
+	@$(call EQUIV_RUN,$(SYNTH_TOP),$(LAYOUT_NETLIST),$(SYNTH_DIR),$(BUILD)/equiv/$(SYNTH_TOP)/layout)
+
+.PHONY: pnr-equiv pnr-results
+
+# Equivalence of a routed netlist alone, also where the layout missed
+pnr-equiv:
+	@test -s $(LAYOUT_NETLIST) || { echo "error: $(LAYOUT_NETLIST) is missing, run make pnr" >&2; exit 1; }
+	@$(call EQUIV_RUN,$(SYNTH_TOP),$(LAYOUT_NETLIST),$(SYNTH_DIR),$(BUILD)/equiv/$(SYNTH_TOP)/layout)
+
+# Figures of every unit laid out so far
+pnr-results:
+	@$(PYTHON) syn/layout/results.py --layout-dir $(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)

@@ -43,3 +43,11 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    = 0.55
 export TNS_END_PERCENT  = 100
+
+# ============================================================================
+# Hooks
+# ============================================================================
+
+export PRE_FLOORPLAN_TCL     = $(LAYOUT_HOME)/floorplan_pre.tcl
+export POST_FLOORPLAN_TCL    = $(LAYOUT_HOME)/floorplan_post.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/final_figures.tcl
