@@ -103,7 +103,7 @@ def read_unit(layout_dir, unit):
     logs = base / "logs" / "asap7" / unit / "base"
     row = {"unit": unit}
     row.update(read_figures(reports / "6_figures.rpt"))
-    row["area"] = read_area(reports / "6_finish.rpt")
+    row["area"] = read_area(logs / "6_report.log")
     row["route_violations"] = read_route_violations(logs / "5_2_route.log")
     slacks = [row[f"{corner} {kind}"] for corner in CORNERS for kind in KINDS]
     met = min(slacks) >= 0 and row["route_violations"] == 0 and row["unrouted_nets"] == 0
