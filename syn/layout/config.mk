@@ -44,6 +44,10 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    = 0.55
 export TNS_END_PERCENT  = 100
 
+# A unit alone has far more ports for its size than a block with pads, so
+# the pins take every track of the edge, not every second one.
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+
 # ============================================================================
 # Hooks
 # ============================================================================
