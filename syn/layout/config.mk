@@ -55,3 +55,13 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 export PRE_FLOORPLAN_TCL     = $(LAYOUT_HOME)/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL    = $(LAYOUT_HOME)/floorplan_post.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/final_figures.tcl
+
+# ============================================================================
+# Units
+# ============================================================================
+
+# The two register-table macros are 166.6 um tall, more than the side of the
+# core at 40 % utilization.
+ifeq ($(DESIGN_NAME),gmb_regs)
+export CORE_UTILIZATION = 25
+endif
