@@ -65,3 +65,9 @@ export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/final_figures.tcl
 ifeq ($(DESIGN_NAME),gmb_regs)
 export CORE_UTILIZATION = 25
 endif
+
+# Hold in the corrector missed by 0.18 ps at the fast corner after routing
+# with no margin, so its hold repair keeps 10 ps in hand.
+ifeq ($(DESIGN_NAME),gmb_corrector)
+export HOLD_SLACK_MARGIN = 10
+endif

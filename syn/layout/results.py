@@ -119,7 +119,7 @@ def read_unit(layout_dir, unit):
 def cell_text(row, key):
     value = row[key]
     if isinstance(value, float):
-        return f"{value:,.1f}" if key == "area" else f"{value:,.0f}"
+        return f"{value:,.1f}" if key == "area" else f"{value:,.2f}"
     if isinstance(value, int):
         return f"{value:,}"
     return value
