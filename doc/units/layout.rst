@@ -1,0 +1,212 @@
+.. ============================================================================
+.. layout.rst  Layout of the units at 360 MHz
+.. ============================================================================
+
+=====================
+Layout of the Units
+=====================
+
+1 Design
+========
+
+The full builds are far larger than one layout run can take, so the design
+is laid out unit by unit. Each unit is synthesized alone at the slow corner
+of the ASAP7 libraries, placed and routed by the stock ASAP7 flow on the
+router from that netlist, and the routed netlist is then proved equal to the
+unit's RTL. Every unit uses the same settings (``syn/layout/config.mk``)
+and the same constraints (``syn/constraints.sdc``).
+
+A unit meets its targets when every signal net is routed, the router ends
+with no design-rule violation, the setup and hold slacks are zero or
+positive at the slow (WC) and the fast (BC) corner at 360 MHz, and the
+equivalence check of the routed netlist passes.
+
+1.1 Constraints
+---------------
+
+The table below gives the clock and port constraints that every unit is
+laid out against. Times are in ps.
+
+.. table:: Constraints
+
+   ======================== ========= ============================================
+   Constraint               Value     Note
+   ======================== ========= ============================================
+   Clock period             2,778     360 MHz
+   Clock uncertainty        50        setup and hold
+   Input delay, maximum     833       30 % of the period
+   Input delay, minimum     150       register of the neighbouring unit
+   Output delay, maximum    833       30 % of the period
+   Output delay, minimum    -20       hold margin at the capturing register
+   ======================== ========= ============================================
+
+The minimum input delay stands for a launching register in the
+neighbouring unit, which sits at the end of a clock tree like the unit's
+own. It is about 100 ps of insertion delay and 50 ps of clock-to-output
+delay. With the earlier 40 ps, every input of ``gmb_cascade_node`` failed
+hold after clock-tree synthesis (worst -52 ps, 297 endpoints), because the
+capturing register sits one insertion delay behind the edge that the input
+delay is measured from.
+
+The reset is one unbuffered net of very high fan-out until placement
+buffers it. The floorplan repair therefore times data pins only
+(``syn/layout/floorplan_pre.tcl``), and the reset is timed again from
+placement on (``syn/layout/floorplan_post.tcl``).
+
+1.2 Settings
+------------
+
+The table below gives the layout settings that differ from the flow's
+defaults.
+
+.. table:: Layout settings
+
+   ============================ ===================================================
+   Setting                      Value
+   ============================ ===================================================
+   ``CORNERS``                  WC and BC, the macros' libraries in both
+   ``CORE_UTILIZATION``         40 %
+   ``PLACE_DENSITY``            0.55
+   ``TNS_END_PERCENT``          100
+   ``PLACE_PINS_ARGS``          pins on every track of the edge
+   ``MACRO_PLACE_HALO``         2 um by 2 um
+   ``ADDITIONAL_LEFS``, libs    ``fakeram_256x128`` and ``fakeram7_2048x39``
+   ``GDS_ALLOW_EMPTY``          the fakeram macros, which have no GDS view
+   ============================ ===================================================
+
+A unit alone has far more ports for its size than a block with pads.
+``gmb_window_ctrl`` has 1,758 pins, which did not fit on every second track
+of its edge, so the pins take every track. The macros are placed by the
+flow's macro placer with no further setting.
+
+2 Commands
+==========
+
+Each unit is laid out by
+
+.. code-block:: sh
+
+   make pnr SYNTH_TOP=gmb_cascade_node SYNTH_LIST=rtl/gmb_bf64.f NPROC=3
+
+with the unit in ``SYNTH_TOP``. The target synthesizes the unit, runs the
+layout in ``build/pnr/<unit>``, fails on a missing report, a negative
+slack, a routing violation or an unrouted net, and then runs the
+equivalence check of the routed netlist. ``make pnr-equiv`` repeats that
+check alone on the routed netlist, also where the layout missed.
+``make pnr-results`` reads the reports of every unit under ``build/pnr``
+into the table of section 3, and fails on a missing report or section and
+on a line it cannot parse.
+
+The final report stage writes ``6_figures.rpt`` with the worst setup and
+hold slack of each corner, the count of logic cells and macros, and the
+count of signal nets without a wire (``syn/layout/final_figures.tcl``).
+The routing violations are the count of the last pass of the detailed
+router, and the area is the flow's design area, which includes the tap
+cells and the macros but not the fill cells.
+
+3 Results
+=========
+
+3.1 Units
+---------
+
+The table below gives the figures of each unit as laid out by ``make pnr``
+with ``SYNTH_LIST=rtl/gmb_bf64.f`` and ``NPROC=3``, and read by
+``make pnr-results``. Cells are the logic cells of the routed unit, clock
+and repair buffers included, without fill and tap cells. Slacks are the
+worst of the unit at each corner, in ps, from the parasitics extracted
+from the routed wires. Route DRC is the violation count of the last
+detailed-route pass, and unrouted nets are signal nets of two or more pins
+without a wire.
+
+.. table:: Units laid out at 2,778 ps
+
+   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
+   Unit               Cells Macros Area um2 WC setup WC hold BC setup BC hold Route DRC Unrouted Result
+   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
+   gmb_cascade_node   2,088      0    273.0   492.63   26.44 1,204.95    7.47         0        0 met
+   gmb_power_ctrl     4,932      0    604.0   670.76   38.17 1,012.54    4.96         0        0 met
+   gmb_window_ctrl    7,751      0    960.0   817.71   56.54   944.58    6.61         0        0 met
+   gmb_line_store     4,912     10 34,596.0   582.93   81.49   914.36   12.42         0        0 met
+   gmb_sequencer     16,822      0  2,184.0   693.65   22.00   918.45    6.25         0        0 met
+   gmb_ingress_front 24,207      0  2,833.0   942.72   30.49   994.89    2.53         0        0 met
+   gmb_regs          25,425      2 10,032.0   526.90   31.29   831.56    3.11         0        0 met
+   gmb_corrector     19,241     10 36,328.0   393.25   57.99 1,242.43    0.89         0        0 met
+   gmb_output_dma    26,253      1  4,718.0   804.75   37.83   960.04    5.83         0        0 met
+   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
+
+Every unit meets its targets. The equivalence check that ``make pnr`` runs
+after the layout proved the routed netlist of each unit in the table equal
+to its RTL, with the macros compared at their pins. The check leaves the
+registers free rather than paired one to one and takes the RTL from any
+power-up state, so it says nothing on reset values.
+
+3.2 Hold repair
+---------------
+
+The table below compares the cells of the synthesized netlist, from the
+synthesis log that ``make pnr`` writes, with the repair buffers that the
+layout added, from the flow's metrics of the final stage. Most of the
+buffers fix hold. Every register-to-register path must cover the 50 ps
+clock uncertainty and the skew of the tree at the fast corner, and the
+ports must cover the minimum delays of section 1.1.
+
+.. table:: Repair buffers
+
+   ===================== =========== ========= =================
+   Unit                  Synthesized Repair    Hold repair limit
+                         cells       buffers   reached after CTS
+   ===================== =========== ========= =================
+   ``gmb_cascade_node``        1,430       626 no
+   ``gmb_power_ctrl``          3,559     1,253 no
+   ``gmb_window_ctrl``         4,567     3,128 yes
+   ``gmb_line_store``          1,578     3,015 no
+   ``gmb_sequencer``          12,919     3,557 no
+   ``gmb_ingress_front``      12,854    11,067 yes
+   ``gmb_regs``               21,153     3,621 no
+   ``gmb_corrector``           9,692     8,901 yes
+   ``gmb_output_dma``         20,817     5,053 no
+   ===================== =========== ========= =================
+
+Where the hold repair after clock-tree synthesis stopped at its buffer
+limit, the repairs after global and detailed routing closed the rest. The
+worst case was ``gmb_corrector``, which started that repair at -322 ps
+(``u_plan.store_sine_r``) with 1,843 endpoints failing. In
+``gmb_ingress_front`` 4,137 endpoints failed by up to -35 ps, the worst of
+them in the stream hold registers (``hold_r``).
+
+3.3 Unit settings
+-----------------
+
+Two units needed a setting of their own, and both are in
+``syn/layout/config.mk``.
+
+* ``gmb_regs`` failed the floorplan at 40 % utilization, because its two
+  ``fakeram7_2048x39`` macros (166.6 um tall) did not fit in a core of
+  154 um. It is laid out at 25 %.
+* ``gmb_corrector`` ended at -0.18 ps of hold at the fast corner (one
+  endpoint, ``s4_entry_r`` to ``s5_entry_r``) with no margin. Its hold
+  repair keeps 10 ps in hand (``HOLD_SLACK_MARGIN``), and the table gives
+  that run.
+
+4 Limits
+========
+
+The figures hold for the sources and constraints they were measured on
+and must be measured again after a change. The following checks were not
+run or are weaker than they look.
+
+* Each unit is laid out alone against the port budgets of section 1.1.
+  Neither build, nor the slice, the delay generator, the offset generator
+  or the sample buffer, has been laid out, so paths between units are not
+  timed after layout.
+* The fast-corner library gives ``XNOR2x2`` and ``XOR2x2`` a non-unate arc
+  from A to Y that the slow-corner cells lack, and the timer skips that arc
+  at the fast corner. The final reports warn on it in every unit (from 2
+  cells in ``gmb_cascade_node`` to 264 in ``gmb_output_dma``). The
+  positive and negative unate arcs of these cells are timed.
+* The router's own rule check is the only design-rule check. There is no
+  sign-off deck for ASAP7 in the flow, and the fakeram macros have no GDS
+  view, so neither DRC nor LVS of the merged GDS was run.
+* Power, IR drop and antenna figures are in the flow's reports but were not
+  judged against a target.
