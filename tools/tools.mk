@@ -90,8 +90,15 @@ SYNTH_LOG_CHECK = \
 
 # $(call EQUIV_RUN,top,netlist,synthesis folder,work folder)
 # The checker refuses inputs in its own folder and paths through links, so
-# the inputs are copied one folder below the real work folder.
+# the inputs are copied one folder below the real work folder. Every clock
+# port of the reference (i_*clk) is listed. A unit with several clocks, such
+# as the sample buffer with its recording and compute clocks, needs the
+# control rule off, and glitches and crossings then go unchecked.
+EQUIV_CLOCKS = $$(grep -oE '^\s*input\s+i_[a-z_]*clk\s*;' $(1) | grep -oE 'i_[a-z_]*clk' | sort -u)
 EQUIV_RUN = $(call require_tool,$(EQUIV_EXE)); \
+    clocks="$(call EQUIV_CLOCKS,$(3)/$(1).ref.v)"; \
+    test -n "$$clocks" || { echo "error: no clock port in $(3)/$(1).ref.v" >&2; exit 1; }; \
+    clock_list=$$(printf "'%s', " $$clocks | sed 's/, $$//'); \
     rm -rf $(4) && mkdir -p $(4)/in && \
     cp $(2) $(4)/in/netlist.v && \
     cp $(3)/$(1).ref.v $(3)/$(1).ref.v.boxes $(4)/in/ && \
@@ -105,7 +112,8 @@ EQUIV_RUN = $(call require_tool,$(EQUIV_EXE)); \
       echo "mode: replace"; \
       echo "golden_x: free"; \
       echo "coarse_cells: true"; \
-      echo "clock: ['i_clk']"; \
+      echo "clock: [$$clock_list]"; \
+      test $$(echo $$clocks | wc -w) -eq 1 || echo "control_rule: off"; \
       echo "hints: ['in/stages']"; \
       echo "budget_wall_s: 3600"; \
       echo "report_json: 'report.json'"; \
