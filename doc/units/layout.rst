@@ -121,9 +121,9 @@ without a wire.
 
 .. table:: Units laid out at 2,778 ps
 
-   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
+   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ============
    Unit               Cells Macros Area um2 WC setup WC hold BC setup BC hold Route DRC Unrouted Result
-   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
+   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ============
    gmb_cascade_node   2,088      0    273.0   492.63   26.44 1,204.95    7.47         0        0 met
    gmb_power_ctrl     4,932      0    604.0   670.76   38.17 1,012.54    4.96         0        0 met
    gmb_window_ctrl    7,751      0    960.0   817.71   56.54   944.58    6.61         0        0 met
@@ -133,11 +133,31 @@ without a wire.
    gmb_regs          25,425      2 10,032.0   526.90   31.29   831.56    3.11         0        0 met
    gmb_corrector     19,241     10 36,328.0   393.25   57.99 1,242.43    0.89         0        0 met
    gmb_output_dma    26,253      1  4,718.0   804.75   37.83   960.04    5.83         0        0 met
-   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
+   gmb_record_check   8,808      0  1,150.0   829.65   28.72 1,464.09    6.95         0        0 met
+   gmb_slice_acc      1,928      0    247.0   608.55   68.12   992.28    5.09         0        0 met
+   gmb_line_engine    5,386      0    690.0   615.82   41.40   947.03    7.65         0        0 met
+   gmb_sqrt_engine    7,175      0    954.0 1,128.01   32.24 1,749.16    3.10         0        0 met
+   gmb_sample_buffer 22,758      3  7,555.0   612.18   71.15   845.13   51.38         0        0 partly timed
+   gmb_offset_gen    33,356      0  4,494.0   609.61   35.59 1,479.25    2.67         0        0 met
+   gmb_delay_gen     56,418      0  7,503.0   545.67   30.98   893.66    3.34         0        0 met
+   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ============
 
-Every unit meets its targets. The equivalence check that ``make pnr`` runs
-after the layout proved the routed netlist of each unit in the table equal
-to its RTL, with the macros compared at their pins. The check leaves the
+Every unit but ``gmb_sample_buffer`` meets its targets. The sample buffer
+has three clock ports (``i_clk``, ``i_record_clk`` and ``i_compute_clk``)
+and the constraints create a clock on ``i_clk`` only. Its 5,648 register
+pins on the other two clocks, the read scheduler among them, are
+therefore not timed in the unit alone, and its slacks cover the ``i_clk``
+registers only. ``make pnr-results`` prints met for it, because the
+reports it reads do not count unclocked registers, so the table gives
+partly timed instead.
+
+The equivalence check that ``make pnr`` runs after the layout proved the
+routed netlist of each unit in the table equal to its RTL, with the macros
+compared at their pins. For ``gmb_cascade_node`` and
+``gmb_sample_buffer`` it was run by ``make pnr-equiv`` on the same routed
+netlist. The sample buffer, with its three clocks, is checked with the
+control rule off, so glitches and crossings between its clocks are not
+checked. The check leaves the
 registers free rather than paired one to one and takes the RTL from any
 power-up state, so it says nothing on reset values.
 
@@ -146,10 +166,13 @@ power-up state, so it says nothing on reset values.
 
 The table below compares the cells of the synthesized netlist, from the
 synthesis log that ``make pnr`` writes, with the repair buffers that the
-layout added, from the flow's metrics of the final stage. Most of the
-buffers fix hold. Every register-to-register path must cover the 50 ps
-clock uncertainty and the skew of the tree at the fast corner, and the
-ports must cover the minimum delays of section 1.1.
+layout added, from the flow's metrics of the final stage. Most of them
+fix hold. In the four units whose logs were counted, the hold repairs
+inserted 454 of the 626 buffers of ``gmb_cascade_node``, 6,873 of 11,067
+in ``gmb_ingress_front``, 7,604 of 8,901 in ``gmb_corrector`` and 12,633
+of 13,390 in ``gmb_delay_gen``. Every register-to-register path must cover
+the 50 ps clock uncertainty and the skew of the tree, and the ports must
+cover the minimum delays of section 1.1.
 
 .. table:: Repair buffers
 
@@ -166,6 +189,13 @@ ports must cover the minimum delays of section 1.1.
    ``gmb_regs``               21,153     3,621 no
    ``gmb_corrector``           9,692     8,901 yes
    ``gmb_output_dma``         20,817     5,053 no
+   ``gmb_record_check``        6,913     1,750 no
+   ``gmb_slice_acc``           1,245       648 yes
+   ``gmb_line_engine``         4,277       983 no
+   ``gmb_sqrt_engine``         5,117     1,931 yes
+   ``gmb_sample_buffer``      21,104     1,067 no
+   ``gmb_offset_gen``         25,132     7,689 yes
+   ``gmb_delay_gen``          41,737    13,390 yes
    ===================== =========== ========= =================
 
 Where the hold repair after clock-tree synthesis stopped at its buffer
@@ -197,9 +227,10 @@ and must be measured again after a change. The following checks were not
 run or are weaker than they look.
 
 * Each unit is laid out alone against the port budgets of section 1.1.
-  Neither build, nor the slice, the delay generator, the offset generator
-  or the sample buffer, has been laid out, so paths between units are not
-  timed after layout.
+  Neither build nor the slice has been laid out, so paths between units
+  are not timed after layout.
+* The recording and compute clock domains of ``gmb_sample_buffer`` are not
+  timed (section 3.1).
 * The fast-corner library gives ``XNOR2x2`` and ``XOR2x2`` a non-unate arc
   from A to Y that the slow-corner cells lack, and the timer skips that arc
   at the fast corner. The final reports warn on it in every unit (from 2
