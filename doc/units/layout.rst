@@ -13,8 +13,9 @@ The full builds are far larger than one layout run can take, so the design
 is laid out unit by unit. Each unit is synthesized alone at the slow corner
 of the ASAP7 libraries, placed and routed by the stock ASAP7 flow on the
 router from that netlist, and the routed netlist is then proved equal to the
-unit's RTL. Every unit uses the same settings (``syn/layout/config.mk``)
-and the same constraints (``syn/constraints.sdc``).
+unit's RTL. Every unit uses the same constraints (``syn/constraints.sdc``)
+and the same settings (``syn/layout/config.mk``), but for the two units
+of section 3.3.
 
 A unit meets its targets when every signal net is routed, the router ends
 with no design-rule violation, the setup and hold slacks are zero or
