@@ -26,6 +26,7 @@ PYTHON          ?= python3
 NPROC           := $(shell nproc)
 TEST_ARGS       ?=
 MUTANT_TIMEOUT  ?= 900
+MUTANT_ARGS     ?=
 
 # ============================================================================
 # PDK
@@ -60,19 +61,20 @@ CHECK_TOPS = $(COMMON_TOPS)
 check_sources = $(COMMON_SOURCES)
 endif
 
-.PHONY: help lint lint-lists test test-four-state elab mutants mutants-ci mutants-draw \
+.PHONY: help lint lint-lists test test-four-state elab mutants mutants-ci mutants-draw mutants-relocate \
         formal synth equiv pnr clean
 
 help:
 	@echo "make lint              Verilator and slang lint of each build"
 	@echo "make test              cocotb tests of dv/ on the simulator"
-	@echo "make test-four-state   wrapper tests in four states from X"
-	@echo "make coverage          line and branch coverage of every test, 90 % over rtl/"
+	@echo "make test-four-state   wrapper tests from X and one top-level case of each build from a random state, four states"
+	@echo "make coverage          line and branch coverage and cover points of the make test runs, 90 % over rtl/"
 	@echo "make elab              synthesis elaboration check of each build"
 	@echo "make mutants           every row of the mutant table"
 	@echo "make formal            every proof job under formal/"
 	@echo "make mutants-ci        rows of the units in dv/mutants/ci_units.txt"
-	@echo "make mutants-draw      append N drawn rows to the mutant table"
+	@echo "make mutants-draw      append N drawn rows to the mutant table (UNITS= limits the folders)"
+	@echo "make mutants-relocate  give rows whose line moved its new place in the table"
 	@echo "make synth             synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make equiv             equivalence of the synthesized netlist"
 	@echo "make pnr               layout of $(SYNTH_TOP) and equivalence of the result"
@@ -114,37 +116,76 @@ lint: lint-lists
 # Tests
 # ============================================================================
 
-# Each test file builds its own toplevel once, under build/sim/.
-test:
-	@$(PYTHON) -c 'import cocotb, cocotb_tools.runner, pytest' || { echo "error: cocotb or pytest is not installed" >&2; exit 1; }
-	@command -v verilator >/dev/null || { echo "error: verilator is not on PATH" >&2; exit 1; }
-	PYTHONPATH=dv $(PYTHON) -m pytest -p no:cacheprovider -q -rfEs $(TEST_ARGS) dv
+# Every toplevel is compiled once, under build/sim/, with line and branch
+# points, and its tests run side by side on every core. The same runs leave
+# the coverage data that make coverage reads, in build/coverage/.
+COVERAGE_DIR     := $(BUILD)/coverage
+COVERAGE_MINIMUM := 90
+TEST_JOBS        ?= $(NPROC)
+TEST_RESULTS     := $(COVERAGE_DIR)/tests.xml
 
-# The wrapper harness again, in four states from X, where the X checks of
-# the assertions take effect.
+test:
+	@$(PYTHON) -c 'import cocotb, cocotb_tools.runner, pytest, xdist' || { echo "error: cocotb, pytest or pytest-xdist is not installed" >&2; exit 1; }
+	@command -v verilator >/dev/null || { echo "error: verilator is not on PATH" >&2; exit 1; }
+	rm -rf $(COVERAGE_DIR) $(BUILD)/sim/*/runs
+	GMB_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) PYTHONPATH=dv $(PYTHON) -m pytest -p no:cacheprovider -q -rfEsxX \
+	    -n $(TEST_JOBS) --dist load --durations=15 --junitxml=$(TEST_RESULTS) $(TEST_ARGS) dv
+
+# The wrapper harness, and one top-level case of each build with the bound
+# property checkers, again on the four-state simulator. The wrapper runs
+# from X, where the X checks of the assertions take effect. The top-level
+# cases start the design from a random state and must leave reset with it.
+FOUR_STATE_CASE ?= stream_late_4
+FOUR_STATE_SEED ?= 20261220
+
+FOUR_STATE_RUNS := tb_common $(addprefix top_,$(BUILDS))
+
+# Every run goes ahead when another fails, and each leaves its result in
+# build/four_state/<run>.result.
 test-four-state:
+	@mkdir -p $(BUILD)/four_state && rm -f $(BUILD)/four_state/*.result
+	@status=0; \
+	for run in $(FOUR_STATE_RUNS); do \
+	    if $(MAKE) four-state-$$run; then echo passed > $(BUILD)/four_state/$$run.result; \
+	    else echo failed > $(BUILD)/four_state/$$run.result; echo "four-state: $$run failed" >&2; status=1; fi; \
+	done; \
+	passed=$$( (grep -lx passed $(BUILD)/four_state/*.result || true) | wc -l); \
+	echo "four-state: $$passed passed, $$(( $(words $(FOUR_STATE_RUNS)) - passed )) failed"; \
+	exit $$status
+
+.PHONY: $(addprefix four-state-,$(FOUR_STATE_RUNS))
+
+four-state-tb_common:
 	@$(call FOUR_STATE_RUN,tb_common,test_common,dv/unit/tb_common.f,$(BUILD)/four_state/tb_common,$(abspath dv/unit):$(abspath dv))
+
+$(BUILD)/four_state/lists/top_%.f: FORCE
+	@mkdir -p $(dir $@)
+	PYTHONPATH=dv $(PYTHON) dv/simulation.py $* > $@
+
+four-state-top_gmb_bf64: $(BUILD)/four_state/lists/top_gmb_bf64.f
+	@export COCOTB_TEST_FILTER='test_top\.$(FOUR_STATE_CASE)$$' GMB_TB_BUILD=gmb_bf64; \
+	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top,$<,$(BUILD)/four_state/top_gmb_bf64,$(abspath dv/top):$(abspath dv),$(call FOUR_STATE_RANDOM,gmb_bf64,$(FOUR_STATE_SEED)))
+
+four-state-top_gmb_bf128: $(BUILD)/four_state/lists/top_gmb_bf128.f
+	@export COCOTB_TEST_FILTER='test_top_large\.full_width_transmit$$' GMB_TB_BUILD=gmb_bf128; \
+	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top_large,$<,$(BUILD)/four_state/top_gmb_bf128,$(abspath dv/top):$(abspath dv),$(call FOUR_STATE_RANDOM,gmb_bf128,$(FOUR_STATE_SEED)) -DGMB_TB_LARGE=1)
+
+.PHONY: FORCE
+FORCE:
 
 # ============================================================================
 # Coverage
 # ============================================================================
 
-# Every cocotb test under dv/ runs again with line and branch points, in
-# builds of its own under build/coverage. A failed test still leaves its data
-# and is listed by the report, so pytest's status 1 does not stop the target.
-COVERAGE_DIR     := $(BUILD)/coverage
-COVERAGE_MINIMUM := 90
-
+# Line and branch coverage of the last make test, which runs first when it
+# has left no results. Failed tests are listed by the report, and their
+# data is partial.
 .PHONY: coverage
 
 coverage:
-	@$(PYTHON) -c 'import cocotb, cocotb_tools.runner, pytest' || { echo "error: cocotb or pytest is not installed" >&2; exit 1; }
 	@command -v verilator_coverage >/dev/null || { echo "error: verilator_coverage is not on PATH" >&2; exit 1; }
-	rm -rf $(COVERAGE_DIR)
-	GMB_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) PYTHONPATH=dv:dv/coverage \
-	    $(PYTHON) -m pytest -p no:cacheprovider -p coverage_plugin -q -rfEs \
-	    --junitxml=$(COVERAGE_DIR)/tests.xml $(TEST_ARGS) dv || test $$? -eq 1
-	$(PYTHON) dv/coverage/coverage_report.py --data $(COVERAGE_DIR) --minimum $(COVERAGE_MINIMUM)
+	@test -s $(TEST_RESULTS) || $(MAKE) test
+	$(PYTHON) dv/coverage/coverage_report.py --data $(COVERAGE_DIR) --builds $(BUILD)/sim --minimum $(COVERAGE_MINIMUM)
 
 # ============================================================================
 # Elaboration
@@ -164,37 +205,50 @@ elab: lint-lists
 # ============================================================================
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --timeout $(MUTANT_TIMEOUT)
+	$(PYTHON) dv/mutants/run.py --timeout $(MUTANT_TIMEOUT) $(MUTANT_ARGS)
+
+# Rows whose line moved get its new place in the table
+mutants-relocate:
+	$(PYTHON) dv/mutants/run.py --relocate
 
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py --timeout $(MUTANT_TIMEOUT) --units dv/mutants/ci_units.txt
 
 mutants-draw:
 	@test -n "$(N)" || { echo "error: give the number of rows, as in make mutants-draw N=30" >&2; exit 1; }
-	$(PYTHON) dv/mutants/draw.py --count $(N)
+	$(PYTHON) dv/mutants/draw.py --count $(N) $(if $(UNITS),--units $(UNITS))
 
 # ============================================================================
 # Formal
 # ============================================================================
 
-# The jobs run side by side. A job passes only when SymbiYosys returns 0,
-# so a failed, undecided or timed-out proof fails the target.
-FORMAL_JOBS := $(basename $(notdir $(sort $(wildcard formal/*.sby))))
+# Each job reads the package with the reduced sizes of formal/reduced_sizes.tsv,
+# written to build/formal/packages/<job>/ before the run. The jobs run side
+# by side, at most one per core. A job passes only when SymbiYosys returns
+# 0, so a failed, undecided or timed-out proof fails the target.
+FORMAL_JOBS     := $(basename $(notdir $(sort $(wildcard formal/*.sby))))
+FORMAL_PACKAGES := $(abspath $(BUILD)/formal/packages)
+FORMAL_AT_ONCE  ?= $(NPROC)
 
 formal:
 	@command -v sby >/dev/null || { echo "error: sby is not on PATH" >&2; exit 1; }
 	@test -n "$(FORMAL_JOBS)" || { echo "error: no proof jobs under formal/" >&2; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@pids=""; \
-	for job in $(FORMAL_JOBS); do \
-	    sby -f -d $(BUILD)/formal/$$job formal/$$job.sby > $(BUILD)/formal/$$job.log 2>&1 & \
-	    pids="$$pids $$!:$$job"; \
-	done; \
-	status=0; \
-	for entry in $$pids; do \
-	    if wait $${entry%%:*}; then echo "formal: $${entry#*:} passed"; \
-	    else echo "formal: $${entry#*:} failed or undecided, see $(BUILD)/formal/$${entry#*:}.log" >&2; status=1; fi; \
-	done; \
+	@rm -f $(BUILD)/formal/*.result
+	@for job in $(FORMAL_JOBS); do \
+	    $(PYTHON) formal/reduce_package.py $$job $(FORMAL_PACKAGES)/$$job/gmb_pkg.sv || exit 1; \
+	done
+	@status=0; \
+	printf '%s\n' $(FORMAL_JOBS) | GMB_FORMAL_PACKAGES=$(FORMAL_PACKAGES) xargs -P $(FORMAL_AT_ONCE) -I{} \
+	    bash -c 'start=$$SECONDS; \
+	        if sby -f -d $(BUILD)/formal/{} formal/{}.sby > $(BUILD)/formal/{}.log 2>&1; \
+	        then echo passed > $(BUILD)/formal/{}.result; echo "formal: {} passed in $$((SECONDS - start)) s"; \
+	        else echo failed > $(BUILD)/formal/{}.result; \
+	            echo "formal: {} failed, undecided or timed out after $$((SECONDS - start)) s, see $(BUILD)/formal/{}.log" >&2; \
+	            grep -h "summary\|DONE" $(BUILD)/formal/{}.log | tail -6 >&2; exit 1; fi' \
+	    || status=$$?; \
+	passed=$$( (grep -lx passed $(BUILD)/formal/*.result 2>/dev/null || true) | wc -l); \
+	echo "formal: $$passed passed, $$(( $(words $(FORMAL_JOBS)) - passed )) failed"; \
 	exit $$status
 
 # ============================================================================

@@ -92,15 +92,18 @@ cascade and later also carry the line (2 bits).
 3.1 Capture
 -----------
 
-The front keeps one holding register per stream. Every beat that arrives
-while the block is enabled or a window records overwrites it, and an
-arrival counter counts beats since the last tick. The beat that becomes
-sample 0 can arrive before its trigger is accepted, so the register also
-loads while the block is enabled and idle. At each tick the holding
-register and counter are captured and the counter is cleared. A count of 0 is a missing beat and a count above 1 adds ``count -
-1`` discarded beats. While the window records, both are counted as in the
-interface specification. The captured beat, or zero for a missing beat, goes
-to the two slices of the stream with a per-stream missing flag.
+The front keeps one holding register and one arrival counter per stream.
+While the block is enabled or a window records, every arriving beat
+overwrites the holding register and the counter counts beats since the
+last tick. They must run while the block is enabled and idle too, because
+the beat that becomes sample 0 can arrive before its trigger is accepted. While
+the block is disabled and no window records, both hold, and the counter
+restarts at the first tick or realignment after the block is enabled. At
+each tick the holding register and counter are captured and the counter is
+cleared. A count of 0 is a missing beat and a count above 1 adds
+``count - 1`` discarded beats. While the window records, both are counted as
+in the interface specification. The captured beat, or zero for a missing
+beat, goes to the two slices of the stream with a per-stream missing flag.
 
 3.2 Remap, offset and mask
 --------------------------
@@ -604,7 +607,7 @@ partial for every later sample. Its delay generator starts the transmit-axis
 recursion at depth ``w_k`` (section 12.3), and its read scheduler starts every
 channel with an empty window. Units on the compute clock take the window's
 start from the wake pulse, never from ``window_start``, which they do not
-see. Between the wake pulse and period ``w_k + DELAY_LAG`` (28 periods) the
+see. Between the wake pulse and period ``w_k + L - 2`` (28 periods later) the
 delay generator computes the initial state and the first two knots of every
 line. The aperture only grows with depth, so a woken slice stays awake to the
 end of the window.
@@ -612,10 +615,15 @@ end of the window.
 The compute clock stays enabled until the slice accumulator has handed the
 partials of sample ``W - 1`` (last flag) of the window to its cascade node,
 including the handover cycle. The next window can wake the slice while an
-earlier window drains, so the enable is the OR of both windows' needs. The
-recording clock is enabled while the window control's ``recording`` is high
-and until the first beat after it falls, that beat's cycle included, so that
-the ingress lane registers the end of recording before its clock stops.
+earlier window drains, so the enable is the OR of both windows' needs.
+
+The recording clock of a slice is enabled while the window control's
+``recording`` is high, except that a slice that never wakes in the window
+stops recording from the tick of period ``WAKE_PERIOD``. Its lane writes in
+slot 8, so it is idle in that cycle. After ``recording`` falls the recording
+clock of every slice stays enabled until the first beat, that beat's cycle
+included, and for at most two periods, so that the ingress lane registers
+the end of recording before its clock stops.
 
 12.3 Recursion start at depth
 -----------------------------
@@ -648,12 +656,16 @@ window event.
 12.4 Memories and data registers
 --------------------------------
 
-RAM enables are asserted only for a real access. A gated slice's banks see
-no enable. The line store sees none in no-overlap mode except for the flush
+RAM enables are asserted only for a real access. A bank sees a write enable
+only while its slice's recording clock runs and a read enable only while its
+compute clock runs. The line store sees none in no-overlap mode except for the flush
 of stored lines (section 10.3), and the line FIFO and the register tables
 see none while idle. A data register loads only when its value will be used,
-so the ingress front's beat registers load only while a window records and
-pipeline data registers hold when their valid is low.
+so the ingress front's beat registers and arrival counters load only while
+the block is enabled or a window records, and pipeline data registers hold
+when their valid is low. The beat registers must load while the block is
+enabled and idle, because the beats of sample 0 can arrive before the
+trigger is accepted.
 
 12.5 Cascade pacing
 -------------------

@@ -4,10 +4,13 @@
 
 module gmb_fv_cascade_sum
   import gmb_pkg::*;
-(
+#(
+    parameter int MAX_LENGTH = 4
+) (
     input logic i_clk,
 
     // Free choices of the solver
+    input logic                              i_tick,
     input logic                              i_record,
     input logic                              i_skip,
     input sample_index_t                     i_length,
@@ -214,6 +217,7 @@ module gmb_fv_cascade_sum
   ) u_head (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
+      .i_tick            (i_tick),
       .i_acc_valid       (acc_valid[0]),
       .o_acc_stop        (acc_out_stop[0]),
       .i_acc_tag         (acc_tag[0]),
@@ -230,6 +234,7 @@ module gmb_fv_cascade_sum
       .i_record_valid    (record_valid),
       .i_skip            (i_skip),
       .i_length          (i_length),
+      .i_wake_valid      (record_valid),
       .i_wake_sample     (i_wake[0]),
       .o_tag_error_event (tag_error_event[0]),
       .o_tag_error_window(tag_error_window[0])
@@ -241,6 +246,7 @@ module gmb_fv_cascade_sum
   ) u_tail (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
+      .i_tick            (i_tick),
       .i_acc_valid       (acc_valid[1]),
       .o_acc_stop        (acc_out_stop[1]),
       .i_acc_tag         (acc_tag[1]),
@@ -257,6 +263,7 @@ module gmb_fv_cascade_sum
       .i_record_valid    (record_valid),
       .i_skip            (i_skip),
       .i_length          (i_length),
+      .i_wake_valid      (record_valid),
       .i_wake_sample     (i_wake[1]),
       .o_tag_error_event (tag_error_event[1]),
       .o_tag_error_window(tag_error_window[1])
@@ -354,10 +361,35 @@ module gmb_fv_cascade_sum
   // Reduced sizes
   // ==========================================================================
 
-  localparam int MAX_LENGTH = 4;
-
   always_comb begin
     assume (i_length <= SAMPLE_INDEX_WIDTH'(MAX_LENGTH));
+  end
+
+  // ==========================================================================
+  // Reach
+  // ==========================================================================
+
+  // Two windows of the longest length out of the chain, which sets the
+  // depth of a bounded run
+  sample_index_t       length_of_r[NUM_WINDOWS];
+  logic          [1:0] full_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (record_valid) begin
+      length_of_r[window_id_r] <= i_length;
+    end
+    if (!rst_n) begin
+      full_out_r <= '0;
+    end else if (tail_window_end && full_out_r != 2'd3 &&
+                 length_of_r[chain_tag[1].tag.window] == SAMPLE_INDEX_WIDTH'(MAX_LENGTH)) begin
+      full_out_r <= full_out_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_two_full_windows : cover (full_out_r == 2'd2);
+    end
   end
 
   // ==========================================================================
@@ -365,6 +397,14 @@ module gmb_fv_cascade_sum
   // ==========================================================================
 
   logic watch_expected;
+  logic every_line_seen;
+
+  always_comb begin
+    every_line_seen = 1'b1;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      every_line_seen = every_line_seen && seen_r[l];
+    end
+  end
 
   assign watch_expected = watch_token && watch_issued_r[chain_tag[1].line];
 
@@ -378,7 +418,7 @@ module gmb_fv_cascade_sum
         a_contribution_first : assert (watch_fired_r || !watch_owned);
       end
       if (watch_closed_r && watch_sample < watch_length_r) begin
-        a_every_line_out : assert (seen_r[0] && seen_r[1] && seen_r[2] && seen_r[3]);
+        a_every_line_out : assert (every_line_seen);
       end
       a_no_tag_error : assert (!tag_error_event[0] && !tag_error_event[1]);
     end

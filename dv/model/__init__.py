@@ -57,18 +57,25 @@ from .fixed import (
     saturate,
     wake_samples,
 )
+from .power import NEVER_WAKE, WAKE_PERIOD, WindowPower, issued_before_wake, wake_schedule, window_power
 from .records import (
     Record,
     aperture_extent,
     cosine_for,
     delay_bound_record,
     delay_range_holds,
+    direction_degrees,
     frame_table_bytes,
     make_record,
+    nearest_transmit,
+    sector_frame,
+    sector_record,
+    sector_transmits,
     sine_value,
     spread_holds,
     spread_record,
     spread_samples,
+    transmit_degrees,
     validate,
 )
 from .scatterers import Scatterer, afe_lanes, element_positions, element_rf, pack_beats, unpack_beats

@@ -21,9 +21,12 @@ TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 WORK = REPO / "build" / "mutants"
 WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
 PROOFS = REPO / "dv" / "mutants" / "equivalence"
+EXPECTED_FAILURES = REPO / "dv" / "expected_failures.txt"
 MAX_WAIVERS = 2
+# Seconds of each test module in the junit report of make test
+TEST_SECONDS = {}
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "kind", "test"]
-COPIED = ("rtl", "dv")
+COPIED = ("rtl", "dv", "formal", "doc")
 
 # Outcomes. Only a failed test kills, as reported by the simulation helpers
 # of dv/ (SimTestFailure). A build error or a wall-clock time-out
@@ -67,11 +70,119 @@ def make_copy(folder):
         shutil.copytree(REPO / name, folder / name, ignore=ignore)
 
 
+# ============================================================================
+# Moved lines
+# ============================================================================
+
+
+def same_code(line, text):
+    """Whether a line holds the text, whatever its spacing."""
+    return line.split() == text.split()
+
+
+def lines_holding(path, text):
+    """Line numbers of a file that hold the given text, whatever the spacing."""
+    if not path.is_file():
+        return []
+    return [number for number, line in enumerate(path.read_text().splitlines(), 1) if same_code(line, text)]
+
+
+def committed_lines_holding(file_name, text):
+    """Line numbers holding the text in the file as it was when the table was
+    last committed, when the table's places were right; empty without git."""
+    try:
+        commit = subprocess.run(
+            ["git", "log", "-1", "--format=%H", "--", str(TABLE.relative_to(REPO))],
+            cwd=REPO, capture_output=True, text=True, check=True,
+        ).stdout.strip()
+        content = subprocess.run(
+            ["git", "show", f"{commit}:{file_name}"], cwd=REPO, capture_output=True, text=True, check=True
+        ).stdout
+    except (OSError, subprocess.CalledProcessError):
+        return []
+    return [number for number, line in enumerate(content.splitlines(), 1) if same_code(line, text)]
+
+
+def locate(row, shifts=()):
+    """File and line that hold the row's old text now, or None if it is gone.
+
+    A line whose text occurs several times in its file is taken by its rank
+    among them when the file held as many when the table was committed, or
+    else where the rows near it moved to, given as (old line, shift) pairs of rows whose text is unique in the
+    file, or else nearest its old place. A line that left its file, as when
+    a file is split, is looked for in the files of the same unit whose names
+    begin like the old one, then in the rest of the unit, then anywhere
+    under rtl/.
+    """
+    old_file = REPO / row["file"]
+    old_line = int(row["line"])
+    here = lines_holding(old_file, row["old"])
+    if len(here) == 1 or old_line in here:
+        return row["file"], here[0] if len(here) == 1 else old_line
+    before = committed_lines_holding(row["file"], row["old"])
+    if here and old_line in before and len(before) == len(here):
+        return row["file"], here[before.index(old_line)]
+    if here:
+        expected = old_line
+        if shifts:
+            expected += min(shifts, key=lambda pair: (abs(pair[0] - old_line), pair[0]))[1]
+        return row["file"], min(here, key=lambda number: (abs(number - expected), number))
+
+    unit_folder = old_file.parent
+    stem = old_file.stem
+    rtl_files = sorted(path for path in (REPO / "rtl").rglob("*.sv") if path != old_file)
+    groups = [
+        [path for path in rtl_files if path.parent == unit_folder and path.stem.startswith(stem)],
+        [path for path in rtl_files if path.parent == unit_folder],
+        rtl_files,
+    ]
+    for group in groups:
+        for path in group:
+            found = lines_holding(path, row["old"])
+            if found:
+                return str(path.relative_to(REPO)), found[0]
+    return None
+
+
+def relocate(rows):
+    """Give every row whose line moved its new place; return the moves.
+
+    Rows whose text is unique in their file are placed first, and their
+    shifts place the rows whose text occurs more than once.
+    """
+    shifts = {}
+    for row in rows:
+        here = lines_holding(REPO / row["file"], row["old"])
+        if len(here) == 1:
+            shifts.setdefault(row["file"], []).append((int(row["line"]), here[0] - int(row["line"])))
+
+    moves = []
+    for row in rows:
+        place = locate(row, shifts.get(row["file"], ()))
+        if place is None or place == (row["file"], int(row["line"])):
+            continue
+        moves.append((row["id"], f"{row['file']}:{row['line']}", f"{place[0]}:{place[1]}"))
+        row["file"], row["line"] = place[0], str(place[1])
+    return moves
+
+
+def write_table(rows):
+    """Rewrite the table rows in place, keeping its header."""
+    header = [line for line in TABLE.read_text().splitlines() if line.startswith("#")]
+    body = ["\t".join(COLUMNS)] + ["\t".join(row[column] for column in COLUMNS) for row in rows]
+    TABLE.write_text("\n".join(header + body) + "\n")
+
+
+# ============================================================================
+# Runs
+# ============================================================================
+
+
 def apply_mutant(folder, row):
     path = folder / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if index >= len(lines) or not same_code(lines[index], row["old"]):
         return False
     line = lines[index]
     indent = line[: len(line) - len(line.lstrip())]
@@ -100,7 +211,8 @@ def run_test(folder, test, timeout):
     """Run one pytest node in the copy; return the outcome and a note."""
     junit = folder / "junit.xml"
     log = folder / "test.log"
-    env = dict(os.environ, PYTHONPATH=str(folder / "dv"))
+    env = dict(os.environ, PYTHONPATH=str(folder / "dv"), GMB_COVERAGE="0")
+    env.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
     command = [
         sys.executable,
         "-m",
@@ -155,6 +267,22 @@ def read_waivers():
     return waivers
 
 
+def read_known_survivors():
+    """Rows listed in the expected failures, each with its known issue."""
+    known = {}
+    issues_file = REPO / "doc" / "known_issues.rst"
+    issues = set(re.findall(r"^\s*\*\s+-\s+(K\d+)\s*$", issues_file.read_text(), re.MULTILINE))
+    if EXPECTED_FAILURES.is_file():
+        for line in EXPECTED_FAILURES.read_text().splitlines():
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 2 and fields[0].startswith("mutants/"):
+                if fields[1] not in issues:
+                    sys.exit(f"error: {EXPECTED_FAILURES} lists {fields[0]} as {fields[1]}, "
+                             f"which is not in the known-issues list")
+                known[fields[0][len("mutants/"):]] = fields[1]
+    return known
+
+
 def prove_equivalent(folder, row, timeout):
     """Run the row's equivalence job, gold from rtl/ and gate from the mutated copy."""
     job = PROOFS / f"{row['id']}.eqy"
@@ -168,7 +296,7 @@ def prove_equivalent(folder, row, timeout):
     with (work / "eqy.log").open("w") as output:
         try:
             status = subprocess.run(
-                ["eqy", "-f", job.name], cwd=work, stdout=output, stderr=subprocess.STDOUT, timeout=timeout
+                ["eqy", "-j", "2", "-f", job.name], cwd=work, stdout=output, stderr=subprocess.STDOUT, timeout=timeout
             ).returncode
         except subprocess.TimeoutExpired:
             return False, f"equivalence job ran past {timeout} s"
@@ -201,16 +329,46 @@ def run_baseline(test, timeout):
     return test, outcome, note
 
 
+def baseline_from_results(results, tests):
+    """Pass or fail of each test file from the junit report of make test.
+
+    A file passes when it ran at least one case and every case passed.
+    """
+    cases = {}
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        module = (case.get("classname") or "").replace(".", "/")
+        clean = not any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
+        cases.setdefault(module, []).append(clean)
+        TEST_SECONDS[module] = TEST_SECONDS.get(module, 0.0) + float(case.get("time") or 0)
+    baseline = {}
+    for test in tests:
+        module = test[:-3] if test.endswith(".py") else test
+        matched = [clean for name, outcomes in cases.items() if module.endswith(name) for clean in outcomes]
+        baseline[test] = bool(matched) and all(matched)
+    return baseline
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", help="file listing the units to run")
     parser.add_argument("--ids", nargs="*", help="row ids to run")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per test, s")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="rows run at once")
+    parser.add_argument("--baseline-results", type=Path, help="junit report of make test, instead of baseline runs")
+    parser.add_argument("--relocate", action="store_true", help="write moved lines into the table and stop")
     args = parser.parse_args()
 
     rows = read_table()
+    moves = relocate(rows)
+    for ident, old, new in moves:
+        print(f"moved     {ident}: {old} is now {new}")
+    if args.relocate:
+        write_table(rows)
+        print(f"mutants: {len(moves)} rows moved in {TABLE.relative_to(REPO)}")
+        return
+
     waivers = read_waivers()
+    known = read_known_survivors()
     if args.units:
         units = read_units(args.units)
         rows = [row for row in rows if row["unit"] in units]
@@ -220,14 +378,23 @@ def main():
         sys.exit("error: no row of the mutant table is selected, so nothing was checked")
 
     # Each test must pass on the unchanged design first
-    baseline = {}
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, outcome, note in pool.map(
-            lambda test: run_baseline(test, args.timeout), sorted({row["test"] for row in rows})
-        ):
-            baseline[test] = outcome == SURVIVED
-            print(f"baseline  {test}: {'passes' if baseline[test] else 'FAILS, ' + outcome + ', ' + note}")
+    tests = sorted({row["test"] for row in rows})
+    if args.baseline_results:
+        if not args.baseline_results.is_file():
+            sys.exit(f"error: {args.baseline_results} is missing")
+        baseline = baseline_from_results(args.baseline_results, tests)
+        for test in tests:
+            print(f"baseline  {test}: {'passes' if baseline[test] else 'FAILS'} in {args.baseline_results}")
+    else:
+        baseline = {}
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            for test, outcome, note in pool.map(lambda test: run_baseline(test, args.timeout), tests):
+                baseline[test] = outcome == SURVIVED
+                print(f"baseline  {test}: {'passes' if baseline[test] else 'FAILS, ' + outcome + ', ' + note}")
 
+    # Rows of the slowest tests start first
+    rows.sort(key=lambda row: -max([seconds for module, seconds in TEST_SECONDS.items()
+                                    if row["test"][:-3].endswith(module)] + [0.0]))
     results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, note, seconds in pool.map(lambda row: run_row(row, baseline, args.timeout), rows):
@@ -245,9 +412,23 @@ def main():
     counts = {}
     for _, outcome, _, _ in results:
         counts[outcome] = counts.get(outcome, 0) + 1
+    passed = counts.get(KILLED, 0) + counts.get(WAIVED, 0) + counts.get(EQUIVALENT, 0)
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     print(f"mutants: results in {summary.relative_to(REPO)}")
-    if counts.get(KILLED, 0) + counts.get(WAIVED, 0) + counts.get(EQUIVALENT, 0) != len(results):
+
+    # A survivor listed in the expected failures is reported with its known
+    # issue and does not fail the run. Every other row that did not pass does.
+    unlisted = []
+    for row, outcome, _, _ in results:
+        if outcome in (KILLED, WAIVED, EQUIVALENT):
+            continue
+        if outcome == SURVIVED and row["id"] in known:
+            print(f"mutants: {row['id']} survived, listed as {known[row['id']]}")
+        else:
+            unlisted.append(row["id"])
+    print(f"mutants: {passed} passed, {len(results) - passed} failed")
+    if unlisted:
+        print(f"mutants: rows that fail and are not listed: {' '.join(unlisted)}")
         sys.exit(1)
 
 
