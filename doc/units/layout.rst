@@ -126,7 +126,7 @@ without a wire.
    Unit               Cells Macros Area um2 WC setup WC hold BC setup BC hold Route DRC Unrouted Result
    ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ============
    gmb_cascade_node   2,088      0    273.0   492.63   26.44 1,204.95    7.47         0        0 met
-   gmb_power_ctrl     4,932      0    604.0   670.76   38.17 1,012.54    4.96         0        0 met
+   gmb_power_ctrl     5,203      0    632.0   622.23   50.53   960.33    7.24         0        0 met
    gmb_window_ctrl    7,751      0    960.0   817.71   56.54   944.58    6.61         0        0 met
    gmb_line_store     4,912     10 34,596.0   582.93   81.49   914.36   12.42         0        0 met
    gmb_sequencer     16,822      0  2,184.0   693.65   22.00   918.45    6.25         0        0 met
@@ -182,7 +182,7 @@ cover the minimum delays of section 1.1.
                          cells       buffers   reached after CTS
    ===================== =========== ========= =================
    ``gmb_cascade_node``        1,430       626 no
-   ``gmb_power_ctrl``          3,559     1,253 no
+   ``gmb_power_ctrl``          3,703     1,374 no
    ``gmb_window_ctrl``         4,567     3,128 yes
    ``gmb_line_store``          1,578     3,015 no
    ``gmb_sequencer``          12,919     3,557 no
