@@ -130,7 +130,7 @@ without a wire.
    gmb_window_ctrl    7,751      0    960.0   817.71   56.54   944.58    6.61         0        0 met
    gmb_line_store     4,912     10 34,596.0   582.93   81.49   914.36   12.42         0        0 met
    gmb_sequencer     16,822      0  2,184.0   693.65   22.00   918.45    6.25         0        0 met
-   gmb_ingress_front 24,207      0  2,833.0   942.72   30.49   994.89    2.53         0        0 met
+   gmb_ingress_front 22,918      0  2,775.0   982.37   19.29 1,022.61    2.57         0        0 met
    gmb_regs          25,425      2 10,032.0   526.90   31.29   831.56    3.11         0        0 met
    gmb_corrector     19,241     10 36,328.0   393.25   57.99 1,242.43    0.89         0        0 met
    gmb_output_dma    26,253      1  4,718.0   804.75   37.83   960.04    5.83         0        0 met
@@ -169,7 +169,7 @@ The table below compares the cells of the synthesized netlist, from the
 synthesis log that ``make pnr`` writes, with the repair buffers that the
 layout added, from the flow's metrics of the final stage. Most of them
 fix hold. In the four units whose logs were counted, the hold repairs
-inserted 454 of the 626 buffers of ``gmb_cascade_node``, 6,873 of 11,067
+inserted 454 of the 626 buffers of ``gmb_cascade_node``, 5,547 of 9,740
 in ``gmb_ingress_front``, 7,604 of 8,901 in ``gmb_corrector`` and 12,633
 of 13,390 in ``gmb_delay_gen``. Every register-to-register path must cover
 the 50 ps clock uncertainty and the skew of the tree, and the ports must
@@ -186,7 +186,7 @@ cover the minimum delays of section 1.1.
    ``gmb_window_ctrl``         4,567     3,128 yes
    ``gmb_line_store``          1,578     3,015 no
    ``gmb_sequencer``          12,919     3,557 no
-   ``gmb_ingress_front``      12,854    11,067 yes
+   ``gmb_ingress_front``      12,866     9,740 yes
    ``gmb_regs``               21,153     3,621 no
    ``gmb_corrector``           9,692     8,901 yes
    ``gmb_output_dma``         20,817     5,053 no
@@ -203,7 +203,7 @@ Where the hold repair after clock-tree synthesis stopped at its buffer
 limit, the repairs after global and detailed routing closed the rest. The
 worst case was ``gmb_corrector``, which started that repair at -322 ps
 (``u_plan.store_sine_r``) with 1,843 endpoints failing. In
-``gmb_ingress_front`` 4,137 endpoints failed by up to -35 ps, the worst of
+``gmb_ingress_front`` 4,141 endpoints failed by up to -22 ps, the worst of
 them in the stream hold registers (``hold_r``).
 
 3.3 Unit settings
