@@ -153,8 +153,10 @@ reports it reads do not count unclocked registers, so the table gives
 partly timed instead.
 
 The equivalence check that ``make pnr`` runs after the layout proved the
-routed netlist of each unit in the table equal to its RTL, with the macros
-compared at their pins. For ``gmb_cascade_node`` and
+routed netlist of each unit in the table but ``gmb_delay_gen`` equal to
+its RTL, with the macros compared at their pins. The check of
+``gmb_delay_gen`` (56,418 cells) had not ended after 12 minutes and was
+stopped, so its equivalence is open. For ``gmb_cascade_node`` and
 ``gmb_sample_buffer`` it was run by ``make pnr-equiv`` on the same routed
 netlist. The sample buffer, with its three clocks, is checked with the
 control rule off, so glitches and crossings between its clocks are not
@@ -232,6 +234,12 @@ run or are weaker than they look.
   are not timed after layout.
 * The recording and compute clock domains of ``gmb_sample_buffer`` are not
   timed (section 3.1).
+* The routed netlist of ``gmb_delay_gen`` is not proved equal to its RTL
+  (section 3.1).
+* The rows of ``gmb_power_ctrl`` and ``gmb_ingress_front`` were measured on
+  their latest RTL. The other rows were measured before the latest changes
+  to ``gmb_sync_fifo`` and ``gmb_line_engine``, which add and change
+  assertions only.
 * The fast-corner library gives ``XNOR2x2`` and ``XOR2x2`` a non-unate arc
   from A to Y that the slow-corner cells lack, and the timer skips that arc
   at the fast corner. The final reports warn on it in every unit (from 2
