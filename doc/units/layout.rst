@@ -155,7 +155,7 @@ partly timed instead.
 The equivalence check that ``make pnr`` runs after the layout proved the
 routed netlist of each unit in the table but ``gmb_delay_gen`` equal to
 its RTL, with the macros compared at their pins. The check of
-``gmb_delay_gen`` (56,418 cells) had not ended after 12 minutes and was
+``gmb_delay_gen`` (56,418 cells) had not ended after 17 minutes and was
 stopped, so its equivalence is open. For ``gmb_cascade_node`` and
 ``gmb_sample_buffer`` it was run by ``make pnr-equiv`` on the same routed
 netlist. The sample buffer, with its three clocks, is checked with the
