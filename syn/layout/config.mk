@@ -43,3 +43,31 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    = 0.55
 export TNS_END_PERCENT  = 100
+
+# A unit alone has far more ports for its size than a block with pads, so
+# the pins take every track of the edge, not every second one.
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+
+# ============================================================================
+# Hooks
+# ============================================================================
+
+export PRE_FLOORPLAN_TCL     = $(LAYOUT_HOME)/floorplan_pre.tcl
+export POST_FLOORPLAN_TCL    = $(LAYOUT_HOME)/floorplan_post.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/final_figures.tcl
+
+# ============================================================================
+# Units
+# ============================================================================
+
+# The two register-table macros are 166.6 um tall, more than the side of the
+# core at 40 % utilization.
+ifeq ($(DESIGN_NAME),gmb_regs)
+export CORE_UTILIZATION = 25
+endif
+
+# Hold in the corrector missed by 0.18 ps at the fast corner after routing
+# with no margin, so its hold repair keeps 10 ps in hand.
+ifeq ($(DESIGN_NAME),gmb_corrector)
+export HOLD_SLACK_MARGIN = 10
+endif
