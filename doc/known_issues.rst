@@ -81,8 +81,8 @@ corruption or hang.
    * - K18
      - The OpenSTA ``report_power`` figure from one simulated transmit is
        not recorded.
-     - It needs the layout of the units and the activity of a gated
-       transmit, which are not run yet.
+     - It needs switching activity of a gated transmit on the laid-out
+       units, which has not been run.
    * - K19
      - Mutants M013 and M015 of the record check are waived as equivalent by
        reasoning: each changes the reset value of a flag that is rewritten at
@@ -127,3 +127,18 @@ corruption or hang.
        record armed just inside its deadline (R7).
      - The sequencer unit test covers the slot release of R3, and the power
        tests cover the all-dead slice and late waking on their own.
+   * - K27
+     - Layout covers sixteen units alone, not the slice or either build. The
+       sample buffer is timed on its core clock only, because the SDC
+       defines no clock on its recording and compute clock ports. The
+       equivalence run of the routed ``gmb_delay_gen`` was stopped after 17
+       minutes without an answer. At the fast corner the libraries give
+       ``XNOR2x2`` and ``XOR2x2`` an arc that the timer skips.
+     - Measured by ``make pnr`` per unit. No DRC or LVS beyond the router's
+       own check was run, because the kit has no sign-off deck and the
+       memory macros have no GDS view.
+   * - K28
+     - ``make equiv`` of the synthesized ``gmb_bf64`` has not run, and no
+       synthesized netlist has been simulated, neither in a top-level test
+       nor from X in the four-state simulator.
+     - Not run yet.
