@@ -62,7 +62,7 @@ check_sources = $(COMMON_SOURCES)
 endif
 
 .PHONY: help lint lint-lists test test-four-state elab mutants mutants-ci mutants-draw mutants-relocate \
-        formal synth equiv pnr clean
+        formal synth equiv pnr pnr-equiv pnr-results clean
 
 help:
 	@echo "make lint              Verilator and slang lint of each build"
@@ -78,6 +78,8 @@ help:
 	@echo "make synth             synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make equiv             equivalence of the synthesized netlist"
 	@echo "make pnr               layout of $(SYNTH_TOP) and equivalence of the result"
+	@echo "make pnr-equiv         equivalence of the routed netlist of $(SYNTH_TOP) alone"
+	@echo "make pnr-results       table of every laid-out unit under build/pnr"
 
 # ============================================================================
 # Lint
