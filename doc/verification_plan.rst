@@ -109,12 +109,14 @@ The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
 
 The power tests in the next table attach a monitor to both clock gates of
 every slice, sample their enables in every cycle and compare them with the
-model's wake schedule. The recording clock must run from the cycle after the
-accepted trigger to slot 1 of period ``W + 272``, in which the first beat
-after recording is presented. The compute clock of a slice must start at the
-tick of period ``w_k + 242`` and stop in the cycle of the handover of sample
-``W - 1`` to its cascade node, which must not come before slot 7 of period
-``W + 271``. A slice that never wakes must not enable it. Each slice's bank
+model's wake schedule. The recording clock of a slice must run from the
+cycle after the accepted trigger to slot 1 of period ``W + 272``, in which
+the first beat after recording is presented. A slice whose wake sample is
+``NEVER_WAKE`` must stop it from the tick of period 242 to the tick of
+period ``W + 272``, where recording falls. The compute clock of a slice must
+start at the tick of period ``w_k + 242`` and stop in the cycle of the
+handover of sample ``W - 1`` to its cascade node, which must not come before
+slot 7 of period ``W + 271``. A slice that never wakes must not enable it. Each slice's bank
 reads (slots 0 to 7) and writes (slot 8) must equal the model's, no bank may
 be enabled in a slot whose clock is off, and the slice's handover outputs
 must hold while its compute clock is off. From the second cycle of a reset
@@ -128,7 +130,7 @@ issued-operation count.
    Test                         Checks
    ============================ ===================================================================
    ``test_power_wake``          outer slices woken hundreds of samples into the window
-   ``test_power_dead_slice``    no compute clock for a slice with every channel dead or in a rejected window
+   ``test_power_dead_slice``    a slice with every channel dead and a rejected window: no compute clock, recording stopped from period 242
    ``test_power_drain``         trigger in the first accepted cycle after a gated window, two F-numbers
    ``test_power_reset``         reset with slices gated, register access and trigger in the first cycle
    ``test_power_figures``       shares of slice-cycles with each clock on, SRAM accesses with gating

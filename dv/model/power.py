@@ -117,12 +117,15 @@ class SlicePower:
 class WindowPower:
     """Gate enables of every slice for one window.
 
-    Cycles count from the tick of period 0. The recording clock runs from the
-    cycle after the accepted trigger until the first beat after recording
-    ends at the tick of period W + L, that beat's cycle included. The ingress
-    front presents a beat in slot 1 of every period while the block is
-    enabled, so the run ends in slot 1 of period W + L. The compute clock of
-    an awake slice starts exactly at the tick of period w_k + 242 and ends
+    Cycles count from the tick of period 0. ``recording`` is high from the
+    cycle after the accepted trigger until the tick of period W + L, where it
+    falls. The recording clock of a slice that wakes follows it. That of a
+    slice that never wakes stops at the tick of period 242 and restarts when
+    ``recording`` falls. After the fall every recording clock runs until the
+    first beat, that beat's cycle included, and for at most 18 cycles. The
+    ingress front presents a beat in slot 1 of every period while the block
+    is enabled, so the run ends in slot 1 of period W + L. The compute clock
+    of an awake slice starts exactly at the tick of period w_k + 242 and ends
     with the handover of sample W - 1, whose cycle depends on the cascade's
     stop, so only its earliest cycle is given: slot 7 of period W - 1 + L, in
     which the last channel sample is presented to the line engines.
@@ -130,17 +133,28 @@ class WindowPower:
 
     length: int
     skip: bool
-    record_last: int
+    record_stop: int        # first cycle a slice that never wakes records no more
+    record_fall: int        # first cycle with recording low
+    record_last: int        # cycle of the first beat after the fall
     slices: list
 
     @property
     def wake(self):
         return [item.wake for item in self.slices]
 
-    def record_cycles(self, accept_offset):
-        """Recording-clock cycles of one slice, with the trigger accepted
+    def record_runs(self, index, accept_offset):
+        """Recording-clock runs of slice ``index``, with the trigger accepted
         ``accept_offset`` cycles from the tick of period 0 (a negative number)."""
-        return self.record_last - (accept_offset + 1) + 1
+        first = accept_offset + 1
+        if self.slices[index].awake:
+            return [(first, self.record_last)]
+        return [(first, self.record_stop - 1), (self.record_fall, self.record_last)]
+
+    def record_cycles(self, accept_offset):
+        """Recording-clock cycles summed over every slice."""
+        return sum(end - start + 1
+                   for index in range(len(self.slices))
+                   for start, end in self.record_runs(index, accept_offset))
 
     @property
     def compute_cycles_min(self):
@@ -179,6 +193,8 @@ def window_power(record, bank, build, result=None, skip=False):
     return WindowPower(
         length=window,
         skip=skip,
+        record_stop=period_cycle(WAKE_PERIOD),
+        record_fall=period_cycle(window + READ_LAG),
         record_last=period_cycle(window + READ_LAG, BEAT_SLOT),
         slices=slices,
     )

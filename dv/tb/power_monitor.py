@@ -318,14 +318,15 @@ class PowerMonitor:
 
     def check_recording(self, spans, first, last):
         """Recording-clock runs of every slice that start in cycles first to last
-        against the windows' spans, which join where one ends as the next begins."""
-        joined = []
-        for start, end in sorted(spans):
-            if joined and start <= joined[-1][1] + 1:
-                joined[-1] = (joined[-1][0], max(end, joined[-1][1]))
-            else:
-                joined.append((start, end))
+        against that slice's spans in ``spans[k]``, which join where one ends
+        as the next begins."""
         for k in range(self.slices):
+            joined = []
+            for start, end in sorted(spans[k]):
+                if joined and start <= joined[-1][1] + 1:
+                    joined[-1] = (joined[-1][0], max(end, joined[-1][1]))
+                else:
+                    joined.append((start, end))
             runs = self.runs_from("record", k, first, last)
             self.tb.check(runs == joined, f"slice {k}: recording clock runs {runs_text(runs)}, "
                                           f"model {runs_text(joined)}")

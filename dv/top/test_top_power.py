@@ -92,8 +92,12 @@ def check_power(tb, run, monitor, windows=None):
                          power.wake)
         monitor.check_window(window, power, accept_cycle(window), tick0_cycle(tb, window), next_accept,
                              deadline)
-    spans = [(accept_cycle(window) + 1, tick0_cycle(tb, window) + power.record_last)
-             for window, power in zip(windows, schedules)]
+    spans = [[] for _ in range(run.build.slices)]
+    for window, power in zip(windows, schedules):
+        tick0 = tick0_cycle(tb, window)
+        for k in range(run.build.slices):
+            spans[k] += [(tick0 + start, tick0 + end)
+                         for start, end in power.record_runs(k, accept_cycle(window) - tick0)]
     monitor.check_recording(spans, accept_cycle(windows[0]), now)
     monitor.finish()
     return schedules
@@ -108,7 +112,7 @@ def report_figures(tb, run, monitor, window, power, accesses):
     measured = monitor.fractions(first, last)
     span = monitor.slices * (last - first + 1)
     modelled_compute = power.compute_cycles_min / span
-    modelled_record = monitor.slices * power.record_cycles(accept_cycle(window) - tick0_cycle(tb, window)) / span
+    modelled_record = power.record_cycles(accept_cycle(window) - tick0_cycle(tb, window)) / span
     tb.dut._log.info("%s, W = %d, F-number %d/16, %d cycles from trigger to last record: compute clock on "
                      "%.4f of slice-cycles (model at least %.4f), recording clock on %.4f (model %.4f)",
                      run.build.name, power.length, window.record.fnumber, last - first + 1,
@@ -132,10 +136,9 @@ async def deep_wake(dut):
     """One transmit of W = 1,024 at F-number 3 (PITCH 64), so the slices wake at
     samples 573, 381, 189 and 0 from the array edge inwards: every record
     bit-exact, ISSUED equal to the model, and for every slice the recording
-    clock from the cycle after the trigger to the cycle before the tick of
-    period W + 272, the compute clock from the tick of period w_k + 242 to the
-    handover of sample W - 1, and its bank reads and writes equal to the
-    model's."""
+    clock from the cycle after the trigger to slot 1 of period W + 272, the
+    compute clock from the tick of period w_k + 242 to the handover of sample
+    W - 1, and its bank reads and writes equal to the model's."""
     bank = make_bank(64, 1024, pitch=64)
     record = gated_record(0, 48)
     tb, run, monitor = await start_gated(dut, bank, [record])
@@ -157,11 +160,12 @@ async def deep_wake(dut):
 @cocotb.test()
 async def dead_slice(dut):
     """The dead mask kills channels 16 to 23, every channel of slice 2: slice 2
-    never enables its compute clock and its banks see no access, the other
-    slices follow the model's wake schedule, and every record is bit-exact with
-    ISSUED equal to the model. A second transmit, whose record steers beyond
-    45 degrees and is rejected, records its window but wakes no slice and
-    reads no bank."""
+    never enables its compute clock, stops its recording clock from the tick
+    of period 242 to the fall of recording and its banks see no access, the
+    other slices follow the model's wake schedule, and every record is
+    bit-exact with ISSUED equal to the model. A second transmit, whose record
+    steers beyond 45 degrees and is rejected, wakes no slice, reads no bank
+    and stops every recording clock from the tick of period 242."""
     bank = make_bank(64, 512, tx_per_frame=2, pitch=64)
     bank.dead[16:24] = True
     records = [gated_record(0, 16), gated_record(1, 16, degrees=50)]
@@ -195,7 +199,8 @@ async def dead_slice(dut):
 @cocotb.test()
 async def trigger_after_gated_window(dut):
     """Two windows of W = 512 with F-numbers 3 and 1.5. The first leaves slices 0
-    and 7 asleep (f_k at or past W) and wakes slices 1, 2, 5 and 6 late. The
+    and 7 asleep (f_k at or past W), so their recording clocks stop from the
+    tick of period 242, and wakes slices 1, 2, 5 and 6 late. The
     second trigger arrives in the cycle of the tick of period W + 272 of the
     first, the earliest accepted cycle, while the first window drains: both
     windows bit-exact, ISSUED equal to the model, no sample lost, and the gate
@@ -265,8 +270,10 @@ async def reset_with_gated_slices(dut):
     accept, tick0 = accept_cycle(first), tick0_cycle(tb, first)
     for k, expected in enumerate(power.slices):
         record_runs = monitor.runs_from("record", k, accept, reset_cycle)
-        tb.check(record_runs == [(accept + 1, reset_cycle - 1)],
-                 f"slice {k}: recording clock runs {runs_text(record_runs)} before reset")
+        want = [(tick0 + start, min(tick0 + end, reset_cycle - 1))
+                for start, end in power.record_runs(k, accept - tick0) if tick0 + start < reset_cycle]
+        tb.check(record_runs == want, f"slice {k}: recording clock runs {runs_text(record_runs)} before reset, "
+                                      f"model {want}")
         compute_runs = monitor.runs_from("compute", k, accept, reset_cycle)
         want = []
         if expected.awake and tick0 + expected.compute_first < reset_cycle:
@@ -395,6 +402,12 @@ def test_power_model_spans():
     power = model.window_power(record, bank, model.BF64, result)
     assert power.wake == [model.NEVER_WAKE, 381, 189, 0, 0, 189, 381, model.NEVER_WAKE]
     assert power.record_last == 9 * (512 + 272) + 1
+    assert power.record_runs(3, -7) == [(-6, 9 * (512 + 272) + 1)]
+    assert power.record_runs(0, -7) == [(-6, 9 * 242 - 1), (9 * (512 + 272), 9 * (512 + 272) + 1)]
+    assert power.record_runs(7, -7) == power.record_runs(0, -7)
+    assert power.record_cycles(-7) == 8 * (9 * 784 + 8) - 2 * 9 * (784 - 242)
+    skipped = model.window_power(record, bank, model.BF64, skip=True)
+    assert all(skipped.record_runs(k, -7) == power.record_runs(0, -7) for k in range(8))
     assert power.slices[3].compute_first == 9 * 242
     assert power.slices[1].compute_first == 9 * (381 + 242)
     assert power.slices[1].compute_last_min == 9 * (511 + 272) + 7
