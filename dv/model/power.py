@@ -69,14 +69,18 @@ def wake_schedule(record, bank, build, skip=False):
 # ============================================================================
 
 
-def slice_writes(bank, build):
-    """Buffer words each slice writes in one window (slot 8 of every recorded period)."""
-    last_period = bank.window + READ_LAG - 1
-    slots = np.arange(bank.channels) % CHANNELS_PER_SLICE
-    counts = np.maximum((last_period - 7 + slots) // 8 + 1, 0)
-    counts = np.where(bank.dead, 0, counts)
-    return [int(counts[CHANNELS_PER_SLICE * k:CHANNELS_PER_SLICE * (k + 1)].sum())
-            for k in range(build.slices)]
+def slice_writes(bank, build, wake):
+    """Buffer words each slice writes in one window, in slot 8 of every period
+    that its recording clock runs through. A slice that never wakes records
+    periods 0 to 241 only."""
+    slots = np.arange(CHANNELS_PER_SLICE)
+    result = []
+    for index in range(build.slices):
+        periods = bank.window + READ_LAG if wake[index] != NEVER_WAKE else WAKE_PERIOD
+        counts = np.maximum((periods - 8 + slots) // 8 + 1, 0)
+        live = ~bank.dead[CHANNELS_PER_SLICE * index:CHANNELS_PER_SLICE * (index + 1)]
+        result.append(int(counts[live].sum()))
+    return result
 
 
 def slice_reads(delays, weight, build):
@@ -170,7 +174,7 @@ def window_power(record, bank, build, result=None, skip=False):
     output, needed for the read counts of a window that is not skipped."""
     window = bank.window
     wake = wake_schedule(record, bank, build, skip=skip)
-    writes = slice_writes(bank, build)
+    writes = slice_writes(bank, build, wake)
     if skip:
         reads = [0] * build.slices
     else:

@@ -400,19 +400,21 @@ def test_power_model_spans():
     lanes = np.zeros((4, 512 + model.READ_LAG, 16), dtype=np.int64)
     result = model.beamform(model.corrected_samples(lanes, bank), record, bank, model.BF64)
     power = model.window_power(record, bank, model.BF64, result)
+    skipped = model.window_power(record, bank, model.BF64, skip=True)
     assert power.wake == [model.NEVER_WAKE, 381, 189, 0, 0, 189, 381, model.NEVER_WAKE]
     assert power.record_last == 9 * (512 + 272) + 1
     assert power.record_runs(3, -7) == [(-6, 9 * (512 + 272) + 1)]
     assert power.record_runs(0, -7) == [(-6, 9 * 242 - 1), (9 * (512 + 272), 9 * (512 + 272) + 1)]
     assert power.record_runs(7, -7) == power.record_runs(0, -7)
     assert power.record_cycles(-7) == 8 * (9 * 784 + 8) - 2 * 9 * (784 - 242)
-    skipped = model.window_power(record, bank, model.BF64, skip=True)
     assert all(skipped.record_runs(k, -7) == power.record_runs(0, -7) for k in range(8))
     assert power.slices[3].compute_first == 9 * 242
     assert power.slices[1].compute_first == 9 * (381 + 242)
     assert power.slices[1].compute_last_min == 9 * (511 + 272) + 7
     assert power.slices[0].compute_first is None and power.slices[0].reads == 0
-    assert sum(item.writes for item in power.slices) == result.sram["writes"]
+    assert [item.writes for item in power.slices] == [242] + [784] * 6 + [242]
+    assert sum(item.writes for item in power.slices) == result.sram["writes"] - 2 * (784 - 242)
+    assert skipped.slices[3].writes == 242 and skipped.slices[3].reads == 0
     reads = result.sram["fill_reads"] + result.sram["advance_reads"]
     assert sum(item.reads for item in power.slices) == reads
 
