@@ -167,12 +167,6 @@ module gmb_corrector
       .o_flush_status  (flush_status)
   );
 
-  function automatic plan_t plan_of(input window_id_t window);
-    return
-    '{overlap: plan_overlap[window], partner: plan_partner[window], store: plan_store[window]}
-    ;
-  endfunction
-
   // ==========================================================================
   // Input FIFO
   // ==========================================================================
@@ -219,7 +213,11 @@ module gmb_corrector
   table_value_t                      head_low;
   table_value_t                      head_high;
 
-  assign head_plan = plan_of(head_tag.tag.window);
+  assign head_plan = '{
+          overlap: plan_overlap[head_tag.tag.window],
+          partner: plan_partner[head_tag.tag.window],
+          store: plan_store[head_tag.tag.window]
+      };
   assign head_planned = plan_valid[head_tag.tag.window];
   assign head_point = head_tag.tag.sample[SAMPLE_INDEX_WIDTH-1:TABLE_STEP_SHIFT];
   assign head_fraction = head_tag.tag.sample[TABLE_STEP_SHIFT-1:0];
@@ -522,9 +520,13 @@ module gmb_corrector
   logic          [              15:0] out_direction;
 
   assign out_window = s5_entry_r.tag.tag.window;
-  assign out_desc   = i_desc[out_window];
+  assign out_desc = i_desc[out_window];
   assign out_record = i_record[out_window];
-  assign out_plan   = plan_of(out_window);
+  assign out_plan = '{
+          overlap: plan_overlap[out_window],
+          partner: plan_partner[out_window],
+          store: plan_store[out_window]
+      };
 
   // Header fields of the line
   always_comb begin
