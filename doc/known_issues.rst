@@ -20,9 +20,9 @@ corruption or hang.
 
    * - ID
    * - K3
-     - ``make formal`` does not finish within its five-minute budget.
+     - ``make formal`` does not meet its five-minute budget per job.
        ``buffer_reads`` is proved unbounded by induction with two helper
-       invariants but takes 371 s of CPU, and ``cascade_sum`` and
+       invariants but took 533 s in the last CI run, and ``cascade_sum`` and
        ``record_binding`` are undecided at their 300 s limit. A bounded run
        of ``record_binding`` at a read lag cut to 8 or 12 periods fails one
        assertion near the window end, which is not analysed yet.
@@ -53,15 +53,20 @@ corruption or hang.
      - Found by the reference model's self-tests. The -248 case of the
        delay-bound test needs such a record.
    * - K10
-     - The SRAM access count of the reference model covers the sample buffer
-       only, not the line store or the line FIFO.
+     - The SRAM access count of the fixed-point model covers the sample
+       buffer only, not the line store or the line FIFO, and counts the
+       buffer writes of a whole window in every slice, also in a slice that
+       never wakes and stops recording at period 242. The power part of the
+       model counts those writes per slice.
      - The testbench counts every RAM wrapper, which is the measured figure.
    * - K15
-     - Cover points not hit by the last full run: C1 on streams 0, 2 and 3,
-       C3 at -4 cycles, C4, C5, C9, C10 and the power points C15 to C18.
-     - The tests that log C3 (-4), C4, C5, C9 and C10 and the power tests
-       joined after that run. Each point is listed in
-       ``dv/expected_failures.txt`` until ``make coverage`` counts it.
+     - Cover point C1 is not hit on streams 0 and 3 of the small build: no
+       test drops a beat of those streams while a window records.
+     - Listed in ``dv/expected_failures.txt``. The frame-table rules run at
+       the top level for V2, V3 and V10, and the record-check unit test hits
+       every rule. At the ports the C10 sweep cannot tell the same-cycle
+       outcome from a design whose event comes a cycle later and whose clear
+       wins, so that rule is checked by ``test_regs``.
    * - K16
      - The four-state runs of one top-level case of each build report the
        line engine's assertion ``a_output_held`` in slices whose compute
@@ -93,11 +98,10 @@ corruption or hang.
      - The time of one CI run on two cores is estimated, not measured.
      - The step times on this machine are given in the README.
    * - K21
-     - Mutants M035 (power controller, wake index load) and M039 (window
-       control, reset value of the reject event) survived their unit tests.
-     - A unit case for M039 was added. Both rows stay listed in
-       ``dv/expected_failures.txt`` until they are killed or proved
-       equivalent.
+     - Mutant M035 of the power controller (the load condition of the wake
+       index inverted) survives its unit test.
+     - Not analysed whether it is equivalent. Listed in
+       ``dv/expected_failures.txt``.
    * - K22
      - A transfer lost to a full issue backlog leaves the slice accumulator
        one channel short. If it is channel 7 of the last sample, the last
