@@ -100,8 +100,12 @@ corruption or hang.
    * - K21
      - Mutant M035 of the power controller (the load condition of the wake
        index inverted) survives its unit test.
-     - Not analysed whether it is equivalent. Listed in
-       ``dv/expected_failures.txt``.
+     - Equivalent by reasoning but not proved: the index is read only in
+       the last slot of a period, where it holds the same value under both
+       load conditions, and only while a wake is pending, which is never the
+       case outside recording. Both waivers are taken, so the row stays
+       listed in ``dv/expected_failures.txt`` until an equivalence job
+       proves it.
    * - K22
      - A transfer lost to a full issue backlog leaves the slice accumulator
        one channel short. If it is channel 7 of the last sample, the last
