@@ -22,7 +22,7 @@ corruption or hang.
    * - K3
      - ``make formal`` does not meet its five-minute budget per job.
        ``buffer_reads`` is proved unbounded by induction with two helper
-       invariants but took 533 s in the last CI run, and ``cascade_sum`` and
+       invariants but took 409 s in the last CI run, and ``cascade_sum`` and
        ``record_binding`` are undecided at their 300 s limit. A bounded run
        of ``record_binding`` at a read lag cut to 8 or 12 periods fails one
        assertion near the window end, which is not analysed yet.
