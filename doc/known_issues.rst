@@ -19,6 +19,8 @@ corruption or hang.
    :widths: 5 40 55
 
    * - ID
+     - Issue
+     - Reason or state
    * - K3
      - ``make formal`` does not meet its five-minute budget per job.
        ``buffer_reads`` is proved unbounded by induction with two helper

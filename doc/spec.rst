@@ -722,16 +722,16 @@ transfers) before it loses one.
 
 .. table:: Delay generator to read scheduler (one channel per transfer)
 
-   ================== ============== ===================================================
-   Signal             Width          Meaning
-   ================== ============== ===================================================
-   ``valid``, ``stop`` 1, 1          handshake
-   ``tag``            ``tag_t``      window, sample ``n``, last
-   ``channel``        3              channel of the slice, 0 to 7 in order per sample
-   ``delay_int[l]``   4 x 16         ``i_l``
-   ``phase[l]``       4 x 6          ``phi_l``
-   ``weight``         15             ``w``, zero means not issued
-   ================== ============== ===================================================
+   ==================== ============== ===================================================
+   Signal               Width          Meaning
+   ==================== ============== ===================================================
+   ``valid``, ``stop``  1, 1           handshake
+   ``tag``              ``tag_t``      window, sample ``n``, last
+   ``channel``          3              channel of the slice, 0 to 7 in order per sample
+   ``delay_int[l]``     4 x 16         ``i_l``
+   ``phase[l]``         4 x 6          ``phi_l``
+   ``weight``           15             ``w``, zero means not issued
+   ==================== ============== ===================================================
 
 The delay generator presents sample ``n`` of channel ``c`` no later than slot
 ``c`` of period ``n + L - 2``. Inside the delay generator the offset
@@ -741,38 +741,38 @@ period ``n + L - 4``.
 
 .. table:: Read scheduler to line engines (one channel per transfer)
 
-   ================== ============== ===================================================
-   Signal             Width          Meaning
-   ================== ============== ===================================================
-   ``valid``, ``stop`` 1, 1          handshake, one transfer per channel slot
-   ``tag``            ``tag_t``      window, sample ``n``, last
-   ``channel``        3              channel of the slice
-   ``window``         336            the channel's three words, word ``b`` in bits 111:0
-   ``tap_offset[l]``  4 x 5          ``o_l``
-   ``phase[l]``       4 x 6          ``phi_l``
-   ``weight``         15             ``w``
-   ``fault``          1              window fault on this channel sample
-   ================== ============== ===================================================
+   ==================== ============== ===================================================
+   Signal               Width          Meaning
+   ==================== ============== ===================================================
+   ``valid``, ``stop``  1, 1           handshake, one transfer per channel slot
+   ``tag``              ``tag_t``      window, sample ``n``, last
+   ``channel``          3              channel of the slice
+   ``window``           336            the channel's three words, word ``b`` in bits 111:0
+   ``tap_offset[l]``    4 x 5          ``o_l``
+   ``phase[l]``         4 x 6          ``phi_l``
+   ``weight``           15             ``w``
+   ``fault``            1              window fault on this channel sample
+   ==================== ============== ===================================================
 
 .. table:: Slice accumulator to cascade node (one sample per transfer)
 
-   ================== ============== ===================================================
-   Signal             Width          Meaning
-   ================== ============== ===================================================
-   ``valid``, ``stop`` 1, 1          handshake
-   ``tag``            ``tag_t``      window, sample ``n``, last
-   ``partial[l]``     4 x 22         ``P_l(n)``
-   ================== ============== ===================================================
+   ==================== ============== ===================================================
+   Signal               Width          Meaning
+   ==================== ============== ===================================================
+   ``valid``, ``stop``  1, 1           handshake
+   ``tag``              ``tag_t``      window, sample ``n``, last
+   ``partial[l]``       4 x 22         ``P_l(n)``
+   ==================== ============== ===================================================
 
 .. table:: Cascade chain and cascade to corrector (one line value per transfer)
 
-   ================== ============== ===================================================
-   Signal             Width          Meaning
-   ================== ============== ===================================================
-   ``valid``, ``stop`` 1, 1          handshake
-   ``tag``            ``line_tag_t`` window, sample, last, line
-   ``value``          27             running sum
-   ================== ============== ===================================================
+   ==================== ============== ===================================================
+   Signal               Width          Meaning
+   ==================== ============== ===================================================
+   ``valid``, ``stop``  1, 1           handshake
+   ``tag``              ``line_tag_t`` window, sample, last, line
+   ``value``            27             running sum
+   ==================== ============== ===================================================
 
 The power controller drives the signals in the next table to every slice
 and its cascade node. It watches each slice accumulator's handover (valid,
@@ -846,12 +846,12 @@ delay-error monitor of the top-level tests measures the result.
 
 .. table:: Error-to-signal budget for a 2.5 MHz pulse with 60 % bandwidth
 
-   ===================================== ============
-   Source                                Estimate
-   ===================================== ============
-   Cubic interpolation at 16 samples/cycle  -65 dB
-   Delay quantization to 1/64 sample     -53 dB
-   Window index in steps of 1/128        -50 dB
-   Coefficient, product and sum rounding below -80 dB
-   Target                                -45 dB
-   ===================================== ============
+   ========================================= ============
+   Source                                    Estimate
+   ========================================= ============
+   Cubic interpolation at 16 samples/cycle   -65 dB
+   Delay quantization to 1/64 sample         -53 dB
+   Window index in steps of 1/128            -50 dB
+   Coefficient, product and sum rounding     below -80 dB
+   Target                                    -45 dB
+   ========================================= ============
