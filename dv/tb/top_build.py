@@ -4,6 +4,8 @@
 
 import os
 
+import pytest
+
 import simulation
 
 TOPLEVEL = "gmb_tb_top"
@@ -44,3 +46,16 @@ def build_top(build="gmb_bf64"):
 def run_top(runner, build, test_module, testcase):
     simulation.run(runner, TOPLEVEL, test_module, testcase=testcase,
                    extra_env={"GMB_TB_BUILD": build})
+
+
+def plan_cases(plan, known_failures):
+    """Parametrize decorator for a pytest test from its cases in plan."""
+    def cases(name):
+        params = []
+        for case in plan[name]:
+            marks = []
+            if case in known_failures:
+                marks.append(pytest.mark.xfail(reason=known_failures[case], strict=False))
+            params.append(pytest.param(case, marks=marks, id=case))
+        return pytest.mark.parametrize("testcase", params)
+    return cases

@@ -1147,14 +1147,7 @@ def runner():
 KNOWN_FAILURES = {}
 
 
-def cases(name):
-    params = []
-    for case in PLAN[name]:
-        marks = []
-        if case in KNOWN_FAILURES:
-            marks.append(pytest.mark.xfail(reason=KNOWN_FAILURES[case], strict=False))
-        params.append(pytest.param(case, marks=marks, id=case))
-    return pytest.mark.parametrize("testcase", params)
+cases = top_build.plan_cases(PLAN, KNOWN_FAILURES)
 
 
 @cases("test_one_transmit")

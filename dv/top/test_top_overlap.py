@@ -321,14 +321,7 @@ def runner():
     return top_build.build_top(BUILD)
 
 
-def cases(name):
-    params = []
-    for case in PLAN[name]:
-        marks = []
-        if case in KNOWN_FAILURES:
-            marks.append(pytest.mark.xfail(reason=KNOWN_FAILURES[case], strict=False))
-        params.append(pytest.param(case, marks=marks, id=case))
-    return pytest.mark.parametrize("testcase", params)
+cases = top_build.plan_cases(PLAN, KNOWN_FAILURES)
 
 
 @cases("test_overlap_frame")
