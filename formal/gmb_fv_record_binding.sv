@@ -20,7 +20,7 @@ module gmb_fv_record_binding
     input logic                          i_arready,
     input logic                          i_rvalid,
     input logic [      AXI_ID_WIDTH-1:0] i_rid,
-    input logic [    AXI_DATA_WIDTH-1:0] i_rdata,
+    input logic                          i_rdata,
     input logic [                   1:0] i_rresp,
     input logic                          i_check_finish,
     input logic                          i_check_pass,
@@ -32,7 +32,6 @@ module gmb_fv_record_binding
   localparam int GEN_WIDTH = 16;
   localparam int NUM_CHANNELS = 64;
   localparam int RECORD_BEATS = RECORD_BYTES / (AXI_DATA_WIDTH / 8);
-  localparam int MAX_LENGTH = 16;
   localparam logic [SLOT_WIDTH-1:0] LAST_SLOT = SLOT_WIDTH'(CYCLES_PER_PERIOD - 1);
 
   typedef logic [RECORD_SLOT_WIDTH-1:0] slot_t;
@@ -64,11 +63,16 @@ module gmb_fv_record_binding
   // Reset and time base
   // ==========================================================================
 
-  // The slot is free, so a period can be as short as one cycle. This
-  // contains every real slot sequence and brings the deadline within 240
-  // cycles of a trigger.
+  // Only the tick and slot 8 matter to the units. While a window records,
+  // the ingress front counts the slots, so the tick follows slot 8 and comes
+  // at no other time. Slots 1 to 7 may last any number of cycles here, so a
+  // period lasts two cycles or more, which contains the real nine. Outside
+  // recording the slot is free, because the front may realign it.
   logic                           rst_n = 1'b0;
   logic        [  SLOT_WIDTH-1:0] slot_r;
+  logic        [  SLOT_WIDTH-1:0] slot_d_r;
+  logic                           recording;
+  logic                           recording_d_r;
   logic                           tick;
 
   assign slot_r = i_slot;
@@ -76,18 +80,27 @@ module gmb_fv_record_binding
 
   always_ff @(posedge i_clk) begin
     rst_n <= 1'b1;
+    if (!rst_n) begin
+      slot_d_r      <= '0;
+      recording_d_r <= 1'b0;
+    end else begin
+      slot_d_r      <= slot_r;
+      recording_d_r <= recording;
+    end
   end
 
   always_comb begin
     assume (i_slot <= LAST_SLOT);
+    if (rst_n && recording_d_r) begin
+      assume ((slot_d_r == LAST_SLOT) == (i_slot == '0));
+    end
   end
 
   // ==========================================================================
   // Register banks
   // ==========================================================================
 
-  // Commit, swap and generation as the registers keep them. Window lengths
-  // are short, so a window lasts at most MAX_LENGTH + 272 periods.
+  // Commit, swap and generation as the registers keep them
   logic                 active_bank_r;
   logic                 commit_pending_r;
   logic [GEN_WIDTH-1:0] bank_gen_r;
@@ -104,11 +117,6 @@ module gmb_fv_record_binding
       end
       commit_pending_r <= (commit_pending_r && !swap) || i_commit;
     end
-  end
-
-  always_comb begin
-    assume (i_window_len[0] <= SAMPLE_INDEX_WIDTH'(MAX_LENGTH));
-    assume (i_window_len[1] <= SAMPLE_INDEX_WIDTH'(MAX_LENGTH));
   end
 
   // ==========================================================================
@@ -173,7 +181,7 @@ module gmb_fv_record_binding
       .o_accept                (accept),
       .o_swap                  (swap),
       .o_overrun               (),
-      .o_recording             (),
+      .o_recording             (recording),
       .o_frame                 (),
       .o_last_tx               (unused_last_tx),
       .o_bank_busy             (),
@@ -254,7 +262,7 @@ module gmb_fv_record_binding
       .o_axi_arvalid   (arvalid),
       .i_axi_arready   (i_arready),
       .i_axi_rid       (i_rid),
-      .i_axi_rdata     (i_rdata),
+      .i_axi_rdata     (AXI_DATA_WIDTH'(i_rdata)),
       .i_axi_rresp     (i_rresp),
       .i_axi_rlast     (rlast),
       .i_axi_rvalid    (i_rvalid && rst_n),
@@ -275,9 +283,7 @@ module gmb_fv_record_binding
   assign rlast = beat_r[i_rid[RECORD_SLOT_WIDTH-1:0]] == 2'(RECORD_BEATS - 1);
   assign new_address = arvalid && !arvalid_held_r;
 
-  // Eight bits of each record vary, which is enough to tell fetches apart
   always_comb begin
-    assume (i_rdata[AXI_DATA_WIDTH-1:8] == '0);
     if (rst_n && i_rvalid) begin
       assume (i_rid < AXI_ID_WIDTH'(NUM_SLOTS));
       assume (burst_open_r[i_rid[RECORD_SLOT_WIDTH-1:0]]);
@@ -355,7 +361,6 @@ module gmb_fv_record_binding
   slot_t      watch_slot_r;
   logic       watch_armed_r;
   record_t    watch_record_r;
-  logic       accept_d_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -364,10 +369,7 @@ module gmb_fv_record_binding
       watch_bound_r <= 1'b0;
       watch_slot_r  <= '0;
       watch_armed_r <= 1'b0;
-      accept_d_r    <= 1'b0;
     end else begin
-      accept_d_r <= accept;
-
       case (watch_r)
         WATCH_IDLE: begin
           if (accept && i_watch_pick) begin
@@ -430,6 +432,161 @@ module gmb_fv_record_binding
       end
       if (new_address) begin
         a_no_open_burst_refetch : assert (!burst_open_r[arid[RECORD_SLOT_WIDTH-1:0]]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+
+  // The deadline of the newest window has passed
+  logic deadline_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      deadline_done_r <= 1'b0;
+    end else if (accept) begin
+      deadline_done_r <= 1'b0;
+    end else if (deadline) begin
+      deadline_done_r <= 1'b1;
+    end
+  end
+
+  localparam logic [1:0] SLOT_FREE = 2'd0;
+  localparam logic [1:0] SLOT_FETCH = 2'd1;
+  localparam logic [1:0] SLOT_CHECK = 2'd2;
+  localparam logic [1:0] SLOT_ARMED = 2'd3;
+  localparam logic [PERIOD_WIDTH-1:0] DEADLINE_PERIOD = PERIOD_WIDTH'(RECORD_DEADLINE);
+  localparam logic [PERIOD_WIDTH-1:0] LAG = PERIOD_WIDTH'(READ_LAG);
+
+  logic                 started;
+  logic                 binding_phase;
+  logic [PERIOD_WIDTH-1:0] period;
+  logic [1:0]           slot_state[NUM_SLOTS];
+  slot_t                window_slot[NUM_WINDOWS];
+
+  assign started       = u_window_ctrl.started_r;
+  assign period        = u_window_ctrl.period_r;
+  assign binding_phase = u_window_ctrl.recording_r && !deadline_done_r;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_state[s] = u_sequencer.state_r[s];
+    end
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      window_slot[w] = desc[w].slot;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // Window timeline
+      inv_started : assert (!started || (u_window_ctrl.recording_r && recording_d_r));
+      inv_pending :
+      assert (!u_window_ctrl.start_pending_r ||
+          (u_window_ctrl.recording_r && !started && period == '0 && !deadline_done_r));
+      inv_recording :
+      assert (!u_window_ctrl.recording_r || u_window_ctrl.start_pending_r || started);
+      inv_end :
+      assert (!u_window_ctrl.recording_r ||
+          u_window_ctrl.end_period_r == PERIOD_WIDTH'(u_window_ctrl.length_r) + LAG);
+      inv_period_end : assert (!started || period <= u_window_ctrl.end_period_r);
+      inv_period_tick :
+      assert (!started || !(period == u_window_ctrl.end_period_r ||
+          (period == DEADLINE_PERIOD && !deadline_done_r)) || slot_d_r == LAST_SLOT);
+      inv_before_deadline : assert (!started || period >= DEADLINE_PERIOD || !deadline_done_r);
+      inv_after_deadline : assert (!started || period <= DEADLINE_PERIOD || deadline_done_r);
+      inv_started_id : assert (!started || u_window_ctrl.recording_id_r == u_window_ctrl.newest_id_r);
+      inv_ids : assert (next_id_r == u_window_ctrl.newest_id_r + 1'b1);
+
+      // Sequencer binding steps
+      inv_phase :
+      assert (binding_phase ==
+          (u_sequencer.accept_d_r || u_sequencer.bind_step_r || u_sequencer.current_r));
+      inv_steps :
+      assert (!(u_sequencer.accept_d_r && (u_sequencer.bind_step_r || u_sequencer.current_r)) &&
+          !(u_sequencer.bind_step_r && u_sequencer.current_r));
+      inv_want_demand :
+      assert (!u_sequencer.want_valid_r[0] || (u_sequencer.current_r && !u_sequencer.bound_valid_r));
+      inv_bound_current : assert (!u_sequencer.bound_valid_r || u_sequencer.current_r);
+      inv_bound_slot :
+      assert (!u_sequencer.bound_valid_r ||
+          (u_sequencer.bound_r[u_sequencer.bound_slot_r] &&
+           slot_state[u_sequencer.bound_slot_r] != SLOT_FREE &&
+           !u_sequencer.drop_r[u_sequencer.bound_slot_r]));
+
+      // Fetches and checks
+      inv_held : assert (!arvalid_held_r || u_sequencer.ar_valid_r);
+      inv_address :
+      assert (!u_sequencer.ar_valid_r ||
+          (slot_state[u_sequencer.ar_slot_r] == SLOT_FETCH && !burst_open_r[u_sequencer.ar_slot_r] &&
+           u_sequencer.beat_r[u_sequencer.ar_slot_r] == '0));
+      inv_check :
+      assert (!(check_running_r || check_done_r) ||
+          (slot_state[u_sequencer.check_slot_r] == SLOT_CHECK && !(check_running_r && check_done_r)));
+
+      // Formed windows hold distinct armed slots
+      inv_newest_formed : assert (!formed_r[u_window_ctrl.newest_id_r] || deadline_done_r);
+      inv_newest_flight :
+      assert (!binding_phase ||
+          (in_flight_r[u_window_ctrl.newest_id_r] && u_window_ctrl.in_flight_r[u_window_ctrl.newest_id_r]));
+      inv_release :
+      assert (!release_valid || (u_sequencer.bound_r[release_slot] &&
+          slot_state[release_slot] == SLOT_ARMED &&
+          !(u_sequencer.bound_valid_r && u_sequencer.bound_slot_r == release_slot)));
+
+      // Watched window
+      if (watch_r == WATCH_IDLE) begin
+        inv_watch_idle : assert (!watch_bound_r && !watch_armed_r);
+      end
+      if (watch_r == WATCH_BINDING) begin
+        inv_watch_binding :
+        assert (watch_id_r == u_window_ctrl.newest_id_r && u_window_ctrl.recording_r &&
+            deadline_done_r == record_valid && in_flight_r[watch_id_r] && !formed_r[watch_id_r]);
+        inv_watch_armed : assert (!watch_armed_r || watch_bound_r);
+      end
+      if (watch_r == WATCH_FLIGHT) begin
+        inv_watch_flight : assert (formed_r[watch_id_r]);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_inv
+    always_comb begin
+      if (rst_n) begin
+        inv_burst : assert (!burst_open_r[s] || slot_state[s] == SLOT_FETCH);
+        inv_fetch :
+        assert (slot_state[s] != SLOT_FETCH ||
+            ((u_sequencer.ar_valid_r && u_sequencer.ar_slot_r == slot_t'(s)) != burst_open_r[s]));
+        inv_beat : assert (burst_open_r[s] ? u_sequencer.beat_r[s] == beat_r[s] : beat_r[s] == '0);
+      end
+    end
+  end
+
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_window_inv
+    always_comb begin
+      if (rst_n) begin
+        inv_flight_both : assert (!u_window_ctrl.in_flight_r[w] || in_flight_r[w]);
+        inv_flight_formed :
+        assert (!in_flight_r[w] || formed_r[w] || (window_id_t'(w) == u_window_ctrl.newest_id_r &&
+            u_window_ctrl.recording_r && (!deadline_done_r || record_valid)));
+      end
+      if (rst_n && formed_r[w]) begin
+        inv_formed_flight : assert (in_flight_r[w] && u_window_ctrl.in_flight_r[w]);
+        inv_formed_slot :
+        assert (u_sequencer.bound_r[window_slot[w]] && slot_state[window_slot[w]] == SLOT_ARMED);
+        inv_formed_bound :
+        assert (!u_sequencer.bound_valid_r || window_slot[w] != u_sequencer.bound_slot_r);
+        inv_formed_release : assert (!release_valid || window_slot[w] != release_slot);
+      end
+    end
+
+    for (genvar v = w + 1; v < NUM_WINDOWS; v++) begin : g_pair
+      always_comb begin
+        if (rst_n && formed_r[w] && formed_r[v]) begin
+          inv_formed_distinct : assert (window_slot[v] != window_slot[w]);
+        end
       end
     end
   end

@@ -4,10 +4,11 @@
 
 [options]
 mode prove
+depth 3
 timeout 300
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS gmb_pkg.sv gmb_record_multiplier.sv gmb_record_check.sv gmb_sequencer.sv gmb_window_ctrl.sv gmb_fv_record_binding.sv --top gmb_fv_record_binding
