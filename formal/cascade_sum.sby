@@ -4,10 +4,11 @@
 
 [options]
 mode prove
+depth 4
 timeout 300
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS gmb_pkg.sv gmb_sync_fifo.sv gmb_slice_acc.sv gmb_cascade_node.sv gmb_fv_cascade_sum.sv --top gmb_fv_cascade_sum

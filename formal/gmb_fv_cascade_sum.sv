@@ -424,4 +424,444 @@ module gmb_fv_cascade_sum
     end
   end
 
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+
+  // Every partial and token in flight holds the value that the watched
+  // contribution gives its tag, and partials and tokens meet in order.
+  localparam int ACC_QUEUE_WIDTH = $bits(tag_t) + NUM_LINES * PARTIAL_WIDTH;
+
+  window_id_t newest;
+  window_id_t older;
+  window_id_t last_window_r;
+
+  // Last window that entered the chain
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      last_window_r <= '0;
+    end else if (record_valid && !i_skip) begin
+      last_window_r <= window_id_r;
+    end
+  end
+  logic       watch_on;
+
+  assign newest   = window_id_r - 1'b1;
+  assign older    = window_id_r;
+  assign watch_on = watch_active_r && watch_fired_r;
+
+  function automatic logic watched_tag(input tag_t tag, input logic on, input window_id_t window,
+                                       input sample_index_t sample);
+    return on && tag.window == window && tag.sample == sample;
+  endfunction
+
+  // Token b directly follows token a in the chain order of sample, then
+  // line, then window
+  function automatic logic follows(input line_tag_t a, input line_tag_t b);
+    if (a.line != LAST_LINE) begin
+      return b.tag.window == a.tag.window && b.tag.sample == a.tag.sample && b.line == a.line + 1'b1;
+    end else if (!a.tag.last) begin
+      return b.tag.window == a.tag.window && b.tag.sample == a.tag.sample + 1'b1 && b.line == '0;
+    end else begin
+      return b.tag.window != a.tag.window && b.tag.window == last_window_r && b.tag.sample == '0 &&
+          b.line == '0;
+    end
+  endfunction
+
+  // Acc queue entries
+  tag_t     acc_entry_tag    [NUM_NODES] [2];
+  partial_t acc_entry_partial[NUM_NODES] [2] [NUM_LINES];
+  logic     acc_entry_valid  [NUM_NODES] [2];
+
+  for (genvar k = 0; k < NUM_NODES; k++) begin : g_acc_entry
+    for (genvar e = 0; e < 2; e++) begin : g_entry
+      logic [ACC_QUEUE_WIDTH-1:0] raw;
+
+      assign raw = g_slice[k].u_acc.u_queue.mem_r[g_slice[k].u_acc.u_queue.read_ptr_r ^ 1'(e)];
+      assign acc_entry_tag[k][e] = raw[ACC_QUEUE_WIDTH-1-:$bits(tag_t)];
+      assign acc_entry_valid[k][e] = g_slice[k].u_acc.u_queue.count_r > 2'(e);
+      for (genvar l = 0; l < NUM_LINES; l++) begin : g_line
+        assign acc_entry_partial[k][e][l] = raw[l*PARTIAL_WIDTH+:PARTIAL_WIDTH];
+      end
+    end
+  end
+
+  // Node queue entries
+  tag_t     node_entry_tag    [NUM_NODES] [2];
+  partial_t node_entry_partial[NUM_NODES] [2] [NUM_LINES];
+  logic     node_entry_valid  [NUM_NODES] [2];
+
+  for (genvar e = 0; e < 2; e++) begin : g_node_entry
+    assign node_entry_tag[0][e]   = u_head.queue_r[e].tag;
+    assign node_entry_valid[0][e] = u_head.queue_valid_r[e];
+    assign node_entry_tag[1][e]   = u_tail.queue_r[e].tag;
+    assign node_entry_valid[1][e] = u_tail.queue_valid_r[e];
+    for (genvar l = 0; l < NUM_LINES; l++) begin : g_line
+      assign node_entry_partial[0][e][l] = u_head.queue_r[e].partial[l];
+      assign node_entry_partial[1][e][l] = u_tail.queue_r[e].partial[l];
+    end
+  end
+
+  for (genvar k = 0; k < NUM_NODES; k++) begin : g_slice_inv
+    always_comb begin
+      if (rst_n) begin
+        inv_engine_valid : assert (!engine_valid_r[k] || engine_busy[k]);
+        inv_engine_state : assert (!(engine_busy[k] && engine_armed_r[k]));
+        inv_engine_channel : assert (engine_busy[k] || engine_channel_r[k] == '0);
+        if (engine_busy[k] || engine_armed_r[k]) begin
+          inv_engine_window :
+          assert (engine_window_r[k] == newest && newest == last_window_r && in_chain_r[newest] &&
+              engine_end_r[k] == length_of_r[newest] - 1'b1 &&
+              engine_sample_r[k] <= engine_end_r[k]);
+        end
+        if (engine_busy[k]) begin
+          inv_engine_alone : assert (!in_chain_r[older]);
+        end
+      end
+    end
+
+    for (genvar l = 0; l < NUM_LINES; l++) begin : g_line_inv
+      always_comb begin
+        if (rst_n && engine_channel_r[k] != '0) begin
+          inv_running :
+          assert (g_slice[k].u_acc.partial_r[l] == PARTIAL_WIDTH'(watch_slice == 1'(k) &&
+              watched_tag(engine_tag[k], watch_on, watch_window_r, watch_sample) && watch_issued_r[l]));
+        end
+      end
+    end
+
+    for (genvar e = 0; e < 2; e++) begin : g_entry_inv
+      always_comb begin
+        if (rst_n && acc_entry_valid[k][e]) begin
+          inv_acc_window : assert (in_chain_r[acc_entry_tag[k][e].window]);
+        end
+        if (rst_n && node_entry_valid[k][e]) begin
+          inv_node_window : assert (in_chain_r[node_entry_tag[k][e].window]);
+        end
+      end
+
+      for (genvar l = 0; l < NUM_LINES; l++) begin : g_line_inv
+        always_comb begin
+          if (rst_n && acc_entry_valid[k][e]) begin
+            inv_acc_value :
+            assert (acc_entry_partial[k][e][l] == PARTIAL_WIDTH'(watch_slice == 1'(k) &&
+                watched_tag(acc_entry_tag[k][e], watch_on, watch_window_r, watch_sample) &&
+                watch_issued_r[l]));
+          end
+          if (rst_n && node_entry_valid[k][e]) begin
+            inv_node_value :
+            assert (node_entry_partial[k][e][l] == PARTIAL_WIDTH'(watch_slice == 1'(k) &&
+                watched_tag(node_entry_tag[k][e], watch_on, watch_window_r, watch_sample) &&
+                watch_issued_r[l]));
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        inv_node_order : assert (!node_entry_valid[k][1] || node_entry_valid[k][0]);
+        inv_acc_count :
+        assert (g_slice[k].u_acc.u_queue.count_r <= 2'd2 &&
+            g_slice[k].u_acc.u_queue.write_ptr_r ==
+            (g_slice[k].u_acc.u_queue.read_ptr_r ^ g_slice[k].u_acc.u_queue.count_r[0]));
+        if (chain_valid[k]) begin
+          inv_token_window : assert (in_chain_r[chain_tag[k].tag.window]);
+          inv_token_value :
+          assert (chain_value[k] == SUM_WIDTH'(watch_slice <= 1'(k) &&
+              watched_tag(chain_tag[k].tag, watch_on, watch_window_r, watch_sample) &&
+              watch_issued_r[chain_tag[k].line]));
+        end
+      end
+    end
+  end
+
+  // Token source and the skid register of the body node
+  always_comb begin
+    if (rst_n) begin
+      if (u_head.g_head.active_r) begin
+        inv_head_window :
+        assert (in_chain_r[u_head.g_head.window_r] &&
+            u_head.g_head.last_sample_r == length_of_r[u_head.g_head.window_r] - 1'b1 &&
+            u_head.g_head.sample_r <= u_head.g_head.last_sample_r);
+      end
+      if (u_head.g_head.active_r && u_head.g_head.window_r != last_window_r) begin
+        inv_head_older : assert (u_head.g_head.pending_r);
+      end
+      if (u_head.g_head.pending_r) begin
+        inv_head_pending_last : assert (u_head.g_head.pending_window_r == last_window_r);
+        inv_head_pending :
+        assert (u_head.g_head.active_r && in_chain_r[u_head.g_head.pending_window_r] &&
+            u_head.g_head.pending_window_r != u_head.g_head.window_r &&
+            u_head.g_head.pending_last_r == length_of_r[u_head.g_head.pending_window_r] - 1'b1);
+      end
+      if (u_tail.g_body.skid_valid_r) begin
+        inv_skid_window : assert (in_chain_r[u_tail.g_body.skid_tag_r.tag.window]);
+        inv_skid_value :
+        assert (u_tail.g_body.skid_value_r == SUM_WIDTH'(watch_slice == 1'b0 &&
+            watched_tag(u_tail.g_body.skid_tag_r.tag, watch_on, watch_window_r, watch_sample) &&
+            watch_issued_r[u_tail.g_body.skid_tag_r.line]));
+      end
+      if (watch_active_r) begin
+        inv_watch_window : assert (in_chain_r[watch_window_r] && length_of_r[watch_window_r] == watch_length_r);
+      end
+    end
+  end
+
+  // Tokens in the chain registers, from the tail output up to the source
+  line_tag_t source_tag;
+  line_tag_t skid_tag;
+  logic      skid_valid;
+  logic      source_valid;
+
+  assign source_valid = u_head.g_head.active_r;
+  assign source_tag   = '{
+          tag: '{
+              window: u_head.g_head.window_r,
+              sample : u_head.g_head.sample_r,
+              last: u_head.g_head.sample_r == u_head.g_head.last_sample_r
+          },
+          line: u_head.g_head.line_r
+      };
+  assign skid_valid   = u_tail.g_body.skid_valid_r;
+  assign skid_tag     = u_tail.g_body.skid_tag_r;
+
+  always_comb begin
+    if (rst_n) begin
+      if (skid_valid && chain_valid[0]) begin
+        inv_follow_skid_head : assert (follows(skid_tag, chain_tag[0]));
+      end
+      if (chain_valid[0] && source_valid) begin
+        inv_follow_head_source : assert (follows(chain_tag[0], source_tag));
+      end
+      if (skid_valid && !chain_valid[0] && source_valid) begin
+        inv_follow_skid_source : assert (follows(skid_tag, source_tag));
+      end
+      if (chain_valid[1] && skid_valid) begin
+        inv_follow_tail_skid : assert (follows(chain_tag[1], skid_tag));
+      end
+      if (chain_valid[1] && !skid_valid && chain_valid[0]) begin
+        inv_follow_tail_head : assert (follows(chain_tag[1], chain_tag[0]));
+      end
+      if (chain_valid[1] && !skid_valid && !chain_valid[0] && source_valid) begin
+        inv_follow_tail_source : assert (follows(chain_tag[1], source_tag));
+      end
+      if (!source_valid) begin
+        inv_source_idle : assert (!u_head.g_head.pending_r);
+        if (chain_valid[0]) begin
+          inv_source_idle_head : assert (chain_tag[0].tag.last && chain_tag[0].line == LAST_LINE);
+        end
+        if (skid_valid && !chain_valid[0]) begin
+          inv_source_idle_skid : assert (skid_tag.tag.last && skid_tag.line == LAST_LINE);
+        end
+        if (chain_valid[1] && !skid_valid && !chain_valid[0]) begin
+          inv_source_idle_tail : assert (chain_tag[1].tag.last && chain_tag[1].line == LAST_LINE);
+        end
+      end
+      if (skid_valid) begin
+        inv_skid_last :
+        assert (skid_tag.tag.last == (skid_tag.tag.sample == length_of_r[skid_tag.tag.window] - 1'b1) &&
+            skid_tag.tag.sample < length_of_r[skid_tag.tag.window]);
+      end
+    end
+  end
+
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_window_inv
+    always_comb begin
+      if (rst_n && in_chain_r[w]) begin
+        inv_length :
+        assert (length_of_r[w] != '0 && length_of_r[w] <= SAMPLE_INDEX_WIDTH'(MAX_LENGTH));
+      end
+      if (rst_n && in_chain_r[w]) begin
+        inv_in_chain :
+        assert ((source_valid && u_head.g_head.window_r == window_id_t'(w)) ||
+            (u_head.g_head.pending_r && u_head.g_head.pending_window_r == window_id_t'(w)) ||
+            (chain_valid[0] && chain_tag[0].tag.window == window_id_t'(w)) ||
+            (skid_valid && skid_tag.tag.window == window_id_t'(w)) ||
+            (chain_valid[1] && chain_tag[1].tag.window == window_id_t'(w)));
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_NODES; k++) begin : g_token_inv
+    always_comb begin
+      if (rst_n && chain_valid[k]) begin
+        inv_token_last :
+        assert (chain_tag[k].tag.last ==
+            (chain_tag[k].tag.sample == length_of_r[chain_tag[k].tag.window] - 1'b1) &&
+            chain_tag[k].tag.sample < length_of_r[chain_tag[k].tag.window]);
+      end
+    end
+  end
+
+  // Oldest token still in the chain or still to be created
+  line_tag_t oldest_tag;
+  logic      oldest_valid;
+
+  always_comb begin
+    oldest_valid = 1'b1;
+    if (chain_valid[1]) begin
+      oldest_tag = chain_tag[1];
+    end else if (skid_valid) begin
+      oldest_tag = skid_tag;
+    end else if (chain_valid[0]) begin
+      oldest_tag = chain_tag[0];
+    end else begin
+      oldest_tag   = source_tag;
+      oldest_valid = source_valid;
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_seen_inv
+    always_comb begin
+      if (rst_n && !watch_used_r) begin
+        inv_watch_unused : assert (!watch_active_r && !watch_fired_r && !seen_r[l]);
+      end
+      if (rst_n && !watch_fired_r) begin
+        inv_watch_issued : assert (!watch_issued_r[l]);
+      end
+      if (rst_n && watch_active_r) begin
+        inv_seen :
+        assert (seen_r[l] == (oldest_valid && oldest_tag.tag.window == watch_window_r &&
+            (oldest_tag.tag.sample > watch_sample ||
+             (oldest_tag.tag.sample == watch_sample && oldest_tag.line > LINE_WIDTH'(l)))));
+      end
+    end
+  end
+
+  // Partials of each slice run from the first owned sample that has not
+  // yet passed its node, in order, up to the sample being accumulated
+  localparam int COUNT_WIDTH = SAMPLE_INDEX_WIDTH + 2;
+
+  for (genvar k = 0; k < NUM_NODES; k++) begin : g_order_inv
+    line_tag_t                   next_tag;
+    logic                        next_valid;
+    sample_index_t               wake;
+    logic      [COUNT_WIDTH-1:0] base;
+    logic      [COUNT_WIDTH-1:0] queued;
+    logic      [COUNT_WIDTH-1:0] length;
+    logic      [COUNT_WIDTH-1:0] node_count;
+    logic                        engine_current;
+
+    logic [LINE_WIDTH-1:0] next_line;
+    sample_index_t         engine_wake;
+    sample_index_t         last_wake;
+
+    if (k == 0) begin : g_head
+      assign next_tag   = source_tag;
+      assign next_valid = source_valid;
+      assign wake       = u_head.wake_r[next_tag.tag.window];
+      assign next_line  = u_head.next_line_r;
+      assign engine_wake = u_head.wake_r[engine_window_r[k]];
+      assign last_wake   = u_head.wake_r[last_window_r];
+    end else begin : g_body
+      assign next_tag   = skid_valid ? skid_tag : (chain_valid[0] ? chain_tag[0] : source_tag);
+      assign next_valid = skid_valid || chain_valid[0] || source_valid;
+      assign wake       = u_tail.wake_r[next_tag.tag.window];
+      assign next_line  = u_tail.next_line_r;
+      assign engine_wake = u_tail.wake_r[engine_window_r[k]];
+      assign last_wake   = u_tail.wake_r[last_window_r];
+    end
+
+    assign node_count = COUNT_WIDTH'(node_entry_valid[k][0]) + COUNT_WIDTH'(node_entry_valid[k][1]);
+    assign queued = node_count + COUNT_WIDTH'(g_slice[k].u_acc.u_queue.count_r);
+    assign base = (next_tag.tag.sample > wake) ? COUNT_WIDTH'(next_tag.tag.sample) : COUNT_WIDTH'(wake);
+    assign length = COUNT_WIDTH'(length_of_r[next_tag.tag.window]);
+    assign engine_current = next_tag.tag.window == engine_window_r[k] &&
+        (engine_busy[k] || engine_armed_r[k]);
+
+    always_comb begin
+      if (rst_n) begin
+        if (queued != '0 || engine_busy[k] || engine_armed_r[k]) begin
+          inv_next_valid : assert (next_valid);
+        end
+        inv_next_line :
+        assert (next_line == ((next_valid && next_tag.tag.sample >= wake) ? next_tag.line : '0));
+        if (next_valid && next_tag.tag.sample >= wake && next_tag.line != '0) begin
+          inv_partial_held : assert (node_entry_valid[k][0]);
+        end
+        if (next_valid && engine_current && engine_busy[k]) begin
+          inv_count_busy : assert (base + queued == COUNT_WIDTH'(engine_sample_r[k]));
+        end
+        if (next_valid && engine_current && engine_armed_r[k]) begin
+          inv_count_armed :
+          assert (queued == '0 && COUNT_WIDTH'(next_tag.tag.sample) <= COUNT_WIDTH'(wake));
+        end
+        if (engine_armed_r[k]) begin
+          inv_armed_wake :
+          assert (engine_sample_r[k] == engine_wake && engine_wake < length_of_r[engine_window_r[k]]);
+        end
+        if (engine_busy[k]) begin
+          inv_busy_wake : assert (engine_sample_r[k] >= engine_wake);
+        end
+        if (in_chain_r[last_window_r] && last_wake < length_of_r[last_window_r]) begin
+          inv_last_engine :
+          assert (engine_window_r[k] == last_window_r && (engine_armed_r[k] || engine_busy[k] ||
+              engine_sample_r[k] == length_of_r[last_window_r]));
+          if (in_chain_r[~last_window_r]) begin
+            inv_last_waits : assert (engine_armed_r[k]);
+          end
+        end
+        if (next_valid && !engine_current) begin
+          inv_count_done :
+          assert (COUNT_WIDTH'(wake) >= length ? queued == '0 :
+              (base >= length ? queued == '0 : base + queued == length));
+        end
+      end
+    end
+
+    for (genvar e = 0; e < 2; e++) begin : g_entry
+      logic [COUNT_WIDTH-1:0] node_sample;
+      logic [COUNT_WIDTH-1:0] acc_sample;
+
+      assign node_sample = base + COUNT_WIDTH'(e);
+      assign acc_sample  = base + node_count + COUNT_WIDTH'(e);
+
+      always_comb begin
+        if (rst_n && node_entry_valid[k][e]) begin
+          inv_node_tag :
+          assert (node_entry_tag[k][e].last == (COUNT_WIDTH'(node_entry_tag[k][e].sample) == length - 1'b1) &&
+              node_entry_tag[k][e].window == next_tag.tag.window &&
+              COUNT_WIDTH'(node_entry_tag[k][e].sample) == node_sample);
+        end
+        if (rst_n && acc_entry_valid[k][e]) begin
+          inv_acc_tag :
+          assert (acc_entry_tag[k][e].last == (COUNT_WIDTH'(acc_entry_tag[k][e].sample) == length - 1'b1) &&
+              acc_entry_tag[k][e].window == next_tag.tag.window &&
+              COUNT_WIDTH'(acc_entry_tag[k][e].sample) == acc_sample);
+        end
+      end
+    end
+  end
+
+  // The watched contribution has been handed over exactly when its engine
+  // has passed it
+  logic          watch_passed;
+  logic          watch_current;
+  sample_index_t watch_node_wake;
+  logic          watch_channel_valid;
+
+  assign watch_channel_valid = watch_channel < 3'(CHANNELS_PER_SLICE);
+  assign watch_node_wake = watch_slice ? u_tail.wake_r[watch_window_r] : u_head.wake_r[watch_window_r];
+  assign watch_current = engine_window_r[watch_slice] == watch_window_r &&
+      (engine_busy[watch_slice] || engine_armed_r[watch_slice]);
+
+  always_comb begin
+    if (watch_current) begin
+      watch_passed = engine_busy[watch_slice] && watch_owned && watch_channel_valid &&
+          (engine_sample_r[watch_slice] > watch_sample ||
+           (engine_sample_r[watch_slice] == watch_sample &&
+            3'(engine_channel_r[watch_slice]) > watch_channel));
+    end else begin
+      watch_passed = watch_owned && watch_channel_valid;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && watch_active_r) begin
+      inv_watch_wake : assert (watch_wake_r == watch_node_wake);
+      inv_watch_fired : assert (watch_fired_r == watch_passed);
+    end
+  end
+
 endmodule
