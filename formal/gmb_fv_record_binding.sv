@@ -436,6 +436,14 @@ module gmb_fv_record_binding
     end
   end
 
+  // Reach of the watched window, run in cover mode
+  always_comb begin
+    if (rst_n) begin
+      c_watch_flight : cover (in_flight);
+      c_watch_released : cover (watch_r == WATCH_DONE && release_valid && release_slot == watch_slot_r);
+    end
+  end
+
   // ==========================================================================
   // Induction invariants
   // ==========================================================================
