@@ -21,7 +21,7 @@ module gmb_fv_buffer_reads
 );
 
   localparam int CHANNEL_WIDTH = $clog2(CHANNELS_PER_SLICE);
-  localparam int PERIOD_WIDTH = 17;
+  localparam int PERIOD_WIDTH = SAMPLE_INDEX_WIDTH + 2;
   localparam int NUM_ACTIVE = 2;
   localparam int WORD_INDEX_WIDTH = 12;
   localparam int BASE_WIDTH = DELAY_INT_WIDTH + 2;
@@ -32,7 +32,7 @@ module gmb_fv_buffer_reads
 
   typedef logic [CHANNEL_WIDTH-1:0] channel_t;
   typedef logic signed [BASE_WIDTH-1:0] base_t;
-  typedef logic signed [PERIOD_WIDTH:0] wide_t;
+  typedef logic signed [DELAY_INT_WIDTH+1:0] wide_t;
 
   // Sample buffer signals
   logic                              dly_valid;
