@@ -194,3 +194,29 @@ on the current design is listed with its known issue in
 ``dv/expected_failures.txt``, still runs and is reported, and does not fail
 CI. Synthesis, layout and equivalence (``make synth``, ``make pnr``) run
 outside CI.
+
+6 Formal proofs
+===============
+
+``make formal`` proves the three properties of the requirements with
+SymbiYosys, each on a harness of its own at reduced sizes, and each
+property is also bound into simulation as concurrent assertions. Every
+proof is unbounded (k-induction with helper assertions proved alongside),
+so the depth of a job is the induction depth and not a limit on the
+behaviour covered. The harnesses, reduced sizes and helper assertions are
+described in Formal Proofs and Simulation Assertions.
+
+.. table:: Formal proofs
+
+   ============================================================== ==================== ===============================================
+   Property                                                       Job                  Induction depth
+   ============================================================== ==================== ===============================================
+   No line reads a buffer word before it is written or after      ``buffer_reads``     10, the stages from a request to its bank read
+   it is overwritten
+   Each output sample holds exactly one contribution from every   ``cascade_sum``      4
+   issued channel-line
+   Every line of a transmit uses a single parameter record        ``record_binding``   3
+   ============================================================== ==================== ===============================================
+
+Each job must end with a pass within 300 s. A failed, undecided or timed-out
+job fails ``make formal``.

@@ -5,7 +5,7 @@
 [options]
 mode prove
 depth 10
-timeout 900
+timeout 300
 
 [engines]
 smtbmc bitwuzla

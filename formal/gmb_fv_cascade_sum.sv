@@ -421,6 +421,8 @@ module gmb_fv_cascade_sum
         a_every_line_out : assert (every_line_seen);
       end
       a_no_tag_error : assert (!tag_error_event[0] && !tag_error_event[1]);
+      c_watched_head : cover (watch_expected && !watch_slice);
+      c_watched_body : cover (watch_expected && watch_slice);
     end
   end
 

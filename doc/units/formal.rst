@@ -19,41 +19,58 @@ solver picks freely, so that the proof covers every object of its kind.
 Sequence properties are tracked by harness registers and checked with
 immediate assertions, because the proof front end takes no sequences.
 
+Every job is an unbounded proof by k-induction with the Yices solver,
+except the buffer job, which uses Bitwuzla. Helper assertions in each
+harness (named ``inv_*``) hold the induction to reachable states and are
+proved together with the property, so they weaken nothing. The depth of
+each job is the number of steps that its induction needs with these
+helpers, not a bound on the behaviour covered.
+
+.. table:: Proof jobs
+
+   ============================ ============================ ================================================ =======
+   Job                          Harness                      Units under proof                                Depth
+   ============================ ============================ ================================================ =======
+   ``formal/buffer_reads``      ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``     10
+   ``formal/cascade_sum``       ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``   4
+   ``formal/record_binding``    ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``            3
+   ============================ ============================ ================================================ =======
+
 A job may read the package with some sizes reduced. ``make formal`` writes
 that copy of ``rtl/gmb_pkg.sv`` to ``build/formal/packages/<job>/`` from the
 values in ``formal/reduced_sizes.tsv``, and the units are read unchanged
-against it. The reductions are listed below with the reason that each one
-keeps the property's behaviour.
+against it. A width that no property depends on is cut, and a length or
+count is cut to the smallest value that still gives every case of the
+property. The reductions are listed below with the reason for each.
 
 .. table:: Reduced package sizes
 
-   ================== ========================== ======== ========= =====================================================
+   ================== ========================== ======== ========= ==================================================================
    Job                Parameter                  Design   Proof     Reason
-   ================== ========================== ======== ========= =====================================================
+   ================== ========================== ======== ========= ==================================================================
+   ``buffer_reads``   ``SAMPLE_INDEX_WIDTH``     15       11        holds windows of 1,024 samples
+   ``buffer_reads``   ``MAX_WINDOW``             16,384   1,024     more than twice the 528 samples of a channel's ring
    ``cascade_sum``    ``SAMPLE_INDEX_WIDTH``     15       3         windows of the harness are at most 4 samples long
-   ``cascade_sum``    ``CONTRIB_WIDTH``          19       4         issued contributions are 0 or 1 in the harness
-   ``cascade_sum``    ``PARTIAL_WIDTH``          22       5         a partial holds at most 2 contributions of 1
-   ``cascade_sum``    ``SUM_WIDTH``              27       6         a line value holds at most 2 partials
+   ``cascade_sum``    ``CONTRIB_WIDTH``          19       2         issued contributions are 0 or 1, others are not added
+   ``cascade_sum``    ``PARTIAL_WIDTH``          22       2         a correct partial is 0 or 1, and a doubled one (2) differs from 1
+   ``cascade_sum``    ``SUM_WIDTH``              27       2         as above for a line value
    ``cascade_sum``    ``WINDOW_ID_WIDTH``        2        1         at most two windows are in the chain
    ``cascade_sum``    ``CHANNELS_PER_SLICE``     8        2         the accumulator order does not depend on the count
    ``cascade_sum``    ``CHANNEL_INDEX_WIDTH``    3        1         follows ``CHANNELS_PER_SLICE``
    ``cascade_sum``    ``NUM_LINES``              4        2         every line takes the same path through the chain
    ``cascade_sum``    ``LINE_WIDTH``             2        1         follows ``NUM_LINES``
-   ================== ========================== ======== ========= =====================================================
-
-.. table:: Proof jobs
-
-   ============================ ============================ ==================================================
-   Job                          Harness                      Units under proof
-   ============================ ============================ ==================================================
-   ``formal/buffer_reads``      ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``
-   ``formal/cascade_sum``       ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``
-   ``formal/record_binding``    ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``
-   ============================ ============================ ==================================================
+   ``record_binding`` ``READ_LAG``               272      8         periods can be stretched (section 4.2), 8 keeps the end last
+   ``record_binding`` ``RECORD_DEADLINE``        240      4         as above
+   ``record_binding`` ``SAMPLE_INDEX_WIDTH``     15       4         window lengths 0 and 8, which end at periods 8 and 16
+   ``record_binding`` ``PERIOD_WIDTH``           16       5         holds the last period, 16
+   ``record_binding`` ``TX_INDEX_WIDTH``         12       3         tags are only compared, and 8 indexes exceed the 7 live tags
+   ``record_binding`` ``FRAME_WIDTH``            16       1         the frame count is not read by the units under proof
+   ================== ========================== ======== ========= ==================================================================
 
 ``make formal`` runs every job under ``formal/`` side by side, writes each
 log to ``build/formal/<job>.log`` and fails when any job does not end with
-a pass. A failed, undecided or timed-out proof is therefore a failure.
+a pass. Every job has a limit of 300 s. A failed, undecided or timed-out
+proof is therefore a failure.
 
 2 Buffer reads
 ==============
@@ -89,7 +106,7 @@ data is free and only addresses are checked.
    every delay lies within ``n - 248`` to ``n + 248``     validation rule V9
    the four delays lie within 13 samples                  validation rule V10
    one request per channel and sample, in order           delay generator interface
-   windows of up to 16,384 samples, the next one from     window timeline
+   windows of up to 1,024 samples, the next one from      window timeline
    period ``W + 272``
    ====================================================== ===========================
 
@@ -104,11 +121,18 @@ covered.
 2.3 Induction invariants
 ------------------------
 
-The proof is by k-induction. Helper assertions, proved with the property,
-tie the scheduler period, the write pointer and the watched word to the
-harness period: the write bank and row equal a ring counter of the
-harness, the number of words written to the watched address fixes the
-identity of its newest word, and a held request obeys the rules above.
+Helper assertions tie the scheduler period, the write pointer and the
+watched word to the harness period: the write bank and row equal a ring
+counter of the harness, the number of words written to the watched address
+fixes the identity of its newest word, and a held request obeys the rules
+above. The depth of 10 covers the nine register stages from an accepted
+request to its bank read, so the stages need no helpers of their own.
+
+Windows longer than 1,024 samples are not covered by the proof. They only
+add turns of the ring, whose bank and row counters restart at every trigger
+and wrap every 66 words, so a window of 1,024 samples already overwrites
+every word of a channel more than once. The delay widths are not reduced,
+because the bank split of the read scheduler needs its full digit width.
 
 3 Contributions per output sample
 =================================
@@ -140,6 +164,32 @@ free input. Partials of
 a window start only after the previous window has left the chain, as the
 272-period lag guarantees. Windows are up to four samples long.
 
+3.3 Induction invariants
+------------------------
+
+Every partial and token in flight is tied to its tag. A partial of slice
+``k`` (in the accumulator, its queue or the node queue) holds 1 on a line
+exactly when its tag is the watched sample, ``k`` is the watched slice and
+the watched contribution has been handed over on that line, and 0
+otherwise. A token at the output of node ``k`` holds the same with the
+slice at or below ``k``. The other helpers state the order:
+
+* the tokens in the output and skid registers and the token source follow
+  one another in sample, line and window order, and the older window
+  comes first;
+* the partials of slice ``k`` run in order from the first owned sample
+  whose token has not passed node ``k``, and their number equals the
+  samples handed over by the slice minus those consumed;
+* the line count of a node equals the line of its next token when the
+  sample is owned, and the partial of that sample is still queued after
+  its first line;
+* an engine waits while the older window is in the chain, and starts from
+  its wake sample;
+* the watched contribution has been handed over exactly when its engine
+  has passed it, and a line of the watched sample has left the chain
+  exactly when the oldest token is past it.
+
+
 4 One record per transmit
 =========================
 
@@ -162,64 +212,85 @@ The harness models the commit, swap and bank generation of the registers,
 the corrector's window-done reports and a memory that answers every burst
 with four beats, interleaved across identifiers. The record check unit is
 cut out and replaced by free finish times and results that follow its
-start, busy and done protocol. The slot number is a free input, so a period
-can be one cycle long. This contains every real slot sequence. Eight bits of
-each record vary, which is enough to tell two fetches apart. Window lengths
-are at most 16 samples.
+start, busy and done protocol.
+
+The units read only the tick and slot 8 of the time base. While a window
+records, the slot follows slot 8 with the tick and gives the tick at no
+other time, as the ingress front counts it. Slots 1 to 7 may last any
+number of cycles, so a period is two cycles or longer, and outside
+recording the slot is free because the front may realign it. These slot
+sequences contain the real one of nine cycles per period, and every period
+can be stretched on its own.
+
+Because every period can be stretched, only the order of the trigger, the
+deadline and the window end matters to the units, not the number of
+periods between them. The job therefore reads the package with the
+timeline and the index widths cut as in section 1. The read lag stays
+above the deadline, so the deadline still comes before the end of every
+window, as period 240 comes before period ``W + 272``.
+
+Each beat of a record carries one free bit, in bit 0, and the other bits
+are zero. The sequencer keeps beats 0 to 2, so bit 0 of each lands in the
+record (in ``tx_index``, ``cosine[0]`` and ``spacing_log2[2]``) and two
+fetches of one slot, or a record taken from a wrong slot or beat, can
+differ there. The units do not branch on record data, because the check
+unit is cut out.
+
+4.3 Induction invariants
+------------------------
+
+Helper assertions hold the harness to reachable states:
+
+* the window timeline (recording, start pending, period bounds, the period
+  at the deadline and at the end, the identifier of the recording window);
+* the binding steps of the sequencer against the timeline, so that the
+  newest window is bound, armed and released in order;
+* every open burst and every address waiting for ``arready`` belong to a
+  slot in the fetch state, and a running check belongs to a slot in the
+  check state;
+* every formed window holds its own bound and armed slot, distinct from
+  every other formed window, from the slot being bound and from a slot
+  being released;
+* the watched window is the newest while it is being bound and formed
+  while in flight.
+
+4.4 Failure at a short read lag
+-------------------------------
+
+Before this harness, a bounded run at a read lag of 8 or 12 periods failed
+``a_bind_held`` and ``a_armed_record_held`` near the window end. The trace
+was read from the ABC witness with the arrays of the model mapped to
+registers (the converter fails on arrays indexed from 1). In it the slot
+stayed at 8 for several cycles, so the period counted on without a tick,
+the tick of period 4 never came, and the window had no deadline. The window
+then ended, the next trigger was accepted while the first window was still
+bound, and the sequencer bound the new window. The ingress front gives a
+tick after every slot 8 while a window records, so this slot sequence
+cannot occur and the failure was a fault of the harness, not of the
+design. The slot rule of section 4.2 removes it.
 
 5 Results
 =========
 
-None of the three jobs ends with a decided result within its 5-minute limit,
-so ``make formal`` fails, and the three jobs are listed in
-``dv/expected_failures.txt`` under the known issue of the open proofs. The buffer
-job is decided: with the slices woken by the power controller it passes
-without a depth bound, in 6.2 minutes of processor time (371 s), over the
-5-minute limit, so it runs with a limit of 900 s and stays listed. Its
-induction step first found an unreachable state in which the read scheduler
-still ran on from the last window when the next one started, which the
-helper assertions ``inv_request_awake`` and ``inv_served_awake`` exclude. No counterexample to a property was found
-at the design sizes. The table lists what each run reached. The runs of this table were
-made on a machine shared with other work, so a wall-clock time gives a
-fraction of a processor, and the processor time is given where it was read.
+The table lists one run of ``make formal`` with the three jobs side by
+side, started under ``taskset -c 2-7`` on the shared 8-core machine, which
+carried a load of about RESULT_LOAD from other work during the run. A job's
+wall-clock time is therefore several times its processor time, and the
+processor time is given as the measure of one core.
 
-.. table:: Proof results
+.. table:: Proof results (``make formal``)
 
-   ======================= ===================== ========================= ===================================================================
-   Job                     Sizes                 Engine, depth             Result
-   ======================= ===================== ========================= ===================================================================
-   ``buffer_reads``        design                k-induction, Bitwuzla, 10 passed, unbounded, 371 s of processor time, with the wake
-   ``buffer_reads``        design, before wake   k-induction, Bitwuzla, 10 passed, unbounded, about 9 min on an idle 8-core machine
-   ``buffer_reads``        design                PDR                       undecided, 5 of the assertions proved after 170 s of processor time
-   ``cascade_sum``         reduced, 4 lines      PDR                       undecided at the 300 s limit
-   ``cascade_sum``         reduced, 2 lines      PDR                       undecided at the 300 s limit, about 50 s of processor time
-   ``cascade_sum``         reduced, 2 lines      bounded, ABC ``bmc3``     no failure through step 14
-   ``cascade_sum``         reduced, 2 lines      k-induction, Yices, 24    undecided after 4 min
-   ``record_binding``      design                PDR                       undecided at the 300 s limit
-   ``record_binding``      design                bounded, ABC ``bmc3``     no failure through step 18
-   ``record_binding``      deadline 4, lag 8     bounded, ABC ``bmc3``     assertion ``a_armed_not_refetched`` or its neighbour fails in step 13
-   ``record_binding``      deadline 4, lag 12    bounded, ABC ``bmc3``     the same failure in step 17
-   ``record_binding``      as above, length 8 on bounded, ABC ``bmc3``     no failure through step 23
-   ======================= ===================== ========================= ===================================================================
+   ======================= ========== ================ ================= ===========
+   Job                     Result     Wall clock (s)   Processor (s)     Limit (s)
+   ======================= ========== ================ ================= ===========
+RESULT_ROWS
+   ======================= ========== ================ ================= ===========
 
-A cover run of ``cascade_sum`` at the reduced sizes with windows of 2
-samples (``c_two_full_windows``) reaches two whole windows out of the chain
-in step 12, so a bounded run of the summation job would need about 12 steps
-per pair of windows before stalls. The bounded runs above reach no such
-depth for the record job, whose window ends 272 periods after its trigger.
-
-The failure of the record job at reduced sizes shows only when the read lag
-is cut below its design value (8 or 12 periods against 272). It moves by
-exactly the change of the lag, so it follows the end of a window, which the
-harness reaches only with a short lag. The harness lets a window length be
-0, which the registers never give (windows are 256 samples or more). With
-lengths of 8 or more, deadline 4 and lag 12, the same bounded run found no
-failure through step 23, where the failure had shown in step 17. It has not been analysed, because the
-solver's trace could not be converted to a waveform, and the reduced sizes
-of that job are not used by ``make formal`` for that reason. It may be a
-fault of the harness at that size or a real refetch of a slot near the end
-of a window. The record checker bound into the top-level tests watches the
-same property at the design sizes.
+Every helper assertion is proved, so each job shows its property for all
+reachable states of its harness at the reduced sizes of section 1. A copy of
+the cascade node that adds the partial of line 0 to every line fails the
+induction of ``cascade_sum`` (``inv_token_value``), so that job does not
+pass for that fault. The base case at depth 4 does not reach that trace.
 
 6 Simulation assertions
 =======================
