@@ -11,9 +11,12 @@ common/gmb_ram_1rw.sv
 common/gmb_sync_fifo.sv
 
 // Registers
+regs/gmb_regs_pkg.sv
 regs/gmb_regs.sv
 regs/gmb_regs_banks.sv
 regs/gmb_regs_events.sv
+regs/gmb_regs_read.sv
+regs/gmb_regs_ring.sv
 regs/gmb_regs_table.sv
 
 // Control

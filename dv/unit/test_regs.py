@@ -1170,8 +1170,11 @@ def runner():
     sources = simulation.read_file_list(simulation.RTL / "sim_models.f") + [
         simulation.RTL / "gmb_pkg.sv",
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
+        simulation.RTL / "regs" / "gmb_regs_pkg.sv",
         simulation.RTL / "regs" / "gmb_regs_banks.sv",
         simulation.RTL / "regs" / "gmb_regs_events.sv",
+        simulation.RTL / "regs" / "gmb_regs_read.sv",
+        simulation.RTL / "regs" / "gmb_regs_ring.sv",
         simulation.RTL / "regs" / "gmb_regs_table.sv",
         simulation.RTL / "regs" / "gmb_regs.sv",
     ]
