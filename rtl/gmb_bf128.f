@@ -65,6 +65,8 @@ corrector/gmb_corrector_plan.sv
 corrector/gmb_line_store.sv
 
 // Output DMA
+dma/gmb_dma_contexts.sv
+dma/gmb_dma_input.sv
 dma/gmb_dma_line_fifo.sv
 dma/gmb_dma_packer.sv
 dma/gmb_dma_planner.sv

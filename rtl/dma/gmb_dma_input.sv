@@ -1,0 +1,330 @@
+// ============================================================================
+// gmb_dma_input.sv  Record allocation and sample packing of the DMA
+// ============================================================================
+
+module gmb_dma_input
+  import gmb_pkg::*;
+#(
+    parameter  int RECORD_WIDTH     = 3,
+    parameter  int CONTEXT_WIDTH    = 3,
+    parameter  int BEAT_COUNT_WIDTH = 12,
+    localparam int NUM_CONTEXTS     = 2 ** CONTEXT_WIDTH,
+    localparam int INDEX_WIDTH      = 16,
+    localparam int PAGE_SHIFT       = 12,
+    localparam int PAGE_WIDTH       = AXI_ADDR_WIDTH - PAGE_SHIFT
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Line samples from the corrector
+    input logic                       i_line_valid,
+    input logic [   RECORD_WIDTH-1:0] i_line_record,
+    input logic                       i_line_first,
+    input logic                       i_line_last,
+    input out_t                       i_line_value,
+    input logic                       i_line_format16,
+    input sample_index_t              i_line_length,
+    input status_t                    i_line_status,
+
+    // Ring
+    input logic [AXI_ADDR_WIDTH-1:0] i_ring_base,
+    input logic [              15:0] i_ring_slots,
+    input logic [               4:0] i_ring_slot_shift,
+    input logic [              15:0] i_ring_consumer,
+    input logic                      i_ring_clear,
+
+    // Record allocation
+    input  logic                     i_ctx_valid   [NUM_CONTEXTS],
+    output logic                     o_allocate,
+    output logic                     o_fits,
+    output logic                     o_format16,
+    output logic [CONTEXT_WIDTH-1:0] o_alloc_ctx,
+    output logic [  INDEX_WIDTH-1:0] o_alloc_slot,
+    output logic [   PAGE_WIDTH-1:0] o_slot_page,
+
+    // Packed beats, one cycle after the sample
+    input  logic                      i_reserve,
+    output logic                      o_input_valid,
+    output logic [  RECORD_WIDTH-1:0] o_input_record,
+    output logic                      o_input_last,
+    output logic                      o_input_has_ctx,
+    output logic [ CONTEXT_WIDTH-1:0] o_input_ctx,
+    output status_t                   o_input_status,
+    output logic                      o_emit,
+    output logic [AXI_DATA_WIDTH-1:0] o_beat,
+    output logic                      o_overflow,
+    output logic                      o_line_drop,
+    output logic                      o_any_record
+);
+
+  localparam int NUM_RECORDS = LINE_RECORDS;
+  localparam int RECORD_ENTRIES = 2 ** RECORD_WIDTH;
+  localparam int BEAT_SHIFT = 4;
+  localparam int HEADER_BEATS = HEADER_BYTES / (AXI_DATA_WIDTH / 8);
+
+  typedef logic [CONTEXT_WIDTH-1:0] context_t;
+  typedef logic [BEAT_COUNT_WIDTH-1:0] beats_t;
+
+  // Per-record input state
+  logic                          rec_active_r   [RECORD_ENTRIES];
+  logic                          rec_has_ctx_r  [RECORD_ENTRIES];
+  logic                          rec_discard_r  [RECORD_ENTRIES];
+  logic                          rec_format16_r [RECORD_ENTRIES];
+  context_t                      rec_ctx_r      [RECORD_ENTRIES];
+  context_t                      alloc_ctx_r;
+  logic        [INDEX_WIDTH-1:0] alloc_slot_r;
+
+  // ==========================================================================
+  // Allocation
+  // ==========================================================================
+
+  logic        [RECORD_WIDTH-1:0] in_record;
+  logic                           in_format16;
+  logic        [ INDEX_WIDTH-1:0] next_alloc_slot;
+  logic                           slot_free;
+  logic                           allocate;
+  logic                           fits;
+  beats_t                         total_beats;
+  beats_t                         fit_limit;
+  logic        [  PAGE_WIDTH-1:0] slot_page;
+  logic        [   OUT16_WIDTH:0] rounded;
+  logic        [ OUT16_WIDTH-1:0] value16;
+  logic signed [   OUT_WIDTH+1:0] round_sum;
+
+  assign in_record       = i_line_record;
+  assign in_format16     = i_line_first ? i_line_format16 : rec_format16_r[in_record];
+  assign next_alloc_slot = (alloc_slot_r + 1'b1 == i_ring_slots) ? '0 : alloc_slot_r + 1'b1;
+  assign slot_free       = (next_alloc_slot != i_ring_consumer) && !i_ctx_valid[alloc_ctx_r];
+  assign allocate        = i_line_valid && i_line_first && slot_free;
+
+  // A lone sample flagged DROPPED opens a record with no data. The corrector
+  // sends one for each stored line dropped on a length mismatch.
+  logic in_empty;
+
+  assign in_empty = i_line_first && i_line_last && i_line_status[ST_DROPPED];
+
+  // Record size in beats, 2 W bytes or 3 W bytes rounded up to a beat
+  always_comb begin
+    if (i_line_format16) begin
+      total_beats = beats_t'(i_line_length >> 3);
+    end else begin
+      total_beats = beats_t'(((17)'(i_line_length) * 17'd3 + 17'd15) >> BEAT_SHIFT);
+    end
+
+    case (i_ring_slot_shift)
+      5'd12:   fit_limit = beats_t'(2 ** (12 - BEAT_SHIFT) - HEADER_BEATS);
+      5'd13:   fit_limit = beats_t'(2 ** (13 - BEAT_SHIFT) - HEADER_BEATS);
+      5'd14:   fit_limit = beats_t'(2 ** (14 - BEAT_SHIFT) - HEADER_BEATS);
+      5'd15:   fit_limit = beats_t'(2 ** (15 - BEAT_SHIFT) - HEADER_BEATS);
+      default: fit_limit = '1;
+    endcase
+  end
+
+  // Ring geometry, taken at reset and at every geometry write, which the
+  // registers accept only while the DMA is idle. The slot page then follows
+  // the allocation index by one add, so no port reaches the context pages.
+  logic   [PAGE_WIDTH-1:0] base_page_r;
+  logic   [PAGE_WIDTH-1:0] slot_pages_r;
+  logic   [PAGE_WIDTH-1:0] slot_offset_r;
+  beats_t                  fit_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ring_clear) begin
+      base_page_r  <= i_ring_base[AXI_ADDR_WIDTH-1:PAGE_SHIFT];
+      slot_pages_r <= PAGE_WIDTH'(1) << (i_ring_slot_shift - 5'(PAGE_SHIFT));
+      fit_limit_r  <= fit_limit;
+    end
+  end
+
+  assign fits = (total_beats <= fit_limit_r);
+  assign slot_page = base_page_r + slot_offset_r;
+
+  // 16-bit rounding, sat_16((out + 128) >>> 8)
+  assign round_sum = (OUT_WIDTH + 2)'($signed(i_line_value)) + (OUT_WIDTH + 2)'(128);
+  assign rounded = (OUT16_WIDTH + 1)'(round_sum >>> 8);
+  assign value16   = (rounded[OUT16_WIDTH] == rounded[OUT16_WIDTH-1]) ? rounded[OUT16_WIDTH-1:0] :
+      {rounded[OUT16_WIDTH], {(OUT16_WIDTH - 1) {!rounded[OUT16_WIDTH]}}};
+
+  // Allocation index and slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_ctx_r   <= '0;
+      alloc_slot_r  <= '0;
+      slot_offset_r <= '0;
+    end else begin
+      if (allocate) begin
+        alloc_ctx_r   <= alloc_ctx_r + 1'b1;
+        alloc_slot_r  <= next_alloc_slot;
+        slot_offset_r <= (next_alloc_slot == '0) ? '0 : slot_offset_r + slot_pages_r;
+      end
+
+      // Geometry writes are accepted only while the DMA is idle
+      if (i_ring_clear) begin
+        alloc_slot_r  <= '0;
+        slot_offset_r <= '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Packing stage
+  // ==========================================================================
+
+  logic                        s2_valid_r;
+  logic     [RECORD_WIDTH-1:0] s2_record_r;
+  logic                        s2_first_r;
+  logic                        s2_last_r;
+  logic                        s2_format16_r;
+  out_t                        s2_value_r;
+  logic                        s2_keep_r;
+  logic                        s2_has_ctx_r;
+  logic                        s2_drop_first_r;
+  context_t                    s2_ctx_r;
+  status_t                     s2_status_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= i_line_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_line_valid) begin
+      s2_record_r   <= in_record;
+      s2_first_r    <= i_line_first;
+      s2_last_r     <= i_line_last;
+      s2_format16_r <= in_format16;
+      s2_value_r    <= in_format16 ? out_t'(value16) : i_line_value;
+      s2_status_r   <= i_line_status;
+      if (i_line_first) begin
+        s2_keep_r       <= allocate && fits && !in_empty;
+        s2_has_ctx_r    <= allocate;
+        s2_drop_first_r <= !(allocate && fits) || in_empty;
+        s2_ctx_r        <= alloc_ctx_r;
+      end else begin
+        s2_keep_r       <= rec_has_ctx_r[in_record] && !rec_discard_r[in_record];
+        s2_has_ctx_r    <= rec_has_ctx_r[in_record];
+        s2_drop_first_r <= 1'b0;
+        s2_ctx_r        <= rec_ctx_r[in_record];
+      end
+    end
+  end
+
+  logic                      packer_emit[RECORD_ENTRIES];
+  logic [AXI_DATA_WIDTH-1:0] packer_beat[RECORD_ENTRIES];
+
+  for (genvar r = NUM_RECORDS; r < RECORD_ENTRIES; r++) begin : g_spare_packer
+    assign packer_emit[r] = 1'b0;
+    assign packer_beat[r] = '0;
+  end
+
+  for (genvar r = 0; r < NUM_RECORDS; r++) begin : g_packer
+    gmb_dma_packer u_packer (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_valid   (s2_valid_r && s2_keep_r && (s2_record_r == RECORD_WIDTH'(r))),
+        .i_first   (s2_first_r),
+        .i_last    (s2_last_r),
+        .i_format16(s2_format16_r),
+        .i_value   (s2_value_r),
+        .o_emit    (packer_emit[r]),
+        .o_beat    (packer_beat[r])
+    );
+  end
+
+  logic emit;
+  logic overflow;
+
+  assign emit     = packer_emit[s2_record_r];
+  assign overflow = emit && !i_reserve;
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int r = 0; r < RECORD_ENTRIES; r++) begin
+        rec_active_r[r]   <= 1'b0;
+        rec_has_ctx_r[r]  <= 1'b0;
+        rec_discard_r[r]  <= 1'b0;
+        rec_format16_r[r] <= 1'b0;
+        rec_ctx_r[r]      <= '0;
+      end
+    end else begin
+      if (i_line_valid && i_line_first) begin
+        rec_active_r[in_record]   <= 1'b1;
+        rec_has_ctx_r[in_record]  <= allocate;
+        rec_discard_r[in_record]  <= !(allocate && fits) || in_empty;
+        rec_format16_r[in_record] <= in_format16;
+        rec_ctx_r[in_record]      <= alloc_ctx_r;
+      end
+      if (i_line_valid && i_line_last) begin
+        rec_active_r[in_record] <= 1'b0;
+      end
+      if (s2_valid_r && overflow) begin
+        rec_discard_r[s2_record_r] <= 1'b1;
+      end
+    end
+  end
+
+  logic any_record;
+
+  always_comb begin
+    any_record = 1'b0;
+    for (int r = 0; r < RECORD_ENTRIES; r++) begin
+      any_record = any_record || rec_active_r[r];
+    end
+  end
+
+  // The ring base is page aligned
+  logic unused_base;
+  assign unused_base     = ^i_ring_base[PAGE_SHIFT-1:0];
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign o_allocate      = allocate;
+  assign o_fits          = fits;
+  assign o_format16      = in_format16;
+  assign o_alloc_ctx     = alloc_ctx_r;
+  assign o_alloc_slot    = alloc_slot_r;
+  assign o_slot_page     = slot_page;
+  assign o_input_valid   = s2_valid_r;
+  assign o_input_record  = s2_record_r;
+  assign o_input_last    = s2_last_r;
+  assign o_input_has_ctx = s2_has_ctx_r;
+  assign o_input_ctx     = s2_ctx_r;
+  assign o_input_status  = s2_status_r;
+  assign o_emit          = emit;
+  assign o_beat          = packer_beat[s2_record_r];
+  assign o_overflow      = overflow;
+  assign o_line_drop     = s2_valid_r && (s2_drop_first_r || overflow);
+  assign o_any_record    = any_record;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_record_opens_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_line_valid && i_line_first |-> !rec_active_r[i_line_record]);
+
+  a_sample_in_open_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_line_valid && !i_line_first |-> rec_active_r[i_line_record]);
+
+  a_record_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_line_valid |-> 32'(i_line_record) < NUM_RECORDS);
+
+  a_slot_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      allocate |-> slot_offset_r == PAGE_WIDTH'(alloc_slot_r) * slot_pages_r);
+`endif
+
+endmodule
