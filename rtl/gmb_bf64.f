@@ -30,6 +30,9 @@ ingress/gmb_ingress_front.sv
 ingress/gmb_ingress_lane.sv
 
 // Sample buffer
+buffer/gmb_read_address.sv
+buffer/gmb_read_base.sv
+buffer/gmb_read_issue.sv
 buffer/gmb_read_scheduler.sv
 buffer/gmb_sample_buffer.sv
 

@@ -1,0 +1,240 @@
+// ============================================================================
+// gmb_read_issue.sv  Issue metadata and backlog of the read scheduler
+// ============================================================================
+
+module gmb_read_issue
+  import gmb_pkg::*;
+#(
+    localparam int CHANNEL_WIDTH = $clog2(CHANNELS_PER_SLICE)
+) (
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic [SLOT_WIDTH-1:0] i_slot,
+
+    // Accepted delay request
+    input logic                     i_accept,
+    input logic                     i_weighted,
+    input logic [CHANNEL_WIDTH-1:0] i_channel,
+    input tag_t                     i_tag,
+    input phase_t                   i_phase   [NUM_LINES],
+    input weight_t                  i_weight,
+
+    // Tap offsets and fault of each channel sample
+    input logic                        i_meta_valid,
+    input logic [   CHANNEL_WIDTH-1:0] i_meta_channel,
+    input logic                        i_meta_fault,
+    input logic [TAP_OFFSET_WIDTH-1:0] i_meta_tap_offset[NUM_LINES],
+
+    // Issue into the engine stage, one cycle before the channel slot
+    output logic                                 o_issue_valid,
+    input  logic                                 i_issue_stop,
+    output logic          [   CHANNEL_WIDTH-1:0] o_issue_channel,
+    output tag_t                                 o_issue_tag,
+    output logic          [TAP_OFFSET_WIDTH-1:0] o_issue_tap_offset[NUM_LINES],
+    output phase_t                               o_issue_phase     [NUM_LINES],
+    output weight_t                              o_issue_weight,
+    output logic                                 o_issue_fault,
+
+    // Error event
+    output logic o_fault_event
+);
+
+  localparam int BACKLOG_DEPTH = 8;
+  localparam logic [SLOT_WIDTH-1:0] LAST_SLOT = SLOT_WIDTH'(CYCLES_PER_PERIOD - 1);
+  localparam logic [SLOT_WIDTH-1:0] LAST_READ_SLOT = SLOT_WIDTH'(CHANNELS_PER_SLICE - 1);
+
+  typedef logic [TAP_OFFSET_WIDTH-1:0] tap_offset_t;
+
+  // ==========================================================================
+  // Request fields
+  // ==========================================================================
+
+  // Kept per channel until the issue metadata is formed
+  tag_t    request_tag_r   [CHANNELS_PER_SLICE];
+  phase_t  request_phase_r [CHANNELS_PER_SLICE] [NUM_LINES];
+  weight_t request_weight_r[CHANNELS_PER_SLICE];
+
+  always_ff @(posedge i_clk) begin
+    if (i_accept) begin
+      request_tag_r[i_channel]    <= i_tag;
+      request_weight_r[i_channel] <= i_weight;
+      if (i_weighted) begin
+        request_phase_r[i_channel] <= i_phase;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Issue metadata
+  // ==========================================================================
+
+  // Issue metadata per channel, armed until the channel's issue slot
+  tag_t                            meta_tag_r       [CHANNELS_PER_SLICE];
+  weight_t                         meta_weight_r    [CHANNELS_PER_SLICE];
+  logic                            meta_fault_r     [CHANNELS_PER_SLICE];
+  phase_t                          meta_phase_r     [CHANNELS_PER_SLICE] [NUM_LINES];
+  tap_offset_t                     meta_tap_offset_r[CHANNELS_PER_SLICE] [NUM_LINES];
+  logic                            armed_r          [CHANNELS_PER_SLICE];
+  logic        [CHANNEL_WIDTH-1:0] issue_channel;
+  logic                            issue_slot;
+
+  always_comb begin
+    issue_slot = (i_slot != LAST_READ_SLOT);
+    issue_channel = (i_slot == LAST_SLOT) ? '0 : CHANNEL_WIDTH'(i_slot + 1'b1);
+  end
+
+  for (genvar c = 0; c < CHANNELS_PER_SLICE; c++) begin : g_meta
+    logic write;
+
+    assign write = i_meta_valid && i_meta_channel == CHANNEL_WIDTH'(c);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        armed_r[c] <= 1'b0;
+      end else if (write) begin
+        armed_r[c] <= 1'b1;
+      end else if (issue_slot && issue_channel == CHANNEL_WIDTH'(c)) begin
+        armed_r[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (write) begin
+        meta_tag_r[c]    <= request_tag_r[c];
+        meta_weight_r[c] <= request_weight_r[c];
+        meta_fault_r[c]  <= i_meta_fault;
+        if (request_weight_r[c] != '0) begin
+          meta_phase_r[c]      <= request_phase_r[c];
+          meta_tap_offset_r[c] <= i_meta_tap_offset;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Issue backlog
+  // ==========================================================================
+
+  // A due issue that meets a held engine stage waits in the backlog and
+  // leaves late, so it is a fault when weighted. A due issue that finds the
+  // backlog full is lost and reported as a fault of its own.
+  typedef struct packed {
+    logic [CHANNEL_WIDTH-1:0]    channel;
+    tag_t                        tag;
+    tap_offset_t [NUM_LINES-1:0] tap_offset;
+    phase_t [NUM_LINES-1:0]      phase;
+    weight_t                     weight;
+    logic                        fault;
+  } issue_t;
+
+  localparam int ISSUE_WIDTH = $bits(issue_t);
+  localparam int BACKLOG_COUNT_WIDTH = $clog2(BACKLOG_DEPTH + 1);
+
+  issue_t                           due_issue;
+  issue_t                           backlog_head;
+  issue_t                           next_issue;
+  logic                             issue_due;
+  logic                             direct;
+  logic                             backlog_request;
+  logic                             backlog_push;
+  logic                             backlog_pop;
+  logic                             backlog_full;
+  logic                             backlog_empty;
+  logic                             overflow;
+  logic                             next_fault;
+  logic   [BACKLOG_COUNT_WIDTH-1:0] backlog_count;
+
+  always_comb begin
+    due_issue.channel = issue_channel;
+    due_issue.tag     = meta_tag_r[issue_channel];
+    due_issue.weight  = meta_weight_r[issue_channel];
+    due_issue.fault   = meta_fault_r[issue_channel];
+    for (int l = 0; l < NUM_LINES; l++) begin
+      due_issue.tap_offset[l] = meta_tap_offset_r[issue_channel][l];
+      due_issue.phase[l]      = meta_phase_r[issue_channel][l];
+    end
+  end
+
+  assign issue_due = issue_slot && armed_r[issue_channel];
+  assign direct = issue_due && backlog_empty && !i_issue_stop;
+  assign backlog_request = issue_due && !direct;
+  assign backlog_push = backlog_request && !backlog_full;
+  assign overflow = backlog_request && backlog_full;
+  assign backlog_pop = !backlog_empty && !i_issue_stop;
+
+  gmb_sync_fifo #(
+      .DEPTH(BACKLOG_DEPTH),
+      .WIDTH(ISSUE_WIDTH)
+  ) u_backlog (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (backlog_push),
+      .i_wdata(due_issue),
+      .i_pop  (backlog_pop),
+      .o_rdata(backlog_head),
+      .o_full (backlog_full),
+      .o_empty(backlog_empty),
+      .o_count(backlog_count)
+  );
+
+  assign next_issue = backlog_pop ? backlog_head : due_issue;
+  assign next_fault = next_issue.fault || (backlog_pop && next_issue.weight != '0);
+
+  // A full backlog can lose a due issue in the cycle in which a faulted
+  // issue leaves it, so a second event of a cycle is sent one cycle later.
+  logic       fault_event_r;
+  logic       deferred_r;
+  logic [1:0] event_total;
+
+  assign event_total = 2'(deferred_r) + 2'((direct || backlog_pop) && next_fault) + 2'(overflow);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_event_r <= 1'b0;
+      deferred_r    <= 1'b0;
+    end else begin
+      fault_event_r <= (event_total != '0);
+      deferred_r    <= (event_total > 2'd1);
+    end
+  end
+
+  assign o_issue_valid = direct || backlog_pop;
+  assign o_issue_channel = next_issue.channel;
+  assign o_issue_tag = next_issue.tag;
+  assign o_issue_weight = next_issue.weight;
+  assign o_issue_fault = next_fault;
+  assign o_fault_event = fault_event_r;
+
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_issue_line
+    assign o_issue_tap_offset[l] = next_issue.tap_offset[l];
+    assign o_issue_phase[l]      = next_issue.phase[l];
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_issue_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_stop |-> !o_issue_valid);
+
+  c_backlog_used :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) backlog_push);
+
+  c_backlog_overflow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) overflow);
+
+  a_no_third_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_total < 2'd3);
+
+  a_backlog_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      backlog_count <= BACKLOG_COUNT_WIDTH'(BACKLOG_DEPTH));
+
+  a_metadata_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_meta_valid |-> !armed_r[i_meta_channel] ||
+      (issue_slot && issue_channel == i_meta_channel));
+`endif
+
+endmodule
