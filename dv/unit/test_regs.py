@@ -113,6 +113,7 @@ class RegsModel:
         self.reset()
 
     def reset(self):
+        self.staged = dict(EVENT_DEFAULTS)
         self.enable = 0
         self.commit = 0
         self.active = 0
@@ -255,6 +256,12 @@ class RegsModel:
 
     def cycle(self, inputs, events, write=None, read=None):
         """One clock cycle: a read sees the state from before the cycle."""
+        # Error and count events take effect one cycle after their pulse.
+        # The swap and the header error are not delayed.
+        staged = self.staged
+        self.staged = dict(events)
+        events = dict(staged, swap=events["swap"], header_error=events["header_error"],
+                      header_slot=events["header_slot"])
         self.issued_latch_next = None
         read_result = self.read(read, inputs) if read is not None else None
         busy = inputs["busy"]
@@ -741,10 +748,10 @@ async def interrupts_and_sticky(dut):
     await env.write(IRQ_STATUS, 1 << TRIG_OVERRUN)
     await env.read(IRQ_STATUS)
 
-    # Clearing write in the cycle the cause sets again
-    taken = False
-    while not taken:
-        taken, _ = await env.cycle(write=(IRQ_STATUS, 1 << LINE_DROP, 0xF), line_drop=1)
+    # Clearing write in the cycle the cause sets again, one cycle after its pulse
+    await env.idle(1, line_drop=1)
+    taken, _ = await env.cycle(write=(IRQ_STATUS, 1 << LINE_DROP, 0xF))
+    assert taken, "clearing write not taken in the cycle after the pulse"
     await env.drain()
     await env.read(IRQ_STATUS)
     await env.write(STICKY_ERR, 0b11)
@@ -787,20 +794,20 @@ async def counters_clear(dut):
     await env.read(ISSUED_LO)
     await env.read(ISSUED_HI)
 
-    # Clear with an increment in the same cycle
+    # Clear with an increment in the same cycle, one cycle after its pulse
     for addr, event in ((COUNTERS + 4 * C_TRANSMITS, {"accept": 1}),
                         (CNT_EXTRA + 4, {"extra": (0, 3, 0, 0)}),
                         (COUNTERS + 4 * C_LINE_DROP, {})):
-        taken = False
-        while not taken:
-            taken, _ = await env.cycle(write=(addr, 0, 0x0), **event)
+        await env.idle(1, **event)
+        taken, _ = await env.cycle(write=(addr, 0, 0x0))
+        assert taken, f"clearing write of {addr:#06x} not taken in the cycle after the pulse"
         await env.drain()
         await env.read(addr)
 
     # ISSUED_HI clears all 48 bits and keeps the increment
-    taken = False
-    while not taken:
-        taken, _ = await env.cycle(write=(ISSUED_HI, 0, 0xF), issue=5)
+    await env.idle(1, issue=5)
+    taken, _ = await env.cycle(write=(ISSUED_HI, 0, 0xF))
+    assert taken, "ISSUED_HI write not taken in the cycle after the pulse"
     await env.drain()
     await env.read(ISSUED_LO)
     await env.read(ISSUED_HI)

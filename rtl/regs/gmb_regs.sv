@@ -457,17 +457,21 @@ module gmb_regs
   logic [NUM_COUNTERS-1:0] counter_clear;
   logic                    issued_clear;
 
-  assign irq_clear = (write_effect && write_addr == A_IRQ_STATUS) ? write_bits[NUM_CAUSES-1:0] : '0;
-  assign sticky_clear = (write_effect && write_addr == A_STICKY_ERR) ? write_bits[1:0] : '0;
-  assign issued_clear = write_effect && write_addr == A_ISSUED_HI;
+  // Every clearing address is a global register outside the ring, which is
+  // always writable and never waits for the tables, so its write takes
+  // effect exactly when it is ready. The clears are decoded from the address
+  // alone to keep the port decode off the counter path.
+  assign irq_clear = (write_ready && write_addr == A_IRQ_STATUS) ? write_bits[NUM_CAUSES-1:0] : '0;
+  assign sticky_clear = (write_ready && write_addr == A_STICKY_ERR) ? write_bits[1:0] : '0;
+  assign issued_clear = write_ready && write_addr == A_ISSUED_HI;
 
   always_comb begin
     for (int k = 0; k < NUM_GLOBAL_COUNTERS; k++) begin
-      counter_clear[k] = (write_effect && write_addr == A_COUNTERS + 16'(4 * k));
+      counter_clear[k] = (write_ready && write_addr == A_COUNTERS + 16'(4 * k));
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      counter_clear[C_MISSING+s] = (write_effect && write_addr == A_CNT_MISSING + 16'(4 * s));
-      counter_clear[C_EXTRA+s]   = (write_effect && write_addr == A_CNT_EXTRA + 16'(4 * s));
+      counter_clear[C_MISSING+s] = (write_ready && write_addr == A_CNT_MISSING + 16'(4 * s));
+      counter_clear[C_EXTRA+s]   = (write_ready && write_addr == A_CNT_EXTRA + 16'(4 * s));
     end
   end
 
@@ -549,6 +553,11 @@ module gmb_regs
 
   a_swap_needs_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> commit_r);
+
+  a_clear_takes_effect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issued_clear || (counter_clear != '0) || (write_ready && (write_addr == A_IRQ_STATUS ||
+      write_addr == A_STICKY_ERR))) |-> write_effect);
 `endif
 
 endmodule

@@ -63,6 +63,73 @@ module gmb_regs_events
   localparam int FAULT_SUM_WIDTH = $clog2(NUM_SLICES + 1);
 
   // ==========================================================================
+  // Event stage
+  // ==========================================================================
+
+  // Every event is registered at the port before it reaches a counter, a
+  // cause or a sticky bit, because the events start at registers of other
+  // units and a counter add does not fit behind the port budget. Events
+  // therefore take effect one cycle after their pulse. The window faults of
+  // all slices are summed on the way in.
+  logic                       accept_r;
+  logic                       overrun_r;
+  logic                       record_reject_r;
+  logic                       record_late_r;
+  logic                       record_bus_error_r;
+  logic [    NUM_STREAMS-1:0] missing_r;
+  logic [                3:0] extra_count_r     [NUM_STREAMS];
+  logic                       fault_r;
+  logic [FAULT_SUM_WIDTH-1:0] fault_sum_r;
+  logic                       tag_error_r;
+  logic [    ISSUE_WIDTH-1:0] issue_increment_r;
+  logic                       record_done_r;
+  logic                       line_drop_r;
+  logic                       bus_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_r           <= 1'b0;
+      overrun_r          <= 1'b0;
+      record_reject_r    <= 1'b0;
+      record_late_r      <= 1'b0;
+      record_bus_error_r <= 1'b0;
+      missing_r          <= '0;
+      fault_r            <= 1'b0;
+      tag_error_r        <= 1'b0;
+      issue_increment_r  <= '0;
+      record_done_r      <= 1'b0;
+      line_drop_r        <= 1'b0;
+      bus_error_r        <= 1'b0;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        extra_count_r[s] <= '0;
+      end
+    end else begin
+      accept_r           <= i_accept;
+      overrun_r          <= i_overrun;
+      record_reject_r    <= i_record_reject_event;
+      record_late_r      <= i_record_late_event;
+      record_bus_error_r <= i_record_bus_error_event;
+      missing_r          <= i_missing_event;
+      fault_r            <= |i_fault_event;
+      tag_error_r        <= |i_tag_error_event;
+      issue_increment_r  <= i_issue_increment;
+      record_done_r      <= i_record_done;
+      line_drop_r        <= i_line_drop_event;
+      bus_error_r        <= i_bus_error_event;
+      extra_count_r      <= i_extra_count;
+    end
+  end
+
+  // Held at zero between faults so that it toggles only with them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_sum_r <= '0;
+    end else if ((|i_fault_event) || fault_sum_r != '0) begin
+      fault_sum_r <= FAULT_SUM_WIDTH'($countones(i_fault_event));
+    end
+  end
+
+  // ==========================================================================
   // Moderation
   // ==========================================================================
 
@@ -74,8 +141,8 @@ module gmb_regs_events
   logic        moderated_set;
 
   assign mod_count_effective = (i_mod_count == '0) ? 16'd1 : i_mod_count;
-  assign unsignalled_next = 17'(unsignalled_r) + 17'(i_record_done);
-  assign moderated_set = (i_record_done && unsignalled_next >= 17'(mod_count_effective)) ||
+  assign unsignalled_next = 17'(unsignalled_r) + 17'(record_done_r);
+  assign moderated_set = (record_done_r && unsignalled_next >= 17'(mod_count_effective)) ||
       (holdoff_run_r && i_mod_holdoff != '0 && holdoff_elapsed_r == i_mod_holdoff);
 
   always_ff @(posedge i_clk) begin
@@ -88,10 +155,10 @@ module gmb_regs_events
       holdoff_elapsed_r <= '0;
       holdoff_run_r     <= 1'b0;
     end else begin
-      if (i_record_done) begin
+      if (record_done_r) begin
         unsignalled_r <= unsignalled_next[15:0];
       end
-      if (i_record_done && !holdoff_run_r) begin
+      if (record_done_r && !holdoff_run_r) begin
         holdoff_run_r     <= 1'b1;
         holdoff_elapsed_r <= 24'd1;
       end else if (holdoff_run_r) begin
@@ -112,19 +179,18 @@ module gmb_regs_events
   always_comb begin
     extra_any = 1'b0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      extra_any |= (i_extra_count[s] != '0);
+      extra_any |= (extra_count_r[s] != '0);
     end
   end
 
   assign cause_set[IRQ_RECORD_DONE] = moderated_set;
-  assign cause_set[IRQ_TRIG_OVERRUN] = i_overrun;
-  assign cause_set[IRQ_RECORD_ERROR] = i_record_reject_event || i_record_late_event ||
-      i_record_bus_error_event;
-  assign cause_set[IRQ_LINE_DROP] = i_line_drop_event;
+  assign cause_set[IRQ_TRIG_OVERRUN] = overrun_r;
+  assign cause_set[IRQ_RECORD_ERROR] = record_reject_r || record_late_r || record_bus_error_r;
+  assign cause_set[IRQ_LINE_DROP] = line_drop_r;
   // The DMA pulses its bus-error event for header errors too
-  assign cause_set[IRQ_BUS_ERROR] = i_bus_error_event;
-  assign cause_set[IRQ_STREAM_ERROR] = (|i_missing_event) || extra_any;
-  assign cause_set[IRQ_FAULT] = (|i_fault_event) || (|i_tag_error_event);
+  assign cause_set[IRQ_BUS_ERROR] = bus_error_r;
+  assign cause_set[IRQ_STREAM_ERROR] = (|missing_r) || extra_any;
+  assign cause_set[IRQ_FAULT] = fault_r || tag_error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -132,8 +198,8 @@ module gmb_regs_events
       sticky_r     <= '0;
     end else begin
       irq_status_r <= (irq_status_r & ~i_irq_clear) | cause_set;
-      sticky_r[0]  <= (sticky_r[0] && !i_sticky_clear[0]) || (|i_fault_event);
-      sticky_r[1]  <= (sticky_r[1] && !i_sticky_clear[1]) || (|i_tag_error_event);
+      sticky_r[0]  <= (sticky_r[0] && !i_sticky_clear[0]) || fault_r;
+      sticky_r[1]  <= (sticky_r[1] && !i_sticky_clear[1]) || tag_error_r;
     end
   end
 
@@ -141,32 +207,22 @@ module gmb_regs_events
   // Counters
   // ==========================================================================
 
-  logic [FAULT_SUM_WIDTH-1:0] fault_sum_r;
-  logic [      INC_WIDTH-1:0] increment   [NUM_COUNTERS];
-  logic [               31:0] counter_r   [NUM_COUNTERS];
-
-  // Window faults of all slices are summed one cycle ahead of the counter
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fault_sum_r <= '0;
-    end else if ((|i_fault_event) || fault_sum_r != '0) begin
-      fault_sum_r <= FAULT_SUM_WIDTH'($countones(i_fault_event));
-    end
-  end
+  logic [INC_WIDTH-1:0] increment[NUM_COUNTERS];
+  logic [         31:0] counter_r[NUM_COUNTERS];
 
   always_comb begin
-    increment[C_TRIG_OVERRUN] = INC_WIDTH'(i_overrun);
-    increment[C_REC_REJECT]   = INC_WIDTH'(i_record_reject_event);
-    increment[C_REC_LATE]     = INC_WIDTH'(i_record_late_event);
-    increment[C_REC_BUS_ERR]  = INC_WIDTH'(i_record_bus_error_event);
-    increment[C_LINE_DROP]    = INC_WIDTH'(i_line_drop_event);
-    increment[C_BUS_ERR]      = INC_WIDTH'(i_bus_error_event);
+    increment[C_TRIG_OVERRUN] = INC_WIDTH'(overrun_r);
+    increment[C_REC_REJECT]   = INC_WIDTH'(record_reject_r);
+    increment[C_REC_LATE]     = INC_WIDTH'(record_late_r);
+    increment[C_REC_BUS_ERR]  = INC_WIDTH'(record_bus_error_r);
+    increment[C_LINE_DROP]    = INC_WIDTH'(line_drop_r);
+    increment[C_BUS_ERR]      = INC_WIDTH'(bus_error_r);
     increment[C_WIN_FAULT]    = INC_WIDTH'(fault_sum_r);
-    increment[C_TRANSMITS]    = INC_WIDTH'(i_accept);
-    increment[C_RECORDS]      = INC_WIDTH'(i_record_done);
+    increment[C_TRANSMITS]    = INC_WIDTH'(accept_r);
+    increment[C_RECORDS]      = INC_WIDTH'(record_done_r);
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      increment[C_MISSING+s] = INC_WIDTH'(i_missing_event[s]);
-      increment[C_EXTRA+s]   = INC_WIDTH'(i_extra_count[s]);
+      increment[C_MISSING+s] = INC_WIDTH'(missing_r[s]);
+      increment[C_EXTRA+s]   = INC_WIDTH'(extra_count_r[s]);
     end
   end
 
@@ -197,7 +253,7 @@ module gmb_regs_events
   logic [15:0] issued_latch_r;
   logic [32:0] issued_sum;
 
-  assign issued_sum = 33'(issued_lo_r) + 33'(i_issue_increment);
+  assign issued_sum = 33'(issued_lo_r) + 33'(issue_increment_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -207,14 +263,14 @@ module gmb_regs_events
       issued_latch_r <= '0;
     end else begin
       if (i_issued_clear) begin
-        issued_lo_r    <= 32'(i_issue_increment);
+        issued_lo_r    <= 32'(issue_increment_r);
         issued_hi_r    <= '0;
         issued_carry_r <= 1'b0;
       end else begin
-        if (i_issue_increment != '0) begin
+        if (issue_increment_r != '0) begin
           issued_lo_r <= issued_sum[31:0];
         end
-        issued_carry_r <= (i_issue_increment != '0) && issued_sum[32];
+        issued_carry_r <= (issue_increment_r != '0) && issued_sum[32];
         if (issued_carry_r) begin
           issued_hi_r <= issued_hi_r + 1'b1;
         end
