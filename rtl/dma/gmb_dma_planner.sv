@@ -54,7 +54,6 @@ module gmb_dma_planner
 
   logic                          issue;
 
-
   logic                          plan_valid_r        [NUM_RECORDS];
   logic     [  LENGTH_WIDTH-1:0] plan_length_r       [NUM_RECORDS];
   logic     [AXI_ADDR_WIDTH-1:0] plan_address_r      [NUM_RECORDS];
@@ -62,32 +61,55 @@ module gmb_dma_planner
   logic                          header_plan_valid_r;
   context_t                      header_plan_ctx_r;
 
+  // ==========================================================================
+  // Next burst of each context
+  // ==========================================================================
 
-  for (genvar r = 0; r < NUM_RECORDS; r++) begin : g_plan
-    context_t                           head;
+  // Every context forms its next burst from its own counters, and a region
+  // only selects the burst of its head context. The head is a port with the
+  // input budget of the constraints, so no add may follow its select.
+  logic                          ctx_ready           [NUM_CONTEXTS];
+  logic                          ctx_done            [NUM_CONTEXTS];
+  logic     [  LENGTH_WIDTH-1:0] ctx_length          [NUM_CONTEXTS];
+  logic     [AXI_ADDR_WIDTH-1:0] ctx_address         [NUM_CONTEXTS];
+
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_context
     beats_t                             available;
     beats_t                             page_beat;
     logic     [PAGE_SHIFT-BEAT_SHIFT:0] to_page_end;
     logic     [       LENGTH_WIDTH-1:0] cap;
     logic                               flush;
-    logic     [       LENGTH_WIDTH-1:0] length;
-    logic                               ready;
     logic     [  SLOT_OFFSET_WIDTH-1:0] offset;
 
-    assign head = i_region_head[r];
-    assign available = i_ctx_written[head] - i_ctx_issued[head];
-    assign page_beat = i_ctx_issued[head] + beats_t'(HEADER_BEATS);
+    assign available = i_ctx_written[c] - i_ctx_issued[c];
+    assign page_beat = i_ctx_issued[c] + beats_t'(HEADER_BEATS);
     assign to_page_end = (PAGE_SHIFT - BEAT_SHIFT + 1)'(BEATS_PER_PAGE) -
         (PAGE_SHIFT - BEAT_SHIFT + 1)'(page_beat[PAGE_SHIFT-BEAT_SHIFT-1:0]);
     assign cap         = (to_page_end < (PAGE_SHIFT - BEAT_SHIFT + 1)'(MAX_BURST_BEATS)) ?
         LENGTH_WIDTH'(to_page_end) : LENGTH_WIDTH'(MAX_BURST_BEATS);
-    assign flush = i_ctx_beats_final[head] && (i_ctx_reserved[head] == i_ctx_written[head]);
-    assign length = (flush && available < beats_t'(cap)) ? LENGTH_WIDTH'(available) : cap;
-    assign ready = i_region_busy[r] && (flush ? (available != '0) : (available >= beats_t'(cap)));
+    assign flush = i_ctx_beats_final[c] && (i_ctx_reserved[c] == i_ctx_written[c]);
     assign offset = SLOT_OFFSET_WIDTH'(page_beat) << BEAT_SHIFT;
 
-    assign o_region_done[r] = i_region_busy[r] && i_ctx_beats_final[head] &&
-        (i_ctx_issued[head] == i_ctx_reserved[head]);
+    assign ctx_length[c] = (flush && available < beats_t'(cap)) ? LENGTH_WIDTH'(available) : cap;
+    assign ctx_ready[c] = flush ? (available != '0) : (available >= beats_t'(cap));
+    assign ctx_done[c] = i_ctx_beats_final[c] && (i_ctx_issued[c] == i_ctx_reserved[c]);
+    assign ctx_address[c] = {
+      i_ctx_page[c] + PAGE_WIDTH'(offset[SLOT_OFFSET_WIDTH-1:PAGE_SHIFT]), offset[PAGE_SHIFT-1:0]
+    };
+  end
+
+  // ==========================================================================
+  // Region plans
+  // ==========================================================================
+
+  for (genvar r = 0; r < NUM_RECORDS; r++) begin : g_plan
+    context_t head;
+    logic     ready;
+
+    assign head  = i_region_head[r];
+    assign ready = i_region_busy[r] && ctx_ready[head];
+
+    assign o_region_done[r] = i_region_busy[r] && ctx_done[head];
 
     // A plan is one cycle old when it issues, so a region that issued
     // sits out the next cycle.
@@ -101,12 +123,9 @@ module gmb_dma_planner
 
     always_ff @(posedge i_clk) begin
       if (ready) begin
-        plan_length_r[r] <= length;
-        plan_ctx_r[r] <= head;
-        plan_address_r[r] <= {
-          i_ctx_page[head] + PAGE_WIDTH'(offset[SLOT_OFFSET_WIDTH-1:PAGE_SHIFT]),
-          offset[PAGE_SHIFT-1:0]
-        };
+        plan_length_r[r]  <= ctx_length[head];
+        plan_ctx_r[r]     <= head;
+        plan_address_r[r] <= ctx_address[head];
       end
     end
   end
