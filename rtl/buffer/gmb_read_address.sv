@@ -415,11 +415,11 @@ module gmb_read_address
     end
   end
 
-  assign o_load_valid = j_valid_r;
-  assign o_load_channel = j_channel_r;
-  assign o_load_fill = j_fill_r;
-  assign o_load_bank = j_bank_r;
-  assign o_load_zero_base = j_zero_base_r;
+  assign o_load_valid      = j_valid_r;
+  assign o_load_channel    = j_channel_r;
+  assign o_load_fill       = j_fill_r;
+  assign o_load_bank       = j_bank_r;
+  assign o_load_zero_base  = j_zero_base_r;
 
   assign o_meta_valid      = h_valid_r;
   assign o_meta_channel    = h_channel_r;

@@ -13,12 +13,12 @@ module gmb_read_base
     input logic i_rst_n,
 
     // Accepted delay request
-    input logic                     i_accept,
-    input logic                     i_weighted,
-    input logic                     i_late,
-    input logic [CHANNEL_WIDTH-1:0] i_channel,
-    input sample_index_t            i_sample,
-    input delay_int_t               i_int     [NUM_LINES],
+    input logic                              i_accept,
+    input logic                              i_weighted,
+    input logic                              i_late,
+    input logic          [CHANNEL_WIDTH-1:0] i_channel,
+    input sample_index_t                     i_sample,
+    input delay_int_t                        i_int     [NUM_LINES],
 
     // Stage D, four cycles after the accept
     output logic                                 o_valid,

@@ -12,12 +12,12 @@ module gmb_read_issue
     input logic [SLOT_WIDTH-1:0] i_slot,
 
     // Accepted delay request
-    input logic                     i_accept,
-    input logic                     i_weighted,
-    input logic [CHANNEL_WIDTH-1:0] i_channel,
-    input tag_t                     i_tag,
-    input phase_t                   i_phase   [NUM_LINES],
-    input weight_t                  i_weight,
+    input logic                        i_accept,
+    input logic                        i_weighted,
+    input logic    [CHANNEL_WIDTH-1:0] i_channel,
+    input tag_t                        i_tag,
+    input phase_t                      i_phase   [NUM_LINES],
+    input weight_t                     i_weight,
 
     // Tap offsets and fault of each channel sample
     input logic                        i_meta_valid,
@@ -26,14 +26,14 @@ module gmb_read_issue
     input logic [TAP_OFFSET_WIDTH-1:0] i_meta_tap_offset[NUM_LINES],
 
     // Issue into the engine stage, one cycle before the channel slot
-    output logic                                 o_issue_valid,
-    input  logic                                 i_issue_stop,
-    output logic          [   CHANNEL_WIDTH-1:0] o_issue_channel,
-    output tag_t                                 o_issue_tag,
-    output logic          [TAP_OFFSET_WIDTH-1:0] o_issue_tap_offset[NUM_LINES],
-    output phase_t                               o_issue_phase     [NUM_LINES],
-    output weight_t                              o_issue_weight,
-    output logic                                 o_issue_fault,
+    output logic                           o_issue_valid,
+    input  logic                           i_issue_stop,
+    output logic    [   CHANNEL_WIDTH-1:0] o_issue_channel,
+    output tag_t                           o_issue_tag,
+    output logic    [TAP_OFFSET_WIDTH-1:0] o_issue_tap_offset[NUM_LINES],
+    output phase_t                         o_issue_phase     [NUM_LINES],
+    output weight_t                        o_issue_weight,
+    output logic                           o_issue_fault,
 
     // Error event
     output logic o_fault_event

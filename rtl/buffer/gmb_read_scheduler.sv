@@ -107,7 +107,7 @@ module gmb_read_scheduler
   logic                                 base_late;
   logic        [     CHANNEL_WIDTH-1:0] base_channel;
   logic        [  SAMPLE_INDEX_WIDTH:0] base_sample_channel;
-  logic signed [TAP_POSITION_WIDTH-1:0] base_position      [NUM_LINES];
+  logic signed [TAP_POSITION_WIDTH-1:0] base_position       [NUM_LINES];
   logic signed [        BASE_WIDTH-1:0] base_word;
 
   gmb_read_base u_base (

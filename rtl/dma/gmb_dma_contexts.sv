@@ -18,33 +18,33 @@ module gmb_dma_contexts
     input logic i_rst_n,
 
     // Allocation and the fields of the new record
-    input logic                      i_allocate,
-    input logic                      i_alloc_fits,
-    input logic [  RECORD_WIDTH-1:0] i_alloc_record,
-    input logic [ CONTEXT_WIDTH-1:0] i_alloc_ctx,
-    input logic [   INDEX_WIDTH-1:0] i_alloc_slot,
-    input logic [    PAGE_WIDTH-1:0] i_alloc_page,
-    input window_id_t                i_alloc_window,
-    input logic [   FRAME_WIDTH-1:0] i_alloc_frame,
-    input logic [TX_INDEX_WIDTH-1:0] i_alloc_tx_index,
-    input logic [    LINE_WIDTH-1:0] i_alloc_line,
-    input logic                      i_alloc_overlap,
-    input logic                      i_alloc_format16,
-    input logic [              15:0] i_alloc_direction,
-    input sine_t                     i_alloc_angle,
-    input sample_index_t             i_alloc_length,
+    input logic                               i_allocate,
+    input logic                               i_alloc_fits,
+    input logic          [  RECORD_WIDTH-1:0] i_alloc_record,
+    input logic          [ CONTEXT_WIDTH-1:0] i_alloc_ctx,
+    input logic          [   INDEX_WIDTH-1:0] i_alloc_slot,
+    input logic          [    PAGE_WIDTH-1:0] i_alloc_page,
+    input window_id_t                         i_alloc_window,
+    input logic          [   FRAME_WIDTH-1:0] i_alloc_frame,
+    input logic          [TX_INDEX_WIDTH-1:0] i_alloc_tx_index,
+    input logic          [    LINE_WIDTH-1:0] i_alloc_line,
+    input logic                               i_alloc_overlap,
+    input logic                               i_alloc_format16,
+    input logic          [              15:0] i_alloc_direction,
+    input sine_t                              i_alloc_angle,
+    input sample_index_t                      i_alloc_length,
 
     // Packed samples and line FIFO writes
-    input logic                     i_input_valid,
-    input logic                     i_input_has_ctx,
-    input logic [CONTEXT_WIDTH-1:0] i_input_ctx,
-    input logic                     i_input_last,
-    input status_t                  i_input_status,
-    input logic                     i_reserve,
-    input logic                     i_overflow,
-    input logic                     i_line_drop,
-    input logic                     i_write_valid,
-    input logic [CONTEXT_WIDTH-1:0] i_write_ctx,
+    input logic                        i_input_valid,
+    input logic                        i_input_has_ctx,
+    input logic    [CONTEXT_WIDTH-1:0] i_input_ctx,
+    input logic                        i_input_last,
+    input status_t                     i_input_status,
+    input logic                        i_reserve,
+    input logic                        i_overflow,
+    input logic                        i_line_drop,
+    input logic                        i_write_valid,
+    input logic    [CONTEXT_WIDTH-1:0] i_write_ctx,
 
     // Issued bursts and their responses
     input logic                     i_issue,
@@ -126,9 +126,9 @@ module gmb_dma_contexts
   // Header beats
   // ==========================================================================
 
-  header_fields_t        header_fields;
-  status_t               header_status;
-  logic           [31:0] header_samples;
+  header_fields_t                    header_fields;
+  status_t                           header_status;
+  logic           [            31:0] header_samples;
 
   assign header_fields = ctx_fields_r[i_header_ctx];
   assign header_status = ctx_status_r[i_header_ctx];

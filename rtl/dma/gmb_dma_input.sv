@@ -17,14 +17,14 @@ module gmb_dma_input
     input logic i_rst_n,
 
     // Line samples from the corrector
-    input logic                       i_line_valid,
-    input logic [   RECORD_WIDTH-1:0] i_line_record,
-    input logic                       i_line_first,
-    input logic                       i_line_last,
-    input out_t                       i_line_value,
-    input logic                       i_line_format16,
-    input sample_index_t              i_line_length,
-    input status_t                    i_line_status,
+    input logic                             i_line_valid,
+    input logic          [RECORD_WIDTH-1:0] i_line_record,
+    input logic                             i_line_first,
+    input logic                             i_line_last,
+    input out_t                             i_line_value,
+    input logic                             i_line_format16,
+    input sample_index_t                    i_line_length,
+    input status_t                          i_line_status,
 
     // Ring
     input logic [AXI_ADDR_WIDTH-1:0] i_ring_base,
@@ -34,7 +34,7 @@ module gmb_dma_input
     input logic                      i_ring_clear,
 
     // Record allocation
-    input  logic                     i_ctx_valid   [NUM_CONTEXTS],
+    input  logic                     i_ctx_valid [NUM_CONTEXTS],
     output logic                     o_allocate,
     output logic                     o_fits,
     output logic                     o_format16,
@@ -43,18 +43,18 @@ module gmb_dma_input
     output logic [   PAGE_WIDTH-1:0] o_slot_page,
 
     // Packed beats, one cycle after the sample
-    input  logic                      i_reserve,
-    output logic                      o_input_valid,
-    output logic [  RECORD_WIDTH-1:0] o_input_record,
-    output logic                      o_input_last,
-    output logic                      o_input_has_ctx,
-    output logic [ CONTEXT_WIDTH-1:0] o_input_ctx,
-    output status_t                   o_input_status,
-    output logic                      o_emit,
-    output logic [AXI_DATA_WIDTH-1:0] o_beat,
-    output logic                      o_overflow,
-    output logic                      o_line_drop,
-    output logic                      o_any_record
+    input  logic                         i_reserve,
+    output logic                         o_input_valid,
+    output logic    [  RECORD_WIDTH-1:0] o_input_record,
+    output logic                         o_input_last,
+    output logic                         o_input_has_ctx,
+    output logic    [ CONTEXT_WIDTH-1:0] o_input_ctx,
+    output status_t                      o_input_status,
+    output logic                         o_emit,
+    output logic    [AXI_DATA_WIDTH-1:0] o_beat,
+    output logic                         o_overflow,
+    output logic                         o_line_drop,
+    output logic                         o_any_record
 );
 
   localparam int NUM_RECORDS = LINE_RECORDS;
@@ -66,13 +66,13 @@ module gmb_dma_input
   typedef logic [BEAT_COUNT_WIDTH-1:0] beats_t;
 
   // Per-record input state
-  logic                          rec_active_r   [RECORD_ENTRIES];
-  logic                          rec_has_ctx_r  [RECORD_ENTRIES];
-  logic                          rec_discard_r  [RECORD_ENTRIES];
-  logic                          rec_format16_r [RECORD_ENTRIES];
-  context_t                      rec_ctx_r      [RECORD_ENTRIES];
-  context_t                      alloc_ctx_r;
-  logic        [INDEX_WIDTH-1:0] alloc_slot_r;
+  logic                           rec_active_r    [RECORD_ENTRIES];
+  logic                           rec_has_ctx_r   [RECORD_ENTRIES];
+  logic                           rec_discard_r   [RECORD_ENTRIES];
+  logic                           rec_format16_r  [RECORD_ENTRIES];
+  context_t                       rec_ctx_r       [RECORD_ENTRIES];
+  context_t                       alloc_ctx_r;
+  logic        [ INDEX_WIDTH-1:0] alloc_slot_r;
 
   // ==========================================================================
   // Allocation

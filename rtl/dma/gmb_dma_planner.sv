@@ -54,10 +54,10 @@ module gmb_dma_planner
 
   logic                          issue;
 
-  logic                          plan_valid_r        [NUM_RECORDS];
-  logic     [  LENGTH_WIDTH-1:0] plan_length_r       [NUM_RECORDS];
-  logic     [AXI_ADDR_WIDTH-1:0] plan_address_r      [NUM_RECORDS];
-  context_t                      plan_ctx_r          [NUM_RECORDS];
+  logic                          plan_valid_r        [ NUM_RECORDS];
+  logic     [  LENGTH_WIDTH-1:0] plan_length_r       [ NUM_RECORDS];
+  logic     [AXI_ADDR_WIDTH-1:0] plan_address_r      [ NUM_RECORDS];
+  context_t                      plan_ctx_r          [ NUM_RECORDS];
   logic                          header_plan_valid_r;
   context_t                      header_plan_ctx_r;
 
@@ -74,12 +74,12 @@ module gmb_dma_planner
   logic     [AXI_ADDR_WIDTH-1:0] ctx_address         [NUM_CONTEXTS];
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_context
-    beats_t                             available;
-    beats_t                             page_beat;
-    logic     [PAGE_SHIFT-BEAT_SHIFT:0] to_page_end;
-    logic     [       LENGTH_WIDTH-1:0] cap;
-    logic                               flush;
-    logic     [  SLOT_OFFSET_WIDTH-1:0] offset;
+    beats_t                           available;
+    beats_t                           page_beat;
+    logic   [PAGE_SHIFT-BEAT_SHIFT:0] to_page_end;
+    logic   [       LENGTH_WIDTH-1:0] cap;
+    logic                             flush;
+    logic   [  SLOT_OFFSET_WIDTH-1:0] offset;
 
     assign available = i_ctx_written[c] - i_ctx_issued[c];
     assign page_beat = i_ctx_issued[c] + beats_t'(HEADER_BEATS);
@@ -106,7 +106,7 @@ module gmb_dma_planner
     context_t head;
     logic     ready;
 
-    assign head  = i_region_head[r];
+    assign head = i_region_head[r];
     assign ready = i_region_busy[r] && ctx_ready[head];
 
     assign o_region_done[r] = i_region_busy[r] && ctx_done[head];

@@ -86,7 +86,7 @@ module gmb_output_dma
   context_t                      alloc_ctx;
   logic     [   INDEX_WIDTH-1:0] alloc_slot;
   logic     [    PAGE_WIDTH-1:0] slot_page;
-  logic                          ctx_valid    [NUM_CONTEXTS];
+  logic                          ctx_valid     [NUM_CONTEXTS];
   logic                          reserve;
   logic                          input_valid;
   logic     [  RECORD_WIDTH-1:0] input_record;

@@ -342,6 +342,11 @@ module gmb_regs
 
   logic [15:0] issued_latch;
   logic [31:0] issued_lo;
+  logic [ 6:0] status;
+
+  assign status = {
+    pipeline_idle, i_tick_locked, i_dma_idle, active_r, commit_r, locked, i_recording
+  };
 
   gmb_regs_read #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -363,9 +368,7 @@ module gmb_regs
       .i_channel_write_pending(channel_write_pending),
       .i_enable               (enable_r),
       .i_commit               (commit_r),
-      .i_status               ({
-        pipeline_idle, i_tick_locked, i_dma_idle, active_r, commit_r, locked, i_recording
-      }),
+      .i_status               (status),
       .i_bank_gen             (bank_gen_r),
       .i_last_tx              (i_last_tx),
       .i_frame                (i_frame),

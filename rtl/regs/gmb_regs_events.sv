@@ -77,7 +77,7 @@ module gmb_regs_events
   logic                       record_late_r;
   logic                       record_bus_error_r;
   logic [    NUM_STREAMS-1:0] missing_r;
-  logic [                3:0] extra_count_r     [NUM_STREAMS];
+  logic [                3:0] extra_count_r      [NUM_STREAMS];
   logic                       fault_r;
   logic [FAULT_SUM_WIDTH-1:0] fault_sum_r;
   logic                       tag_error_r;

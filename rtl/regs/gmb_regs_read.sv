@@ -38,7 +38,7 @@ module gmb_regs_read
     input logic                      i_enable,
     input logic                      i_commit,
     input logic [               6:0] i_status,
-    input logic [       GEN_WIDTH-1:0] i_bank_gen,
+    input logic [     GEN_WIDTH-1:0] i_bank_gen,
     input logic [TX_INDEX_WIDTH-1:0] i_last_tx,
     input logic [   FRAME_WIDTH-1:0] i_frame,
     input logic [    NUM_CAUSES-1:0] i_irq_status,
@@ -57,7 +57,7 @@ module gmb_regs_read
     input logic [               1:0] i_sticky,
     input logic [              31:0] i_issued_lo,
     input logic [              15:0] i_issued_latch,
-    input logic [              31:0] i_counter         [NUM_COUNTERS],
+    input logic [              31:0] i_counter        [NUM_COUNTERS],
     input logic [              31:0] i_bank_value,
     input logic [              31:0] i_channel_value
 );
@@ -73,7 +73,7 @@ module gmb_regs_read
   logic        ar_fire;
 
   // Counters seen through a power-of-two view for the read mux
-  logic [31:0] counter_view [32];
+  logic [31:0] counter_view[32];
 
   always_comb begin
     for (int k = 0; k < 32; k++) begin
