@@ -87,6 +87,10 @@ permutation and gives every channel a nonzero offset.
    ``test_overlap_skips``          rejected record, late record and a no-overlap record inside an overlap frame
    ``test_overlap_errors``         missing beat carried by the stored lines, DMA stall dropping combined lines
    ``test_overlap_frame_swap``     frame start and bank swap between overlap transmits, no pairing across frames
+   ``test_review_cases``           R3 (12 transmits, dead slice, index skips), R7 (record armed just inside deadline)
+   ``test_trigger_phase``          trigger accepted 0 to 4 cycles after the first beat of sample 0, before its tick
+   ``test_missing_outer_streams``  beats missing on streams 0 and 3, at sample 0 and the last recorded sample
+   ``test_disable_window_end``     ``ENABLE`` cleared mid-window, recording tail, ignored trigger holds no flag
    ``test_random_frame``           seeded random frames, one case per seed of the seed list
    ``test_large_build``            one full-width transmit on ``gmb_bf128``: error-to-signal, delays
    =============================== ===================================================================================
