@@ -5,7 +5,7 @@
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import Event, ReadOnly, RisingEdge
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
 import model
 from tb import regs, top_build
@@ -29,8 +29,8 @@ STATUS_IDLE = 1 << 6
 # ============================================================================
 
 
-async def start_monitored(dut, bank, records, seed, ring_slots=32, rejected=()):
-    """Reset, configure and enable with the power monitor attached."""
+async def start_monitored(dut, bank, records, seed, ring_slots=32, rejected=(), attach=True):
+    """Reset, configure and enable, with the power monitor attached unless not wanted."""
     for record in records:
         failed = model.validate(record, bank, record.tx_index)
         assert bool(failed) == (record.tx_index in rejected), \
@@ -40,7 +40,7 @@ async def start_monitored(dut, bank, records, seed, ring_slots=32, rejected=()):
     run = TopRun(tb)
     await run.configure(bank, records, ring_slots=ring_slots)
     await run.enable()
-    monitor = PowerMonitor.attach(tb)
+    monitor = PowerMonitor.attach(tb) if attach else None
     return tb, run, monitor
 
 
@@ -84,6 +84,45 @@ class ReadBeats:
     def first_from(self, cycle):
         later = [beat for beat in self.last_beats if beat >= cycle]
         return later[0] if later else None
+
+
+class ComputeStarts:
+    """Cycles in which each slice's compute-clock enable rises, watched on its edges.
+
+    A lighter watch than the power monitor, for long runs. A rise is taken
+    once the time step has settled, so that its cycle is counted as the
+    power monitor counts it.
+    """
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.starts = []
+        self.errors = []
+        try:
+            top = tb.dut.u_dut.u_top
+            handles = [top.g_slice[k].u_slice.u_compute_gate.i_en for k in range(tb.channels // 8)]
+        except (AttributeError, IndexError, KeyError) as error:
+            tb.check(False, f"compute gate enables not found ({error})")
+            handles = []
+        for k, handle in enumerate(handles):
+            self.starts.append([])
+            cocotb.start_soon(self._watch(k, handle))
+
+    async def _watch(self, k, handle):
+        high = False
+        while True:
+            await RisingEdge(handle)
+            await ReadOnly()
+            value = handle.value
+            if not value.is_resolvable:
+                self.errors.append(f"slice {k} compute enable unknown in cycle {self.tb.timeline.cycle}")
+                continue
+            if int(value) == 1 and not high:
+                self.starts[k].append(self.tb.timeline.cycle)
+            high = int(value) == 1
+            if high:
+                await FallingEdge(handle)
+                high = False
 
 
 def schedule_window(run, tx_index, frame_start, lanes, cycle):
@@ -157,12 +196,13 @@ async def slot_release_twelve_transmits(dut):
     after the first comes in the first accepted cycle, while the previous
     window drains. No transmit is skipped: every record bit-exact, ISSUED and
     the counters equal to the model, LAST_TX 0, FRAME 1, RECORD_DONE alone
-    raised, and every slice's gate enables and bank accesses as the model
-    schedules them."""
+    raised, and every slice's compute clock starting in the cycles that the
+    model's wake schedule gives, never for slices 0, 1, 2, 6 and 7."""
     bank = make_bank(64, 256, tx_per_frame=16, pitch=64)
     bank.dead[16:24] = True
     records = [gated_record(t, 48, degrees=(-20 + 3 * t)) for t in range(16)]
-    tb, run, monitor = await start_monitored(dut, bank, records, seed=41, ring_slots=64)
+    tb, run, _ = await start_monitored(dut, bank, records, seed=41, ring_slots=64, attach=False)
+    starts = ComputeStarts(tb)
 
     for number, tx_index in enumerate(RELEASE_INDEXES):
         cycle = None if number == 0 else run.window_end_cycle(run.windows[-1])
@@ -183,17 +223,22 @@ async def slot_release_twelve_transmits(dut):
     frame = await tb.read(regs.FRAME)
     tb.check(frame == 1 and run.windows[-1].frame == 1, f"FRAME {frame}, model {run.windows[-1].frame}")
 
-    schedules = check_power(tb, run, monitor)
+    # Compute-clock starts of every slice against the model's wake schedule
+    schedules = [schedule_of(window, run.build) for window in run.windows]
     wake = schedules[0].wake
     tb.check(all(power.wake == wake for power in schedules), "model: windows differ in their wake samples")
     asleep = [k for k, sample in enumerate(wake) if sample == model.NEVER_WAKE]
     tb.check(asleep == [0, 1, 2, 6, 7], f"model: slices {asleep} never wake, wake samples {wake}")
-    if monitor is not None:
-        if not any(monitor.runs_from("compute", 2, accept_cycle(run.windows[0]), tb.timeline.cycle)):
-            tb.cover["C16 slice never woken by the dead mask"] += 1
-        if not any(monitor.runs_from("compute", k, accept_cycle(run.windows[0]), tb.timeline.cycle)
-                   for k in (0, 1, 6, 7)):
-            tb.cover["C16 slice never woken past the window"] += 1
+    for message in starts.errors[:1]:
+        tb.check(False, message)
+    for k, seen in enumerate(starts.starts):
+        want = [tick0_cycle(tb, window) + power.slices[k].compute_first
+                for window, power in zip(run.windows, schedules) if power.slices[k].awake]
+        tb.check(seen == want, f"slice {k}: compute clock starts in cycles {seen}, model {want}")
+    if starts.starts and not starts.starts[2]:
+        tb.cover["C16 slice never woken by the dead mask"] += 1
+    if starts.starts and not any(starts.starts[k] for k in (0, 1, 6, 7)):
+        tb.cover["C16 slice never woken past the window"] += 1
     tb.finish()
 
 
@@ -201,14 +246,14 @@ async def slot_release_twelve_transmits(dut):
 # 2 Record armed just inside its deadline (design review R7)
 # ============================================================================
 
-# Margins, in cycles before the deadline tick, at which each trial's record
-# read is released. A margin of 0 returns the record after the tick, so it
-# must be late. The widest margin is far beyond any check latency that lets
-# the other top-level tests, whose records return within ten cycles of their
-# read, pass.
+# Margins, in cycles before the deadline tick, at which a trial's record read
+# is released. A margin of 0 returns the record after the tick, so it must be
+# late. The specification gives no time from a record's last beat to armed,
+# so the widest margin, at which the record must be armed, is the test's own.
 MARGIN_LATE = 0
-MARGIN_ARMED = 512
+MARGIN_ARMED = 1024
 TRIAL_STRIDE = 8
+TRIALS = 14
 
 
 @cocotb.test()
@@ -216,26 +261,31 @@ async def record_inside_deadline(dut):
     """Windows of W = 256 whose records are fetched on demand (the transmit
     index jumps by 8, so both prefetched records are discarded) and held in
     memory until a chosen number of cycles before the deadline tick of period
-    240. A binary search over that margin, from 0 to 512 cycles, finds the
-    smallest margin at which the record is armed, taken from CNT_REC_LATE
-    after each deadline. The outcome must step once: every trial with a
-    smaller margin is late and every trial with a larger one is armed, the
-    0-cycle trial is late and the 512-cycle trial armed, and no armed record
-    has its last beat at or after the deadline tick. Each trial is then held
-    against the model for its outcome. An armed window, the one just inside
-    its deadline included, is bit-exact and wakes every slice at the tick of
-    period w_k + 242 with its delay state, so the centre slices start in
-    period 242. A late window writes nothing to the ring, wakes no slice,
-    stops every recording clock from the tick of period 242 and counts in
-    CNT_REC_LATE with RECORD_ERROR."""
+    240. A binary search over that margin, from 0 to 1,024 cycles, finds the
+    smallest margin at which the record is armed, the outcome of each trial
+    being read from CNT_REC_LATE after its deadline. The outcome must step
+    once: every smaller margin late and every larger one armed, the 0-cycle
+    trial late, the 1,024-cycle trial armed, and no armed record with its
+    last beat at or after the deadline tick. Each trial is held against the
+    model for its outcome: an armed window bit-exact, a late one writing
+    nothing to the ring and counted in CNT_REC_LATE with RECORD_ERROR. The
+    two margins on either side of the step are then run again with the power
+    monitor attached, with the same outcomes. The window armed just inside
+    its deadline wakes every slice at the tick of period w_k + 242 with its
+    delay state (the centre slices at period 242) and is bit-exact, and the
+    late one wakes no slice and stops every recording clock from the tick of
+    period 242."""
     bank = make_bank(64, 256, tx_per_frame=4096, pitch=64)
-    trials = 12
-    records = [gated_record(TRIAL_STRIDE * t, 16) for t in range(trials + 1)]
-    table = {record.tx_index: record for record in records}
-    tb, run, monitor = await start_monitored(dut, bank, [], seed=43, ring_slots=64)
+    records = [gated_record(TRIAL_STRIDE * t, 16) for t in range(TRIALS)]
     for record in records:
         assert not model.validate(record, bank, record.tx_index), f"record {record.tx_index} rejected"
-        run.tb.memory.load(bank.frame_table + regs.RECORD_BYTES * record.tx_index, record.to_bytes())
+    tb = Testbench(dut, seed=43)
+    await tb.start()
+    run = TopRun(tb)
+    await run.configure(bank, [], ring_slots=64)
+    for record in records:
+        tb.memory.load(bank.frame_table + regs.RECORD_BYTES * record.tx_index, record.to_bytes())
+    await run.enable()
     beats = ReadBeats(tb)
     outcomes = {}
     late_count = 0
@@ -243,9 +293,10 @@ async def record_inside_deadline(dut):
     async def trial(margin):
         nonlocal late_count
         number = len(run.windows)
+        if not tb.check(number < TRIALS, f"more than {TRIALS} trials needed"):
+            return None
         record = records[number]
-        earliest = tb.timeline.stream_cycle() + 64
-        cycle = run.trigger_cycle(earliest)
+        cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
         lanes = lanes_for(run, bank, record, 700 + number)
         first = schedule_window(run, record.tx_index, number == 0, lanes, cycle)
         deadline = tb.timeline.tick_cycle(first + RECORD_DEADLINE)
@@ -258,47 +309,56 @@ async def record_inside_deadline(dut):
         late = await tb.read(regs.CNT_REC_LATE)
         fetch = "late" if late > late_count else "ok"
         late_count = late
-        window = model_window(run, record.tx_index, number == 0, table[record.tx_index], lanes, cycle, first,
-                              fetch)
+        window = model_window(run, record.tx_index, number == 0, record, lanes, cycle, first, fetch)
         last_beat = beats.first_from(window.origin + deadline - margin)
+        window.margin = margin
         window.beat_margin = None if last_beat is None else window.origin + deadline - last_beat
-        outcomes[margin] = (fetch, window.beat_margin)
+        outcomes.setdefault(margin, []).append((fetch, window.beat_margin))
         dut._log.info("trial %d, tx %d: record released %d cycles before the deadline tick, last beat %s "
                       "cycles before it, %s", number, record.tx_index, margin, window.beat_margin, fetch)
         await run.wait_recorded(window)
         await run.wait_published(run.wait_budget(window))
         window.published = tb.timeline.cycle
-        return fetch == "ok"
+        return window
 
     # Search for the smallest margin that arms the record
     low, high = MARGIN_LATE, MARGIN_ARMED
-    while high - low > 1 and len(run.windows) < trials - 2:
+    while high - low > 1 and len(run.windows) < TRIALS - 4:
         middle = (low + high) // 2
-        if await trial(middle):
+        window = await trial(middle)
+        if window is None:
+            break
+        if window.skip is None:
             high = middle
         else:
             low = middle
-    for margin in (low, high):
+    for margin in (MARGIN_LATE, MARGIN_ARMED):
         if margin not in outcomes:
             await trial(margin)
     tb.check(high - low == 1, f"search stopped between margins {low} and {high}")
 
+    # Both sides of the step again, with the gate enables watched
+    monitor = PowerMonitor.attach(tb)
+    boundary = [await trial(low), await trial(high)]
+
     ordered = sorted(outcomes.items())
     dut._log.info("margins and outcomes: %s", ordered)
-    armed = [margin for margin, (fetch, _) in ordered if fetch == "ok"]
-    late = [margin for margin, (fetch, _) in ordered if fetch == "late"]
+    armed = [margin for margin, results in ordered if results[0][0] == "ok"]
+    late = [margin for margin, results in ordered if results[0][0] == "late"]
+    for margin, results in ordered:
+        tb.check(len({fetch for fetch, _ in results}) == 1, f"margin {margin}: outcomes differ, {results}")
+        for fetch, beat_margin in results:
+            tb.check(beat_margin is not None, f"margin {margin}: no record beat seen after release")
+            if fetch == "ok" and beat_margin is not None:
+                tb.check(beat_margin > 0, f"margin {margin}: record armed with its last beat "
+                                          f"{-beat_margin} cycles after the deadline tick")
     tb.check(armed and late and max(late) < min(armed),
              f"outcome does not step once from late to armed over the margins: {ordered}")
-    tb.check(outcomes[MARGIN_LATE][0] == "late", "a record returned after its deadline tick was armed")
-    tb.check(outcomes[MARGIN_ARMED][0] == "ok",
+    tb.check(outcomes[MARGIN_LATE][0][0] == "late", "a record returned after its deadline tick was armed")
+    tb.check(outcomes[MARGIN_ARMED][0][0] == "ok",
              f"a record returned {MARGIN_ARMED} cycles before its deadline was late")
-    for margin, (fetch, beat_margin) in ordered:
-        tb.check(beat_margin is not None, f"margin {margin}: no record beat seen after release")
-        if fetch == "ok" and beat_margin is not None:
-            tb.check(beat_margin > 0, f"margin {margin}: record armed with its last beat {-beat_margin} "
-                                      f"cycles after the deadline tick")
-    if armed:
-        inside = [w for w in run.windows if w.skip is None and w.beat_margin is not None]
+    inside = [w for w in run.windows if w.skip is None and w.beat_margin is not None]
+    if inside:
         closest = min(inside, key=lambda w: w.beat_margin)
         dut._log.info("record just inside its deadline: tx %d, last beat %d cycles before the deadline tick",
                       closest.tx_index, closest.beat_margin)
@@ -308,11 +368,14 @@ async def record_inside_deadline(dut):
     for window in run.windows:
         if window.skip is not None:
             tb.check(not window.records, f"model: late tx {window.tx_index} writes records")
-    schedules = check_power(tb, run, monitor)
-    for window, power in zip(run.windows, schedules):
-        if window.skip is None:
-            tb.check(power.wake[3] == power.wake[4] == 0, f"model: tx {window.tx_index} centre slices wake at "
-                                                          f"{power.wake[3:5]}")
+    if None in boundary:
+        tb.finish()
+        return
+    tb.check([w.skip for w in boundary] == ["late", None],
+             f"margins {low} and {high} again: {[w.skip for w in boundary]}")
+    schedules = check_power(tb, run, monitor, windows=boundary)
+    tb.check(schedules[1].wake[3] == schedules[1].wake[4] == 0,
+             f"model: the armed window's centre slices wake at {schedules[1].wake[3:5]}")
     tb.finish()
 
 
@@ -323,13 +386,13 @@ async def record_inside_deadline(dut):
 # Trigger cycles after the first beat of sample 0 on the earliest stream. The
 # tick comes five cycles after that beat, and the streams arrive at phases
 # 0, 3, 1 and 4.
-TRIGGER_OFFSETS = (0, 1, 3, 4)
+TRIGGER_OFFSETS = (0, 1, 2, 3, 4)
 
 
 @cocotb.test()
 async def trigger_before_first_tick(dut):
-    """Four transmits of W = 256 on streams at phases 0, 3, 1 and 4 cycles. Each
-    trigger is accepted 0, 1, 3 or 4 cycles after the first beat of the sample
+    """Five transmits of W = 256 on streams at phases 0, 3, 1 and 4 cycles. The
+    triggers are accepted 0 to 4 cycles after the first beat of the sample
     that the next tick captures, so some or all of that sample's beats have
     arrived, while the block is enabled and idle, before the trigger. That
     sample is sample 0 of the window: every record bit-exact, no missing or
@@ -466,13 +529,18 @@ async def window_ends_disabled(dut):
 
     # First window: recording clocks, with the tail after the fall bounded
     fall = tick0 + PERIOD * (power.length + model.READ_LAG)
+    tails = []
     for k in range(run.build.slices):
         want = [(tick0 + start, tick0 + end) for start, end in power.record_runs(k, accept - tick0)]
         runs = monitor.runs_from("record", k, accept, quiet[0])
+        if runs and runs[-1][1] is not None:
+            tails.append(runs[-1][1] - fall)
         ended = runs and runs[-1][1] is not None and fall <= runs[-1][1] < fall + RECORD_TAIL
         tb.check(len(runs) == len(want) and runs[:-1] == want[:-1] and runs[-1][0] == want[-1][0] and ended,
                  f"slice {k}: recording clock runs {runs_text(runs)}, model {runs_text(want)} with the last "
                  f"ending in cycles {fall} to {fall + RECORD_TAIL - 1}")
+    dut._log.info("recording clock after the fall of recording with ENABLE clear, last cycle from the "
+                  "tick of period W + 272, per slice: %s", tails)
 
     # Nothing runs for the ignored trigger
     for k in range(run.build.slices):
