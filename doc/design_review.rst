@@ -57,9 +57,8 @@ The findings, their severity and their fixes are listed in the table below.
      - A slot is released per window when its last tag passes the corrector,
        or at the deadline of a skipped window. Non-matching armed slots are
        discarded.
-     - Sequencer unit test ``test_sequencer`` (``index_jump``). The
-       12-transmit top-level run with a dead slice and a skipping transmit
-       index is not written (known issues list).
+     - Sequencer unit test ``test_sequencer`` (``index_jump``) and
+       top-level ``test_review_cases`` (``slot_release_twelve_transmits``).
    * - R4
      - The compute clock stops at the issue of the last sample while its
        partials are still in the engine pipeline, so the last lines never get
@@ -93,8 +92,8 @@ The findings, their severity and their fixes are listed in the table below.
      - medium
      - The record deadline (period 240) lies before the earliest wake, and a
        late record skips the transmit before any slice starts.
-     - Top-level ``test_record_errors`` (a record past the deadline). The
-       case just inside the deadline is not written (known issues list).
+     - Top-level ``test_record_errors`` (a record past the deadline) and
+       ``test_review_cases`` (``record_inside_deadline``).
    * - R8
      - Six refinement steps cover 64 candidates, not the 67 of a claimed
        range of -33 to +33.
@@ -186,8 +185,8 @@ findings are listed in the table below.
      - The beat registers and arrival counters load while the block is
        enabled or a window records, and the specification says so.
      - Buffer unit test ``test_sample_buffer`` (``trigger_phase``, trigger
-       accepted 1 to 9 cycles before the tick, and ``idle_hold``). No
-       top-level case (known issues list).
+       accepted 1 to 9 cycles before the tick, and ``idle_hold``) and
+       top-level ``test_trigger_phase``.
    * - P2
      - Slices that never wake in a window still record the whole window,
        because every recording clock follows ``recording`` alone, and every

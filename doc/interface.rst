@@ -90,7 +90,7 @@ A trigger is a single cycle with ``i_trig_valid`` high. It is accepted when
 window records is a trigger overrun: it is counted, raises ``TRIG_OVERRUN``
 and is otherwise ignored, except that its frame-start flag is held and applied
 at the next accepted trigger. A trigger while ``ENABLE`` is clear is ignored,
-is not counted and holds no flag.
+also while a window records, so it is not counted and holds no flag.
 
 2.3 AXI4 master
 ---------------

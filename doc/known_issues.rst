@@ -62,13 +62,10 @@ corruption or hang.
        model counts those writes per slice.
      - The testbench counts every RAM wrapper, which is the measured figure.
    * - K15
-     - Cover point C1 is not hit on streams 0 and 3 of the small build: no
-       test drops a beat of those streams while a window records.
-     - Listed in ``dv/expected_failures.txt``. The frame-table rules run at
-       the top level for V2, V3 and V10, and the record-check unit test hits
-       every rule. At the ports the C10 sweep cannot tell the same-cycle
-       outcome from a design whose event comes a cycle later and whose clear
-       wins, so that rule is checked by ``test_regs``.
+     - At the ports the C10 sweep of the register races cannot tell the
+       same-cycle outcome from a design whose event comes a cycle later and
+       whose clear wins.
+     - That rule is checked by the register unit test ``test_regs`` only.
    * - K16
      - The four-state runs of one top-level case of each build report the
        line engine's assertion ``a_output_held`` in slices whose compute
@@ -119,24 +116,13 @@ corruption or hang.
      - The worst cascade stop is derived and measured on a three-node chain
        only, not on a 16-node chain.
      - The bound is stated in the design specification.
-   * - K24
-     - No test accepts the trigger between the first beat of sample 0 and
-       its tick at the top level.
-     - The ingress front's own harness covers every trigger phase.
    * - K25
      - The power tests check gated slices for RAM enables and for changes of
        the slice's outputs to its cascade node, not every register of the
-       slice. The specification gives no upper bound on the cycle in which
-       the compute clock stops after the last handover, and no test ends a
-       window with ``ENABLE`` cleared.
-     - Found while writing the power tests.
-   * - K26
-     - Two top-level cases of the design review table are not written: 12
-       transmits with an all-dead slice, a window too short for the outer
-       slices to wake and a transmit index that skips ahead (R3), and a
-       record armed just inside its deadline (R7).
-     - The sequencer unit test covers the slot release of R3, and the power
-       tests cover the all-dead slice and late waking on their own.
+       slice.
+     - Found while writing the power tests. The stop of the compute clock
+       after the last handover is checked against the bound of the design
+       specification (section 12.2).
    * - K27
      - Layout covers sixteen units alone, not the slice or either build. The
        sample buffer is timed on its core clock only, because the SDC
@@ -152,3 +138,17 @@ corruption or hang.
        synthesized netlist has been simulated, neither in a top-level test
        nor from X in the four-state simulator.
      - Not run yet.
+   * - K29
+     - The specification gives no bound on the time from a record's last
+       read beat to its armed slot, so the memory latency that a system must
+       meet for a demand fetch is not stated. At the top level of the small
+       build a record whose last beat came 505 cycles before the deadline
+       tick was armed and one at 504 was late (``test_review_cases``).
+     - A check takes 218 to 534 cycles (unit document of the control units),
+       and a demand record can wait behind the checks of other slots. The
+       test bounds the armed side by its own 1,024 cycles.
+   * - K30
+     - No test drives a trigger that arrives while a window records and
+       ``ENABLE`` is clear, which the interface specification ignores without
+       counting it.
+     - Found while writing the top-level cases.

@@ -621,8 +621,12 @@ end of the window.
 
 The compute clock stays enabled until the slice accumulator has handed the
 partials of sample ``W - 1`` (last flag) of the window to its cascade node,
-including the handover cycle. The next window can wake the slice while an
-earlier window drains, so the enable is the OR of both windows' needs.
+including the handover cycle, and is low from the next cycle unless another
+window of the slice needs it. The next window can wake the slice while an
+earlier window drains, so the enable is the OR of both windows' needs. With
+no stop from the cascade the handover of sample ``n`` comes in cycle 14 after
+the tick of period ``n + L`` (section 12.5), so the compute clock of a slice
+that no later window needs stops after slot 5 of period ``W + 272``.
 
 The recording clock of a slice is enabled while the window control's
 ``recording`` is high, except that a slice that never wakes in the window

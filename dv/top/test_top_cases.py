@@ -22,7 +22,6 @@ RECORD_DEADLINE = regs.RECORD_DEADLINE
 # Recording clock after recording falls, at most two periods
 RECORD_TAIL = 2 * PERIOD
 
-STATUS_IDLE = 1 << 6
 
 # ============================================================================
 # Helpers
@@ -490,7 +489,7 @@ async def window_ends_disabled(dut):
     await run.wait_recorded(first)
     await run.wait_published(run.wait_budget(first))
     first.published = tb.timeline.cycle
-    status = await tb.wait_register(regs.STATUS, lambda value: value & STATUS_IDLE, 2000, "STATUS.IDLE")
+    status = await tb.wait_register(regs.STATUS, lambda value: value & regs.STATUS_IDLE, 2000, "STATUS.IDLE")
     if status is not None:
         tb.check(status & regs.STATUS_RECORDING == 0, f"STATUS 0x{status:x} after the window")
 
