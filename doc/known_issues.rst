@@ -32,16 +32,6 @@ corruption or hang.
        them and reports them without failing. The concurrent SVA forms of
        the three properties are bound into both builds and pass in every
        top-level test.
-   * - K4
-     - Synthesized alone, ``gmb_regs`` misses 360 MHz on its event input
-       ports (-33.5 ps, ``make synth SYNTH_TOP=gmb_regs
-       SYNTH_LIST=rtl/gmb_bf128.f``) and ``gmb_dma_planner`` on
-       ``i_region_head`` (-66 ps). Both paths start at registers of a
-       neighbouring unit inside the builds, where they meet, but a layout of
-       either unit alone will miss on them.
-     - The builds meet: ``gmb_bf128`` +9.8 ps and ``gmb_bf64`` +20 ps. The
-       last synthesis of each build ran before the final merges of this
-       tree (see the timing document of the units).
    * - K7
      - Record validation rule V9 is conservative: it rejects some wide
        apertures at broadside (64 channels, ``PITCH`` 1,024, F-number 0.5,

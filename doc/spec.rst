@@ -822,7 +822,10 @@ window that is not skipped, in sample order, whether or not any slice owns
 the sample. The window control publishes the current window's start, tick,
 period, identifier, descriptor and record, and receives window-done events
 from the corrector. Error and count events travel as single-cycle pulses to
-the registers.
+the registers, which take every event through one register stage. A counter,
+an interrupt cause or a sticky bit therefore changes one cycle after the
+pulse, and the rules of the register map for a clearing write in the cycle of
+an event apply to that later cycle.
 
 14 Error budget
 ===============

@@ -19,6 +19,10 @@ stage through its issue backlog. The write pointer runs on the slice's
 recording clock, and the scheduler, the window registers and the issue
 stage run on its compute clock, which starts at the slice's wake. Storage, windows, reads and
 faults follow the Design Specification, section Sample buffer.
+The scheduler is split into ``gmb_read_base`` (window base and tap
+positions, cycles ``T`` to ``T + 3`` below), ``gmb_read_address`` (window
+action, read checks, bank addresses and window load) and ``gmb_read_issue``
+(request fields, issue metadata and the issue backlog).
 
 Every request follows the same schedule, counted from the accept cycle
 ``T`` (slot ``c`` of period ``n + 270``):

@@ -26,9 +26,12 @@ the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
    =========================== ========================================================
    Module                      Contents
    =========================== ========================================================
-   ``gmb_regs``                AXI4-Lite slave, address decode, global registers
+   ``gmb_regs``                AXI4-Lite write channel, address decode, control and commit
+   ``gmb_regs_pkg``            register offsets, decode types, byte merge
+   ``gmb_regs_read``           AXI4-Lite read channel and read multiplexer
+   ``gmb_regs_ring``           ring geometry registers, range and space checks
    ``gmb_regs_banks``          banked scalars and channel words of both banks
-   ``gmb_regs_events``         counters, interrupt causes, moderation, sticky errors
+   ``gmb_regs_events``         event stage, counters, interrupt causes, moderation, sticky errors
    ``gmb_regs_table``          gain and depth-weight RAMs of both banks, arbitration
    ``gmb_window_ctrl``         trigger acceptance, timeline, per-window tables
    ``gmb_sequencer``           AXI4 read master, four record slots, binding
@@ -117,8 +120,8 @@ flight.
 2.4 Interrupts and counters
 ---------------------------
 
-Every cause sets in the cycle of its event and is visible from the next
-cycle. ``RECORD_DONE`` sets in the cycle of the record that makes the
+Every event is registered at the port of the registers, so its cause sets in
+the next cycle and is visible from the cycle after that. ``RECORD_DONE`` sets in the cycle of the record that makes the
 unsignalled count reach ``IRQ_MOD_COUNT``, or ``IRQ_MOD_HOLDOFF`` cycles after
 the cycle of the first unsignalled record. ``o_irq`` is high while a
 cause is both set and enabled, and it is formed from registers alone.
@@ -136,7 +139,7 @@ The table below lists the events that drive the counters.
    ``CNT_REC_BUS_ERR``      window control at the deadline                   0 or 1
    ``CNT_LINE_DROP``        output DMA                                       0 or 1
    ``CNT_BUS_ERR``          output DMA, data and header errors               0 or 1
-   ``CNT_WIN_FAULT``        slices, one cycle later, summed over slices      0 to 16
+   ``CNT_WIN_FAULT``        slices, summed over slices                       0 to 16
    ``CNT_TRANSMITS``        accepted triggers                                0 or 1
    ``CNT_RECORDS``          output DMA, published slots                      0 or 1
    ``CNT_MISSING[s]``       ingress front                                    0 or 1

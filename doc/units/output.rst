@@ -31,7 +31,9 @@ specifications leave open.
    ``gmb_corrector_plan``    deadline queue, window plans, stored-line fields
    ``gmb_corrector_cache``   gain and depth-weight table cache, table port
    ``gmb_line_store``        line store RAM, word assembly, orphan flush
-   ``gmb_output_dma``        allocation, packing stage, contexts, ring
+   ``gmb_output_dma``        submodules, line FIFO, idle flag
+   ``gmb_dma_input``         allocation, rounding, packing stage, record state
+   ``gmb_dma_contexts``      record contexts, header beats, producer, events
    ``gmb_dma_packer``        one line's sample-to-beat packer
    ``gmb_dma_line_fifo``     line FIFO RAM, regions and their context lists
    ``gmb_dma_planner``       burst and header planning, issue order

@@ -838,6 +838,8 @@ def dma_runner():
         simulation.RTL / "gmb_pkg.sv",
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
         simulation.RTL / "common" / "gmb_sync_fifo.sv",
+        simulation.RTL / "dma" / "gmb_dma_contexts.sv",
+        simulation.RTL / "dma" / "gmb_dma_input.sv",
         simulation.RTL / "dma" / "gmb_dma_line_fifo.sv",
         simulation.RTL / "dma" / "gmb_dma_packer.sv",
         simulation.RTL / "dma" / "gmb_dma_planner.sv",
