@@ -227,7 +227,8 @@ mutants-draw:
 # Each job reads the package with the reduced sizes of formal/reduced_sizes.tsv,
 # written to build/formal/packages/<job>/ before the run. The jobs run side
 # by side, at most one per core. A job passes only when SymbiYosys returns
-# 0, so a failed, undecided or timed-out proof fails the target.
+# 0, so a failed, undecided or timed-out proof fails the target. The
+# processor time of a job includes its solver.
 FORMAL_JOBS     := $(basename $(notdir $(sort $(wildcard formal/*.sby))))
 FORMAL_PACKAGES := $(abspath $(BUILD)/formal/packages)
 FORMAL_AT_ONCE  ?= $(NPROC)
@@ -242,9 +243,10 @@ formal:
 	done
 	@status=0; \
 	printf '%s\n' $(FORMAL_JOBS) | GMB_FORMAL_PACKAGES=$(FORMAL_PACKAGES) xargs -P $(FORMAL_AT_ONCE) -I{} \
-	    bash -c 'start=$$SECONDS; \
-	        if sby -f -d $(BUILD)/formal/{} formal/{}.sby > $(BUILD)/formal/{}.log 2>&1; \
-	        then echo passed > $(BUILD)/formal/{}.result; echo "formal: {} passed in $$((SECONDS - start)) s"; \
+	    bash -c 'start=$$SECONDS; TIMEFORMAT=%0U+%0S; \
+	        if { time sby -f -d $(BUILD)/formal/{} formal/{}.sby > $(BUILD)/formal/{}.log 2>&1; } 2> $(BUILD)/formal/{}.time; \
+	        then echo passed > $(BUILD)/formal/{}.result; \
+	            echo "formal: {} passed in $$((SECONDS - start)) s, $$(( $$(cat $(BUILD)/formal/{}.time) )) s of processor time"; \
 	        else echo failed > $(BUILD)/formal/{}.result; \
 	            echo "formal: {} failed, undecided or timed out after $$((SECONDS - start)) s, see $(BUILD)/formal/{}.log" >&2; \
 	            grep -h "summary\|DONE" $(BUILD)/formal/{}.log | tail -6 >&2; exit 1; fi' \
