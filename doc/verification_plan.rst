@@ -219,7 +219,7 @@ described in Formal Proofs and Simulation Assertions.
    it is overwritten
    Each output sample holds exactly one contribution from every   ``cascade_sum``      4
    issued channel-line
-   Every line of a transmit uses a single parameter record        ``record_binding``   3
+   Every line of a transmit uses a single parameter record        ``record_binding``   2
    ============================================================== ==================== ===============================================
 
 Each job must end with a pass within 300 s. A failed, undecided or timed-out

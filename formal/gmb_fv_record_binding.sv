@@ -507,6 +507,9 @@ module gmb_fv_record_binding
       inv_after_deadline : assert (!started || period <= DEADLINE_PERIOD || deadline_done_r);
       inv_started_id : assert (!started || u_window_ctrl.recording_id_r == u_window_ctrl.newest_id_r);
       inv_ids : assert (next_id_r == u_window_ctrl.newest_id_r + 1'b1);
+      inv_record_valid :
+      assert (!record_valid ||
+          (started && period == DEADLINE_PERIOD && deadline_done_r && slot_d_r == '0));
 
       // Sequencer binding steps
       inv_phase :

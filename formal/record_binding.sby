@@ -4,7 +4,7 @@
 
 [options]
 mode prove
-depth 3
+depth 2
 timeout 300
 
 [engines]

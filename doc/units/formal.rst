@@ -33,7 +33,7 @@ helpers, not a bound on the behaviour covered.
    ============================ ============================ ================================================ =======
    ``formal/buffer_reads``      ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``     10
    ``formal/cascade_sum``       ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``   4
-   ``formal/record_binding``    ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``            3
+   ``formal/record_binding``    ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``            2
    ============================ ============================ ================================================ =======
 
 A job may read the package with some sizes reduced. ``make formal`` writes
@@ -242,7 +242,8 @@ unit is cut out.
 Helper assertions hold the harness to reachable states:
 
 * the window timeline (recording, start pending, period bounds, the period
-  at the deadline and at the end, the identifier of the recording window);
+  at the deadline and at the end, the identifier of the recording window,
+  and the record pulse in the cycle after the deadline tick);
 * the binding steps of the sequencer against the timeline, so that the
   newest window is bound, armed and released in order;
 * every open burst and every address waiting for ``arready`` belong to a
