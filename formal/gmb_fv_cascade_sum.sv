@@ -446,7 +446,7 @@ module gmb_fv_cascade_sum
       last_window_r <= window_id_r;
     end
   end
-  logic       watch_on;
+  logic watch_on;
 
   assign newest   = window_id_r - 1'b1;
   assign older    = window_id_r;
@@ -471,15 +471,15 @@ module gmb_fv_cascade_sum
   endfunction
 
   // Acc queue entries
-  tag_t     acc_entry_tag    [NUM_NODES] [2];
-  partial_t acc_entry_partial[NUM_NODES] [2] [NUM_LINES];
-  logic     acc_entry_valid  [NUM_NODES] [2];
+  tag_t     acc_entry_tag    [NUM_NODES][2];
+  partial_t acc_entry_partial[NUM_NODES][2] [NUM_LINES];
+  logic     acc_entry_valid  [NUM_NODES][2];
 
   for (genvar k = 0; k < NUM_NODES; k++) begin : g_acc_entry
     for (genvar e = 0; e < 2; e++) begin : g_entry
       logic [ACC_QUEUE_WIDTH-1:0] raw;
 
-      assign raw = g_slice[k].u_acc.u_queue.mem_r[g_slice[k].u_acc.u_queue.read_ptr_r ^ 1'(e)];
+      assign raw = g_slice[k].u_acc.u_queue.mem_r[g_slice[k].u_acc.u_queue.read_ptr_r^1'(e)];
       assign acc_entry_tag[k][e] = raw[ACC_QUEUE_WIDTH-1-:$bits(tag_t)];
       assign acc_entry_valid[k][e] = g_slice[k].u_acc.u_queue.count_r > 2'(e);
       for (genvar l = 0; l < NUM_LINES; l++) begin : g_line
@@ -489,9 +489,9 @@ module gmb_fv_cascade_sum
   end
 
   // Node queue entries
-  tag_t     node_entry_tag    [NUM_NODES] [2];
-  partial_t node_entry_partial[NUM_NODES] [2] [NUM_LINES];
-  logic     node_entry_valid  [NUM_NODES] [2];
+  tag_t     node_entry_tag    [NUM_NODES][2];
+  partial_t node_entry_partial[NUM_NODES][2] [NUM_LINES];
+  logic     node_entry_valid  [NUM_NODES][2];
 
   for (genvar e = 0; e < 2; e++) begin : g_node_entry
     assign node_entry_tag[0][e]   = u_head.queue_r[e].tag;
@@ -527,7 +527,9 @@ module gmb_fv_cascade_sum
         if (rst_n && engine_channel_r[k] != '0) begin
           inv_running :
           assert (g_slice[k].u_acc.partial_r[l] == PARTIAL_WIDTH'(watch_slice == 1'(k) &&
-              watched_tag(engine_tag[k], watch_on, watch_window_r, watch_sample) && watch_issued_r[l]));
+              watched_tag(
+              engine_tag[k], watch_on, watch_window_r, watch_sample
+          ) && watch_issued_r[l]));
         end
       end
     end
@@ -547,14 +549,16 @@ module gmb_fv_cascade_sum
           if (rst_n && acc_entry_valid[k][e]) begin
             inv_acc_value :
             assert (acc_entry_partial[k][e][l] == PARTIAL_WIDTH'(watch_slice == 1'(k) &&
-                watched_tag(acc_entry_tag[k][e], watch_on, watch_window_r, watch_sample) &&
-                watch_issued_r[l]));
+                watched_tag(
+                acc_entry_tag[k][e], watch_on, watch_window_r, watch_sample
+            ) && watch_issued_r[l]));
           end
           if (rst_n && node_entry_valid[k][e]) begin
             inv_node_value :
             assert (node_entry_partial[k][e][l] == PARTIAL_WIDTH'(watch_slice == 1'(k) &&
-                watched_tag(node_entry_tag[k][e], watch_on, watch_window_r, watch_sample) &&
-                watch_issued_r[l]));
+                watched_tag(
+                node_entry_tag[k][e], watch_on, watch_window_r, watch_sample
+            ) && watch_issued_r[l]));
           end
         end
       end
@@ -570,9 +574,9 @@ module gmb_fv_cascade_sum
         if (chain_valid[k]) begin
           inv_token_window : assert (in_chain_r[chain_tag[k].tag.window]);
           inv_token_value :
-          assert (chain_value[k] == SUM_WIDTH'(watch_slice <= 1'(k) &&
-              watched_tag(chain_tag[k].tag, watch_on, watch_window_r, watch_sample) &&
-              watch_issued_r[chain_tag[k].line]));
+          assert (chain_value[k] == SUM_WIDTH'(watch_slice <= 1'(k) && watched_tag(
+              chain_tag[k].tag, watch_on, watch_window_r, watch_sample
+          ) && watch_issued_r[chain_tag[k].line]));
         end
       end
     end
@@ -600,12 +604,13 @@ module gmb_fv_cascade_sum
       if (u_tail.g_body.skid_valid_r) begin
         inv_skid_window : assert (in_chain_r[u_tail.g_body.skid_tag_r.tag.window]);
         inv_skid_value :
-        assert (u_tail.g_body.skid_value_r == SUM_WIDTH'(watch_slice == 1'b0 &&
-            watched_tag(u_tail.g_body.skid_tag_r.tag, watch_on, watch_window_r, watch_sample) &&
-            watch_issued_r[u_tail.g_body.skid_tag_r.line]));
+        assert (u_tail.g_body.skid_value_r == SUM_WIDTH'(watch_slice == 1'b0 && watched_tag(
+            u_tail.g_body.skid_tag_r.tag, watch_on, watch_window_r, watch_sample
+        ) && watch_issued_r[u_tail.g_body.skid_tag_r.line]));
       end
       if (watch_active_r) begin
-        inv_watch_window : assert (in_chain_r[watch_window_r] && length_of_r[watch_window_r] == watch_length_r);
+        inv_watch_window :
+        assert (in_chain_r[watch_window_r] && length_of_r[watch_window_r] == watch_length_r);
       end
     end
   end
@@ -617,7 +622,7 @@ module gmb_fv_cascade_sum
   logic      source_valid;
 
   assign source_valid = u_head.g_head.active_r;
-  assign source_tag   = '{
+  assign source_tag = '{
           tag: '{
               window: u_head.g_head.window_r,
               sample : u_head.g_head.sample_r,
@@ -625,8 +630,8 @@ module gmb_fv_cascade_sum
           },
           line: u_head.g_head.line_r
       };
-  assign skid_valid   = u_tail.g_body.skid_valid_r;
-  assign skid_tag     = u_tail.g_body.skid_tag_r;
+  assign skid_valid = u_tail.g_body.skid_valid_r;
+  assign skid_tag = u_tail.g_body.skid_tag_r;
 
   always_comb begin
     if (rst_n) begin
@@ -736,31 +741,31 @@ module gmb_fv_cascade_sum
   localparam int COUNT_WIDTH = SAMPLE_INDEX_WIDTH + 2;
 
   for (genvar k = 0; k < NUM_NODES; k++) begin : g_order_inv
-    line_tag_t                   next_tag;
-    logic                        next_valid;
-    sample_index_t               wake;
-    logic      [COUNT_WIDTH-1:0] base;
-    logic      [COUNT_WIDTH-1:0] queued;
-    logic      [COUNT_WIDTH-1:0] length;
-    logic      [COUNT_WIDTH-1:0] node_count;
-    logic                        engine_current;
+    line_tag_t                       next_tag;
+    logic                            next_valid;
+    sample_index_t                   wake;
+    logic          [COUNT_WIDTH-1:0] base;
+    logic          [COUNT_WIDTH-1:0] queued;
+    logic          [COUNT_WIDTH-1:0] length;
+    logic          [COUNT_WIDTH-1:0] node_count;
+    logic                            engine_current;
 
-    logic [LINE_WIDTH-1:0] next_line;
-    sample_index_t         engine_wake;
-    sample_index_t         last_wake;
+    logic          [ LINE_WIDTH-1:0] next_line;
+    sample_index_t                   engine_wake;
+    sample_index_t                   last_wake;
 
     if (k == 0) begin : g_head
-      assign next_tag   = source_tag;
-      assign next_valid = source_valid;
-      assign wake       = u_head.wake_r[next_tag.tag.window];
-      assign next_line  = u_head.next_line_r;
+      assign next_tag    = source_tag;
+      assign next_valid  = source_valid;
+      assign wake        = u_head.wake_r[next_tag.tag.window];
+      assign next_line   = u_head.next_line_r;
       assign engine_wake = u_head.wake_r[engine_window_r[k]];
       assign last_wake   = u_head.wake_r[last_window_r];
     end else begin : g_body
-      assign next_tag   = skid_valid ? skid_tag : (chain_valid[0] ? chain_tag[0] : source_tag);
-      assign next_valid = skid_valid || chain_valid[0] || source_valid;
-      assign wake       = u_tail.wake_r[next_tag.tag.window];
-      assign next_line  = u_tail.next_line_r;
+      assign next_tag    = skid_valid ? skid_tag : (chain_valid[0] ? chain_tag[0] : source_tag);
+      assign next_valid  = skid_valid || chain_valid[0] || source_valid;
+      assign wake        = u_tail.wake_r[next_tag.tag.window];
+      assign next_line   = u_tail.next_line_r;
       assign engine_wake = u_tail.wake_r[engine_window_r[k]];
       assign last_wake   = u_tail.wake_r[last_window_r];
     end

@@ -440,7 +440,8 @@ module gmb_fv_record_binding
   always_comb begin
     if (rst_n) begin
       c_watch_flight : cover (in_flight);
-      c_watch_released : cover (watch_r == WATCH_DONE && release_valid && release_slot == watch_slot_r);
+      c_watch_released :
+      cover (watch_r == WATCH_DONE && release_valid && release_slot == watch_slot_r);
     end
   end
 
@@ -468,11 +469,11 @@ module gmb_fv_record_binding
   localparam logic [PERIOD_WIDTH-1:0] DEADLINE_PERIOD = PERIOD_WIDTH'(RECORD_DEADLINE);
   localparam logic [PERIOD_WIDTH-1:0] LAG = PERIOD_WIDTH'(READ_LAG);
 
-  logic                 started;
-  logic                 binding_phase;
-  logic [PERIOD_WIDTH-1:0] period;
-  logic [1:0]           slot_state[NUM_SLOTS];
-  slot_t                window_slot[NUM_WINDOWS];
+  logic                     started;
+  logic                     binding_phase;
+  logic  [PERIOD_WIDTH-1:0] period;
+  logic  [             1:0] slot_state    [  NUM_SLOTS];
+  slot_t                    window_slot   [NUM_WINDOWS];
 
   assign started       = u_window_ctrl.started_r;
   assign period        = u_window_ctrl.period_r;
@@ -505,7 +506,8 @@ module gmb_fv_record_binding
           (period == DEADLINE_PERIOD && !deadline_done_r)) || slot_d_r == LAST_SLOT);
       inv_before_deadline : assert (!started || period >= DEADLINE_PERIOD || !deadline_done_r);
       inv_after_deadline : assert (!started || period <= DEADLINE_PERIOD || deadline_done_r);
-      inv_started_id : assert (!started || u_window_ctrl.recording_id_r == u_window_ctrl.newest_id_r);
+      inv_started_id :
+      assert (!started || u_window_ctrl.recording_id_r == u_window_ctrl.newest_id_r);
       inv_ids : assert (next_id_r == u_window_ctrl.newest_id_r + 1'b1);
       inv_record_valid :
       assert (!record_valid ||
