@@ -154,15 +154,15 @@ when the slice owns the sample, and that no node reports a tag error.
 -----------
 
 Two slice accumulators feed a head node and a body node. The engines of
-each slice hand over eight channels per sample from the slice's wake sample
-to the end of the window, with free valid timing and free stops at the
-tail. The window control is modelled: a record may arrive while the last
-window still has tokens in the chain, but at most one window waits at the
-head and window identifiers are not reused while in the chain. The wake
-samples are published with the record, and the pacing tick of the head is a
-free input. Partials of
-a window start only after the previous window has left the chain, as the
-272-period lag guarantees. Windows are up to four samples long.
+each slice hand over every channel of the slice for each sample from the
+slice's wake sample to the end of the window, with free valid timing and
+free stops at the tail. The window control is modelled: a record may arrive
+while the last window still has tokens in the chain, but at most one window
+waits at the head and window identifiers are not reused while in the chain.
+The wake samples are published with the record, and the pacing tick of the
+head is a free input. Partials of a window start only after the previous
+window has left the chain, as the 272-period lag guarantees. Windows are up
+to four samples long.
 
 3.3 Induction invariants
 ------------------------
@@ -188,7 +188,6 @@ slice at or below ``k``. The other helpers state the order:
 * the watched contribution has been handed over exactly when its engine
   has passed it, and a line of the watched sample has left the chain
   exactly when the oldest token is past it.
-
 
 4 One record per transmit
 =========================
@@ -275,16 +274,18 @@ design. The slot rule of section 4.2 removes it.
 
 The table lists one run of ``make formal`` with the three jobs side by
 side, started under ``taskset -c 2-7`` on the shared 8-core machine, which
-carried a load of about RESULT_LOAD from other work during the run. A job's
-wall-clock time is therefore several times its processor time, and the
-processor time is given as the measure of one core.
+carried a load average of 22 to 25 from other work during the run. A job's
+wall-clock time is therefore about twice its processor time, and the
+processor time is the measure of one core. The whole target took 176 s.
 
 .. table:: Proof results (``make formal``)
 
    ======================= ========== ================ ================= ===========
    Job                     Result     Wall clock (s)   Processor (s)     Limit (s)
    ======================= ========== ================ ================= ===========
-RESULT_ROWS
+   ``buffer_reads``        passed     175              93                300
+   ``cascade_sum``         passed     104              39                300
+   ``record_binding``      passed     164              84                300
    ======================= ========== ================ ================= ===========
 
 Every helper assertion is proved, so each job shows its property for all
@@ -292,6 +293,14 @@ reachable states of its harness at the reduced sizes of section 1. A copy of
 the cascade node that adds the partial of line 0 to every line fails the
 induction of ``cascade_sum`` (``inv_token_value``), so that job does not
 pass for that fault. The base case at depth 4 does not reach that trace.
+
+Separate cover runs (``mode cover`` with the same harnesses, not part of
+``make formal``) show that the watched objects reach the states that the
+properties check. The record harness reached a watched window in flight in
+step 15 and its slot release in step 16, with the data registers of the
+units started at zero to shorten the run. The summation harness reached a
+token that carries the watched contribution of the body slice in step 8 and
+of the head slice in step 9.
 
 6 Simulation assertions
 =======================
