@@ -274,7 +274,9 @@ module gmb_fv_record_binding
   // ==========================================================================
 
   // Each accepted address gets four beats for its identifier. Beats of
-  // different identifiers may interleave.
+  // different identifiers may interleave. A beat carries one free bit, in
+  // bit 0, which the sequencer keeps in three record fields, so that two
+  // fetches can differ.
   logic [NUM_SLOTS-1:0] burst_open_r;
   logic [          1:0] beat_r         [NUM_SLOTS];
   logic                 new_address;
