@@ -292,11 +292,11 @@ Every helper assertion is proved, so each job shows its property for all
 reachable states of its harness at the reduced sizes of section 1. A copy of
 the cascade node that adds the partial of line 0 to every line fails the
 induction of ``cascade_sum`` (``inv_token_value``), so that job does not
-pass for that fault. The base case at depth 4 does not reach that trace.
-A copy of the sequencer in which a bound slot can match a new trigger fails
+pass for that fault. The base case at depth 4 does not reach that trace. A
+copy of the sequencer in which a bound slot can match a new trigger fails
 the induction of ``record_binding`` (``inv_release``), and a bounded run of
-that copy reaches in step 24 a formed window whose slot is bound to the
-next window (``inv_formed_bound``).
+that copy (with the data registers started at zero) reaches in step 24 a
+formed window whose slot is bound to the next window (``inv_formed_bound``).
 
 Separate cover runs (``mode cover`` with the same harnesses, not part of
 ``make formal``) show that the watched objects reach the states that the
