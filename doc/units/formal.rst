@@ -96,7 +96,8 @@ order with free timing, so requests can be early, on time or late. Two
 channels, picked by the solver, carry weights and all others carry zero.
 The watched address is a free bank, channel and row, and the harness keeps
 the identity of the last word written there. The banks are cut out, so read
-data is free and only addresses are checked.
+data is free and only addresses are checked. The read scheduler is read
+with the three modules that it instantiates.
 
 .. table:: Rules assumed for a weighted request
 
