@@ -63,7 +63,7 @@ property. The reductions are listed below with the reason for each.
    ``record_binding`` ``RECORD_DEADLINE``        240      4         as above
    ``record_binding`` ``SAMPLE_INDEX_WIDTH``     15       4         window lengths 0 and 8, which end at periods 8 and 16
    ``record_binding`` ``PERIOD_WIDTH``           16       5         holds the last period, 16
-   ``record_binding`` ``TX_INDEX_WIDTH``         12       3         tags are only compared, and 8 indexes exceed the 7 live tags
+   ``record_binding`` ``TX_INDEX_WIDTH``         12       3         the index only decides which slots match, 8 exceed the 7 live tags
    ``record_binding`` ``FRAME_WIDTH``            16       1         the frame count is not read by the units under proof
    ================== ========================== ======== ========= ==================================================================
 
