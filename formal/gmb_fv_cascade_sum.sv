@@ -470,7 +470,7 @@ module gmb_fv_cascade_sum
     end
   endfunction
 
-  // Acc queue entries
+  // Accumulator queue entries
   tag_t     acc_entry_tag    [NUM_NODES][2];
   partial_t acc_entry_partial[NUM_NODES][2] [NUM_LINES];
   logic     acc_entry_valid  [NUM_NODES][2];
