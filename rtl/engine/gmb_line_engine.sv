@@ -219,10 +219,13 @@ module gmb_line_engine
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // The antecedent is the stalled output rather than o_stop, which is also
+  // high in reset. An attempt started at the edge that releases reset is
+  // not disabled, and it would fail at the next edge of the clock.
   // The result register loads only for issued tokens, so it is compared
   // only when the held token was issued.
   a_output_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stop |=> o_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && i_stop |=> o_valid && $stable(
       o_tag
   ) && $stable(
       o_channel
