@@ -11,9 +11,12 @@ common/gmb_ram_1rw.sv
 common/gmb_sync_fifo.sv
 
 // Registers
+regs/gmb_regs_pkg.sv
 regs/gmb_regs.sv
 regs/gmb_regs_banks.sv
 regs/gmb_regs_events.sv
+regs/gmb_regs_read.sv
+regs/gmb_regs_ring.sv
 regs/gmb_regs_table.sv
 
 // Control
@@ -27,6 +30,9 @@ ingress/gmb_ingress_front.sv
 ingress/gmb_ingress_lane.sv
 
 // Sample buffer
+buffer/gmb_read_address.sv
+buffer/gmb_read_base.sv
+buffer/gmb_read_issue.sv
 buffer/gmb_read_scheduler.sv
 buffer/gmb_sample_buffer.sv
 
@@ -62,6 +68,8 @@ corrector/gmb_corrector_plan.sv
 corrector/gmb_line_store.sv
 
 // Output DMA
+dma/gmb_dma_contexts.sv
+dma/gmb_dma_input.sv
 dma/gmb_dma_line_fifo.sv
 dma/gmb_dma_packer.sv
 dma/gmb_dma_planner.sv
