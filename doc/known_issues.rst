@@ -56,15 +56,6 @@ corruption or hang.
        same-cycle outcome from a design whose event comes a cycle later and
        whose clear wins.
      - That rule is checked by the register unit test ``test_regs`` only.
-   * - K16
-     - The four-state runs of one top-level case of each build report the
-       line engine's assertion ``a_output_held`` in slices whose compute
-       clock is gated (first in slice 3 of the small build at 6.9 us),
-       although both cases pass bit-exact and Verilator reports no failure.
-     - The assertion was narrowed to compare the result register only for
-       an issued token, which did not remove the report. The cause, in the
-       design or in the four-state simulation of the gated clock, is not
-       analysed. Both runs are listed in ``dv/expected_failures.txt``.
    * - K17
      - The delay generator's unit test runs slices other than 0 and 15 of
        the large build, and every slice of the small build, on 256-sample
@@ -77,24 +68,18 @@ corruption or hang.
        not recorded.
      - It needs switching activity of a gated transmit on the laid-out
        units, which has not been run.
-   * - K19
-     - Mutants M013 and M015 of the record check are waived as equivalent by
-       reasoning: each changes the reset value of a flag that is rewritten at
-       every check start before it is read.
-     - A sequential equivalence proof of the two was started and did not
-       finish, so the reasoning stands in for it.
    * - K20
      - The time of one CI run on two cores is estimated, not measured.
      - The step times on this machine are given in the README.
    * - K21
      - Mutant M035 of the power controller (the load condition of the wake
-       index inverted) survives its unit test.
-     - Equivalent by reasoning but not proved: the index is read only in
-       the last slot of a period, where it holds the same value under both
-       load conditions, and only while a wake is pending, which is never the
-       case outside recording. Both waivers are taken, so the row stays
-       listed in ``dv/expected_failures.txt`` until an equivalence job
-       proves it.
+       index inverted) is waived by reasoning, not proved equivalent.
+     - The index is compared only while a wake is pending, which holds only
+       while a window records, so the mutant is equivalent under the block's
+       own time base. The controller alone takes that time base as a free
+       input, so no proof of it alone can hold, and a job with the window
+       control and the ingress front as its environment had no answer after
+       12 minutes. It is the one waiver of the mutant table.
    * - K22
      - A transfer lost to a full issue backlog leaves the slice accumulator
        one channel short. If it is channel 7 of the last sample, the last
