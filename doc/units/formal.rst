@@ -258,8 +258,9 @@ Helper assertions hold the harness to reachable states:
 4.4 Failure at a short read lag
 -------------------------------
 
-Before this harness, a bounded run at a read lag of 8 or 12 periods failed
-``a_bind_held`` and ``a_armed_record_held`` near the window end. The trace
+An earlier form of the harness, in which the slot was free at all times,
+failed ``a_bind_held`` and ``a_armed_record_held`` near the window end in a
+bounded run at a read lag of 8 or 12 periods. The trace
 was read from the ABC witness with the arrays of the model mapped to
 registers (the converter fails on arrays indexed from 1). In it the slot
 stayed at 8 for several cycles, so the period counted on without a tick,
