@@ -129,11 +129,15 @@ fixes the identity of its newest word, and a held request obeys the rules
 above. The depth of 10 covers the nine register stages from an accepted
 request to its bank read, so the stages need no helpers of their own.
 
-Windows longer than 1,024 samples are not covered by the proof. They only
-add turns of the ring, whose bank and row counters restart at every trigger
-and wrap every 66 words, so a window of 1,024 samples already overwrites
-every word of a channel more than once. The delay widths are not reduced,
-because the bank split of the read scheduler needs its full digit width.
+At the design sizes (windows of up to 16,384 samples) the same job also
+passed, in one run alone outside ``make formal``, but took 327 s of
+processor time, which is over the five-minute budget. ``make formal``
+therefore runs it at the reduced window. Windows longer than 1,024 samples
+are not covered by the proof of ``make formal``. They only add turns of the
+ring, whose bank and row counters restart at every trigger and wrap every 66
+words, so a window of 1,024 samples already overwrites every word of a
+channel more than once. The delay widths are not reduced, because the bank
+split of the read scheduler needs its full digit width.
 
 3 Contributions per output sample
 =================================
