@@ -130,7 +130,7 @@ above. The depth of 10 covers the nine register stages from an accepted
 request to its bank read, so the stages need no helpers of their own.
 
 At the design sizes (windows of up to 16,384 samples) the same job also
-passed, in one run alone outside ``make formal``, but took 327 s of
+passed, in one run of its own outside ``make formal``, but took 327 s of
 processor time, which is over the five-minute budget. ``make formal``
 therefore runs it at the reduced window. Windows longer than 1,024 samples
 are not covered by the proof of ``make formal``. They only add turns of the
