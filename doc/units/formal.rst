@@ -294,9 +294,10 @@ processor time is the measure of one core. The whole target took 176 s.
    ``record_binding``      passed     164              84                300
    ======================= ========== ================ ================= ===========
 
-A later run of the same tree at a load average of 28 to 35 passed all three
-jobs in 242 s, with ``buffer_reads`` at 240 s (114 s of processor time), so
-on a machine this loaded the wall-clock margin to the limit is small.
+A later run with the same harnesses and units, at a load average of 28 to 35,
+passed all three jobs in 242 s, with ``buffer_reads`` at 240 s (114 s of
+processor time), so on a machine this loaded the wall-clock margin to the
+limit is small.
 
 Every helper assertion is proved, so each job shows its property for all
 reachable states of its harness at the reduced sizes of section 1. A copy of
