@@ -80,6 +80,8 @@ help:
 	@echo "make pnr               layout of $(SYNTH_TOP) and equivalence of the result"
 	@echo "make pnr-equiv         equivalence of the routed netlist of $(SYNTH_TOP) alone"
 	@echo "make pnr-results       table of every laid-out unit under build/pnr"
+	@echo "make activity          switching activity of one transmit, in build/activity"
+	@echo "make power             power of each laid-out unit from that activity"
 
 # ============================================================================
 # Lint
@@ -310,6 +312,69 @@ pnr-equiv:
 # Figures of every unit laid out so far
 pnr-results:
 	@$(PYTHON) syn/layout/results.py --layout-dir $(BUILD)/pnr
+
+# ============================================================================
+# Activity and power
+# ============================================================================
+
+# The switching activity of one transmit of the small build, from the
+# trigger to the interrupt, is written by a traced build of its own under
+# build/activity, so the test build is left alone.
+ACTIVITY_DIR   := $(BUILD)/activity
+ACTIVITY_FILE  := $(ACTIVITY_DIR)/single_transmit.vcd
+ACTIVITY_SPAN  := $(ACTIVITY_DIR)/single_transmit.span
+POWER_DIR      := $(BUILD)/power
+POWER_SCRIPT   := syn/layout/power.tcl
+
+# Typical corner, macros last
+POWER_LIBS     := $(LIB_DIR)/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
+                  $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
+                  $(LIB_DIR)/asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
+                  $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
+                  $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz \
+                  $(MACRO_LIBS)
+
+# Instance of each unit whose activity is read. The slice's units are
+# those of slice 3, at the array centre, and the cascade node is that of
+# slice 3 too, because the head node has a different parameter.
+POWER_UNITS    ?= gmb_slice_acc gmb_cascade_node gmb_power_ctrl gmb_line_engine \
+                  gmb_ingress_lane gmb_window_ctrl gmb_sequencer gmb_corrector \
+                  gmb_ingress_front gmb_regs gmb_output_dma gmb_delay_gen \
+                  gmb_sample_buffer
+POWER_TOP_SCOPE   := gmb_tb_top/u_dut/u_top
+POWER_SLICE_SCOPE := $(POWER_TOP_SCOPE)/g_slice[3]/u_slice
+
+POWER_SCOPE_gmb_regs          := $(POWER_TOP_SCOPE)/u_regs
+POWER_SCOPE_gmb_window_ctrl   := $(POWER_TOP_SCOPE)/u_window_ctrl
+POWER_SCOPE_gmb_sequencer     := $(POWER_TOP_SCOPE)/u_sequencer
+POWER_SCOPE_gmb_ingress_front := $(POWER_TOP_SCOPE)/u_ingress_front
+POWER_SCOPE_gmb_power_ctrl    := $(POWER_TOP_SCOPE)/u_power_ctrl
+POWER_SCOPE_gmb_corrector     := $(POWER_TOP_SCOPE)/u_corrector
+POWER_SCOPE_gmb_output_dma    := $(POWER_TOP_SCOPE)/u_output_dma
+POWER_SCOPE_gmb_cascade_node  := $(POWER_TOP_SCOPE)/g_slice[3]/u_cascade_node
+POWER_SCOPE_gmb_ingress_lane  := $(POWER_SLICE_SCOPE)/u_lane
+POWER_SCOPE_gmb_sample_buffer := $(POWER_SLICE_SCOPE)/u_buffer
+POWER_SCOPE_gmb_delay_gen     := $(POWER_SLICE_SCOPE)/u_delay_gen
+POWER_SCOPE_gmb_line_engine   := $(POWER_SLICE_SCOPE)/g_line[0]/u_engine
+POWER_SCOPE_gmb_slice_acc     := $(POWER_SLICE_SCOPE)/u_acc
+
+.PHONY: activity power
+
+activity:
+	$(PYTHON) dv/activity/activity.py --jobs 2 --output $(ACTIVITY_FILE)
+
+# Every unit of POWER_UNITS must have been laid out by make pnr. A missing
+# layout, activity file, report or report section fails the target.
+power:
+	@test -s $(ACTIVITY_FILE) || { echo "error: $(ACTIVITY_FILE) is missing, run make activity" >&2; exit 1; }
+	@test -s $(ACTIVITY_SPAN) || { echo "error: $(ACTIVITY_SPAN) is missing, run make activity" >&2; exit 1; }
+	@for unit in $(POWER_UNITS); do \
+	    test -s $(BUILD)/pnr/$$unit/results/asap7/$$unit/base/6_final.v || \
+	        { echo "error: $$unit has no routed netlist, run make pnr SYNTH_TOP=$$unit" >&2; exit 1; }; \
+	done
+	@$(foreach unit,$(POWER_UNITS),echo "power: $(unit)"; \
+	    $(call POWER_RUN,$(unit),$(BUILD)/pnr/$(unit)/results/asap7/$(unit)/base,$(ACTIVITY_FILE),$(POWER_SCOPE_$(unit)),$(POWER_DIR)/$(unit).rpt);)
+	$(PYTHON) syn/layout/power_table.py --reports $(POWER_DIR) --span $(ACTIVITY_SPAN) $(POWER_UNITS) | tee $(POWER_DIR)/table.rst
 
 clean:
 	rm -rf $(BUILD)

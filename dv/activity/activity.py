@@ -1,0 +1,195 @@
+# ============================================================================
+# activity.py  Switching activity of one top-level transmit
+# ============================================================================
+
+import argparse
+import os
+import sys
+from pathlib import Path
+
+DV = Path(__file__).resolve().parent.parent
+REPO = DV.parent
+ACTIVITY_DIR = REPO / "build" / "activity"
+
+# The activity build keeps its own folder, coverage data and trace setting,
+# so the test build under build/sim is left alone. These must be set before
+# the simulation helpers are imported.
+os.environ["GMB_COVERAGE"] = "0"
+os.environ["GMB_COVERAGE_DIR"] = str(ACTIVITY_DIR / "coverage")
+os.environ["WAVES"] = "1"
+sys.path[:0] = [str(DV), str(DV / "top")]
+
+import cocotb_tools.runner  # noqa: E402
+
+import simulation  # noqa: E402
+from tb import top_build  # noqa: E402
+
+BUILD = "gmb_bf64"
+TEST_MODULE = "test_top"
+TESTCASE = "single_transmit"
+TRACE_SCOPES = DV / "activity" / "trace_scopes.vlt"
+
+# Ports of the build that bound the transmit
+DUT_SCOPE = ("gmb_tb_top", "u_dut")
+TRIGGER = "i_trig_valid"
+INTERRUPT = "o_irq"
+CLOCK_PERIOD_PS = 2778
+TIME_UNITS_PS = {"1ps": 1, "1ns": 1000, "10ps": 10, "100ps": 100}
+
+
+# ============================================================================
+# Simulation
+# ============================================================================
+
+
+def simulate(jobs):
+    """Build the traced testbench, run the test and return its dump."""
+    simulation.BUILD = ACTIVITY_DIR
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs
+    sources = simulation.design_sources(BUILD) + top_build.TB_SOURCES
+    runner = simulation.build(
+        top_build.TOPLEVEL,
+        sources,
+        name=f"top_{BUILD}",
+        build_args=top_build.TB_BUILD_ARGS + [str(TRACE_SCOPES)],
+    )
+    simulation.run(runner, top_build.TOPLEVEL, TEST_MODULE, testcase=TESTCASE,
+                   extra_env={"GMB_TB_BUILD": BUILD})
+    label = f"top_{BUILD}_{TESTCASE}"
+    dump = ACTIVITY_DIR / f"top_{BUILD}" / "runs" / label / "dump.vcd"
+    if not dump.is_file():
+        raise SystemExit(f"error: the run left no dump at {dump}")
+    return dump
+
+
+# ============================================================================
+# Transmit span
+# ============================================================================
+
+
+def read_header(stream):
+    """Header lines up to $enddefinitions, the time step in ps and the code
+    of every signal by scope path."""
+    header = []
+    codes = {}
+    scopes = []
+    timescale = None
+    for line in stream:
+        header.append(line)
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "$timescale":
+            unit = "".join(word for word in words[1:] if word != "$end") or next(stream).strip()
+            if unit not in TIME_UNITS_PS:
+                raise SystemExit(f"error: time scale {unit} of the dump is not handled")
+            timescale = TIME_UNITS_PS[unit]
+        elif words[0] == "$scope":
+            scopes.append(words[2])
+        elif words[0] == "$upscope":
+            scopes.pop()
+        elif words[0] == "$var":
+            codes[(*scopes, words[4])] = words[3]
+        elif words[0] == "$enddefinitions":
+            if timescale is None:
+                raise SystemExit("error: the dump has no $timescale")
+            return header, timescale, codes
+    raise SystemExit("error: the dump has no $enddefinitions")
+
+
+def change(line):
+    """Code and value of one value-change line, or None for anything else."""
+    if line[0] in "01xzXZ":
+        return line[1:].strip(), line[0]
+    if line[0] in "bBrR":
+        value, code = line.split()
+        return code, value
+    return None
+
+
+def cut(dump, output):
+    """Write the part of the dump from the trigger to the interrupt.
+
+    The new dump starts with the value of every signal at the trigger, so
+    that its activity covers the transmit alone. Returns the span in ps and
+    the rising edges in it of every traced clock port of a unit.
+    """
+    with open(dump) as stream:
+        header, timescale, codes = read_header(stream)
+        clocks = {}
+        for (*scope, name), code in codes.items():
+            if name.endswith("clk") and len(scope) > len(DUT_SCOPE):
+                clocks.setdefault(code, []).append(("/".join(scope), name))
+        edges = dict.fromkeys(clocks, 0)
+        try:
+            trigger = codes[(*DUT_SCOPE, TRIGGER)]
+            interrupt = codes[(*DUT_SCOPE, INTERRUPT)]
+        except KeyError as missing:
+            raise SystemExit(f"error: {missing} is not traced in {dump}")
+
+        values = {}
+        time = 0
+        start = None
+        end = None
+        out = None
+        for line in stream:
+            if line.startswith("#"):
+                if start is not None and out is None:
+                    out = open(output, "w")
+                    out.writelines(header)
+                    out.write(f"#{start}\n$dumpvars\n")
+                    out.writelines(f"{value}{code}\n" if len(value) == 1 else f"{value} {code}\n"
+                                   for code, value in values.items())
+                    out.write("$end\n")
+                time = int(line[1:])
+                if end is not None:
+                    break
+                if out is not None:
+                    out.write(line)
+                continue
+            item = change(line)
+            if item is None:
+                continue
+            code, value = item
+            if out is not None:
+                out.write(line)
+                if code in edges and value == "1" and values.get(code) == "0":
+                    edges[code] += 1
+            values[code] = value
+            if start is None and code == trigger and value == "1":
+                start = time
+            elif start is not None and end is None and code == interrupt and value == "1" and time > start:
+                end = time
+
+        if out is None or end is None:
+            if out is not None:
+                out.close()
+                Path(output).unlink()
+            raise SystemExit(f"error: no trigger followed by an interrupt in {dump}")
+        out.close()
+    counts = sorted((scope, name, edges[code]) for code, ports in clocks.items() for scope, name in ports)
+    return start * timescale, end * timescale, counts
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--output", type=Path, default=ACTIVITY_DIR / f"{TESTCASE}.vcd")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--dump", type=Path, help="cut this dump, with no new simulation")
+    arguments = parser.parse_args()
+
+    dump = arguments.dump or simulate(arguments.jobs)
+    arguments.output.parent.mkdir(parents=True, exist_ok=True)
+    start, end, counts = cut(dump, arguments.output)
+    cycles = (end - start) / CLOCK_PERIOD_PS
+    lines = [f"test {TEST_MODULE}.{TESTCASE}", f"build {BUILD}", f"start_ps {start}", f"end_ps {end}",
+             f"cycles {cycles:.1f}"]
+    lines += [f"clock {scope} {name} {count}" for scope, name, count in counts]
+    span = arguments.output.with_suffix(".span")
+    span.write_text("\n".join(lines) + "\n")
+    print(f"activity: {arguments.output}, {TEST_MODULE}.{TESTCASE} on {BUILD}, "
+          f"trigger at {start} ps to interrupt at {end} ps ({cycles:.1f} cycles)")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,40 @@
+# ============================================================================
+# power.tcl  Power of one routed unit from simulated activity
+# ============================================================================
+
+# Inputs come from the environment: POWER_TOP, POWER_NETLIST, POWER_SDC,
+# POWER_SPEF, POWER_LIBS, POWER_ACTIVITY, POWER_SCOPE and POWER_REPORT.
+foreach name {POWER_TOP POWER_NETLIST POWER_SDC POWER_SPEF POWER_LIBS POWER_ACTIVITY POWER_SCOPE POWER_REPORT} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    error "power.tcl: $name is not set"
+  }
+}
+foreach name {POWER_NETLIST POWER_SDC POWER_SPEF POWER_ACTIVITY} {
+  if {![file isfile $::env($name)]} {
+    error "power.tcl: $::env($name) does not exist"
+  }
+}
+
+# Design
+foreach library $::env(POWER_LIBS) {
+  read_liberty $library
+}
+read_verilog $::env(POWER_NETLIST)
+link_design $::env(POWER_TOP)
+read_sdc $::env(POWER_SDC)
+set_propagated_clock [all_clocks]
+read_spef $::env(POWER_SPEF)
+
+# Activity of the unit's instance in the top-level run
+read_vcd -scope $::env(POWER_SCOPE) $::env(POWER_ACTIVITY)
+
+# Reports
+set report $::env(POWER_REPORT)
+set channel [open $report w]
+puts $channel "unit $::env(POWER_TOP)"
+puts $channel "activity $::env(POWER_ACTIVITY)"
+puts $channel "scope $::env(POWER_SCOPE)"
+close $channel
+
+report_activity_annotation >> $report
+report_power -digits 4 >> $report
