@@ -37,4 +37,20 @@ puts $channel "scope $::env(POWER_SCOPE)"
 close $channel
 
 report_activity_annotation >> $report
+
+# Power with the clock of the constraints
+set channel [open $report a]
+puts $channel "section free-running clock"
+close $channel
+report_power -digits 4 >> $report
+
+# Power with the traced clock
+# A defined clock takes its activity from its period, whatever the dump
+# says, so a gated clock would count as running. With the clocks removed,
+# the clock nets follow the dump, and the clock tree is counted in the
+# combinational group.
+delete_clock [all_clocks]
+set channel [open $report a]
+puts $channel "section traced clock"
+close $channel
 report_power -digits 4 >> $report

@@ -13,6 +13,7 @@ POWER_TITLE = re.compile(r"^Group\s+Internal\s+Switching\s+Leakage\s+Total$")
 TOTAL_LINE = re.compile(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+100\.0%$")
 SOURCE_LINE = re.compile(r"^([a-z][a-z ]*?)\s+(\d+)$")
 POWER_COLUMNS = ("internal", "switching", "leakage", "total")
+SECTIONS = (("traced clock", ""), ("free-running clock", "free "))
 
 COLUMNS = (
     ("Unit", "unit"),
@@ -21,6 +22,7 @@ COLUMNS = (
     ("Switching uW", "switching"),
     ("Leakage uW", "leakage"),
     ("Total uW", "total"),
+    ("Free clock uW", "free total"),
     ("Annotated pins", "annotated"),
     ("Clock running", "clock"),
 )
@@ -69,10 +71,10 @@ def read_report(path, unit):
     if figures["unit"] != unit:
         raise ReportError(f"{path} is the report of {figures['unit']}, not {unit}")
 
-    titles = [number for number, line in enumerate(lines) if POWER_TITLE.match(line.strip())]
-    if len(titles) != 1:
-        raise ReportError(f"{path} has {len(titles)} power tables, not one")
-    for line in lines[len(HEADER_LINES):titles[0]]:
+    sections = {line[len("section "):].strip(): number for number, line in enumerate(lines)
+                if line.startswith("section ")}
+    first = min(sections.values(), default=len(lines))
+    for line in lines[len(HEADER_LINES):first]:
         match = SOURCE_LINE.match(line.strip())
         if not match:
             raise ReportError(f"{path}: cannot parse '{line}' of the annotation counts")
@@ -80,12 +82,19 @@ def read_report(path, unit):
     if "unannotated" not in figures["sources"]:
         raise ReportError(f"{path} lacks the count of unannotated pins")
 
-    totals = [TOTAL_LINE.match(line.strip()) for line in lines[titles[0]:]]
-    totals = [match for match in totals if match]
-    if len(totals) != 1:
-        raise ReportError(f"{path} lacks the total row of the power table")
-    for name, value in zip(POWER_COLUMNS, totals[0].groups()):
-        figures[name] = float(value)
+    bounds = sorted(sections.values()) + [len(lines)]
+    for section, prefix in SECTIONS:
+        if section not in sections:
+            raise ReportError(f"{path} lacks the section '{section}'")
+        start = sections[section]
+        body = lines[start + 1:bounds[bounds.index(start) + 1]]
+        if sum(1 for line in body if POWER_TITLE.match(line.strip())) != 1:
+            raise ReportError(f"{path} has no power table in the section '{section}'")
+        totals = [match for match in (TOTAL_LINE.match(line.strip()) for line in body) if match]
+        if len(totals) != 1:
+            raise ReportError(f"{path} lacks the total row in the section '{section}'")
+        for name, value in zip(POWER_COLUMNS, totals[0].groups()):
+            figures[prefix + name] = float(value)
     return figures
 
 
@@ -113,6 +122,7 @@ def row(unit, figures, span):
         "unit": unit,
         "instance": instance_name(figures["scope"]),
         **{name: f"{figures[name] * 1e6:,.1f}" for name in POWER_COLUMNS},
+        "free total": f"{figures['free total'] * 1e6:,.1f}",
         "annotated": f"{annotated:,} of {pins:,} ({100 * annotated / pins:.1f} %)",
         "clock": clock,
     }
