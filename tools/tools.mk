@@ -160,19 +160,20 @@ LAYOUT_RUN = $(call require_tool,$(ROUTER_EXE)); \
 # Power
 # ============================================================================
 
-# $(call POWER_RUN,top,layout results folder,activity file,scope,report)
+# $(call POWER_RUN,top,layout results folder,activity file,span file,scope,report)
 # The router reads the routed netlist, its parasitics and the activity of
 # one instance of the unit, and writes report_power at the corner of
 # POWER_LIBS (syn/layout/power.tcl). A Tcl error ends it with status 1.
 POWER_RUN = $(call require_tool,$(ROUTER_EXE)); \
-    mkdir -p $(dir $(5)) && rm -f $(5) && \
+    mkdir -p $(dir $(6)) && rm -f $(6) && \
     POWER_TOP=$(1) \
     POWER_NETLIST=$(2)/6_final.v \
     POWER_SDC=$(SDC) \
     POWER_SPEF=$(2)/6_final.spef \
     POWER_LIBS="$(POWER_LIBS)" \
     POWER_ACTIVITY=$(abspath $(3)) \
-    POWER_SCOPE='$(4)' \
-    POWER_REPORT=$(abspath $(5)) \
-    $(ROUTER_EXE) -threads 2 -no_splash -exit $(POWER_SCRIPT) > $(basename $(5)).log 2>&1 || \
-        { tail -20 $(basename $(5)).log >&2; echo "error: power run of $(1) failed, see $(basename $(5)).log" >&2; exit 1; }
+    POWER_SPAN=$(abspath $(4)) \
+    POWER_SCOPE='$(5)' \
+    POWER_REPORT=$(abspath $(6)) \
+    $(ROUTER_EXE) -threads 2 -no_splash -exit $(POWER_SCRIPT) > $(basename $(6)).log 2>&1 || \
+        { tail -20 $(basename $(6)).log >&2; echo "error: power run of $(1) failed, see $(basename $(6)).log" >&2; exit 1; }
