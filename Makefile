@@ -373,7 +373,7 @@ power:
 	        { echo "error: $$unit has no routed netlist, run make pnr SYNTH_TOP=$$unit" >&2; exit 1; }; \
 	done
 	@$(foreach unit,$(POWER_UNITS),echo "power: $(unit)"; \
-	    $(call POWER_RUN,$(unit),$(BUILD)/pnr/$(unit)/results/asap7/$(unit)/base,$(ACTIVITY_FILE),$(POWER_SCOPE_$(unit)),$(POWER_DIR)/$(unit).rpt);)
+	    $(call POWER_RUN,$(unit),$(BUILD)/pnr/$(unit)/results/asap7/$(unit)/base,$(ACTIVITY_FILE),$(ACTIVITY_SPAN),$(POWER_SCOPE_$(unit)),$(POWER_DIR)/$(unit).rpt);)
 	$(PYTHON) syn/layout/power_table.py --reports $(POWER_DIR) --span $(ACTIVITY_SPAN) $(POWER_UNITS) | tee $(POWER_DIR)/table.rst
 
 clean:

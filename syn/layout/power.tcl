@@ -3,13 +3,14 @@
 # ============================================================================
 
 # Inputs come from the environment: POWER_TOP, POWER_NETLIST, POWER_SDC,
-# POWER_SPEF, POWER_LIBS, POWER_ACTIVITY, POWER_SCOPE and POWER_REPORT.
-foreach name {POWER_TOP POWER_NETLIST POWER_SDC POWER_SPEF POWER_LIBS POWER_ACTIVITY POWER_SCOPE POWER_REPORT} {
+# POWER_SPEF, POWER_LIBS, POWER_ACTIVITY, POWER_SPAN, POWER_SCOPE and
+# POWER_REPORT.
+foreach name {POWER_TOP POWER_NETLIST POWER_SDC POWER_SPEF POWER_LIBS POWER_ACTIVITY POWER_SPAN POWER_SCOPE POWER_REPORT} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     error "power.tcl: $name is not set"
   }
 }
-foreach name {POWER_NETLIST POWER_SDC POWER_SPEF POWER_ACTIVITY} {
+foreach name {POWER_NETLIST POWER_SDC POWER_SPEF POWER_ACTIVITY POWER_SPAN} {
   if {![file isfile $::env($name)]} {
     error "power.tcl: $::env($name) does not exist"
   }
@@ -44,13 +45,33 @@ puts $channel "section free-running clock"
 close $channel
 report_power -digits 4 >> $report
 
-# Power with the traced clock
+# Power with the clock at its traced rate
 # A defined clock takes its activity from its period, whatever the dump
-# says, so a gated clock would count as running. With the clocks removed,
-# the clock nets follow the dump, and the clock tree is counted in the
-# combinational group.
-delete_clock [all_clocks]
+# says, so a gated clock would count as running. The clock is defined
+# again with the mean period of its traced edges over the transmit, which
+# scales the clock tree and every activity derived from the clock.
+set cycles ""
+set edges ""
+set channel [open $::env(POWER_SPAN) r]
+foreach line [split [read $channel] "\n"] {
+  if {[lindex $line 0] eq "cycles"} {
+    set cycles [lindex $line 1]
+  } elseif {[lrange $line 0 2] eq [list clock $::env(POWER_SCOPE) i_clk]} {
+    set edges [lindex $line 3]
+  }
+}
+close $channel
+if {$cycles eq "" || $edges eq ""} {
+  error "power.tcl: $::env(POWER_SPAN) gives no cycle count or no i_clk edges of $::env(POWER_SCOPE)"
+}
+if {$edges == 0} {
+  error "power.tcl: i_clk of $::env(POWER_SCOPE) has no edge in the transmit"
+}
+set period [get_property [get_clocks i_clk] period]
+create_clock -name i_clk -period [expr {$period * $cycles / $edges}] [get_ports i_clk]
+set_propagated_clock [all_clocks]
+
 set channel [open $report a]
-puts $channel "section traced clock"
+puts $channel "section traced clock rate"
 close $channel
 report_power -digits 4 >> $report

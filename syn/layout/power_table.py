@@ -13,7 +13,7 @@ POWER_TITLE = re.compile(r"^Group\s+Internal\s+Switching\s+Leakage\s+Total$")
 TOTAL_LINE = re.compile(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+100\.0%$")
 SOURCE_LINE = re.compile(r"^([a-z][a-z ]*?)\s+(\d+)$")
 POWER_COLUMNS = ("internal", "switching", "leakage", "total")
-SECTIONS = (("traced clock", ""), ("free-running clock", "free "))
+SECTIONS = (("traced clock rate", ""), ("free-running clock", "free "))
 
 COLUMNS = (
     ("Unit", "unit"),
