@@ -621,8 +621,12 @@ end of the window.
 
 The compute clock stays enabled until the slice accumulator has handed the
 partials of sample ``W - 1`` (last flag) of the window to its cascade node,
-including the handover cycle. The next window can wake the slice while an
-earlier window drains, so the enable is the OR of both windows' needs.
+including the handover cycle, and is low from the next cycle unless another
+window of the slice needs it. The next window can wake the slice while an
+earlier window drains, so the enable is the OR of both windows' needs. With
+no stop from the cascade the handover of sample ``n`` comes in cycle 14 after
+the tick of period ``n + L`` (section 12.5), so the compute clock of a slice
+that no later window needs stops after slot 5 of period ``W + 272``.
 
 The recording clock of a slice is enabled while the window control's
 ``recording`` is high, except that a slice that never wakes in the window
@@ -818,7 +822,10 @@ window that is not skipped, in sample order, whether or not any slice owns
 the sample. The window control publishes the current window's start, tick,
 period, identifier, descriptor and record, and receives window-done events
 from the corrector. Error and count events travel as single-cycle pulses to
-the registers.
+the registers, which take every event through one register stage. A counter,
+an interrupt cause or a sticky bit therefore changes one cycle after the
+pulse, and the rules of the register map for a clearing write in the cycle of
+an event apply to that later cycle.
 
 14 Error budget
 ===============
