@@ -337,10 +337,10 @@ POWER_LIBS     := $(LIB_DIR)/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
 # Instance of each unit whose activity is read. The slice's units are
 # those of slice 3, at the array centre, and the cascade node is that of
 # slice 3 too, because the head node has a different parameter.
-POWER_UNITS    ?= gmb_slice_acc gmb_cascade_node gmb_power_ctrl gmb_line_engine \
-                  gmb_ingress_lane gmb_window_ctrl gmb_sequencer gmb_corrector \
-                  gmb_ingress_front gmb_regs gmb_output_dma gmb_delay_gen \
-                  gmb_sample_buffer
+POWER_UNITS    ?= gmb_ingress_lane gmb_sample_buffer gmb_delay_gen gmb_line_engine \
+                  gmb_slice_acc gmb_cascade_node gmb_corrector gmb_output_dma \
+                  gmb_regs gmb_sequencer gmb_window_ctrl gmb_ingress_front \
+                  gmb_power_ctrl
 POWER_TOP_SCOPE   := gmb_tb_top/u_dut/u_top
 POWER_SLICE_SCOPE := $(POWER_TOP_SCOPE)/g_slice[3]/u_slice
 

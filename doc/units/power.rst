@@ -199,3 +199,138 @@ clock passes.
    ``trigger_after_reset``  trigger accepted in the first cycle after reset, beats dropped
                             after the window so that the recording tail ends at its limit
    ======================== ==================================================================
+
+7 Power Figures
+===============
+
+The power of each laid-out unit is taken from ``report_power`` of the
+timer, run on the unit's routed netlist with the switching activity of one
+simulated transmit. The figures are recorded for information. They are not
+a target, and the units are reported one by one, not summed to a figure of
+the build.
+
+7.1 Activity
+------------
+
+``make activity`` runs the top-level test ``single_transmit`` of
+``dv/top/test_top.py`` on the small build in a traced build of its own
+under ``build/activity``, so the build of ``make test`` is left unchanged.
+As in every top-level test, the power controller gates the slice clocks.
+The traced build records the ports and the signals of one instance of each
+unit (``dv/activity/trace_scopes.vlt``), and
+``dv/activity/activity.py`` cuts the dump to the transmit. The run is
+summarized below.
+
+.. table:: Activity run
+
+   ===================== ========================================================
+   Item                  Value
+   ===================== ========================================================
+   Test                  ``single_transmit``, one transmit of W = 1,024 on
+                         64 channels, F-number 16
+   Build                 ``gmb_bf64``
+   Span                  from the cycle of ``i_trig_valid`` to the first cycle
+                         of ``o_irq``, 11,776 cycles (32.7 us at 2,778 ps)
+   Activity file         ``build/activity/single_transmit.vcd``
+   Span and clock edges  ``build/activity/single_transmit.span``
+   ===================== ========================================================
+
+The activity file starts with the value of every traced signal at the
+trigger, so it holds the transmit alone. The span file gives the rising
+edges of every traced clock port in the span, from which the share of
+cycles in which a gated clock ran is taken.
+
+7.2 Power run
+-------------
+
+``make power`` reads, for each unit of ``POWER_UNITS``, the routed netlist
+and the parasitics extracted after routing by ``make pnr``, the unit
+constraints (``syn/constraints.sdc``) with propagated clocks, and the
+typical-corner libraries (TT, 0.7 V, 25 C, RVT cells and the two fakeram
+macros). The activity of the unit's instance is read with ``read_vcd
+-scope`` (``syn/layout/power.tcl``), and ``report_power`` is written to
+``build/power/<unit>.rpt``. ``syn/layout/power_table.py`` reads the
+reports into ``build/power/table.rst`` and fails on a missing report, a
+missing section or a line it cannot parse. A unit without a routed
+netlist, or a missing activity file, fails the target.
+
+Every unit of the table was laid out by ``make pnr`` with
+``SYNTH_LIST=rtl/gmb_bf64.f`` from the sources that this document
+describes, and passed the layout checks of that target.
+
+A clock defined in the constraints takes its activity from its period, not
+from the activity file, so a gated clock counts as running. Each report
+therefore holds two power tables. The first has the 360 MHz clock of the
+constraints (free-running clock). The second has ``i_clk`` defined again
+with the mean period of its traced edges over the span, which scales the
+clock tree and every activity that the timer derives from the clock (traced
+clock rate). The two agree for a unit whose clock runs in every cycle.
+
+7.3 Results
+-----------
+
+The table below gives the power of each unit as measured by ``make power``
+with the activity of ``make activity``. Internal, switching, leakage and
+total power are those of the traced clock rate, in uW at the typical
+corner. Free clock gives the total with the free-running clock. Annotated
+pins are the pins that took their activity from the file, of all pins of
+the unit. Clock running is the share of the span's cycles with a rising
+edge on each traced clock port of the instance.
+
+.. table:: Power of one transmit, typical corner
+
+   ================= ===================================== =========== ============ ========== ======== ============= ======================= ==================================================
+   Unit              Instance                              Internal uW Switching uW Leakage uW Total uW Free clock uW Annotated pins          Clock running
+   ================= ===================================== =========== ============ ========== ======== ============= ======================= ==================================================
+   gmb_ingress_lane  g_slice[3].u_slice.u_lane                   584.9        208.5        0.8    794.2         801.2 398 of 26,662 (1.49 %)  i_clk 99 %
+   gmb_sample_buffer g_slice[3].u_slice.u_buffer               4,940.9        708.0      389.6  6,038.6       6,038.6 568 of 96,000 (0.59 %)  i_clk 100 %, i_compute_clk 81 %, i_record_clk 99 %
+   gmb_delay_gen     g_slice[3].u_slice.u_delay_gen            4,742.9      1,977.9        7.9  6,728.7       8,260.6 345 of 201,687 (0.17 %) i_clk 81 %
+   gmb_line_engine   g_slice[3].u_slice.g_line[0].u_engine     1,387.5      1,187.4        0.6  2,575.4       2,946.3 430 of 22,702 (1.89 %)  i_clk 81 %
+   gmb_slice_acc     g_slice[3].u_slice.u_acc                    310.3        186.6        0.2    497.1         615.1 140 of 6,384 (2.19 %)   i_clk 81 %
+   gmb_cascade_node  g_slice[3].u_cascade_node                   244.2        111.8        0.3    356.3         356.3 247 of 7,523 (3.28 %)   i_clk 100 %
+   gmb_corrector     u_corrector                              10,857.0        429.5    1,291.8 12,578.0      12,578.0 207 of 63,723 (0.32 %)  i_clk 100 %
+   gmb_output_dma    u_output_dma                              3,436.7      1,263.7      132.3  4,832.7       4,832.7 462 of 97,855 (0.47 %)  i_clk 100 %
+   gmb_regs          u_regs                                    3,784.3        508.9      261.1  4,554.3       4,554.3 353 of 90,543 (0.39 %)  i_clk 100 %
+   gmb_sequencer     u_sequencer                               1,397.4        368.9        2.3  1,768.6       1,768.6 475 of 64,081 (0.74 %)  i_clk 100 %
+   gmb_window_ctrl   u_window_ctrl                               681.7        177.3        1.1    860.1         860.1 580 of 24,828 (2.34 %)  i_clk 100 %
+   gmb_ingress_front u_ingress_front                           2,377.3        728.5        2.8  3,108.7       3,108.7 27 of 71,319 (0.04 %)   i_clk 100 %
+   gmb_power_ctrl    u_power_ctrl                                474.8        201.5        0.7    676.9         676.9 180 of 18,533 (0.97 %)  i_clk 100 %
+   ================= ===================================== =========== ============ ========== ======== ============= ======================= ==================================================
+
+Only the ports of a unit are matched to the activity file, because the
+routed netlists keep no internal net names of the RTL. Between 0.04 % and
+3.3 % of the pins of a unit take their activity from the file. The other
+pins take the activity that the timer propagates from the annotated
+inputs and its default activity for the rest, so the internal and
+switching figures are estimates of the timer rather than measurements of
+the transmit. The gating shows where a clock stopped: the delay generator,
+the line engine and the slice accumulator of slice 3 ran in 81 % of the
+cycles and draw 81 % to 87 % of their free-running figure.
+
+7.4 Limits
+----------
+
+The following limits apply to the figures of section 7.3.
+
+* Ports that are unpacked arrays in the RTL (``i_z`` of
+  ``gmb_slice_acc``, for example) are traced element by element and do not
+  match the flattened port of the netlist, so they take default activity.
+* Each unit is laid out with the default values of its parameters.
+  ``gmb_power_ctrl`` and ``gmb_delay_gen`` are therefore laid out for 128
+  channels and ``gmb_ingress_front`` for eight streams, and the ports that
+  the small build does not have take default activity.
+  ``gmb_ingress_lane`` and ``gmb_delay_gen`` are laid out as slice 0 and
+  read with the activity of slice 3.
+* Slice 3 is one of the two slices at the array centre, which are woken
+  first, so its units run longer than those of the outer slices.
+* The figures cover the units alone. The wires between units, the clock
+  gates, the slices other than slice 3 and the few registers of
+  ``gmb_top`` outside the units are not included.
+* The fakeram Liberty files charge a fixed energy at every clock edge of a
+  macro, whether it is selected or not, and give the macros a fixed
+  leakage. The macro figures of ``gmb_corrector``, ``gmb_regs`` and
+  ``gmb_output_dma`` therefore do not show the deselection of idle
+  memories, and they are the larger part of the corrector's total.
+* The recording and compute clocks of ``gmb_sample_buffer`` are not
+  defined in the unit constraints, so their nets follow the activity file
+  as data nets.

@@ -123,7 +123,7 @@ def row(unit, figures, span):
         "instance": instance_name(figures["scope"]),
         **{name: f"{figures[name] * 1e6:,.1f}" for name in POWER_COLUMNS},
         "free total": f"{figures['free total'] * 1e6:,.1f}",
-        "annotated": f"{annotated:,} of {pins:,} ({100 * annotated / pins:.1f} %)",
+        "annotated": f"{annotated:,} of {pins:,} ({100 * annotated / pins:.2f} %)",
         "clock": clock,
     }
 
@@ -131,7 +131,8 @@ def row(unit, figures, span):
 def rst_table(rows):
     widths = [max(len(title), *(len(r[key]) for r in rows)) for title, key in COLUMNS]
     rule = " ".join("=" * width for width in widths)
-    lines = [rule, " ".join(title.ljust(width) for (title, _), width in zip(COLUMNS, widths)), rule]
+    titles = " ".join(title.ljust(width) for (title, _), width in zip(COLUMNS, widths))
+    lines = [rule, titles.rstrip(), rule]
     for r in rows:
         cells = []
         for (title, key), width in zip(COLUMNS, widths):
