@@ -273,34 +273,35 @@ The table below gives the power of each unit as measured by ``make power``
 with the activity of ``make activity``. Internal, switching, leakage and
 total power are those of the traced clock rate, in uW at the typical
 corner. Free clock gives the total with the free-running clock. Annotated
-pins are the pins that took their activity from the file, of all pins of
-the unit. Clock running is the share of the span's cycles with a rising
-edge on each traced clock port of the instance.
+nets are the nets with a pin that took its activity from the file, of all
+nets of the unit, and Pins gives the share of the unit's pins that did.
+Clock running is the share of the span's cycles with a rising edge on each
+traced clock port of the instance.
 
 .. table:: Power of one transmit, typical corner
 
-   ================= ===================================== =========== ============ ========== ======== ============= ======================= ==================================================
-   Unit              Instance                              Internal uW Switching uW Leakage uW Total uW Free clock uW Annotated pins          Clock running
-   ================= ===================================== =========== ============ ========== ======== ============= ======================= ==================================================
-   gmb_ingress_lane  g_slice[3].u_slice.u_lane                   584.9        208.5        0.8    794.2         801.2 398 of 26,662 (1.49 %)  i_clk 99 %
-   gmb_sample_buffer g_slice[3].u_slice.u_buffer               4,940.9        708.0      389.6  6,038.6       6,038.6 568 of 96,000 (0.59 %)  i_clk 100 %, i_compute_clk 81 %, i_record_clk 99 %
-   gmb_delay_gen     g_slice[3].u_slice.u_delay_gen            4,742.9      1,977.9        7.9  6,728.7       8,260.6 345 of 201,687 (0.17 %) i_clk 81 %
-   gmb_line_engine   g_slice[3].u_slice.g_line[0].u_engine     1,387.5      1,187.4        0.6  2,575.4       2,946.3 430 of 22,702 (1.89 %)  i_clk 81 %
-   gmb_slice_acc     g_slice[3].u_slice.u_acc                    310.3        186.6        0.2    497.1         615.1 140 of 6,384 (2.19 %)   i_clk 81 %
-   gmb_cascade_node  g_slice[3].u_cascade_node                   244.2        111.8        0.3    356.3         356.3 247 of 7,523 (3.28 %)   i_clk 100 %
-   gmb_corrector     u_corrector                              10,857.0        429.5    1,291.8 12,578.0      12,578.0 207 of 63,723 (0.32 %)  i_clk 100 %
-   gmb_output_dma    u_output_dma                              3,436.7      1,263.7      132.3  4,832.7       4,832.7 462 of 97,855 (0.47 %)  i_clk 100 %
-   gmb_regs          u_regs                                    3,784.3        508.9      261.1  4,554.3       4,554.3 353 of 90,543 (0.39 %)  i_clk 100 %
-   gmb_sequencer     u_sequencer                               1,397.4        368.9        2.3  1,768.6       1,768.6 475 of 64,081 (0.74 %)  i_clk 100 %
-   gmb_window_ctrl   u_window_ctrl                               681.7        177.3        1.1    860.1         860.1 580 of 24,828 (2.34 %)  i_clk 100 %
-   gmb_ingress_front u_ingress_front                           2,377.3        728.5        2.8  3,108.7       3,108.7 27 of 71,319 (0.04 %)   i_clk 100 %
-   gmb_power_ctrl    u_power_ctrl                                474.8        201.5        0.7    676.9         676.9 180 of 18,533 (0.97 %)  i_clk 100 %
-   ================= ===================================== =========== ============ ========== ======== ============= ======================= ==================================================
+   ================= ===================================== =========== ============ ========== ======== ============= ===================== ====== ==================================================
+   Unit              Instance                              Internal uW Switching uW Leakage uW Total uW Free clock uW Annotated nets        Pins   Clock running
+   ================= ===================================== =========== ============ ========== ======== ============= ===================== ====== ==================================================
+   gmb_ingress_lane  g_slice[3].u_slice.u_lane                   584.9        208.5        0.8    794.2         801.2 398 of 7,370 (5.4 %)  1.49 % i_clk 99 %
+   gmb_sample_buffer g_slice[3].u_slice.u_buffer               4,940.9        708.0      389.6  6,038.6       6,038.6 568 of 23,707 (2.4 %) 0.59 % i_clk 100 %, i_compute_clk 81 %, i_record_clk 99 %
+   gmb_delay_gen     g_slice[3].u_slice.u_delay_gen            4,742.9      1,977.9        7.9  6,728.7       8,260.6 345 of 59,513 (0.6 %) 0.17 % i_clk 81 %
+   gmb_line_engine   g_slice[3].u_slice.g_line[0].u_engine     1,387.5      1,187.4        0.6  2,575.4       2,946.3 430 of 6,307 (6.8 %)  1.89 % i_clk 81 %
+   gmb_slice_acc     g_slice[3].u_slice.u_acc                    310.3        186.6        0.2    497.1         615.1 140 of 2,114 (6.6 %)  2.19 % i_clk 81 %
+   gmb_cascade_node  g_slice[3].u_cascade_node                   244.2        111.8        0.3    356.3         356.3 247 of 2,299 (10.7 %) 3.28 % i_clk 100 %
+   gmb_corrector     u_corrector                              10,857.0        429.5    1,291.8 12,578.0      12,578.0 207 of 21,319 (1.0 %) 0.32 % i_clk 100 %
+   gmb_output_dma    u_output_dma                              3,436.7      1,263.7      132.3  4,832.7       4,832.7 462 of 26,550 (1.7 %) 0.47 % i_clk 100 %
+   gmb_regs          u_regs                                    3,784.3        508.9      261.1  4,554.3       4,554.3 353 of 25,018 (1.4 %) 0.39 % i_clk 100 %
+   gmb_sequencer     u_sequencer                               1,397.4        368.9        2.3  1,768.6       1,768.6 475 of 17,534 (2.7 %) 0.74 % i_clk 100 %
+   gmb_window_ctrl   u_window_ctrl                               681.7        177.3        1.1    860.1         860.1 580 of 8,103 (7.2 %)  2.34 % i_clk 100 %
+   gmb_ingress_front u_ingress_front                           2,377.3        728.5        2.8  3,108.7       3,108.7 27 of 24,994 (0.1 %)  0.04 % i_clk 100 %
+   gmb_power_ctrl    u_power_ctrl                                474.8        201.5        0.7    676.9         676.9 180 of 5,617 (3.2 %)  0.97 % i_clk 100 %
+   ================= ===================================== =========== ============ ========== ======== ============= ===================== ====== ==================================================
 
 Only the ports of a unit are matched to the activity file, because the
-routed netlists keep no internal net names of the RTL. Between 0.04 % and
-3.3 % of the pins of a unit take their activity from the file. The other
-pins take the activity that the timer propagates from the annotated
+routed netlists keep no internal net names of the RTL. Between 0.1 % and
+10.7 % of the nets of a unit, and 0.04 % to 3.3 % of its pins, take their
+activity from the file. The other pins take the activity that the timer propagates from the annotated
 inputs and its default activity for the rest, so the internal and
 switching figures are estimates of the timer rather than measurements of
 the transmit. The gating shows where a clock stopped: the delay generator,

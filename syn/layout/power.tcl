@@ -39,6 +39,37 @@ close $channel
 
 report_activity_annotation >> $report
 
+# Nets with a pin whose activity was read
+set listing [file rootname $report].annotated
+report_activity_annotation -report_annotated > $listing
+set channel [open $listing r]
+set annotated_nets {}
+set listed 0
+foreach line [split [read $channel] "\n"] {
+  if {[string trim $line] eq "Annotated pins:"} {
+    set listed 1
+  } elseif {$listed && [llength $line] == 2} {
+    set name [lindex $line 1]
+    set object [get_ports -quiet $name]
+    if {$object eq ""} {
+      set object [get_pins -quiet $name]
+    }
+    if {$object eq ""} {
+      error "power.tcl: annotated pin $name is neither a port nor a pin"
+    }
+    foreach net [get_nets -quiet -of_objects $object] {
+      dict set annotated_nets [get_full_name $net] 1
+    }
+  }
+}
+close $channel
+if {!$listed} {
+  error "power.tcl: $listing holds no list of annotated pins"
+}
+set channel [open $report a]
+puts $channel "nets [llength [get_nets *]] annotated [dict size $annotated_nets]"
+close $channel
+
 # Power with the clock of the constraints
 set channel [open $report a]
 puts $channel "section free-running clock"

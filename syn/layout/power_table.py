@@ -12,6 +12,7 @@ HEADER_LINES = ("unit", "activity", "scope")
 POWER_TITLE = re.compile(r"^Group\s+Internal\s+Switching\s+Leakage\s+Total$")
 TOTAL_LINE = re.compile(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+100\.0%$")
 SOURCE_LINE = re.compile(r"^([a-z][a-z ]*?)\s+(\d+)$")
+NETS_LINE = re.compile(r"^nets (\d+) annotated (\d+)$")
 POWER_COLUMNS = ("internal", "switching", "leakage", "total")
 SECTIONS = (("traced clock rate", ""), ("free-running clock", "free "))
 
@@ -23,7 +24,8 @@ COLUMNS = (
     ("Leakage uW", "leakage"),
     ("Total uW", "total"),
     ("Free clock uW", "free total"),
-    ("Annotated pins", "annotated"),
+    ("Annotated nets", "nets"),
+    ("Pins", "annotated"),
     ("Clock running", "clock"),
 )
 
@@ -75,12 +77,18 @@ def read_report(path, unit):
                 if line.startswith("section ")}
     first = min(sections.values(), default=len(lines))
     for line in lines[len(HEADER_LINES):first]:
+        match = NETS_LINE.match(line.strip())
+        if match:
+            figures["nets"], figures["annotated nets"] = (int(value) for value in match.groups())
+            continue
         match = SOURCE_LINE.match(line.strip())
         if not match:
             raise ReportError(f"{path}: cannot parse '{line}' of the annotation counts")
         figures["sources"][match.group(1)] = int(match.group(2))
     if "unannotated" not in figures["sources"]:
         raise ReportError(f"{path} lacks the count of unannotated pins")
+    if "nets" not in figures:
+        raise ReportError(f"{path} lacks the count of annotated nets")
 
     bounds = sorted(sections.values()) + [len(lines)]
     for section, prefix in SECTIONS:
@@ -123,7 +131,8 @@ def row(unit, figures, span):
         "instance": instance_name(figures["scope"]),
         **{name: f"{figures[name] * 1e6:,.1f}" for name in POWER_COLUMNS},
         "free total": f"{figures['free total'] * 1e6:,.1f}",
-        "annotated": f"{annotated:,} of {pins:,} ({100 * annotated / pins:.2f} %)",
+        "nets": f"{figures['annotated nets']:,} of {figures['nets']:,} ({100 * figures['annotated nets'] / figures['nets']:.1f} %)",
+        "annotated": f"{100 * annotated / pins:.2f} %",
         "clock": clock,
     }
 
@@ -136,7 +145,7 @@ def rst_table(rows):
     for r in rows:
         cells = []
         for (title, key), width in zip(COLUMNS, widths):
-            cells.append(r[key].ljust(width) if key in ("unit", "instance", "annotated", "clock")
+            cells.append(r[key].ljust(width) if key in ("unit", "instance", "nets", "clock")
                          else r[key].rjust(width))
         lines.append(" ".join(cells).rstrip())
     lines.append(rule)
