@@ -216,8 +216,9 @@ the build.
 ``dv/top/test_top.py`` on the small build in a traced build of its own
 under ``build/activity``, so the build of ``make test`` is left unchanged.
 As in every top-level test, the power controller gates the slice clocks.
-The traced build records the ports and the signals of one instance of each
-unit (``dv/activity/trace_scopes.vlt``), and
+The traced build records the ports and the own signals, not those of
+submodules, of one instance of each unit (``dv/activity/trace_scopes.vlt``),
+and
 ``dv/activity/activity.py`` cuts the dump to the transmit. The run is
 summarized below.
 
@@ -301,10 +302,10 @@ traced clock port of the instance.
 Only the ports of a unit are matched to the activity file, because the
 routed netlists keep no internal net names of the RTL. Between 0.1 % and
 10.7 % of the nets of a unit, and 0.04 % to 3.3 % of its pins, take their
-activity from the file. The other pins take the activity that the timer propagates from the annotated
-inputs and its default activity for the rest, so the internal and
-switching figures are estimates of the timer rather than measurements of
-the transmit. The gating shows where a clock stopped: the delay generator,
+activity from the file. The other pins take the activity that the timer
+propagates from the annotated inputs and its default activity for the
+rest, so the internal and switching figures are estimates of the timer
+rather than measurements of the transmit. The gating shows where a clock stopped: the delay generator,
 the line engine and the slice accumulator of slice 3 ran in 81 % of the
 cycles and draw 81 % to 87 % of their free-running figure.
 
@@ -329,9 +330,10 @@ The following limits apply to the figures of section 7.3.
   ``gmb_top`` outside the units are not included.
 * The fakeram Liberty files charge a fixed energy at every clock edge of a
   macro, whether it is selected or not, and give the macros a fixed
-  leakage. The macro figures of ``gmb_corrector``, ``gmb_regs`` and
-  ``gmb_output_dma`` therefore do not show the deselection of idle
-  memories, and they are the larger part of the corrector's total.
+  leakage. The macro figures of ``gmb_corrector``, ``gmb_regs``,
+  ``gmb_output_dma`` and ``gmb_sample_buffer`` therefore do not show the
+  deselection of idle memories, and they are the larger part of the
+  corrector's total.
 * The recording and compute clocks of ``gmb_sample_buffer`` are not
   defined in the unit constraints, so their nets follow the activity file
   as data nets.
