@@ -4,6 +4,7 @@
 
 import argparse
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -97,6 +98,59 @@ def read_header(stream):
     raise SystemExit("error: the dump has no $enddefinitions")
 
 
+ELEMENT = re.compile(r"^(\w+)((?:\[\d+\])+)$")
+RANGE = re.compile(r"^\[(\d+):(\d+)\]$")
+
+
+def flatten_arrays(header):
+    """Rename the elements of unpacked arrays to bit ranges of one vector.
+
+    Synthesis flattens an unpacked array port into one vector with element
+    0 at the most significant end, and the trace names each element apart,
+    so the elements are given their place in that vector. Every array is
+    taken as declared with C-style sizes, as the RTL does.
+    """
+    arrays = {}
+    scopes = []
+    parsed = []
+    for line in header:
+        words = line.split()
+        item = None
+        if words and words[0] == "$scope":
+            scopes.append(words[2])
+        elif words and words[0] == "$upscope":
+            scopes.pop()
+        elif words and words[0] == "$var":
+            match = ELEMENT.match(words[4])
+            if match:
+                indices = tuple(int(index) for index in re.findall(r"\d+", match.group(2)))
+                item = ((*scopes, match.group(1)), indices, int(words[2]), words)
+                shape = arrays.setdefault(item[0], [item[2], [0] * len(indices)])
+                if shape[0] != item[2] or len(shape[1]) != len(indices):
+                    raise SystemExit(f"error: elements of {'/'.join(item[0])} differ in shape")
+                shape[1] = [max(size, index + 1) for size, index in zip(shape[1], indices)]
+        parsed.append((line, item))
+
+    flattened = []
+    for line, item in parsed:
+        if item is None:
+            flattened.append(line)
+            continue
+        key, indices, width, words = item
+        sizes = arrays[key][1]
+        linear = 0
+        for size, index in zip(sizes, indices):
+            linear = linear * size + index
+        count = 1
+        for size in sizes:
+            count *= size
+        low = (count - 1 - linear) * width
+        if len(words) == 7 and RANGE.match(words[5]) and int(RANGE.match(words[5]).group(2)) != 0:
+            raise SystemExit(f"error: {words[4]} of {'/'.join(key)} does not start at bit 0")
+        flattened.append(f"$var {words[1]} {width} {words[3]} {key[-1]} [{low + width - 1}:{low}] $end\n")
+    return flattened
+
+
 def change(line):
     """Code and value of one value-change line, or None for anything else."""
     if line[0] in "01xzXZ":
@@ -136,7 +190,7 @@ def cut(dump, output):
             if line.startswith("#"):
                 if start is not None and out is None:
                     out = open(output, "w")
-                    out.writelines(header)
+                    out.writelines(flatten_arrays(header))
                     out.write(f"#{start}\n$dumpvars\n")
                     out.writelines(f"{value}{code}\n" if len(value) == 1 else f"{value} {code}\n"
                                    for code, value in values.items())
