@@ -237,7 +237,11 @@ summarized below.
    ===================== ========================================================
 
 The activity file starts with the value of every traced signal at the
-trigger, so it holds the transmit alone. The span file gives the rising
+trigger, so it holds the transmit alone. Synthesis flattens a port that is
+an unpacked array in the RTL into one vector with element 0 at the most
+significant end, while the trace names each element apart. The elements
+are therefore renamed to their bit ranges in that vector (``i_z[0]`` of
+``gmb_slice_acc`` becomes ``i_z[75:57]``). The span file gives the rising
 edges of every traced clock port in the span, from which the share of
 cycles in which a gated clock ran is taken.
 
@@ -281,27 +285,27 @@ traced clock port of the instance.
 
 .. table:: Power of one transmit, typical corner
 
-   ================= ===================================== =========== ============ ========== ======== ============= ===================== ====== ==================================================
-   Unit              Instance                              Internal uW Switching uW Leakage uW Total uW Free clock uW Annotated nets        Pins   Clock running
-   ================= ===================================== =========== ============ ========== ======== ============= ===================== ====== ==================================================
-   gmb_ingress_lane  g_slice[3].u_slice.u_lane                   584.9        208.5        0.8    794.2         801.2 398 of 7,370 (5.4 %)  1.49 % i_clk 99 %
-   gmb_sample_buffer g_slice[3].u_slice.u_buffer               4,940.9        708.0      389.6  6,038.6       6,038.6 568 of 23,707 (2.4 %) 0.59 % i_clk 100 %, i_compute_clk 81 %, i_record_clk 99 %
-   gmb_delay_gen     g_slice[3].u_slice.u_delay_gen            4,742.9      1,977.9        7.9  6,728.7       8,260.6 345 of 59,513 (0.6 %) 0.17 % i_clk 81 %
-   gmb_line_engine   g_slice[3].u_slice.g_line[0].u_engine     1,387.5      1,187.4        0.6  2,575.4       2,946.3 430 of 6,307 (6.8 %)  1.89 % i_clk 81 %
-   gmb_slice_acc     g_slice[3].u_slice.u_acc                    310.3        186.6        0.2    497.1         615.1 140 of 2,114 (6.6 %)  2.19 % i_clk 81 %
-   gmb_cascade_node  g_slice[3].u_cascade_node                   244.2        111.8        0.3    356.3         356.3 247 of 2,299 (10.7 %) 3.28 % i_clk 100 %
-   gmb_corrector     u_corrector                              10,857.0        429.5    1,291.8 12,578.0      12,578.0 207 of 21,319 (1.0 %) 0.32 % i_clk 100 %
-   gmb_output_dma    u_output_dma                              3,436.7      1,263.7      132.3  4,832.7       4,832.7 462 of 26,550 (1.7 %) 0.47 % i_clk 100 %
-   gmb_regs          u_regs                                    3,784.3        508.9      261.1  4,554.3       4,554.3 353 of 25,018 (1.4 %) 0.39 % i_clk 100 %
-   gmb_sequencer     u_sequencer                               1,397.4        368.9        2.3  1,768.6       1,768.6 475 of 17,534 (2.7 %) 0.74 % i_clk 100 %
-   gmb_window_ctrl   u_window_ctrl                               681.7        177.3        1.1    860.1         860.1 580 of 8,103 (7.2 %)  2.34 % i_clk 100 %
-   gmb_ingress_front u_ingress_front                           2,377.3        728.5        2.8  3,108.7       3,108.7 27 of 24,994 (0.1 %)  0.04 % i_clk 100 %
-   gmb_power_ctrl    u_power_ctrl                                474.8        201.5        0.7    676.9         676.9 180 of 5,617 (3.2 %)  0.97 % i_clk 100 %
-   ================= ===================================== =========== ============ ========== ======== ============= ===================== ====== ==================================================
+   ================= ===================================== =========== ============ ========== ======== ============= ======================= ====== ==================================================
+   Unit              Instance                              Internal uW Switching uW Leakage uW Total uW Free clock uW Annotated nets          Pins   Clock running
+   ================= ===================================== =========== ============ ========== ======== ============= ======================= ====== ==================================================
+   gmb_ingress_lane  g_slice[3].u_slice.u_lane                   512.1        138.5        1.0    651.5         657.2 542 of 7,370 (7.4 %)    2.03 % i_clk 99 %
+   gmb_sample_buffer g_slice[3].u_slice.u_buffer               4,943.4        711.9      389.6  6,044.8       6,044.8 700 of 23,707 (3.0 %)   0.73 % i_clk 100 %, i_compute_clk 81 %, i_record_clk 99 %
+   gmb_delay_gen     g_slice[3].u_slice.u_delay_gen            4,742.9      1,977.9        7.9  6,728.7       8,260.6 433 of 59,513 (0.7 %)   0.21 % i_clk 81 %
+   gmb_line_engine   g_slice[3].u_slice.g_line[0].u_engine     1,387.5      1,187.4        0.6  2,575.4       2,946.3 430 of 6,307 (6.8 %)    1.89 % i_clk 81 %
+   gmb_slice_acc     g_slice[3].u_slice.u_acc                    313.8        190.1        0.2    504.1         614.8 216 of 2,114 (10.2 %)   3.38 % i_clk 81 %
+   gmb_cascade_node  g_slice[3].u_cascade_node                   244.2        111.8        0.3    356.3         356.3 247 of 2,299 (10.7 %)   3.28 % i_clk 100 %
+   gmb_corrector     u_corrector                              10,837.0        417.0    1,291.9 12,546.0      12,546.0 1,365 of 21,319 (6.4 %) 2.14 % i_clk 100 %
+   gmb_output_dma    u_output_dma                              3,434.6      1,261.9      132.3  4,828.8       4,828.8 494 of 26,550 (1.9 %)   0.50 % i_clk 100 %
+   gmb_regs          u_regs                                    3,747.2        485.3      261.1  4,493.6       4,493.6 657 of 25,018 (2.6 %)   0.73 % i_clk 100 %
+   gmb_sequencer     u_sequencer                               1,384.3        357.9        2.3  1,744.5       1,744.5 763 of 17,534 (4.4 %)   1.19 % i_clk 100 %
+   gmb_window_ctrl   u_window_ctrl                               680.4        177.1        1.1    858.6         858.6 1,758 of 8,103 (21.7 %) 7.08 % i_clk 100 %
+   gmb_ingress_front u_ingress_front                           2,366.5        726.7        2.8  3,096.0       3,096.0 2,091 of 24,994 (8.4 %) 2.93 % i_clk 100 %
+   gmb_power_ctrl    u_power_ctrl                                474.8        201.5        0.7    676.9         676.9 300 of 5,617 (5.3 %)    1.62 % i_clk 100 %
+   ================= ===================================== =========== ============ ========== ======== ============= ======================= ====== ==================================================
 
 Only the ports of a unit are matched to the activity file, because the
-routed netlists keep no internal net names of the RTL. Between 0.1 % and
-10.7 % of the nets of a unit, and 0.04 % to 3.3 % of its pins, take their
+routed netlists keep no internal net names of the RTL. Between 0.7 % and
+21.7 % of the nets of a unit, and 0.21 % to 7.1 % of its pins, take their
 activity from the file. The other pins take the activity that the timer
 propagates from the annotated inputs and its default activity for the
 rest, so the internal and switching figures are estimates of the timer
@@ -314,13 +318,12 @@ cycles and draw 81 % to 87 % of their free-running figure.
 
 The following limits apply to the figures of section 7.3.
 
-* Ports that are unpacked arrays in the RTL (``i_z`` of
-  ``gmb_slice_acc``, for example) are traced element by element and do not
-  match the flattened port of the netlist, so they take default activity.
 * Each unit is laid out with the default values of its parameters.
   ``gmb_power_ctrl`` and ``gmb_delay_gen`` are therefore laid out for 128
-  channels and ``gmb_ingress_front`` for eight streams, and the ports that
-  the small build does not have take default activity.
+  channels and ``gmb_ingress_front`` for eight streams. The ports that the
+  small build does not have take default activity, and the elements of
+  their array ports land at the low end of the wider vectors (the four
+  streams of the small build on streams 4 to 7 of ``gmb_ingress_front``).
   ``gmb_ingress_lane`` and ``gmb_delay_gen`` are laid out as slice 0 and
   read with the activity of slice 3.
 * Slice 3 is one of the two slices at the array centre, which are woken
