@@ -2,9 +2,7 @@
 # power.tcl  Power of one routed unit from simulated activity
 # ============================================================================
 
-# Inputs come from the environment: POWER_TOP, POWER_NETLIST, POWER_SDC,
-# POWER_SPEF, POWER_LIBS, POWER_ACTIVITY, POWER_SPAN, POWER_SCOPE and
-# POWER_REPORT.
+# Inputs from the environment
 foreach name {POWER_TOP POWER_NETLIST POWER_SDC POWER_SPEF POWER_LIBS POWER_ACTIVITY POWER_SPAN POWER_SCOPE POWER_REPORT} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     error "power.tcl: $name is not set"
