@@ -24,6 +24,7 @@ import cocotb_tools.runner  # noqa: E402
 
 import simulation  # noqa: E402
 from tb import top_build  # noqa: E402
+from tb.env import CLOCK_PERIOD_PS  # noqa: E402
 
 BUILD = "gmb_bf64"
 TEST_MODULE = "test_top"
@@ -34,7 +35,6 @@ TRACE_SCOPES = DV / "activity" / "trace_scopes.vlt"
 DUT_SCOPE = ("gmb_tb_top", "u_dut")
 TRIGGER = "i_trig_valid"
 INTERRUPT = "o_irq"
-CLOCK_PERIOD_PS = 2778
 TIME_UNITS_PS = {"1ps": 1, "1ns": 1000, "10ps": 10, "100ps": 100}
 
 
