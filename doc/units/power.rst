@@ -261,7 +261,10 @@ netlist, or a missing activity file, fails the target.
 
 Every unit of the table was laid out by ``make pnr`` with
 ``SYNTH_LIST=rtl/gmb_bf64.f`` from the sources that this document
-describes, and passed the layout checks of that target.
+describes, and passed the layout checks of that target. The equivalence
+check that the target runs after the layout proved every routed netlist
+equal to its RTL but that of ``gmb_delay_gen``, whose check ended
+undecided after 40 minutes.
 
 A clock defined in the constraints takes its activity from its period, not
 from the activity file, so a gated clock counts as running. Each report
