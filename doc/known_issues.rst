@@ -60,10 +60,13 @@ corruption or hang.
        over whole windows, and the depth-start test covers wake samples
        over the whole 16,384-sample range.
    * - K18
-     - The OpenSTA ``report_power`` figure from one simulated transmit is
-       not recorded.
-     - It needs switching activity of a gated transmit on the laid-out
-       units, which has not been run.
+     - The ``report_power`` figures of the units (``make power``) match only
+       the ports of each unit to the activity file, 0.21 % to 7.1 % of the
+       pins, so most of each figure is the timer's propagated estimate.
+       Unpacked-array ports such as ``i_z`` of the slice accumulator are not
+       matched either.
+     - The routed netlists keep no internal RTL net names. The figures are
+       given as estimates, not targets.
    * - K20
      - The time of one CI run on two cores is estimated, not measured.
      - The step times on this machine are given in the README.
@@ -123,3 +126,11 @@ corruption or hang.
        ``ENABLE`` is clear, which the interface specification ignores without
        counting it.
      - Found while writing the top-level cases.
+   * - K31
+     - ``gmb_power_ctrl`` and ``gmb_delay_gen`` are laid out for 128
+       channels and ``gmb_ingress_front`` for eight streams, their default
+       parameters, so the small build's activity covers only part of their
+       ports. The fakeram Liberty models charge every clock edge of a macro,
+       selected or not, so the memory figures do not show the deselection
+       of idle SRAMs, and they make up most of the corrector's figure.
+     - Limits of the power figures, found while taking them.
