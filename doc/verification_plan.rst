@@ -137,7 +137,67 @@ issued-operation count.
    ``test_power_large``         one gated transmit on ``gmb_bf128``, with its figures
    ============================ ===================================================================
 
-4 Cover points
+4 Stress tests
+==============
+
+The stress tests drive the summation cascade to the worst case that the
+design specification derives in Cascade pacing and Internal interfaces, on
+both builds (``test_stress`` on ``gmb_bf64`` and ``test_stress_large`` on
+``gmb_bf128``). Every window has the shortest length, 256 samples, and every
+trigger comes in the tick cycle of period ``W + 272`` of the window before,
+the first cycle that accepts it. One slice has every channel dead (slice 3
+of the small build, slice 10 of the large one), and the F-numbers wake the
+outer slices as late as sample 223. The memory holds back every write
+response for several windows, while the address and data channels stay
+ready.
+
+The cases are listed in the next table.
+
+.. table:: Stress cases
+
+   ========================== ======================================================================
+   Case                       Stimulus
+   ========================== ======================================================================
+   ``no_overlap_long_stall``  seven no-overlap windows at ``PITCH`` 128, write responses held from
+                              the first trigger to 300 cycles after the seventh (6.1 windows),
+                              one missing beat in windows 0, 3 and 5
+   ``overlap_flush_stall``    six windows at ``PITCH`` 256 in overlap mode except the fourth, so that
+                              the second and fourth flush stored lines while their first tokens load
+                              the corrector tables, the third at F-number 255 owned by no slice,
+                              one missing beat in the first, responses held over about two windows
+   ========================== ======================================================================
+
+At the head pace no node waits for a partial and the corrector's input FIFO
+never fills, so the specification leaves no cycle in which the chain is
+stopped. The bound on the longest stop is therefore zero cycles at every
+node of the chain, at every slice handover and at the input of every line
+engine, which is the stop that would reach the read scheduler. A stop
+monitor samples ``chain_stop`` and ``chain_valid`` of every node and
+``handover_stop`` and ``handover_valid`` of every slice in ``gmb_top``, and
+``eng_stop`` and ``eng_valid`` and the delay interface (``dly_stop`` and
+``dly_valid``) of every slice. A cycle counts when stop and valid are both
+high, and the longest run is logged per node. The delay interface is
+stopped by the read scheduler's own slot schedule, because the delay
+generator may present a sample ahead of its read slot, so it is logged
+without a bound.
+
+Every line of the model must reach the ring in one of three forms: bit-exact
+with the status of its own window (or, for stored lines, the status kept
+with them), with ``DROPPED`` and no samples, or dropped whole and written
+nowhere. The ring slots are taken in the model's order. The tests read the
+interface specification's rule that a line starting while eight records are
+open is dropped whole with "open" meaning allocated and not yet complete, so
+that no record closes while responses are held. A line therefore takes a
+slot exactly when fewer than eight records are open at its start. Which of
+the placed lines overflow their FIFO region depends on the DMA's write depth,
+which the interface specification does not fix, so either form is accepted
+for them. ``CNT_LINE_DROP`` must count both kinds of drop, ``CNT_RECORDS``
+and ``RING_PRODUCER`` the placed lines, ``ISSUED`` and the stream counters
+must match the model, ``CNT_WIN_FAULT`` and ``STICKY_ERR`` must stay zero,
+and ``IRQ_STATUS`` must hold ``RECORD_DONE``, ``STREAM_ERROR`` and, with a
+drop, ``LINE_DROP``, and nothing else.
+
+5 Cover points
 ==============
 
 The cover points below are the events that the tests must reach. The
@@ -177,9 +237,11 @@ by ``test_regs``, which drives the register block cycle by cycle.
    C16   slice never woken by the dead mask, by ``f_k`` at or past ``W`` and in a skipped window
    C17   compute clock of a draining window on across the next accepted trigger
    C18   gated clocks running in reset
+   C19   table load during a flush, header held across the reuse of its window identifier, slice woken in
+         the last quarter of a window, stop measured on every cascade node
    ===== ================================================================
 
-5 Sign-off checks
+6 Sign-off checks
 =================
 
 CI runs ``make lint``, ``make test``, ``make coverage``, ``make elab``,

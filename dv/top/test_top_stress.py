@@ -14,6 +14,7 @@ from test_top import dut_is_large, lanes_for, make_bank, start
 WINDOW = 256
 TX_PER_FRAME = 63
 RING_SLOTS = 64
+OPEN_RECORDS = 8
 STATUS_IDLE = 1 << 6
 SPAN = regs.CYCLES_PER_PERIOD * (WINDOW + model.READ_LAG)
 
@@ -126,11 +127,41 @@ async def wait_idle(tb, run, stall):
     await tb.wait_register(regs.STATUS, lambda value: value & STATUS_IDLE, stall + 20000, "STATUS.IDLE")
 
 
-def check_ring(tb, run, log, intact):
+def predict_slots(run, stall_first, stall_last):
+    """Whether each line of the model takes a ring slot.
+
+    A line that starts while eight records are open is dropped whole. No
+    record completes while the write responses are held, and the stimulus
+    leaves thousands of cycles between the last data write of a record and
+    the start of a stall, and between the end of a stall and the next line,
+    so that every record is complete at both. A stored line starts when the
+    window that flushes it passes its record deadline, a window's own line
+    at its first output sample.
+    """
+    timeline = run.tb.timeline
+    takes = {}
+    open_records = 0
+    for window in run.windows:
+        for record in sorted(window.records, key=lambda r: r.slot):
+            flushed = record.tx_index != window.tx_index
+            period = regs.RECORD_DEADLINE if flushed else model.READ_LAG
+            start = timeline.tick_cycle(window.first_beat + period)
+            take = True
+            if stall_first <= start < stall_last:
+                take = open_records < OPEN_RECORDS
+                open_records += int(take)
+            elif start >= stall_last:
+                open_records = 0
+            takes[id(record)] = take
+    return takes
+
+
+def check_ring(tb, run, log, intact, takes):
     """Every line of the model is in the ring bit-exact, dropped with DROPPED and no
     samples, or dropped whole and written nowhere, with the ring slots taken in
-    the model's order. Lines of the windows in ``intact`` are never dropped.
-    Returns the lines dropped whole and those flagged DROPPED."""
+    the model's order. Lines of the windows in ``intact`` are never dropped, and
+    a line takes a slot exactly when ``takes`` says so. Returns the lines
+    dropped whole, those flagged DROPPED and the count of placed lines."""
     expected = [record for window in run.windows for record in sorted(window.records, key=lambda r: r.slot)]
     owner = {id(record): index for index, window in enumerate(run.windows) for record in window.records}
     written = [slot for slot in range(RING_SLOTS) if run.ring.header_written(slot)]
@@ -147,7 +178,9 @@ def check_ring(tb, run, log, intact):
             whole.append(record)
             record.slot = None
             tb.check(owner[id(record)] not in intact, f"{where}: dropped whole in a window without a stall")
+            tb.check(not takes[id(record)], f"{where}: dropped whole while fewer than eight records were open")
             continue
+        tb.check(takes[id(record)], f"{where}: took a slot while eight records were open")
         record.slot = slot
         slot += 1
         want_status = record.status
@@ -245,9 +278,11 @@ async def no_overlap_long_stall(dut):
     300 cycles after the last, a stall over six windows, so headers wait past
     the reuse of their window identifiers. Windows 0, 3 and 5 each miss one
     beat. Every line is bit-exact with its own window's status, DROPPED with
-    no samples, or dropped whole and written nowhere, the last window is
-    intact, counters and ISSUED match with CNT_WIN_FAULT zero, and no stop is
-    held on the chain, the handovers or the delay interfaces."""
+    no samples, or dropped whole and written nowhere. Windows 0 and 1 take
+    eight slots, windows 2 to 5 find eight records open and are dropped whole,
+    and the last window is intact. Counters and ISSUED match with
+    CNT_WIN_FAULT zero, and no stop is held on the chain, the handovers or the
+    line engine inputs."""
     large = dut_is_large()
     bank = stress_bank(large, 128)
     records = [model.sector_record(model.nearest_transmit(angle), tx_index=t, fnumber=fnumber, shape=t % 4)
@@ -266,7 +301,8 @@ async def no_overlap_long_stall(dut):
     wake_cover(tb, run)
     await wait_idle(tb, run, stall_last - stall_first)
 
-    whole, flagged, placed = check_ring(tb, run, log, intact={len(windows) - 1})
+    takes = predict_slots(run, stall_first, stall_last)
+    whole, flagged, placed = check_ring(tb, run, log, {len(windows) - 1}, takes)
     held = held_across_reuse(tb, run, log)
     dut._log.info("%d headers written after the reuse of their window identifier", held)
     await check_finish(tb, run, whole, flagged, placed)
@@ -295,10 +331,12 @@ async def overlap_flush_stall(dut):
     their own first tokens load the tables. The third window has F-number 255,
     which leaves it to no slice. The first window misses a beat, carried by its
     flushed lines. The memory holds every write response from the middle of
-    the third window to 300 cycles after the fifth trigger. Every line is
-    bit-exact with its own or its stored status, DROPPED with no samples, or
-    dropped whole, the last two windows are intact, counters and ISSUED match
-    with CNT_WIN_FAULT zero, and no stop is held anywhere in the cascade."""
+    the third window to 300 cycles after the fifth trigger, over which the
+    third and fourth windows open exactly eight records. Every line is
+    bit-exact with its own or its stored status, or DROPPED with no samples,
+    none is dropped whole, the first two and last two windows are intact,
+    counters and ISSUED match with CNT_WIN_FAULT zero, and no stop is held on
+    the chain, the handovers or the line engine inputs."""
     large = dut_is_large()
     bank = stress_bank(large, 256, overlap=True)
     transmits = []
@@ -327,7 +365,8 @@ async def overlap_flush_stall(dut):
     wake_cover(tb, run)
     await wait_idle(tb, run, stall_last - stall_first)
 
-    whole, flagged, placed = check_ring(tb, run, log, intact={0, 4, 5})
+    takes = predict_slots(run, stall_first, stall_last)
+    whole, flagged, placed = check_ring(tb, run, log, {0, 1, 4, 5}, takes)
     await check_finish(tb, run, whole, flagged, placed)
     report_stops(tb, run, monitor, f"{run.build.name} overlap flushes")
     tb.finish()
