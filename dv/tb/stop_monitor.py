@@ -59,9 +59,6 @@ class StopRuns:
             else:
                 self.current[index] = 0
 
-    def worst(self):
-        return max(self.longest) if self.longest else 0
-
 
 class StopMonitor:
     """Stop runs of the cascade chain, the slice handovers, the line engine
@@ -138,8 +135,9 @@ class StopMonitor:
         """
         log = self.tb.dut._log
         for name, runs in self.runs.items():
-            log.info("%s: longest %s stop per index %s, held cycles %s, stop cycles %s", label, name,
-                     runs.longest, runs.held, runs.raw)
+            held = [cycle for cycle in runs.first if cycle is not None]
+            log.info("%s: longest %s stop per index %s, held cycles %s, stop cycles %s, first held in cycle %s",
+                     label, name, runs.longest, runs.held, runs.raw, min(held) if held else None)
             bound = limits.get(name)
             if bound is None:
                 continue
