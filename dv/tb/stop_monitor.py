@@ -7,7 +7,7 @@ from cocotb.handle import ArrayObject
 from cocotb.triggers import Edge, RisingEdge
 
 
-def _read_bits(handle, count):
+def read_bits(handle, count):
     """Bits 0 to count - 1 of a packed vector or an unpacked array, None when unknown."""
     if isinstance(handle, ArrayObject):
         bits = []
@@ -22,7 +22,7 @@ def _read_bits(handle, count):
     return [word >> index & 1 for index in range(count)]
 
 
-def _width(handle):
+def signal_width(handle):
     if isinstance(handle, ArrayObject):
         return len(handle)
     return len(handle.value)
@@ -36,6 +36,8 @@ class StopRuns:
     counted raw, valid or not.
     """
 
+    KEPT_RUNS = 4
+
     def __init__(self, name, count):
         self.name = name
         self.count = count
@@ -44,6 +46,7 @@ class StopRuns:
         self.held = [0] * count
         self.raw = [0] * count
         self.first = [None] * count
+        self.kept = [[] for _ in range(count)]
 
     def sample(self, cycle, first, stops, valids):
         for offset, (stop, valid) in enumerate(zip(stops, valids)):
@@ -51,10 +54,14 @@ class StopRuns:
             if stop:
                 self.raw[index] += 1
             if stop and valid:
+                if self.current[index] == 0 and len(self.kept[index]) < self.KEPT_RUNS:
+                    self.kept[index].append([cycle, 0])
                 self.current[index] += 1
                 self.held[index] += 1
                 if self.first[index] is None:
                     self.first[index] = cycle
+                if self.kept[index] and self.kept[index][-1][0] == cycle - self.current[index] + 1:
+                    self.kept[index][-1][1] = self.current[index]
                 self.longest[index] = max(self.longest[index], self.current[index])
             else:
                 self.current[index] = 0
@@ -99,7 +106,7 @@ class StopMonitor:
             top = tb.dut.u_dut.u_top
             parts = [top.g_slice[k].u_slice for k in range(slices)]
             interfaces = {
-                "chain": [(top.chain_stop, top.chain_valid, _width(top.chain_stop))],
+                "chain": [(top.chain_stop, top.chain_valid, signal_width(top.chain_stop))],
                 "handover": [(top.handover_stop, top.handover_valid, slices)],
                 "engine": [(part.eng_stop, part.eng_valid, 1) for part in parts],
                 "delay": [(part.dly_stop, part.dly_valid, 1) for part in parts],
@@ -120,8 +127,8 @@ class StopMonitor:
         while True:
             # A stop rises with the edge that starts its first stopped cycle
             while True:
-                stops = _read_bits(stop, width)
-                runs.sample(self.tb.timeline.cycle, first, stops, _read_bits(valid, width))
+                stops = read_bits(stop, width)
+                runs.sample(self.tb.timeline.cycle, first, stops, read_bits(valid, width))
                 if not any(stops):
                     break
                 await clock

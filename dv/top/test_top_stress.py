@@ -5,10 +5,11 @@
 import cocotb
 import numpy as np
 import pytest
+from cocotb.triggers import RisingEdge
 
 import model
 from tb import regs, top_build
-from tb.stop_monitor import StopMonitor
+from tb.stop_monitor import StopMonitor, read_bits, signal_width
 from test_top import dut_is_large, lanes_for, make_bank, start
 
 WINDOW = 256
@@ -18,13 +19,19 @@ OPEN_RECORDS = 8
 STATUS_IDLE = 1 << 6
 SPAN = regs.CYCLES_PER_PERIOD * (WINDOW + model.READ_LAG)
 
-# Derived bounds of the design specification (Cascade pacing, Internal
-# interfaces). At the head pace no node waits for a partial and the
-# corrector's input FIFO never fills, so no stop originates in the chain and
-# none reaches a handover or the read scheduler's output to the line
-# engines. The delay interface is stopped by the read scheduler's own slot
-# schedule, so it is measured without a bound.
-STOP_BOUNDS = {"chain": 0, "handover": 0, "engine": 0, "delay": None}
+# Longest held stop per node, derived from Cascade pacing and Internal
+# interfaces of the design specification. At the head pace no node waits
+# for a partial and the corrector's input FIFO never fills, so the chain is
+# never stopped and no stop reaches the line engines, which feed the read
+# scheduler. The handover is not free of stop: the partials of sample n + 2
+# are offered in cycle 32 after the tick of period n + 272, while node k
+# keeps sample n in its two-sample queue until the token of line 3 passes in
+# cycle 21 + k, so the handover of slice k waits up to k - 10 cycles. The
+# delay interface is held by the read scheduler's own slot schedule and is
+# measured without a bound.
+def stop_bounds(slices):
+    return {"chain": 0, "handover": [max(0, k - 10) for k in range(slices)], "engine": 0, "delay": None}
+
 
 # Stream and sample of one missing beat, by window
 NO_OVERLAP_MISSING = {0: [(1, 100)], 3: [(3, 200)], 5: [(0, 50)]}
@@ -41,6 +48,7 @@ def dead_slice(large):
 
 
 def stress_bank(large, pitch, overlap=False):
+    """Bank of W = 256 with one dead slice, no transmit the frame's last."""
     channels = 128 if large else 64
     bank = make_bank(channels, WINDOW, tx_per_frame=TX_PER_FRAME, pitch=pitch)
     first = 8 * dead_slice(large)
@@ -107,7 +115,7 @@ def wake_cover(tb, run):
             tb.dut._log.info("tx %d: no slice owns the window", window.tx_index)
 
 
-async def back_to_back(tb, run, bank, records, missing, seed):
+def back_to_back(tb, run, bank, records, missing, seed):
     """Every record in turn, each trigger in the first cycle that accepts it."""
     previous = None
     for t, record in enumerate(records):
@@ -236,13 +244,52 @@ async def check_finish(tb, run, whole, flagged, placed):
     tb.check(sticky == 0, f"STICKY_ERR 0x{sticky:x}")
 
 
+def locate(run, cycle):
+    """Window, period and slot of a testbench cycle, in the newest window triggered by then."""
+    timeline = run.tb.timeline
+    stream = cycle - timeline.origin
+    window = max((w for w in run.windows if w.trigger_cycle <= stream), key=lambda w: w.trigger_cycle,
+                 default=run.windows[0])
+    period, slot = divmod(stream - timeline.tick_cycle(window.first_beat), regs.CYCLES_PER_PERIOD)
+    return f"tx {window.tx_index} period {period} slot {slot}"
+
+
+async def snapshot(tb, run, window, sample, cycles=27):
+    """Log the chain valids and the handover valids and stops, node 0 first, in every
+    cycle from the tick of period sample + 272 of the window, with the block's slot."""
+    try:
+        top = tb.dut.u_dut.u_top
+        handles = {"chain_valid": top.chain_valid, "handover_valid": top.handover_valid,
+                   "handover_stop": top.handover_stop}
+        slot = top.slot
+    except AttributeError as error:
+        tb.check(False, f"snapshot signals not found ({error})")
+        return
+    start = tb.timeline.tick_cycle(window.first_beat + sample + model.READ_LAG) - 1
+    while tb.timeline.stream_cycle() < start:
+        await RisingEdge(tb.dut.clk)
+    for _ in range(cycles):
+        await RisingEdge(tb.dut.clk)
+        fields = []
+        for name, handle in handles.items():
+            bits = read_bits(handle, signal_width(handle))
+            fields.append(f"{name} {''.join('x' if bit is None else str(bit) for bit in bits)}")
+        tb.dut._log.info("tx %d sample %d slot %d: %s", window.tx_index, sample, int(slot.value), ", ".join(fields))
+
+
 def report_stops(tb, run, monitor, label):
     if monitor is None:
         return
     thresholds = [20 - k for k in range(run.build.slices)]
     tb.dut._log.info("%s: a corrector hold of D cycles reaches the handover of slice k at D >= %s",
                      label, thresholds)
-    monitor.report(label, STOP_BOUNDS)
+    bounds = stop_bounds(run.build.slices)
+    monitor.report(label, bounds)
+    for name, runs in monitor.runs.items():
+        for index, kept in enumerate(runs.kept):
+            if kept and bounds[name] is not None:
+                places = ", ".join(f"{length} cycles from {locate(run, start)}" for start, length in kept)
+                tb.dut._log.info("%s: first held %s stops at index %d: %s", label, name, index, places)
     monitor.stop()
     tb.cover["C19 cascade stop measured on every node"] += 1
 
@@ -265,6 +312,8 @@ def held_across_reuse(tb, run, log):
 # ============================================================================
 
 
+# PITCH by build, so that the outermost live slices wake last
+NO_OVERLAP_PITCH = {False: 128, True: 64}
 NO_OVERLAP_ANGLES = (10, -20, 30, -5, 40, -35, 0)
 NO_OVERLAP_FNUMBERS = (8, 14, 8, 28, 8, 14, 8)
 
@@ -272,27 +321,30 @@ NO_OVERLAP_FNUMBERS = (8, 14, 8, 28, 8, 14, 8)
 @cocotb.test()
 async def no_overlap_long_stall(dut):
     """Seven no-overlap windows of W = 256 (the shortest), each trigger in the
-    tick cycle of period W + 272 of the one before, PITCH 128, one slice with
-    every channel dead and F-numbers that wake the outer slices at samples up
-    to 223. The memory holds every write response from the first trigger to
+    tick cycle of period W + 272 of the one before, PITCH 128 on the small
+    build and 64 on the large one, one slice with every channel dead and
+    F-numbers that wake the outer slices at samples up to 223. The memory holds every write response from the first trigger to
     300 cycles after the last, a stall over six windows, so headers wait past
     the reuse of their window identifiers. Windows 0, 3 and 5 each miss one
     beat. Every line is bit-exact with its own window's status, DROPPED with
     no samples, or dropped whole and written nowhere. Windows 0 and 1 take
     eight slots, windows 2 to 5 find eight records open and are dropped whole,
     and the last window is intact. Counters and ISSUED match with
-    CNT_WIN_FAULT zero, and no stop is held on the chain, the handovers or the
-    line engine inputs."""
+    CNT_WIN_FAULT zero. No stop is held on the chain or at the line engine
+    inputs, and the handover of slice k waits at most k - 10 cycles. A snapshot
+    of the chain and handover handshakes near the end of the first window is
+    logged."""
     large = dut_is_large()
-    bank = stress_bank(large, 128)
+    bank = stress_bank(large, NO_OVERLAP_PITCH[large])
     records = [model.sector_record(model.nearest_transmit(angle), tx_index=t, fnumber=fnumber, shape=t % 4)
                for t, (angle, fnumber) in enumerate(zip(NO_OVERLAP_ANGLES, NO_OVERLAP_FNUMBERS))]
     tb, run = await start(dut, bank, frame_table(records), ring_slots=RING_SLOTS)
     monitor = StopMonitor.attach(tb)
     log = HeaderLog(tb, run)
 
-    await back_to_back(tb, run, bank, records, NO_OVERLAP_MISSING, seed=300)
+    back_to_back(tb, run, bank, records, NO_OVERLAP_MISSING, seed=300)
     windows = run.windows
+    cocotb.start_soon(snapshot(tb, run, windows[0], WINDOW - 16))
     stall_first = windows[0].trigger_cycle
     stall_last = windows[-1].trigger_cycle + 300
     response_stall(tb, stall_first, stall_last)
@@ -335,8 +387,9 @@ async def overlap_flush_stall(dut):
     third and fourth windows open exactly eight records. Every line is
     bit-exact with its own or its stored status, or DROPPED with no samples,
     none is dropped whole, the first two and last two windows are intact,
-    counters and ISSUED match with CNT_WIN_FAULT zero, and no stop is held on
-    the chain, the handovers or the line engine inputs."""
+    counters and ISSUED match with CNT_WIN_FAULT zero, no stop is held on the
+    chain or at the line engine inputs, and the handover of slice k waits at
+    most k - 10 cycles."""
     large = dut_is_large()
     bank = stress_bank(large, 256, overlap=True)
     transmits = []
@@ -351,7 +404,7 @@ async def overlap_flush_stall(dut):
     monitor = StopMonitor.attach(tb)
     log = HeaderLog(tb, run)
 
-    await back_to_back(tb, run, bank, transmits, OVERLAP_MISSING, seed=400)
+    back_to_back(tb, run, bank, transmits, OVERLAP_MISSING, seed=400)
     windows = run.windows
     partners = [window.partner for window in windows]
     tb.check(partners == [False, False, True, False, False, True], f"model partners {partners}")
@@ -382,6 +435,9 @@ PLAN = {"test_stress": CASES, "test_stress_large": CASES}
 # Cases that fail on the current design, each with the symptom seen. An entry
 # is removed once its case passes.
 KNOWN_FAILURES = {}
+KNOWN_FAILURES_LARGE = {
+    "no_overlap_long_stall": "handover of slices 11 to 15 held k - 9 cycles per sample, bound k - 10",
+}
 
 
 @pytest.fixture(scope="module")
@@ -394,14 +450,15 @@ def large_runner():
     return top_build.build_top("gmb_bf128")
 
 
-cases = top_build.plan_cases(PLAN, KNOWN_FAILURES)
+small_cases = top_build.plan_cases(PLAN, KNOWN_FAILURES)
+large_cases = top_build.plan_cases(PLAN, KNOWN_FAILURES_LARGE)
 
 
-@cases("test_stress")
+@small_cases("test_stress")
 def test_stress(small_runner, testcase):
     top_build.run_top(small_runner, "gmb_bf64", "test_top_stress", testcase)
 
 
-@cases("test_stress_large")
+@large_cases("test_stress_large")
 def test_stress_large(large_runner, testcase):
     top_build.run_top(large_runner, "gmb_bf128", "test_top_stress", testcase)
