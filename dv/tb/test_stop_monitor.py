@@ -33,3 +33,10 @@ def test_offset_and_unknown_values():
     runs.sample(1, 1, [1, 1], [1, 1])
     assert runs.longest == [0, 1, 1]
     assert runs.raw == [0, 1, 2]
+
+
+def test_first_runs_are_kept():
+    runs = StopRuns("handover", 1)
+    pattern = [0, 1, 1, 0, 0, 1, 0, 1, 1, 1, 0, 1, 0, 1, 1]
+    feed(runs, [([stop], [1]) for stop in pattern])
+    assert runs.kept == [[[1, 2], [5, 1], [7, 3], [11, 1]]]

@@ -16,7 +16,6 @@ WINDOW = 256
 TX_PER_FRAME = 63
 RING_SLOTS = 64
 OPEN_RECORDS = 8
-STATUS_IDLE = 1 << 6
 SPAN = regs.CYCLES_PER_PERIOD * (WINDOW + model.READ_LAG)
 
 # Longest held stop per node, derived from Cascade pacing and Internal
@@ -132,7 +131,7 @@ async def wait_idle(tb, run, stall):
     budget = run.window_end_cycle(last) - tb.timeline.stream_cycle() + stall + 20000
     tb.timeline.set_watchdog(budget, "stressed windows")
     await run.wait_recorded(last)
-    await tb.wait_register(regs.STATUS, lambda value: value & STATUS_IDLE, stall + 20000, "STATUS.IDLE")
+    await tb.wait_register(regs.STATUS, lambda value: value & regs.STATUS_IDLE, stall + 20000, "STATUS.IDLE")
 
 
 def predict_slots(run, stall_first, stall_last):
