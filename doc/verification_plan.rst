@@ -162,7 +162,8 @@ The cases are listed in the next table.
    ========================== ======================================================================
    Case                       Stimulus
    ========================== ======================================================================
-   ``no_overlap_long_stall``  seven no-overlap windows at ``PITCH`` 128, write responses held from
+   ``no_overlap_long_stall``  seven no-overlap windows at ``PITCH`` 128 (64 on the large build), so
+                              that the outermost live slices wake last, write responses held from
                               the first trigger to 300 cycles after the seventh (6.1 windows),
                               one missing beat in windows 0, 3 and 5
    ``overlap_flush_stall``    six windows at ``PITCH`` 256 in overlap mode except the fourth, so that
@@ -172,18 +173,33 @@ The cases are listed in the next table.
    ========================== ======================================================================
 
 At the head pace no node waits for a partial and the corrector's input FIFO
-never fills, so the specification leaves no cycle in which the chain is
-stopped. The bound on the longest stop is therefore zero cycles at every
-node of the chain, at every slice handover and at the input of every line
-engine, which is the stop that would reach the read scheduler. A stop
-monitor samples ``chain_stop`` and ``chain_valid`` of every node and
-``handover_stop`` and ``handover_valid`` of every slice in ``gmb_top``, and
-``eng_stop`` and ``eng_valid`` and the delay interface (``dly_stop`` and
-``dly_valid``) of every slice. A cycle counts when stop and valid are both
-high, and the longest run is logged per node. The delay interface is
-stopped by the read scheduler's own slot schedule, because the delay
-generator may present a sample ahead of its read slot, so it is logged
-without a bound.
+never fills, so the chain is never stopped and no stop reaches the line
+engines, which feed the read scheduler. The handover from a slice
+accumulator to its node is not free of stop. The partials of sample
+``n + 2`` are offered in cycle 32 after the tick of period ``n + 272``, and
+node ``k`` keeps sample ``n`` in its queue of two samples until the token of
+line 3 passes in cycle ``21 + k``, so the handover of slice ``k`` can wait up
+to ``k - 10`` cycles. The bounds in the next table follow from these figures
+of the design specification.
+
+.. table:: Stop bounds per node
+
+   ========================= ======================================= ====================
+   Interface                 Signals                                 Longest held run
+   ========================= ======================================= ====================
+   chain, every position     ``chain_stop``, ``chain_valid``         0 cycles
+   handover of slice ``k``   ``handover_stop``, ``handover_valid``   ``max(0, k - 10)``
+   line engine inputs        ``eng_stop``, ``eng_valid``             0 cycles
+   delay interface           ``dly_stop``, ``dly_valid``             not bounded
+   ========================= ======================================= ====================
+
+A stop monitor samples these signals in ``gmb_top`` and in every slice,
+counts a cycle when stop and valid are both high, and logs the longest run
+per node with the cycles of its first runs. The delay interface is held by
+the read scheduler's own slot schedule, because the delay generator may
+present a sample ahead of its read slot, so it is measured only. The
+no-overlap case also logs the chain and handover handshakes over three
+periods near the end of its first window.
 
 Every line of the model must reach the ring in one of three forms: bit-exact
 with the status of its own window (or, for stored lines, the status kept
