@@ -255,7 +255,8 @@ def locate(run, cycle):
 
 async def snapshot(tb, run, window, sample, cycles=27):
     """Log the chain valids and the handover valids and stops, node 0 first, in every
-    cycle from the tick of period sample + 272 of the window, with the block's slot."""
+    cycle from the one before the tick of period sample + 272 of the window, with
+    the block's slot."""
     try:
         top = tb.dut.u_dut.u_top
         handles = {"chain_valid": top.chain_valid, "handover_valid": top.handover_valid,
@@ -280,7 +281,7 @@ def report_stops(tb, run, monitor, label):
     if monitor is None:
         return
     thresholds = [20 - k for k in range(run.build.slices)]
-    tb.dut._log.info("%s: a corrector hold of D cycles reaches the handover of slice k at D >= %s",
+    tb.dut._log.info("%s: a corrector hold of D cycles stops the line engines of slice k only at D >= %s",
                      label, thresholds)
     bounds = stop_bounds(run.build.slices)
     monitor.report(label, bounds)
