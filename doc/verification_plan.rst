@@ -217,6 +217,33 @@ must match the model, ``CNT_WIN_FAULT`` and ``STICKY_ERR`` must stay zero,
 and ``IRQ_STATUS`` must hold ``RECORD_DONE``, ``STREAM_ERROR`` and, with a
 drop, ``LINE_DROP``, and nothing else.
 
+The results in the next table were measured with
+``make test TEST_ARGS='-k test_top_stress'``. The stop columns give the
+longest held run over every node of the interface. Lines are counted as
+placed (of which ``DROPPED``) and dropped whole.
+
+.. table:: Stress results
+
+   ========== ========================== ======= ============================ ======== ================ ===========================
+   Build      Case                       Chain   Handover                     Engines  Lines            Result
+   ========== ========================== ======= ============================ ======== ================ ===========================
+   gmb_bf64   ``no_overlap_long_stall``  0       0                            0        12 (4), 16       pass
+   gmb_bf64   ``overlap_flush_stall``    0       0                            0        18 (6), 0        pass
+   gmb_bf128  ``no_overlap_long_stall``  0       2 to 6 at slices 11 to 15    0        12 (4), 16       fails, one cycle over bound
+   gmb_bf128  ``overlap_flush_stall``    0       0                            0        18 (6), 0        pass
+   ========== ========================== ======= ============================ ======== ================ ===========================
+
+In the large no-overlap case the handover of every slice ``k`` from 11 to 15
+is held ``k - 9`` cycles in every period of the samples it owns, one cycle
+more than the pacing figures give. The logged handshakes show the first token
+of a sample at the output of node ``k`` in cycle ``2 + k`` after the tick of
+its pace period, which fits a token that reaches node ``k`` in cycle
+``19 + k`` rather than ``18 + k``. No stop reaches the chain or the line engines, and every record
+and counter is as specified. The case is marked as a known failure in its
+module. The overlap case wakes no slice above 9 on the large build, so its
+handover figures do not test the slices at the end of the chain. The delay
+interfaces were held up to 164 cycles with valid high.
+
 5 Cover points
 ==============
 
