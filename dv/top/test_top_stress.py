@@ -323,8 +323,9 @@ async def no_overlap_long_stall(dut):
     """Seven no-overlap windows of W = 256 (the shortest), each trigger in the
     tick cycle of period W + 272 of the one before, PITCH 128 on the small
     build and 64 on the large one, one slice with every channel dead and
-    F-numbers that wake the outer slices at samples up to 223. The memory holds every write response from the first trigger to
-    300 cycles after the last, a stall over six windows, so headers wait past
+    F-numbers that wake the outer slices at samples up to 223. The memory
+    holds every write response from the first trigger to 300 cycles after
+    the last, a stall over six windows, so headers wait past
     the reuse of their window identifiers. Windows 0, 3 and 5 each miss one
     beat. Every line is bit-exact with its own window's status, DROPPED with
     no samples, or dropped whole and written nowhere. Windows 0 and 1 take
