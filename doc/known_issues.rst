@@ -87,9 +87,15 @@ corruption or hang.
        pacing keeps the backlog from filling. An overflow is counted as a
        window fault.
    * - K23
-     - The worst cascade stop is derived and measured on a three-node chain
-       only, not on a 16-node chain.
-     - The bound is stated in the design specification.
+     - The stress cases hold no stop on the chain on purpose, so the margin
+       of ``19 - k`` cycles before a hold at the corrector stops the line
+       engines of slice ``k`` is derived, not measured. The large build's
+       overlap case wakes no slice above 9, and the handover of its slice 10
+       is not measured because that slice is the dead one.
+     - The stress cases measure every node of both builds at the worst
+       specified traffic: no stop on the chain or at the line engines, and a
+       handover hold of ``k - 9`` cycles at slices 11 to 15 of the large
+       build, as the design specification gives.
    * - K25
      - The power tests check gated slices for RAM enables and for changes of
        the slice's outputs to its cascade node, not every register of the

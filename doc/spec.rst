@@ -690,8 +690,15 @@ downstream of the head can fill however the wake samples of the slices fall.
 The pace follows from the slice pipeline. Channel 7 of sample ``n`` is
 issued in slot 7 of period ``n + L`` and leaves the six engine stages in
 cycle 13 after the tick, the accumulator queues the partials in cycle 14
-and they head the node queue from cycle 15. The first token of sample ``n``
-reaches node ``k`` in cycle ``18 + k``, so no token waits for a partial.
+and they head the node queue from cycle 15. The head's pace limit steps at
+the tick, so the first token of sample ``n`` leaves the head in the cycle
+after the tick of period ``n + L + CASCADE_PACE`` and reaches node ``k`` in
+cycle ``19 + k``. No token waits for a partial, but a partial can wait for
+its token. Node ``k`` keeps sample ``n`` in its queue of two samples until the
+token of line 3 passes in cycle ``22 + k``, and the partials of sample
+``n + 2`` are offered in cycle 32, so the handover of slice ``k`` is held for
+up to ``max(0, k - 9)`` cycles per sample. The accumulator queue absorbs
+that hold.
 The head takes the period from the record pulse, which comes in period
 ``RECORD_DEADLINE``. Only the newest window is paced. A window behind a
 later record pulse is past its pace and its remaining tokens leave at up
@@ -717,9 +724,9 @@ tokens. This holds in
 both builds, for back-to-back windows, slices that wake late, a window that
 no slice owns and overlap mode with the flush of stored lines. The node queue
 and the accumulator queue of slice ``k`` hold four samples, of which the pace
-uses ``ceil((8 + k) / 9)``. A chain held at the corrector for ``D`` cycles
-therefore stops the line engines of slice ``k`` only when ``D >= 20 - k``,
-which is 5 cycles for slice 15 of the large build and 13 for slice 7 of the
+uses ``ceil((9 + k) / 9)``. A chain held at the corrector for ``D`` cycles
+therefore stops the line engines of slice ``k`` only when ``D >= 19 - k``,
+which is 4 cycles for slice 15 of the large build and 12 for slice 7 of the
 small build. Each further stopped cycle puts at most one transfer into the
 backlog, so the backlog absorbs a further stop of nine cycles (eight
 transfers) before it loses one.

@@ -22,6 +22,7 @@ LONG_FIRST = [
     "top/test_top.py",
     "top/test_top_power.py",
     "top/test_top_cases.py",
+    "top/test_top_stress.py",
     "top/test_top_random.py",
     "top/test_top_overlap.py",
     "unit/test_delay_recursion.py",

@@ -25,11 +25,11 @@ SPAN = regs.CYCLES_PER_PERIOD * (WINDOW + model.READ_LAG)
 # scheduler. The handover is not free of stop: the partials of sample n + 2
 # are offered in cycle 32 after the tick of period n + 272, while node k
 # keeps sample n in its two-sample queue until the token of line 3 passes in
-# cycle 21 + k, so the handover of slice k waits up to k - 10 cycles. The
+# cycle 22 + k, so the handover of slice k waits up to k - 9 cycles. The
 # delay interface is held by the read scheduler's own slot schedule and is
 # measured without a bound.
 def stop_bounds(slices):
-    return {"chain": 0, "handover": [max(0, k - 10) for k in range(slices)], "engine": 0, "delay": None}
+    return {"chain": 0, "handover": [max(0, k - 9) for k in range(slices)], "engine": 0, "delay": None}
 
 
 # Stream and sample of one missing beat, by window
@@ -280,7 +280,7 @@ async def snapshot(tb, run, window, sample, cycles=27):
 def report_stops(tb, run, monitor, label):
     if monitor is None:
         return
-    thresholds = [20 - k for k in range(run.build.slices)]
+    thresholds = [19 - k for k in range(run.build.slices)]
     tb.dut._log.info("%s: a corrector hold of D cycles stops the line engines of slice k only at D >= %s",
                      label, thresholds)
     bounds = stop_bounds(run.build.slices)
@@ -332,7 +332,7 @@ async def no_overlap_long_stall(dut):
     eight slots, windows 2 to 5 find eight records open and are dropped whole,
     and the last window is intact. Counters and ISSUED match with
     CNT_WIN_FAULT zero. No stop is held on the chain or at the line engine
-    inputs, and the handover of slice k waits at most k - 10 cycles. A snapshot
+    inputs, and the handover of slice k waits at most k - 9 cycles. A snapshot
     of the chain and handover handshakes near the end of the first window is
     logged."""
     large = dut_is_large()
@@ -390,7 +390,7 @@ async def overlap_flush_stall(dut):
     none is dropped whole, the first two and last two windows are intact,
     counters and ISSUED match with CNT_WIN_FAULT zero, no stop is held on the
     chain or at the line engine inputs, and the handover of slice k waits at
-    most k - 10 cycles."""
+    most k - 9 cycles."""
     large = dut_is_large()
     bank = stress_bank(large, 256, overlap=True)
     transmits = []
@@ -436,9 +436,7 @@ PLAN = {"test_stress": CASES, "test_stress_large": CASES}
 # Cases that fail on the current design, each with the symptom seen. An entry
 # is removed once its case passes.
 KNOWN_FAILURES = {}
-KNOWN_FAILURES_LARGE = {
-    "no_overlap_long_stall": "handover of slices 11 to 15 held k - 9 cycles per sample, bound k - 10",
-}
+KNOWN_FAILURES_LARGE = {}
 
 
 @pytest.fixture(scope="module")
