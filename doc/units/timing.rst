@@ -68,16 +68,17 @@ The table below gives the two builds. Slacks are in ps.
    Build         Make target                                        Cells     Worst   Total    Placed     Worst path
                                                                               slack   negative estimate
    ============= ================================================== ========= ======= ======== ========== ====================================================
-   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      762,778      20        0         49 line engine ``filter_weight_r`` to
-                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``scale_product_r``, slice 7
-   ``gmb_bf128`` ``make synth``                                     1,477,279     9.8        0         95 offset interpolator ``i2_low_r``, slice 11
+   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      761,791    19.9        0         23 line engine ``filter_weight_r`` to
+                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``scale_product_r``, slice 5
+   ``gmb_bf128`` ``make synth``                                     1,476,777    20.0        0         46 sequencer ``state_r`` to record check
+                                                                                                          ``xm_valid_r``
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
-Both builds meet the clock. The large build first missed it by 44 ps on 38
-endpoints, from port ``i_axil_awaddr`` through the write decode to the
-channel table of the register banks (section 4). The channel word is now
-written one cycle after the host write, from registers, and the figure above
-was measured after that change. The small build was measured before it.
+Both builds meet the clock, measured on the same tree with the split
+registers, DMA and read scheduler. The large build once missed it by 44 ps
+on 38 endpoints, from port ``i_axil_awaddr`` through the write decode to the
+channel table of the register banks (section 4), before the channel word was
+written one cycle after the host write, from registers.
 
 3.2 Units
 ---------
