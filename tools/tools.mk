@@ -155,3 +155,45 @@ LAYOUT_RUN = $(call require_tool,$(ROUTER_EXE)); \
         -o $(abspath $(LAYOUT_RESULTS))/1_2_yosys.v \
         -o $(abspath $(LAYOUT_RESULTS))/1_2_yosys.sdc \
         finish
+
+# ============================================================================
+# Equivalence unit by unit
+# ============================================================================
+
+# $(call EQUIV_UNITS_SYNTH,top,file list,unit modules,synthesis folder)
+# A build too large to prove whole is synthesized again with every unit kept
+# apart, each unit built alone with its ports as written.
+EQUIV_UNITS_SYNTH = $(call require_tool,$(SYNTH_EXE)); \
+    rm -rf $(4) && mkdir -p $(4) && \
+    $(SYNTH_EXE) $(TOOLS_DIR)/equiv_units.tcl $(1) $(2) $(SDC) $(4) $(NPROC) "$(3)" \
+        $(SLOW_LIBS) 2>&1 | tee $(4)/synth.log; \
+    ! grep -n 'SDC-002\|^ERROR' $(4)/synth.log || { echo "error: $(4)/synth.log has failed constraints or errors" >&2; exit 1; }; \
+    test -s $(4)/$(1).v || { echo "error: no netlist in $(4)" >&2; exit 1; }
+
+# $(call EQUIV_UNITS_RUN,top,file list,unit modules,synthesis folder,work folder)
+# The top with the units as boxes, and every unit module of the netlist
+# under each parameter set of its instances, are proved one job at a time.
+# Any job that is not proved equivalent fails the run, also one that ends
+# undecided.
+EQUIV_UNIT_JOBS   ?= 2
+EQUIV_UNIT_BUDGET ?= 1800
+EQUIV_UNITS_RUN = $(call require_tool,$(SYNTH_EXE)); $(call require_tool,$(EQUIV_EXE)); \
+    mkdir -p $(5) && \
+    $(PYTHON) $(TOOLS_DIR)/equiv_units.py --top $(1) --list $(2) --units "$(3)" \
+        --netlist $(4)/$(1).v --stages $(4)/stages --work $(5) \
+        --jobs $(EQUIV_UNIT_JOBS) --threads $(NPROC) --budget $(EQUIV_UNIT_BUDGET) \
+        --libs $(SLOW_LIBS) 2>&1 | tee $(5)/equiv_units.log
+
+# ============================================================================
+# Netlist from X
+# ============================================================================
+
+# $(call NETLIST_RESET_RUN,top,sources,work folder)
+# The synthesized netlist with the kit's cell models, timing checks off, in
+# four states from X. The harness ends the simulator with status 1 on any
+# error.
+NETLIST_RESET_RUN = $(call require_tool,$(SIMULATOR_EXE)); \
+    rm -rf $(3) && mkdir -p $(3) && \
+    sources="$(foreach source,$(2),$(abspath $(source)))" && \
+    cd $(3) && $(SIMULATOR_EXE) sim -nospecify --timescale 1ns/1ps --top $(1) \
+        $$sources 2>&1 | tee simulation.log
