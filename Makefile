@@ -62,7 +62,7 @@ check_sources = $(COMMON_SOURCES)
 endif
 
 .PHONY: help lint lint-lists test test-four-state elab mutants mutants-ci mutants-draw mutants-relocate \
-        formal synth equiv pnr pnr-equiv pnr-results clean
+        formal synth equiv equiv-whole equiv-units pnr pnr-equiv pnr-results clean
 
 help:
 	@echo "make lint              Verilator and slang lint of each build"
@@ -76,7 +76,10 @@ help:
 	@echo "make mutants-draw      append N drawn rows to the mutant table (UNITS= limits the folders)"
 	@echo "make mutants-relocate  give rows whose line moved its new place in the table"
 	@echo "make synth             synthesis of $(SYNTH_TOP) at the slow corner"
-	@echo "make equiv             equivalence of the synthesized netlist"
+	@echo "make equiv             equivalence of $(SYNTH_TOP), unit by unit for the builds"
+	@echo "make equiv-whole       equivalence of the netlist of make synth as one design"
+	@echo "make test-netlist      one top-level case on the synthesized gmb_bf64 (sign-off, not in CI)"
+	@echo "make test-netlist-reset  synthesized gmb_bf64 from X: control outputs known after reset (sign-off)"
 	@echo "make pnr               layout of $(SYNTH_TOP) and equivalence of the result"
 	@echo "make pnr-equiv         equivalence of the routed netlist of $(SYNTH_TOP) alone"
 	@echo "make pnr-results       table of every laid-out unit under build/pnr"
@@ -290,9 +293,30 @@ LAYOUT_CHECK = \
 synth: lint-lists
 	@$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_DIR))
 
-equiv:
+# A build is proved unit by unit, because the checker does not decide a
+# whole build within the memory of this machine. equiv-whole still takes
+# the netlist of make synth as one design.
+EQUIV_BY_UNIT := gmb_bf64 gmb_bf128
+EQUIV_UNITS   := gmb_regs gmb_window_ctrl gmb_sequencer gmb_ingress_front gmb_power_ctrl \
+                 gmb_slice gmb_cascade_node gmb_corrector gmb_output_dma
+
+equiv: $(if $(filter $(SYNTH_TOP),$(EQUIV_BY_UNIT)),equiv-units,equiv-whole)
+
+equiv-whole:
 	@test -s $(NETLIST) || { echo "error: $(NETLIST) is missing, run make synth" >&2; exit 1; }
 	@$(call EQUIV_RUN,$(SYNTH_TOP),$(NETLIST),$(SYNTH_DIR),$(BUILD)/equiv/$(SYNTH_TOP)/synth)
+
+# The build with its units kept apart is made again only when a source,
+# the constraints or the script has changed.
+EQUIV_UNITS_DIR     := $(BUILD)/equiv/$(SYNTH_TOP)/units
+EQUIV_UNITS_NETLIST := $(EQUIV_UNITS_DIR)/synth/$(SYNTH_TOP).v
+EQUIV_UNITS_SOURCES := $(addprefix $(dir $(SYNTH_LIST)),$(shell sed -e 's://.*$$::' $(SYNTH_LIST) 2>/dev/null))
+
+$(EQUIV_UNITS_NETLIST): $(SYNTH_LIST) $(EQUIV_UNITS_SOURCES) $(SDC) tools/equiv_units.tcl
+	@$(call EQUIV_UNITS_SYNTH,$(SYNTH_TOP),$(SYNTH_LIST),$(EQUIV_UNITS),$(EQUIV_UNITS_DIR)/synth)
+
+equiv-units: lint-lists $(EQUIV_UNITS_NETLIST)
+	@$(call EQUIV_UNITS_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(EQUIV_UNITS),$(EQUIV_UNITS_DIR)/synth,$(EQUIV_UNITS_DIR))
 
 pnr: synth
 	@$(call LAYOUT_RUN,$(SYNTH_TOP),$(NETLIST),$(LAYOUT_DIR))
@@ -310,6 +334,51 @@ pnr-equiv:
 # Figures of every unit laid out so far
 pnr-results:
 	@$(PYTHON) syn/layout/results.py --layout-dir $(BUILD)/pnr
+
+# ============================================================================
+# Netlist runs
+# ============================================================================
+
+# Sign-off runs on the netlist of make synth SYNTH_TOP=gmb_bf64, outside CI.
+# The netlist's top module is renamed, so that the wrapper in dv/netlist/
+# takes the RTL top's name and ports. The bound property checkers and the
+# SRAM probe reach into RTL hierarchy that the netlist lacks, so they are
+# left out.
+NETLIST_BUILD       := gmb_bf64
+NETLIST_FILE        := $(BUILD)/synth/$(NETLIST_BUILD)/$(NETLIST_BUILD).v
+NETLIST_DIR         := $(BUILD)/netlist
+NETLIST_RENAMED     := $(NETLIST_DIR)/$(NETLIST_BUILD)_gates.v
+NETLIST_CASE        ?= stream_late_4
+NETLIST_JOBS        ?= 4
+NETLIST_CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+NETLIST_RESET_TB    := gmb_netlist_reset_tb
+NETLIST_RESET_FILES := rtl/gmb_pkg.sv $(NETLIST_RENAMED) dv/netlist/$(NETLIST_BUILD)_gates.sv \
+                       $(NETLIST_CELL_MODELS) $(MACRO_MODELS) dv/netlist/$(NETLIST_RESET_TB).sv
+
+.PHONY: test-netlist test-netlist-reset netlist-cell-models
+
+$(NETLIST_RENAMED): $(NETLIST_FILE)
+	@mkdir -p $(dir $@)
+	@count=$$(grep -c '^module $(NETLIST_BUILD)(' $<); \
+	test "$$count" -eq 1 || { echo "error: $< holds $$count modules $(NETLIST_BUILD), expected one" >&2; exit 1; }
+	sed 's/^module $(NETLIST_BUILD)(/module $(NETLIST_BUILD)_gates(/' $< > $@
+
+$(NETLIST_FILE):
+	@echo "error: $@ is missing, run make synth SYNTH_TOP=$(NETLIST_BUILD)" >&2; exit 1
+
+netlist-cell-models:
+	@test -n "$(NETLIST_CELL_MODELS)" || { echo "error: no ASAP7 cell models in $(PLATFORM_DIR)/verilog/stdcell" >&2; exit 1; }
+
+# One top-level case of dv/top/test_top.py on the netlist, in Verilator
+test-netlist: $(NETLIST_RENAMED) netlist-cell-models
+	$(PYTHON) dv/netlist/netlist_sim.py --netlist $(NETLIST_RENAMED) --case $(NETLIST_CASE) \
+	    --jobs $(NETLIST_JOBS) --cell-models $(NETLIST_CELL_MODELS)
+
+# Reset held, then every control output 0 or 1, from X in four states
+test-netlist-reset: $(NETLIST_RENAMED) netlist-cell-models
+	@$(call NETLIST_RESET_RUN,$(NETLIST_RESET_TB),$(NETLIST_RESET_FILES),$(NETLIST_DIR)/reset)
+	@grep -q '^netlist-reset: .* control outputs known in all' $(NETLIST_DIR)/reset/simulation.log || \
+	    { echo "error: the reset harness did not finish its checks" >&2; exit 1; }
 
 clean:
 	rm -rf $(BUILD)
