@@ -136,7 +136,7 @@ def write_reference(arguments, top, output, parameters=(), blackboxes=(), boxes_
     with open(log, "w") as stream:
         status = subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT).returncode
     if status != 0 or not output.is_file():
-        fail(f"reference of {top} not written, see {log}")
+        raise RuntimeError(f"reference of {top} not written, see {log}")
     return output
 
 
@@ -166,7 +166,7 @@ def write_job(folder, reference, reference_top, candidate, candidate_top, argume
 
     clocks = sorted(set(CLOCK_PORT.findall(Path(reference).read_text())))
     if not clocks:
-        fail(f"no clock port in {reference}")
+        raise RuntimeError(f"no clock port in {reference}")
     libraries = ", ".join(f"'{library}'" for library in arguments.libs)
     lines = [
         "input_paths:",
@@ -190,6 +190,24 @@ def write_job(folder, reference, reference_top, candidate, candidate_top, argume
     (folder / "job.yaml").write_text("\n".join(lines) + "\n")
 
 
+def synthesize(arguments, top, folder, parameters=(), blackboxes=()):
+    """One gatesyn run of the unit script, its netlist and stages in folder."""
+    folder.mkdir(parents=True, exist_ok=True)
+    command = [SYNTH_EXE, str(Path(__file__).with_name("equiv_units.tcl")), top, arguments.list,
+               arguments.sdc, str(folder), str(arguments.threads), " ".join(blackboxes),
+               " ".join(f"{name}={value}" for name, value in parameters)] + arguments.libs
+    log = folder / "synth.log"
+    with open(log, "w") as stream:
+        status = subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT).returncode
+    text = log.read_text(errors="replace")
+    if status != 0 or re.search(r"SDC-002|^ERROR", text, re.MULTILINE):
+        raise RuntimeError(f"synthesis of {top} failed, see {log}")
+    netlist = folder / f"{top}.v"
+    if not netlist.is_file() or netlist.stat().st_size == 0:
+        raise RuntimeError(f"synthesis of {top} wrote no netlist, see {log}")
+    return netlist
+
+
 def run_job(folder):
     start = time.monotonic()
     with open(folder / "equiv.log", "w") as log:
@@ -203,13 +221,76 @@ def run_job(folder):
 # ============================================================================
 
 
+def check_unit(arguments, work, name, unit, parameters):
+    """Synthesis, reference and proof of one unit under one parameter set."""
+    start = time.monotonic()
+    folder = work / "units" / name
+    netlist = synthesize(arguments, unit, folder / "synth", parameters=parameters)
+    reference = write_reference(arguments, unit, folder / f"{unit}.ref.v", parameters=parameters)
+    modules = netlist_modules(netlist)
+    if list(modules) != [unit]:
+        raise RuntimeError(f"{netlist} holds {sorted(modules)}, expected {unit} alone")
+    arguments_for_job = argparse.Namespace(**vars(arguments))
+    arguments_for_job.stages = folder / "synth" / "stages"
+    write_job(folder / "job", reference, unit, modules[unit], unit, arguments_for_job)
+    status, _ = run_job(folder / "job")
+    return status, time.monotonic() - start, cell_count(modules[unit]), open_values(f"{reference}.findings")
+
+
+def check_glue(arguments, work, units):
+    """The top with every unit as a box, and the boxes with their parameters."""
+    start = time.monotonic()
+    folder = work / "glue"
+    netlist = synthesize(arguments, arguments.top, folder / "synth", blackboxes=units)
+    reference = write_reference(arguments, arguments.top, folder / f"{arguments.top}.ref.v",
+                                blackboxes=units, boxes_by_parameters=True)
+    boxes = {name: value for name, value in read_boxes(f"{reference}.boxes").items() if value[0] in units}
+
+    # The box names of both runs come from the same parameters; they must
+    # meet instance by instance.
+    modules = netlist_modules(netlist)
+    if arguments.top not in modules:
+        raise RuntimeError(f"{netlist} has no module {arguments.top}")
+    top_text = modules[arguments.top]
+    box_modules = set(boxes) | {name for name in modules if name != arguments.top}
+    box_modules |= {name for name in re.findall(r"^\s*(\w+)\s", top_text, re.MULTILINE)
+                    if re.sub(r"__[0-9a-f]+$", "", name) in units}
+    netlist_instances = instances(top_text, box_modules)
+    reference_instances = instances(reference.read_text(), set(boxes))
+    if set(netlist_instances) != set(reference_instances):
+        differ = sorted(set(netlist_instances) ^ set(reference_instances))
+        raise RuntimeError(f"unit instances of the glue netlist and its reference differ: {differ[:8]}")
+
+    # Each box of the netlist takes the name of the reference's box at the
+    # same instance
+    lines = []
+    for line in top_text.splitlines(keepends=True):
+        match = INSTANCE.match(line)
+        if match and match.group(1) in box_modules:
+            line = line[:match.start(1)] + reference_instances[match.group(2).strip()] + line[match.end(1):]
+        lines.append(line)
+    top_text = "".join(lines)
+    missing = sorted(set(units) - {boxes[box][0] for box in reference_instances.values()})
+    if missing:
+        raise RuntimeError(f"units not found in {arguments.top}: {missing}")
+
+    arguments_for_job = argparse.Namespace(**vars(arguments))
+    arguments_for_job.stages = folder / "synth" / "stages"
+    write_job(folder / "job", reference, arguments.top, top_text, arguments.top, arguments_for_job)
+    status, _ = run_job(folder / "job")
+    used = {box: sum(1 for value in reference_instances.values() if value == box)
+            for box in set(reference_instances.values())}
+    result = (status, time.monotonic() - start, cell_count(top_text) - len(netlist_instances),
+              open_values(f"{reference}.findings"))
+    return result, boxes, used
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
     parser.add_argument("--list", required=True)
     parser.add_argument("--units", required=True, help="unit modules, separated by spaces")
-    parser.add_argument("--netlist", required=True, type=Path)
-    parser.add_argument("--stages", required=True, type=Path)
+    parser.add_argument("--sdc", required=True)
     parser.add_argument("--work", required=True, type=Path)
     parser.add_argument("--libs", required=True, nargs="+")
     parser.add_argument("--jobs", type=int, default=2)
@@ -221,104 +302,59 @@ def main():
         if shutil.which(program) is None:
             fail(f"{program} is not on PATH")
     arguments.sources = read_file_list(arguments.list)
+    arguments.list = str(Path(arguments.list).resolve())
+    arguments.sdc = str(Path(arguments.sdc).resolve())
     units = arguments.units.split()
     work = arguments.work.resolve()
-    references = work / "references"
-    for folder in (references, work / "jobs"):
+    for folder in (work / "glue", work / "units"):
         if folder.exists():
             shutil.rmtree(folder)
-    references.mkdir(parents=True)
 
-    # Netlist: the top and one module for each kept unit variant
-    modules = netlist_modules(arguments.netlist)
-    if arguments.top not in modules:
-        fail(f"{arguments.netlist} has no module {arguments.top}")
-    top_text = modules.pop(arguments.top)
-    for name in modules:
-        if re.sub(r"(__[0-9a-f]+|\$\d+|\$v\d+)$", "", name) not in units:
-            fail(f"{arguments.netlist}: module {name} is not one of the units {units}")
-    netlist_instances = instances(top_text, set(modules))
+    # The glue first, since its reference names the parameter sets
+    try:
+        glue, boxes, used = check_glue(arguments, work, units)
+    except RuntimeError as error:
+        fail(str(error))
+    jobs = [{"name": arguments.top, "unit": f"{arguments.top} without units", "parameters": "-",
+             "instances": 1, "result": glue}]
+    print(f"equiv-units: {arguments.top} glue: {EXIT_TEXT.get(glue[0], glue[0])} in {glue[1]:.0f} s, "
+          f"{glue[2]} cells", flush=True)
 
-    # Reference of the top with every unit as a box
-    top_reference = write_reference(arguments, arguments.top, references / f"{arguments.top}.ref.v",
-                                    blackboxes=units, boxes_by_parameters=True)
-    boxes = read_boxes(f"{top_reference}.boxes")
-    unit_boxes = {name: value for name, value in boxes.items() if value[0] in units}
-    reference_instances = instances(top_reference.read_text(), set(unit_boxes))
-
-    # Pair the kept modules with the boxes through their instances. One
-    # module can stand for several parameter sets where these do not change
-    # its logic, and is then proved against each of them.
-    if set(netlist_instances) != set(reference_instances):
-        only_netlist = sorted(set(netlist_instances) - set(reference_instances))
-        only_reference = sorted(set(reference_instances) - set(netlist_instances))
-        fail(f"unit instances differ: netlist alone {only_netlist}, reference alone {only_reference}")
-    pairs = {}
-    for instance, module in netlist_instances.items():
-        pairs.setdefault((module, reference_instances[instance]), []).append(instance)
-    unused = sorted(set(modules) - {module for module, _ in pairs})
-    if unused:
-        fail(f"kept modules without an instance: {unused}")
-    missing = sorted(set(units) - {unit_boxes[box][0] for _, box in pairs})
-    if missing:
-        fail(f"units not found in {arguments.top}: {missing}")
-
-    # Jobs: the top with the units as boxes, then each pair of kept module
-    # and parameter set
-    jobs = []
-    lines = []
-    for line in top_text.splitlines(keepends=True):
-        match = INSTANCE.match(line)
-        if match and match.group(1) in modules:
-            box = reference_instances[match.group(2).strip()]
-            line = line[:match.start(1)] + box + line[match.end(1):]
-        lines.append(line)
-    folder = work / "jobs" / arguments.top
-    write_job(folder, top_reference, arguments.top, "".join(lines), arguments.top, arguments)
-    jobs.append({"name": arguments.top, "unit": f"{arguments.top} without units", "parameters": "",
-                 "instances": 1, "cells": cell_count(top_text) - len(netlist_instances), "folder": folder,
-                 "open": open_values(f"{top_reference}.findings")})
-
-    for (module, box), members in sorted(pairs.items()):
-        unit, parameters = unit_boxes[box]
-        name = f"{module.replace('$', '_')}.{box.rsplit('__', 1)[-1]}"
-        reference = write_reference(arguments, unit, references / f"{name}.ref.v", parameters=parameters)
-        folder = work / "jobs" / name
-        write_job(folder, reference, unit, modules[module], module, arguments)
-        text = ", ".join(f"{key}={literal_value(value)}" for key, value in parameters)
-        jobs.append({"name": name, "unit": unit, "parameters": text, "instances": len(members),
-                     "cells": cell_count(modules[module]), "folder": folder,
-                     "open": open_values(f"{reference}.findings")})
-
-    # Largest first, so that the last jobs are short
-    jobs.sort(key=lambda job: -job["cells"])
-    print(f"equiv-units: {len(jobs)} jobs, {args_text(arguments)}", flush=True)
+    # Each parameter set of each unit, synthesized and proved alone
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = {pool.submit(run_job, job["folder"]): job for job in jobs}
+        futures = {}
+        for box, count in sorted(used.items()):
+            unit, parameters = boxes[box]
+            name = f"{unit}.{box.rsplit('__', 1)[-1]}" if box != unit else unit
+            text = ", ".join(f"{key}={literal_value(value)}" for key, value in parameters) or "-"
+            job = {"name": name, "unit": unit, "parameters": text, "instances": count}
+            futures[pool.submit(check_unit, arguments, work, name, unit, parameters)] = job
+            jobs.append(job)
         for future in concurrent.futures.as_completed(futures):
             job = futures[future]
-            job["status"], job["seconds"] = future.result()
-            print(f"equiv-units: {job['name']}: {EXIT_TEXT.get(job['status'], 'exit ' + str(job['status']))} "
-                  f"in {job['seconds']:.0f} s, {job['cells']} cells", flush=True)
+            try:
+                job["result"] = future.result()
+            except RuntimeError as error:
+                print(f"equiv-units: {job['name']}: {error}", file=sys.stderr, flush=True)
+                job["result"] = (-1, 0.0, 0, [])
+            status, seconds, cells, _ = job["result"]
+            print(f"equiv-units: {job['name']}: {EXIT_TEXT.get(status, 'failed')} in {seconds:.0f} s, "
+                  f"{cells} cells", flush=True)
 
     # Summary
     rows = ["job\tunit\tparameters\tinstances\tcells\tresult\tseconds\topen values"]
-    for job in sorted(jobs, key=lambda job: job["name"]):
-        rows.append("\t".join([job["name"], job["unit"], job["parameters"] or "-", str(job["instances"]),
-                               str(job["cells"]), EXIT_TEXT.get(job["status"], f"exit {job['status']}"),
-                               f"{job['seconds']:.0f}", "; ".join(job["open"]) or "-"]))
+    for job in jobs:
+        status, seconds, cells, open_list = job["result"]
+        rows.append("\t".join([job["name"], job["unit"], job["parameters"], str(job["instances"]), str(cells),
+                               EXIT_TEXT.get(status, "failed"), f"{seconds:.0f}", "; ".join(open_list) or "-"]))
     (work / "summary.tsv").write_text("\n".join(rows) + "\n")
-    failed = [job["name"] for job in jobs if job["status"] != 0]
-    cells = sum(job["cells"] * job["instances"] for job in jobs)
+    failed = [job["name"] for job in jobs if job["result"][0] != 0]
+    cells = sum(job["result"][2] * job["instances"] for job in jobs)
     print(f"equiv-units: {len(jobs) - len(failed)} of {len(jobs)} jobs equivalent, {cells} cells in all, "
           f"summary in {work / 'summary.tsv'}")
     if failed:
         print(f"equiv-units: failed or undecided: {failed}", file=sys.stderr)
         sys.exit(1)
-
-
-def args_text(arguments):
-    return f"{arguments.jobs} at a time, {arguments.budget} s each"
 
 
 if __name__ == "__main__":

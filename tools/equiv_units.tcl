@@ -1,19 +1,18 @@
 # ============================================================================
-# equiv_units.tcl  gatesyn build with every unit kept apart
+# equiv_units.tcl  gatesyn build of one unit or of the glue
 # ============================================================================
 
-# Arguments: top, file list, SDC, output folder, thread count, unit modules
-# (one Tcl list), libraries. Each unit is built on its own, with its ports
-# as written and nothing optimised across them, so that the equivalence
-# check can take the units one at a time.
-lassign $argv top file_list sdc_file out_dir threads units
-set libraries [lrange $argv 6 end]
+# Arguments: top, file list, SDC, output folder, thread count, black boxes
+# (one Tcl list), parameters of the top as name=value (one Tcl list), then
+# the libraries. The glue of a build is synthesized with its units as black
+# boxes named by their parameters, and each unit alone with the parameters
+# of its instances, so that every part has stages of its own to guide the
+# equivalence check.
+lassign $argv top file_list sdc_file out_dir threads blackboxes parameters
+set libraries [lrange $argv 7 end]
 
 if {[llength $libraries] == 0} {
   error "equiv_units.tcl: no Liberty files given"
-}
-if {[llength $units] == 0} {
-  error "equiv_units.tcl: no unit modules given"
 }
 
 # File list
@@ -45,9 +44,18 @@ set_thread_count $threads
 # Libraries
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*} {*}$libraries
 
-# Design, units kept
-set_keep_hierarchy -ports $units
-read_rtl -top $top {*}[read_file_list $file_list]
+# Design
+set options {}
+foreach box $blackboxes {
+  lappend options -blackbox $box
+}
+if {[llength $blackboxes] > 0} {
+  lappend options -boxes_by_parameters
+}
+foreach parameter $parameters {
+  lappend options -parameter $parameter
+}
+read_rtl -top $top {*}$options {*}[read_file_list $file_list]
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 

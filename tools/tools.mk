@@ -160,29 +160,20 @@ LAYOUT_RUN = $(call require_tool,$(ROUTER_EXE)); \
 # Equivalence unit by unit
 # ============================================================================
 
-# $(call EQUIV_UNITS_SYNTH,top,file list,unit modules,synthesis folder)
-# A build too large to prove whole is synthesized again with every unit kept
-# apart, each unit built alone with its ports as written.
-EQUIV_UNITS_SYNTH = $(call require_tool,$(SYNTH_EXE)); \
-    rm -rf $(4) && mkdir -p $(4) && \
-    $(SYNTH_EXE) $(TOOLS_DIR)/equiv_units.tcl $(1) $(2) $(SDC) $(4) $(NPROC) "$(3)" \
-        $(SLOW_LIBS) 2>&1 | tee $(4)/synth.log; \
-    ! grep -n 'SDC-002\|^ERROR' $(4)/synth.log || { echo "error: $(4)/synth.log has failed constraints or errors" >&2; exit 1; }; \
-    test -s $(4)/$(1).v || { echo "error: no netlist in $(4)" >&2; exit 1; }
-
-# $(call EQUIV_UNITS_RUN,top,file list,unit modules,synthesis folder,work folder)
-# The top with the units as boxes, and every unit module of the netlist
-# under each parameter set of its instances, are proved one job at a time.
-# Any job that is not proved equivalent fails the run, also one that ends
-# undecided.
+# $(call EQUIV_UNITS_RUN,top,file list,unit modules,work folder)
+# A build too large to prove whole is proved in parts. The glue is
+# synthesized with the units as black boxes named by their parameters, and
+# each unit alone under every parameter set that its instances carry, each
+# run with stages of its own for the checker. Every part is then proved
+# against its reference. Any part that is not proved equivalent fails the
+# run, also one that ends undecided.
 EQUIV_UNIT_JOBS   ?= 2
 EQUIV_UNIT_BUDGET ?= 1800
 EQUIV_UNITS_RUN = $(call require_tool,$(SYNTH_EXE)); $(call require_tool,$(EQUIV_EXE)); \
-    mkdir -p $(5) && \
-    $(PYTHON) $(TOOLS_DIR)/equiv_units.py --top $(1) --list $(2) --units "$(3)" \
-        --netlist $(4)/$(1).v --stages $(4)/stages --work $(5) \
-        --jobs $(EQUIV_UNIT_JOBS) --threads $(NPROC) --budget $(EQUIV_UNIT_BUDGET) \
-        --libs $(SLOW_LIBS) 2>&1 | tee $(5)/equiv_units.log
+    mkdir -p $(4) && \
+    $(PYTHON) $(TOOLS_DIR)/equiv_units.py --top $(1) --list $(2) --units "$(3)" --sdc $(SDC) \
+        --work $(4) --jobs $(EQUIV_UNIT_JOBS) --threads $$(( $(NPROC) / $(EQUIV_UNIT_JOBS) > 0 ? $(NPROC) / $(EQUIV_UNIT_JOBS) : 1 )) \
+        --budget $(EQUIV_UNIT_BUDGET) --libs $(SLOW_LIBS) 2>&1 | tee $(4)/equiv_units.log
 
 # ============================================================================
 # Netlist from X
@@ -197,3 +188,9 @@ NETLIST_RESET_RUN = $(call require_tool,$(SIMULATOR_EXE)); \
     sources="$(foreach source,$(2),$(abspath $(source)))" && \
     cd $(3) && $(SIMULATOR_EXE) sim -nospecify --timescale 1ns/1ps --top $(1) \
         $$sources 2>&1 | tee simulation.log
+
+# Verilator's options and C++ harness for a netlist, taken by the
+# simulator's own compiler. Verilator had not finished reading the small
+# build's netlist after 20 minutes and 8.6 GB, where this compiler built it
+# in under 7 minutes. NETLIST_COMPILER=verilator selects Verilator itself.
+NETLIST_COMPILER ?= $(SIMULATOR_EXE) verilate
