@@ -306,17 +306,8 @@ equiv-whole:
 	@test -s $(NETLIST) || { echo "error: $(NETLIST) is missing, run make synth" >&2; exit 1; }
 	@$(call EQUIV_RUN,$(SYNTH_TOP),$(NETLIST),$(SYNTH_DIR),$(BUILD)/equiv/$(SYNTH_TOP)/synth)
 
-# The build with its units kept apart is made again only when a source,
-# the constraints or the script has changed.
-EQUIV_UNITS_DIR     := $(BUILD)/equiv/$(SYNTH_TOP)/units
-EQUIV_UNITS_NETLIST := $(EQUIV_UNITS_DIR)/synth/$(SYNTH_TOP).v
-EQUIV_UNITS_SOURCES := $(addprefix $(dir $(SYNTH_LIST)),$(shell sed -e 's://.*$$::' $(SYNTH_LIST) 2>/dev/null))
-
-$(EQUIV_UNITS_NETLIST): $(SYNTH_LIST) $(EQUIV_UNITS_SOURCES) $(SDC) tools/equiv_units.tcl
-	@$(call EQUIV_UNITS_SYNTH,$(SYNTH_TOP),$(SYNTH_LIST),$(EQUIV_UNITS),$(EQUIV_UNITS_DIR)/synth)
-
-equiv-units: lint-lists $(EQUIV_UNITS_NETLIST)
-	@$(call EQUIV_UNITS_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(EQUIV_UNITS),$(EQUIV_UNITS_DIR)/synth,$(EQUIV_UNITS_DIR))
+equiv-units: lint-lists
+	@$(call EQUIV_UNITS_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(EQUIV_UNITS),$(BUILD)/equiv/$(SYNTH_TOP)/units)
 
 pnr: synth
 	@$(call LAYOUT_RUN,$(SYNTH_TOP),$(NETLIST),$(LAYOUT_DIR))
@@ -351,6 +342,7 @@ NETLIST_RENAMED     := $(NETLIST_DIR)/$(NETLIST_BUILD)_gates.v
 NETLIST_CASE        ?= stream_late_4
 NETLIST_JOBS        ?= 4
 NETLIST_CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+NETLIST_FLOP_MODELS := $(PLATFORM_DIR)/verilog/stdcell/dff.v
 NETLIST_RESET_TB    := gmb_netlist_reset_tb
 NETLIST_RESET_FILES := rtl/gmb_pkg.sv $(NETLIST_RENAMED) dv/netlist/$(NETLIST_BUILD)_gates.sv \
                        $(NETLIST_CELL_MODELS) $(MACRO_MODELS) dv/netlist/$(NETLIST_RESET_TB).sv
@@ -368,11 +360,14 @@ $(NETLIST_FILE):
 
 netlist-cell-models:
 	@test -n "$(NETLIST_CELL_MODELS)" || { echo "error: no ASAP7 cell models in $(PLATFORM_DIR)/verilog/stdcell" >&2; exit 1; }
+	@test -f $(NETLIST_FLOP_MODELS) || { echo "error: $(NETLIST_FLOP_MODELS) is missing" >&2; exit 1; }
 
-# One top-level case of dv/top/test_top.py on the netlist, in Verilator
+# One top-level case of dv/top/test_top.py on the netlist, with Verilator's
+# options and harness
 test-netlist: $(NETLIST_RENAMED) netlist-cell-models
 	$(PYTHON) dv/netlist/netlist_sim.py --netlist $(NETLIST_RENAMED) --case $(NETLIST_CASE) \
-	    --jobs $(NETLIST_JOBS) --cell-models $(NETLIST_CELL_MODELS)
+	    --jobs $(NETLIST_JOBS) --compiler "$(NETLIST_COMPILER)" \
+	    --flop-models $(NETLIST_FLOP_MODELS) --cell-models $(NETLIST_CELL_MODELS)
 
 # Reset held, then every control output 0 or 1, from X in four states
 test-netlist-reset: $(NETLIST_RENAMED) netlist-cell-models

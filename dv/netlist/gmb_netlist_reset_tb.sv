@@ -236,7 +236,14 @@ module gmb_netlist_reset_tb;
     checked_cycles  = 0;
     failed_cycles   = 0;
     payload_unknown = 0;
-    repeat (RESET_CYCLES) @(posedge clk);
+    #(CLOCK_HALF_PS / 2 * 1ps);
+    $display("netlist-reset: %0d of %0d control outputs unknown before the first clock edge",
+             count_unknown(control), NUM_CONTROL);
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $display("netlist-reset: %0d of %0d control outputs not 0 in the second reset cycle: %s",
+             count_high(control), NUM_CONTROL, high_names(control));
+    repeat (RESET_CYCLES - 2) @(posedge clk);
     @(negedge clk);
     $display("netlist-reset: %0d of %0d control outputs unknown in the last reset cycle",
              count_unknown(control), NUM_CONTROL);
@@ -272,6 +279,24 @@ module gmb_netlist_reset_tb;
     end
     $finish;
   end
+
+  function automatic int unsigned count_high(input logic [NUM_CONTROL-1:0] value);
+    int unsigned count = 0;
+    for (int b = 0; b < NUM_CONTROL; b++) begin
+      count += (value[b] !== 1'b0);
+    end
+    return count;
+  endfunction
+
+  function automatic string high_names(input logic [NUM_CONTROL-1:0] value);
+    string names = "";
+    for (int b = 0; b < NUM_CONTROL; b++) begin
+      if (value[b] !== 1'b0) begin
+        names = {names, " ", control_names[b], "=", $sformatf("%b", value[b])};
+      end
+    end
+    return names;
+  endfunction
 
   function automatic int unsigned count_unknown(input logic [PAYLOAD_WIDTH-1:0] value);
     int unsigned count = 0;

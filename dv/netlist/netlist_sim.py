@@ -4,6 +4,7 @@
 
 import argparse
 import os
+import re
 import subprocess
 import sys
 import time
@@ -19,7 +20,7 @@ os.environ["GMB_COVERAGE"] = "0"
 sys.path[:0] = [str(DV), str(DV / "top")]
 
 import cocotb_tools.config  # noqa: E402
-from cocotb_tools.runner import get_runner  # noqa: E402
+from cocotb_tools.runner import get_results, get_runner  # noqa: E402
 
 import simulation  # noqa: E402
 from tb import top_build  # noqa: E402
@@ -54,10 +55,38 @@ BUILD_ARGS = [
 ]
 
 
-def build(netlist, cell_models, jobs):
+MODULE = re.compile(r"^module\s+(\w+)", re.MULTILINE)
+
+
+def verilator_cell_models(cell_models, flop_models):
+    """The kit's models, with its flip-flop rewrites in place of the tabled ones.
+
+    The flip-flops of the sequential models are built from tables, which
+    the simulator expands per instance into more memory than the machine
+    has for this netlist. The platform's own rewrites of those flip-flops
+    are taken in their place, and the rest of the sequential file, such as
+    the clock-gate cell, is copied without them.
+    """
+    rewritten = set(MODULE.findall(Path(flop_models).read_text()))
+    models = [Path(flop_models)]
+    for model in map(Path, cell_models):
+        text = model.read_text()
+        if not rewritten & set(MODULE.findall(text)):
+            models.append(model)
+            continue
+        kept = re.sub(r"^module\s+(\w+)\b.*?^endmodule\s*$",
+                      lambda match: "" if match.group(1) in rewritten else match.group(0),
+                      text, flags=re.MULTILINE | re.DOTALL)
+        copy = BUILD / f"{model.stem}_without_flops.v"
+        copy.write_text(kept)
+        models.append(copy)
+    return models
+
+
+def build(netlist, cell_models, flop_models, jobs, compiler):
     BUILD.mkdir(parents=True, exist_ok=True)
     build_dir = BUILD / "sim"
-    sources = ([simulation.RTL / "gmb_pkg.sv", netlist, WRAPPER] + [Path(model) for model in cell_models]
+    sources = ([simulation.RTL / "gmb_pkg.sv", netlist, WRAPPER] + verilator_cell_models(cell_models, flop_models)
                + simulation.read_file_list(simulation.RTL / "sim_models.f") + TB_SOURCES)
     for source in sources:
         if not Path(source).is_file():
@@ -65,7 +94,7 @@ def build(netlist, cell_models, jobs):
 
     verilator_cpp = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
     libs = cocotb_tools.config.libs_dir
-    command = (["verilator", "-cc", "--exe", "-Mdir", str(build_dir), "--top-module", TOPLEVEL, "--vpi",
+    command = (compiler.split() + ["-cc", "--exe", "-Mdir", str(build_dir), "--top-module", TOPLEVEL, "--vpi",
                 "--prefix", "Vtop", "-o", TOPLEVEL, "--timescale", "1ns/1ps",
                 "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
                + BUILD_ARGS + [str(PUBLIC), str(verilator_cpp)] + [str(source) for source in sources])
@@ -88,21 +117,45 @@ def main():
     parser.add_argument("--netlist", required=True, type=Path, help="netlist with its top renamed gmb_bf64_gates")
     parser.add_argument("--case", required=True)
     parser.add_argument("--cell-models", required=True, nargs="+")
+    parser.add_argument("--flop-models", required=True, help="the platform's flip-flop models for Verilator")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--compiler", default="verilator", help="command that takes Verilator's options")
+    parser.add_argument("--reuse-build", action="store_true", help="run the last build again without compiling")
     arguments = parser.parse_args()
     if not arguments.netlist.is_file():
         raise SystemExit(f"netlist-sim: {arguments.netlist} is missing, run make synth SYNTH_TOP={NETLIST_TOP}")
 
-    runner = build(arguments.netlist, arguments.cell_models, arguments.jobs)
+    if arguments.reuse_build and (BUILD / "sim" / TOPLEVEL).is_file():
+        runner = get_runner("verilator")
+        runner.build_dir = BUILD / "sim"
+    else:
+        runner = build(arguments.netlist, arguments.cell_models, arguments.flop_models, arguments.jobs,
+                       arguments.compiler)
+
+    # The runner checks the results file only under pytest, so it is read
+    # here. A missing or unreadable file fails the run.
+    test_dir = BUILD / "run"
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = test_dir / "results.xml"
+    results.unlink(missing_ok=True)
     start = time.monotonic()
     try:
-        simulation.run(runner, TOPLEVEL, "test_top", testcase=arguments.case,
-                       extra_env={"GMB_TB_BUILD": NETLIST_TOP})
-    except simulation.SimTestFailure as failure:
-        print(f"netlist-sim: {arguments.case} failed after {time.monotonic() - start:.0f} s", file=sys.stderr)
-        print(failure, file=sys.stderr)
-        sys.exit(1)
-    print(f"netlist-sim: {arguments.case} passed in {time.monotonic() - start:.0f} s")
+        runner.test(test_module="test_top", hdl_toplevel=TOPLEVEL, hdl_toplevel_lang="verilog",
+                    testcase=arguments.case, seed=simulation.seed(),
+                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{simulation.seed()}"],
+                    extra_env={"GMB_TB_BUILD": NETLIST_TOP}, test_dir=test_dir, results_xml=str(results),
+                    timescale=("1ns", "1ps"), log_file=test_dir / "simulation.log")
+    except (SystemExit, RuntimeError) as error:
+        print(f"netlist-sim: the simulator stopped ({error})", file=sys.stderr)
+    seconds = time.monotonic() - start
+    try:
+        count, failed = get_results(results)
+    except (RuntimeError, OSError) as error:
+        raise SystemExit(f"netlist-sim: no results in {results} ({error}), log {test_dir / 'simulation.log'}")
+    if count != 1 or failed:
+        raise SystemExit(f"netlist-sim: {arguments.case}: {failed} of {count} tests failed after {seconds:.0f} s, "
+                         f"log {test_dir / 'simulation.log'}")
+    print(f"netlist-sim: {arguments.case} passed in {seconds:.0f} s")
 
 
 if __name__ == "__main__":
