@@ -296,6 +296,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--budget", type=int, default=1800)
+    parser.add_argument("--only", default="", help="prove only these units, after the glue")
     arguments = parser.parse_args()
 
     for program in (SYNTH_EXE, EQUIV_EXE):
@@ -323,8 +324,11 @@ def main():
     # Each parameter set of each unit, synthesized and proved alone
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = {}
+        only = set(arguments.only.split())
         for box, count in sorted(used.items()):
             unit, parameters = boxes[box]
+            if only and unit not in only:
+                continue
             name = f"{unit}.{box.rsplit('__', 1)[-1]}" if box != unit else unit
             text = ", ".join(f"{key}={literal_value(value)}" for key, value in parameters) or "-"
             job = {"name": name, "unit": unit, "parameters": text, "instances": count}

@@ -192,5 +192,7 @@ NETLIST_RESET_RUN = $(call require_tool,$(SIMULATOR_EXE)); \
 # Verilator's options and C++ harness for a netlist, taken by the
 # simulator's own compiler. Verilator had not finished reading the small
 # build's netlist after 20 minutes and 8.6 GB, where this compiler built it
-# in under 7 minutes. NETLIST_COMPILER=verilator selects Verilator itself.
-NETLIST_COMPILER ?= $(SIMULATOR_EXE) verilate
+# in under 7 minutes. It follows Verilator where Verilator parts from the
+# standard, as the testbench expects. NETLIST_COMPILER=verilator selects
+# Verilator itself.
+NETLIST_COMPILER ?= $(SIMULATOR_EXE) verilate --poppy-as-verilator
