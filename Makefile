@@ -294,14 +294,16 @@ synth: lint-lists
 	@$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_DIR))
 
 # A build is proved unit by unit, because the checker does not decide a
-# whole build within the memory of this machine. The slice is taken as its
-# parts, so that a part that does not depend on the slice index is proved
-# once for all slices. equiv-whole still takes the netlist of make synth as
-# one design.
+# whole build within the memory of this machine. The slice and its delay
+# generator are taken as their parts, so that a part that does not depend
+# on the slice index is proved once for all slices. equiv-whole still takes
+# the netlist of make synth as one design.
 EQUIV_BY_UNIT := gmb_bf64 gmb_bf128
 EQUIV_UNITS   := gmb_regs gmb_window_ctrl gmb_sequencer gmb_ingress_front gmb_power_ctrl \
                  gmb_cascade_node gmb_corrector gmb_output_dma \
-                 gmb_ingress_lane gmb_sample_buffer gmb_delay_gen gmb_line_engine gmb_slice_acc
+                 gmb_ingress_lane gmb_sample_buffer gmb_line_engine gmb_slice_acc \
+                 gmb_depth_start gmb_tx_recursion gmb_aperture_weight \
+                 gmb_knot_schedule gmb_radicand gmb_sqrt_engine gmb_offset_interp
 
 equiv: $(if $(filter $(SYNTH_TOP),$(EQUIV_BY_UNIT)),equiv-units,equiv-whole)
 
