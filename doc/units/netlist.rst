@@ -1,0 +1,196 @@
+.. ============================================================================
+.. netlist.rst  Sign-off runs of the synthesized small build
+.. ============================================================================
+
+=====================
+Netlist Sign-off Runs
+=====================
+
+1 Design
+========
+
+The synthesized small build (``gmb_bf64``) is checked in three ways before
+a release. Its synthesis is proved equal to the RTL, its netlist runs one
+top-level case of the cocotb testbench in place of the RTL, and the same
+netlist is started from X in the four-state simulator to show that every
+control output is known once reset is released. All three are sign-off
+runs outside CI. The tool behind each step and the reasons for the choices
+below are given in ``tools/README.rst``.
+
+The netlist simulated is the one that ``make synth SYNTH_TOP=gmb_bf64``
+writes, at the slow corner of the ASAP7 libraries with the SRAM macros as
+cells. Both simulations read it with the kit's behavioural cell models of
+the typical corner and the macro models in ``rtl/macros``. Its top module
+is renamed ``gmb_bf64_gates``, and ``dv/netlist/gmb_bf64_gates.sv`` takes
+the RTL top's name and ports around it, so the testbench top is unchanged.
+The netlist writes each unpacked array port as one vector, element 0 in the
+lowest bits, and the wrapper packs the stream ports to match.
+
+2 Commands
+==========
+
+The table below gives the make targets and their run times. The times were
+taken on the shared eight-core machine under a load of 25 to 45. All
+figures of this document were measured on the RTL before the register
+file, the output DMA and the read scheduler were split into more modules,
+and must be measured again on the current sources.
+
+.. table:: Sign-off targets
+
+   ====================================== =========================================== ====================
+   Target                                 Reads                                       Run time
+   ====================================== =========================================== ====================
+   ``make equiv SYNTH_TOP=gmb_bf64``      sources of ``rtl/gmb_bf64.f``               not run end to
+                                                                                      end, section 3.1
+   ``make test-netlist``                  ``build/synth/gmb_bf64/gmb_bf64.v``         5 to 7.5 min
+                                                                                      build, 2 min run
+   ``make test-netlist-reset``            ``build/synth/gmb_bf64/gmb_bf64.v``         15 to 35 s
+   ====================================== =========================================== ====================
+
+``make synth SYNTH_TOP=gmb_bf64`` must run first for the two simulations
+(about 8 minutes and 3 GB). ``make equiv-whole SYNTH_TOP=gmb_bf64`` proves
+the netlist of ``make synth`` as one design. ``NETLIST_CASE`` picks another
+case of ``dv/top/test_top.py`` for ``make test-netlist`` (``stream_late_4``
+by default). ``EQUIV_UNIT_JOBS`` sets how many parts are proved side by
+side, and ``EQUIV_UNIT_BUDGET`` the time limit of each in seconds (1,800).
+
+3 Results
+=========
+
+3.1 Equivalence
+---------------
+
+The whole build does not decide on this machine. ``make equiv-whole
+SYNTH_TOP=gmb_bf64`` on the netlist of 762,245 cells was stopped after
+6.5 minutes of its 60-minute budget, when the checker held 8.2 GB and its
+certificate checker 1.9 GB, still growing. ``make equiv`` therefore proves
+the build in parts. The glue (``gmb_bf64``, ``gmb_top`` and the wiring,
+clock gates and enables of each slice) is synthesized with every unit of
+``EQUIV_UNITS`` as a black box, and each unit is synthesized alone under
+every parameter set that its instances carry in the build. Each part is
+then proved against its own RTL. The units of the slice that do not depend
+on ``SLICE_INDEX`` (sample buffer, line engine, accumulator) are proved
+once for all eight slices.
+
+The table below gives the parts of the last run, started with
+``EQUIV_UNIT_JOBS=3``. Cells are those of one instance, and the time
+includes the part's synthesis.
+
+.. table:: Parts of gmb_bf64 proved alone
+
+   ======================= ================================ ========= ============ ============== ==========
+   Part                    Parameter sets                   Instances Cells each   Result         Time (s)
+   ======================= ================================ ========= ============ ============== ==========
+   glue                    one                                      1       56,884 GLUE_RESULT    GLUE_TIME
+   ``gmb_regs``            ``NUM_STREAMS`` 4                        1       18,145 equivalent     99
+   ``gmb_window_ctrl``     ``NUM_SLICES`` 8                         1        4,568 equivalent     17
+   ``gmb_sequencer``       ``NUM_CHANNELS`` 64                      1       12,920 equivalent     46
+   ``gmb_ingress_front``   ``NUM_STREAMS`` 4                        1        6,454 equivalent     16
+   ``gmb_power_ctrl``      ``NUM_CHANNELS`` 64                      1        2,376 equivalent     56
+   ``gmb_ingress_lane``    ``SLICE_INDEX`` 0 to 7, eight sets       8        4,592 equivalent     28 to 47
+   ``gmb_sample_buffer``   none                                     8       21,105 equivalent     81
+   ``gmb_depth_start``     one                                      8          967 equivalent     6
+   ``gmb_tx_recursion``    one                                      8        7,576 equivalent     12
+   ``gmb_aperture_weight`` one                                      8        2,553 equivalent     19
+   ``gmb_knot_schedule``   ``SLICE_INDEX`` 0 to 7, eight sets       8  1,626 to    equivalent     15 to 30
+                                                                             1,740
+   ``gmb_radicand``        one                                      8        3,390 equivalent     23
+   ``gmb_sqrt_engine``     one                                      8        5,108 equivalent     13
+   ``gmb_offset_interp``   one                                      8       14,689 equivalent     33
+   ``gmb_line_engine``     none                                    32        4,278 equivalent     201
+   ``gmb_slice_acc``       none                                     8        1,246 equivalent     9
+   ``gmb_cascade_node``    ``SLICE_INDEX`` 0 to 7, eight sets       8  1,431, head equivalent     16 to 20
+                                                                             1,516
+   ``gmb_corrector``       none                                     1        9,693 equivalent     150
+   ``gmb_output_dma``      none                                     1       20,818 equivalent     130
+   ======================= ================================ ========= ============ ============== ==========
+
+The parts hold 783,678 cells in all, against 762,245 in the flat netlist,
+because no logic is optimised across their borders. The glue holds
+``gmb_bf64``, ``gmb_top``, the wiring, clock gates and enables of each
+slice, and the logic of each delay generator and offset generator around
+their parts. The references leave some values open (x): constants with x
+bits in several units, an index in ``gmb_regs``, and in the glue the read
+past the end of each delay generator's FIFO of 24 entries
+(``u_delay_gen.u_queue``). Every job requires the netlist to agree for
+every value of such an x, so none of them is taken as a don't-care.
+
+The parts were proved in four runs of the script on the same sources, as
+the list of parts grew: a slice proved whole (two of the eight were still
+open after 900 and 1,020 s) and then a delay generator proved whole (three
+still open after 1,080 to 1,200 s) were stopped and split. ``make equiv
+SYNTH_TOP=gmb_bf64`` with the final list has not been run end to end. Its
+run time is estimated at 40 minutes on this machine, from the times above
+with three jobs side by side.
+
+3.2 Top-level case on the netlist
+---------------------------------
+
+``make test-netlist`` runs ``stream_late_4`` on the netlist with the
+testbench and checks of ``make test``. The bound property checkers of
+``formal/`` and the SRAM access probe are left out, because they bind into
+RTL modules that the flat netlist does not keep. The probe's counter stays
+at zero, and this case does not read it.
+
+The case fails. Each of the four line records of the transmit has 504 of
+its 512 samples different from the fixed-point model (first at sample 7,
+where the netlist gives 0 or 1 and the model 2). The record count, the
+counters, the interrupt, ``STICKY_ERR`` and ``STATUS`` checks pass. The RTL
+top, built and run once by hand in the same setup, passes the case. The
+cause is not analysed. The flat netlist is not covered by the equivalence
+proof of section 3.1, so a fault of the netlist and a fault of the cell
+models remain. Replacing the delayed pin copies of the clock-gate model by
+the pins themselves did not change the result.
+
+3.3 Reset from X
+----------------
+
+``make test-netlist-reset`` runs ``dv/netlist/gmb_netlist_reset_tb.sv`` on
+the netlist. Every register, latch and macro output starts at X. The inputs
+are held idle, valids low and readies high, reset is held for 16 cycles,
+and each control output is then required to be 0 or 1 at the falling edge
+of each of the 200 cycles after reset. The control outputs are the four
+stream readies, the five handshakes of the register port, the five of the
+memory port (``awvalid``, ``wvalid``, ``bready``, ``arvalid``, ``rready``)
+and ``o_irq``. Payload outputs, which their valid qualifies, are counted
+but not checked. The results are given in the table below.
+
+.. table:: Control outputs of the netlist from X
+
+   ============================================== ===========
+   Point                                          Result
+   ============================================== ===========
+   Control outputs unknown before the first edge  2 of 15
+   Control outputs not 0 in the second reset      0 of 15
+   cycle
+   Control outputs unknown in the last reset      0 of 15
+   cycle
+   Cycles after reset with an unknown control     0 of 200
+   output
+   Payload bits unknown in the last cycle         173 of 311
+   ============================================== ===========
+
+The run passes. A copy of the netlist in which the driver of ``o_irq`` was
+cut was run once by hand, and the harness reported ``o_irq`` as z in every
+cycle and failed.
+
+3.4 Findings
+------------
+
+The same harness run on the RTL with every register at X passes as well,
+but the RTL's assertion ``a_controls_known`` of the line FIFO RAM
+(``u_output_dma.u_regions.u_line_fifo``) fails in 199 of the 200 cycles
+after reset. Its enable is X because the beat valid of the line FIFO is
+``packer_emit[s2_record_r]``, and ``s2_record_r`` has no reset, so the
+four-state RTL reads the flags with an unknown index. Hardware reads a
+flag of a reset packer there, and the netlist run shows the control outputs
+known, but a run of the RTL from X reports the assertion.
+
+4 Limits
+========
+
+The equivalence proof covers the syntheses of the glue and of each unit,
+made from the same sources, libraries and constraints as ``make synth``,
+not the flat netlist of ``make synth`` itself, which is the one simulated
+in section 3. ``make equiv`` for ``gmb_bf128`` takes the same path, but it
+has not been run. Neither simulation has been run on a routed netlist.
