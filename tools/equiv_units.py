@@ -29,7 +29,9 @@ EXIT_TEXT = {
     3: "netlist refused",
     4: "job refused",
     5: "could not run",
+    -2: "not run",
 }
+NOT_RUN = -2
 
 
 def literal_value(text):
@@ -277,7 +279,7 @@ def check_glue(arguments, work, units):
     arguments_for_job = argparse.Namespace(**vars(arguments))
     arguments_for_job.stages = folder / "synth" / "stages"
     write_job(folder / "job", reference, arguments.top, top_text, arguments.top, arguments_for_job)
-    status, _ = run_job(folder / "job")
+    status = NOT_RUN if arguments.skip_glue else run_job(folder / "job")[0]
     used = {box: sum(1 for value in reference_instances.values() if value == box)
             for box in set(reference_instances.values())}
     result = (status, time.monotonic() - start, cell_count(top_text) - len(netlist_instances),
@@ -297,6 +299,7 @@ def main():
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--budget", type=int, default=1800)
     parser.add_argument("--only", default="", help="prove only these units, after the glue")
+    parser.add_argument("--skip-glue", action="store_true", help="synthesize the glue for its boxes, prove it not")
     arguments = parser.parse_args()
 
     for program in (SYNTH_EXE, EQUIV_EXE):
