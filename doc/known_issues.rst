@@ -22,26 +22,12 @@ corruption or hang.
      - Issue
      - Reason or state
    * - K3
-     - ``make formal`` does not meet its five-minute budget per job.
-       ``buffer_reads`` is proved unbounded by induction with two helper
-       invariants but took 409 s in the last CI run, and ``cascade_sum`` and
-       ``record_binding`` are undecided at their 300 s limit. A bounded run
-       of ``record_binding`` at a read lag cut to 8 or 12 periods fails one
-       assertion near the window end, which is not analysed yet.
-     - The three jobs are listed in ``dv/expected_failures.txt``, so CI runs
-       them and reports them without failing. The concurrent SVA forms of
-       the three properties are bound into both builds and pass in every
-       top-level test.
-   * - K4
-     - Synthesized alone, ``gmb_regs`` misses 360 MHz on its event input
-       ports (-33.5 ps, ``make synth SYNTH_TOP=gmb_regs
-       SYNTH_LIST=rtl/gmb_bf128.f``) and ``gmb_dma_planner`` on
-       ``i_region_head`` (-66 ps). Both paths start at registers of a
-       neighbouring unit inside the builds, where they meet, but a layout of
-       either unit alone will miss on them.
-     - The builds meet: ``gmb_bf128`` +9.8 ps and ``gmb_bf64`` +20 ps. The
-       last synthesis of each build ran before the final merges of this
-       tree (see the timing document of the units).
+     - The proofs hold at reduced sizes. ``buffer_reads`` covers windows of
+       up to 1,024 samples, and ``record_binding`` runs at a read lag of 8
+       and a deadline of 4 periods with narrowed fields.
+     - Each size and its reason is given in the formal unit document. The
+       buffer proof also passes at the design sizes but takes 327 s of
+       processor time, over the five-minute budget of a job.
    * - K7
      - Record validation rule V9 is conservative: it rejects some wide
        apertures at broadside (64 channels, ``PITCH`` 1,024, F-number 0.5,
@@ -62,22 +48,10 @@ corruption or hang.
        model counts those writes per slice.
      - The testbench counts every RAM wrapper, which is the measured figure.
    * - K15
-     - Cover point C1 is not hit on streams 0 and 3 of the small build: no
-       test drops a beat of those streams while a window records.
-     - Listed in ``dv/expected_failures.txt``. The frame-table rules run at
-       the top level for V2, V3 and V10, and the record-check unit test hits
-       every rule. At the ports the C10 sweep cannot tell the same-cycle
-       outcome from a design whose event comes a cycle later and whose clear
-       wins, so that rule is checked by ``test_regs``.
-   * - K16
-     - The four-state runs of one top-level case of each build report the
-       line engine's assertion ``a_output_held`` in slices whose compute
-       clock is gated (first in slice 3 of the small build at 6.9 us),
-       although both cases pass bit-exact and Verilator reports no failure.
-     - The assertion was narrowed to compare the result register only for
-       an issued token, which did not remove the report. The cause, in the
-       design or in the four-state simulation of the gated clock, is not
-       analysed. Both runs are listed in ``dv/expected_failures.txt``.
+     - At the ports the C10 sweep of the register races cannot tell the
+       same-cycle outcome from a design whose event comes a cycle later and
+       whose clear wins.
+     - That rule is checked by the register unit test ``test_regs`` only.
    * - K17
      - The delay generator's unit test runs slices other than 0 and 15 of
        the large build, and every slice of the small build, on 256-sample
@@ -86,28 +60,25 @@ corruption or hang.
        over whole windows, and the depth-start test covers wake samples
        over the whole 16,384-sample range.
    * - K18
-     - The OpenSTA ``report_power`` figure from one simulated transmit is
-       not recorded.
-     - It needs switching activity of a gated transmit on the laid-out
-       units, which has not been run.
-   * - K19
-     - Mutants M013 and M015 of the record check are waived as equivalent by
-       reasoning: each changes the reset value of a flag that is rewritten at
-       every check start before it is read.
-     - A sequential equivalence proof of the two was started and did not
-       finish, so the reasoning stands in for it.
+     - The ``report_power`` figures of the units (``make power``) match only
+       the ports of each unit to the activity file, 0.21 % to 7.1 % of the
+       pins, so most of each figure is the timer's propagated estimate.
+       Unpacked-array ports such as ``i_z`` of the slice accumulator are not
+       matched either.
+     - The routed netlists keep no internal RTL net names. The figures are
+       given as estimates, not targets.
    * - K20
      - The time of one CI run on two cores is estimated, not measured.
      - The step times on this machine are given in the README.
    * - K21
      - Mutant M035 of the power controller (the load condition of the wake
-       index inverted) survives its unit test.
-     - Equivalent by reasoning but not proved: the index is read only in
-       the last slot of a period, where it holds the same value under both
-       load conditions, and only while a wake is pending, which is never the
-       case outside recording. Both waivers are taken, so the row stays
-       listed in ``dv/expected_failures.txt`` until an equivalence job
-       proves it.
+       index inverted) is waived by reasoning, not proved equivalent.
+     - The index is compared only while a wake is pending, which holds only
+       while a window records, so the mutant is equivalent under the block's
+       own time base. The controller alone takes that time base as a free
+       input, so no proof of it alone can hold, and a job with the window
+       control and the ingress front as its environment had no answer after
+       12 minutes. It is the one waiver of the mutant table.
    * - K22
      - A transfer lost to a full issue backlog leaves the slice accumulator
        one channel short. If it is channel 7 of the last sample, the last
@@ -116,27 +87,22 @@ corruption or hang.
        pacing keeps the backlog from filling. An overflow is counted as a
        window fault.
    * - K23
-     - The worst cascade stop is derived and measured on a three-node chain
-       only, not on a 16-node chain.
-     - The bound is stated in the design specification.
-   * - K24
-     - No test accepts the trigger between the first beat of sample 0 and
-       its tick at the top level.
-     - The ingress front's own harness covers every trigger phase.
+     - The stress cases hold no stop on the chain on purpose, so the margin
+       of ``19 - k`` cycles before a hold at the corrector stops the line
+       engines of slice ``k`` is derived, not measured. The large build's
+       overlap case wakes no slice above 9, and the handover of its slice 10
+       is not measured because that slice is the dead one.
+     - The stress cases measure every node of both builds at the worst
+       specified traffic: no stop on the chain or at the line engines, and a
+       handover hold of ``k - 9`` cycles at slices 11 to 15 of the large
+       build, as the design specification gives.
    * - K25
      - The power tests check gated slices for RAM enables and for changes of
        the slice's outputs to its cascade node, not every register of the
-       slice. The specification gives no upper bound on the cycle in which
-       the compute clock stops after the last handover, and no test ends a
-       window with ``ENABLE`` cleared.
-     - Found while writing the power tests.
-   * - K26
-     - Two top-level cases of the design review table are not written: 12
-       transmits with an all-dead slice, a window too short for the outer
-       slices to wake and a transmit index that skips ahead (R3), and a
-       record armed just inside its deadline (R7).
-     - The sequencer unit test covers the slot release of R3, and the power
-       tests cover the all-dead slice and late waking on their own.
+       slice.
+     - Found while writing the power tests. The stop of the compute clock
+       after the last handover is checked against the bound of the design
+       specification (section 12.2).
    * - K27
      - Layout covers sixteen units alone, not the slice or either build. The
        sample buffer is timed on its core clock only, because the SDC
@@ -152,3 +118,25 @@ corruption or hang.
        synthesized netlist has been simulated, neither in a top-level test
        nor from X in the four-state simulator.
      - Not run yet.
+   * - K29
+     - The specification gives no bound on the time from a record's last
+       read beat to its armed slot, so the memory latency that a system must
+       meet for a demand fetch is not stated. At the top level of the small
+       build a record whose last beat came 505 cycles before the deadline
+       tick was armed and one at 504 was late (``test_review_cases``).
+     - A check takes 218 to 534 cycles (unit document of the control units),
+       and a demand record can wait behind the checks of other slots. The
+       test bounds the armed side by its own 1,024 cycles.
+   * - K30
+     - No test drives a trigger that arrives while a window records and
+       ``ENABLE`` is clear, which the interface specification ignores without
+       counting it.
+     - Found while writing the top-level cases.
+   * - K31
+     - ``gmb_power_ctrl`` and ``gmb_delay_gen`` are laid out for 128
+       channels and ``gmb_ingress_front`` for eight streams, their default
+       parameters, so the small build's activity covers only part of their
+       ports. The fakeram Liberty models charge every clock edge of a macro,
+       selected or not, so the memory figures do not show the deselection
+       of idle SRAMs, and they make up most of the corrector's figure.
+     - Limits of the power figures, found while taking them.

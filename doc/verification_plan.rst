@@ -87,6 +87,10 @@ permutation and gives every channel a nonzero offset.
    ``test_overlap_skips``          rejected record, late record and a no-overlap record inside an overlap frame
    ``test_overlap_errors``         missing beat carried by the stored lines, DMA stall dropping combined lines
    ``test_overlap_frame_swap``     frame start and bank swap between overlap transmits, no pairing across frames
+   ``test_review_cases``           R3 (12 transmits, dead slice, index skips), R7 (record armed just inside deadline)
+   ``test_trigger_phase``          trigger accepted 0 to 4 cycles after the first beat of sample 0, before its tick
+   ``test_missing_outer_streams``  beats missing on streams 0 and 3, at sample 0 and the last recorded sample
+   ``test_disable_window_end``     ``ENABLE`` cleared mid-window, recording tail, ignored trigger holds no flag
    ``test_random_frame``           seeded random frames, one case per seed of the seed list
    ``test_large_build``            one full-width transmit on ``gmb_bf128``: error-to-signal, delays
    =============================== ===================================================================================
@@ -137,7 +141,110 @@ issued-operation count.
    ``test_power_large``         one gated transmit on ``gmb_bf128``, with its figures
    ============================ ===================================================================
 
-4 Cover points
+4 Stress tests
+==============
+
+The stress tests drive the summation cascade to the worst case that the
+design specification derives in Cascade pacing and Internal interfaces, on
+both builds (``test_stress`` on ``gmb_bf64`` and ``test_stress_large`` on
+``gmb_bf128``). Every window has the shortest length, 256 samples, and every
+trigger comes in the tick cycle of period ``W + 272`` of the window before,
+the first cycle that accepts it. One slice has every channel dead (slice 3
+of the small build, slice 10 of the large one), and the F-numbers wake the
+outer slices as late as sample 223. The memory holds back every write
+response for several windows, while the address and data channels stay
+ready.
+
+The cases are listed in the next table.
+
+.. table:: Stress cases
+
+   ========================== ======================================================================
+   Case                       Stimulus
+   ========================== ======================================================================
+   ``no_overlap_long_stall``  seven no-overlap windows at ``PITCH`` 128 (64 on the large build), so
+                              that the outermost live slices wake last, write responses held from
+                              the first trigger to 300 cycles after the seventh (6.1 windows),
+                              one missing beat in windows 0, 3 and 5
+   ``overlap_flush_stall``    six windows at ``PITCH`` 256 in overlap mode except the fourth, so that
+                              the second and fourth flush stored lines while their first tokens load
+                              the corrector tables, the third at F-number 255 owned by no slice,
+                              one missing beat in the first, responses held over about two windows
+   ========================== ======================================================================
+
+At the head pace no node waits for a partial and the corrector's input FIFO
+never fills, so the chain is never stopped and no stop reaches the line
+engines, which feed the read scheduler. The handover from a slice
+accumulator to its node is not free of stop. The partials of sample
+``n + 2`` are offered in cycle 32 after the tick of period ``n + 272``, and
+node ``k`` keeps sample ``n`` in its queue of two samples until the token of
+line 3 passes in cycle ``22 + k``, so the handover of slice ``k`` can wait up
+to ``k - 9`` cycles. The bounds in the next table follow from these figures
+of the design specification.
+
+.. table:: Stop bounds per node
+
+   ========================= ======================================= ====================
+   Interface                 Signals                                 Longest held run
+   ========================= ======================================= ====================
+   chain, every position     ``chain_stop``, ``chain_valid``         0 cycles
+   handover of slice ``k``   ``handover_stop``, ``handover_valid``   ``max(0, k - 9)`` 
+   line engine inputs        ``eng_stop``, ``eng_valid``             0 cycles
+   delay interface           ``dly_stop``, ``dly_valid``             not bounded
+   ========================= ======================================= ====================
+
+A stop monitor samples these signals in ``gmb_top`` and in every slice,
+counts a cycle when stop and valid are both high, and logs the longest run
+per node with the cycles of its first runs. The delay interface is held by
+the read scheduler's own slot schedule, because the delay generator may
+present a sample ahead of its read slot, so it is measured only. The
+no-overlap case also logs the chain and handover handshakes over three
+periods near the end of its first window.
+
+Every line of the model must reach the ring in one of three forms: bit-exact
+with the status of its own window (or, for stored lines, the status kept
+with them), with ``DROPPED`` and no samples, or dropped whole and written
+nowhere. The ring slots are taken in the model's order. The tests read the
+interface specification's rule that a line starting while eight records are
+open is dropped whole with "open" meaning allocated and not yet complete, so
+that no record closes while responses are held. A line therefore takes a
+slot exactly when fewer than eight records are open at its start. Which of
+the placed lines overflow their FIFO region depends on the DMA's write depth,
+which the interface specification does not fix, so either form is accepted
+for them. ``CNT_LINE_DROP`` must count both kinds of drop, ``CNT_RECORDS``
+and ``RING_PRODUCER`` the placed lines, ``ISSUED`` and the stream counters
+must match the model, ``CNT_WIN_FAULT`` and ``STICKY_ERR`` must stay zero,
+and ``IRQ_STATUS`` must hold ``RECORD_DONE``, ``STREAM_ERROR`` and, with a
+drop, ``LINE_DROP``, and nothing else.
+
+The results in the next table were measured with
+``make test TEST_ARGS='-k test_top_stress'``. The stop columns give the
+longest held run over every node of the interface. Lines are counted as
+placed (of which ``DROPPED``) and dropped whole.
+
+.. table:: Stress results
+
+   ========== ========================== ======= ============================ ======== ================ ===========================
+   Build      Case                       Chain   Handover                     Engines  Lines            Result
+   ========== ========================== ======= ============================ ======== ================ ===========================
+   gmb_bf64   ``no_overlap_long_stall``  0       0                            0        12 (4), 16       pass
+   gmb_bf64   ``overlap_flush_stall``    0       0                            0        18 (6), 0        pass
+   gmb_bf128  ``no_overlap_long_stall``  0       2 to 6 at slices 11 to 15    0        12 (4), 16       pass
+   gmb_bf128  ``overlap_flush_stall``    0       0                            0        18 (6), 0        pass
+   ========== ========================== ======= ============================ ======== ================ ===========================
+
+In the large no-overlap case the handover of every slice ``k`` from 11 to 15
+is held ``k - 9`` cycles in every period of the samples it owns, which is
+the bound. A first run of the case was checked against ``k - 10``, from a
+token arrival of ``18 + k`` in the design specification, and failed by one
+cycle. The head's pace limit steps at the tick, so the token leaves the head
+one cycle after it, and the specification now gives ``19 + k``. No stop
+reaches the chain or the line engines, and every record and counter is as
+specified. The overlap case wakes no slice above 9 on the large build, so
+its handover figures do not test the slices at the end of the chain. The delay
+interfaces were held up to 164 cycles with valid high.
+
+5 Cover points
 ==============
 
 The cover points below are the events that the tests must reach. The
@@ -177,9 +284,11 @@ by ``test_regs``, which drives the register block cycle by cycle.
    C16   slice never woken by the dead mask, by ``f_k`` at or past ``W`` and in a skipped window
    C17   compute clock of a draining window on across the next accepted trigger
    C18   gated clocks running in reset
+   C19   table load during a flush, header held across the reuse of its window identifier, slice woken in
+         the last quarter of a window, stop measured on every cascade node
    ===== ================================================================
 
-5 Sign-off checks
+6 Sign-off checks
 =================
 
 CI runs ``make lint``, ``make test``, ``make coverage``, ``make elab``,
@@ -194,3 +303,29 @@ on the current design is listed with its known issue in
 ``dv/expected_failures.txt``, still runs and is reported, and does not fail
 CI. Synthesis, layout and equivalence (``make synth``, ``make pnr``) run
 outside CI.
+
+6 Formal proofs
+===============
+
+``make formal`` proves the three properties of the requirements with
+SymbiYosys, each on a harness of its own at reduced sizes, and each
+property is also bound into simulation as concurrent assertions. Every
+proof is unbounded (k-induction with helper assertions proved alongside),
+so the depth of a job is the induction depth and not a limit on the
+behaviour covered. The harnesses, reduced sizes and helper assertions are
+described in Formal Proofs and Simulation Assertions.
+
+.. table:: Formal proofs
+
+   ============================================================== ==================== ===============================================
+   Property                                                       Job                  Induction depth
+   ============================================================== ==================== ===============================================
+   No line reads a buffer word before it is written or after      ``buffer_reads``     10, the stages from a request to its bank read
+   it is overwritten
+   Each output sample holds exactly one contribution from every   ``cascade_sum``      4
+   issued channel-line
+   Every line of a transmit uses a single parameter record        ``record_binding``   2
+   ============================================================== ==================== ===============================================
+
+Each job must end with a pass within 300 s. A failed, undecided or timed-out
+job fails ``make formal``.
