@@ -62,10 +62,9 @@ def verilator_cell_models(cell_models, flop_models):
     """The kit's models, with its flip-flop rewrites in place of the tabled ones.
 
     The flip-flops of the sequential models are built from tables, which
-    the simulator expands per instance into more memory than the machine
-    has for this netlist. The platform's own rewrites of those flip-flops
-    are taken in their place, and the rest of the sequential file, such as
-    the clock-gate cell, is copied without them.
+    Verilator does not take. The platform's own rewrites of those
+    flip-flops are used in their place, and the rest of the sequential
+    file, such as the clock-gate cell, is copied without them.
     """
     rewritten = set(MODULE.findall(Path(flop_models).read_text()))
     models = [Path(flop_models)]
