@@ -61,10 +61,10 @@ MODULE = re.compile(r"^module\s+(\w+)", re.MULTILINE)
 def verilator_cell_models(cell_models, flop_models):
     """The kit's models, with its flip-flop rewrites in place of the tabled ones.
 
-    The flip-flops of the sequential models are built from tables, which
-    Verilator does not take. The platform's own rewrites of those
-    flip-flops are used in their place, and the rest of the sequential
-    file, such as the clock-gate cell, is copied without them.
+    The flip-flops of the sequential models are built from tables. The
+    platform ships plain rewrites of them for Verilator, which are used in
+    their place, and the rest of the sequential file, such as the
+    clock-gate cell, is copied without them.
     """
     rewritten = set(MODULE.findall(Path(flop_models).read_text()))
     models = [Path(flop_models)]
