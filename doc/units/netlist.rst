@@ -72,38 +72,38 @@ then proved against its own RTL. The units of the slice that do not depend
 on ``SLICE_INDEX`` (sample buffer, line engine, accumulator) are proved
 once for all eight slices.
 
-The table below gives the parts of the last run, started with
-``EQUIV_UNIT_JOBS=3``. Cells are those of one instance, and the time
-includes the part's synthesis.
+The table below gives the parts, each with the parameter sets of its
+instances in the build. Cells are those of one instance, and the time of a
+part includes its synthesis. A part with one set has the same parameters
+in every instance, and a part with none has no parameters. The cascade node
+of slice 0 is the head of the chain and has 1,516 cells.
 
 .. table:: Parts of gmb_bf64 proved alone
 
-   ======================= ================================ ========= ============ ============== ==========
-   Part                    Parameter sets                   Instances Cells each   Result         Time (s)
-   ======================= ================================ ========= ============ ============== ==========
-   glue                    one                                      1       56,884 GLUE_RESULT    GLUE_TIME
-   ``gmb_regs``            ``NUM_STREAMS`` 4                        1       18,145 equivalent     99
-   ``gmb_window_ctrl``     ``NUM_SLICES`` 8                         1        4,568 equivalent     17
-   ``gmb_sequencer``       ``NUM_CHANNELS`` 64                      1       12,920 equivalent     46
-   ``gmb_ingress_front``   ``NUM_STREAMS`` 4                        1        6,454 equivalent     16
-   ``gmb_power_ctrl``      ``NUM_CHANNELS`` 64                      1        2,376 equivalent     56
-   ``gmb_ingress_lane``    ``SLICE_INDEX`` 0 to 7, eight sets       8        4,592 equivalent     28 to 47
-   ``gmb_sample_buffer``   none                                     8       21,105 equivalent     81
-   ``gmb_depth_start``     one                                      8          967 equivalent     6
-   ``gmb_tx_recursion``    one                                      8        7,576 equivalent     12
-   ``gmb_aperture_weight`` one                                      8        2,553 equivalent     19
-   ``gmb_knot_schedule``   ``SLICE_INDEX`` 0 to 7, eight sets       8  1,626 to    equivalent     15 to 30
-                                                                             1,740
-   ``gmb_radicand``        one                                      8        3,390 equivalent     23
-   ``gmb_sqrt_engine``     one                                      8        5,108 equivalent     13
-   ``gmb_offset_interp``   one                                      8       14,689 equivalent     33
-   ``gmb_line_engine``     none                                    32        4,278 equivalent     201
-   ``gmb_slice_acc``       none                                     8        1,246 equivalent     9
-   ``gmb_cascade_node``    ``SLICE_INDEX`` 0 to 7, eight sets       8  1,431, head equivalent     16 to 20
-                                                                             1,516
-   ``gmb_corrector``       none                                     1        9,693 equivalent     150
-   ``gmb_output_dma``      none                                     1       20,818 equivalent     130
-   ======================= ================================ ========= ============ ============== ==========
+   ======================= ====================== ========= ============== ================ ==========
+   Part                    Parameter sets         Instances Cells each     Result           Time (s)
+   ======================= ====================== ========= ============== ================ ==========
+   glue                    one                            1         56,884 GLUE_RESULT      GLUE_TIME
+   ``gmb_regs``            ``NUM_STREAMS`` 4              1         18,145 equivalent       99
+   ``gmb_window_ctrl``     ``NUM_SLICES`` 8               1          4,568 equivalent       17
+   ``gmb_sequencer``       ``NUM_CHANNELS`` 64            1         12,920 equivalent       46
+   ``gmb_ingress_front``   ``NUM_STREAMS`` 4              1          6,454 equivalent       16
+   ``gmb_power_ctrl``      ``NUM_CHANNELS`` 64            1          2,376 equivalent       56
+   ``gmb_ingress_lane``    ``SLICE_INDEX`` 0 to 7         8          4,592 equivalent       28 to 47
+   ``gmb_sample_buffer``   none                           8         21,105 equivalent       81
+   ``gmb_depth_start``     one                            8            967 equivalent       6
+   ``gmb_tx_recursion``    one                            8          7,576 equivalent       12
+   ``gmb_aperture_weight`` one                            8          2,553 equivalent       19
+   ``gmb_knot_schedule``   ``SLICE_INDEX`` 0 to 7         8 1,626 to 1,740 equivalent       15 to 30
+   ``gmb_radicand``        one                            8          3,390 equivalent       23
+   ``gmb_sqrt_engine``     one                            8          5,108 equivalent       13
+   ``gmb_offset_interp``   one                            8         14,689 equivalent       33
+   ``gmb_line_engine``     none                          32          4,278 equivalent       201
+   ``gmb_slice_acc``       none                           8          1,246 equivalent       9
+   ``gmb_cascade_node``    ``SLICE_INDEX`` 0 to 7         8 1,431 or 1,516 equivalent       16 to 20
+   ``gmb_corrector``       none                           1          9,693 equivalent       150
+   ``gmb_output_dma``      none                           1         20,818 equivalent       130
+   ======================= ====================== ========= ============== ================ ==========
 
 The parts hold 783,678 cells in all, against 762,245 in the flat netlist,
 because no logic is optimised across their borders. The glue holds
