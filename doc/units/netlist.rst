@@ -83,7 +83,7 @@ of slice 0 is the head of the chain and has 1,516 cells.
    ======================= ====================== ========= ============== ================ ==========
    Part                    Parameter sets         Instances Cells each     Result           Time (s)
    ======================= ====================== ========= ============== ================ ==========
-   glue                    one                            1         56,884 GLUE_RESULT      GLUE_TIME
+   glue                    one                            1         56,884 no answer        1,484
    ``gmb_regs``            ``NUM_STREAMS`` 4              1         18,145 equivalent       99
    ``gmb_window_ctrl``     ``NUM_SLICES`` 8               1          4,568 equivalent       17
    ``gmb_sequencer``       ``NUM_CHANNELS`` 64            1         12,920 equivalent       46
@@ -114,6 +114,13 @@ bits in several units, an index in ``gmb_regs``, and in the glue the read
 past the end of each delay generator's FIFO of 24 entries
 (``u_delay_gen.u_queue``). Every job requires the netlist to agree for
 every value of such an x, so none of them is taken as a don't-care.
+
+Every unit is proved equivalent under every parameter set of the build,
+but the glue is not. Its proof ended with no answer after 1,484 s: the
+checker paired none of the glue's registers, which are those of the eight
+delay and offset generators around their parts, and named the missing
+reset (``i_rst_n`` at 0) as the likely cause. ``make equiv
+SYNTH_TOP=gmb_bf64`` therefore fails, as any undecided part fails it.
 
 The parts were proved in four runs of the script on the same sources, as
 the list of parts grew: a slice proved whole (two of the eight were still
