@@ -126,9 +126,7 @@ The parts were proved in four runs of the script on the same sources, as
 the list of parts grew: a slice proved whole (two of the eight were still
 open after 900 and 1,020 s) and then a delay generator proved whole (three
 still open after 1,080 to 1,200 s) were stopped and split. ``make equiv
-SYNTH_TOP=gmb_bf64`` with the final list has not been run end to end. Its
-run time is estimated at 40 minutes on this machine, from the times above
-with three jobs side by side.
+SYNTH_TOP=gmb_bf64`` with the final list has not been run end to end.
 
 3.2 Top-level case on the netlist
 ---------------------------------
@@ -164,18 +162,15 @@ but not checked. The results are given in the table below.
 
 .. table:: Control outputs of the netlist from X
 
-   ============================================== ===========
-   Point                                          Result
-   ============================================== ===========
-   Control outputs unknown before the first edge  2 of 15
-   Control outputs not 0 in the second reset      0 of 15
-   cycle
-   Control outputs unknown in the last reset      0 of 15
-   cycle
-   Cycles after reset with an unknown control     0 of 200
-   output
-   Payload bits unknown in the last cycle         173 of 311
-   ============================================== ===========
+   =================================================== ==========
+   Point                                               Result
+   =================================================== ==========
+   Control outputs unknown before the first clock edge 2 of 15
+   Control outputs not 0 in the second reset cycle     0 of 15
+   Control outputs unknown in the last reset cycle     0 of 15
+   Cycles after reset with an unknown control output   0 of 200
+   Payload bits unknown in the last cycle              173 of 311
+   =================================================== ==========
 
 The run passes. A copy of the netlist in which the driver of ``o_irq`` was
 cut was run once by hand, and the harness reported ``o_irq`` as z in every
@@ -196,7 +191,7 @@ known, but a run of the RTL from X reports the assertion.
 4 Limits
 ========
 
-The equivalence proof covers the syntheses of the glue and of each unit,
+The equivalence proofs cover the syntheses of the glue and of each unit,
 made from the same sources, libraries and constraints as ``make synth``,
 not the flat netlist of ``make synth`` itself, which is the one simulated
 in section 3. ``make equiv`` for ``gmb_bf128`` takes the same path, but it
