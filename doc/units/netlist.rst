@@ -119,8 +119,10 @@ Every unit is proved equivalent under every parameter set of the build,
 but the glue is not. Its proof ended with no answer after 1,484 s: the
 checker paired none of the glue's registers, which are those of the eight
 delay and offset generators around their parts, and named the missing
-reset (``i_rst_n`` at 0) as the likely cause. ``make equiv
-SYNTH_TOP=gmb_bf64`` therefore fails, as any undecided part fails it.
+reset (``i_rst_n`` at 0) as the likely cause. The same job with that reset
+held for 16 cycles, run once by hand, also ended with no answer at its
+1,200 s budget. ``make equiv SYNTH_TOP=gmb_bf64`` therefore fails, as any
+undecided part fails it.
 
 The parts were proved in four runs of the script on the same sources, as
 the list of parts grew: a slice proved whole (two of the eight were still
