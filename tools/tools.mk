@@ -157,6 +157,47 @@ LAYOUT_RUN = $(call require_tool,$(ROUTER_EXE)); \
         finish
 
 # ============================================================================
+# Equivalence unit by unit
+# ============================================================================
+
+# $(call EQUIV_UNITS_RUN,top,file list,unit modules,work folder)
+# A build too large to prove whole is proved in parts. The glue is
+# synthesized with the units as black boxes named by their parameters, and
+# each unit alone under every parameter set that its instances carry, each
+# run with stages of its own for the checker. Every part is then proved
+# against its reference. Any part that is not proved equivalent fails the
+# run, also one that ends undecided.
+EQUIV_UNIT_JOBS   ?= 2
+EQUIV_UNIT_BUDGET ?= 1800
+EQUIV_UNITS_RUN = $(call require_tool,$(SYNTH_EXE)); $(call require_tool,$(EQUIV_EXE)); \
+    mkdir -p $(4) && \
+    $(PYTHON) $(TOOLS_DIR)/equiv_units.py --top $(1) --list $(2) --units "$(3)" --sdc $(SDC) \
+        --work $(4) --jobs $(EQUIV_UNIT_JOBS) --threads $$(( $(NPROC) / $(EQUIV_UNIT_JOBS) > 0 ? $(NPROC) / $(EQUIV_UNIT_JOBS) : 1 )) \
+        --budget $(EQUIV_UNIT_BUDGET) --libs $(SLOW_LIBS) 2>&1 | tee $(4)/equiv_units.log
+
+# ============================================================================
+# Netlist from X
+# ============================================================================
+
+# $(call NETLIST_RESET_RUN,top,sources,work folder)
+# The synthesized netlist with the kit's cell models, timing checks off, in
+# four states from X. The harness ends the simulator with status 1 on any
+# error.
+NETLIST_RESET_RUN = $(call require_tool,$(SIMULATOR_EXE)); \
+    rm -rf $(3) && mkdir -p $(3) && \
+    sources="$(foreach source,$(2),$(abspath $(source)))" && \
+    cd $(3) && $(SIMULATOR_EXE) sim -nospecify --timescale 1ns/1ps --top $(1) \
+        $$sources 2>&1 | tee simulation.log
+
+# Verilator's options and C++ harness for a netlist, taken by the
+# simulator's own compiler. Verilator had not finished reading the small
+# build's netlist after 20 minutes and 8.6 GB, where this compiler built it
+# in under 7 minutes. It follows Verilator where Verilator parts from the
+# standard, as the testbench expects. NETLIST_COMPILER=verilator selects
+# Verilator itself.
+NETLIST_COMPILER ?= $(SIMULATOR_EXE) verilate --poppy-as-verilator
+
+# ============================================================================
 # Power
 # ============================================================================
 
