@@ -237,7 +237,9 @@ module gmb_dma_input
   logic emit;
   logic overflow;
 
-  assign emit     = packer_emit[s2_record_r];
+  // Qualified by the stage valid, which every packer's emit already holds,
+  // so that an unreset record index reads no unknown value after reset.
+  assign emit     = s2_valid_r && packer_emit[s2_record_r];
   assign overflow = emit && !i_reserve;
 
   // ==========================================================================
