@@ -114,10 +114,24 @@ corruption or hang.
        own check was run, because the kit has no sign-off deck and the
        memory macros have no GDS view.
    * - K28
-     - ``make equiv`` of the synthesized ``gmb_bf64`` has not run, and no
-       synthesized netlist has been simulated, neither in a top-level test
-       nor from X in the four-state simulator.
-     - Not run yet.
+     - ``make test-netlist`` fails. Run on the synthesized ``gmb_bf64``, case
+       ``stream_late_4`` gives 504 of the 512 samples of every line record
+       different from the model (first at sample 7, 0 or 1 against 2), while
+       the record count, counters, interrupt and status agree. The RTL in
+       the same setup passes.
+     - The cause, a fault of the netlist or of its simulation with the
+       kit's cell models, is not analysed, so it is treated as possible data
+       corruption and blocks a release. Netlist run document, section 3.2.
+   * - K32
+     - ``make equiv SYNTH_TOP=gmb_bf64`` fails. Every unit of the build is
+       proved equal to its RTL under every parameter set of its instances,
+       but the glue (top, wiring, slice clock gates and enables, the logic
+       of the delay and offset generators around their parts, 56,884 cells)
+       ends with no answer after 1,484 s, and a run with the reset named
+       after 1,200 s. The whole netlist did not fit in memory.
+     - The parts were proved in separate runs of the script, not in one
+       run of the target, on the tree before the registers, DMA and read
+       scheduler were split. ``gmb_bf128`` was not run.
    * - K29
      - The specification gives no bound on the time from a record's last
        read beat to its armed slot, so the memory latency that a system must
