@@ -155,3 +155,18 @@ LAYOUT_RUN = $(call require_tool,$(ROUTER_EXE)); \
         -o $(abspath $(LAYOUT_RESULTS))/1_2_yosys.v \
         -o $(abspath $(LAYOUT_RESULTS))/1_2_yosys.sdc \
         finish
+
+# ============================================================================
+# Fast-corner hold with every arc
+# ============================================================================
+
+# $(call FAST_HOLD_RUN,results folder,report)
+# The router times the routed unit again with the fast-corner cells linked
+# alone, so that no arc of those cells is passed by. The Makefile sets
+# FAST_LIBS and FAST_HOLD_SCRIPT.
+FAST_HOLD_RUN = $(call require_tool,$(ROUTER_EXE)); \
+    LAYOUT_RESULTS=$(abspath $(1)) \
+    LAYOUT_SDC=$(abspath $(SDC)) \
+    FAST_LIBS="$(FAST_LIBS)" \
+    FAST_HOLD_REPORT=$(abspath $(2)) \
+    $(ROUTER_EXE) -no_init -exit $(abspath $(FAST_HOLD_SCRIPT)) 2>&1 | tee $(basename $(2)).log
