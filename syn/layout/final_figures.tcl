@@ -13,6 +13,11 @@ foreach corner $::env(CORNERS) {
   puts $channel [format "corner %s hold worst slack %.2f" $corner $hold_slack]
 }
 
+# Register clock pins that no clock reaches, whose paths are not timed
+set register_pins [llength [all_registers -clock_pins]]
+set clocked_pins  [llength [all_registers -clock [all_clocks] -clock_pins]]
+puts $channel "unclocked register pins [expr {$register_pins - $clocked_pins}]"
+
 # Cells and macros
 set block [ord::get_db_block]
 set cells 0

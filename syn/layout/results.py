@@ -13,6 +13,7 @@ KINDS = ("setup", "hold")
 
 FIGURE_LINES = (
     (re.compile(r"^corner (\w+) (setup|hold) worst slack (-?\d+(?:\.\d+)?)$"), "slack"),
+    (re.compile(r"^unclocked register pins (\d+)$"), "unclocked_pins"),
     (re.compile(r"^logic cells (\d+)$"), "cells"),
     (re.compile(r"^macros (\d+)$"), "macros"),
     (re.compile(r"^signal nets (\d+)$"), "signal_nets"),
@@ -64,7 +65,7 @@ def read_figures(path):
         else:
             raise ReportError(f"{path}:{number}: unparsed line '{line}'")
     wanted = [f"{corner} {kind}" for corner in CORNERS for kind in KINDS]
-    wanted += ["cells", "macros", "signal_nets", "unrouted_nets"]
+    wanted += ["unclocked_pins", "cells", "macros", "signal_nets", "unrouted_nets"]
     missing = [name for name in wanted if name not in figures]
     if missing:
         raise ReportError(f"{path} lacks {', '.join(missing)}")
@@ -107,7 +108,13 @@ def read_unit(layout_dir, unit):
     row["route_violations"] = read_route_violations(logs / "5_2_route.log")
     slacks = [row[f"{corner} {kind}"] for corner in CORNERS for kind in KINDS]
     met = min(slacks) >= 0 and row["route_violations"] == 0 and row["unrouted_nets"] == 0
-    row["result"] = "met" if met else "missed"
+    # Slacks leave out the paths of registers that no clock reaches
+    if not met:
+        row["result"] = "missed"
+    elif row["unclocked_pins"]:
+        row["result"] = "partly timed"
+    else:
+        row["result"] = "met"
     return row
 
 
