@@ -49,6 +49,9 @@ SLOW_LIBS       := $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                    $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
                    $(MACRO_LIBS)
 
+# Fast corner, the same cells
+FAST_LIBS       := $(subst _SS_,_FF_,$(SLOW_LIBS))
+
 include tools/tools.mk
 
 # Until the top level exists, lint and elaboration take the package and the
@@ -62,7 +65,7 @@ check_sources = $(COMMON_SOURCES)
 endif
 
 .PHONY: help lint lint-lists test test-four-state elab mutants mutants-ci mutants-draw mutants-relocate \
-        formal synth equiv pnr pnr-equiv pnr-results clean
+        formal synth equiv pnr pnr-equiv pnr-dsec pnr-fast-hold pnr-results clean
 
 help:
 	@echo "make lint              Verilator and slang lint of each build"
@@ -79,6 +82,8 @@ help:
 	@echo "make equiv             equivalence of the synthesized netlist"
 	@echo "make pnr               layout of $(SYNTH_TOP) and equivalence of the result"
 	@echo "make pnr-equiv         equivalence of the routed netlist of $(SYNTH_TOP) alone"
+	@echo "make pnr-dsec          routed netlist of $(SYNTH_TOP) against its synthesized netlist, by induction"
+	@echo "make pnr-fast-hold     fast-corner hold of the routed $(SYNTH_TOP) with every arc of the fast cells"
 	@echo "make pnr-results       table of every laid-out unit under build/pnr"
 
 # ============================================================================
@@ -264,6 +269,9 @@ SYNTH_DIR      := $(BUILD)/synth/$(SYNTH_TOP)
 NETLIST        := $(SYNTH_DIR)/$(SYNTH_TOP).v
 LAYOUT_DIR     := $(BUILD)/pnr/$(SYNTH_TOP)
 LAYOUT_NETLIST := $(LAYOUT_DIR)/results/asap7/$(SYNTH_TOP)/base/6_final.v
+LAYOUT_REPORTS := $(LAYOUT_DIR)/reports/asap7/$(SYNTH_TOP)/base
+FAST_HOLD_SCRIPT := syn/layout/fast_hold.tcl
+FAST_HOLD_REPORT := $(LAYOUT_REPORTS)/6_fast_hold.rpt
 
 # $(call LAYOUT_CHECK,reports,logs)
 # The final report must hold its timing sections with no negative setup or
@@ -287,6 +295,15 @@ LAYOUT_CHECK = \
     test "$$violations" -eq 0 || { echo "error: $$violations routing violations" >&2; exit 1; }; \
     echo "layout: no negative slack, no setup or hold violation, no routing violation"
 
+# $(call FAST_HOLD_CHECK,report)
+FAST_HOLD_CHECK = \
+    report=$(1); \
+    slack=$$(grep -oE '^fast corner hold worst slack -?[0-9.]+$$' $$report | grep -oE '[-0-9.]+$$'); \
+    count=$$(grep -oE '^fast corner hold violation count [0-9]+$$' $$report | grep -oE '[0-9]+$$'); \
+    test -n "$$slack" -a -n "$$count" || { echo "error: $$report lacks the fast-corner hold figures" >&2; exit 1; }; \
+    test "$$count" -eq 0 -a "$${slack:0:1}" != "-" || { echo "error: fast-corner hold with every arc: worst $$slack ps, $$count endpoints" >&2; exit 1; }; \
+    echo "layout: fast-corner hold with every arc met, worst $$slack ps"
+
 synth: lint-lists
 	@$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_DIR))
 
@@ -296,16 +313,67 @@ equiv:
 
 pnr: synth
 	@$(call LAYOUT_RUN,$(SYNTH_TOP),$(NETLIST),$(LAYOUT_DIR))
-	@$(call LAYOUT_CHECK,$(LAYOUT_DIR)/reports/asap7/$(SYNTH_TOP)/base,$(LAYOUT_DIR)/logs/asap7/$(SYNTH_TOP)/base)
+	@$(call LAYOUT_CHECK,$(LAYOUT_REPORTS),$(LAYOUT_DIR)/logs/asap7/$(SYNTH_TOP)/base)
+	@$(call FAST_HOLD_RUN,$(dir $(LAYOUT_NETLIST)),$(FAST_HOLD_REPORT))
+	@$(call FAST_HOLD_CHECK,$(FAST_HOLD_REPORT))
 	@$(PYTHON) syn/layout/results.py --layout-dir $(BUILD)/pnr --check $(SYNTH_TOP)
 	@$(call EQUIV_RUN,$(SYNTH_TOP),$(LAYOUT_NETLIST),$(SYNTH_DIR),$(BUILD)/equiv/$(SYNTH_TOP)/layout)
 
-.PHONY: pnr-equiv pnr-results
+.PHONY: pnr-equiv pnr-fast-hold pnr-results
+
+# Fast-corner hold of a routed unit with every arc of the fast cells
+pnr-fast-hold:
+	@test -s $(LAYOUT_NETLIST) || { echo "error: $(LAYOUT_NETLIST) is missing, run make pnr" >&2; exit 1; }
+	@$(call FAST_HOLD_RUN,$(dir $(LAYOUT_NETLIST)),$(FAST_HOLD_REPORT))
+	@$(call FAST_HOLD_CHECK,$(FAST_HOLD_REPORT))
 
 # Equivalence of a routed netlist alone, also where the layout missed
 pnr-equiv:
 	@test -s $(LAYOUT_NETLIST) || { echo "error: $(LAYOUT_NETLIST) is missing, run make pnr" >&2; exit 1; }
 	@$(call EQUIV_RUN,$(SYNTH_TOP),$(LAYOUT_NETLIST),$(SYNTH_DIR),$(BUILD)/equiv/$(SYNTH_TOP)/layout)
+
+# ============================================================================
+# Routed against synthesized netlist
+# ============================================================================
+
+# The routed netlist is proved equal to the synthesized one by ABC's
+# inductive sequential check. Both keep the same registers, which start
+# from zero in both AIGER files, so induction pairs them quickly where the
+# check against the RTL runs too long. The RTL side is then make equiv.
+# Fill, tap and decap cells have no function and are deleted. A netlist
+# with a macro or clock gate has a box, which the AIGER writer refuses, and
+# the target then fails.
+DSEC_DIR       := $(BUILD)/equiv/$(SYNTH_TOP)/dsec
+DSEC_LIBS      := $(filter-out $(MACRO_LIBS),$(SLOW_LIBS))
+DSEC_WALL      ?= 3600
+
+# $(call NETLIST_AIGER,netlist,aiger file)
+NETLIST_AIGER = yosys -q -l $(2).log -p ' \
+    $(foreach lib,$(DSEC_LIBS),read_liberty -ignore_miss_func $(lib);) \
+    read_verilog $(1); \
+    hierarchy -check -top $(SYNTH_TOP); \
+    delete t:TAPCELL* t:FILLER* t:DECAP*; \
+    flatten; \
+    setundef -init -zero; \
+    setundef -undriven -zero; \
+    opt_clean; \
+    aigmap; \
+    write_aiger -zinit -symbols $(2)'
+
+.PHONY: pnr-dsec
+
+pnr-dsec:
+	@test -s $(NETLIST) || { echo "error: $(NETLIST) is missing, run make synth" >&2; exit 1; }
+	@test -s $(LAYOUT_NETLIST) || { echo "error: $(LAYOUT_NETLIST) is missing, run make pnr" >&2; exit 1; }
+	@command -v yosys-abc >/dev/null || { echo "error: yosys-abc is not on PATH" >&2; exit 1; }
+	rm -rf $(DSEC_DIR) && mkdir -p $(DSEC_DIR)
+	$(call NETLIST_AIGER,$(NETLIST),$(DSEC_DIR)/synthesized.aig)
+	$(call NETLIST_AIGER,$(LAYOUT_NETLIST),$(DSEC_DIR)/routed.aig)
+	start=$$SECONDS; \
+	timeout $(DSEC_WALL) yosys-abc -c 'dsec -v $(DSEC_DIR)/synthesized.aig $(DSEC_DIR)/routed.aig' 2>&1 | tee $(DSEC_DIR)/dsec.log; \
+	echo "dsec: $$((SECONDS - start)) s"; \
+	grep -q '^Networks are equivalent' $(DSEC_DIR)/dsec.log || { echo "error: the routed netlist is not proved equal to the synthesized one" >&2; exit 1; }
+	@echo "dsec: the routed $(SYNTH_TOP) is equal to its synthesized netlist"
 
 # Figures of every unit laid out so far
 pnr-results:
