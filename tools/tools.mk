@@ -102,6 +102,13 @@ SYNTH_LOG_CHECK = \
 # port of the reference (i_*clk) is listed. A unit with several clocks, such
 # as the sample buffer with its recording and compute clocks, needs the
 # control rule off, and glitches and crossings then go unchecked.
+# With EQUIV_RESET set, both designs start from EQUIV_RESET_CYCLES ticks of
+# that active-low reset rather than from any power-up state. The checker
+# asks for it where it finds no relation between the registers of a large
+# unit without it.
+EQUIV_WALL         ?= 3600
+EQUIV_RESET        ?=
+EQUIV_RESET_CYCLES ?= 2
 EQUIV_CLOCKS = $$(grep -oE '^\s*input\s+i_[a-z_]*clk\s*;' $(1) | grep -oE 'i_[a-z_]*clk' | sort -u)
 EQUIV_RUN = $(call require_tool,$(EQUIV_EXE)); \
     clocks="$(call EQUIV_CLOCKS,$(3)/$(1).ref.v)"; \
@@ -122,8 +129,9 @@ EQUIV_RUN = $(call require_tool,$(EQUIV_EXE)); \
       echo "coarse_cells: true"; \
       echo "clock: [$$clock_list]"; \
       test $$(echo $$clocks | wc -w) -eq 1 || echo "control_rule: off"; \
+      $(if $(EQUIV_RESET),echo "reset: {$(EQUIV_RESET): 0}"; echo "reset_cycles: $(EQUIV_RESET_CYCLES)";) \
       echo "hints: ['in/stages']"; \
-      echo "budget_wall_s: 3600"; \
+      echo "budget_wall_s: $(EQUIV_WALL)"; \
       echo "report_json: 'report.json'"; \
     } > $(4)/job.yaml && \
     cd $(4) && $(EQUIV_EXE) --config job.yaml 2>&1 | tee equiv.log
