@@ -71,3 +71,10 @@ endif
 ifeq ($(DESIGN_NAME),gmb_corrector)
 export HOLD_SLACK_MARGIN = 10
 endif
+
+# Hold in the slice missed by 0.89 ps at the fast corner after routing with
+# no margin (read scheduler, b_position_r to c_position_r, both behind the
+# compute clock gate), so its hold repair keeps 10 ps in hand.
+ifeq ($(DESIGN_NAME),gmb_slice)
+export HOLD_SLACK_MARGIN = 10
+endif
