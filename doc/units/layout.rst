@@ -13,9 +13,11 @@ The full builds are far larger than one layout run can take, so the design
 is laid out unit by unit. Each unit is synthesized alone at the slow corner
 of the ASAP7 libraries, placed and routed by the stock ASAP7 flow on the
 router from that netlist, and the routed netlist is then proved equal to the
-unit's RTL. Every unit uses the same constraints (``syn/constraints.sdc``)
-and the same settings (``syn/layout/config.mk``), but for the two units
-of section 3.3.
+unit's RTL. The slice (``gmb_slice``) is also laid out whole, with its
+ingress lane, sample buffer, delay generator, four line engines, slice
+accumulator, two clock gates and three buffer macros. Every unit uses the
+same constraints (``syn/constraints.sdc``) and the same settings
+(``syn/layout/config.mk``), but for the units of section 3.6.
 
 A unit meets its targets when every signal net is routed, the router ends
 with no design-rule violation, the setup and hold slacks are zero or
@@ -48,6 +50,18 @@ delay. With the earlier 40 ps, every input of ``gmb_cascade_node`` failed
 hold after clock-tree synthesis (worst -52 ps, 297 endpoints), because the
 capturing register sits one insertion delay behind the edge that the input
 delay is measured from.
+
+The sample buffer laid out alone takes its recording and compute clocks on
+the ports ``i_record_clk`` and ``i_compute_clk``. Both get a clock of the
+core period with the uncertainty and transition of ``i_clk``, and the three
+clocks are timed against one another as one synchronous group. In a slice
+the same two clocks leave the clock gates on ``i_clk``. Synthesis and the
+timer of the layout both carry ``i_clk`` through the gate cell
+(``ICGx1_ASAP7_75t_R``) to the registers behind it, so the slice needs no
+generated clock. Synthesis of the slice names no register without a clock,
+and its slowest path (``u_delay_gen.u_recursion``) lies behind the compute
+gate. The port budgets and the uncertainty are the same for every unit,
+the slice and the builds.
 
 The reset is one unbuffered net of very high fan-out until placement
 buffers it. The floorplan repair therefore times data pins only
@@ -98,9 +112,18 @@ check alone on the routed netlist, also where the layout missed.
 into the table of section 3, and fails on a missing report or section and
 on a line it cannot parse.
 
+After the layout checks, ``make pnr`` times hold at the fast corner once
+more with every arc of the fast-corner cells (section 3.4) and fails on a
+negative slack. ``make pnr-fast-hold`` runs that step alone on a routed
+unit. ``make pnr-dsec`` proves the routed netlist equal to the synthesized
+netlist of the same run (section 3.3).
+
 The final report stage writes ``6_figures.rpt`` with the worst setup and
-hold slack of each corner, the count of logic cells and macros, and the
-count of signal nets without a wire (``syn/layout/final_figures.tcl``).
+hold slack of each corner, the count of register clock pins that no clock
+reaches, the count of logic cells and macros, and the count of signal nets
+without a wire (``syn/layout/final_figures.tcl``). A unit with a register
+that no clock reaches is given as partly timed, and ``make pnr`` fails on
+it.
 The routing violations are the count of the last pass of the detailed
 router, and the area is the flow's design area, which includes the tap
 cells and the macros but not the fill cells.
