@@ -353,7 +353,7 @@ NETLIST_AIGER = yosys -q -l $(2).log -p ' \
     read_verilog $(1); \
     hierarchy -check -top $(SYNTH_TOP); \
     delete t:TAPCELL* t:FILLER* t:DECAP*; \
-    flatten; \
+    flatten -noscopeinfo; \
     setundef -init -zero; \
     setundef -undriven -zero; \
     opt_clean; \
