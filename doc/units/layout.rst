@@ -404,6 +404,10 @@ run or are weaker than they look.
 * The sample buffer alone times its three clock ports as one synchronous
   group, each with a tree of its own. In the slice the three clocks share
   one root, and the slice row is the figure for that case.
+* The rows of ``gmb_sample_buffer`` and ``gmb_slice`` were measured before
+  the read scheduler was split into ``gmb_read_base``,
+  ``gmb_read_address`` and ``gmb_read_issue``, and must be measured again
+  on the split RTL.
 * The rows of ``gmb_power_ctrl`` and ``gmb_ingress_front`` were measured on
   their latest RTL. The other rows of units that were not laid out again
   were measured before the latest changes to ``gmb_sync_fifo`` and
