@@ -166,7 +166,7 @@ added, which change nothing in a unit without those ports.
    gmb_slice_acc      1,928      0    247.0   608.55   68.12   992.28    5.09         0        0 met
    gmb_line_engine    5,386      0    690.0   615.82   41.40   947.03    7.65         0        0 met
    gmb_sqrt_engine    7,175      0    954.0 1,128.01   32.24 1,749.16    3.10         0        0 met
-   gmb_sample_buffer 29,229      3  8,123.0   627.24   28.80   853.60    2.80         0        0 met
+   gmb_sample_buffer 28,816      3  8,075.0   621.29   29.87   850.87    0.24         0        0 met
    gmb_offset_gen    33,356      0  4,494.0   609.61   35.59 1,479.25    2.67         0        0 met
    gmb_delay_gen     56,418      0  7,503.0   545.67   30.98   893.66    3.34         0        0 met
    ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
@@ -174,9 +174,10 @@ added, which change nothing in a unit without those ports.
 Every unit meets its targets. The sample buffer is now timed on all three
 of its clocks, and its final report counts no register clock pin without a
 clock. Its 5,648 registers on the recording and compute clocks made the
-hold repair after clock-tree synthesis stop at its limit of 5,050 buffers
-(3,662 endpoints failing, the worst at -44 ps in ``u_scheduler``), and the
-repairs after routing closed the rest. The second run of ``gmb_delay_gen``
+hold repair after clock-tree synthesis stop at its limit of 4,916 buffers
+(3,557 endpoints failing, the worst at -44 ps in ``u_scheduler.u_base``),
+and the repairs after routing closed the rest, to 0.24 ps at the fast
+corner. The second run of ``gmb_delay_gen``
 gave the same figures as the first.
 
 3.2 Slice
@@ -225,7 +226,7 @@ registers free rather than paired one to one and takes the RTL from any
 power-up state, so it says nothing on reset values. The sample buffer,
 with its three clocks, is checked with the control rule off, so glitches
 and crossings between its clocks are not checked. Its routed netlist of
-section 3.1 was proved equal in about two minutes.
+section 3.1 was proved equal in under a minute.
 
 The equivalence of ``gmb_delay_gen`` is still open. The table below gives
 the runs made to decide it, each with a wall budget of 3,600 s on the
@@ -299,7 +300,7 @@ through them.
    Unit                   Flow, BC Every arc XNOR2x2,   Every arc,
                           hold     hold      XOR2x2     through them
    ====================== ======== ========= ========== ============
-   ``gmb_sample_buffer``      2.80      2.80         49       159.83
+   ``gmb_sample_buffer``      0.24      0.24         49       157.93
    ``gmb_delay_gen``          3.34      3.34         72        21.79
    ``gmb_slice``, first      -0.89     -0.89        228         8.30
    ``gmb_slice``              5.53      5.53        228        13.14
@@ -346,7 +347,7 @@ cover the minimum delays of section 1.1.
    ``gmb_slice_acc``           1,245       648 yes
    ``gmb_line_engine``         4,277       983 no
    ``gmb_sqrt_engine``         5,117     1,931 yes
-   ``gmb_sample_buffer``      20,973     7,656 yes
+   ``gmb_sample_buffer``      20,973     7,299 yes
    ``gmb_offset_gen``         25,132     7,689 yes
    ``gmb_delay_gen``          41,737    13,390 yes
    ``gmb_slice``              83,289    34,347 yes
@@ -404,10 +405,10 @@ run or are weaker than they look.
 * The sample buffer alone times its three clock ports as one synchronous
   group, each with a tree of its own. In the slice the three clocks share
   one root, and the slice row is the figure for that case.
-* The rows of ``gmb_sample_buffer`` and ``gmb_slice`` were measured before
-  the read scheduler was split into ``gmb_read_base``,
-  ``gmb_read_address`` and ``gmb_read_issue``, and must be measured again
-  on the split RTL.
+* The rows of ``gmb_slice`` were measured before the read scheduler was
+  split into ``gmb_read_base``, ``gmb_read_address`` and
+  ``gmb_read_issue``, and must be measured again on the split RTL. The row
+  of ``gmb_sample_buffer`` was measured on the split RTL.
 * The rows of ``gmb_power_ctrl`` and ``gmb_ingress_front`` were measured on
   their latest RTL. The other rows of units that were not laid out again
   were measured before the latest changes to ``gmb_sync_fifo`` and
