@@ -189,14 +189,17 @@ The slice was laid out whole by
 
    make pnr SYNTH_TOP=gmb_slice SYNTH_LIST=rtl/gmb_bf64.f NPROC=3
 
-with its parameters at their defaults. The table below gives both runs.
-The first run, with the settings of every unit, ended at -0.89 ps of hold
+with its parameters at their defaults. The table below gives its three
+runs. The first run, with the settings of every unit, ended at -0.89 ps of hold
 at the fast corner on one endpoint of the read scheduler
 (``u_buffer.u_scheduler.b_position_r[3][15]`` to ``c_position_r[3][15]``,
 an inverter and an ``AO32x1`` behind the compute clock gate). The second
 run keeps 10 ps in hand in the hold repair (section 3.6) and meets every
-target. Its row is read by ``make pnr-results``. The row of the first run
-was read by the same script before the second run replaced it.
+layout target. The third run repeats the second on the RTL in which the
+read scheduler is split into ``gmb_read_base``, ``gmb_read_address`` and
+``gmb_read_issue``, and its row is read by ``make pnr-results``. The rows
+of the first two runs were read by the same script before the next run
+replaced them.
 
 .. table:: Slice laid out at 2,778 ps
 
@@ -205,16 +208,19 @@ was read by the same script before the second run replaced it.
    ============== ======= ====== ======== ======== ======= ======== ======= ========= ======== ======
    no hold margin 115,460      3 19,371.0   513.66   45.34   855.69   -0.89         0        0 missed
    10 ps margin   120,228      3 19,912.0   490.03   63.16   832.42    5.53         0        0 met
+   split RTL      119,573      3 19,898.0   466.92   55.06   803.64    6.92         0        0 met
    ============== ======= ====== ======== ======== ======= ======== ======= ========= ======== ======
 
 Synthesis gave 83,289 cells, 18,891 of them registers, with the two clock
-gates and three ``fakeram_256x128`` macros. Clock-tree synthesis traced
-``i_clk`` through both gates to 18,894 sinks. The hold repair after it
-stopped at its limit of 18,358 buffers with 17,924 endpoints failing, and
-the repairs after global and detailed routing inserted 14,187 and 1,570
-more. The layout holds 34,347 repair buffers in all. The slowest path at
-the slow corner runs in ``u_delay_gen.u_recursion`` (``start_residue_r`` to
-``sum_r``). The second run took 1,415 s in the flow with a peak of 1.6 GB.
+gates and three ``fakeram_256x128`` macros, in each run. In the third run
+clock-tree synthesis traced ``i_clk`` through both gates to 18,894 sinks.
+The hold repair after it stopped at its limit of 18,396 buffers with
+17,855 endpoints failing, and the repair after global routing inserted
+13,950 more. The layout holds 34,231 repair buffers in all. The slowest
+path at the slow corner runs in ``u_delay_gen.u_recursion``
+(``start_residue_r`` to ``sum_r``). The third run took 272 s in the flow
+with a peak of 1.6 GB, on a machine far less loaded than for the second
+(1,415 s).
 
 3.3 Equivalence
 ---------------
@@ -263,7 +269,8 @@ routed netlist too.
 The equivalence check of the routed slice, run by ``make pnr`` after the
 second layout, gave no answer at 3,548 s (2.7 GB) for the same reason, with
 482 registers of the RTL left without a partner. It found no difference at
-a port. The equivalence of the slice is open, and it holds the delay
+a port. The same check after the third layout was stopped unfinished at
+the end of the work, after about ten minutes. The equivalence of the slice is open, and it holds the delay
 generator, whose own check is open too.
 
 3.4 Fast-corner arcs of XNOR2x2 and XOR2x2
@@ -303,7 +310,8 @@ through them.
    ``gmb_sample_buffer``      0.24      0.24         49       157.93
    ``gmb_delay_gen``          3.34      3.34         72        21.79
    ``gmb_slice``, first      -0.89     -0.89        228         8.30
-   ``gmb_slice``              5.53      5.53        228        13.14
+   ``gmb_slice``, second      5.53      5.53        228        13.14
+   ``gmb_slice``              6.92      6.92        228        12.28
    ====================== ======== ========= ========== ============
 
 In these runs the skipped arc hides no hold path. The worst path through
@@ -350,7 +358,7 @@ cover the minimum delays of section 1.1.
    ``gmb_sample_buffer``      20,973     7,299 yes
    ``gmb_offset_gen``         25,132     7,689 yes
    ``gmb_delay_gen``          41,737    13,390 yes
-   ``gmb_slice``              83,289    34,347 yes
+   ``gmb_slice``              83,289    34,231 yes
    ===================== =========== ========= =================
 
 Where the hold repair after clock-tree synthesis stopped at its buffer
@@ -405,10 +413,6 @@ run or are weaker than they look.
 * The sample buffer alone times its three clock ports as one synchronous
   group, each with a tree of its own. In the slice the three clocks share
   one root, and the slice row is the figure for that case.
-* The rows of ``gmb_slice`` were measured before the read scheduler was
-  split into ``gmb_read_base``, ``gmb_read_address`` and
-  ``gmb_read_issue``, and must be measured again on the split RTL. The row
-  of ``gmb_sample_buffer`` was measured on the split RTL.
 * The rows of ``gmb_power_ctrl`` and ``gmb_ingress_front`` were measured on
   their latest RTL. The other rows of units that were not laid out again
   were measured before the latest changes to ``gmb_sync_fifo`` and
