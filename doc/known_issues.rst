@@ -104,15 +104,22 @@ corruption or hang.
        after the last handover is checked against the bound of the design
        specification (section 12.2).
    * - K27
-     - Layout covers sixteen units alone, not the slice or either build. The
-       sample buffer is timed on its core clock only, because the SDC
-       defines no clock on its recording and compute clock ports. The
-       equivalence run of the routed ``gmb_delay_gen`` was stopped after 17
-       minutes without an answer. At the fast corner the libraries give
-       ``XNOR2x2`` and ``XOR2x2`` an arc that the timer skips.
-     - Measured by ``make pnr`` per unit. No DRC or LVS beyond the router's
-       own check was run, because the kit has no sign-off deck and the
-       memory macros have no GDS view.
+     - Layout covers sixteen units alone and the slice whole, not either
+       build. The layout of ``gmb_bf64`` whole was stopped in global
+       placement after 23 minutes, when the shared machine ran short of
+       memory (``make pnr SYNTH_TOP=gmb_bf64 NPROC=3``). The routed netlists
+       of ``gmb_delay_gen`` and ``gmb_slice`` are not proved equal to their
+       RTL: every run ended with no answer at its budget of about an hour
+       (``make equiv``, ``make pnr-equiv EQUIV_RESET=i_rst_n``,
+       ``make pnr-dsec``, ``make pnr``), none with a difference.
+     - Seven units laid out earlier end under 6.2 ps of fast-corner hold
+       (``gmb_ingress_front``, ``gmb_regs``, ``gmb_corrector``,
+       ``gmb_output_dma``, ``gmb_slice_acc``, ``gmb_sqrt_engine``,
+       ``gmb_offset_gen``) and were not timed again with the unconditioned
+       arc of the fast ``XNOR2x2`` and ``XOR2x2`` cells that the flow skips,
+       which is up to 6.2 ps faster. No DRC or LVS beyond the router's own
+       check was run, because the kit has no sign-off deck and the memory
+       macros have no GDS view.
    * - K28
      - ``make test-netlist`` fails. Run on the synthesized ``gmb_bf64``, case
        ``stream_late_4`` gives 504 of the 512 samples of every line record
