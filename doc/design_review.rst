@@ -262,3 +262,40 @@ findings are listed in the table below.
        the current values of the other ring registers, gets SLVERR and has
        no effect.
      - Register unit test ``test_regs`` (``ring_end``).
+
+4 Findings of the tests
+=======================
+
+The stress cases and a four-state run of the RTL from X found the two
+faults below after the second review. Both are fixed.
+
+.. list-table:: Findings of the tests
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The cascade pacing gave the first token of sample ``n`` at node ``k``
+       in cycle ``18 + k``. The head's pace limit steps at the tick, so the
+       token leaves the head a cycle later, and the handover of slices 11 to
+       15 of the large build was held ``k - 9`` cycles against the derived
+       ``k - 10``. No stop reached the chain or the line engines.
+     - low
+     - The specification gives ``19 + k``, the handover hold of
+       ``max(0, k - 9)`` cycles and the margin of ``19 - k`` cycles before a
+       hold at the corrector stops the line engines.
+     - Top-level ``test_stress_large`` (``no_overlap_long_stall``), which
+       measures the stop of every node against these bounds.
+   * - T2
+     - The output DMA's input stage read the emit of its packers with a
+       record index that has no reset, so from an unknown start the line
+       FIFO's write controls were unknown after reset.
+     - low
+     - The emit is qualified by the stage valid, which every packer's emit
+       already holds, so the read has no effect outside a valid line.
+     - Output DMA unit test ``test_output_dma``. The four-state run from
+       X that found it was not repeated after the change.
