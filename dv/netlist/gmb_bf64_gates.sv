@@ -3,9 +3,10 @@
 // ============================================================================
 
 // The netlist flattens each unpacked array port into one vector, element 0
-// in the lowest bits. Its top module is renamed gmb_bf64_gates before the
-// build, so this wrapper takes the name of the RTL top and the testbench
-// top needs no change.
+// in the highest bits, as a packed concatenation of the array would place
+// it. Its top module is renamed gmb_bf64_gates before the build, so this
+// wrapper takes the name of the RTL top and the testbench top needs no
+// change.
 module gmb_bf64
   import gmb_pkg::*;
 #(
@@ -95,9 +96,11 @@ module gmb_bf64
   logic [               NUM_STREAMS-1:0] afe_tready_packed;
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
-    assign afe_tvalid_packed[s]                               = i_afe_tvalid[s];
-    assign afe_tdata_packed[s*AFE_DATA_WIDTH+:AFE_DATA_WIDTH] = i_afe_tdata[s];
-    assign o_afe_tready[s]                                    = afe_tready_packed[s];
+    localparam int BIT = NUM_STREAMS - 1 - s;
+
+    assign afe_tvalid_packed[BIT]                               = i_afe_tvalid[s];
+    assign afe_tdata_packed[BIT*AFE_DATA_WIDTH+:AFE_DATA_WIDTH] = i_afe_tdata[s];
+    assign o_afe_tready[s]                                      = afe_tready_packed[BIT];
   end
 
   // ==========================================================================
