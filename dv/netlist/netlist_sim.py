@@ -12,7 +12,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent.parent
 DV = REPO / "dv"
-BUILD = REPO / "build" / "netlist"
+BUILD = Path(os.environ.get("GMB_NETLIST_WORK", REPO / "build" / "netlist")).resolve()
 
 # Cover counts and line data of this run stay apart from those of make test
 os.environ.setdefault("GMB_COVERAGE_DIR", str(BUILD / "coverage"))
@@ -58,16 +58,20 @@ BUILD_ARGS = [
 MODULE = re.compile(r"^module\s+(\w+)", re.MULTILINE)
 
 
-def verilator_cell_models(cell_models, flop_models):
+def verilator_cell_models(cell_models, flop_models, replacements=()):
     """The kit's models, with its flip-flop rewrites in place of the tabled ones.
 
     The flip-flops of the sequential models are built from tables. The
     platform ships plain rewrites of them for Verilator, which are used in
-    their place, and the rest of the sequential file, such as the
-    clock-gate cell, is copied without them.
+    their place, and the rest of the sequential file is copied without them.
+    A replacement file takes the place of the kit's modules of the same names
+    in the same way.
     """
-    rewritten = set(MODULE.findall(Path(flop_models).read_text()))
-    models = [Path(flop_models)]
+    overrides = [Path(flop_models)] + [Path(replacement) for replacement in replacements]
+    rewritten = set()
+    for override in overrides:
+        rewritten |= set(MODULE.findall(override.read_text()))
+    models = list(overrides)
     for model in map(Path, cell_models):
         text = model.read_text()
         if not rewritten & set(MODULE.findall(text)):
@@ -76,16 +80,17 @@ def verilator_cell_models(cell_models, flop_models):
         kept = re.sub(r"^module\s+(\w+)\b.*?^endmodule\s*$",
                       lambda match: "" if match.group(1) in rewritten else match.group(0),
                       text, flags=re.MULTILINE | re.DOTALL)
-        copy = BUILD / f"{model.stem}_without_flops.v"
+        copy = BUILD / f"{model.stem}_rewritten.v"
         copy.write_text(kept)
         models.append(copy)
     return models
 
 
-def build(netlist, cell_models, flop_models, jobs, compiler):
+def build(netlist, cell_models, flop_models, replacements, jobs, compiler):
     BUILD.mkdir(parents=True, exist_ok=True)
     build_dir = BUILD / "sim"
-    sources = ([simulation.RTL / "gmb_pkg.sv", netlist, WRAPPER] + verilator_cell_models(cell_models, flop_models)
+    sources = ([simulation.RTL / "gmb_pkg.sv", netlist, WRAPPER]
+               + verilator_cell_models(cell_models, flop_models, replacements)
                + simulation.read_file_list(simulation.RTL / "sim_models.f") + TB_SOURCES)
     for source in sources:
         if not Path(source).is_file():
@@ -117,6 +122,7 @@ def main():
     parser.add_argument("--case", required=True)
     parser.add_argument("--cell-models", required=True, nargs="+")
     parser.add_argument("--flop-models", required=True, help="the platform's flip-flop models for Verilator")
+    parser.add_argument("--replace", nargs="*", default=[], help="cell models in place of the kit's of the same names")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--compiler", default="verilator", help="command that takes Verilator's options")
     parser.add_argument("--reuse-build", action="store_true", help="run the last build again without compiling")
@@ -128,8 +134,8 @@ def main():
         runner = get_runner("verilator")
         runner.build_dir = BUILD / "sim"
     else:
-        runner = build(arguments.netlist, arguments.cell_models, arguments.flop_models, arguments.jobs,
-                       arguments.compiler)
+        runner = build(arguments.netlist, arguments.cell_models, arguments.flop_models, arguments.replace,
+                       arguments.jobs, arguments.compiler)
 
     # The runner checks the results file only under pytest, so it is read
     # here. A missing or unreadable file fails the run.
