@@ -137,15 +137,63 @@ testbench and checks of ``make test``. The bound property checkers of
 RTL modules that the flat netlist does not keep. The probe's counter stays
 at zero, and this case does not read it.
 
-The case fails. Each of the four line records of the transmit has 504 of
-its 512 samples different from the fixed-point model (first at sample 7,
-where the netlist gives 0 or 1 and the model 2). The record count, the
-counters, the interrupt, ``STICKY_ERR`` and ``STATUS`` checks pass. The RTL
-top, built and run once by hand in the same setup, passes the case. The
-cause is not analysed. The flat netlist is not covered by the equivalence
-proof of section 3.1, so a fault of the netlist and a fault of the cell
-models remain. Replacing the delayed pin copies of the clock-gate model by
-the pins themselves did not change the result.
+The case passes. Every sample of the four line records matches the
+fixed-point model, and the record count, the counters, the interrupt,
+``STICKY_ERR`` and ``STATUS`` checks pass as well.
+
+The case first failed. Each of the four line records had 504 of its 512
+samples different from the model (first at sample 7, where the netlist gave
+0 or 1 and the model 2), while every other check passed. The records had
+the echoes of the model at the right depths, with one sixth to one seventh
+of its RMS amplitude and a correlation with it below 0.1, as a sum of the
+channels under wrong delays would give. The cause was the wrapper. Synthesis flattens an
+unpacked array port with element 0 in the highest bits, as a packed
+concatenation of the array would place it, and the wrapper had put element
+0 in the lowest bits. The four AFE streams thus reached the netlist in
+reverse order, and every channel was delayed and weighted as a channel of
+another stream. The netlist itself was not at fault, and the wrapper now
+places stream 0 in the highest bits.
+
+The runs that located the fault are given in the table below. Each ran
+``stream_late_4`` with the same stimulus, and a run marked identical gave
+the same four records, bit for bit, as the first one. The clock-gate cell
+was replaced through the ``--replace`` option of
+``dv/netlist/netlist_sim.py`` by models kept in the build folder, not in
+the project.
+
+.. table:: Runs of the netlist case
+
+   ====================================================== ================================
+   Run                                                    Result
+   ====================================================== ================================
+   Netlist, kit models, old wrapper                       fails, 504 of 512 samples per
+                                                          line
+   Clock-gate cell replaced by a latch and an AND gate,   fails, identical
+   written like the wrapper's own simulation model
+   Clock-gate cell replaced by a wire from the clock      fails, identical
+   Another seed for the random initial state              fails, identical
+   Synthesis's word-level reference of the RTL in place   fails, identical
+   of the netlist, before cell mapping, with Yosys's
+   models of its cells
+   Reference, corrected wrapper                           passes
+   Netlist, kit models, corrected wrapper                 passes
+   ====================================================== ================================
+
+The clock gates were suspected first, because a gated clock built from a
+latch can give its edge in a later delta than the data that its flops
+capture. The cell's model is a latch that is open while the clock is low
+and an AND gate, which is also the form of the clock-gate wrapper's own
+simulation model (``rtl/common/gmb_clock_gate.sv``). At the rising edge the
+latch is closed, so the gated edge follows from the clock alone and comes
+in the same step, and the flip-flop models update with nonblocking
+assignments, so a gated flop reads the old value of its neighbour. A small
+probe of the kit's cell and flip-flop models, built the same way as the
+case, copied a counter of the free clock into flops on the gated clock
+under an enable that toggled every cycle, and matched an ungated copy in
+all 40 cycles checked. The macro pins were also ruled out. The netlist
+connects them by name, the macro libraries declare their buses from the
+most significant bit down, as the models do, and the word-level reference
+used the same models.
 
 3.3 Reset from X
 ----------------
@@ -158,7 +206,9 @@ of each of the 200 cycles after reset. The control outputs are the four
 stream readies, the five handshakes of the register port, the five of the
 memory port (``awvalid``, ``wvalid``, ``bready``, ``arvalid``, ``rready``)
 and ``o_irq``. Payload outputs, which their valid qualifies, are counted
-but not checked. The results are given in the table below.
+but not checked. The results are given in the table below. They were
+measured again after the stream order of the wrapper was corrected and did
+not change, because the harness drives every stream alike.
 
 .. table:: Control outputs of the netlist from X
 
