@@ -137,9 +137,11 @@ testbench and checks of ``make test``. The bound property checkers of
 RTL modules that the flat netlist does not keep. The probe's counter stays
 at zero, and this case does not read it.
 
-The case passes. Every sample of the four line records matches the
-fixed-point model, and the record count, the counters, the interrupt,
-``STICKY_ERR`` and ``STATUS`` checks pass as well.
+The case passes on the netlist of the current sources. Every sample of the
+four line records matches the fixed-point model, and the record count, the
+counters, the interrupt, ``STICKY_ERR`` and ``STATUS`` checks pass as well.
+From an empty build folder the target took 92 s (63 s to build, 26 s for
+the case) and at most 5.8 GB.
 
 The case first failed. Each of the four line records had 504 of its 512
 samples different from the model (first at sample 7, where the netlist gave
