@@ -145,6 +145,33 @@ counters, the interrupt, ``STICKY_ERR`` and ``STATUS`` checks pass as well.
 From an empty build folder the target took 92 s (63 s to build, 26 s for
 the case) and at most 5.8 GB.
 
+Ten more cases of ``dv/top/test_top.py`` were run once by hand on the same
+build (``--reuse-build`` of ``dv/netlist/netlist_sim.py``), with the
+results given in the table below. Three of them fail, each only on checks
+that read the delay interface of the slices (``g_slice[i].u_slice`` of the
+RTL), which the flat netlist does not keep. Those checks fail there by
+design, and so do the cover points C4 and C5 that the same monitor counts.
+Every line record of the three matched the model, and their error-to-signal
+ratios were -51.2 to -60.3 dB.
+
+.. table:: Further cases on the netlist
+
+   ======================= ========================================= =======
+   Case                    Result                                    Run
+   ======================= ========================================= =======
+   ``missing_beat``        passes                                    30 s
+   ``dead_mask_commit``    passes                                    51 s
+   ``reset_mid_traffic``   passes                                    43 s
+   ``trigger_during_tail`` passes                                    45 s
+   ``back_to_back_256``    passes                                    34 s
+   ``dma_stall_overflow``  passes                                    45 s
+   ``stream_early_4``      passes                                    28 s
+   ``single_transmit``     fails, delay interface not found          31 s
+   ``steering_sweep``      fails, delay interface not found, C4 and  123 s
+                           C5 not hit
+   ``spread_limit``        fails, delay interface not found          59 s
+   ======================= ========================================= =======
+
 The case first failed. Each of the four line records had 504 of its 512
 samples different from the model (first at sample 7, where the netlist gave
 0 or 1 and the model 2), while every other check passed. The records had
