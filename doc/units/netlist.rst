@@ -172,18 +172,18 @@ ratios were -51.2 to -60.3 dB.
    ``spread_limit``        fails, delay interface not found          59 s
    ======================= ========================================= =======
 
-The case first failed. Each of the four line records had 504 of its 512
-samples different from the model (first at sample 7, where the netlist gave
-0 or 1 and the model 2), while every other check passed. The records had
-the echoes of the model at the right depths, with one sixth to one seventh
-of its RMS amplitude and a correlation with it below 0.1, as a sum of the
-channels under wrong delays would give. The cause was the wrapper. Synthesis flattens an
-unpacked array port with element 0 in the highest bits, as a packed
-concatenation of the array would place it, and the wrapper had put element
-0 in the lowest bits. The four AFE streams thus reached the netlist in
-reverse order, and every channel was delayed and weighted as a channel of
-another stream. The netlist itself was not at fault, and the wrapper now
-places stream 0 in the highest bits.
+``stream_late_4`` failed at first. Each of the four line records had 504
+of its 512 samples different from the model (first at sample 7, where the
+netlist gave 0 or 1 and the model 2), while every other check passed. The
+records had the echoes of the model at the right depths, with one sixth to
+one seventh of its RMS amplitude and a correlation with it below 0.1, as a
+sum of the channels under wrong delays would give. The cause was the
+wrapper. Synthesis flattens an unpacked array port with element 0 in the
+highest bits, as a packed concatenation of the array would place it, and
+the wrapper had put element 0 in the lowest bits. The four AFE streams
+thus reached the netlist in reverse order, and every channel was delayed
+and weighted as a channel of another stream. The netlist itself was not at
+fault, and the wrapper now places stream 0 in the highest bits.
 
 The runs that located the fault are given in the table below. Each ran
 ``stream_late_4`` with the same stimulus, and a run marked identical gave
