@@ -120,15 +120,6 @@ corruption or hang.
        which is up to 6.2 ps faster. No DRC or LVS beyond the router's own
        check was run, because the kit has no sign-off deck and the memory
        macros have no GDS view.
-   * - K28
-     - ``make test-netlist`` fails. Run on the synthesized ``gmb_bf64``, case
-       ``stream_late_4`` gives 504 of the 512 samples of every line record
-       different from the model (first at sample 7, 0 or 1 against 2), while
-       the record count, counters, interrupt and status agree. The RTL in
-       the same setup passes.
-     - The cause, a fault of the netlist or of its simulation with the
-       kit's cell models, is not analysed, so it is treated as possible data
-       corruption and blocks a release. Netlist run document, section 3.2.
    * - K32
      - ``make equiv SYNTH_TOP=gmb_bf64`` fails. Every unit of the build is
        proved equal to its RTL under every parameter set of its instances,

@@ -24,7 +24,8 @@ the typical corner and the macro models in ``rtl/macros``. Its top module
 is renamed ``gmb_bf64_gates``, and ``dv/netlist/gmb_bf64_gates.sv`` takes
 the RTL top's name and ports around it, so the testbench top is unchanged.
 The netlist writes each unpacked array port as one vector, element 0 in the
-lowest bits, and the wrapper packs the stream ports to match.
+highest bits as a packed concatenation of the array would place it, and the
+wrapper packs the stream ports to match.
 
 2 Commands
 ==========
@@ -42,8 +43,8 @@ and must be measured again on the current sources.
    ====================================== =========================================== ====================
    ``make equiv SYNTH_TOP=gmb_bf64``      sources of ``rtl/gmb_bf64.f``               not run end to
                                                                                       end, section 3.1
-   ``make test-netlist``                  ``build/synth/gmb_bf64/gmb_bf64.v``         5 to 7.5 min
-                                                                                      build, 2 min run
+   ``make test-netlist``                  ``build/synth/gmb_bf64/gmb_bf64.v``         63 s build,
+                                                                                      26 s run
    ``make test-netlist-reset``            ``build/synth/gmb_bf64/gmb_bf64.v``         15 to 35 s
    ====================================== =========================================== ====================
 
