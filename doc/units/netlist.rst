@@ -31,10 +31,11 @@ wrapper packs the stream ports to match.
 ==========
 
 The table below gives the make targets and their run times. The times were
-taken on the shared eight-core machine under a load of 25 to 45. All
-figures of this document were measured on the RTL before the register
-file, the output DMA and the read scheduler were split into more modules,
-and must be measured again on the current sources.
+taken on the shared eight-core machine under a load of 25 to 45. The
+equivalence figures were measured on the RTL before the register file, the
+output DMA and the read scheduler were split into more modules, and must be
+measured again on the current sources. The two simulations ran on the
+netlist of the current sources.
 
 .. table:: Sign-off targets
 
