@@ -67,9 +67,6 @@ corruption or hang.
        matched either.
      - The routed netlists keep no internal RTL net names. The figures are
        given as estimates, not targets.
-   * - K20
-     - The time of one CI run on two cores is estimated, not measured.
-     - The step times on this machine are given in the README.
    * - K21
      - Mutant M035 of the power controller (the load condition of the wake
        index inverted) is waived by reasoning, not proved equivalent.
