@@ -237,9 +237,7 @@ module gmb_dma_input
   logic emit;
   logic overflow;
 
-  // Qualified by the stage valid, which every packer's emit already holds,
-  // so that an unreset record index reads no unknown value after reset.
-  assign emit     = s2_valid_r && packer_emit[s2_record_r];
+  assign emit     = packer_emit[s2_record_r];
   assign overflow = emit && !i_reserve;
 
   // ==========================================================================
