@@ -267,7 +267,8 @@ findings are listed in the table below.
 =======================
 
 The stress cases and a four-state run of the RTL from X found the two
-faults below after the second review. Both are fixed.
+faults below after the second review. The first is fixed in the
+specification. The second is open (known issues list).
 
 .. list-table:: Findings of the tests
    :header-rows: 1
@@ -291,11 +292,14 @@ faults below after the second review. Both are fixed.
      - Top-level ``test_stress_large`` (``no_overlap_long_stall``), which
        measures the stop of every node against these bounds.
    * - T2
-     - The output DMA's input stage read the emit of its packers with a
+     - The output DMA's input stage reads the emit of its packers with a
        record index that has no reset, so from an unknown start the line
-       FIFO's write controls were unknown after reset.
+       FIFO's write controls are unknown after reset in a four-state
+       simulation. In hardware the read has no effect, because every
+       packer's emit is low outside a valid line.
      - low
-     - The emit is qualified by the stage valid, which every packer's emit
-       already holds, so the read has no effect outside a valid line.
-     - Output DMA unit test ``test_output_dma``. The four-state run from
-       X that found it was not repeated after the change.
+     - Qualifying the emit by the stage valid was tried. It changed the
+       synthesized small build so that an unrelated path of the offset
+       interpolator missed by 16.6 ps, so it was taken back.
+     - Not covered. The finding was seen in a four-state RTL run from X
+       that is not part of the tests.

@@ -75,7 +75,11 @@ The table below gives the two builds. Slacks are in ps.
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
 Both builds meet the clock, measured on the same tree with the split
-registers, DMA and read scheduler. The large build once missed it by 44 ps
+registers, DMA and read scheduler. The margin is small and moves with
+changes elsewhere in the build: with one extra gate in the output DMA's
+input stage the small build missed by 16.6 ps (total -33.5 ps, 762,175
+cells) on the offset interpolator path ``i1_fraction_r`` to ``i2_low_r`` of
+slice 4, and the large build kept +6.7 ps, so that change was taken back. The large build once missed it by 44 ps
 on 38 endpoints, from port ``i_axil_awaddr`` through the write decode to the
 channel table of the register banks (section 4), before the channel word was
 written one cycle after the host write, from registers.
