@@ -76,7 +76,7 @@ help:
 	@echo "make mutants           every row of the mutant table"
 	@echo "make formal            every proof job under formal/"
 	@echo "make mutants-ci        rows of the units in dv/mutants/ci_units.txt"
-	@echo "make mutants-draw      append N drawn rows to the mutant table (UNITS= limits the folders)"
+	@echo "make mutants-draw      append N drawn rows to the mutant table (UNITS= limits the folders, SINCE= to changed lines)"
 	@echo "make mutants-relocate  give rows whose line moved its new place in the table"
 	@echo "make synth             synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make equiv             equivalence of $(SYNTH_TOP), unit by unit for the builds"
@@ -228,7 +228,7 @@ mutants-ci:
 
 mutants-draw:
 	@test -n "$(N)" || { echo "error: give the number of rows, as in make mutants-draw N=30" >&2; exit 1; }
-	$(PYTHON) dv/mutants/draw.py --count $(N) $(if $(UNITS),--units $(UNITS))
+	$(PYTHON) dv/mutants/draw.py --count $(N) $(if $(UNITS),--units $(UNITS)) $(if $(SINCE),--changed-since $(SINCE))
 
 # ============================================================================
 # Formal

@@ -136,7 +136,25 @@ def applicable(code):
 # ============================================================================
 
 
-def candidates(units=None):
+def changed_lines(revision):
+    """Lines of rtl/ added or changed since revision, by file."""
+    diff = subprocess.run(
+        ["git", "diff", "--unified=0", "--no-color", revision, "--", "rtl"],
+        cwd=REPO, capture_output=True, text=True, check=True,
+    ).stdout
+    lines = {}
+    current = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            current = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and current:
+            start, _, count = re.match(r"@@ -\S+ \+(\d+)(,(\d+))? @@", text).groups()
+            count = 1 if count is None else int(count)
+            lines.setdefault(current, set()).update(range(int(start), int(start) + count))
+    return lines
+
+
+def candidates(units=None, changed=None):
     found = {"control": [], "data": []}
     for path in sorted((REPO / "rtl").glob("*/**/*.sv")):
         relative = path.relative_to(REPO)
@@ -144,6 +162,8 @@ def candidates(units=None):
         if unit in SKIPPED_FOLDERS or str(relative) in SKIPPED_FILES:
             continue
         if units and unit not in units:
+            continue
+        if changed is not None and str(relative) not in changed:
             continue
 
         # Code under `ifndef SYNTHESIS is left out: it holds the assertions.
@@ -173,6 +193,8 @@ def candidates(units=None):
             if ASSERTION.search(code) or RESET.search(code):
                 continue
             if not applicable(code):
+                continue
+            if changed is not None and number not in changed[str(relative)]:
                 continue
             kind = "control" if CONTROL.search(code) else "data"
             found[kind].append(f"{relative}:{number}")
@@ -222,6 +244,7 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--default-test", help="test of units without a unit test")
     parser.add_argument("--units", nargs="*", help="draw from these unit folders only, as for a unit that joins")
+    parser.add_argument("--changed-since", metavar="REVISION", help="draw from lines added or changed since REVISION only")
     args = parser.parse_args()
 
     if not SEED_FILE.is_file():
@@ -236,7 +259,8 @@ def main():
     next_id = 1 + max([int(row["id"].lstrip("M")) for row in rows] + drawn, default=0)
 
     quota = {"control": (args.count + 1) // 2, "data": args.count // 2}
-    found = candidates(args.units)
+    changed = changed_lines(args.changed_since) if args.changed_since else None
+    found = candidates(args.units, changed)
     new_rows = []
     draw_index = 0
     for kind in ("control", "data"):
