@@ -62,15 +62,49 @@ def read_expected_failures():
     return expected
 
 
+def check_id(item):
+    """Id of a test as dv/expected_failures.txt names it, from the repository root."""
+    path = Path(item.path).resolve().relative_to(DV.parent).as_posix()
+    return path + item.nodeid[item.nodeid.index("::"):]
+
+
+EXPECTED = pytest.StashKey[dict]()
+
+# Listed tests that ran, with their outcome and known issue
+LISTED_OUTCOMES = []
+
+
+def pytest_configure(config):
+    # Read here so that the controller of a parallel run refuses a bad list
+    # before any worker starts.
+    config.stash[EXPECTED] = read_expected_failures()
+
+
 def pytest_collection_modifyitems(session, config, items):
-    expected = read_expected_failures()
+    expected = config.stash[EXPECTED]
     for item in items:
-        node = item.nodeid if item.nodeid.startswith("dv/") else f"dv/{item.nodeid}"
-        if node in expected:
-            item.add_marker(pytest.mark.xfail(reason=f"listed as {expected[node]}", strict=False))
+        issue = expected.get(check_id(item))
+        if issue is not None:
+            item.add_marker(pytest.mark.xfail(reason=f"listed as {issue}", strict=False))
 
     def rank(item):
         path = str(Path(item.fspath).resolve().relative_to(DV))
         return LONG_FIRST.index(path) if path in LONG_FIRST else len(LONG_FIRST)
 
     items.sort(key=rank)
+
+
+def pytest_runtest_logreport(report):
+    reason = getattr(report, "wasxfail", "")
+    if reason.startswith("listed as "):
+        outcome = "passed" if report.passed else "failed"
+        LISTED_OUTCOMES.append((report.nodeid, outcome, reason.split()[-1]))
+
+
+def pytest_terminal_summary(terminalreporter):
+    if not LISTED_OUTCOMES:
+        return
+    terminalreporter.section("tests listed in dv/expected_failures.txt")
+    for nodeid, outcome, issue in LISTED_OUTCOMES:
+        note = ", so its line can be removed" if outcome == "passed" else ""
+        terminalreporter.write_line(f"{nodeid} {outcome}, known issue {issue}{note}")

@@ -2,7 +2,7 @@
 # top_build.py  Build and run the testbench top on the simulator
 # ============================================================================
 
-import os
+from pathlib import Path
 
 import pytest
 
@@ -48,14 +48,37 @@ def run_top(runner, build, test_module, testcase):
                    extra_env={"GMB_TB_BUILD": build})
 
 
-def plan_cases(plan, known_failures):
-    """Parametrize decorator for a pytest test from its cases in plan."""
-    def cases(name):
-        params = []
-        for case in plan[name]:
-            marks = []
-            if case in known_failures:
-                marks.append(pytest.mark.xfail(reason=known_failures[case], strict=False))
-            params.append(pytest.param(case, marks=marks, id=case))
-        return pytest.mark.parametrize("testcase", params)
-    return cases
+def runner_fixture(build, name="runner"):
+    """Module fixture that compiles one build for every test of the module."""
+    @pytest.fixture(scope="module", name=name)
+    def runner():
+        return build_top(build)
+    return runner
+
+
+def plan_test(name, cases, build, test_module, fixture="runner"):
+    """Test ``name`` of the plan, one id per testbench case."""
+    @pytest.mark.parametrize("testcase", [pytest.param(case, id=case) for case in cases])
+    def test(request, testcase):
+        run_top(request.getfixturevalue(fixture), build, test_module, testcase)
+
+    test.__name__ = test.__qualname__ = name
+    return test
+
+
+def add_plan_tests(namespace, plan, build, builds=None):
+    """Put the runner fixtures and one test per plan name into a test module.
+
+    ``builds`` gives the build of a plan name that does not run on ``build``.
+    """
+    test_module = Path(namespace["__file__"]).stem
+    builds = builds or {}
+    fixtures = {}
+    for name, cases in plan.items():
+        own = builds.get(name, build)
+        fixture = "runner" if own == build else f"runner_{own}"
+        fixtures[fixture] = own
+        namespace[name] = plan_test(name, cases, own, test_module, fixture)
+    fixtures.setdefault("runner", build)
+    for fixture, own in fixtures.items():
+        namespace[fixture] = runner_fixture(own, fixture)

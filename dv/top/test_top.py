@@ -6,7 +6,6 @@ import os
 
 import numpy as np
 import cocotb
-import pytest
 from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiResp
 
@@ -1136,110 +1135,4 @@ PLAN = {
     "test_register_races": ["interrupt_moderation", "commit_in_trigger_cycle", "clear_in_event_cycle"],
 }
 
-
-@pytest.fixture(scope="module")
-def runner():
-    return top_build.build_top(BUILD)
-
-
-# Cases that fail on the current design, each with the symptom seen. An entry
-# is removed once its case passes.
-KNOWN_FAILURES = {}
-
-
-cases = top_build.plan_cases(PLAN, KNOWN_FAILURES)
-
-
-@cases("test_one_transmit")
-def test_one_transmit(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_back_to_back")
-def test_back_to_back(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_trigger_cases")
-def test_trigger_cases(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_reset")
-def test_reset(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_sram_accesses")
-def test_sram_accesses(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_delay_bounds")
-def test_delay_bounds(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_bus_errors")
-def test_bus_errors(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_last_window")
-def test_last_window(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_mask_commit")
-def test_mask_commit(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_missing_beat")
-def test_missing_beat(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_fifo_overflow")
-def test_fifo_overflow(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_stream_skew")
-def test_stream_skew(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_producer_order")
-def test_producer_order(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_ring_full")
-def test_ring_full(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_record_errors")
-def test_record_errors(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_spread_limit")
-def test_spread_limit(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_steering")
-def test_steering(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_commit_after_prefetch")
-def test_commit_after_prefetch(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
-
-
-@cases("test_register_races")
-def test_register_races(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top", testcase)
+top_build.add_plan_tests(globals(), PLAN, BUILD)

@@ -4,7 +4,6 @@
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
 import model
@@ -562,34 +561,4 @@ PLAN = {
     "test_disable_window_end": ["window_ends_disabled"],
 }
 
-# Cases that fail on the current design, each with the symptom seen. An entry
-# is removed once its case passes.
-KNOWN_FAILURES = {}
-
-
-@pytest.fixture(scope="module")
-def runner():
-    return top_build.build_top(BUILD)
-
-
-cases = top_build.plan_cases(PLAN, KNOWN_FAILURES)
-
-
-@cases("test_review_cases")
-def test_review_cases(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_cases", testcase)
-
-
-@cases("test_trigger_phase")
-def test_trigger_phase(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_cases", testcase)
-
-
-@cases("test_missing_outer_streams")
-def test_missing_outer_streams(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_cases", testcase)
-
-
-@cases("test_disable_window_end")
-def test_disable_window_end(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_cases", testcase)
+top_build.add_plan_tests(globals(), PLAN, BUILD)

@@ -3,7 +3,6 @@
 # ============================================================================
 
 import cocotb
-import pytest
 
 import model
 from tb import top_build
@@ -46,9 +45,7 @@ async def full_width_transmit(dut):
     tb.finish()
 
 
-@pytest.fixture(scope="module")
-def runner():
-    return top_build.build_top(BUILD)
+runner = top_build.runner_fixture(BUILD)
 
 
 def test_large_build(runner):

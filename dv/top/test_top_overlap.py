@@ -4,7 +4,6 @@
 
 import numpy as np
 import cocotb
-import pytest
 from cocotb.triggers import Event
 
 import model
@@ -311,34 +310,4 @@ PLAN = {
     "test_overlap_frame_swap": ["overlap_frame_swap"],
 }
 
-# Cases that fail on the current design, each with the symptom seen. An entry
-# is removed once its case passes.
-KNOWN_FAILURES = {}
-
-
-@pytest.fixture(scope="module")
-def runner():
-    return top_build.build_top(BUILD)
-
-
-cases = top_build.plan_cases(PLAN, KNOWN_FAILURES)
-
-
-@cases("test_overlap_frame")
-def test_overlap_frame(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_overlap", testcase)
-
-
-@cases("test_overlap_skips")
-def test_overlap_skips(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_overlap", testcase)
-
-
-@cases("test_overlap_errors")
-def test_overlap_errors(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_overlap", testcase)
-
-
-@cases("test_overlap_frame_swap")
-def test_overlap_frame_swap(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_overlap", testcase)
+top_build.add_plan_tests(globals(), PLAN, BUILD)

@@ -431,39 +431,4 @@ PLAN = {
     "test_power_figures": ["power_figures"],
 }
 
-# Cases that fail on the current design, each with the symptom seen. An entry
-# is removed once its case passes.
-KNOWN_FAILURES = {}
-
-
-@pytest.fixture(scope="module")
-def runner():
-    return top_build.build_top(BUILD)
-
-
-cases = top_build.plan_cases(PLAN, KNOWN_FAILURES)
-
-
-@cases("test_power_wake")
-def test_power_wake(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_power", testcase)
-
-
-@cases("test_power_dead_slice")
-def test_power_dead_slice(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_power", testcase)
-
-
-@cases("test_power_drain")
-def test_power_drain(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_power", testcase)
-
-
-@cases("test_power_reset")
-def test_power_reset(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_power", testcase)
-
-
-@cases("test_power_figures")
-def test_power_figures(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_power", testcase)
+top_build.add_plan_tests(globals(), PLAN, BUILD)

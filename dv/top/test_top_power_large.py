@@ -3,7 +3,6 @@
 # ============================================================================
 
 import cocotb
-import pytest
 
 from tb import top_build
 from test_top import finish_run, lanes_for, make_bank
@@ -34,19 +33,12 @@ async def gated_full_width(dut):
     tb.finish()
 
 
-# Cases that fail on the current design, each with the symptom seen. An entry
-# is removed once its case passes.
-KNOWN_FAILURES = {}
+# ============================================================================
+# Runner
+# ============================================================================
 
+PLAN = {
+    "test_power_large": ["gated_full_width"],
+}
 
-@pytest.fixture(scope="module")
-def runner():
-    return top_build.build_top(BUILD)
-
-
-@pytest.mark.parametrize("testcase", [
-    pytest.param(case, id=case, marks=[pytest.mark.xfail(reason=KNOWN_FAILURES[case], strict=False)]
-                 if case in KNOWN_FAILURES else [])
-    for case in ["gated_full_width"]])
-def test_power_large(runner, testcase):
-    top_build.run_top(runner, BUILD, "test_top_power_large", testcase)
+top_build.add_plan_tests(globals(), PLAN, BUILD)

@@ -63,27 +63,10 @@ async def random_frame_run(dut):
 # Runner
 # ============================================================================
 
-# Seeds that fail on the current design, each with the symptom seen. An entry
-# is removed once its seed passes.
-KNOWN_FAILURES = {}
+runner = top_build.runner_fixture(BUILD)
 
 
-@pytest.fixture(scope="module")
-def runner():
-    return top_build.build_top(BUILD)
-
-
-def seed_params():
-    params = []
-    for seed in frame_seeds():
-        marks = []
-        if seed in KNOWN_FAILURES:
-            marks.append(pytest.mark.xfail(reason=KNOWN_FAILURES[seed], strict=False))
-        params.append(pytest.param(seed, marks=marks, id=f"seed{seed}"))
-    return params
-
-
-@pytest.mark.parametrize("seed", seed_params())
+@pytest.mark.parametrize("seed", [pytest.param(seed, id=f"seed{seed}") for seed in frame_seeds()])
 def test_random_frame(runner, seed):
     simulation.run(runner, top_build.TOPLEVEL, "test_top_random", testcase="random_frame_run",
                    extra_env={"GMB_TB_BUILD": BUILD, SEED_VARIABLE: str(seed)})

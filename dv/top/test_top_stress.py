@@ -4,7 +4,6 @@
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.triggers import RisingEdge
 
 import model
@@ -433,31 +432,4 @@ async def overlap_flush_stall(dut):
 CASES = ["no_overlap_long_stall", "overlap_flush_stall"]
 PLAN = {"test_stress": CASES, "test_stress_large": CASES}
 
-# Cases that fail on the current design, each with the symptom seen. An entry
-# is removed once its case passes.
-KNOWN_FAILURES = {}
-KNOWN_FAILURES_LARGE = {}
-
-
-@pytest.fixture(scope="module")
-def small_runner():
-    return top_build.build_top("gmb_bf64")
-
-
-@pytest.fixture(scope="module")
-def large_runner():
-    return top_build.build_top("gmb_bf128")
-
-
-small_cases = top_build.plan_cases(PLAN, KNOWN_FAILURES)
-large_cases = top_build.plan_cases(PLAN, KNOWN_FAILURES_LARGE)
-
-
-@small_cases("test_stress")
-def test_stress(small_runner, testcase):
-    top_build.run_top(small_runner, "gmb_bf64", "test_top_stress", testcase)
-
-
-@large_cases("test_stress_large")
-def test_stress_large(large_runner, testcase):
-    top_build.run_top(large_runner, "gmb_bf128", "test_top_stress", testcase)
+top_build.add_plan_tests(globals(), PLAN, "gmb_bf64", builds={"test_stress_large": "gmb_bf128"})
