@@ -136,11 +136,6 @@ corruption or hang.
      - A check takes 218 to 534 cycles (unit document of the control units),
        and a demand record can wait behind the checks of other slots. The
        test bounds the armed side by its own 1,024 cycles.
-   * - K30
-     - No test drives a trigger that arrives while a window records and
-       ``ENABLE`` is clear, which the interface specification ignores without
-       counting it.
-     - Found while writing the top-level cases.
    * - K31
      - ``gmb_power_ctrl`` and ``gmb_delay_gen`` are laid out for 128
        channels and ``gmb_ingress_front`` for eight streams, their default

@@ -91,6 +91,7 @@ permutation and gives every channel a nonzero offset.
    ``test_trigger_phase``          trigger accepted 0 to 4 cycles after the first beat of sample 0, before its tick
    ``test_missing_outer_streams``  beats missing on streams 0 and 3, at sample 0 and the last recorded sample
    ``test_disable_window_end``     ``ENABLE`` cleared mid-window, recording tail, ignored trigger holds no flag
+   ``test_disabled_trigger``       triggers with ``ENABLE`` clear while a window records and at its end, not counted
    ``test_random_frame``           seeded random frames, one case per seed of the seed list
    ``test_large_build``            one full-width transmit on ``gmb_bf128``: error-to-signal, delays
    =============================== ===================================================================================

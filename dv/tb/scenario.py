@@ -182,6 +182,10 @@ class TopRun:
         if frame_start:
             self.frame_start_held = True
 
+    def ignored_trigger(self, cycle, tx_index, frame_start):
+        """A trigger while ENABLE is clear: not counted, no flag held, nothing modelled."""
+        self.tb.timeline.schedule_trigger(cycle, tx_index, frame_start)
+
     def window_end_cycle(self, window):
         """Stream cycle of the tick of period W + 272, from which a trigger is accepted."""
         timeline = self.tb.timeline

@@ -551,6 +551,90 @@ async def window_ends_disabled(dut):
 
 
 # ============================================================================
+# 6 Triggers with ENABLE clear while a window records
+# ============================================================================
+
+
+async def check_ignored(tb, when, recording):
+    """Counters and registers that an ignored trigger must leave as they were."""
+    expected = {
+        "CNT_TRIG_OVERRUN": 0,
+        "CNT_TRANSMITS": 1,
+        "LAST_TX": 0,
+        "FRAME": 0,
+        "BANK_GEN": 1,
+    }
+    for name, want in expected.items():
+        value = await tb.read(getattr(regs, name))
+        tb.check(value == want, f"{name} reads {value} {when}, {want} expected")
+    status = await tb.read(regs.STATUS)
+    tb.check(status & regs.STATUS_COMMIT_PENDING, f"STATUS 0x{status:x} {when}: commit no longer pending")
+    tb.check(bool(status & regs.STATUS_RECORDING) == recording, f"STATUS 0x{status:x} {when}")
+    irq = await tb.check_irq_level()
+    tb.check(irq & regs.IRQ_TRIG_OVERRUN == 0, f"IRQ_STATUS 0x{irq:x} {when}: TRIG_OVERRUN set")
+
+
+@cocotb.test()
+async def trigger_disabled_while_recording(dut):
+    """A transmit of W = 512 at F-number 3 (PITCH 64) starts a frame, a bank
+    with other gains is committed at period 40, and ENABLE is cleared at
+    period 100. Two frame-start triggers come while ENABLE is clear: one at
+    period 300, while the window records, and one in the tick cycle of
+    period W + 272, which an enabled block would accept. Both are ignored.
+    CNT_TRIG_OVERRUN stays 0 and TRIG_OVERRUN clear, CNT_TRANSMITS 1,
+    LAST_TX 0, FRAME 0, BANK_GEN 1 with COMMIT_PENDING set, RECORDING set at
+    period 304 and clear after the window, and IDLE set once its records are
+    published. The window is bit-exact with ISSUED equal to the model. With
+    ENABLE set again, a transmit without a frame start stays in frame 0 on
+    the old bank, so no flag was held: bit-exact, FRAME 0, BANK_GEN 1,
+    LAST_TX 1 and RECORD_DONE the only cause."""
+    bank = make_bank(64, 512, tx_per_frame=4, pitch=64)
+    records = [gated_record(t, 48, degrees=degrees) for t, degrees in enumerate((10, -15, 5, -5))]
+    tb, run, _ = await start_monitored(dut, bank, records, seed=61, attach=False)
+
+    first = transmit(run, 0, True, records[0], lanes_for(run, bank, records[0], 1100))
+    tb.timeline.set_watchdog(run.wait_budget(first) + 8000, "window with ENABLE clear")
+    await wait_until(tb, tb.timeline.tick_cycle(first.first_beat + 40))
+
+    # Commit pending, applied only by an accepted frame start
+    other = bank.copy()
+    other.gain[:, :] = 12000
+    await run.write_shadow(other)
+    await run.commit()
+
+    await wait_until(tb, tb.timeline.tick_cycle(first.first_beat + 100))
+    await tb.write(regs.CTRL, 0)
+
+    # Ignored triggers
+    during = run.trigger_cycle(tb.timeline.tick_cycle(first.first_beat + 300))
+    run.ignored_trigger(during, 3, True)
+    run.ignored_trigger(run.window_end_cycle(first), 2, True)
+    await wait_until(tb, during + 4 * PERIOD)
+    await check_ignored(tb, "while the window records", recording=True)
+
+    await run.wait_recorded(first)
+    await run.wait_published(run.wait_budget(first))
+    status = await tb.wait_register(regs.STATUS, lambda value: value & regs.STATUS_IDLE, 2000, "STATUS.IDLE")
+    if status is not None:
+        tb.check(status & regs.STATUS_RECORDING == 0, f"STATUS 0x{status:x} after the window")
+    await check_ignored(tb, "after the window", recording=False)
+
+    # ENABLE again, next transmit without a frame start
+    await run.enable()
+    second = transmit(run, 1, False, records[1], lanes_for(run, bank, records[1], 1101))
+    tb.check(second.frame == first.frame == 0 and second.bank.gain[0, 0] == bank.gain[0, 0],
+             f"model: frames {first.frame} and {second.frame}, gain {second.bank.gain[0, 0]}")
+    tb.timeline.set_watchdog(run.wait_budget(second) + 4000, "second window")
+    await run.wait_recorded(second)
+    await run.wait_published(run.wait_budget(second))
+    await finish_run(tb, run)
+    for name, want in (("FRAME", 0), ("BANK_GEN", 1), ("LAST_TX", 1)):
+        value = await tb.read(getattr(regs, name))
+        tb.check(value == want, f"{name} reads {value} after the second transmit, {want} expected")
+    tb.finish()
+
+
+# ============================================================================
 # Runner
 # ============================================================================
 
@@ -559,6 +643,7 @@ PLAN = {
     "test_trigger_phase": ["trigger_before_first_tick"],
     "test_missing_outer_streams": ["missing_beat_outer_streams"],
     "test_disable_window_end": ["window_ends_disabled"],
+    "test_disabled_trigger": ["trigger_disabled_while_recording"],
 }
 
 top_build.add_plan_tests(globals(), PLAN, BUILD)
