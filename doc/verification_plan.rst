@@ -305,7 +305,37 @@ on the current design is listed with its known issue in
 CI. Synthesis, layout and equivalence (``make synth``, ``make pnr``) run
 outside CI.
 
-6 Formal proofs
+6.1 CI step times
+-----------------
+
+Two runs of ``.ci/run`` on clean clones took the times below, in seconds,
+on one machine with 8 cores. The first was held to 6 of its cores and ran
+alone, on the RTL and tests of this tree without ``test_disabled_trigger``,
+which was added after it. The second was held to 2 cores, on the same RTL
+and tests before the layout and netlist sign-off files were added, while
+other work ran on the other six. Lint, elaboration and the proofs run
+beside the tests, so their times overlap.
+
+.. table:: CI step times
+
+   ========================= ========== ========== ================================================
+   Step                      6 cores    2 cores    Result
+   ========================= ========== ========== ================================================
+   ``make test``             965        2,424      213 tests passed
+   ``make coverage``         5          7          99.4 % of lines, 99.2 % of branches of ``rtl/``,
+                                                   every cover point hit
+   ``make lint``             970        2,431      passed (beside the tests)
+   ``make elab``             970        2,431      passed (beside the tests)
+   ``make test-four-state``  74         125        wrapper tests and both top-level runs pass
+   ``make mutants``          353        1,211      27 killed, 4 proved equivalent, 1 waived
+   ``make formal``           1,397      103        3 proofs passed, 36 to 89 s each on 6 cores
+   Whole run                 1,400      3,873
+   ========================= ========== ========== ================================================
+
+On 6 cores the proofs start with the tests and their step is timed to the
+end of the run. On 2 cores they start after the mutants.
+
+7 Formal proofs
 ===============
 
 ``make formal`` proves the three properties of the requirements with

@@ -200,6 +200,20 @@ clock passes.
                             after the window so that the recording tail ends at its limit
    ======================== ==================================================================
 
+The top-level power tests of the verification plan run the controller in
+both builds. The share of slice-cycles with each clock on, over the span
+from the trigger to the last record of one transmit, is given in the next
+table. These are measured figures, not targets.
+
+.. table:: Gated clocks, one transmit
+
+   ====================================================== ================ ================ =========================================
+   Transmit                                               Compute clock    Recording clock  Measured by
+   ====================================================== ================ ================ =========================================
+   Small build, W = 2,048, F-number 1, ``PITCH`` 256      0.7277           0.9972           ``make test``, ``test_power_figures``
+   Large build, W = 1,024, F-number 1, ``PITCH`` 128      0.4677           0.9897           ``make test``, ``test_power_large``
+   ====================================================== ================ ================ =========================================
+
 7 Power Figures
 ===============
 
