@@ -58,6 +58,7 @@ def runner_fixture(build, name="runner"):
 
 def plan_test(name, cases, build, test_module, fixture="runner"):
     """Test ``name`` of the plan, one id per testbench case."""
+    @pytest.mark.usefixtures(fixture)
     @pytest.mark.parametrize("testcase", [pytest.param(case, id=case) for case in cases])
     def test(request, testcase):
         run_top(request.getfixturevalue(fixture), build, test_module, testcase)
