@@ -354,6 +354,61 @@ The record of the window must be fetched and validated by the tick of period
 its timeline, but no line of it is formed or written. The next window then has
 no overlap partner.
 
+5.1 Latest record read
+----------------------
+
+The sequencer reads a record in one of two ways. A record is prefetched when
+the trigger of an earlier transmit asked for it as that trigger's ``t + 1``
+or ``t + 2`` record, so its read is issued before the trigger of transmit
+``t`` and may still be outstanding then. A record is demand-fetched when no
+slot holds it, for the bank generation of its trigger, when the trigger is
+accepted in cycle ``c``. Its read is then presented ahead of the prefetch
+reads of that trigger, from cycle ``c + 4`` when a slot is free and no
+earlier read still waits for ``arready``, and later otherwise.
+
+A record is checked after the last beat of its read, the R handshake with
+``rlast`` in cycle ``r``. Records are checked one at a time, in the order and
+with the check time ``C`` given in the specification (Check schedule). A
+record is armed in time when its slot is armed in or before cycle ``d``, the
+cycle of the tick of period 240, which comes 2,160 cycles after the tick of
+period 0. Otherwise it is late, so the window is skipped, ``CNT_REC_LATE``
+increments and ``RECORD_ERROR`` is raised. A burst with an error response
+on any beat is not checked. It is counted in ``CNT_REC_BUS_ERR`` when
+``r + 1 <= d`` and is late otherwise.
+
+The next table gives the latest last beat for which a record is armed in
+time whatever the other slots do. The worst case is a record with the
+longest check that finds a check of the same length started in the cycle of
+its last beat. Both kinds of fetch have the same bound, because the record of
+the newest window is checked before any other waiting record.
+
+.. table:: Latest last beat of a record read
+
+   ================ ======================== ============= ============================ =================================
+   Fetch            Read presented           Checks ahead  Last beat, 64 channels       Last beat, 128 channels
+   ================ ======================== ============= ============================ =================================
+   Prefetched       before trigger ``t``     at most 1     ``d - 1008`` (112 periods)   ``d - 1072`` (119 periods, 1 cycle)
+   Demand-fetched   from cycle ``c + 4``     at most 1     ``d - 1008`` (112 periods)   ``d - 1072`` (119 periods, 1 cycle)
+   ================ ======================== ============= ============================ =================================
+
+Because ``d`` comes 2,161 to 2,169 cycles after ``c``, a demand read that is
+presented in cycle ``c + 4`` has at least 1,149 cycles on the small build and
+1,085 on the large one from its presentation to its last beat.
+
+For a given record and last beat the outcome follows from two rules.
+
+1. A prefetched record whose last beat comes in or before cycle ``c + 1`` is
+   armed in time.
+2. For any other record let ``s`` be ``r + 1`` when no check runs in cycle
+   ``r + 1``, and otherwise the cycle in which the running check arms its
+   slot. The record is armed in cycle ``s + C`` and is in time exactly when
+   ``s + C <= d``. A check that starts in cycle ``s'`` with check time ``C'``
+   runs in cycles ``s'`` to ``s' + C' - 1``.
+
+With no check running, the second rule gives ``r <= d - C - 1``, which is
+``d - 505`` for the longest check of the small build and ``d - 537`` for the
+large build.
+
 6 Line records and ring
 =======================
 

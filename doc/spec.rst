@@ -554,6 +554,52 @@ A rejected record, a record read with an error response and a record not
 armed by the deadline skip the transmit. Each increments its counter and
 raises ``RECORD_ERROR``.
 
+11.3 Check schedule
+-------------------
+
+One checker validates the slots, one record at a time. A slot joins the
+queue of the checker in the cycle after the last beat of its read. A burst
+with an error response on any beat is not checked, and its slot is armed
+with the error in that cycle. Whenever the checker is free it starts the
+waiting slot that is bound to the newest window, or else the waiting slot
+with the lowest number. A demand-fetched slot is bound from the cycle in
+which its read is presented. A prefetched slot is bound from cycle
+``c + 3`` for a trigger accepted in cycle ``c``. A slot that is discarded, or released at the
+deadline, before its check starts is never checked, but a check that has
+started always runs to its end.
+
+A check that starts in cycle ``s`` arms its slot in cycle ``s + C``, and the
+next check can start in that cycle. All ten rules are evaluated for every
+record, and a broken rule does not end a check early. The check time ``C``
+therefore depends only on the channel count ``N`` of the build and on two
+conditions of the record, as the table below gives. In the table a record
+has an aperture when ``Xm`` exists (section 11.2). ``S4`` and ``F`` are
+those of rule V10, taken from the record's fields whether or not they are
+valid.
+
+.. table:: Check time
+
+   ======================================= ============= ========== ===========
+   Record                                  ``C``         ``N = 64`` ``N = 128``
+   ======================================= ============= ========== ===========
+   no aperture                             ``188 + N/2`` 220        252
+   aperture, ``S4 * F > 2^18``             ``468 + N/2`` 500        532
+   aperture, ``S4 * F <= 2^18``            ``472 + N/2`` 504        536
+   ======================================= ============= ========== ===========
+
+The longest check, ``Cmax = 472 + N/2``, is that of every record with an
+aperture and ``S4 * F <= 2^18``. The product condition holds for every
+record with ``F <= 8``, and for ``F = 16`` when every line sine lies within
+plus or minus 16,384.
+
+Only the slot of the newest window can be bound and waiting, because the slot
+of an earlier window is armed or released by that window's deadline. Once a
+slot is bound it therefore waits only for the check that is running when it
+joins the queue. A bound slot whose last beat comes in cycle ``r`` is armed
+by cycle ``r + Cmax + C``, and in cycle ``r + 1 + C`` when no check runs in
+cycle ``r + 1``. A prefetched slot that joins the queue before it is bound
+is armed by cycle ``c + 2 + 2 Cmax``, well before the deadline.
+
 12 Power
 ========
 

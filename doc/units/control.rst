@@ -208,8 +208,8 @@ deadline tick.
 ------------
 
 At the tick of period 240 the window control samples the sequencer's bound
-slot. A record is armed by the deadline when its slot reached the armed state
-in a cycle before that tick. A window without an armed record, with a record
+slot. A record is armed by the deadline when its slot reads armed in the
+cycle of that tick, that is when its check ended in an earlier cycle. A window without an armed record, with a record
 read with an error response or with a rejected record is skipped, and one
 of ``CNT_REC_LATE``, ``CNT_REC_BUS_ERR`` or ``CNT_REC_REJECT`` increments for
 it. Each skipped transmit is therefore counted once, under one reason.
@@ -279,13 +279,12 @@ one 32-bit chunk per pass. The adder always takes the low bits, and every
 carry is resolved in 32-bit steps, so no add is wider than 32 bits. ``Xm``
 is found by a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)``
 with adds only.
-A check took 218 to 502 cycles on the small build and 250 to 534 cycles on
-the large build in the validation test of ``make test``, the low end when no
-channel lies inside the aperture. The check takes one record at a time. A
-transmit lasts at least 528 periods (4,752 cycles), because the next trigger
-is accepted from period ``W + 272`` with ``W`` at least 256. No more checks
-can wait than there are slots, four, so one multiplier is enough. The demand record of a transmit must still be fetched and checked
-before the deadline at period 240 (2,160 cycles).
+
+The check takes one record at a time, in the order and for the cycle
+counts of the design specification (Check schedule). A bound slot waits for
+at most the check that is running, so one multiplier is enough. The latest
+last beat that still arms a record by its deadline is given in the interface
+specification (Latest record read).
 
 5 Top level
 ===========
