@@ -128,14 +128,15 @@ corruption or hang.
        run of the target, on the tree before the registers, DMA and read
        scheduler were split. ``gmb_bf128`` was not run.
    * - K29
-     - The specification gives no bound on the time from a record's last
-       read beat to its armed slot, so the memory latency that a system must
-       meet for a demand fetch is not stated. At the top level of the small
-       build a record whose last beat came 505 cycles before the deadline
-       tick was armed and one at 504 was late (``test_review_cases``).
-     - A check takes 218 to 534 cycles (unit document of the control units),
-       and a demand record can wait behind the checks of other slots. The
-       test bounds the armed side by its own 1,024 cycles.
+     - No top-level test reads a record at the latest last beat that the
+       interface specification (Latest record read) allows, or one cycle
+       after it, for a prefetched and for a demand-fetched record, with the
+       model predicting each outcome. ``record_inside_deadline`` of
+       ``test_review_cases`` checks a demand-fetched record with the checker
+       idle only, and bounds its armed side by its own 1,024 cycles.
+     - The bound and the rule for a given record and last beat are now
+       stated, from the check schedule of the design specification. The
+       tests at the bound are still to be written.
    * - K30
      - No test drives a trigger that arrives while a window records and
        ``ENABLE`` is clear, which the interface specification ignores without
