@@ -48,9 +48,8 @@ The compute clock starts with the wake pulse ``i_wake``, which comes in the
 tick cycle of period ``w + 242``. In that cycle the unit takes the window
 identifier, ``i_wake_sample``, the transmit sine, F-number and shape of
 ``i_record``, ``i_length``, ``i_pitch`` and ``i_dead``. These hold from the
-record deadline on. The unit reads no other window event, so
-``i_window_start``, ``i_record_valid`` and ``i_skip`` are left unread. A
-slice of a skipped window gets no wake and issues nothing.
+record deadline on. The unit reads no other window event. A slice of a
+skipped window gets no wake and issues nothing.
 
 In the eight cycles after the pulse the per-channel setup runs, one channel
 per cycle through a three-stage pipeline. With ``K = 2 g - N + 1`` a constant
@@ -261,9 +260,6 @@ channel count of the build and ``SLICE_INDEX`` the slice.
    ``i_tick``           in    1                    period tick, slot 0
    ``i_slot``           in    4                    slot 0 to 8
    ``i_period``         in    16                   window period index, valid in the tick cycle
-   ``i_window_start``   in    1                    not read
-   ``i_record_valid``   in    1                    not read
-   ``i_skip``           in    1                    not read
    ``i_wake``           in    1                    wake pulse, first cycle of the compute clock
    ``i_wake_sample``    in    ``sample_index_t``   wake sample ``w``, read with ``i_wake``
    ``i_window_id``      in    ``window_id_t``      identifier of the window, read with ``i_wake``

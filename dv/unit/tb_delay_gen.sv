@@ -53,7 +53,6 @@ module tb_delay_gen
 
   logic        tick;
   logic        open_pending_r;
-  logic        record_valid;
   logic        wake;
   logic        wake_due_r;
   logic [15:0] wake_period;
@@ -66,7 +65,6 @@ module tb_delay_gen
   assign window_start = tick && (open || open_pending_r);
   assign period_now = window_start ? first_period
                     : (tick && period_r != IDLE_PERIOD) ? period_r + 1'b1 : period_r;
-  assign record_valid = tick && period_now == 16'(RECORD_DEADLINE);
 
   // One wake per window that is not skipped, at the tick of period w + 242.
   // The skip input is read directly, because a window can open in the cycle
@@ -100,7 +98,6 @@ module tb_delay_gen
   // The window's parameters are registered, because the simulator evaluates
   // all logic that hangs on a top-level input whenever any input changes.
   record_t                            record_r;
-  logic                               skip_r;
   sample_index_t                      length_r;
   logic          [   PITCH_WIDTH-1:0] pitch_r;
   logic          [LARGE_CHANNELS-1:0] dead_large_r;
@@ -114,7 +111,6 @@ module tb_delay_gen
     record_r.shape        <= shape;
     record_r.zone_bound   <= zone_bound;
     record_r.spacing_log2 <= spacing_log2;
-    skip_r                <= skip;
     length_r              <= length;
     pitch_r               <= pitch;
     dead_large_r          <= dead_large;
@@ -178,28 +174,25 @@ module tb_delay_gen
         .NUM_CHANNELS(CHANNELS),
         .SLICE_INDEX (SLICE)
     ) u_delay_gen (
-        .i_clk         (compute_clk),
-        .i_rst_n       (rst_n),
-        .i_tick        (tick),
-        .i_slot        (slot_r),
-        .i_window_start(window_start),
-        .i_record_valid(record_valid),
-        .i_skip        (skip_r),
-        .i_wake        (wake),
-        .i_wake_sample (wake_sample),
-        .i_window_id   (window_id),
-        .i_period      (period_now),
-        .i_record      (record_r),
-        .i_length      (length_r),
-        .i_pitch       (pitch_r),
-        .i_dead        (dead),
-        .o_dly_valid   (valid[unit]),
-        .i_dly_stop    (stop),
-        .o_dly_tag     (unit_tag[unit]),
-        .o_dly_channel (unit_channel[unit]),
-        .o_dly_int     (delay_int),
-        .o_dly_phase   (delay_phase),
-        .o_dly_weight  (weight)
+        .i_clk        (compute_clk),
+        .i_rst_n      (rst_n),
+        .i_tick       (tick),
+        .i_slot       (slot_r),
+        .i_wake       (wake),
+        .i_wake_sample(wake_sample),
+        .i_window_id  (window_id),
+        .i_period     (period_now),
+        .i_record     (record_r),
+        .i_length     (length_r),
+        .i_pitch      (pitch_r),
+        .i_dead       (dead),
+        .o_dly_valid  (valid[unit]),
+        .i_dly_stop   (stop),
+        .o_dly_tag    (unit_tag[unit]),
+        .o_dly_channel(unit_channel[unit]),
+        .o_dly_int    (delay_int),
+        .o_dly_phase  (delay_phase),
+        .o_dly_weight (weight)
     );
 
     // Line delays as {weight, D3, D2, D1, D0}

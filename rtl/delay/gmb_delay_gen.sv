@@ -14,13 +14,6 @@ module gmb_delay_gen
     input  logic                                    i_tick,
     input  logic          [         SLOT_WIDTH-1:0] i_slot,
     input  logic          [       PERIOD_WIDTH-1:0] i_period,
-    // Window events of the core clock, which the compute clock does not
-    // see. They stay on the port list for the slice's wiring.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                    i_window_start,
-    input  logic                                    i_record_valid,
-    input  logic                                    i_skip,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Wake, with the record and bank of the window
     input  logic                                    i_wake,
     input  sample_index_t                           i_wake_sample,
@@ -28,14 +21,14 @@ module gmb_delay_gen
     input  record_t                                 i_record,
     input  sample_index_t                           i_length,
     input  logic          [        PITCH_WIDTH-1:0] i_pitch,
-    input  logic                                    i_dead        [CHANNELS_PER_SLICE],
+    input  logic                                    i_dead       [CHANNELS_PER_SLICE],
     // Delays to the read scheduler
     output logic                                    o_dly_valid,
     input  logic                                    i_dly_stop,
     output tag_t                                    o_dly_tag,
     output logic          [CHANNEL_INDEX_WIDTH-1:0] o_dly_channel,
-    output delay_int_t                              o_dly_int     [         NUM_LINES],
-    output phase_t                                  o_dly_phase   [         NUM_LINES],
+    output delay_int_t                              o_dly_int    [         NUM_LINES],
+    output phase_t                                  o_dly_phase  [         NUM_LINES],
     output weight_t                                 o_dly_weight
 );
 

@@ -498,8 +498,6 @@ module gmb_top
         .i_wake_window (wake_window),
         .i_wake_sample (wake_sample[k]),
         .i_record      (record),
-        .i_record_valid(record_valid),
-        .i_skip        (skip),
         .i_length      (length),
         .i_pitch       (active_pitch),
         .i_remap       (remap),
