@@ -189,10 +189,19 @@ raises ``FAULT`` and sets ``WINDOW_FAULT`` in the status of every line of the
 window. The channel sample is still issued, and the data of a faulted window
 is not specified. A channel sample that waits in the issue backlog of
 section 13 and leaves it after its slot is a fault when its weight is
-nonzero, and a channel sample that finds the backlog full is lost and
-counted as one fault. A delay request that reaches the read scheduler after
-its read slot is taken at once and reads nothing. It is a fault when its
-weight is nonzero, and the channel's next sample refills the window.
+nonzero. A delay request that reaches the read scheduler after its read slot
+is taken at once and reads nothing. It is a fault when its weight is
+nonzero, and the channel's next sample refills the window.
+
+A channel sample that finds the backlog full is lost, and so is every later
+channel sample of the slice until the lost ones have left. Each lost channel
+sample is one fault. Its data is dropped, but its tag and channel are kept,
+and it leaves after the backlog, in order, as a transfer of weight zero with
+the fault flag set. The slice accumulator therefore still emits one partial
+per sample, to which a lost channel adds nothing, and the last handover of
+the window always comes (section 12.2). The faults of the backlog are
+counted in the cycle in which the channel sample is due, when it enters the
+backlog or is lost, so they fall while its window records.
 
 5 Geometry
 ==========
@@ -628,6 +637,17 @@ no stop from the cascade the handover of sample ``n`` comes in cycle 14 after
 the tick of period ``n + L`` (section 12.5), so the compute clock of a slice
 that no later window needs stops after slot 5 of period ``W + 272``.
 
+A stop from the cascade delays the handover, and the compute clock then
+stops in the cycle after the delayed last handover. Let the cascade stop the
+slice for the last time in cycle ``r - 1``, after the slot of the window's
+last channel sample, and let ``N`` be the number of the window's channel
+samples that wait in the backlog or are lost and have not left in cycle
+``r``. ``N`` is at most eight plus the number of lost channel samples. From
+cycle ``r + 1`` the read scheduler hands on one of them per cycle, and each
+reaches the handover eight cycles after it leaves, so the last handover
+comes no later than cycle ``r + N + 8`` and the compute clock is low from
+cycle ``r + N + 9``.
+
 The recording clock of a slice is enabled while the window control's
 ``recording`` is high, except that a slice that never wakes in the window
 stops recording from the tick of period ``WAKE_PERIOD``. Its lane writes in
@@ -713,7 +733,12 @@ while stop is high. Stop originates only in the cascade. The read
 scheduler keeps its period schedule. It presents each channel sample in its
 slot, and a transfer held there by stop waits in a backlog of eight entries
 that drains at one entry per period. A transfer that leaves the backlog late,
-or that finds it full and is lost, is a window fault (section 4.4).
+or that finds it full and is lost, is a window fault (section 4.4). A lost
+transfer keeps its place in the order. Its tag and channel leave after the
+backlog with weight zero, so every interface after the read scheduler still
+carries channels 0 to 7 of every sample it owns. The read scheduler keeps the
+lost transfers of two windows, the draining one and the newest, which is the
+most that a slice holds open (section 12.2).
 
 In specified operation no stop reaches the read scheduler. At the pace of
 section 12.5 no node waits for a partial, and the corrector's 16-token input
