@@ -110,7 +110,8 @@ weight is nonzero. A transfer that could not be presented in its slot
 because the engines held the stage (``i_eng_stop``) waits in the issue
 backlog, leaves later and is a fault when its weight is nonzero. A
 transfer that finds the backlog full is lost and raises one
-``o_fault_event`` pulse of its own. The data of all three is not
+``o_fault_event`` pulse of its own. It still leaves later, with weight zero
+and ``o_eng_fault`` set (section 3). The data of all three is not
 specified.
 
 The written and overwritten checks are computed from the request's sample
@@ -135,14 +136,28 @@ The backlog drains by one entry per period (the cycle before slot 8 has no
 issue), so it absorbs a stop of nine cycles. In specified operation no stop
 reaches the buffer (Design Specification, section Internal interfaces).
 
-A due transfer that finds the backlog full is dropped. The drop raises one
-``o_fault_event`` pulse, which the registers count in ``CNT_WIN_FAULT`` and
-the window control turns into ``STICKY_ERR[0]``, ``FAULT`` and
-``WINDOW_FAULT`` of the recording window, as for any window fault. When a
-drop and a faulted issue leaving the backlog fall in one cycle, the second
-pulse follows in the next cycle. The slice accumulator then misses a channel
-of that sample, which its assertion ``a_channel_order`` reports in
-simulation, and the partials of that sample are not specified.
+A due transfer that finds the backlog full is lost. Its data is dropped,
+and its tag and channel open a run of lost transfers, kept as the oldest
+not yet handed on and the newest. Every later due transfer joins the run
+until the run has left, so the run stays behind the backlog in the issue
+order. Once the backlog is empty, the run leaves at one transfer per cycle
+with weight zero and the fault flag set. A lost transfer carries the last
+flag when its sample is the newest lost one and that one carried it. The
+slice accumulator therefore receives channels 0 to 7 of every sample, and
+the last handover of the window comes however long the stop was. The
+scheduler keeps two runs, one for the draining window and one for the
+newest, because the next window can wake the slice while the earlier one
+drains.
+
+Each due transfer raises at most one ``o_fault_event`` pulse, in the cycle
+after it is due: when it is lost, when it enters the backlog with a nonzero
+weight, or when it carries a window fault. A transfer that enters the
+backlog always leaves after its slot, so counting it on entry gives the
+count of late weighted transfers, and the pulse falls while the window
+records. The registers count the pulses in ``CNT_WIN_FAULT``, and the window
+control turns them into ``STICKY_ERR[0]``, ``FAULT`` and ``WINDOW_FAULT`` of
+the recording window, as for any window fault. The number of transfers that
+leave with ``o_eng_fault`` set equals the number of pulses.
 
 4 Ports
 =======
@@ -224,9 +239,9 @@ slots 0 to 7, so no bank sees two accesses in a cycle.
 The compute clock stops only after the slice accumulator has handed over
 the partials of the window's last sample, at least six cycles after the
 last issue of the window. Every transfer of that sample has then left the
-backlog, every issue flag is clear, the read enables and the load valid
-returned low one cycle after the last read and a deferred fault event has
-been sent. Every valid, event and RAM enable that leaves the scheduler is
+backlog and the runs of lost transfers, every issue flag is clear, the read
+enables and the load valid returned low one cycle after the last read and
+the last fault event has been sent. Every valid, event and RAM enable that leaves the scheduler is
 therefore low while its clock is stopped.
 
 The SRAM accesses per channel are one write per period for a live channel,
@@ -250,7 +265,9 @@ The concurrent assertions in the table below are compiled in simulation.
    ``a_window_start_at_tick``   ``i_window_start`` comes with a tick
    ``a_issue_held``             no transfer is offered while the issue stage holds one
    ``a_backlog_count``          the backlog count stays within its depth
-   ``a_no_third_event``         at most two fault events meet in one cycle
+   ``a_lost_after_backlog``     no transfer enters the backlog or goes direct while a run waits
+   ``a_lost_in_order``          a lost transfer follows the newest of its window's run
+   ``a_two_lost_windows``       a third window never loses a transfer while two runs wait
    ``a_engine_hold``            the issue stage holds under ``i_eng_stop``
    ``a_request_held``           a stopped request stays valid and unchanged
    ``a_read_in_channel_slot``   a bank read happens in the slot of its channel
@@ -260,6 +277,7 @@ The concurrent assertions in the table below are compiled in simulation.
    ``c_late_request``           cover: a request accepted after its slot
    ``c_backlog_used``           cover: a transfer enters the backlog
    ``c_backlog_overflow``       cover: a transfer finds the backlog full
+   ``c_lost_across_windows``    cover: runs of two windows wait
    ============================ ===============================================================
 
 7 Verification
@@ -284,8 +302,11 @@ from the Design Specification, section Sample buffer. It runs with
    ``window_faults``    delays beyond both bounds, a 21-sample spread, one late request and
                         the late requests behind it, fault flags and fault events
    ``engine_stop``      stops of one to three cycles, order kept, late issues faulted
-   ``backlog_overflow`` a stop of 20 cycles: lost transfers left out in order, one fault event
-                        per lost or late weighted transfer, exact transfers before the stop
+   ``backlog_overflow`` a stop of 20 cycles and one over the window's last sample: every
+                        request leaves once in order, a lost one with weight zero, the fault
+                        flag and the last flag of its sample, runs across a sample boundary
+                        and over channel 7 of the last sample, one fault event per lost or late
+                        weighted transfer, exact transfers before the first stop
    ``late_wake``        compute clock gated until the wake at sample 60: no edge before it,
                         accept schedule, empty windows, bounds at ``+248`` and ``-248``, a word
                         not yet written, a spread past the window, scheduler outputs and bank

@@ -117,7 +117,7 @@ module gmb_read_issue
 
   // A due issue that meets a held engine stage waits in the backlog and
   // leaves late, so it is a fault when weighted. A due issue that finds the
-  // backlog full is lost and reported as a fault of its own.
+  // backlog full is lost and is a fault of its own.
   typedef struct packed {
     logic [CHANNEL_WIDTH-1:0]    channel;
     tag_t                        tag;
@@ -132,15 +132,17 @@ module gmb_read_issue
 
   issue_t                           due_issue;
   issue_t                           backlog_head;
+  issue_t                           lost_issue;
   issue_t                           next_issue;
   logic                             issue_due;
   logic                             direct;
-  logic                             backlog_request;
   logic                             backlog_push;
   logic                             backlog_pop;
   logic                             backlog_full;
   logic                             backlog_empty;
-  logic                             overflow;
+  logic                             lose;
+  logic                             lost_pending;
+  logic                             lost_pop;
   logic                             next_fault;
   logic   [BACKLOG_COUNT_WIDTH-1:0] backlog_count;
 
@@ -155,12 +157,14 @@ module gmb_read_issue
     end
   end
 
-  assign issue_due = issue_slot && armed_r[issue_channel];
-  assign direct = issue_due && backlog_empty && !i_issue_stop;
-  assign backlog_request = issue_due && !direct;
-  assign backlog_push = backlog_request && !backlog_full;
-  assign overflow = backlog_request && backlog_full;
-  assign backlog_pop = !backlog_empty && !i_issue_stop;
+  // Once an issue is lost, every later one is lost too until the lost ones
+  // have left, so that they keep their place behind the backlog.
+  assign issue_due    = issue_slot && armed_r[issue_channel];
+  assign direct       = issue_due && backlog_empty && !lost_pending && !i_issue_stop;
+  assign backlog_push = issue_due && !direct && !backlog_full && !lost_pending;
+  assign lose         = issue_due && !direct && !backlog_push;
+  assign backlog_pop  = !backlog_empty && !i_issue_stop;
+  assign lost_pop     = backlog_empty && lost_pending && !i_issue_stop;
 
   gmb_sync_fifo #(
       .DEPTH(BACKLOG_DEPTH),
@@ -177,28 +181,132 @@ module gmb_read_issue
       .o_count(backlog_count)
   );
 
-  assign next_issue = backlog_pop ? backlog_head : due_issue;
+  // ==========================================================================
+  // Lost issues
+  // ==========================================================================
+
+  // Lost issues of one window form a run of consecutive channel samples,
+  // kept as the oldest not yet handed on and the newest. Each leaves with
+  // weight zero, so the accumulator still closes every sample. The draining
+  // window and the newest one can each hold a run, run 0 being the older.
+  localparam int LOST_RUNS = 2;
+
+  typedef struct packed {
+    logic                     valid;
+    window_id_t               window;
+    sample_index_t sample;
+    logic [CHANNEL_WIDTH-1:0] channel;
+    sample_index_t            newest_sample;
+    logic [CHANNEL_WIDTH-1:0] newest_channel;
+    logic                     newest_last;
+  } lost_run_t;
+
+  lost_run_t lost_r  [LOST_RUNS];
+  lost_run_t lost_nxt[LOST_RUNS];
+  lost_run_t opened;
+  logic      run_end;
+
+  assign lost_pending = lost_r[0].valid;
+  assign run_end = lost_r[0].sample == lost_r[0].newest_sample &&
+      lost_r[0].channel == lost_r[0].newest_channel;
+
+  always_comb begin
+    opened                = '0;
+    opened.valid          = 1'b1;
+    opened.window         = due_issue.tag.window;
+    opened.sample         = due_issue.tag.sample;
+    opened.channel        = due_issue.channel;
+    opened.newest_sample  = due_issue.tag.sample;
+    opened.newest_channel = due_issue.channel;
+    opened.newest_last    = due_issue.tag.last;
+  end
+
+  always_comb begin
+    lost_nxt = lost_r;
+
+    // Oldest of run 0 handed on
+    if (lost_pop) begin
+      {lost_nxt[0].sample, lost_nxt[0].channel} = {lost_r[0].sample, lost_r[0].channel} + 1'b1;
+      lost_nxt[0].valid = !run_end;
+    end
+
+    // Newest run extended, or a run opened
+    if (lose) begin
+      if (lost_r[1].valid) begin
+        lost_nxt[1].newest_sample  = opened.newest_sample;
+        lost_nxt[1].newest_channel = opened.newest_channel;
+        lost_nxt[1].newest_last    = opened.newest_last;
+      end else if (lost_r[0].valid && lost_r[0].window == opened.window) begin
+        lost_nxt[0].valid          = 1'b1;
+        lost_nxt[0].newest_sample  = opened.newest_sample;
+        lost_nxt[0].newest_channel = opened.newest_channel;
+        lost_nxt[0].newest_last    = opened.newest_last;
+      end else if (lost_r[0].valid) begin
+        lost_nxt[1] = opened;
+      end else begin
+        lost_nxt[0] = opened;
+      end
+    end
+
+    // Run 1 moves up once run 0 is empty
+    if (!lost_nxt[0].valid) begin
+      lost_nxt[0]       = lost_nxt[1];
+      lost_nxt[1].valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int run = 0; run < LOST_RUNS; run++) begin
+      if (!i_rst_n) begin
+        lost_r[run].valid <= 1'b0;
+      end else if (lost_nxt[run].valid) begin
+        lost_r[run] <= lost_nxt[run];
+      end else begin
+        lost_r[run].valid <= 1'b0;
+      end
+    end
+  end
+
+  // Every channel of the newest sample carries its last flag
+  always_comb begin
+    lost_issue            = '0;
+    lost_issue.channel    = lost_r[0].channel;
+    lost_issue.tag.window = lost_r[0].window;
+    lost_issue.tag.sample = lost_r[0].sample;
+    lost_issue.tag.last   = lost_r[0].newest_last && lost_r[0].sample == lost_r[0].newest_sample;
+    lost_issue.fault      = 1'b1;
+  end
+
+  // ==========================================================================
+  // Issue and fault event
+  // ==========================================================================
+
+  always_comb begin
+    if (backlog_pop) begin
+      next_issue = backlog_head;
+    end else if (lost_pop) begin
+      next_issue = lost_issue;
+    end else begin
+      next_issue = due_issue;
+    end
+  end
+
   assign next_fault = next_issue.fault || (backlog_pop && next_issue.weight != '0);
 
-  // A full backlog can lose a due issue in the cycle in which a faulted
-  // issue leaves it, so a second event of a cycle is sent one cycle later.
-  logic       fault_event_r;
-  logic       deferred_r;
-  logic [1:0] event_total;
-
-  assign event_total = 2'(deferred_r) + 2'((direct || backlog_pop) && next_fault) + 2'(overflow);
+  // Faults of the backlog are counted when the issue is due, so at most one
+  // event falls in a cycle and it belongs to the recording window.
+  logic fault_event_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fault_event_r <= 1'b0;
-      deferred_r    <= 1'b0;
     end else begin
-      fault_event_r <= (event_total != '0);
-      deferred_r    <= (event_total > 2'd1);
+      fault_event_r <= (direct && due_issue.fault) || lose ||
+          (backlog_push && (due_issue.fault || due_issue.weight != '0));
     end
   end
 
-  assign o_issue_valid = direct || backlog_pop;
+  assign o_issue_valid = direct || backlog_pop || lost_pop;
   assign o_issue_channel = next_issue.channel;
   assign o_issue_tag = next_issue.tag;
   assign o_issue_weight = next_issue.weight;
@@ -222,10 +330,24 @@ module gmb_read_issue
   cover property (@(posedge i_clk) disable iff (!i_rst_n) backlog_push);
 
   c_backlog_overflow :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) overflow);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lose && !lost_pending);
 
-  a_no_third_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_total < 2'd3);
+  c_lost_across_windows :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lost_r[1].valid);
+
+  a_lost_after_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lost_pending |-> !backlog_push && !direct);
+
+  a_two_lost_windows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lose && lost_r[1].valid |-> due_issue.tag.window == lost_r[1].window);
+
+  a_lost_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lose && lost_pending && !lost_r[1].valid && due_issue.tag.window == lost_r[0].window |->
+      {due_issue.tag.sample, due_issue.channel} ==
+      {lost_r[0].newest_sample, lost_r[0].newest_channel} + 1'b1);
 
   a_backlog_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
