@@ -78,6 +78,7 @@ class Request:
         self.phases = list(phases)
         self.weight = weight
         self.window = window
+        self.last = False
         self.late = False
         self.late_by = 0
         self.planned = None
@@ -288,7 +289,7 @@ class Bench:
             dut.dly_valid.value = 1
             dut.dly_window.value = request.window
             dut.dly_sample.value = request.sample
-            dut.dly_last.value = 0
+            dut.dly_last.value = int(request.last)
             dut.dly_channel.value = request.channel
             dut.dly_int.value = pack(request.delays, 16)
             dut.dly_phase.value = pack(request.phases, 6)
@@ -310,6 +311,7 @@ class Bench:
                     "cycle": self.cycle,
                     "sample": int(dut.eng_sample.value),
                     "window_id": int(dut.eng_window_id.value),
+                    "last": int(dut.eng_last.value),
                     "channel": int(dut.eng_channel.value),
                     "window": int(dut.eng_window.value),
                     "offsets": [
@@ -713,64 +715,88 @@ async def late_wake(dut):
 
 @cocotb.test()
 async def backlog_overflow(dut):
-    """A stop longer than the backlog: lost issues are counted as faults."""
+    """Stops longer than the backlog, one of them over the window's last
+    sample: every request leaves once and in order, a lost one with weight
+    zero and the fault flag, one fault event per lost or late weighted
+    transfer."""
     rng = random.Random(simulation.seed() + 6)
     config = Config(rng)
     bench = Bench(dut, rng)
     await bench.start(config)
 
-    relative = [rng.randrange(-100, 100) for _ in range(CHANNELS)]
+    relative = [rng.randrange(-50, 100) for _ in range(CHANNELS)]
     spread = [[0] + [rng.randrange(14) for _ in range(LINES - 1)] for _ in range(CHANNELS)]
-    count = 24
-    requests = tracking_requests(rng, 100, count, relative, spread, [100] * CHANNELS, config.dead)
+    first, count = 100, 24
+    last_sample = first + count - 1
+    requests = tracking_requests(rng, first, count, relative, spread, [first] * CHANNELS, config.dead)
+    for request in requests:
+        request.last = request.sample == last_sample
     first_tick = await bench.align()
-    bench.open_window(first_tick, 3, 100 + count)
+    bench.open_window(first_tick, 3, first + count)
     bench.requests = requests
-    periods = 100 + count + READ_LAG
-    end = bench.window_start_cycle + PERIOD * (periods + 2) + 60
+    periods = first + count + READ_LAG
+    # The lost ones leave at one per cycle after the last stop
+    end = bench.window_start_cycle + PERIOD * (periods + 2) + 60 + 8 * CHANNELS * PERIOD
 
-    # One stop of 20 cycles while every channel issues, then none
-    first_issue = bench.window_start_cycle + PERIOD * (100 + READ_LAG)
-    await bench.run(first_issue + PERIOD * 4 + 2 - bench.cycle)
-    bench.stop_probability = 1.0
-    await bench.run(20)
-    bench.stop_probability = 0.0
+    def slot_cycle(request):
+        return bench.window_start_cycle + PERIOD * (request.sample + READ_LAG) + request.channel
+
+    # A stop of 20 cycles while every channel issues, then one from six
+    # periods before the last sample's slots to two periods after them
+    first_issue = bench.window_start_cycle + PERIOD * (first + READ_LAG)
+    stops = [(first_issue + PERIOD * 4 + 2, 20)]
+    stops.append((first_issue + PERIOD * (count - 7), PERIOD * 9))
+    for start, length in stops:
+        await bench.run(start - bench.cycle)
+        bench.stop_probability = 1.0
+        await bench.run(length)
+        bench.stop_probability = 0.0
     await bench.run(end - bench.cycle)
     check_accepts(bench)
 
-    # Transfers are the requests in order with the lost ones left out
     keys = [(t["sample"], t["channel"]) for t in bench.transfers]
-    remaining = iter(requests)
-    lost = []
-    for key in keys:
-        for request in remaining:
-            if request.key == key:
-                break
-            lost.append(request.key)
-        else:
-            raise AssertionError(f"transfer {key} out of order")
-    lost += [r.key for r in remaining]
+    wanted = [r.key for r in requests]
+    differ = next((i for i, (a, b) in enumerate(zip(keys, wanted)) if a != b), min(len(keys), len(wanted)))
+    assert keys == wanted, (f"{len(keys)} transfers for {len(wanted)} requests, first difference at "
+                            f"{differ}: {keys[differ:differ + 3]}, requests {wanted[differ:differ + 3]}")
+    lost = [t for t in bench.transfers if t["fault"] and t["weight"] == 0]
     faulted = sum(t["fault"] for t in bench.transfers)
-    assert lost, "no issue was lost"
-    assert len(lost) + len(keys) == len(requests)
-    assert bench.fault_events == faulted + len(lost), (
-        f"{bench.fault_events} fault events, {faulted} faulted transfers and {len(lost)} lost issues")
+    assert bench.fault_events == faulted, f"{bench.fault_events} fault events, {faulted} faulted transfers"
+    for transfer, request in zip(bench.transfers, requests):
+        where = f"sample {request.sample} channel {request.channel}"
+        assert transfer["last"] == int(request.last), f"{where}: last flag {transfer['last']}"
+        assert transfer["window_id"] == request.window, f"{where}: window id"
+        if transfer not in lost:
+            assert transfer["weight"] == request.weight, f"{where}: weight"
 
-    # Issues that left the backlog late are faulted when weighted, and the
-    # ones before the stop are exact.
+    # Each stop loses a run of channel samples. The first crosses a sample
+    # boundary, and the second takes every channel sample whose slot falls
+    # in the stop past the eight of the backlog and the one of the stage.
+    for start, length in stops:
+        due = [r.key for r in requests if start <= slot_cycle(r) < start + length]
+        run = [(t["sample"], t["channel"]) for t in lost if start <= slot_cycle(requests[keys.index(
+            (t["sample"], t["channel"]))]) < start + length]
+        assert run, f"stop at cycle {start}: nothing lost"
+        assert run == due[len(due) - len(run):], f"stop at cycle {start}: lost {run} are not the last due"
+        assert len(run) >= len(due) - 9, f"stop at cycle {start}: {len(run)} lost of {len(due)} due"
+    assert len({t["sample"] for t in lost if t["sample"] < last_sample - 6}) >= 2, "no loss across a sample"
+    assert (last_sample, CHANNELS - 1) in [(t["sample"], t["channel"]) for t in lost], \
+        "channel 7 of the last sample not lost"
+
+    # Transfers before the first stop are exact, and late weighted ones faulted
     samples, _ = bench.captured_samples(config, periods)
     model = BufferModel(samples)
     results = {r.key: model.step(r) for r in requests}
-    stop_start = first_issue + PERIOD * 4 + 2
-    clean = [t for t in bench.transfers if t["presented"] < stop_start]
+    clean = [t for t in bench.transfers if t["presented"] < stops[0][0]]
     assert len(clean) > 8
     for transfer in clean:
         expected = results[(transfer["sample"], transfer["channel"])]
         assert transfer["fault"] == int(expected.fault)
         if expected.window is not None and not expected.fault:
             assert transfer["window"] == expected.window
-    late = [t for t in bench.transfers if t["presented"] >= stop_start and t["weight"]]
-    assert any(t["fault"] for t in late), "no late issue flagged"
+    late = [t for t in bench.transfers if t["presented"] >= stops[0][0] and t["weight"]]
+    assert all(t["fault"] for t in late if t["presented"] > slot_cycle(requests[keys.index(
+        (t["sample"], t["channel"]))])), "late weighted transfer not faulted"
 
 
 @cocotb.test()
