@@ -19,6 +19,7 @@ module gmb_sync_fifo #(
 
   localparam int POINTER_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
+  localparam int SLOTS = 2 ** POINTER_WIDTH;
   localparam logic [POINTER_WIDTH-1:0] LAST = POINTER_WIDTH'(DEPTH - 1);
 
   logic [        WIDTH-1:0] mem_r         [DEPTH];
@@ -74,7 +75,19 @@ module gmb_sync_fifo #(
     end
   end
 
-  assign o_rdata = mem_r[read_ptr_r];
+  // The read covers every pointer value, so it never indexes past the
+  // storage. Slots from DEPTH on are never reached and read as zero.
+  logic [WIDTH-1:0] slot_data[SLOTS];
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    if (slot < DEPTH) begin : g_used
+      assign slot_data[slot] = mem_r[slot];
+    end else begin : g_spare
+      assign slot_data[slot] = '0;
+    end
+  end
+
+  assign o_rdata = slot_data[read_ptr_r];
   assign o_full  = (count_r == COUNT_WIDTH'(DEPTH));
   assign o_empty = (count_r == '0);
   assign o_count = count_r;
