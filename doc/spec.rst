@@ -638,15 +638,15 @@ the tick of period ``n + L`` (section 12.5), so the compute clock of a slice
 that no later window needs stops after slot 5 of period ``W + 272``.
 
 A stop from the cascade delays the handover, and the compute clock then
-stops in the cycle after the delayed last handover. Let the cascade stop the
-slice for the last time in cycle ``r - 1``, after the slot of the window's
-last channel sample, and let ``N`` be the number of the window's channel
-samples that wait in the backlog or are lost and have not left in cycle
-``r``. ``N`` is at most eight plus the number of lost channel samples. From
-cycle ``r + 1`` the read scheduler hands on one of them per cycle, and each
-reaches the handover eight cycles after it leaves, so the last handover
-comes no later than cycle ``r + N + 8`` and the compute clock is low from
-cycle ``r + N + 9``.
+stops in the cycle after the delayed last handover. Let the cascade hold a
+handover of the slice (valid and stop high) for the last time in cycle
+``r - 1``, after the slot of the window's last channel sample, and let ``N``
+be the number of the window's channel samples that wait in the backlog or
+are lost and have not left in cycle ``r``. ``N`` is at most eight plus the
+number of lost channel samples. From cycle ``r + 1`` the read scheduler
+hands on one of them per cycle, and each reaches the handover eight cycles
+after it leaves, so the last handover comes no later than cycle
+``r + N + 8`` and the compute clock is low from cycle ``r + N + 9``.
 
 The recording clock of a slice is enabled while the window control's
 ``recording`` is high, except that a slice that never wakes in the window
