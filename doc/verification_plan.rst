@@ -139,7 +139,14 @@ issued-operation count.
    ``test_power_reset``         reset with slices gated, register access and trigger in the first cycle
    ``test_power_figures``       shares of slice-cycles with each clock on, SRAM accesses with gating
    ``test_power_large``         one gated transmit on ``gmb_bf128``, with its figures
+   ``test_power_lost_transfer`` a handover stop held at slice 3's cascade node over the last 12 samples: faults counted, compute clocks stopped within the bound after the last stop, the next window bit-exact
    ============================ ===================================================================
+
+The stop of ``test_power_lost_transfer`` is a test stimulus. The testbench
+forces the node's ``o_acc_stop`` high, so the node, the slice and the power
+controller all see it, and the chain stops behind that node. The first
+window is checked for its fault count, its ``WINDOW_FAULT`` status and its
+compute clocks, not for its data, which is not specified.
 
 4 Stress tests
 ==============

@@ -239,6 +239,29 @@ module gmb_tb_top (
   );
 
   // ==========================================================================
+  // Held handover stop
+  // ==========================================================================
+
+  // A test sets bit k to hold the handover stop of slice k at its cascade
+  // node, a stop from the cascade beyond specified operation. The node, the
+  // slice and the power controller all see the forced stop.
+`ifndef GMB_TB_LOOPBACK
+  localparam int NUM_SLICES = 2 * NUM_STREAMS;
+
+  bit [NUM_SLICES-1:0] hold_handover_stop = '0;
+
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_hold
+    always @(hold_handover_stop[k]) begin
+      if (hold_handover_stop[k]) begin
+        force u_dut.u_top.g_slice[k].u_cascade_node.o_acc_stop = 1'b1;
+      end else begin
+        release u_dut.u_top.g_slice[k].u_cascade_node.o_acc_stop;
+      end
+    end
+  end
+`endif
+
+  // ==========================================================================
   // SRAM access count
   // ==========================================================================
 

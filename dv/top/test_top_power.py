@@ -5,12 +5,14 @@
 import cocotb
 import numpy as np
 import pytest
+from cocotb.triggers import ReadOnly, RisingEdge
 
 import model
 from tb import regs, top_build
 from tb.env import Testbench
 from tb.power_monitor import PowerMonitor, runs_text
 from tb.scenario import TopRun
+from tb.stop_monitor import read_bits
 from test_top import finish_run, lanes_for, make_bank
 
 BUILD = "gmb_bf64"
@@ -340,7 +342,158 @@ async def reset_with_gated_slices(dut):
 
 
 # ============================================================================
-# 5 Figures
+# 5 Lost transfers
+# ============================================================================
+
+HELD_SLICE = 3
+HELD_PERIODS = 12
+RELEASE_PERIODS = 4
+
+# Channel samples of one slice that find room while its handover is stopped:
+# eight in the issue backlog, seven in the issue register and the six engine
+# stages, and three samples in the accumulator and its queue of two.
+ABSORBED = 8 + 7 + 3 * 8
+
+# A channel sample that leaves the read scheduler reaches the handover eight
+# cycles later (design specification, section Wake schedule).
+HANDOVER_LATENCY = 8
+
+
+async def watch_stops(tb, slices, last_stop):
+    """Last cycle in which each slice's handover was held, valid and stopped."""
+    top = tb.dut.u_dut.u_top
+    clock = RisingEdge(tb.dut.clk)
+    while True:
+        await clock
+        await ReadOnly()
+        stops = read_bits(top.handover_stop, slices)
+        valids = read_bits(top.handover_valid, slices)
+        for k in range(slices):
+            if stops[k] and valids[k]:
+                last_stop[k] = tb.timeline.cycle
+
+
+@cocotb.test()
+async def lost_transfer_recovery(dut):
+    """The handover stop of slice 3 is held at its cascade node from the slots
+    of sample W - 13 of a window of W = 512 to four periods after the last
+    sample's slots. The chain stops behind it, so every woken slice overflows
+    its issue backlog, slice 3 by far more channel samples than find room,
+    channel 7 of the last sample included. The faults are counted within the
+    channel samples due under the stop, no tag mismatch is flagged, every
+    record of the window carries WINDOW_FAULT, and every slice's compute clock
+    stops in the cycle of its last handover, no later than N + 8 cycles after
+    its last held handover with N at most eight plus the slice's channel
+    samples due under the stop. A second window is then bit-exact, ISSUED grows by the
+    model's count, and its clocks are gated as the model schedules them."""
+    bank = make_bank(64, 512, tx_per_frame=2, pitch=64)
+    records = [gated_record(0, 16), gated_record(1, 24, degrees=-15)]
+    tb, run, monitor = await start_gated(dut, bank, records)
+    timeline = tb.timeline
+    slices = run.build.slices
+    length = bank.window
+
+    first = transmit(run, 0, True, records[0], lanes_for(run, bank, records[0], 51))
+    power = schedule_of(first, run.build)
+    tick0 = tick0_cycle(tb, first)
+
+    def slot_cycle(sample, channel):
+        return tick0 + 9 * (sample + model.READ_LAG) + channel
+
+    hold_start = slot_cycle(length - 1 - HELD_PERIODS, 0)
+    last_slot = slot_cycle(length - 1, 7)
+    hold_end = last_slot + 9 * RELEASE_PERIODS
+
+    def hold(mask):
+        dut.hold_handover_stop.value = mask
+
+    timeline.actions[hold_start - first.origin] = lambda: hold(1 << HELD_SLICE)
+    timeline.actions[hold_end - first.origin] = lambda: hold(0)
+
+    # Channel samples of each slice due from the hold on, with a period of margin
+    due = []
+    for k, item in enumerate(power.slices):
+        count = 0
+        if item.awake:
+            count = sum(1 for n in range(power.wake[k], length) for c in range(8)
+                        if slot_cycle(n, c) >= hold_start - 9)
+        due.append(count)
+    held_due = sum(1 for c in range(8) for n in range(power.wake[HELD_SLICE], length)
+                   if hold_start <= slot_cycle(n, c) <= last_slot)
+    tb.check(power.slices[HELD_SLICE].awake and held_due > ABSORBED,
+             f"model: slice {HELD_SLICE} wakes at {power.wake[HELD_SLICE]}, {held_due} channel samples due "
+             f"under the stop, more than {ABSORBED} needed to lose channel 7 of the last sample")
+
+    last_stop = [None] * slices
+    watcher = cocotb.start_soon(watch_stops(tb, slices, last_stop))
+    await publish(tb, run, first)
+    watcher.cancel()
+    issued_first = await tb.read_issued()
+
+    cycle = run.trigger_cycle(timeline.stream_cycle() + 64)
+    second = transmit(run, 1, False, records[1], lanes_for(run, bank, records[1], 52), cycle=cycle)
+    await publish(tb, run, second)
+
+    # Faults of the first window
+    faults = await tb.read(regs.CNT_WIN_FAULT)
+    tb.check(held_due - ABSORBED <= faults <= sum(due),
+             f"CNT_WIN_FAULT {faults}, at least {held_due - ABSORBED} lost on slice {HELD_SLICE} and at "
+             f"most {sum(due)} channel samples due under the stop")
+    sticky = await tb.read(regs.STICKY_ERR)
+    tb.check(sticky == regs.STICKY_WINDOW_FAULT, f"STICKY_ERR 0x{sticky:x}, window fault alone expected")
+    for expected in first.records:
+        got = run.ring.read_slot(expected.slot)
+        where = f"tx 0 line {expected.line} slot {expected.slot}"
+        if tb.check(run.ring.header_written(expected.slot), f"{where}: header never written"):
+            tb.check((got.tx_index, got.line, got.length) == (0, expected.line, expected.length),
+                     f"{where}: header tx {got.tx_index} line {got.line} length {got.length}")
+            tb.check(got.status == expected.status | regs.ST_WINDOW_FAULT,
+                     f"{where}: status 0x{got.status:x}, model 0x{expected.status:x} with WINDOW_FAULT")
+
+    # Compute clock of the first window against the bound after the last stop
+    accept, next_accept = accept_cycle(first), accept_cycle(second)
+    for k, item in enumerate(power.slices):
+        runs = monitor.runs_from("compute", k, accept, next_accept - 1)
+        if not item.awake:
+            tb.check(not runs, f"tx 0 slice {k}: compute clock runs {runs_text(runs)}, model never wakes")
+            continue
+        if not tb.check(len(runs) == 1 and runs[0][1] is not None,
+                        f"tx 0 slice {k}: compute clock runs {runs_text(runs)}, one closed run expected"):
+            continue
+        start, end = runs[0]
+        tb.check(start == tick0 + item.compute_first,
+                 f"tx 0 slice {k}: compute clock from cycle {start}, model {tick0 + item.compute_first}")
+        handover = [c for c, sample in monitor.handovers[k] if start <= c <= end and sample == length - 1]
+        tb.check(handover and handover[-1] == end,
+                 f"tx 0 slice {k}: compute clock stops in cycle {end}, handover of sample {length - 1} in "
+                 f"{handover[-3:]}")
+        if not tb.check(last_stop[k] is not None and last_stop[k] > last_slot,
+                        f"tx 0 slice {k}: last stop in cycle {last_stop[k]}, not after the last slot {last_slot}"):
+            continue
+        bound = last_stop[k] + 1 + 8 + due[k] + HANDOVER_LATENCY
+        tb.check(end <= bound, f"tx 0 slice {k}: compute clock on until cycle {end}, bound {bound} from the "
+                               f"last stop in cycle {last_stop[k]} and {due[k]} channel samples due under it")
+        tb.dut._log.info("tx 0 slice %d: last stop in cycle %d, last handover in cycle %d, bound %d", k,
+                         last_stop[k], end, bound)
+
+    # The second window clean
+    checked = run.check_records(windows=[second])
+    tb.check(checked == len(second.records), f"{checked} records of tx 1 compared")
+    issued = await tb.read_issued()
+    tb.check(issued - issued_first == second.issued,
+             f"ISSUED grew by {issued - issued_first} over tx 1, model {second.issued}")
+    tb.check(issued_first <= first.issued, f"ISSUED {issued_first} after tx 0, model without loss {first.issued}")
+    run.block.counters["issued"] = issued
+    await run.check_counters(extra={regs.CNT_WIN_FAULT: faults})
+    status = await tb.check_irq_level()
+    want = regs.IRQ_RECORD_DONE | regs.IRQ_FAULT
+    tb.check(status & regs.IRQ_ALL == want, f"IRQ_STATUS 0x{status:x}, expected 0x{want:x}")
+    check_power(tb, run, monitor, windows=[second])
+    tb.finish()
+
+
+# ============================================================================
+# 6 Figures
 # ============================================================================
 
 
@@ -429,6 +582,7 @@ PLAN = {
     "test_power_drain": ["trigger_after_gated_window"],
     "test_power_reset": ["reset_with_gated_slices"],
     "test_power_figures": ["power_figures"],
+    "test_power_lost_transfer": ["lost_transfer_recovery"],
 }
 
 # Cases that fail on the current design, each with the symptom seen. An entry
@@ -466,4 +620,9 @@ def test_power_reset(runner, testcase):
 
 @cases("test_power_figures")
 def test_power_figures(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top_power", testcase)
+
+
+@cases("test_power_lost_transfer")
+def test_power_lost_transfer(runner, testcase):
     top_build.run_top(runner, BUILD, "test_top_power", testcase)
