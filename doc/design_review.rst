@@ -266,9 +266,10 @@ findings are listed in the table below.
 4 Findings of the tests
 =======================
 
-The stress cases and a four-state run of the RTL from X found the two
-faults below after the second review. The first is fixed in the
-specification. The second is open (known issues list).
+The stress cases and a four-state run of the RTL from X found the first
+two faults below after the second review, and reasoning about stops beyond
+specified operation found the third. The first and the third are fixed. The
+second is open (known issues list).
 
 .. list-table:: Findings of the tests
    :header-rows: 1
@@ -303,3 +304,16 @@ specification. The second is open (known issues list).
        interpolator missed by 16.6 ps, so it was taken back.
      - Not covered. The finding was seen in a four-state RTL run from X
        that is not part of the tests.
+   * - T3
+     - A held stop from the cascade fills the issue backlog, and the read
+       scheduler dropped the next channel sample. The slice accumulator then
+       missed a channel. When it was channel 7 of the window's last sample,
+       the last handover never came, the compute clock stayed on and the
+       power controller's window count stayed one too high.
+     - medium
+     - A lost channel sample keeps its tag and channel in a run of lost
+       samples and leaves after the backlog with weight zero, so every
+       sample is still handed over. The specification bounds the last
+       handover after the last stop (section Wake schedule).
+     - Top-level ``test_power_lost_transfer`` and the buffer unit test
+       (``backlog_overflow``).

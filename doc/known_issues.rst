@@ -76,13 +76,30 @@ corruption or hang.
        input, so no proof of it alone can hold, and a job with the window
        control and the ingress front as its environment had no answer after
        12 minutes. It is the one waiver of the mutant table.
-   * - K22
-     - A transfer lost to a full issue backlog leaves the slice accumulator
-       one channel short. If it is channel 7 of the last sample, the last
-       handover never comes and the slice's compute clock stays on.
-     - Found by reasoning. Outside specified operation, because the head
-       pacing keeps the backlog from filling. An overflow is counted as a
-       window fault.
+   * - K36
+     - The read scheduler keeps runs of lost transfers for two windows, as
+       the power controller counts two open windows per slice. A stop that
+       holds a slice's earlier window until a third window wakes it is not
+       handled, and ``a_two_lost_windows`` reports it. No test loses a
+       transfer of one window while the next has woken the slice, so the
+       second run (cover ``c_lost_across_windows``) is not exercised, and no
+       test resets the block in the cycle of a loss.
+     - Found by reasoning. A third window needs a stop from the cascade
+       longer than a whole window and its trigger spacing. The tests force
+       stops inside one window only. Reset clears the backlog, both runs and
+       the power controller's window count synchronously, which only the
+       existing reset tests exercise, without a loss.
+   * - K37
+     - After a transfer is lost, every later channel sample of the slice is
+       lost until the lost ones have left. Inside a window they leave at a
+       net one per period (one per cycle against eight due per nine cycles),
+       so a stop of ``S`` cycles in mid-window faults about ``8 S / 9``
+       further periods of that slice, or the rest of the window.
+     - Found by reasoning. The data of a faulted window is not specified.
+       After the window's last slot the lost transfers leave at one per
+       cycle, and the next window's first slot is at least 272 periods
+       later, so the next window is clean unless more than about 2,400 lost
+       transfers wait when the stop ends.
    * - K23
      - The stress cases hold no stop on the chain on purpose, so the margin
        of ``19 - k`` cycles before a hold at the corrector stops the line
