@@ -499,6 +499,9 @@ module gmb_fv_buffer_reads
       assert (watch_bank < 2'(NUM_BANKS) &&
           watch_row < 5'(ROWS_PER_CHANNEL) && active[0] != active[1]);
       inv_slot : assert (slot_r <= LAST_SLOT);
+      inv_backlog_idle :
+      assert (dut.u_scheduler.u_issue.backlog_empty && !dut.u_scheduler.u_issue.lost_r[0].valid &&
+          !dut.u_scheduler.u_issue.lost_r[1].valid);
       inv_running : assert (dut.u_scheduler.running_r == awake_r);
       inv_awake :
       assert (!window_awake_r || (running_r && awake_r && period_r >= PERIOD_WIDTH'(WAKE_PERIOD)));

@@ -127,7 +127,9 @@ watched word to the harness period: the write bank and row equal a ring
 counter of the harness, the number of words written to the watched address
 fixes the identity of its newest word, and a held request obeys the rules
 above. The depth of 10 covers the nine register stages from an accepted
-request to its bank read, so the stages need no helpers of their own.
+request to its bank read, so the stages need no helpers of their own. With
+the read engine stop held low, the issue backlog and the runs of lost
+transfers stay empty, which the helper ``inv_backlog_idle`` states.
 
 At the design sizes (windows of up to 16,384 samples) the same job also
 passed, in one run of its own outside ``make formal``, but took 327 s of
@@ -297,7 +299,11 @@ processor time is the measure of one core. The whole target took 176 s.
 A later run with the same harnesses and units, at a load average of 28 to 35,
 passed all three jobs in 242 s, with ``buffer_reads`` at 240 s (114 s of
 processor time), so on a machine this loaded the wall-clock margin to the
-limit is small.
+limit is small. Once the read scheduler kept runs of lost transfers, a run
+of ``buffer_reads`` alone without ``inv_backlog_idle``, beside a simulator
+build, reached the limit in its induction step. With the helper,
+``make formal FORMAL_JOBS=buffer_reads FORMAL_AT_ONCE=1`` passed in 233 s
+(159 s of processor time).
 
 Every helper assertion is proved, so each job shows its property for all
 reachable states of its harness at the reduced sizes of section 1. A copy of
