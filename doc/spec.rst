@@ -131,6 +131,15 @@ slice completes a word in every period, channel ``(7 - p) mod 8`` in period
 ``p``, and the lane writes that word in slot 8 of the same period. No word is
 written for a dead channel.
 
+A slice that resumes recording at sample ``R`` (section 12.6) takes samples
+from ``R`` on. The word completed in period ``p`` is whole only when
+``p - 7 >= R``, so the lane writes nothing in periods ``R`` to ``R + 6`` and
+one word per period from period ``R + 7`` on. Word ``k`` of channel ``c`` is
+written in such a window exactly when ``8 k - c >= R``. The first word of
+channel ``c`` after the resume is ``k = (R + c + 7) >> 3``, written in period
+``8 k - c + 7``, which lies in ``R + 7`` to ``R + 14``. Channel
+``(8 - R mod 8) mod 8`` is the first, with a word that starts at sample ``R``.
+
 4 Sample buffer
 ===============
 
@@ -140,12 +149,17 @@ written for a dead channel.
 Each slice has three banks, each a 1RW RAM of 176 words of 112 bits. Word
 ``k`` of channel ``c`` is stored in bank ``k mod 3`` at row
 ``22 c + ((k / 3) mod 22)``. A channel therefore keeps its newest 66 words.
-The write pointer carries bank and row as separate counters, which restart
-at every accepted trigger. The read scheduler splits each base word it reads
-without a divider. With ``x = k + 66 = 64 h + l`` (``0 <= l < 64``), the bank
+The write pointer carries a period phase, bank and row as separate counters,
+which restart at every accepted trigger and step in slot 8 of every period
+that the recording clock runs. In slot 8 of period ``p`` they hold
+``p mod 8`` and the bank and row of word ``p >> 3``. At a resume at sample
+``R`` the pointer is placed at phase ``R mod 8`` and at the bank and row of
+word ``R >> 3``, split as below, and holds them by slot 8 of period ``R``.
+The read scheduler splits each base word it reads without a divider. With ``x = k + 66 = 64 h + l`` (``0 <= l < 64``), the bank
 is ``(h + l) mod 3`` and the row offset is ``((h + l) / 3 - h) mod 22``,
 because 64 is 1 modulo 3 and 21 is -1 modulo 22. Every step has at most
-8 bits, and the offset of 66 words keeps ``x`` positive for word ``-1``.
+8 bits, and the offset of 66 words keeps ``x`` positive for word ``-1``. The
+write pointer splits the resume word ``R >> 3`` (at most 2,047) the same way.
 
 4.2 Windows
 -----------
@@ -184,7 +198,12 @@ The read scheduler checks every issued channel sample. A fault is flagged
 when a line's taps do not lie within the window (``o_l < 0`` or ``o_l > 20``),
 when a word to be read has not been written in this window, or when it has
 been overwritten (more than 65 words older than the newest word written for
-that channel). A fault increments ``CNT_WIN_FAULT``, sets ``STICKY_ERR[0]``,
+that channel). In a window where the slice resumed recording at ``R``
+(``R`` nonzero, section 12.6), word ``k`` of channel ``c`` with
+``8 k - c < R`` counts as not written, although the slice may have written
+it before its pause. The oldest word read (the base at a fill, word 0 for a
+base of word ``-1``, the new top word at an advance) is compared, so the
+check is a shift and a compare. With ``R`` zero the check is off. A fault increments ``CNT_WIN_FAULT``, sets ``STICKY_ERR[0]``,
 raises ``FAULT`` and sets ``WINDOW_FAULT`` in the status of every line of the
 window. The channel sample is still issued, and the data of a faulted window
 is not specified. A channel sample that waits in the issue backlog of
@@ -561,29 +580,32 @@ raises ``RECORD_ERROR``.
 -----------
 
 Each slice has two gated clocks, each through its own ``gmb_clock_gate``
-inside ``gmb_slice``. The gate enables come from ``gmb_power_ctrl``, which
-runs on the core clock with the registers, the window control, the
-sequencer, the ingress front, the cascade nodes, the corrector and the DMA.
+inside ``gmb_slice``, and every RAM has gated clocks of its own inside
+``gmb_ram_1rw`` (section 12.4). The slice gate enables come from
+``gmb_power_ctrl``, which runs on the core clock with the registers, the
+window control, the sequencer, the ingress front, the cascade nodes, the
+corrector and the DMA.
 
-.. table:: Clock of every part of a slice
+.. table:: Gated clocks
 
-   ====================== ================== =====================================================
-   Clock                  Gate instance      Parts
-   ====================== ================== =====================================================
-   recording clock        ``u_record_gate``  ingress lane, buffer write port
-   compute clock          ``u_compute_gate`` delay generator with the offset generator, square-root
-                                             engine and aperture weights, read scheduler and window
-                                             registers, line engines, slice accumulator
-   core clock             none               the three buffer banks
-   ====================== ================== =====================================================
+   ====================== ========================== =====================================================
+   Clock                  Gate instance              Parts
+   ====================== ========================== =====================================================
+   recording clock        ``u_record_gate``          ingress lane, buffer write pointer
+   compute clock          ``u_compute_gate``         delay generator with the offset generator, square-root
+                                                     engine and aperture weights, read scheduler and window
+                                                     registers, line engines, slice accumulator
+   memory clock           one per macro row or flop  macros or flop array of every ``gmb_ram_1rw``: the
+                          array, in ``gmb_ram_1rw``  three buffer banks of each slice, the line store, the
+                                                     line FIFO and the two register tables
+   ====================== ========================== =====================================================
 
 A gate enable that is high in a cycle lets the gated flops take the clock
 edge that ends that cycle, so it acts as a clock enable. Each
 ``gmb_clock_gate`` forces its enable high while reset is asserted, so the
 synchronous reset reaches every gated flop. The enables that the power
-controller drives to the gates are low in reset. When a gated clock stops, every valid, event, count and RAM
-enable that leaves its domain is low. The buffer banks are clocked by the
-core clock and their enables are asserted only for a real read or write.
+controller drives to the gates are low in reset. When a gated clock stops,
+every valid, event, count and RAM enable that leaves its domain is low.
 
 12.2 Wake schedule
 ------------------
@@ -628,13 +650,7 @@ no stop from the cascade the handover of sample ``n`` comes in cycle 14 after
 the tick of period ``n + L`` (section 12.5), so the compute clock of a slice
 that no later window needs stops after slot 5 of period ``W + 272``.
 
-The recording clock of a slice is enabled while the window control's
-``recording`` is high, except that a slice that never wakes in the window
-stops recording from the tick of period ``WAKE_PERIOD``. Its lane writes in
-slot 8, so it is idle in that cycle. After ``recording`` falls the recording
-clock of every slice stays enabled until the first beat, that beat's cycle
-included, and for at most two periods, so that the ingress lane registers
-the end of recording before its clock stops.
+The recording clock follows the recording schedule of section 12.6.
 
 12.3 Recursion start at depth
 -----------------------------
@@ -669,14 +685,48 @@ window event.
 
 RAM enables are asserted only for a real access. A bank sees a write enable
 only while its slice's recording clock runs and a read enable only while its
-compute clock runs. The line store sees none in no-overlap mode except for the flush
-of stored lines (section 10.3), and the line FIFO and the register tables
-see none while idle. A data register loads only when its value will be used,
-so the ingress front's beat registers and arrival counters load only while
-the block is enabled or a window records, and pipeline data registers hold
-when their valid is low. The beat registers must load while the block is
-enabled and idle, because the beats of sample 0 can arrive before the
-trigger is accepted.
+compute clock runs. The line store sees none in no-overlap mode except for
+the flush of stored lines (section 10.3), and the line FIFO and the register
+tables see none while idle.
+
+Every RAM takes a clock edge only at the end of a cycle with an access.
+``gmb_ram_1rw`` places one ``gmb_clock_gate`` in front of each row of macros
+and one in front of the flop array, and its users are unchanged. The gate
+enable of a row is the chip enable of its macros in that cycle (``i_en`` and
+the row select), and that of the flop array is ``i_en``. By the rule of
+section 12.1 the gate passes exactly the edge at which the macro samples the
+access, so a macro with its chip enable low never sees an edge. The chip
+enable, write enable, address and data keep their timing at the macro pins,
+and the gate enable meets the setup of the clock-gate cell before the rising
+edge, as the enable of a flop does. The enable is often formed in the cycle
+of the access (the bank enables, the line FIFO's read grant, the table
+request decode), and the timer checks that path as a clock-gating check,
+with no exception. The row register of a wrapper with two rows of macros
+(the line store) loads only on a read and stays on the core clock.
+
+Read data change only at the edge that ends a read. They hold through
+writes, cycles without an access and reset, for the flop array and for both
+macros. The flop array keeps its separate write and read enables on the
+gated clock, and the macro simulation models, which update ``rd_out`` only on
+a read, need no change. In reset the gates are open, as every
+``gmb_clock_gate`` is, and each RAM takes every edge with its enable low. No
+unit relies on the contents of a RAM across a reset, because the register
+tables are loaded again after reset and every other RAM is written before it
+is read.
+
+Each wrapper asserts that, in every cycle with reset released, the gated
+clock of each row and of the flop array rises at the edge that ends the
+cycle exactly when its enable is high (``a_clock_only_with_access``). A
+toggle flop on the gated clock, compared on the core clock with the enable
+of the cycle before, gives the check without sampling a clock. The slice
+assertions that a stopped slice clock leaves no RAM enable stay as they are.
+
+A data register loads only when its value will be used, so the ingress
+front's beat registers and arrival counters load only while the block is
+enabled or a window records, and pipeline data registers hold when their
+valid is low. The beat registers must load while the block is enabled and
+idle, because the beats of sample 0 can arrive before the trigger is
+accepted.
 
 12.5 Cascade pacing
 -------------------
@@ -703,6 +753,118 @@ The head takes the period from the record pulse, which comes in period
 ``RECORD_DEADLINE``. Only the newest window is paced. A window behind a
 later record pulse is past its pace and its remaining tokens leave at up
 to one per cycle.
+
+12.6 Recording schedule
+-----------------------
+
+A slice records only the samples that it can read. From its wake sample
+``w_k`` the power controller forms the recording start
+
+``r_k = max(0, w_k - RECORD_LEAD)``, with ``RECORD_LEAD = 264``,
+
+and from it the resume point of the slice and window,
+
+``R_k = r_k`` when ``r_k > WAKE_PERIOD`` (``w_k >= 507``), and ``R_k = 0``
+otherwise and for a slice that never wakes.
+
+In hardware ``R_k`` is ``w_k - 264`` for a slice that wakes with
+``w_k >= 507`` and 0 otherwise, one subtract and one compare. It is formed
+with ``w_k`` and published with it. The lead is the sum of the relative delay bound of
+rule V9 (248 samples), the tap below the integer delay (1), the word
+alignment and channel skew of the packing (7) and a margin of one word
+(8). For a sample ``n >= w_k`` every integer delay is at least ``n - 249``,
+because the delay error of section 14 (at most 1/32 sample) can take the
+floor one sample below the bound. The window base then has
+``8 b - c >= i_min - 8 >= n - 257`` (section 4.2), so no read at or after
+the wake touches a sample below ``w_k - 257``, which is ``r_k + 7`` whenever
+``r_k`` is nonzero, and every word that it reads satisfies ``8 k - c >= r_k``. The margin covers the floor with 7
+samples to spare. The wake lead of 16 samples is not counted, although a
+slice issues nothing before ``f_k = w_k + 16`` when it wakes late.
+
+The recording clock of slice ``k`` in a window is enabled as follows, with
+cycles as in the window timeline of the interface specification:
+
+* A slice that wakes with ``R_k`` zero records while ``recording`` is high.
+* A slice with ``R_k`` nonzero stops its recording clock from the tick of
+  period ``WAKE_PERIOD`` (242) and starts it again at the tick of period
+  ``R_k``, so its clock is low in periods 242 to ``R_k - 1``. A one-cycle
+  ``resume`` pulse marks the tick cycle of period ``R_k``.
+* A slice that never wakes stops recording from the tick of period 242 to
+  the fall of ``recording``.
+* After ``recording`` falls the recording clock of every slice stays enabled
+  until the first beat, that beat's cycle included, and for at most two
+  periods, so that the ingress lane registers the end of recording before
+  its clock stops.
+
+The controller decides each stop in slot 8 of period 241 from the published
+samples, and finds the tick of period ``R_k`` by the same compare in slot 8
+that finds a wake. It asserts that ``resume`` falls on a tick with
+``record_en`` high and in period ``R_k``, and that no resume is pending at
+``window_start``. The lane of a stopped slice is idle at the tick of period
+242, because its last word of period 241 was written in slot 8. In the cycle of ``resume`` the
+lane sets its sample count to ``R_k`` and the write pointer takes the phase
+``R_k mod 8``. The lane then takes the beat of slot 1 of period ``R_k`` as
+sample ``R_k`` and writes as in section 3.3, and the write pointer forms
+the bank and row of word ``R_k >> 3`` on the recording clock by slot 8 of
+period ``R_k`` (section 4.1). Words before the resume point are never
+written in that window, and the read scheduler takes ``R_k`` at the slice's
+wake pulse for the check of section 4.4. ``R_k`` is at most ``W - 281``,
+because ``f_k <= W - 1``, so every pause ends at least 553 periods before
+the next trigger can be accepted at the tick of period ``W + 272``. A pause
+therefore never meets the next window's recording or its trigger.
+
+With the beat of period ``W + 272`` present and no trigger in that tick
+cycle, the recording clock of slice ``k`` runs in the cycles below, counted
+from the tick of period 0, for a trigger accepted in cycle ``a`` (negative).
+A trigger accepted in the tick cycle of period ``W + 272`` joins the last run
+of the window to the first run of the next.
+
+.. table:: Recording clock runs of one window
+
+   ============================== ================================ ================================
+   Slice                          First run                        Second run
+   ============================== ================================ ================================
+   wakes, ``R_k`` zero            ``a + 1`` to slot 1 of           none
+                                  period ``W + 272``
+   wakes, ``R_k`` nonzero         ``a + 1`` to slot 8 of           slot 0 of period ``R_k`` to
+                                  period 241                       slot 1 of period ``W + 272``
+   never wakes                    ``a + 1`` to slot 8 of           slot 0 to slot 1 of period
+                                  period 241                       ``W + 272``
+   ============================== ================================ ================================
+
+The ingress front captures and counts every stream at every tick while the
+window records, whatever the slices record (section 3.1). Missing and extra
+beats, their counters, ``STREAM_ERROR`` and the ``MISSING_SAMPLE`` status of
+every line are therefore those of the whole window. A missing beat before
+``R_k`` changes no word of a paused slice, and one at or after ``R_k`` gives
+zero samples in the words of that slice as in any slice.
+
+The compute clock of an older window can still run while the newer window
+has stopped a slice's recording clock, when the cascade holds the older
+window's last handover. The two clocks are independent, and the older
+window makes its last bank read in period ``W + 270`` of its own timeline,
+before the newer window's period 0. Its checks use the resume point taken
+at its own wake. The newer window's resume point replaces it only at the
+newer wake, when no request of the older window is left in the check stages.
+
+A reset while a slice is paused opens every gate, so the lane and the write
+pointer are reset with the slice, and clears the pause, the published resume
+points (to 0) and the pending resume. After reset ``recording`` is low and
+the recording clocks stop, and a trigger accepted in the first cycle after
+reset starts the next window from the trigger as in any window.
+
+For the transmit of the gated-clock figures of the small build (64 channels,
+``W = 2,048``, F-number 1, ``PITCH`` 256, no dead channel) the schedule is
+given below as a worked example. Slices 2 to 5 record the whole window.
+
+.. table:: Resume points of the small-build example
+
+   ======== ======= ======= ======= ===========================
+   Slice    ``f_k`` ``w_k`` ``R_k`` first word written (period)
+   ======== ======= ======= ======= ===========================
+   0, 7     785     769     505     512 (channel 7)
+   1, 6     529     513     249     256 (channel 7)
+   ======== ======= ======= ======= ===========================
 
 13 Internal interfaces
 ======================
@@ -787,7 +949,11 @@ period ``n + L - 4``.
 
 The power controller drives the signals in the next table to every slice
 and its cascade node. It watches each slice accumulator's handover (valid,
-stop and the last flag of the tag) to end the compute clock.
+stop and the last flag of the tag) to end the compute clock. In the slice
+the ingress lane and the write pointer take ``resume`` and ``resume_sample``
+on the recording clock, and the read scheduler takes ``resume_sample`` on
+the compute clock in the cycle of ``wake``. The published samples reset to
+``NEVER_WAKE`` and the resume points to 0.
 
 .. table:: Power controller to slice ``k`` and cascade node ``k``
 
@@ -800,6 +966,8 @@ stop and the last flag of the tag) to end the compute clock.
    ``wake_window``     2                window identifier of that wake
    ``wake_sample``     15               ``w_k``, held from ``wake_valid`` to the next ``wake_valid``
    ``wake_valid``      1                one pulse per window when every ``wake_sample`` is set
+   ``resume_sample``   15               ``R_k``, 0 when the slice does not pause, held as ``wake_sample``
+   ``resume``          1                high in the tick cycle of period ``R_k``, with ``record_en``
    =================== ================ ==========================================================
 
 The window control drives the signals in the next table to every unit. All
