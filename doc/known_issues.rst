@@ -158,3 +158,22 @@ corruption or hang.
        to ``i2_low_r``, slice 4) to -16.6 ps in ``make synth
        SYNTH_TOP=gmb_bf64``, so the measured form is kept until that path
        has margin.
+   * - K34
+     - The recording schedule and the memory clocks of the design
+       specification (sections Recording schedule and Memories and data
+       registers) are not built. Slices still record from the trigger unless
+       they never wake, the RAMs take every core clock edge, and the tests,
+       unit cases, cover points C20 to C24 and the extended proof that the
+       verification plan lists for them are not written.
+     - The specification was written ahead of the RTL. The power figures
+       of the README and of the power unit document describe the design
+       without them.
+   * - K35
+     - A slice that pauses its recording still records periods 0 to 241 of
+       every window, although it never reads those words, and it records
+       from ``R_k = w_k - 264`` although it issues nothing before
+       ``f_k = w_k + 16``.
+     - Found by reasoning. The wake samples are known only after the record
+       deadline of period 240, so the stop cannot come earlier. The lead is
+       taken from the wake sample, not from ``f_k``, so that it also holds
+       for a read at the wake with a delay of ``n - 248``.

@@ -117,7 +117,12 @@ model's wake schedule. The recording clock of a slice must run from the
 cycle after the accepted trigger to slot 1 of period ``W + 272``, in which
 the first beat after recording is presented. A slice whose wake sample is
 ``NEVER_WAKE`` must stop it from the tick of period 242 to the tick of
-period ``W + 272``, where recording falls. The compute clock of a slice must
+period ``W + 272``, where recording falls. Once the recording schedule of
+the Design Specification (section Recording schedule) is built, the monitor
+compares every run of the recording clock, its first and last cycle, with
+the runs of that section, including the stop of a slice with a nonzero
+resume point ``R_k`` from the tick of period 242 to the tick of period
+``R_k``. The compute clock of a slice must
 start at the tick of period ``w_k + 242`` and stop in the cycle of the
 handover of sample ``W - 1`` to its cascade node, which must not come before
 slot 7 of period ``W + 271``. A slice that never wakes must not enable it. Each slice's bank
@@ -140,6 +145,77 @@ issued-operation count.
    ``test_power_figures``       shares of slice-cycles with each clock on, SRAM accesses with gating
    ``test_power_large``         one gated transmit on ``gmb_bf128``, with its figures
    ============================ ===================================================================
+
+The tests in the next table check the recording schedule and the memory
+clocks of the Design Specification (sections Recording schedule and
+Memories and data registers). None of them is written yet, and the feature
+they test is not built (known issue K34). Each is bit-exact with the model,
+checks the issued-operation count, requires ``CNT_WIN_FAULT`` and
+``STICKY_ERR`` to stay zero unless stated, and runs with the power monitor
+and every bound checker.
+
+.. table:: Recording schedule and memory clock tests (not yet written)
+
+   ============================== ====================================================================
+   Test                           Checks
+   ============================== ====================================================================
+   ``test_resume_schedule``       deep-wake frame on ``gmb_bf64``: per slice the recording clock's
+                                  runs (first and last cycle of each) equal the model's, bank writes
+                                  per slice equal the model's, among them the worked example of the
+                                  specification (``R_k`` 505 and 249)
+   ``test_resume_schedule_large`` the same on ``gmb_bf128``, over windows that include the wake
+                                  samples 505, 506 and 507, whose ``R_k`` are 0, 0 and 243
+   ``test_resume_delay_bound``    outer slices at +45 and -45 degrees with the most negative relative
+                                  delay that the validation rules allow at their first issued sample,
+                                  the reached delay logged, no window fault
+   ``test_resume_phases``         eight windows whose outer slices take ``R_k mod 8`` of 0 to 7, each
+                                  phase once with stream skew of -4 and once of +4 cycles
+   ``test_resume_missing_beat``   missing beats at a sample in a slice's pause (242 to ``R_k - 1``),
+                                  at one in ``R_k`` to ``R_k + 6`` and at one after it, counters,
+                                  ``MISSING_SAMPLE`` on all four lines and ``STREAM_ERROR`` as the
+                                  model, an extra beat during the pause counted
+   ``test_resume_back_to_back``   two back-to-back windows with different ``R_k`` per slice, the second
+                                  trigger in the tick cycle of period ``W + 272``, runs joined across
+                                  the trigger as the specification gives
+   ``test_resume_reset``          reset while two slices are paused, then a register access and a
+                                  trigger in the first cycle after reset, the next window recorded
+                                  from its trigger with its own resume points
+   ============================== ====================================================================
+
+A top-level test cannot reach a relative delay of -248 samples at the first
+issued sample of a slice, because that sample lies at the aperture edge,
+where rule V9 bounds the delay deficit far more tightly (known issue K8).
+``test_resume_delay_bound`` therefore logs the figure that it reaches. The
+bound itself is tested by ``resume_point`` of the sample buffer unit test
+and by the proof ``buffer_reads``.
+
+The unit cases in the next table are added to existing unit tests. None of
+them is written yet.
+
+.. table:: Unit cases for the recording schedule and memory clocks (not yet written)
+
+   ============================== ====================================================================
+   Test and case                  Checks
+   ============================== ====================================================================
+   ``test_sample_buffer``         resume at ``R`` in every phase ``R mod 8``: no write in periods ``R``
+   ``resume_point``               to ``R + 6``, first word of every channel in its period, write
+                                  pointer bank and row, reads at delay ``n - 248`` for ``n = w`` with
+                                  ``R = w - 264``, bit-exact with no fault, a read of a word with
+                                  ``8 k - c < R`` faulted although the word was written before the
+                                  pause
+   ``test_power_ctrl``            ``R_k`` against the model for wake samples 0, 506, 507 and random
+   ``resume_schedule``            ones on both builds, ``record_en`` in every cycle, ``resume`` in the
+                                  tick cycle of period ``R_k``, never-waking slices unchanged
+   ``test_power_ctrl``            the older window's last handover held by the testbench until
+   ``drain_across_pause``         20 periods after the newer window's stop at period 242: both
+                                  enables in every cycle, the resume of the newer window on time
+   ``test_power_ctrl``            reset in a slice's pause, enables low from the second reset cycle,
+   ``reset_while_paused``         resume points 0 after reset, trigger in the first cycle after it
+   ``test_common``                ``gmb_ram_1rw`` as flop array, 256 x 128 macro, 2048 x 39 macro and
+   ``ram_clock_gate``             two rows of 2048 x 39 macros: gated edges only in cycles with an
+                                  access (per row), read data held through writes, idle cycles and
+                                  reset, an access in the first cycle after reset
+   ============================== ====================================================================
 
 4 Stress tests
 ==============
@@ -286,6 +362,11 @@ by ``test_regs``, which drives the register block cycle by cycle.
    C18   gated clocks running in reset
    C19   table load during a flush, header held across the reuse of its window identifier, slice woken in
          the last quarter of a window, stop measured on every cascade node
+   C20   slice paused and resumed with each ``R_k mod 8`` of 0 to 7 (not yet written)
+   C21   missing beat in a slice's pause, and missing beat after its resume (not yet written)
+   C22   compute clock of an older window on while the newer window has a slice paused (not yet written)
+   C23   reset while a slice is paused (not yet written)
+   C24   read faulted because its word lies before the resume point, unit test only (not yet written)
    ===== ================================================================
 
 6 Sign-off checks
@@ -329,3 +410,14 @@ described in Formal Proofs and Simulation Assertions.
 
 Each job must end with a pass within 300 s. A failed, undecided or timed-out
 job fails ``make formal``.
+
+The proof ``buffer_reads`` and its simulation form are to be extended for
+the recording schedule, which is not yet done. The harness will take a free
+wake sample and a free resume point ``R`` per window (0, or from 243 to the
+window's end), place the write pointer at the resume and write the words of
+periods 0 to 241 and from ``R + 7`` on as the ingress lane does. The
+property then holds for every read whose request is not faulted, and a
+second assertion requires that no request that obeys V9 and V10 is faulted
+when ``R`` is 0 or ``w - 264``. The simulation checker
+``gmb_fv_bind_buffer.sv`` takes ``R`` from the read scheduler at the wake and
+runs in every top-level test.
