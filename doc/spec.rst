@@ -705,12 +705,14 @@ with no exception. The row register of a wrapper with two rows of macros
 (the line store) loads only on a read and stays on the core clock.
 
 Read data change only at the edge that ends a read. They hold through
-writes, cycles without an access and reset, for the flop array and for both
+writes and cycles without an access, for the flop array and for both
 macros. The flop array keeps its separate write and read enables on the
 gated clock, and the macro simulation models, which update ``rd_out`` only on
 a read, need no change. In reset the gates are open, as every
-``gmb_clock_gate`` is, and each RAM takes every edge with its enable low. No
-unit relies on the contents of a RAM across a reset, because the register
+``gmb_clock_gate`` is, so a RAM takes every edge and makes whatever access
+its enable asks for, as it does with the free-running clock, and its read
+data hold through a reset only while its enable stays low. No unit relies on
+the contents or read data of a RAM across a reset, because the register
 tables are loaded again after reset and every other RAM is written before it
 is read.
 

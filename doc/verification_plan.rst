@@ -213,8 +213,8 @@ them is written yet.
    ``reset_while_paused``         resume points 0 after reset, trigger in the first cycle after it
    ``test_common``                ``gmb_ram_1rw`` as flop array, 256 x 128 macro, 2048 x 39 macro and
    ``ram_clock_gate``             two rows of 2048 x 39 macros: gated edges only in cycles with an
-                                  access (per row), read data held through writes, idle cycles and
-                                  reset, an access in the first cycle after reset
+                                  access (per row), read data held through writes, idle cycles and a
+                                  reset with the enable low, an access in the first cycle after reset
    ============================== ====================================================================
 
 4 Stress tests
