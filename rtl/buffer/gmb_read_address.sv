@@ -10,10 +10,11 @@ module gmb_read_address
     localparam int TAP_POSITION_WIDTH = DELAY_INT_WIDTH + 2,
     localparam int BASE_WIDTH         = TAP_POSITION_WIDTH - $clog2(SAMPLES_PER_WORD)
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic [SLOT_WIDTH-1:0] i_slot,
-    input logic                  i_wake,
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic          [SLOT_WIDTH-1:0] i_slot,
+    input logic                           i_wake,
+    input sample_index_t                  i_resume_sample,
 
     // Window base of each request
     input logic                                 i_valid,
@@ -79,6 +80,26 @@ module gmb_read_address
   typedef logic [TAP_OFFSET_WIDTH-1:0] tap_offset_t;
 
   // ==========================================================================
+  // Resume point of the window
+  // ==========================================================================
+
+  sample_index_t                        resume_r;
+  logic                                 resume_on_r;
+  logic          [SAMPLE_INDEX_WIDTH:0] resume_channel;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resume_r    <= '0;
+      resume_on_r <= 1'b0;
+    end else if (i_wake) begin
+      resume_r    <= i_resume_sample;
+      resume_on_r <= (i_resume_sample != '0);
+    end
+  end
+
+  assign resume_channel = (SAMPLE_INDEX_WIDTH + 1)'(resume_r) + (SAMPLE_INDEX_WIDTH + 1)'(i_channel);
+
+  // ==========================================================================
   // Stage E: tap offsets and window action
   // ==========================================================================
 
@@ -142,6 +163,7 @@ module gmb_read_address
   action_e                            e_action_r;
   logic        [   CHANNEL_WIDTH-1:0] e_channel_r;
   logic        [SAMPLE_INDEX_WIDTH:0] e_sample_channel_r;
+  logic        [SAMPLE_INDEX_WIDTH:0] e_resume_channel_r;
   base_t                              e_base_r;
   tap_offset_t                        e_tap_offset_r     [NUM_LINES];
 
@@ -161,6 +183,7 @@ module gmb_read_address
       e_channel_r  <= i_channel;
       if (i_weighted) begin
         e_sample_channel_r <= i_sample_channel;
+        e_resume_channel_r <= resume_channel;
         e_range_fault_r    <= range_fault;
         e_base_r           <= i_base;
         for (int l = 0; l < NUM_LINES; l++) begin
@@ -171,7 +194,7 @@ module gmb_read_address
   end
 
   // ==========================================================================
-  // Stage F: written and overwritten checks, first split step
+  // Stage F: written, resume and overwritten checks, first split step
   // ==========================================================================
 
   logic signed [    CHECK_WIDTH-1:0] base_start;
@@ -179,6 +202,7 @@ module gmb_read_address
   logic signed [    CHECK_WIDTH-1:0] sample_channel;
   logic                              reads;
   logic                              not_written;
+  logic                              before_resume;
   logic                              overwritten;
   logic                              fault;
   logic        [    SPLIT_WIDTH-1:0] split_index;
@@ -200,7 +224,11 @@ module gmb_read_address
     not_written = base_start + CHECK_WIDTH'(WINDOW_END) > sample_channel + CHECK_WIDTH'(LATEST_END);
     overwritten = oldest_start + CHECK_WIDTH'(OVERWRITE_LIMIT) <= sample_channel;
 
-    fault = e_weighted_r && (e_late_r || e_range_fault_r || (reads && (not_written || overwritten)));
+    // Word k starts at sample 8 k - c, so it lies before R when 8 k < R + c
+    before_resume = resume_on_r && oldest_start < CHECK_WIDTH'(e_resume_channel_r);
+
+    fault = e_weighted_r && (e_late_r || e_range_fault_r ||
+        (reads && (not_written || before_resume || overwritten)));
 
     split_index = SPLIT_WIDTH'(e_base_r) + SPLIT_WIDTH'(RING_WORDS);
     digit_sum = DIGIT_SUM_WIDTH'(split_index >> DIGIT_SHIFT) +

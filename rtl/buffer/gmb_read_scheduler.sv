@@ -15,6 +15,7 @@ module gmb_read_scheduler
     // Wake of the compute clock
     input  logic                                 i_wake,
     input  sample_index_t                        i_wake_sample,
+    input  sample_index_t                        i_resume_sample,
     // Delay requests
     input  logic                                 i_dly_valid,
     output logic                                 o_dly_stop,
@@ -142,6 +143,7 @@ module gmb_read_scheduler
       .i_rst_n          (i_rst_n),
       .i_slot           (i_slot),
       .i_wake           (i_wake),
+      .i_resume_sample  (i_resume_sample),
       .i_valid          (base_valid),
       .i_weighted       (base_weighted),
       .i_late           (base_late),

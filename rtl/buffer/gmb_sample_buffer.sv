@@ -18,6 +18,7 @@ module gmb_sample_buffer
     input  logic                                 i_window_start,
     input  logic                                 i_wake,
     input  sample_index_t                        i_wake_sample,
+    input  sample_index_t                        i_resume_sample,
     // Words from the ingress lane
     input  logic                                 i_word_valid,
     input  logic          [   CHANNEL_WIDTH-1:0] i_word_channel,
@@ -115,6 +116,7 @@ module gmb_sample_buffer
       .i_slot            (i_slot),
       .i_wake            (i_wake),
       .i_wake_sample     (i_wake_sample),
+      .i_resume_sample   (i_resume_sample),
       .i_dly_valid       (i_dly_valid),
       .o_dly_stop        (o_dly_stop),
       .i_dly_tag         (i_dly_tag),
