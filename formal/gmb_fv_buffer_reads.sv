@@ -17,7 +17,11 @@ module gmb_fv_buffer_reads
     input logic          [2:0] i_watch_channel,
     input logic          [4:0] i_watch_row,
     input logic          [1:0] i_watch_bank,
-    input logic          [2:0] i_active       [        2]
+    input logic          [2:0] i_active       [        2],
+    input sample_index_t       i_wake_choice,
+    input sample_index_t       i_resume_choice,
+    input sample_index_t       i_wake_other,
+    input sample_index_t       i_resume_other
 );
 
   localparam int CHANNEL_WIDTH = $clog2(CHANNELS_PER_SLICE);
@@ -28,6 +32,7 @@ module gmb_fv_buffer_reads
   localparam int ACCEPT_LAG = READ_LAG - 2;
   localparam int READ_PERIOD_LAG = READ_LAG - 1;
   localparam int MAX_SPREAD_SAMPLES = MAX_SPREAD;
+  localparam int RECORD_LEAD = 264;
   localparam logic [SLOT_WIDTH-1:0] LAST_SLOT = SLOT_WIDTH'(CYCLES_PER_PERIOD - 1);
 
   typedef logic [CHANNEL_WIDTH-1:0] channel_t;
@@ -92,6 +97,8 @@ module gmb_fv_buffer_reads
   logic                             window_start;
   logic                             requests_done_r;
   logic                             request_valid_r;
+  sample_index_t                    wake_sample_r;
+  sample_index_t                    resume_sample_r;
 
   assign tick = (slot_r == '0);
   assign window_start = rst_n && tick && i_start && i_length != '0 &&
@@ -105,15 +112,31 @@ module gmb_fv_buffer_reads
       running_r <= 1'b0;
       period_r  <= '0;
       length_r  <= '0;
+      wake_sample_r   <= '0;
+      resume_sample_r <= '0;
     end else begin
       slot_r <= (slot_r == LAST_SLOT) ? '0 : slot_r + 1'b1;
       if (window_start) begin
         running_r <= 1'b1;
-        period_r  <= '0;
-        length_r  <= i_length;
+        period_r <= '0;
+        length_r <= i_length;
+        wake_sample_r <= i_wake_choice;
+        resume_sample_r <= i_resume_choice;
       end else if (running_r && slot_r == LAST_SLOT && period_r != '1) begin
         period_r <= period_r + 1'b1;
       end
+    end
+  end
+
+  // Every window takes its own wake sample and resume point, which the lane
+  // and the read scheduler share. The resume point is 0 or lies between
+  // WAKE_PERIOD and the end of recording, and is not tied to the wake.
+  always_comb begin
+    if (window_start) begin
+      assume (i_wake_choice < i_length);
+      assume (i_resume_choice == '0 ||
+          (PERIOD_WIDTH'(i_resume_choice) > PERIOD_WIDTH'(WAKE_PERIOD) &&
+           PERIOD_WIDTH'(i_resume_choice) < PERIOD_WIDTH'(i_length) + PERIOD_WIDTH'(READ_LAG)));
     end
   end
 
@@ -121,15 +144,20 @@ module gmb_fv_buffer_reads
   // Wake
   // ==========================================================================
 
-  // The slice wakes for sample 0 of every window, at the tick of period
-  // WAKE_PERIOD, as the power controller wakes a slice whose aperture is
-  // open from the first sample. Delay requests start only after the wake,
-  // as the delay generator starts from it.
-  logic wake;
-  logic awake_r;
-  logic window_awake_r;
+  // The slice wakes at the tick of period w + WAKE_PERIOD. Delay requests
+  // start after the wake at sample w, as the delay generator starts from it.
+  // The wake and resume ports are free outside the wake cycle, because the
+  // scheduler may read them only there.
+  logic          wake;
+  logic          awake_r;
+  logic          window_awake_r;
+  sample_index_t port_wake_sample;
+  sample_index_t port_resume_sample;
 
-  assign wake = running_r && tick && period_r == PERIOD_WIDTH'(WAKE_PERIOD);
+  assign wake = running_r && tick && !window_awake_r &&
+      period_r == PERIOD_WIDTH'(wake_sample_r) + PERIOD_WIDTH'(WAKE_PERIOD);
+  assign port_wake_sample = wake ? wake_sample_r : i_wake_other;
+  assign port_resume_sample = wake ? resume_sample_r : i_resume_other;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -150,8 +178,13 @@ module gmb_fv_buffer_reads
   // ==========================================================================
 
   // Channel 7 - (p mod 8) completes word p / 8 in period p and writes it in
-  // slot 8 while the window records.
-  assign word_valid = running_r && slot_r == LAST_SLOT &&
+  // slot 8 while the window records. A lane with a resume point R writes
+  // nothing in periods WAKE_PERIOD to R + 6.
+  logic recorded_period;
+
+  assign recorded_period = resume_sample_r == '0 || period_r < PERIOD_WIDTH'(WAKE_PERIOD) ||
+      period_r >= PERIOD_WIDTH'(resume_sample_r) + PERIOD_WIDTH'(SAMPLES_PER_WORD - 1);
+  assign word_valid = running_r && slot_r == LAST_SLOT && recorded_period &&
       period_r < PERIOD_WIDTH'(length_r) + PERIOD_WIDTH'(READ_LAG);
   assign word_channel = ~channel_t'(period_r);
   assign word_index = WORD_INDEX_WIDTH'(period_r >> 3);
@@ -205,7 +238,7 @@ module gmb_fv_buffer_reads
     end else if (window_start) begin
       request_valid_r <= 1'b0;
       requests_done_r <= 1'b0;
-      next_sample_r   <= '0;
+      next_sample_r   <= i_wake_choice;
       next_channel_r  <= '0;
     end else if (request_load) begin
       request_valid_r <= i_request_go && !requests_done_r && window_awake_r;
@@ -273,7 +306,8 @@ module gmb_fv_buffer_reads
       .i_record_clk    (i_clk),
       .i_compute_clk   (i_clk),
       .i_wake          (wake),
-      .i_wake_sample   ('0),
+      .i_wake_sample   (port_wake_sample),
+      .i_resume_sample (port_resume_sample),
       .i_rst_n         (rst_n),
       .i_tick          (tick),
       .i_slot          (slot_r),
@@ -359,17 +393,49 @@ module gmb_fv_buffer_reads
   logic                            watch_written_r;
   channel_t                        watch_channel_r;
   logic     [WORD_INDEX_WIDTH-1:0] watch_index_r;
-  logic     [                 7:0] watch_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n || window_start) begin
       watch_written_r <= 1'b0;
-      watch_count_r   <= '0;
     end else if (bank_en[watch_bank] && bank_we[watch_bank] && bank_addr[watch_bank] == watch_addr) begin
       watch_written_r <= 1'b1;
       watch_channel_r <= word_channel;
       watch_index_r   <= word_index;
-      watch_count_r   <= watch_count_r + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Fault of each request
+  // ==========================================================================
+
+  // The scheduler hands the fault of a request to the issue metadata one
+  // cycle before its bank reads.
+  logic meta_valid;
+  logic meta_fault;
+  logic meta_active;
+  logic meta_fault_r  [NUM_ACTIVE];
+  logic meta_lawful_r [NUM_ACTIVE];
+  logic lawful_resume;
+
+  assign meta_valid = dut.u_scheduler.meta_valid;
+  assign meta_fault = dut.u_scheduler.meta_fault;
+  assign lawful_resume = resume_sample_r == '0 ||
+      PERIOD_WIDTH'(resume_sample_r) + PERIOD_WIDTH'(RECORD_LEAD) == PERIOD_WIDTH'(wake_sample_r);
+
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < NUM_ACTIVE; a++) begin
+      if (meta_valid && dut.u_scheduler.meta_channel == active[a]) begin
+        meta_fault_r[a] <= meta_fault;
+      end
+    end
+  end
+
+  always_comb begin
+    meta_active = 1'b0;
+    for (int a = 0; a < NUM_ACTIVE; a++) begin
+      if (dut.u_scheduler.meta_channel == active[a] && served_r[a]) begin
+        meta_active = 1'b1;
+      end
     end
   end
 
@@ -379,18 +445,21 @@ module gmb_fv_buffer_reads
 
   logic  read_active;
   logic  read_served;
+  logic  read_fault;
   base_t read_base;
   base_t read_offset;
 
   always_comb begin
     read_active = 1'b0;
     read_served = 1'b0;
+    read_fault  = 1'b0;
     read_base   = '0;
     for (int a = 0; a < NUM_ACTIVE; a++) begin
       if (slot_r == SLOT_WIDTH'(active[a])) begin
         read_active = 1'b1;
         read_served = served_r[a] &&
             wide_t'(period) == wide_t'(served_sample_r[a]) + wide_t'(READ_PERIOD_LAG);
+        read_fault = meta_fault_r[a];
         read_base = served_base_r[a];
       end
     end
@@ -406,18 +475,30 @@ module gmb_fv_buffer_reads
     end
   end
 
+  // The job buffer_faults proves the second property with the same
+  // helpers, so that each job keeps within its time limit.
+`ifndef GMB_FV_BUFFER_FAULTS
   always_comb begin
     if (rst_n) begin
       if (any_read) begin
         a_read_served : assert (read_active && read_served);
       end
-      if (bank_en[watch_bank] && !bank_we[watch_bank] && bank_addr[watch_bank] == watch_addr) begin
+      // A faulted request may read any word, and its data is not used
+      if (bank_en[watch_bank] && !bank_we[watch_bank] && bank_addr[watch_bank] == watch_addr &&
+          !read_fault) begin
         a_read_written : assert (watch_written_r);
         a_read_channel : assert (SLOT_WIDTH'(watch_channel_r) == slot_r);
         a_read_in_window : assert (read_offset >= 0 && read_offset <= 2);
       end
     end
   end
+`else
+  always_comb begin
+    if (rst_n && meta_valid && meta_active && lawful_resume) begin
+      a_lawful_not_faulted : assert (!meta_fault);
+    end
+  end
+`endif
 
   logic request_spread_ok;
   logic request_high_ok;
@@ -443,10 +524,15 @@ module gmb_fv_buffer_reads
   localparam int COUNT_WIDTH = PERIOD_WIDTH + 2;
 
   logic [ COUNT_WIDTH-1:0] written_periods;
-  logic [ COUNT_WIDTH-1:0] channel_words;
   logic [ COUNT_WIDTH-1:0] first_word;
-  logic [ COUNT_WIDTH-1:0] newest_word;
+  logic [ COUNT_WIDTH-1:0] ring_position;
   logic [ COUNT_WIDTH-1:0] ring_words;
+  logic                    channel_ahead;
+  logic                    top_this_turn;
+  logic [ COUNT_WIDTH-1:0] top_turn;
+  logic [ COUNT_WIDTH-1:0] top_word;
+  logic [ COUNT_WIDTH-1:0] top_period;
+  logic                    top_written;
   logic                    counting;
   logic [PERIOD_WIDTH-1:0] accept_sample;
   logic [             1:0] ring_bank_r;
@@ -481,11 +567,22 @@ module gmb_fv_buffer_reads
     if (!running_r) begin
       written_periods = '0;
     end
-    channel_words = (written_periods + COUNT_WIDTH'(watch_channel)) >> 3;
     first_word = COUNT_WIDTH'(watch_bank) + COUNT_WIDTH'(NUM_BANKS) * COUNT_WIDTH'(watch_row);
-    newest_word = first_word + COUNT_WIDTH'(RING_WORDS) * (COUNT_WIDTH'(watch_count_r) - COUNT_WIDTH'(1));
-    ring_words = COUNT_WIDTH'(RING_WORDS) * COUNT_WIDTH'(ring_turns_r) + COUNT_WIDTH'(ring_bank_r) +
-        COUNT_WIDTH'(NUM_BANKS) * COUNT_WIDTH'(ring_row_r);
+    ring_position = COUNT_WIDTH'(ring_bank_r) + COUNT_WIDTH'(NUM_BANKS) * COUNT_WIDTH'(ring_row_r);
+    ring_words = COUNT_WIDTH'(RING_WORDS) * COUNT_WIDTH'(ring_turns_r) + ring_position;
+
+    // The newest word of the watched channel and address up to this period,
+    // whether or not the lane wrote it. The channel has completed word
+    // (p + c) / 8 - 1 by period p, one more than the slice counter holds
+    // when p mod 8 + c reaches 8.
+    channel_ahead = 4'(period_r[2:0]) + 4'(watch_channel) >= 4'(SAMPLES_PER_WORD);
+    top_this_turn = first_word < ring_position + COUNT_WIDTH'(channel_ahead);
+    top_turn = COUNT_WIDTH'(ring_turns_r) - COUNT_WIDTH'(!top_this_turn);
+    top_word = first_word + COUNT_WIDTH'(RING_WORDS) * top_turn;
+    top_period = (top_word << 3) - COUNT_WIDTH'(watch_channel) + COUNT_WIDTH'(SAMPLES_PER_WORD - 1);
+    top_written = (top_this_turn || ring_turns_r != '0) && top_period < written_periods &&
+        (resume_sample_r == '0 || top_period < COUNT_WIDTH'(WAKE_PERIOD) ||
+         top_period >= COUNT_WIDTH'(resume_sample_r) + COUNT_WIDTH'(SAMPLES_PER_WORD - 1));
     counting = running_r && period_r != '1;
     accept_sample = period_r - PERIOD_WIDTH'(ACCEPT_LAG);
     if (period_r >= PERIOD_WIDTH'(ACCEPT_LAG + (2 ** (PERIOD_WIDTH - 1)) - 1)) begin
@@ -501,7 +598,28 @@ module gmb_fv_buffer_reads
       inv_slot : assert (slot_r <= LAST_SLOT);
       inv_running : assert (dut.u_scheduler.running_r == awake_r);
       inv_awake :
-      assert (!window_awake_r || (running_r && awake_r && period_r >= PERIOD_WIDTH'(WAKE_PERIOD)));
+      assert (!window_awake_r || (running_r && awake_r &&
+          period_r >= PERIOD_WIDTH'(wake_sample_r) + PERIOD_WIDTH'(WAKE_PERIOD)));
+      if (running_r) begin
+        inv_window_choice :
+        assert (wake_sample_r < length_r && (resume_sample_r == '0 ||
+            (PERIOD_WIDTH'(resume_sample_r) > PERIOD_WIDTH'(WAKE_PERIOD) &&
+             PERIOD_WIDTH'(resume_sample_r) < PERIOD_WIDTH'(length_r) + PERIOD_WIDTH'(READ_LAG))));
+      end
+      if (window_awake_r) begin
+        inv_resume_latched :
+        assert (dut.u_scheduler.u_address.resume_r == resume_sample_r &&
+            dut.u_scheduler.u_address.resume_on_r == (resume_sample_r != '0));
+      end
+      if (!requests_done_r) begin
+        inv_next_after_wake : assert (next_sample_r >= wake_sample_r);
+      end
+      if (request_valid_r) begin
+        inv_request_after_wake : assert (request_sample_r >= wake_sample_r);
+      end
+      inv_served_after_wake :
+      assert ((!served_r[0] || served_sample_r[0] >= wake_sample_r) &&
+          (!served_r[1] || served_sample_r[1] >= wake_sample_r));
       inv_request_awake : assert (!request_valid_r || window_awake_r);
       inv_served_awake : assert (window_awake_r || (!served_r[0] && !served_r[1]));
       if (window_awake_r) begin
@@ -518,14 +636,11 @@ module gmb_fv_buffer_reads
         inv_write_row : assert (dut.write_row_r == ring_row_r);
         inv_ring_words : assert (ring_words == COUNT_WIDTH'(period_r >> 3));
       end
-      inv_watch_written : assert (watch_written_r == (watch_count_r != '0));
-      inv_watch_count :
-      assert ((watch_count_r == '0 && channel_words <= first_word) ||
-          (watch_count_r != '0 && newest_word < channel_words &&
-           channel_words <= newest_word + COUNT_WIDTH'(RING_WORDS)));
       if (watch_written_r) begin
-        inv_watch_identity :
-        assert (watch_channel_r == watch_channel && COUNT_WIDTH'(watch_index_r) == newest_word);
+        inv_watch_channel : assert (watch_channel_r == watch_channel);
+      end
+      if (counting && top_written) begin
+        inv_watch_identity : assert (watch_written_r && COUNT_WIDTH'(watch_index_r) == top_word);
       end
       inv_length :
       assert (length_r <= SAMPLE_INDEX_WIDTH'(MAX_WINDOW) && (!running_r || length_r != '0));
