@@ -30,6 +30,8 @@ ROWS = 22
 RING_WORDS = BANKS * ROWS
 MAX_TAP_OFFSET = WINDOW_SAMPLES - LINES
 MAX_RELATIVE = 248
+MAX_SPREAD = 13
+RECORD_LEAD = 264
 
 
 # ============================================================================
@@ -88,20 +90,24 @@ class Request:
 
 
 class Expected:
-    def __init__(self, request, fault, window, offsets, reads):
+    def __init__(self, request, fault, window, offsets, reads, before_resume=False):
         self.request = request
         self.fault = fault
         self.window = window
         self.offsets = offsets
         self.reads = reads
+        # Faulted only because a word read lies before the resume point
+        self.before_resume = before_resume
 
 
 class BufferModel:
     """Window bases, reads and faults of one slice as the spec states them."""
 
-    def __init__(self, samples):
-        # samples[c][j] is the corrected sample j of channel c
+    def __init__(self, samples, resume=0):
+        # samples[c][j] is the corrected sample j of channel c, and a nonzero
+        # resume point R marks every word that starts before R as unwritten
         self.samples = samples
+        self.resume = resume
         self.valid = [False] * CHANNELS
         self.base = [0] * CHANNELS
         self.reads = 0
@@ -137,18 +143,22 @@ class BufferModel:
         # Word k of channel c is written in period 8 k - c + 7 and the reads
         # for sample n are made in period n + L - 1.
         newest = (n + READ_LAG - 2 - (WORD_SAMPLES - 1) + c) // WORD_SAMPLES
+        before_resume = False
         for k in words:
             written_period = WORD_SAMPLES * k - c + WORD_SAMPLES - 1
             if written_period > n + READ_LAG - 2:
                 fault = True
             if newest - k > RING_WORDS - 1:
                 fault = True
+            if self.resume and WORD_SAMPLES * k - c < self.resume:
+                before_resume = True
 
         self.valid[c] = True
         self.base[c] = base
         self.reads += len(words)
         window = pack([self.sample_value(c, start + s) for s in range(WINDOW_SAMPLES)], SAMPLE_BITS)
-        return Expected(request, fault, window, offsets, len(words))
+        return Expected(request, fault or before_resume, window, offsets, len(words),
+                        before_resume=before_resume and not fault)
 
 
 # ============================================================================
@@ -174,6 +184,7 @@ class Bench:
         self.accepted = {}
         self.window_start_cycle = None
         self.wake_sample = 0
+        self.resume_sample = 0
         # Compute clock enabled from reset on, or only from the wake cycle
         self.gate_from_wake = False
         self.compute_until = None
@@ -205,6 +216,7 @@ class Bench:
         dut.window_start.value = 0
         dut.wake.value = 0
         dut.wake_sample.value = 0
+        dut.resume_sample.value = 0
         dut.compute_enable.value = 1
         dut.remap.value = pack(config.remap, 4)
         dut.offset.value = pack(config.offset, SAMPLE_BITS)
@@ -252,6 +264,7 @@ class Bench:
         wake = self.window_start_cycle is not None and self.cycle == self.wake_cycle()
         dut.wake.value = int(wake)
         dut.wake_sample.value = self.wake_sample if wake else 0
+        dut.resume_sample.value = self.resume_sample if wake else 0
         enabled = True
         if self.gate_from_wake:
             enabled = self.window_start_cycle is not None and self.cycle >= self.wake_cycle()
@@ -499,7 +512,7 @@ async def run_window(bench, config, requests, length, extra_cycles=60):
     await bench.run(end - bench.cycle)
     check_accepts(bench)
     samples, missing = bench.captured_samples(config, periods)
-    model = BufferModel(samples)
+    model = BufferModel(samples, resume=bench.resume_sample)
     results = [model.step(r) for r in requests]
     return model, results, periods, missing
 
@@ -711,6 +724,84 @@ async def late_wake(dut):
         assert int(dut.u_buffer.u_scheduler.o_load_valid.value) == 0
 
 
+def resume_requests(rng, wake, count, resume, lead):
+    """Delays of one window from its wake at sample w, with resume point R.
+
+    With R = w - 264 every channel but 7 starts at the lowest delay that
+    rule V9 allows, w - 248, and channel 7 starts with its base word just
+    below R. With a later R (lead below 264) each channel starts with its
+    base word on one side of R, alternating by channel and phase. Every
+    channel then keeps its delay relative to n.
+    """
+    requests = []
+    start = []
+    for c in range(CHANNELS):
+        below = (c + resume) % 2 == 0
+        if lead == RECORD_LEAD and c < CHANNELS - 1:
+            low = wake - MAX_RELATIVE
+        elif lead == RECORD_LEAD or below:
+            word = (resume - 1 + c) // WORD_SAMPLES
+            low = WORD_SAMPLES * word - c + 1
+        else:
+            word = (resume + c + WORD_SAMPLES - 1) // WORD_SAMPLES
+            low = WORD_SAMPLES * word - c + 1
+        start.append(low - wake)
+    spread = [[0] + [rng.randrange(MAX_SPREAD + 1) for _ in range(LINES - 1)] for _ in range(CHANNELS)]
+    for c in range(CHANNELS):
+        rng.shuffle(spread[c])
+    for n in range(wake, wake + count):
+        for c in range(CHANNELS):
+            delays = [n + start[c] + d for d in spread[c]]
+            phases = [rng.randrange(64) for _ in range(LINES)]
+            requests.append(Request(n, c, delays, phases, rng.randrange(1, 1 << 15)))
+    return requests
+
+
+@cocotb.test()
+async def resume_point(dut):
+    """Words before the resume point latched at the wake are faulted, in
+    every phase of R mod 8, and the lowest delay at the wake is clean when
+    R = w - 264."""
+    rng = random.Random(simulation.seed() + 10)
+    count = 24
+    clock = True
+    cover = 0
+    for phase in range(WORD_SAMPLES):
+        for lead in (RECORD_LEAD, RECORD_LEAD - 3 * WORD_SAMPLES):
+            config = Config(rng)
+            bench = Bench(dut, rng)
+            resume = WORD_SAMPLES * rng.randrange(31, 40) + phase
+            wake = resume + lead
+            bench.wake_sample = wake
+            bench.resume_sample = resume
+            bench.gate_from_wake = True
+            await bench.start(config, clock=clock)
+            clock = False
+            requests = resume_requests(rng, wake, count, resume, lead)
+            where = f"R {resume}, w {wake}"
+
+            model, results, _, _ = await run_window(bench, config, requests, wake + count)
+            assert not bench.access_errors, f"{where}: {bench.access_errors[:5]}"
+            first = {r.request.channel: r for r in results if r.request.sample == wake}
+            if lead == RECORD_LEAD:
+                faulted = [c for c in range(CHANNELS - 1) if first[c].fault]
+                assert not faulted, f"{where}: model faults channels {faulted} at delay w - 248"
+                assert first[CHANNELS - 1].fault, f"{where}: model does not fault a word before R"
+            else:
+                expected = {c for c in range(CHANNELS) if (c + resume) % 2 == 0}
+                faulted = {c for c, r in first.items() if r.before_resume}
+                assert faulted == expected, f"{where}: model faults {sorted(faulted)} before R"
+            # Data after a fault is not specified, so only channels without one are compared
+            clean = {c for c in range(CHANNELS)} - {r.request.channel for r in results if r.fault}
+            checked = check_transfers(bench, results, clean_channels=clean)
+            assert checked == count * len(clean), f"{where}: {checked} windows compared"
+            assert bench.reads == model.reads, f"{where}: {bench.reads} reads, model {model.reads}"
+            assert bench.fault_events == sum(r.fault for r in results), f"{where}: fault events"
+            cover += sum(1 for r, t in zip(results, bench.transfers) if r.before_resume and t["fault"])
+    dut._log.info(f"cover C24 read faulted before the resume point: {cover}")
+    assert cover > 0
+
+
 @cocotb.test()
 async def backlog_overflow(dut):
     """A stop longer than the backlog: lost issues are counted as faults."""
@@ -917,6 +1008,7 @@ TESTS = [
     "engine_stop",
     "backlog_overflow",
     "late_wake",
+    "resume_point",
     "idle_hold",
     "trigger_phase",
     "stream_errors",
@@ -939,6 +1031,7 @@ def runner():
         simulation.RTL / "buffer" / "gmb_read_scheduler.sv",
         simulation.RTL / "buffer" / "gmb_sample_buffer.sv",
         simulation.DV / "unit" / "tb_sample_buffer.sv",
+        simulation.FORMAL / "gmb_fv_bind_buffer.sv",
     ]
     return simulation.build(TOPLEVEL, sources, name="sample_buffer")
 
