@@ -22,12 +22,15 @@ corruption or hang.
      - Issue
      - Reason or state
    * - K3
-     - The proofs hold at reduced sizes. ``buffer_reads`` covers windows of
-       up to 1,024 samples, and ``record_binding`` runs at a read lag of 8
-       and a deadline of 4 periods with narrowed fields.
+     - The proofs hold at reduced sizes. ``buffer_reads`` and
+       ``buffer_faults`` cover windows of up to 1,024 samples, and
+       ``record_binding`` runs at a read lag of 8 and a deadline of 4
+       periods with narrowed fields.
      - Each size and its reason is given in the formal unit document. The
-       buffer proof also passes at the design sizes but takes 327 s of
-       processor time, over the five-minute budget of a job.
+       buffer proof also passed at the design sizes before its wake sample
+       and resume point were made free, but took 327 s of processor time,
+       over the five-minute budget of a job. The present buffer jobs were
+       not run at the design sizes.
    * - K7
      - Record validation rule V9 is conservative: it rejects some wide
        apertures at broadside (64 channels, ``PITCH`` 1,024, F-number 0.5,
@@ -163,8 +166,8 @@ corruption or hang.
        specification (sections Recording schedule and Memories and data
        registers) are not built. Slices still record from the trigger unless
        they never wake, the RAMs take every core clock edge, and the tests,
-       unit cases, cover points C20 to C24 and the extended proof that the
-       verification plan lists for them are not written.
+       unit cases and cover points C20 to C23 that the verification plan
+       lists for them are not written.
      - The specification was written ahead of the RTL. The power figures
        of the README and of the power unit document describe the design
        without them.
@@ -177,3 +180,13 @@ corruption or hang.
        deadline of period 240, so the stop cannot come earlier. The lead is
        taken from the wake sample, not from ``f_k``, so that it also holds
        for a read at the wake with a delay of ``n - 248``.
+   * - K49
+     - The write pointer of the sample buffer is not placed at the resume
+       point (design specification, section Storage), and ``gmb_top`` ties
+       the resume point of every slice to 0, so only the read scheduler's
+       resume check is built. The proof ``buffer_reads`` runs the write
+       pointer on the harness clock through the pause and does not cover its
+       placement, and the write checks of ``resume_point`` in the sample
+       buffer unit test are not written.
+     - The pause of the lane and the publication of the resume points are
+       built apart from the read scheduler's check.

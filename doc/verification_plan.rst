@@ -189,10 +189,13 @@ where rule V9 bounds the delay deficit far more tightly (known issue K8).
 bound itself is tested by ``resume_point`` of the sample buffer unit test
 and by the proof ``buffer_reads``.
 
-The unit cases in the next table are added to existing unit tests. None of
-them is written yet.
+The unit cases in the next table are added to existing unit tests. Of
+them only the read checks of ``resume_point`` are written: the reads at
+delay ``n - 248`` for ``n = w`` with ``R = w - 264`` and the faulted reads of
+words before ``R``, in every phase. Its write checks wait for the pause of
+the lane and the write pointer, and the other cases are not written.
 
-.. table:: Unit cases for the recording schedule and memory clocks (not yet written)
+.. table:: Unit cases for the recording schedule and memory clocks
 
    ============================== ====================================================================
    Test and case                  Checks
@@ -366,7 +369,7 @@ by ``test_regs``, which drives the register block cycle by cycle.
    C21   missing beat in a slice's pause, and missing beat after its resume (not yet written)
    C22   compute clock of an older window on while the newer window has a slice paused (not yet written)
    C23   reset while a slice is paused (not yet written)
-   C24   read faulted because its word lies before the resume point, unit test only (not yet written)
+   C24   read faulted because its word lies before the resume point, unit test only
    ===== ================================================================
 
 6 Sign-off checks
@@ -411,13 +414,14 @@ described in Formal Proofs and Simulation Assertions.
 Each job must end with a pass within 300 s. A failed, undecided or timed-out
 job fails ``make formal``.
 
-The proof ``buffer_reads`` and its simulation form are to be extended for
-the recording schedule, which is not yet done. The harness will take a free
-wake sample and a free resume point ``R`` per window (0, or from 243 to the
-window's end), place the write pointer at the resume and write the words of
-periods 0 to 241 and from ``R + 7`` on as the ingress lane does. The
-property then holds for every read whose request is not faulted, and a
-second assertion requires that no request that obeys V9 and V10 is faulted
-when ``R`` is 0 or ``w - 264``. The simulation checker
-``gmb_fv_bind_buffer.sv`` takes ``R`` from the read scheduler at the wake and
-runs in every top-level test.
+The proof ``buffer_reads`` covers the recording schedule. Its harness takes
+a free wake sample and a free resume point ``R`` per window (0, or from 243
+to the window's end) and writes the words of periods 0 to 241 and from
+``R + 7`` on as the ingress lane does. The property holds for every read
+whose request is not faulted, and a second assertion, proved by the job
+``buffer_faults`` on the same harness, requires that no request that obeys
+V9 and V10 is faulted when ``R`` is 0 or ``w - 264``. The
+write pointer runs on the harness clock through the pause, so its placement
+at the resume is not proved (known issue K49). The simulation checker
+``gmb_fv_bind_buffer.sv`` takes ``R`` and ``w`` at the wake and runs in every
+top-level test and in the sample buffer unit test.

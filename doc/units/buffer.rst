@@ -36,8 +36,10 @@ Every request follows the same schedule, counted from the accept cycle
    T + 1    first tap positions ``i_l - 1 + c``
    T + 2    pairwise minimum
    T + 3    base ``b = floor((i_min - 1 + c) / 8)``
-   T + 4    tap offsets, range check, hold, advance or fill, base register updated
-   T + 5    written and overwritten checks, ``x = b + 66 = 64 h + l``, ``h + l``
+   T + 4    tap offsets, range check, hold, advance or fill, base register updated,
+            ``R + c``
+   T + 5    written, resume and overwritten checks, ``x = b + 66 = 64 h + l``,
+            ``h + l``
    T + 6    ``(h + l) / 3`` by a constant product, bank, ``(h + l) / 3 - h + 132``
    T + 7    row, modulo 22 by four conditional subtractions
    T + 8    bank enables and addresses registered, issue metadata stored per channel
@@ -98,8 +100,9 @@ a fill, which reads correct data but costs three accesses.
 ----------
 
 A weighted request is faulted when a tap offset lies outside 0 to 20, when
-the newest word read ends after sample ``n + 270``, or when the oldest word
-read is more than 65 words older than the channel's newest written word.
+the newest word read ends after sample ``n + 270``, when the oldest word
+read is more than 65 words older than the channel's newest written word, or
+when the oldest word read lies before the slice's resume point.
 A fault is reported on ``o_eng_fault`` of that transfer and by one
 ``o_fault_event`` pulse. The transfer still takes place. ``o_eng_fault`` is
 reset and is low whenever ``o_eng_valid`` is low.
@@ -117,6 +120,24 @@ The written and overwritten checks are computed from the request's sample
 and the base, with the fixed schedule of the write pointer, which runs on
 the recording clock from ``i_window_start`` whether or not the compute
 clock runs. They are therefore exact for a scheduler that wakes in mid-window.
+
+A slice that pauses its recording writes no word of channel ``c`` with
+``8 k - c < R`` after the pause, so such a word in the bank is either from
+before the pause or from an earlier window. The scheduler takes ``R`` from
+``i_resume_sample`` in the cycle of ``i_wake`` and keeps it until the next
+wake, so a request uses the resume point of its own window. Word ``k`` of
+channel ``c`` starts at sample ``8 k - c``, and the oldest word read (the
+base at a fill, word 0 for a base of word ``-1``, the new top word at an
+advance) is faulted when ``8 k < R + c``. The sum ``R + c`` is registered at
+``T + 4``, so the compare at ``T + 5`` is no longer than the overwritten
+check beside it, and no divider is needed. ``R = 0`` turns the check off.
+
+With ``R = w - 264``, as the power controller forms it, a word before ``R``
+that a request at or after sample ``w`` reads is also more than 65 words old,
+because both limits fall at ``8 k - c = w - 265`` for sample ``w`` and the
+overwritten limit rises with ``n``. The resume check therefore changes the
+outcome only when the resume point lies above ``w - 264``, which happens
+only if the resume point and the wake sample of one window disagree.
 
 3 Issue stage
 =============
@@ -160,6 +181,8 @@ types are those of ``gmb_pkg``.
    ``i_window_start``        in    1         pulse with the tick of period 0, write pointer restart
    ``i_wake``                in    1         wake pulse of the compute clock
    ``i_wake_sample``         in    15        ``w_k``, read in the cycle of ``i_wake``
+   ``i_resume_sample``       in    15        ``R_k``, 0 when the slice does not pause, read in the
+                                             cycle of ``i_wake``
    ``i_word_valid``          in    1         lane word, slot 8
    ``i_word_channel``        in    3         channel of the word
    ``i_word_index``          in    12        word index ``k`` (checked by assertion)
@@ -214,9 +237,9 @@ while ``i_rst_n`` is low.
 The scheduler starts its schedule at ``i_wake``, which comes with the tick
 of period ``w + 242``. It then sets the accept sample to ``w - 28``, so its
 periods count from the window's start although its clock did not run
-before. A request for sample ``n`` of channel ``c`` is accepted in slot ``c`` of
-period ``n + 270`` when it is presented then or earlier, and held with
-``o_dly_stop`` until that slot. The bank reads are made in slot ``c`` of
+before, and takes the resume point. A request for sample ``n`` of channel
+``c`` is accepted in slot ``c`` of period ``n + 270`` when it is presented
+then or earlier, and held with ``o_dly_stop`` until that slot. The bank reads are made in slot ``c`` of
 period ``n + 271`` and ``o_eng_valid`` rises for the transfer in slot ``c``
 of period ``n + 272``. Writes are made only in slot 8 and reads only in
 slots 0 to 7, so no bank sees two accesses in a cycle.
@@ -290,6 +313,14 @@ from the Design Specification, section Sample buffer. It runs with
                         accept schedule, empty windows, bounds at ``+248`` and ``-248``, a word
                         not yet written, a spread past the window, scheduler outputs and bank
                         enables low once the clock stops again
+   ``resume_point``     16 windows, two for each phase ``R mod 8``, compute clock gated until the
+                        wake and ``R`` presented only in the wake cycle. With ``R = w - 264``:
+                        seven channels at delay ``w - 248`` at the wake, no fault, and one
+                        with its base word just below ``R``, faulted. With ``R = w - 240``:
+                        base words at ``8 k - c = R - 8`` to ``R - 1`` faulted and at ``R`` to
+                        ``R + 7`` not, then advances clean. Fault flags, fault events and read
+                        counts against the model, bit-exact windows on channels without a
+                        fault, cover point C24
    ``idle_hold``        the ingress hold register and arrival count keep their values while
                         ``i_enable`` is low
    ``trigger_phase``    triggers one to nine cycles before the tick of period 0: sample 0
@@ -299,8 +330,15 @@ from the Design Specification, section Sample buffer. It runs with
                         the first cycle after reset
    ==================== ==========================================================================
 
-The tests use windows of 20 to 324 samples. The harness gates the compute
+The tests use windows of 20 to 607 samples. The harness gates the compute
 clock through ``gmb_clock_gate`` and ties the recording clock to the core
-clock. Every test but ``late_wake`` keeps the compute clock enabled. The two-stream pair of a slice, a new window
-after a completed one and reset while a request is held mid-pipeline with a
-check of the following window are not tested here.
+clock. Every test but ``late_wake`` and ``resume_point`` keeps the compute
+clock enabled. The lane of the harness records the whole window, so
+``resume_point`` drives the resume point of the scheduler without a pause
+of the lane, and its faulted words were in fact written. The pause of the
+lane and the write pointer's placement at the resume are not tested here.
+The simulation checker of the buffer reads (``gmb_fv_bind_buffer.sv``) is
+bound into the harness, so its assertions run in every case. The
+two-stream pair of a slice, a new window after a completed one and reset
+while a request is held mid-pipeline with a check of the following window
+are not tested here.

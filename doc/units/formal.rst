@@ -20,7 +20,7 @@ Sequence properties are tracked by harness registers and checked with
 immediate assertions, because the proof front end takes no sequences.
 
 Every job is an unbounded proof by k-induction with the Yices solver,
-except the buffer job, which uses Bitwuzla. Helper assertions in each
+except the two buffer jobs, which use Bitwuzla. Helper assertions in each
 harness (named ``inv_*``) hold the induction to reachable states and are
 proved together with the property, so they weaken nothing. The depth of
 each job is the number of steps that its induction needs with these
@@ -32,6 +32,7 @@ helpers, not a bound on the behaviour covered.
    Job                          Harness                      Units under proof                                Depth
    ============================ ============================ ================================================ =======
    ``formal/buffer_reads``      ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``     10
+   ``formal/buffer_faults``     ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``     10
    ``formal/cascade_sum``       ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``   4
    ``formal/record_binding``    ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``            2
    ============================ ============================ ================================================ =======
@@ -50,6 +51,8 @@ property. The reductions are listed below with the reason for each.
    ================== ========================== ======== ========= ==================================================================
    ``buffer_reads``   ``SAMPLE_INDEX_WIDTH``     15       11        holds windows of 1,024 samples
    ``buffer_reads``   ``MAX_WINDOW``             16,384   1,024     more than twice the 528 samples of a channel's ring
+   ``buffer_faults``  ``SAMPLE_INDEX_WIDTH``     15       11        as ``buffer_reads``
+   ``buffer_faults``  ``MAX_WINDOW``             16,384   1,024     as ``buffer_reads``
    ``cascade_sum``    ``SAMPLE_INDEX_WIDTH``     15       3         windows of the harness are at most 4 samples long
    ``cascade_sum``    ``CONTRIB_WIDTH``          19       2         issued contributions are 0 or 1, others are not added
    ``cascade_sum``    ``PARTIAL_WIDTH``          22       2         a correct partial is 0 or 1, and a doubled one (2) differs from 1
@@ -81,18 +84,42 @@ proof is therefore a failure.
 No line reads a buffer word before it is written or after it is
 overwritten. A bank read in slot ``c`` of period ``P`` belongs to channel
 ``c`` and to its weighted request for sample ``P - 271``, accepted in its own
-slot one period earlier. The word found at the address read must have been
+slot one period earlier. A read with no such request is a failure. Unless
+that request is faulted, the word found at the address read must have been
 written in the current window, must belong to channel ``c`` and must be one
 of the words ``b`` to ``b + 2`` of that request, with ``b`` computed in the
 harness from the lowest delay as in the Design Specification, section
-Sample buffer. A read with no such request is a failure too.
+Sample buffer. A word left from before a pause or from an earlier window
+therefore passes only with the fault flag. The flag checked is the one that
+the scheduler stores in the issue metadata (``meta_fault`` of
+``gmb_read_scheduler``) in the cycle before the read. Its path through the
+issue backlog to ``o_eng_fault`` is not part of the proof.
+
+So that a scheduler that faults every read cannot pass, a second assertion
+(``a_lawful_not_faulted``) requires that a weighted request taken in its
+slot is not faulted when the resume point of its window is 0 or
+``w - 264``. Every weighted request of the harness obeys rules V9 and V10
+and lies at or after the wake sample ``w``. The job ``buffer_faults`` proves
+this assertion on the same harness, compiled with ``GMB_FV_BUFFER_FAULTS``,
+and ``buffer_reads`` proves the read assertions. Both prove every helper
+assertion. The two were split because one job with both took 284 s of its
+300 s limit on the loaded machine.
 
 2.2 Harness
 -----------
 
 The harness runs the time base, writes one word per period in slot 8 in the
 order of the ingress lane, and presents delay requests in sample and channel
-order with free timing, so requests can be early, on time or late. Two
+order with free timing, so requests can be early, on time or late. Each
+window takes a free wake sample ``w`` below its length and a free resume
+point ``R``, which is 0 or lies from 243 to the last recorded period
+``W + 271``. Both are chosen at the trigger and hold for the window. The
+lane writes nothing in periods 242 to ``R + 6`` when ``R`` is nonzero, as in
+the Design Specification, section Recording schedule, and the read
+scheduler gets the same ``R`` at the wake. ``R`` is not tied to ``w``, so a
+lane that resumes after the reads need its words is covered, as is the case
+``R = w - 264``. The wake and resume ports carry free values outside the
+wake cycle, because the scheduler may read them only there. Two
 channels, picked by the solver, carry weights and all others carry zero.
 The watched address is a free bank, channel and row, and the harness keeps
 the identity of the last word written there. The banks are cut out, so read
@@ -106,33 +133,46 @@ with the three modules that it instantiates.
    ====================================================== ===========================
    every delay lies within ``n - 248`` to ``n + 248``     validation rule V9
    the four delays lie within 13 samples                  validation rule V10
-   one request per channel and sample, in order           delay generator interface
+   one request per channel and sample, in order, from     delay generator interface
+   the wake sample ``w``
    windows of up to 1,024 samples, the next one from      window timeline
    period ``W + 272``
+   ``w`` below ``W``, wake at the tick of period          wake schedule
+   ``w + 242``
+   ``R`` zero or from 243 to ``W + 271``                  recording schedule
    ====================================================== ===========================
 
 The step of at most one sample per sample is not assumed, so the proof
 also covers a base that jumps. The read engine stop is held low in the
 harness, so the backlog path is not part of this proof. Both clocks of the
-buffer are the harness clock. The slice wakes for sample 0 of every window
-at the tick of period ``WAKE_PERIOD``, and requests start only after the
-wake, as the delay generator starts from it. A slice that wakes later is not
-covered.
+buffer are the harness clock, so the write pointer keeps counting through
+a pause and stands at the resume point when the lane writes again. The
+placement of the pointer at the resume, which the recording clock needs
+once it stops, is not part of this proof. Windows follow one another with
+their own wake samples and resume points, so a word of an earlier window
+that the current one did not overwrite can be read.
 
 2.3 Induction invariants
 ------------------------
 
 Helper assertions tie the scheduler period, the write pointer and the
 watched word to the harness period: the write bank and row equal a ring
-counter of the harness, the number of words written to the watched address
-fixes the identity of its newest word, and a held request obeys the rules
-above. The depth of 10 covers the nine register stages from an accepted
-request to its bank read, so the stages need no helpers of their own.
+counter of the harness, and a held request obeys the rules above. From the
+ring counter the harness forms the newest word of the watched channel at
+the watched address up to the current period. When the lane has written
+that word (it lies before period 242 or from ``R`` on, and within the
+recording), the watched address holds exactly that word. The scheduler's
+latched resume point equals the window's ``R`` once the slice is awake, and
+every request lies at or after ``w``. The depth of 10 covers the nine
+register stages from an accepted request to its bank read, so the stages
+need no helpers of their own.
 
-At the design sizes (windows of up to 16,384 samples) the same job also
-passed, in one run of its own outside ``make formal``, but took 327 s of
-processor time, which is over the five-minute budget. ``make formal``
-therefore runs it at the reduced window. Windows longer than 1,024 samples
+At the design sizes (windows of up to 16,384 samples) the job of the
+harness before the wake sample and resume point were made free also passed,
+in one run of its own outside ``make formal``, but took 327 s of processor
+time, which is over the five-minute budget. The present harness was not run
+at the design sizes. ``make formal`` runs the job at the reduced window.
+Windows longer than 1,024 samples
 are not covered by the proof of ``make formal``. They only add turns of the
 ring, whose bank and row counters restart at every trigger and wrap every 66
 words, so a window of 1,024 samples already overwrites every word of a
@@ -297,7 +337,27 @@ processor time is the measure of one core. The whole target took 176 s.
 A later run with the same harnesses and units, at a load average of 28 to 35,
 passed all three jobs in 242 s, with ``buffer_reads`` at 240 s (114 s of
 processor time), so on a machine this loaded the wall-clock margin to the
-limit is small.
+limit is small. Both runs predate the free wake sample and resume point of
+the buffer harness.
+
+The buffer jobs of the present harness were run on their own with ``make
+formal FORMAL_JOBS="buffer_reads buffer_faults" FORMAL_AT_ONCE=2``, side by
+side, at a load average of about 30. The other two jobs were not run again,
+because their harnesses and units did not change.
+
+.. table:: Buffer proof results (``make formal``, buffer jobs only)
+
+   ======================= ========== ================ ================= ===========
+   Job                     Result     Wall clock (s)   Processor (s)     Limit (s)
+   ======================= ========== ================ ================= ===========
+   ``buffer_reads``        passed     191              135               300
+   ``buffer_faults``       passed     100              52                300
+   ======================= ========== ================ ================= ===========
+
+A copy of the read scheduler without the resume compare fails the induction
+of the buffer job at ``a_read_written``. That run used the harness before the
+split into two jobs, and its base case of depth 10 does not reach a read, so
+it gives no trace from reset.
 
 Every helper assertion is proved, so each job shows its property for all
 reachable states of its harness at the reduced sizes of section 1. A copy of
@@ -332,7 +392,7 @@ forms use no ``or``, ``within`` or ``[->N]``, which Verilator does not check.
    File                         Bound into                Assertions
    ============================ ========================= ===============================================================
    ``gmb_fv_bind_buffer.sv``    ``gmb_sample_buffer``     ``a_read_served``, ``a_read_written``, ``a_read_owned``,
-                                                          ``a_read_in_window``
+                                                          ``a_read_in_window``, ``a_lawful_not_faulted``
    ``gmb_fv_sum_slice.sv``      ``gmb_slice_acc``         ``a_partial_expected``, ``a_partial_exact``
    ``gmb_fv_sum_node.sv``       ``gmb_cascade_node``      ``a_token_expected``, ``a_token_in_order``,
                                                           ``a_partial_present``, ``a_sum_exact``
@@ -353,11 +413,17 @@ sample, with each partial used for all lines of its sample and then
 dropped. The bind files hold only the ``bind`` statements (``gmb_fv_bind_sum.sv``)
 where the checker is a module of its own.
 
-The buffer checker skips the word checks of a request that breaks rule V9
-or V10, because such a request is a window fault by design. The buffer and
-record checkers read internal signals of their units (the bank ports of the
-sample buffer and the binding signals of ``gmb_top``), which must keep their
-names.
+The buffer checker skips the word checks of a request whose fault flag the
+scheduler has set, and takes that flag from the issue metadata in the cycle
+before the read, as the proof does. It takes the wake sample and the resume
+point at ``i_wake`` and requires, as ``a_lawful_not_faulted``, that a
+weighted request within rules V9 and V10, taken in its slot at or after the
+wake, is not faulted while the resume point is 0 or ``w - 264``. It is also
+bound into the sample buffer unit test, whose fault cases exercise the
+escape. The buffer and record checkers read internal signals of their units
+(the bank ports and the scheduler's ``meta_valid``, ``meta_channel`` and
+``meta_fault`` in the sample buffer, and the binding signals of
+``gmb_top``), which must keep their names.
 
 With a cascade node that adds the partial of the last line twice, the node
 checker's ``a_sum_exact`` failed in the cascade unit test. In one ``make
