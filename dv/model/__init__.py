@@ -33,6 +33,17 @@ from .block import (
     Window,
 )
 from .build import BF64, BF128, READ_LAG, Build
+from .checks import (
+    DEADLINE_CYCLES,
+    Check,
+    RecordRead,
+    armed_by_rule,
+    check_schedule,
+    check_time,
+    latest_idle_last_beat,
+    latest_last_beat,
+    longest_check,
+)
 from .config import (
     BLOCK_ID,
     Bank,
@@ -60,6 +71,7 @@ from .fixed import (
 from .power import NEVER_WAKE, WAKE_PERIOD, WindowPower, issued_before_wake, wake_schedule, window_power
 from .records import (
     Record,
+    aperture_exists,
     aperture_extent,
     cosine_for,
     delay_bound_record,

@@ -154,10 +154,20 @@ def frame_table_bytes(records):
 # ============================================================================
 
 
+def aperture_qualified(record, bank):
+    """Live channels with fnumber |X_g| < 256 (W - 1)."""
+    positions = np.abs(bank.positions())
+    return (~bank.dead) & (record.fnumber * positions < 256 * (bank.window - 1))
+
+
+def aperture_exists(record, bank):
+    return bool(aperture_qualified(record, bank).any())
+
+
 def aperture_extent(record, bank):
     """Xm: largest |X_g| over live channels with fnumber |X_g| < 256 (W - 1), 0 if none."""
     positions = np.abs(bank.positions())
-    qualified = (~bank.dead) & (record.fnumber * positions < 256 * (bank.window - 1))
+    qualified = aperture_qualified(record, bank)
     return int(positions[qualified].max()) if qualified.any() else 0
 
 

@@ -9,12 +9,13 @@ from fractions import Fraction
 import numpy as np
 import pytest
 
-from model import (BF64, BF128, COMBINED, DROPPED, MISSING_SAMPLE, NO_FIT, NO_PARTNER,
-                   BlockModel, Record, Ring, Scatterer, afe_lanes, aperture_extent,
-                   apply_bank_write, bank_from_registers, bank_register_writes, beamform,
-                   coefficient_table, corrected_samples, delay_bound_record, delay_errors,
+from model import (BF64, BF128, COMBINED, DEADLINE_CYCLES, DROPPED, MISSING_SAMPLE, NO_FIT, NO_PARTNER,
+                   BlockModel, Record, RecordRead, Ring, Scatterer, afe_lanes, aperture_extent,
+                   aperture_exists, apply_bank_write, armed_by_rule, bank_from_registers, bank_register_writes, beamform,
+                   check_schedule, check_time, coefficient_table, corrected_samples, delay_bound_record, delay_errors,
                    delay_extremes, double_lines, element_rf, error_to_signal_db, fine_root,
-                   frame_table_bytes, line_delays, make_record, pack_beats, reset_bank,
+                   frame_table_bytes, latest_idle_last_beat, latest_last_beat, line_delays,
+                   longest_check, make_record, pack_beats, reset_bank,
                    sine_value, spread_holds, spread_record, spread_samples, transmit_root,
                    transmit_root_recursion, unpack_beats, validate, wake_samples, weights,
                    window_table)
@@ -379,6 +380,133 @@ def test_delay_bound_records():
     samples = np.random.default_rng(RNG_SEED).integers(-4000, 4000, (64, 16384 + 272))
     assert not beamform(samples, negative, bank, BF64).window_fault
     assert delay_bound_record(bank_for(window=2048, pitch=1024), fnumber=8) is None
+
+
+# ============================================================================
+# Check schedule
+# ============================================================================
+
+
+def test_check_time_table():
+    for build, times in ((BF64, (220, 500, 504)), (BF128, (252, 532, 536))):
+        bank = bank_for(build, window=256, pitch=64)
+        closed = bank_for(build, window=256, pitch=256)
+        none = make_record(fnumber=255)
+        assert not aperture_exists(none, closed)
+        assert check_time(none, closed) == times[0]
+        assert check_time(make_record(sine_tx=0, sines=[16385, 0, 0, 0], fnumber=16), bank) == times[1]
+        assert check_time(make_record(sine_tx=0, sines=[0, 0, 0, -16385], fnumber=16), bank) == times[1]
+        assert check_time(make_record(sine_tx=0, sines=[16384, -16384, 0, 0], fnumber=16), bank) == times[2]
+        assert check_time(make_record(sine_tx=0, sines=[32767] * 4, fnumber=8), bank) == times[2]
+        assert longest_check(build) == times[2]
+
+        # Broken rules and dead channels change nothing but the aperture
+        broken = make_record(tx_index=9, sine_tx=30000, sines=[16384] * 4, fnumber=16, spacing=(9, 9, 9, 9))
+        assert validate(broken, bank, 0) and check_time(broken, bank) == times[2]
+        dead = bank_for(build, window=256, pitch=64)
+        dead.dead[:] = True
+        assert check_time(make_record(fnumber=16), dead) == times[0]
+
+    # Channels at X_g = 0 still form an aperture
+    flat = bank_for(BF64, window=256, pitch=0)
+    assert aperture_exists(make_record(fnumber=255), flat)
+
+
+def test_latest_last_beat_figures():
+    assert DEADLINE_CYCLES == 2160
+    assert latest_last_beat(BF64) == 1008 == 112 * 9
+    assert latest_last_beat(BF128) == 1072 == 119 * 9 + 1
+    assert latest_idle_last_beat(longest_check(BF64)) == 505
+    assert latest_idle_last_beat(longest_check(BF128)) == 537
+
+    # Demand read presented in cycle c + 4, deadline tick 2,161 cycles after c
+    assert DEADLINE_CYCLES + 1 - 4 - latest_last_beat(BF64) == 1149
+    assert DEADLINE_CYCLES + 1 - 4 - latest_last_beat(BF128) == 1085
+
+
+def test_demand_record_behind_two_prefetched_checks():
+    longest = longest_check(BF64)
+    reads = [RecordRead(slot=1, last_beat=0, check=longest, name="a+1"),
+             RecordRead(slot=2, last_beat=12, check=longest, name="a+2"),
+             RecordRead(slot=3, last_beat=505, check=longest, bound=-900, name="a")]
+    first, second, demand = check_schedule(reads)
+    assert (first.start, first.armed) == (1, 505)
+    assert (second.start, second.armed) == (505, 1009)
+    assert (demand.start, demand.armed) == (1009, 1513)
+    assert demand.armed == 505 + latest_last_beat(BF64)
+    assert armed_by_rule(505, longest, running=(second.start, longest)) == demand.armed
+    assert demand.in_time(1513) and not demand.in_time(1512)
+
+    # One cycle later the demand joins while the second check still runs
+    reads[2].last_beat = 506
+    assert check_schedule(reads)[2].armed == 1513
+
+    # One cycle earlier it joins in the cycle the second check starts, and goes first
+    reads[2].last_beat = 504
+    first, second, demand = check_schedule(reads)
+    assert (demand.start, demand.armed, second.start) == (505, 1009, 1009)
+
+
+def test_prefetched_record_one_check_ahead():
+    longest = longest_check(BF64)
+    reads = [RecordRead(slot=1, last_beat=0, check=longest, name="1"),
+             RecordRead(slot=2, last_beat=12, check=longest, bound=-300, name="2")]
+    first, bound = check_schedule(reads)
+    assert (first.armed, bound.start, bound.armed) == (505, 505, 1009)
+    assert armed_by_rule(12, longest, running=(1, longest)) == 1009
+    assert armed_by_rule(12, longest) == 517
+
+
+def test_checker_order_and_unchecked_slots():
+    # The bound slot goes ahead of a lower slot number, else the lowest goes first
+    reads = [RecordRead(slot=3, last_beat=10, check=220),
+             RecordRead(slot=0, last_beat=0, check=504),
+             RecordRead(slot=1, last_beat=20, check=500, bound=5),
+             RecordRead(slot=2, last_beat=30, check=504)]
+    late, running, bound, low = check_schedule(reads)
+    assert running.start == 1 and bound.start == 505 and low.start == 1005 and late.start == 1509
+
+    # Error bursts arm in the cycle after the last beat, dropped slots never start
+    reads = [RecordRead(slot=0, last_beat=0, check=504),
+             RecordRead(slot=1, last_beat=3, check=504, error=True),
+             RecordRead(slot=2, last_beat=7, check=504, dropped=400),
+             RecordRead(slot=3, last_beat=11, check=504)]
+    first, error, dropped, last = check_schedule(reads)
+    assert error.armed == 4 and error.start is None
+    assert dropped.start is None and dropped.armed is None and not dropped.in_time(10 ** 6)
+    assert last.start == 505
+
+
+@pytest.mark.parametrize("build", [BF64, BF128])
+def test_schedule_keeps_the_stated_waiting_bound(build):
+    rng = np.random.default_rng(RNG_SEED)
+    longest = longest_check(build)
+    times = (188 + build.channels // 2, 468 + build.channels // 2, longest)
+    for _ in range(3000):
+        reads = [RecordRead(slot=slot, last_beat=int(rng.integers(0, 1500)), check=int(rng.choice(times)))
+                 for slot in range(4)]
+        newest = int(rng.integers(0, 4))
+        demand = bool(rng.integers(0, 2))
+        trigger = int(rng.integers(0, 1500))
+        if demand:
+            reads[newest].bound = trigger + 4
+            reads[newest].last_beat = trigger + 4 + int(rng.integers(1, 1200))
+        else:
+            reads[newest].bound = trigger + 3
+        checks = check_schedule(reads)
+        target = checks[newest]
+        last_beat, check = target.read.last_beat, target.read.check
+
+        # Rule 2 of the interface, with the check running after the last beat
+        if last_beat + 1 >= target.read.bound:
+            assert target.armed <= last_beat + longest + check
+            running = [(c.start, c.read.check) for c in checks
+                       if c is not target and c.start is not None
+                       and c.start <= last_beat + 1 < c.start + c.read.check]
+            assert armed_by_rule(last_beat, check, running[0] if running else None) == target.armed
+        # Rule 1, a prefetched slot that joins before it is bound
+        else:
+            assert not demand and target.armed <= trigger + 2 + 2 * longest
 
 
 # ============================================================================

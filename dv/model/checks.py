@@ -1,0 +1,130 @@
+# ============================================================================
+# checks.py  Record check schedule and deadline outcome
+# ============================================================================
+
+from dataclasses import dataclass
+
+from .records import aperture_exists
+
+# ============================================================================
+# Check time
+# ============================================================================
+
+CHECK_BASE          = 188
+CHECK_PRODUCT_OVER  = 468
+CHECK_PRODUCT_UNDER = 472
+PRODUCT_LIMIT       = 1 << 18
+DEADLINE_PERIOD     = 240
+CYCLES_PER_PERIOD   = 9
+DEADLINE_CYCLES     = DEADLINE_PERIOD * CYCLES_PER_PERIOD
+
+
+def check_time(record, bank):
+    """Cycles from the start of a record's check to its armed slot."""
+    half = bank.channels // 2
+    if not aperture_exists(record, bank):
+        return CHECK_BASE + half
+    s4 = max(abs(s) for s in record.sine)
+    if s4 * record.fnumber > PRODUCT_LIMIT:
+        return CHECK_PRODUCT_OVER + half
+    return CHECK_PRODUCT_UNDER + half
+
+
+def longest_check(build):
+    return CHECK_PRODUCT_UNDER + build.channels // 2
+
+
+def latest_last_beat(build):
+    """Cycles before the deadline tick of the latest last beat armed whatever the other slots do."""
+    return 2 * longest_check(build)
+
+
+def latest_idle_last_beat(check):
+    """Cycles before the deadline tick of the latest last beat armed with the checker idle."""
+    return check + 1
+
+
+# ============================================================================
+# Schedule
+# ============================================================================
+
+
+@dataclass
+class RecordRead:
+    """One record burst as seen at the read channel.
+
+    ``bound`` is the first cycle in which the slot is bound to the newest
+    window (None when it never is), ``dropped`` the cycle in which it is
+    discarded or released unchecked.
+    """
+
+    slot: int
+    last_beat: int
+    check: int
+    bound: int = None
+    dropped: int = None
+    error: bool = False
+    name: str = ""
+
+
+@dataclass
+class Check:
+    read: RecordRead
+    start: int = None
+    armed: int = None
+
+    def in_time(self, deadline):
+        return self.armed is not None and self.armed <= deadline
+
+
+def check_schedule(reads):
+    """Start and armed cycle of every read, one check at a time.
+
+    A slot joins the queue in the cycle after its last beat. Whenever the
+    checker is free it takes the waiting slot bound to the newest window,
+    else the waiting slot with the lowest number. A burst with an error is
+    armed in the cycle after its last beat without a check.
+    """
+    checks = [Check(read) for read in reads]
+    waiting = []
+    for entry in checks:
+        if entry.read.error:
+            entry.armed = entry.read.last_beat + 1
+        else:
+            waiting.append(entry)
+
+    free = None
+    while waiting:
+        earliest = min(entry.read.last_beat + 1 for entry in waiting)
+        cycle = earliest if free is None else max(free, earliest)
+        ready = [entry for entry in waiting if entry.read.last_beat + 1 <= cycle]
+        live = [entry for entry in ready if entry.read.dropped is None or entry.read.dropped > cycle]
+        for entry in ready:
+            if entry not in live:
+                waiting.remove(entry)
+        if not live:
+            continue
+        bound = [entry for entry in live if entry.read.bound is not None and entry.read.bound <= cycle]
+        if bound:
+            chosen = max(bound, key=lambda entry: entry.read.bound)
+        else:
+            chosen = min(live, key=lambda entry: entry.read.slot)
+        chosen.start = cycle
+        chosen.armed = cycle + chosen.read.check
+        free = chosen.armed
+        waiting.remove(chosen)
+    return checks
+
+
+def armed_by_rule(last_beat, check, running=None):
+    """Armed cycle of a bound record by the closed rule of the interface.
+
+    ``running`` is (start, check time) of the check that runs in the cycle
+    after the last beat, or None.
+    """
+    joined = last_beat + 1
+    if running is not None:
+        start, length = running
+        if start <= joined <= start + length - 1:
+            return start + length + check
+    return joined + check
