@@ -1,5 +1,5 @@
 # ============================================================================
-# test_top_cases.py  Review, trigger-phase and disable cases
+# test_top_cases.py  Review, record-bound, trigger-phase and disable cases
 # ============================================================================
 
 import cocotb
@@ -247,8 +247,9 @@ async def slot_release_twelve_transmits(dut):
 
 # Margins, in cycles before the deadline tick, at which a trial's record read
 # is released. A margin of 0 returns the record after the tick, so it must be
-# late. The specification gives no time from a record's last beat to armed,
-# so the widest margin, at which the record must be armed, is the test's own.
+# late. At 1,024 the last beat still comes more than 1,008 cycles before the
+# tick, where a record is armed whatever the other slots do. With the checker
+# idle the step lies at a last beat 505 cycles before the tick.
 MARGIN_LATE = 0
 MARGIN_ARMED = 1024
 TRIAL_STRIDE = 8
@@ -356,6 +357,12 @@ async def record_inside_deadline(dut):
     tb.check(outcomes[MARGIN_LATE][0][0] == "late", "a record returned after its deadline tick was armed")
     tb.check(outcomes[MARGIN_ARMED][0][0] == "ok",
              f"a record returned {MARGIN_ARMED} cycles before its deadline was late")
+    idle = model.latest_idle_last_beat(model.check_time(records[0], bank))
+    for window in run.windows:
+        if window.beat_margin is not None:
+            want = None if window.beat_margin >= idle else "late"
+            tb.check(window.skip == want, f"tx {window.tx_index}: last beat {window.beat_margin} cycles before "
+                                          f"the deadline tick gives {window.skip}, model {want}")
     inside = [w for w in run.windows if w.skip is None and w.beat_margin is not None]
     if inside:
         closest = min(inside, key=lambda w: w.beat_margin)
@@ -552,11 +559,515 @@ async def window_ends_disabled(dut):
 
 
 # ============================================================================
+# 6 Record read at the latest last beat
+# ============================================================================
+
+# Cycles from the first trigger to the release of its held record
+CALIBRATION_DELAY = 200
+
+# Transmit indexes of the two cases, far enough apart that no prefetch of
+# one is the record of another
+DEMAND_INDEX     = 5
+PREFETCH_FIRST   = 20
+PREFETCH_SKIPPED = 40
+PREFETCH_IDLE    = 30
+
+
+class RecordBursts:
+    """Record bursts on the read channels: ID, address, AR cycles and last beat."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.bursts = []
+        self._presented = None
+        self._open = {}
+        self._task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.tb.dut
+        edge = RisingEdge(dut.clk)
+        settle = ReadOnly()
+        while True:
+            await edge
+            await settle
+            if dut.rst_n.value != 1 or not dut.m_axi_arvalid.value.is_resolvable:
+                continue
+            cycle = self.tb.timeline.cycle
+
+            # Address channel
+            if int(dut.m_axi_arvalid.value):
+                if self._presented is None:
+                    self._presented = cycle
+                if int(dut.m_axi_arready.value):
+                    burst = {"id": int(dut.m_axi_arid.value), "address": int(dut.m_axi_araddr.value),
+                             "presented": self._presented, "accepted": cycle, "last_beat": None,
+                             "error": False}
+                    self.bursts.append(burst)
+                    self._open.setdefault(burst["id"], []).append(burst)
+                    self._presented = None
+
+            # Data channel
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+                rid = int(dut.m_axi_rid.value)
+                queue = self._open.get(rid)
+                if not queue:
+                    self.tb.check(False, f"R beat with rid {rid} in cycle {cycle} and no open burst")
+                    continue
+                queue[0]["error"] |= int(dut.m_axi_rresp.value) != 0
+                if int(dut.m_axi_rlast.value):
+                    queue.pop(0)["last_beat"] = cycle
+
+    def find(self, address, after):
+        """Position of the first burst at ``address`` presented in or after ``after``, or None."""
+        for number, burst in enumerate(self.bursts):
+            if burst["address"] == address and burst["presented"] >= after:
+                return number
+        return None
+
+
+def record_address(bank, index):
+    return bank.frame_table + regs.RECORD_BYTES * index
+
+
+def release_at(tb, gate, cycle):
+    """Open a read gate in absolute cycle ``cycle``."""
+    stream_cycle = cycle - tb.timeline.origin
+    assert stream_cycle > tb.timeline.stream_cycle(), f"gate release in cycle {cycle} is past"
+    tb.timeline.actions[stream_cycle] = gate.set
+
+
+def predict_checks(tb, bank, bursts, until, bound=None, dropped=None):
+    """The model's check of every burst whose last beat comes by ``until``, by position.
+
+    Each record is taken from memory as the burst read it. ``bound`` and
+    ``dropped`` give, by position, the cycle from which a slot is bound to
+    the newest window or is released unchecked.
+    """
+    bound = bound or {}
+    dropped = dropped or {}
+    numbers, reads = [], []
+    for number, burst in enumerate(bursts):
+        if burst["last_beat"] is None or burst["last_beat"] > until:
+            continue
+        index = (burst["address"] - bank.frame_table) // regs.RECORD_BYTES
+        numbers.append(number)
+        record = model.Record.from_bytes(tb.memory.peek(burst["address"], regs.RECORD_BYTES))
+        reads.append(model.RecordRead(slot=burst["id"], last_beat=burst["last_beat"],
+                                      check=model.check_time(record, bank),
+                                      bound=bound.get(number), dropped=dropped.get(number),
+                                      error=burst["error"], name=f"record {index}"))
+    return dict(zip(numbers, model.check_schedule(reads)))
+
+
+def fetch_outcome(checks, number, deadline):
+    """``ok`` when the model arms the burst's slot by the deadline tick, else ``late``."""
+    check = checks.get(number)
+    return "ok" if check is not None and check.in_time(deadline) else "late"
+
+
+def log_checks(dut, checks, bursts):
+    for number, check in checks.items():
+        burst = bursts[number]
+        dut._log.info("%s, slot %d: AR presented %d, last beat %d, model check %s to armed %s",
+                      check.read.name, check.read.slot, burst["presented"], burst["last_beat"],
+                      check.start, check.armed)
+
+
+async def bound_start(dut, records, seed, tx_per_frame=4096):
+    """Testbench with the records loaded and ENABLE set. Every record must be valid
+    and take the longest check."""
+    tb = Testbench(dut, seed=seed)
+    bank = make_bank(tb.channels, 256, tx_per_frame=tx_per_frame, pitch=64)
+    build = model.BF128 if tb.large else model.BF64
+    longest = model.longest_check(build)
+    for record in records.values():
+        assert not model.validate(record, bank, record.tx_index), f"record {record.tx_index} rejected"
+        assert model.check_time(record, bank) == longest, f"record {record.tx_index} is not a longest check"
+    await tb.start()
+    run = TopRun(tb)
+    await run.configure(bank, [], ring_slots=64)
+    for index, record in records.items():
+        tb.memory.load(record_address(bank, index), record.to_bytes())
+    await run.enable()
+    return tb, run, bank, build
+
+
+async def calibrated_window(tb, run, bank, bursts, records, index, seed):
+    """First window, a frame start, whose record is held and then released.
+
+    Returns the window and the cycles from a gate release to the last beat of
+    the burst behind it, which every later release aims with.
+    """
+    gate = Event()
+    address = record_address(bank, index)
+    tb.memory.read_gate[address] = gate
+    record = records[index]
+    cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+    lanes = lanes_for(run, bank, record, seed)
+    first = schedule_window(run, index, True, lanes, cycle)
+    origin = tb.timeline.origin
+    release = origin + cycle + CALIBRATION_DELAY
+    release_at(tb, gate, release)
+    deadline = origin + tb.timeline.tick_cycle(first + RECORD_DEADLINE)
+    tb.timeline.set_watchdog(9 * (bank.window + model.READ_LAG) + 8000, "first window")
+    await wait_until(tb, deadline - origin + PERIOD)
+
+    number = bursts.find(address, origin + cycle)
+    assert number is not None and bursts.bursts[number]["last_beat"] is not None, \
+        f"record {index} of the first window was not read"
+    burst = bursts.bursts[number]
+    lead = burst["last_beat"] - release
+    checks = predict_checks(tb, bank, bursts.bursts, deadline, bound={number: burst["presented"]})
+    fetch = fetch_outcome(checks, number, deadline)
+    tb.check(fetch == "ok", f"model: the record of the first window is {fetch}")
+    window = model_window(run, index, True, record, lanes, cycle, first, fetch)
+    await run.wait_recorded(window)
+    await run.wait_published(run.wait_budget(window))
+    window.published = tb.timeline.cycle
+    tb.memory.read_gate.pop(address)
+    return window, lead
+
+
+async def check_bound_outcome(tb, run, window, fetch):
+    """Late or armed and bit-exact, as the model predicts, at the interface."""
+    await run.wait_recorded(window)
+    await run.wait_published(run.wait_budget(window))
+    window.published = tb.timeline.cycle
+    tb.check(window.skip == (None if fetch == "ok" else "late"), f"model skip {window.skip} for {fetch}")
+    if fetch == "late":
+        tb.check(not window.records, "model: the late window writes records")
+    irq = regs.IRQ_RECORD_DONE | (regs.IRQ_RECORD_ERROR if fetch == "late" else 0)
+    await finish_run(tb, run, irq_expected=irq)
+    producer = await tb.read(regs.RING_PRODUCER)
+    tb.check(producer & 0xFFFF == run.expected_producer,
+             f"RING_PRODUCER {producer & 0xFFFF} at the end, model {run.expected_producer}")
+
+
+async def demand_fetch_bound(dut, beyond):
+    """Record ``a`` fetched on demand behind the two prefetches of the window
+    before, with its last beat ``beyond`` cycles after the latest last beat."""
+    a = DEMAND_INDEX
+    records = {index: gated_record(index, 16) for index in (a, a + 1, a + 2)}
+    tb, run, bank, build = await bound_start(dut, records, seed=61)
+    bursts = RecordBursts(tb)
+    longest = model.longest_check(build)
+    spacing = model.latest_idle_last_beat(longest)
+    margin = model.latest_last_beat(build) - beyond
+
+    # First window, its prefetches held
+    held = Event()
+    tb.memory.read_gate[record_address(bank, a + 1)] = held
+    first_window, lead = await calibrated_window(tb, run, bank, bursts, records, a, seed=1100)
+
+    # Same index again, so no slot holds it
+    demand_gate = Event()
+    tb.memory.read_gate[record_address(bank, a)] = demand_gate
+    cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+    lanes = lanes_for(run, bank, records[a], 1101)
+    first = schedule_window(run, a, False, lanes, cycle)
+    origin = tb.timeline.origin
+    accept = origin + cycle
+    deadline = origin + tb.timeline.tick_cycle(first + RECORD_DEADLINE)
+    target = deadline - margin
+    release_at(tb, held, target - spacing - lead)
+    release_at(tb, demand_gate, target - lead)
+    tb.timeline.set_watchdog(run.wait_budget(first_window) + 8000, "demand window")
+    await wait_until(tb, deadline - origin + PERIOD)
+
+    # Setup: a + 1 checked first, a + 2 started in the cycle of the demand's last beat
+    ahead = [bursts.find(record_address(bank, a + k), first_window.origin + first_window.trigger_cycle)
+             for k in (1, 2)]
+    demand = bursts.find(record_address(bank, a), accept)
+    if not tb.check(None not in ahead and demand is not None, f"bursts of a + 1, a + 2 and a: {ahead}, {demand}"):
+        tb.finish()
+        return
+    beats = [bursts.bursts[number]["last_beat"] for number in ahead + [demand]]
+    dut._log.info("last beats of records %d, %d and %d: %s, deadline tick %d", a + 1, a + 2, a, beats, deadline)
+    if not tb.check(None not in beats, f"last beats {beats}"):
+        tb.finish()
+        return
+    tb.check(bursts.bursts[ahead[0]]["presented"] < accept and bursts.bursts[ahead[1]]["presented"] < accept,
+             "the prefetches of a + 1 and a + 2 were not presented before the trigger")
+    tb.check(bursts.bursts[demand]["presented"] >= accept + 4,
+             f"demand read presented in cycle {bursts.bursts[demand]['presented']}, trigger in {accept}")
+    tb.check(beats[2] - beats[0] == spacing, f"demand last beat {beats[2] - beats[0]} cycles after that of "
+                                             f"a + 1, not {spacing}")
+    tb.check(beats[0] < beats[1] < beats[2], f"last beats out of order: {beats}")
+    tb.check(beats[2] == target, f"demand last beat {deadline - beats[2]} cycles before the deadline tick, "
+                                 f"not {margin}")
+
+    # Model
+    checks = predict_checks(tb, bank, bursts.bursts, beats[2],
+                            bound={demand: bursts.bursts[demand]["presented"]})
+    log_checks(dut, checks, bursts.bursts)
+    fetch = fetch_outcome(checks, demand, deadline)
+    tb.check(fetch == ("ok" if beyond == 0 else "late"),
+             f"model: the demand record is {fetch} with its last beat {margin} cycles before the deadline tick")
+    tb.check(checks[ahead[1]].start == beats[2], "model: a + 2 does not start in the demand's last beat")
+    window = model_window(run, a, False, records[a], lanes, cycle, first, fetch)
+    await check_bound_outcome(tb, run, window, fetch)
+    tb.finish()
+
+
+async def prefetch_behind_two_bound(dut, beyond):
+    """Record ``q + 1``, prefetched by the late window ``q``, with two checks
+    ahead of it and its last beat ``beyond`` cycles after the latest last beat."""
+    p, q = PREFETCH_FIRST, PREFETCH_SKIPPED
+    indexes = (p, p + 1, p + 2, q, q + 1, q + 2, q + 3)
+    records = {index: gated_record(index, 16) for index in indexes}
+    tb, run, bank, build = await bound_start(dut, records, seed=67)
+    bursts = RecordBursts(tb)
+    longest = model.longest_check(build)
+    spacing = model.latest_idle_last_beat(longest)
+    margin = model.latest_last_beat(build) - beyond
+
+    # First window, its prefetches held
+    held = Event()
+    target_gate = Event()
+    tb.memory.read_gate[record_address(bank, p + 1)] = held
+    tb.memory.read_gate[record_address(bank, q + 1)] = target_gate
+    first_window, lead = await calibrated_window(tb, run, bank, bursts, records, p, seed=1200)
+
+    # Window q, whose demand read waits behind the held prefetches
+    origin = tb.timeline.origin
+    cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+    lanes = lanes_for(run, bank, records[q], 1201)
+    first = schedule_window(run, q, False, lanes, cycle)
+    skipped_accept = origin + cycle
+    skipped_deadline = origin + tb.timeline.tick_cycle(first + RECORD_DEADLINE)
+    tb.timeline.set_watchdog(3 * run.wait_budget(first_window) + 8000, "late and prefetched windows")
+    await wait_until(tb, skipped_deadline - origin + PERIOD)
+    skipped = bursts.find(record_address(bank, q), skipped_accept)
+    checks = predict_checks(tb, bank, bursts.bursts, skipped_deadline,
+                            bound={} if skipped is None else {skipped: bursts.bursts[skipped]["presented"]})
+    fetch = "late" if skipped is None else fetch_outcome(checks, skipped, skipped_deadline)
+    tb.check(fetch == "late", f"model: the record of window {q} is {fetch}")
+    skipped_window = model_window(run, q, False, records[q], lanes, cycle, first, fetch)
+
+    # RECORD_ERROR of window q cleared, so the last window's own shows
+    await tb.write(regs.IRQ_STATUS, regs.IRQ_RECORD_ERROR)
+
+    # Window q + 1 in the first accepted cycle
+    cycle = run.trigger_cycle(run.window_end_cycle(skipped_window))
+    lanes = lanes_for(run, bank, records[q + 1], 1202)
+    first = schedule_window(run, q + 1, False, lanes, cycle)
+    accept = origin + cycle
+    deadline = origin + tb.timeline.tick_cycle(first + RECORD_DEADLINE)
+    target = deadline - margin
+    await run.wait_recorded(skipped_window)
+    release_at(tb, held, target - spacing - lead)
+    release_at(tb, target_gate, target - lead)
+    await wait_until(tb, deadline - origin + PERIOD)
+
+    # Setup: p + 1 checked first, p + 2 started in the cycle of the last beat of q + 1
+    after = first_window.origin + first_window.trigger_cycle
+    ahead = [bursts.find(record_address(bank, p + k), after) for k in (1, 2)]
+    prefetched = bursts.find(record_address(bank, q + 1), skipped_accept)
+    numbers = ahead + [skipped, prefetched]
+    if not tb.check(None not in numbers, f"bursts of p + 1, p + 2, q and q + 1: {numbers}"):
+        tb.finish()
+        return
+    beats = [bursts.bursts[number]["last_beat"] for number in numbers]
+    dut._log.info("last beats of records %d, %d, %d and %d: %s, deadline tick %d",
+                  p + 1, p + 2, q, q + 1, beats, deadline)
+    if not tb.check(None not in beats, f"last beats {beats}"):
+        tb.finish()
+        return
+    tb.check(bursts.bursts[prefetched]["presented"] < accept,
+             f"read of q + 1 presented in cycle {bursts.bursts[prefetched]['presented']}, "
+             f"not before the trigger in {accept}")
+    tb.check(beats[3] - beats[0] == spacing, f"last beat of q + 1 {beats[3] - beats[0]} cycles after that of "
+                                             f"p + 1, not {spacing}")
+    tb.check(beats == sorted(beats) and len(set(beats)) == 4, f"last beats out of order: {beats}")
+    tb.check(skipped_deadline < beats[0], "record q arrived before its deadline")
+    tb.check(beats[3] == target, f"last beat of q + 1 {deadline - beats[3]} cycles before the deadline tick, "
+                                 f"not {margin}")
+
+    # Model
+    checks = predict_checks(tb, bank, bursts.bursts, beats[3],
+                            bound={prefetched: accept + 3}, dropped={skipped: skipped_deadline})
+    log_checks(dut, checks, bursts.bursts)
+    fetch = fetch_outcome(checks, prefetched, deadline)
+    tb.check(fetch == ("ok" if beyond == 0 else "late"),
+             f"model: record q + 1 is {fetch} with its last beat {margin} cycles before the deadline tick")
+    tb.check(checks[skipped].start is None, "model: record q is checked")
+    tb.check(checks[ahead[1]].start == beats[3], "model: p + 2 does not start in the last beat of q + 1")
+    window = model_window(run, q + 1, False, records[q + 1], lanes, cycle, first, fetch)
+    await check_bound_outcome(tb, run, window, fetch)
+    tb.finish()
+
+
+async def prefetch_in_order_bound(dut, ahead, beyond):
+    """Record prefetched by the window before, read in order with ``ahead`` (0 or
+    1) checks before it, its deciding last beat ``beyond`` cycles after the
+    latest one that is armed."""
+    if ahead:
+        first_index, tx_per_frame = 0, 3
+        bound_index, held_index = 2, 1
+    else:
+        first_index, tx_per_frame = PREFETCH_IDLE, 4096
+        bound_index, held_index = PREFETCH_IDLE + 1, PREFETCH_IDLE + 1
+    records = {index: gated_record(index, 16) for index in range(first_index, first_index + 3)}
+    tb, run, bank, build = await bound_start(dut, records, seed=71 + ahead, tx_per_frame=tx_per_frame)
+    bursts = RecordBursts(tb)
+    longest = model.longest_check(build)
+    spacing = model.latest_idle_last_beat(longest)
+    margin = spacing + ahead * longest - beyond
+
+    # First window, its prefetches held
+    held = Event()
+    tb.memory.read_gate[record_address(bank, held_index)] = held
+    first_window, lead = await calibrated_window(tb, run, bank, bursts, records, first_index, seed=1300 + ahead)
+
+    # Window that binds the outstanding prefetch
+    cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+    lanes = lanes_for(run, bank, records[bound_index], 1301 + ahead)
+    first = schedule_window(run, bound_index, False, lanes, cycle)
+    origin = tb.timeline.origin
+    accept = origin + cycle
+    deadline = origin + tb.timeline.tick_cycle(first + RECORD_DEADLINE)
+    target = deadline - margin
+    release_at(tb, held, target - lead)
+    tb.timeline.set_watchdog(run.wait_budget(first_window) + 8000, "prefetched window")
+    await wait_until(tb, deadline - origin + PERIOD)
+
+    # Setup
+    after = first_window.origin + first_window.trigger_cycle
+    numbers = [bursts.find(record_address(bank, index), after) for index in (held_index, bound_index)]
+    if not tb.check(None not in numbers, f"bursts of records {held_index} and {bound_index}: {numbers}"):
+        tb.finish()
+        return
+    held_burst, bound_burst = (bursts.bursts[number] for number in numbers)
+    dut._log.info("last beats of records %s: %s, deadline tick %d", sorted({held_index, bound_index}),
+                  sorted({held_burst["last_beat"] or -1, bound_burst["last_beat"] or -1}), deadline)
+    if not tb.check(held_burst["last_beat"] is not None and bound_burst["last_beat"] is not None,
+                    "a held record was not read by the deadline tick"):
+        tb.finish()
+        return
+    tb.check(bound_burst["presented"] < accept, f"read of record {bound_index} presented in cycle "
+                                                f"{bound_burst['presented']}, not before the trigger in {accept}")
+    tb.check(held_burst["last_beat"] == target, f"last beat of record {held_index} "
+                                                f"{deadline - held_burst['last_beat']} cycles before the "
+                                                f"deadline tick, not {margin}")
+    if ahead:
+        tb.check(held_burst["last_beat"] < bound_burst["last_beat"] < held_burst["last_beat"] + spacing,
+                 f"last beat of record {bound_index} not while record {held_index} is checked")
+
+    # Model
+    until = bound_burst["last_beat"]
+    checks = predict_checks(tb, bank, bursts.bursts, until, bound={numbers[1]: accept + 3})
+    log_checks(dut, checks, bursts.bursts)
+    fetch = fetch_outcome(checks, numbers[1], deadline)
+    tb.check(fetch == ("ok" if beyond == 0 else "late"),
+             f"model: record {bound_index} is {fetch} with the deciding last beat {margin} cycles before the tick")
+    if ahead:
+        tb.check(checks[numbers[1]].start == checks[numbers[0]].armed,
+                 f"model: record {bound_index} does not wait for the check of record {held_index}")
+    else:
+        tb.check(checks[numbers[1]].start == until + 1, f"model: record {bound_index} waits for another check")
+    window = model_window(run, bound_index, False, records[bound_index], lanes, cycle, first, fetch)
+    await check_bound_outcome(tb, run, window, fetch)
+    tb.finish()
+
+
+@cocotb.test()
+async def demand_fetch_at_bound(dut):
+    """WINDOW_LEN 256, PITCH 64, F-number 1.0 with every line sine within
+    +-16,384, so every record takes the longest check. The first window (index
+    5) is triggered with the prefetches of records 6 and 7 held in memory. The
+    second, again index 5, fetches its record on demand, and that read queues
+    behind both prefetches. The holds are released so that the demand's last
+    beat comes 505 cycles (537 on the large build) after that of record 6,
+    which the checker takes first, and exactly at the interface's latest
+    last beat, 1,008 cycles (1,072) before the deadline tick. Record 7 starts
+    its check in the cycle of that beat. The model arms the demand record in
+    the cycle of the deadline tick, so the window must be bit-exact, with no
+    late count and no RECORD_ERROR."""
+    await demand_fetch_bound(dut, beyond=0)
+
+
+@cocotb.test()
+async def demand_fetch_beyond_bound(dut):
+    """demand_fetch_at_bound with every release one cycle later. The model arms
+    the demand record one cycle after the deadline tick, so the window must be
+    skipped: no line written, CNT_REC_LATE 1 and RECORD_ERROR raised."""
+    await demand_fetch_bound(dut, beyond=1)
+
+
+@cocotb.test()
+async def prefetch_behind_two_at_bound(dut):
+    """WINDOW_LEN 256, PITCH 64, records that take the longest check. Window 20
+    is triggered with the prefetch of record 21, and so of 22 behind it,
+    held in memory. Window 40 reads its record on demand and prefetches 41,
+    both behind the held reads, so it is late. Window 41 is triggered in the
+    first accepted cycle and binds the outstanding prefetch. The holds are
+    released so that record 21 is checked first, record 40 arrives after its
+    deadline and is dropped, and the last beat of record 41 comes 505 cycles
+    after that of 21 (537 on the large build), in the cycle in which record
+    22 starts its check, exactly at the interface's latest last beat. The
+    model arms record 41 in the cycle of the deadline tick, so window 41 must
+    be bit-exact, CNT_REC_LATE 1 (window 40) and RECORD_ERROR not raised
+    after window 40's was cleared."""
+    await prefetch_behind_two_bound(dut, beyond=0)
+
+
+@cocotb.test()
+async def prefetch_behind_two_beyond_bound(dut):
+    """prefetch_behind_two_at_bound with every release one cycle later. The model arms
+    record 41 one cycle after the deadline tick, so window 41 must be
+    skipped: no line written, CNT_REC_LATE 2 and RECORD_ERROR raised."""
+    await prefetch_behind_two_bound(dut, beyond=1)
+
+
+
+@cocotb.test()
+async def prefetch_idle_at_bound(dut):
+    """WINDOW_LEN 256, PITCH 64, records that take the longest check. Window 30
+    is triggered with the prefetch of record 31 held in memory (record 32
+    behind it), and window 31 binds that outstanding prefetch. The hold is
+    released so that the last beat of record 31 comes 505 cycles (537 on the
+    large build) before the deadline tick, with the checker idle. The model
+    arms it in the cycle of the tick, so window 31 must be bit-exact with no
+    late count and no RECORD_ERROR."""
+    await prefetch_in_order_bound(dut, ahead=0, beyond=0)
+
+
+@cocotb.test()
+async def prefetch_idle_beyond_bound(dut):
+    """prefetch_idle_at_bound one cycle later: window 31 is late, CNT_REC_LATE 1
+    and RECORD_ERROR raised."""
+    await prefetch_in_order_bound(dut, ahead=0, beyond=1)
+
+
+@cocotb.test()
+async def prefetch_one_ahead_at_bound(dut):
+    """TX_PER_FRAME 3, so that every trigger wants all three records and none is
+    discarded. Window 0 is triggered with the prefetch of record 1 held in
+    memory (record 2 behind it), and window 2 binds the outstanding prefetch
+    of record 2 and keeps record 1 as its t + 2. The hold is released so that
+    the last beat of record 1 comes 1,009 cycles (1,073 on the large build)
+    before the deadline tick. Record 2 arrives while record 1 is checked and
+    waits for it. The model arms record 2 in the cycle of the tick, so window
+    2 must be bit-exact with no late count and no RECORD_ERROR."""
+    await prefetch_in_order_bound(dut, ahead=1, beyond=0)
+
+
+@cocotb.test()
+async def prefetch_one_ahead_beyond_bound(dut):
+    """prefetch_one_ahead_at_bound one cycle later: window 2 is late,
+    CNT_REC_LATE 1 and RECORD_ERROR raised."""
+    await prefetch_in_order_bound(dut, ahead=1, beyond=1)
+
+
+# ============================================================================
 # Runner
 # ============================================================================
 
 PLAN = {
-    "test_review_cases": ["slot_release_twelve_transmits", "record_inside_deadline"],
+    "test_review_cases": ["slot_release_twelve_transmits", "record_inside_deadline", "demand_fetch_at_bound",
+                          "demand_fetch_beyond_bound", "prefetch_idle_at_bound", "prefetch_idle_beyond_bound",
+                          "prefetch_one_ahead_at_bound", "prefetch_one_ahead_beyond_bound",
+                          "prefetch_behind_two_at_bound", "prefetch_behind_two_beyond_bound"],
     "test_trigger_phase": ["trigger_before_first_tick"],
     "test_missing_outer_streams": ["missing_beat_outer_streams"],
     "test_disable_window_end": ["window_ends_disabled"],

@@ -10,6 +10,7 @@ from tb import top_build
 from tb.env import Testbench
 from tb.scenario import TopRun, sector_scatterers
 from test_top import delay_probe, finish_run, make_bank, measure_window
+from test_top_cases import demand_fetch_bound
 
 BUILD = "gmb_bf128"
 STEERING = 30
@@ -46,6 +47,21 @@ async def full_width_transmit(dut):
     tb.finish()
 
 
+@cocotb.test()
+async def demand_fetch_at_bound_large(dut):
+    """demand_fetch_at_bound of the small build on 128 channels: last beats 537
+    cycles apart, the demand's 1,072 cycles before the deadline tick, armed
+    in the cycle of the tick and bit-exact."""
+    await demand_fetch_bound(dut, beyond=0)
+
+
+@cocotb.test()
+async def demand_fetch_beyond_bound_large(dut):
+    """demand_fetch_at_bound_large one cycle later: the window is late, with
+    CNT_REC_LATE 1 and RECORD_ERROR."""
+    await demand_fetch_bound(dut, beyond=1)
+
+
 @pytest.fixture(scope="module")
 def runner():
     return top_build.build_top(BUILD)
@@ -53,3 +69,8 @@ def runner():
 
 def test_large_build(runner):
     top_build.run_top(runner, BUILD, "test_top_large", "full_width_transmit")
+
+
+@pytest.mark.parametrize("testcase", ["demand_fetch_at_bound_large", "demand_fetch_beyond_bound_large"])
+def test_large_record_bound(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top_large", testcase)
