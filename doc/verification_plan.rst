@@ -87,12 +87,14 @@ permutation and gives every channel a nonzero offset.
    ``test_overlap_skips``          rejected record, late record and a no-overlap record inside an overlap frame
    ``test_overlap_errors``         missing beat carried by the stored lines, DMA stall dropping combined lines
    ``test_overlap_frame_swap``     frame start and bank swap between overlap transmits, no pairing across frames
-   ``test_review_cases``           R3 (12 transmits, dead slice, index skips), R7 (record armed just inside deadline)
+   ``test_review_cases``           R3 (12 transmits, dead slice, index skips), R7 (record armed just inside deadline),
+                                   latest record read, demand-fetched and prefetched, at the bound and one cycle beyond
    ``test_trigger_phase``          trigger accepted 0 to 4 cycles after the first beat of sample 0, before its tick
    ``test_missing_outer_streams``  beats missing on streams 0 and 3, at sample 0 and the last recorded sample
    ``test_disable_window_end``     ``ENABLE`` cleared mid-window, recording tail, ignored trigger holds no flag
    ``test_random_frame``           seeded random frames, one case per seed of the seed list
    ``test_large_build``            one full-width transmit on ``gmb_bf128``: error-to-signal, delays
+   ``test_large_record_bound``     latest demand-fetched record read on ``gmb_bf128``, at the bound and one cycle beyond
    =============================== ===================================================================================
 
 ``test_random_frame`` draws one frame per seed of
@@ -104,6 +106,43 @@ and spacings. The bank has a random dead mask, lane remap, offsets, gain and
 depth-weight tables, sample format and a window of 256 to 2,048 samples. The
 memory answers reads after a random latency and stalls every channel of both
 directions at random. A seed that fails stays in the list.
+
+The cases of the latest record read place a record's last beat at a bound
+of the interface specification (Latest record read) or one cycle after it.
+Every record has an aperture, F-number 1.0 and line sines within plus or
+minus 16,384, so every check takes ``Cmax`` cycles (504 on the small build,
+536 on the large one). The memory holds chosen reads behind gates. The first
+window calibrates the cycles from a gate release to the last beat, and every
+later release is aimed with that figure. The tests measure each last beat on
+the read channels and take the deadline tick from the tick rule of the
+interface, and they check the setup (the spacing of the last beats and the
+distance to the tick) before the outcome is judged. The model's check
+schedule is given the bursts as seen, and its outcome must hold at the
+interface: a window armed in time is bit-exact with no late count, and a
+late one writes no line, increments ``CNT_REC_LATE`` and raises
+``RECORD_ERROR``. The forms are listed in the next table, with the bound of
+the small build.
+
+.. table:: Cases of the latest record read
+
+   ================================= =================================================================== =============
+   Cases                             Stimulus                                                            Bound
+   ================================= =================================================================== =============
+   ``demand_fetch_*``                the first window's two prefetches held, the second window with the  ``d - 1008``
+                                     same index reads its record on demand behind them, its last beat
+                                     ``Cmax + 1`` cycles after the first prefetch's
+   ``prefetch_idle_*``               the first window's prefetch held, the second window binds it, the   ``d - 505``
+                                     checker idle
+   ``prefetch_one_ahead_*``          ``TX_PER_FRAME`` 3, the second window binds record 2 and keeps      ``d - 1009``
+                                     record 1, which is held and checked first (last beat of record 1)
+   ``prefetch_behind_two_*``         the first window's two prefetches held, a late second window, the   ``d - 1008``
+                                     third binds the prefetch of the second
+   ================================= =================================================================== =============
+
+Each form has an ``_at_bound`` and a ``_beyond_bound`` case in
+``test_review_cases``. The demand-fetched pair also runs on the large build
+in ``test_large_record_bound`` (bounds ``d - 1072``). The memory answers
+reads in order, so no case interleaves the beats of two bursts.
 
 The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
 ``test_offsets``, ``test_line_engine``, ``test_cascade_corrector``,
