@@ -483,8 +483,11 @@ The sequencer keeps four record slots. Each armed slot is tagged with its
 transmit index and the bank generation whose frame-table base and geometry
 it was fetched and validated with. On an accepted trigger for transmit ``t``
 the sequencer binds a slot whose index and generation match the bank that the
-trigger makes active. Armed slots that do not match are discarded, and a
-demand fetch starts into a free slot. When transmit ``t`` is triggered,
+trigger makes active and that no earlier window holds. Every other slot
+that no window holds and that holds neither ``t + 1`` nor ``t + 2`` (as
+defined below) is discarded, whether it is fetching, checking or armed, and
+a demand fetch starts into a free slot. A check that has started runs to
+its end even when its slot is discarded. When transmit ``t`` is triggered,
 records ``t + 1`` and ``t + 2`` (modulo ``TX_PER_FRAME``) are prefetched if
 not armed. A prefetch that crosses into the next frame uses the bank that
 will be active then: the shadow bank when a commit is pending, otherwise the
