@@ -37,6 +37,8 @@ from .checks import (
     DEADLINE_CYCLES,
     Check,
     RecordRead,
+    Trigger,
+    apply_triggers,
     armed_by_rule,
     check_schedule,
     check_time,

@@ -4,14 +4,15 @@
 
 import math
 import struct
+from dataclasses import replace
 from fractions import Fraction
 
 import numpy as np
 import pytest
 
 from model import (BF64, BF128, COMBINED, DEADLINE_CYCLES, DROPPED, MISSING_SAMPLE, NO_FIT, NO_PARTNER,
-                   BlockModel, Record, RecordRead, Ring, Scatterer, afe_lanes, aperture_extent,
-                   aperture_exists, apply_bank_write, armed_by_rule, bank_from_registers, bank_register_writes, beamform,
+                   BlockModel, Record, RecordRead, Ring, Scatterer, Trigger, afe_lanes, aperture_extent,
+                   aperture_exists, apply_bank_write, apply_triggers, armed_by_rule, bank_from_registers, bank_register_writes, beamform,
                    check_schedule, check_time, coefficient_table, corrected_samples, delay_bound_record, delay_errors,
                    delay_extremes, double_lines, element_rf, error_to_signal_db, fine_root,
                    frame_table_bytes, latest_idle_last_beat, latest_last_beat, line_delays,
@@ -475,6 +476,101 @@ def test_checker_order_and_unchecked_slots():
     assert error.armed == 4 and error.start is None
     assert dropped.start is None and dropped.armed is None and not dropped.in_time(10 ** 6)
     assert last.start == 505
+
+
+def prefetch_reads(first, slots, presented, build=BF64):
+    return [RecordRead(slot=slot, last_beat=None, check=longest_check(build), index=first + number,
+                       presented=presented + number, name=str(first + number))
+            for number, slot in enumerate(slots)]
+
+
+def test_trigger_binding_checks():
+    longest = longest_check(BF64)
+    demand, ahead, behind = prefetch_reads(7, (0, 1, 2), 4)
+    demand.last_beat, ahead.last_beat, behind.last_beat = 40, 60, 70
+    first = Trigger(cycle=0, index=7, deadline=DEADLINE_CYCLES + 1)
+    bound = apply_triggers([demand, ahead, behind], [first])
+    assert [read.bound for read in bound] == [4, None, None]
+    assert [read.dropped for read in bound] == [DEADLINE_CYCLES + 1, None, None]
+    assert demand.bound is None
+
+    # A prefetched read is bound three cycles after the trigger
+    second = Trigger(cycle=5000, index=8, deadline=5000 + DEADLINE_CYCLES + 1)
+    bound = apply_triggers([demand, ahead, behind], [first, second])
+    assert bound[1].bound == 5003 and bound[2].dropped is None
+
+    # A bound read that has not started by its deadline is never checked
+    demand.last_beat = DEADLINE_CYCLES + 1
+    late, _, _ = check_schedule([demand, ahead, behind], [first])
+    assert late.start is None and not late.in_time(first.deadline)
+    demand.last_beat = DEADLINE_CYCLES - longest
+    ahead.last_beat = behind.last_beat = 10 ** 5
+    armed, _, _ = check_schedule([demand, ahead, behind], [first])
+    assert armed.armed == first.deadline
+
+    # The frame length wraps the wanted records
+    assert Trigger(cycle=0, index=2, frame=3).wanted() == {0, 1}
+
+
+def test_trigger_discard_skips_unwanted_checks():
+    longest = longest_check(BF64)
+    window, ahead, behind = prefetch_reads(20, (0, 1, 2), 4)
+    window.last_beat = 40
+    skipped, prefetched = prefetch_reads(40, (3, 0), 5004)
+    triggers = [Trigger(cycle=0, index=20, deadline=DEADLINE_CYCLES + 1),
+                Trigger(cycle=5000, index=40, deadline=5000 + DEADLINE_CYCLES + 1),
+                Trigger(cycle=7500, index=41, deadline=7500 + DEADLINE_CYCLES + 1)]
+    deadline = triggers[2].deadline
+    reads = [window, ahead, behind, skipped, prefetched]
+
+    # Records 21 and 22 arrive just before record 41 and are never checked
+    for beyond, in_time in ((0, True), (1, False)):
+        last = deadline - latest_idle_last_beat(longest) + beyond
+        ahead.last_beat, behind.last_beat, skipped.last_beat = last - 505, last - 495, last - 485
+        prefetched.last_beat = last
+        checks = check_schedule(reads, triggers)
+        assert [check.start for check in checks[1:4]] == [None, None, None]
+        assert checks[4].read.bound == 7503 and checks[4].start == last + 1
+        assert checks[4].in_time(deadline) == in_time
+
+    # Kept and checked, records 21 and 22 would make record 41 late by far
+    kept = [replace(read) for read in reads]
+    kept[0].bound, kept[3].bound, kept[4].bound = 4, 5004, 7503
+    kept[3].dropped = triggers[1].deadline
+    checks = check_schedule(kept)
+    assert [check.start for check in checks[1:4]] == [last - 504, last, None]
+    assert checks[4].armed == last + 2 * longest
+
+
+def test_discarded_check_runs_to_its_end():
+    longest = longest_check(BF64)
+    window, ahead, behind = prefetch_reads(20, (0, 1, 2), 4)
+    window.last_beat, ahead.last_beat, behind.last_beat = 10, 4990, 4995
+    demand = RecordRead(slot=3, last_beat=5100, check=longest, index=40, presented=5004)
+    triggers = [Trigger(cycle=0, index=20), Trigger(cycle=5000, index=40)]
+    checks = check_schedule([window, ahead, behind, demand], triggers)
+    assert checks[1].start == 4991 and checks[1].read.dropped == 5003
+    assert checks[2].start is None
+    assert checks[3].read.bound == 5004 and checks[3].start == 4991 + longest
+
+
+@pytest.mark.parametrize("build", [BF64, BF128])
+def test_wanted_check_ahead_of_prefetch_at_bound(build):
+    longest = longest_check(build)
+    window, bound, ahead = prefetch_reads(50, (0, 1, 2), 4, build)
+    window.last_beat = 40
+    following = RecordRead(slot=3, last_beat=5020, check=longest, index=53, presented=5004)
+    trigger = Trigger(cycle=5000, index=51, deadline=5000 + DEADLINE_CYCLES + 1)
+    triggers = [Trigger(cycle=0, index=50), trigger]
+    for beyond, in_time in ((0, True), (1, False)):
+        bound.last_beat = trigger.deadline - latest_last_beat(build) + beyond
+        ahead.last_beat = bound.last_beat - 1
+        checks = check_schedule([window, bound, ahead, following], triggers)
+        assert checks[3].armed < ahead.last_beat
+        assert checks[2].read.dropped is None and checks[2].start == bound.last_beat
+        assert checks[1].start == bound.last_beat + longest
+        assert checks[1].armed == bound.last_beat + latest_last_beat(build)
+        assert checks[1].in_time(trigger.deadline) == in_time
 
 
 @pytest.mark.parametrize("build", [BF64, BF128])
