@@ -12,6 +12,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 from tb import regs
 from tb.memory import SystemMemory
+from tb.record_reads import RecordReads
 from tb.timeline import Timeline
 
 CLOCK_PERIOD_PS = 2778
@@ -27,7 +28,7 @@ class Testbench:
 
     __test__ = False
 
-    def __init__(self, dut, large=None, phases=None, seed=1, read_latency=8):
+    def __init__(self, dut, large=None, phases=None, seed=1, read_latency=8, interleaved_reads=False):
         self.dut = dut
         if large is None:
             large = os.environ.get("GMB_TB_BUILD", "gmb_bf64") == "gmb_bf128"
@@ -46,7 +47,9 @@ class Testbench:
                                   reset_active_level=False)
         self.axil.write_if.log.setLevel("WARNING")
         self.axil.read_if.log.setLevel("WARNING")
-        self.memory = SystemMemory(dut, dut.clk, dut.rst_n, read_latency=read_latency)
+        self.memory = SystemMemory(dut, dut.clk, dut.rst_n, read_latency=read_latency,
+                                   reads=not interleaved_reads)
+        self.reads = RecordReads(self) if interleaved_reads else None
         self._timeline_task = None
         self._ready_task = None
         self.power = None

@@ -5,7 +5,7 @@
 import random
 
 from cocotb.triggers import ClockCycles
-from cocotbext.axi import AxiBus, AxiSlave
+from cocotbext.axi import AxiBus, AxiSlave, AxiSlaveWrite
 from cocotbext.axi.sparse_memory import SparseMemory
 
 ADDRESS_SPACE = 1 << 40
@@ -33,10 +33,11 @@ class SystemMemory:
     Every write and read burst of the master is checked against the
     rules of the AXI4 master port and logged. A write predicate returning
     True for a beat address makes that burst answer SLVERR and stores
-    nothing for the beat.
+    nothing for the beat. Without ``reads`` the read channels are left to
+    another responder.
     """
 
-    def __init__(self, dut, clock, reset, read_latency=8, write_latency=0):
+    def __init__(self, dut, clock, reset, read_latency=8, write_latency=0, reads=True):
         self.clock = clock
         self.mem = SparseMemory(ADDRESS_SPACE)
         self.read_latency = read_latency
@@ -55,11 +56,17 @@ class SystemMemory:
         self._read_beat = 0
 
         bus = AxiBus.from_prefix(dut, "m_axi")
-        self.slave = AxiSlave(bus, clock, reset, target=self, reset_active_level=False)
-        self.write_if = self.slave.write_if
-        self.read_if = self.slave.read_if
-        for log in (self.write_if.log, self.read_if.log):
-            log.setLevel("WARNING")
+        if reads:
+            self.slave = AxiSlave(bus, clock, reset, target=self, reset_active_level=False)
+            self.write_if = self.slave.write_if
+            self.read_if = self.slave.read_if
+        else:
+            self.slave = None
+            self.write_if = AxiSlaveWrite(bus.write, clock, reset, target=self, reset_active_level=False)
+            self.read_if = None
+        for interface in (self.write_if, self.read_if):
+            if interface is not None:
+                interface.log.setLevel("WARNING")
 
         self._wrap_channels()
 
@@ -88,9 +95,10 @@ class SystemMemory:
             "aw": self.write_if.aw_channel,
             "w": self.write_if.w_channel,
             "b": self.write_if.b_channel,
-            "ar": self.read_if.ar_channel,
-            "r": self.read_if.r_channel,
         }
+        if self.read_if is not None:
+            names["ar"] = self.read_if.ar_channel
+            names["r"] = self.read_if.r_channel
         for name in channels:
             names[name].set_pause_generator(pattern())
 
@@ -111,9 +119,10 @@ class SystemMemory:
         self.write_if.w_channel.set_pause_generator(pattern())
 
     def clear_stalls(self):
-        for channel in (self.write_if.aw_channel, self.write_if.w_channel,
-                        self.write_if.b_channel, self.read_if.ar_channel,
-                        self.read_if.r_channel):
+        channels = [self.write_if.aw_channel, self.write_if.w_channel, self.write_if.b_channel]
+        if self.read_if is not None:
+            channels += [self.read_if.ar_channel, self.read_if.r_channel]
+        for channel in channels:
             channel.clear_pause_generator()
             channel.pause = False
 
@@ -152,7 +161,6 @@ class SystemMemory:
     def _wrap_channels(self):
         aw_recv = self.write_if.aw_channel.recv
         w_recv = self.write_if.w_channel.recv
-        ar_recv = self.read_if.ar_channel.recv
         check = self.protocol.check
 
         async def aw_checked():
@@ -181,19 +189,26 @@ class SystemMemory:
 
         async def ar_checked():
             ar = await ar_recv()
-            address = int(ar.araddr)
-            check(int(ar.arlen) == 3, f"arlen {int(ar.arlen)} is not 3")
-            check(int(ar.arsize) == 4, f"arsize {int(ar.arsize)} is not 4")
-            check(int(ar.arburst) == 1, f"arburst {int(ar.arburst)} is not INCR")
-            check(address % 64 == 0, f"araddr 0x{address:x} is not record aligned")
-            check(int(ar.arcache) == 0b0011, f"arcache {int(ar.arcache):#x} is not 0011")
-            check(int(ar.arprot) == 0, f"arprot {int(ar.arprot)} is not 0")
-            check(int(ar.arlock) == 0, "arlock is set")
-            check(int(ar.arid) < 4, f"arid {int(ar.arid)} is not a record slot")
-            self.read_bursts.append((address, int(ar.arid)))
+            self.check_read_address(ar)
             self._read_beat = 0
             return ar
 
         self.write_if.aw_channel.recv = aw_checked
         self.write_if.w_channel.recv = w_checked
-        self.read_if.ar_channel.recv = ar_checked
+        if self.read_if is not None:
+            ar_recv = self.read_if.ar_channel.recv
+            self.read_if.ar_channel.recv = ar_checked
+
+    def check_read_address(self, ar):
+        """Check and log one record read address, given by its AR fields."""
+        check = self.protocol.check
+        address = int(ar.araddr)
+        check(int(ar.arlen) == 3, f"arlen {int(ar.arlen)} is not 3")
+        check(int(ar.arsize) == 4, f"arsize {int(ar.arsize)} is not 4")
+        check(int(ar.arburst) == 1, f"arburst {int(ar.arburst)} is not INCR")
+        check(address % 64 == 0, f"araddr 0x{address:x} is not record aligned")
+        check(int(ar.arcache) == 0b0011, f"arcache {int(ar.arcache):#x} is not 0011")
+        check(int(ar.arprot) == 0, f"arprot {int(ar.arprot)} is not 0")
+        check(int(ar.arlock) == 0, "arlock is set")
+        check(int(ar.arid) < 4, f"arid {int(ar.arid)} is not a record slot")
+        self.read_bursts.append((address, int(ar.arid)))
