@@ -567,10 +567,11 @@ CALIBRATION_DELAY = 200
 
 # Transmit indexes of the two cases, far enough apart that no prefetch of
 # one is the record of another
-DEMAND_INDEX     = 5
-PREFETCH_FIRST   = 20
-PREFETCH_SKIPPED = 40
-PREFETCH_IDLE    = 30
+DEMAND_INDEX         = 5
+PREFETCH_FIRST       = 20
+PREFETCH_SKIPPED     = 40
+PREFETCH_IDLE        = 30
+PREFETCH_INTERLEAVED = 50
 
 
 class RecordBursts:
@@ -636,15 +637,18 @@ def release_at(tb, gate, cycle):
     tb.timeline.actions[stream_cycle] = gate.set
 
 
-def predict_checks(tb, bank, bursts, until, bound=None, dropped=None):
+def model_trigger(tb, bank, accept, index, first):
+    """Model trigger for the window of ``index`` accepted in absolute cycle ``accept``."""
+    deadline = tb.timeline.origin + tb.timeline.tick_cycle(first + RECORD_DEADLINE)
+    return model.Trigger(cycle=accept, index=index, deadline=deadline, frame=bank.tx_per_frame)
+
+
+def predict_checks(tb, bank, bursts, until, triggers):
     """The model's check of every burst whose last beat comes by ``until``, by position.
 
-    Each record is taken from memory as the burst read it. ``bound`` and
-    ``dropped`` give, by position, the cycle from which a slot is bound to
-    the newest window or is released unchecked.
+    Each record is taken from memory as the burst read it. The model binds
+    and discards slots from ``triggers``, the accepted triggers of the run.
     """
-    bound = bound or {}
-    dropped = dropped or {}
     numbers, reads = [], []
     for number, burst in enumerate(bursts):
         if burst["last_beat"] is None or burst["last_beat"] > until:
@@ -653,10 +657,9 @@ def predict_checks(tb, bank, bursts, until, bound=None, dropped=None):
         numbers.append(number)
         record = model.Record.from_bytes(tb.memory.peek(burst["address"], regs.RECORD_BYTES))
         reads.append(model.RecordRead(slot=burst["id"], last_beat=burst["last_beat"],
-                                      check=model.check_time(record, bank),
-                                      bound=bound.get(number), dropped=dropped.get(number),
-                                      error=burst["error"], name=f"record {index}"))
-    return dict(zip(numbers, model.check_schedule(reads)))
+                                      check=model.check_time(record, bank), error=burst["error"],
+                                      name=f"record {index}", index=index, presented=burst["presented"]))
+    return dict(zip(numbers, model.check_schedule(reads, triggers)))
 
 
 def fetch_outcome(checks, number, deadline):
@@ -673,10 +676,10 @@ def log_checks(dut, checks, bursts):
                       check.start, check.armed)
 
 
-async def bound_start(dut, records, seed, tx_per_frame=4096):
+async def bound_start(dut, records, seed, tx_per_frame=4096, interleaved_reads=False):
     """Testbench with the records loaded and ENABLE set. Every record must be valid
     and take the longest check."""
-    tb = Testbench(dut, seed=seed)
+    tb = Testbench(dut, seed=seed, interleaved_reads=interleaved_reads)
     bank = make_bank(tb.channels, 256, tx_per_frame=tx_per_frame, pitch=64)
     build = model.BF128 if tb.large else model.BF64
     longest = model.longest_check(build)
@@ -695,37 +698,43 @@ async def bound_start(dut, records, seed, tx_per_frame=4096):
 async def calibrated_window(tb, run, bank, bursts, records, index, seed):
     """First window, a frame start, whose record is held and then released.
 
-    Returns the window and the cycles from a gate release to the last beat of
-    the burst behind it, which every later release aims with.
+    Returns the window, its model trigger and the cycles from a gate release
+    to the last beat of the burst behind it, which every later release aims
+    with. With the interleaving responder the record is not held and the
+    lead is None.
     """
-    gate = Event()
     address = record_address(bank, index)
-    tb.memory.read_gate[address] = gate
+    gate = None
+    if tb.reads is None:
+        gate = Event()
+        tb.memory.read_gate[address] = gate
     record = records[index]
     cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
     lanes = lanes_for(run, bank, record, seed)
     first = schedule_window(run, index, True, lanes, cycle)
     origin = tb.timeline.origin
     release = origin + cycle + CALIBRATION_DELAY
-    release_at(tb, gate, release)
-    deadline = origin + tb.timeline.tick_cycle(first + RECORD_DEADLINE)
+    if gate is not None:
+        release_at(tb, gate, release)
+    trigger = model_trigger(tb, bank, origin + cycle, index, first)
     tb.timeline.set_watchdog(9 * (bank.window + model.READ_LAG) + 8000, "first window")
-    await wait_until(tb, deadline - origin + PERIOD)
+    await wait_until(tb, trigger.deadline - origin + PERIOD)
 
     number = bursts.find(address, origin + cycle)
     assert number is not None and bursts.bursts[number]["last_beat"] is not None, \
         f"record {index} of the first window was not read"
     burst = bursts.bursts[number]
-    lead = burst["last_beat"] - release
-    checks = predict_checks(tb, bank, bursts.bursts, deadline, bound={number: burst["presented"]})
-    fetch = fetch_outcome(checks, number, deadline)
+    lead = None if gate is None else burst["last_beat"] - release
+    checks = predict_checks(tb, bank, bursts.bursts, trigger.deadline, [trigger])
+    fetch = fetch_outcome(checks, number, trigger.deadline)
     tb.check(fetch == "ok", f"model: the record of the first window is {fetch}")
     window = model_window(run, index, True, record, lanes, cycle, first, fetch)
     await run.wait_recorded(window)
     await run.wait_published(run.wait_budget(window))
     window.published = tb.timeline.cycle
-    tb.memory.read_gate.pop(address)
-    return window, lead
+    if gate is not None:
+        tb.memory.read_gate.pop(address)
+    return window, trigger, lead
 
 
 async def check_bound_outcome(tb, run, window, fetch):
@@ -757,7 +766,7 @@ async def demand_fetch_bound(dut, beyond):
     # First window, its prefetches held
     held = Event()
     tb.memory.read_gate[record_address(bank, a + 1)] = held
-    first_window, lead = await calibrated_window(tb, run, bank, bursts, records, a, seed=1100)
+    first_window, opening, lead = await calibrated_window(tb, run, bank, bursts, records, a, seed=1100)
 
     # Same index again, so no slot holds it
     demand_gate = Event()
@@ -767,7 +776,8 @@ async def demand_fetch_bound(dut, beyond):
     first = schedule_window(run, a, False, lanes, cycle)
     origin = tb.timeline.origin
     accept = origin + cycle
-    deadline = origin + tb.timeline.tick_cycle(first + RECORD_DEADLINE)
+    trigger = model_trigger(tb, bank, accept, a, first)
+    deadline = trigger.deadline
     target = deadline - margin
     release_at(tb, held, target - spacing - lead)
     release_at(tb, demand_gate, target - lead)
@@ -797,8 +807,7 @@ async def demand_fetch_bound(dut, beyond):
                                  f"not {margin}")
 
     # Model
-    checks = predict_checks(tb, bank, bursts.bursts, beats[2],
-                            bound={demand: bursts.bursts[demand]["presented"]})
+    checks = predict_checks(tb, bank, bursts.bursts, beats[2], [opening, trigger])
     log_checks(dut, checks, bursts.bursts)
     fetch = fetch_outcome(checks, demand, deadline)
     tb.check(fetch == ("ok" if beyond == 0 else "late"),
@@ -809,9 +818,10 @@ async def demand_fetch_bound(dut, beyond):
     tb.finish()
 
 
-async def prefetch_behind_two_bound(dut, beyond):
-    """Record ``q + 1``, prefetched by the late window ``q``, with two checks
-    ahead of it and its last beat ``beyond`` cycles after the latest last beat."""
+async def prefetch_after_discard_bound(dut, beyond):
+    """Record ``q + 1``, prefetched by the late window ``q``, whose last beat
+    comes ``beyond`` cycles after the latest one with the checker idle, just
+    behind the discarded prefetches of window ``p``."""
     p, q = PREFETCH_FIRST, PREFETCH_SKIPPED
     indexes = (p, p + 1, p + 2, q, q + 1, q + 2, q + 3)
     records = {index: gated_record(index, 16) for index in indexes}
@@ -819,27 +829,26 @@ async def prefetch_behind_two_bound(dut, beyond):
     bursts = RecordBursts(tb)
     longest = model.longest_check(build)
     spacing = model.latest_idle_last_beat(longest)
-    margin = model.latest_last_beat(build) - beyond
+    margin = spacing - beyond
 
     # First window, its prefetches held
     held = Event()
     target_gate = Event()
     tb.memory.read_gate[record_address(bank, p + 1)] = held
     tb.memory.read_gate[record_address(bank, q + 1)] = target_gate
-    first_window, lead = await calibrated_window(tb, run, bank, bursts, records, p, seed=1200)
+    first_window, opening, lead = await calibrated_window(tb, run, bank, bursts, records, p, seed=1200)
 
     # Window q, whose demand read waits behind the held prefetches
     origin = tb.timeline.origin
     cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
     lanes = lanes_for(run, bank, records[q], 1201)
     first = schedule_window(run, q, False, lanes, cycle)
-    skipped_accept = origin + cycle
-    skipped_deadline = origin + tb.timeline.tick_cycle(first + RECORD_DEADLINE)
+    skipped_trigger = model_trigger(tb, bank, origin + cycle, q, first)
+    skipped_deadline = skipped_trigger.deadline
     tb.timeline.set_watchdog(3 * run.wait_budget(first_window) + 8000, "late and prefetched windows")
     await wait_until(tb, skipped_deadline - origin + PERIOD)
-    skipped = bursts.find(record_address(bank, q), skipped_accept)
-    checks = predict_checks(tb, bank, bursts.bursts, skipped_deadline,
-                            bound={} if skipped is None else {skipped: bursts.bursts[skipped]["presented"]})
+    skipped = bursts.find(record_address(bank, q), skipped_trigger.cycle)
+    checks = predict_checks(tb, bank, bursts.bursts, skipped_deadline, [opening, skipped_trigger])
     fetch = "late" if skipped is None else fetch_outcome(checks, skipped, skipped_deadline)
     tb.check(fetch == "late", f"model: the record of window {q} is {fetch}")
     skipped_window = model_window(run, q, False, records[q], lanes, cycle, first, fetch)
@@ -852,17 +861,18 @@ async def prefetch_behind_two_bound(dut, beyond):
     lanes = lanes_for(run, bank, records[q + 1], 1202)
     first = schedule_window(run, q + 1, False, lanes, cycle)
     accept = origin + cycle
-    deadline = origin + tb.timeline.tick_cycle(first + RECORD_DEADLINE)
+    trigger = model_trigger(tb, bank, accept, q + 1, first)
+    deadline = trigger.deadline
     target = deadline - margin
     await run.wait_recorded(skipped_window)
     release_at(tb, held, target - spacing - lead)
     release_at(tb, target_gate, target - lead)
     await wait_until(tb, deadline - origin + PERIOD)
 
-    # Setup: p + 1 checked first, p + 2 started in the cycle of the last beat of q + 1
+    # Setup: p + 1, p + 2 and q arrive discarded or released, then q + 1
     after = first_window.origin + first_window.trigger_cycle
     ahead = [bursts.find(record_address(bank, p + k), after) for k in (1, 2)]
-    prefetched = bursts.find(record_address(bank, q + 1), skipped_accept)
+    prefetched = bursts.find(record_address(bank, q + 1), skipped_trigger.cycle)
     numbers = ahead + [skipped, prefetched]
     if not tb.check(None not in numbers, f"bursts of p + 1, p + 2, q and q + 1: {numbers}"):
         tb.finish()
@@ -873,6 +883,8 @@ async def prefetch_behind_two_bound(dut, beyond):
     if not tb.check(None not in beats, f"last beats {beats}"):
         tb.finish()
         return
+    tb.check(all(bursts.bursts[number]["presented"] < skipped_trigger.cycle for number in ahead),
+             "the prefetches of p + 1 and p + 2 were not presented before the trigger of q")
     tb.check(bursts.bursts[prefetched]["presented"] < accept,
              f"read of q + 1 presented in cycle {bursts.bursts[prefetched]['presented']}, "
              f"not before the trigger in {accept}")
@@ -884,15 +896,85 @@ async def prefetch_behind_two_bound(dut, beyond):
                                  f"not {margin}")
 
     # Model
-    checks = predict_checks(tb, bank, bursts.bursts, beats[3],
-                            bound={prefetched: accept + 3}, dropped={skipped: skipped_deadline})
+    checks = predict_checks(tb, bank, bursts.bursts, beats[3], [opening, skipped_trigger, trigger])
     log_checks(dut, checks, bursts.bursts)
     fetch = fetch_outcome(checks, prefetched, deadline)
     tb.check(fetch == ("ok" if beyond == 0 else "late"),
              f"model: record q + 1 is {fetch} with its last beat {margin} cycles before the deadline tick")
-    tb.check(checks[skipped].start is None, "model: record q is checked")
-    tb.check(checks[ahead[1]].start == beats[3], "model: p + 2 does not start in the last beat of q + 1")
+    tb.check(all(checks[number].start is None for number in ahead + [skipped]),
+             "model: a discarded or released record is checked")
+    tb.check(checks[prefetched].start == beats[3] + 1, "model: record q + 1 waits for another check")
     window = model_window(run, q + 1, False, records[q + 1], lanes, cycle, first, fetch)
+    await check_bound_outcome(tb, run, window, fetch)
+    tb.finish()
+
+
+async def prefetch_interleaved_bound(dut, beyond):
+    """Record ``t`` prefetched by the window before, whose last beat comes one
+    cycle after that of the wanted record ``t + 1`` and ``beyond`` cycles after
+    the latest last beat, with the two bursts interleaved."""
+    opening_index = PREFETCH_INTERLEAVED
+    t = opening_index + 1
+    records = {index: gated_record(index, 16) for index in range(opening_index, opening_index + 4)}
+    tb, run, bank, build = await bound_start(dut, records, seed=73, interleaved_reads=True)
+    bursts = RecordBursts(tb)
+    margin = model.latest_last_beat(build) - beyond
+
+    # First window, its prefetches held
+    for index in (t, t + 1):
+        tb.reads.hold(record_address(bank, index))
+    first_window, opening, _ = await calibrated_window(tb, run, bank, bursts, records, opening_index, seed=1400)
+
+    # Window t binds its outstanding prefetch
+    cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+    lanes = lanes_for(run, bank, records[t], 1401)
+    first = schedule_window(run, t, False, lanes, cycle)
+    origin = tb.timeline.origin
+    accept = origin + cycle
+    trigger = model_trigger(tb, bank, accept, t, first)
+    deadline = trigger.deadline
+    target = deadline - margin
+    tb.reads.plan(record_address(bank, t + 1), [target - 7, target - 5, target - 3, target - 1])
+    tb.reads.plan(record_address(bank, t), [target - 6, target - 4, target - 2, target])
+    tb.timeline.set_watchdog(run.wait_budget(first_window) + 8000, "interleaved window")
+    await wait_until(tb, deadline - origin + PERIOD)
+
+    # Setup: the beats of t + 1 and t alternate, t + 1 last
+    after = first_window.origin + first_window.trigger_cycle
+    numbers = [bursts.find(record_address(bank, index), after) for index in (t, t + 1, t + 2)]
+    if not tb.check(None not in numbers, f"bursts of t, t + 1 and t + 2: {numbers}"):
+        tb.finish()
+        return
+    bound_burst, ahead_burst, following_burst = (bursts.bursts[number] for number in numbers)
+    sent = [tb.reads.burst_at(record_address(bank, index), after) for index in (t, t + 1)]
+    dut._log.info("beats of record %d: %s, of record %d: %s, last beat of %d: %s, deadline tick %d",
+                  t, sent[0].beats, t + 1, sent[1].beats, t + 2, following_burst["last_beat"], deadline)
+    if not tb.check(bound_burst["last_beat"] is not None and ahead_burst["last_beat"] is not None,
+                    "a held record was not read by the deadline tick"):
+        tb.finish()
+        return
+    tb.check(bound_burst["id"] != ahead_burst["id"], f"records {t} and {t + 1} share arid {bound_burst['id']}")
+    tb.check(bound_burst["presented"] < accept and ahead_burst["presented"] < accept,
+             f"reads of records {t} and {t + 1} not presented before the trigger in {accept}")
+    tb.check(sent[0].beats == [target - 6, target - 4, target - 2, target]
+             and sent[1].beats == [target - 7, target - 5, target - 3, target - 1],
+             f"beats of records {t} and {t + 1} not interleaved as planned: {sent[0].beats}, {sent[1].beats}")
+    tb.check(bound_burst["last_beat"] == target, f"last beat of record {t} "
+                                                 f"{deadline - bound_burst['last_beat']} cycles before the "
+                                                 f"deadline tick, not {margin}")
+
+    # Model
+    checks = predict_checks(tb, bank, bursts.bursts, target, [opening, trigger])
+    log_checks(dut, checks, bursts.bursts)
+    fetch = fetch_outcome(checks, numbers[0], deadline)
+    tb.check(fetch == ("ok" if beyond == 0 else "late"),
+             f"model: record {t} is {fetch} with its last beat {margin} cycles before the deadline tick")
+    tb.check(checks[numbers[1]].start == target, f"model: record {t + 1} does not start in the last beat of {t}")
+    tb.check(checks[numbers[0]].start == checks[numbers[1]].armed,
+             f"model: record {t} does not wait for the check of record {t + 1}")
+    if numbers[2] in checks:
+        tb.check(checks[numbers[2]].armed < target, f"model: record {t + 2} is still checked at the last beat")
+    window = model_window(run, t, False, records[t], lanes, cycle, first, fetch)
     await check_bound_outcome(tb, run, window, fetch)
     tb.finish()
 
@@ -917,7 +999,8 @@ async def prefetch_in_order_bound(dut, ahead, beyond):
     # First window, its prefetches held
     held = Event()
     tb.memory.read_gate[record_address(bank, held_index)] = held
-    first_window, lead = await calibrated_window(tb, run, bank, bursts, records, first_index, seed=1300 + ahead)
+    first_window, opening, lead = await calibrated_window(tb, run, bank, bursts, records, first_index,
+                                                          seed=1300 + ahead)
 
     # Window that binds the outstanding prefetch
     cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
@@ -925,7 +1008,8 @@ async def prefetch_in_order_bound(dut, ahead, beyond):
     first = schedule_window(run, bound_index, False, lanes, cycle)
     origin = tb.timeline.origin
     accept = origin + cycle
-    deadline = origin + tb.timeline.tick_cycle(first + RECORD_DEADLINE)
+    trigger = model_trigger(tb, bank, accept, bound_index, first)
+    deadline = trigger.deadline
     target = deadline - margin
     release_at(tb, held, target - lead)
     tb.timeline.set_watchdog(run.wait_budget(first_window) + 8000, "prefetched window")
@@ -955,7 +1039,7 @@ async def prefetch_in_order_bound(dut, ahead, beyond):
 
     # Model
     until = bound_burst["last_beat"]
-    checks = predict_checks(tb, bank, bursts.bursts, until, bound={numbers[1]: accept + 3})
+    checks = predict_checks(tb, bank, bursts.bursts, until, [opening, trigger])
     log_checks(dut, checks, bursts.bursts)
     fetch = fetch_outcome(checks, numbers[1], deadline)
     tb.check(fetch == ("ok" if beyond == 0 else "late"),
@@ -995,29 +1079,50 @@ async def demand_fetch_beyond_bound(dut):
 
 
 @cocotb.test()
-async def prefetch_behind_two_at_bound(dut):
+async def prefetch_after_discard_at_bound(dut):
     """WINDOW_LEN 256, PITCH 64, records that take the longest check. Window 20
     is triggered with the prefetch of record 21, and so of 22 behind it,
-    held in memory. Window 40 reads its record on demand and prefetches 41,
-    both behind the held reads, so it is late. Window 41 is triggered in the
-    first accepted cycle and binds the outstanding prefetch. The holds are
-    released so that record 21 is checked first, record 40 arrives after its
-    deadline and is dropped, and the last beat of record 41 comes 505 cycles
-    after that of 21 (537 on the large build), in the cycle in which record
-    22 starts its check, exactly at the interface's latest last beat. The
-    model arms record 41 in the cycle of the deadline tick, so window 41 must
-    be bit-exact, CNT_REC_LATE 1 (window 40) and RECORD_ERROR not raised
-    after window 40's was cleared."""
-    await prefetch_behind_two_bound(dut, beyond=0)
+    held in memory. Window 40 discards both slots, reads its record on
+    demand and prefetches 41, all behind the held reads, so it is late.
+    Window 41 is triggered in the first accepted cycle and binds the
+    outstanding prefetch. The holds are released so that records 21, 22 and
+    40 arrive after they were discarded or released, and the last beat of
+    record 41 comes 505 cycles (537 on the large build) after that of 21 and
+    as many before the deadline tick. The model checks none of the three
+    and arms record 41 in the cycle of the tick, so window 41 must be
+    bit-exact, CNT_REC_LATE 1 (window 40) and RECORD_ERROR not raised after
+    window 40's was cleared."""
+    await prefetch_after_discard_bound(dut, beyond=0)
 
 
 @cocotb.test()
-async def prefetch_behind_two_beyond_bound(dut):
-    """prefetch_behind_two_at_bound with every release one cycle later. The model arms
-    record 41 one cycle after the deadline tick, so window 41 must be
-    skipped: no line written, CNT_REC_LATE 2 and RECORD_ERROR raised."""
-    await prefetch_behind_two_bound(dut, beyond=1)
+async def prefetch_after_discard_beyond_bound(dut):
+    """prefetch_after_discard_at_bound with every release one cycle later. The
+    model arms record 41 one cycle after the deadline tick, so window 41 must
+    be skipped: no line written, CNT_REC_LATE 2 and RECORD_ERROR raised."""
+    await prefetch_after_discard_bound(dut, beyond=1)
 
+
+@cocotb.test()
+async def prefetch_interleaved_at_bound(dut):
+    """WINDOW_LEN 256, PITCH 64, records that take the longest check, with the
+    record reads answered by the interleaving responder. Window 50 is
+    triggered with the prefetches of records 51 and 52 held. Window 51 binds
+    the outstanding prefetch of 51 and keeps 52 as its t + 1. The beats of
+    the two bursts then alternate, those of 52 in the cycles 7, 5, 3 and 1
+    before the last beat of 51, which comes 1,008 cycles (1,072 on the large
+    build) before the deadline tick. Record 52 starts its check in that cycle
+    and record 51 waits for it. The model arms record 51 in the cycle of the
+    tick, so window 51 must be bit-exact with no late count and no
+    RECORD_ERROR."""
+    await prefetch_interleaved_bound(dut, beyond=0)
+
+
+@cocotb.test()
+async def prefetch_interleaved_beyond_bound(dut):
+    """prefetch_interleaved_at_bound with every beat one cycle later: window 51
+    is late, CNT_REC_LATE 1 and RECORD_ERROR raised."""
+    await prefetch_interleaved_bound(dut, beyond=1)
 
 
 @cocotb.test()
@@ -1067,7 +1172,8 @@ PLAN = {
     "test_review_cases": ["slot_release_twelve_transmits", "record_inside_deadline", "demand_fetch_at_bound",
                           "demand_fetch_beyond_bound", "prefetch_idle_at_bound", "prefetch_idle_beyond_bound",
                           "prefetch_one_ahead_at_bound", "prefetch_one_ahead_beyond_bound",
-                          "prefetch_behind_two_at_bound", "prefetch_behind_two_beyond_bound"],
+                          "prefetch_after_discard_at_bound", "prefetch_after_discard_beyond_bound",
+                          "prefetch_interleaved_at_bound", "prefetch_interleaved_beyond_bound"],
     "test_trigger_phase": ["trigger_before_first_tick"],
     "test_missing_outer_streams": ["missing_beat_outer_streams"],
     "test_disable_window_end": ["window_ends_disabled"],
