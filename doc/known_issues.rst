@@ -128,22 +128,13 @@ corruption or hang.
        run of the target, on the tree before the registers, DMA and read
        scheduler were split. ``gmb_bf128`` was not run.
    * - K29
-     - No test reads a prefetched record at the latest last beat of the
-       interface specification (Latest record read), ``d - 1008`` on the
-       small build and ``d - 1072`` on the large one, or one cycle after it.
-       The prefetched cases of ``test_review_cases`` reach rule 2 with the
-       checker idle (``d - 505``) and with one check ahead (the earlier
-       record's last beat at ``d - 1009``), on the small build only. The
-       demand-fetched record is tested at the bound on both builds.
-     - The cases ``prefetch_behind_two_*`` reach the bound in order only if
-       a trigger keeps unbound slots that still fetch, and the design does
-       not (K38). If a trigger discards every unbound slot that holds none
-       of its wanted records, as the control unit document (Slots and
-       binding) states, the check that delays a prefetched record belongs to
-       a wanted record whose last beat must come one cycle before its own.
-       That needs the read data of two bursts interleaved, which AXI4 allows
-       between IDs, and the testbench memory answers every burst whole and
-       in order.
+     - No test reads a prefetched record on the large build at the latest
+       last beat of the interface specification (Latest record read),
+       ``d - 1072``, or one cycle after it. On the small build
+       ``prefetch_interleaved_*`` of ``test_review_cases`` reach ``d - 1008``
+       and one cycle beyond, and the demand-fetched record is tested at the
+       bound on both builds.
+     - The interleaved pair has not been added to ``test_large_record_bound``.
    * - K30
      - No test drives a trigger that arrives while a window records and
        ``ENABLE`` is clear, which the interface specification ignores without
@@ -166,18 +157,3 @@ corruption or hang.
        to ``i2_low_r``, slice 4) to -16.6 ps in ``make synth
        SYNTH_TOP=gmb_bf64``, so the measured form is kept until that path
        has margin.
-   * - K38
-     - ``test_review_cases[prefetch_behind_two_beyond_bound]`` fails. Window
-       20 is triggered with its prefetches of records 21 and 22 held, window
-       40 reads its record behind them and is late, and window 41 binds its
-       prefetch of record 41. The last beat of record 41 comes 505 cycles
-       after that of record 21 and 1,007 cycles before the deadline tick.
-       The model, which checks records 21 and 22 as the design specification
-       (Slots and binding) discards only armed slots, arms record 41 one
-       cycle after the tick, so the window must be late. The design arms it
-       in time and forms the window (``CNT_REC_LATE`` 1, not 2).
-     - The control unit document (Slots and binding) discards unbound slots
-       that hold neither wanted record while they still fetch, so records 21
-       and 22 would never be checked. That reading explains the result but
-       was not confirmed inside the design. The specification must state
-       which slots a trigger discards, and the model and this case follow it.

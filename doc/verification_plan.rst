@@ -113,15 +113,20 @@ Every record has an aperture, F-number 1.0 and line sines within plus or
 minus 16,384, so every check takes ``Cmax`` cycles (504 on the small build,
 536 on the large one). The memory holds chosen reads behind gates. The first
 window calibrates the cycles from a gate release to the last beat, and every
-later release is aimed with that figure. The tests measure each last beat on
-the read channels and take the deadline tick from the tick rule of the
+later release is aimed with that figure. The interleaved pair replaces the
+read side of the memory with a responder that holds chosen bursts and sends
+each of their beats in a cycle that the test plans, so the beats of two
+bursts with different IDs alternate. It answers every other burst whole,
+eight cycles after its address. The tests measure each last beat on the
+read channels and take the deadline tick from the tick rule of the
 interface, and they check the setup (the spacing of the last beats and the
 distance to the tick) before the outcome is judged. The model's check
-schedule is given the bursts as seen, and its outcome must hold at the
-interface: a window armed in time is bit-exact with no late count, and a
-late one writes no line, increments ``CNT_REC_LATE`` and raises
-``RECORD_ERROR``. The forms are listed in the next table, with the bound of
-the small build.
+schedule is given the bursts as seen and the accepted triggers, from which
+it binds and discards slots as the design specification (Slots and binding)
+states. Its outcome must hold at the interface: a window armed in time is
+bit-exact with no late count, and a late one writes no line, increments
+``CNT_REC_LATE`` and raises ``RECORD_ERROR``. The forms are listed in the
+next table, with the bound of the small build.
 
 .. table:: Cases of the latest record read
 
@@ -135,14 +140,18 @@ the small build.
                                      checker idle
    ``prefetch_one_ahead_*``          ``TX_PER_FRAME`` 3, the second window binds record 2 and keeps      ``d - 1009``
                                      record 1, which is held and checked first (last beat of record 1)
-   ``prefetch_behind_two_*``         the first window's two prefetches held, a late second window, the   ``d - 1008``
-                                     third binds the prefetch of the second
+   ``prefetch_after_discard_*``      the first window's two prefetches held, a late second window        ``d - 505``
+                                     discards them, the third binds the prefetch of the second, the
+                                     discarded records arrive before it and are not checked
+   ``prefetch_interleaved_*``        the first window's two prefetches held, the second window binds     ``d - 1008``
+                                     the first and keeps the other as its ``t + 1``, their beats
+                                     alternate and the ``t + 1`` record ends one cycle earlier
    ================================= =================================================================== =============
 
 Each form has an ``_at_bound`` and a ``_beyond_bound`` case in
 ``test_review_cases``. The demand-fetched pair also runs on the large build
-in ``test_large_record_bound`` (bounds ``d - 1072``). The memory answers
-reads in order, so no case interleaves the beats of two bursts.
+in ``test_large_record_bound`` (bound ``d - 1072``). The prefetched pairs
+run on the small build only.
 
 The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
 ``test_offsets``, ``test_line_engine``, ``test_cascade_corrector``,
