@@ -148,15 +148,13 @@ corruption or hang.
        run of the target, on the tree before the registers, DMA and read
        scheduler were split. ``gmb_bf128`` was not run.
    * - K29
-     - No top-level test reads a record at the latest last beat that the
-       interface specification (Latest record read) allows, or one cycle
-       after it, for a prefetched and for a demand-fetched record, with the
-       model predicting each outcome. ``record_inside_deadline`` of
-       ``test_review_cases`` checks a demand-fetched record with the checker
-       idle only, and bounds its armed side by its own 1,024 cycles.
-     - The bound and the rule for a given record and last beat are now
-       stated, from the check schedule of the design specification. The
-       tests at the bound are still to be written.
+     - No test reads a prefetched record on the large build at the latest
+       last beat of the interface specification (Latest record read),
+       ``d - 1072``, or one cycle after it. On the small build
+       ``prefetch_interleaved_*`` of ``test_review_cases`` reach ``d - 1008``
+       and one cycle beyond, and the demand-fetched record is tested at the
+       bound on both builds.
+     - The interleaved pair has not been added to ``test_large_record_bound``.
    * - K31
      - ``gmb_power_ctrl`` and ``gmb_delay_gen`` are laid out for 128
        channels and ``gmb_ingress_front`` for eight streams, their default

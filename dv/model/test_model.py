@@ -4,17 +4,19 @@
 
 import math
 import struct
+from dataclasses import replace
 from fractions import Fraction
 
 import numpy as np
 import pytest
 
-from model import (BF64, BF128, COMBINED, DROPPED, MISSING_SAMPLE, NO_FIT, NO_PARTNER,
-                   BlockModel, Record, Ring, Scatterer, afe_lanes, aperture_extent,
-                   apply_bank_write, bank_from_registers, bank_register_writes, beamform,
-                   coefficient_table, corrected_samples, delay_bound_record, delay_errors,
+from model import (BF64, BF128, COMBINED, DEADLINE_CYCLES, DROPPED, MISSING_SAMPLE, NO_FIT, NO_PARTNER,
+                   BlockModel, Record, RecordRead, Ring, Scatterer, Trigger, afe_lanes, aperture_extent,
+                   aperture_exists, apply_bank_write, apply_triggers, armed_by_rule, bank_from_registers, bank_register_writes, beamform,
+                   check_schedule, check_time, coefficient_table, corrected_samples, delay_bound_record, delay_errors,
                    delay_extremes, double_lines, element_rf, error_to_signal_db, fine_root,
-                   frame_table_bytes, line_delays, make_record, pack_beats, reset_bank,
+                   frame_table_bytes, latest_idle_last_beat, latest_last_beat, line_delays,
+                   longest_check, make_record, pack_beats, reset_bank,
                    sine_value, spread_holds, spread_record, spread_samples, transmit_root,
                    transmit_root_recursion, unpack_beats, validate, wake_samples, weights,
                    window_table)
@@ -379,6 +381,228 @@ def test_delay_bound_records():
     samples = np.random.default_rng(RNG_SEED).integers(-4000, 4000, (64, 16384 + 272))
     assert not beamform(samples, negative, bank, BF64).window_fault
     assert delay_bound_record(bank_for(window=2048, pitch=1024), fnumber=8) is None
+
+
+# ============================================================================
+# Check schedule
+# ============================================================================
+
+
+def test_check_time_table():
+    for build, times in ((BF64, (220, 500, 504)), (BF128, (252, 532, 536))):
+        bank = bank_for(build, window=256, pitch=64)
+        closed = bank_for(build, window=256, pitch=256)
+        none = make_record(fnumber=255)
+        assert not aperture_exists(none, closed)
+        assert check_time(none, closed) == times[0]
+        assert check_time(make_record(sine_tx=0, sines=[16385, 0, 0, 0], fnumber=16), bank) == times[1]
+        assert check_time(make_record(sine_tx=0, sines=[0, 0, 0, -16385], fnumber=16), bank) == times[1]
+        assert check_time(make_record(sine_tx=0, sines=[16384, -16384, 0, 0], fnumber=16), bank) == times[2]
+        assert check_time(make_record(sine_tx=0, sines=[32767] * 4, fnumber=8), bank) == times[2]
+        assert longest_check(build) == times[2]
+
+        # Broken rules and dead channels change nothing but the aperture
+        broken = make_record(tx_index=9, sine_tx=30000, sines=[16384] * 4, fnumber=16, spacing=(9, 9, 9, 9))
+        assert validate(broken, bank, 0) and check_time(broken, bank) == times[2]
+        dead = bank_for(build, window=256, pitch=64)
+        dead.dead[:] = True
+        assert check_time(make_record(fnumber=16), dead) == times[0]
+
+    # Channels at X_g = 0 still form an aperture
+    flat = bank_for(BF64, window=256, pitch=0)
+    assert aperture_exists(make_record(fnumber=255), flat)
+
+
+def test_latest_last_beat_figures():
+    assert DEADLINE_CYCLES == 2160
+    assert latest_last_beat(BF64) == 1008 == 112 * 9
+    assert latest_last_beat(BF128) == 1072 == 119 * 9 + 1
+    assert latest_idle_last_beat(longest_check(BF64)) == 505
+    assert latest_idle_last_beat(longest_check(BF128)) == 537
+
+    # Demand read presented in cycle c + 4, deadline tick 2,161 cycles after c
+    assert DEADLINE_CYCLES + 1 - 4 - latest_last_beat(BF64) == 1149
+    assert DEADLINE_CYCLES + 1 - 4 - latest_last_beat(BF128) == 1085
+
+
+def test_demand_record_behind_two_prefetched_checks():
+    longest = longest_check(BF64)
+    reads = [RecordRead(slot=1, last_beat=0, check=longest, name="a+1"),
+             RecordRead(slot=2, last_beat=12, check=longest, name="a+2"),
+             RecordRead(slot=3, last_beat=505, check=longest, bound=-900, name="a")]
+    first, second, demand = check_schedule(reads)
+    assert (first.start, first.armed) == (1, 505)
+    assert (second.start, second.armed) == (505, 1009)
+    assert (demand.start, demand.armed) == (1009, 1513)
+    assert demand.armed == 505 + latest_last_beat(BF64)
+    assert armed_by_rule(505, longest, running=(second.start, longest)) == demand.armed
+    assert demand.in_time(1513) and not demand.in_time(1512)
+
+    # One cycle later the demand joins while the second check still runs
+    reads[2].last_beat = 506
+    assert check_schedule(reads)[2].armed == 1513
+
+    # One cycle earlier it joins in the cycle the second check starts, and goes first
+    reads[2].last_beat = 504
+    first, second, demand = check_schedule(reads)
+    assert (demand.start, demand.armed, second.start) == (505, 1009, 1009)
+
+
+def test_prefetched_record_one_check_ahead():
+    longest = longest_check(BF64)
+    reads = [RecordRead(slot=1, last_beat=0, check=longest, name="1"),
+             RecordRead(slot=2, last_beat=12, check=longest, bound=-300, name="2")]
+    first, bound = check_schedule(reads)
+    assert (first.armed, bound.start, bound.armed) == (505, 505, 1009)
+    assert armed_by_rule(12, longest, running=(1, longest)) == 1009
+    assert armed_by_rule(12, longest) == 517
+
+
+def test_checker_order_and_unchecked_slots():
+    # The bound slot goes ahead of a lower slot number, else the lowest goes first
+    reads = [RecordRead(slot=3, last_beat=10, check=220),
+             RecordRead(slot=0, last_beat=0, check=504),
+             RecordRead(slot=1, last_beat=20, check=500, bound=5),
+             RecordRead(slot=2, last_beat=30, check=504)]
+    late, running, bound, low = check_schedule(reads)
+    assert running.start == 1 and bound.start == 505 and low.start == 1005 and late.start == 1509
+
+    # Error bursts arm in the cycle after the last beat, dropped slots never start
+    reads = [RecordRead(slot=0, last_beat=0, check=504),
+             RecordRead(slot=1, last_beat=3, check=504, error=True),
+             RecordRead(slot=2, last_beat=7, check=504, dropped=400),
+             RecordRead(slot=3, last_beat=11, check=504)]
+    first, error, dropped, last = check_schedule(reads)
+    assert error.armed == 4 and error.start is None
+    assert dropped.start is None and dropped.armed is None and not dropped.in_time(10 ** 6)
+    assert last.start == 505
+
+
+def prefetch_reads(first, slots, presented, build=BF64):
+    return [RecordRead(slot=slot, last_beat=None, check=longest_check(build), index=first + number,
+                       presented=presented + number, name=str(first + number))
+            for number, slot in enumerate(slots)]
+
+
+def test_trigger_binding_checks():
+    longest = longest_check(BF64)
+    demand, ahead, behind = prefetch_reads(7, (0, 1, 2), 4)
+    demand.last_beat, ahead.last_beat, behind.last_beat = 40, 60, 70
+    first = Trigger(cycle=0, index=7, deadline=DEADLINE_CYCLES + 1)
+    bound = apply_triggers([demand, ahead, behind], [first])
+    assert [read.bound for read in bound] == [4, None, None]
+    assert [read.dropped for read in bound] == [DEADLINE_CYCLES + 1, None, None]
+    assert demand.bound is None
+
+    # A prefetched read is bound three cycles after the trigger
+    second = Trigger(cycle=5000, index=8, deadline=5000 + DEADLINE_CYCLES + 1)
+    bound = apply_triggers([demand, ahead, behind], [first, second])
+    assert bound[1].bound == 5003 and bound[2].dropped is None
+
+    # A bound read that has not started by its deadline is never checked
+    demand.last_beat = DEADLINE_CYCLES + 1
+    late, _, _ = check_schedule([demand, ahead, behind], [first])
+    assert late.start is None and not late.in_time(first.deadline)
+    demand.last_beat = DEADLINE_CYCLES - longest
+    ahead.last_beat = behind.last_beat = 10 ** 5
+    armed, _, _ = check_schedule([demand, ahead, behind], [first])
+    assert armed.armed == first.deadline
+
+    # The frame length wraps the wanted records
+    assert Trigger(cycle=0, index=2, frame=3).wanted() == {0, 1}
+
+
+def test_trigger_discard_skips_unwanted_checks():
+    longest = longest_check(BF64)
+    window, ahead, behind = prefetch_reads(20, (0, 1, 2), 4)
+    window.last_beat = 40
+    skipped, prefetched = prefetch_reads(40, (3, 0), 5004)
+    triggers = [Trigger(cycle=0, index=20, deadline=DEADLINE_CYCLES + 1),
+                Trigger(cycle=5000, index=40, deadline=5000 + DEADLINE_CYCLES + 1),
+                Trigger(cycle=7500, index=41, deadline=7500 + DEADLINE_CYCLES + 1)]
+    deadline = triggers[2].deadline
+    reads = [window, ahead, behind, skipped, prefetched]
+
+    # Records 21 and 22 arrive just before record 41 and are never checked
+    for beyond, in_time in ((0, True), (1, False)):
+        last = deadline - latest_idle_last_beat(longest) + beyond
+        ahead.last_beat, behind.last_beat, skipped.last_beat = last - 505, last - 495, last - 485
+        prefetched.last_beat = last
+        checks = check_schedule(reads, triggers)
+        assert [check.start for check in checks[1:4]] == [None, None, None]
+        assert checks[4].read.bound == 7503 and checks[4].start == last + 1
+        assert checks[4].in_time(deadline) == in_time
+
+    # Kept and checked, records 21 and 22 would make record 41 late by far
+    kept = [replace(read) for read in reads]
+    kept[0].bound, kept[3].bound, kept[4].bound = 4, 5004, 7503
+    kept[3].dropped = triggers[1].deadline
+    checks = check_schedule(kept)
+    assert [check.start for check in checks[1:4]] == [last - 504, last, None]
+    assert checks[4].armed == last + 2 * longest
+
+
+def test_discarded_check_runs_to_its_end():
+    longest = longest_check(BF64)
+    window, ahead, behind = prefetch_reads(20, (0, 1, 2), 4)
+    window.last_beat, ahead.last_beat, behind.last_beat = 10, 4990, 4995
+    demand = RecordRead(slot=3, last_beat=5100, check=longest, index=40, presented=5004)
+    triggers = [Trigger(cycle=0, index=20), Trigger(cycle=5000, index=40)]
+    checks = check_schedule([window, ahead, behind, demand], triggers)
+    assert checks[1].start == 4991 and checks[1].read.dropped == 5003
+    assert checks[2].start is None
+    assert checks[3].read.bound == 5004 and checks[3].start == 4991 + longest
+
+
+@pytest.mark.parametrize("build", [BF64, BF128])
+def test_wanted_check_ahead_of_prefetch_at_bound(build):
+    longest = longest_check(build)
+    window, bound, ahead = prefetch_reads(50, (0, 1, 2), 4, build)
+    window.last_beat = 40
+    following = RecordRead(slot=3, last_beat=5020, check=longest, index=53, presented=5004)
+    trigger = Trigger(cycle=5000, index=51, deadline=5000 + DEADLINE_CYCLES + 1)
+    triggers = [Trigger(cycle=0, index=50), trigger]
+    for beyond, in_time in ((0, True), (1, False)):
+        bound.last_beat = trigger.deadline - latest_last_beat(build) + beyond
+        ahead.last_beat = bound.last_beat - 1
+        checks = check_schedule([window, bound, ahead, following], triggers)
+        assert checks[3].armed < ahead.last_beat
+        assert checks[2].read.dropped is None and checks[2].start == bound.last_beat
+        assert checks[1].start == bound.last_beat + longest
+        assert checks[1].armed == bound.last_beat + latest_last_beat(build)
+        assert checks[1].in_time(trigger.deadline) == in_time
+
+
+@pytest.mark.parametrize("build", [BF64, BF128])
+def test_schedule_keeps_the_stated_waiting_bound(build):
+    rng = np.random.default_rng(RNG_SEED)
+    longest = longest_check(build)
+    times = (188 + build.channels // 2, 468 + build.channels // 2, longest)
+    for _ in range(3000):
+        reads = [RecordRead(slot=slot, last_beat=int(rng.integers(0, 1500)), check=int(rng.choice(times)))
+                 for slot in range(4)]
+        newest = int(rng.integers(0, 4))
+        demand = bool(rng.integers(0, 2))
+        trigger = int(rng.integers(0, 1500))
+        if demand:
+            reads[newest].bound = trigger + 4
+            reads[newest].last_beat = trigger + 4 + int(rng.integers(1, 1200))
+        else:
+            reads[newest].bound = trigger + 3
+        checks = check_schedule(reads)
+        target = checks[newest]
+        last_beat, check = target.read.last_beat, target.read.check
+
+        # Rule 2 of the interface, with the check running after the last beat
+        if last_beat + 1 >= target.read.bound:
+            assert target.armed <= last_beat + longest + check
+            running = [(c.start, c.read.check) for c in checks
+                       if c is not target and c.start is not None
+                       and c.start <= last_beat + 1 < c.start + c.read.check]
+            assert armed_by_rule(last_beat, check, running[0] if running else None) == target.armed
+        # Rule 1, a prefetched slot that joins before it is bound
+        else:
+            assert not demand and target.armed <= trigger + 2 + 2 * longest
 
 
 # ============================================================================

@@ -9,6 +9,7 @@ from tb import top_build
 from tb.env import Testbench
 from tb.scenario import TopRun, sector_scatterers
 from test_top import delay_probe, finish_run, make_bank, measure_window
+from test_top_cases import demand_fetch_bound
 
 BUILD = "gmb_bf128"
 STEERING = 30
@@ -45,8 +46,28 @@ async def full_width_transmit(dut):
     tb.finish()
 
 
+@cocotb.test()
+async def demand_fetch_at_bound_large(dut):
+    """demand_fetch_at_bound of the small build on 128 channels: last beats 537
+    cycles apart, the demand's 1,072 cycles before the deadline tick, armed
+    in the cycle of the tick and bit-exact."""
+    await demand_fetch_bound(dut, beyond=0)
+
+
+@cocotb.test()
+async def demand_fetch_beyond_bound_large(dut):
+    """demand_fetch_at_bound_large one cycle later: the window is late, with
+    CNT_REC_LATE 1 and RECORD_ERROR."""
+    await demand_fetch_bound(dut, beyond=1)
+
+
 runner = top_build.runner_fixture(BUILD)
 
 
 def test_large_build(runner):
     top_build.run_top(runner, BUILD, "test_top_large", "full_width_transmit")
+
+
+@pytest.mark.parametrize("testcase", ["demand_fetch_at_bound_large", "demand_fetch_beyond_bound_large"])
+def test_large_record_bound(runner, testcase):
+    top_build.run_top(runner, BUILD, "test_top_large", testcase)
