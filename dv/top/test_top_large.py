@@ -3,6 +3,7 @@
 # ============================================================================
 
 import cocotb
+import pytest
 
 import model
 from tb import top_build
