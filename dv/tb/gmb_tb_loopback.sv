@@ -330,6 +330,7 @@ module gmb_tb_loopback #(
       .WIDTH(8)
   ) u_probe_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (write_fire),
       .i_we   (1'b1),
       .i_addr (probe_address_r),

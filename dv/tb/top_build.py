@@ -26,7 +26,8 @@ def build_top(build="gmb_bf64"):
     defines = {}
     if build == "loopback":
         sources = [simulation.RTL / "gmb_pkg.sv",
-                   simulation.RTL / "common" / "gmb_ram_1rw.sv"]
+                   simulation.RTL / "common" / "gmb_ram_1rw.sv",
+                   simulation.RTL / "common" / "gmb_clock_gate.sv"]
         sources += simulation.read_file_list(simulation.RTL / "sim_models.f")
         sources.append(TB_DIR / "gmb_tb_loopback.sv")
         defines["GMB_TB_LOOPBACK"] = 1

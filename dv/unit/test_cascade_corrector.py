@@ -549,6 +549,7 @@ def runner():
         simulation.RTL / "gmb_pkg.sv",
         simulation.RTL / "common" / "gmb_sync_fifo.sv",
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
+        simulation.RTL / "common" / "gmb_clock_gate.sv",
         simulation.RTL / "cascade" / "gmb_cascade_node.sv",
         simulation.RTL / "corrector" / "gmb_line_store.sv",
         simulation.RTL / "corrector" / "gmb_corrector_cache.sv",

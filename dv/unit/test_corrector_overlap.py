@@ -816,6 +816,7 @@ def runner():
         simulation.RTL / "gmb_pkg.sv",
         simulation.RTL / "common" / "gmb_sync_fifo.sv",
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
+        simulation.RTL / "common" / "gmb_clock_gate.sv",
         simulation.RTL / "corrector" / "gmb_line_store.sv",
         simulation.RTL / "corrector" / "gmb_corrector_cache.sv",
         simulation.RTL / "corrector" / "gmb_corrector_plan.sv",
@@ -837,6 +838,7 @@ def dma_runner():
     sources = [
         simulation.RTL / "gmb_pkg.sv",
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
+        simulation.RTL / "common" / "gmb_clock_gate.sv",
         simulation.RTL / "common" / "gmb_sync_fifo.sv",
         simulation.RTL / "dma" / "gmb_dma_contexts.sv",
         simulation.RTL / "dma" / "gmb_dma_input.sv",

@@ -1177,6 +1177,7 @@ def runner():
     sources = simulation.read_file_list(simulation.RTL / "sim_models.f") + [
         simulation.RTL / "gmb_pkg.sv",
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
+        simulation.RTL / "common" / "gmb_clock_gate.sv",
         simulation.RTL / "regs" / "gmb_regs_pkg.sv",
         simulation.RTL / "regs" / "gmb_regs_banks.sv",
         simulation.RTL / "regs" / "gmb_regs_events.sv",

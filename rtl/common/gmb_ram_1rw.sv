@@ -39,6 +39,20 @@ module gmb_ram_1rw #(
   localparam int TILE_WIDTH = COLUMNS * MACRO_WIDTH;
   localparam int SHARED_ADDR_WIDTH =
       (ADDR_WIDTH < MACRO_ADDR_WIDTH) ? ADDR_WIDTH : MACRO_ADDR_WIDTH;
+  localparam int GATES = (KIND == KIND_FLOPS) ? 1 : ROWS;
+
+  // Memory clocks, one per macro row or flop array
+  logic [GATES-1:0] access;
+  logic [GATES-1:0] ram_clk;
+
+  for (genvar g = 0; g < GATES; g++) begin : g_gate
+    gmb_clock_gate u_gate (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (access[g]),
+        .o_gclk (ram_clk[g])
+    );
+  end
 
   if (KIND == KIND_FLOPS) begin : g_flops
 
@@ -46,13 +60,16 @@ module gmb_ram_1rw #(
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
-    always_ff @(posedge i_clk) begin
+    assign access = i_en;
+
+    // The enables stay, because the gates are open in reset
+    always_ff @(posedge ram_clk[0]) begin
       if (i_en && i_we) begin
         mem_r[i_addr] <= i_wdata;
       end
     end
 
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge ram_clk[0]) begin
       if (i_en && !i_we) begin
         rdata_r <= mem_r[i_addr];
       end
@@ -100,12 +117,14 @@ module gmb_ram_1rw #(
       assign o_rdata = tile_rdata[0][WIDTH-1:0];
     end
 
+    assign access = {ROWS{i_en}} & row_select;
+
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         if (KIND == KIND_RAM_256X128) begin : g_ram_256x128
           fakeram_256x128 u_macro (
-              .clk    (i_clk),
-              .ce_in  (i_en && row_select[r]),
+              .clk    (ram_clk[r]),
+              .ce_in  (access[r]),
               .we_in  (i_we),
               .addr_in(macro_addr),
               .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
@@ -113,8 +132,8 @@ module gmb_ram_1rw #(
           );
         end else begin : g_ram7_2048x39
           fakeram7_2048x39 u_macro (
-              .clk    (i_clk),
-              .ce_in  (i_en && row_select[r]),
+              .clk    (ram_clk[r]),
+              .ce_in  (access[r]),
               .we_in  (i_we),
               .addr_in(macro_addr),
               .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
@@ -133,8 +152,9 @@ module gmb_ram_1rw #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // The RAM itself has no reset. i_rst_n only disables the checks, because
-  // the enable and address come from logic that is random until reset.
+  // The RAM itself has no reset. Besides opening the memory clocks, i_rst_n
+  // only disables the checks, because the enable and address come from
+  // logic that is random until reset.
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_en, i_we}));
 
@@ -142,6 +162,38 @@ module gmb_ram_1rw #(
     a_addr_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> i_addr < ADDR_WIDTH'(DEPTH));
   end
+
+  // A toggle on each memory clock is compared on the core clock with the
+  // access of the cycle before, so that no clock is sampled as data. The
+  // gates are open in reset, so a cycle in reset is not compared.
+  logic [GATES-1:0] clock_toggle;
+  logic [GATES-1:0] clock_toggle_seen_r;
+  logic [GATES-1:0] access_r;
+  logic             released_r;
+
+  for (genvar g = 0; g < GATES; g++) begin : g_clock_check
+    logic toggle_r;
+
+    always_ff @(posedge ram_clk[g]) begin
+      if (!i_rst_n) begin
+        toggle_r <= 1'b0;
+      end else begin
+        toggle_r <= !toggle_r;
+      end
+    end
+
+    assign clock_toggle[g] = toggle_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    clock_toggle_seen_r <= clock_toggle;
+    access_r            <= access;
+    released_r          <= i_rst_n;
+  end
+
+  a_clock_only_with_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      released_r |-> !$isunknown(access_r) && (clock_toggle ^ clock_toggle_seen_r) == access_r);
 `endif
 
 endmodule
