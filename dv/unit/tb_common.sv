@@ -17,6 +17,12 @@ module tb_common (
     input  logic [  7:0] macro_ram_addr,
     input  logic [111:0] macro_ram_wdata,
     output logic [111:0] macro_ram_rdata,
+    // Single 2048 x 39 macro, 325 x 17
+    input  logic         table_ram_en,
+    input  logic         table_ram_we,
+    input  logic [  8:0] table_ram_addr,
+    input  logic [ 16:0] table_ram_wdata,
+    output logic [ 16:0] table_ram_rdata,
     // Macro tile, 4096 x 192
     input  logic         tiled_ram_en,
     input  logic         tiled_ram_we,
@@ -35,7 +41,13 @@ module tb_common (
     input  logic         gate_en,
     output logic [  7:0] free_count,
     output logic [  7:0] gated_count,
-    output logic [  7:0] gated_sample
+    output logic [  7:0] gated_sample,
+    // Memory clock edges
+    output logic [  7:0] flop_ram_edges,
+    output logic [  7:0] macro_ram_edges,
+    output logic [  7:0] table_ram_edges,
+    output logic [  7:0] tiled_ram_low_edges,
+    output logic [  7:0] tiled_ram_high_edges
 );
 
   gmb_ram_1rw #(
@@ -62,6 +74,19 @@ module tb_common (
       .i_addr (macro_ram_addr),
       .i_wdata(macro_ram_wdata),
       .o_rdata(macro_ram_rdata)
+  );
+
+  gmb_ram_1rw #(
+      .DEPTH(325),
+      .WIDTH(17)
+  ) u_table_ram (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_en   (table_ram_en),
+      .i_we   (table_ram_we),
+      .i_addr (table_ram_addr),
+      .i_wdata(table_ram_wdata),
+      .o_rdata(table_ram_rdata)
   );
 
   gmb_ram_1rw #(
@@ -121,5 +146,25 @@ module tb_common (
       gated_sample <= free_count;
     end
   end
+
+  // ==========================================================================
+  // Memory clock edges
+  // ==========================================================================
+
+  // The counters have no reset, because the gates are open in reset and
+  // the test counts those edges too.
+  initial begin
+    flop_ram_edges       = '0;
+    macro_ram_edges      = '0;
+    table_ram_edges      = '0;
+    tiled_ram_low_edges  = '0;
+    tiled_ram_high_edges = '0;
+  end
+
+  always @(posedge u_flop_ram.ram_clk[0]) flop_ram_edges <= flop_ram_edges + 1'b1;
+  always @(posedge u_macro_ram.ram_clk[0]) macro_ram_edges <= macro_ram_edges + 1'b1;
+  always @(posedge u_table_ram.ram_clk[0]) table_ram_edges <= table_ram_edges + 1'b1;
+  always @(posedge u_tiled_ram.ram_clk[0]) tiled_ram_low_edges <= tiled_ram_low_edges + 1'b1;
+  always @(posedge u_tiled_ram.ram_clk[1]) tiled_ram_high_edges <= tiled_ram_high_edges + 1'b1;
 
 endmodule

@@ -69,6 +69,8 @@ async def start(dut):
         "flop_ram_we",
         "macro_ram_en",
         "macro_ram_we",
+        "table_ram_en",
+        "table_ram_we",
         "tiled_ram_en",
         "tiled_ram_we",
         "fifo_push",
@@ -78,9 +80,11 @@ async def start(dut):
         getattr(dut, name).value = 0
     dut.flop_ram_addr.value = 0
     dut.macro_ram_addr.value = 0
+    dut.table_ram_addr.value = 0
     dut.tiled_ram_addr.value = 0
     dut.flop_ram_wdata.value = 0
     dut.macro_ram_wdata.value = 0
+    dut.table_ram_wdata.value = 0
     dut.tiled_ram_wdata.value = 0
     dut.fifo_wdata.value = 0
     dut.rst_n.value = 0
@@ -92,8 +96,91 @@ async def start(dut):
 RAMS = {
     "flop_ram": (12, 8),
     "macro_ram": (176, 112),
+    "table_ram": (325, 17),
     "tiled_ram": (4096, 192),
 }
+
+# Edge counter of each memory clock, and the words per row of macros. The
+# flop array and a single macro have one clock, the tile one per row of
+# 2048-word macros.
+RAM_CLOCKS = {
+    "flop_ram": (["flop_ram_edges"], None),
+    "macro_ram": (["macro_ram_edges"], None),
+    "table_ram": (["table_ram_edges"], None),
+    "tiled_ram": (["tiled_ram_low_edges", "tiled_ram_high_edges"], 2048),
+}
+
+
+def expected_edges(reset, accesses):
+    """Edges of every memory clock in one cycle: all of them in reset, where
+    the gates are open, and otherwise the clock of the accessed row alone."""
+    edges = {}
+    for name, (counters, row_words) in RAM_CLOCKS.items():
+        enable, address = accesses[name]
+        for row, counter in enumerate(counters):
+            selected = row_words is None or address // row_words == row
+            edges[counter] = int(reset or (enable and selected))
+    return edges
+
+
+def edge_mismatches(stimuli, observed):
+    """Cycles in which a counter moved by other than the expected edges."""
+    mismatches = []
+    for cycle, ((reset, accesses), counts) in enumerate(zip(stimuli, observed)):
+        for counter, edges in expected_edges(reset, accesses).items():
+            if counts[counter] != edges:
+                mismatches.append((cycle, counter, edges, counts[counter]))
+    return mismatches
+
+
+def idle_step():
+    return False, {name: (False, False, 0, 0) for name in RAMS}
+
+
+def clock_gate_plan(rng):
+    """Cycles of the memory clock test, each a reset flag and one access per
+    RAM as (enable, write, address, write data)."""
+    plan = []
+
+    def step(reset=False, **accesses):
+        cycle = idle_step()[1]
+        cycle.update(accesses)
+        plan.append((reset, cycle))
+
+    # Write, read, then writes elsewhere and idle cycles. The tile is read
+    # in its low row and written in its high row.
+    for name, (depth, width) in RAMS.items():
+        word = depth - 1 if name != "tiled_ram" else 5
+        other = 0 if name != "tiled_ram" else 2048 + 5
+        step(**{name: (True, True, word, rng.getrandbits(width))})
+        step(**{name: (True, False, word, 0)})
+        step(**{name: (True, True, other, rng.getrandbits(width))})
+        step()
+        step(**{name: (True, True, other + 1, rng.getrandbits(width))})
+        step(**{name: (True, False, other, 0)})
+        step(**{name: (True, True, word, rng.getrandbits(width))})
+        step(**{name: (True, False, word, 0)})
+
+    def random_steps(count):
+        for _ in range(count):
+            accesses = {}
+            for name, (depth, width) in RAMS.items():
+                if depth > 16:
+                    base = rng.choice((0, depth // 2, depth - 8))
+                    address = base + rng.randrange(8)
+                else:
+                    address = rng.randrange(depth)
+                accesses[name] = (rng.random() < 0.5, rng.random() < 0.5, address, rng.getrandbits(width))
+            step(**accesses)
+
+    # Random streams, a reset with every enable low, and a read of every RAM
+    # in the first cycle after it
+    random_steps(300)
+    for _ in range(3):
+        step(reset=True)
+    step(**{name: (True, False, depth - 1 if name != "tiled_ram" else 5, 0) for name, (depth, _) in RAMS.items()})
+    random_steps(100)
+    return plan
 
 
 # ============================================================================
@@ -103,7 +190,7 @@ RAMS = {
 
 @cocotb.test()
 async def ram_random(dut):
-    """Random reads and writes against the model on all three mappings."""
+    """Random reads and writes against the model on every mapping."""
     await start(dut)
     rng = random.Random(simulation.seed())
     models = {name: RamModel(*shape) for name, shape in RAMS.items()}
@@ -254,6 +341,85 @@ async def clock_gate(dut):
     assert 0 < enabled_edges < CYCLES
 
 
+@cocotb.test()
+async def ram_clock_gate(dut):
+    """Memory clock edges only with an access, read data held between reads."""
+    await start(dut)
+    rng = random.Random(simulation.seed() + 4)
+    plan = clock_gate_plan(rng)
+    models = {name: RamModel(*shape) for name, shape in RAMS.items()}
+    counters = [counter for names, _ in RAM_CLOCKS.values() for counter in names]
+    before = {counter: int(getattr(dut, counter).value) for counter in counters}
+    stimuli = []
+    observed = []
+    data_errors = []
+    held = {name: 0 for name in RAMS}
+    read_address = {name: None for name in RAMS}
+    held_over_write = 0
+    held_over_reset = 0
+
+    for cycle, (reset, accesses) in enumerate(plan):
+        dut.rst_n.value = int(not reset)
+        for name, (enable, write, address, wdata) in accesses.items():
+            getattr(dut, f"{name}_en").value = int(enable)
+            getattr(dut, f"{name}_we").value = int(write)
+            getattr(dut, f"{name}_addr").value = address
+            getattr(dut, f"{name}_wdata").value = wdata
+        await FallingEdge(dut.clk)
+
+        now = {counter: int(getattr(dut, counter).value) for counter in counters}
+        observed.append({counter: (now[counter] - before[counter]) % 256 for counter in counters})
+        before = now
+        stimuli.append((reset, {name: (access[0], access[2]) for name, access in accesses.items()}))
+
+        for name, model in models.items():
+            enable, write, address, wdata = accesses[name]
+            if not reset:
+                model.clock(enable, write, address, wdata)
+            if model.rdata is None:
+                continue
+            got = int(getattr(dut, f"{name}_rdata").value)
+            if got != model.rdata:
+                data_errors.append(f"cycle {cycle} {name}: read {got:#x}, model {model.rdata:#x}")
+            if enable and not write and not reset:
+                read_address[name] = address
+                continue
+            held[name] += 1
+            held_over_reset += reset
+            if name == "tiled_ram" and enable and write and not reset:
+                held_over_write += address // 2048 != read_address[name] // 2048
+
+    for name in RAMS:
+        getattr(dut, f"{name}_en").value = 0
+
+    mismatches = edge_mismatches(stimuli, observed)
+    assert not mismatches, f"{len(mismatches)} cycles with wrong memory clock edges, first {mismatches[:4]}"
+    assert not data_errors, f"{len(data_errors)} read data errors, first {data_errors[:4]}"
+
+    # Both outcomes of every clock, and holds of every kind
+    for counter in counters:
+        edges = sum(counts[counter] for counts in observed)
+        assert 50 < edges < len(observed) - 50, f"{counter}: {edges} edges in {len(observed)} cycles"
+    for name, count in held.items():
+        assert count > 50, f"{name}: read data checked in only {count} cycles without a read"
+    assert held_over_write > 10, f"tile read data checked over {held_over_write} writes to the other row"
+    assert held_over_reset == 3 * len(RAMS), f"read data checked in {held_over_reset} reset cycles"
+
+    # The count must fail against a stimulus that differs in one access:
+    # one read of the tile's low row dropped, one idle cycle of the flop
+    # array given a read.
+    reads = [cycle for cycle, (reset, accesses) in enumerate(stimuli)
+             if not reset and accesses["tiled_ram"][0] and accesses["tiled_ram"][1] < 2048]
+    idles = [cycle for cycle, (reset, accesses) in enumerate(stimuli)
+             if not reset and not accesses["flop_ram"][0]]
+    for cycle, name, enable, counter, edges in ((reads[len(reads) // 2], "tiled_ram", False, "tiled_ram_low_edges", 1),
+                                                (idles[len(idles) // 2], "flop_ram", True, "flop_ram_edges", 0)):
+        altered = [(reset, dict(accesses)) for reset, accesses in stimuli]
+        altered[cycle][1][name] = (enable, altered[cycle][1][name][1])
+        found = edge_mismatches(altered, observed)
+        assert found == [(cycle, counter, int(enable), edges)], f"altered {name} in cycle {cycle}: {found}"
+
+
 # ============================================================================
 # Runner
 # ============================================================================
@@ -265,6 +431,34 @@ def runner():
     return simulation.build(TOPLEVEL, sources)
 
 
-@pytest.mark.parametrize("testcase", ["ram_random", "ram_hold", "fifo_random", "clock_gate"])
+@pytest.mark.parametrize("testcase", ["ram_random", "ram_hold", "fifo_random", "clock_gate", "ram_clock_gate"])
 def test_common(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_common", testcase=testcase)
+
+
+# Deliberate test bugs, each applied to a copy of the RAM wrapper under
+# build/ and never to rtl/. Each must stop ram_clock_gate on the wrapper's
+# assertion a_clock_only_with_access.
+WRAPPER = simulation.RTL / "common" / "gmb_ram_1rw.sv"
+PLANTED_FAULTS = {
+    "gates_open": (".i_en   (access[g]),", ".i_en   (1'b1),"),
+    "rows_together": (".i_en   (access[g]),", ".i_en   (i_en),"),
+}
+
+
+@pytest.mark.parametrize("fault", sorted(PLANTED_FAULTS))
+def test_ram_clock_assertion(fault):
+    old, new = PLANTED_FAULTS[fault]
+    text = WRAPPER.read_text()
+    assert text.count(old) == 1, f"{WRAPPER} no longer holds the line of fault {fault}"
+    copy = simulation.BUILD / "planted" / fault / WRAPPER.name
+    copy.parent.mkdir(parents=True, exist_ok=True)
+    copy.write_text(text.replace(old, new))
+
+    sources = [copy if source == WRAPPER else source
+               for source in simulation.read_file_list(simulation.DV / "unit" / "tb_common.f")]
+    assert copy in sources
+    runner = simulation.build(TOPLEVEL, sources, name=f"{TOPLEVEL}_{fault}")
+    with pytest.raises(simulation.SimTestFailure) as failure:
+        simulation.run(runner, TOPLEVEL, "test_common", testcase="ram_clock_gate")
+    assert "a_clock_only_with_access" in str(failure.value), str(failure.value)
