@@ -169,7 +169,6 @@ module gmb_ram_1rw #(
   logic [GATES-1:0] clock_toggle;
   logic [GATES-1:0] clock_toggle_seen_r;
   logic [GATES-1:0] access_r;
-  logic             released_r;
 
   for (genvar g = 0; g < GATES; g++) begin : g_clock_check
     logic toggle_r;
@@ -188,11 +187,26 @@ module gmb_ram_1rw #(
   always_ff @(posedge i_clk) begin
     clock_toggle_seen_r <= clock_toggle;
     access_r            <= access;
-    released_r          <= i_rst_n;
+  end
+
+  // The check starts at the third core edge, because the registers above
+  // are random before the first edge and the gate may not have latched in
+  // the partial cycle before it. These two flops alone start from a value.
+  logic started_r;
+  logic released_r;
+
+  initial begin
+    started_r  = 1'b0;
+    released_r = 1'b0;
+  end
+
+  always @(posedge i_clk) begin
+    started_r  <= 1'b1;
+    released_r <= started_r && i_rst_n;
   end
 
   a_clock_only_with_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk)
       released_r |-> !$isunknown(access_r) && (clock_toggle ^ clock_toggle_seen_r) == access_r);
 `endif
 
