@@ -93,6 +93,10 @@ class Testbench:
         for point in sorted(self.cover):
             self.dut._log.info("cover %s: %d", point, self.cover[point])
         self.check(self.timeline.expired is None, f"{self.timeline.expired}")
+        faults = self.dut.ram_clock_faults.value
+        faults = int(faults) if faults.is_resolvable else str(faults)
+        self.check(faults == 0, f"{faults} memory clock edges against the RAM accesses out of rule, "
+                                f"the first three of each RAM logged as 'ram clock fault'")
         for message in self.memory.protocol.errors:
             self.check(False, f"memory port: {message}")
         self.memory.protocol.errors.clear()

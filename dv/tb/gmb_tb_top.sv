@@ -98,7 +98,8 @@ module gmb_tb_top (
     output logic irq,
 
     // Testbench counters
-    output logic [63:0] ram_accesses
+    output logic [63:0] ram_accesses,
+    output logic [63:0] ram_clock_faults
 );
 
   // ==========================================================================
@@ -239,9 +240,10 @@ module gmb_tb_top (
   );
 
   // ==========================================================================
-  // SRAM access count
+  // SRAM probes
   // ==========================================================================
 
-  assign ram_accesses = gmb_tb_pkg::ram_accesses;
+  assign ram_accesses     = gmb_tb_pkg::ram_accesses;
+  assign ram_clock_faults = gmb_tb_pkg::ram_clock_faults;
 
 endmodule
