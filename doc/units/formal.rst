@@ -114,7 +114,10 @@ with the three modules that it instantiates.
 The step of at most one sample per sample is not assumed, so the proof
 also covers a base that jumps. The read engine stop is held low in the
 harness, so the backlog path is not part of this proof. Both clocks of the
-buffer are the harness clock. The slice wakes for sample 0 of every window
+buffer are the harness clock. The memory clocks of the banks come through a
+stand-in for the clock-gate cell (``formal/gmb_fv_clock_cell.sv``), and
+the proof steps every register on one clock, so the gating of the memory
+clocks is not part of this proof. The slice wakes for sample 0 of every window
 at the tick of period ``WAKE_PERIOD``, and requests start only after the
 wake, as the delay generator starts from it. A slice that wakes later is not
 covered.
