@@ -159,15 +159,15 @@ corruption or hang.
        SYNTH_TOP=gmb_bf64``, so the measured form is kept until that path
        has margin.
    * - K34
-     - The recording schedule and the memory clocks of the design
-       specification (sections Recording schedule and Memories and data
-       registers) are not built. Slices still record from the trigger unless
-       they never wake, the RAMs take every core clock edge, and the tests,
-       unit cases, cover points C20 to C24 and the extended proof that the
-       verification plan lists for them are not written.
+     - The recording schedule of the design specification (section
+       Recording schedule) is not built. Slices still record from the
+       trigger unless they never wake, and the tests, unit cases, cover
+       points C20 to C24 and the extended proof that the verification plan
+       lists for it are not written.
      - The specification was written ahead of the RTL. The power figures
        of the README and of the power unit document describe the design
-       without them.
+       without it and without the memory clocks, and were not measured
+       again.
    * - K35
      - A slice that pauses its recording still records periods 0 to 241 of
        every window, although it never reads those words, and it records
@@ -177,3 +177,21 @@ corruption or hang.
        deadline of period 240, so the stop cannot come earlier. The lead is
        taken from the wake sample, not from ``f_k``, so that it also holds
        for a read at the wake with a delay of ``n - 248``.
+   * - K51
+     - A four-state run of the small build from X rather than from a random
+       state (``make four-state-top_gmb_bf64 FOUR_STATE_RANDOM=``, case
+       ``stream_late_4``) fails on ``a_clock_only_with_access`` and on the
+       memory clock probe of the line FIFO, as it does on
+       ``a_controls_known``, because the FIFO's access is unknown after reset
+       (K33). ``make test-four-state`` starts from a random state and passes.
+     - The gate passes an unknown enable as an unknown edge, which the
+       checks count as a fault. With the stage valid qualifying the DMA
+       input emit, the same run passed.
+   * - K52
+     - ``make synth``, ``make pnr``, ``make equiv``, the netlist runs and
+       ``make power`` have not been run with the memory clocks, so the
+       clock-gating checks of the RAM enables, the clock trees of the macros
+       and the power of the gated RAMs are not measured.
+     - The enables that are formed in the cycle of the access (bank
+       enables, line FIFO read grant, table request decode) now end at a
+       clock-gate cell as well as at the macro pins.

@@ -192,7 +192,7 @@ and by the proof ``buffer_reads``.
 The unit cases in the next table are added to existing unit tests. None of
 them is written yet.
 
-.. table:: Unit cases for the recording schedule and memory clocks (not yet written)
+.. table:: Unit cases for the recording schedule (not yet written)
 
    ============================== ====================================================================
    Test and case                  Checks
@@ -211,11 +211,30 @@ them is written yet.
                                   enables in every cycle, the resume of the newer window on time
    ``test_power_ctrl``            reset in a slice's pause, enables low from the second reset cycle,
    ``reset_while_paused``         resume points 0 after reset, trigger in the first cycle after it
-   ``test_common``                ``gmb_ram_1rw`` as flop array, 256 x 128 macro, 2048 x 39 macro and
-   ``ram_clock_gate``             two rows of 2048 x 39 macros: gated edges only in cycles with an
-                                  access (per row), read data held through writes, idle cycles and a
-                                  reset with the enable low, an access in the first cycle after reset
    ============================== ====================================================================
+
+The memory clocks are checked by the case ``ram_clock_gate`` of
+``test_common``. It runs ``gmb_ram_1rw`` as a flop array (12 x 8), on one
+256 x 128 macro (176 x 112), on one 2048 x 39 macro (325 x 17) and on two
+rows of 2048 x 39 macros (4,096 x 192). In every cycle it counts the edges
+of each memory clock against the accesses that it drives: every clock rises
+in a reset cycle, and otherwise only the clock of the accessed row. The read
+data are compared with a model that holds them between reads, through
+writes to the other row, idle cycles and a reset with the enable low, and a
+read follows in the first cycle after that reset. A directed start is
+followed by random accesses on a fixed seed. The case also requires its own
+count to fail against a stimulus that it alters in one cycle.
+``test_ram_clock_assertion`` applies two deliberate test bugs, each to a
+copy of the wrapper under ``build/``: every gate held open, and both rows
+of a tile gated by ``i_en`` alone. Each must stop ``ram_clock_gate`` on
+the wrapper's assertion ``a_clock_only_with_access``.
+
+In every top-level test a probe is bound to every ``gmb_ram_1rw``
+(``dv/tb/gmb_tb_ram_probe.sv``). It requires an edge of every memory clock
+in every reset cycle and, with reset released, an edge exactly at the end of
+a cycle with an access to the clock's row, with the row taken from the
+address as the Design Specification (section Memories and data registers)
+gives it. An unknown access counts as a fault, and any fault fails the test.
 
 4 Stress tests
 ==============

@@ -73,6 +73,47 @@ first beat, that beat's cycle included, or for at most two periods. The
 ingress lane closes its window on that beat, so its state is correct when
 the clock stops and again when it restarts at the next acceptance.
 
+2.3 Memory clocks
+-----------------
+
+Every ``gmb_ram_1rw`` gates its own clock, so a RAM takes an edge only at
+the end of a cycle with an access. The wrapper places one
+``gmb_clock_gate`` in front of its flop array or in front of each row of
+macros. The enable of a gate is the access of its row in that cycle
+(``i_en``, and in a tile of two rows the row select of the top address
+bit), which is also the chip enable of the row's macros, so the users of the
+wrapper are unchanged. The enable is formed in the cycle of the access and
+meets the setup of the clock-gate cell as the enable of a flop does. The
+row register of the line store, which selects the read data of a tile,
+stays on the core clock and loads only on a read.
+
+The RAMs of a build and their gates are listed in the next table.
+
+.. table:: Memory clocks
+
+   ================= ===================== ============= ========================================== =======
+   RAM               Unit                  Words x bits  Mapping                                    Gates
+   ================= ===================== ============= ========================================== =======
+   banks 0 to 2      ``gmb_sample_buffer`` 176 x 112     one 256 x 128 macro each                   1 each
+   line store        ``gmb_line_store``    4,096 x 192   two rows of five 2048 x 39 macros          2
+   line FIFO         ``gmb_dma_line_fifo`` 256 x 128     one 256 x 128 macro                        1
+   register tables   ``gmb_regs_table``    325 x 17      one 2048 x 39 macro each                   1 each
+   ================= ===================== ============= ========================================== =======
+
+Read data change only at the edge that ends a read. They hold through
+writes, idle cycles and a reset with the enable low, because the macros
+update their read data only on a read and the flop array keeps its read
+enable on the gated clock. The gates are open in reset, so a RAM then takes
+every edge and makes whatever access its enable asks for.
+
+The assertion ``a_clock_only_with_access`` of the wrapper requires, in every
+cycle with reset released, an edge of each memory clock exactly when its
+row is accessed. A toggle flop on each gated clock is compared on the core
+clock, and an unknown access fails the check. The check starts at the third
+core edge of a simulation, because its registers are random before the
+first edge. The case ``ram_clock_gate`` of ``test_common`` and a probe bound to
+every wrapper in the top-level tests check the same rule from the ports.
+
 3 Slice clock domains
 =====================
 
@@ -86,7 +127,7 @@ The parts of a slice sit on the clocks listed below.
    recording        ingress lane, buffer write pointer
    compute          delay generator, read scheduler, window registers, issue stage,
                     line engines, slice accumulator
-   core             three buffer banks
+   memory           three buffer banks, each behind its own gate (section 2.3)
    ================ ======================================================================
 
 Every signal that leaves a gated domain is low when its clock stops.
@@ -261,7 +302,8 @@ netlist, or a missing activity file, fails the target.
 
 Every unit of the table was laid out by ``make pnr`` with
 ``SYNTH_LIST=rtl/gmb_bf64.f`` from the sources that this document
-describes, and passed the layout checks of that target. The equivalence
+describes without the memory clocks of section 2.3, and passed the layout
+checks of that target. The equivalence
 check that the target runs after the layout proved every routed netlist
 equal to its RTL but that of ``gmb_delay_gen``, whose check ended
 undecided after 40 minutes.
@@ -336,10 +378,12 @@ The following limits apply to the figures of section 7.3.
   ``gmb_top`` outside the units are not included.
 * The fakeram Liberty files charge a fixed energy at every clock edge of a
   macro, whether it is selected or not, and give the macros a fixed
-  leakage. The macro figures of ``gmb_corrector``, ``gmb_regs``,
-  ``gmb_output_dma`` and ``gmb_sample_buffer`` therefore do not show the
-  deselection of idle memories, and they are the larger part of the
-  corrector's total.
+  leakage. The figures were measured before the memory clocks of section
+  2.3 were added, when every macro took every core clock edge, and have not
+  been measured again. The macro figures of ``gmb_corrector``,
+  ``gmb_regs``, ``gmb_output_dma`` and ``gmb_sample_buffer`` therefore do
+  not show the deselection of idle memories, and they are the larger part
+  of the corrector's total.
 * The recording and compute clocks of ``gmb_sample_buffer`` are not
   defined in the unit constraints, so their nets follow the activity file
   as data nets.
