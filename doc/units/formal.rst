@@ -151,6 +151,9 @@ placement of the pointer at the resume, which the recording clock needs
 once it stops, is not part of this proof. Windows follow one another with
 their own wake samples and resume points, so a word of an earlier window
 that the current one did not overwrite can be read.
+The memory clocks of the banks come through a stand-in for the clock-gate
+cell (``formal/gmb_fv_clock_cell.sv``), and the proof steps every register
+on one clock, so the gating of the memory clocks is not part of this proof.
 
 2.3 Induction invariants
 ------------------------
