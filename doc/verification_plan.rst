@@ -95,7 +95,8 @@ permutation and gives every channel a nonzero offset.
    ``test_disabled_trigger``       triggers with ``ENABLE`` clear while a window records and at its end, not counted
    ``test_random_frame``           seeded random frames, one case per seed of the seed list
    ``test_large_build``            one full-width transmit on ``gmb_bf128``: error-to-signal, delays
-   ``test_large_record_bound``     latest demand-fetched record read on ``gmb_bf128``, at the bound and one cycle beyond
+   ``test_large_record_bound``     latest record read on ``gmb_bf128``, demand-fetched and prefetched with interleaved
+                                   beats, at the bound and one cycle beyond
    =============================== ===================================================================================
 
 ``test_random_frame`` draws one frame per seed of
@@ -150,9 +151,9 @@ next table, with the bound of the small build.
    ================================= =================================================================== =============
 
 Each form has an ``_at_bound`` and a ``_beyond_bound`` case in
-``test_review_cases``. The demand-fetched pair also runs on the large build
-in ``test_large_record_bound`` (bound ``d - 1072``). The prefetched pairs
-run on the small build only.
+``test_review_cases``. The demand-fetched and interleaved pairs also run on
+the large build in ``test_large_record_bound`` (bound ``d - 1072``). The
+other prefetched pairs run on the small build only.
 
 The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
 ``test_offsets``, ``test_line_engine``, ``test_cascade_corrector``,

@@ -10,7 +10,7 @@ from tb import top_build
 from tb.env import Testbench
 from tb.scenario import TopRun, sector_scatterers
 from test_top import delay_probe, finish_run, make_bank, measure_window
-from test_top_cases import demand_fetch_bound
+from test_top_cases import demand_fetch_bound, prefetch_interleaved_bound
 
 BUILD = "gmb_bf128"
 STEERING = 30
@@ -62,6 +62,22 @@ async def demand_fetch_beyond_bound_large(dut):
     await demand_fetch_bound(dut, beyond=1)
 
 
+@cocotb.test()
+async def prefetch_interleaved_at_bound_large(dut):
+    """prefetch_interleaved_at_bound of the small build on 128 channels: the
+    last beat of record 51 comes 1,072 cycles before the deadline tick, one
+    cycle after that of record 52, which the checker takes first. Record 51 is
+    armed in the cycle of the tick and window 51 is bit-exact."""
+    await prefetch_interleaved_bound(dut, beyond=0)
+
+
+@cocotb.test()
+async def prefetch_interleaved_beyond_bound_large(dut):
+    """prefetch_interleaved_at_bound_large with every beat one cycle later: the
+    window is late, with CNT_REC_LATE 1 and RECORD_ERROR."""
+    await prefetch_interleaved_bound(dut, beyond=1)
+
+
 runner = top_build.runner_fixture(BUILD)
 
 
@@ -69,6 +85,8 @@ def test_large_build(runner):
     top_build.run_top(runner, BUILD, "test_top_large", "full_width_transmit")
 
 
-@pytest.mark.parametrize("testcase", ["demand_fetch_at_bound_large", "demand_fetch_beyond_bound_large"])
+@pytest.mark.parametrize("testcase", ["demand_fetch_at_bound_large", "demand_fetch_beyond_bound_large",
+                                      "prefetch_interleaved_at_bound_large",
+                                      "prefetch_interleaved_beyond_bound_large"])
 def test_large_record_bound(runner, testcase):
     top_build.run_top(runner, BUILD, "test_top_large", testcase)
