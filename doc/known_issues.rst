@@ -147,14 +147,6 @@ corruption or hang.
      - The parts were proved in separate runs of the script, not in one
        run of the target, on the tree before the registers, DMA and read
        scheduler were split. ``gmb_bf128`` was not run.
-   * - K29
-     - No test reads a prefetched record on the large build at the latest
-       last beat of the interface specification (Latest record read),
-       ``d - 1072``, or one cycle after it. On the small build
-       ``prefetch_interleaved_*`` of ``test_review_cases`` reach ``d - 1008``
-       and one cycle beyond, and the demand-fetched record is tested at the
-       bound on both builds.
-     - The interleaved pair has not been added to ``test_large_record_bound``.
    * - K31
      - ``gmb_power_ctrl`` and ``gmb_delay_gen`` are laid out for 128
        channels and ``gmb_ingress_front`` for eight streams, their default
