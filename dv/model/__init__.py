@@ -57,7 +57,7 @@ from .fixed import (
     saturate,
     wake_samples,
 )
-from .power import NEVER_WAKE, WAKE_PERIOD, WindowPower, issued_before_wake, wake_schedule, window_power
+from .power import WindowPower, issued_before_wake, window_power
 from .records import (
     Record,
     aperture_extent,
@@ -77,5 +77,17 @@ from .records import (
     spread_samples,
     transmit_degrees,
     validate,
+)
+from .schedule import (
+    NEVER_WAKE,
+    RECORD_LEAD,
+    WAKE_PERIOD,
+    first_samples,
+    recorded_words,
+    resume_point,
+    resume_points,
+    wake_schedule,
+    word_period,
+    write_periods,
 )
 from .scatterers import Scatterer, afe_lanes, element_positions, element_rf, pack_beats, unpack_beats

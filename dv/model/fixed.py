@@ -9,6 +9,7 @@ import numpy as np
 from .arithmetic import coefficient_table, line_delays, weights
 from .build import (CHANNELS_PER_SLICE, LANES_PER_STREAM, NUM_LINES, READ_LAG,
                     RING_WORDS, WAKE_LEAD)
+from .schedule import recorded_words, resume_points, wake_schedule
 
 
 def saturate(value, bits):
@@ -97,8 +98,10 @@ def beamform(x, record, bank, build):
     assert np.all(np.abs(partials) < 1 << 21), "partial sum exceeds 22 bits"
     lines = partials.sum(axis=0)
     assert np.all(np.abs(lines) < 1 << 26), "line value exceeds 27 bits"
-    faults, fault_samples, sram = buffer_schedule(delays, weight)
-    sram["writes"] = buffer_writes(bank)
+    wake = wake_schedule(record, bank, build)
+    resume = np.repeat(resume_points(wake), CHANNELS_PER_SLICE)
+    faults, fault_samples, sram = buffer_schedule(delays, weight, resume)
+    sram["writes"] = buffer_writes(bank, wake)
     sram["per_channel_sample"] = (sram["writes"] + sram["fill_reads"] + sram["advance_reads"]) / (
         build.channels * (window + READ_LAG))
     return Beamformed(
@@ -118,14 +121,18 @@ def beamform(x, record, bank, build):
 # ============================================================================
 
 
-def buffer_schedule(delays, weight):
+def buffer_schedule(delays, weight, resume=None):
     """Window faults and SRAM accesses of the read scheduler for one window.
 
     Returns (any fault, faulted channel samples, access counts). Reads follow the
     buffer's rules: a fill of three words at the first issued sample, then one read per
-    window advance. Words with a negative index are neither read nor counted.
+    window advance. Words with a negative index are neither read nor counted. resume
+    gives R_k of each channel's slice, and a word that starts before a nonzero R_k
+    counts as not written.
     """
     channels = delays.shape[0]
+    if resume is None:
+        resume = np.zeros(channels, dtype=np.int64)
     fill_reads = advance_reads = 0
     fault_samples = 0
     for channel in range(channels):
@@ -150,6 +157,8 @@ def buffer_schedule(delays, weight):
                 word = base + word_offset
                 real = mask & (word >= 0)
                 fault |= real & ((word > newest) | (word < newest - (RING_WORDS - 1)))
+                if resume[channel]:
+                    fault |= real & (8 * word - slot < resume[channel])
                 count = int(np.count_nonzero(real))
                 if first == 0:
                     fill_reads += count
@@ -159,12 +168,10 @@ def buffer_schedule(delays, weight):
     return fault_samples > 0, fault_samples, {"fill_reads": fill_reads, "advance_reads": advance_reads}
 
 
-def buffer_writes(bank):
-    """Words written into the buffer during one window, over every live channel."""
-    last_period = bank.window + READ_LAG - 1
-    slots = np.arange(bank.channels) % CHANNELS_PER_SLICE
-    counts = np.maximum((last_period - 7 + slots) // 8 + 1, 0)
-    return int(counts[~bank.dead].sum())
+def buffer_writes(bank, wake):
+    """Words written into the buffer during one window, over every live channel,
+    as the recording schedule of the slices allows."""
+    return sum(last - first + 1 for ranges in recorded_words(bank, wake) for first, last in ranges)
 
 
 def wake_samples(record, bank, build):

@@ -1,23 +1,22 @@
 # ============================================================================
-# power.py  Wake schedule, gated clock spans, per-slice SRAM accesses
+# power.py  Gated clock runs and SRAM accesses of every slice
 # ============================================================================
 
 from dataclasses import dataclass
 
 import numpy as np
 
-from .arithmetic import aperture_products, weights
-from .build import CHANNELS_PER_SLICE, READ_LAG, WAKE_LEAD
+from .arithmetic import weights
+from .build import CHANNELS_PER_SLICE, READ_LAG
 from .fixed import buffer_schedule
+from .schedule import (NEVER_WAKE, WAKE_PERIOD, recorded_words, resume_points, wake_schedule,
+                       write_periods)
 
 # ============================================================================
 # Constants
 # ============================================================================
 
 CYCLES_PER_PERIOD = 9
-RECORD_DEADLINE   = 240
-WAKE_PERIOD       = RECORD_DEADLINE + 2
-NEVER_WAKE        = (1 << 15) - 1
 WRITE_SLOT        = 8
 BEAT_SLOT         = 1
 LAST_READ_SLOT    = CHANNELS_PER_SLICE - 1
@@ -29,57 +28,17 @@ def period_cycle(period, slot=0):
 
 
 # ============================================================================
-# Wake samples
-# ============================================================================
-
-
-def first_samples(record, bank, build):
-    """f_k of every slice from its live channel nearest the array centre, None when all are dead."""
-    products = aperture_products(record, bank)
-    result = []
-    for index in range(build.slices):
-        members = slice(CHANNELS_PER_SLICE * index, CHANNELS_PER_SLICE * (index + 1))
-        live = ~bank.dead[members]
-        if not live.any():
-            result.append(None)
-            continue
-        result.append(int(products[members][live].min()) // 256 + 1)
-    return result
-
-
-def wake_schedule(record, bank, build, skip=False):
-    """w_k of every slice as published by the power controller.
-
-    A dead slice, a slice whose first nonzero weight lies at or past W and every
-    slice of a skipped window get NEVER_WAKE.
-    """
-    if skip:
-        return [NEVER_WAKE] * build.slices
-    result = []
-    for first in first_samples(record, bank, build):
-        if first is None or first >= bank.window:
-            result.append(NEVER_WAKE)
-        else:
-            result.append(max(first - WAKE_LEAD, 0))
-    return result
-
-
-# ============================================================================
 # SRAM accesses of each slice
 # ============================================================================
 
 
 def slice_writes(bank, build, wake):
-    """Buffer words each slice writes in one window, in slot 8 of every period
-    that its recording clock runs through. A slice that never wakes records
-    periods 0 to 241 only."""
-    slots = np.arange(CHANNELS_PER_SLICE)
+    """Buffer words each slice writes in one window under its recording schedule."""
+    words = recorded_words(bank, wake)
     result = []
     for index in range(build.slices):
-        periods = bank.window + READ_LAG if wake[index] != NEVER_WAKE else WAKE_PERIOD
-        counts = np.maximum((periods - 8 + slots) // 8 + 1, 0)
-        live = ~bank.dead[CHANNELS_PER_SLICE * index:CHANNELS_PER_SLICE * (index + 1)]
-        result.append(int(counts[live].sum()))
+        members = words[CHANNELS_PER_SLICE * index:CHANNELS_PER_SLICE * (index + 1)]
+        result.append(sum(last - first + 1 for ranges in members for first, last in ranges))
     return result
 
 
@@ -101,14 +60,20 @@ def slice_reads(delays, weight, build):
 @dataclass
 class SlicePower:
     wake: int
+    resume: int             # R_k, 0 when the slice does not pause
     compute_first: int      # first compute-enabled cycle, None when the slice never wakes
     compute_last_min: int   # earliest cycle the handover of sample W - 1 can fall in
     writes: int
     reads: int
+    write_periods: list     # periods with a buffer write, in slot 8
 
     @property
     def awake(self):
         return self.wake != NEVER_WAKE
+
+    @property
+    def paused(self):
+        return self.resume != 0
 
     @property
     def compute_cycles_min(self):
@@ -123,9 +88,11 @@ class WindowPower:
 
     Cycles count from the tick of period 0. ``recording`` is high from the
     cycle after the accepted trigger until the tick of period W + L, where it
-    falls. The recording clock of a slice that wakes follows it. That of a
-    slice that never wakes stops at the tick of period 242 and restarts when
-    ``recording`` falls. After the fall every recording clock runs until the
+    falls. The recording clock of a slice that wakes with R_k zero follows it.
+    That of a slice with R_k nonzero stops at the tick of period 242 and
+    restarts at the tick of period R_k, and that of a slice that never wakes
+    stops at the same tick and restarts when ``recording`` falls. After the
+    fall every recording clock runs until the
     first beat, that beat's cycle included, and for at most 18 cycles. The
     ingress front presents a beat in slot 1 of every period while the block
     is enabled, so the run ends in slot 1 of period W + L. The compute clock
@@ -146,13 +113,19 @@ class WindowPower:
     def wake(self):
         return [item.wake for item in self.slices]
 
+    @property
+    def resume(self):
+        return [item.resume for item in self.slices]
+
     def record_runs(self, index, accept_offset):
         """Recording-clock runs of slice ``index``, with the trigger accepted
         ``accept_offset`` cycles from the tick of period 0 (a negative number)."""
         first = accept_offset + 1
-        if self.slices[index].awake:
+        item = self.slices[index]
+        if item.awake and not item.paused:
             return [(first, self.record_last)]
-        return [(first, self.record_stop - 1), (self.record_fall, self.record_last)]
+        restart = period_cycle(item.resume) if item.paused else self.record_fall
+        return [(first, self.record_stop - 1), (restart, self.record_last)]
 
     def record_cycles(self, accept_offset):
         """Recording-clock cycles summed over every slice."""
@@ -174,6 +147,7 @@ def window_power(record, bank, build, result=None, skip=False):
     output, needed for the read counts of a window that is not skipped."""
     window = bank.window
     wake = wake_schedule(record, bank, build, skip=skip)
+    resume = resume_points(wake)
     writes = slice_writes(bank, build, wake)
     if skip:
         reads = [0] * build.slices
@@ -187,10 +161,12 @@ def window_power(record, bank, build, result=None, skip=False):
         awake = wake[index] != NEVER_WAKE
         slices.append(SlicePower(
             wake=wake[index],
+            resume=resume[index],
             compute_first=period_cycle(wake[index] + WAKE_PERIOD) if awake else None,
             compute_last_min=period_cycle(window - 1 + READ_LAG, LAST_READ_SLOT) if awake else None,
             writes=writes[index],
             reads=reads[index],
+            write_periods=write_periods(bank, wake, index),
         ))
         if not awake and reads[index]:
             raise AssertionError(f"slice {index} reads without waking")

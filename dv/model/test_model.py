@@ -9,7 +9,7 @@ from fractions import Fraction
 import numpy as np
 import pytest
 
-from model import (BF64, BF128, COMBINED, DROPPED, MISSING_SAMPLE, NO_FIT, NO_PARTNER,
+from model import (BF64, BF128, COMBINED, DROPPED, MISSING_SAMPLE, NEVER_WAKE, NO_FIT, NO_PARTNER,
                    BlockModel, Record, Ring, Scatterer, afe_lanes, aperture_extent,
                    apply_bank_write, bank_from_registers, bank_register_writes, beamform,
                    coefficient_table, corrected_samples, delay_bound_record, delay_errors,
@@ -17,8 +17,9 @@ from model import (BF64, BF128, COMBINED, DROPPED, MISSING_SAMPLE, NO_FIT, NO_PA
                    frame_table_bytes, line_delays, make_record, pack_beats, reset_bank,
                    sine_value, spread_holds, spread_record, spread_samples, transmit_root,
                    transmit_root_recursion, unpack_beats, validate, wake_samples, weights,
-                   window_table)
-from model.fixed import depth_table, engine_outputs
+                   window_table, window_power, first_samples, resume_point, resume_points,
+                   wake_schedule, write_periods)
+from model.fixed import buffer_schedule, depth_table, engine_outputs
 from model.records import (direction_degrees, nearest_transmit, sector_frame, sector_record,
                            sector_transmits, transmit_degrees)
 
@@ -579,7 +580,10 @@ def test_large_build_fixed_point_runs():
     result = beamform(corrected_samples(afe_lanes(elements, bank), bank), record, bank, BF128)
     assert result.issued == 4 * int(np.count_nonzero(weights(record, bank, np.arange(2048))))
     assert not result.window_fault
-    assert result.sram["writes"] == 128 * (2048 + 272) // 8
+    wake = wake_schedule(record, bank, BF128)
+    half = [0, 0, 1665, 1281, 897, 513, 0, 0]
+    assert resume_points(wake) == half + half[::-1]
+    assert result.sram["writes"] == lane_writes(bank, wake) < 128 * (2048 + 272) // 8
     live = int(np.count_nonzero(result.weights.any(axis=1)))
     assert 0 < live < 128 and result.sram["fill_reads"] == 3 * live
     assert result.sram["per_channel_sample"] < 0.3
@@ -595,6 +599,117 @@ def test_wake_samples():
     assert wake[3] == 16 * 1 * 256 // 256 + 1 - 16
     first = np.argmax(weights(record, bank, np.arange(2048)) != 0, axis=1)
     assert all(wake[k] is None or wake[k] < first[8 * k:8 * k + 8].min() for k in range(8))
+
+
+# ============================================================================
+# Recording schedule
+# ============================================================================
+
+
+def lane_writes(bank, wake):
+    """Buffer words written in one window, period by period as the lanes write
+    them: one word of channel (7 - p) mod 8 in every recorded period p."""
+    total = 0
+    for index, sample in enumerate(wake):
+        resume = resume_point(sample)
+        for period in range(bank.window + 272):
+            if bank.dead[8 * index + (7 - period) % 8]:
+                continue
+            if sample != NEVER_WAKE and not resume:
+                total += 1
+            elif period <= 241 or (resume and period >= resume + 7):
+                total += 1
+    return total
+
+
+def test_resume_worked_example():
+    """Small build, W = 2,048, F-number 1, PITCH 256: the table of the
+    recording schedule."""
+    bank = bank_for(window=2048, pitch=256)
+    record = make_record(fnumber=16)
+    wake = wake_schedule(record, bank, BF64)
+    assert first_samples(record, bank, BF64) == [785, 529, 273, 17, 17, 273, 529, 785]
+    assert wake == [769, 513, 257, 1, 1, 257, 513, 769]
+    assert resume_points(wake) == [505, 249, 0, 0, 0, 0, 249, 505]
+    for index, (period, resume) in {0: (512, 505), 7: (512, 505), 1: (256, 249), 6: (256, 249)}.items():
+        late = [p for p in write_periods(bank, wake, index) if p > 241]
+        assert late[0] == period and (7 - period) % 8 == 7
+        assert late == list(range(resume + 7, 2048 + 272))
+
+    power = window_power(record, bank, BF64, beamform(np.zeros((64, 2320), dtype=np.int64), record, bank, BF64))
+    assert power.record_runs(0, -7) == [(-6, 9 * 242 - 1), (9 * 505, 9 * 2320 + 1)]
+    assert power.record_runs(1, -7) == [(-6, 9 * 242 - 1), (9 * 249, 9 * 2320 + 1)]
+    assert power.record_runs(2, -7) == [(-6, 9 * 2320 + 1)]
+    assert power.slices[0].writes == len(power.slices[0].write_periods) == 242 + 2320 - 512
+
+
+def test_resume_threshold():
+    assert [resume_point(w) for w in (0, 264, 505, 506, 507, 1000)] == [0, 0, 0, 0, 243, 736]
+    assert resume_point(NEVER_WAKE) == 0
+
+
+@pytest.mark.parametrize("phase", range(8))
+def test_resume_phases(phase):
+    """Resume at R with R mod 8 = phase: no write in periods R to R + 6, one
+    per period after, and the first word of every channel starts at or after R
+    with the word before it starting below R."""
+    bank = bank_for(window=1024)
+    resume = 248 + phase
+    wake = [resume + 264] + [0] * 7
+    assert resume_point(wake[0]) == resume and resume % 8 == phase
+    periods = [p for p in write_periods(bank, wake, 0) if p > 241]
+    assert periods == list(range(resume + 7, 1024 + 272))
+    for channel in range(8):
+        first = min(p for p in periods if (7 - p) % 8 == channel)
+        word = (first + channel - 7) // 8
+        assert 8 * word - channel >= resume > 8 * (word - 1) - channel
+        assert first == 8 * word - channel + 7
+        assert resume + 7 <= first <= resume + 14
+    first_channel = (7 - periods[0]) % 8
+    assert first_channel == (8 - phase) % 8 and periods[0] - 7 == resume
+
+
+@pytest.mark.parametrize("build", [BF64, BF128], ids=lambda b: b.name)
+@pytest.mark.parametrize("fnumber", [16, 24, 41])
+def test_resume_writes_by_period(build, fnumber):
+    bank = bank_for(build, window=2048, pitch=256)
+    bank.dead[[3, 9, 60]] = True
+    record = make_record(fnumber=fnumber)
+    wake = wake_schedule(record, bank, build)
+    result = beamform(np.zeros((build.channels, 2320), dtype=np.int64), record, bank, build)
+    power = window_power(record, bank, build, result)
+    assert result.sram["writes"] == lane_writes(bank, wake) == sum(item.writes for item in power.slices)
+    assert any(resume_points(wake))
+
+
+def slice_reads_at(wake, relative, slot_span=8):
+    """Delays of one slice whose channels first issue at sample ``wake`` with
+    integer delay ``wake + relative`` and advance one sample per sample."""
+    window = wake + 64
+    n = np.arange(window)
+    integer = np.maximum(n + relative, 0)
+    delays = np.broadcast_to((integer << 6)[None, None, :], (slot_span, 4, window)).copy()
+    weight = np.zeros((slot_span, window), dtype=np.int64)
+    weight[:, wake:] = 1000
+    return delays, weight
+
+
+@pytest.mark.parametrize("wake", range(507, 515))
+def test_resume_read_margin(wake):
+    """A read at the wake with an integer delay of n - 249, the lowest that the
+    delay bound and the delay error allow, touches no word before R = w - 264
+    in any channel. The check against R faults a read of a word before it, and
+    at the wake the oldest word still held in the ring already starts at or
+    after R."""
+    resume = resume_point(wake)
+    delays, weight = slice_reads_at(wake, -249)
+    assert not buffer_schedule(delays, weight, np.full(8, resume))[0]
+    fault, samples, _ = buffer_schedule(delays, weight, np.full(8, resume + 24))
+    assert fault and samples >= 1
+    assert not buffer_schedule(delays, weight, np.zeros(8, dtype=np.int64))[0]
+    for slot in range(8):
+        newest = (wake + 272 - 2 + slot - 7) >> 3
+        assert 8 * (newest - 65) - slot >= resume
 
 
 # ============================================================================

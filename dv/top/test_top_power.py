@@ -413,7 +413,7 @@ def test_power_model_spans():
     assert power.slices[1].compute_last_min == 9 * (511 + 272) + 7
     assert power.slices[0].compute_first is None and power.slices[0].reads == 0
     assert [item.writes for item in power.slices] == [242] + [784] * 6 + [242]
-    assert sum(item.writes for item in power.slices) == result.sram["writes"] - 2 * (784 - 242)
+    assert sum(item.writes for item in power.slices) == result.sram["writes"]
     assert skipped.slices[3].writes == 242 and skipped.slices[3].reads == 0
     reads = result.sram["fill_reads"] + result.sram["advance_reads"]
     assert sum(item.reads for item in power.slices) == reads
