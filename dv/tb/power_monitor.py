@@ -13,6 +13,7 @@ from tb import regs
 KINDS = ("record", "compute")
 RAM_PROBE = "u_tb_ram_probe"
 GATED_CLOCK = "o_gclk"
+CYCLES_PER_PERIOD = regs.CYCLES_PER_PERIOD
 WRITE_SLOT = 8
 TAG_LAST_MASK = 1
 TAG_SAMPLE_SHIFT = 1
@@ -31,6 +32,41 @@ def runs_text(runs):
     if len(runs) <= 3:
         return str(runs)
     return f"{len(runs)} runs {runs[0]}, {runs[1]} .. {runs[-1]}"
+
+
+def join_runs(spans):
+    """Spans merged where one ends in the cycle before the next begins."""
+    joined = []
+    for start, end in sorted(spans):
+        if joined and start <= joined[-1][1] + 1:
+            joined[-1] = (joined[-1][0], max(end, joined[-1][1]))
+        else:
+            joined.append((start, end))
+    return joined
+
+
+def clip_runs(runs, first, last):
+    """Runs cut to cycles first to last, an open run taken as still on at last."""
+    result = []
+    for start, end in runs:
+        end = last if end is None else min(end, last)
+        start = max(start, first)
+        if start <= end:
+            result.append((start, end))
+    return result
+
+
+def first_difference(measured, expected):
+    """First cycle where two sorted run lists disagree, with the state of each."""
+    edges = sorted({cycle for start, end in measured + expected for cycle in (start, end + 1)})
+
+    def state(runs, cycle):
+        return any(start <= cycle <= end for start, end in runs)
+
+    for cycle in edges:
+        if state(measured, cycle) != state(expected, cycle):
+            return cycle, state(measured, cycle), state(expected, cycle)
+    return None
 
 
 def _value(handle):
@@ -321,15 +357,71 @@ class PowerMonitor:
         against that slice's spans in ``spans[k]``, which join where one ends
         as the next begins."""
         for k in range(self.slices):
-            joined = []
-            for start, end in sorted(spans[k]):
-                if joined and start <= joined[-1][1] + 1:
-                    joined[-1] = (joined[-1][0], max(end, joined[-1][1]))
-                else:
-                    joined.append((start, end))
+            joined = join_runs(spans[k])
             runs = self.runs_from("record", k, first, last)
             self.tb.check(runs == joined, f"slice {k}: recording clock runs {runs_text(runs)}, "
                                           f"model {runs_text(joined)}")
+
+    def compare_enable(self, kind, k, spans, first, last, where=""):
+        """The enable of one gate in every cycle from first to last against the
+        model's spans. Reports the first cycle that differs and both run lists."""
+        expected = clip_runs(join_runs(spans), first, last)
+        measured = clip_runs(self.all_runs(kind, k), first, last)
+        difference = first_difference(measured, expected)
+        if difference is None:
+            return True
+        cycle, design, wanted = difference
+        state = {True: "on", False: "off"}
+        return self.tb.check(False, f"{where}slice {k}: {kind} clock {state[design]} in cycle {cycle}, model "
+                                    f"{state[wanted]}; design runs {runs_text(measured)}, model "
+                                    f"{runs_text(expected)}")
+
+    def write_periods(self, k, tick0, first, last):
+        """Periods, counted from the tick at tick0, of slice k's bank writes in
+        cycles first to last, and the writes that fell outside slot 8."""
+        periods = []
+        stray = []
+        for cycle, access in self.ram_events[k]:
+            if not first <= cycle <= last or access != "write":
+                continue
+            period, slot = divmod(cycle - tick0, CYCLES_PER_PERIOD)
+            if slot == WRITE_SLOT:
+                periods.append(period)
+            else:
+                stray.append(cycle)
+        return periods, stray
+
+    def check_write_periods(self, k, expected, tick0, first, last, where=""):
+        """Bank writes of slice k, period by period, against the model's."""
+        periods, stray = self.write_periods(k, tick0, first, last)
+        self.tb.check(not stray, f"{where}slice {k}: bank writes outside slot 8 in cycles {stray[:4]}")
+        if periods == list(expected):
+            return True
+        extra = sorted(set(periods) - set(expected))
+        missing = sorted(set(expected) - set(periods))
+        return self.tb.check(False, f"{where}slice {k}: {len(periods)} bank writes, model {len(expected)}; "
+                                    f"writes in periods {extra[:3]}{'..' if len(extra) > 3 else ''} "
+                                    f"({len(extra)}) that the model leaves out, none in {missing[:3]}"
+                                    f"{'..' if len(missing) > 3 else ''} ({len(missing)})")
+
+    async def check_fault_status(self, run, windows=None):
+        """CNT_WIN_FAULT, STICKY_ERR[0] and the WINDOW_FAULT and MISSING_SAMPLE
+        status of every line record against the model."""
+        tb = self.tb
+        windows = run.windows if windows is None else windows
+        faults = await tb.read(regs.CNT_WIN_FAULT)
+        tb.check(faults == run.block.counters["win_fault"],
+                 f"CNT_WIN_FAULT {faults}, model {run.block.counters['win_fault']}")
+        sticky = await tb.read(regs.STICKY_ERR)
+        want = regs.STICKY_WINDOW_FAULT if run.block.counters["win_fault"] else 0
+        tb.check(sticky & regs.STICKY_WINDOW_FAULT == want, f"STICKY_ERR 0x{sticky:x}, model window fault {want}")
+        for window in windows:
+            for expected in window.records:
+                got = run.ring.read_slot(expected.slot)
+                for flag, name in ((regs.ST_WINDOW_FAULT, "WINDOW_FAULT"), (regs.ST_MISSING_SAMPLE, "MISSING_SAMPLE")):
+                    tb.check(got.status & flag == expected.status & flag,
+                             f"tx {expected.tx_index} line {expected.line}: {name} "
+                             f"{int(bool(got.status & flag))}, model {int(bool(expected.status & flag))}")
 
     def finish(self):
         """Report every invariant broken during the run, first instance of each."""
