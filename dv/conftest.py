@@ -21,6 +21,7 @@ LONG_FIRST = [
     "top/test_top_power_large.py",
     "top/test_top.py",
     "top/test_top_power.py",
+    "top/test_top_resume.py",
     "top/test_top_cases.py",
     "top/test_top_stress.py",
     "top/test_top_random.py",

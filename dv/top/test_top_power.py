@@ -35,9 +35,9 @@ def schedule_of(window, build):
     return model.window_power(window.record, window.bank, build, window.result, skip=window.skipped)
 
 
-async def start_gated(dut, bank, records, seed=31, large=None, rejected=()):
+async def start_gated(dut, bank, records, seed=31, large=None, rejected=(), phases=None):
     """Reset, configure, enable and attach the power monitor."""
-    tb = Testbench(dut, large=large, seed=seed)
+    tb = Testbench(dut, large=large, seed=seed, phases=phases)
     await tb.start()
     run = TopRun(tb)
     for record in records:
