@@ -42,10 +42,7 @@ corruption or hang.
        delay-bound test needs such a record.
    * - K10
      - The SRAM access count of the fixed-point model covers the sample
-       buffer only, not the line store or the line FIFO, and counts the
-       buffer writes of a whole window in every slice, also in a slice that
-       never wakes and stops recording at period 242. The power part of the
-       model counts those writes per slice.
+       buffer only, not the line store or the line FIFO.
      - The testbench counts every RAM wrapper, which is the measured figure.
    * - K15
      - At the ports the C10 sweep of the register races cannot tell the
@@ -162,9 +159,11 @@ corruption or hang.
      - The recording schedule and the memory clocks of the design
        specification (sections Recording schedule and Memories and data
        registers) are not built. Slices still record from the trigger unless
-       they never wake, the RAMs take every core clock edge, and the tests,
-       unit cases, cover points C20 to C24 and the extended proof that the
-       verification plan lists for them are not written.
+       they never wake, and the RAMs take every core clock edge. The
+       recording schedule tests, the power tests whose windows pause a slice
+       and cover points C20, C21 and C23 therefore fail. The unit cases, C24
+       and the extended proof that the verification plan lists are not
+       written.
      - The specification was written ahead of the RTL. The power figures
        of the README and of the power unit document describe the design
        without them.
@@ -177,3 +176,20 @@ corruption or hang.
        deadline of period 240, so the stop cannot come earlier. The lead is
        taken from the wake sample, not from ``f_k``, so that it also holds
        for a read at the wake with a delay of ``n - 248``.
+   * - K46
+     - Cover points C22 and C24 cannot be reached at the top level. C22
+       needs a handover of the older window held until period 242 of the
+       newer one, and a handover waits at most ``k - 9`` cycles in specified
+       operation. At the wake the oldest word that the ring still holds
+       starts at or after ``R_k = w_k - 264``, so every read that the check
+       against the resume point faults is also faulted as overwritten, and
+       the fault counter and line status cannot show which check fired.
+     - Found by reasoning and by the model's self-test of the read margin.
+       Both points are left to the unit cases of the verification plan,
+       which are not written.
+   * - K47
+     - ``test_resume_delay_bound`` reaches a relative delay of about -220
+       samples at the first issued sample of the outer slices, not -248.
+     - The test runs W = 4,096 to bound its run time. Closer figures need
+       longer windows (see the verification plan, Tests), and -248 itself is
+       not reachable at a first issued sample (K8).

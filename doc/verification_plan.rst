@@ -146,48 +146,65 @@ issued-operation count.
    ``test_power_large``         one gated transmit on ``gmb_bf128``, with its figures
    ============================ ===================================================================
 
-The tests in the next table check the recording schedule and the memory
-clocks of the Design Specification (sections Recording schedule and
-Memories and data registers). None of them is written yet, and the feature
-they test is not built (known issue K34). Each is bit-exact with the model,
-checks the issued-operation count, requires ``CNT_WIN_FAULT`` and
-``STICKY_ERR`` to stay zero unless stated, and runs with the power monitor
-and every bound checker.
+The tests in the next table check the recording schedule of the Design
+Specification (section Recording schedule) and are in
+``dv/top/test_top_resume.py``. The feature is not built yet (known issue
+K34), so they fail on the current design and are listed in
+``dv/expected_failures.txt``. Each is bit-exact with the model, checks the
+issued-operation count, compares the recording enable of every slice in
+every cycle, the period of every bank write, the compute clocks and the bank
+reads with the model's schedule, compares ``CNT_WIN_FAULT``,
+``STICKY_ERR[0]`` and the ``WINDOW_FAULT`` and ``MISSING_SAMPLE`` status of
+every line with the model, and runs with every bound checker.
 
-.. table:: Recording schedule and memory clock tests (not yet written)
+.. table:: Recording schedule tests
 
    ============================== ====================================================================
    Test                           Checks
    ============================== ====================================================================
-   ``test_resume_schedule``       deep-wake frame on ``gmb_bf64``: per slice the recording clock's
-                                  runs (first and last cycle of each) equal the model's, bank writes
-                                  per slice equal the model's, among them the worked example of the
-                                  specification (``R_k`` 505 and 249)
-   ``test_resume_schedule_large`` the same on ``gmb_bf128``, over windows that include the wake
-                                  samples 505, 506 and 507, whose ``R_k`` are 0, 0 and 243
-   ``test_resume_delay_bound``    outer slices at +45 and -45 degrees with the most negative relative
-                                  delay that the validation rules allow at their first issued sample,
-                                  the reached delay logged, no window fault
-   ``test_resume_phases``         eight windows whose outer slices take ``R_k mod 8`` of 0 to 7, each
-                                  phase once with stream skew of -4 and once of +4 cycles
-   ``test_resume_missing_beat``   missing beats at a sample in a slice's pause (242 to ``R_k - 1``),
-                                  at one in ``R_k`` to ``R_k + 6`` and at one after it, counters,
-                                  ``MISSING_SAMPLE`` on all four lines and ``STREAM_ERROR`` as the
-                                  model, an extra beat during the pause counted
-   ``test_resume_back_to_back``   two back-to-back windows with different ``R_k`` per slice, the second
-                                  trigger in the tick cycle of period ``W + 272``, runs joined across
-                                  the trigger as the specification gives
-   ``test_resume_reset``          reset while two slices are paused, then a register access and a
-                                  trigger in the first cycle after reset, the next window recorded
-                                  from its trigger with its own resume points
+   ``test_resume_schedule``       two transmits of W = 2,048 at ``PITCH`` 256 on ``gmb_bf64``, the
+                                  worked example of the specification (F-number 1, ``R_k`` 505 and
+                                  249) and F-number 41/16 (``R_k`` 1,730, 1,074 and 418)
+   ``test_resume_schedule_large`` the large build's CI transmit on ``gmb_bf128`` (W = 1,024, F-number
+                                  1, ``PITCH`` 128, wake sample 505 on slices 3 and 12), then a frame
+                                  at ``PITCH`` 32 committed during it, at F-numbers 43/16 and 37/16,
+                                  with wake samples 506 and 507, whose ``R_k`` are 0 and 243
+   ``test_resume_delay_bound``    W = 4,096, ``PITCH`` 434, F-number 3, steered to +45 and -45 degrees
+                                  with equal line sines: the deficit side's outer slice first issues
+                                  at sample 3,988 with a relative delay near -220 samples and resumes
+                                  at 3,708. The probed delays give the reached figure, which must
+                                  equal the model's, with no window fault
+   ``test_resume_phases``         eight transmits of W = 640 at ``PITCH`` 16 whose slices 0 and 7 take
+                                  ``R_k mod 8`` of 0 to 7, once with stream 3 four cycles late and
+                                  once with stream 0 four cycles early
+   ``test_resume_missing_beat``   three transmits with ``R_k`` 505 and 249: a missing and an extra
+                                  beat on stream 0 where slices 0 and 1 are both paused, missing
+                                  beats in periods ``R_k`` to ``R_k + 6`` of slices 0 and 7 and after
+                                  them, then a clean window. Counters, ``STREAM_ERROR`` and
+                                  ``MISSING_SAMPLE`` on all four lines of the first two windows only
+   ``test_resume_back_to_back``   two windows with ``R_k`` 505 and 249, then 309 and 0, on slices 0
+                                  and 1 and their mirrors, the second trigger in the tick cycle of
+                                  period ``W + 272``, runs joined across the trigger
+   ``test_resume_reset``          reset at period 300 while slices 0 and 7 are paused, a register
+                                  write, a register read and a trigger in the first cycle after reset
+                                  (the trigger is ignored, because ``ENABLE`` resets to 0), then a
+                                  window recorded from its own trigger with its own resume points
    ============================== ====================================================================
+
+The power tests whose windows have a nonzero resume point
+(``test_power_wake``, ``test_power_reset``, ``test_power_figures`` and
+``test_power_large``) compare the same schedule and also fail until the
+feature is built.
 
 A top-level test cannot reach a relative delay of -248 samples at the first
 issued sample of a slice, because that sample lies at the aperture edge,
-where rule V9 bounds the delay deficit far more tightly (known issue K8).
-``test_resume_delay_bound`` therefore logs the figure that it reaches. The
-bound itself is tested by ``resume_point`` of the sample buffer unit test
-and by the proof ``buffer_reads``.
+where rule V9 bounds the delay deficit more tightly, and the margin left by
+V9 shrinks only as the window grows (known issue K8). The model finds about
+-194 samples for W = 2,048, -220 for W = 4,096 and about -240 for W = 16,384 with
+the transmit axis and the lines at 45 degrees. ``test_resume_delay_bound``
+runs W = 4,096 to bound its run time and logs the figure that it reaches
+(known issue K47). The bound itself is tested by ``resume_point`` of the
+sample buffer unit test and by the proof ``buffer_reads``.
 
 The unit cases in the next table are added to existing unit tests. None of
 them is written yet.
@@ -335,7 +352,10 @@ so that they are accepted on a chosen edge, and asserts both points. For C10
 it sweeps the clear over the cycles around the event and finds the last one
 that keeps the event. At the ports that outcome cannot be told apart from a
 design whose event comes one cycle later and whose clear wins, so the rule is checked
-by ``test_regs``, which drives the register block cycle by cycle.
+by ``test_regs``, which drives the register block cycle by cycle. C20, C21
+and C23 count an event only when the power monitor saw the slice's
+recording clock stop at the tick of period 242 and start again at the tick
+of period ``R_k`` as the model gives them.
 
 .. table:: Cover points
 
@@ -362,10 +382,11 @@ by ``test_regs``, which drives the register block cycle by cycle.
    C18   gated clocks running in reset
    C19   table load during a flush, header held across the reuse of its window identifier, slice woken in
          the last quarter of a window, stop measured on every cascade node
-   C20   slice paused and resumed with each ``R_k mod 8`` of 0 to 7 (not yet written)
-   C21   missing beat in a slice's pause, and missing beat after its resume (not yet written)
-   C22   compute clock of an older window on while the newer window has a slice paused (not yet written)
-   C23   reset while a slice is paused (not yet written)
+   C20   slice paused and resumed with each ``R_k mod 8`` of 0 to 7
+   C21   missing beat in a slice's pause, and missing beat after its resume
+   C22   compute clock of an older window on while the newer window has a slice paused (unit test only,
+         not yet written)
+   C23   reset while a slice is paused
    C24   read faulted because its word lies before the resume point, unit test only (not yet written)
    ===== ================================================================
 
