@@ -90,6 +90,7 @@ async def transmit_and_publish(tb, run, tx_index, frame_start, record, bank, see
     window.origin = tb.timeline.origin
     window.published = None
     await publish(tb, run, window)
+    await run.release()
     return window
 
 
