@@ -174,6 +174,7 @@ corruption or hang.
        from ``R_k = w_k - 264`` although it issues nothing before
        ``f_k = w_k + 16``.
      - Found by reasoning. The wake samples are known only after the record
-       deadline of period 240, so the stop cannot come earlier. The lead is
-       taken from the wake sample, not from ``f_k``, so that it also holds
-       for a read at the wake with a delay of ``n - 248``.
+       deadline of period 240, so the stop cannot come earlier. Taking the
+       lead from ``f_k`` would save 16 recording periods per paused slice.
+       It is kept from the wake sample, which leaves a spare of 23 samples
+       instead of 7 against any fault in the wake computation.

@@ -625,8 +625,10 @@ product per slice is formed. The wake sample is
 where 16 is the wake lead ``WAKE_LEAD``. A slice whose channels are all dead,
 a slice with ``f_k >= W`` and every slice of a skipped window never wake.
 Their wake sample is published as ``NEVER_WAKE`` (all ones, 32,767), which no
-sample index reaches. The wake samples of all slices are published with a
-single pulse no later than the tick of period ``RECORD_DEADLINE + 2``.
+sample index reaches. The wake samples and resume points (section 12.6) of
+all slices are published with a single pulse no later than slot 7 of period
+``RECORD_DEADLINE + 1`` (241), so that the stop decision in slot 8 of that
+period sees them.
 
 A slice owns the samples ``w_k`` to ``W - 1`` of the window. Its compute clock
 is enabled from the tick of period ``w_k + WAKE_PERIOD``, with
@@ -720,8 +722,12 @@ Each wrapper asserts that, in every cycle with reset released, the gated
 clock of each row and of the flop array rises at the edge that ends the
 cycle exactly when its enable is high (``a_clock_only_with_access``). A
 toggle flop on the gated clock, compared on the core clock with the enable
-of the cycle before, gives the check without sampling a clock. The slice
-assertions that a stopped slice clock leaves no RAM enable stay as they are.
+of the cycle before, gives the check without sampling a clock. The
+assertion is X-checked, so an unknown enable with reset released fails it,
+because the gate then passes an unknown edge. Every RAM enable must
+therefore be known from the first cycle after reset in a four-state run
+from X. The slice assertions that a stopped slice clock leaves no RAM
+enable stay as they are.
 
 A data register loads only when its value will be used, so the ingress
 front's beat registers and arrival counters load only while the block is
@@ -780,8 +786,10 @@ floor one sample below the bound. The window base then has
 ``8 b - c >= i_min - 8 >= n - 257`` (section 4.2), so no read at or after
 the wake touches a sample below ``w_k - 257``, which is ``r_k + 7`` whenever
 ``r_k`` is nonzero, and every word that it reads satisfies ``8 k - c >= r_k``. The margin covers the floor with 7
-samples to spare. The wake lead of 16 samples is not counted, although a
-slice issues nothing before ``f_k = w_k + 16`` when it wakes late.
+samples to spare. A slice that wakes late issues nothing before
+``f_k = w_k + 16``, so the real spare is 23 samples. The lead is kept from
+``w_k`` rather than from ``f_k`` as a margin against any fault in the wake
+computation. This costs 16 recording periods per paused slice.
 
 The recording clock of slice ``k`` in a window is enabled as follows, with
 cycles as in the window timeline of the interface specification:
@@ -798,11 +806,16 @@ cycles as in the window timeline of the interface specification:
   periods, so that the ingress lane registers the end of recording before
   its clock stops.
 
-The controller decides each stop in slot 8 of period 241 from the published
-samples, and finds the tick of period ``R_k`` by the same compare in slot 8
-that finds a wake. It asserts that ``resume`` falls on a tick with
-``record_en`` high and in period ``R_k``, and that no resume is pending at
-``window_start``. The lane of a stopped slice is idle at the tick of period
+The controller decides each stop in slot 8 of period 241 from the samples
+published in the current window, and finds the tick of period ``R_k`` by
+the same compare in slot 8 that finds a wake. A published flag, set by
+``wake_valid`` and cleared at ``window_start`` and in reset, marks samples
+of the current window. Without it the slice records and no stop is made,
+because the held samples are those of the previous window (or the reset
+values) until ``wake_valid``. The controller asserts that the flag is set
+in slot 8 of period 241 of every window, that ``resume`` falls on a tick
+with ``record_en`` high and in period ``R_k``, and that no resume is
+pending at ``window_start``. The lane of a stopped slice is idle at the tick of period
 242, because its last word of period 241 was written in slot 8. In the cycle of ``resume`` the
 lane sets its sample count to ``R_k`` and the write pointer takes the phase
 ``R_k mod 8``. The lane then takes the beat of slot 1 of period ``R_k`` as
@@ -851,9 +864,11 @@ newer wake, when no request of the older window is left in the check stages.
 
 A reset while a slice is paused opens every gate, so the lane and the write
 pointer are reset with the slice, and clears the pause, the published resume
-points (to 0) and the pending resume. After reset ``recording`` is low and
-the recording clocks stop, and a trigger accepted in the first cycle after
-reset starts the next window from the trigger as in any window.
+points (to 0), the published flag and the pending resume. After reset
+``recording`` is low and the recording clocks stop. ``CTRL.ENABLE`` resets
+to 0, so a trigger in the first cycle after reset is ignored and not
+counted. The first trigger accepted after reset, with ``ENABLE`` set again,
+starts a window from its trigger as in any window.
 
 For the transmit of the gated-clock figures of the small build (64 channels,
 ``W = 2,048``, F-number 1, ``PITCH`` 256, no dead channel) the schedule is
@@ -955,7 +970,8 @@ stop and the last flag of the tag) to end the compute clock. In the slice
 the ingress lane and the write pointer take ``resume`` and ``resume_sample``
 on the recording clock, and the read scheduler takes ``resume_sample`` on
 the compute clock in the cycle of ``wake``. The published samples reset to
-``NEVER_WAKE`` and the resume points to 0.
+``NEVER_WAKE`` and the resume points to 0. ``wake_valid`` comes no later
+than slot 7 of period 241 of its window.
 
 .. table:: Power controller to slice ``k`` and cascade node ``k``
 
@@ -967,7 +983,8 @@ the compute clock in the cycle of ``wake``. The published samples reset to
    ``wake``            1                high in the first enabled cycle of the window's compute clock
    ``wake_window``     2                window identifier of that wake
    ``wake_sample``     15               ``w_k``, held from ``wake_valid`` to the next ``wake_valid``
-   ``wake_valid``      1                one pulse per window when every ``wake_sample`` is set
+   ``wake_valid``      1                one pulse per window when every ``wake_sample`` is set,
+                                        by slot 7 of period 241
    ``resume_sample``   15               ``R_k``, 0 when the slice does not pause, held as ``wake_sample``
    ``resume``          1                high in the tick cycle of period ``R_k``, with ``record_en``
    =================== ================ ==========================================================

@@ -176,10 +176,12 @@ and every bound checker.
                                   model, an extra beat during the pause counted
    ``test_resume_back_to_back``   two back-to-back windows with different ``R_k`` per slice, the second
                                   trigger in the tick cycle of period ``W + 272``, runs joined across
-                                  the trigger as the specification gives
+                                  the trigger as the specification gives, and in the second window
+                                  ``R_k`` zero in a slice that had ``R_k`` nonzero in the first
    ``test_resume_reset``          reset while two slices are paused, then a register access and a
-                                  trigger in the first cycle after reset, the next window recorded
-                                  from its trigger with its own resume points
+                                  trigger in the first cycle after reset, the trigger ignored and not
+                                  counted because ``ENABLE`` is 0, then ``ENABLE`` set and a trigger,
+                                  the next window recorded from its trigger with its own resume points
    ============================== ====================================================================
 
 A top-level test cannot reach a relative delay of -248 samples at the first
@@ -205,7 +207,10 @@ them is written yet.
                                   pause
    ``test_power_ctrl``            ``R_k`` against the model for wake samples 0, 506, 507 and random
    ``resume_schedule``            ones on both builds, ``record_en`` in every cycle, ``resume`` in the
-                                  tick cycle of period ``R_k``, never-waking slices unchanged
+                                  tick cycle of period ``R_k``, never-waking slices unchanged,
+                                  back-to-back windows whose second window wakes early after a
+                                  nonzero ``R_k`` in the first, and the first window after reset, each
+                                  with ``wake_valid`` by slot 7 of period 241
    ``test_power_ctrl``            the older window's last handover held by the testbench until
    ``drain_across_pause``         20 periods after the newer window's stop at period 242: both
                                   enables in every cycle, the resume of the newer window on time
@@ -364,10 +369,18 @@ by ``test_regs``, which drives the register block cycle by cycle.
          the last quarter of a window, stop measured on every cascade node
    C20   slice paused and resumed with each ``R_k mod 8`` of 0 to 7 (not yet written)
    C21   missing beat in a slice's pause, and missing beat after its resume (not yet written)
-   C22   compute clock of an older window on while the newer window has a slice paused (not yet written)
+   C22   compute clock of an older window on while the newer window has a slice paused, unit test
+         ``drain_across_pause`` and top level with a forced stop only (not yet written)
    C23   reset while a slice is paused (not yet written)
    C24   read faulted because its word lies before the resume point, unit test only (not yet written)
    ===== ================================================================
+
+Cover point C22 cannot be reached at the top level in specified operation.
+The older window's last handover would have to be held for at least 243
+periods (about 2,190 cycles), and no stop reaches the read scheduler in
+specified operation. It is reached at the top level only with a stop forced
+at a cascade node as a test stimulus, and in the unit case
+``drain_across_pause`` of ``test_power_ctrl``.
 
 6 Sign-off checks
 =================
