@@ -303,3 +303,83 @@ specification. The second is open (known issues list).
        interpolator missed by 16.6 ps, so it was taken back.
      - Not covered. The finding was seen in a four-state RTL run from X
        that is not part of the tests.
+
+5 Review of the recording schedule
+==================================
+
+The recording schedule, the resume points and the gated memory clocks
+changed the plan, so the changed sections of the design specification and
+the verification plan were reviewed again against the requirements alone,
+without the RTL. The findings are listed in the table below.
+
+.. list-table:: Findings of the recording-schedule review
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The stop decision could use the previous window's wake samples. On
+       the small build with ``W = 2,048``, window A has ``w_0 = 769`` and
+       ``R_0 = 505``. Window B is triggered at the tick of A's period
+       ``W + 272`` and wakes slice 0 at ``w_0 = 9`` (``R_0 = 0``), but B's
+       ``wake_valid`` comes at the tick of B's period 242. In slot 8 of B's
+       period 241 the controller still holds ``R_0 = 505``, stops slice 0 at
+       242 and resumes it at 505. B's slice 0 writes no words 30 to 63, the
+       read scheduler takes ``R = 0`` with the check off, and reads of
+       samples 490 to 760 return A's samples with no ``WINDOW_FAULT``. After
+       reset the samples hold ``NEVER_WAKE``, so every slice of the first
+       window would stop from 242.
+     - medium
+     - The wake samples and resume points are published by slot 7 of period
+       241. The stop decision in slot 8 of period 241 uses only samples
+       published in the current window, marked by a flag that
+       ``wake_valid`` sets and ``window_start`` and reset clear. Without the
+       flag the slice records. The power controller asserts the bound.
+     - Power controller unit test ``test_power_ctrl`` (``resume_schedule``,
+       back-to-back windows whose second window wakes early, and the first
+       window after reset). Top-level ``test_resume_back_to_back``, not
+       written.
+   * - G2
+     - The reset paragraph of the recording schedule and
+       ``test_resume_reset`` expected a trigger to be accepted in the first
+       cycle after reset, but ``CTRL.ENABLE`` resets to 0 and a trigger is
+       accepted only while it is set.
+     - low
+     - The first trigger accepted after reset, with ``ENABLE`` set again,
+       starts a window from its trigger. The test checks that the trigger in
+       the first cycle after reset is ignored and not counted, then sets
+       ``ENABLE`` and triggers.
+     - Top-level ``test_resume_reset``, not written.
+   * - G3
+     - The line FIFO enable is unknown after reset in a four-state run from X
+       (T2). It now drives a clock gate, so the gated clock goes from 0 to X,
+       which counts as an edge, and ``a_clock_only_with_access`` fails.
+     - low
+     - The input stage's emit is qualified by its stage valid or its index
+       reset. The wrapper assertion is X-checked and fails on an unknown
+       enable, and the specification says so. The merged tree must pass the
+       four-state runs.
+     - ``make test-four-state`` and the wrapper case ``ram_clock_gate`` of
+       ``test_common``, not written.
+   * - G4
+     - (a) The reason given for taking the lead from ``w_k`` named a read at
+       the wake with a delay of ``n - 248``. No such read exists, because
+       reads come only for nonzero weights, at ``n >= f_k = w_k + 16`` when
+       ``w_k >= 507``. (b) Cover point C22 cannot be reached at the top level
+       in specified operation. The older window's last handover would have
+       to be held for at least 243 periods, and no stop reaches the read
+       scheduler.
+     - low
+     - (a) ``RECORD_LEAD`` stays 264 from ``w_k``, which keeps a spare of 23
+       samples against a fault in the wake computation at a cost of 16
+       recording periods per paused slice. The specification and K35 give
+       this reason. (b) The verification plan reaches C22 at the top level
+       only with a forced stop at a cascade node, and in the unit case
+       ``drain_across_pause``.
+     - (a) Buffer unit test ``test_sample_buffer`` (``resume_point``), not
+       written. (b) Power controller unit test ``test_power_ctrl``
+       (``drain_across_pause``).
