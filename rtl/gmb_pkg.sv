@@ -17,6 +17,8 @@ package gmb_pkg;
   localparam int OFFSET_LAG = READ_LAG - 4;
   localparam int WAKE_LEAD = 16;
   localparam int WAKE_PERIOD = RECORD_DEADLINE + 2;
+  localparam int RECORD_LEAD = 264;
+  localparam int RESUME_WAKE = WAKE_PERIOD + RECORD_LEAD + 1;
   localparam int PERIOD_WIDTH = 16;
   localparam int TICK_SKEW = 4;
   localparam int TICK_LEAD = TICK_SKEW + 1;
@@ -55,6 +57,70 @@ package gmb_pkg;
   typedef logic signed [SAMPLE_WIDTH-1:0] sample_t;
   typedef logic [WORD_WIDTH-1:0] word_t;
   typedef logic [WINDOW_WORDS*WORD_WIDTH-1:0] window_t;
+
+  // ==========================================================================
+  // Bank and row of a buffer word
+  // ==========================================================================
+
+  // With x = k + 66 = 64 h + l, k mod 3 is (h + l) mod 3 and (k / 3) mod 22
+  // is ((h + l) / 3 - h) mod 22, because 64 is 1 modulo 3 and 21 is -1
+  // modulo 22. The three steps are meant for three pipeline stages. The row
+  // bias keeps the unwrapped row positive for h up to 132.
+  localparam int BANK_INDEX_WIDTH = 2;
+  localparam int ROW_INDEX_WIDTH = 5;
+  localparam int PLACE_WORD_WIDTH = 14;
+  localparam int PLACE_DIGIT_SHIFT = 6;
+  localparam int PLACE_DIGIT_WIDTH = PLACE_WORD_WIDTH - PLACE_DIGIT_SHIFT;
+  localparam int PLACE_THIRD_MULTIPLIER = 171;
+  localparam int PLACE_THIRD_SHIFT = 9;
+  localparam int PLACE_ROW_BIAS = ROWS_PER_CHANNEL * 6;
+  localparam int PLACE_ROW_STEPS = 4;
+
+  typedef logic [PLACE_DIGIT_WIDTH-1:0] place_digit_t;
+
+  typedef struct packed {
+    place_digit_t high;
+    place_digit_t sum;
+  } word_digits_t;
+
+  typedef struct packed {
+    logic [BANK_INDEX_WIDTH-1:0] bank;
+    place_digit_t                row;
+  } word_place_t;
+
+  function automatic word_digits_t word_digits(input logic [PLACE_WORD_WIDTH-1:0] word);
+    logic         [PLACE_WORD_WIDTH-1:0] ring_index;
+    word_digits_t                        digits;
+
+    ring_index  = word + PLACE_WORD_WIDTH'(RING_WORDS);
+    digits.high = place_digit_t'(ring_index >> PLACE_DIGIT_SHIFT);
+    digits.sum  = digits.high + place_digit_t'(ring_index[PLACE_DIGIT_SHIFT-1:0]);
+    return digits;
+  endfunction
+
+  function automatic word_place_t word_place(input word_digits_t digits);
+    logic         [PLACE_DIGIT_WIDTH+8:0] product;
+    place_digit_t                         third;
+    word_place_t                          place;
+
+    product    = (PLACE_DIGIT_WIDTH + 9)'(digits.sum) * (PLACE_DIGIT_WIDTH + 9)'(PLACE_THIRD_MULTIPLIER);
+    third = place_digit_t'(product >> PLACE_THIRD_SHIFT);
+    place.bank = BANK_INDEX_WIDTH'(digits.sum - third * place_digit_t'(NUM_BANKS));
+    place.row = third - digits.high + place_digit_t'(PLACE_ROW_BIAS);
+    return place;
+  endfunction
+
+  function automatic logic [ROW_INDEX_WIDTH-1:0] wrap_row(input place_digit_t row);
+    place_digit_t remainder;
+
+    remainder = row;
+    for (int step = PLACE_ROW_STEPS - 1; step >= 0; step--) begin
+      if (remainder >= place_digit_t'(ROWS_PER_CHANNEL << step)) begin
+        remainder = remainder - place_digit_t'(ROWS_PER_CHANNEL << step);
+      end
+    end
+    return ROW_INDEX_WIDTH'(remainder);
+  endfunction
 
   // ==========================================================================
   // Indexes and tags

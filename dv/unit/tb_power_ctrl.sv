@@ -36,45 +36,51 @@ module tb_power_ctrl
     output logic [              WINDOW_ID_WIDTH-1:0] wake_window,
     output logic [NUM_SLICES*SAMPLE_INDEX_WIDTH-1:0] wake_sample,
     output logic                                     wake_valid,
+    output logic [NUM_SLICES*SAMPLE_INDEX_WIDTH-1:0] resume_sample,
+    output logic [                   NUM_SLICES-1:0] resume,
     // Edges of the gated clocks, counted from a random start
     output logic [        NUM_SLICES*EDGE_WIDTH-1:0] record_edges,
     output logic [        NUM_SLICES*EDGE_WIDTH-1:0] compute_edges
 );
 
-  sample_index_t wake_sample_array[NUM_SLICES];
+  sample_index_t wake_sample_array  [NUM_SLICES];
+  sample_index_t resume_sample_array[NUM_SLICES];
 
   gmb_power_ctrl #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_tick        (tick),
-      .i_slot        (slot),
-      .i_period      (period),
-      .i_window_start(window_start),
-      .i_window_id   (window_id),
-      .i_recording   (recording),
-      .i_beat_valid  (beat_valid),
-      .i_record_valid(record_valid),
-      .i_fnumber     (fnumber),
-      .i_skip        (skip),
-      .i_length      (length),
-      .i_pitch       (pitch),
-      .i_dead        (dead),
-      .i_acc_valid   (acc_valid),
-      .i_acc_stop    (acc_stop),
-      .i_acc_last    (acc_last),
-      .o_record_en   (record_en),
-      .o_compute_en  (compute_en),
-      .o_wake        (wake),
-      .o_wake_window (wake_window),
-      .o_wake_sample (wake_sample_array),
-      .o_wake_valid  (wake_valid)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_tick         (tick),
+      .i_slot         (slot),
+      .i_period       (period),
+      .i_window_start (window_start),
+      .i_window_id    (window_id),
+      .i_recording    (recording),
+      .i_beat_valid   (beat_valid),
+      .i_record_valid (record_valid),
+      .i_fnumber      (fnumber),
+      .i_skip         (skip),
+      .i_length       (length),
+      .i_pitch        (pitch),
+      .i_dead         (dead),
+      .i_acc_valid    (acc_valid),
+      .i_acc_stop     (acc_stop),
+      .i_acc_last     (acc_last),
+      .o_record_en    (record_en),
+      .o_compute_en   (compute_en),
+      .o_wake         (wake),
+      .o_wake_window  (wake_window),
+      .o_wake_sample  (wake_sample_array),
+      .o_wake_valid   (wake_valid),
+      .o_resume_sample(resume_sample_array),
+      .o_resume       (resume)
   );
 
   always_comb begin
     for (int k = 0; k < NUM_SLICES; k++) begin
-      wake_sample[SAMPLE_INDEX_WIDTH*k+:SAMPLE_INDEX_WIDTH] = wake_sample_array[k];
+      wake_sample[SAMPLE_INDEX_WIDTH*k+:SAMPLE_INDEX_WIDTH]   = wake_sample_array[k];
+      resume_sample[SAMPLE_INDEX_WIDTH*k+:SAMPLE_INDEX_WIDTH] = resume_sample_array[k];
     end
   end
 

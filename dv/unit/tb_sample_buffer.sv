@@ -17,6 +17,8 @@ module tb_sample_buffer
     input  logic                                       compute_enable,
     input  logic                                       wake,
     input  logic [             SAMPLE_INDEX_WIDTH-1:0] wake_sample,
+    input  logic                                       resume,
+    input  logic [             SAMPLE_INDEX_WIDTH-1:0] resume_sample,
     input  logic [ CHANNELS_PER_SLICE*REMAP_WIDTH-1:0] remap,
     input  logic [CHANNELS_PER_SLICE*SAMPLE_WIDTH-1:0] offset,
     input  logic [             CHANNELS_PER_SLICE-1:0] dead,
@@ -117,20 +119,22 @@ module tb_sample_buffer
   gmb_ingress_lane #(
       .SLICE_INDEX(0)
   ) u_lane (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_beat_valid  (beat_valid),
-      .i_beat        (beat_array[0]),
-      .i_missing     (missing_array[0]),
-      .i_window_start(window_start),
-      .i_recording   (recording),
-      .i_remap       (remap_array),
-      .i_offset      (offset_array),
-      .i_dead        (dead_array),
-      .o_word_valid  (word_valid),
-      .o_word_channel(word_channel),
-      .o_word_index  (word_index),
-      .o_word        (word)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_beat_valid   (beat_valid),
+      .i_beat         (beat_array[0]),
+      .i_missing      (missing_array[0]),
+      .i_window_start (window_start),
+      .i_recording    (recording),
+      .i_resume       (resume),
+      .i_resume_sample(resume_sample),
+      .i_remap        (remap_array),
+      .i_offset       (offset_array),
+      .i_dead         (dead_array),
+      .o_word_valid   (word_valid),
+      .o_word_channel (word_channel),
+      .o_word_index   (word_index),
+      .o_word         (word)
   );
 
   // ==========================================================================
@@ -176,6 +180,8 @@ module tb_sample_buffer
       .i_window_start  (window_start),
       .i_wake          (wake),
       .i_wake_sample   (wake_sample),
+      .i_resume        (resume),
+      .i_resume_sample (resume_sample),
       .i_word_valid    (word_valid),
       .i_word_channel  (word_channel),
       .i_word_index    (word_index),

@@ -205,6 +205,8 @@ class Bench:
         dut.window_start.value = 0
         dut.wake.value = 0
         dut.wake_sample.value = 0
+        dut.resume.value = 0
+        dut.resume_sample.value = 0
         dut.compute_enable.value = 1
         dut.remap.value = pack(config.remap, 4)
         dut.offset.value = pack(config.offset, SAMPLE_BITS)

@@ -18,6 +18,8 @@ module gmb_sample_buffer
     input  logic                                 i_window_start,
     input  logic                                 i_wake,
     input  sample_index_t                        i_wake_sample,
+    input  logic                                 i_resume,
+    input  sample_index_t                        i_resume_sample,
     // Words from the ingress lane
     input  logic                                 i_word_valid,
     input  logic          [   CHANNEL_WIDTH-1:0] i_word_channel,
@@ -74,11 +76,41 @@ module gmb_sample_buffer
 
   assign period_end = (i_slot == WRITE_SLOT_INDEX);
 
+  // Resume word split, three stages from the tick of the resume period.
+  // No word is written before slot 8, so the pointer is placed in time.
+  logic         digits_valid_r;
+  logic         place_valid_r;
+  word_digits_t resume_digits_r;
+  word_place_t  resume_place_r;
+
+  always_ff @(posedge i_record_clk) begin
+    if (!i_rst_n) begin
+      digits_valid_r <= 1'b0;
+      place_valid_r  <= 1'b0;
+    end else begin
+      digits_valid_r <= i_resume;
+      place_valid_r  <= digits_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_record_clk) begin
+    if (i_resume) begin
+      resume_digits_r <= word_digits(PLACE_WORD_WIDTH'(i_resume_sample >> GROUP_WIDTH));
+    end
+    if (digits_valid_r) begin
+      resume_place_r <= word_place(resume_digits_r);
+    end
+  end
+
   always_ff @(posedge i_record_clk) begin
     if (!i_rst_n || i_window_start) begin
       group_phase_r <= '0;
       write_bank_r  <= '0;
       write_row_r   <= '0;
+    end else if (place_valid_r) begin
+      group_phase_r <= i_resume_sample[GROUP_WIDTH-1:0];
+      write_bank_r  <= resume_place_r.bank;
+      write_row_r   <= wrap_row(resume_place_r.row);
     end else if (period_end) begin
       group_phase_r <= group_phase_r + 1'b1;
       if (group_phase_r == '1) begin
@@ -270,6 +302,8 @@ module gmb_sample_buffer
   always_ff @(posedge i_record_clk) begin
     if (!i_rst_n || i_window_start) begin
       write_index_r <= '0;
+    end else if (place_valid_r) begin
+      write_index_r <= WORD_INDEX_WIDTH'(i_resume_sample >> GROUP_WIDTH);
     end else if (period_end && group_phase_r == '1) begin
       write_index_r <= write_index_r + 1'b1;
     end
@@ -279,6 +313,13 @@ module gmb_sample_buffer
     a_one_access_per_cycle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_en[j] && g_bank[j].write));
   end
+
+  a_resume_at_tick :
+  assert property (@(posedge i_record_clk) disable iff (!i_rst_n) i_resume |-> i_tick);
+
+  a_pointer_placed_before_write :
+  assert property (@(posedge i_record_clk) disable iff (!i_rst_n)
+      (i_resume || digits_valid_r || place_valid_r) |-> !period_end && !i_word_valid);
 
   a_write_in_write_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_valid |-> period_end);

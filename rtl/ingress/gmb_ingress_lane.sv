@@ -9,24 +9,26 @@ module gmb_ingress_lane
     localparam int CHANNEL_WIDTH    = $clog2(CHANNELS_PER_SLICE),
     localparam int WORD_INDEX_WIDTH = 12
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // Captured beat of the stream
-    input  logic                               i_beat_valid,
-    input  logic        [  AFE_DATA_WIDTH-1:0] i_beat,
-    input  logic                               i_missing,
+    input  logic                                 i_beat_valid,
+    input  logic          [  AFE_DATA_WIDTH-1:0] i_beat,
+    input  logic                                 i_missing,
     // Window
-    input  logic                               i_window_start,
-    input  logic                               i_recording,
+    input  logic                                 i_window_start,
+    input  logic                                 i_recording,
+    input  logic                                 i_resume,
+    input  sample_index_t                        i_resume_sample,
     // Channel configuration of the bound bank
-    input  logic        [     REMAP_WIDTH-1:0] i_remap       [CHANNELS_PER_SLICE],
-    input  logic signed [    SAMPLE_WIDTH-1:0] i_offset      [CHANNELS_PER_SLICE],
-    input  logic                               i_dead        [CHANNELS_PER_SLICE],
+    input  logic          [     REMAP_WIDTH-1:0] i_remap        [CHANNELS_PER_SLICE],
+    input  logic signed   [    SAMPLE_WIDTH-1:0] i_offset       [CHANNELS_PER_SLICE],
+    input  logic                                 i_dead         [CHANNELS_PER_SLICE],
     // Completed word, in slot 8
-    output logic                               o_word_valid,
-    output logic        [   CHANNEL_WIDTH-1:0] o_word_channel,
-    output logic        [WORD_INDEX_WIDTH-1:0] o_word_index,
-    output word_t                              o_word
+    output logic                                 o_word_valid,
+    output logic          [   CHANNEL_WIDTH-1:0] o_word_channel,
+    output logic          [WORD_INDEX_WIDTH-1:0] o_word_index,
+    output word_t                                o_word
 );
 
   localparam int WORD_POSITION_WIDTH = $clog2(SAMPLES_PER_WORD);
@@ -40,6 +42,11 @@ module gmb_ingress_lane
   // the correction stage to meet the write in slot 8.
   localparam int WRITE_DELAY = WRITE_SLOT - 3;
   localparam int WRITE_DELAY_WIDTH = $clog2(WRITE_DELAY + 1);
+
+  // Words completed in the first seven periods after a resume still hold
+  // samples from before the pause and are not written.
+  localparam int RESUME_SKIP = SAMPLES_PER_WORD - 1;
+  localparam int RESUME_SKIP_WIDTH = $clog2(RESUME_SKIP + 1);
 
   if (SLICE_INDEX < 0) begin : g_bad_index
     $error("gmb_ingress_lane: SLICE_INDEX must not be negative");
@@ -66,6 +73,8 @@ module gmb_ingress_lane
       if (i_window_start) begin
         open_r   <= 1'b1;
         sample_r <= '0;
+      end else if (i_resume) begin
+        sample_r <= i_resume_sample;
       end else if (i_beat_valid && open_r) begin
         open_r   <= recording_r;
         sample_r <= sample_r + 1'b1;
@@ -112,6 +121,7 @@ module gmb_ingress_lane
   logic    [WORD_POSITION_WIDTH-1:0] sample_phase;
   logic    [      CHANNEL_WIDTH-1:0] done_channel;
   logic                              first_word;
+  logic    [  RESUME_SKIP_WIDTH-1:0] skip_left_r;
   sample_t                           corrected    [CHANNELS_PER_SLICE];
   sample_t                           stored_r     [CHANNELS_PER_SLICE] [STORED_SAMPLES];
   word_t                             word_nxt;
@@ -160,7 +170,17 @@ module gmb_ingress_lane
     word_nxt[SAMPLE_WIDTH*STORED_SAMPLES+:SAMPLE_WIDTH] = corrected[done_channel];
   end
 
-  assign word_ready = select_valid_r && !i_dead[done_channel];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_window_start) begin
+      skip_left_r <= '0;
+    end else if (i_resume) begin
+      skip_left_r <= RESUME_SKIP_WIDTH'(RESUME_SKIP);
+    end else if (select_valid_r && skip_left_r != '0) begin
+      skip_left_r <= skip_left_r - 1'b1;
+    end
+  end
+
+  assign word_ready = select_valid_r && skip_left_r == '0 && !i_dead[done_channel];
 
   // ==========================================================================
   // Word output
@@ -201,6 +221,10 @@ module gmb_ingress_lane
   a_one_word_per_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       word_ready |-> delay_r == '0 && !word_valid_r);
+
+  a_resume_while_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resume |-> open_r && recording_r && !select_valid_r && !i_window_start);
 
   a_word_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_word_valid |=> !o_word_valid);

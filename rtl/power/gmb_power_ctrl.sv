@@ -34,8 +34,10 @@ module gmb_power_ctrl
     output logic          [   NUM_SLICES-1:0] o_compute_en,
     output logic          [   NUM_SLICES-1:0] o_wake,
     output window_id_t                        o_wake_window,
-    output sample_index_t                     o_wake_sample [NUM_SLICES],
-    output logic                              o_wake_valid
+    output sample_index_t                     o_wake_sample  [NUM_SLICES],
+    output logic                              o_wake_valid,
+    output sample_index_t                     o_resume_sample[NUM_SLICES],
+    output logic          [   NUM_SLICES-1:0] o_resume
 );
 
   // Two slices per pass keep the publish inside the two periods after the
@@ -53,6 +55,7 @@ module gmb_power_ctrl
   localparam int TAIL_LIMIT = 2 * CYCLES_PER_PERIOD;
   localparam int TAIL_WIDTH = $clog2(TAIL_LIMIT + 1);
   localparam int PUBLISH_LATENCY = PASSES + 4;
+  localparam int PUBLISH_LIMIT = CYCLES_PER_PERIOD + 7;
   localparam int WAKE_CHECK_LATENCY = 2 * CYCLES_PER_PERIOD - 2;
   localparam logic [SLOT_WIDTH-1:0] LAST_SLOT = SLOT_WIDTH'(CYCLES_PER_PERIOD - 1);
 
@@ -69,6 +72,12 @@ module gmb_power_ctrl
 
   if (PUBLISH_LATENCY + 1 > WAKE_CHECK_LATENCY) begin : g_bad_latency
     $error("gmb_power_ctrl: the wake samples would be published after the first wake check");
+  end
+
+  // The record comes in slot 1 of period 240 and the stop decision needs
+  // the samples by slot 7 of period 241.
+  if (1 + PUBLISH_LATENCY > PUBLISH_LIMIT) begin : g_bad_publish
+    $error("gmb_power_ctrl: the wake samples would be published after slot 7 of period 241");
   end
 
   // ==========================================================================
@@ -202,17 +211,33 @@ module gmb_power_ctrl
   // Wake samples
   // ==========================================================================
 
-  // f_k = floor(A / 256) + 1 and w_k = max(f_k - WAKE_LEAD, 0)
-  sample_index_t staged_r  [NUM_SLICES];
+  // f_k = floor(A / 256) + 1 and w_k = max(f_k - WAKE_LEAD, 0). The resume
+  // point R_k = w_k - RECORD_LEAD of a slice with w_k >= RESUME_WAKE is taken
+  // from the quotient, beside f_k and not after it.
+  sample_index_t staged_r       [NUM_SLICES];
+  sample_index_t staged_resume_r[NUM_SLICES];
   logic          publish_r;
-  sample_index_t lane_wake [     LANES];
+  sample_index_t lane_wake      [     LANES];
+  sample_index_t lane_resume    [     LANES];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_wake
+    logic [FIRST_WIDTH-1:0] quotient;
     logic [FIRST_WIDTH-1:0] first;
     logic                   never;
+    logic                   late_wake;
 
-    assign first = FIRST_WIDTH'(product_r[lane] >> APERTURE_SHIFT) + 1'b1;
-    assign never = product_dead_r[lane] || skip_r || first >= FIRST_WIDTH'(length_r);
+    assign quotient  = FIRST_WIDTH'(product_r[lane] >> APERTURE_SHIFT);
+    assign first     = quotient + 1'b1;
+    assign never     = product_dead_r[lane] || skip_r || first >= FIRST_WIDTH'(length_r);
+    assign late_wake = quotient >= FIRST_WIDTH'(RESUME_WAKE + WAKE_LEAD - 1);
+
+    always_comb begin
+      if (never || !late_wake) begin
+        lane_resume[lane] = '0;
+      end else begin
+        lane_resume[lane] = sample_index_t'(quotient - FIRST_WIDTH'(RECORD_LEAD + WAKE_LEAD - 1));
+      end
+    end
 
     always_comb begin
       if (never) begin
@@ -228,7 +253,8 @@ module gmb_power_ctrl
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_stage
     always_ff @(posedge i_clk) begin
       if (product_valid_r && product_slice_r[k%LANES] == slice_index_t'(k)) begin
-        staged_r[k] <= lane_wake[k%LANES];
+        staged_r[k]        <= lane_wake[k%LANES];
+        staged_resume_r[k] <= lane_resume[k%LANES];
       end
     end
   end
@@ -242,7 +268,8 @@ module gmb_power_ctrl
   end
 
   // Published samples hold until the next window's publish
-  sample_index_t wake_sample_r[NUM_SLICES];
+  sample_index_t wake_sample_r  [NUM_SLICES];
+  sample_index_t resume_sample_r[NUM_SLICES];
   window_id_t    record_window_r;
   window_id_t    wake_window_r;
 
@@ -255,12 +282,14 @@ module gmb_power_ctrl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < NUM_SLICES; k++) begin
-        wake_sample_r[k] <= NEVER_WAKE;
+        wake_sample_r[k]   <= NEVER_WAKE;
+        resume_sample_r[k] <= '0;
       end
       wake_window_r <= '0;
     end else if (publish_r) begin
       for (int k = 0; k < NUM_SLICES; k++) begin
-        wake_sample_r[k] <= staged_r[k];
+        wake_sample_r[k]   <= staged_r[k];
+        resume_sample_r[k] <= staged_resume_r[k];
       end
       wake_window_r <= record_window_r;
     end
@@ -379,31 +408,71 @@ module gmb_power_ctrl
 
   assign tail = (tail_left_r != '0);
 
-  // A slice that never wakes stops recording from the tick of period
-  // WAKE_PERIOD. Its lane is idle in that cycle, because words are written
-  // in slot 8, and it runs again for the tail to close its window.
-  logic [NUM_SLICES-1:0] sleep_pending_r;
+  // The samples held before the current window's publish are the previous
+  // window's or the reset values, so a stop is decided only on samples
+  // published in this window.
+  logic published_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_window_start) begin
+      published_r <= 1'b0;
+    end else if (wake_valid_r) begin
+      published_r <= 1'b1;
+    end
+  end
+
+  // The period after the current one, for the resume compare in slot 8
+  logic [PERIOD_WIDTH-1:0] next_period_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_tick && i_recording) begin
+      next_period_r <= i_period + 1'b1;
+    end
+  end
+
+  // Slices that never wake, and slices with a resume point, stop recording
+  // from the tick of period WAKE_PERIOD. Their lanes are idle in that cycle,
+  // because words are written in slot 8.
+  logic                  stop_slot;
+  logic                  stop_check;
+  logic [NUM_SLICES-1:0] pause;
+  logic [NUM_SLICES-1:0] late;
+  logic [NUM_SLICES-1:0] resume_nxt;
   logic [NUM_SLICES-1:0] asleep_r;
+  logic [NUM_SLICES-1:0] resume_pending_r;
+  logic [NUM_SLICES-1:0] resume_r;
   logic [NUM_SLICES-1:0] record_en;
+
+  assign stop_slot  = i_recording && wake_check && i_period == PERIOD_WIDTH'(WAKE_PERIOD - 1);
+  assign stop_check = published_r && stop_slot;
+
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_resume_check
+    assign late[k] = (resume_sample_r[k] != '0);
+    assign pause[k] = late[k] || wake_sample_r[k] == NEVER_WAKE;
+    assign resume_nxt[k] = resume_pending_r[k] && wake_check &&
+        next_period_r == PERIOD_WIDTH'(resume_sample_r[k]);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sleep_pending_r <= '0;
-      asleep_r        <= '0;
+      asleep_r         <= '0;
+      resume_pending_r <= '0;
+      resume_r         <= '0;
     end else begin
       for (int k = 0; k < NUM_SLICES; k++) begin
-        if (wake_valid_r) begin
-          sleep_pending_r[k] <= (wake_sample_r[k] == NEVER_WAKE);
-        end else if (wake_check) begin
-          sleep_pending_r[k] <= 1'b0;
-        end
-
-        if (!i_recording) begin
+        if (!i_recording || resume_nxt[k]) begin
           asleep_r[k] <= 1'b0;
-        end else if (wake_check && sleep_pending_r[k]) begin
+        end else if (stop_check && pause[k]) begin
           asleep_r[k] <= 1'b1;
         end
+
+        if (resume_nxt[k]) begin
+          resume_pending_r[k] <= 1'b0;
+        end else if (stop_check && late[k]) begin
+          resume_pending_r[k] <= 1'b1;
+        end
       end
+      resume_r <= resume_nxt;
     end
   end
 
@@ -417,12 +486,14 @@ module gmb_power_ctrl
   // Outputs
   // ==========================================================================
 
-  assign o_record_en   = record_en;
-  assign o_compute_en  = compute_en_r;
-  assign o_wake        = wake_r;
-  assign o_wake_window = wake_window_r;
-  assign o_wake_sample = wake_sample_r;
-  assign o_wake_valid  = wake_valid_r;
+  assign o_record_en     = record_en;
+  assign o_compute_en    = compute_en_r;
+  assign o_wake          = wake_r;
+  assign o_wake_window   = wake_window_r;
+  assign o_wake_sample   = wake_sample_r;
+  assign o_wake_valid    = wake_valid_r;
+  assign o_resume_sample = resume_sample_r;
+  assign o_resume        = resume_r;
 
   // ==========================================================================
   // Assertions
@@ -440,11 +511,14 @@ module gmb_power_ctrl
   a_wake_valid_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wake_valid |=> !o_wake_valid);
 
-  a_asleep_only_never :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (asleep_r & pending_r) == '0);
+  a_published_by_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_slot |-> published_r);
 
   a_woken_before_next_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> pending_r == '0);
+
+  a_no_resume_at_window_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> resume_pending_r == '0);
 
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_slice_checks
     a_wake_at_tick :
@@ -460,6 +534,18 @@ module gmb_power_ctrl
 
     a_handover_while_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) handover[k] |-> open_r[k] != '0);
+
+    a_resume_before_wake :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(asleep_r[k] && wake_nxt[k]));
+
+    a_resume_at_tick :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_resume[k] |-> i_tick && o_record_en[k] && i_recording &&
+        i_period == PERIOD_WIDTH'(o_resume_sample[k]));
+
+    a_resume_after_stop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_resume[k] |-> o_resume_sample[k] > sample_index_t'(WAKE_PERIOD));
 
     a_valid_while_clocked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_valid[k] |-> o_compute_en[k]);

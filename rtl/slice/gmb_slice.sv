@@ -24,15 +24,17 @@ module gmb_slice
     input  logic                                  i_wake,
     input  window_id_t                            i_wake_window,
     input  sample_index_t                         i_wake_sample,
+    input  logic                                  i_resume,
+    input  sample_index_t                         i_resume_sample,
     // Record and bank of the window
     input  record_t                               i_record,
     input  logic                                  i_record_valid,
     input  logic                                  i_skip,
     input  sample_index_t                         i_length,
     input  logic          [      PITCH_WIDTH-1:0] i_pitch,
-    input  logic          [      REMAP_WIDTH-1:0] i_remap       [CHANNELS_PER_SLICE],
-    input  logic signed   [     SAMPLE_WIDTH-1:0] i_offset      [CHANNELS_PER_SLICE],
-    input  logic                                  i_dead        [CHANNELS_PER_SLICE],
+    input  logic          [      REMAP_WIDTH-1:0] i_remap        [CHANNELS_PER_SLICE],
+    input  logic signed   [     SAMPLE_WIDTH-1:0] i_offset       [CHANNELS_PER_SLICE],
+    input  logic                                  i_dead         [CHANNELS_PER_SLICE],
     // Captured beat of the stream
     input  logic                                  i_beat_valid,
     input  logic          [   AFE_DATA_WIDTH-1:0] i_beat,
@@ -82,20 +84,22 @@ module gmb_slice
   gmb_ingress_lane #(
       .SLICE_INDEX(SLICE_INDEX)
   ) u_lane (
-      .i_clk         (record_clk),
-      .i_rst_n       (i_rst_n),
-      .i_beat_valid  (i_beat_valid),
-      .i_beat        (i_beat),
-      .i_missing     (i_missing),
-      .i_window_start(i_window_start),
-      .i_recording   (i_recording),
-      .i_remap       (i_remap),
-      .i_offset      (i_offset),
-      .i_dead        (i_dead),
-      .o_word_valid  (word_valid),
-      .o_word_channel(word_channel),
-      .o_word_index  (word_index),
-      .o_word        (word)
+      .i_clk          (record_clk),
+      .i_rst_n        (i_rst_n),
+      .i_beat_valid   (i_beat_valid),
+      .i_beat         (i_beat),
+      .i_missing      (i_missing),
+      .i_window_start (i_window_start),
+      .i_recording    (i_recording),
+      .i_resume       (i_resume),
+      .i_resume_sample(i_resume_sample),
+      .i_remap        (i_remap),
+      .i_offset       (i_offset),
+      .i_dead         (i_dead),
+      .o_word_valid   (word_valid),
+      .o_word_channel (word_channel),
+      .o_word_index   (word_index),
+      .o_word         (word)
   );
 
   logic                                 dly_valid;
@@ -130,6 +134,8 @@ module gmb_slice
       .i_window_start  (i_window_start),
       .i_wake          (i_wake),
       .i_wake_sample   (i_wake_sample),
+      .i_resume        (i_resume),
+      .i_resume_sample (i_resume_sample),
       .i_word_valid    (word_valid),
       .i_word_channel  (word_channel),
       .i_word_index    (word_index),
@@ -278,6 +284,9 @@ module gmb_slice
   a_compute_quiet_when_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_compute_en |-> !o_acc_valid && o_issue_count == '0 && !o_fault_event && !bank_read);
+
+  a_resume_with_clock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resume |-> i_record_en && i_tick);
 
   a_wake_with_clock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
