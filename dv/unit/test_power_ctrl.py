@@ -23,6 +23,7 @@ READ_LAG = 272
 RECORD_DEADLINE = 240
 WAKE_PERIOD = RECORD_DEADLINE + 2
 WAKE_LEAD = 16
+RECORD_LEAD = 264
 NEVER_WAKE = 0x7FFF
 SAMPLE_BITS = 15
 EDGE_BITS = 16
@@ -74,6 +75,23 @@ class Window:
     @property
     def end_cycle(self):
         return self.tick_cycle(self.length + READ_LAG)
+
+    @property
+    def publish_limit(self):
+        """Slot 7 of period 241, the last cycle for wake_valid."""
+        return self.tick_cycle(WAKE_PERIOD - 1) + 7
+
+    def resume_points(self):
+        return [resume_point(w) for w in self.expected]
+
+
+def resume_point(wake):
+    """R_k of the recording schedule: w_k - RECORD_LEAD when that lies past
+    WAKE_PERIOD, otherwise 0, and 0 for a slice that never wakes."""
+    if wake is None:
+        return 0
+    start = max(0, wake - RECORD_LEAD)
+    return start if start > WAKE_PERIOD else 0
 
 
 def expected_wakes(window, slices):
@@ -165,6 +183,12 @@ class Bench:
         self.dropped_beats = set()
         self.asleep_cycles = 0
         self.tail_cycles = 0
+        self.published_resume = [0] * slices
+        self.resumes_seen = []
+        self.paused_slices = set()
+        self.paused_computing = 0
+        self.reset_enables_checked = 0
+        self.previous_reset = False
 
     # ------------------------------------------------------------------------
     # Window control
@@ -296,41 +320,71 @@ class Bench:
                 window = inputs["window"]
                 assert int(dut.wake_window.value) == window.ident, f"cycle {cycle}: wake window"
 
-        # Recording clock: off from period 242 in a slice that never wakes,
-        # then on again from the fall of recording to the first beat
+        # Recording clock: off from period 242 in a slice that never wakes
+        # or has a resume point, on again at the tick of period R_k or at the
+        # fall of recording, and on from the fall of recording to the first
+        # beat. Only samples published in the current window stop a slice.
         record_en = int(dut.record_en.value)
+        resume = int(dut.resume.value)
         window = inputs["window"]
         for k in range(self.slices):
+            expected_resume = 0
             if inputs["recording"]:
-                asleep = (window is not None and self.published_window is window
-                          and window.expected[k] is None and cycle >= window.tick_cycle(WAKE_PERIOD))
+                asleep = False
+                if window is not None and self.published_window is window:
+                    point = window.resume_points()[k]
+                    stopped = window.expected[k] is None or point != 0
+                    restart = window.tick_cycle(point) if point else None
+                    asleep = (stopped and cycle >= window.tick_cycle(WAKE_PERIOD)
+                              and (restart is None or cycle < restart))
+                    expected_resume = int(restart is not None and cycle == restart)
                 self.record_en[k] = int(not asleep)
                 self.asleep_cycles += int(asleep)
+                if asleep and window.expected[k] is not None:
+                    self.paused_slices.add((window.ident, k))
+                    self.paused_computing += self.compute_en[k]
             else:
                 self.record_en[k] = int(self.tail_left > 0)
                 self.tail_cycles += int(self.tail_left > 0)
             assert (record_en >> k) & 1 == self.record_en[k], (
                 f"cycle {cycle}: slice {k} record enable {(record_en >> k) & 1}, expected {self.record_en[k]}")
+            assert (resume >> k) & 1 == expected_resume, (
+                f"cycle {cycle}: slice {k} resume {(resume >> k) & 1}, expected {expected_resume}")
+            if expected_resume:
+                self.resumes_seen.append((window.ident, k, window.resume_points()[k]))
+
+        # Enables low from the second cycle of a reset
+        if inputs["reset"] and self.previous_reset:
+            assert record_en == 0 and compute_en == 0, f"cycle {cycle}: enable high in reset"
+            self.reset_enables_checked += 1
+        self.previous_reset = inputs["reset"]
 
         samples = int(dut.wake_sample.value)
         values = [(samples >> (SAMPLE_BITS * k)) & NEVER_WAKE for k in range(self.slices)]
+        points = split(int(dut.resume_sample.value), self.slices, SAMPLE_BITS)
         if int(dut.wake_valid.value):
             window = self.current()
             assert window is not None and not inputs["reset"], f"cycle {cycle}: wake valid outside a window"
-            assert window.record_valid_cycle < cycle <= window.tick_cycle(WAKE_PERIOD), (
-                f"cycle {cycle}: wake valid outside the deadline periods")
+            assert window.record_valid_cycle < cycle <= window.publish_limit, (
+                f"cycle {cycle}: wake valid outside slot 2 of period 240 to slot 7 of period 241")
             assert self.publish_cycle is None or self.publish_cycle < window.record_valid_cycle, (
                 f"cycle {cycle}: second wake valid in one window")
             expected = [NEVER_WAKE if w is None else w for w in window.expected]
             assert values == expected, f"cycle {cycle}: wake samples {values}, expected {expected}"
+            expected_points = window.resume_points()
+            assert points == expected_points, f"cycle {cycle}: resume points {points}, expected {expected_points}"
             self.publish_cycle = cycle
             self.published = values
+            self.published_resume = expected_points
             self.published_window = window
             for k, w in enumerate(window.expected):
                 if w is not None:
                     self.scheduled[k][window.tick_cycle(w + WAKE_PERIOD)] = window
         elif self.published is not None and not inputs["reset"]:
             assert values == self.published, f"cycle {cycle}: wake samples changed between publishes"
+        if not int(dut.wake_valid.value) and not inputs["reset"]:
+            assert points == self.published_resume, (
+                f"cycle {cycle}: resume points {points}, expected {self.published_resume}")
 
         for k in range(self.slices):
             if self.offered[k] is not None and self.offered[k][1]:
@@ -353,6 +407,7 @@ class Bench:
                 self.partials[k].clear()
                 self.scheduled[k] = {c: w for c, w in self.scheduled[k].items() if c <= cycle}
             self.published = None
+            self.published_resume = [0] * self.slices
             window = self.current()
             if window is not None and cycle < window.end_cycle:
                 window.aborted = True
@@ -565,6 +620,137 @@ async def trigger_after_reset(dut):
     assert sum(bench.wakes_seen) == sum(1 for x in window.expected if x is not None)
 
 
+def full_window(slices, length, fnumber, pitch, **options):
+    return Window(length=length, fnumber=fnumber, pitch=pitch,
+                  dead=np.zeros(slices * CHANNELS_PER_SLICE, dtype=bool), **options)
+
+
+def example_window(slices):
+    """Worked example of the recording schedule: F-number 1 (16 in the
+    record's fixed point), PITCH 256 and no dead channel."""
+    return full_window(slices, 2048, 16, 256)
+
+
+@cocotb.test()
+async def resume_schedule(dut):
+    """Resume points and recording clock runs over back-to-back windows.
+
+    The worked example comes first after reset. The second window follows
+    at the tick of period W + 272 and wakes every slice early, so a resume
+    point of the first window must not stop a slice in the second. The
+    third window puts the outermost slice at wake samples 506 or 507, and
+    a random one follows."""
+    slices = channels() // CHANNELS_PER_SLICE
+    n_channels = slices * CHANNELS_PER_SLICE
+    rng = random.Random(simulation.seed() + 5)
+    bench = Bench(dut, slices, rng)
+    bench.reset_cycles = reset_span(0, 4)
+
+    example = example_window(slices)
+    early = full_window(slices, 512, 8, 16)
+    # f_0 = floor(F * e * pitch / 256) + 1 with e = N - 1 - 2 g for the
+    # nearest live channel g of slice 0. Channels above g are made dead
+    # where no record of F >= 8 reaches the sample with g = 7.
+    def boundary_window(first):
+        for nearest in range(CHANNELS_PER_SLICE - 1, -1, -1):
+            edge = n_channels - 1 - 2 * nearest
+            for fnumber in range(8, 256):
+                for pitch in range(16, 4096):
+                    if (fnumber * edge * pitch) // 256 + 1 == first:
+                        window = full_window(slices, 1024, fnumber, pitch)
+                        window.dead[nearest + 1:CHANNELS_PER_SLICE] = True
+                        return window
+        raise AssertionError(f"no record gives f_0 = {first}")
+
+    boundary_507 = boundary_window(507 + WAKE_LEAD)
+    boundary_506 = boundary_window(506 + WAKE_LEAD)
+    random_long = random_window(rng, slices, length=rng.choice([1024, 1536, 2048]))
+    random_long.fnumber = rng.randint(16, 48)
+    windows = [example, early, boundary_507, boundary_506, random_long]
+    for window in windows[1:]:
+        window.gap = 0
+    random_long.gap = rng.randint(1, 30)
+    bench.plan(windows, first_accept=rng.randint(5, 30))
+
+    # Independent of the model: the figures of the worked example
+    if slices == 8:
+        assert example.expected[0] == 769 and example.expected[1] == 513
+        assert example.resume_points()[:2] == [505, 249]
+        assert example.resume_points()[6:] == [249, 505]
+        assert example.resume_points()[2:6] == [0, 0, 0, 0]
+    assert boundary_507.expected[0] == 507 and boundary_507.resume_points()[0] == 243
+    assert boundary_506.expected[0] == 506 and boundary_506.resume_points()[0] == 0
+    assert all(point == 0 for point in early.resume_points())
+    assert 0 in early.expected
+
+    await run_bench(dut, bench, windows[-1].end_cycle + 300)
+    summary(dut, bench)
+    expected = [(w.ident, k, point) for w in windows for k, point in enumerate(w.resume_points()) if point]
+    assert sorted(bench.resumes_seen) == sorted(expected), f"resumes {bench.resumes_seen}, expected {expected}"
+    assert (2, 0, 243) in bench.resumes_seen
+    if slices == 8:
+        assert (0, 0, 505) in bench.resumes_seen and (0, 1, 249) in bench.resumes_seen
+    phases = {point % 8 for _, _, point in expected}
+    dut._log.info(f"resume points {expected}, phases {sorted(phases)}")
+    assert sum(bench.wakes_seen) == sum(1 for w in windows for x in w.expected if x is not None)
+
+
+@cocotb.test()
+async def drain_across_pause(dut):
+    """The older window's last handover is held until 20 periods after the
+    newer window has stopped a slice's recording clock at period 242."""
+    slices = channels() // CHANNELS_PER_SLICE
+    rng = random.Random(simulation.seed() + 6)
+    bench = Bench(dut, slices, rng)
+    bench.reset_cycles = reset_span(0, 3)
+    older = full_window(slices, 256, 8, 16, hold_last=PERIOD * (WAKE_PERIOD + 20))
+    newer = example_window(slices)
+    bench.plan([older, newer], first_accept=15)
+    assert all(x is not None for x in older.expected)
+    assert any(newer.resume_points())
+    await run_bench(dut, bench, newer.end_cycle + 300)
+    summary(dut, bench)
+    assert bench.max_open == 2, "no slice held two windows at once"
+    assert bench.paused_computing > 0, "no compute clock ran while its slice was paused"
+    assert sum(bench.handovers) == 2 * slices
+    assert len(bench.resumes_seen) == sum(1 for point in newer.resume_points() if point)
+
+
+@cocotb.test()
+async def reset_while_paused(dut):
+    """Reset while slices are paused, then a trigger in the first cycle after
+    reset that records a window with its own resume points."""
+    slices = channels() // CHANNELS_PER_SLICE
+    rng = random.Random(simulation.seed() + 7)
+    bench = Bench(dut, slices, rng)
+    first = example_window(slices)
+    bench.plan([first], first_accept=12)
+    points = [point for point in first.resume_points() if point]
+    assert points, "the first window pauses no slice"
+    pause_end = min(points)
+    reset_at = first.tick_cycle(WAKE_PERIOD + (pause_end - WAKE_PERIOD) // 2) + rng.randrange(PERIOD)
+    reset_length = 6
+    bench.reset_cycles = reset_span(0, 3) | reset_span(reset_at, reset_length)
+
+    # A window whose resume points differ from the first
+    second = full_window(slices, 1536, 12, 256)
+    second_accept = reset_at + reset_length
+    bench.windows.append(second)
+    second.accept = second_accept
+    second.start = second_accept + 1 + (-(second_accept + 1)) % PERIOD
+    second.ident = 0
+    second.expected = expected_wakes(second, slices)
+    assert any(second.resume_points()) and second.resume_points() != first.resume_points()
+
+    await run_bench(dut, bench, second.end_cycle + 300)
+    summary(dut, bench)
+    assert first.aborted
+    assert bench.reset_enables_checked >= reset_length - 1
+    resumed = [(k, point) for ident, k, point in bench.resumes_seen]
+    expected = [(k, point) for k, point in enumerate(second.resume_points()) if point]
+    assert resumed == expected, f"resumes {resumed}, expected only the second window's {expected}"
+
+
 # ============================================================================
 # Runner
 # ============================================================================
@@ -598,8 +784,12 @@ CASES = [
     ("bf64", "drain_overlaps_wake"),
     ("bf64", "reset_mid_window"),
     ("bf64", "trigger_after_reset"),
+    ("bf64", "resume_schedule"),
+    ("bf64", "drain_across_pause"),
+    ("bf64", "reset_while_paused"),
     ("bf128", "wake_schedule"),
     ("bf128", "never_wake"),
+    ("bf128", "resume_schedule"),
 ]
 
 
