@@ -159,12 +159,17 @@ corruption or hang.
        SYNTH_TOP=gmb_bf64``, so the measured form is kept until that path
        has margin.
    * - K34
-     - The recording schedule and the memory clocks of the design
-       specification (sections Recording schedule and Memories and data
-       registers) are not built. Slices still record from the trigger unless
-       they never wake, the RAMs take every core clock edge, and the tests,
-       unit cases, cover points C20 to C24 and the extended proof that the
-       verification plan lists for them are not written.
+     - The recording schedule of the design specification (section
+       Recording schedule) is built in the power controller, the ingress
+       lane and the buffer write pointer, but the read scheduler does not
+       yet fault a read of a word before the resume point, and the memory
+       clocks (section Memories and data registers) are not built, so the
+       RAMs take every core clock edge. The top-level tests, the unit cases
+       ``resume_point`` and ``ram_clock_gate``, cover points C20, C21, C23
+       and C24 and the extended proof that the verification plan lists for
+       them are not written. The top-level power tests compare the
+       recording clock runs with a model that does not yet pause late
+       slices.
      - The specification was written ahead of the RTL. The power figures
        of the README and of the power unit document describe the design
        without them.

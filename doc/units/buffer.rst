@@ -160,6 +160,8 @@ types are those of ``gmb_pkg``.
    ``i_window_start``        in    1         pulse with the tick of period 0, write pointer restart
    ``i_wake``                in    1         wake pulse of the compute clock
    ``i_wake_sample``         in    15        ``w_k``, read in the cycle of ``i_wake``
+   ``i_resume``              in    1         tick of period ``R_k``, write pointer placed at ``R_k``
+   ``i_resume_sample``       in    15        ``R_k``, held from the wake publish
    ``i_word_valid``          in    1         lane word, slot 8
    ``i_word_channel``        in    3         channel of the word
    ``i_word_index``          in    12        word index ``k`` (checked by assertion)
@@ -240,27 +242,29 @@ The concurrent assertions in the table below are compiled in simulation.
 
 .. table:: Buffer and scheduler assertions
 
-   ============================ ===============================================================
-   Assertion                    Property
-   ============================ ===============================================================
-   ``a_one_access_per_cycle``   no bank has a read and a write in one cycle
-   ``a_write_in_write_slot``    words are written only in slot 8
-   ``a_write_order``            the word's channel and index match the write pointer
-   ``a_tick_in_slot_zero``      the tick and slot 0 coincide
-   ``a_window_start_at_tick``   ``i_window_start`` comes with a tick
-   ``a_issue_held``             no transfer is offered while the issue stage holds one
-   ``a_backlog_count``          the backlog count stays within its depth
-   ``a_no_third_event``         at most two fault events meet in one cycle
-   ``a_engine_hold``            the issue stage holds under ``i_eng_stop``
-   ``a_request_held``           a stopped request stays valid and unchanged
-   ``a_read_in_channel_slot``   a bank read happens in the slot of its channel
-   ``a_read_address_range``     base bank below 3, base row below 22
-   ``a_metadata_issued``        no issue metadata is overwritten before it leaves
-   ``a_fault_with_transfer``    ``o_eng_fault`` is high only with ``o_eng_valid``
-   ``c_late_request``           cover: a request accepted after its slot
-   ``c_backlog_used``           cover: a transfer enters the backlog
-   ``c_backlog_overflow``       cover: a transfer finds the backlog full
-   ============================ ===============================================================
+   ================================= ===============================================================
+   Assertion                         Property
+   ================================= ===============================================================
+   ``a_one_access_per_cycle``        no bank has a read and a write in one cycle
+   ``a_write_in_write_slot``         words are written only in slot 8
+   ``a_write_order``                 the word's channel and index match the write pointer
+   ``a_resume_at_tick``              a resume comes with a tick
+   ``a_pointer_placed_before_write`` the resume split ends before the write slot
+   ``a_tick_in_slot_zero``           the tick and slot 0 coincide
+   ``a_window_start_at_tick``        ``i_window_start`` comes with a tick
+   ``a_issue_held``                  no transfer is offered while the issue stage holds one
+   ``a_backlog_count``               the backlog count stays within its depth
+   ``a_no_third_event``              at most two fault events meet in one cycle
+   ``a_engine_hold``                 the issue stage holds under ``i_eng_stop``
+   ``a_request_held``                a stopped request stays valid and unchanged
+   ``a_read_in_channel_slot``        a bank read happens in the slot of its channel
+   ``a_read_address_range``          base bank below 3, base row below 22
+   ``a_metadata_issued``             no issue metadata is overwritten before it leaves
+   ``a_fault_with_transfer``         ``o_eng_fault`` is high only with ``o_eng_valid``
+   ``c_late_request``                cover: a request accepted after its slot
+   ``c_backlog_used``                cover: a transfer enters the backlog
+   ``c_backlog_overflow``            cover: a transfer finds the backlog full
+   ================================= ===============================================================
 
 7 Verification
 ==============

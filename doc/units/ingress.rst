@@ -100,6 +100,8 @@ because the top level routes stream ``SLICE_INDEX / 2`` to ``i_beat``.
    ``i_missing``           in    1       missing flag of that stream
    ``i_window_start``      in    1       pulse with the tick of period 0
    ``i_recording``         in    1       a window records
+   ``i_resume``            in    1       tick of period ``R_k``, first cycle after a pause
+   ``i_resume_sample``     in    15      ``R_k``, held from the wake publish
    ``i_remap[c]``          in    4       ``CHANNEL[g].lane`` of the bound bank
    ``i_offset[c]``         in    14      ``CHANNEL[g].offset``, signed
    ``i_dead[c]``           in    1       ``CHANNEL[g].dead``
@@ -140,6 +142,22 @@ its sample count at ``i_window_start`` and takes a beat only when
 ``i_recording`` was high at its tick, so the last word written in a window
 is the one completed in period ``W + 271``.
 
+4.3 Resume after a pause
+------------------------
+
+A slice that wakes late pauses its recording clock from period 242 to its
+resume point ``R_k`` (Design Specification, section Recording schedule).
+The lane stops idle, because it wrote its last word in slot 8 of period
+241. In the tick cycle of period ``R_k`` the clock runs again and
+``i_resume`` is high. The lane then loads its sample count with ``R_k``, so
+the beat of that period is taken as sample ``R_k``, and it forms but does
+not write the words completed in periods ``R_k`` to ``R_k + 6``. Those words
+still hold samples from before the pause. From period ``R_k + 7`` on one
+word is written per period, so word ``k`` of channel ``c`` is written
+exactly when ``8 k - c >= R_k``. The buffer write pointer is placed at the
+bank and row of word ``R_k >> 3`` in the same period (Power Controller and
+Slice Clocking, section Recording clock).
+
 5 Assertions
 ============
 
@@ -160,6 +178,7 @@ checked only for beats that the lane takes.
    ``a_event_with_beat``     a missing event comes with the beat valid and the missing flag
    ``a_extra_with_beat``     an extra count comes with a present beat
    ``a_one_word_per_period`` the lane never forms a second word before the first is written
+   ``a_resume_while_open``   a resume comes in an open, recording window with no sample in flight
    ``a_word_pulse``          ``o_word_valid`` lasts one cycle
    ``a_beat_spacing``        a beat taken while recording is followed by no beat for a period
    ========================= ==================================================================

@@ -10,9 +10,10 @@ Power Controller and Slice Clocking
 ========
 
 ``gmb_power_ctrl`` runs on the core clock and drives two clock-gate enables
-per slice. The recording clock of a slice runs while a window records, and stops early
-in a slice that never wakes in the window.
-The compute clock of slice ``k`` starts at the slice's wake and stops once
+per slice. The recording clock of a slice runs while a window records. It
+pauses from period 242 to the slice's resume point ``R_k`` in a slice that
+wakes late, and stops from period 242 in a slice that never wakes in the
+window. The compute clock of slice ``k`` starts at the slice's wake and stops once
 its slice accumulator has handed the last partial of the window to the
 cascade node. Clocks, wake rule and the recursion start at depth are given
 in the Design Specification, section Power. Each slice contains its two gates
@@ -31,17 +32,24 @@ cycle in a three-stage pipeline:
    D        ``F * PITCH`` registered, window length and skip flag kept
    D + 1    nearest live channel and its ``|2 g - N + 1|`` for two slices
    D + 2    aperture product ``A = |2 g - N + 1| * F * PITCH``
-   D + 3    ``f_k = (A >> 8) + 1``, ``w_k`` or ``NEVER_WAKE`` staged
+   D + 3    ``f_k = (A >> 8) + 1``, ``w_k`` or ``NEVER_WAKE`` and ``R_k`` staged
    ======== =================================================================
+
+The resume point is formed beside ``f_k`` from the quotient ``q = A >> 8``
+rather than from ``w_k``, so it adds no adder to the path. It is
+``q - 279`` (``w_k - 264``) when ``q >= 522`` (``w_k >= 507``) and the slice
+wakes, and 0 otherwise.
 
 The nearest live channel is the highest live channel of a slice below the
 array centre and the lowest live channel of a slice above it, because no
 slice straddles the centre. A slice with every channel dead, a slice with
 ``f_k >= W`` and every slice of a skipped window get ``NEVER_WAKE``. The
-staged samples are published together, and ``o_wake_valid`` pulses in cycle
-``D + PASSES + 4``, where ``PASSES`` is half the slice count. That is cycle
-``D + 8`` in the small build and ``D + 12`` in the large one, before the
-first wake check in slot 8 of period 241.
+staged samples and resume points are published together, and
+``o_wake_valid`` pulses in cycle ``D + PASSES + 4``, where ``PASSES`` is
+half the slice count. That is cycle ``D + 8`` (slot 0 of period 241) in the
+small build and ``D + 12`` (slot 4) in the large one. An elaboration check
+refuses a slice count whose publish would come after slot 7 of period 241,
+where the stop decision needs it.
 
 2 Clock enables
 ===============
@@ -62,16 +70,32 @@ overlaps the next wake keeps the clock running.
 2.2 Recording clock
 -------------------
 
-``o_record_en[k]`` follows ``i_recording``, except in a slice whose wake
-sample is ``NEVER_WAKE``. Such a slice stops recording from the tick of
-period 242 (``o_wake_valid`` marks it, and the flag takes effect in slot 8 of
-period 241, after the lane's last write). Its lane and write pointer hold in
-an idle state until recording ends.
+``o_record_en[k]`` follows ``i_recording``, except in a slice that pauses.
+In slot 8 of period 241 the controller stops the recording clock of every
+slice whose wake sample is ``NEVER_WAKE`` or whose resume point is nonzero,
+from the tick of period 242. The lane wrote its last word of period 241 in
+that slot, so it stops idle. The decision uses only samples published in
+the current window. A flag set by ``o_wake_valid`` and cleared by
+``i_window_start`` and reset marks them, and without it no slice stops.
+
+A slice with a resume point keeps a pending resume. In slot 8 of every
+period the controller compares ``R_k`` with the next period (a register
+loaded with ``i_period + 1`` at each tick), so the enable rises and
+``o_resume[k]`` pulses in the tick cycle of period ``R_k``. A slice that
+never wakes stays stopped until ``i_recording`` falls. Reset clears the
+pause, the pending resume, the flag and the published resume points.
 
 When ``i_recording`` falls, the enable of every slice stays high until the
 first beat, that beat's cycle included, or for at most two periods. The
 ingress lane closes its window on that beat, so its state is correct when
 the clock stops and again when it restarts at the next acceptance.
+
+At ``o_resume`` the ingress lane loads its sample count with ``R_k`` and
+writes no word for the next seven periods, whose words still hold samples
+from before the pause. The buffer write pointer splits word ``R_k >> 3``
+into bank and row in three stages on the recording clock (``word_digits``,
+``word_place`` and ``wrap_row`` of ``gmb_pkg``) and is placed at phase
+``R_k mod 8`` and that bank and row in slot 3, before the write slot.
 
 3 Slice clock domains
 =====================
@@ -119,34 +143,37 @@ slice ``k``.
 
 .. table:: ``gmb_power_ctrl`` ports
 
-   ===================== ===== ================ ================================================
-   Port                  Dir   Width            Description
-   ===================== ===== ================ ================================================
-   ``i_tick``            in    1                period tick
-   ``i_slot``            in    4                slot, 0 to 8
-   ``i_period``          in    16               period of the newest window
-   ``i_window_start``    in    1                tick of period 0 (assertions only)
-   ``i_window_id``       in    2                identifier of the newest window
-   ``i_recording``       in    1                window control's recording
-   ``i_beat_valid``      in    1                ingress front's beat, slot 1
-   ``i_record_valid``    in    1                deadline pulse, slot 1 of period 240
-   ``i_fnumber``         in    8                record's F-number
-   ``i_skip``            in    1                the window is skipped
-   ``i_length``          in    15               ``W``
-   ``i_pitch``           in    12               ``PITCH`` of the bound bank
-   ``i_dead``            in    N                dead mask of the bound bank
-   ``i_acc_valid``       in    slices           accumulator valid of each slice
-   ``i_acc_stop``        in    slices           cascade node's stop to each slice
-   ``i_acc_last``        in    slices           last flag of each accumulator's tag
-   ``o_record_en``       out   slices           recording clock enables
-   ``o_compute_en``      out   slices           compute clock enables
-   ``o_wake``            out   slices           wake pulse, first enabled cycle
-   ``o_wake_window``     out   2                window identifier of the wake
-   ``o_wake_sample[k]``  out   slices x 15      ``w_k``, held between ``o_wake_valid`` pulses
-   ``o_wake_valid``      out   1                one pulse per window
-   ===================== ===== ================ ================================================
+   ====================== ===== ================ ================================================
+   Port                   Dir   Width            Description
+   ====================== ===== ================ ================================================
+   ``i_tick``             in    1                period tick
+   ``i_slot``             in    4                slot, 0 to 8
+   ``i_period``           in    16               period of the newest window
+   ``i_window_start``     in    1                tick of period 0 (assertions only)
+   ``i_window_id``        in    2                identifier of the newest window
+   ``i_recording``        in    1                window control's recording
+   ``i_beat_valid``       in    1                ingress front's beat, slot 1
+   ``i_record_valid``     in    1                deadline pulse, slot 1 of period 240
+   ``i_fnumber``          in    8                record's F-number
+   ``i_skip``             in    1                the window is skipped
+   ``i_length``           in    15               ``W``
+   ``i_pitch``            in    12               ``PITCH`` of the bound bank
+   ``i_dead``             in    N                dead mask of the bound bank
+   ``i_acc_valid``        in    slices           accumulator valid of each slice
+   ``i_acc_stop``         in    slices           cascade node's stop to each slice
+   ``i_acc_last``         in    slices           last flag of each accumulator's tag
+   ``o_record_en``        out   slices           recording clock enables
+   ``o_compute_en``       out   slices           compute clock enables
+   ``o_wake``             out   slices           wake pulse, first enabled cycle
+   ``o_wake_window``      out   2                window identifier of the wake
+   ``o_wake_sample[k]``   out   slices x 15      ``w_k``, held between ``o_wake_valid`` pulses
+   ``o_wake_valid``       out   1                one pulse per window, by slot 7 of period 241
+   ``o_resume_sample[k]`` out   slices x 15      ``R_k``, 0 for a slice that does not pause, held
+                                                 as ``o_wake_sample``
+   ``o_resume``           out   slices           tick cycle of period ``R_k``, with the enable
+   ====================== ===== ================ ================================================
 
-The published samples reset to ``NEVER_WAKE``. The fields of the record,
+The published samples reset to ``NEVER_WAKE`` and the resume points to 0. The fields of the record,
 the bank and the length are read only from ``i_record_valid`` to the
 publish, when the specification holds them stable.
 
@@ -157,32 +184,39 @@ The concurrent assertions in the table below are compiled in simulation.
 
 .. table:: Assertions of ``gmb_power_ctrl``
 
-   ============================== ===============================================================
-   Assertion                      Property
-   ============================== ===============================================================
-   ``a_publish_latency``          ``o_wake_valid`` follows ``i_record_valid`` after the latency
-   ``a_record_while_idle``        no deadline while a computation runs
-   ``a_wake_valid_pulse``         ``o_wake_valid`` lasts one cycle
-   ``a_asleep_only_never``        a slice that stopped recording has no pending wake
-   ``a_woken_before_next_window`` every wake has happened before the next window starts
-   ``a_wake_at_tick``             a wake falls on a tick, with its enable
-   ``a_wake_at_sample``           the wake period is ``w_k + 242``
-   ``a_two_windows_at_most``      a slice holds at most two open windows
-   ``a_handover_while_open``      a last handover comes only from a woken slice
-   ``a_valid_while_clocked``      accumulator valid only while the compute clock runs
-   ============================== ===============================================================
+   =============================== ===============================================================
+   Assertion                       Property
+   =============================== ===============================================================
+   ``a_publish_latency``           ``o_wake_valid`` follows ``i_record_valid`` after the latency
+   ``a_record_while_idle``         no deadline while a computation runs
+   ``a_wake_valid_pulse``          ``o_wake_valid`` lasts one cycle
+   ``a_published_by_stop``         the samples of the window are published by slot 8 of period 241
+   ``a_woken_before_next_window``  every wake has happened before the next window starts
+   ``a_no_resume_at_window_start`` no resume is pending when the next window starts
+   ``a_wake_at_tick``              a wake falls on a tick, with its enable
+   ``a_wake_at_sample``            the wake period is ``w_k + 242``
+   ``a_two_windows_at_most``       a slice holds at most two open windows
+   ``a_handover_while_open``       a last handover comes only from a woken slice
+   ``a_resume_before_wake``        a paused slice is never woken
+   ``a_resume_at_tick``            a resume falls on a tick of period ``R_k`` with its enable
+   ``a_resume_after_stop``         a resume point lies past period 242
+   ``a_valid_while_clocked``       accumulator valid only while the compute clock runs
+   =============================== ===============================================================
 
 6 Verification
 ==============
 
 ``dv/unit/test_power_ctrl.py`` runs the controller with its clock gates.
-Every case runs on the small build, and ``wake_schedule`` and ``never_wake``
-also on the large build. The testbench plays the window control, the
+Every case runs on the small build, and ``wake_schedule``, ``never_wake``
+and ``resume_schedule`` also on the large build. The testbench plays the window control, the
 ingress beats and the slice accumulators. It takes the expected wake samples
 from the reference model (``wake_samples``) and checks them against a
 brute-force minimum over every live channel. In every cycle it checks the
 wake pulses, both enables, the held samples and the edges that each gated
-clock passes.
+clock passes. The expected resume points are formed in the testbench from
+the wake samples by the rule of the Design Specification, and in every
+cycle it checks ``o_resume``, the held resume points and the recording
+enable of each paused slice.
 
 .. table:: Unit test cases
 
@@ -198,6 +232,14 @@ clock passes.
    ``reset_mid_window``     reset between the earliest and the latest wake, then a new window
    ``trigger_after_reset``  trigger accepted in the first cycle after reset, beats dropped
                             after the window so that the recording tail ends at its limit
+   ``resume_schedule``      the worked example of the Design Specification first after reset,
+                            a back-to-back window that wakes every slice early, wake samples
+                            507 and 506 in the outer slices, and a random long window
+   ``drain_across_pause``   the last partial of the older window stopped until 20 periods
+                            after the newer window paused its late slices
+   ``reset_while_paused``   reset while slices are paused, enables low from the second reset
+                            cycle, then a trigger in the first cycle after reset and a window
+                            with other resume points
    ======================== ==================================================================
 
 7 Power Figures
