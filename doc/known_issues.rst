@@ -163,11 +163,11 @@ corruption or hang.
        has margin.
    * - K34
      - The recording schedule of the design specification (section
-       Recording schedule) is not built. Slices still record from the
-       trigger unless they never wake. The recording schedule tests, the
+       Recording schedule), the read scheduler's check against the resume
+       point and the memory clocks are built. Their top-level tests, the
        power tests whose windows pause a slice and cover points C20, C21
-       and C23 therefore fail. The unit cases and C24 of the verification
-       plan are not written.
+       and C23 stay listed in ``dv/expected_failures.txt`` until they pass on
+       the merged design.
      - The specification was written ahead of the RTL. The power figures
        of the README and of the power unit document describe the design
        without it and without the memory clocks, and were not measured
@@ -178,9 +178,10 @@ corruption or hang.
        from ``R_k = w_k - 264`` although it issues nothing before
        ``f_k = w_k + 16``.
      - Found by reasoning. The wake samples are known only after the record
-       deadline of period 240, so the stop cannot come earlier. The lead is
-       taken from the wake sample, not from ``f_k``, so that it also holds
-       for a read at the wake with a delay of ``n - 248``.
+       deadline of period 240, so the stop cannot come earlier. Taking the
+       lead from ``f_k`` would save 16 recording periods per paused slice.
+       It is kept from the wake sample, which leaves a spare of 23 samples
+       instead of 7 against any fault in the wake computation.
    * - K49
      - The write pointer of the sample buffer is not placed at the resume
        point (design specification, section Storage), and ``gmb_top`` ties

@@ -282,7 +282,10 @@ the lane and the write pointer, and the other cases are not written.
                                   pause
    ``test_power_ctrl``            ``R_k`` against the model for wake samples 0, 506, 507 and random
    ``resume_schedule``            ones on both builds, ``record_en`` in every cycle, ``resume`` in the
-                                  tick cycle of period ``R_k``, never-waking slices unchanged
+                                  tick cycle of period ``R_k``, never-waking slices unchanged,
+                                  back-to-back windows whose second window wakes early after a
+                                  nonzero ``R_k`` in the first, and the first window after reset, each
+                                  with ``wake_valid`` by slot 7 of period 241
    ``test_power_ctrl``            the older window's last handover held by the testbench until
    ``drain_across_pause``         20 periods after the newer window's stop at period 242: both
                                   enables in every cycle, the resume of the newer window on time
@@ -463,11 +466,18 @@ of period ``R_k`` as the model gives them.
          the last quarter of a window, stop measured on every cascade node
    C20   slice paused and resumed with each ``R_k mod 8`` of 0 to 7
    C21   missing beat in a slice's pause, and missing beat after its resume
-   C22   compute clock of an older window on while the newer window has a slice paused (unit test only,
-         not yet written)
+   C22   compute clock of an older window on while the newer window has a slice paused, unit test
+         ``drain_across_pause`` and top level with a forced stop only
    C23   reset while a slice is paused
    C24   read faulted because its word lies before the resume point, unit test only
    ===== ================================================================
+
+Cover point C22 cannot be reached at the top level in specified operation.
+The older window's last handover would have to be held for at least 243
+periods (about 2,190 cycles), and no stop reaches the read scheduler in
+specified operation. It is reached at the top level only with a stop forced
+at a cascade node as a test stimulus, and in the unit case
+``drain_across_pause`` of ``test_power_ctrl``.
 
 6 Sign-off checks
 =================

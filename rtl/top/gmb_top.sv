@@ -176,6 +176,8 @@ module gmb_top
   window_id_t                             wake_window;
   sample_index_t                          wake_sample            [      NUM_SLICES];
   logic                                   wake_valid;
+  sample_index_t                          resume_sample          [      NUM_SLICES];
+  logic          [        NUM_SLICES-1:0] resume;
   logic          [        NUM_SLICES-1:0] handover_valid;
   logic          [        NUM_SLICES-1:0] handover_stop;
   logic          [        NUM_SLICES-1:0] handover_last;
@@ -427,30 +429,32 @@ module gmb_top
   gmb_power_ctrl #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_power_ctrl (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_tick        (tick),
-      .i_slot        (slot),
-      .i_period      (period),
-      .i_window_start(window_start),
-      .i_window_id   (window_id),
-      .i_recording   (recording),
-      .i_beat_valid  (beat_valid),
-      .i_record_valid(record_valid),
-      .i_fnumber     (record.fnumber),
-      .i_skip        (skip),
-      .i_length      (length),
-      .i_pitch       (active_pitch),
-      .i_dead        (active_dead),
-      .i_acc_valid   (handover_valid),
-      .i_acc_stop    (handover_stop),
-      .i_acc_last    (handover_last),
-      .o_record_en   (record_en),
-      .o_compute_en  (compute_en),
-      .o_wake        (wake),
-      .o_wake_window (wake_window),
-      .o_wake_sample (wake_sample),
-      .o_wake_valid  (wake_valid)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tick         (tick),
+      .i_slot         (slot),
+      .i_period       (period),
+      .i_window_start (window_start),
+      .i_window_id    (window_id),
+      .i_recording    (recording),
+      .i_beat_valid   (beat_valid),
+      .i_record_valid (record_valid),
+      .i_fnumber      (record.fnumber),
+      .i_skip         (skip),
+      .i_length       (length),
+      .i_pitch        (active_pitch),
+      .i_dead         (active_dead),
+      .i_acc_valid    (handover_valid),
+      .i_acc_stop     (handover_stop),
+      .i_acc_last     (handover_last),
+      .o_record_en    (record_en),
+      .o_compute_en   (compute_en),
+      .o_wake         (wake),
+      .o_wake_window  (wake_window),
+      .o_wake_sample  (wake_sample),
+      .o_wake_valid   (wake_valid),
+      .o_resume_sample(resume_sample),
+      .o_resume       (resume)
   );
 
   // ==========================================================================
@@ -497,7 +501,8 @@ module gmb_top
         .i_wake         (wake[k]),
         .i_wake_window  (wake_window),
         .i_wake_sample  (wake_sample[k]),
-        .i_resume_sample('0),
+        .i_resume       (resume[k]),
+        .i_resume_sample(resume_sample[k]),
         .i_record       (record),
         .i_length       (length),
         .i_pitch        (active_pitch),
