@@ -148,8 +148,9 @@ issued-operation count.
 
 The tests in the next table check the recording schedule and the memory
 clocks of the Design Specification (sections Recording schedule and
-Memories and data registers). None of them is written yet, and the feature
-they test is not built (known issue K34). Each is bit-exact with the model,
+Memories and data registers). None of them is written yet. The recording
+schedule is built apart from the read check against the resume point, and
+the memory clocks are not built (known issue K34). Each is bit-exact with the model,
 checks the issued-operation count, requires ``CNT_WIN_FAULT`` and
 ``STICKY_ERR`` to stay zero unless stated, and runs with the power monitor
 and every bound checker.
@@ -191,10 +192,11 @@ where rule V9 bounds the delay deficit far more tightly (known issue K8).
 bound itself is tested by ``resume_point`` of the sample buffer unit test
 and by the proof ``buffer_reads``.
 
-The unit cases in the next table are added to existing unit tests. None of
-them is written yet.
+The unit cases in the next table are added to existing unit tests. The
+three cases of ``test_power_ctrl`` are written. ``resume_point`` and
+``ram_clock_gate`` are not written yet.
 
-.. table:: Unit cases for the recording schedule and memory clocks (not yet written)
+.. table:: Unit cases for the recording schedule and memory clocks
 
    ============================== ====================================================================
    Test and case                  Checks
