@@ -263,11 +263,11 @@ runs W = 4,096 to bound its run time and logs the figure that it reaches
 (known issue K47). The bound itself is tested by ``resume_point`` of the
 sample buffer unit test and by the proof ``buffer_reads``.
 
-The unit cases in the next table are added to existing unit tests. Of
-them only the read checks of ``resume_point`` are written: the reads at
-delay ``n - 248`` for ``n = w`` with ``R = w - 264`` and the faulted reads of
-words before ``R``, in every phase. Its write checks wait for the pause of
-the lane and the write pointer, and the other cases are not written.
+The unit cases in the next table are added to existing unit tests. The
+three cases of ``test_power_ctrl`` are written. Of ``resume_point`` only
+the read checks are written: the reads at delay ``n - 248`` for ``n = w``
+with ``R = w - 264`` and the faulted reads of words before ``R``, in every
+phase. Its write checks are not written.
 
 .. table:: Unit cases for the recording schedule
 
