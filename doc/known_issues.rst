@@ -161,17 +161,6 @@ corruption or hang.
        to ``i2_low_r``, slice 4) to -16.6 ps in ``make synth
        SYNTH_TOP=gmb_bf64``, so the measured form is kept until that path
        has margin.
-   * - K34
-     - The recording schedule of the design specification (section
-       Recording schedule), the read scheduler's check against the resume
-       point and the memory clocks are built. Their top-level tests, the
-       power tests whose windows pause a slice and cover points C20, C21
-       and C23 stay listed in ``dv/expected_failures.txt`` until they pass on
-       the merged design.
-     - The specification was written ahead of the RTL. The power figures
-       of the README and of the power unit document describe the design
-       without it and without the memory clocks, and were not measured
-       again.
    * - K35
      - A slice that pauses its recording still records periods 0 to 241 of
        every window, although it never reads those words, and it records

@@ -205,9 +205,7 @@ compute clocks, not for its data, which is not specified.
 
 The tests in the next table check the recording schedule of the Design
 Specification (section Recording schedule) and are in
-``dv/top/test_top_resume.py``. The feature is not built yet (known issue
-K34), so they fail on the current design and are listed in
-``dv/expected_failures.txt``. Each is bit-exact with the model, checks the
+``dv/top/test_top_resume.py``. Each is bit-exact with the model, checks the
 issued-operation count, compares the recording enable of every slice in
 every cycle, the period of every bank write, the compute clocks and the bank
 reads with the model's schedule, compares ``CNT_WIN_FAULT``,
