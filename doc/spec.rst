@@ -213,14 +213,26 @@ is taken at once and reads nothing. It is a fault when its weight is
 nonzero, and the channel's next sample refills the window.
 
 A channel sample that finds the backlog full is lost, and so is every later
-channel sample of the slice until the lost ones have left. Each lost channel
-sample is one fault. Its data is dropped, but its tag and channel are kept,
-and it leaves after the backlog, in order, as a transfer of weight zero with
-the fault flag set. The slice accumulator therefore still emits one partial
-per sample, to which a lost channel adds nothing, and the last handover of
-the window always comes (section 12.2). The faults of the backlog are
-counted in the cycle in which the channel sample is due, when it enters the
-backlog or is lost, so they fall while its window records.
+channel sample of the slice until the lost ones have left. A lost channel
+sample is never issued and is one fault. Its data is dropped, but its tag and
+channel are kept, and it leaves after the backlog, in order, as a transfer
+of weight zero with the fault flag set. The slice accumulator therefore
+still emits one partial per sample, to which a lost channel adds nothing.
+The lost channel samples of a slice form a single run of one window,
+contiguous in the order of sample, then channel. The run is kept as the tag
+and channel of its oldest and newest member and holds at most ``8 W``
+channel samples (131,072 at the longest window). A run never spans two
+windows, because a slice abandons its open window before it issues
+anything of the next (section 12.2).
+
+The read scheduler decides the fate of the channel sample of channel ``c``
+one cycle before its slot, and its fault event is a one-cycle pulse in slot
+``c`` of the period in which the sample is due, whether the sample is
+presented, enters the backlog or is lost. The window control counts the
+pulse against the window that records in that cycle. The last channel
+sample of a window is due in slot 7 of period ``W + 271``, so every backlog
+fault falls while its own window records. The one fault of an abandoned
+window (section 12.2) carries the identifier of that window.
 
 5 Geometry
 ==========
@@ -337,7 +349,8 @@ centre ``x = (j + 1/2) / 128``:
    ====== =========== ==================================================
 
 The weight is shared by the four lines of the channel. A channel-line is
-issued exactly when its weight is nonzero. Because ``F >= 0.5``, a channel
+issued exactly when its weight is nonzero and its channel sample is not lost
+(section 4.4). Because ``F >= 0.5``, a channel
 inside the aperture has ``|xi| < n``, so ``rho`` never decreases there and its
 integer delays advance by zero or one sample per output sample.
 
@@ -382,7 +395,11 @@ The slice accumulator adds the ``z`` of the issued channels of a line into a
 issued or not. A channel-line that is not issued holds every data register of
 the engine, so its multipliers see no new operands. Only the thin token that
 marks the channel slot for the accumulator moves on. Each issued channel-line adds one to
-the issued-operation counter.
+the issued-operation counter when the accumulator takes it. The model counts
+every channel-line with a nonzero weight and cannot predict losses, so its
+count is exact for a window without a fault. For a window with a fault the
+issued operations are at most the model's count and are otherwise not
+specified.
 
 9 Summation cascade
 ===================
@@ -397,9 +414,15 @@ from slice 0 to the last slice, in the order of sample, then line. Each node
 keeps a queue of two samples of its slice's partials and adds the head only
 when its tag matches the chain token, and stops the chain until it does. A
 node whose slice does not own sample ``n`` (asleep, section 12) passes the
-token on unchanged. Each node latches its slice's wake sample ``w_k`` for
-the newest window at ``wake_valid`` and owns the samples from ``w_k`` on.
-A node whose wake sample is ``NEVER_WAKE`` owns no sample. The head node
+token on unchanged. Each node latches its slice's wake sample ``w_k`` at
+``wake_valid`` under the identifier of that window and keeps one per
+identifier. It judges every token by the wake sample of the token's own
+window and owns the samples from ``w_k`` on, so the tokens of an older
+window still meet its partials after a newer window has published. A node
+whose wake sample is ``NEVER_WAKE`` owns no sample. When its slice abandons a
+window (section 12.2), the node drops its queued partials and sets the wake
+sample of that window to ``NEVER_WAKE``, so every later token of the window
+passes unchanged and none waits for a partial that will not come. The head node
 creates the tokens at the pace of section 12.5. A tag mismatch is an
 assertion failure, sets ``STICKY_ERR[1]``, raises ``FAULT`` and sets
 ``TAG_ERROR`` in the status of the window's lines.
@@ -699,22 +722,47 @@ end of the window.
 The compute clock stays enabled until the slice accumulator has handed the
 partials of sample ``W - 1`` (last flag) of the window to its cascade node,
 including the handover cycle, and is low from the next cycle unless another
-window of the slice needs it. The next window can wake the slice while an
-earlier window drains, so the enable is the OR of both windows' needs. With
-no stop from the cascade the handover of sample ``n`` comes in cycle 14 after
-the tick of period ``n + L`` (section 12.5), so the compute clock of a slice
-that no later window needs stops after slot 5 of period ``W + 272``.
+window of the slice needs it. With no stop from the cascade the handover of
+sample ``n`` comes in cycle 14 after the tick of period ``n + L`` (section
+12.5), so the compute clock of a slice that no later window needs stops
+after slot 5 of period ``W + 272``.
 
 A stop from the cascade delays the handover, and the compute clock then
-stops in the cycle after the delayed last handover. Let the cascade hold a
-handover of the slice (valid and stop high) for the last time in cycle
-``r - 1``, after the slot of the window's last channel sample, and let ``N``
-be the number of the window's channel samples that wait in the backlog or
-are lost and have not left in cycle ``r``. ``N`` is at most eight plus the
-number of lost channel samples. From cycle ``r + 1`` the read scheduler
-hands on one of them per cycle, and each reaches the handover eight cycles
-after it leaves, so the last handover comes no later than cycle
-``r + N + 8`` and the compute clock is low from cycle ``r + N + 9``.
+stops in the cycle after the delayed last handover unless another window
+of the slice needs it. Let the cascade hold a handover of the slice (valid
+and stop high) for the last time before the window's last handover in cycle
+``h``, and let ``r`` be the later of ``h + 1`` and the cycle after the slot
+of the window's last channel sample (slot 8 of period ``W + 271``). Let
+``N`` be the number of the window's channel samples that wait in the
+backlog or are lost and have not left in cycle ``r``. ``N`` is at most eight
+plus the number of lost channel samples. From cycle ``r + 1`` the read
+scheduler hands on one of them per cycle, and each reaches the handover
+eight cycles after it leaves, so the last handover comes no later than
+cycle ``r + N + 8`` and the compute clock is low from cycle ``r + N + 9``,
+or from the cycle after the abandonment below if that comes first.
+
+A slice holds at most one window open. In the cycle before the
+``wake_valid`` pulse of a newer window, a slice that has woken for the
+older window and not yet handed over its last partial abandons it. The read
+scheduler drops its backlog and its run of lost channel samples, the
+transfer register, the line engines and the slice accumulator drop every
+transfer and partial that they hold, and the cascade node drops its queued
+partials and owns no later token of the older window (section 9). The power
+controller closes the older window in the same cycle, so the compute clock
+is low from the next cycle until the slice wakes for the newer window. The
+publish comes at least 240 periods after the older window's last channel
+sample and before any slice wakes for the newer window, so at that point
+the slice holds nothing of the newer window and every register that it
+clears belongs to the older one. A window is still open there only after a
+stop from the cascade. The abandonment counts one window fault per slice
+against the older window (``CNT_WIN_FAULT``, ``STICKY_ERR[0]``, ``FAULT``
+and ``WINDOW_FAULT`` in the status of that window's lines), because the
+partials that the slice drops need not have faulted before. The older
+window's remaining tokens still leave the head, at up to one per cycle
+once the newer record pulse has come (section 12.5), and the newer window's
+tokens follow them. A newer window whose tokens have not left the head when
+its slices present their partials has its handovers held like any window
+under a stop.
 
 The recording clock follows the recording schedule of section 12.6.
 
@@ -907,11 +955,11 @@ every line are therefore those of the whole window. A missing beat before
 ``R_k`` changes no word of a paused slice, and one at or after ``R_k`` gives
 zero samples in the words of that slice as in any slice.
 
-The compute clock of an older window can still run while the newer window
-has stopped a slice's recording clock, when the cascade holds the older
-window's last handover. The two clocks are independent, and the older
-window makes its last bank read in period ``W + 270`` of its own timeline,
-before the newer window's period 0. Its checks use the resume point taken
+The compute clock of an older window that the cascade holds ends at the
+latest with its abandonment in period 240 or 241 of the newer window
+(section 12.2), before the newer window stops any recording clock. The two
+clocks are independent, and the older window makes its last bank read in
+period ``W + 270`` of its own timeline, before the newer window's period 0. Its checks use the resume point taken
 at its own wake. The newer window's resume point replaces it only at the
 newer wake, when no request of the older window is left in the check stages.
 
@@ -942,13 +990,14 @@ happens in a cycle with valid high and stop low, and a stage holds its output
 while stop is high. Stop originates only in the cascade. The read
 scheduler keeps its period schedule. It presents each channel sample in its
 slot, and a transfer held there by stop waits in a backlog of eight entries
-that drains at one entry per period. A transfer that leaves the backlog late,
-or that finds it full and is lost, is a window fault (section 4.4). A lost
-transfer keeps its place in the order. Its tag and channel leave after the
-backlog with weight zero, so every interface after the read scheduler still
-carries channels 0 to 7 of every sample it owns. The read scheduler keeps the
-lost transfers of two windows, the draining one and the newest, which is the
-most that a slice holds open (section 12.2).
+that drains at one entry per period. A transfer that leaves the backlog late
+with a nonzero weight, or that finds it full and is lost, is a window fault
+(section 4.4). A lost transfer keeps its place in the order. Its tag and
+channel leave after the backlog with weight zero, so every interface after
+the read scheduler still carries channels 0 to 7 of every sample it owns
+until the slice abandons the window. The read scheduler keeps one run of
+lost transfers, because a slice holds at most one window open (section
+12.2).
 
 In specified operation no stop reaches the read scheduler. At the pace of
 section 12.5 no node waits for a partial, and the corrector's 16-token input
@@ -1026,7 +1075,10 @@ stop and the last flag of the tag) to end the compute clock. In the slice
 the ingress lane and the write pointer take ``resume`` and ``resume_sample``
 on the recording clock, and the read scheduler takes ``resume_sample`` on
 the compute clock in the cycle of ``wake``. The published samples reset to
-``NEVER_WAKE`` and the resume points to 0.
+``NEVER_WAKE`` and the resume points to 0. The slice clears the compute
+pipeline of section 12.2 on ``abandon`` as a synchronous reset of its valids,
+in a cycle in which the compute clock runs, and the window control takes
+``abandon`` and ``abandon_window`` for the fault count and status.
 
 .. table:: Power controller to slice ``k`` and cascade node ``k``
 
@@ -1041,6 +1093,8 @@ the compute clock in the cycle of ``wake``. The published samples reset to
    ``wake_valid``      1                one pulse per window when every ``wake_sample`` is set
    ``resume_sample``   15               ``R_k``, 0 when the slice does not pause, held as ``wake_sample``
    ``resume``          1                high in the tick cycle of period ``R_k``, with ``record_en``
+   ``abandon``         1                high in the cycle before ``wake_valid`` when the slice abandons its open window
+   ``abandon_window``  2                identifier of the abandoned window, shared by every slice
    =================== ================ ==========================================================
 
 The window control drives the signals in the next table to every unit. All
