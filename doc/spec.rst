@@ -1078,7 +1078,7 @@ the compute clock in the cycle of ``wake``. The published samples reset to
 ``NEVER_WAKE`` and the resume points to 0. The slice clears the compute
 pipeline of section 12.2 on ``abandon`` as a synchronous reset of its valids,
 in a cycle in which the compute clock runs, and the window control takes
-``abandon`` and ``abandon_window`` for the fault count and status.
+``abandon`` and ``abandon_id`` for the fault count and status.
 
 .. table:: Power controller to slice ``k`` and cascade node ``k``
 
@@ -1094,7 +1094,7 @@ in a cycle in which the compute clock runs, and the window control takes
    ``resume_sample``   15               ``R_k``, 0 when the slice does not pause, held as ``wake_sample``
    ``resume``          1                high in the tick cycle of period ``R_k``, with ``record_en``
    ``abandon``         1                high in the cycle before ``wake_valid`` when the slice abandons its open window
-   ``abandon_window``  2                identifier of the abandoned window, shared by every slice
+   ``abandon_id``      2                identifier of the abandoned window, shared by every slice
    =================== ================ ==========================================================
 
 The window control drives the signals in the next table to every unit. All
