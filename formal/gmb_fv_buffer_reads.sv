@@ -308,6 +308,7 @@ module gmb_fv_buffer_reads
       .i_wake          (wake),
       .i_wake_sample   (port_wake_sample),
       .i_resume_sample (port_resume_sample),
+      .i_abandon       (1'b0),
       .i_rst_n         (rst_n),
       .i_tick          (tick),
       .i_slot          (slot_r),
@@ -597,8 +598,7 @@ module gmb_fv_buffer_reads
           watch_row < 5'(ROWS_PER_CHANNEL) && active[0] != active[1]);
       inv_slot : assert (slot_r <= LAST_SLOT);
       inv_backlog_idle :
-      assert (dut.u_scheduler.u_issue.backlog_empty && !dut.u_scheduler.u_issue.lost_r[0].valid &&
-          !dut.u_scheduler.u_issue.lost_r[1].valid);
+      assert (dut.u_scheduler.u_issue.backlog_empty && !dut.u_scheduler.u_issue.lost_r.valid);
       inv_running : assert (dut.u_scheduler.running_r == awake_r);
       inv_awake :
       assert (!window_awake_r || (running_r && awake_r &&

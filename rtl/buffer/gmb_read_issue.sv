@@ -10,6 +10,7 @@ module gmb_read_issue
     input logic                  i_clk,
     input logic                  i_rst_n,
     input logic [SLOT_WIDTH-1:0] i_slot,
+    input logic                  i_abandon,
 
     // Accepted delay request
     input logic                        i_accept,
@@ -145,6 +146,7 @@ module gmb_read_issue
   logic                             lost_pop;
   logic                             next_fault;
   logic   [BACKLOG_COUNT_WIDTH-1:0] backlog_count;
+  logic                             backlog_rst_n;
 
   always_comb begin
     due_issue.channel = issue_channel;
@@ -159,19 +161,22 @@ module gmb_read_issue
 
   // Once an issue is lost, every later one is lost too until the lost ones
   // have left, so that they keep their place behind the backlog.
-  assign issue_due    = issue_slot && armed_r[issue_channel];
-  assign direct       = issue_due && backlog_empty && !lost_pending && !i_issue_stop;
-  assign backlog_push = issue_due && !direct && !backlog_full && !lost_pending;
-  assign lose         = issue_due && !direct && !backlog_push;
-  assign backlog_pop  = !backlog_empty && !i_issue_stop;
-  assign lost_pop     = backlog_empty && lost_pending && !i_issue_stop;
+  assign issue_due     = issue_slot && armed_r[issue_channel];
+  assign direct        = issue_due && backlog_empty && !lost_pending && !i_issue_stop;
+  assign backlog_push  = issue_due && !direct && !backlog_full && !lost_pending;
+  assign lose          = issue_due && !direct && !backlog_push;
+  assign backlog_pop   = !backlog_empty && !i_issue_stop;
+  assign lost_pop      = backlog_empty && lost_pending && !i_issue_stop;
+
+  // An abandoned window leaves nothing behind in the slice
+  assign backlog_rst_n = i_rst_n && !i_abandon;
 
   gmb_sync_fifo #(
       .DEPTH(BACKLOG_DEPTH),
       .WIDTH(ISSUE_WIDTH)
   ) u_backlog (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(backlog_rst_n),
       .i_push (backlog_push),
       .i_wdata(due_issue),
       .i_pop  (backlog_pop),
@@ -185,12 +190,10 @@ module gmb_read_issue
   // Lost issues
   // ==========================================================================
 
-  // Lost issues of one window form a run of consecutive channel samples,
+  // Lost issues form one run of consecutive channel samples of one window,
   // kept as the oldest not yet handed on and the newest. Each leaves with
-  // weight zero, so the accumulator still closes every sample. The draining
-  // window and the newest one can each hold a run, run 0 being the older.
-  localparam int LOST_RUNS = 2;
-
+  // weight zero, so the accumulator still closes every sample. A window is
+  // abandoned before the next one issues, so a second run never opens.
   typedef struct packed {
     logic                     valid;
     window_id_t               window;
@@ -201,79 +204,53 @@ module gmb_read_issue
     logic                     newest_last;
   } lost_run_t;
 
-  lost_run_t lost_r  [LOST_RUNS];
-  lost_run_t lost_nxt[LOST_RUNS];
-  lost_run_t opened;
+  lost_run_t lost_r;
+  lost_run_t lost_nxt;
   logic      run_end;
 
-  assign lost_pending = lost_r[0].valid;
-  assign run_end = lost_r[0].sample == lost_r[0].newest_sample &&
-      lost_r[0].channel == lost_r[0].newest_channel;
-
-  always_comb begin
-    opened                = '0;
-    opened.valid          = 1'b1;
-    opened.window         = due_issue.tag.window;
-    opened.sample         = due_issue.tag.sample;
-    opened.channel        = due_issue.channel;
-    opened.newest_sample  = due_issue.tag.sample;
-    opened.newest_channel = due_issue.channel;
-    opened.newest_last    = due_issue.tag.last;
-  end
+  assign lost_pending = lost_r.valid;
+  assign run_end = lost_r.sample == lost_r.newest_sample && lost_r.channel == lost_r.newest_channel;
 
   always_comb begin
     lost_nxt = lost_r;
 
-    // Oldest of run 0 handed on
+    // Oldest handed on
     if (lost_pop) begin
-      {lost_nxt[0].sample, lost_nxt[0].channel} = {lost_r[0].sample, lost_r[0].channel} + 1'b1;
-      lost_nxt[0].valid = !run_end;
+      {lost_nxt.sample, lost_nxt.channel} = {lost_r.sample, lost_r.channel} + 1'b1;
+      lost_nxt.valid = !run_end;
     end
 
-    // Newest run extended, or a run opened
+    // Run extended or opened
     if (lose) begin
-      if (lost_r[1].valid) begin
-        lost_nxt[1].newest_sample  = opened.newest_sample;
-        lost_nxt[1].newest_channel = opened.newest_channel;
-        lost_nxt[1].newest_last    = opened.newest_last;
-      end else if (lost_r[0].valid && lost_r[0].window == opened.window) begin
-        lost_nxt[0].valid          = 1'b1;
-        lost_nxt[0].newest_sample  = opened.newest_sample;
-        lost_nxt[0].newest_channel = opened.newest_channel;
-        lost_nxt[0].newest_last    = opened.newest_last;
-      end else if (lost_r[0].valid) begin
-        lost_nxt[1] = opened;
-      end else begin
-        lost_nxt[0] = opened;
+      lost_nxt.valid          = 1'b1;
+      lost_nxt.newest_sample  = due_issue.tag.sample;
+      lost_nxt.newest_channel = due_issue.channel;
+      lost_nxt.newest_last    = due_issue.tag.last;
+      if (!lost_r.valid) begin
+        lost_nxt.window  = due_issue.tag.window;
+        lost_nxt.sample  = due_issue.tag.sample;
+        lost_nxt.channel = due_issue.channel;
       end
-    end
-
-    // Run 1 moves up once run 0 is empty
-    if (!lost_nxt[0].valid) begin
-      lost_nxt[0]       = lost_nxt[1];
-      lost_nxt[1].valid = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int run = 0; run < LOST_RUNS; run++) begin
-      if (!i_rst_n) begin
-        lost_r[run].valid <= 1'b0;
-      end else if (lost_nxt[run].valid) begin
-        lost_r[run] <= lost_nxt[run];
-      end else begin
-        lost_r[run].valid <= 1'b0;
-      end
+    if (!i_rst_n || i_abandon) begin
+      lost_r.valid <= 1'b0;
+    end else if (lost_nxt.valid) begin
+      lost_r <= lost_nxt;
+    end else begin
+      lost_r.valid <= 1'b0;
     end
   end
 
   // Every channel of the newest sample carries its last flag
   always_comb begin
     lost_issue            = '0;
-    lost_issue.channel    = lost_r[0].channel;
-    lost_issue.tag.window = lost_r[0].window;
-    lost_issue.tag.sample = lost_r[0].sample;
-    lost_issue.tag.last   = lost_r[0].newest_last && lost_r[0].sample == lost_r[0].newest_sample;
+    lost_issue.channel    = lost_r.channel;
+    lost_issue.tag.window = lost_r.window;
+    lost_issue.tag.sample = lost_r.sample;
+    lost_issue.tag.last   = lost_r.newest_last && lost_r.sample == lost_r.newest_sample;
     lost_issue.fault      = 1'b1;
   end
 
@@ -298,7 +275,7 @@ module gmb_read_issue
   logic fault_event_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abandon) begin
       fault_event_r <= 1'b0;
     end else begin
       fault_event_r <= (direct && due_issue.fault) || lose ||
@@ -332,22 +309,17 @@ module gmb_read_issue
   c_backlog_overflow :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) lose && !lost_pending);
 
-  c_lost_across_windows :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) lost_r[1].valid);
-
-  a_lost_after_backlog :
+  a_lost_one_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lost_pending |-> !backlog_push && !direct);
-
-  a_two_lost_windows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lose && lost_r[1].valid |-> due_issue.tag.window == lost_r[1].window);
+      lose && lost_pending |-> due_issue.tag.window == lost_r.window);
 
   a_lost_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lose && lost_pending && !lost_r[1].valid && due_issue.tag.window == lost_r[0].window |->
-      {due_issue.tag.sample, due_issue.channel} ==
-      {lost_r[0].newest_sample, lost_r[0].newest_channel} + 1'b1);
+      lose && lost_pending |->
+      {due_issue.tag.sample, due_issue.channel} == {lost_r.newest_sample, lost_r.newest_channel} + 1'b1);
+
+  a_abandon_between_issues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abandon |-> !issue_due);
 
   a_backlog_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

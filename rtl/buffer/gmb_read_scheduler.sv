@@ -16,6 +16,7 @@ module gmb_read_scheduler
     input  logic                                 i_wake,
     input  sample_index_t                        i_wake_sample,
     input  sample_index_t                        i_resume_sample,
+    input  logic                                 i_abandon,
     // Delay requests
     input  logic                                 i_dly_valid,
     output logic                                 o_dly_stop,
@@ -172,6 +173,7 @@ module gmb_read_scheduler
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_slot            (i_slot),
+      .i_abandon         (i_abandon),
       .i_accept          (accept),
       .i_weighted        (weighted),
       .i_channel         (i_dly_channel),

@@ -19,6 +19,7 @@ module gmb_sample_buffer
     input  logic                                 i_wake,
     input  sample_index_t                        i_wake_sample,
     input  sample_index_t                        i_resume_sample,
+    input  logic                                 i_abandon,
     // Words from the ingress lane
     input  logic                                 i_word_valid,
     input  logic          [   CHANNEL_WIDTH-1:0] i_word_channel,
@@ -117,6 +118,7 @@ module gmb_sample_buffer
       .i_wake            (i_wake),
       .i_wake_sample     (i_wake_sample),
       .i_resume_sample   (i_resume_sample),
+      .i_abandon         (i_abandon),
       .i_dly_valid       (i_dly_valid),
       .o_dly_stop        (o_dly_stop),
       .i_dly_tag         (i_dly_tag),
@@ -234,7 +236,7 @@ module gmb_sample_buffer
   assign issue_stop = eng_valid_r && i_eng_stop;
 
   always_ff @(posedge i_compute_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abandon) begin
       eng_valid_r <= 1'b0;
       eng_fault_r <= 1'b0;
     end else if (!issue_stop) begin
@@ -297,7 +299,7 @@ module gmb_sample_buffer
 
   a_engine_hold :
   assert property (@(posedge i_compute_clk) disable iff (!i_rst_n)
-      o_eng_valid && i_eng_stop |=> o_eng_valid && $stable(
+      o_eng_valid && i_eng_stop && !i_abandon |=> o_eng_valid && $stable(
       o_eng_tag
   ) && $stable(
       o_eng_channel
