@@ -39,5 +39,7 @@ bind gmb_cascade_node gmb_fv_sum_node #(
     .i_skip        (i_skip),
     .i_length      (i_length),
     .i_wake_valid  (i_wake_valid),
-    .i_wake_sample (i_wake_sample)
+    .i_wake_sample (i_wake_sample),
+    .i_abandon     (i_abandon),
+    .i_abandon_id  (i_abandon_id)
 );

@@ -236,6 +236,8 @@ module gmb_fv_cascade_sum
       .i_length          (i_length),
       .i_wake_valid      (record_valid),
       .i_wake_sample     (i_wake[0]),
+      .i_abandon         (1'b0),
+      .i_abandon_id      ('0),
       .o_tag_error_event (tag_error_event[0]),
       .o_tag_error_window(tag_error_window[0])
   );
@@ -265,6 +267,8 @@ module gmb_fv_cascade_sum
       .i_length          (i_length),
       .i_wake_valid      (record_valid),
       .i_wake_sample     (i_wake[1]),
+      .i_abandon         (1'b0),
+      .i_abandon_id      ('0),
       .o_tag_error_event (tag_error_event[1]),
       .o_tag_error_window(tag_error_window[1])
   );

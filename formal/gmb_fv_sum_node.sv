@@ -30,7 +30,9 @@ module gmb_fv_sum_node
     input logic                          i_skip,
     input sample_index_t                 i_length,
     input logic                          i_wake_valid,
-    input sample_index_t                 i_wake_sample
+    input sample_index_t                 i_wake_sample,
+    input logic                          i_abandon,
+    input window_id_t                    i_abandon_id
 );
 
   localparam int NUM_WINDOWS = 2 ** WINDOW_ID_WIDTH;
@@ -54,12 +56,14 @@ module gmb_fv_sum_node
   logic                            partial_in;
   logic                            token_in;
   logic                            token_out;
-  sample_index_t                   wake_r     [NUM_WINDOWS];
-  partial_entry_t                  partial_q  [          $];
-  token_t                          token_q    [          $];
-  window_t                         window_q   [          $];
+  sample_index_t                   wake_r       [NUM_WINDOWS];
+  partial_entry_t                  partial_q    [          $];
+  token_t                          token_q      [          $];
+  window_t                         window_q     [          $];
   sample_index_t                   sample_r;
   logic           [LINE_WIDTH-1:0] line_r;
+  logic                            abandon_r;
+  window_id_t                      abandon_id_r;
 
   assign partial_in = i_rst_n && i_acc_valid && !i_acc_stop;
   assign token_in   = i_rst_n && !IS_HEAD && i_in_valid && !i_in_stop;
@@ -115,11 +119,19 @@ module gmb_fv_sum_node
         wake_r[i_window_id] <= i_wake_sample;
       end
 
+      // An abandonment reaches the output one cycle late, with the tokens
+      if (abandon_r) begin
+        wake_r[abandon_id_r] <= NEVER_WAKE;
+      end
+
       if (token_out && owned && expected_in.tag.line == LAST_LINE && partial_any) begin
         void'(partial_q.pop_front());
       end
       if (partial_in) begin
         partial_q.push_back('{tag: i_acc_tag, partial: i_acc_partial});
+      end
+      if (abandon_r) begin
+        partial_q.delete();
       end
 
       if (token_out && token_q.size() != 0) begin
@@ -143,6 +155,15 @@ module gmb_fv_sum_node
         window_q.push_back('{window: i_window_id, last: i_length - 1'b1});
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abandon_r <= 1'b0;
+    end else begin
+      abandon_r <= i_abandon;
+    end
+    abandon_id_r <= i_abandon_id;
   end
 
   // Assertions

@@ -33,6 +33,8 @@ module gmb_cascade_node
     input  sample_index_t                 i_length,
     input  logic                          i_wake_valid,
     input  sample_index_t                 i_wake_sample,
+    input  logic                          i_abandon,
+    input  window_id_t                    i_abandon_id,
     // Errors
     output logic                          o_tag_error_event,
     output window_id_t                    o_tag_error_window
@@ -51,6 +53,8 @@ module gmb_cascade_node
   // Wake sample per window
   // ==========================================================================
 
+  // Tokens are judged by their own window's wake sample. An abandoned
+  // window owns nothing more, so its later tokens pass unchanged.
   sample_index_t wake_r[NUM_WINDOWS];
 
   always_ff @(posedge i_clk) begin
@@ -60,6 +64,8 @@ module gmb_cascade_node
       end
     end else if (i_wake_valid) begin
       wake_r[i_window_id] <= i_wake_sample;
+    end else if (i_abandon) begin
+      wake_r[i_abandon_id] <= NEVER_WAKE;
     end
   end
 
@@ -81,7 +87,7 @@ module gmb_cascade_node
 
   // Shift queue, entry 0 is the head
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abandon) begin
       queue_valid_r[0] <= 1'b0;
       queue_valid_r[1] <= 1'b0;
     end else begin
@@ -340,7 +346,7 @@ module gmb_cascade_node
   logic [LINE_WIDTH-1:0] next_line_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || queue_pop) begin
+    if (!i_rst_n || i_abandon || queue_pop) begin
       next_line_r <= '0;
     end else if (token_take && owned && head_match) begin
       next_line_r <= next_line_r + 1'b1;
@@ -421,6 +427,13 @@ module gmb_cascade_node
 
   a_acc_no_push_when_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_stop |-> !queue_push);
+
+  a_abandon_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abandon |-> !i_wake_valid && !i_acc_valid);
+
+  a_abandon_older :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abandon && queue_head_valid |-> queue_head.tag.window == i_abandon_id);
 
   a_queue_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid_r[1] |-> queue_valid_r[0]);
