@@ -117,6 +117,8 @@ async def reset(dut):
     dut.i_tag_error_event.value = 0
     for k in range(SLICES):
         dut.i_tag_error_window[k].value = 0
+    dut.i_abandon_event.value = 0
+    dut.i_abandon_id.value = 0
     dut.i_window_done.value = 0
     dut.i_window_done_id.value = 0
     dut.i_rst_n.value = 0

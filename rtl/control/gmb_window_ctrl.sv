@@ -66,6 +66,8 @@ module gmb_window_ctrl
     input logic                        i_fault_event,
     input logic       [NUM_SLICES-1:0] i_tag_error_event,
     input window_id_t                  i_tag_error_window[NUM_SLICES],
+    input logic                        i_abandon_event,
+    input window_id_t                  i_abandon_id,
 
     // Corrector
     input logic       i_window_done,
@@ -236,7 +238,8 @@ module gmb_window_ctrl
   logic        [NUM_WINDOWS-1:0] done_seen_r;
   logic        [NUM_WINDOWS-1:0] final_r;
 
-  // Window faults and missing beats belong to the window that records
+  // Window faults and missing beats belong to the window that records, an
+  // abandonment to the window that it names
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_flight_r <= '0;
@@ -263,6 +266,10 @@ module gmb_window_ctrl
           if (i_fault_event) begin
             status_r[w][ST_WINDOW_FAULT] <= 1'b1;
           end
+        end
+
+        if (i_abandon_event && i_abandon_id == window_id_t'(w)) begin
+          status_r[w][ST_WINDOW_FAULT] <= 1'b1;
         end
       end
 
@@ -389,6 +396,9 @@ module gmb_window_ctrl
 
   a_overrun_not_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_overrun && accept));
+
+  a_abandon_before_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abandon_event |-> !final_r[i_abandon_id]);
 `endif
 
 endmodule

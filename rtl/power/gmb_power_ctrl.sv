@@ -35,7 +35,9 @@ module gmb_power_ctrl
     output logic          [   NUM_SLICES-1:0] o_wake,
     output window_id_t                        o_wake_window,
     output sample_index_t                     o_wake_sample [NUM_SLICES],
-    output logic                              o_wake_valid
+    output logic                              o_wake_valid,
+    output logic          [   NUM_SLICES-1:0] o_abandon,
+    output window_id_t                        o_abandon_id
 );
 
   // Two slices per pass keep the publish inside the two periods after the
@@ -319,20 +321,28 @@ module gmb_power_ctrl
   // Compute clock enables
   // ==========================================================================
 
-  // A slice counts the windows it has woken for and not yet drained. The
-  // last handover of the older window can meet the wake of the newer one.
+  // A slice counts the windows it has woken for and not yet drained. A
+  // window still open at the next publish is abandoned there, before the
+  // next wake, so the count never passes one.
   logic [OPEN_WIDTH-1:0] open_r       [NUM_SLICES];
   logic [OPEN_WIDTH-1:0] open_nxt     [NUM_SLICES];
   logic [NUM_SLICES-1:0] handover;
+  logic [NUM_SLICES-1:0] abandon;
   logic [NUM_SLICES-1:0] wake_r;
   logic [NUM_SLICES-1:0] compute_en_r;
 
   assign handover = i_acc_valid & ~i_acc_stop & i_acc_last;
 
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_abandon
+    assign abandon[k] = publish_r && open_r[k] != '0;
+  end
+
   always_comb begin
     for (int k = 0; k < NUM_SLICES; k++) begin
       open_nxt[k] = open_r[k];
-      if (wake_nxt[k] && !handover[k]) begin
+      if (abandon[k]) begin
+        open_nxt[k] = '0;
+      end else if (wake_nxt[k] && !handover[k]) begin
         open_nxt[k] = open_r[k] + 1'b1;
       end else if (handover[k] && !wake_nxt[k]) begin
         open_nxt[k] = open_r[k] - 1'b1;
@@ -424,6 +434,11 @@ module gmb_power_ctrl
   assign o_wake_sample = wake_sample_r;
   assign o_wake_valid  = wake_valid_r;
 
+  // The open window is the one published last, whose identifier still
+  // stands in the publish cycle
+  assign o_abandon     = abandon;
+  assign o_abandon_id  = wake_window_r;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -454,9 +469,12 @@ module gmb_power_ctrl
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_wake[k] |-> i_period == PERIOD_WIDTH'(o_wake_sample[k]) + PERIOD_WIDTH'(WAKE_PERIOD));
 
-    a_two_windows_at_most :
+    a_one_window_at_most :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        open_r[k] <= OPEN_WIDTH'(2) && !(open_r[k] == OPEN_WIDTH'(2) && wake_nxt[k]));
+        open_r[k] <= OPEN_WIDTH'(1) && !(open_r[k] != '0 && wake_nxt[k]));
+
+    a_abandon_before_wake :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) abandon[k] |-> !wake_nxt[k] && !i_acc_valid[k]);
 
     a_handover_while_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) handover[k] |-> open_r[k] != '0);

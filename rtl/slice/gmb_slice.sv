@@ -25,6 +25,7 @@ module gmb_slice
     input  window_id_t                            i_wake_window,
     input  sample_index_t                         i_wake_sample,
     input  sample_index_t                         i_resume_sample,
+    input  logic                                  i_abandon,
     // Record and bank of the window
     input  record_t                               i_record,
     input  sample_index_t                         i_length,
@@ -130,6 +131,7 @@ module gmb_slice
       .i_wake          (i_wake),
       .i_wake_sample   (i_wake_sample),
       .i_resume_sample (i_resume_sample),
+      .i_abandon       (i_abandon),
       .i_word_valid    (word_valid),
       .i_word_channel  (word_channel),
       .i_word_index    (word_index),
@@ -187,7 +189,10 @@ module gmb_slice
   // ==========================================================================
 
   // The four engines take the same transfers and stop together, so engine
-  // 0 stands for all of them towards the buffer and the accumulator.
+  // 0 stands for all of them towards the buffer and the accumulator. An
+  // abandoned window clears the engines and the accumulator like a reset,
+  // because at that point they hold nothing of any other window.
+  logic                                  pipe_rst_n;
   logic                                  line_valid  [NUM_LINES];
   logic                                  line_stop   [NUM_LINES];
   logic                                  line_issued [NUM_LINES];
@@ -196,10 +201,12 @@ module gmb_slice
   logic signed [      CONTRIB_WIDTH-1:0] line_z      [NUM_LINES];
   logic                                  acc_stop;
 
+  assign pipe_rst_n = i_rst_n && !i_abandon;
+
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
     gmb_line_engine u_engine (
         .i_clk       (compute_clk),
-        .i_rst_n     (i_rst_n),
+        .i_rst_n     (pipe_rst_n),
         .i_valid     (eng_valid),
         .o_stop      (line_stop[line]),
         .i_tag       (eng_tag),
@@ -225,7 +232,7 @@ module gmb_slice
 
   gmb_slice_acc u_acc (
       .i_clk        (compute_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (pipe_rst_n),
       .i_valid      (line_valid[0]),
       .o_stop       (acc_stop),
       .i_tag        (line_tag[0]),
@@ -275,6 +282,9 @@ module gmb_slice
   a_compute_quiet_when_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_compute_en |-> !o_acc_valid && o_issue_count == '0 && !o_fault_event && !bank_read);
+
+  a_abandon_with_clock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abandon |-> i_compute_en && !i_wake);
 
   a_wake_with_clock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -179,6 +179,8 @@ module gmb_top
   logic          [        NUM_SLICES-1:0] handover_valid;
   logic          [        NUM_SLICES-1:0] handover_stop;
   logic          [        NUM_SLICES-1:0] handover_last;
+  logic          [        NUM_SLICES-1:0] abandon;
+  window_id_t                             abandon_id;
 
   // Slices and cascade
   logic          [        NUM_SLICES-1:0] fault_events;
@@ -282,7 +284,7 @@ module gmb_top
       .i_tick_locked           (tick_locked),
       .i_missing_event         (missing_events),
       .i_extra_count           (extra_count),
-      .i_fault_event           (fault_events),
+      .i_fault_event           (fault_events | abandon),
       .i_tag_error_event       (tag_error_events),
       .i_issue_increment       (issue_increment),
       .i_record_done           (record_done),
@@ -344,6 +346,8 @@ module gmb_top
       .i_fault_event           (|fault_events),
       .i_tag_error_event       (tag_error_events),
       .i_tag_error_window      (tag_error_window),
+      .i_abandon_event         (|abandon),
+      .i_abandon_id            (abandon_id),
       .i_window_done           (window_done),
       .i_window_done_id        (window_done_id)
   );
@@ -450,7 +454,9 @@ module gmb_top
       .o_wake        (wake),
       .o_wake_window (wake_window),
       .o_wake_sample (wake_sample),
-      .o_wake_valid  (wake_valid)
+      .o_wake_valid  (wake_valid),
+      .o_abandon     (abandon),
+      .o_abandon_id  (abandon_id)
   );
 
   // ==========================================================================
@@ -498,6 +504,7 @@ module gmb_top
         .i_wake_window  (wake_window),
         .i_wake_sample  (wake_sample[k]),
         .i_resume_sample('0),
+        .i_abandon      (abandon[k]),
         .i_record       (record),
         .i_length       (length),
         .i_pitch        (active_pitch),
@@ -544,6 +551,8 @@ module gmb_top
         .i_length          (length),
         .i_wake_valid      (wake_valid),
         .i_wake_sample     (wake_sample[k]),
+        .i_abandon         (abandon[k]),
+        .i_abandon_id      (abandon_id),
         .o_tag_error_event (tag_error_events[k]),
         .o_tag_error_window(tag_error_window[k])
     );
