@@ -22,6 +22,8 @@ module tb_cascade_corrector
     input  logic        [     14:0]                length,
     input  logic                                   wake_valid,
     input  logic        [NODES-1:0][         14:0] wake_sample,
+    input  logic        [NODES-1:0]                abandon,
+    input  logic        [      1:0]                abandon_id,
     input  descriptor_t [      3:0]                desc,
     input  logic        [      3:0][          7:0] status,
     input  logic        [      3:0][         15:0] angle,
@@ -88,6 +90,8 @@ module tb_cascade_corrector
         .i_length          (length),
         .i_wake_valid      (wake_valid),
         .i_wake_sample     (wake_sample[k]),
+        .i_abandon         (abandon[k]),
+        .i_abandon_id      (abandon_id),
         .o_tag_error_event (tag_error[k]),
         .o_tag_error_window(unused_error_window)
     );

@@ -36,6 +36,8 @@ module tb_power_ctrl
     output logic [              WINDOW_ID_WIDTH-1:0] wake_window,
     output logic [NUM_SLICES*SAMPLE_INDEX_WIDTH-1:0] wake_sample,
     output logic                                     wake_valid,
+    output logic [                   NUM_SLICES-1:0] abandon,
+    output logic [              WINDOW_ID_WIDTH-1:0] abandon_id,
     // Edges of the gated clocks, counted from a random start
     output logic [        NUM_SLICES*EDGE_WIDTH-1:0] record_edges,
     output logic [        NUM_SLICES*EDGE_WIDTH-1:0] compute_edges
@@ -69,7 +71,9 @@ module tb_power_ctrl
       .o_wake        (wake),
       .o_wake_window (wake_window),
       .o_wake_sample (wake_sample_array),
-      .o_wake_valid  (wake_valid)
+      .o_wake_valid  (wake_valid),
+      .o_abandon     (abandon),
+      .o_abandon_id  (abandon_id)
   );
 
   always_comb begin

@@ -236,7 +236,7 @@ async def collect(dut, outputs, counters):
 async def reset(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in ("tick", "acc_valid", "acc_tag", "acc_partial", "window_id", "record_valid", "skip", "length",
-                 "wake_valid", "wake_sample", "desc", "status", "angle", "table_data"):
+                 "wake_valid", "wake_sample", "abandon", "abandon_id", "desc", "status", "angle", "table_data"):
         getattr(dut, name).value = 0
     dut.overlap.value = 0
     dut.tx_per_frame.value = 1
@@ -454,6 +454,21 @@ async def wake_and_pace(dut):
 
 
 @cocotb.test()
+async def wake_of_own_window(dut):
+    """The next window publishes while the tail of the first is still in the
+    chain, with node 2 waking past every sample of the first window. The
+    first window's remaining tokens are judged by its own wake samples, so
+    they still take node 2's partials, and no tag error is flagged."""
+    rng = random.Random(simulation.seed() + 4)
+    windows = [
+        {"id": 1, "bank": 0, "frame": 5, "tx": 1, "length": 300, "status": 0x00, "wakes": (0, 0, 0)},
+        {"id": 2, "bank": 1, "frame": 5, "tx": 2, "length": 400, "status": 0x00, "wakes": (0, 0, 310)},
+    ]
+    partials, _ = await run_windows(dut, rng, windows)
+    assert partials.taken[2] == windows[0]["length"] + windows[1]["length"] - 310
+
+
+@cocotb.test()
 async def overlap_flush_pace(dut):
     """Stored lines flushed beside an unowned window and in a skipped one,
     with partials on the slice schedule."""
@@ -569,6 +584,10 @@ def test_partial_queue_full(runner):
 
 def test_wake_and_pace(runner):
     simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="wake_and_pace")
+
+
+def test_wake_of_own_window(runner):
+    simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="wake_of_own_window")
 
 
 def test_overlap_flush_pace(runner):

@@ -32,6 +32,10 @@ CHANNELS_PER_SLICE = 8
 # Partial n of a woken slice is offered in this slot of period n + L + 1
 PARTIAL_SLOT = 3
 
+# Cycles from the record pulse to wake_valid: one pass per two slices and
+# four register stages. An open window is abandoned one cycle earlier.
+PUBLISH_STAGES = 4
+
 
 def channels():
     return int(os.environ.get("POWER_CHANNELS", "64"))
@@ -161,6 +165,9 @@ class Bench:
         self.handovers = [0] * slices
         self.wakes_seen = [0] * slices
         self.max_open = 0
+        self.abandons = [0] * slices
+        self.abandon_expected = [0] * slices
+        self.abandon_window = None
         self.written = {}
         self.dropped_beats = set()
         self.asleep_cycles = 0
@@ -227,6 +234,13 @@ class Bench:
         self.set('beat_valid', beat)
         self.set('record_valid', record_valid)
 
+        # A slice that abandons its window hands nothing over in that cycle
+        self.abandon_expected = [0] * self.slices
+        self.abandon_window = None
+        if window is not None and not in_reset and cycle == self.publish_of(window) - 1:
+            self.abandon_expected = [int(count > 0) for count in self.open]
+            self.abandon_window = self.published_window
+
         if window is not None:
             self.set('window_id', window.ident if cycle >= window.start else (window.ident - 1) % 4)
             self.set('pitch', window.pitch)
@@ -253,7 +267,7 @@ class Bench:
         if not in_reset:
             for k in range(self.slices):
                 queue = self.partials[k]
-                if queue and queue[0][0] <= cycle:
+                if queue and queue[0][0] <= cycle and not self.abandon_expected[k]:
                     _, sample, is_last, release = queue[0]
                     held = cycle < release
                     stopped = held or self.rng.random() < self.current_stop_rate()
@@ -266,6 +280,9 @@ class Bench:
         self.set('acc_last', last)
         self.inputs = dict(recording=recording, record_valid=record_valid, beat=beat,
                            reset=in_reset, window=window)
+
+    def publish_of(self, window):
+        return window.record_valid_cycle + self.slices // 2 + PUBLISH_STAGES
 
     def current_stop_rate(self):
         window = self.current()
@@ -312,6 +329,14 @@ class Bench:
             assert (record_en >> k) & 1 == self.record_en[k], (
                 f"cycle {cycle}: slice {k} record enable {(record_en >> k) & 1}, expected {self.record_en[k]}")
 
+        abandon = int(dut.abandon.value)
+        want = sum(bit << k for k, bit in enumerate(self.abandon_expected))
+        assert abandon == want, f"cycle {cycle}: abandon 0x{abandon:x}, expected 0x{want:x}"
+        if want:
+            assert int(dut.abandon_id.value) == self.abandon_window.ident, (
+                f"cycle {cycle}: abandoned window {int(dut.abandon_id.value)}, "
+                f"expected {self.abandon_window.ident}")
+
         samples = int(dut.wake_sample.value)
         values = [(samples >> (SAMPLE_BITS * k)) & NEVER_WAKE for k in range(self.slices)]
         if int(dut.wake_valid.value):
@@ -319,6 +344,7 @@ class Bench:
             assert window is not None and not inputs["reset"], f"cycle {cycle}: wake valid outside a window"
             assert window.record_valid_cycle < cycle <= window.tick_cycle(WAKE_PERIOD), (
                 f"cycle {cycle}: wake valid outside the deadline periods")
+            assert cycle == self.publish_of(window), f"cycle {cycle}: wake valid, expected {self.publish_of(window)}"
             assert self.publish_cycle is None or self.publish_cycle < window.record_valid_cycle, (
                 f"cycle {cycle}: second wake valid in one window")
             expected = [NEVER_WAKE if w is None else w for w in window.expected]
@@ -362,6 +388,10 @@ class Bench:
             elif self.tail_left:
                 self.tail_left = 0 if inputs["beat"] else self.tail_left - 1
             for k in range(self.slices):
+                if self.abandon_expected[k]:
+                    self.abandons[k] += 1
+                    self.open[k] = 0
+                    self.partials[k].clear()
                 wake_next = cycle + 1 in self.scheduled[k]
                 handover = 0
                 if self.offered[k] is not None and self.offered[k][1]:
@@ -438,7 +468,8 @@ def reset_span(start, length):
 
 
 def summary(dut, bench):
-    dut._log.info(f"wakes {bench.wakes_seen}, handovers {bench.handovers}, most open {bench.max_open}")
+    dut._log.info(f"wakes {bench.wakes_seen}, handovers {bench.handovers}, abandons {bench.abandons}, "
+                  f"most open {bench.max_open}")
 
 
 # ============================================================================
@@ -502,7 +533,9 @@ async def never_wake(dut):
 
 @cocotb.test()
 async def drain_overlaps_wake(dut):
-    """The last partial of a window is held until the next window has woken the slice."""
+    """The last partial of a window is held past the next window's publish,
+    so every slice abandons the window there, its compute clock stops in the
+    next cycle, and the next window wakes it as usual."""
     slices = channels() // CHANNELS_PER_SLICE
     n_channels = slices * CHANNELS_PER_SLICE
     rng = random.Random(simulation.seed() + 2)
@@ -515,8 +548,33 @@ async def drain_overlaps_wake(dut):
     assert all(x is not None for x in first.expected + second.expected)
     await run_bench(dut, bench, second.end_cycle + 400)
     summary(dut, bench)
-    assert bench.max_open == 2, "no slice held two windows at once"
-    assert sum(bench.handovers) == 2 * slices
+    assert bench.max_open == 1, f"{bench.max_open} windows open at once"
+    assert bench.abandons == [1] * slices, f"abandons {bench.abandons}"
+    assert sum(bench.handovers) == slices
+
+
+@cocotb.test()
+async def drain_before_publish(dut):
+    """The last partial of a window is held until two cycles before the next
+    window's publish and then stopped at random, so some slices hand it over
+    in time and the others abandon the window, and none does both."""
+    slices = channels() // CHANNELS_PER_SLICE
+    n_channels = slices * CHANNELS_PER_SLICE
+    rng = random.Random(simulation.seed() + 5)
+    bench = Bench(dut, slices, rng)
+    bench.reset_cycles = reset_span(0, 3)
+    first = Window(length=256, fnumber=8, pitch=16, dead=np.zeros(n_channels, dtype=bool), stop_rate=0.0)
+    second = Window(length=256, fnumber=8, pitch=16, dead=np.zeros(n_channels, dtype=bool), stop_rate=0.5)
+    bench.plan([first, second], first_accept=15)
+    last_offer = first.tick_cycle(first.length - 1 + READ_LAG + 1) + PARTIAL_SLOT
+    publish = bench.publish_of(second)
+    first.hold_last = publish - 2 - last_offer
+    await run_bench(dut, bench, second.end_cycle + 400)
+    summary(dut, bench)
+    assert bench.max_open == 1, f"{bench.max_open} windows open at once"
+    assert all(abandon + handover == 2 for abandon, handover in zip(bench.abandons, bench.handovers)), (
+        f"abandons {bench.abandons}, handovers {bench.handovers}")
+    assert any(bench.abandons) and 2 in bench.handovers, "the slices did not mix drains and abandons"
 
 
 @cocotb.test()
@@ -596,6 +654,7 @@ CASES = [
     ("bf64", "wake_schedule"),
     ("bf64", "never_wake"),
     ("bf64", "drain_overlaps_wake"),
+    ("bf64", "drain_before_publish"),
     ("bf64", "reset_mid_window"),
     ("bf64", "trigger_after_reset"),
     ("bf128", "wake_schedule"),

@@ -189,6 +189,7 @@ class Bench:
         # Compute clock enabled from reset on, or only from the wake cycle
         self.gate_from_wake = False
         self.compute_until = None
+        self.abandon_cycle = None
         self.recording_until = None
         self.recording_from = None
         self.transfers = []
@@ -218,6 +219,7 @@ class Bench:
         dut.wake.value = 0
         dut.wake_sample.value = 0
         dut.resume_sample.value = 0
+        dut.abandon.value = 0
         dut.compute_enable.value = 1
         dut.remap.value = pack(config.remap, 4)
         dut.offset.value = pack(config.offset, SAMPLE_BITS)
@@ -266,6 +268,7 @@ class Bench:
         dut.wake.value = int(wake)
         dut.wake_sample.value = self.wake_sample if wake else 0
         dut.resume_sample.value = self.resume_sample if wake else 0
+        dut.abandon.value = int(self.cycle == self.abandon_cycle)
         enabled = True
         if self.gate_from_wake:
             enabled = self.window_start_cycle is not None and self.cycle >= self.wake_cycle()
@@ -891,6 +894,56 @@ async def backlog_overflow(dut):
 
 
 @cocotb.test()
+async def backlog_abandon(dut):
+    """A stop held from ten periods before the window's last sample past its
+    last slot leaves a full backlog and a run of lost transfers. An
+    abandonment pulse while they wait clears both: nothing more leaves, no
+    fault event follows, and every transfer handed on before it is a prefix of
+    the requests in order."""
+    rng = random.Random(simulation.seed() + 12)
+    config = Config(rng)
+    bench = Bench(dut, rng)
+    await bench.start(config)
+
+    relative = [rng.randrange(-50, 100) for _ in range(CHANNELS)]
+    spread = [[0] + [rng.randrange(14) for _ in range(LINES - 1)] for _ in range(CHANNELS)]
+    first, count = 100, 24
+    requests = tracking_requests(rng, first, count, relative, spread, [first] * CHANNELS, config.dead)
+    for request in requests:
+        request.last = request.sample == first + count - 1
+    first_tick = await bench.align()
+    bench.open_window(first_tick, 3, first + count)
+    bench.requests = requests
+    issue = bench.window_start_cycle + PERIOD * (first + READ_LAG)
+    last_slot = issue + PERIOD * (count - 1) + CHANNELS - 1
+    stop_start = issue + PERIOD * (count - 10)
+    bench.abandon_cycle = last_slot + 40
+
+    await bench.run(stop_start - bench.cycle)
+    bench.stop_probability = 1.0
+    await bench.run(bench.abandon_cycle - bench.cycle)
+    issue_unit = dut.u_buffer.u_scheduler.u_issue
+    assert int(issue_unit.lost_r.value) >> (len(issue_unit.lost_r.value) - 1) == 1, "no lost run waits"
+    assert int(issue_unit.backlog_empty.value) == 0, "the backlog is empty before the abandonment"
+    handed_on = len(bench.transfers)
+    events = bench.fault_events
+    await bench.run(6)
+    bench.stop_probability = 0.0
+    await bench.run(300)
+
+    assert len(bench.transfers) == handed_on, f"{len(bench.transfers) - handed_on} transfers after the abandonment"
+    assert bench.fault_events == events, f"{bench.fault_events - events} fault events after the abandonment"
+    keys = [(t["sample"], t["channel"]) for t in bench.transfers]
+    wanted = [r.key for r in requests]
+    assert keys == wanted[:len(keys)], "the transfers before the abandonment are not the requests in order"
+    dropped = len(wanted) - len(keys)
+    faulted = sum(t["fault"] for t in bench.transfers)
+    assert dropped > 8, f"only {dropped} requests dropped"
+    assert faulted <= events <= faulted + dropped, (
+        f"{events} fault events for {faulted} faulted transfers and {dropped} dropped")
+
+
+@cocotb.test()
 async def idle_hold(dut):
     """The beat hold register and the arrival count keep their values while
     the block is disabled."""
@@ -1033,6 +1086,7 @@ TESTS = [
     "window_faults",
     "engine_stop",
     "backlog_overflow",
+    "backlog_abandon",
     "late_wake",
     "resume_point",
     "idle_hold",
