@@ -493,7 +493,245 @@ async def lost_transfer_recovery(dut):
 
 
 # ============================================================================
-# 6 Figures
+# 6 Abandoned windows
+# ============================================================================
+
+# Cycles from the publish of a window's wake samples to its first tokens at
+# the head: the pace of sample 0 starts at the tick of period 274.
+PACE_AFTER_PUBLISH = 9 * (model.READ_LAG + 2 - 241)
+
+
+async def watch_publish(tb, slices, log):
+    """Cycles of every wake_valid pulse and every abandonment with its slices and window."""
+    top = tb.dut.u_dut.u_top
+    clock = RisingEdge(tb.dut.clk)
+    while True:
+        await clock
+        await ReadOnly()
+        if int(top.wake_valid.value):
+            log["wake_valid"].append(tb.timeline.cycle)
+        mask = int(top.abandon.value)
+        if mask:
+            log["abandon"].append((tb.timeline.cycle, mask, int(top.abandon_id.value)))
+
+
+def slice_slot_cycle(tb, window, sample, channel):
+    return tick0_cycle(tb, window) + 9 * (sample + model.READ_LAG) + channel
+
+
+def check_compute_ends(tb, monitor, slices, first, last, length, abandons):
+    """Every compute-clock run that starts in cycles first to last has ended,
+    either in the cycle of a handover of sample W - 1 or in the cycle of an
+    abandonment of that slice."""
+    ends = 0
+    for k in range(slices):
+        abandoned = {cycle for cycle, mask, _ in abandons if mask >> k & 1}
+        for start, end in monitor.runs_from("compute", k, first, last):
+            if not tb.check(end is not None, f"slice {k}: compute clock on since cycle {start}"):
+                continue
+            handover = [c for c, sample in monitor.handovers[k] if start <= c <= end and sample == length - 1]
+            tb.check((handover and handover[-1] == end) or end in abandoned,
+                     f"slice {k}: compute run {start} to {end} ends with neither a last handover nor an "
+                     f"abandonment (handovers {handover[-2:]}, abandonments {sorted(abandoned)})")
+            ends += 1
+    return ends
+
+
+async def run_windows(tb, run, windows, read_before):
+    """Run every scheduled window to its last record. ISSUED is read at period
+    250 of the window read_before, after any abandonment of the window before
+    it and before it issues anything."""
+    timeline = tb.timeline
+    budget = sum(run.wait_budget(window) for window in windows) + 4000
+    timeline.set_watchdog(budget, f"{len(windows)} windows")
+    await tb.cycles(tick0_cycle(tb, read_before) + 9 * 250 - timeline.cycle)
+    issued = await tb.read_issued()
+    await run.wait_recorded(windows[-1])
+    await run.wait_published(budget)
+    for window in windows:
+        window.published = timeline.cycle
+    return issued
+
+
+def check_faulted(tb, run, window):
+    """Every record of a window written, with WINDOW_FAULT added to the model's status."""
+    for expected in window.records:
+        got = run.ring.read_slot(expected.slot)
+        where = f"tx {window.tx_index} line {expected.line} slot {expected.slot}"
+        if tb.check(run.ring.header_written(expected.slot), f"{where}: header never written"):
+            tb.check((got.tx_index, got.line, got.length) == (window.tx_index, expected.line, expected.length),
+                     f"{where}: header tx {got.tx_index} line {got.line} length {got.length}")
+            tb.check(got.status == expected.status | regs.ST_WINDOW_FAULT,
+                     f"{where}: status 0x{got.status:x}, model 0x{expected.status:x} with WINDOW_FAULT")
+
+
+@cocotb.test()
+async def abandon_after_stop(dut):
+    """Three windows of W = 512, each triggered 64 cycles after the earliest
+    acceptance. The handover stop of slice 3 is held from the slots of sample
+    196 of the first window to the cycle after its last slot. The chain stops
+    behind it, every woken slice loses the rest of the window, and slice 3
+    has at least 8 x 316 - 39 lost channel samples when the stop ends. They
+    leave at one per cycle, and there are more of them than cycles from the
+    last slot to the publish of the second window, so slice 3 still holds
+    the first window there, abandons it in the cycle before wake_valid, and
+    its compute clock stops in that cycle. Its node takes one sample per
+    eight lost ones, so with fewer than 594 left at the publish the first
+    window's remaining tokens leave the head at one per cycle before the
+    second window's pace begins 297 cycles after the publish. The first
+    window carries WINDOW_FAULT, no tag mismatch is flagged, CNT_WIN_FAULT
+    lies between the losses of slice 3 plus one abandonment and every
+    channel sample due under the stop plus one abandonment per slice, and
+    the second and third windows are bit-exact, with ISSUED growing by the
+    model's count and their clocks gated as the model schedules them."""
+    length = 512
+    first_held = 196
+    bank = make_bank(64, length, tx_per_frame=3, pitch=64)
+    records = [gated_record(0, 16), gated_record(1, 24, degrees=-15), gated_record(2, 16, degrees=5)]
+    tb, run, monitor = await start_gated(dut, bank, records)
+    timeline = tb.timeline
+    slices = run.build.slices
+
+    first = transmit(run, 0, True, records[0], lanes_for(run, bank, records[0], 61))
+    power = schedule_of(first, run.build)
+    second = transmit(run, 1, False, records[1], lanes_for(run, bank, records[1], 62),
+                      cycle=run.trigger_cycle(run.window_end_cycle(first) + 64))
+    third = transmit(run, 2, False, records[2], lanes_for(run, bank, records[2], 63),
+                     cycle=run.trigger_cycle(run.window_end_cycle(second) + 64))
+    windows = [first, second, third]
+
+    hold_start = slice_slot_cycle(tb, first, first_held, 0)
+    last_slot = slice_slot_cycle(tb, first, length - 1, 7)
+    timeline.actions[hold_start - first.origin] = lambda: setattr(dut.hold_handover_stop, "value", 1 << HELD_SLICE)
+    timeline.actions[last_slot + 1 - first.origin] = lambda: setattr(dut.hold_handover_stop, "value", 0)
+
+    due = [0] * slices
+    for k, item in enumerate(power.slices):
+        if item.awake:
+            due[k] = sum(1 for n in range(power.wake[k], length) for c in range(8)
+                         if slice_slot_cycle(tb, first, n, c) >= hold_start - 9)
+    held_due = sum(1 for n in range(power.wake[HELD_SLICE], length) for c in range(8)
+                   if hold_start <= slice_slot_cycle(tb, first, n, c) <= last_slot)
+    publish_bound = tick0_cycle(tb, second) + 9 * 241
+    left = held_due - ABSORBED - (publish_bound + 9 - last_slot)
+    tb.check(power.wake[HELD_SLICE] == 0 and 0 < left and left // 2 < PACE_AFTER_PUBLISH,
+             f"model: slice {HELD_SLICE} wakes at {power.wake[HELD_SLICE]}, {held_due} channel samples due "
+             f"under the stop, at least {left} lost ones left at the publish of tx 1")
+
+    log = {"wake_valid": [], "abandon": []}
+    watcher = cocotb.start_soon(watch_publish(tb, slices, log))
+    issued_first = await run_windows(tb, run, windows, second)
+    watcher.cancel()
+
+    # The abandonment at the publish of the second window
+    publishes = [cycle for cycle in log["wake_valid"] if cycle > tick0_cycle(tb, second)]
+    abandons = log["abandon"]
+    if tb.check(publishes and abandons, f"publishes {publishes}, abandonments {abandons}"):
+        cycle, mask, window_id = abandons[0]
+        tb.check(cycle == publishes[0] - 1, f"abandonment in cycle {cycle}, wake_valid of tx 1 in {publishes[0]}")
+        tb.check(mask >> HELD_SLICE & 1, f"slices 0x{mask:x} abandon, slice {HELD_SLICE} not among them")
+        tb.check(window_id == first.number % 4, f"abandoned window {window_id}, tx 0 has {first.number % 4}")
+        tb.check(len(abandons) == 1, f"abandonments {abandons}")
+    abandoned = sum(bin(mask).count("1") for _, mask, _ in abandons)
+
+    faults = await tb.read(regs.CNT_WIN_FAULT)
+    low, high = held_due - ABSORBED + 1, sum(due) + abandoned
+    tb.check(low <= faults <= high, f"CNT_WIN_FAULT {faults}, expected {low} to {high}")
+    sticky = await tb.read(regs.STICKY_ERR)
+    tb.check(sticky == regs.STICKY_WINDOW_FAULT, f"STICKY_ERR 0x{sticky:x}, window fault alone expected")
+    check_faulted(tb, run, first)
+    ends = check_compute_ends(tb, monitor, slices, accept_cycle(first), accept_cycle(second) - 1, length,
+                              abandons)
+    tb.check(ends == sum(item.awake for item in power.slices), f"{ends} compute runs of tx 0")
+
+    checked = run.check_records(windows=[second, third])
+    tb.check(checked == len(second.records) + len(third.records), f"{checked} records of tx 1 and 2 compared")
+    issued = await tb.read_issued()
+    tb.check(issued - issued_first == second.issued + third.issued,
+             f"ISSUED grew by {issued - issued_first} over tx 1 and 2, model {second.issued + third.issued}")
+    tb.check(issued_first <= first.issued, f"ISSUED {issued_first} after tx 0, model without loss {first.issued}")
+    run.block.counters["issued"] = issued
+    await run.check_counters(extra={regs.CNT_WIN_FAULT: faults})
+    check_power(tb, run, monitor, windows=[second, third])
+    tb.finish()
+
+
+@cocotb.test()
+async def stop_over_windows(dut):
+    """Five windows of W = 256, each triggered 64 cycles after the earliest
+    acceptance. The handover stop of slice 3 is
+    held from the slots of sample 0 of the first window to the cycle after the
+    last slot of the second, about 7,100 cycles. Both windows lose transfers
+    in every woken slice and carry WINDOW_FAULT, and each slice that still
+    holds one of them at the next publish abandons it there, so no slice ever
+    holds two windows and every compute run ends with a last handover or an
+    abandonment. The first windows after the stop can still fault while the
+    chain carries the older tokens, so each of the last three is either
+    bit-exact with the model's status or carries WINDOW_FAULT on every
+    record, and the last one is bit-exact. No tag mismatch is flagged, and
+    every record of every window is written."""
+    length = 256
+    count = 5
+    bank = make_bank(64, length, tx_per_frame=count, pitch=64)
+    records = [gated_record(index, 16, degrees=(10, -15, 5, 20, -5)[index]) for index in range(count)]
+    tb, run, monitor = await start_gated(dut, bank, records)
+    timeline = tb.timeline
+    slices = run.build.slices
+
+    windows = [transmit(run, 0, True, records[0], lanes_for(run, bank, records[0], 71))]
+    for index in range(1, count):
+        windows.append(transmit(run, index, False, records[index], lanes_for(run, bank, records[index], 71 + index),
+                                cycle=run.trigger_cycle(run.window_end_cycle(windows[-1]) + 64)))
+    hold_start = slice_slot_cycle(tb, windows[0], 0, 0)
+    hold_end = slice_slot_cycle(tb, windows[1], length - 1, 7) + 1
+    origin = windows[0].origin
+    timeline.actions[hold_start - origin] = lambda: setattr(dut.hold_handover_stop, "value", 1 << HELD_SLICE)
+    timeline.actions[hold_end - origin] = lambda: setattr(dut.hold_handover_stop, "value", 0)
+    schedules = [schedule_of(window, run.build) for window in windows]
+    tb.check(schedules[0].wake[HELD_SLICE] == 0, f"model: slice {HELD_SLICE} wakes at {schedules[0].wake}")
+
+    log = {"wake_valid": [], "abandon": []}
+    watcher = cocotb.start_soon(watch_publish(tb, slices, log))
+    issued_before = await run_windows(tb, run, windows, windows[-1])
+    issued = await tb.read_issued()
+    watcher.cancel()
+
+    abandons = log["abandon"]
+    for cycle, mask, window_id in abandons:
+        tb.check(cycle + 1 in log["wake_valid"], f"abandonment of slices 0x{mask:x} in cycle {cycle}, "
+                                                 f"not before a wake_valid")
+    held = [window_id for _, mask, window_id in abandons if mask >> HELD_SLICE & 1]
+    tb.check(windows[0].number % 4 in held, f"slice {HELD_SLICE} abandoned windows {held}, not tx 0")
+
+    sticky = await tb.read(regs.STICKY_ERR)
+    tb.check(sticky == regs.STICKY_WINDOW_FAULT, f"STICKY_ERR 0x{sticky:x}, window fault alone expected")
+    for window in windows[:2]:
+        check_faulted(tb, run, window)
+    clean = []
+    for window in windows[2:]:
+        statuses = [run.ring.read_slot(expected.slot).status for expected in window.records]
+        if any(status & regs.ST_WINDOW_FAULT for status in statuses):
+            check_faulted(tb, run, window)
+        else:
+            clean.append(window)
+            checked = run.check_records(windows=[window])
+            tb.check(checked == len(window.records), f"{checked} records of tx {window.tx_index} compared")
+    tb.check(windows[-1] in clean, "the last window carries WINDOW_FAULT")
+    tb.dut._log.info("windows clean after the stop: %s, abandonments %s",
+                     [window.tx_index for window in clean], abandons)
+    last = windows[-1]
+    tb.check(issued - issued_before == last.issued,
+             f"ISSUED grew by {issued - issued_before} over the last window, model {last.issued}")
+
+    ends = check_compute_ends(tb, monitor, slices, accept_cycle(windows[0]), timeline.cycle, length, abandons)
+    woken = sum(item.awake for power in schedules for item in power.slices)
+    tb.check(ends == woken, f"{ends} compute runs, {woken} wakes in the model")
+    check_power(tb, run, monitor, windows=[last])
+    tb.finish()
+
+
+# ============================================================================
+# 7 Figures
 # ============================================================================
 
 
@@ -583,6 +821,8 @@ PLAN = {
     "test_power_reset": ["reset_with_gated_slices"],
     "test_power_figures": ["power_figures"],
     "test_power_lost_transfer": ["lost_transfer_recovery"],
+    "test_power_abandon": ["abandon_after_stop"],
+    "test_power_stop_over_windows": ["stop_over_windows"],
 }
 
 top_build.add_plan_tests(globals(), PLAN, BUILD)
