@@ -619,9 +619,12 @@ async def abandon_after_stop(dut):
              f"under the stop, at least {left} lost ones left at the publish of tx 1")
 
     log = {"wake_valid": [], "abandon": []}
-    watcher = cocotb.start_soon(watch_publish(tb, slices, log))
+    last_stop = [None] * slices
+    watchers = [cocotb.start_soon(watch_publish(tb, slices, log)),
+                cocotb.start_soon(watch_stops(tb, slices, last_stop))]
     issued_first = await run_windows(tb, run, windows, second)
-    watcher.cancel()
+    for watcher in watchers:
+        watcher.cancel()
 
     # The abandonment at the publish of the second window
     publishes = [cycle for cycle in log["wake_valid"] if cycle > tick0_cycle(tb, second)]
@@ -644,6 +647,17 @@ async def abandon_after_stop(dut):
                               abandons)
     tb.check(ends == sum(item.awake for item in power.slices), f"{ends} compute runs of tx 0")
 
+    # A slice that drained the first window did so within the bound after its last stop
+    for k, item in enumerate(power.slices):
+        runs = monitor.runs_from("compute", k, accept_cycle(first), accept_cycle(second) - 1)
+        if not item.awake or len(runs) != 1 or runs[0][1] is None or last_stop[k] is None:
+            continue
+        end = runs[0][1]
+        if any(cycle == end and mask >> k & 1 for cycle, mask, _ in abandons):
+            continue
+        bound = max(last_stop[k] + 1, last_slot + 1) + 8 + due[k] + HANDOVER_LATENCY
+        tb.check(end <= bound, f"tx 0 slice {k}: compute clock on until cycle {end}, bound {bound}")
+
     checked = run.check_records(windows=[second, third])
     tb.check(checked == len(second.records) + len(third.records), f"{checked} records of tx 1 and 2 compared")
     issued = await tb.read_issued()
@@ -659,17 +673,17 @@ async def abandon_after_stop(dut):
 @cocotb.test()
 async def stop_over_windows(dut):
     """Five windows of W = 256, each triggered 64 cycles after the earliest
-    acceptance. The handover stop of slice 3 is
-    held from the slots of sample 0 of the first window to the cycle after the
-    last slot of the second, about 7,100 cycles. Both windows lose transfers
-    in every woken slice and carry WINDOW_FAULT, and each slice that still
-    holds one of them at the next publish abandons it there, so no slice ever
-    holds two windows and every compute run ends with a last handover or an
-    abandonment. The first windows after the stop can still fault while the
-    chain carries the older tokens, so each of the last three is either
-    bit-exact with the model's status or carries WINDOW_FAULT on every
-    record, and the last one is bit-exact. No tag mismatch is flagged, and
-    every record of every window is written."""
+    acceptance. The handover stop of slice 3 is held from the slots of sample
+    0 of the first window to the cycle after the last slot of the second,
+    about 7,100 cycles. Both windows lose transfers in every woken slice and
+    carry WINDOW_FAULT, and each slice that still holds one of them at the
+    next publish abandons it there, so no slice ever holds two windows and
+    every compute run ends with a last handover or an abandonment. The first
+    windows after the stop can still fault while the chain carries the older
+    tokens, so each of the last three is either bit-exact with the model's
+    status or carries WINDOW_FAULT on every record, and the last one is
+    bit-exact. No tag mismatch is flagged, and every record of every window
+    is written."""
     length = 256
     count = 5
     bank = make_bank(64, length, tx_per_frame=count, pitch=64)
