@@ -317,3 +317,97 @@ second is open (known issues list).
        handover after the last stop (section Wake schedule).
      - Top-level ``test_power_lost_transfer`` and the buffer unit test
        (``backlog_overflow``).
+   * - L1
+     - A stop inside one window spills into the next ones. Lost transfers
+       leave at one per cycle while every later due one is lost, so a run
+       drains at a net one per period. With windows of 1,024, 256 and 256
+       samples and a stop of 8,122 cycles inside the first, its run still
+       waits at the second window's first slot, and the third window's first
+       loss meets the runs of both earlier windows. With a 2,048-sample
+       window, a stop of 14,000 cycles and four 256-sample windows after it,
+       the power controller's two-bit count wraps and the compute clock
+       stops while transfers wait.
+     - high
+     - A slice that still holds a window open in the cycle before the next
+       window's ``wake_valid`` abandons it. The read scheduler, the line
+       engines and the accumulator clear what they hold, the node drops its
+       queued partials and owns no later token of that window, the power
+       controller closes it, and one window fault is counted against it. A
+       slice holds at most one window, and the read scheduler keeps one run
+       (section Wake schedule).
+     - Top-level ``test_power_abandon`` and ``test_power_stop_over_windows``,
+       the power controller unit test (``drain_overlaps_wake``,
+       ``drain_before_publish``) and the buffer unit test
+       (``backlog_abandon``).
+   * - L2
+     - The compute-clock bound did not cover a stop that ends before the
+       window's last slot. With ``W = 512`` and a stop of 18 cycles from
+       slot 0 of period 772, the last handover comes 7 cycles after slot 5
+       of period ``W + 272``.
+     - medium
+     - ``r`` is the later of the cycle after the last hold and the cycle
+       after the slot of the window's last channel sample (section Wake
+       schedule).
+     - The bound of ``test_power_lost_transfer`` starts after the last
+       slot. The 18-cycle case has no test of its own (known issue K54).
+   * - L3
+     - The issued-operation count after a loss was not specified. A lost
+       transfer has a nonzero weight but leaves with weight zero.
+     - medium
+     - A lost channel sample is not issued. For a window with a fault the
+       issued operations are at most the model's count and otherwise not
+       specified (sections Aperture and weights, Engine arithmetic).
+     - ``test_power_lost_transfer`` and ``test_power_abandon`` check the
+       faulted window's count against the model's as an upper bound and
+       the later windows' counts exactly.
+   * - L4
+     - The cascade node kept one wake sample, for the newest window. With
+       ``W = 1,024`` and ``W = 4,096`` and slice ``k`` waking at sample
+       1,084 of the second window, the first window's waiting tokens would
+       pass unowned, and the second window's tokens would discard the first
+       window's partials with ``TAG_ERROR``.
+     - medium
+     - The node keeps one wake sample per window identifier and judges
+       each token by its own window's (section Summation cascade). The RTL
+       already did, and the specification now says so.
+     - Cascade unit test (``wake_of_own_window``).
+   * - L5
+     - The condition of K37 for a clean next window was wrong when the
+       stop outlasts the last slot.
+     - low
+     - K37 restated with the abandonment and the chain's lag.
+     - By reasoning. ``test_power_stop_over_windows`` checks the windows
+       after a long stop.
+   * - L6
+     - Sections Window faults and Internal interfaces disagreed on late
+       transfers with weight zero.
+     - low
+     - Section Internal interfaces counts a late transfer only with a
+       nonzero weight.
+     - ``backlog_overflow`` of the buffer unit test.
+   * - L7
+     - The clock-stop sentence of the stop bound was unconditional, and
+       "for the last time" did not say before which handover.
+     - low
+     - The sentence keeps the clock on for another window, and the hold is
+       the last one before the window's last handover.
+     - Text only.
+   * - L8
+     - The specification put the backlog fault in the cycle in which the
+       sample is due, and the read scheduler pulses one cycle after its
+       decision.
+     - low
+     - The pulse falls in slot ``c`` of the period in which channel ``c``
+       is due, the cycle after the decision, and counts against the window
+       that records then. Channel 7 of the last sample pulses in slot 7 of
+       period ``W + 271``. An abandonment carries its window.
+     - ``backlog_overflow`` counts one event per lost or late transfer, and
+       ``test_power_lost_transfer`` loses channel 7 of the last sample and
+       checks ``WINDOW_FAULT`` of that window.
+   * - L9
+     - The storage of lost transfers was not bounded in the text.
+     - low
+     - A run is contiguous in the order of sample then channel, kept as
+       its oldest and newest tag, holds at most ``8 W`` channel samples and
+       belongs to one window (section Window faults).
+     - ``a_lost_one_window`` and ``a_lost_in_order`` in simulation.

@@ -80,18 +80,11 @@ corruption or hang.
        control and the ingress front as its environment had no answer after
        12 minutes. It is the one waiver of the mutant table.
    * - K36
-     - The read scheduler keeps runs of lost transfers for two windows, as
-       the power controller counts two open windows per slice. A stop that
-       holds a slice's earlier window until a third window wakes it is not
-       handled, and ``a_two_lost_windows`` reports it. No test loses a
-       transfer of one window while the next has woken the slice, so the
-       second run (cover ``c_lost_across_windows``) is not exercised, and no
-       test resets the block in the cycle of a loss.
-     - Found by reasoning. A third window needs a stop from the cascade
-       longer than a whole window and its trigger spacing. The tests force
-       stops inside one window only. Reset clears the backlog, both runs and
-       the power controller's window count synchronously, which only the
-       existing reset tests exercise, without a loss.
+     - No test resets the block in the cycle of a loss or of an
+       abandonment.
+     - Found by reasoning. Reset clears the backlog, the run of lost
+       transfers and the power controller's window count synchronously,
+       which only the existing reset tests exercise, without a loss.
    * - K37
      - After a transfer is lost, every later channel sample of the slice is
        lost until the lost ones have left. Inside a window they leave at a
@@ -100,9 +93,36 @@ corruption or hang.
        further periods of that slice, or the rest of the window.
      - Found by reasoning. The data of a faulted window is not specified.
        After the window's last slot the lost transfers leave at one per
-       cycle, and the next window's first slot is at least 272 periods
-       later, so the next window is clean unless more than about 2,400 lost
-       transfers wait when the stop ends.
+       cycle, and whatever is left at the next window's publish is
+       abandoned, so no slice carries them into the next window (K53 gives
+       the condition for a clean next window).
+   * - K53
+     - A window whose samples were not due under a stop can still fault
+       after a long stop. The chain carries the older window's remaining
+       tokens at one per cycle ahead of the newer window's, and while a
+       slice drains lost transfers its node takes them at one sample per
+       eight cycles. The next window is clean when, after the abandonment,
+       fewer older tokens are left than the 297 cycles from the publish to
+       its pace, roughly when fewer than 600 lost transfers of a slice are
+       left at the publish. A stop that ends at the last slot of a long
+       window (the review's 8,122 cycles in a window of 1,024 samples) leaves
+       about 3,600 tokens behind, so the next window faults.
+     - Found by reasoning. ``test_power_stop_over_windows`` accepts a
+       window after the stop only bit-exact or with ``WINDOW_FAULT`` on
+       every record, and requires the last window to be bit-exact. In its
+       run every window after the stop was bit-exact, so the faulted case is
+       not exercised. The head must create every token for the corrector and
+       the DMA, so only a faster drain of lost transfers (a whole sample per
+       cycle) would shorten the lag, and it is not built.
+   * - K54
+     - The abandonment is not covered by a proof. ``cascade_sum`` ties the
+       abandonment low, and the buffer proofs tie it low as well. The
+       18-cycle stop of review finding L2, which ends before the window's
+       last slot, has no test of its own.
+     - The simulation checkers (the bound sum-node checker and the
+       assertions of the read scheduler, the node and the power controller)
+       follow the abandonment in the top-level tests. The L2 bound was
+       checked by the review's own cycle model only.
    * - K23
      - The stress cases hold no stop on the chain on purpose, so the margin
        of ``19 - k`` cycles before a hold at the corrector stops the line

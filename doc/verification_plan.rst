@@ -136,19 +136,22 @@ issued-operation count.
 
 .. table:: Power tests
 
-   ============================ ===================================================================
-   Test                         Checks
-   ============================ ===================================================================
-   ``test_power_wake``          outer slices woken hundreds of samples into the window
-   ``test_power_dead_slice``    a slice with every channel dead and a rejected window: no compute clock, recording stopped from period 242
-   ``test_power_drain``         trigger in the first accepted cycle after a gated window, two F-numbers
-   ``test_power_reset``         reset with slices gated, register access and trigger in the first cycle
-   ``test_power_figures``       shares of slice-cycles with each clock on, SRAM accesses with gating
-   ``test_power_large``         one gated transmit on ``gmb_bf128``, with its figures
-   ``test_power_lost_transfer`` a handover stop held at slice 3's cascade node over the last 12 samples: faults counted, compute clocks stopped within the bound after the last stop, the next window bit-exact
-   ============================ ===================================================================
+   ================================= ===================================================================
+   Test                              Checks
+   ================================= ===================================================================
+   ``test_power_wake``               outer slices woken hundreds of samples into the window
+   ``test_power_dead_slice``         a slice with every channel dead and a rejected window: no compute clock, recording stopped from period 242
+   ``test_power_drain``              trigger in the first accepted cycle after a gated window, two F-numbers
+   ``test_power_reset``              reset with slices gated, register access and trigger in the first cycle
+   ``test_power_figures``            shares of slice-cycles with each clock on, SRAM accesses with gating
+   ``test_power_large``              one gated transmit on ``gmb_bf128``, with its figures
+   ``test_power_lost_transfer``      a handover stop held at slice 3's cascade node over the last 12 samples: faults counted, compute clocks stopped within the bound after the last stop, the next window bit-exact
+   ``test_power_abandon``            three windows of 512, the stop held from sample 196 to the first window's last slot: slice 3 abandons it at the next publish, its clock stops there, no tag error, the later two windows bit-exact with their issued counts
+   ``test_power_stop_over_windows``  five windows of 256, the stop held over the first two: no slice holds two windows, every compute run ends with a last handover or an abandonment, later windows bit-exact or flagged, the last one bit-exact
+   ================================= ===================================================================
 
-The stop of ``test_power_lost_transfer`` is a test stimulus. The testbench
+The stops of ``test_power_lost_transfer``, ``test_power_abandon`` and
+``test_power_stop_over_windows`` are test stimuli. The testbench
 forces the node's ``o_acc_stop`` high, so the node, the slice and the power
 controller all see it, and the chain stops behind that node. The first
 window is checked for its fault count, its ``WINDOW_FAULT`` status and its

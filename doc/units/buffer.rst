@@ -166,9 +166,13 @@ with weight zero and the fault flag set. A lost transfer carries the last
 flag when its sample is the newest lost one and that one carried it. The
 slice accumulator therefore receives channels 0 to 7 of every sample, and
 the last handover of the window comes however long the stop was. The
-scheduler keeps two runs, one for the draining window and one for the
-newest, because the next window can wake the slice while the earlier one
-drains.
+scheduler keeps one run, because a slice holds at most one window open.
+The ``i_abandon`` pulse, which the power controller raises in the cycle
+before the next window's ``wake_valid`` while the slice still holds a
+window, clears the backlog, the run and the pending fault event, and the
+buffer clears its issue stage. At that point nothing of any other window is
+in the scheduler, because the next window's first request is accepted
+after its wake.
 
 Each due transfer raises at most one ``o_fault_event`` pulse, in the cycle
 after it is due: when it is lost, when it enters the backlog with a nonzero
@@ -289,8 +293,9 @@ The concurrent assertions in the table below are compiled in simulation.
    ``a_issue_held``             no transfer is offered while the issue stage holds one
    ``a_backlog_count``          the backlog count stays within its depth
    ``a_lost_after_backlog``     no transfer enters the backlog or goes direct while a run waits
-   ``a_lost_in_order``          a lost transfer follows the newest of its window's run
-   ``a_two_lost_windows``       a third window never loses a transfer while two runs wait
+   ``a_lost_in_order``          a lost transfer follows the newest of the run
+   ``a_lost_one_window``        a lost transfer belongs to the window of the waiting run
+   ``a_abandon_between_issues`` no transfer is due in the cycle of an abandonment
    ``a_engine_hold``            the issue stage holds under ``i_eng_stop``
    ``a_request_held``           a stopped request stays valid and unchanged
    ``a_read_in_channel_slot``   a bank read happens in the slot of its channel
@@ -300,7 +305,6 @@ The concurrent assertions in the table below are compiled in simulation.
    ``c_late_request``           cover: a request accepted after its slot
    ``c_backlog_used``           cover: a transfer enters the backlog
    ``c_backlog_overflow``       cover: a transfer finds the backlog full
-   ``c_lost_across_windows``    cover: runs of two windows wait
    ============================ ===============================================================
 
 7 Verification
@@ -330,6 +334,9 @@ from the Design Specification, section Sample buffer. It runs with
                         flag and the last flag of its sample, runs across a sample boundary
                         and over channel 7 of the last sample, one fault event per lost or late
                         weighted transfer, exact transfers before the first stop
+   ``backlog_abandon``  a stop over the last ten samples, then an abandonment while the backlog
+                        and a run wait: nothing leaves after it and no fault event follows, the
+                        transfers before it are the requests in order
    ``late_wake``        compute clock gated until the wake at sample 60: no edge before it,
                         accept schedule, empty windows, bounds at ``+248`` and ``-248``, a word
                         not yet written, a spread past the window, scheduler outputs and bank

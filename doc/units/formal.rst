@@ -166,8 +166,10 @@ latched resume point equals the window's ``R`` once the slice is awake, and
 every request lies at or after ``w``. The depth of 10 covers the nine
 register stages from an accepted request to its bank read, so the stages
 need no helpers of their own. With
-the read engine stop held low, the issue backlog and the runs of lost
-transfers stay empty, which the helper ``inv_backlog_idle`` states.
+the read engine stop held low, the issue backlog and the run of lost
+transfers stay empty, which the helper ``inv_backlog_idle`` states. The
+harness ties the abandonment input low, so neither buffer job covers it, and
+``cascade_sum`` ties it low on both nodes as well.
 
 At the design sizes (windows of up to 16,384 samples) the job of the
 harness before the wake sample and resume point were made free also passed,

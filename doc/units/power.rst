@@ -56,8 +56,17 @@ period ``w_k + 242``. A two-bit count per slice holds the number of windows
 woken and not yet drained. It counts up at the wake and down at a handover
 with the last flag (``i_acc_valid`` high, ``i_acc_stop`` low,
 ``i_acc_last`` high). The enable is registered and is high whenever the
-count is nonzero, so the handover cycle is included and a drain that
-overlaps the next wake keeps the clock running.
+count is nonzero, so the handover cycle is included.
+
+In the publish cycle, the cycle before ``o_wake_valid``, a slice whose count
+is nonzero still holds the previous window, and ``o_abandon[k]`` is high.
+The count returns to zero, so the enable falls in the next cycle, and
+``o_abandon_id`` carries the identifier published last, which is the
+abandoned window's. The slice, its cascade node and the window control take
+the pulse (Design Specification, section Wake schedule). No wake falls in
+that cycle, because every wake of the previous window comes before the
+next window starts, so the count never exceeds one. It keeps two bits so
+that ``a_one_window_at_most`` would see a second window.
 
 2.2 Recording clock
 -------------------
@@ -167,7 +176,8 @@ The concurrent assertions in the table below are compiled in simulation.
    ``a_woken_before_next_window`` every wake has happened before the next window starts
    ``a_wake_at_tick``             a wake falls on a tick, with its enable
    ``a_wake_at_sample``           the wake period is ``w_k + 242``
-   ``a_two_windows_at_most``      a slice holds at most two open windows
+   ``a_one_window_at_most``       a slice holds at most one open window, and none wakes while one is open
+   ``a_abandon_before_wake``      an abandonment meets neither a wake nor a partial of that slice
    ``a_handover_while_open``      a last handover comes only from a woken slice
    ``a_valid_while_clocked``      accumulator valid only while the compute clock runs
    ============================== ===============================================================
@@ -194,7 +204,10 @@ clock passes.
    ``never_wake``           outer slices past ``W``, a skipped window, ``f_k`` equal to ``W``
                             and one below it, every channel dead, recording stopped early
    ``drain_overlaps_wake``  the last partial of every slice is stopped until 20 periods after
-                            the next window's wake
+                            the next window's wake, so every slice abandons the window at the
+                            publish and its clock stops in that cycle
+   ``drain_before_publish`` the last partial is released two cycles before the next publish and
+                            then stopped at random, so some slices drain and the others abandon
    ``reset_mid_window``     reset between the earliest and the latest wake, then a new window
    ``trigger_after_reset``  trigger accepted in the first cycle after reset, beats dropped
                             after the window so that the recording tail ends at its limit
