@@ -64,8 +64,17 @@ period ``w_k + 242``. A two-bit count per slice holds the number of windows
 woken and not yet drained. It counts up at the wake and down at a handover
 with the last flag (``i_acc_valid`` high, ``i_acc_stop`` low,
 ``i_acc_last`` high). The enable is registered and is high whenever the
-count is nonzero, so the handover cycle is included and a drain that
-overlaps the next wake keeps the clock running.
+count is nonzero, so the handover cycle is included.
+
+In the publish cycle, the cycle before ``o_wake_valid``, a slice whose count
+is nonzero still holds the previous window, and ``o_abandon[k]`` is high.
+The count returns to zero, so the enable falls in the next cycle, and
+``o_abandon_id`` carries the identifier published last, which is the
+abandoned window's. The slice, its cascade node and the window control take
+the pulse (Design Specification, section Wake schedule). No wake falls in
+that cycle, because every wake of the previous window comes before the
+next window starts, so the count never exceeds one. It keeps two bits so
+that ``a_one_window_at_most`` would see a second window.
 
 2.2 Recording clock
 -------------------
@@ -236,12 +245,13 @@ The concurrent assertions in the table below are compiled in simulation.
    ``a_no_resume_at_window_start`` no resume is pending when the next window starts
    ``a_wake_at_tick``              a wake falls on a tick, with its enable
    ``a_wake_at_sample``            the wake period is ``w_k + 242``
-   ``a_two_windows_at_most``       a slice holds at most two open windows
    ``a_handover_while_open``       a last handover comes only from a woken slice
    ``a_resume_before_wake``        a paused slice is never woken
    ``a_resume_at_tick``            a resume falls on a tick of period ``R_k`` with its enable
    ``a_resume_after_stop``         a resume point lies past period 242
    ``a_valid_while_clocked``       accumulator valid only while the compute clock runs
+   ``a_one_window_at_most``        a slice holds at most one open window, and none wakes while one is open
+   ``a_abandon_before_wake``       an abandonment meets neither a wake nor a partial of that slice
    =============================== ===============================================================
 
 6 Verification
@@ -269,7 +279,10 @@ enable of each paused slice.
    ``never_wake``           outer slices past ``W``, a skipped window, ``f_k`` equal to ``W``
                             and one below it, every channel dead, recording stopped early
    ``drain_overlaps_wake``  the last partial of every slice is stopped until 20 periods after
-                            the next window's wake
+                            the next window's wake, so every slice abandons the window at the
+                            publish and its clock stops in that cycle
+   ``drain_before_publish`` the last partial is released two cycles before the next publish and
+                            then stopped at random, so some slices drain and the others abandon
    ``reset_mid_window``     reset between the earliest and the latest wake, then a new window
    ``trigger_after_reset``  trigger accepted in the first cycle after reset, beats dropped
                             after the window so that the recording tail ends at its limit

@@ -38,6 +38,8 @@ module tb_power_ctrl
     output logic                                     wake_valid,
     output logic [NUM_SLICES*SAMPLE_INDEX_WIDTH-1:0] resume_sample,
     output logic [                   NUM_SLICES-1:0] resume,
+    output logic [                   NUM_SLICES-1:0] abandon,
+    output logic [              WINDOW_ID_WIDTH-1:0] abandon_id,
     // Edges of the gated clocks, counted from a random start
     output logic [        NUM_SLICES*EDGE_WIDTH-1:0] record_edges,
     output logic [        NUM_SLICES*EDGE_WIDTH-1:0] compute_edges
@@ -74,7 +76,9 @@ module tb_power_ctrl
       .o_wake_sample  (wake_sample_array),
       .o_wake_valid   (wake_valid),
       .o_resume_sample(resume_sample_array),
-      .o_resume       (resume)
+      .o_resume       (resume),
+      .o_abandon      (abandon),
+      .o_abandon_id   (abandon_id)
   );
 
   always_comb begin

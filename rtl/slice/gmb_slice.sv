@@ -26,6 +26,7 @@ module gmb_slice
     input  sample_index_t                         i_wake_sample,
     input  logic                                  i_resume,
     input  sample_index_t                         i_resume_sample,
+    input  logic                                  i_abandon,
     // Record and bank of the window
     input  record_t                               i_record,
     input  sample_index_t                         i_length,
@@ -134,6 +135,7 @@ module gmb_slice
       .i_wake_sample   (i_wake_sample),
       .i_resume        (i_resume),
       .i_resume_sample (i_resume_sample),
+      .i_abandon       (i_abandon),
       .i_word_valid    (word_valid),
       .i_word_channel  (word_channel),
       .i_word_index    (word_index),
@@ -191,7 +193,10 @@ module gmb_slice
   // ==========================================================================
 
   // The four engines take the same transfers and stop together, so engine
-  // 0 stands for all of them towards the buffer and the accumulator.
+  // 0 stands for all of them towards the buffer and the accumulator. An
+  // abandoned window clears the engines and the accumulator like a reset,
+  // because at that point they hold nothing of any other window.
+  logic                                  pipe_rst_n;
   logic                                  line_valid  [NUM_LINES];
   logic                                  line_stop   [NUM_LINES];
   logic                                  line_issued [NUM_LINES];
@@ -200,10 +205,12 @@ module gmb_slice
   logic signed [      CONTRIB_WIDTH-1:0] line_z      [NUM_LINES];
   logic                                  acc_stop;
 
+  assign pipe_rst_n = i_rst_n && !i_abandon;
+
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
     gmb_line_engine u_engine (
         .i_clk       (compute_clk),
-        .i_rst_n     (i_rst_n),
+        .i_rst_n     (pipe_rst_n),
         .i_valid     (eng_valid),
         .o_stop      (line_stop[line]),
         .i_tag       (eng_tag),
@@ -229,7 +236,7 @@ module gmb_slice
 
   gmb_slice_acc u_acc (
       .i_clk        (compute_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (pipe_rst_n),
       .i_valid      (line_valid[0]),
       .o_stop       (acc_stop),
       .i_tag        (line_tag[0]),
@@ -282,6 +289,9 @@ module gmb_slice
 
   a_resume_with_clock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resume |-> i_record_en && i_tick);
+
+  a_abandon_with_clock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abandon |-> i_compute_en && !i_wake);
 
   a_wake_with_clock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
