@@ -237,7 +237,9 @@ module gmb_dma_input
   logic emit;
   logic overflow;
 
-  assign emit     = packer_emit[s2_record_r];
+  // The stage valid is redundant in hardware, but the record index has no
+  // reset, so without it the emit is unknown after reset in four states.
+  assign emit     = s2_valid_r && packer_emit[s2_record_r];
   assign overflow = emit && !i_reserve;
 
   // ==========================================================================
