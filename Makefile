@@ -65,7 +65,7 @@ check_sources = $(COMMON_SOURCES)
 endif
 
 .PHONY: help lint lint-lists test test-four-state elab mutants mutants-ci mutants-draw mutants-relocate \
-        formal synth equiv equiv-whole equiv-units pnr pnr-equiv pnr-dsec pnr-fast-hold pnr-results clean
+        formal synth synth-margin equiv equiv-whole equiv-units pnr pnr-equiv pnr-dsec pnr-fast-hold pnr-results clean
 
 help:
 	@echo "make lint              Verilator and slang lint of each build"
@@ -79,6 +79,7 @@ help:
 	@echo "make mutants-draw      append N drawn rows to the mutant table (UNITS= limits the folders)"
 	@echo "make mutants-relocate  give rows whose line moved its new place in the table"
 	@echo "make synth             synthesis of $(SYNTH_TOP) at the slow corner"
+	@echo "make synth-margin      the same with SYNTH_MARGIN ps more clock uncertainty, in build/synth_margin"
 	@echo "make equiv             equivalence of $(SYNTH_TOP), unit by unit for the builds"
 	@echo "make equiv-whole       equivalence of the netlist of make synth as one design"
 	@echo "make test-netlist      one top-level case on the synthesized gmb_bf64 (sign-off, not in CI)"
@@ -313,6 +314,24 @@ FAST_HOLD_CHECK = \
 
 synth: lint-lists
 	@$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_DIR))
+
+# Margin run
+# SYNTH_MARGIN adds that many ps of clock uncertainty in a copy of the SDC
+# in the build folder, so that the report lists every endpoint with less
+# slack than that. Its netlist goes to a folder of its own and is never used
+# for layout or sign-off. The product constraints are left unchanged.
+SYNTH_MARGIN     ?= 50
+MARGIN_DIR       := $(BUILD)/synth_margin/$(SYNTH_TOP)
+MARGIN_SDC       := $(MARGIN_DIR)/constraints.sdc
+PRODUCT_SDC      := $(SDC)
+
+synth-margin: SDC := $(MARGIN_SDC)
+synth-margin: lint-lists
+	@mkdir -p $(MARGIN_DIR)
+	@{ cat $(PRODUCT_SDC); echo; \
+	   echo "set_clock_uncertainty [expr {\$$clock_uncertainty + $(SYNTH_MARGIN)}] [all_clocks]"; \
+	 } > $(MARGIN_SDC)
+	@$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(MARGIN_DIR))
 
 # A build is proved unit by unit, because the checker does not decide a
 # whole build within the memory of this machine. The slice and its delay
