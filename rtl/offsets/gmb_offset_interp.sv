@@ -306,7 +306,29 @@ module gmb_offset_interp
   // Slope as two partial products on the fraction halves. Each line has its
   // own copy of the fraction, kept apart in synthesis, because one copy
   // would drive a hundred partial-product gates and its slew alone took a
-  // fifth of the cycle.
+  // fifth of the cycle. Each half is written as a sum of shifted differences
+  // gated by the fraction bits, so that every register bit drives its row
+  // directly. A multiply operator was recoded in synthesis, and the recoder
+  // and its select buffers took a third of the cycle ahead of the adder.
+  slope_part_t slope_low [NUM_LINES];
+  slope_part_t slope_high[NUM_LINES];
+
+  always_comb begin
+    for (int line = 0; line < NUM_LINES; line++) begin
+      slope_low[line]  = '0;
+      slope_high[line] = '0;
+      for (int bit_index = 0; bit_index < FRACTION_HALF; bit_index++) begin
+        slope_low[line] = slope_low[line] +
+            ({SLOPE_PART_WIDTH{i1_fraction_r[line][bit_index]}} &
+             (slope_part_t'(i1_difference_r[line]) <<< bit_index));
+        slope_high[line] = slope_high[line] +
+            ({SLOPE_PART_WIDTH{i1_fraction_r[line][FRACTION_HALF+bit_index]}} &
+             (slope_part_t'(i1_difference_r[line]) <<< bit_index));
+      end
+    end
+  end
+
+  // Rounding half step
   always_comb begin
     round_half = '0;
     for (int shift = MIN_SPACING_LOG2; shift <= MAX_SPACING_LOG2; shift++) begin
@@ -318,14 +340,8 @@ module gmb_offset_interp
 
   always_ff @(posedge i_clk) begin
     if (advance_i2 && i1_valid_r) begin
-      for (int line = 0; line < NUM_LINES; line++) begin
-        i2_low_r[line] <= i1_difference_r[line] * $signed(
-            {1'b0, i1_fraction_r[line][FRACTION_HALF-1:0]}
-        );
-        i2_high_r[line] <= i1_difference_r[line] * $signed(
-            {1'b0, i1_fraction_r[line][FRACTION_WIDTH-1:FRACTION_HALF]}
-        );
-      end
+      i2_low_r     <= slope_low;
+      i2_high_r    <= slope_high;
       i2_round_r   <= round_half;
       i2_base_r    <= i1_base_r;
       i2_spacing_r <= i1_spacing_r;
