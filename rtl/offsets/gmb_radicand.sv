@@ -52,6 +52,7 @@ module gmb_radicand
   localparam int A_HIGH_WIDTH = Y_WIDTH - DEPTH_SHIFT;
   localparam int PRODUCT_UPPER_WIDTH = PRODUCT_WIDTH - PIECE;
   localparam int PRODUCT_TOP_WIDTH = PRODUCT_WIDTH - Y_HALF;
+  localparam int PRODUCT_PIECES = 3;
 
   typedef logic [TAG_WIDTH-1:0] tag_t;
 
@@ -69,7 +70,8 @@ module gmb_radicand
   logic        [           X_PART_WIDTH-1:0] y1_x_square_high_r;
   logic        [           X_PART_WIDTH-1:0] y1_x_square_low_r;
   logic        [     DEPTH_SQUARE_WIDTH-1:0] y1_depth_square_r;
-  sine_t                                     y1_sine_r;
+  (* keep *)
+  sine_t                                     y1_sine_r           [PRODUCT_PIECES];
 
   logic                                      y2_valid_r;
   tag_t                                      y2_tag_r;
@@ -129,7 +131,10 @@ module gmb_radicand
     end
   end
 
-  // Products of depth, position and sine
+  // Products of depth, position and sine. Each piece product has its own
+  // copy of the sine, kept apart in synthesis, because the shared copy and
+  // its recoder drove all three multipliers and their slew took a third of
+  // the cycle ahead of the adder.
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       y1_tag_r <= i_tag;
@@ -137,16 +142,16 @@ module gmb_radicand
       y1_x_square_high_r <= i_odd_square * i_pitch_square[PITCH_SQUARE_WIDTH-1:HALF_PITCH_SQUARE];
       y1_x_square_low_r <= i_odd_square * i_pitch_square[HALF_PITCH_SQUARE-1:0];
       y1_depth_square_r <= i_depth_square;
-      y1_sine_r <= sine;
+      y1_sine_r <= '{default: sine};
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (y1_valid_r) begin
       y2_tag_r <= y1_tag_r;
-      y2_product_low_r <= $signed({1'b0, y1_depth_x_r[PIECE-1:0]}) * y1_sine_r;
-      y2_product_middle_r <= $signed({1'b0, y1_depth_x_r[2*PIECE-1:PIECE]}) * y1_sine_r;
-      y2_product_high_r <= $signed(y1_depth_x_r[DEPTH_X_WIDTH-1:2*PIECE]) * y1_sine_r;
+      y2_product_low_r <= $signed({1'b0, y1_depth_x_r[PIECE-1:0]}) * y1_sine_r[0];
+      y2_product_middle_r <= $signed({1'b0, y1_depth_x_r[2*PIECE-1:PIECE]}) * y1_sine_r[1];
+      y2_product_high_r <= $signed(y1_depth_x_r[DEPTH_X_WIDTH-1:2*PIECE]) * y1_sine_r[2];
       y2_x_square_r     <= (X_SQUARE_WIDTH'(y1_x_square_high_r) << HALF_PITCH_SQUARE) +
           X_SQUARE_WIDTH'(y1_x_square_low_r);
       y2_depth_square_r <= y1_depth_square_r;
