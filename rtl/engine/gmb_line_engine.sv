@@ -31,6 +31,8 @@ module gmb_line_engine
   localparam int PAIR_WIDTH = PRODUCT_WIDTH + 1;
   localparam int ACC_WIDTH = PRODUCT_WIDTH + 2;
   localparam int SCALED_WIDTH = FILTER_WIDTH + WEIGHT_WIDTH;
+  localparam int WEIGHT_LOW_WIDTH = WEIGHT_WIDTH / 2;
+  localparam int SCALE_PART_WIDTH = FILTER_WIDTH + WEIGHT_WIDTH - WEIGHT_LOW_WIDTH + 1;
   localparam int FILTER_ROUND = 2 ** (COEFF_FRAC - 1);
   localparam int PRODUCT_ROUND = 2 ** (PRODUCT_SHIFT - 1);
 
@@ -47,6 +49,7 @@ module gmb_line_engine
   typedef logic signed [ACC_WIDTH-1:0] acc_t;
   typedef logic signed [FILTER_WIDTH-1:0] filter_t;
   typedef logic signed [SCALED_WIDTH-1:0] scaled_t;
+  typedef logic signed [SCALE_PART_WIDTH-1:0] scale_part_t;
 
   // ==========================================================================
   // Token pipeline
@@ -190,18 +193,26 @@ module gmb_line_engine
   // Weight product and rounding
   // ==========================================================================
 
-  scaled_t scale_product_r;
+  // The weight product is taken as two partial products on the weight
+  // halves and summed with the rounding constant in the next stage, because
+  // the whole 16 x 15 multiply filled its stage.
+  scale_part_t scale_low_r;
+  scale_part_t scale_high_r;
 
   always_ff @(posedge i_clk) begin
     if (load[S_SCALE]) begin
-      scale_product_r <= filter_y_r * $signed({1'b0, filter_weight_r});
+      scale_low_r <= filter_y_r * $signed({1'b0, filter_weight_r[WEIGHT_LOW_WIDTH-1:0]});
+      scale_high_r <= filter_y_r * $signed(
+          {1'b0, filter_weight_r[WEIGHT_WIDTH-1:WEIGHT_LOW_WIDTH]}
+      );
     end
   end
 
   scaled_t                         scale_rounded;
   logic signed [CONTRIB_WIDTH-1:0] round_z_r;
 
-  assign scale_rounded = scale_product_r + scaled_t'(PRODUCT_ROUND);
+  assign scale_rounded = (scaled_t'(scale_high_r) <<< WEIGHT_LOW_WIDTH) + scaled_t'(scale_low_r) +
+      scaled_t'(PRODUCT_ROUND);
 
   always_ff @(posedge i_clk) begin
     if (load[S_ROUND]) begin
