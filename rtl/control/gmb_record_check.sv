@@ -232,14 +232,18 @@ module gmb_record_check
 
   assign pair_inside = limit_valid_r && (a_r < limit_r);
 
+  // The pair is read by index. With a compare per pair, synthesis of the
+  // large build gave a chain of about one gate per pair, most of the cycle.
+  logic [2**PAIR_WIDTH-1:0] live_pairs;
+
   always_comb begin
-    pair_live = 1'b0;
+    live_pairs = '0;
     for (int p = 0; p < HALF; p++) begin
-      if (pair_r == PAIR_WIDTH'(p)) begin
-        pair_live = !(i_dead[HALF-1-p] && i_dead[HALF+p]);
-      end
+      live_pairs[p] = !(i_dead[HALF-1-p] && i_dead[HALF+p]);
     end
   end
+
+  assign pair_live = live_pairs[pair_r];
 
   // ==========================================================================
   // Operands per step
