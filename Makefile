@@ -71,6 +71,7 @@ help:
 	@echo "make lint              Verilator and slang lint of each build"
 	@echo "make test              cocotb tests of dv/ on the simulator"
 	@echo "make test-four-state   wrapper tests from X and one top-level case of each build from a random state, four states"
+	@echo "make four-state-top_gmb_bf64-from-x  the top-level case of gmb_bf64 from X, four states (not in CI)"
 	@echo "make coverage          line and branch coverage and cover points of the make test runs, 90 % over rtl/"
 	@echo "make elab              synthesis elaboration check of each build"
 	@echo "make mutants           every row of the mutant table"
@@ -166,7 +167,7 @@ test-four-state:
 	echo "four-state: $$passed passed, $$(( $(words $(FOUR_STATE_RUNS)) - passed )) failed"; \
 	exit $$status
 
-.PHONY: $(addprefix four-state-,$(FOUR_STATE_RUNS))
+.PHONY: $(addprefix four-state-,$(FOUR_STATE_RUNS)) four-state-top_gmb_bf64-from-x
 
 four-state-tb_common:
 	@$(call FOUR_STATE_RUN,tb_common,test_common,dv/unit/tb_common.f,$(BUILD)/four_state/tb_common,$(abspath dv/unit):$(abspath dv))
@@ -178,6 +179,13 @@ $(BUILD)/four_state/lists/top_%.f: FORCE
 four-state-top_gmb_bf64: $(BUILD)/four_state/lists/top_gmb_bf64.f
 	@export COCOTB_TEST_FILTER='test_top\.$(FOUR_STATE_CASE)$$' GMB_TB_BUILD=gmb_bf64; \
 	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top,$<,$(BUILD)/four_state/top_gmb_bf64,$(abspath dv/top):$(abspath dv),$(call FOUR_STATE_RANDOM,gmb_bf64,$(FOUR_STATE_SEED)))
+
+# The same case from X rather than from a random state, so that a control
+# register read before its first load shows up as unknown. It runs outside
+# test-four-state.
+four-state-top_gmb_bf64-from-x: $(BUILD)/four_state/lists/top_gmb_bf64.f
+	@export COCOTB_TEST_FILTER='test_top\.$(FOUR_STATE_CASE)$$' GMB_TB_BUILD=gmb_bf64; \
+	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top,$<,$(BUILD)/four_state/top_gmb_bf64_from_x,$(abspath dv/top):$(abspath dv))
 
 four-state-top_gmb_bf128: $(BUILD)/four_state/lists/top_gmb_bf128.f
 	@export COCOTB_TEST_FILTER='test_top_large\.full_width_transmit$$' GMB_TB_BUILD=gmb_bf128; \
