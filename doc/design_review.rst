@@ -268,7 +268,7 @@ findings are listed in the table below.
 
 The stress cases and a four-state run of the RTL from X found the two
 faults below after the second review. The first is fixed in the
-specification. The second is open (known issues list).
+specification and the second in the RTL.
 
 .. list-table:: Findings of the tests
    :header-rows: 1
@@ -298,8 +298,12 @@ specification. The second is open (known issues list).
        simulation. In hardware the read has no effect, because every
        packer's emit is low outside a valid line.
      - low
-     - Qualifying the emit by the stage valid was tried. It changed the
-       synthesized small build so that an unrelated path of the offset
-       interpolator missed by 16.6 ps, so it was taken back.
-     - Not covered. The finding was seen in a four-state RTL run from X
-       that is not part of the tests.
+     - The emit is qualified by the stage valid. The offset interpolator
+       path that this change had taken below zero in the small build was
+       cut, and both builds keep more than 50 ps of slack with the fix in.
+     - ``make four-state-top_gmb_bf64-from-x``, the top-level case
+       ``stream_late_4`` of the small build from X in four states, outside
+       CI. The line FIFO RAM's assertion ``a_controls_known`` fails there
+       without the fix and holds with it. The runs of
+       ``make test-four-state`` start from a random state and cannot show
+       the unknown index.

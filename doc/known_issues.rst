@@ -149,12 +149,3 @@ corruption or hang.
        selected or not, so the memory figures do not show the deselection
        of idle SRAMs, and they make up most of the corrector's figure.
      - Limits of the power figures, found while taking them.
-   * - K33
-     - The output DMA's input stage reads its packers' emit with a record
-       index that has no reset, so a four-state simulation from X shows the
-       line FIFO's write controls unknown after reset (design review T2).
-     - The read has no effect in hardware. Qualifying it by the stage valid
-       moved the offset interpolator path of ``gmb_bf64`` (``i1_fraction_r``
-       to ``i2_low_r``, slice 4) to -16.6 ps in ``make synth
-       SYNTH_TOP=gmb_bf64``, so the measured form is kept until that path
-       has margin.

@@ -271,6 +271,13 @@ four-state RTL reads the flags with an unknown index. Hardware reads a
 flag of a reset packer there, and the netlist run shows the control outputs
 known, but a run of the RTL from X reports the assertion.
 
+The beat valid is now qualified by the stage valid (design review T2). The
+top-level case ``stream_late_4`` of the RTL from X
+(``make four-state-top_gmb_bf64-from-x``) passes with that change and
+reports the assertion without it. The harness of this section has not been
+run again on the RTL, and the netlist figures above were measured before the
+change.
+
 4 Limits
 ========
 
