@@ -149,3 +149,12 @@ corruption or hang.
        selected or not, so the memory figures do not show the deselection
        of idle SRAMs, and they make up most of the corrector's figure.
      - Limits of the power figures, found while taking them.
+   * - K40
+     - ``gmb_line_engine`` synthesized alone misses by 42.2 ps (total
+       -65.9 ps) on the port path from ``i_phase`` through the coefficient
+       table to ``select_coeff_r``, in ``make synth SYNTH_TOP=gmb_line_engine
+       SYNTH_LIST=rtl/gmb_bf64.f``. It had 53 ps before the weight product
+       was split, which left the table's logic unchanged.
+     - In both builds the phase comes from a register of the read scheduler,
+       which gives the path about 700 ps more than the port budget, and the
+       path is not among the five worst of either build.

@@ -28,6 +28,12 @@ it is the slack that synthesis estimates for the placed design, with wires,
 clock tree and port buffers. The two differ in both directions, and neither
 replaces the layout run.
 
+Both builds are held to 50 ps of setup slack or more. Synthesis draws its
+cells anew after any change of the text, and a change in one unit has moved
+the worst path of a build by tens of ps, so a build that only just meets the
+clock can be taken below zero by unrelated work. Every path that came out
+under 50 ps in a build was therefore cut in the RTL (section 4).
+
 2 Commands
 ==========
 
@@ -47,9 +53,22 @@ source the unit needs, for example:
    make synth SYNTH_TOP=gmb_sequencer SYNTH_LIST=rtl/gmb_bf64.f
 
 The report is ``build/synth/<top>/synth.log``. Its last timing report lists
-every failing endpoint with its start point, one line each. All runs below
-used two threads (``NPROC=2``), which changes the run time but not the
-netlist. ``gmb_bf64`` took 3.1 GB of memory and about 6 minutes, and
+every failing endpoint with its start point, one line each.
+
+The synth-margin target takes the same arguments and runs the same
+synthesis against a copy of the SDC with ``SYNTH_MARGIN`` ps (50 by default)
+more clock uncertainty. The copy and the report are written to
+``build/synth_margin/<top>``, and the failing endpoints of that report are
+the endpoints with less slack than the margin. Synthesis works harder on
+paths that miss, so the margin run serves only to find the paths to cut.
+Every figure of the tables comes from ``make synth``.
+
+.. code-block:: sh
+
+   make synth-margin SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f
+
+All runs below used two threads (``NPROC=2``), which changes the run time
+but not the netlist. ``gmb_bf64`` took 3.1 GB of memory and about 6 minutes, and
 ``gmb_bf128`` 5.5 GB and about 11 minutes, on a shared machine. The figures
 hold for the sources that this document is committed with and must be
 measured again after a change.
@@ -68,21 +87,29 @@ The table below gives the two builds. Slacks are in ps.
    Build         Make target                                        Cells     Worst   Total    Placed     Worst path
                                                                               slack   negative estimate
    ============= ================================================== ========= ======= ======== ========== ====================================================
-   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      761,791    19.9        0         23 line engine ``filter_weight_r`` to
-                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``scale_product_r``, slice 5
-   ``gmb_bf128`` ``make synth``                                     1,476,777    20.0        0         46 sequencer ``state_r`` to record check
-                                                                                                          ``xm_valid_r``
+   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      768,991    64.5        0        132 port ``i_axil_wstrb`` to ring register
+                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``ring_base_lo_r``
+   ``gmb_bf128`` ``make synth``                                     1,492,342    76.6        0         76 corrector ``s3_x_high_r`` to ``s4_high_r``
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
-Both builds meet the clock, measured on the same tree with the split
-registers, DMA and read scheduler. The margin is small and moves with
-changes elsewhere in the build: with one extra gate in the output DMA's
-input stage the small build missed by 16.6 ps (total -33.5 ps, 762,175
-cells) on the offset interpolator path ``i1_fraction_r`` to ``i2_low_r`` of
-slice 4, and the large build kept +6.7 ps, so that change was taken back. The large build once missed it by 44 ps
-on 38 endpoints, from port ``i_axil_awaddr`` through the write decode to the
-channel table of the register banks (section 4), before the channel word was
-written one cycle after the host write, from registers.
+Both builds meet the clock with more than 50 ps to spare, measured on the
+same tree with the emit of the output DMA's input stage qualified by the
+stage valid (design review T2). Neither report shows a path of the offset
+interpolator, the radicand, the line engine's weight product or the record
+check among its five worst, so each of those paths has at least the worst
+slack of its build.
+
+The margin runs of the same tree show no failing endpoint in either build.
+Against the extra 50 ps of uncertainty the worst slack is 75.8 ps in
+``gmb_bf64`` (``make synth-margin SYNTH_TOP=gmb_bf64
+SYNTH_LIST=rtl/gmb_bf64.f``, the same port path) and 61.2 ps in
+``gmb_bf128`` (``make synth-margin``, transmit recursion
+``step_difference_r`` to ``sum_r`` of slice 4).
+
+The worst path of the small build moves with unrelated changes. A run of
+the same tree before the record check was changed gave 108.4 ps, on the
+cascade node path from ``skid_valid_r`` to ``o_chain_value`` of slice 6,
+and the register port path above did not appear among its five worst.
 
 3.2 Units
 ---------
@@ -103,21 +130,21 @@ at an input (``i_``) is a port path.
    ``gmb_regs_banks``          12,682       262         0         30 port ``i_read_channel_index`` to ``o_read_channel_value``
    ``gmb_regs_events``          3,504       264         0        478 port ``i_record_late_event`` to ``counter_r``
    ``gmb_window_ctrl``          4,567       802         0        693 port ``i_tick`` to ``o_deadline``
-   ``gmb_sequencer``           12,919        72         0        229 ``want_valid_r`` to ``ar_addr_r``
-   ``gmb_record_check``         6,913       683         0        648 multiplier ``sum_r`` to ``result_r``
+   ``gmb_sequencer``           12,960       157         0        321 ``want_valid_r`` to ``ar_addr_r``
+   ``gmb_record_check``         6,885       677         0        651 multiplier ``carry_in_r`` to ``result_r``
    ``gmb_ingress_front``       12,854     1,178         0      1,117 port ``i_afe_tvalid`` to ``count_r``
    ``gmb_sample_buffer``       21,104       611         0        532 port ``i_dly_tag`` to ``o_dly_stop``
    ``gmb_read_scheduler``       9,395     102.3         0   not read not read (``SYNTH_LIST=rtl/gmb_bf128.f``)
-   ``gmb_delay_gen``           41,737        94         0        211 offset interpolation ``i1_fraction_r`` to ``i2_low_r``
-   ``gmb_offset_gen``          25,132       262         0        272 radicand ``y1_depth_x_r`` to ``y2_product_low_r``
+   ``gmb_delay_gen``           42,123       138         0        229 transmit recursion ``step_difference_r`` to ``sum_r``
+   ``gmb_offset_gen``          25,582       368         0        452 radicand ``y1_depth_x_r`` to ``y2_product_middle_r``
    ``gmb_sqrt_engine``          5,117       804         0        852 stage 23 to the remainder of stage 24
-   ``gmb_line_engine``          4,277        53         0        193 port ``i_phase`` to ``select_coeff_r``
+   ``gmb_line_engine``          4,374     -42.2     -65.9        103 port ``i_phase`` to ``select_coeff_r``
    ``gmb_slice_acc``            1,245       299         0        401 port ``i_channel`` to the partial queue
-   ``gmb_slice``               83,289       138         0        293 offset interpolation ``i1_fraction_r`` to ``i2_low_r``
+   ``gmb_slice``               83,897      85.4         0        267 offset generator ``sine_r`` to delay generator ``product_low_r``
    ``gmb_cascade_node``         1,430       340         0        404 port ``i_chain_value`` to ``o_chain_value``
    ``gmb_corrector``            9,692       116         0        110 ``s3_x_low_r`` to ``s4_low_r``
    ``gmb_line_store``           1,578       703         0        641 port ``i_partner_sample`` to ``o_partner``
-   ``gmb_output_dma``          20,356     129.2         0   not read not read (``SYNTH_LIST=rtl/gmb_bf128.f``)
+   ``gmb_output_dma``          20,349       220         0         16 input stage ``s2_first_r`` to line FIFO ``region_count_r``
    ``gmb_dma_planner``          3,845      65.9         0   not read not read (``SYNTH_LIST=rtl/gmb_bf128.f``)
    ``gmb_dma_writer``           3,332       951         0        876 port ``i_axi_awready`` to ``o_issue_ready``
    ``gmb_dma_packer``             667       119         0        110 port ``i_first`` to ``o_emit``
@@ -127,13 +154,65 @@ at an input (``i_``) is a port path.
 4 Failing paths
 ===============
 
-No path fails in a run of section 3. The port paths of ``gmb_regs`` (-22 ps
-from ``i_record_bus_error_event``) and ``gmb_dma_planner`` (-66 ps from
-``i_region_head``) were cut by an event register stage at the port of the
-registers and by forming each context's next burst before the region head
-selects it. The rows of the four units split or cut this way were measured
-after the change with ``SYNTH_LIST=rtl/gmb_bf128.f``, and their placed
+No path of a build fails in section 3, and none has less than 50 ps of
+slack. One port path of a unit alone fails. ``gmb_line_engine`` misses by
+42.2 ps from port ``i_phase`` through the coefficient table to
+``select_coeff_r``, where it had 53 ps before the weight product was split.
+Inside both builds the phase comes from a register of the read scheduler,
+which gives the path about 700 ps more than the port budget, and the path
+is not among the five worst of either build. It is listed in the known
+issues.
+
+The port paths of ``gmb_regs`` (-22 ps from ``i_record_bus_error_event``)
+and ``gmb_dma_planner`` (-66 ps from ``i_region_head``) were cut earlier by
+an event register stage at the port of the registers and by forming each
+context's next burst before the region head selects it. The rows of
+``gmb_regs``, ``gmb_read_scheduler`` and ``gmb_dma_planner`` were measured
+after that change with ``SYNTH_LIST=rtl/gmb_bf128.f``, and their placed
 estimate was not read.
+
+The paths below came out under 50 ps in a build and were cut in the RTL
+without a change of any pipeline depth. The table gives the slack before the
+cut in ``make synth`` and in ``make synth-margin``, whose 50 ps of extra
+uncertainty take 50 ps off the slack of a given netlist, and the worst slack
+of the build in section 3, which no longer shows the path.
+
+.. table:: Paths cut for the 50 ps margin
+
+   ============= ============================================================= ========== ========== =========
+   Build         Path                                                          Before,    Before,    Now
+                                                                               synth      margin
+   ============= ============================================================= ========== ========== =========
+   ``gmb_bf64``  offset interpolator, ``i1_fraction_r`` to ``i2_low_r``        -16.6      -3.2       64.5
+   ``gmb_bf64``  radicand, ``y1_sine_r`` to ``y2_product_middle_r``            not run    -35.9      64.5
+   ``gmb_bf64``  line engine, ``filter_weight_r`` to ``scale_product_r``       19.9       18.7       64.5
+   ``gmb_bf128`` line engine, ``filter_weight_r`` to ``scale_product_r``       not run    32.0       76.6
+   ``gmb_bf128`` sequencer ``state_r`` to record check ``xm_valid_r``          31.6       over 32.0  76.6
+   ============= ============================================================= ========== ========== =========
+
+The cuts are these:
+
+* The offset interpolator forms each slope half as the sum of the
+  difference shifted by each set fraction bit, gated by that bit. As a
+  multiply, synthesis recoded the fraction, and the recoder and its select
+  buffers took a third of the cycle ahead of the adder.
+* The radicand keeps one copy of the sine per piece product. The shared
+  copy and its recoder drove the partial products of all three multiplies,
+  and their slew took a third of the cycle ahead of the adder.
+* The line engine takes the weight product as two partial products on the
+  weight halves in its scale stage and adds them with the rounding constant
+  in its round stage. The engine keeps its six stages.
+* The record check reads the liveness of the scan pair by index from a
+  vector of all pairs. With a compare per pair, the path of the large build
+  ran through a chain of about one gate per pair.
+
+Both margin runs before the cuts had the qualified emit and no cut. The
+large build's run did not show the record check path among its five worst.
+The -16.6 ps and 19.9 ps come from the
+earlier runs of the small build with and without the qualified emit, on the
+tree of the figures that this section replaces. The 31.6 ps is a run of the
+large build with the first three cuts in. "Not run" means that no run of
+that kind was made before the cut.
 
 The paths below failed in earlier runs and were cut in the RTL. The table
 gives each earlier slack and the worst slack of the same unit or build in
@@ -144,13 +223,16 @@ section 3, where the path no longer fails.
    ==================== ============================================================= ========= =========
    Unit                 Path                                                          Earlier   Now
    ==================== ============================================================= ========= =========
-   ``gmb_bf128``        offset generator, knot position accumulator                   -60       -44
-   ``gmb_bf64``         read scheduler, ``e_base_r`` to ``f_quotient_r``              -41       20
-   ``gmb_slice``        offset generator, ``y1_sine_r`` to ``y2_product_low_r``       -125      138
-   ``gmb_output_dma``   port ``i_ring_slot_shift`` to ``ctx_page_r``                  -180      363
-   ``gmb_sequencer``    port ``i_tx_index`` to ``want_valid_r`` and ``drop_r``        -208      72
+   ``gmb_bf128``        offset generator, knot position accumulator                   -60       76.6
+   ``gmb_bf128``        port ``i_axil_awaddr`` to the channel table of the banks      -44       76.6
+   ``gmb_bf64``         read scheduler, ``e_base_r`` to ``f_quotient_r``              -41       64.5
+   ``gmb_slice``        offset generator, ``y1_sine_r`` to ``y2_product_low_r``       -125      85.4
+   ``gmb_output_dma``   port ``i_ring_slot_shift`` to ``ctx_page_r``                  -180      220
+   ``gmb_sequencer``    port ``i_tx_index`` to ``want_valid_r`` and ``drop_r``        -208      157
    ==================== ============================================================= ========= =========
 
+The register banks now write the channel word one cycle after the host
+write, from registers, rather than through the write decode from the port.
 The sequencer wrapped the trigger index twice and compared the result with
 the tags of four slots in the cycle after the trigger. It now registers the
 tags of the transmit and its two successors in that cycle, taking both
