@@ -65,12 +65,13 @@ check_sources = $(COMMON_SOURCES)
 endif
 
 .PHONY: help lint lint-lists test test-four-state elab mutants mutants-ci mutants-draw mutants-relocate \
-        formal synth equiv equiv-whole equiv-units pnr pnr-equiv pnr-dsec pnr-fast-hold pnr-results clean
+        formal synth synth-margin equiv equiv-whole equiv-units pnr pnr-equiv pnr-dsec pnr-fast-hold pnr-results clean
 
 help:
 	@echo "make lint              Verilator and slang lint of each build"
 	@echo "make test              cocotb tests of dv/ on the simulator"
 	@echo "make test-four-state   wrapper tests from X and one top-level case of each build from a random state, four states"
+	@echo "make four-state-top_gmb_bf64-from-x  the top-level case of gmb_bf64 from X, four states (not in CI)"
 	@echo "make coverage          line and branch coverage and cover points of the make test runs, 90 % over rtl/"
 	@echo "make elab              synthesis elaboration check of each build"
 	@echo "make mutants           every row of the mutant table"
@@ -79,6 +80,7 @@ help:
 	@echo "make mutants-draw      append N drawn rows to the mutant table (UNITS= limits the folders, SINCE= to changed lines)"
 	@echo "make mutants-relocate  give rows whose line moved its new place in the table"
 	@echo "make synth             synthesis of $(SYNTH_TOP) at the slow corner"
+	@echo "make synth-margin      the same with SYNTH_MARGIN ps more clock uncertainty, in build/synth_margin"
 	@echo "make equiv             equivalence of $(SYNTH_TOP), unit by unit for the builds"
 	@echo "make equiv-whole       equivalence of the netlist of make synth as one design"
 	@echo "make test-netlist      one top-level case on the synthesized gmb_bf64 (sign-off, not in CI)"
@@ -165,7 +167,7 @@ test-four-state:
 	echo "four-state: $$passed passed, $$(( $(words $(FOUR_STATE_RUNS)) - passed )) failed"; \
 	exit $$status
 
-.PHONY: $(addprefix four-state-,$(FOUR_STATE_RUNS))
+.PHONY: $(addprefix four-state-,$(FOUR_STATE_RUNS)) four-state-top_gmb_bf64-from-x
 
 four-state-tb_common:
 	@$(call FOUR_STATE_RUN,tb_common,test_common,dv/unit/tb_common.f,$(BUILD)/four_state/tb_common,$(abspath dv/unit):$(abspath dv))
@@ -177,6 +179,13 @@ $(BUILD)/four_state/lists/top_%.f: FORCE
 four-state-top_gmb_bf64: $(BUILD)/four_state/lists/top_gmb_bf64.f
 	@export COCOTB_TEST_FILTER='test_top\.$(FOUR_STATE_CASE)$$' GMB_TB_BUILD=gmb_bf64; \
 	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top,$<,$(BUILD)/four_state/top_gmb_bf64,$(abspath dv/top):$(abspath dv),$(call FOUR_STATE_RANDOM,gmb_bf64,$(FOUR_STATE_SEED)))
+
+# The same case from X rather than from a random state, so that a control
+# register read before its first load shows up as unknown. It runs outside
+# test-four-state.
+four-state-top_gmb_bf64-from-x: $(BUILD)/four_state/lists/top_gmb_bf64.f
+	@export COCOTB_TEST_FILTER='test_top\.$(FOUR_STATE_CASE)$$' GMB_TB_BUILD=gmb_bf64; \
+	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top,$<,$(BUILD)/four_state/top_gmb_bf64_from_x,$(abspath dv/top):$(abspath dv))
 
 four-state-top_gmb_bf128: $(BUILD)/four_state/lists/top_gmb_bf128.f
 	@export COCOTB_TEST_FILTER='test_top_large\.full_width_transmit$$' GMB_TB_BUILD=gmb_bf128; \
@@ -313,6 +322,24 @@ FAST_HOLD_CHECK = \
 
 synth: lint-lists
 	@$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_DIR))
+
+# Margin run
+# SYNTH_MARGIN adds that many ps of clock uncertainty in a copy of the SDC
+# in the build folder, so that the report lists every endpoint with less
+# slack than that. Its netlist goes to a folder of its own and is never used
+# for layout or sign-off. The product constraints are left unchanged.
+SYNTH_MARGIN     ?= 50
+MARGIN_DIR       := $(BUILD)/synth_margin/$(SYNTH_TOP)
+MARGIN_SDC       := $(MARGIN_DIR)/constraints.sdc
+PRODUCT_SDC      := $(SDC)
+
+synth-margin: SDC := $(MARGIN_SDC)
+synth-margin: lint-lists
+	@mkdir -p $(MARGIN_DIR)
+	@{ cat $(PRODUCT_SDC); echo; \
+	   echo "set_clock_uncertainty [expr {\$$clock_uncertainty + $(SYNTH_MARGIN)}] [all_clocks]"; \
+	 } > $(MARGIN_SDC)
+	@$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(MARGIN_DIR))
 
 # A build is proved unit by unit, because the checker does not decide a
 # whole build within the memory of this machine. The slice and its delay

@@ -172,15 +172,6 @@ corruption or hang.
        selected or not, so the memory figures do not show the deselection
        of idle SRAMs, and they make up most of the corrector's figure.
      - Limits of the power figures, found while taking them.
-   * - K33
-     - The output DMA's input stage reads its packers' emit with a record
-       index that has no reset, so a four-state simulation from X shows the
-       line FIFO's write controls unknown after reset (design review T2).
-     - The read has no effect in hardware. Qualifying it by the stage valid
-       moved the offset interpolator path of ``gmb_bf64`` (``i1_fraction_r``
-       to ``i2_low_r``, slice 4) to -16.6 ps in ``make synth
-       SYNTH_TOP=gmb_bf64``, so the measured form is kept until that path
-       has margin.
    * - K35
      - A slice that pauses its recording still records periods 0 to 241 of
        every window, although it never reads those words, and it records
@@ -236,3 +227,12 @@ corruption or hang.
      - The test runs W = 4,096 to bound its run time. Closer figures need
        longer windows (see the verification plan, Tests), and -248 itself is
        not reachable at a first issued sample (K8).
+   * - K40
+     - ``gmb_line_engine`` synthesized alone misses by 42.2 ps (total
+       -65.9 ps) on the port path from ``i_phase`` through the coefficient
+       table to ``select_coeff_r``, in ``make synth SYNTH_TOP=gmb_line_engine
+       SYNTH_LIST=rtl/gmb_bf64.f``. It had 53 ps before the weight product
+       was split, which left the table's logic unchanged.
+     - In both builds the phase comes from a register of the read scheduler,
+       which gives the path about 700 ps more than the port budget, and the
+       path is not among the five worst of either build.
