@@ -755,7 +755,10 @@ async def resume_schedule(dut):
 @cocotb.test()
 async def drain_across_pause(dut):
     """The older window's last handover is held until 20 periods after the
-    newer window has stopped a slice's recording clock at period 242."""
+    newer window stops a slice's recording clock at period 242. Every slice
+    abandons the older window at the newer publish, so no compute clock runs
+    while its slice is paused, and the newer window pauses and resumes its
+    late slices on time."""
     slices = channels() // CHANNELS_PER_SLICE
     rng = random.Random(simulation.seed() + 6)
     bench = Bench(dut, slices, rng)
@@ -767,9 +770,10 @@ async def drain_across_pause(dut):
     assert any(newer.resume_points())
     await run_bench(dut, bench, newer.end_cycle + 300)
     summary(dut, bench)
-    assert bench.max_open == 2, "no slice held two windows at once"
-    assert bench.paused_computing > 0, "no compute clock ran while its slice was paused"
-    assert sum(bench.handovers) == 2 * slices
+    assert bench.max_open == 1, f"{bench.max_open} windows open at once"
+    assert bench.abandons == [1] * slices, f"abandons {bench.abandons}"
+    assert bench.paused_computing == 0, "a compute clock ran while its slice was paused"
+    assert sum(bench.handovers) == slices
     assert len(bench.resumes_seen) == sum(1 for point in newer.resume_points() if point)
 
 
