@@ -64,8 +64,9 @@ package gmb_pkg;
 
   // With x = k + 66 = 64 h + l, k mod 3 is (h + l) mod 3 and (k / 3) mod 22
   // is ((h + l) / 3 - h) mod 22, because 64 is 1 modulo 3 and 21 is -1
-  // modulo 22. The three steps are meant for three pipeline stages. The row
-  // bias keeps the unwrapped row positive for h up to 132.
+  // modulo 22. The read scheduler and the write pointer both register every
+  // step, one per pipeline stage. The row bias keeps the unwrapped row
+  // positive for h up to 132.
   localparam int BANK_INDEX_WIDTH = 2;
   localparam int ROW_INDEX_WIDTH = 5;
   localparam int PLACE_WORD_WIDTH = 14;

@@ -63,7 +63,10 @@ Channel ``7 - p mod 8`` completes word ``p / 8`` in period ``p``, so one
 bank counter and one row counter serve the whole slice. They restart at
 ``i_window_start`` and step after every eighth period. The lane's word is
 written in slot 8 at row ``22 c + row``. Nothing is written for a dead
-channel.
+channel. At ``i_resume`` the pointer splits word ``R >> 3`` in three
+registered steps, the same three as a read address (section 2.2), and
+holds phase ``R mod 8`` and that bank and row from slot 3, before the
+write slot.
 
 2.2 Read addresses
 ------------------
@@ -74,7 +77,9 @@ the bank is ``(h + l) mod 3`` and the row ``((h + l) / 3 - h) mod 22``.
 Every base that a 16-bit delay gives has ``x < 2^14``, so ``h <= 129``,
 ``h + l <= 192`` and the three stages work on 8-bit values. The quotient
 ``(h + l) / 3`` is ``((h + l) * 171) >> 9``, exact below 256. The split
-registers load only for a read. A fill reads the three banks at the rows of words ``b``, ``b + 1``
+registers load only for a read. The three steps are the functions
+``word_digits``, ``word_place`` and ``wrap_row`` of ``gmb_pkg``, which the
+write pointer also uses at a resume. A fill reads the three banks at the rows of words ``b``, ``b + 1``
 and ``b + 2``, except the bank of word ``-1``, which is never fetched and
 enters the window as zero. An advance reads only the bank of the new top
 word ``b + 2``. Holds and zero-weight requests read nothing.

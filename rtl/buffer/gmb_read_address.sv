@@ -54,20 +54,6 @@ module gmb_read_address
   localparam int WINDOW_END = WINDOW_SAMPLES - 1;
   localparam int OVERWRITE_LIMIT = SAMPLES_PER_WORD * RING_WORDS - (LATEST_END - SAMPLES_PER_WORD + 1);
 
-  // Bank and row of a base word. With x = b + 66 = 64 h + l, x / 3 is
-  // 21 h + (h + l) / 3 and 21 h is -h modulo 22, so only 8-bit steps remain.
-  // The ring offset keeps x positive for base -1 and changes neither split.
-  localparam int SPLIT_WIDTH = BASE_WIDTH - 1;
-  localparam int DIGIT_SHIFT = 6;
-  localparam int DIGIT_WIDTH = SPLIT_WIDTH - DIGIT_SHIFT;
-  localparam int DIGIT_SUM_WIDTH = DIGIT_WIDTH;
-  localparam int THIRD_WIDTH = DIGIT_SUM_WIDTH - 1;
-  localparam int THIRD_MULTIPLIER = 171;
-  localparam int THIRD_SHIFT = 9;
-  localparam int THIRD_PRODUCT_WIDTH = DIGIT_SUM_WIDTH + 8;
-  localparam int ROW_BIAS = ROWS_PER_CHANNEL * 6;
-  localparam int ROW_STEPS = 4;
-
   typedef enum logic [1:0] {
     ACTION_NONE,
     ACTION_HOLD,
@@ -78,6 +64,12 @@ module gmb_read_address
   typedef logic signed [TAP_POSITION_WIDTH-1:0] position_t;
   typedef logic signed [BASE_WIDTH-1:0] base_t;
   typedef logic [TAP_OFFSET_WIDTH-1:0] tap_offset_t;
+
+  // The split takes the base modulo 2^14, and its ring offset then carries
+  // base -1 to word 65, the same bank and row.
+  if (BASE_WIDTH - 1 > PLACE_WORD_WIDTH) begin : g_bad_split
+    $error("gmb_read_address: the base word does not fit the bank and row split");
+  end
 
   // ==========================================================================
   // Resume point of the window
@@ -197,16 +189,14 @@ module gmb_read_address
   // Stage F: written, resume and overwritten checks, first split step
   // ==========================================================================
 
-  logic signed [    CHECK_WIDTH-1:0] base_start;
-  logic signed [    CHECK_WIDTH-1:0] oldest_start;
-  logic signed [    CHECK_WIDTH-1:0] sample_channel;
-  logic                              reads;
-  logic                              not_written;
-  logic                              before_resume;
-  logic                              overwritten;
-  logic                              fault;
-  logic        [    SPLIT_WIDTH-1:0] split_index;
-  logic        [DIGIT_SUM_WIDTH-1:0] digit_sum;
+  logic signed [CHECK_WIDTH-1:0] base_start;
+  logic signed [CHECK_WIDTH-1:0] oldest_start;
+  logic signed [CHECK_WIDTH-1:0] sample_channel;
+  logic                          reads;
+  logic                          not_written;
+  logic                          before_resume;
+  logic                          overwritten;
+  logic                          fault;
 
   always_comb begin
     base_start = CHECK_WIDTH'(e_base_r) <<< WORD_SHIFT;
@@ -229,20 +219,15 @@ module gmb_read_address
 
     fault = e_weighted_r && (e_late_r || e_range_fault_r ||
         (reads && (not_written || before_resume || overwritten)));
-
-    split_index = SPLIT_WIDTH'(e_base_r) + SPLIT_WIDTH'(RING_WORDS);
-    digit_sum = DIGIT_SUM_WIDTH'(split_index >> DIGIT_SHIFT) +
-        DIGIT_SUM_WIDTH'(split_index[DIGIT_SHIFT-1:0]);
   end
 
-  logic                              f_valid_r;
-  logic                              f_fault_r;
-  action_e                           f_action_r;
-  logic        [  CHANNEL_WIDTH-1:0] f_channel_r;
-  logic                              f_zero_base_r;
-  logic        [    DIGIT_WIDTH-1:0] f_high_r;
-  logic        [DIGIT_SUM_WIDTH-1:0] f_digit_sum_r;
-  tap_offset_t                       f_tap_offset_r[NUM_LINES];
+  logic                             f_valid_r;
+  logic                             f_fault_r;
+  action_e                          f_action_r;
+  logic         [CHANNEL_WIDTH-1:0] f_channel_r;
+  logic                             f_zero_base_r;
+  word_digits_t                     f_digits_r;
+  tap_offset_t                      f_tap_offset_r[NUM_LINES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -262,8 +247,7 @@ module gmb_read_address
       end
       if (reads) begin
         f_zero_base_r <= (e_base_r < 0);
-        f_high_r      <= DIGIT_WIDTH'(split_index >> DIGIT_SHIFT);
-        f_digit_sum_r <= digit_sum;
+        f_digits_r    <= word_digits(PLACE_WORD_WIDTH'(e_base_r));
       end
     end
   end
@@ -272,25 +256,12 @@ module gmb_read_address
   // Stage G: base bank and row before the wrap
   // ==========================================================================
 
-  logic [THIRD_PRODUCT_WIDTH-1:0] third_product;
-  logic [        THIRD_WIDTH-1:0] third;
-  logic [         BANK_WIDTH-1:0] bank_remainder;
-  logic [        DIGIT_WIDTH-1:0] row_unwrapped;
-
-  always_comb begin
-    third_product = THIRD_PRODUCT_WIDTH'(f_digit_sum_r) * THIRD_PRODUCT_WIDTH'(THIRD_MULTIPLIER);
-    third = THIRD_WIDTH'(third_product >> THIRD_SHIFT);
-    bank_remainder = BANK_WIDTH'(f_digit_sum_r - DIGIT_SUM_WIDTH'(third) * DIGIT_SUM_WIDTH'(NUM_BANKS));
-    row_unwrapped = DIGIT_WIDTH'(third) - f_high_r + DIGIT_WIDTH'(ROW_BIAS);
-  end
-
   logic                            g_valid_r;
   logic                            g_fault_r;
   action_e                         g_action_r;
   logic        [CHANNEL_WIDTH-1:0] g_channel_r;
   logic                            g_zero_base_r;
-  logic        [   BANK_WIDTH-1:0] g_bank_r;
-  logic        [  DIGIT_WIDTH-1:0] g_row_r;
+  word_place_t                     g_place_r;
   tap_offset_t                     g_tap_offset_r[NUM_LINES];
 
   always_ff @(posedge i_clk) begin
@@ -309,8 +280,7 @@ module gmb_read_address
       g_tap_offset_r <= f_tap_offset_r;
       if (f_action_r == ACTION_ADVANCE || f_action_r == ACTION_FILL) begin
         g_zero_base_r <= f_zero_base_r;
-        g_bank_r <= bank_remainder;
-        g_row_r <= row_unwrapped;
+        g_place_r     <= word_place(f_digits_r);
       end
     end
   end
@@ -318,17 +288,6 @@ module gmb_read_address
   // ==========================================================================
   // Stage H: base row
   // ==========================================================================
-
-  logic [DIGIT_WIDTH-1:0] row_remainder;
-
-  always_comb begin
-    row_remainder = g_row_r;
-    for (int step = ROW_STEPS - 1; step >= 0; step--) begin
-      if (row_remainder >= DIGIT_WIDTH'(ROWS_PER_CHANNEL << step)) begin
-        row_remainder = row_remainder - DIGIT_WIDTH'(ROWS_PER_CHANNEL << step);
-      end
-    end
-  end
 
   logic                            h_valid_r;
   logic                            h_fault_r;
@@ -355,8 +314,8 @@ module gmb_read_address
       h_tap_offset_r <= g_tap_offset_r;
       if (g_action_r == ACTION_ADVANCE || g_action_r == ACTION_FILL) begin
         h_zero_base_r <= g_zero_base_r;
-        h_bank_r <= g_bank_r;
-        h_row_r <= ROW_WIDTH'(row_remainder);
+        h_bank_r      <= g_place_r.bank;
+        h_row_r       <= wrap_row(g_place_r.row);
       end
     end
   end
