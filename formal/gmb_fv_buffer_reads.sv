@@ -301,12 +301,16 @@ module gmb_fv_buffer_reads
   // Sample buffer
   // ==========================================================================
 
+  // The write pointer runs through the pause, so it is never placed by a
+  // resume and its port is tied low. The free resume port would otherwise
+  // place it at any time.
   gmb_sample_buffer dut (
       .i_clk           (i_clk),
       .i_record_clk    (i_clk),
       .i_compute_clk   (i_clk),
       .i_wake          (wake),
       .i_wake_sample   (port_wake_sample),
+      .i_resume        (1'b0),
       .i_resume_sample (port_resume_sample),
       .i_rst_n         (rst_n),
       .i_tick          (tick),

@@ -148,7 +148,9 @@ harness, so the backlog path is not part of this proof. Both clocks of the
 buffer are the harness clock, so the write pointer keeps counting through
 a pause and stands at the resume point when the lane writes again. The
 placement of the pointer at the resume, which the recording clock needs
-once it stops, is not part of this proof. Windows follow one another with
+once it stops, is not part of this proof, and the harness ties
+``i_resume`` low. The sample buffer unit case ``resume_point`` checks the
+placement in simulation. Windows follow one another with
 their own wake samples and resume points, so a word of an earlier window
 that the current one did not overwrite can be read.
 The memory clocks of the banks come through a stand-in for the clock-gate
