@@ -394,6 +394,6 @@ without the RTL. The findings are listed in the table below.
        this reason. (b) The verification plan reaches C22 at the top level
        only with a forced stop at a cascade node, and in the unit case
        ``drain_across_pause``.
-     - (a) Buffer unit test ``test_sample_buffer`` (``resume_point``), not
-       written. (b) Power controller unit test ``test_power_ctrl``
+     - (a) Buffer unit test ``test_sample_buffer`` (``resume_point``).
+       (b) Power controller unit test ``test_power_ctrl``
        (``drain_across_pause``).

@@ -183,15 +183,12 @@ corruption or hang.
        It is kept from the wake sample, which leaves a spare of 23 samples
        instead of 7 against any fault in the wake computation.
    * - K49
-     - The write pointer of the sample buffer is not placed at the resume
-       point (design specification, section Storage), and ``gmb_top`` ties
-       the resume point of every slice to 0, so only the read scheduler's
-       resume check is built. The proof ``buffer_reads`` runs the write
-       pointer on the harness clock through the pause and does not cover its
-       placement, and the write checks of ``resume_point`` in the sample
-       buffer unit test are not written.
-     - The pause of the lane and the publication of the resume points are
-       built apart from the read scheduler's check.
+     - The proof ``buffer_reads`` does not cover the placement of the
+       sample buffer's write pointer at a resume. Its harness runs the
+       pointer on one clock through the pause and ties ``i_resume`` low.
+     - The placement needs a stopped recording clock, which the proof's
+       single clock does not model. It is checked in simulation by the
+       sample buffer unit case ``resume_point`` in every phase ``R mod 8``.
    * - K51
      - A four-state run of the small build from X rather than from a random
        state (``make four-state-top_gmb_bf64 FOUR_STATE_RANDOM=``, case

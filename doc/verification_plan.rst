@@ -263,11 +263,11 @@ runs W = 4,096 to bound its run time and logs the figure that it reaches
 (known issue K47). The bound itself is tested by ``resume_point`` of the
 sample buffer unit test and by the proof ``buffer_reads``.
 
-The unit cases in the next table are added to existing unit tests. The
-three cases of ``test_power_ctrl`` are written. Of ``resume_point`` only
-the read checks are written: the reads at delay ``n - 248`` for ``n = w``
-with ``R = w - 264`` and the faulted reads of words before ``R``, in every
-phase. Its write checks are not written.
+The unit cases in the next table are added to existing unit tests, and
+all of them are written. The harness of ``resume_point`` drives
+``resume`` and ``resume_sample`` and stops the recording clock as the power
+controller does. The test computes every expected write from the packing
+and storage rules and never reads the write pointer.
 
 .. table:: Unit cases for the recording schedule
 
@@ -276,10 +276,10 @@ phase. Its write checks are not written.
    ============================== ====================================================================
    ``test_sample_buffer``         resume at ``R`` in every phase ``R mod 8``: no write in periods ``R``
    ``resume_point``               to ``R + 6``, first word of every channel in its period, write
-                                  pointer bank and row, reads at delay ``n - 248`` for ``n = w`` with
-                                  ``R = w - 264``, bit-exact with no fault, a read of a word with
-                                  ``8 k - c < R`` faulted although the word was written before the
-                                  pause
+                                  pointer bank and row of every word written, reads at delay
+                                  ``n - 248`` for ``n = w`` with ``R = w - 264``, bit-exact with no
+                                  fault, a read of a word with ``8 k - c < R`` faulted although the
+                                  word was written before the pause (``R = w - 24``)
    ``test_power_ctrl``            ``R_k`` against the model for wake samples 0, 506, 507 and random
    ``resume_schedule``            ones on both builds, ``record_en`` in every cycle, ``resume`` in the
                                   tick cycle of period ``R_k``, never-waking slices unchanged,
@@ -559,6 +559,7 @@ whose request is not faulted, and a second assertion, proved by the job
 ``buffer_faults`` on the same harness, requires that no request that obeys
 V9 and V10 is faulted when ``R`` is 0 or ``w - 264``. The
 write pointer runs on the harness clock through the pause, so its placement
-at the resume is not proved (known issue K49). The simulation checker
+at the resume is not proved (known issue K49). It is checked in simulation
+by the unit case ``resume_point``. The simulation checker
 ``gmb_fv_bind_buffer.sv`` takes ``R`` and ``w`` at the wake and runs in every
 top-level test and in the sample buffer unit test.

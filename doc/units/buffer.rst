@@ -342,14 +342,20 @@ from the Design Specification, section Sample buffer. It runs with
                         accept schedule, empty windows, bounds at ``+248`` and ``-248``, a word
                         not yet written, a spread past the window, scheduler outputs and bank
                         enables low once the clock stops again
-   ``resume_point``     16 windows, two for each phase ``R mod 8``, compute clock gated until the
-                        wake and ``R`` presented only in the wake cycle. With ``R = w - 264``:
+   ``resume_point``     24 windows, three for each phase ``R mod 8``, recording clock stopped from
+                        period 242 to the resume pulse in the tick cycle of period ``R``,
+                        ``R`` held from slot 7 of period 241, compute clock gated until the
+                        wake. Writes: none in periods 242 to ``R + 6``, the first word
+                        ``(R + c + 7) >> 3`` of every channel in its period, and the bank and
+                        row of every word written in the window. With ``R = w - 264``:
                         seven channels at delay ``w - 248`` at the wake, no fault, and one
                         with its base word just below ``R``, faulted. With ``R = w - 240``:
                         base words at ``8 k - c = R - 8`` to ``R - 1`` faulted and at ``R`` to
-                        ``R + 7`` not, then advances clean. Fault flags, fault events and read
-                        counts against the model, bit-exact windows on channels without a
-                        fault, cover point C24
+                        ``R + 7`` not, then advances clean. With ``R = w - 24``: base words
+                        at the last word written before the pause faulted, the others at
+                        ``R`` to ``R + 7`` not. Fault flags, fault events and read counts
+                        against the model, bit-exact windows on channels without a fault,
+                        cover point C24
    ``idle_hold``        the ingress hold register and arrival count keep their values while
                         ``i_enable`` is low
    ``trigger_phase``    triggers one to nine cycles before the tick of period 0: sample 0
@@ -359,13 +365,12 @@ from the Design Specification, section Sample buffer. It runs with
                         the first cycle after reset
    ==================== ==========================================================================
 
-The tests use windows of 20 to 607 samples. The harness gates the compute
-clock through ``gmb_clock_gate`` and ties the recording clock to the core
-clock. Every test but ``late_wake`` and ``resume_point`` keeps the compute
-clock enabled. The lane of the harness records the whole window, so
-``resume_point`` drives the resume point of the scheduler without a pause
-of the lane, and its faulted words were in fact written. The pause of the
-lane and the write pointer's placement at the resume are not tested here.
+The tests use windows of 20 to 607 samples. The harness gates the
+recording and compute clocks through ``gmb_clock_gate`` as the slice does.
+Every test but ``late_wake`` and ``resume_point`` keeps the compute clock
+enabled, and every test but ``resume_point`` keeps the recording clock
+enabled. The expected writes of ``resume_point`` are computed by the test
+from the packing and storage rules of the Design Specification.
 The simulation checker of the buffer reads (``gmb_fv_bind_buffer.sv``) is
 bound into the harness, so its assertions run in every case. The
 two-stream pair of a slice, a new window after a completed one and reset

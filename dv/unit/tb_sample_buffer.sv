@@ -13,6 +13,7 @@ module tb_sample_buffer
     output logic                                       afe_tready,
     input  logic                                       enable,
     input  logic                                       recording,
+    input  logic                                       record_enable,
     input  logic                                       window_start,
     input  logic                                       compute_enable,
     input  logic                                       wake,
@@ -99,6 +100,19 @@ module tb_sample_buffer
   );
 
   // ==========================================================================
+  // Recording clock, gated as in the slice
+  // ==========================================================================
+
+  logic record_clk;
+
+  gmb_clock_gate u_record_gate (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_en   (record_enable),
+      .o_gclk (record_clk)
+  );
+
+  // ==========================================================================
   // Ingress lane of slice 0
   // ==========================================================================
 
@@ -119,7 +133,7 @@ module tb_sample_buffer
   gmb_ingress_lane #(
       .SLICE_INDEX(0)
   ) u_lane (
-      .i_clk          (clk),
+      .i_clk          (record_clk),
       .i_rst_n        (rst_n),
       .i_beat_valid   (beat_valid),
       .i_beat         (beat_array[0]),
@@ -172,7 +186,7 @@ module tb_sample_buffer
 
   gmb_sample_buffer u_buffer (
       .i_clk           (clk),
-      .i_record_clk    (clk),
+      .i_record_clk    (record_clk),
       .i_compute_clk   (compute_clk),
       .i_rst_n         (rst_n),
       .i_tick          (tick),

@@ -32,6 +32,9 @@ MAX_TAP_OFFSET = WINDOW_SAMPLES - LINES
 MAX_RELATIVE = 248
 MAX_SPREAD = 13
 RECORD_LEAD = 264
+# Wake this far above R, so a read at the wake still reaches words that the
+# lane wrote before the pause
+EARLY_LEAD = 24
 
 
 # ============================================================================
@@ -162,6 +165,21 @@ class BufferModel:
                         before_resume=before_resume and not fault)
 
 
+def written_words(resume, periods):
+    """Bank and bank address of the word written in each period of a window
+    without dead channels. Channel (7 - p) mod 8 completes word k in period
+    p = 8 k - c + 7, which goes to bank k mod 3 at row 22 c + (k / 3) mod 22.
+    A slice with a resume point R writes nothing from period 242 to R + 6."""
+    words = {}
+    for period in range(periods):
+        if resume and WAKE_PERIOD <= period < resume + WORD_SAMPLES - 1:
+            continue
+        c = (CHANNELS - 1 - period) % CHANNELS
+        k = (period + c - (WORD_SAMPLES - 1)) // WORD_SAMPLES
+        words[period] = (k % BANKS, ROWS * c + (k // BANKS) % ROWS)
+    return words
+
+
 # ============================================================================
 # Bench
 # ============================================================================
@@ -198,6 +216,7 @@ class Bench:
         self.stop_probability = 0.0
         self.reads = 0
         self.writes = 0
+        self.write_log = []
         self.access_errors = []
         self.fault_events = 0
         self.missing_events = 0
@@ -214,6 +233,7 @@ class Bench:
         dut.afe_tdata.value = 0
         dut.enable.value = 1
         dut.recording.value = 0
+        dut.record_enable.value = 1
         dut.window_start.value = 0
         dut.wake.value = 0
         dut.wake_sample.value = 0
@@ -266,7 +286,17 @@ class Bench:
         wake = self.window_start_cycle is not None and self.cycle == self.wake_cycle()
         dut.wake.value = int(wake)
         dut.wake_sample.value = self.wake_sample if wake else 0
-        dut.resume_sample.value = self.resume_sample if wake else 0
+
+        # A nonzero resume point is published by slot 7 of period 241 and
+        # held, the recording clock stops from the tick of period 242, and
+        # the resume pulse restarts it at the tick of period R.
+        opened = self.window_start_cycle is not None
+        published = opened and self.cycle >= self.period_cycle(WAKE_PERIOD - 1) + 7
+        dut.resume_sample.value = self.resume_sample if published else 0
+        pausing = opened and self.resume_sample != 0
+        paused = pausing and self.period_cycle(WAKE_PERIOD) <= self.cycle < self.period_cycle(self.resume_sample)
+        dut.resume.value = int(pausing and self.cycle == self.period_cycle(self.resume_sample))
+        dut.record_enable.value = int(not paused)
         enabled = True
         if self.gate_from_wake:
             enabled = self.window_start_cycle is not None and self.cycle >= self.wake_cycle()
@@ -281,6 +311,9 @@ class Bench:
             and self.recording_from <= self.cycle < self.recording_until
         )
         dut.recording.value = int(recording)
+
+    def period_cycle(self, period):
+        return self.window_start_cycle + PERIOD * period
 
     def wake_cycle(self):
         return self.window_start_cycle + PERIOD * (self.wake_sample + WAKE_PERIOD)
@@ -352,6 +385,7 @@ class Bench:
             address = (addresses >> (8 * bank)) & 0xFF
             if (writes >> bank) & 1:
                 self.writes += 1
+                self.write_log.append((self.cycle, bank, address))
                 if slot != WRITE_SLOT:
                     self.access_errors.append(f"cycle {self.cycle}: write in slot {slot}")
             else:
@@ -471,6 +505,38 @@ def check_transfers(bench, model_results, clean_channels=None, exact_timing=True
         assert got == want, f"{where}: window samples {got}, model {want}"
         data_checked += 1
     return data_checked
+
+
+def check_writes(bench, resume, periods):
+    """Bank writes of one window against the packing and storage rules, and
+    the first word of every channel after the resume point."""
+    where = f"R {resume}"
+    seen = {}
+    for cycle, bank, address in bench.write_log:
+        seen.setdefault((cycle - bench.window_start_cycle) // PERIOD, []).append((bank, address))
+
+    # Nothing in the pause or in the seven periods after the resume
+    quiet = sorted(p for p in seen if WAKE_PERIOD <= p < resume + WORD_SAMPLES - 1)
+    assert not quiet, f"{where}: writes in periods {quiet[:8]}"
+
+    # First word of each channel
+    for c in range(CHANNELS):
+        k = (resume + c + WORD_SAMPLES - 1) >> 3
+        period = WORD_SAMPLES * k - c + WORD_SAMPLES - 1
+        assert resume + 7 <= period <= resume + 14, f"{where}: channel {c} first word {k} in period {period}"
+        after = [p for p in sorted(seen) if p >= resume and any(a // ROWS == c for _, a in seen[p])]
+        assert after and after[0] == period, f"{where}: channel {c} first written in {after[:1]}, expected {period}"
+        row = ROWS * c + (k // BANKS) % ROWS
+        assert seen[period] == [(k % BANKS, row)], (
+            f"{where}: channel {c} word {k} written to {seen[period]}, expected bank {k % BANKS} row {row}"
+        )
+
+    # Every period, bank and row
+    expected = {p: [word] for p, word in written_words(resume, periods).items()}
+    wrong = [(p, seen.get(p), expected.get(p)) for p in sorted(set(seen) | set(expected))
+             if seen.get(p) != expected.get(p)]
+    assert not wrong, f"{where}: (period, written, expected) {wrong[:4]}"
+    return len(expected)
 
 
 def check_accepts(bench):
@@ -733,8 +799,9 @@ def resume_requests(rng, wake, count, resume, lead):
     With R = w - 264 every channel but 7 starts at the lowest delay that
     rule V9 allows, w - 248, and channel 7 starts with its base word just
     below R. With a later R (lead below 264) each channel starts with its
-    base word on one side of R, alternating by channel and phase. Every
-    channel then keeps its delay relative to n.
+    base word on one side of R, alternating by channel and phase. With
+    R = w - 24 that word below R is the newest one written before the
+    pause. Every channel then keeps its delay relative to n.
     """
     requests = []
     start = []
@@ -742,6 +809,9 @@ def resume_requests(rng, wake, count, resume, lead):
         below = (c + resume) % 2 == 0
         if lead == RECORD_LEAD and c < CHANNELS - 1:
             low = wake - MAX_RELATIVE
+        elif lead == EARLY_LEAD and below:
+            word = (WAKE_PERIOD - WORD_SAMPLES + c) // WORD_SAMPLES
+            low = WORD_SAMPLES * word - c + 1
         elif lead == RECORD_LEAD or below:
             word = (resume - 1 + c) // WORD_SAMPLES
             low = WORD_SAMPLES * word - c + 1
@@ -762,15 +832,15 @@ def resume_requests(rng, wake, count, resume, lead):
 
 @cocotb.test()
 async def resume_point(dut):
-    """Words before the resume point latched at the wake are faulted, in
-    every phase of R mod 8, and the lowest delay at the wake is clean when
-    R = w - 264."""
+    """A pause from period 242 to a resume at R, in every phase of R mod 8:
+    writes against the packing and storage rules, words before R faulted
+    at the read, and the lowest delay at the wake clean when R = w - 264."""
     rng = random.Random(simulation.seed() + 10)
     count = 24
     clock = True
     cover = 0
     for phase in range(WORD_SAMPLES):
-        for lead in (RECORD_LEAD, RECORD_LEAD - 3 * WORD_SAMPLES):
+        for lead in (RECORD_LEAD, RECORD_LEAD - 3 * WORD_SAMPLES, EARLY_LEAD):
             config = Config(rng)
             bench = Bench(dut, rng)
             resume = WORD_SAMPLES * rng.randrange(31, 40) + phase
@@ -783,8 +853,10 @@ async def resume_point(dut):
             requests = resume_requests(rng, wake, count, resume, lead)
             where = f"R {resume}, w {wake}"
 
-            model, results, _, _ = await run_window(bench, config, requests, wake + count)
+            model, results, periods, _ = await run_window(bench, config, requests, wake + count)
             assert not bench.access_errors, f"{where}: {bench.access_errors[:5]}"
+            written = check_writes(bench, resume, periods)
+            assert bench.writes == written, f"{where}: {bench.writes} writes, expected {written}"
             first = {r.request.channel: r for r in results if r.request.sample == wake}
             if lead == RECORD_LEAD:
                 faulted = [c for c in range(CHANNELS - 1) if first[c].fault]
@@ -794,6 +866,12 @@ async def resume_point(dut):
                 expected = {c for c in range(CHANNELS) if (c + resume) % 2 == 0}
                 faulted = {c for c, r in first.items() if r.before_resume}
                 assert faulted == expected, f"{where}: model faults {sorted(faulted)} before R"
+            if lead == EARLY_LEAD:
+                # The faulted base words were written in this window
+                for c in expected:
+                    base = (min(first[c].request.delays) - 1 + c) // WORD_SAMPLES
+                    period = WORD_SAMPLES * base - c + WORD_SAMPLES - 1
+                    assert period < WAKE_PERIOD, f"{where}: channel {c} base word written in period {period}"
             # Data after a fault is not specified, so only channels without one are compared
             clean = {c for c in range(CHANNELS)} - {r.request.channel for r in results if r.fault}
             checked = check_transfers(bench, results, clean_channels=clean)
