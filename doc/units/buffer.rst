@@ -63,7 +63,10 @@ Channel ``7 - p mod 8`` completes word ``p / 8`` in period ``p``, so one
 bank counter and one row counter serve the whole slice. They restart at
 ``i_window_start`` and step after every eighth period. The lane's word is
 written in slot 8 at row ``22 c + row``. Nothing is written for a dead
-channel.
+channel. At ``i_resume`` the pointer splits word ``R >> 3`` in three
+registered steps, the same three as a read address (section 2.2), and
+holds phase ``R mod 8`` and that bank and row from slot 3, before the
+write slot.
 
 2.2 Read addresses
 ------------------
@@ -74,7 +77,9 @@ the bank is ``(h + l) mod 3`` and the row ``((h + l) / 3 - h) mod 22``.
 Every base that a 16-bit delay gives has ``x < 2^14``, so ``h <= 129``,
 ``h + l <= 192`` and the three stages work on 8-bit values. The quotient
 ``(h + l) / 3`` is ``((h + l) * 171) >> 9``, exact below 256. The split
-registers load only for a read. A fill reads the three banks at the rows of words ``b``, ``b + 1``
+registers load only for a read. The three steps are the functions
+``word_digits``, ``word_place`` and ``wrap_row`` of ``gmb_pkg``, which the
+write pointer also uses at a resume. A fill reads the three banks at the rows of words ``b``, ``b + 1``
 and ``b + 2``, except the bank of word ``-1``, which is never fetched and
 enters the window as zero. An advance reads only the bank of the new top
 word ``b + 2``. Holds and zero-weight requests read nothing.
@@ -343,14 +348,20 @@ from the Design Specification, section Sample buffer. It runs with
                         accept schedule, empty windows, bounds at ``+248`` and ``-248``, a word
                         not yet written, a spread past the window, scheduler outputs and bank
                         enables low once the clock stops again
-   ``resume_point``     16 windows, two for each phase ``R mod 8``, compute clock gated until the
-                        wake and ``R`` presented only in the wake cycle. With ``R = w - 264``:
+   ``resume_point``     24 windows, three for each phase ``R mod 8``, recording clock stopped from
+                        period 242 to the resume pulse in the tick cycle of period ``R``,
+                        ``R`` held from slot 7 of period 241, compute clock gated until the
+                        wake. Writes: none in periods 242 to ``R + 6``, the first word
+                        ``(R + c + 7) >> 3`` of every channel in its period, and the bank and
+                        row of every word written in the window. With ``R = w - 264``:
                         seven channels at delay ``w - 248`` at the wake, no fault, and one
                         with its base word just below ``R``, faulted. With ``R = w - 240``:
                         base words at ``8 k - c = R - 8`` to ``R - 1`` faulted and at ``R`` to
-                        ``R + 7`` not, then advances clean. Fault flags, fault events and read
-                        counts against the model, bit-exact windows on channels without a
-                        fault, cover point C24
+                        ``R + 7`` not, then advances clean. With ``R = w - 24``: base words
+                        at the last word written before the pause faulted, the others at
+                        ``R`` to ``R + 7`` not. Fault flags, fault events and read counts
+                        against the model, bit-exact windows on channels without a fault,
+                        cover point C24
    ``idle_hold``        the ingress hold register and arrival count keep their values while
                         ``i_enable`` is low
    ``trigger_phase``    triggers one to nine cycles before the tick of period 0: sample 0
@@ -360,13 +371,12 @@ from the Design Specification, section Sample buffer. It runs with
                         the first cycle after reset
    ==================== ==========================================================================
 
-The tests use windows of 20 to 607 samples. The harness gates the compute
-clock through ``gmb_clock_gate`` and ties the recording clock to the core
-clock. Every test but ``late_wake`` and ``resume_point`` keeps the compute
-clock enabled. The lane of the harness records the whole window, so
-``resume_point`` drives the resume point of the scheduler without a pause
-of the lane, and its faulted words were in fact written. The pause of the
-lane and the write pointer's placement at the resume are not tested here.
+The tests use windows of 20 to 607 samples. The harness gates the
+recording and compute clocks through ``gmb_clock_gate`` as the slice does.
+Every test but ``late_wake`` and ``resume_point`` keeps the compute clock
+enabled, and every test but ``resume_point`` keeps the recording clock
+enabled. The expected writes of ``resume_point`` are computed by the test
+from the packing and storage rules of the Design Specification.
 The simulation checker of the buffer reads (``gmb_fv_bind_buffer.sv``) is
 bound into the harness, so its assertions run in every case. The
 two-stream pair of a slice, a new window after a completed one and reset
