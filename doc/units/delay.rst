@@ -408,14 +408,17 @@ on slices 0 and 15 alone.
 ``make synth SYNTH_TOP=gmb_delay_gen SYNTH_LIST=rtl/gmb_bf64.f`` takes the
 unit alone with its default parameters, which are those of slice 0 of the
 large build, at the slow corner with ports at 30 % of the period. The worst
-endpoint is a slope product of the offset generator's interpolation
-(``i2_low_r``) at +94 ps, a 29-bit ripple add behind the partial products.
+endpoint is the sum of the transmit-axis recursion (``step_difference_r`` to
+``sum_r``) at +138 ps. The slope products of the offset generator's
+interpolation (``i2_low_r``) were the worst endpoint at +94 ps, a 29-bit
+ripple add behind the partial products, before they were formed as gated
+sums of the shifted difference (Offset Generator, section Synthesis).
 The aperture product ``F |X|`` of the setup was the worst endpoint of the
 run before, at +85 ps, and is now formed as two nibble products. Before the skid register the stop input failed
 by 46 ps into the knot-read stage of the offset generator, and before the
 knot depth products were multiplied per knot, the position accumulator of
 the offset generator failed by 60 ps in ``make synth`` of the large build.
-The large build has not been synthesized with this tree.
+Both builds were synthesized with this tree (Timing, section Builds).
 
 10 Interface readings
 =====================

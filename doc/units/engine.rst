@@ -43,8 +43,8 @@ or one add of up to 32 bits with a small multiplexer.
    1       multiply     four 14 x 16 tap products
    2       pair         ``p0 + p1 + 8192`` and ``p2 + p3``
    3       filter       ``y = (sum) >>> 14``, 16 bits
-   4       scale        ``y * w``, 16 x 15 bits
-   5       round        ``z = (y w + 1024) >>> 11``, 19 bits
+   4       scale        ``y * w`` as two products on the weight halves, 16 x 7 and 16 x 8 bits
+   5       round        ``z = (y w + 1024) >>> 11``, 19 bits, from the two products
    ======= ============ ===================================================================
 
 A tap offset above 20 belongs to a faulted sample. It selects zeros instead

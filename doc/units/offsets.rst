@@ -224,14 +224,18 @@ generator's unit test (Delay Generator, section Deadlines).
 -------------
 
 ``make synth SYNTH_TOP=gmb_offset_gen SYNTH_LIST=rtl/gmb_bf64.f`` meets the
-clock at the slow corner with a worst slack of +262 ps, on a sine product of
-the radicand stage Y2, and +285 ps on the slope products ``i2_low_r``.
-Inside ``gmb_delay_gen`` the slope products are the worst endpoint of the
-delay generator, at +94 ps (Delay Generator, section Synthesis). The
-fraction that selects their partial products drove a hundred gates, and
-its slew took a fifth of the cycle. It is now copied per line and the
-copies are kept apart in synthesis, which took these endpoints of the unit
-alone from +53 ps to +285 ps. The position accumulator ``n X`` that missed
+clock at the slow corner with a worst slack of +368 ps, on a sine product of
+the radicand stage Y2. The fraction that selects the partial products of
+the slopes ``i2_low_r`` and ``i2_high_r`` drove a hundred gates, and its
+slew took a fifth of the cycle. It is copied per line and the copies are
+kept apart in synthesis, which took these endpoints of the unit alone from
++53 ps to +285 ps. In the small build the slopes then still came out at
+-16.6 ps in one run, because synthesis recoded the fraction of each multiply
+and the recoder took a third of the cycle ahead of the adder. Each slope
+half is now the sum of the difference shifted by each fraction bit and gated
+by it. The sine of the radicand's piece products is likewise held in one
+copy per product. Neither path is among the five worst of either build
+(Timing, section Failing paths). The position accumulator ``n X`` that missed
 the clock by 60 ps in the large build is gone: each job multiplies its own
 depth.
 
