@@ -453,8 +453,7 @@ without the RTL. The findings are listed in the table below.
        flag the slice records. The power controller asserts the bound.
      - Power controller unit test ``test_power_ctrl`` (``resume_schedule``,
        back-to-back windows whose second window wakes early, and the first
-       window after reset). Top-level ``test_resume_back_to_back``, not
-       written.
+       window after reset). Top-level ``test_resume_back_to_back``.
    * - G2
      - The reset paragraph of the recording schedule and
        ``test_resume_reset`` expected a trigger to be accepted in the first
@@ -465,18 +464,18 @@ without the RTL. The findings are listed in the table below.
        starts a window from its trigger. The test checks that the trigger in
        the first cycle after reset is ignored and not counted, then sets
        ``ENABLE`` and triggers.
-     - Top-level ``test_resume_reset``, not written.
+     - Top-level ``test_resume_reset``.
    * - G3
      - The line FIFO enable is unknown after reset in a four-state run from X
        (T2). It now drives a clock gate, so the gated clock goes from 0 to X,
        which counts as an edge, and ``a_clock_only_with_access`` fails.
      - low
-     - The input stage's emit is qualified by its stage valid or its index
-       reset. The wrapper assertion is X-checked and fails on an unknown
-       enable, and the specification says so. The merged tree must pass the
-       four-state runs.
-     - ``make test-four-state`` and the wrapper case ``ram_clock_gate`` of
-       ``test_common``, not written.
+     - The input stage's emit is qualified by its stage valid (T2). The
+       wrapper assertion is X-checked and fails on an unknown enable, and
+       the specification says so.
+     - ``make four-state-top_gmb_bf64-from-x`` (outside CI),
+       ``make test-four-state`` and the wrapper case ``ram_clock_gate`` of
+       ``test_common``.
    * - G4
      - (a) The reason given for taking the lead from ``w_k`` named a read at
        the wake with a delay of ``n - 248``. No such read exists, because
@@ -489,9 +488,9 @@ without the RTL. The findings are listed in the table below.
      - (a) ``RECORD_LEAD`` stays 264 from ``w_k``, which keeps a spare of 23
        samples against a fault in the wake computation at a cost of 16
        recording periods per paused slice. The specification and K35 give
-       this reason. (b) The verification plan reaches C22 at the top level
-       only with a forced stop at a cascade node, and in the unit case
-       ``drain_across_pause``.
+       this reason. (b) Since the abandonment of finding L1 the case cannot
+       occur at all, because a slice drops an older window at the newer
+       publish, before period 242. Cover point C22 was withdrawn.
      - (a) Buffer unit test ``test_sample_buffer`` (``resume_point``).
        (b) Power controller unit test ``test_power_ctrl``
        (``drain_across_pause``).

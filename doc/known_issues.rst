@@ -208,16 +208,13 @@ corruption or hang.
        enables, line FIFO read grant, table request decode) now end at a
        clock-gate cell as well as at the macro pins.
    * - K46
-     - Cover points C22 and C24 cannot be reached at the top level. C22
-       needs a handover of the older window held until period 242 of the
-       newer one, and a handover waits at most ``k - 9`` cycles in specified
-       operation. At the wake the oldest word that the ring still holds
-       starts at or after ``R_k = w_k - 264``, so every read that the check
-       against the resume point faults is also faulted as overwritten, and
-       the fault counter and line status cannot show which check fired.
+     - Cover point C24 cannot be reached at the top level. At the wake the
+       oldest word that the ring still holds starts at or after
+       ``R_k = w_k - 264``, so every read that the check against the resume
+       point faults is also faulted as overwritten, and the fault counter
+       and line status cannot show which check fired.
      - Found by reasoning and by the model's self-test of the read margin.
-       Both points are left to the unit cases of the verification plan,
-       which are not written.
+       C24 is hit by the unit case ``resume_point`` of ``test_sample_buffer``.
    * - K47
      - ``test_resume_delay_bound`` reaches a relative delay of about -220
        samples at the first issued sample of the outer slices, not -248.

@@ -467,18 +467,17 @@ of period ``R_k`` as the model gives them.
          the last quarter of a window, stop measured on every cascade node
    C20   slice paused and resumed with each ``R_k mod 8`` of 0 to 7
    C21   missing beat in a slice's pause, and missing beat after its resume
-   C22   compute clock of an older window on while the newer window has a slice paused, unit test
-         ``drain_across_pause`` and top level with a forced stop only
    C23   reset while a slice is paused
    C24   read faulted because its word lies before the resume point, unit test only
    ===== ================================================================
 
-Cover point C22 cannot be reached at the top level in specified operation.
-The older window's last handover would have to be held for at least 243
-periods (about 2,190 cycles), and no stop reaches the read scheduler in
-specified operation. It is reached at the top level only with a stop forced
-at a cascade node as a test stimulus, and in the unit case
-``drain_across_pause`` of ``test_power_ctrl``.
+There is no cover point C22. A slice abandons an older window at the newer
+window's publish in period 241, before any pause begins at period 242, so
+the compute clock of an older window never runs while the newer window has
+the slice paused. The unit case ``drain_across_pause`` of
+``test_power_ctrl`` holds the older window's last handover past the pause
+and checks the abandonment, and ``test_resume_back_to_back`` checks every
+slice of the second window for it.
 
 6 Sign-off checks
 =================

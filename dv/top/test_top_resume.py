@@ -376,8 +376,8 @@ async def resume_back_to_back(dut):
         if runs and (runs[-1][1] is None or runs[-1][1] >= accept):
             across.append(k)
             tb.cover["C17 compute clock on across the next trigger"] += 1
-            if item.paused and (runs[-1][1] is None or runs[-1][1] >= pause):
-                tb.cover["C22 compute clock of an older window on while the newer window has a slice paused"] += 1
+            tb.check(not item.paused or (runs[-1][1] is not None and runs[-1][1] < pause),
+                     f"slice {k}: compute clock of the first window on in the second window's pause")
     tb.dut._log.info("slices whose first-window compute clock runs across the second trigger: %s, last runs %s",
                      across, [runs_text(monitor.runs_from("compute", k, accept_cycle(first), accept - 1)[-1:])
                               for k in across])
