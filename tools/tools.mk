@@ -76,11 +76,12 @@ FOUR_STATE_RANDOM = --two-state=random:$(2) --two-state-module $(1)
 # Synthesis
 # ============================================================================
 
-# $(call SYNTH_RUN,top,file list,output folder)
+# $(call SYNTH_RUN,top,file list,output folder,modules kept)
+# The modules kept stay in the netlist with the names and ports of the text.
 SYNTH_RUN = $(call require_tool,$(SYNTH_EXE)); \
     mkdir -p $(3); \
     $(SYNTH_EXE) $(TOOLS_DIR)/synth.tcl $(1) $(2) $(SDC) $(3) $(NPROC) \
-        $(SLOW_LIBS) 2>&1 | tee $(3)/synth.log; \
+        "$(strip $(4))" $(SLOW_LIBS) 2>&1 | tee $(3)/synth.log; \
     $(call SYNTH_LOG_CHECK,$(3)/synth.log); \
     test -s $(3)/$(1).v || { echo "error: no netlist in $(3)" >&2; exit 1; }
 
@@ -140,18 +141,20 @@ EQUIV_RUN = $(call require_tool,$(EQUIV_EXE)); \
 # Layout
 # ============================================================================
 
-# $(call LAYOUT_RUN,top,netlist,work folder)
+# $(call LAYOUT_RUN,top,netlist,work folder,modules kept)
 # The router runs the stock flow from the synthesized netlist. The netlist
 # and SDC are placed as the flow's synthesis results and passed with -o, or
 # every call of make would redo every stage. The work folder is emptied
 # first, because the stages left from an older netlist would otherwise count
-# as up to date.
+# as up to date. Where modules are kept, the hook of the floorplan sources
+# keep_module_ports.tcl, so that no step gives them new ports.
 LAYOUT_RESULTS = $(3)/results/asap7/$(1)/base
 LAYOUT_RUN = $(call require_tool,$(ROUTER_EXE)); \
     rm -rf $(3) && \
     mkdir -p $(LAYOUT_RESULTS) && \
     cp $(2) $(LAYOUT_RESULTS)/1_2_yosys.v && \
     cp $(SDC) $(LAYOUT_RESULTS)/1_2_yosys.sdc && \
+    $(if $(strip $(4)),LAYOUT_SETTINGS_TCL=$(abspath $(TOOLS_DIR)/keep_module_ports.tcl)) \
     $(MAKE) -f $(FLOW_HOME)/Makefile \
         DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) \
         DESIGN_NAME=$(1) \
@@ -160,6 +163,7 @@ LAYOUT_RUN = $(call require_tool,$(ROUTER_EXE)); \
         OPENROAD_EXE=$$(command -v $(ROUTER_EXE)) \
         SYNTH_NETLIST_FILES=$(abspath $(2)) \
         NUM_CORES=$(NPROC) \
+        $(if $(strip $(4)),SYNTH_KEEP_MODULES="$(strip $(4))") \
         -o $(abspath $(LAYOUT_RESULTS))/1_2_yosys.v \
         -o $(abspath $(LAYOUT_RESULTS))/1_2_yosys.sdc \
         finish
@@ -168,20 +172,27 @@ LAYOUT_RUN = $(call require_tool,$(ROUTER_EXE)); \
 # Equivalence unit by unit
 # ============================================================================
 
-# $(call EQUIV_UNITS_RUN,top,file list,unit modules,work folder)
-# A build too large to prove whole is proved in parts. The glue is
-# synthesized with the units as black boxes named by their parameters, and
-# each unit alone under every parameter set that its instances carry, each
-# run with stages of its own for the checker. Every part is then proved
-# against its reference. Any part that is not proved equivalent fails the
-# run, also one that ends undecided.
-EQUIV_UNIT_JOBS   ?= 2
+# $(call EQUIV_UNITS_RUN,top,file list,part modules,work folder[,netlist])
+# A design too large to prove whole is proved in parts. Each part is
+# proved against its own RTL with the parts below it as black boxes named
+# by their parameters, under every parameter set that its instances carry.
+# Without a netlist each part is synthesized alone and that netlist is
+# proved, starting with the top over all parts (the glue). With a netlist
+# that keeps the parts, such as a routed one, each of its modules is proved.
+# Every part is also synthesized alone so that its stages guide the check.
+# Any part that is not proved equivalent fails the run, also one that ends
+# undecided.
+EQUIV_UNIT_JOBS   ?= 1
 EQUIV_UNIT_BUDGET ?= 1800
+EQUIV_UNIT_THREADS = $$(( $(NPROC) / $(EQUIV_UNIT_JOBS) > 0 ? $(NPROC) / $(EQUIV_UNIT_JOBS) : 1 ))
 EQUIV_UNITS_RUN = $(call require_tool,$(SYNTH_EXE)); $(call require_tool,$(EQUIV_EXE)); \
     mkdir -p $(4) && \
-    $(PYTHON) $(TOOLS_DIR)/equiv_units.py --top $(1) --list $(2) --units "$(3)" --sdc $(SDC) \
-        --work $(4) --jobs $(EQUIV_UNIT_JOBS) --threads $$(( $(NPROC) / $(EQUIV_UNIT_JOBS) > 0 ? $(NPROC) / $(EQUIV_UNIT_JOBS) : 1 )) \
-        --budget $(EQUIV_UNIT_BUDGET) --libs $(SLOW_LIBS) 2>&1 | tee $(4)/equiv_units.log
+    $(PYTHON) $(TOOLS_DIR)/equiv_units.py --top $(1) --list $(2) --units "$(strip $(3))" --sdc $(SDC) \
+        --work $(4) $(if $(5),--netlist $(abspath $(5))) --jobs $(EQUIV_UNIT_JOBS) \
+        --threads $(EQUIV_UNIT_THREADS) --budget $(EQUIV_UNIT_BUDGET) $(if $(EQUIV_ONLY),--only "$(EQUIV_ONLY)") \
+        $(if $(strip $(EQUIV_FROM_RESET)),--from-reset "$(strip $(EQUIV_FROM_RESET))" --reset i_rst_n \
+            --reset-cycles $(EQUIV_RESET_CYCLES)) \
+        --libs $(SLOW_LIBS) 2>&1 | tee $(4)/equiv_units.log
 
 # ============================================================================
 # Netlist from X
