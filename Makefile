@@ -65,7 +65,7 @@ check_sources = $(COMMON_SOURCES)
 endif
 
 .PHONY: help lint lint-lists test test-four-state elab mutants mutants-ci mutants-draw mutants-relocate \
-        formal synth equiv equiv-whole equiv-units pnr pnr-equiv pnr-dsec pnr-fast-hold pnr-results clean
+        formal synth equiv equiv-whole equiv-units pnr pnr-dsec clean
 
 help:
 	@echo "make lint              Verilator and slang lint of each build"
@@ -79,11 +79,12 @@ help:
 	@echo "make mutants-draw      append N drawn rows to the mutant table (UNITS= limits the folders)"
 	@echo "make mutants-relocate  give rows whose line moved its new place in the table"
 	@echo "make synth             synthesis of $(SYNTH_TOP) at the slow corner"
-	@echo "make equiv             equivalence of $(SYNTH_TOP), unit by unit for the builds"
-	@echo "make equiv-whole       equivalence of the netlist of make synth as one design"
+	@echo "make equiv             equivalence of $(SYNTH_TOP), part by part for the builds"
+	@echo "make equiv-whole       equivalence of the netlist of make synth, part by part where parts are kept"
 	@echo "make test-netlist      one top-level case on the synthesized gmb_bf64 (sign-off, not in CI)"
 	@echo "make test-netlist-reset  synthesized gmb_bf64 from X: control outputs known after reset (sign-off)"
-	@echo "make pnr               layout of $(SYNTH_TOP) and equivalence of the result"
+	@echo "make pnr               layout, fast-corner hold and equivalence of every unit of PNR_UNITS, and their table"
+	@echo "make pnr SYNTH_TOP=U   the same for unit U alone"
 	@echo "make pnr-equiv         equivalence of the routed netlist of $(SYNTH_TOP) alone"
 	@echo "make pnr-dsec          routed netlist of $(SYNTH_TOP) against its synthesized netlist, by induction"
 	@echo "make pnr-fast-hold     fast-corner hold of the routed $(SYNTH_TOP) with every arc of the fast cells"
@@ -311,39 +312,106 @@ FAST_HOLD_CHECK = \
     test "$$count" -eq 0 -a "$${slack:0:1}" != "-" || { echo "error: fast-corner hold with every arc: worst $$slack ps, $$count endpoints" >&2; exit 1; }; \
     echo "layout: fast-corner hold with every arc met, worst $$slack ps"
 
+# Parts kept whole through synthesis and layout. The routed netlist of such
+# a unit is proved part by part, each part against the same module of the
+# RTL, and the unit's own logic with its parts as black boxes.
+DELAY_GEN_PARTS := gmb_depth_start gmb_tx_recursion gmb_aperture_weight gmb_sync_fifo \
+                   gmb_offset_gen gmb_knot_schedule gmb_radicand gmb_sqrt_engine gmb_offset_interp
+KEEP_gmb_delay_gen := $(DELAY_GEN_PARTS)
+KEEP_gmb_slice     := gmb_ingress_lane gmb_sample_buffer gmb_delay_gen $(DELAY_GEN_PARTS) \
+                      gmb_line_engine gmb_slice_acc
+SYNTH_KEEP         ?= $(KEEP_$(SYNTH_TOP))
+
 synth: lint-lists
-	@$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_DIR))
+	@$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_DIR),$(SYNTH_KEEP))
 
 # A build is proved unit by unit, because the checker does not decide a
-# whole build within the memory of this machine. The slice and its delay
-# generator are taken as their parts, so that a part that does not depend
-# on the slice index is proved once for all slices. equiv-whole still takes
-# the netlist of make synth as one design.
+# whole build within the memory of this machine. The delay generator and
+# the offset generator are proved with their parts as black boxes, so the
+# glue left holds the wiring of the top and the slices, the clock gates and
+# their enables. A part that does not depend on the slice index is proved
+# once for all slices. equiv-whole still takes the netlist of make synth as
+# one design.
 EQUIV_BY_UNIT := gmb_bf64 gmb_bf128
 EQUIV_UNITS   := gmb_regs gmb_window_ctrl gmb_sequencer gmb_ingress_front gmb_power_ctrl \
                  gmb_cascade_node gmb_corrector gmb_output_dma \
                  gmb_ingress_lane gmb_sample_buffer gmb_line_engine gmb_slice_acc \
-                 gmb_depth_start gmb_tx_recursion gmb_aperture_weight \
-                 gmb_knot_schedule gmb_radicand gmb_sqrt_engine gmb_offset_interp
+                 gmb_delay_gen gmb_depth_start gmb_tx_recursion gmb_aperture_weight \
+                 gmb_offset_gen gmb_knot_schedule gmb_radicand gmb_sqrt_engine gmb_offset_interp \
+                 gmb_sync_fifo
+
+# A FIFO of 24 entries, such as the delay generator's output queue, has a
+# read pointer that can power up past its storage, where the RTL reads x.
+# The FIFO is therefore proved from two cycles of reset, not from any
+# power-up state.
+EQUIV_FROM_RESET := gmb_sync_fifo
+
+# $(call NETLIST_EQUIV,netlist,work folder)
+# A unit whose parts are kept is proved part by part, else whole.
+NETLIST_EQUIV = $(if $(strip $(SYNTH_KEEP)), \
+    $(call EQUIV_UNITS_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_KEEP),$(2),$(1)), \
+    $(call EQUIV_RUN,$(SYNTH_TOP),$(1),$(SYNTH_DIR),$(2)))
 
 equiv: $(if $(filter $(SYNTH_TOP),$(EQUIV_BY_UNIT)),equiv-units,equiv-whole)
 
 equiv-whole:
 	@test -s $(NETLIST) || { echo "error: $(NETLIST) is missing, run make synth" >&2; exit 1; }
-	@$(call EQUIV_RUN,$(SYNTH_TOP),$(NETLIST),$(SYNTH_DIR),$(BUILD)/equiv/$(SYNTH_TOP)/synth)
+	@$(call NETLIST_EQUIV,$(NETLIST),$(BUILD)/equiv/$(SYNTH_TOP)/synth)
 
 equiv-units: lint-lists
 	@$(call EQUIV_UNITS_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(EQUIV_UNITS),$(BUILD)/equiv/$(SYNTH_TOP)/units)
 
-pnr: synth
-	@$(call LAYOUT_RUN,$(SYNTH_TOP),$(NETLIST),$(LAYOUT_DIR))
-	@$(call LAYOUT_CHECK,$(LAYOUT_REPORTS),$(LAYOUT_DIR)/logs/asap7/$(SYNTH_TOP)/base)
-	@$(call FAST_HOLD_RUN,$(dir $(LAYOUT_NETLIST)),$(FAST_HOLD_REPORT))
-	@$(call FAST_HOLD_CHECK,$(FAST_HOLD_REPORT))
-	@$(PYTHON) syn/layout/results.py --layout-dir $(BUILD)/pnr --check $(SYNTH_TOP)
-	@$(call EQUIV_RUN,$(SYNTH_TOP),$(LAYOUT_NETLIST),$(SYNTH_DIR),$(BUILD)/equiv/$(SYNTH_TOP)/layout)
+# ============================================================================
+# Layout
+# ============================================================================
 
-.PHONY: pnr-equiv pnr-fast-hold pnr-results
+# make pnr alone lays out every unit of PNR_UNITS from the small build's
+# list and writes the table of their figures. With SYNTH_TOP it lays out
+# that unit alone. A unit that fails does not stop the others, and the
+# target fails at the end if any did.
+PNR_UNITS := gmb_cascade_node gmb_power_ctrl gmb_window_ctrl gmb_line_store gmb_sequencer \
+             gmb_ingress_front gmb_regs gmb_corrector gmb_output_dma gmb_record_check \
+             gmb_slice_acc gmb_line_engine gmb_sqrt_engine gmb_sample_buffer gmb_offset_gen \
+             gmb_delay_gen gmb_slice
+PNR_LIST  ?= rtl/gmb_bf64.f
+PNR_JOBS  ?= 1
+PNR_TABLE := $(BUILD)/pnr/results.rst
+PNR_CHECKS = $(LAYOUT_DIR)/checks.txt
+
+pnr: $(if $(filter file,$(origin SYNTH_TOP)),pnr-all,pnr-unit)
+
+pnr-all: lint-lists
+	@mkdir -p $(BUILD)/pnr
+	@rm -f $(BUILD)/pnr/failed.txt
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I{} bash -c \
+	    'start=$$SECONDS; rm -rf $(BUILD)/pnr/{}; \
+	    if $(MAKE) pnr-unit SYNTH_TOP={} SYNTH_LIST=$(PNR_LIST) > $(BUILD)/pnr/{}.log 2>&1; \
+	    then echo "pnr: {} passed in $$((SECONDS - start)) s"; \
+	    else echo {} >> $(BUILD)/pnr/failed.txt; \
+	        echo "pnr: {} failed after $$((SECONDS - start)) s, see $(BUILD)/pnr/{}.log" >&2; fi'
+	@$(PYTHON) syn/layout/results.py --layout-dir $(BUILD)/pnr --rst $(PNR_UNITS) > $(PNR_TABLE) || \
+	    echo "error: the table lacks units whose reports are missing" >&2
+	@cat $(PNR_TABLE)
+	@! test -s $(BUILD)/pnr/failed.txt || \
+	    { echo "error: failed units: $$(tr '\n' ' ' < $(BUILD)/pnr/failed.txt)" >&2; exit 1; }
+	@echo "pnr: every unit passed, table in $(PNR_TABLE)"
+
+# The layout must run to its end. The checks after it all run, so that a
+# unit that misses one still gets every figure, and the target then fails.
+pnr-unit: synth
+	@$(call LAYOUT_RUN,$(SYNTH_TOP),$(NETLIST),$(LAYOUT_DIR),$(SYNTH_KEEP))
+	@status=0; : > $(PNR_CHECKS); \
+	if ( $(call LAYOUT_CHECK,$(LAYOUT_REPORTS),$(LAYOUT_DIR)/logs/asap7/$(SYNTH_TOP)/base) ); \
+	then echo "layout met" >> $(PNR_CHECKS); else echo "layout missed" >> $(PNR_CHECKS); status=1; fi; \
+	if ( $(call FAST_HOLD_RUN,$(dir $(LAYOUT_NETLIST)),$(FAST_HOLD_REPORT)) && \
+	     $(call FAST_HOLD_CHECK,$(FAST_HOLD_REPORT)) ); \
+	then echo "fast hold met" >> $(PNR_CHECKS); else echo "fast hold missed" >> $(PNR_CHECKS); status=1; fi; \
+	if ( $(call NETLIST_EQUIV,$(LAYOUT_NETLIST),$(BUILD)/equiv/$(SYNTH_TOP)/layout) ); \
+	then echo "equivalence proved" >> $(PNR_CHECKS); else echo "equivalence failed" >> $(PNR_CHECKS); status=1; fi; \
+	$(PYTHON) syn/layout/results.py --layout-dir $(BUILD)/pnr $(SYNTH_TOP) || status=1; \
+	exit $$status
+
+.PHONY: pnr-all pnr-unit pnr-equiv pnr-fast-hold pnr-results
 
 # Fast-corner hold of a routed unit with every arc of the fast cells
 pnr-fast-hold:
@@ -351,10 +419,15 @@ pnr-fast-hold:
 	@$(call FAST_HOLD_RUN,$(dir $(LAYOUT_NETLIST)),$(FAST_HOLD_REPORT))
 	@$(call FAST_HOLD_CHECK,$(FAST_HOLD_REPORT))
 
-# Equivalence of a routed netlist alone, also where the layout missed
+# Equivalence of a routed netlist alone, also where the layout missed. Its
+# outcome replaces that of the layout run in the table.
 pnr-equiv:
 	@test -s $(LAYOUT_NETLIST) || { echo "error: $(LAYOUT_NETLIST) is missing, run make pnr" >&2; exit 1; }
-	@$(call EQUIV_RUN,$(SYNTH_TOP),$(LAYOUT_NETLIST),$(SYNTH_DIR),$(BUILD)/equiv/$(SYNTH_TOP)/layout)
+	@if ( $(call NETLIST_EQUIV,$(LAYOUT_NETLIST),$(BUILD)/equiv/$(SYNTH_TOP)/layout) ); \
+	then result=proved; else result=failed; fi; \
+	touch $(PNR_CHECKS); sed -i '/^equivalence /d' $(PNR_CHECKS); \
+	echo "equivalence $$result" >> $(PNR_CHECKS); \
+	test $$result = proved
 
 # ============================================================================
 # Routed against synthesized netlist

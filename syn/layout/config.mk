@@ -49,6 +49,17 @@ export TNS_END_PERCENT  = 100
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 
 # ============================================================================
+# Hierarchy
+# ============================================================================
+
+# A unit whose synthesis kept its parts is laid out with them kept, so that
+# the routed netlist has the same modules and can be proved part by part.
+ifneq ($(strip $(SYNTH_KEEP_MODULES)),)
+export SYNTH_HIERARCHICAL    = 1
+export OPENROAD_HIERARCHICAL = 1
+endif
+
+# ============================================================================
 # Hooks
 # ============================================================================
 

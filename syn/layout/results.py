@@ -22,6 +22,8 @@ FIGURE_LINES = (
 AREA_TITLE = "finish report_design_area"
 AREA_LINE = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$")
 ROUTE_LINE = re.compile(r"Number of violations = (\d+)\.?$")
+FAST_HOLD_LINE = re.compile(r"^fast corner hold worst slack (-?\d+(?:\.\d+)?)$")
+CHECK_LINE = re.compile(r"^(layout|fast hold|equivalence) (met|missed|proved|failed)$")
 
 COLUMNS = (
     ("Unit", "unit"),
@@ -34,7 +36,9 @@ COLUMNS = (
     ("BC hold", "BC hold"),
     ("Route DRC", "route_violations"),
     ("Unrouted", "unrouted_nets"),
+    ("Every arc", "fast_hold"),
     ("Result", "result"),
+    ("Equivalence", "equivalence"),
 )
 
 
@@ -98,6 +102,29 @@ def read_route_violations(path):
     return counts[-1]
 
 
+def read_fast_hold(path):
+    """Fast-corner hold with every arc, or None where it was not run."""
+    if not path.is_file():
+        return None
+    for line in path.read_text().splitlines():
+        match = FAST_HOLD_LINE.match(line)
+        if match:
+            return float(match.group(1))
+    raise ReportError(f"{path} lacks the worst slack")
+
+
+def read_checks(path):
+    """Outcome of each check after the layout, from the layout target."""
+    checks = {}
+    if path.is_file():
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            match = CHECK_LINE.match(line)
+            if not match:
+                raise ReportError(f"{path}:{number}: unparsed line '{line}'")
+            checks[match.group(1)] = match.group(2)
+    return checks
+
+
 def read_unit(layout_dir, unit):
     base = layout_dir / unit
     reports = base / "reports" / "asap7" / unit / "base"
@@ -106,7 +133,12 @@ def read_unit(layout_dir, unit):
     row.update(read_figures(reports / "6_figures.rpt"))
     row["area"] = read_area(logs / "6_report.log")
     row["route_violations"] = read_route_violations(logs / "5_2_route.log")
+    fast_hold = read_fast_hold(reports / "6_fast_hold.rpt")
+    row["fast_hold"] = "not run" if fast_hold is None else fast_hold
+    row["equivalence"] = read_checks(base / "checks.txt").get("equivalence", "not run")
     slacks = [row[f"{corner} {kind}"] for corner in CORNERS for kind in KINDS]
+    if fast_hold is not None:
+        slacks.append(fast_hold)
     met = min(slacks) >= 0 and row["route_violations"] == 0 and row["unrouted_nets"] == 0
     # Slacks leave out the paths of registers that no clock reaches
     if not met:
@@ -140,8 +172,8 @@ def print_table(rows, rst):
 
     def line(text):
         cells = [text[0].ljust(widths[0])]
-        cells += [value.rjust(width) for value, width in zip(text[1:-1], widths[1:-1])]
-        cells.append(text[-1].ljust(widths[-1]))
+        cells += [value.rjust(width) if re.match(r"-?[\d,.]+$", value) else value.ljust(width)
+                  for value, width in zip(text[1:], widths[1:])]
         return " ".join(cells).rstrip()
 
     if rst:
