@@ -408,7 +408,7 @@ pnr-unit: synth
 	then echo "fast hold met" >> $(PNR_CHECKS); else echo "fast hold missed" >> $(PNR_CHECKS); status=1; fi; \
 	if ( $(call NETLIST_EQUIV,$(LAYOUT_NETLIST),$(BUILD)/equiv/$(SYNTH_TOP)/layout) ); \
 	then echo "equivalence proved" >> $(PNR_CHECKS); else echo "equivalence failed" >> $(PNR_CHECKS); status=1; fi; \
-	$(PYTHON) syn/layout/results.py --layout-dir $(BUILD)/pnr $(SYNTH_TOP) || status=1; \
+	$(PYTHON) syn/layout/results.py --layout-dir $(BUILD)/pnr --check $(SYNTH_TOP) || status=1; \
 	exit $$status
 
 .PHONY: pnr-all pnr-unit pnr-equiv pnr-fast-hold pnr-results
