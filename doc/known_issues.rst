@@ -104,29 +104,33 @@ corruption or hang.
      - Layout covers sixteen units alone and the slice whole, not either
        build. The layout of ``gmb_bf64`` whole was stopped in global
        placement after 23 minutes, when the shared machine ran short of
-       memory (``make pnr SYNTH_TOP=gmb_bf64 NPROC=3``). The routed netlists
-       of ``gmb_delay_gen`` and ``gmb_slice`` are not proved equal to their
-       RTL: every run ended with no answer at its budget of about an hour
-       (``make equiv``, ``make pnr-equiv EQUIV_RESET=i_rst_n``,
-       ``make pnr-dsec``, ``make pnr``), none with a difference.
-     - Seven units laid out earlier end under 6.2 ps of fast-corner hold
-       (``gmb_ingress_front``, ``gmb_regs``, ``gmb_corrector``,
-       ``gmb_output_dma``, ``gmb_slice_acc``, ``gmb_sqrt_engine``,
-       ``gmb_offset_gen``) and were not timed again with the unconditioned
-       arc of the fast ``XNOR2x2`` and ``XOR2x2`` cells that the flow skips,
-       which is up to 6.2 ps faster. No DRC or LVS beyond the router's own
+       memory (``make pnr SYNTH_TOP=gmb_bf64 NPROC=3``). Six units
+       (``gmb_power_ctrl``, ``gmb_window_ctrl``, ``gmb_line_store``,
+       ``gmb_sequencer``, ``gmb_record_check``, ``gmb_line_engine``) and
+       the sample buffer were not laid out again on the current sources,
+       and the six were not timed with every arc of the fast ``XNOR2x2`` and
+       ``XOR2x2`` cells (``make pnr-fast-hold``). ``make pnr`` has not run
+       all seventeen units in one call.
+     - The delay generator and the slice are laid out with their parts kept
+       and proved part by part (``make pnr SYNTH_TOP=gmb_delay_gen``,
+       ``make pnr-equiv SYNTH_TOP=gmb_slice``), bits that no reader across
+       a kept border uses held at 0 on both sides. The six units ended at
+       6.25 ps or more of fast-corner hold, above the 6.2 ps by which the
+       skipped arc can be faster. No DRC or LVS beyond the router's own
        check was run, because the kit has no sign-off deck and the memory
        macros have no GDS view.
    * - K32
-     - ``make equiv SYNTH_TOP=gmb_bf64`` fails. Every unit of the build is
-       proved equal to its RTL under every parameter set of its instances,
-       but the glue (top, wiring, slice clock gates and enables, the logic
-       of the delay and offset generators around their parts, 56,884 cells)
-       ends with no answer after 1,484 s, and a run with the reset named
-       after 1,200 s. The whole netlist did not fit in memory.
-     - The parts were proved in separate runs of the script, not in one
-       run of the target, on the tree before the registers, DMA and read
-       scheduler were split. ``gmb_bf128`` was not run.
+     - The part-by-part equivalence of the builds (``make equiv
+       SYNTH_TOP=gmb_bf64``, 65 parts, and ``make equiv
+       SYNTH_TOP=gmb_bf128``, 105 parts, each in one run on the current
+       tree) proves every ``gmb_sync_fifo`` only from two cycles of reset,
+       not from any power-up state as the other parts are. It covers the
+       syntheses of the parts, not the flat netlist of ``make synth``.
+     - The delay generator's output queue has 24 entries, and a read pointer
+       that powers up past them reads outside the storage, where the RTL
+       gives x. Its check from any power-up state ended with no answer. Both
+       builds pass, the glue (wiring, slice clock gates and their enables)
+       included.
    * - K29
      - The specification gives no bound on the time from a record's last
        read beat to its armed slot, so the memory latency that a system must

@@ -19,12 +19,32 @@ accumulator, two clock gates and three buffer macros. Every unit uses the
 same constraints (``syn/constraints.sdc``) and the same settings
 (``syn/layout/config.mk``), but for the units of section 3.6.
 
+The delay generator and the slice are laid out in hierarchical form. Their
+parts stay separate modules through synthesis and layout, with the names and
+ports of the RTL, and the routed netlist is proved part by part (section
+3.3). The parts kept are given in the table below. The other units are laid
+out flat and proved whole.
+
+.. table:: Parts kept in the hierarchical layouts
+
+   ================= ===================================================================
+   Unit              Parts kept
+   ================= ===================================================================
+   ``gmb_delay_gen`` ``gmb_depth_start``, ``gmb_tx_recursion``, ``gmb_aperture_weight``,
+                     ``gmb_sync_fifo`` (the output queue), ``gmb_offset_gen`` and its
+                     ``gmb_knot_schedule``, ``gmb_radicand``, ``gmb_sqrt_engine`` and
+                     ``gmb_offset_interp``
+   ``gmb_slice``     ``gmb_ingress_lane``, ``gmb_sample_buffer``, ``gmb_delay_gen`` with
+                     the parts above, ``gmb_line_engine``, ``gmb_slice_acc``, and every
+                     ``gmb_sync_fifo`` in them
+   ================= ===================================================================
+
 A unit meets its targets when every signal net is routed, the router ends
 with no design-rule violation, every register is reached by a clock, the
 setup and hold slacks are zero or positive at the slow (WC) and the fast
-(BC) corner at 360 MHz, and the equivalence check of the routed netlist
-passes. The Result column of the tables gives the layout alone, and the
-equivalence is given in section 3.3.
+(BC) corner at 360 MHz, the fast-corner hold with every arc of the cells is
+zero or positive (section 3.4), and the equivalence check of the routed
+netlist passes.
 
 1.1 Constraints
 ---------------
@@ -89,6 +109,8 @@ defaults.
    ``MACRO_PLACE_HALO``         2 um by 2 um
    ``ADDITIONAL_LEFS``, libs    ``fakeram_256x128`` and ``fakeram7_2048x39``
    ``GDS_ALLOW_EMPTY``          the fakeram macros, which have no GDS view
+   ``SYNTH_HIERARCHICAL``,      1 for a unit whose parts are kept (section 1)
+   ``OPENROAD_HIERARCHICAL``
    ============================ ===================================================
 
 A unit alone has far more ports for its size than a block with pads.
@@ -96,37 +118,63 @@ A unit alone has far more ports for its size than a block with pads.
 of its edge, so the pins take every track. The macros are placed by the
 flow's macro placer with no further setting.
 
+The parts kept are named by ``KEEP_<unit>`` in the Makefile, which ``make
+synth`` keeps as modules and passes to the flow as ``SYNTH_KEEP_MODULES``.
+``SYNTH_KEEP=`` on the command line lays the unit out flat. For such a unit
+the floorplan hook also sources a router setting that keeps the ports of
+every kept module through all steps, so that buffers, clock trees and new
+logic stay on one side of each port (``tools/README.rst``).
+
 2 Commands
 ==========
 
-Each unit is laid out by
+Every unit of the list below is laid out by
+
+.. code-block:: sh
+
+   make pnr NPROC=3
+
+which runs each unit in turn from ``rtl/gmb_bf64.f`` (``PNR_LIST``). The
+units are those of ``PNR_UNITS`` in the Makefile: ``gmb_cascade_node``,
+``gmb_power_ctrl``, ``gmb_window_ctrl``, ``gmb_line_store``,
+``gmb_sequencer``, ``gmb_ingress_front``, ``gmb_regs``, ``gmb_corrector``,
+``gmb_output_dma``, ``gmb_record_check``, ``gmb_slice_acc``,
+``gmb_line_engine``, ``gmb_sqrt_engine``, ``gmb_sample_buffer``,
+``gmb_offset_gen``, ``gmb_delay_gen`` and ``gmb_slice``. ``PNR_JOBS`` runs
+that many units side by side (1 by default) where the memory allows, and
+``PNR_UNITS`` on the command line takes a shorter list. Each unit's output
+is in ``build/pnr/<unit>.log``. A unit that fails does not stop the others.
+At the end the target writes the table of every unit to
+``build/pnr/results.rst`` and fails if any unit failed.
+
+One unit is laid out by
 
 .. code-block:: sh
 
    make pnr SYNTH_TOP=gmb_cascade_node SYNTH_LIST=rtl/gmb_bf64.f NPROC=3
 
-with the unit in ``SYNTH_TOP``. The target synthesizes the unit, runs the
-layout in ``build/pnr/<unit>``, fails on a missing report, a negative
-slack, a routing violation or an unrouted net, and then runs the
-equivalence check of the routed netlist. ``make pnr-equiv`` repeats that
-check alone on the routed netlist, also where the layout missed.
+For each unit the target synthesizes it, runs the layout in
+``build/pnr/<unit>``, and then runs three checks, each to its end whatever
+the others give. The layout check fails on a missing report, a negative
+slack, a routing violation or an unrouted net. The fast-corner hold check
+(``make pnr-fast-hold``) times hold once more with every arc of the
+fast-corner cells (section 3.4). The equivalence check proves the routed
+netlist equal to the unit's RTL. The outcome of each is written to
+``build/pnr/<unit>/checks.txt``, and the unit fails if any check fails.
+
+``make pnr-equiv`` repeats the equivalence check alone on a routed unit, also
+where the layout missed, and writes its outcome into the same file.
 ``make pnr-results`` reads the reports of every unit under ``build/pnr``
 into the table of section 3, and fails on a missing report or section and
-on a line it cannot parse.
-
-After the layout checks, ``make pnr`` times hold at the fast corner once
-more with every arc of the fast-corner cells (section 3.4) and fails on a
-negative slack. ``make pnr-fast-hold`` runs that step alone on a routed
-unit. ``make pnr-dsec`` proves the routed netlist equal to the synthesized
-netlist of the same run (section 3.3).
+on a line it cannot parse. ``make pnr-dsec`` proves the routed netlist
+equal to the synthesized netlist of the same run (section 3.3).
 
 The final report stage writes ``6_figures.rpt`` with the worst setup and
 hold slack of each corner, the count of register clock pins that no clock
 reaches, the count of logic cells and macros, and the count of signal nets
 without a wire (``syn/layout/final_figures.tcl``). A unit with a register
 that no clock reaches is given as partly timed, and ``make pnr`` fails on
-it.
-The routing violations are the count of the last pass of the detailed
+it. The routing violations are the count of the last pass of the detailed
 router, and the area is the flow's design area, which includes the tap
 cells and the macros but not the fill cells.
 
@@ -143,32 +191,43 @@ and repair buffers included, without fill and tap cells. Slacks are the
 worst of the unit at each corner, in ps, from the parasitics extracted
 from the routed wires. Route DRC is the violation count of the last
 detailed-route pass, and unrouted nets are signal nets of two or more pins
-without a wire. The rows of ``gmb_sample_buffer`` and ``gmb_delay_gen``
-were measured with the constraints of section 1.1 as they now stand. The
-other rows were measured before the recording and compute clocks were
-added, which change nothing in a unit without those ports.
+without a wire. Ten units were laid out again on the current sources:
+``gmb_slice_acc``, ``gmb_sqrt_engine`` and ``gmb_cascade_node`` by
+``make pnr PNR_UNITS="gmb_slice_acc gmb_sqrt_engine gmb_cascade_node"
+NPROC=3`` (607 s for the three), ``gmb_corrector``, ``gmb_ingress_front``,
+``gmb_regs``, ``gmb_output_dma`` and ``gmb_offset_gen`` by the same target
+with those five (1,281 s), and the delay generator and the slice by
+``make pnr SYNTH_TOP=<unit>``. Every one of them met, with every arc at the
+fast corner, and its routed netlist was proved equal to its RTL. The
+``gmb_slice_acc``, ``gmb_sqrt_engine``, ``gmb_corrector``,
+``gmb_ingress_front`` and ``gmb_offset_gen`` rows came out the same as in
+the earlier runs. ``gmb_cascade_node``, ``gmb_regs`` and ``gmb_output_dma``
+changed with their RTL. The rows of ``gmb_power_ctrl``,
+``gmb_window_ctrl``, ``gmb_line_store``, ``gmb_sequencer``,
+``gmb_record_check``, ``gmb_line_engine`` and ``gmb_sample_buffer`` are
+those of the earlier runs and were not measured again.
 
 .. table:: Units laid out at 2,778 ps
 
    ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
    Unit               Cells Macros Area um2 WC setup WC hold BC setup BC hold Route DRC Unrouted Result
    ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
-   gmb_cascade_node   2,088      0    273.0   492.63   26.44 1,204.95    7.47         0        0 met
+   gmb_cascade_node   2,080      0    273.0   509.17   35.14 1,213.04    1.64         0        0 met
    gmb_power_ctrl     5,203      0    632.0   622.23   50.53   960.33    7.24         0        0 met
    gmb_window_ctrl    7,751      0    960.0   817.71   56.54   944.58    6.61         0        0 met
    gmb_line_store     4,912     10 34,596.0   582.93   81.49   914.36   12.42         0        0 met
    gmb_sequencer     16,822      0  2,184.0   693.65   22.00   918.45    6.25         0        0 met
    gmb_ingress_front 22,918      0  2,775.0   982.37   19.29 1,022.61    2.57         0        0 met
-   gmb_regs          25,425      2 10,032.0   526.90   31.29   831.56    3.11         0        0 met
+   gmb_regs          24,625      2  9,901.0   645.59   43.39   897.74    7.35         0        0 met
    gmb_corrector     19,241     10 36,328.0   393.25   57.99 1,242.43    0.89         0        0 met
-   gmb_output_dma    26,253      1  4,718.0   804.75   37.83   960.04    5.83         0        0 met
+   gmb_output_dma    25,868      1  4,641.0   688.42   33.54   941.90    3.74         0        0 met
    gmb_record_check   8,808      0  1,150.0   829.65   28.72 1,464.09    6.95         0        0 met
    gmb_slice_acc      1,928      0    247.0   608.55   68.12   992.28    5.09         0        0 met
    gmb_line_engine    5,386      0    690.0   615.82   41.40   947.03    7.65         0        0 met
    gmb_sqrt_engine    7,175      0    954.0 1,128.01   32.24 1,749.16    3.10         0        0 met
    gmb_sample_buffer 28,816      3  8,075.0   621.29   29.87   850.87    0.24         0        0 met
    gmb_offset_gen    33,356      0  4,494.0   609.61   35.59 1,479.25    2.67         0        0 met
-   gmb_delay_gen     56,418      0  7,503.0   545.67   30.98   893.66    3.34         0        0 met
+   gmb_delay_gen     55,512      0  7,376.0   540.86   47.03   861.71    0.63         0        0 met
    ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
 
 Every unit meets its targets. The sample buffer is now timed on all three
@@ -177,8 +236,18 @@ clock. Its 5,648 registers on the recording and compute clocks made the
 hold repair after clock-tree synthesis stop at its limit of 4,916 buffers
 (3,557 endpoints failing, the worst at -44 ps in ``u_scheduler.u_base``),
 and the repairs after routing closed the rest, to 0.24 ps at the fast
-corner. The second run of ``gmb_delay_gen``
-gave the same figures as the first.
+corner.
+
+The row of ``gmb_delay_gen`` is its hierarchical layout (section 1), the
+form that is proved. Synthesis with the parts kept gave 43,095 cells,
+10,326 of them registers, against 41,737 cells flat, and estimated 117 ps
+to spare for the placed design. The flat layout had given 56,418 cells,
+545.67 ps of setup slack at the slow corner and 3.34 ps of hold at the fast
+corner. A first hierarchical run, in which the repairs and the clock tree
+were free to add ports to the parts, met as well (55,208 cells, 4.28 ps of
+fast-corner hold), but gave each part up to 23 new ports, so its parts
+could not be proved against the RTL. The run in the table keeps the ports
+of every part, and took about 690 s in the flow with a peak of 0.8 GB.
 
 3.2 Slice
 ---------
@@ -197,9 +266,8 @@ an inverter and an ``AO32x1`` behind the compute clock gate). The second
 run keeps 10 ps in hand in the hold repair (section 3.6) and meets every
 layout target. The third run repeats the second on the RTL in which the
 read scheduler is split into ``gmb_read_base``, ``gmb_read_address`` and
-``gmb_read_issue``, and its row is read by ``make pnr-results``. The rows
-of the first two runs were read by the same script before the next run
-replaced them.
+``gmb_read_issue``. The rows of the first three runs were read by the same
+script before the next run replaced them.
 
 .. table:: Slice laid out at 2,778 ps
 
@@ -209,7 +277,14 @@ replaced them.
    no hold margin 115,460      3 19,371.0   513.66   45.34   855.69   -0.89         0        0 missed
    10 ps margin   120,228      3 19,912.0   490.03   63.16   832.42    5.53         0        0 met
    split RTL      119,573      3 19,898.0   466.92   55.06   803.64    6.92         0        0 met
+   hierarchical   120,225      3 19,766.0   490.22   33.70   809.30    6.49         0        0 met
    ============== ======= ====== ======== ======== ======= ======== ======= ========= ======== ======
+
+The fourth run is the hierarchical layout of section 1, the form that is
+proved, and its row is read by ``make pnr-results``. Its synthesis with the
+parts kept gave 87,670 cells, 19,446 of them registers, and estimated
+178 ps to spare for the placed design. It took about 1,350 s in the flow
+with a peak of 1.6 GB, on a machine with a load of about 25.
 
 Synthesis gave 83,289 cells, 18,891 of them registers, with the two clock
 gates and three ``fakeram_256x128`` macros, in each run. In the third run
@@ -226,20 +301,125 @@ with a peak of 1.6 GB, on a machine far less loaded than for the second
 ---------------
 
 The equivalence check that ``make pnr`` runs after the layout proved the
-routed netlist of every unit of section 3.1 but ``gmb_delay_gen`` equal to
-its RTL, with the macros compared at their pins. The check leaves the
-registers free rather than paired one to one and takes the RTL from any
-power-up state, so it says nothing on reset values. The sample buffer,
-with its three clocks, is checked with the control rule off, so glitches
-and crossings between its clocks are not checked. Its routed netlist of
-section 3.1 was proved equal in under a minute.
+routed netlist of every flat unit of section 3.1 equal to its RTL, with the
+macros compared at their pins. The check leaves the registers free rather
+than paired one to one and takes the RTL from any power-up state, so it says
+nothing on reset values. The sample buffer, with its three clocks, is
+checked with the control rule off, so glitches and crossings between its
+clocks are not checked. Its routed netlist of section 3.1 was proved equal
+in under a minute.
 
-The equivalence of ``gmb_delay_gen`` is still open. The table below gives
-the runs made to decide it, each with a wall budget of 3,600 s on the
-shared machine. None found a difference at a port, and none ended in a
+The routed netlists of the delay generator and the slice are proved part by
+part. Each module of the routed netlist is proved against the same module
+of the RTL under the parameters of its instance, with the parts below it as
+black boxes, and each unit's own logic is proved with its parts as boxes.
+Every part is proved from any power-up state but ``gmb_sync_fifo``, which is
+proved from two cycles of reset for the reason given in the netlist
+sign-off document, section 3.1. Two measures make the routed parts
+comparable with the RTL.
+
+* The layout keeps the ports of every part. In the first hierarchical
+  layout of the delay generator the repairs and the clock tree gave the
+  parts new ports (23 on ``gmb_depth_start``: leaves of the clock tree,
+  buffered copies of its inputs and nets of its parent), which no RTL
+  module has, so every part was refused.
+* The layout drops the driver of a bit that nothing on the other side of a
+  border reads, such as the top two bits of the depth residue, which the
+  recursion does not read. Such a bit is held at 0 on both sides of the
+  proof that compares it. An output bit is held only where the part's
+  routed module never names it and every instance leaves it open, and an
+  input bit only where the part's routed module never names it, so the
+  proof of each part covers every bit that its parent reads.
+
+The table below gives the parts of the routed delay generator, proved by
+``make pnr-equiv SYNTH_TOP=gmb_delay_gen SYNTH_LIST=rtl/gmb_bf64.f NPROC=2
+EQUIV_UNIT_JOBS=2 EQUIV_UNIT_BUDGET=3600`` on the layout of section 3.1.
+Cells are those of the routed module without its boxes, repair buffers
+included, and the time includes the synthesis of the part alone, whose
+stages guide the check. Open bits are the bits held at 0 in the part's
 proof.
 
-.. table:: Equivalence runs of gmb_delay_gen
+.. table:: Parts of the routed gmb_delay_gen
+
+   ======================= =========================================== ====== ===== ========= ========== ========
+   Part                    Parameters                                   Cells Start Open bits Result     Time (s)
+   ======================= =========================================== ====== ===== ========= ========== ========
+   ``gmb_delay_gen``       defaults                                     4,762 any         113 equivalent       36
+   ``gmb_depth_start``     ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40        1,140 any           2 equivalent       10
+   ``gmb_offset_gen``      NUM_CHANNELS=128 SLICE_INDEX=0               1,978 any          23 equivalent        7
+   ``gmb_sync_fifo``       DEPTH=24 WIDTH=37                            4,277 reset         1 equivalent       84
+   ``gmb_tx_recursion``    DIFFERENCE_WIDTH=37                          9,740 any           0 equivalent       30
+   ``gmb_aperture_weight`` APERTURE_WIDTH=27                            3,065 any           1 equivalent       36
+   ``gmb_offset_interp``   KNOT_SLOTS=3                                17,850 any          21 equivalent       55
+   ``gmb_radicand``        NUM_CHANNELS=128 TAG_WIDTH=10                4,076 any           0 equivalent    2,865
+   ``gmb_knot_schedule``   KNOT_SLOTS=3 NUM_CHANNELS=128 SLICE_INDEX=0  1,998 any           2 equivalent       27
+   ``gmb_sqrt_engine``     RADICAND_WIDTH=47 TAG_WIDTH=13               6,630 any           0 equivalent       13
+   ======================= =========================================== ====== ===== ========= ========== ========
+
+Every part is equivalent, so the routed delay generator is proved equal to
+its RTL. The run took 49 minutes with two parts at a time on one thread
+each, most of it in ``gmb_radicand``. The same part, synthesized alone for
+the builds, is proved in under a minute. The hints of every part come from
+its own synthesis alone, while the routed module was built inside the
+delay generator, and the checker reads no hints of a part from the stages
+of the whole unit. The layout itself was made by ``make pnr
+SYNTH_TOP=gmb_delay_gen SYNTH_LIST=rtl/gmb_bf64.f NPROC=2``, whose own
+equivalence step was refused before the open bits were held at 0, and the
+table is from ``make pnr-equiv`` on that layout. The 113 open bits of the delay generator's own proof
+are inputs of its parts that their routed modules never read, most of them
+fields of the record that the offset generator does not use.
+
+The table below gives the parts of the routed slice, proved by
+``make pnr-equiv SYNTH_TOP=gmb_slice SYNTH_LIST=rtl/gmb_bf64.f NPROC=4
+EQUIV_UNIT_JOBS=4 EQUIV_UNIT_BUDGET=3600`` on the hierarchical layout of
+section 3.2. The four line engines are copies of one module, one for each
+instance, in the routed netlist, and each is proved.
+
+.. table:: Parts of the routed gmb_slice
+
+   ====================================== =========================================== ====== ===== ========= ========== ========
+   Part                                   Parameters                                   Cells Start Open bits Result     Time (s)
+   ====================================== =========================================== ====== ===== ========= ========== ========
+   ``gmb_slice``                          defaults                                     1,749 any         111 equivalent        5
+   ``gmb_line_engine``                    defaults                                     5,005 any           0 equivalent      928
+   ``gmb_line_engine_g_line_1_.u_engine`` defaults                                     4,446 any          22 equivalent      951
+   ``gmb_line_engine_g_line_2_.u_engine`` defaults                                     4,440 any          22 equivalent      889
+   ``gmb_line_engine_g_line_3_.u_engine`` defaults                                     4,429 any          22 equivalent      907
+   ``gmb_slice_acc``                      defaults                                       720 any           0 equivalent        4
+   ``gmb_sample_buffer``                  defaults                                    25,176 any           1 equivalent       82
+   ``gmb_delay_gen``                      NUM_CHANNELS=128 SLICE_INDEX=0               4,442 any         113 equivalent       28
+   ``gmb_ingress_lane``                   SLICE_INDEX=0                               11,969 any          12 equivalent       21
+   ``gmb_sync_fifo__7f24d2e6``            DEPTH=2 WIDTH=106                            1,040 reset         0 equivalent        5
+   ``gmb_sync_fifo__e2c3e63a``            DEPTH=8 WIDTH=81                             3,666 reset         0 equivalent        7
+   ``gmb_depth_start``                    ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40        1,200 any           2 equivalent        6
+   ``gmb_offset_gen``                     NUM_CHANNELS=128 SLICE_INDEX=0               2,702 any          23 equivalent        6
+   ``gmb_sync_fifo__111a364a``            DEPTH=24 WIDTH=37                            4,306 reset         1 equivalent       56
+   ``gmb_tx_recursion``                   DIFFERENCE_WIDTH=37                         10,026 any           0 equivalent       23
+   ``gmb_aperture_weight``                APERTURE_WIDTH=27                            3,142 any           1 equivalent       21
+   ``gmb_offset_interp``                  KNOT_SLOTS=3                                18,099 any          21 equivalent       49
+   ``gmb_radicand``                       NUM_CHANNELS=128 TAG_WIDTH=10                4,803 any           0 equivalent    2,857
+   ``gmb_knot_schedule``                  KNOT_SLOTS=3 NUM_CHANNELS=128 SLICE_INDEX=0  2,108 any           0 equivalent       23
+   ``gmb_sqrt_engine``                    RADICAND_WIDTH=47 TAG_WIDTH=13               6,814 any           0 equivalent       13
+   ====================================== =========================================== ====== ===== ========= ========== ========
+
+Every part is equivalent, so the routed slice is proved equal to its RTL,
+the delay generator inside it included. The run took 66 minutes with four
+parts at a time on one thread each, of which ``gmb_radicand`` took 2,857 s
+and each line engine about 900 s. The slice's own logic, with its two
+clock gates, was proved in 5 s. The 22 open bits of each of line engines 1
+to 3 are the outputs that the slice reads from engine 0 alone, and the 111
+of the slice's own proof are inputs that its parts never read. The layout
+and the fast-corner hold were run by ``make pnr SYNTH_TOP=gmb_slice
+SYNTH_LIST=rtl/gmb_bf64.f NPROC=3``, whose equivalence step was stopped and
+run again by ``make pnr-equiv`` with more parts side by side.
+
+Before the hierarchical layouts the flat routed netlists of both units were
+checked whole and did not decide. The table below gives those runs of the
+delay generator, each with a wall budget of 3,600 s. None found a
+difference at a port. The flat routed slice gave no answer at 3,548 s in
+the same way.
+
+.. table:: Earlier runs on the flat gmb_delay_gen
 
    ======================================== ============================ ====================
    Target                                   Check                        Result
@@ -252,26 +432,6 @@ proof.
    ``make pnr-dsec``                        routed against synthesized   no answer at 3,600 s
                                             netlist, ABC ``dsec``
    ======================================== ============================ ====================
-
-Both runs of the checker ended with no relation found between the
-registers. With the reset named, it left 322 registers of the RTL without
-a partner, among them 117 merged, 114 constant and 25 not found in the
-netlist. Its simulation runs showed 206 points that differ with registers
-paired by name or behaviour, but no difference at a port. A second run of
-ABC on the same files with retiming off (``dsec -r -m``), started by
-hand, gave no answer at 2,400 s either. The checker proposes to let
-registers that no reset sets take their value after the reset
-(``unset_registers: chosen_after_reset``), which was not run. The ABC
-check compares two gate netlists with the same registers, so a proof
-there, with ``make equiv`` on the synthesized netlist, would decide the
-routed netlist too.
-
-The equivalence check of the routed slice, run by ``make pnr`` after the
-second layout, gave no answer at 3,548 s (2.7 GB) for the same reason, with
-482 registers of the RTL left without a partner. It found no difference at
-a port. The same check after the third layout was stopped unfinished at
-the end of the work, after about ten minutes. The equivalence of the slice is open, and it holds the delay
-generator, whose own check is open too.
 
 3.4 Fast-corner arcs of XNOR2x2 and XOR2x2
 ------------------------------------------
@@ -303,25 +463,40 @@ through them.
 
 .. table:: Fast-corner hold with every arc, in ps
 
-   ====================== ======== ========= ========== ============
-   Unit                   Flow, BC Every arc XNOR2x2,   Every arc,
-                          hold     hold      XOR2x2     through them
-   ====================== ======== ========= ========== ============
-   ``gmb_sample_buffer``      0.24      0.24         49       157.93
-   ``gmb_delay_gen``          3.34      3.34         72        21.79
-   ``gmb_slice``, first      -0.89     -0.89        228         8.30
-   ``gmb_slice``, second      5.53      5.53        228        13.14
-   ``gmb_slice``              6.92      6.92        228        12.28
-   ====================== ======== ========= ========== ============
+   ================================= ======== ========= ========== ============
+   Unit                              Flow, BC Every arc XNOR2x2,   Every arc,
+                                     hold     hold      XOR2x2     through them
+   ================================= ======== ========= ========== ============
+   ``gmb_sample_buffer``                 0.24      0.24         49       157.93
+   ``gmb_delay_gen``, flat               3.34      3.34         72        21.79
+   ``gmb_delay_gen``, hierarchical       0.63      0.63        111         9.03
+   ``gmb_slice``, first                 -0.89     -0.89        228         8.30
+   ``gmb_slice``, second                 5.53      5.53        228        13.14
+   ``gmb_slice``, split RTL              6.92      6.92        228        12.28
+   ``gmb_slice``, hierarchical           6.49      6.49        206        10.69
+   ``gmb_cascade_node``                  1.64      1.64          2        40.84
+   ``gmb_corrector``                     0.89      0.89         87        25.73
+   ``gmb_ingress_front``                 2.57      2.57          6        18.57
+   ``gmb_regs``                          7.35      7.35         31        11.75
+   ``gmb_output_dma``                    3.74      3.74         82         9.59
+   ``gmb_slice_acc``                     5.09      5.09          7        46.33
+   ``gmb_sqrt_engine``                   3.10      3.10          0 none
+   ``gmb_offset_gen``                    2.67      2.67         52        10.25
+   ================================= ======== ========= ========== ============
 
 In these runs the skipped arc hides no hold path. The worst path through
 the cells with the extra arc keeps at least 8.30 ps, and the worst hold
-slack of each unit is the same with every arc as in the flow. The units of
-section 3.1 that were not laid out again were not checked this way. Seven
-of them end under 6.2 ps of fast-corner hold (``gmb_ingress_front``,
-``gmb_regs``, ``gmb_corrector``, ``gmb_output_dma``, ``gmb_slice_acc``,
-``gmb_sqrt_engine`` and ``gmb_offset_gen``), so their hold through these
-cells is open until they are laid out again.
+slack of each unit is the same with every arc as in the flow. The seven
+units that had ended under 6.2 ps of fast-corner hold without this check
+(``gmb_ingress_front``, ``gmb_regs``, ``gmb_corrector``,
+``gmb_output_dma``, ``gmb_slice_acc``, ``gmb_sqrt_engine`` and
+``gmb_offset_gen``) were laid out again and checked, as was
+``gmb_cascade_node``. ``gmb_sqrt_engine`` holds none of the two cells.
+``gmb_line_engine``, ``gmb_power_ctrl``, ``gmb_window_ctrl``,
+``gmb_line_store``, ``gmb_sequencer`` and ``gmb_record_check`` were not
+laid out again and were not checked this way. All of them ended at 6.25 ps
+or more of fast-corner hold in the flow, above the 6.2 ps by which the
+skipped arc can be faster.
 
 3.5 Hold repair
 ---------------
@@ -335,6 +510,9 @@ in ``gmb_ingress_front``, 7,604 of 8,901 in ``gmb_corrector`` and 12,633
 of 13,390 in ``gmb_delay_gen``. Every register-to-register path must cover
 the 50 ps clock uncertainty and the skew of the tree, and the ports must
 cover the minimum delays of section 1.1.
+
+The counts are those of the earlier layouts and were not read again for
+the units laid out again in section 3.1.
 
 .. table:: Repair buffers
 
@@ -413,13 +591,16 @@ run or are weaker than they look.
 * The sample buffer alone times its three clock ports as one synchronous
   group, each with a tree of its own. In the slice the three clocks share
   one root, and the slice row is the figure for that case.
-* The rows of ``gmb_power_ctrl`` and ``gmb_ingress_front`` were measured on
-  their latest RTL. The other rows of units that were not laid out again
-  were measured before the latest changes to ``gmb_sync_fifo`` and
-  ``gmb_line_engine``, which add and change assertions only.
-* The routed netlists of ``gmb_delay_gen`` and ``gmb_slice`` are not
-  proved equal to their RTL (section 3.3).
-* The fast-corner hold of the units that were not laid out again is not
+* Ten units were laid out on the current sources (section 3.1). The rows
+  of ``gmb_power_ctrl``, ``gmb_window_ctrl``, ``gmb_line_store``,
+  ``gmb_sequencer``, ``gmb_record_check``, ``gmb_line_engine`` and
+  ``gmb_sample_buffer`` are those of earlier sources. ``make pnr`` with no
+  unit has not been run over all seventeen units in one call.
+* The routed delay generator and slice are proved part by part. The proof
+  holds at 0 the bits that the layout left without a driver because nothing
+  across a kept border reads them, and ``gmb_sync_fifo`` is proved from
+  reset only (section 3.3).
+* The fast-corner hold of the six units that were not laid out again is not
   checked with every arc of ``XNOR2x2`` and ``XOR2x2`` (section 3.4).
 * The router's own rule check is the only design-rule check. There is no
   sign-off deck for ASAP7 in the flow, and the fakeram macros have no GDS

@@ -31,30 +31,33 @@ wrapper packs the stream ports to match.
 ==========
 
 The table below gives the make targets and their run times. The times were
-taken on the shared eight-core machine under a load of 25 to 45. The
-equivalence figures were measured on the RTL before the register file, the
-output DMA and the read scheduler were split into more modules, and must be
-measured again on the current sources. The two simulations ran on the
-netlist of the current sources.
+taken on the shared eight-core machine under a load of 20 to 45. The two
+simulations ran on the netlist of the current sources, and the equivalence
+runs on the current sources.
 
 .. table:: Sign-off targets
 
-   ====================================== =========================================== ====================
-   Target                                 Reads                                       Run time
-   ====================================== =========================================== ====================
-   ``make equiv SYNTH_TOP=gmb_bf64``      sources of ``rtl/gmb_bf64.f``               not run end to
-                                                                                      end, section 3.1
-   ``make test-netlist``                  ``build/synth/gmb_bf64/gmb_bf64.v``         63 s build,
-                                                                                      26 s run
-   ``make test-netlist-reset``            ``build/synth/gmb_bf64/gmb_bf64.v``         15 to 35 s
-   ====================================== =========================================== ====================
+   ========================================== =========================================== ====================
+   Target                                     Reads                                       Run time
+   ========================================== =========================================== ====================
+   ``make equiv SYNTH_TOP=gmb_bf64``          sources of ``rtl/gmb_bf64.f``               16 min
+   ``SYNTH_LIST=rtl/gmb_bf64.f NPROC=3``
+   ``EQUIV_UNIT_JOBS=3``
+   ``make equiv SYNTH_TOP=gmb_bf128``         sources of ``rtl/gmb_bf128.f``              17 min
+   ``NPROC=3 EQUIV_UNIT_JOBS=3``
+   ``make test-netlist``                      ``build/synth/gmb_bf64/gmb_bf64.v``         63 s build,
+                                                                                          26 s run
+   ``make test-netlist-reset``                ``build/synth/gmb_bf64/gmb_bf64.v``         15 to 35 s
+   ========================================== =========================================== ====================
 
 ``make synth SYNTH_TOP=gmb_bf64`` must run first for the two simulations
-(about 8 minutes and 3 GB). ``make equiv-whole SYNTH_TOP=gmb_bf64`` proves
-the netlist of ``make synth`` as one design. ``NETLIST_CASE`` picks another
-case of ``dv/top/test_top.py`` for ``make test-netlist`` (``stream_late_4``
-by default). ``EQUIV_UNIT_JOBS`` sets how many parts are proved side by
-side, and ``EQUIV_UNIT_BUDGET`` the time limit of each in seconds (1,800).
+(about 8 minutes and 3 GB). ``make equiv`` needs no earlier synthesis. ``make
+equiv-whole SYNTH_TOP=gmb_bf64`` proves the netlist of ``make synth`` as one
+design. ``NETLIST_CASE`` picks another case of ``dv/top/test_top.py`` for
+``make test-netlist`` (``stream_late_4`` by default). ``EQUIV_UNIT_JOBS``
+sets how many parts are proved side by side (1 by default), each with
+``NPROC / EQUIV_UNIT_JOBS`` threads, and ``EQUIV_UNIT_BUDGET`` the time limit
+of each in seconds (1,800).
 
 3 Results
 =========
@@ -66,71 +69,84 @@ The whole build does not decide on this machine. ``make equiv-whole
 SYNTH_TOP=gmb_bf64`` on the netlist of 762,245 cells was stopped after
 6.5 minutes of its 60-minute budget, when the checker held 8.2 GB and its
 certificate checker 1.9 GB, still growing. ``make equiv`` therefore proves
-the build in parts. The glue (``gmb_bf64``, ``gmb_top`` and the wiring,
-clock gates and enables of each slice) is synthesized with every unit of
-``EQUIV_UNITS`` as a black box, and each unit is synthesized alone under
-every parameter set that its instances carry in the build. Each part is
-then proved against its own RTL. The units of the slice that do not depend
-on ``SLICE_INDEX`` (sample buffer, line engine, accumulator) are proved
-once for all eight slices.
+the build in parts. Each part is one module of ``EQUIV_UNITS`` under one
+set of parameters, synthesized alone with the part modules below it as
+black boxes, and proved against its own RTL with the same boxes. The parts
+are found from the top down, so every parameter set that the instances of
+the build carry is proved. The glue is the top (``gmb_bf64`` and
+``gmb_top``) with every part as a black box. It holds the wiring of the top
+and the slices, the two clock gates of each slice and their enables, and
+nothing else. The delay generator and the offset generator are parts of
+their own, with their parts as boxes, and so is every ``gmb_sync_fifo``.
 
-The table below gives the parts, each with the parameter sets of its
-instances in the build. Cells are those of one instance, and the time of a
-part includes its synthesis. A part with one set has the same parameters
-in every instance, and a part with none has no parameters. The cascade node
-of slice 0 is the head of the chain and has 1,516 cells.
+The table below gives the parts of ``gmb_bf64``, all proved in one run of
+``make equiv SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f NPROC=3
+EQUIV_UNIT_JOBS=3`` on the current sources, with the parameter sets of
+their instances. Cells are those of one part without its boxes, and the
+time of a part includes its synthesis. A part that does not depend on the
+slice index is proved once for all slices. The cascade node of slice 0 is
+the head of the chain and has 1,515 cells.
 
 .. table:: Parts of gmb_bf64 proved alone
 
-   ======================= ====================== ========= ============== ================ ==========
-   Part                    Parameter sets         Instances Cells each     Result           Time (s)
-   ======================= ====================== ========= ============== ================ ==========
-   glue                    one                            1         56,884 no answer        1,484
-   ``gmb_regs``            ``NUM_STREAMS`` 4              1         18,145 equivalent       99
-   ``gmb_window_ctrl``     ``NUM_SLICES`` 8               1          4,568 equivalent       17
-   ``gmb_sequencer``       ``NUM_CHANNELS`` 64            1         12,920 equivalent       46
-   ``gmb_ingress_front``   ``NUM_STREAMS`` 4              1          6,454 equivalent       16
-   ``gmb_power_ctrl``      ``NUM_CHANNELS`` 64            1          2,376 equivalent       56
-   ``gmb_ingress_lane``    ``SLICE_INDEX`` 0 to 7         8          4,592 equivalent       28 to 47
-   ``gmb_sample_buffer``   none                           8         21,105 equivalent       81
-   ``gmb_depth_start``     one                            8            967 equivalent       6
-   ``gmb_tx_recursion``    one                            8          7,576 equivalent       12
-   ``gmb_aperture_weight`` one                            8          2,553 equivalent       19
-   ``gmb_knot_schedule``   ``SLICE_INDEX`` 0 to 7         8 1,626 to 1,740 equivalent       15 to 30
-   ``gmb_radicand``        one                            8          3,390 equivalent       23
-   ``gmb_sqrt_engine``     one                            8          5,108 equivalent       13
-   ``gmb_offset_interp``   one                            8         14,689 equivalent       33
-   ``gmb_line_engine``     none                          32          4,278 equivalent       201
-   ``gmb_slice_acc``       none                           8          1,246 equivalent       9
-   ``gmb_cascade_node``    ``SLICE_INDEX`` 0 to 7         8 1,431 or 1,516 equivalent       16 to 20
-   ``gmb_corrector``       none                           1          9,693 equivalent       150
-   ``gmb_output_dma``      none                           1         20,818 equivalent       130
-   ======================= ====================== ========= ============== ================ ==========
+   ======================= ============== ========= ============== ========== ========== ==========
+   Part                    Parameter sets Instances Cells each     Start      Result     Time (s)
+   ======================= ============== ========= ============== ========== ========== ==========
+   glue                    one                    1            276 any        equivalent 31
+   ``gmb_regs``            one                    1         18,329 any        equivalent 166
+   ``gmb_window_ctrl``     one                    1          4,567 any        equivalent 23
+   ``gmb_sequencer``       one                    1         12,919 any        equivalent 101
+   ``gmb_ingress_front``   one                    1          6,453 any        equivalent 29
+   ``gmb_power_ctrl``      one                    1          2,375 any        equivalent 34
+   ``gmb_ingress_lane``    8                      8          4,591 any        equivalent 27 to 41
+   ``gmb_sample_buffer``   one                    8         18,710 any        equivalent 111
+   ``gmb_delay_gen``       8                      8 2,901 to 3,124 any        equivalent 39 to 152
+   ``gmb_depth_start``     one                    8            966 any        equivalent 11
+   ``gmb_tx_recursion``    one                    8          7,575 any        equivalent 50
+   ``gmb_aperture_weight`` one                    8          2,552 any        equivalent 42
+   ``gmb_offset_gen``      8                      8          1,017 any        equivalent 9 to 15
+   ``gmb_knot_schedule``   8                      8 1,625 to 1,739 any        equivalent 29 to 69
+   ``gmb_radicand``        one                    8          3,389 any        equivalent 43
+   ``gmb_sqrt_engine``     one                    8          5,107 any        equivalent 20
+   ``gmb_offset_interp``   one                    8         14,688 any        equivalent 79
+   ``gmb_line_engine``     one                   32          4,277 any        equivalent 160
+   ``gmb_slice_acc``       one                    8            748 any        equivalent 13
+   ``gmb_cascade_node``    8                      8 1,430 or 1,515 any        equivalent 10 to 19
+   ``gmb_corrector``       one                    1          6,815 any        equivalent 156
+   ``gmb_output_dma``      one                    1         17,859 any        equivalent 111
+   ``gmb_sync_fifo``       8                     15    93 to 3,245 reset      equivalent 7 to 135
+   ======================= ============== ========= ============== ========== ========== ==========
 
-The parts hold 783,678 cells in all, against 762,245 in the flat netlist,
-because no logic is optimised across their borders. The glue holds
-``gmb_bf64``, ``gmb_top``, the wiring, clock gates and enables of each
-slice, and the logic of each delay generator and offset generator around
-their parts. The references leave some values open (x): constants with x
-bits in several units, an index in ``gmb_regs``, and in the glue the read
-past the end of each delay generator's FIFO of 24 entries
-(``u_delay_gen.u_queue``). Every job requires the netlist to agree for
-every value of such an x, so none of them is taken as a don't-care.
+All 65 parts are equivalent, so ``make equiv SYNTH_TOP=gmb_bf64`` passes.
+The run took 16 minutes, three parts at a time with one thread each, and
+the parts took 2,746 s of wall time in all.
 
-Every unit is proved equivalent under every parameter set of the build,
-but the glue is not. Its proof ended with no answer after 1,484 s: the
-checker paired none of the glue's registers, which are those of the eight
-delay and offset generators around their parts, and named the missing
-reset (``i_rst_n`` at 0) as the likely cause. The same job with that reset
-held for 16 cycles, run once by hand, also ended with no answer at its
-1,200 s budget. ``make equiv SYNTH_TOP=gmb_bf64`` therefore fails, as any
-undecided part fails it.
+Every part but ``gmb_sync_fifo`` is proved from any power-up state, with the
+registers free rather than paired one to one. The FIFO is proved from two
+cycles of reset (``EQUIV_FROM_RESET``), because the delay generator's output
+queue has 24 entries and a read pointer that powers up past them reads
+outside the storage, where the RTL gives x. On the hierarchical synthesis
+of ``gmb_delay_gen`` the check of that queue alone ended with no answer
+after 46 s, the checker naming the missing reset, while the delay
+generator's own logic around it, with the queue as a box, was proved in
+13 s. With the reset the same queue job was proved in 41 s. Its 15 instances carry 8 parameter
+sets, in the delay generators, the slice accumulators, the read
+scheduler, the corrector and the DMA writer. The references still leave some
+values open (x), such as constants with x bits, and every job requires the
+netlist to agree for every value of such an x, so none is taken as a
+don't-care.
 
-The parts were proved in four runs of the script on the same sources, as
-the list of parts grew: a slice proved whole (two of the eight were still
-open after 900 and 1,020 s) and then a delay generator proved whole (three
-still open after 1,080 to 1,200 s) were stopped and split. ``make equiv
-SYNTH_TOP=gmb_bf64`` with the final list has not been run end to end.
+The same target for the large build, ``make equiv SYNTH_TOP=gmb_bf128
+NPROC=3 EQUIV_UNIT_JOBS=3``, proved all 105 of its parts equivalent in one
+run of 17 minutes (2,899 s of part time). Its glue holds 560 cells, and its
+parts are those of the table above, with 16 parameter sets where the small
+build has 8, 64 line engines, and eight parameter sets of ``gmb_sync_fifo``
+in 23 instances.
+
+Earlier runs, on the tree before this one, had proved every unit but left
+the glue undecided after 1,484 s. That glue still held the logic of each
+delay generator and offset generator around their parts, the output queue
+among it, and the checker paired none of its registers.
 
 3.2 Top-level case on the netlist
 ---------------------------------
@@ -274,8 +290,8 @@ known, but a run of the RTL from X reports the assertion.
 4 Limits
 ========
 
-The equivalence proofs cover the syntheses of the glue and of each unit,
-made from the same sources, libraries and constraints as ``make synth``,
-not the flat netlist of ``make synth`` itself, which is the one simulated
-in section 3. ``make equiv`` for ``gmb_bf128`` takes the same path, but it
-has not been run. Neither simulation has been run on a routed netlist.
+The equivalence proofs cover the syntheses of the parts, made from the same
+sources, libraries and constraints as ``make synth``, not the flat netlist
+of ``make synth`` itself, which is the one simulated in section 3. The FIFO
+parts are proved after reset only. Neither simulation has been run on a
+routed netlist.

@@ -91,7 +91,10 @@ The table below gives, for each unit synthesized alone by
 ``make synth SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f``, its size, its
 worst setup slack, its total negative slack, the slack estimated for the
 placed design and its worst path. Slacks are in ps. A worst path that starts
-at an input (``i_``) is a port path.
+at an input (``i_``) is a port path. The rows of ``gmb_delay_gen`` and
+``gmb_slice`` were measured flat. ``make synth`` now keeps their parts as
+modules for the layout (``SYNTH_KEEP``), and ``SYNTH_KEEP=`` on the command
+line gives the flat form again.
 
 .. table:: Units alone at 2,778 ps
 
