@@ -329,9 +329,9 @@ synth: lint-lists
 # whole build within the memory of this machine. The delay generator and
 # the offset generator are proved with their parts as black boxes, so the
 # glue left holds the wiring of the top and the slices, the clock gates and
-# their enables. A part that does not depend on the slice index is proved
-# once for all slices. equiv-whole still takes the netlist of make synth as
-# one design.
+# their enables, and the top's sum of the issue counts. A part that does not
+# depend on the slice index is proved once for all slices. equiv-whole still
+# takes the netlist of make synth as one design.
 EQUIV_BY_UNIT := gmb_bf64 gmb_bf128
 EQUIV_UNITS   := gmb_regs gmb_window_ctrl gmb_sequencer gmb_ingress_front gmb_power_ctrl \
                  gmb_cascade_node gmb_corrector gmb_output_dma \

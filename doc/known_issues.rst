@@ -129,8 +129,8 @@ corruption or hang.
      - The delay generator's output queue has 24 entries, and a read pointer
        that powers up past them reads outside the storage, where the RTL
        gives x. Its check from any power-up state ended with no answer. Both
-       builds pass, the glue (wiring, slice clock gates and their enables)
-       included.
+       builds pass, the glue (wiring, slice clock gates and their enables,
+       and the top's sum of the issue counts) included.
    * - K29
      - The specification gives no bound on the time from a record's last
        read beat to its armed slot, so the memory latency that a system must

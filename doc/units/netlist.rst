@@ -76,7 +76,7 @@ are found from the top down, so every parameter set that the instances of
 the build carry is proved. The glue is the top (``gmb_bf64`` and
 ``gmb_top``) with every part as a black box. It holds the wiring of the top
 and the slices, the two clock gates of each slice and their enables, and
-nothing else. The delay generator and the offset generator are parts of
+the top's adder tree that sums the issue counts of the slices. The delay generator and the offset generator are parts of
 their own, with their parts as boxes, and so is every ``gmb_sync_fifo``.
 
 The table below gives the parts of ``gmb_bf64``, all proved in one run of
