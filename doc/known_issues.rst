@@ -193,16 +193,6 @@ corruption or hang.
      - The placement needs a stopped recording clock, which the proof's
        single clock does not model. It is checked in simulation by the
        sample buffer unit case ``resume_point`` in every phase ``R mod 8``.
-   * - K51
-     - A four-state run of the small build from X rather than from a random
-       state (``make four-state-top_gmb_bf64 FOUR_STATE_RANDOM=``, case
-       ``stream_late_4``) fails on ``a_clock_only_with_access`` and on the
-       memory clock probe of the line FIFO, as it does on
-       ``a_controls_known``, because the FIFO's access is unknown after reset
-       (K33). ``make test-four-state`` starts from a random state and passes.
-     - The gate passes an unknown enable as an unknown edge, which the
-       checks count as a fault. With the stage valid qualifying the DMA
-       input emit, the same run passed.
    * - K52
      - ``make synth``, ``make pnr``, ``make equiv``, the netlist runs and
        ``make power`` have not been run with the memory clocks, so the
