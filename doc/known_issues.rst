@@ -76,6 +76,82 @@ corruption or hang.
        input, so no proof of it alone can hold, and a job with the window
        control and the ingress front as its environment had no answer after
        12 minutes. It is the one waiver of the mutant table.
+   * - K23
+     - The stress cases hold no stop on the chain on purpose, so the margin
+       of ``19 - k`` cycles before a hold at the corrector stops the line
+       engines of slice ``k`` is derived, not measured. The large build's
+       overlap case wakes no slice above 9, and the handover of its slice 10
+       is not measured because that slice is the dead one.
+     - The stress cases measure every node of both builds at the worst
+       specified traffic: no stop on the chain or at the line engines, and a
+       handover hold of ``k - 9`` cycles at slices 11 to 15 of the large
+       build, as the design specification gives.
+   * - K25
+     - The power tests check gated slices for RAM enables and for changes of
+       the slice's outputs to its cascade node, not every register of the
+       slice.
+     - Found while writing the power tests. The stop of the compute clock
+       after the last handover is checked against the bound of the design
+       specification (section Wake schedule).
+   * - K27
+     - Layout covers sixteen units alone and the slice whole, not either
+       build, and every layout figure comes from a tree before the recording
+       schedule, the memory clocks, the handover of lost transfers and the
+       abandonment, the resume-point check of the read scheduler, the timing
+       cuts and the qualified DMA input emit. Fifteen of the seventeen units
+       of ``make pnr`` contain a module changed since, and only
+       ``gmb_ingress_front`` and ``gmb_sqrt_engine`` do not. On that tree six
+       units (``gmb_power_ctrl``, ``gmb_window_ctrl``, ``gmb_line_store``,
+       ``gmb_sequencer``, ``gmb_record_check``, ``gmb_line_engine``) and the
+       sample buffer were laid out on still earlier sources, and the six
+       were not timed with every arc of the fast ``XNOR2x2`` and ``XOR2x2``
+       cells (``make pnr-fast-hold``). The layout of ``gmb_bf64`` whole was
+       stopped in global placement after 23 minutes, when the shared machine
+       ran short of memory (``make pnr SYNTH_TOP=gmb_bf64 NPROC=3``).
+       ``make pnr`` has not run all seventeen units in one call.
+     - A release must repeat ``make pnr`` on the sources that ship. On the
+       earlier tree the delay generator and the slice were laid out with
+       their parts kept and proved part by part (``make pnr
+       SYNTH_TOP=gmb_delay_gen``, ``make pnr-equiv SYNTH_TOP=gmb_slice``),
+       bits that no reader across a kept border uses held at 0 on both
+       sides, and the six units ended at 6.25 ps or more of fast-corner
+       hold, above the 6.2 ps by which the skipped arc can be faster. No DRC
+       or LVS beyond the router's own check was run, because the kit has no
+       sign-off deck and the memory macros have no GDS view.
+   * - K31
+     - ``gmb_power_ctrl`` and ``gmb_delay_gen`` are laid out for 128
+       channels and ``gmb_ingress_front`` for eight streams, their default
+       parameters, so the small build's activity covers only part of their
+       ports. The fakeram Liberty models charge every clock edge of a macro,
+       selected or not, so the memory figures do not show the deselection
+       of idle SRAMs, and they make up most of the corrector's figure.
+     - Limits of the power figures, found while taking them.
+   * - K32
+     - The part-by-part equivalence of the builds (``make equiv
+       SYNTH_TOP=gmb_bf64``, 65 parts, and ``make equiv
+       SYNTH_TOP=gmb_bf128``, 105 parts, each in one run) was run on the
+       same earlier tree as the layouts (K27), not on the sources that ship.
+       It proved every ``gmb_sync_fifo`` only from two cycles of reset, not
+       from any power-up state as the other parts are, and it covers the
+       syntheses of the parts, not the flat netlist of ``make synth``.
+     - A release must repeat both runs on the sources that ship. On that
+       tree the delay generator's output queue had 24 entries, and a read
+       pointer that powered up past them read outside the storage, where the
+       RTL gave x, so the check from any power-up state ended with no
+       answer. The FIFO now reads zero for those pointer values, and the
+       check from any power-up state has not been tried since. Both builds
+       passed on that tree, the glue (wiring, slice clock gates and their
+       enables, and the top's sum of the issue counts) included.
+   * - K35
+     - A slice that pauses its recording still records periods 0 to 241 of
+       every window, although it never reads those words, and it records
+       from ``R_k = w_k - 264`` although it issues nothing before
+       ``f_k = w_k + 16``.
+     - Found by reasoning. The wake samples are known only after the record
+       deadline of period 240, so the stop cannot come earlier. Taking the
+       lead from ``f_k`` would save 16 recording periods per paused slice.
+       It is kept from the wake sample, which leaves a spare of 23 samples
+       instead of 7 against any fault in the wake computation.
    * - K36
      - No test resets the block in the cycle of a loss or of an
        abandonment.
@@ -93,6 +169,47 @@ corruption or hang.
        cycle, and whatever is left at the next window's publish is
        abandoned, so no slice carries them into the next window (K53 gives
        the condition for a clean next window).
+   * - K40
+     - ``gmb_line_engine`` synthesized alone misses by 42.2 ps (total
+       -65.9 ps) on the port path from ``i_phase`` through the coefficient
+       table to ``select_coeff_r``, in ``make synth SYNTH_TOP=gmb_line_engine
+       SYNTH_LIST=rtl/gmb_bf64.f``. It had 53 ps before the weight product
+       was split, which left the table's logic unchanged.
+     - In both builds the phase comes from a register of the read scheduler,
+       which gives the path about 700 ps more than the port budget, and the
+       path is not among the five worst of either build.
+   * - K46
+     - Cover point C24 cannot be reached at the top level. At the wake the
+       oldest word that the ring still holds starts at or after
+       ``R_k = w_k - 264``, so every read that the check against the resume
+       point faults is also faulted as overwritten, and the fault counter
+       and line status cannot show which check fired.
+     - Found by reasoning and by the model's self-test of the read margin.
+       C24 is hit by the unit case ``resume_point`` of ``test_sample_buffer``.
+   * - K47
+     - ``test_resume_delay_bound`` reaches a relative delay of about -220
+       samples at the first issued sample of the outer slices, not -248.
+     - The test runs W = 4,096 to bound its run time. Closer figures need
+       longer windows (see the verification plan, Tests), and -248 itself is
+       not reachable at a first issued sample (K8).
+   * - K49
+     - The proof ``buffer_reads`` does not cover the placement of the
+       sample buffer's write pointer at a resume. Its harness runs the
+       pointer on one clock through the pause and ties ``i_resume`` low.
+     - The placement needs a stopped recording clock, which the proof's
+       single clock does not model. It is checked in simulation by the
+       sample buffer unit case ``resume_point`` in every phase ``R mod 8``.
+   * - K52
+     - ``make pnr``, ``make equiv``, the netlist runs, ``make power`` and
+       ``make synth`` of ``gmb_bf128`` have not been run with the memory
+       clocks or the recording schedule, so the clock trees of the macros
+       after layout and the power of the gated RAMs are not measured.
+     - ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` was run on
+       these sources and met the clock with +106.5 ps (total negative 0).
+       Only its worst slack and path were read. The enables that are formed
+       in the cycle of the access (bank enables, line FIFO read grant, table
+       request decode) end at a clock-gate cell as well as at the macro
+       pins.
    * - K53
      - A window whose samples were not due under a stop can still fault
        after a long stop. The chain carries the older window's remaining
@@ -120,107 +237,3 @@ corruption or hang.
        assertions of the read scheduler, the node and the power controller)
        follow the abandonment in the top-level tests. The L2 bound was
        checked by the review's own cycle model only.
-   * - K23
-     - The stress cases hold no stop on the chain on purpose, so the margin
-       of ``19 - k`` cycles before a hold at the corrector stops the line
-       engines of slice ``k`` is derived, not measured. The large build's
-       overlap case wakes no slice above 9, and the handover of its slice 10
-       is not measured because that slice is the dead one.
-     - The stress cases measure every node of both builds at the worst
-       specified traffic: no stop on the chain or at the line engines, and a
-       handover hold of ``k - 9`` cycles at slices 11 to 15 of the large
-       build, as the design specification gives.
-   * - K25
-     - The power tests check gated slices for RAM enables and for changes of
-       the slice's outputs to its cascade node, not every register of the
-       slice.
-     - Found while writing the power tests. The stop of the compute clock
-       after the last handover is checked against the bound of the design
-       specification (section 12.2).
-   * - K27
-     - Layout covers sixteen units alone and the slice whole, not either
-       build. The layout of ``gmb_bf64`` whole was stopped in global
-       placement after 23 minutes, when the shared machine ran short of
-       memory (``make pnr SYNTH_TOP=gmb_bf64 NPROC=3``). Six units
-       (``gmb_power_ctrl``, ``gmb_window_ctrl``, ``gmb_line_store``,
-       ``gmb_sequencer``, ``gmb_record_check``, ``gmb_line_engine``) and
-       the sample buffer were not laid out again on the current sources,
-       and the six were not timed with every arc of the fast ``XNOR2x2`` and
-       ``XOR2x2`` cells (``make pnr-fast-hold``). ``make pnr`` has not run
-       all seventeen units in one call.
-     - The delay generator and the slice are laid out with their parts kept
-       and proved part by part (``make pnr SYNTH_TOP=gmb_delay_gen``,
-       ``make pnr-equiv SYNTH_TOP=gmb_slice``), bits that no reader across
-       a kept border uses held at 0 on both sides. The six units ended at
-       6.25 ps or more of fast-corner hold, above the 6.2 ps by which the
-       skipped arc can be faster. No DRC or LVS beyond the router's own
-       check was run, because the kit has no sign-off deck and the memory
-       macros have no GDS view.
-   * - K32
-     - The part-by-part equivalence of the builds (``make equiv
-       SYNTH_TOP=gmb_bf64``, 65 parts, and ``make equiv
-       SYNTH_TOP=gmb_bf128``, 105 parts, each in one run on the current
-       tree) proves every ``gmb_sync_fifo`` only from two cycles of reset,
-       not from any power-up state as the other parts are. It covers the
-       syntheses of the parts, not the flat netlist of ``make synth``.
-     - The delay generator's output queue has 24 entries, and a read pointer
-       that powers up past them reads outside the storage, where the RTL
-       gives x. Its check from any power-up state ended with no answer. Both
-       builds pass, the glue (wiring, slice clock gates and their enables,
-       and the top's sum of the issue counts) included.
-   * - K31
-     - ``gmb_power_ctrl`` and ``gmb_delay_gen`` are laid out for 128
-       channels and ``gmb_ingress_front`` for eight streams, their default
-       parameters, so the small build's activity covers only part of their
-       ports. The fakeram Liberty models charge every clock edge of a macro,
-       selected or not, so the memory figures do not show the deselection
-       of idle SRAMs, and they make up most of the corrector's figure.
-     - Limits of the power figures, found while taking them.
-   * - K35
-     - A slice that pauses its recording still records periods 0 to 241 of
-       every window, although it never reads those words, and it records
-       from ``R_k = w_k - 264`` although it issues nothing before
-       ``f_k = w_k + 16``.
-     - Found by reasoning. The wake samples are known only after the record
-       deadline of period 240, so the stop cannot come earlier. Taking the
-       lead from ``f_k`` would save 16 recording periods per paused slice.
-       It is kept from the wake sample, which leaves a spare of 23 samples
-       instead of 7 against any fault in the wake computation.
-   * - K49
-     - The proof ``buffer_reads`` does not cover the placement of the
-       sample buffer's write pointer at a resume. Its harness runs the
-       pointer on one clock through the pause and ties ``i_resume`` low.
-     - The placement needs a stopped recording clock, which the proof's
-       single clock does not model. It is checked in simulation by the
-       sample buffer unit case ``resume_point`` in every phase ``R mod 8``.
-   * - K52
-     - ``make synth``, ``make pnr``, ``make equiv``, the netlist runs and
-       ``make power`` have not been run with the memory clocks, so the
-       clock-gating checks of the RAM enables, the clock trees of the macros
-       and the power of the gated RAMs are not measured.
-     - The enables that are formed in the cycle of the access (bank
-       enables, line FIFO read grant, table request decode) now end at a
-       clock-gate cell as well as at the macro pins.
-   * - K46
-     - Cover point C24 cannot be reached at the top level. At the wake the
-       oldest word that the ring still holds starts at or after
-       ``R_k = w_k - 264``, so every read that the check against the resume
-       point faults is also faulted as overwritten, and the fault counter
-       and line status cannot show which check fired.
-     - Found by reasoning and by the model's self-test of the read margin.
-       C24 is hit by the unit case ``resume_point`` of ``test_sample_buffer``.
-   * - K47
-     - ``test_resume_delay_bound`` reaches a relative delay of about -220
-       samples at the first issued sample of the outer slices, not -248.
-     - The test runs W = 4,096 to bound its run time. Closer figures need
-       longer windows (see the verification plan, Tests), and -248 itself is
-       not reachable at a first issued sample (K8).
-   * - K40
-     - ``gmb_line_engine`` synthesized alone misses by 42.2 ps (total
-       -65.9 ps) on the port path from ``i_phase`` through the coefficient
-       table to ``select_coeff_r``, in ``make synth SYNTH_TOP=gmb_line_engine
-       SYNTH_LIST=rtl/gmb_bf64.f``. It had 53 ps before the weight product
-       was split, which left the table's logic unchanged.
-     - In both builds the phase comes from a register of the read scheduler,
-       which gives the path about 700 ps more than the port budget, and the
-       path is not among the five worst of either build.
