@@ -69,9 +69,16 @@ Every figure of the tables comes from ``make synth``.
 
 All runs below used two threads (``NPROC=2``), which changes the run time
 but not the netlist. ``gmb_bf64`` took 3.1 GB of memory and about 6 minutes, and
-``gmb_bf128`` 5.5 GB and about 11 minutes, on a shared machine. The figures
-hold for the sources that this document is committed with and must be
-measured again after a change.
+``gmb_bf128`` 5.5 GB and about 11 minutes, on a shared machine.
+
+Only the worst slack, total negative slack and worst path of ``gmb_bf64``
+were measured on the sources that this document is committed with. Every
+other figure was measured on an earlier tree, before the recording
+schedule, the memory clocks, the handover of lost transfers and the
+abandonment, and was not measured again. The build figures of
+``gmb_bf128`` and the margin runs come from that tree with the cuts of
+section 4 in, and the rows of the units from that tree or an earlier one.
+A release must repeat every run on the sources that ship.
 
 3 Results
 =========
@@ -87,19 +94,22 @@ The table below gives the two builds. Slacks are in ps.
    Build         Make target                                        Cells     Worst   Total    Placed     Worst path
                                                                               slack   negative estimate
    ============= ================================================== ========= ======= ======== ========== ====================================================
-   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      768,991    64.5        0        132 port ``i_axil_wstrb`` to ring register
-                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``ring_base_lo_r``
+   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                     not read   106.5        0   not read port ``i_axil_wstrb[0]`` to
+                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``u_top.u_regs.u_ring.ring_base_lo_r``
    ``gmb_bf128`` ``make synth``                                     1,492,342    76.6        0         76 corrector ``s3_x_high_r`` to ``s4_high_r``
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
-Both builds meet the clock with more than 50 ps to spare, measured on the
-same tree with the emit of the output DMA's input stage qualified by the
-stage valid (design review T2). Neither report shows a path of the offset
-interpolator, the radicand, the line engine's weight product or the record
-check among its five worst, so each of those paths has at least the worst
-slack of its build.
+Both builds meet the clock with more than 50 ps to spare. The row of
+``gmb_bf64`` was measured on the sources of this document, and only its
+slacks and worst path were read. The row of ``gmb_bf128`` was measured on
+the earlier tree, with the emit of the output DMA's input stage qualified
+by the stage valid (design review T2), and was not measured again. On that
+tree a run of ``gmb_bf64`` gave 64.5 ps (768,991 cells, placed estimate
+132 ps) on the same register port path, and neither build's report showed
+a path of the offset interpolator, the radicand, the line engine's weight
+product or the record check among its five worst.
 
-The margin runs of the same tree show no failing endpoint in either build.
+The margin runs of the earlier tree show no failing endpoint in either build.
 Against the extra 50 ps of uncertainty the worst slack is 75.8 ps in
 ``gmb_bf64`` (``make synth-margin SYNTH_TOP=gmb_bf64
 SYNTH_LIST=rtl/gmb_bf64.f``, the same port path) and 61.2 ps in
@@ -107,7 +117,7 @@ SYNTH_LIST=rtl/gmb_bf64.f``, the same port path) and 61.2 ps in
 ``step_difference_r`` to ``sum_r`` of slice 4).
 
 The worst path of the small build moves with unrelated changes. A run of
-the same tree before the record check was changed gave 108.4 ps, on the
+the earlier tree before the record check was changed gave 108.4 ps, on the
 cascade node path from ``skid_valid_r`` to ``o_chain_value`` of slice 6,
 and the register port path above did not appear among its five worst.
 
@@ -118,7 +128,9 @@ The table below gives, for each unit synthesized alone by
 ``make synth SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f``, its size, its
 worst setup slack, its total negative slack, the slack estimated for the
 placed design and its worst path. Slacks are in ps. A worst path that starts
-at an input (``i_``) is a port path. The rows of ``gmb_delay_gen`` and
+at an input (``i_``) is a port path. Every row was measured on the earlier
+tree of section 2 or before it, and none was measured again on the present
+sources. The rows of ``gmb_delay_gen`` and
 ``gmb_slice`` were measured flat. ``make synth`` now keeps their parts as
 modules for the layout (``SYNTH_KEEP``), and ``SYNTH_KEEP=`` on the command
 line gives the flat form again.
@@ -178,7 +190,7 @@ The paths below came out under 50 ps in a build and were cut in the RTL
 without a change of any pipeline depth. The table gives the slack before the
 cut in ``make synth`` and in ``make synth-margin``, whose 50 ps of extra
 uncertainty take 50 ps off the slack of a given netlist, and the worst slack
-of the build in section 3, which no longer shows the path.
+of the build in section 3, below which no path of the build lies.
 
 .. table:: Paths cut for the 50 ps margin
 
@@ -186,9 +198,9 @@ of the build in section 3, which no longer shows the path.
    Build         Path                                                          Before,    Before,    Now
                                                                                synth      margin
    ============= ============================================================= ========== ========== =========
-   ``gmb_bf64``  offset interpolator, ``i1_fraction_r`` to ``i2_low_r``        -16.6      -3.2       64.5
-   ``gmb_bf64``  radicand, ``y1_sine_r`` to ``y2_product_middle_r``            not run    -35.9      64.5
-   ``gmb_bf64``  line engine, ``filter_weight_r`` to ``scale_product_r``       19.9       18.7       64.5
+   ``gmb_bf64``  offset interpolator, ``i1_fraction_r`` to ``i2_low_r``        -16.6      -3.2       106.5
+   ``gmb_bf64``  radicand, ``y1_sine_r`` to ``y2_product_middle_r``            not run    -35.9      106.5
+   ``gmb_bf64``  line engine, ``filter_weight_r`` to ``scale_product_r``       19.9       18.7       106.5
    ``gmb_bf128`` line engine, ``filter_weight_r`` to ``scale_product_r``       not run    32.0       76.6
    ``gmb_bf128`` sequencer ``state_r`` to record check ``xm_valid_r``          31.6       over 32.0  76.6
    ============= ============================================================= ========== ========== =========
@@ -219,7 +231,7 @@ that kind was made before the cut.
 
 The paths below failed in earlier runs and were cut in the RTL. The table
 gives each earlier slack and the worst slack of the same unit or build in
-section 3, where the path no longer fails.
+section 3, below which no path of it lies.
 
 .. table:: Paths cut since the earlier runs
 
@@ -228,7 +240,7 @@ section 3, where the path no longer fails.
    ==================== ============================================================= ========= =========
    ``gmb_bf128``        offset generator, knot position accumulator                   -60       76.6
    ``gmb_bf128``        port ``i_axil_awaddr`` to the channel table of the banks      -44       76.6
-   ``gmb_bf64``         read scheduler, ``e_base_r`` to ``f_quotient_r``              -41       64.5
+   ``gmb_bf64``         read scheduler, ``e_base_r`` to ``f_quotient_r``              -41       106.5
    ``gmb_slice``        offset generator, ``y1_sine_r`` to ``y2_product_low_r``       -125      85.4
    ``gmb_output_dma``   port ``i_ring_slot_shift`` to ``ctx_page_r``                  -180      220
    ``gmb_sequencer``    port ``i_tx_index`` to ``want_valid_r`` and ``drop_r``        -208      157
@@ -250,6 +262,10 @@ The checks below were not run.
 
 * Hold is not timed in synthesis, and the reset tree is left to layout.
 * Layout and its timing at the slow and fast corners (``make pnr``) were
-  not run for either build.
+  not run for either build. The layouts of the units were run on an earlier
+  tree (Layout of the Units, section Results).
+* ``make synth`` of ``gmb_bf128``, the margin runs and the units alone were
+  not run on the present sources.
 * The equivalence of the build netlists with the RTL (``make equiv``) was
-  not run.
+  run part by part on an earlier tree only (Netlist Sign-off Runs, section
+  Equivalence).
