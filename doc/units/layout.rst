@@ -96,22 +96,30 @@ placement on (``syn/layout/floorplan_post.tcl``).
 The table below gives the layout settings that differ from the flow's
 defaults.
 
-.. table:: Layout settings
+.. list-table:: Layout settings
+   :header-rows: 1
+   :widths: 35 65
 
-   ============================ ===================================================
-   Setting                      Value
-   ============================ ===================================================
-   ``CORNERS``                  WC and BC, the macros' libraries in both
-   ``CORE_UTILIZATION``         40 %
-   ``PLACE_DENSITY``            0.55
-   ``TNS_END_PERCENT``          100
-   ``PLACE_PINS_ARGS``          pins on every track of the edge
-   ``MACRO_PLACE_HALO``         2 um by 2 um
-   ``ADDITIONAL_LEFS``, libs    ``fakeram_256x128`` and ``fakeram7_2048x39``
-   ``GDS_ALLOW_EMPTY``          the fakeram macros, which have no GDS view
-   ``SYNTH_HIERARCHICAL``,      1 for a unit whose parts are kept (section 1)
-   ``OPENROAD_HIERARCHICAL``
-   ============================ ===================================================
+   * - Setting
+     - Value
+   * - ``CORNERS``
+     - WC and BC, the macros' libraries in both
+   * - ``CORE_UTILIZATION``
+     - 40 %
+   * - ``PLACE_DENSITY``
+     - 0.55
+   * - ``TNS_END_PERCENT``
+     - 100
+   * - ``PLACE_PINS_ARGS``
+     - pins on every track of the edge
+   * - ``MACRO_PLACE_HALO``
+     - 2 um by 2 um
+   * - ``ADDITIONAL_LEFS``, libs
+     - ``fakeram_256x128`` and ``fakeram7_2048x39``
+   * - ``GDS_ALLOW_EMPTY``
+     - the fakeram macros, which have no GDS view
+   * - ``SYNTH_HIERARCHICAL``, ``OPENROAD_HIERARCHICAL``
+     - 1 for a unit whose parts are kept (section 1)
 
 A unit alone has far more ports for its size than a block with pads.
 ``gmb_window_ctrl`` has 1,758 pins, which did not fit on every second track
@@ -181,6 +189,17 @@ cells and the macros but not the fill cells.
 3 Results
 =========
 
+Every layout, equivalence and hold figure of this section was measured on
+a tree before the recording schedule, the memory clocks of the RAM wrapper,
+the handover of lost transfers and the abandonment, the resume-point check
+of the read scheduler, the timing cuts of the offset interpolator, radicand,
+line engine and record check, and the qualified DMA input emit. None was
+measured again after those changes. Of the seventeen units of ``make pnr``,
+only ``gmb_ingress_front`` and ``gmb_sqrt_engine`` contain no module changed
+since, so the other rows do not describe the sources that ship. A release
+must repeat ``make pnr``, with its equivalence and fast-corner hold checks,
+on those sources.
+
 3.1 Units
 ---------
 
@@ -191,7 +210,7 @@ and repair buffers included, without fill and tap cells. Slacks are the
 worst of the unit at each corner, in ps, from the parasitics extracted
 from the routed wires. Route DRC is the violation count of the last
 detailed-route pass, and unrouted nets are signal nets of two or more pins
-without a wire. Ten units were laid out again on the current sources:
+without a wire. Ten units were laid out again on the sources of that tree:
 ``gmb_slice_acc``, ``gmb_sqrt_engine`` and ``gmb_cascade_node`` by
 ``make pnr PNR_UNITS="gmb_slice_acc gmb_sqrt_engine gmb_cascade_node"
 NPROC=3`` (607 s for the three), ``gmb_corrector``, ``gmb_ingress_front``,
@@ -205,7 +224,7 @@ the earlier runs. ``gmb_cascade_node``, ``gmb_regs`` and ``gmb_output_dma``
 changed with their RTL. The rows of ``gmb_power_ctrl``,
 ``gmb_window_ctrl``, ``gmb_line_store``, ``gmb_sequencer``,
 ``gmb_record_check``, ``gmb_line_engine`` and ``gmb_sample_buffer`` are
-those of the earlier runs and were not measured again.
+those of runs on still earlier sources.
 
 .. table:: Units laid out at 2,778 ps
 
@@ -314,8 +333,8 @@ part. Each module of the routed netlist is proved against the same module
 of the RTL under the parameters of its instance, with the parts below it as
 black boxes, and each unit's own logic is proved with its parts as boxes.
 Every part is proved from any power-up state but ``gmb_sync_fifo``, which is
-proved from two cycles of reset for the reason given in the netlist
-sign-off document, section 3.1. Two measures make the routed parts
+proved from two cycles of reset for the reason given in Netlist Sign-off
+Runs, section Equivalence. Two measures make the routed parts
 comparable with the RTL.
 
 * The layout keeps the ports of every part. In the first hierarchical
@@ -579,9 +598,10 @@ first placement steps, and had taken 160 iterations of global placement
 4 Limits
 ========
 
-The figures hold for the sources and constraints they were measured on
-and must be measured again after a change. The following checks were not
-run or are weaker than they look.
+The figures hold for the sources and constraints they were measured on,
+which precede the present RTL (section 3), and must be measured again on
+the sources that ship. The following checks were not run or are weaker than
+they look.
 
 * Each unit and the slice are laid out alone against the port budgets of
   section 1.1. Neither build has been laid out, so paths between slices
@@ -591,11 +611,12 @@ run or are weaker than they look.
 * The sample buffer alone times its three clock ports as one synchronous
   group, each with a tree of its own. In the slice the three clocks share
   one root, and the slice row is the figure for that case.
-* Ten units were laid out on the current sources (section 3.1). The rows
-  of ``gmb_power_ctrl``, ``gmb_window_ctrl``, ``gmb_line_store``,
-  ``gmb_sequencer``, ``gmb_record_check``, ``gmb_line_engine`` and
-  ``gmb_sample_buffer`` are those of earlier sources. ``make pnr`` with no
-  unit has not been run over all seventeen units in one call.
+* No unit was laid out on the present sources. Ten units were laid out on
+  the tree of section 3, and the rows of ``gmb_power_ctrl``,
+  ``gmb_window_ctrl``, ``gmb_line_store``, ``gmb_sequencer``,
+  ``gmb_record_check``, ``gmb_line_engine`` and ``gmb_sample_buffer`` are
+  those of still earlier sources (section 3.1). ``make pnr`` with no unit
+  has not been run over all seventeen units in one call.
 * The routed delay generator and slice are proved part by part. The proof
   holds at 0 the bits that the layout left without a driver because nothing
   across a kept border reads them, and ``gmb_sync_fifo`` is proved from

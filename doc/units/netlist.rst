@@ -30,25 +30,37 @@ wrapper packs the stream ports to match.
 2 Commands
 ==========
 
+Every run of this document was made on a tree before the recording
+schedule, the memory clocks of the RAM wrapper, the handover of lost
+transfers and the abandonment, the resume-point check of the read
+scheduler, the timing cuts and the qualified DMA input emit, and none was
+made again after those changes, except the four-state run of section 3.4.
+A release must repeat every run on the sources that ship.
+
 The table below gives the make targets and their run times. The times were
-taken on the shared eight-core machine under a load of 20 to 45. The two
-simulations ran on the netlist of the current sources, and the equivalence
-runs on the current sources.
+taken on the shared eight-core machine under a load of 20 to 45.
 
-.. table:: Sign-off targets
+.. list-table:: Sign-off targets
+   :header-rows: 1
+   :widths: 40 41 19
 
-   ========================================== =========================================== ====================
-   Target                                     Reads                                       Run time
-   ========================================== =========================================== ====================
-   ``make equiv SYNTH_TOP=gmb_bf64``          sources of ``rtl/gmb_bf64.f``               16 min
-   ``SYNTH_LIST=rtl/gmb_bf64.f NPROC=3``
-   ``EQUIV_UNIT_JOBS=3``
-   ``make equiv SYNTH_TOP=gmb_bf128``         sources of ``rtl/gmb_bf128.f``              17 min
-   ``NPROC=3 EQUIV_UNIT_JOBS=3``
-   ``make test-netlist``                      ``build/synth/gmb_bf64/gmb_bf64.v``         63 s build,
-                                                                                          26 s run
-   ``make test-netlist-reset``                ``build/synth/gmb_bf64/gmb_bf64.v``         15 to 35 s
-   ========================================== =========================================== ====================
+   * - Target
+     - Reads
+     - Run time
+   * - ``make equiv SYNTH_TOP=gmb_bf64
+       SYNTH_LIST=rtl/gmb_bf64.f NPROC=3 EQUIV_UNIT_JOBS=3``
+     - sources of ``rtl/gmb_bf64.f``
+     - 16 min
+   * - ``make equiv SYNTH_TOP=gmb_bf128 NPROC=3
+       EQUIV_UNIT_JOBS=3``
+     - sources of ``rtl/gmb_bf128.f``
+     - 17 min
+   * - ``make test-netlist``
+     - ``build/synth/gmb_bf64/gmb_bf64.v``
+     - 63 s build, 26 s run
+   * - ``make test-netlist-reset``
+     - ``build/synth/gmb_bf64/gmb_bf64.v``
+     - 15 to 35 s
 
 ``make synth SYNTH_TOP=gmb_bf64`` must run first for the two simulations
 (about 8 minutes and 3 GB). ``make equiv`` needs no earlier synthesis. ``make
@@ -81,8 +93,8 @@ their own, with their parts as boxes, and so is every ``gmb_sync_fifo``.
 
 The table below gives the parts of ``gmb_bf64``, all proved in one run of
 ``make equiv SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f NPROC=3
-EQUIV_UNIT_JOBS=3`` on the current sources, with the parameter sets of
-their instances. Cells are those of one part without its boxes, and the
+EQUIV_UNIT_JOBS=3`` on the earlier tree of section 2, with the parameter
+sets of their instances. Cells are those of one part without its boxes, and the
 time of a part includes its synthesis. A part that does not depend on the
 slice index is proved once for all slices. The cascade node of slice 0 is
 the head of the chain and has 1,515 cells.
@@ -123,9 +135,11 @@ the parts took 2,746 s of wall time in all.
 
 Every part but ``gmb_sync_fifo`` is proved from any power-up state, with the
 registers free rather than paired one to one. The FIFO is proved from two
-cycles of reset (``EQUIV_FROM_RESET``), because the delay generator's output
-queue has 24 entries and a read pointer that powers up past them reads
-outside the storage, where the RTL gives x. On the hierarchical synthesis
+cycles of reset (``EQUIV_FROM_RESET``), because on that tree the delay
+generator's output queue had 24 entries and a read pointer that powered up
+past them read outside the storage, where the RTL gave x. The FIFO has
+since been changed to read zero for those pointer values, and no check of
+it from any power-up state has been run since. On the hierarchical synthesis
 of ``gmb_delay_gen`` the check of that queue alone ended with no answer
 after 46 s, the checker naming the missing reset, while the delay
 generator's own logic around it, with the queue as a box, was proved in
@@ -138,12 +152,12 @@ don't-care.
 
 The same target for the large build, ``make equiv SYNTH_TOP=gmb_bf128
 NPROC=3 EQUIV_UNIT_JOBS=3``, proved all 105 of its parts equivalent in one
-run of 17 minutes (2,899 s of part time). Its glue holds 560 cells, and its
+run of 17 minutes (2,899 s of part time) on the same tree. Its glue holds 560 cells, and its
 parts are those of the table above, with 16 parameter sets where the small
 build has 8, 64 line engines, and eight parameter sets of ``gmb_sync_fifo``
 in 23 instances.
 
-Earlier runs, on the tree before this one, had proved every unit but left
+Still earlier runs had proved every unit but left
 the glue undecided after 1,484 s. That glue still held the logic of each
 delay generator and offset generator around their parts, the output queue
 among it, and the checker paired none of its registers.
@@ -157,7 +171,7 @@ testbench and checks of ``make test``. The bound property checkers of
 RTL modules that the flat netlist does not keep. The probe's counter stays
 at zero, and this case does not read it.
 
-The case passes on the netlist of the current sources. Every sample of the
+The case passes on the netlist of the earlier tree of section 2. Every sample of the
 four line records matches the fixed-point model, and the record count, the
 counters, the interrupt, ``STICKY_ERR`` and ``STATUS`` checks pass as well.
 From an empty build folder the target took 92 s (63 s to build, 26 s for
@@ -210,23 +224,28 @@ was replaced through the ``--replace`` option of
 ``dv/netlist/netlist_sim.py`` by models kept in the build folder, not in
 the project.
 
-.. table:: Runs of the netlist case
+.. list-table:: Runs of the netlist case
+   :header-rows: 1
+   :widths: 63 37
 
-   ====================================================== ================================
-   Run                                                    Result
-   ====================================================== ================================
-   Netlist, kit models, old wrapper                       fails, 504 of 512 samples per
-                                                          line
-   Clock-gate cell replaced by a latch and an AND gate,   fails, identical
-   written like the wrapper's own simulation model
-   Clock-gate cell replaced by a wire from the clock      fails, identical
-   Another seed for the random initial state              fails, identical
-   Synthesis's word-level reference of the RTL in place   fails, identical
-   of the netlist, before cell mapping, with Yosys's
-   models of its cells
-   Reference, corrected wrapper                           passes
-   Netlist, kit models, corrected wrapper                 passes
-   ====================================================== ================================
+   * - Run
+     - Result
+   * - Netlist, kit models, old wrapper
+     - fails, 504 of 512 samples per line
+   * - Clock-gate cell replaced by a latch and an AND gate, written like
+       the wrapper's own simulation model
+     - fails, identical
+   * - Clock-gate cell replaced by a wire from the clock
+     - fails, identical
+   * - Another seed for the random initial state
+     - fails, identical
+   * - Synthesis's word-level reference of the RTL in place of the
+       netlist, before cell mapping, with Yosys's models of its cells
+     - fails, identical
+   * - Reference, corrected wrapper
+     - passes
+   * - Netlist, kit models, corrected wrapper
+     - passes
 
 The clock gates were suspected first, because a gated clock built from a
 latch can give its edge in a later delta than the data that its flops
@@ -289,9 +308,10 @@ known, but a run of the RTL from X reports the assertion.
 
 The beat valid is now qualified by the stage valid (design review T2). The
 top-level case ``stream_late_4`` of the RTL from X
-(``make four-state-top_gmb_bf64-from-x``) passes with that change and
-reports the assertion without it. The harness of this section has not been
-run again on the RTL, and the netlist figures above were measured before the
+(``make four-state-top_gmb_bf64-from-x``) reports the assertion without
+that change, and passes with it on the present sources, recording schedule
+and memory clocks included. The harness of this section has not been run
+again on the RTL, and the netlist figures above were measured before the
 change.
 
 4 Limits
@@ -301,4 +321,5 @@ The equivalence proofs cover the syntheses of the parts, made from the same
 sources, libraries and constraints as ``make synth``, not the flat netlist
 of ``make synth`` itself, which is the one simulated in section 3. The FIFO
 parts are proved after reset only. Neither simulation has been run on a
-routed netlist.
+routed netlist. No run of this document but the four-state run of the RTL
+covers the present sources.
