@@ -15,7 +15,7 @@ pauses from period 242 to the slice's resume point ``R_k`` in a slice that
 wakes late, and stops from period 242 in a slice that never wakes in the
 window. The compute clock of slice ``k`` starts at the slice's wake and stops once
 its slice accumulator has handed the last partial of the window to the
-cascade node. Clocks, wake rule and the recursion start at depth are given
+cascade node, or once the slice abandons the window at the next publish. Clocks, wake rule and the recursion start at depth are given
 in the Design Specification, section Power. Each slice contains its two gates
 (``u_record_gate`` and ``u_compute_gate``, both ``gmb_clock_gate``), and the
 wrapper forces the enable high while reset is asserted.
@@ -177,6 +177,7 @@ The table below lists each crossing and the reason it holds.
    bank read enables            compute     issued up to period ``W + 270``, long before
                                             the last handover
    accumulator valid            compute     the clock stops only after the last handover
+                                            or an abandonment, which clears it
    issue count                  compute     registered once per accepted channel, cleared
                                             by the edge after the last channel
    fault event                  compute     one-cycle pulse of an issue, cleared by the
@@ -221,6 +222,9 @@ slice ``k``.
    ``o_resume_sample[k]`` out   slices x 15      ``R_k``, 0 for a slice that does not pause, held
                                                  as ``o_wake_sample``
    ``o_resume``           out   slices           tick cycle of period ``R_k``, with the enable
+   ``o_abandon``          out   slices           the slice abandons its open window, in the
+                                                 cycle before ``o_wake_valid``
+   ``o_abandon_id``       out   2                identifier of the abandoned window
    ====================== ===== ================ ================================================
 
 The published samples reset to ``NEVER_WAKE`` and the resume points to 0. The fields of the record,
@@ -290,25 +294,31 @@ enable of each paused slice.
                             a back-to-back window that wakes every slice early, wake samples
                             507 and 506 in the outer slices, and a random long window
    ``drain_across_pause``   the last partial of the older window stopped until 20 periods
-                            after the newer window paused its late slices
+                            after the newer window paused its late slices, every slice
+                            abandoning the older window at the publish, no compute clock
+                            while its slice is paused, resumes on time
    ``reset_while_paused``   reset while slices are paused, enables low from the second reset
                             cycle, then a trigger in the first cycle after reset and a window
                             with other resume points
    ======================== ==================================================================
 
 The top-level power tests of the verification plan run the controller in
-both builds. The share of slice-cycles with each clock on, over the span
-from the trigger to the last record of one transmit, is given in the next
-table. These are measured figures, not targets.
+both builds. The next table gives, for one transmit, the share of
+slice-cycles with each clock on over the span from the trigger to the last
+record, and the SRAM accesses per channel and input sample with gating.
+The clock shares are measured figures, not targets. The SRAM figure has the
+target of at most 0.3. Both rows were measured by ``make test`` on the
+present sources, with the recording schedule of section 2.2.
 
-.. table:: Gated clocks, one transmit
+.. table:: Gated clocks and SRAM accesses, one transmit
 
-   ====================================================== ================ ================ =========================================
-   Transmit                                               Compute clock    Recording clock  Measured by
-   ====================================================== ================ ================ =========================================
-   Small build, W = 2,048, F-number 1, ``PITCH`` 256      0.7277           0.9972           ``make test``, ``test_power_figures``
-   Large build, W = 1,024, F-number 1, ``PITCH`` 128      0.4677           0.9897           ``make test``, ``test_power_large``
-   ====================================================== ================ ================ =========================================
+   ================================================== ======= ========= ======== =====================================
+   Transmit                                           Compute Recording SRAM     Measured by
+                                                      clock   clock     accesses
+   ================================================== ======= ========= ======== =====================================
+   Small build, W = 2,048, F-number 1, ``PITCH`` 256  0.7277  0.9682    0.2259   ``make test``, ``test_power_figures``
+   Large build, W = 1,024, F-number 1, ``PITCH`` 128  0.4677  0.9167    0.1755   ``make test``, ``test_power_large``
+   ================================================== ======= ========= ======== =====================================
 
 7 Power Figures
 ===============
@@ -370,12 +380,14 @@ missing section or a line it cannot parse. A unit without a routed
 netlist, or a missing activity file, fails the target.
 
 Every unit of the table was laid out by ``make pnr`` with
-``SYNTH_LIST=rtl/gmb_bf64.f`` from the sources that this document
-describes without the memory clocks of section 2.3, and passed the layout
-checks of that target. The equivalence
-check that the target runs after the layout proved every routed netlist
-equal to its RTL but that of ``gmb_delay_gen``, whose check ended
-undecided after 40 minutes.
+``SYNTH_LIST=rtl/gmb_bf64.f`` on an earlier tree, before the recording
+schedule of section 2.2, the memory clocks of section 2.3 and the
+abandonment, and passed the layout checks of that target. The activity run
+of section 7.1 was made on the same tree. The equivalence check that the
+target runs after the layout proved every routed netlist equal to its RTL
+but that of ``gmb_delay_gen``, whose check ended undecided after 40
+minutes. None of these runs was repeated on the present sources, and a
+release must repeat them on the sources that ship.
 
 A clock defined in the constraints takes its activity from its period, not
 from the activity file, so a gated clock counts as running. Each report
@@ -447,8 +459,8 @@ The following limits apply to the figures of section 7.3.
   ``gmb_top`` outside the units are not included.
 * The fakeram Liberty files charge a fixed energy at every clock edge of a
   macro, whether it is selected or not, and give the macros a fixed
-  leakage. The figures were measured before the memory clocks of section
-  2.3 were added, when every macro took every core clock edge, and have not
+  leakage. The figures were measured before the recording schedule and the
+  memory clocks of section 2.3 were added, when every macro took every core clock edge, and have not
   been measured again. The macro figures of ``gmb_corrector``,
   ``gmb_regs``, ``gmb_output_dma`` and ``gmb_sample_buffer`` therefore do
   not show the deselection of idle memories, and they are the larger part
