@@ -126,21 +126,26 @@ the identity of the last word written there. The banks are cut out, so read
 data is free and only addresses are checked. The read scheduler is read
 with the three modules that it instantiates.
 
-.. table:: Rules assumed for a weighted request
+.. list-table:: Rules assumed for a weighted request
+   :header-rows: 1
+   :widths: 67 33
 
-   ====================================================== ===========================
-   Rule                                                   Source
-   ====================================================== ===========================
-   every delay lies within ``n - 248`` to ``n + 248``     validation rule V9
-   the four delays lie within 13 samples                  validation rule V10
-   one request per channel and sample, in order, from     delay generator interface
-   the wake sample ``w``
-   windows of up to 1,024 samples, the next one from      window timeline
-   period ``W + 272``
-   ``w`` below ``W``, wake at the tick of period          wake schedule
-   ``w + 242``
-   ``R`` zero or from 243 to ``W + 271``                  recording schedule
-   ====================================================== ===========================
+   * - Rule
+     - Source
+   * - every delay lies within ``n - 248`` to ``n + 248``
+     - validation rule V9
+   * - the four delays lie within 13 samples
+     - validation rule V10
+   * - one request per channel and sample, in order, from the wake
+       sample ``w``
+     - delay generator interface
+   * - windows of up to 1,024 samples, the next one from period
+       ``W + 272``
+     - window timeline
+   * - ``w`` below ``W``, wake at the tick of period ``w + 242``
+     - wake schedule
+   * - ``R`` zero or from 243 to ``W + 271``
+     - recording schedule
 
 The step of at most one sample per sample is not assumed, so the proof
 also covers a base that jumps. The read engine stop is held low in the
@@ -349,10 +354,9 @@ processor time), so on a machine this loaded the wall-clock margin to the
 limit is small. Both runs predate the free wake sample and resume point of
 the buffer harness.
 
-The buffer jobs of the present harness were run on their own with ``make
-formal FORMAL_JOBS="buffer_reads buffer_faults" FORMAL_AT_ONCE=2``, side by
-side, at a load average of about 30. The other two jobs were not run again,
-because their harnesses and units did not change.
+The buffer jobs with the free wake sample and resume point were run on
+their own with ``make formal FORMAL_JOBS="buffer_reads buffer_faults"
+FORMAL_AT_ONCE=2``, side by side, at a load average of about 30.
 
 .. table:: Buffer proof results (``make formal``, buffer jobs only)
 
@@ -373,6 +377,14 @@ of ``buffer_reads`` alone without ``inv_backlog_idle``, beside a simulator
 build, reached the limit in its induction step. With the helper,
 ``make formal FORMAL_JOBS=buffer_reads FORMAL_AT_ONCE=1`` passed in 233 s
 (159 s of processor time).
+
+No run of the present jobs is recorded in this document. Every run above
+predates at least one later change to a harness or to a unit under proof:
+the clock-gate wrapper of the memory clocks read in both buffer jobs,
+``i_resume`` tied low in the buffer harness, the abandonment in
+``gmb_cascade_node`` and ``gmb_window_ctrl`` (tied low in ``cascade_sum``),
+and the resume-point check and the shared word split of the read
+scheduler. A release must run ``make formal`` on the sources that ship.
 
 Every helper assertion is proved, so each job shows its property for all
 reachable states of its harness at the reduced sizes of section 1. A copy of
@@ -443,7 +455,7 @@ escape. The buffer and record checkers read internal signals of their units
 With a cascade node that adds the partial of the last line twice, the node
 checker's ``a_sum_exact`` failed in the cascade unit test. In one ``make
 test`` of the merged design before the power tests joined (165 tests, both
-builds) no bound checker failed. On the four-state simulator, one case of
-each build ran with the checkers from a random start state. The cocotb
-cases passed, but the line engines' own ``a_output_held`` failed in both, so
-those runs are listed as expected failures until that is resolved.
+builds) no bound checker failed. On the four-state simulator, ``make
+test-four-state`` runs one case of each build with the checkers from a
+random start state, and both passed in the CI run of the Verification
+Plan, section CI step times, which was made on an earlier tree.
