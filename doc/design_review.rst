@@ -12,8 +12,7 @@ Ganges-MLA Design Review
 The plan of the block was reviewed before design work against the
 requirements alone. Each finding below was shown by a concrete case worked
 through the plan. The plan, and with it the specification, was then fixed.
-The last column names the test or run that covers the case. A test marked
-"not written" does not exist yet and appears in the known-issues list.
+The last column names the test or run that covers the case.
 
 2 Findings
 ==========
@@ -491,6 +490,6 @@ without the RTL. The findings are listed in the table below.
        this reason. (b) Since the abandonment of finding L1 the case cannot
        occur at all, because a slice drops an older window at the newer
        publish, before period 242. Cover point C22 was withdrawn.
-     - (a) Buffer unit test ``test_sample_buffer`` (``resume_point``).
-       (b) Power controller unit test ``test_power_ctrl``
-       (``drain_across_pause``).
+     - For (a) the buffer unit test ``test_sample_buffer``
+       (``resume_point``), for (b) the power controller unit test
+       ``test_power_ctrl`` (``drain_across_pause``).

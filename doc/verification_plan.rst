@@ -17,11 +17,11 @@ and the count of issued operations. The top-level testbench (``dv/tb``) runs
 cocotb on Verilator with assertions on and a random initial state. It drives
 the AFE streams through a transport model, the register port and a memory
 model with cocotbext-axi, and compares every line record of the ring with
-the model. Only the hardest units have testbenches of their own: the delay
-recursion, the sample buffer with its read scheduler, the square-root and
-offset generator, the registers and the output DMA. Expected values come
-from the model or from an independent Python implementation, never from the
-design.
+the model. The harder units also have unit tests of their own (section
+Tests), among them the delay recursion, the sample buffer with its read
+scheduler, the square-root and offset generator, the registers, the power
+controller and the output DMA. Expected values come from the model or from
+an independent Python implementation, never from the design.
 
 2 Targets
 =========
@@ -158,24 +158,23 @@ other prefetched pairs run on the small build only.
 The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
 ``test_offsets``, ``test_line_engine``, ``test_cascade_corrector``,
 ``test_corrector_overlap``, ``test_output_dma``, ``test_regs``,
-``test_record_check``, ``test_sequencer``, ``test_window_ctrl`` and
-``test_common``, all under ``dv/unit``.
+``test_record_check``, ``test_sequencer``, ``test_window_ctrl``,
+``test_power_ctrl`` and ``test_common``, all under ``dv/unit``.
 
 The power tests in the next table attach a monitor to both clock gates of
 every slice, sample their enables in every cycle and compare them with the
-model's wake schedule. The recording clock of a slice must run from the
+model's wake schedule. The monitor compares every run of the recording
+clock, its first and last cycle, with the runs of the Design Specification
+(section Recording schedule). A slice with ``R_k`` zero records from the
 cycle after the accepted trigger to slot 1 of period ``W + 272``, in which
-the first beat after recording is presented. A slice whose wake sample is
-``NEVER_WAKE`` must stop it from the tick of period 242 to the tick of
-period ``W + 272``, where recording falls. Once the recording schedule of
-the Design Specification (section Recording schedule) is built, the monitor
-compares every run of the recording clock, its first and last cycle, with
-the runs of that section, including the stop of a slice with a nonzero
-resume point ``R_k`` from the tick of period 242 to the tick of period
-``R_k``. The compute clock of a slice must
-start at the tick of period ``w_k + 242`` and stop in the cycle of the
-handover of sample ``W - 1`` to its cascade node, which must not come before
-slot 7 of period ``W + 271``. A slice that never wakes must not enable it. Each slice's bank
+the first beat after recording is presented. A slice with a nonzero resume
+point stops from the tick of period 242 to the tick of period ``R_k``, and
+a slice whose wake sample is ``NEVER_WAKE`` from the tick of period 242 to
+the tick of period ``W + 272``, where recording falls. The compute clock of
+a slice must start at the tick of period ``w_k + 242`` and stop in the cycle
+of the handover of sample ``W - 1`` to its cascade node, which must not come
+before slot 7 of period ``W + 271``, or in the cycle in which the slice
+abandons the window. A slice that never wakes must not enable it. Each slice's bank
 reads (slots 0 to 7) and writes (slot 8) must equal the model's, no bank may
 be enabled in a slot whose clock is off, and the slice's handover outputs
 must hold while its compute clock is off. From the second cycle of a reset
@@ -251,8 +250,7 @@ every line with the model, and runs with every bound checker.
 
 The power tests whose windows have a nonzero resume point
 (``test_power_wake``, ``test_power_reset``, ``test_power_figures`` and
-``test_power_large``) compare the same schedule and also fail until the
-feature is built.
+``test_power_large``) compare the same schedule.
 
 A top-level test cannot reach a relative delay of -248 samples at the first
 issued sample of a slice, because that sample lies at the aperture edge,
@@ -270,29 +268,36 @@ all of them are written. The harness of ``resume_point`` drives
 controller does. The test computes every expected write from the packing
 and storage rules and never reads the write pointer.
 
-.. table:: Unit cases for the recording schedule
+.. list-table:: Unit cases for the recording schedule
+   :header-rows: 1
+   :widths: 31 69
 
-   ============================== ====================================================================
-   Test and case                  Checks
-   ============================== ====================================================================
-   ``test_sample_buffer``         resume at ``R`` in every phase ``R mod 8``: no write in periods ``R``
-   ``resume_point``               to ``R + 6``, first word of every channel in its period, write
-                                  pointer bank and row of every word written, reads at delay
-                                  ``n - 248`` for ``n = w`` with ``R = w - 264``, bit-exact with no
-                                  fault, a read of a word with ``8 k - c < R`` faulted although the
-                                  word was written before the pause (``R = w - 24``)
-   ``test_power_ctrl``            ``R_k`` against the model for wake samples 0, 506, 507 and random
-   ``resume_schedule``            ones on both builds, ``record_en`` in every cycle, ``resume`` in the
-                                  tick cycle of period ``R_k``, never-waking slices unchanged,
-                                  back-to-back windows whose second window wakes early after a
-                                  nonzero ``R_k`` in the first, and the first window after reset, each
-                                  with ``wake_valid`` by slot 7 of period 241
-   ``test_power_ctrl``            the older window's last handover held by the testbench until
-   ``drain_across_pause``         20 periods after the newer window's stop at period 242: both
-                                  enables in every cycle, the resume of the newer window on time
-   ``test_power_ctrl``            reset in a slice's pause, enables low from the second reset cycle,
-   ``reset_while_paused``         resume points 0 after reset, trigger in the first cycle after it
-   ============================== ====================================================================
+   * - Test and case
+     - Checks
+   * - ``test_sample_buffer`` ``resume_point``
+     - resume at ``R`` in every phase ``R mod 8``: no write in periods
+       ``R`` to ``R + 6``, first word of every channel in its period,
+       write pointer bank and row of every word written, reads at delay
+       ``n - 248`` for ``n = w`` with ``R = w - 264``, bit-exact with no
+       fault, a read of a word with ``8 k - c < R`` faulted although the
+       word was written before the pause (``R = w - 24``)
+   * - ``test_power_ctrl`` ``resume_schedule``
+     - ``R_k`` against the model for wake samples 0, 506, 507 and random
+       ones on both builds, ``record_en`` in every cycle, ``resume`` in
+       the tick cycle of period ``R_k``, never-waking slices unchanged,
+       back-to-back windows whose second window wakes early after a
+       nonzero ``R_k`` in the first, and the first window after reset,
+       each with ``wake_valid`` by slot 7 of period 241
+   * - ``test_power_ctrl`` ``drain_across_pause``
+     - the older window's last handover held by the testbench until 20
+       periods after the newer window's stop at period 242: every slice
+       abandons the older window at the newer publish, no compute clock
+       runs while its slice is paused, both enables in every cycle, the
+       resume of the newer window on time
+   * - ``test_power_ctrl`` ``reset_while_paused``
+     - reset in a slice's pause, enables low from the second reset
+       cycle, resume points 0 after reset, trigger in the first cycle
+       after it
 
 The memory clocks are checked by the case ``ram_clock_gate`` of
 ``test_common``. It runs ``gmb_ram_1rw`` as a flop array (12 x 8), on one
@@ -484,7 +489,7 @@ slice of the second window for it.
 
 CI runs ``make lint``, ``make test``, ``make coverage``, ``make elab``,
 ``make test-four-state``, ``make mutants`` and ``make formal``. The mutant
-table holds 32 rows. A row passes when its test fails on the mutated copy,
+table holds 42 rows. A row passes when its test fails on the mutated copy,
 when its equivalence job under ``dv/mutants/equivalence`` proves the copy
 equal to the design, or when it is one of at most two rows waived in
 ``dv/mutants/waivers.tsv`` with a reason. Coverage is taken from the
@@ -499,12 +504,16 @@ outside CI.
 -----------------
 
 Two runs of ``.ci/run`` on clean clones took the times below, in seconds,
-on one machine with 8 cores. The first was held to 6 of its cores and ran
-alone, on the RTL and tests of this tree without ``test_disabled_trigger``,
-which was added after it. The second was held to 2 cores, on the same RTL
-and tests before the layout and netlist sign-off files were added, while
-other work ran on the other six. Lint, elaboration and the proofs run
-beside the tests, so their times overlap.
+on one machine with 8 cores. Both ran on an earlier tree, before the
+recording schedule and its tests, the memory clocks, the handover of lost
+transfers and the abandonment, the timing cuts and the ``buffer_faults``
+job, when the mutant table held 32 rows. They have not been measured again,
+so the counts of the table are not those of the present tree. The first
+run was held to 6 of its cores and ran alone, on that tree without
+``test_disabled_trigger``, which was added after it. The second was held to
+2 cores, on the same RTL and tests before the layout and netlist sign-off
+files were added, while other work ran on the other six. Lint, elaboration
+and the proofs run beside the tests, so their times overlap.
 
 .. table:: CI step times
 
@@ -529,24 +538,35 @@ end of the run. On 2 cores they start after the mutants.
 ===============
 
 ``make formal`` proves the three properties of the requirements with
-SymbiYosys, each on a harness of its own at reduced sizes, and each
-property is also bound into simulation as concurrent assertions. Every
+SymbiYosys in four jobs, at reduced sizes, and each property is also bound
+into simulation as concurrent assertions. Every
 proof is unbounded (k-induction with helper assertions proved alongside),
 so the depth of a job is the induction depth and not a limit on the
 behaviour covered. The harnesses, reduced sizes and helper assertions are
 described in Formal Proofs and Simulation Assertions.
 
-.. table:: Formal proofs
+.. list-table:: Formal proofs
+   :header-rows: 1
+   :widths: 50 15 35
 
-   ============================================================== ==================== ===============================================
-   Property                                                       Job                  Induction depth
-   ============================================================== ==================== ===============================================
-   No line reads a buffer word before it is written or after      ``buffer_reads``     10, the stages from a request to its bank read
-   it is overwritten
-   Each output sample holds exactly one contribution from every   ``cascade_sum``      4
-   issued channel-line
-   Every line of a transmit uses a single parameter record        ``record_binding``   2
-   ============================================================== ==================== ===============================================
+   * - Property
+     - Job
+     - Induction depth
+   * - No line reads a buffer word before it is written or after it is
+       overwritten
+     - ``buffer_reads``
+     - 10, the stages from a request to its bank read
+   * - A request that obeys V9 and V10 is not faulted, so the property
+       above cannot pass by faulting every read
+     - ``buffer_faults``
+     - 10, as ``buffer_reads``
+   * - Each output sample holds exactly one contribution from every issued
+       channel-line
+     - ``cascade_sum``
+     - 4
+   * - Every line of a transmit uses a single parameter record
+     - ``record_binding``
+     - 2
 
 Each job must end with a pass within 300 s. A failed, undecided or timed-out
 job fails ``make formal``.
