@@ -200,6 +200,10 @@ types are those of ``gmb_pkg``.
    ========================= ===== ========= ======================================================
    Port                      Dir   Width     Description
    ========================= ===== ========= ======================================================
+   ``i_clk``                 in    1         core clock, the memory clocks are gated from it
+   ``i_record_clk``          in    1         recording clock of the slice, write pointer
+   ``i_compute_clk``         in    1         compute clock of the slice, scheduler and windows
+   ``i_rst_n``               in    1         synchronous reset, active low
    ``i_tick``                in    1         period tick
    ``i_slot``                in    4         slot, 0 to 8
    ``i_window_start``        in    1         pulse with the tick of period 0, write pointer restart
@@ -208,6 +212,8 @@ types are those of ``gmb_pkg``.
    ``i_resume``              in    1         tick of period ``R_k``, write pointer placed at ``R_k``
    ``i_resume_sample``       in    15        ``R_k``, 0 when the slice does not pause, held from the
                                              wake publish and read in the cycle of ``i_wake``
+   ``i_abandon``             in    1         the slice abandons its open window, clears the
+                                             backlog, the lost run and the issue stage
    ``i_word_valid``          in    1         lane word, slot 8
    ``i_word_channel``        in    3         channel of the word
    ``i_word_index``          in    12        word index ``k`` (checked by assertion)
@@ -307,11 +313,11 @@ The concurrent assertions in the table below are compiled in simulation.
    ``a_read_address_range``          base bank below 3, base row below 22
    ``a_metadata_issued``             no issue metadata is overwritten before it leaves
    ``a_fault_with_transfer``         ``o_eng_fault`` is high only with ``o_eng_valid``
+   ``a_lost_one_window``             a lost transfer belongs to the window of the waiting run
+   ``a_abandon_between_issues``      no transfer is due in the cycle of an abandonment
    ``c_late_request``                cover: a request accepted after its slot
    ``c_backlog_used``                cover: a transfer enters the backlog
    ``c_backlog_overflow``            cover: a transfer finds the backlog full
-   ``a_lost_one_window``             a lost transfer belongs to the window of the waiting run
-   ``a_abandon_between_issues``      no transfer is due in the cycle of an abandonment
    ================================= ===============================================================
 
 7 Verification

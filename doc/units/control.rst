@@ -224,7 +224,8 @@ from the slot at the deadline, so it stays valid for the corrector after the
 slot is released. The status is cleared at the trigger. A missing beat or a
 window fault sets ``MISSING_SAMPLE`` or ``WINDOW_FAULT`` of the window that
 records. A tag mismatch sets ``TAG_ERROR`` of the window that the cascade
-node reports. A window is in flight from its trigger until the corrector's
+node reports, and an abandonment sets ``WINDOW_FAULT`` of the window named
+by ``abandon_id``, which no longer records by then. A window is in flight from its trigger until the corrector's
 ``o_window_done`` for it, or until its deadline when it is skipped.
 ``o_bank_busy[b]`` is high while a window in flight is bound to bank ``b``.
 
@@ -291,9 +292,10 @@ specification (Latest record read).
 
 ``gmb_top`` has one parameter, ``NUM_STREAMS``. Slice ``k`` takes stream
 ``k / 2`` and channels ``8 k`` to ``8 k + 7`` of the active bank. Node 0 of
-the cascade is the head and the last node feeds the corrector. The wake
-sample of every node is 0, because the power controller is not built in this
-release. The issued counts of the slices are summed by a registered adder
+the cascade is the head and the last node feeds the corrector. The power
+controller drives the clock enables, wake samples, resume points and
+abandonments of every slice and node (Power Controller and Slice Clocking).
+The issued counts of the slices are summed by a registered adder
 tree, one level per register, so ``ISSUED_LO`` trails the slices by
 ``1 + log2(NUM_SLICES)`` cycles. Read channels come from the sequencer and
 write channels from the output DMA.
@@ -329,13 +331,14 @@ Python models written from the interface and design specifications.
                                outstanding when the next prefetch starts
    ``test_window_ctrl.py``     trigger acceptance, overrun, held frame start, swap, frame
                                count, period index, deadline and descriptors over random
-                               triggers for 45,000 cycles, against a cycle model; the final
-                               status flag against done pulses, recording and reuse
+                               triggers for 45,000 cycles, against a cycle model, and the
+                               final status flag against done pulses, recording and reuse
    =========================== ===============================================================
 
 The following are not covered by these tests: counter saturation at
 0xFFFFFFFF, the carry into the high part of the issued counter, the window
-status bits and the slot release from the window control. Planted faults
+status set by an abandonment and the slot release from the window control.
+The abandonment status is checked by the top-level power tests only. Planted faults
 were applied to a copy of each module, outside the repository: four in
 ``gmb_regs``, three in ``gmb_sequencer`` and two in ``gmb_window_ctrl``,
 and each was caught by these tests. They are not rows of the mutant table.

@@ -414,7 +414,8 @@ run before, at +85 ps, and is now formed as two nibble products. Before the skid
 by 46 ps into the knot-read stage of the offset generator, and before the
 knot depth products were multiplied per knot, the position accumulator of
 the offset generator failed by 60 ps in ``make synth`` of the large build.
-Both builds were synthesized with this tree (Timing, section Builds).
+These figures were measured on an earlier tree and not again on the present
+sources (Timing at 360 MHz, section Builds).
 
 10 Interface readings
 =====================

@@ -23,7 +23,11 @@ the four engines and the accumulator of one slice. The engines and the
 accumulator run on the slice's compute clock (Design Specification, section
 Clocks). They hold no window state, so they need no wake input. Their
 pipelines are empty when the clock stops, because the clock runs until the
-accumulator has handed over the window's last partials.
+accumulator has handed over the window's last partials. When the slice
+abandons a window (Design Specification, section Wake schedule), the slice
+resets the valids of the engines and the accumulator with ``abandon``, in a
+cycle in which the compute clock still runs, so they are empty then as
+well.
 
 2 Line engine
 =============
@@ -165,17 +169,23 @@ listed below.
 
 .. table:: Assertions
 
-   ============================ ==============================================================
-   Assertion                    Property
-   ============================ ==============================================================
-   ``a_output_held``            an engine output or accumulator output under stop is held
-   ``a_idle_operands_held``     a transfer that is not issued leaves the multiplier operands
-   ``a_filter_range``           the filter sum gives ``|y| <= 10240``
-   ``a_issue_is_valid``         an issued token is a valid token
-   ``a_channel_order``          channels reach the accumulator 0 to 7 per sample
-   ``a_one_tag_per_sample``     the eight channels of a sample carry one tag
-   ``a_engines_in_lockstep``    the four engines agree on token, stop, tag, channel and issue
-   ============================ ==============================================================
+   ================================= ==============================================================
+   Assertion                         Property
+   ================================= ==============================================================
+   ``a_output_held``                 an engine output or accumulator output under stop is held
+   ``a_idle_operands_held``          a transfer that is not issued leaves the multiplier operands
+   ``a_filter_range``                the filter sum gives ``|y| <= 10240``
+   ``a_issue_is_valid``              an issued token is a valid token
+   ``a_channel_order``               channels reach the accumulator 0 to 7 per sample
+   ``a_one_tag_per_sample``          the eight channels of a sample carry one tag
+   ``a_engines_in_lockstep``         the four engines agree on token, stop, tag, channel and issue
+   ``a_record_quiet_when_stopped``   no lane word while the recording clock is stopped
+   ``a_compute_quiet_when_stopped``  no handover, issue count, fault event or bank read while the
+                                     compute clock is stopped
+   ``a_resume_with_clock``           a resume comes on a tick with the recording clock enabled
+   ``a_abandon_with_clock``          an abandonment comes with the compute clock on and no wake
+   ``a_wake_with_clock``             a wake comes with the compute clock on, for the newest window
+   ================================= ==============================================================
 
 7 Verification
 ==============

@@ -223,9 +223,10 @@ generator's unit test (Delay Generator, section Deadlines).
 3.3 Synthesis
 -------------
 
-``make synth SYNTH_TOP=gmb_offset_gen SYNTH_LIST=rtl/gmb_bf64.f`` meets the
+``make synth SYNTH_TOP=gmb_offset_gen SYNTH_LIST=rtl/gmb_bf64.f`` met the
 clock at the slow corner with a worst slack of +368 ps, on a sine product of
-the radicand stage Y2. The fraction that selects the partial products of
+the radicand stage Y2, in a run on an earlier tree that was not repeated on
+the present sources (Timing at 360 MHz, section Units). The fraction that selects the partial products of
 the slopes ``i2_low_r`` and ``i2_high_r`` drove a hundred gates, and its
 slew took a fifth of the cycle. It is copied per line and the copies are
 kept apart in synthesis, which took these endpoints of the unit alone from
@@ -234,8 +235,8 @@ kept apart in synthesis, which took these endpoints of the unit alone from
 and the recoder took a third of the cycle ahead of the adder. Each slope
 half is now the sum of the difference shifted by each fraction bit and gated
 by it. The sine of the radicand's piece products is likewise held in one
-copy per product. Neither path is among the five worst of either build
-(Timing, section Failing paths). The position accumulator ``n X`` that missed
+copy per product. Neither path was among the five worst of either build in
+the runs after these cuts (Timing at 360 MHz, section Failing paths). The position accumulator ``n X`` that missed
 the clock by 60 ps in the large build is gone: each job multiplies its own
 depth.
 

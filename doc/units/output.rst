@@ -52,7 +52,10 @@ queue head carries the same tag, adds the head's partial for the token's
 line, and pops the head with the line 3 token. A token whose sample the
 slice does not own passes unchanged. The owned range starts at the wake
 sample latched for window ``i_window_id`` at ``i_wake_valid``. A wake sample
-of ``NEVER_WAKE`` owns no sample. The partial for a token is selected by a
+of ``NEVER_WAKE`` owns no sample. On ``i_abandon`` the node drops its
+queued partials and sets the wake sample of window ``i_abandon_id`` to
+``NEVER_WAKE``, so the remaining tokens of that window pass unchanged. The
+partial for a token is selected by a
 local line count, which the assertion ``a_line_order`` ties to the token's
 line, and the value register loads for every offered token while the output
 is free, to keep the tag compare off its enable.
@@ -94,6 +97,8 @@ pass unchanged.
    ``i_length``             in    15           ``W``
    ``i_wake_sample``        in    15           first owned sample
    ``i_wake_valid``         in    1            loads ``i_wake_sample`` for window ``i_window_id``
+   ``i_abandon``            in    1            the slice abandons window ``i_abandon_id``
+   ``i_abandon_id``         in    2            window of the abandonment
    ``i_tick``               in    1            period tick
    ``o_tag_error_event``    out   1            mismatch pulse
    ``o_tag_error_window``   out   2            window of the mismatch
@@ -450,6 +455,12 @@ from Python models written from the specifications, never from the RTL.
                                                         their headers wait, each header with its own status
    ``test_cascade_corrector``                           three nodes and the corrector, three windows,
                                                         a skipped window, gain and saturation
+   ``test_cascade_corrector`` partials_ahead_of_chain   later nodes offer partials every cycle, ahead of
+                                                        the head's tokens, so their queues fill
+   ``test_cascade_corrector`` wake_of_own_window        the next window publishes while the first one's
+                                                        tail is in the chain, node 2 waking past every
+                                                        sample of the first, which still takes node 2's
+                                                        partials, no tag error
    ``test_cascade_corrector`` wake_and_pace             wake samples 37 and 130, a window no node owns,
                                                         tokens at four per period and never before their
                                                         pace, no corrector stop
@@ -489,7 +500,8 @@ overlap test follows the design specification only, and the test fails on a
 missing, extra or reordered record.
 
 The cascade test does not inject a tag mismatch, because the mismatch is an
-assertion failure. The limit of eight record contexts is reached only by
+assertion failure, and it holds ``abandon`` low, so the abandonment in the
+node is checked by the top-level power tests only. The limit of eight record contexts is reached only by
 ``stall_spans_window_reuse``, and tokens faster than four per period, which
 the cascade pacing excludes, are not tested. The overlap tests drive the
 corrector alone and do not run at the top level.
