@@ -200,13 +200,12 @@ corruption or hang.
        single clock does not model. It is checked in simulation by the
        sample buffer unit case ``resume_point`` in every phase ``R mod 8``.
    * - K52
-     - ``make pnr``, ``make equiv``, the netlist runs, ``make power`` and
-       ``make synth`` of ``gmb_bf128`` have not been run with the memory
-       clocks or the recording schedule, so the clock trees of the macros
-       after layout and the power of the gated RAMs are not measured.
-     - ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` was run on
-       these sources and met the clock with +106.5 ps (total negative 0).
-       Only its worst slack and path were read. The enables that are formed
+     - ``make pnr``, ``make equiv``, the netlist runs and ``make power``
+       have not been run with the memory clocks or the recording schedule,
+       so the clock trees of the macros after layout and the power of the
+       gated RAMs are not measured.
+     - ``make synth`` of both builds was run on these sources and met the
+       clock with more than 50 ps to spare (Timing at 360 MHz). The enables that are formed
        in the cycle of the access (bank enables, line FIFO read grant, table
        request decode) end at a clock-gate cell as well as at the macro
        pins.

@@ -96,16 +96,17 @@ The table below gives the two builds. Slacks are in ps.
    ============= ================================================== ========= ======= ======== ========== ====================================================
    ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      772,214   106.5        0         41 port ``i_axil_wstrb[0]`` to
                  SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``u_top.u_regs.u_ring.ring_base_lo_r``
-   ``gmb_bf128`` ``make synth``                                     1,492,342    76.6        0         76 corrector ``s3_x_high_r`` to ``s4_high_r``
+   ``gmb_bf128`` ``make synth``                                     1,495,880    78.8        0        106 corrector ``s3_x_low_r`` to ``s4_low_r``
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
 Both builds meet the clock with more than 50 ps to spare. The row of
 ``gmb_bf64`` was measured on the sources of this document before the read
 side of the buffer took the shared word split. The row of ``gmb_bf128`` was measured on
-the earlier tree, with the emit of the output DMA's input stage qualified
-by the stage valid (design review T2), and was not measured again. On that
-tree a run of ``gmb_bf64`` gave 64.5 ps (768,991 cells, placed estimate
-132 ps) on the same register port path, and neither build's report showed
+the sources of this document. On the earlier tree, before the recording
+schedule, the memory clocks and the recovery from lost transfers, a run of
+``gmb_bf64`` gave 64.5 ps (768,991 cells, placed estimate 132 ps) on the
+same register port path and ``gmb_bf128`` 76.6 ps (1,492,342 cells) on the
+corrector's ``s3_x_high_r`` to ``s4_high_r``, and neither build's report showed
 a path of the offset interpolator, the radicand, the line engine's weight
 product or the record check among its five worst.
 
