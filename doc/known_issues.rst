@@ -209,6 +209,23 @@ corruption or hang.
        in the cycle of the access (bank enables, line FIFO read grant, table
        request decode) end at a clock-gate cell as well as at the macro
        pins.
+   * - K56
+     - ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` misses
+       360 MHz on the current sources by 167.9 ps (total -879.4 ps, 771,731
+       cells). The failing endpoints are ``o_chain_value`` of the cascade
+       nodes of slices 3 and 2, from the node's skid flag through the
+       window-indexed wake sample, the ownership compare and the select of
+       the 27-bit add, which synthesis merged into the adder's operand, and
+       the register port path from ``i_axil_awaddr`` to
+       ``u_regs.u_ring.ring_base_lo_r`` (-59.6 ps). ``gmb_bf128`` meets with
+       +78.8 ps (``make synth``).
+     - The best figure is +106.5 ps, from the same target just before the
+       read side of the buffer took the shared word split, with every unit
+       on the failing paths unchanged. The node's ownership compare became
+       window-indexed with the abandonment of held windows, and the margin
+       of that path moves by over 270 ps between runs. It must be cut in
+       the RTL, for example by forming the ownership of a token before it
+       reaches the node's add.
    * - K53
      - A window whose samples were not due under a stop can still fault
        after a long stop. The chain carries the older window's remaining

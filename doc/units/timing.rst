@@ -94,14 +94,22 @@ The table below gives the two builds. Slacks are in ps.
    Build         Make target                                        Cells     Worst   Total    Placed     Worst path
                                                                               slack   negative estimate
    ============= ================================================== ========= ======= ======== ========== ====================================================
-   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      772,214   106.5        0         41 port ``i_axil_wstrb[0]`` to
-                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``u_top.u_regs.u_ring.ring_base_lo_r``
+   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      771,731  -167.9   -879.4          6 cascade node ``skid_valid_r`` to
+                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``o_chain_value``, slice 3
    ``gmb_bf128`` ``make synth``                                     1,495,880    78.8        0        106 corrector ``s3_x_low_r`` to ``s4_low_r``
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
-Both builds meet the clock with more than 50 ps to spare. The row of
-``gmb_bf64`` was measured on the sources of this document before the read
-side of the buffer took the shared word split. The row of ``gmb_bf128`` was measured on
+The large build meets the clock with more than 50 ps to spare, and the
+small build misses it (K56). The row of ``gmb_bf64`` was measured on the
+sources of this document. A run of the same target just before the read
+side of the buffer took the shared word split, with the cascade node and
+every unit on the failing path unchanged, gave +106.5 ps (772,214 cells,
+placed estimate 41 ps) with its worst path from the register port
+``i_axil_wstrb[0]`` to ``u_regs.u_ring.ring_base_lo_r``, and its estimate
+of the placed design already named the same cascade node path as the
+latest. The path runs from the node's skid flag through the window-indexed
+wake sample and the ownership compare into the select of the 27-bit add,
+which synthesis merged into the adder's operand. The row of ``gmb_bf128`` was measured on
 the sources of this document. On the earlier tree, before the recording
 schedule, the memory clocks and the recovery from lost transfers, a run of
 ``gmb_bf64`` gave 64.5 ps (768,991 cells, placed estimate 132 ps) on the
@@ -191,7 +199,10 @@ The paths below came out under 50 ps in a build and were cut in the RTL
 without a change of any pipeline depth. The table gives the slack before the
 cut in ``make synth`` and in ``make synth-margin``, whose 50 ps of extra
 uncertainty take 50 ps off the slack of a given netlist, and the worst slack
-of the build in section 3, below which no path of the build lies.
+of the build in section 3, below which no path of the build lies. For the
+small build, whose last run misses the clock (K56), the column names the
+known issue instead, and none of its rows is among that run's failing
+endpoints.
 
 .. table:: Paths cut for the 50 ps margin
 
@@ -199,9 +210,9 @@ of the build in section 3, below which no path of the build lies.
    Build         Path                                                          Before,    Before,    Now
                                                                                synth      margin
    ============= ============================================================= ========== ========== =========
-   ``gmb_bf64``  offset interpolator, ``i1_fraction_r`` to ``i2_low_r``        -16.6      -3.2       106.5
-   ``gmb_bf64``  radicand, ``y1_sine_r`` to ``y2_product_middle_r``            not run    -35.9      106.5
-   ``gmb_bf64``  line engine, ``filter_weight_r`` to ``scale_product_r``       19.9       18.7       106.5
+   ``gmb_bf64``  offset interpolator, ``i1_fraction_r`` to ``i2_low_r``        -16.6      -3.2       K56  
+   ``gmb_bf64``  radicand, ``y1_sine_r`` to ``y2_product_middle_r``            not run    -35.9      K56  
+   ``gmb_bf64``  line engine, ``filter_weight_r`` to ``scale_product_r``       19.9       18.7       K56  
    ``gmb_bf128`` line engine, ``filter_weight_r`` to ``scale_product_r``       not run    32.0       76.6
    ``gmb_bf128`` sequencer ``state_r`` to record check ``xm_valid_r``          31.6       over 32.0  76.6
    ============= ============================================================= ========== ========== =========
@@ -241,7 +252,7 @@ section 3, below which no path of it lies.
    ==================== ============================================================= ========= =========
    ``gmb_bf128``        offset generator, knot position accumulator                   -60       76.6
    ``gmb_bf128``        port ``i_axil_awaddr`` to the channel table of the banks      -44       76.6
-   ``gmb_bf64``         read scheduler, ``e_base_r`` to ``f_quotient_r``              -41       106.5
+   ``gmb_bf64``         read scheduler, ``e_base_r`` to ``f_quotient_r``              -41       K56  
    ``gmb_slice``        offset generator, ``y1_sine_r`` to ``y2_product_low_r``       -125      85.4
    ``gmb_output_dma``   port ``i_ring_slot_shift`` to ``ctx_page_r``                  -180      220
    ``gmb_sequencer``    port ``i_tx_index`` to ``want_valid_r`` and ``drop_r``        -208      157
