@@ -489,7 +489,11 @@ slice of the second window for it.
 
 CI runs ``make lint``, ``make test``, ``make coverage``, ``make elab``,
 ``make test-four-state``, ``make mutants`` and ``make formal``. The mutant
-table holds 42 rows. A row passes when its test fails on the mutated copy,
+table holds 42 rows. Rows M041 to M050 were drawn from the lines that the
+recording schedule, the memory clocks, the recovery from lost transfers and
+the timing cuts added or changed (``make mutants-draw N=10 SINCE=<revision>``).
+M041 is killed by the case ``abandon_marks_own_window`` of
+``test_window_ctrl``, and M043 and M046 survive (known issue K57). A row passes when its test fails on the mutated copy,
 when its equivalence job under ``dv/mutants/equivalence`` proves the copy
 equal to the design, or when it is one of at most two rows waived in
 ``dv/mutants/waivers.tsv`` with a reason. Coverage is taken from the

@@ -345,6 +345,55 @@ async def status_held_until_reuse(dut):
 
 
 @cocotb.test()
+async def abandon_marks_own_window(dut):
+    """Window A (identifier 0) records and B (identifier 1) is accepted. An
+    abandonment of A while B records sets WINDOW_FAULT in A's status only,
+    and one of B then sets it in B's status only."""
+    await reset(dut)
+    await FallingEdge(dut.i_clk)
+    cocotb.start_soon(time_base(dut))
+    dut.i_enable.value = 1
+    dut.i_bind_valid.value = 1
+    dut.i_bind_ready.value = 1
+    fault = 1 << 1
+
+    async def trigger(tx_index):
+        while int(dut.o_recording.value):
+            await FallingEdge(dut.i_clk)
+        dut.i_trig_tx_index.value = tx_index
+        dut.i_trig_valid.value = 1
+        await Timer(1, unit="ns")
+        assert int(dut.o_accept.value), f"trigger {tx_index} not accepted"
+        await FallingEdge(dut.i_clk)
+        dut.i_trig_valid.value = 0
+        return int(dut.o_window_id.value)
+
+    async def abandon(window_id):
+        dut.i_abandon_id.value = window_id
+        dut.i_abandon_event.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_abandon_event.value = 0
+        await FallingEdge(dut.i_clk)
+
+    assert await trigger(0) == 0
+    assert await trigger(1) == 1
+    await ClockCycles(dut.i_clk, 100 * PERIOD, rising=False)
+    assert int(dut.o_status[0].value) == 0 and int(dut.o_status[1].value) == 0, "status set before any event"
+
+    await abandon(0)
+    assert int(dut.o_status[0].value) == fault, f"A's status {int(dut.o_status[0].value):#x} after its abandonment"
+    for other in (1, 2, 3):
+        assert int(dut.o_status[other].value) == 0, (
+            f"status of identifier {other} {int(dut.o_status[other].value):#x} after A's abandonment")
+
+    await abandon(1)
+    assert int(dut.o_status[1].value) == fault, f"B's status {int(dut.o_status[1].value):#x} after its abandonment"
+    for other in (2, 3):
+        assert int(dut.o_status[other].value) == 0, (
+            f"status of identifier {other} {int(dut.o_status[other].value):#x} after B's abandonment")
+
+
+@cocotb.test()
 async def events_quiet_in_reset(dut):
     """No event, pulse or valid output is high in reset or before any trigger."""
     events = ["o_accept", "o_swap", "o_overrun", "o_deadline", "o_release",
@@ -377,6 +426,7 @@ def runner():
     )
 
 
-@pytest.mark.parametrize("testcase", ["timeline", "status_held_until_reuse", "events_quiet_in_reset"])
+@pytest.mark.parametrize("testcase", ["timeline", "status_held_until_reuse", "abandon_marks_own_window",
+                                      "events_quiet_in_reset"])
 def test_window_ctrl(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_window_ctrl", testcase=testcase)
