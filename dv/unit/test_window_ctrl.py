@@ -264,6 +264,19 @@ async def time_base(dut):
         slot = (slot + 1) % PERIOD
 
 
+async def trigger(dut, tx_index):
+    """Trigger once the newest window has stopped recording; the identifier of the accepted window."""
+    while int(dut.o_recording.value):
+        await FallingEdge(dut.i_clk)
+    dut.i_trig_tx_index.value = tx_index
+    dut.i_trig_valid.value = 1
+    await Timer(1, unit="ns")
+    assert int(dut.o_accept.value), f"trigger {tx_index} not accepted"
+    await FallingEdge(dut.i_clk)
+    dut.i_trig_valid.value = 0
+    return int(dut.o_window_id.value)
+
+
 @cocotb.test()
 async def status_held_until_reuse(dut):
     """Window A (identifier 0, W = 256) leaves the corrector with a window
@@ -285,22 +298,11 @@ async def status_held_until_reuse(dut):
         await FallingEdge(dut.i_clk)
         getattr(dut, name).value = 0
 
-    async def trigger(tx_index):
-        while int(dut.o_recording.value):
-            await FallingEdge(dut.i_clk)
-        dut.i_trig_tx_index.value = tx_index
-        dut.i_trig_valid.value = 1
-        await Timer(1, unit="ns")
-        assert int(dut.o_accept.value), f"trigger {tx_index} not accepted"
-        await FallingEdge(dut.i_clk)
-        dut.i_trig_valid.value = 0
-        return int(dut.o_window_id.value)
-
     # Window A records with a fault, then B starts and A's last token leaves
-    assert await trigger(0) == 0
+    assert await trigger(dut, 0) == 0
     await ClockCycles(dut.i_clk, 100 * PERIOD, rising=False)
     await pulse("i_fault_event")
-    assert await trigger(1) == 1
+    assert await trigger(dut, 1) == 1
     await ClockCycles(dut.i_clk, 20 * PERIOD, rising=False)
     dut.i_window_done_id.value = 0
     await pulse("i_window_done")
@@ -322,11 +324,11 @@ async def status_held_until_reuse(dut):
 
     # B, C and D leave in turn, each during its successor
     for tx_index, done_id in ((2, 1), (3, 2)):
-        assert await trigger(tx_index) == done_id + 1
+        assert await trigger(dut, tx_index) == done_id + 1
         await ClockCycles(dut.i_clk, 20 * PERIOD, rising=False)
         dut.i_window_done_id.value = done_id
         await pulse("i_window_done")
-    window_id = await trigger(4)
+    window_id = await trigger(dut, 4)
     assert window_id == 0, "E does not reuse identifier 0"
     await watcher
     dut._log.info(f"A final for {final_cycle} cycles before E's acceptance")
@@ -357,17 +359,6 @@ async def abandon_marks_own_window(dut):
     dut.i_bind_ready.value = 1
     fault = 1 << 1
 
-    async def trigger(tx_index):
-        while int(dut.o_recording.value):
-            await FallingEdge(dut.i_clk)
-        dut.i_trig_tx_index.value = tx_index
-        dut.i_trig_valid.value = 1
-        await Timer(1, unit="ns")
-        assert int(dut.o_accept.value), f"trigger {tx_index} not accepted"
-        await FallingEdge(dut.i_clk)
-        dut.i_trig_valid.value = 0
-        return int(dut.o_window_id.value)
-
     async def abandon(window_id):
         dut.i_abandon_id.value = window_id
         dut.i_abandon_event.value = 1
@@ -375,8 +366,8 @@ async def abandon_marks_own_window(dut):
         dut.i_abandon_event.value = 0
         await FallingEdge(dut.i_clk)
 
-    assert await trigger(0) == 0
-    assert await trigger(1) == 1
+    assert await trigger(dut, 0) == 0
+    assert await trigger(dut, 1) == 1
     await ClockCycles(dut.i_clk, 100 * PERIOD, rising=False)
     assert int(dut.o_status[0].value) == 0 and int(dut.o_status[1].value) == 0, "status set before any event"
 
