@@ -232,11 +232,10 @@ corruption or hang.
        +78.8 ps (``make synth``).
      - The best figure is +106.5 ps, from the same target just before the
        read side of the buffer took the shared word split, with every unit
-       on the failing paths unchanged. The node's ownership compare became
-       window-indexed with the abandonment of held windows, and the margin
-       of that path moves by over 270 ps between runs. It must be cut in
-       the RTL, for example by forming the ownership of a token before it
-       reaches the node's add.
+       on the failing paths unchanged, where the estimate of the placed design
+       already named the same node path. The path's margin moves by over
+       270 ps between runs. It must be cut in the RTL, for example by
+       forming the ownership of a token before it reaches the node's add.
    * - K53
      - A window whose samples were not due under a stop can still fault
        after a long stop. The chain carries the older window's remaining
