@@ -507,36 +507,30 @@ outside CI.
 6.1 CI step times
 -----------------
 
-Two runs of ``.ci/run`` on clean clones took the times below, in seconds,
-on one machine with 8 cores. Both ran on an earlier tree, before the
-recording schedule and its tests, the memory clocks, the handover of lost
-transfers and the abandonment, the timing cuts and the ``buffer_faults``
-job, when the mutant table held 32 rows. They have not been measured again,
-so the counts of the table are not those of the present tree. The first
-run was held to 6 of its cores and ran alone, on that tree without
-``test_disabled_trigger``, which was added after it. The second was held to
-2 cores, on the same RTL and tests before the layout and netlist sign-off
-files were added, while other work ran on the other six. Lint, elaboration
-and the proofs run beside the tests, so their times overlap.
+A run of ``.ci/run`` on a clean clone of the present RTL and tests took
+the times below, in seconds, on all 8 cores of one machine, while other
+work ran beside it. The two earlier runs, on a tree before the recording
+schedule, the memory clocks, the recovery from lost transfers and the
+timing cuts, took 1,400 s held to 6 cores and 3,873 s held to 2 cores. The
+present tree has not been run on 2 cores. Lint, elaboration and the proofs
+run beside the tests, so their times overlap, and the proofs' step is timed
+to the end of the run.
 
-.. table:: CI step times
+.. table:: CI step times, 8 cores
 
-   ========================= ========== ========== ================================================
-   Step                      6 cores    2 cores    Result
-   ========================= ========== ========== ================================================
-   ``make test``             965        2,424      213 tests passed
-   ``make coverage``         5          7          99.4 % of lines, 99.2 % of branches of ``rtl/``,
-                                                   every cover point hit
-   ``make lint``             970        2,431      passed (beside the tests)
-   ``make elab``             970        2,431      passed (beside the tests)
-   ``make test-four-state``  74         125        wrapper tests and both top-level runs pass
-   ``make mutants``          353        1,211      27 killed, 4 proved equivalent, 1 waived
-   ``make formal``           1,397      103        3 proofs passed, 36 to 89 s each on 6 cores
-   Whole run                 1,400      3,873
-   ========================= ========== ========== ================================================
-
-On 6 cores the proofs start with the tests and their step is timed to the
-end of the run. On 2 cores they start after the mutants.
+   ========================= ======= ==================================================================
+   Step                      Seconds Result
+   ========================= ======= ==================================================================
+   ``make test``             1,076   287 tests passed
+   ``make coverage``         7       passed, 99.5 % of lines and 99.3 % of branches of ``rtl/`` in the
+                                     same tree's ``make coverage``, every cover point hit
+   ``make lint``             1,083   passed (beside the tests)
+   ``make elab``             1,083   passed (beside the tests)
+   ``make test-four-state``  89      wrapper tests and both top-level runs pass
+   ``make mutants``          371     35 killed, 4 proved equivalent, 1 waived, 2 survivors listed (K57)
+   ``make formal``           1,543   4 proofs passed, 60 to 146 s each
+   Whole run                 1,550
+   ========================= ======= ==================================================================
 
 7 Formal proofs
 ===============
