@@ -10,7 +10,8 @@ from tb.monitors import DelayMonitor
 from tb.power_monitor import runs_text
 from tb.scenario import FRAME_TABLE_BASE, TopRun
 from test_top import finish_run, lanes_for, make_bank
-from test_top_power import accept_cycle, gated_record, publish, schedule_of, start_gated, tick0_cycle, transmit
+from test_top_power import (accept_cycle, first_cycle_access, gated_record, publish, schedule_of, start_gated,
+                            tick0_cycle, transmit)
 
 BUILD = "gmb_bf64"
 PERIOD = regs.CYCLES_PER_PERIOD
@@ -432,39 +433,7 @@ async def resume_reset(dut):
         tb.cover["C23 reset while a slice is paused"] += 1
 
     # First cycle after reset: write, read and trigger
-    timeline.stop_streams()
-    await tb.cycles(4)
-    seen = {}
-
-    def release():
-        dut.rst_n.value = 1
-        dut.s_axil_awvalid.value = 1
-        dut.s_axil_awaddr.value = regs.IRQ_ENABLE
-        dut.s_axil_awprot.value = 0
-        dut.s_axil_wvalid.value = 1
-        dut.s_axil_wdata.value = 0x21
-        dut.s_axil_wstrb.value = 0xF
-        dut.s_axil_arvalid.value = 1
-        dut.s_axil_araddr.value = regs.ID
-        dut.s_axil_arprot.value = 0
-
-    def sample():
-        for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready"):
-            seen[name] = int(getattr(dut, name).value)
-        for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid"):
-            getattr(dut, name).value = 0
-
-    timeline.start_streams(delay=3)
-    released = timeline.origin
-    timeline.actions[0] = release
-    timeline.actions[1] = sample
-    timeline.schedule_trigger(0, 1, True)
-    await tb.cycles(12)
-    tb.check(seen and all(value == 1 for value in seen.values()), f"readies in the first cycle: {seen}")
-    response = await tb.axil.write_if.b_channel.recv()
-    tb.check(int(response.bresp) == 0, f"first-cycle write answered {int(response.bresp)}")
-    response = await tb.axil.read_if.r_channel.recv()
-    tb.check(int(response.rdata) == regs.ID_VALUE, f"first-cycle read of ID gave 0x{int(response.rdata):x}")
+    released = await first_cycle_access(tb, 0x21)
     transmits = await tb.read(regs.CNT_TRANSMITS)
     tb.check(transmits == 0, f"CNT_TRANSMITS {transmits} after the trigger in the first cycle after reset")
 
