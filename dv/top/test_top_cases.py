@@ -59,31 +59,6 @@ def aligned_trigger(tb, earliest, offset):
     return PERIOD * beat + offset, beat
 
 
-class ReadBeats:
-    """Cycles of the last beat of every record read on the memory port."""
-
-    def __init__(self, tb):
-        self.tb = tb
-        self.last_beats = []
-        self._task = cocotb.start_soon(self._run())
-
-    async def _run(self):
-        dut = self.tb.dut
-        edge = RisingEdge(dut.clk)
-        settle = ReadOnly()
-        while True:
-            await edge
-            await settle
-            if dut.rst_n.value != 1 or not dut.m_axi_rvalid.value.is_resolvable:
-                continue
-            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rlast.value):
-                self.last_beats.append(self.tb.timeline.cycle)
-
-    def first_from(self, cycle):
-        later = [beat for beat in self.last_beats if beat >= cycle]
-        return later[0] if later else None
-
-
 class ComputeStarts:
     """Cycles in which each slice's compute-clock enable rises, watched on its edges.
 
@@ -285,7 +260,7 @@ async def record_inside_deadline(dut):
     for record in records:
         tb.memory.load(bank.frame_table + regs.RECORD_BYTES * record.tx_index, record.to_bytes())
     await run.enable()
-    beats = ReadBeats(tb)
+    bursts = RecordBursts(tb)
     outcomes = {}
     late_count = 0
 
@@ -309,7 +284,7 @@ async def record_inside_deadline(dut):
         fetch = "late" if late > late_count else "ok"
         late_count = late
         window = model_window(run, record.tx_index, number == 0, record, lanes, cycle, first, fetch)
-        last_beat = beats.first_from(window.origin + deadline - margin)
+        last_beat = bursts.first_from(window.origin + deadline - margin)
         window.margin = margin
         window.beat_margin = None if last_beat is None else window.origin + deadline - last_beat
         outcomes.setdefault(margin, []).append((fetch, window.beat_margin))
@@ -700,6 +675,12 @@ class RecordBursts:
                 queue[0]["error"] |= int(dut.m_axi_rresp.value) != 0
                 if int(dut.m_axi_rlast.value):
                     queue.pop(0)["last_beat"] = cycle
+
+    def first_from(self, cycle):
+        """Earliest last beat of any burst in or after ``cycle``, or None."""
+        later = [burst["last_beat"] for burst in self.bursts
+                 if burst["last_beat"] is not None and burst["last_beat"] >= cycle]
+        return min(later, default=None)
 
     def find(self, address, after):
         """Position of the first burst at ``address`` presented in or after ``after``, or None."""
