@@ -19,12 +19,13 @@ solver picks freely, so that the proof covers every object of its kind.
 Sequence properties are tracked by harness registers and checked with
 immediate assertions, because the proof front end takes no sequences.
 
-Every job is an unbounded proof by k-induction with the Yices solver,
-except the two buffer jobs, which use Bitwuzla. Helper assertions in each
-harness (named ``inv_*``) hold the induction to reachable states and are
-proved together with the property, so they weaken nothing. The depth of
-each job is the number of steps that its induction needs with these
-helpers, not a bound on the behaviour covered.
+Every job except ``cascade_sum`` is an unbounded proof by k-induction with
+the Yices solver, or with Bitwuzla in the two buffer jobs. Helper assertions
+in each harness (named ``inv_*``) hold the induction to reachable states and
+are proved together with the property, so they weaken nothing. The depth of
+each of these jobs is the number of steps that its induction needs with
+these helpers, not a bound on the behaviour covered. ``cascade_sum`` is a
+bounded run, and its depth is the bound (section 3.3).
 
 .. table:: Proof jobs
 
@@ -33,7 +34,7 @@ helpers, not a bound on the behaviour covered.
    ============================ ============================ ================================================ =======
    ``formal/buffer_reads``      ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``     10
    ``formal/buffer_faults``     ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``     10
-   ``formal/cascade_sum``       ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``   4
+   ``formal/cascade_sum``       ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``   16
    ``formal/record_binding``    ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``            2
    ============================ ============================ ================================================ =======
 
@@ -199,54 +200,155 @@ split of the read scheduler needs its full digit width.
 3.1 Property
 ------------
 
-Each output sample holds exactly one contribution from every issued
-channel-line. The solver picks a window, a slice, a channel and a sample.
-The issued contribution of that channel-line is one and every other issued
-contribution is zero, while contributions that are not issued carry any
-value. Every line value of the window that leaves the last node must then
-be one exactly where the watched channel-line was issued and zero
-elsewhere. The harness also checks that the watched sample leaves once per
-line, that it leaves only after the watched contribution was handed over
-when the slice owns the sample, and that no node reports a tag error.
+Each output sample of a window that is not abandoned holds exactly one
+contribution from every issued channel-line. The solver picks a window, a
+slice, a channel and a sample. The issued contribution of that channel-line
+is one and every other issued contribution is zero, while contributions
+that are not issued carry any value. Every line value of the window that
+leaves the last node must then be one exactly where the watched
+channel-line was issued and zero elsewhere, and every line value of any
+other window must be zero. The assertions are listed in the next table.
+
+.. table:: Assertions of ``cascade_sum``
+
+   ============================== ==================================================================
+   Assertion                      Requirement
+   ============================== ==================================================================
+   ``a_sum_exact``                a token of the watched window, unless the watched slice abandoned
+                                  it, carries exactly the watched contribution of its line
+   ``a_abandoned_at_most_once``   a token of the watched window that the watched slice abandoned
+                                  carries zero or the watched contribution
+   ``a_no_later_partial``         a token of an abandoned window other than the watched one
+                                  carries zero, so it holds no partial of a later window
+   ``a_other_window_zero``        a token of any other window carries zero
+   ``a_token_once``               each line of the watched sample leaves once
+   ``a_contribution_first``       a watched token leaves only after the watched contribution was
+                                  handed over, where the slice owns the sample and kept the window
+   ``a_every_line_out``           every line of the watched sample has left when its window ends
+   ``a_no_tag_error``             no node reports a tag error
+   ``a_body_passes_abandoned``    a token of a window that the body node abandoned, offered with
+                                  the node's input register empty and its output free, leaves in
+                                  the next cycle
+   ``a_head_sends_abandoned``     from the cycle after the next record pulse, the head sends a
+                                  token of the window it abandoned in every cycle in which its
+                                  output is free, up to the last one
+   ============================== ==================================================================
+
+A window that only the other slice abandoned is still checked with
+``a_sum_exact``, because the watched slice handed over all of its partials.
+The last two assertions are the rule of the Design Specification, section
+Summation cascade, that no token of an abandoned window waits for a partial
+that will not come. Without them a node that kept owning an abandoned
+window would only hang, which no value check sees.
 
 3.2 Harness
 -----------
 
-Two slice accumulators feed a head node and a body node. The engines of
-each slice hand over every channel of the slice for each sample from the
-slice's wake sample to the end of the window, with free valid timing and
-free stops at the tail. The window control is modelled: a record may arrive
-while the last window still has tokens in the chain, but at most one window
-waits at the head and window identifiers are not reused while in the chain.
-The wake samples are published with the record, and the pacing tick of the
-head is a free input. Partials of a window start only after the previous
-window has left the chain, as the 272-period lag guarantees. Windows are up
-to four samples long.
+Two slice accumulators feed a head node and a body node. The harness binds
+to the ports of the nodes only and reads none of their internal signals, so
+it runs unchanged on any node with the same ports and behaviour. The
+engines of each slice hand over every channel of the slice for each sample
+from the slice's wake sample to the end of the window, with free valid
+timing and free stops at the tail. The pacing tick of the head is a free
+input. Windows are up to four samples long.
 
-3.3 Induction invariants
+The window control is modelled. A record may arrive while the last window
+still has tokens in the chain, but at most one window waits at the head and
+window identifiers are not reused while in the chain. The record and the
+wake samples of a window are published in the same cycle, one cycle after
+the publish is decided. A slice's partials may start in the cycle after the
+publish, so a newer window's partials can queue behind an older window's
+tokens, as they can after a long stop.
+
+A slice is open from the publish of its window until its accumulator has
+handed over the partial of the window's last sample. The abandonment
+follows the rule of the Design Specification, section Wake schedule. A
+slice that is open in the cycle in which a publish is decided abandons its
+window there, which is the cycle before ``wake_valid``. Its abandonment
+pulse goes to its own node with the identifier of its open window, and the
+engines and the accumulator of the slice are cleared as by a reset in the
+same cycle. Because the publish time is free, an abandonment can fall at
+any point of a window, with the slice's partials anywhere between the
+engines and the node queue. It never falls while the slice holds a partial
+of the newer window, because that window is not yet published. The
+identifier is free in cycles without an abandonment.
+
+3.3 Bound
+---------
+
+The job is a bounded run of 16 steps from reset with the bounded model
+checker of ABC and CaDiCaL. Every assertion of section 3.1 holds in every
+trace of that length. The run took 45 s of processor time
+(``make formal``, section 5), and each further step costs about twice as
+much as the one before.
+
+The harness reads no internal signal of the nodes, so it has no helpers on
+their queues, wake samples, token source or skid register. Without them
+k-induction of depth 8 failed in its induction step (at
+``a_contribution_first``). An unbounded run with ABC's property-directed
+reachability, outside ``make formal`` and on the same sources, proved
+``a_body_passes_abandoned``, ``a_every_line_out`` and ``a_token_once`` but
+had decided none of the other seven assertions when it was stopped at a
+limit of 60 minutes of wall-clock time. The bound is therefore the result
+of this job (known issue K68).
+
+The covers of the harness show that the bound holds the whole abandonment
+case. They are reached by the ``reach`` task of the job in the steps listed
+in the next table. An abandonment never meets a queued partial of the newer
+window, because the slice holds nothing of that window before its publish.
+The two ``c_abandon_later_queued`` covers therefore take the later cycle in
+which a token of the abandoned window passes a node that already holds a
+partial of the newer window.
+
+.. table:: Covers of ``cascade_sum`` (``reach`` task)
+
+   ================================= ========================================================== ======
+   Cover                             State reached                                              Step
+   ================================= ========================================================== ======
+   ``c_abandon_head``                the head node abandons a window                            3
+   ``c_abandon_body``                the body node abandons a window                            3
+   ``c_watched_body``                the watched contribution of the body slice leaves          7
+   ``c_watched_head``                the watched contribution of the head slice leaves          8
+   ``c_abandon_later_queued_head``   a token of the abandoned window passes the head node       9
+                                     after a partial of the newer window has entered it
+   ``c_abandon_later_queued_body``   the same at the body node                                  9
+   ``c_watched_after_abandon``       the watched contribution of the newer window leaves        10
+                                     after the older window was abandoned
+   ================================= ========================================================== ======
+
+The cover run is not part of ``make formal``. It took about 20 s of processor
+time and runs, once ``make formal`` has written the reduced package, as
+
+``GMB_FORMAL_PACKAGES=$PWD/build/formal/packages sby -f -d build/formal/cascade_sum_reach formal/cascade_sum.sby reach``
+
+3.4 Deliberate test bugs
 ------------------------
 
-Every partial and token in flight is tied to its tag. A partial of slice
-``k`` (in the accumulator, its queue or the node queue) holds 1 on a line
-exactly when its tag is the watched sample, ``k`` is the watched slice and
-the watched contribution has been handed over on that line, and 0
-otherwise. A token at the output of node ``k`` holds the same with the
-slice at or below ``k``. The other helpers state the order:
+The test bugs below are deliberate and are applied to copies of
+``gmb_cascade_node.sv`` in the build folder, never to the product. Each
+copy was run in place of the node with the bounded task of the job, and
+every one fails it. The results are listed in the next table.
 
-* the tokens in the output and skid registers and the token source follow
-  one another in sample, line and window order, and the older window
-  comes first;
-* the partials of slice ``k`` run in order from the first owned sample
-  whose token has not passed node ``k``, and their number equals the
-  samples handed over by the slice minus those consumed;
-* the line count of a node equals the line of its next token when the
-  sample is owned, and the partial of that sample is still queued after
-  its first line;
-* an engine waits while the older window is in the chain, and starts from
-  its wake sample;
-* the watched contribution has been handed over exactly when its engine
-  has passed it, and a line of the watched sample has left the chain
-  exactly when the oldest token is past it.
+.. table:: Deliberate test bugs in copies of the cascade node
+
+   ================================================== ============================== ======
+   Fault                                              First failing assertion        Step
+   ================================================== ============================== ======
+   abandonment does not drop the queued partials      ``a_no_tag_error``             12
+   abandonment does not set the window's wake sample  ``a_head_sends_abandoned``     6
+   to ``NEVER_WAKE``
+   the partial of line 0 is added to every line       ``a_abandoned_at_most_once``   9
+   wake sample not set, and the queue head compared   ``a_head_sends_abandoned``     6
+   by sample only
+   ================================================== ============================== ======
+
+The value assertions alone do not catch the wake fault. With a copy of the
+harness in which ``a_no_tag_error`` and the two progress assertions are
+covers, that node passes the bound, because its tokens of the abandoned
+window wait for partials that never come and the chain hangs. With the same
+harness copy, the node with both faults fails ``a_no_later_partial`` in
+step 10, where a token of the abandoned window takes the newer window's
+partial of the same sample.
 
 4 One record per transmit
 =========================
@@ -378,19 +480,30 @@ build, reached the limit in its induction step. With the helper,
 ``make formal FORMAL_JOBS=buffer_reads FORMAL_AT_ONCE=1`` passed in 233 s
 (159 s of processor time).
 
-No run of the present jobs is recorded in this document. Every run above
-predates at least one later change to a harness or to a unit under proof:
-the clock-gate wrapper of the memory clocks read in both buffer jobs,
-``i_resume`` tied low in the buffer harness, the abandonment in
-``gmb_cascade_node`` and ``gmb_window_ctrl`` (tied low in ``cascade_sum``),
-and the resume-point check and the shared word split of the read
-scheduler. A release must run ``make formal`` on the sources that ship.
+The cascade job with the abandonment was run on its own with
+``make formal FORMAL_JOBS=cascade_sum FORMAL_AT_ONCE=1``. An earlier run of
+the same harness at a load average of about 24 took 123 s of wall-clock
+time and 48 s of processor time.
 
-Every helper assertion is proved, so each job shows its property for all
-reachable states of its harness at the reduced sizes of section 1. A copy of
-the cascade node that adds the partial of line 0 to every line fails the
-induction of ``cascade_sum`` (``inv_token_value``), so that job does not
-pass for that fault. The base case at depth 4 does not reach that trace. A
+.. table:: Cascade proof result (``make formal``, cascade job only)
+
+   ======================= ================= ================ ================= ===========
+   Job                     Result            Wall clock (s)   Processor (s)     Limit (s)
+   ======================= ================= ================ ================= ===========
+   ``cascade_sum``         passed, 16 steps  48               45                300
+   ======================= ================= ================ ================= ===========
+
+Apart from this cascade run, no run of the present jobs is recorded in this
+document. Every other run above predates at least one later change to a
+harness or to a unit under proof: the clock-gate wrapper of the memory
+clocks read in both buffer jobs, ``i_resume`` tied low in the buffer
+harness, the abandonment in ``gmb_window_ctrl``, and the resume-point check
+and the shared word split of the read scheduler. A release must run
+``make formal`` on the sources that ship.
+
+Every helper assertion is proved, so each job by k-induction shows its
+property for all reachable states of its harness at the reduced sizes of
+section 1. The test bugs of the cascade job are listed in section 3.4. A
 copy of the sequencer in which a bound slot can match a new trigger fails
 the induction of ``record_binding`` (``inv_release``), and a bounded run of
 that copy (with the data registers started at zero) reaches in step 24 a
@@ -400,9 +513,8 @@ Separate cover runs (``mode cover`` with the same harnesses, not part of
 ``make formal``) show that the watched objects reach the states that the
 properties check. The record harness reached a watched window in flight in
 step 15 and its slot release in step 16, with the data registers of the
-units started at zero to shorten the run. The summation harness reached a
-token that carries the watched contribution of the body slice in step 8 and
-of the head slice in step 9.
+units started at zero to shorten the run. The cover run of the summation
+harness is given in section 3.3.
 
 6 Simulation assertions
 =======================
