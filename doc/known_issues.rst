@@ -255,11 +255,33 @@ corruption or hang.
        the DMA, so only a faster drain of lost transfers (a whole sample per
        cycle) would shorten the lag, and it is not built.
    * - K54
-     - The abandonment is not covered by a proof. ``cascade_sum`` ties the
-       abandonment low, and the buffer proofs tie it low as well. The
-       18-cycle stop of review finding L2, which ends before the window's
-       last slot, has no test of its own.
+     - The buffer proofs tie the abandonment low. ``cascade_sum`` leaves it
+       free within the rule of the specification, but only within its bound
+       of 16 steps (K68). The 18-cycle stop of review finding L2, which ends
+       before the window's last slot, has no test of its own.
      - The simulation checkers (the bound sum-node checker and the
        assertions of the read scheduler, the node and the power controller)
        follow the abandonment in the top-level tests. The L2 bound was
        checked by the review's own cycle model only.
+   * - K68
+     - ``cascade_sum`` is a bounded run of 16 steps from reset, not an
+       unbounded proof. The bound holds the abandonment case up to a
+       newer window's watched output (step 10), but two full windows of
+       four samples do not fit in it (a cover run did not reach them in
+       19 steps).
+     - The harness binds to the ports of the cascade node only, so that it
+       holds for any node with the same behaviour. Without helpers on the
+       node's internal registers, k-induction of depth 8 failed in its
+       induction step. An unbounded run with ABC's property-directed
+       reachability proved three of the ten assertions and was stopped
+       after 60 minutes with seven undecided. Each further step of the
+       bounded run costs about twice the processor time of the one before
+       (16 steps took 45 s in ``make formal``).
+   * - K69
+     - The progress assertions of ``cascade_sum`` for an abandoned window
+       (``a_body_passes_abandoned``, ``a_head_sends_abandoned``) have no
+       concurrent counterpart in the bound simulation checkers.
+     - A node that keeps owning an abandoned window hangs the chain, which
+       the value checks of ``gmb_fv_sum_node.sv`` do not see. In simulation
+       only the cycle watchdog of a top-level case that abandons a window
+       would stop it.
