@@ -538,9 +538,10 @@ to the end of the run.
 ``make formal`` proves the three properties of the requirements with
 SymbiYosys in four jobs, at reduced sizes, and each property is also bound
 into simulation as concurrent assertions. Every
-proof is unbounded (k-induction with helper assertions proved alongside),
-so the depth of a job is the induction depth and not a limit on the
-behaviour covered. The harnesses, reduced sizes and helper assertions are
+proof except ``cascade_sum`` is unbounded (k-induction with helper
+assertions proved alongside), so the depth of such a job is the induction
+depth and not a limit on the behaviour covered. ``cascade_sum`` is a bounded
+run of 16 steps from reset (known issue K68). The harnesses, reduced sizes and helper assertions are
 described in Formal Proofs and Simulation Assertions.
 
 .. list-table:: Formal proofs
@@ -561,7 +562,7 @@ described in Formal Proofs and Simulation Assertions.
    * - Each output sample holds exactly one contribution from every issued
        channel-line
      - ``cascade_sum``
-     - 4
+     - bound of 16 steps, not an induction
    * - Every line of a transmit uses a single parameter record
      - ``record_binding``
      - 2
