@@ -12,7 +12,7 @@ from tb import regs, top_build
 from tb.env import Testbench
 from tb.power_monitor import PowerMonitor, runs_text
 from tb.scenario import TopRun
-from tb.stop_monitor import read_bits
+from tb.stop_monitor import StopMonitor, read_bits
 from test_top import finish_run, lanes_for, make_bank
 
 BUILD = "gmb_bf64"
@@ -756,7 +756,239 @@ async def stop_over_windows(dut):
 
 
 # ============================================================================
-# 7 Figures
+# 7 Short stops
+# ============================================================================
+
+SHORT_STOP_WINDOW = 512
+SHORT_STOP_CYCLES = 18
+
+# Period of each window's handover stop, counted from its period 0: one
+# that ends long before the last slot, none, one that ends two periods
+# before it, and one over the last handover.
+SHORT_STOP_PERIODS = (772, None, 780, SHORT_STOP_WINDOW + model.READ_LAG)
+
+# A stop of the line engines of at most nine cycles puts at most eight
+# transfers into the backlog and loses none (design specification, section
+# Internal interfaces).
+BACKLOG_STOP = 9
+
+
+def engine_held(stops, slices):
+    """Cycles so far in which each slice's line engines held a transfer of its read scheduler."""
+    return list(stops.runs["engine"].held[:slices])
+
+
+async def run_held_window(tb, run, window, hold_start, slices):
+    """Run one window, with the handover stop of the held slice high for
+    SHORT_STOP_CYCLES cycles from hold_start unless it is None. Returns the
+    last held handover cycle of every slice, None where none was held."""
+    if hold_start is not None:
+        actions = tb.timeline.actions
+        actions[hold_start - window.origin] = lambda: setattr(tb.dut.hold_handover_stop, "value",
+                                                              1 << HELD_SLICE)
+        actions[hold_start + SHORT_STOP_CYCLES - window.origin] = lambda: setattr(tb.dut.hold_handover_stop,
+                                                                                  "value", 0)
+    last_stop = [None] * slices
+    watcher = cocotb.start_soon(watch_stops(tb, slices, last_stop))
+    await publish(tb, run, window)
+    watcher.cancel()
+    return last_stop
+
+
+def backlog_bound(tb, window, power, k, held, hold_start):
+    """Most channel samples of slice k that can wait in its backlog or be lost.
+
+    Each cycle in which the line engines hold a transfer puts at most one
+    into the backlog, so a slice held for at most BACKLOG_STOP cycles keeps
+    at most that many, and eight at most. A longer stop can lose every later
+    channel sample, counted from a period before the hold.
+    """
+    if held <= BACKLOG_STOP:
+        return min(held, 8)
+    return 8 + sum(1 for n in range(power.wake[k], power.length) for c in range(8)
+                   if slice_slot_cycle(tb, window, n, c) >= hold_start - 9)
+
+
+def fault_bound(tb, window, power, held, hold_start):
+    """Most window faults of a stop that loses nothing. A channel sample
+    faults only when it leaves the backlog after its slot. The backlog holds
+    at most held[k] transfers and drains one per period once the stop ends,
+    so only channel samples with a nonzero weight due from the hold to
+    held[k] + 2 periods after its end can fault."""
+    if hold_start is None:
+        return 0
+    tick0 = tick0_cycle(tb, window)
+    first = (hold_start - tick0) // regs.CYCLES_PER_PERIOD
+    hold_periods = -(-SHORT_STOP_CYCLES // regs.CYCLES_PER_PERIOD)
+    weights = window.result.weights
+    total = 0
+    for k, cycles in enumerate(held):
+        if not cycles or not power.slices[k].awake:
+            continue
+        last = first + hold_periods + cycles + 2
+        for n in range(max(power.wake[k], first - model.READ_LAG), min(power.length, last - model.READ_LAG + 1)):
+            total += int(np.count_nonzero(weights[8 * k:8 * k + 8, n]))
+    return total
+
+
+def check_stop_bound(tb, monitor, window, power, last_stop, held, hold_start):
+    """Compute-clock end of every woken slice against the stop bound: r is the
+    later of the cycle after the slice's last held handover and slot 8 of
+    period W + 271, and the clock is low from cycle r + N + 9. Returns the
+    end, last hold, N and the cycle after the last slot of each woken slice."""
+    after_slot = slice_slot_cycle(tb, window, power.length - 1, 7) + 1
+    ends = {}
+    for k, item in enumerate(power.slices):
+        if not item.awake:
+            continue
+        where = f"tx {window.tx_index} slice {k}"
+        runs = monitor.runs_from("compute", k, accept_cycle(window), window.published)
+        if not tb.check(len(runs) == 1 and runs[0][1] is not None,
+                        f"{where}: compute clock runs {runs_text(runs)}, one closed run expected"):
+            continue
+        end = runs[0][1]
+        waiting = backlog_bound(tb, window, power, k, held[k], hold_start)
+        h = last_stop[k]
+        r = after_slot if h is None else max(h + 1, after_slot)
+        bound = r + waiting + HANDOVER_LATENCY
+        tb.check(end <= bound, f"{where}: compute clock on until cycle {end}, bound {bound} from r = {r} "
+                               f"(last hold {h}, last slot {after_slot - 1}) and N = {waiting}")
+        tb.dut._log.info("%s: last hold in cycle %s, last slot %d, line engines held %d cycles, compute clock on "
+                         "until %d, bound %d", where, h, after_slot - 1, held[k], end, bound)
+        ends[k] = (end, h, waiting, after_slot)
+    return ends
+
+
+@cocotb.test()
+async def short_stop_before_last_slot(dut):
+    """Four windows of W = 512, each triggered 64 cycles after the last
+    record of the one before. The handover stop of slice 3 is held for 18
+    cycles from slot 0 of period 772 of the first window, not at all in the
+    second, from slot 0 of period 780 of the third, and from slot 0 of
+    period W + 272 of the fourth, over its last handover. Of the four
+    samples that the node and accumulator queues of a slice hold, two lie
+    behind the handover, so each hold that ends before the last slot stops
+    slice 3's line engines for one to nine cycles. Transfers then wait in
+    the backlog and none is lost. Those that leave it after their slot are
+    window faults, so CNT_WIN_FAULT grows by at least one and at most the
+    channel samples with a nonzero weight due while the backlog can hold
+    them, every line carries WINDOW_FAULT, and ISSUED grows by at most the
+    model's count. The second and fourth windows stop no line engine and
+    are bit-exact, with no fault and ISSUED equal to the model's count.
+    Every woken slice's compute clock stops in the cycle of its last
+    handover, no later than r + N + 8, with r the later of the cycle after
+    its last held handover and slot 8 of period W + 271 and N at most the
+    cycles its line engines held. In the second window it stops after slot
+    5 of period W + 272. Slice 3 runs past a bound taken from its last hold
+    alone in the first and third windows, past slot 5 of period W + 272 in
+    the third, whose backlog still holds transfers at the last slot, and
+    past a bound taken from the last slot alone in the fourth."""
+    length = SHORT_STOP_WINDOW
+    bank = make_bank(64, length, tx_per_frame=4, pitch=64)
+    records = [gated_record(0, 16), gated_record(1, 24, degrees=-15), gated_record(2, 16, degrees=5),
+               gated_record(3, 16, degrees=-5)]
+    tb, run, monitor = await start_gated(dut, bank, records)
+    stops = StopMonitor.attach(tb)
+    if stops is None:
+        tb.finish()
+    timeline = tb.timeline
+    slices = run.build.slices
+
+    # Windows, each with its own stop
+    windows, powers, holds, last_stops, held, faults, issued = [], [], [], [], [], [], []
+    before = engine_held(stops, slices)
+    issued_before = await tb.read_issued()
+    faults_before = await tb.read(regs.CNT_WIN_FAULT)
+    for index, (record, period) in enumerate(zip(records, SHORT_STOP_PERIODS)):
+        cycle = None if index == 0 else run.trigger_cycle(timeline.stream_cycle() + 64)
+        window = transmit(run, index, index == 0, record, lanes_for(run, bank, record, 81 + index), cycle=cycle)
+        power = schedule_of(window, run.build)
+        tb.check(power.slices[HELD_SLICE].awake,
+                 f"model: slice {HELD_SLICE} wakes at {power.wake[HELD_SLICE]} in tx {index}")
+        hold_start = None if period is None else tick0_cycle(tb, window) + regs.CYCLES_PER_PERIOD * period
+        last_stops.append(await run_held_window(tb, run, window, hold_start, slices))
+        after = engine_held(stops, slices)
+        held.append([late - early for early, late in zip(before, after)])
+        before = after
+        count = await tb.read(regs.CNT_WIN_FAULT)
+        faults.append(count - faults_before)
+        faults_before = count
+        count = await tb.read_issued()
+        issued.append(count - issued_before)
+        issued_before = count
+        windows.append(window)
+        powers.append(power)
+        holds.append(hold_start)
+
+    # Faults, records and ISSUED of each window
+    for window, power, hold_start, cycles, count, grown in zip(windows, powers, holds, held, faults, issued):
+        where = f"tx {window.tx_index}"
+        stopped = hold_start is not None and hold_start + SHORT_STOP_CYCLES <= slice_slot_cycle(
+            tb, window, length - 1, 7)
+        if stopped:
+            others = [value for k, value in enumerate(cycles) if k != HELD_SLICE]
+            tb.check(0 < cycles[HELD_SLICE] <= BACKLOG_STOP and not any(others),
+                     f"{where}: line engines held {cycles} cycles per slice, 1 to {BACKLOG_STOP} expected on "
+                     f"slice {HELD_SLICE} alone")
+            most = fault_bound(tb, window, power, cycles, hold_start)
+            tb.check(1 <= count <= most, f"{where}: CNT_WIN_FAULT {count}, expected 1 to {most}")
+            check_faulted(tb, run, window)
+            tb.check(grown <= window.issued, f"{where}: ISSUED grew by {grown}, model without fault {window.issued}")
+        else:
+            tb.check(not any(cycles), f"{where}: line engines held {cycles} cycles per slice, none expected")
+            tb.check(count == 0, f"{where}: CNT_WIN_FAULT {count}, none expected")
+            checked = run.check_records(windows=[window])
+            tb.check(checked == len(window.records), f"{checked} records of {where} compared")
+            tb.check(grown == window.issued, f"{where}: ISSUED grew by {grown}, model {window.issued}")
+        tb.dut._log.info("%s: line engines held %s cycles per slice, %d window faults, ISSUED grew by %d of %d",
+                         where, cycles, count, grown, window.issued)
+    sticky = await tb.read(regs.STICKY_ERR)
+    tb.check(sticky == regs.STICKY_WINDOW_FAULT, f"STICKY_ERR 0x{sticky:x}, window fault alone expected")
+    status = await tb.check_irq_level()
+    want = regs.IRQ_RECORD_DONE | regs.IRQ_FAULT
+    tb.check(status & regs.IRQ_ALL == want, f"IRQ_STATUS 0x{status:x}, expected 0x{want:x}")
+    run.block.counters["issued"] = issued_before
+    await run.check_counters(extra={regs.CNT_WIN_FAULT: faults_before})
+
+    # Compute clocks against the stop bound
+    ends = [check_stop_bound(tb, monitor, window, power, last_stop, cycles, hold_start)
+            for window, power, last_stop, cycles, hold_start in zip(windows, powers, last_stops, held, holds)]
+    for index in (0, 2):
+        if HELD_SLICE not in ends[index]:
+            continue
+        end, h, waiting, after_slot = ends[index][HELD_SLICE]
+        where = f"tx {index} slice {HELD_SLICE}"
+        hold_end = holds[index] + SHORT_STOP_CYCLES
+        if not tb.check(h is not None and holds[index] <= h < hold_end < after_slot - 1,
+                        f"{where}: last hold in cycle {h}, stop from {holds[index]} to {hold_end - 1}, last "
+                        f"slot {after_slot - 1}"):
+            continue
+        hold_only = h + 1 + waiting + HANDOVER_LATENCY
+        tb.check(end > hold_only, f"{where}: compute clock on until cycle {end}, within {hold_only} from the "
+                                  f"last hold alone")
+    unstopped = [tick0_cycle(tb, window) + regs.CYCLES_PER_PERIOD * (length + model.READ_LAG) + 5
+                 for window in windows]
+    for k, (end, _, _, _) in ends[1].items():
+        tb.check(end == unstopped[1], f"tx 1 slice {k}: compute clock on until cycle {end}, slot 5 of period "
+                                      f"W + 272 is {unstopped[1]}")
+    if HELD_SLICE in ends[2]:
+        end = ends[2][HELD_SLICE][0]
+        tb.check(end > unstopped[2], f"tx 2 slice {HELD_SLICE}: compute clock on until cycle {end}, not past "
+                                     f"slot 5 of period W + 272 ({unstopped[2]})")
+    if HELD_SLICE in ends[3]:
+        end, h, waiting, after_slot = ends[3][HELD_SLICE]
+        tb.check(h is not None and h >= after_slot,
+                 f"tx 3 slice {HELD_SLICE}: last hold in cycle {h}, not after the last slot {after_slot - 1}")
+        slot_only = after_slot + waiting + HANDOVER_LATENCY
+        tb.check(end > slot_only, f"tx 3 slice {HELD_SLICE}: compute clock on until cycle {end}, within "
+                                  f"{slot_only} from the last slot alone")
+
+    check_power(tb, run, monitor)
+    tb.finish()
+
+
+# ============================================================================
+# 8 Figures
 # ============================================================================
 
 
@@ -848,6 +1080,7 @@ PLAN = {
     "test_power_lost_transfer": ["lost_transfer_recovery"],
     "test_power_abandon": ["abandon_after_stop"],
     "test_power_stop_over_windows": ["stop_over_windows"],
+    "test_power_short_stop": ["short_stop_before_last_slot"],
 }
 
 top_build.add_plan_tests(globals(), PLAN, BUILD)
