@@ -351,8 +351,10 @@ specification and the other two in the RTL.
      - ``r`` is the later of the cycle after the last hold and the cycle
        after the slot of the window's last channel sample (section Wake
        schedule).
-     - The bound of ``test_power_lost_transfer`` starts after the last
-       slot. The 18-cycle case has no test of its own (known issue K54).
+     - Top-level ``test_power_short_stop``, with the 18-cycle stop from
+       slot 0 of period 772, from slot 0 of period 780 and over the last
+       handover. The bound of ``test_power_lost_transfer`` starts after the
+       last slot.
    * - L3
      - The issued-operation count after a loss was not specified. A lost
        transfer has a nonzero weight but leaves with weight zero.

@@ -257,9 +257,12 @@ corruption or hang.
    * - K54
      - The abandonment is not covered by a proof. ``cascade_sum`` ties the
        abandonment low, and the buffer proofs tie it low as well. The
-       18-cycle stop of review finding L2, which ends before the window's
-       last slot, has no test of its own.
+       compute-clock bound of review finding L2 is checked in simulation
+       only.
      - The simulation checkers (the bound sum-node checker and the
        assertions of the read scheduler, the node and the power controller)
-       follow the abandonment in the top-level tests. The L2 bound was
-       checked by the review's own cycle model only.
+       follow the abandonment in the top-level tests.
+       ``test_power_short_stop`` checks the L2 bound for every woken slice
+       after 18-cycle stops that end before the last slot, one of them with
+       transfers still in the backlog there, and after one over the last
+       handover.
