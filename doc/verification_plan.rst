@@ -195,11 +195,13 @@ issued-operation count.
    ``test_power_large``              one gated transmit on ``gmb_bf128``, with its figures
    ``test_power_lost_transfer``      a handover stop held at slice 3's cascade node over the last 12 samples: faults counted, compute clocks stopped within the bound after the last stop, the next window bit-exact
    ``test_power_abandon``            three windows of 512, the stop held from sample 196 to the first window's last slot: slice 3 abandons it at the next publish, its clock stops there, no tag error, the later two windows bit-exact with their issued counts
+   ``test_power_short_stop``         four windows of 512, 18-cycle stops from period 772, from period 780 and over the last slot: compute clocks stopped within the bound from the later of the last hold and the last slot, faults counted in the stopped windows, the clean windows bit-exact
    ``test_power_stop_over_windows``  five windows of 256, the stop held over the first two: no slice holds two windows, every compute run ends with a last handover or an abandonment, later windows bit-exact or flagged, the last one bit-exact
    ================================= ===================================================================
 
-The stops of ``test_power_lost_transfer``, ``test_power_abandon`` and
-``test_power_stop_over_windows`` are test stimuli. The testbench
+The stops of ``test_power_lost_transfer``, ``test_power_abandon``,
+``test_power_short_stop`` and ``test_power_stop_over_windows`` are test
+stimuli. The testbench
 forces the node's ``o_acc_stop`` high, so the node, the slice and the power
 controller all see it, and the chain stops behind that node. The first
 window is checked for its fault count, its ``WINDOW_FAULT`` status and its
