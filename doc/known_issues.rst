@@ -192,13 +192,6 @@ corruption or hang.
      - The test runs W = 4,096 to bound its run time. Closer figures need
        longer windows (see the verification plan, Tests), and -248 itself is
        not reachable at a first issued sample (K8).
-   * - K49
-     - The proof ``buffer_reads`` does not cover the placement of the
-       sample buffer's write pointer at a resume. Its harness runs the
-       pointer on one clock through the pause and ties ``i_resume`` low.
-     - The placement needs a stopped recording clock, which the proof's
-       single clock does not model. It is checked in simulation by the
-       sample buffer unit case ``resume_point`` in every phase ``R mod 8``.
    * - K52
      - ``make pnr``, ``make equiv``, the netlist runs and ``make power``
        have not been run with the memory clocks or the recording schedule,

@@ -576,8 +576,9 @@ to the window's end) and writes the words of periods 0 to 241 and from
 whose request is not faulted, and a second assertion, proved by the job
 ``buffer_faults`` on the same harness, requires that no request that obeys
 V9 and V10 is faulted when ``R`` is 0 or ``w - 264``. The
-write pointer runs on the harness clock through the pause, so its placement
-at the resume is not proved (known issue K49). It is checked in simulation
-by the unit case ``resume_point``. The simulation checker
+harness stops the recording clock through the pause and gives the
+``resume`` pulse at the tick of period ``R``, so the placement of the write
+pointer at the resume is proved as well. The unit case ``resume_point``
+checks it in simulation. The simulation checker
 ``gmb_fv_bind_buffer.sv`` takes ``R`` and ``w`` at the wake and runs in every
 top-level test and in the sample buffer unit test.

@@ -13,15 +13,17 @@ module gmb_fv_buffer_reads
     input logic                i_request_go,
     input weight_t             i_weight,
     input delay_int_t          i_lowest,
-    input logic          [3:0] i_offset       [NUM_LINES],
+    input logic          [3:0] i_offset        [NUM_LINES],
     input logic          [2:0] i_watch_channel,
     input logic          [4:0] i_watch_row,
     input logic          [1:0] i_watch_bank,
-    input logic          [2:0] i_active       [        2],
+    input logic          [2:0] i_active        [        2],
     input sample_index_t       i_wake_choice,
     input sample_index_t       i_resume_choice,
     input sample_index_t       i_wake_other,
-    input sample_index_t       i_resume_other
+    input sample_index_t       i_resume_other,
+    input logic                i_resume,
+    input logic                i_record_idle_en
 );
 
   localparam int CHANNEL_WIDTH = $clog2(CHANNELS_PER_SLICE);
@@ -146,8 +148,9 @@ module gmb_fv_buffer_reads
 
   // The slice wakes at the tick of period w + WAKE_PERIOD. Delay requests
   // start after the wake at sample w, as the delay generator starts from it.
-  // The wake and resume ports are free outside the wake cycle, because the
-  // scheduler may read them only there.
+  // The wake port is free outside the wake cycle, because the scheduler may
+  // read it only there. The resume port holds R from period WAKE_PERIOD on,
+  // as the published samples do, and is free before it.
   logic          wake;
   logic          awake_r;
   logic          window_awake_r;
@@ -157,7 +160,8 @@ module gmb_fv_buffer_reads
   assign wake = running_r && tick && !window_awake_r &&
       period_r == PERIOD_WIDTH'(wake_sample_r) + PERIOD_WIDTH'(WAKE_PERIOD);
   assign port_wake_sample = wake ? wake_sample_r : i_wake_other;
-  assign port_resume_sample = wake ? resume_sample_r : i_resume_other;
+  assign port_resume_sample = (running_r && period_r >= PERIOD_WIDTH'(WAKE_PERIOD)) ?
+      resume_sample_r : i_resume_other;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -172,6 +176,40 @@ module gmb_fv_buffer_reads
       end
     end
   end
+
+  // ==========================================================================
+  // Recording clock
+  // ==========================================================================
+
+  // The clock runs through recording but for the pause of a slice with a
+  // resume point, periods WAKE_PERIOD to R - 1, and is free outside
+  // recording. The resume pulse marks the tick of period R.
+  logic recording;
+  logic paused;
+  logic resume_due;
+  logic record_en;
+  logic record_clk;
+
+  assign recording = running_r && period_r < PERIOD_WIDTH'(length_r) + PERIOD_WIDTH'(READ_LAG);
+  assign paused = recording && resume_sample_r != '0 &&
+      period_r >= PERIOD_WIDTH'(WAKE_PERIOD) && period_r < PERIOD_WIDTH'(resume_sample_r);
+  assign resume_due = recording && tick && resume_sample_r != '0 &&
+      period_r == PERIOD_WIDTH'(resume_sample_r);
+  assign record_en = window_start || (recording ? !paused : i_record_idle_en);
+
+  always_comb begin
+    assume (i_resume == resume_due);
+  end
+
+  // The proof steps every register on one clock, so the flops behind this
+  // gate are made enable flops of i_clk before the proof
+  // (gmb_fv_clock_enable.tcl). They hold while record_en is low.
+  gmb_clock_gate u_record_gate (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n),
+      .i_en   (record_en),
+      .o_gclk (record_clk)
+  );
 
   // ==========================================================================
   // Lane writes
@@ -301,16 +339,13 @@ module gmb_fv_buffer_reads
   // Sample buffer
   // ==========================================================================
 
-  // The write pointer runs through the pause, so it is never placed by a
-  // resume and its port is tied low. The free resume port would otherwise
-  // place it at any time.
   gmb_sample_buffer dut (
       .i_clk           (i_clk),
-      .i_record_clk    (i_clk),
+      .i_record_clk    (record_clk),
       .i_compute_clk   (i_clk),
       .i_wake          (wake),
       .i_wake_sample   (port_wake_sample),
-      .i_resume        (1'b0),
+      .i_resume        (i_resume),
       .i_resume_sample (port_resume_sample),
       .i_abandon       (1'b0),
       .i_rst_n         (rst_n),
@@ -527,6 +562,11 @@ module gmb_fv_buffer_reads
   // from the harness period. Ring position and counts are kept here as
   // counters, so that no invariant needs a divide.
   localparam int COUNT_WIDTH = PERIOD_WIDTH + 2;
+  localparam int PAUSE_WORD = WAKE_PERIOD / SAMPLES_PER_WORD;
+  localparam logic [2:0] PAUSE_PHASE = 3'(WAKE_PERIOD % SAMPLES_PER_WORD);
+  localparam logic [1:0] PAUSE_BANK = 2'(PAUSE_WORD % NUM_BANKS);
+  localparam logic [4:0] PAUSE_ROW = 5'((PAUSE_WORD / NUM_BANKS) % ROWS_PER_CHANNEL);
+  localparam int PLACE_SLOTS = 3;
 
   logic [ COUNT_WIDTH-1:0] written_periods;
   logic [ COUNT_WIDTH-1:0] first_word;
@@ -543,6 +583,9 @@ module gmb_fv_buffer_reads
   logic [             1:0] ring_bank_r;
   logic [             4:0] ring_row_r;
   logic [PERIOD_WIDTH-1:0] ring_turns_r;
+  logic                    resume_period;
+  logic                    pointer_paused;
+  logic                    pointer_tracks;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n || window_start) begin
@@ -589,6 +632,13 @@ module gmb_fv_buffer_reads
         (resume_sample_r == '0 || top_period < COUNT_WIDTH'(WAKE_PERIOD) ||
          top_period >= COUNT_WIDTH'(resume_sample_r) + COUNT_WIDTH'(SAMPLES_PER_WORD - 1));
     counting = running_r && period_r != '1;
+
+    // The pointer holds the place of period WAKE_PERIOD through the pause
+    // and is placed in the third cycle of period R.
+    resume_period = resume_sample_r != '0 && period_r == PERIOD_WIDTH'(resume_sample_r);
+    pointer_paused = paused || (recording && resume_period && slot_r < SLOT_WIDTH'(PLACE_SLOTS));
+    pointer_tracks = recording && !pointer_paused;
+
     accept_sample = period_r - PERIOD_WIDTH'(ACCEPT_LAG);
     if (period_r >= PERIOD_WIDTH'(ACCEPT_LAG + (2 ** (PERIOD_WIDTH - 1)) - 1)) begin
       accept_sample = PERIOD_WIDTH'((2 ** (PERIOD_WIDTH - 1)) - 1);
@@ -638,11 +688,22 @@ module gmb_fv_buffer_reads
             ring_turns_r < PERIOD_WIDTH'(256));
       end
       if (counting) begin
+        inv_ring_words : assert (ring_words == COUNT_WIDTH'(period_r >> 3));
+      end
+      if (pointer_tracks) begin
         inv_write_phase : assert (dut.group_phase_r == period_r[2:0]);
         inv_write_bank : assert (dut.write_bank_r == ring_bank_r);
         inv_write_row : assert (dut.write_row_r == ring_row_r);
-        inv_ring_words : assert (ring_words == COUNT_WIDTH'(period_r >> 3));
       end
+      if (pointer_paused) begin
+        inv_pause_place :
+        assert (dut.group_phase_r == PAUSE_PHASE && dut.write_bank_r == PAUSE_BANK &&
+            dut.write_row_r == PAUSE_ROW);
+      end
+      inv_digits_stage :
+      assert (dut.digits_valid_r == (recording && resume_period && slot_r == SLOT_WIDTH'(1)));
+      inv_place_stage :
+      assert (dut.place_valid_r == (recording && resume_period && slot_r == SLOT_WIDTH'(2)));
       if (watch_written_r) begin
         inv_watch_channel : assert (watch_channel_r == watch_channel);
       end

@@ -118,15 +118,19 @@ lane writes nothing in periods 242 to ``R + 6`` when ``R`` is nonzero, as in
 the Design Specification, section Recording schedule, and the read
 scheduler gets the same ``R`` at the wake. ``R`` is not tied to ``w``, so a
 lane that resumes after the reads need its words is covered, as is the case
-``R = w - 264``. The wake and resume ports carry free values outside the
-wake cycle, because the scheduler may read them only there. Two
-channels, picked by the solver, carry weights and all others carry zero.
+``R = w - 264``. The wake port carries free values outside the wake
+cycle, because the scheduler may read it only there. The resume port holds
+``R`` from period 242 on, as the published resume point does, and is free
+before it. Two channels, picked by the solver, carry weights and all
+others carry zero.
 The watched address is a free bank, channel and row, and the harness keeps
 the identity of the last word written there. The banks are cut out, so read
 data is free and only addresses are checked. The read scheduler is read
 with the three modules that it instantiates.
 
-.. list-table:: Rules assumed for a weighted request
+The rules in the next table limit the free choices of the harness.
+
+.. list-table:: Rules assumed by the buffer harness
    :header-rows: 1
    :widths: 67 33
 
@@ -146,28 +150,45 @@ with the three modules that it instantiates.
      - wake schedule
    * - ``R`` zero or from 243 to ``W + 271``
      - recording schedule
+   * - recording clock stopped in periods 242 to ``R - 1`` when ``R`` is
+       nonzero, running at every other cycle of recording, free outside it
+     - recording schedule
+   * - ``resume`` high exactly in the tick cycle of period ``R`` when ``R``
+       is nonzero
+     - recording schedule
+   * - ``resume_sample`` holds ``R`` from period 242 on
+     - power controller interface
 
 The step of at most one sample per sample is not assumed, so the proof
 also covers a base that jumps. The read engine stop is held low in the
-harness, so the backlog path is not part of this proof. Both clocks of the
-buffer are the harness clock, so the write pointer keeps counting through
-a pause and stands at the resume point when the lane writes again. The
-placement of the pointer at the resume, which the recording clock needs
-once it stops, is not part of this proof, and the harness ties
-``i_resume`` low. The sample buffer unit case ``resume_point`` checks the
-placement in simulation. Windows follow one another with
-their own wake samples and resume points, so a word of an earlier window
-that the current one did not overwrite can be read.
-The memory clocks of the banks come through a stand-in for the clock-gate
-cell (``formal/gmb_fv_clock_cell.sv``), and the proof steps every register
-on one clock, so the gating of the memory clocks is not part of this proof.
+harness, so the backlog path is not part of this proof. Windows follow one
+another with their own wake samples and resume points, so a word of an
+earlier window that the current one did not overwrite can be read.
+
+The recording clock of the buffer comes from the clock-gate wrapper
+(``gmb_clock_gate``) with a stand-in for the clock-gate cell
+(``formal/gmb_fv_clock_cell.sv``). The proof steps every register on one
+clock and accepts no derived clock, so before the proof every flop on the
+recording clock is moved to the harness clock as an enable flop whose
+enable is that of the gate (``formal/gmb_fv_clock_enable.tcl``). These
+flops hold their value in a cycle where the enable is low, as behind the
+real gate. The write pointer therefore stops after its step in slot 8 of
+period 241 and is placed by the ``resume`` pulse, and its placement is part
+of this proof. Every window of the harness wakes, so the stop of a slice
+that never wakes is not covered.
+The compute clock of the buffer is the harness clock, and the memory
+clocks of the banks come through the same stand-in cell without the enable
+model, so the gating of the compute and memory clocks is not part of this
+proof. The ingress lane is modelled by the harness writes and is not part
+of the proof.
 
 2.3 Induction invariants
 ------------------------
 
 Helper assertions tie the scheduler period, the write pointer and the
 watched word to the harness period: the write bank and row equal a ring
-counter of the harness, and a held request obeys the rules above. From the
+counter of the harness while the recording clock runs, and a held request
+obeys the rules above. From the
 ring counter the harness forms the newest word of the watched channel at
 the watched address up to the current period. When the lane has written
 that word (it lies before period 242 or from ``R`` on, and within the
@@ -180,6 +201,16 @@ the read engine stop held low, the issue backlog and the run of lost
 transfers stay empty, which the helper ``inv_backlog_idle`` states. The
 harness ties the abandonment input low, so neither buffer job covers it, and
 ``cascade_sum`` ties it low on both nodes as well.
+
+While the recording clock is stopped, and in slots 0 to 2 of period ``R``,
+the write pointer holds the phase, bank and row of period 242
+(``inv_pause_place``). From slot 3 of period ``R`` on it equals the ring
+counter again. The two stages of the resume word split are valid exactly
+in slots 1 and 2 of period ``R``. Their values have no helper of their own
+and follow within the induction depth, so the placement is compared only
+with the ring counter of the harness and never with the package functions
+(``word_digits``, ``word_place`` and ``wrap_row``) that the pointer and the
+read scheduler both use.
 
 At the design sizes (windows of up to 16,384 samples) the job of the
 harness before the wake sample and resume point were made free also passed,
@@ -354,18 +385,39 @@ processor time), so on a machine this loaded the wall-clock margin to the
 limit is small. Both runs predate the free wake sample and resume point of
 the buffer harness.
 
-The buffer jobs with the free wake sample and resume point were run on
-their own with ``make formal FORMAL_JOBS="buffer_reads buffer_faults"
-FORMAL_AT_ONCE=2``, side by side, at a load average of about 30.
+The buffer jobs with the recording clock gate and the resume of section
+2.2 were run on the present sources with ``make formal
+FORMAL_JOBS="buffer_reads buffer_faults" FORMAL_AT_ONCE=2``, side by side,
+at a load average of about 23. Both are unbounded proofs by k-induction at
+depth 10 and the reduced sizes of section 1.
 
 .. table:: Buffer proof results (``make formal``, buffer jobs only)
 
    ======================= ========== ================ ================= ===========
    Job                     Result     Wall clock (s)   Processor (s)     Limit (s)
    ======================= ========== ================ ================= ===========
-   ``buffer_reads``        passed     191              135               300
-   ``buffer_faults``       passed     100              52                300
+   ``buffer_reads``        passed     150              117               300
+   ``buffer_faults``       passed     87               55                300
    ======================= ========== ================ ================= ===========
+
+The table below lists deliberate test bugs. Each was applied to a copy of
+the unit under ``build/``, never to the product, and the job was run from
+a copy of its ``.sby`` file that names the copied unit.
+
+.. table:: Deliberate test bugs in copies of the buffer units
+
+   ====================== =============================================== ===================================================
+   Copy of                Change                                          Result of ``buffer_reads``
+   ====================== =============================================== ===================================================
+   ``gmb_sample_buffer``  resume word ``i_resume_sample >> GROUP_WIDTH``  fails the induction at ``inv_write_bank`` in slot 3
+                          taken one higher (``+ 1'b1``), so the           of period ``R`` (``R = 266``, pointer at bank 1,
+                          pointer is placed one word off                  row 11, ring counter at bank 0, row 11)
+   ====================== =============================================== ===================================================
+
+A resume lies at least 243 periods (over 2,000 proof steps) after the
+trigger, so the base case of depth 10 reaches no resume and this fault gives
+no trace from reset. For the same reason no cover run of the buffer harness
+reaches a resume.
 
 A copy of the read scheduler without the resume compare fails the induction
 of the buffer job at ``a_read_written``. That run used the harness before the
@@ -378,13 +430,11 @@ build, reached the limit in its induction step. With the helper,
 ``make formal FORMAL_JOBS=buffer_reads FORMAL_AT_ONCE=1`` passed in 233 s
 (159 s of processor time).
 
-No run of the present jobs is recorded in this document. Every run above
-predates at least one later change to a harness or to a unit under proof:
-the clock-gate wrapper of the memory clocks read in both buffer jobs,
-``i_resume`` tied low in the buffer harness, the abandonment in
-``gmb_cascade_node`` and ``gmb_window_ctrl`` (tied low in ``cascade_sum``),
-and the resume-point check and the shared word split of the read
-scheduler. A release must run ``make formal`` on the sources that ship.
+The buffer results of the table above are from the present sources. Every
+run of ``cascade_sum`` and ``record_binding`` above predates the
+abandonment in ``gmb_cascade_node`` and ``gmb_window_ctrl`` (tied low in
+``cascade_sum``). A release must run ``make formal`` on the sources that
+ship.
 
 Every helper assertion is proved, so each job shows its property for all
 reachable states of its harness at the reduced sizes of section 1. A copy of
