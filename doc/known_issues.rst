@@ -26,11 +26,10 @@ corruption or hang.
        ``buffer_faults`` cover windows of up to 1,024 samples, and
        ``record_binding`` runs at a read lag of 8 and a deadline of 4
        periods with narrowed fields.
-     - Each size and its reason is given in the formal unit document. The
-       buffer proof also passed at the design sizes before its wake sample
-       and resume point were made free, but took 327 s of processor time,
-       over the five-minute budget of a job. The present buffer jobs were
-       not run at the design sizes.
+     - Each size and its reason is given in the formal unit document. At
+       the design sizes both buffer jobs passed in runs of their own, but
+       ``buffer_reads`` took 301 s of processor time, over the five-minute
+       budget of a job.
    * - K7
      - Record validation rule V9 is conservative: it rejects some wide
        apertures at broadside (64 channels, ``PITCH`` 1,024, F-number 0.5,
@@ -256,3 +255,12 @@ corruption or hang.
        assertions of the read scheduler, the node and the power controller)
        follow the abandonment in the top-level tests. The L2 bound was
        checked by the review's own cycle model only.
+   * - K66
+     - The proof job ``buffer_reads`` can come close to its 300 s limit on a
+       loaded machine. In a whole ``make formal`` with two jobs at once, at a
+       load average of about 22, it took 268 s of wall clock for 103 s of
+       processor time.
+     - The limit of a job is the wall-clock timeout of SymbiYosys, while
+       the budget of a job is five minutes of processor time. A job that
+       reaches the limit fails ``make formal``, although its proof needs
+       less than half the budget.

@@ -212,12 +212,13 @@ with the ring counter of the harness and never with the package functions
 (``word_digits``, ``word_place`` and ``wrap_row``) that the pointer and the
 read scheduler both use.
 
-At the design sizes (windows of up to 16,384 samples) the job of the
-harness before the wake sample and resume point were made free also passed,
-in one run of its own outside ``make formal``, but took 327 s of processor
-time, which is over the five-minute budget. The present harness was not run
-at the design sizes. ``make formal`` runs the job at the reduced window.
-Windows longer than 1,024 samples
+At the design sizes (windows of up to 16,384 samples) both jobs of the
+present harness also passed, each in one run of its own outside ``make
+formal``, from a copy of its ``.sby`` file that reads ``rtl/gmb_pkg.sv``
+unchanged and has a limit of 1,500 s. ``buffer_faults`` took 64 s of
+processor time, but ``buffer_reads`` took 301 s, which is over the
+five-minute budget of a job. ``make formal`` therefore runs both jobs at
+the reduced window. Windows longer than 1,024 samples
 are not covered by the proof of ``make formal``. They only add turns of the
 ring, whose bank and row counters restart at every trigger and wrap every 66
 words, so a window of 1,024 samples already overwrites every word of a
@@ -418,6 +419,12 @@ A resume lies at least 243 periods (over 2,000 proof steps) after the
 trigger, so the base case of depth 10 reaches no resume and this fault gives
 no trace from reset. For the same reason no cover run of the buffer harness
 reaches a resume.
+
+A whole ``make formal`` with ``FORMAL_AT_ONCE=2`` on the same sources
+passed all four jobs, beside a run of ``buffer_reads`` at the design sizes
+and at a load average of about 22. There ``buffer_reads`` took 268 s of
+wall clock (103 s of processor time). The limit of a job counts wall-clock
+time, so on a loaded machine this job comes close to it (known issue K66).
 
 A copy of the read scheduler without the resume compare fails the induction
 of the buffer job at ``a_read_written``. That run used the harness before the
