@@ -26,11 +26,10 @@ corruption or hang.
        ``buffer_faults`` cover windows of up to 1,024 samples, and
        ``record_binding`` runs at a read lag of 8 and a deadline of 4
        periods with narrowed fields.
-     - Each size and its reason is given in the formal unit document. The
-       buffer proof also passed at the design sizes before its wake sample
-       and resume point were made free, but took 327 s of processor time,
-       over the five-minute budget of a job. The present buffer jobs were
-       not run at the design sizes.
+     - Each size and its reason is given in the formal unit document. At
+       the design sizes both buffer jobs passed in runs of their own, but
+       ``buffer_reads`` took 301 s of processor time, over the five-minute
+       budget of a job.
    * - K7
      - Record validation rule V9 is conservative: it rejects some wide
        apertures at broadside (64 channels, ``PITCH`` 1,024, F-number 0.5,
@@ -192,13 +191,6 @@ corruption or hang.
      - The test runs W = 4,096 to bound its run time. Closer figures need
        longer windows (see the verification plan, Tests), and -248 itself is
        not reachable at a first issued sample (K8).
-   * - K49
-     - The proof ``buffer_reads`` does not cover the placement of the
-       sample buffer's write pointer at a resume. Its harness runs the
-       pointer on one clock through the pause and ties ``i_resume`` low.
-     - The placement needs a stopped recording clock, which the proof's
-       single clock does not model. It is checked in simulation by the
-       sample buffer unit case ``resume_point`` in every phase ``R mod 8``.
    * - K52
      - ``make pnr``, ``make equiv``, the netlist runs and ``make power``
        have not been run with the memory clocks or the recording schedule,
@@ -266,3 +258,12 @@ corruption or hang.
        after 18-cycle stops that end before the last slot, one of them with
        transfers still in the backlog there, and after one over the last
        handover.
+   * - K66
+     - The processor-time budget of a proof job (five minutes) is checked by
+       no run. Each job stops only at its wall-clock limit of 600 s, and
+       ``buffer_reads`` took 268 s of wall clock for 103 s of processor time
+       in a whole ``make formal`` at a load average of about 22.
+     - The limit of SymbiYosys is a wall-clock timeout. It was raised from
+       300 s to 600 s so that the load of the tests beside the proofs in CI
+       cannot end a proof that needs less than half its budget. The
+       processor time of each job is given in the formal unit document.

@@ -5,7 +5,7 @@
 [options]
 mode prove
 depth 4
-timeout 300
+timeout 600
 
 [engines]
 smtbmc yices
