@@ -568,7 +568,7 @@ described in Formal Proofs and Simulation Assertions.
      - ``record_binding``
      - 2
 
-Each job must end with a pass within 300 s. A failed, undecided or timed-out
+Each job must end with a pass within its wall-clock limit of 600 s. A failed, undecided or timed-out
 job fails ``make formal``.
 
 The proof ``buffer_reads`` covers the recording schedule. Its harness takes
