@@ -568,8 +568,8 @@ described in Formal Proofs and Simulation Assertions.
      - ``record_binding``
      - 2
 
-Each job must end with a pass within its wall-clock limit of 600 s. A failed, undecided or timed-out
-job fails ``make formal``.
+Each job must end with a pass within its wall-clock limit of 600 s. A
+failed, undecided or timed-out job fails ``make formal``.
 
 The proof ``buffer_reads`` covers the recording schedule. Its harness takes
 a free wake sample and a free resume point ``R`` per window (0, or from 243
