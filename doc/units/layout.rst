@@ -568,7 +568,7 @@ them in the stream hold registers (``hold_r``).
 3.6 Unit settings
 -----------------
 
-Three units needed a setting of their own, and all are in
+Four units needed a setting of their own, and all are in
 ``syn/layout/config.mk``.
 
 * ``gmb_regs`` failed the floorplan at 40 % utilization, because its two
@@ -580,6 +580,9 @@ Three units needed a setting of their own, and all are in
   that run.
 * ``gmb_slice`` ended at -0.89 ps of hold at the fast corner with no
   margin (section 3.2). Its hold repair keeps 10 ps in hand too.
+* ``gmb_ingress_lane``, which is laid out for the power figures, ended at
+  -0.47 ps of hold at the fast corner with no margin (``o_word[102]``
+  through its own enable). Its hold repair keeps 10 ps in hand as well.
 
 3.7 Small build
 ---------------

@@ -89,3 +89,10 @@ endif
 ifeq ($(DESIGN_NAME),gmb_slice)
 export HOLD_SLACK_MARGIN = 10
 endif
+
+# Hold in the ingress lane missed by 0.47 ps at the fast corner after
+# routing with no margin (o_word[102] through its own enable), so its hold
+# repair keeps 10 ps in hand.
+ifeq ($(DESIGN_NAME),gmb_ingress_lane)
+export HOLD_SLACK_MARGIN = 10
+endif
