@@ -298,6 +298,11 @@ and storage rules and never reads the write pointer.
      - reset in a slice's pause, enables low from the second reset
        cycle, resume points 0 after reset, trigger in the first cycle
        after it
+   * - ``test_sample_buffer`` ``record_clock_after_reset``
+     - reset after a resume, then a window whose recording clock first
+       runs after reset in the cycle of ``window_start`` (trigger one
+       cycle before the tick): bank and row of every word written,
+       bit-exact windows, read counts, no fault
 
 The memory clocks are checked by the case ``ram_clock_gate`` of
 ``test_common``. It runs ``gmb_ram_1rw`` as a flop array (12 x 8), on one

@@ -331,58 +331,63 @@ from the Design Specification, section Sample buffer. It runs with
 
 .. table:: Unit tests
 
-   ==================== ==========================================================================
-   Test                 Checks
-   ==================== ==========================================================================
-   ``window_tracking``  skewed packing, fills and advances, zero weights, one dead channel,
-                        accept and issue cycles, window contents, tap offsets, read and write
-                        counts, slot ownership of every bank access
-   ``delay_bounds``     delays at ``n + 248`` and ``n - 248`` and a 13-sample spread, no fault,
-                        bit-exact windows
-   ``window_faults``    delays beyond both bounds, a 21-sample spread, one late request and
-                        the late requests behind it, fault flags and fault events
-   ``engine_stop``      stops of one to three cycles, order kept, late issues faulted
-   ``backlog_overflow`` a stop of 20 cycles and one over the window's last sample: every
-                        request leaves once in order, a lost one with weight zero, the fault
-                        flag and the last flag of its sample, runs across a sample boundary
-                        and over channel 7 of the last sample, one fault event per lost or late
-                        weighted transfer, exact transfers before the first stop
-   ``backlog_abandon``  a stop over the last ten samples, then an abandonment while the backlog
-                        and a run wait: nothing leaves after it and no fault event follows, the
-                        transfers before it are the requests in order
-   ``late_wake``        compute clock gated until the wake at sample 60: no edge before it,
-                        accept schedule, empty windows, bounds at ``+248`` and ``-248``, a word
-                        not yet written, a spread past the window, scheduler outputs and bank
-                        enables low once the clock stops again
-   ``resume_point``     24 windows, three for each phase ``R mod 8``, recording clock stopped from
-                        period 242 to the resume pulse in the tick cycle of period ``R``,
-                        ``R`` held from slot 7 of period 241, compute clock gated until the
-                        wake. Writes: none in periods 242 to ``R + 6``, the first word
-                        ``(R + c + 7) >> 3`` of every channel in its period, and the bank and
-                        row of every word written in the window. With ``R = w - 264``:
-                        seven channels at delay ``w - 248`` at the wake, no fault, and one
-                        with its base word just below ``R``, faulted. With ``R = w - 240``:
-                        base words at ``8 k - c = R - 8`` to ``R - 1`` faulted and at ``R`` to
-                        ``R + 7`` not, then advances clean. With ``R = w - 24``: base words
-                        at the last word written before the pause faulted, the others at
-                        ``R`` to ``R + 7`` not. Fault flags, fault events and read counts
-                        against the model, bit-exact windows on channels without a fault,
-                        cover point C24
-   ``idle_hold``        the ingress hold register and arrival count keep their values while
-                        ``i_enable`` is low
-   ``trigger_phase``    triggers one to nine cycles before the tick of period 0: sample 0
-                        captured, no missing beat, every window compared
-   ``stream_errors``    two missing beats and one extra beat while recording
-   ``reset_in_traffic`` reset in mid-window, ports quiet in reset, tick aligned by a beat in
-                        the first cycle after reset
-   ==================== ==========================================================================
+   ============================ ==========================================================================
+   Test                         Checks
+   ============================ ==========================================================================
+   ``window_tracking``          skewed packing, fills and advances, zero weights, one dead channel,
+                                accept and issue cycles, window contents, tap offsets, read and write
+                                counts, slot ownership of every bank access
+   ``delay_bounds``             delays at ``n + 248`` and ``n - 248`` and a 13-sample spread, no fault,
+                                bit-exact windows
+   ``window_faults``            delays beyond both bounds, a 21-sample spread, one late request and
+                                the late requests behind it, fault flags and fault events
+   ``engine_stop``              stops of one to three cycles, order kept, late issues faulted
+   ``backlog_overflow``         a stop of 20 cycles and one over the window's last sample: every
+                                request leaves once in order, a lost one with weight zero, the fault
+                                flag and the last flag of its sample, runs across a sample boundary
+                                and over channel 7 of the last sample, one fault event per lost or late
+                                weighted transfer, exact transfers before the first stop
+   ``backlog_abandon``          a stop over the last ten samples, then an abandonment while the backlog
+                                and a run wait: nothing leaves after it and no fault event follows, the
+                                transfers before it are the requests in order
+   ``late_wake``                compute clock gated until the wake at sample 60: no edge before it,
+                                accept schedule, empty windows, bounds at ``+248`` and ``-248``, a word
+                                not yet written, a spread past the window, scheduler outputs and bank
+                                enables low once the clock stops again
+   ``resume_point``             24 windows, three for each phase ``R mod 8``, recording clock stopped from
+                                period 242 to the resume pulse in the tick cycle of period ``R``,
+                                ``R`` held from slot 7 of period 241, compute clock gated until the
+                                wake. Writes: none in periods 242 to ``R + 6``, the first word
+                                ``(R + c + 7) >> 3`` of every channel in its period, and the bank and
+                                row of every word written in the window. With ``R = w - 264``:
+                                seven channels at delay ``w - 248`` at the wake, no fault, and one
+                                with its base word just below ``R``, faulted. With ``R = w - 240``:
+                                base words at ``8 k - c = R - 8`` to ``R - 1`` faulted and at ``R`` to
+                                ``R + 7`` not, then advances clean. With ``R = w - 24``: base words
+                                at the last word written before the pause faulted, the others at
+                                ``R`` to ``R + 7`` not. Fault flags, fault events and read counts
+                                against the model, bit-exact windows on channels without a fault,
+                                cover point C24
+   ``idle_hold``                the ingress hold register and arrival count keep their values while
+                                ``i_enable`` is low
+   ``trigger_phase``            triggers one to nine cycles before the tick of period 0: sample 0
+                                captured, no missing beat, every window compared
+   ``stream_errors``            two missing beats and one extra beat while recording
+   ``reset_in_traffic``         reset in mid-window, ports quiet in reset, tick aligned by a beat in
+                                the first cycle after reset
+   ``record_clock_after_reset`` reset in a window after its resume pulse, then a window whose
+                                trigger is accepted one cycle before the tick, with the recording
+                                clock stopped from the end of reset and started by ``recording``
+                                as the power controller drives it: the bank and row of every word
+                                written, bit-exact windows, read counts and no fault
+   ============================ ==========================================================================
 
 The tests use windows of 20 to 607 samples. The harness gates the
 recording and compute clocks through ``gmb_clock_gate`` as the slice does.
 Every test but ``late_wake`` and ``resume_point`` keeps the compute clock
-enabled, and every test but ``resume_point`` keeps the recording clock
-enabled. The expected writes of ``resume_point`` are computed by the test
-from the packing and storage rules of the Design Specification.
+enabled, and every test but ``resume_point`` and ``record_clock_after_reset``
+keeps the recording clock enabled. The expected writes of both are computed
+by the test from the packing and storage rules of the Design Specification.
 The simulation checker of the buffer reads (``gmb_fv_bind_buffer.sv``) is
 bound into the harness, so its assertions run in every case. The
 two-stream pair of a slice, a new window after a completed one and reset

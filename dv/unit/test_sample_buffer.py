@@ -1155,6 +1155,91 @@ async def reset_in_traffic(dut):
     assert int(dut.tick_locked.value) == 1
 
 
+class RecordGatedBench(Bench):
+    """Recording clock enabled as the power controller drives it: stopped
+    from the end of reset, running while recording outside a pause, and
+    after recording falls until the first beat or for two periods."""
+
+    def __init__(self, dut, rng):
+        super().__init__(dut, rng)
+        self.tail_left = 0
+
+    async def start(self, config, clock=True):
+        await super().start(config, clock)
+        self.dut.record_enable.value = 0
+
+    def drive_window(self):
+        super().drive_window()
+        recording = (
+            self.recording_from is not None
+            and self.recording_from <= self.cycle < self.recording_until
+        )
+        paused = (
+            self.window_start_cycle is not None
+            and self.resume_sample != 0
+            and self.period_cycle(WAKE_PERIOD) <= self.cycle < self.period_cycle(self.resume_sample)
+        )
+        enabled = (recording and not paused) or (not recording and self.tail_left > 0)
+        if recording:
+            self.tail_left = 2 * PERIOD
+        elif self.tail_left:
+            self.tail_left = 0 if int(self.dut.beat_valid.value) else self.tail_left - 1
+        self.dut.record_enable.value = int(enabled)
+
+
+@cocotb.test()
+async def record_clock_after_reset(dut):
+    """Reset in a window after its resume pulse, then a window whose trigger
+    is accepted one cycle before the tick, so the recording clock takes its
+    first edge after reset in the cycle of window_start. Every write of the
+    new window lands at its bank and row and every window read matches."""
+    rng = random.Random(simulation.seed() + 11)
+
+    # Window with a resume point, reset after the resume
+    config = Config(rng)
+    bench = RecordGatedBench(dut, rng)
+    resume = WORD_SAMPLES * rng.randrange(31, 40) + rng.randrange(1, WORD_SAMPLES)
+    bench.resume_sample = resume
+    bench.wake_sample = resume + RECORD_LEAD
+    await bench.start(config)
+    first_tick = await bench.align()
+    bench.open_window(first_tick, 3, bench.wake_sample + 8)
+    await bench.run(bench.period_cycle(resume + 2 * WORD_SAMPLES) - bench.cycle)
+    resumed = [address % ROWS for cycle, _, address in bench.write_log if cycle >= bench.period_cycle(resume)]
+    assert resumed and all(resumed), f"rows {resumed} written after the resume at R {resume}"
+
+    # New window from the first recording edge after reset
+    config = Config(rng)
+    bench = RecordGatedBench(dut, rng)
+    await bench.start(config, clock=False)
+    length = 20
+    spread = [[0] + [rng.randrange(MAX_SPREAD + 1) for _ in range(LINES - 1)] for _ in range(CHANNELS)]
+    requests = tracking_requests(rng, 0, length, [1] * CHANNELS, spread, [0] * CHANNELS, config.dead)
+    first_tick = await bench.align()
+    bench.open_window(first_tick, 3, length, accept_lead=1)
+    bench.requests = requests
+    periods = length + READ_LAG
+    await bench.run(bench.window_start_cycle + PERIOD * (periods + 2) + 40 - bench.cycle)
+    check_accepts(bench)
+
+    assert not bench.access_errors, bench.access_errors[:5]
+    seen = {}
+    for cycle, bank, address in bench.write_log:
+        seen.setdefault((cycle - bench.window_start_cycle) // PERIOD, []).append((bank, address))
+    expected = {p: [word] for p, word in written_words(0, periods).items()}
+    wrong = [(p, seen.get(p), expected.get(p)) for p in sorted(set(seen) | set(expected))
+             if seen.get(p) != expected.get(p)]
+    assert not wrong, f"(period, written, expected) {wrong[:4]}"
+    samples, missing = bench.captured_samples(config, periods)
+    assert not missing, f"samples {missing} missing"
+    model = BufferModel(samples)
+    results = [model.step(r) for r in requests]
+    checked = check_transfers(bench, results)
+    assert checked > 6 * length, f"{checked} windows compared"
+    assert bench.reads == model.reads, f"{bench.reads} reads, model {model.reads}"
+    assert bench.fault_events == 0
+
+
 # ============================================================================
 # Runner
 # ============================================================================
@@ -1172,6 +1257,7 @@ TESTS = [
     "trigger_phase",
     "stream_errors",
     "reset_in_traffic",
+    "record_clock_after_reset",
 ]
 
 
