@@ -209,17 +209,6 @@ corruption or hang.
        in the cycle of the access (bank enables, line FIFO read grant, table
        request decode) end at a clock-gate cell as well as at the macro
        pins.
-   * - K57
-     - Mutant rows M043 and M046, drawn from the lines of the recording
-       schedule, survive their unit test ``test_sample_buffer``. Each sets
-       the reset value of a register to 1 (``digits_valid_r`` of the write
-       pointer's resume split, ``resume_on_r`` of the read scheduler's
-       resume check).
-     - Found by ``make mutants``. Both registers are loaded before their
-       first use in a window: the write pointer is reset by the window start
-       before the lane writes, and the resume check is loaded at the wake
-       before any read. Neither is proved equivalent yet, and the table
-       allows only one more waiver.
    * - K56
      - ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` misses
        360 MHz on the current sources by 167.9 ps (total -879.4 ps, 771,731

@@ -498,12 +498,42 @@ table holds 42 rows. Rows M041 to M050 were drawn from the lines that the
 recording schedule, the memory clocks, the recovery from lost transfers and
 the timing cuts added or changed (``make mutants-draw N=10 SINCE=<revision>``).
 M041 is killed by the case ``abandon_marks_own_window`` of
-``test_window_ctrl``, and M043 and M046 survive (known issue K57). A row passes when its test fails on the mutated copy,
+``test_window_ctrl``. A row passes when its test fails on the mutated copy,
 when its equivalence job under ``dv/mutants/equivalence`` proves the copy
 equal to the design, or when it is one of at most two rows waived in
-``dv/mutants/waivers.tsv`` with a reason. Coverage is taken from the
-instrumented run of ``make test`` and must reach 90 % of the lines and the
-branches of ``rtl/``, and every cover point must be hit. A check that fails
+``dv/mutants/waivers.tsv`` with a reason.
+
+M043 sets the reset value of ``digits_valid_r`` of the write pointer to 1.
+It is killed by the case ``record_clock_after_reset`` of
+``test_sample_buffer``, in which the recording clock stays stopped after
+reset, as the power controller drives it, until a trigger accepted one
+cycle before the tick starts it in the cycle of ``window_start``. The
+mutated pointer then moves to the resume point of the window before the
+reset. The buffer read checker stops the case, and in a run without the
+checker the bank and row check of the first word written fails.
+
+M046 sets the reset value of ``resume_on_r`` of the read scheduler's resume
+check to 1. No request can reach that check before a wake loads the
+register, because the scheduler accepts nothing before its first wake after
+reset. ``gmb_read_address`` alone is not equal to its mutant, because its
+request valid is a free input there, so the job ``M046.eqy`` proves the
+whole ``gmb_read_scheduler``. It leaves the register, the running flag and
+the valid flags of stages A to E unmatched, starts every register at zero
+in both copies and lets reset rise and fall at any cycle. Every one of its
+199 partitions is proved by ABC's PDR engine, which gives an inductive
+invariant and so holds for every depth. The job took 249 s on 2 cores in
+``make mutants MUTANT_ARGS="--ids M043 M044 M045 M046 M047 --jobs 3"``,
+which killed M043, M044, M045 and M047 and proved M046. Run by hand on a
+gate copy that instead sets ``resume_on_r`` at every wake, the same job
+fails at the partition of ``f_fault_r``.
+
+The mutant rows now stand at 36 killed, 5 proved equivalent, 1 waived and
+no survivor. The whole table has not been run since these two changes, so
+the other 40 rows are counted from the CI run below.
+
+Coverage is taken from the instrumented run of ``make test`` and must
+reach 90 % of the lines and the branches of ``rtl/``, and every cover point
+must be hit. A check that fails
 on the current design is listed with its known issue in
 ``dv/expected_failures.txt``, still runs and is reported, and does not fail
 CI. Synthesis, layout and equivalence (``make synth``, ``make pnr``) run
@@ -532,7 +562,7 @@ to the end of the run.
    ``make lint``             1,083   passed (beside the tests)
    ``make elab``             1,083   passed (beside the tests)
    ``make test-four-state``  89      wrapper tests and both top-level runs pass
-   ``make mutants``          371     35 killed, 4 proved equivalent, 1 waived, 2 survivors listed (K57)
+   ``make mutants``          371     35 killed, 4 proved equivalent, 1 waived, 2 survivors (M043, M046)
    ``make formal``           1,543   4 proofs passed, 60 to 146 s each
    Whole run                 1,550
    ========================= ======= ==================================================================
