@@ -152,12 +152,6 @@ corruption or hang.
        lead from ``f_k`` would save 16 recording periods per paused slice.
        It is kept from the wake sample, which leaves a spare of 23 samples
        instead of 7 against any fault in the wake computation.
-   * - K36
-     - No test resets the block in the cycle of a loss or of an
-       abandonment.
-     - Found by reasoning. Reset clears the backlog, the run of lost
-       transfers and the power controller's window count synchronously,
-       which only the existing reset tests exercise, without a loss.
    * - K37
      - After a transfer is lost, every later channel sample of the slice is
        lost until the lost ones have left. Inside a window they leave at a

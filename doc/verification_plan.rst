@@ -246,6 +246,14 @@ every line with the model, and runs with every bound checker.
                                   write, a register read and a trigger in the first cycle after reset
                                   (the trigger is ignored, because ``ENABLE`` resets to 0), then a
                                   window recorded from its own trigger with its own resume points
+   ``test_resume_reset_loss``     a handover stop held at slice 3's cascade node from sample W - 13,
+                                  reset in the cycle in which its read scheduler decides the first
+                                  lost channel sample (the ninth due after the engine input is first
+                                  held), then the first-cycle access, ``CNT_WIN_FAULT`` and
+                                  ``STICKY_ERR`` at 0 and a window bit-exact and gated as the model
+   ``test_resume_reset_abandon``  the stop of ``test_power_abandon`` over the first of two windows,
+                                  reset in the cycle in which the slices abandon it at the second
+                                  window's publish, then as in ``test_resume_reset_loss``
    ============================== ====================================================================
 
 The power tests whose windows have a nonzero resume point

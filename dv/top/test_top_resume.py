@@ -3,6 +3,7 @@
 # ============================================================================
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 import model
 from tb import regs, top_build
@@ -10,8 +11,8 @@ from tb.monitors import DelayMonitor
 from tb.power_monitor import runs_text
 from tb.scenario import FRAME_TABLE_BASE, TopRun
 from test_top import finish_run, lanes_for, make_bank
-from test_top_power import (accept_cycle, first_cycle_access, gated_record, publish, schedule_of, start_gated,
-                            tick0_cycle, transmit)
+from test_top_power import (HELD_SLICE, accept_cycle, first_cycle_access, gated_record, publish, schedule_of,
+                            slice_slot_cycle, start_gated, tick0_cycle, transmit)
 
 BUILD = "gmb_bf64"
 PERIOD = regs.CYCLES_PER_PERIOD
@@ -459,6 +460,206 @@ async def resume_reset(dut):
 
 
 # ============================================================================
+# 8 Reset in the cycle of a loss or an abandonment
+# ============================================================================
+
+BACKLOG_ENTRIES = 8
+
+
+def fate_cycles(tb, window, power, k):
+    """Cycles in which slice k's read scheduler decides the fate of its
+    channel samples, one cycle before each slot."""
+    return sorted(slice_slot_cycle(tb, window, n, c) - 1
+                  for n in range(power.wake[k], power.length) for c in range(8))
+
+
+def check_recording_before_reset(tb, run, monitor, windows, reset_cycle):
+    if monitor is None:
+        return
+    spans = [[] for _ in range(run.build.slices)]
+    for window in windows:
+        power = schedule_of(window, run.build)
+        tick0 = tick0_cycle(tb, window)
+        for k in range(run.build.slices):
+            spans[k] += [(tick0 + start, tick0 + end)
+                         for start, end in power.record_runs(k, accept_cycle(window) - tick0)]
+    for k in range(run.build.slices):
+        monitor.compare_enable("record", k, spans[k], accept_cycle(windows[0]), reset_cycle - 1, "before reset ")
+
+
+async def window_after_reset(tb, monitor, bank, record, reset_cycle, seed):
+    """First-cycle access, then a window from its own trigger, bit-exact and
+    gated as the model schedules it, with no clock between reset and that
+    trigger and no fault carried over the reset."""
+    released = await first_cycle_access(tb, 0x21)
+    faults = await tb.read(regs.CNT_WIN_FAULT)
+    sticky = await tb.read(regs.STICKY_ERR)
+    transmits = await tb.read(regs.CNT_TRANSMITS)
+    tb.check((faults, sticky, transmits) == (0, 0, 0),
+             f"after reset CNT_WIN_FAULT {faults}, STICKY_ERR 0x{sticky:x}, CNT_TRANSMITS {transmits}")
+
+    run = TopRun(tb)
+    await run.configure(bank, [record])
+    await run.enable()
+    window = transmit(run, record.tx_index, True, record, lanes_for(run, bank, record, seed))
+    quiet_end = accept_cycle(window)
+    await publish(tb, run, window)
+    await finish_run(tb, run)
+    if monitor is not None:
+        await monitor.check_fault_status(run)
+        for k in range(run.build.slices):
+            for kind in ("record", "compute"):
+                runs = monitor.runs_from(kind, k, reset_cycle, quiet_end)
+                tb.check(not runs, f"slice {k} {kind} clock runs {runs_text(runs)} between reset and the next "
+                                   f"trigger (released in cycle {released})")
+    check_schedule(tb, run, monitor)
+    tb.check(tb.cover["C18 gated clocks running in reset"] > 0, "no reset cycle with every gated clock running")
+
+
+async def watch_held(tb, k, since, held):
+    """Cycles from ``since`` in which slice k's issue stage holds a transfer
+    under stop (valid and stop high at the engine input)."""
+    part = tb.dut.u_dut.u_top.g_slice[k].u_slice
+    clock = RisingEdge(tb.dut.clk)
+    while True:
+        await clock
+        await ReadOnly()
+        if tb.timeline.cycle < since:
+            continue
+        valid, stop = part.eng_valid.value, part.eng_stop.value
+        if valid.is_resolvable and stop.is_resolvable and int(valid) and int(stop):
+            held.append(tb.timeline.cycle)
+
+
+@cocotb.test()
+async def resume_reset_at_loss(dut):
+    """The handover stop of slice 3 is held, as in the lost-transfer power
+    case, from the slots of sample W - 13 of a window of W = 512 at F-number
+    1. Once the engine input of slice 3 holds a transfer under stop, every
+    channel sample due enters the issue backlog, and the ninth finds its
+    eight entries full and is lost. Reset is asserted in the cycle in which
+    the read scheduler decides that loss, and the stop is released in the
+    next cycle. The engine input must hold its transfer in every cycle from
+    the first held one to the reset, and up to reset every recording enable
+    is as the model gives it. In the first cycle after reset a register
+    write, a register read and a trigger are presented, CNT_WIN_FAULT,
+    STICKY_ERR and CNT_TRANSMITS then read 0, and a window at F-number 1.5
+    from its own trigger is bit-exact, with ISSUED, CNT_WIN_FAULT and every
+    gate enable as the model."""
+    length = 512
+    bank = make_bank(64, length, pitch=64)
+    record = gated_record(0, 16)
+    later = gated_record(0, 24, degrees=-15)
+    tb, run, monitor = await start_gated(dut, bank, [record], seed=103)
+    timeline = tb.timeline
+
+    first = transmit(run, 0, True, record, lanes_for(run, bank, record, 370))
+    power = schedule_of(first, run.build)
+    tb.check(power.wake[HELD_SLICE] == 0, f"model: slice {HELD_SLICE} wakes at {power.wake[HELD_SLICE]}")
+    fates = fate_cycles(tb, first, power, HELD_SLICE)
+    hold_start = slice_slot_cycle(tb, first, length - 13, 0)
+    timeline.actions[hold_start - first.origin] = lambda: setattr(dut.hold_handover_stop, "value", 1 << HELD_SLICE)
+    timeline.set_watchdog(run.wait_budget(first) + 4000, "loss")
+
+    held = []
+    watcher = cocotb.start_soon(watch_held(tb, HELD_SLICE, hold_start, held))
+    await tb.cycles(hold_start - timeline.cycle)
+    while not held and timeline.cycle < slice_slot_cycle(tb, first, length - 1, 7):
+        await tb.cycles(1)
+    if not tb.check(held, f"slice {HELD_SLICE}: engine input never held under the stop"):
+        watcher.cancel()
+        tb.finish()
+        return
+
+    # Reset in the cycle of the first loss
+    entering = [cycle for cycle in fates if cycle >= held[0]]
+    loss_cycle = entering[BACKLOG_ENTRIES]
+    reset_tau = loss_cycle - first.origin
+    timeline.actions[reset_tau] = lambda: setattr(dut.rst_n, "value", 0)
+    timeline.actions[reset_tau + 1] = lambda: setattr(dut.hold_handover_stop, "value", 0)
+    await tb.cycles(loss_cycle + 2 - timeline.cycle)
+    watcher.cancel()
+    tb.cover["C13 reset in mid-window"] += 1
+    n, c = divmod(loss_cycle + 1 - slice_slot_cycle(tb, first, 0, 0), 9)
+    tb.dut._log.info("stop held from cycle %d, engine input of slice %d held from %d, first loss (sample %d "
+                     "channel %d) decided in cycle %d, reset asserted there", hold_start, HELD_SLICE, held[0],
+                     n, c, loss_cycle)
+    gaps = sorted(set(range(held[0], loss_cycle)) - set(held))
+    tb.check(not gaps, f"slice {HELD_SLICE}: engine input not held in cycles {gaps[:4]} before the loss in "
+                       f"cycle {loss_cycle}, backlog not full there")
+    check_recording_before_reset(tb, run, monitor, [first], loss_cycle)
+
+    await window_after_reset(tb, monitor, bank, later, loss_cycle, 371)
+    tb.finish()
+
+
+@cocotb.test()
+async def resume_reset_at_abandon(dut):
+    """The abandonment of the power case: two windows of W = 512, the second
+    triggered 64 cycles after the earliest acceptance, with the handover stop
+    of slice 3 held from the slots of sample 196 of the first window to the
+    cycle after its last slot, so slice 3 still holds the first window when
+    the second publishes its wake samples. The cycle of the second window's
+    wake_valid is taken from that of the first, at the same distance from
+    its tick of period 0, and reset is asserted in the cycle before it, in
+    which abandon must be high for slice 3 with the first window's
+    identifier. Up to reset every recording enable of both windows is as the
+    model gives it. After reset the first-cycle access and a clean window
+    follow as in the loss case."""
+    length = 512
+    bank = make_bank(64, length, tx_per_frame=2, pitch=64)
+    records = [gated_record(0, 16), gated_record(1, 24, degrees=-15)]
+    later = gated_record(0, 24, degrees=5)
+    tb, run, monitor = await start_gated(dut, bank, records, seed=107)
+    timeline = tb.timeline
+    top = dut.u_dut.u_top
+
+    first = transmit(run, 0, True, records[0], lanes_for(run, bank, records[0], 380))
+    second = transmit(run, 1, False, records[1], lanes_for(run, bank, records[1], 381),
+                      cycle=run.trigger_cycle(run.window_end_cycle(first) + 64))
+    hold_start = slice_slot_cycle(tb, first, 196, 0)
+    last_slot = slice_slot_cycle(tb, first, length - 1, 7)
+    timeline.actions[hold_start - first.origin] = lambda: setattr(dut.hold_handover_stop, "value", 1 << HELD_SLICE)
+    timeline.actions[last_slot + 1 - first.origin] = lambda: setattr(dut.hold_handover_stop, "value", 0)
+    timeline.set_watchdog(run.wait_budget(first) + run.wait_budget(second) + 4000, "abandonment")
+
+    # Publish of the first window
+    clock = RisingEdge(dut.clk)
+    published = None
+    while published is None and timeline.cycle < tick0_cycle(tb, first) + PERIOD * 260:
+        await clock
+        await ReadOnly()
+        if int(top.wake_valid.value):
+            published = timeline.cycle
+    await clock
+    if not tb.check(published is not None, "no wake_valid of the first window by period 260"):
+        tb.finish()
+        return
+    offset = published - tick0_cycle(tb, first)
+    abandon_cycle = tick0_cycle(tb, second) + offset - 1
+    timeline.actions[abandon_cycle - first.origin] = lambda: setattr(dut.rst_n, "value", 0)
+
+    # Abandonment in the reset cycle
+    while timeline.cycle < abandon_cycle:
+        await clock
+        await ReadOnly()
+        if timeline.cycle < abandon_cycle and int(top.abandon.value):
+            tb.check(False, f"abandonment in cycle {timeline.cycle}, before the predicted {abandon_cycle}")
+    seen = (int(top.abandon.value), int(top.abandon_id.value), int(dut.rst_n.value))
+    await clock
+    tb.cover["C13 reset in mid-window"] += 1
+    tb.dut._log.info("wake_valid of tx 0 in cycle %d (tick 0 + %d), reset in cycle %d: abandon 0x%x window %d, "
+                     "rst_n %d", published, offset, abandon_cycle, *seen)
+    tb.check(seen[0] >> HELD_SLICE & 1 and seen[1] == first.number % 4 and seen[2] == 0,
+             f"cycle {abandon_cycle}: abandon 0x{seen[0]:x} of window {seen[1]} with rst_n {seen[2]}, slice "
+             f"{HELD_SLICE} abandoning window {first.number % 4} in reset expected")
+    check_recording_before_reset(tb, run, monitor, [first, second], abandon_cycle)
+
+    await window_after_reset(tb, monitor, make_bank(64, length, pitch=64), later, abandon_cycle, 382)
+    tb.finish()
+
+
+# ============================================================================
 # Runner
 # ============================================================================
 
@@ -470,6 +671,8 @@ PLAN = {
     "test_resume_missing_beat": ["resume_missing_beat"],
     "test_resume_back_to_back": ["resume_back_to_back"],
     "test_resume_reset": ["resume_reset"],
+    "test_resume_reset_loss": ["resume_reset_at_loss"],
+    "test_resume_reset_abandon": ["resume_reset_at_abandon"],
 }
 
 top_build.add_plan_tests(globals(), PLAN, BUILD, builds={"test_resume_schedule_large": "gmb_bf128"})
