@@ -30,6 +30,7 @@ module tb_common (
     input  logic [191:0] tiled_ram_wdata,
     output logic [191:0] tiled_ram_rdata,
     // FIFO, 5 x 8
+    input  logic         fifo_clear,
     input  logic         fifo_push,
     input  logic [  7:0] fifo_wdata,
     input  logic         fifo_pop,
@@ -108,6 +109,7 @@ module tb_common (
   ) u_fifo (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_clear(fifo_clear),
       .i_push (fifo_push),
       .i_wdata(fifo_wdata),
       .i_pop  (fifo_pop),

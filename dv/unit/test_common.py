@@ -47,8 +47,9 @@ class FifoModel:
         self.depth = depth
         self.queue = deque()
 
-    def clock(self, reset, push, pop, wdata):
-        if reset:
+    def clock(self, reset, push, pop, wdata, clear=False):
+        # A clear drops the push and pop of its own cycle, as a reset does
+        if reset or clear:
             self.queue.clear()
             return
         if pop:
@@ -73,6 +74,7 @@ async def start(dut):
         "table_ram_we",
         "tiled_ram_en",
         "tiled_ram_we",
+        "fifo_clear",
         "fifo_push",
         "fifo_pop",
         "gate_en",
@@ -297,6 +299,54 @@ async def fifo_random(dut):
 
 
 @cocotb.test()
+async def fifo_clear(dut):
+    """Clears against full, empty and moving queues, with a push and pop in the clearing cycle."""
+    await start(dut)
+    rng = random.Random(simulation.seed() + 5)
+    model = FifoModel(5)
+    seen = {"full": 0, "empty": 0, "push": 0, "pop": 0, "push after": 0}
+    cleared = False
+
+    for cycle in range(CYCLES):
+        await FallingEdge(dut.clk)
+
+        count = len(model.queue)
+        assert int(dut.fifo_count.value) == count, f"cycle {cycle}: count"
+        assert int(dut.fifo_empty.value) == (count == 0), f"cycle {cycle}: empty"
+        assert int(dut.fifo_full.value) == (count == model.depth), f"cycle {cycle}: full"
+        if count:
+            assert int(dut.fifo_rdata.value) == model.queue[0], f"cycle {cycle}: head"
+
+        # Fill towards full between clears so that a clear meets every level
+        clear = rng.random() < 0.08
+        push = count < model.depth and rng.random() < 0.7
+        pop = count > 0 and rng.random() < 0.3
+        wdata = rng.getrandbits(8)
+
+        if clear:
+            seen["full"] += count == model.depth
+            seen["empty"] += count == 0
+            seen["push"] += push
+            seen["pop"] += pop
+        elif cleared and push:
+            seen["push after"] += 1
+        cleared = clear
+
+        dut.fifo_clear.value = int(clear)
+        dut.fifo_push.value = int(push)
+        dut.fifo_pop.value = int(pop)
+        dut.fifo_wdata.value = wdata
+        model.clock(False, push, pop, wdata, clear=clear)
+
+    await FallingEdge(dut.clk)
+    dut.fifo_clear.value = 0
+    dut.fifo_push.value = 0
+    dut.fifo_pop.value = 0
+    dut._log.info("clears: %s", seen)
+    assert all(seen.values()), f"clear cases not reached: {seen}"
+
+
+@cocotb.test()
 async def clock_gate(dut):
     """Gated flops count only enabled edges and sample without a race."""
     await start(dut)
@@ -431,7 +481,9 @@ def runner():
     return simulation.build(TOPLEVEL, sources)
 
 
-@pytest.mark.parametrize("testcase", ["ram_random", "ram_hold", "fifo_random", "clock_gate", "ram_clock_gate"])
+@pytest.mark.parametrize(
+    "testcase", ["ram_random", "ram_hold", "fifo_random", "fifo_clear", "clock_gate", "ram_clock_gate"]
+)
 def test_common(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_common", testcase=testcase)
 

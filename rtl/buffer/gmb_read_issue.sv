@@ -146,7 +146,6 @@ module gmb_read_issue
   logic                             lost_pop;
   logic                             next_fault;
   logic   [BACKLOG_COUNT_WIDTH-1:0] backlog_count;
-  logic                             backlog_rst_n;
 
   always_comb begin
     due_issue.channel = issue_channel;
@@ -161,22 +160,21 @@ module gmb_read_issue
 
   // Once an issue is lost, every later one is lost too until the lost ones
   // have left, so that they keep their place behind the backlog.
-  assign issue_due     = issue_slot && armed_r[issue_channel];
-  assign direct        = issue_due && backlog_empty && !lost_pending && !i_issue_stop;
-  assign backlog_push  = issue_due && !direct && !backlog_full && !lost_pending;
-  assign lose          = issue_due && !direct && !backlog_push;
-  assign backlog_pop   = !backlog_empty && !i_issue_stop;
-  assign lost_pop      = backlog_empty && lost_pending && !i_issue_stop;
+  assign issue_due    = issue_slot && armed_r[issue_channel];
+  assign direct       = issue_due && backlog_empty && !lost_pending && !i_issue_stop;
+  assign backlog_push = issue_due && !direct && !backlog_full && !lost_pending;
+  assign lose         = issue_due && !direct && !backlog_push;
+  assign backlog_pop  = !backlog_empty && !i_issue_stop;
+  assign lost_pop     = backlog_empty && lost_pending && !i_issue_stop;
 
   // An abandoned window leaves nothing behind in the slice
-  assign backlog_rst_n = i_rst_n && !i_abandon;
-
   gmb_sync_fifo #(
       .DEPTH(BACKLOG_DEPTH),
       .WIDTH(ISSUE_WIDTH)
   ) u_backlog (
       .i_clk  (i_clk),
-      .i_rst_n(backlog_rst_n),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_abandon),
       .i_push (backlog_push),
       .i_wdata(due_issue),
       .i_pop  (backlog_pop),

@@ -8,6 +8,7 @@ module gmb_sync_fifo #(
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_clear,
     input  logic                       i_push,
     input  logic [          WIDTH-1:0] i_wdata,
     input  logic                       i_pop,
@@ -54,6 +55,13 @@ module gmb_sync_fifo #(
     end else if (pop && !push) begin
       count_nxt = count_r - 1'b1;
     end
+
+    // A clear wins over a push or pop in its cycle
+    if (i_clear) begin
+      write_ptr_nxt = '0;
+      read_ptr_nxt = '0;
+      count_nxt = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -70,7 +78,7 @@ module gmb_sync_fifo #(
 
   // Storage
   always_ff @(posedge i_clk) begin
-    if (push) begin
+    if (push && !i_clear) begin
       mem_r[write_ptr_r] <= i_wdata;
     end
   end
@@ -102,6 +110,9 @@ module gmb_sync_fifo #(
 
   a_no_pop_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty |-> !i_pop);
+
+  a_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> o_empty);
 
   // The storage is indexed by the pointers alone, so a depth that is not a
   // power of two relies on their wrap at LAST.

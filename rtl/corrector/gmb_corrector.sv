@@ -187,6 +187,7 @@ module gmb_corrector
   ) u_input (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (i_chain_valid && !input_full),
       .i_wdata({i_chain_tag, i_chain_value}),
       .i_pop  (input_pop),

@@ -71,6 +71,7 @@ module gmb_corrector_plan
   ) u_events (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (i_record_valid),
       .i_wdata({i_window_id, i_skip}),
       .i_pop  (event_pop),

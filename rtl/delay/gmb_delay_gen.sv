@@ -406,6 +406,7 @@ module gmb_delay_gen
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (delay_valid),
       .i_wdata({delay, weight}),
       .i_pop  (pop),

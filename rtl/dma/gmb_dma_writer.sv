@@ -120,6 +120,7 @@ module gmb_dma_writer
   ) u_jobs (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (issue),
       .i_wdata({i_issue_header, i_issue_region, i_issue_context, i_issue_length}),
       .i_pop  (job_pop),
@@ -137,6 +138,7 @@ module gmb_dma_writer
   ) u_responses (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (issue),
       .i_wdata({i_issue_header, i_issue_context}),
       .i_pop  (response_pop),
@@ -202,6 +204,7 @@ module gmb_dma_writer
   ) u_data (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (fetch_valid_r),
       .i_wdata({fetch_last_r, fetch_header_r ? header_data_r : i_read_data}),
       .i_pop  (o_axi_wvalid && i_axi_wready),

@@ -86,6 +86,7 @@ module gmb_slice_acc
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_push (sample_end),
       .i_wdata(queue_wdata),
       .i_pop  (o_acc_valid && !i_acc_stop),
