@@ -282,10 +282,13 @@ is found by a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)``
 with adds only.
 
 The check takes one record at a time, in the order and for the cycle
-counts of the design specification (Check schedule). A bound slot waits for
-at most the check that is running, so one multiplier is enough. The latest
-last beat that still arms a record by its deadline is given in the interface
-specification (Latest record read).
+counts of the design specification (Check schedule). A check that starts
+in cycle ``s`` raises ``o_done`` of ``gmb_record_check`` in cycle
+``s + C - 1``. The sequencer arms the slot on the edge that ends that
+cycle, and ``o_busy`` is low again in cycle ``s + C``, when the next check
+can start. A bound slot waits for at most the check that is running, so
+one multiplier is enough. The latest last beat that still arms a record by
+its deadline is given in the interface specification (Latest record read).
 
 5 Top level
 ===========
@@ -322,8 +325,10 @@ Python models written from the interface and design specifications.
                                mid-traffic
    ``test_record_check.py``    rules V1 to V10 on both builds, with each field rule broken
                                alone and both sides of every accept-to-reject edge found
-                               along the pitch and along the line-sine difference, and the
-                               count of rejections by the first rule broken (C12)
+                               along the pitch and along the line-sine difference, the
+                               check time of every case against ``C`` with each row of its
+                               table reached, and the count of rejections by the first rule
+                               broken (C12)
    ``test_sequencer.py``       demand fetch and prefetch order, binding across a commit and
                                a swap, refetch after a commit that follows a prefetch,
                                rejected, failed and late records, slot release, a trigger

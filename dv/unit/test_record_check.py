@@ -8,7 +8,7 @@ import random
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge
 
 import simulation
 
@@ -62,6 +62,25 @@ def cosine(sine):
     return min(32767, round(math.sqrt(max(0, (1 << 30) - sine * sine))))
 
 
+def aperture_edge(fnumber, window_len, pitch, dead, channels):
+    """Xm of rules V9 and V10, None when no live channel lies inside the aperture."""
+    length = window_len & 0x7FF8
+    inside = [abs((2 * g - channels + 1) * pitch) for g in range(channels)
+              if not dead[g] and fnumber * abs((2 * g - channels + 1) * pitch) < 256 * (length - 1)]
+    return max(inside) if inside else None
+
+
+def check_time(data, window_len, pitch, dead, channels):
+    """Check time C of the check schedule, from the record fields whether valid or not."""
+    fnumber = data[3]
+    s4 = max(abs(signed16(data[8 + 2 * line] | data[9 + 2 * line] << 8)) for line in range(4))
+    if aperture_edge(fnumber, window_len, pitch, dead, channels) is None:
+        return 188 + channels // 2
+    if s4 * fnumber > 1 << 18:
+        return 468 + channels // 2
+    return 472 + channels // 2
+
+
 def validate(data, expected_index, window_len, pitch, dead, channels):
     """Rules V1 to V10 of the record validation, from the byte image."""
     return first_broken_rule(data, expected_index, window_len, pitch, dead, channels) == 0
@@ -99,12 +118,9 @@ def first_broken_rule(data, expected_index, window_len, pitch, dead, channels):
         return 8
 
     # Delay range and four-line spread over the dynamic aperture
-    length = window_len & 0x7FF8
-    inside = [abs((2 * g - channels + 1) * pitch) for g in range(channels)
-              if not dead[g] and fnumber * abs((2 * g - channels + 1) * pitch) < 256 * (length - 1)]
-    if not inside:
+    xm = aperture_edge(fnumber, window_len, pitch, dead, channels)
+    if xm is None:
         return 0
-    xm = max(inside)
     f = fnumber
     s5 = max(abs(s) for s in sines + [sine_tx])
     s4 = max(abs(s) for s in sines)
@@ -247,6 +263,17 @@ def build_cases(channels, seed):
     return cases
 
 
+def check_time_cases(channels):
+    """One record for each row of the check time table."""
+    live = [False] * channels
+    unlit = [True] * channels
+    return [
+        (Record(tx_index=1, fnumber=16).to_bytes(), 1, 2048, 16, unlit),
+        (Record(tx_index=2, fnumber=32, sine_tx=16384).to_bytes(), 2, 2048, 16, live),
+        (Record(tx_index=3, fnumber=16, sine_tx=16384).to_bytes(), 3, 2048, 16, live),
+    ]
+
+
 # ============================================================================
 # Test
 # ============================================================================
@@ -263,25 +290,39 @@ def present(dut, case, channels):
 
 
 async def result(dut, number, case, channels):
-    """Wait for the result of the check started this cycle and compare it."""
+    """Wait for the result of the check started this cycle, compare it and its check time."""
     data, index, window_len, pitch, dead = case
     expected = validate(data, index, window_len, pitch, dead, channels)
-    await FallingEdge(dut.i_clk)
-    dut.i_start.value = 0
-    for cycle in range(WATCHDOG_CYCLES):
-        await RisingEdge(dut.i_clk)
+    expected_time = check_time(data, window_len, pitch, dead, channels)
+
+    # Cycles after the start cycle s
+    elapsed = 0
+    while True:
         await FallingEdge(dut.i_clk)
+        elapsed += 1
+        dut.i_start.value = 0
+        assert int(dut.o_busy.value), f"case {number}: checker free in cycle s + {elapsed}"
         if int(dut.o_done.value):
             break
-    else:
-        raise AssertionError(f"case {number}: no result in {WATCHDOG_CYCLES} cycles")
+        if elapsed == WATCHDOG_CYCLES:
+            raise AssertionError(f"case {number}: no result in {WATCHDOG_CYCLES} cycles")
+
     got = bool(int(dut.o_pass.value))
     assert got == expected, (
         f"case {number}: design {'accepts' if got else 'rejects'}, rules "
         f"{'accept' if expected else 'reject'} (pitch {pitch}, length {window_len}, "
         f"record {data[:34].hex()})"
     )
-    return expected, cycle + 1
+
+    # The sequencer arms the slot on the edge that ends the o_done cycle, and
+    # the next check may start in the cycle after it. A check started in
+    # cycle s therefore arms in cycle s + elapsed + 1, which is s + C.
+    measured = elapsed + 1
+    assert measured == expected_time, (
+        f"case {number}: check arms its slot after {measured} cycles, C is {expected_time} "
+        f"(pitch {pitch}, length {window_len}, record {data[:34].hex()})"
+    )
+    return expected, measured
 
 
 async def start_clock(dut):
@@ -302,23 +343,24 @@ async def start_clock(dut):
 async def rules(dut):
     """Every case is accepted exactly when the rules in Python accept it."""
     channels = int(dut.NUM_CHANNELS.value)
-    cases = build_cases(channels, simulation.seed() + channels)
+    cases = build_cases(channels, simulation.seed() + channels) + check_time_cases(channels)
     await start_clock(dut)
 
+    # Each check starts in the cycle in which the one before arms its slot
     accepted = 0
-    durations = []
+    times = {188 + channels // 2: 0, 468 + channels // 2: 0, 472 + channels // 2: 0}
     rejected_by = {rule: 0 for rule in range(1, 11)}
     for number, case in enumerate(cases):
         present(dut, case, channels)
-        expected, duration = await result(dut, number, case, channels)
+        expected, measured = await result(dut, number, case, channels)
         accepted += expected
-        durations.append(duration)
+        times[measured] += 1
         if not expected:
             rejected_by[first_broken_rule(*case, channels)] += 1
         await FallingEdge(dut.i_clk)
 
-    dut._log.info(f"{len(cases)} cases, {accepted} accepted, check takes "
-                  f"{min(durations)} to {max(durations)} cycles")
+    dut._log.info(f"{len(cases)} cases, {accepted} accepted, checks by check time C: {times}")
+    assert all(times.values()), f"a row of the check time table has no case: {times}"
 
     # Rejections by the first rule broken, as cover point C12 counts them
     for rule, count in rejected_by.items():
@@ -364,12 +406,13 @@ async def resets(dut):
     for abandoned, following in pairs:
         # Full length of the abandoned check
         present(dut, abandoned, channels)
-        _, duration = await result(dut, number, abandoned, channels)
+        _, length = await result(dut, number, abandoned, channels)
         number += 1
         await FallingEdge(dut.i_clk)
 
-        # Reset at the start, in the middle and at the end of the check
-        offsets = sorted({0, 1, duration - 2, duration - 1, rng.randrange(duration)})
+        # Reset from cycle s + 1 + offset, at the start, in the middle and in
+        # the last two cycles before o_done
+        offsets = sorted({0, 1, length - 4, length - 3, rng.randrange(length - 2)})
         for offset in (o for o in offsets if o >= 0):
             present(dut, abandoned, channels)
             await FallingEdge(dut.i_clk)
