@@ -78,9 +78,14 @@ export CORE_UTILIZATION = 25
 endif
 
 # Hold in the corrector missed by 0.18 ps at the fast corner after routing
-# with no margin, so its hold repair keeps 10 ps in hand.
+# with no margin, so its hold repair keeps 10 ps in hand. With the margin
+# the repair after global routing stopped at its buffer limit (4,779) and
+# left -4.46 ps, so it may use buffers up to 40 % of the instances.
 ifeq ($(DESIGN_NAME),gmb_corrector)
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN    = 10
+export HOLD_BUFFER_PERCENT  = 40
+export PRE_CTS_TCL          = $(LAYOUT_HOME)/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_HOME)/hold_repair.tcl
 endif
 
 # Hold in the slice missed by 0.89 ps at the fast corner after routing with
