@@ -28,5 +28,25 @@ report_checks -path_count 1000 -slack_max 0 -format end
 report_wns
 report_tns
 
+# Worst path of every port, one bus at a time
+proc port_bus {port} {
+  regsub {(\[[0-9]+\])+$} [get_full_name $port] {} name
+  return $name
+}
+
+proc report_port_paths {direction ports} {
+  set buses [dict create]
+  foreach port $ports {
+    dict lappend buses [port_bus $port] $port
+  }
+  foreach bus [lsort [dict keys $buses]] {
+    puts "port path $direction $bus"
+    report_checks -$direction [dict get $buses $bus] -path_count 1 -format full
+  }
+}
+
+report_port_paths from [all_inputs -no_clocks]
+report_port_paths to [all_outputs]
+
 write_netlist [file join $out_dir $top.v]
 write_reference [file join $out_dir $top.ref.v]
