@@ -129,12 +129,30 @@ write-only bit returns 0.
 ----------------
 
 The slave accepts one write and one read at a time. ``awvalid`` and ``wvalid``
-may arrive in either order. When a read and a write are accepted in the same
-cycle, the read returns the value from before the write. No read is accepted
-in the cycle after a ``CHANNEL`` write is accepted, so every later read
-returns the written word. Counters are
-cleared by a write of any value. An increment in the cycle of the clearing
-write is kept, so the counter then reads 1.
+may arrive in either order, and a write is accepted in the cycle in which the
+later of the two is taken. Every address, data word and strobe is registered
+at the port. The table below gives the cycle in which an access accepted in
+cycle ``a`` is performed and the first cycle of its response.
+
+.. table:: Register access timing
+
+   ========================================= ================= ===================
+   Access                                    Performed         Response from
+   ========================================= ================= ===================
+   Write                                     ``a + 1``         ``a + 2``
+   Write of part of a table entry            ``a + 3``         ``a + 4``
+   Read outside the tables                   ``a + 1``         ``a + 2``
+   Read of a ``GAIN`` or ``DEPTH_WEIGHT``    ``a + 1``         ``a + 3``
+   ========================================= ================= ===================
+
+A write takes effect at the end of the cycle in which it is performed. A
+table read waits while the corrector reads the same bank. A read returns
+the value from before any write accepted in the same cycle and the value of
+every write accepted in an earlier cycle, and waits for such a write where
+needed. ``awready`` and ``wready`` stay low from the acceptance of a write
+until its response has been taken, and ``arready`` likewise for a read.
+Counters are cleared by a write of any value. An increment in the cycle in
+which the clearing write is performed is kept, so the counter then reads 1.
 
 3.2 Global registers
 --------------------
@@ -269,8 +287,8 @@ to the old bank has left the line-artifact corrector. Records of that window
 still draining to memory and its stored overlap lines do not hold the lock,
 because they keep their own copy of every field they need (section 6.3). A
 write to a locked bank gets ``SLVERR`` and has no effect. ``STATUS.SHADOW_LOCKED`` shows the lock.
-A ``COMMIT`` write that completes in the cycle in which a frame-start trigger
-is accepted is not applied by that trigger. It stays pending for the next
+A ``COMMIT`` write that is performed in the cycle in which a frame-start
+trigger is accepted is not applied by that trigger. It stays pending for the next
 frame start.
 
 3.5 Interrupts
@@ -278,7 +296,8 @@ frame start.
 
 Each cause is a sticky bit in ``IRQ_STATUS``, cleared by writing 1.
 ``o_irq`` is high while any cause is set whose bit in ``IRQ_ENABLE`` is set.
-When a cause sets in the cycle of a clearing write, the bit stays set.
+When a cause sets in the cycle in which a clearing write is performed, the
+bit stays set.
 
 .. table:: Interrupt causes
 
@@ -436,7 +455,8 @@ when every write of it, header included, has a response of any status.
 oldest allocated slot, so the host never sees a slot whose record is still
 being written. Each slot passed adds one to ``CNT_RECORDS`` and to the
 ``RECORD_DONE`` moderation. A host write to ``RING_CONSUMER`` takes effect
-from the next cycle, also when the producer advances in the same cycle.
+from the cycle after it is performed, also when the producer advances in
+the cycle in which it is performed.
 
 6.2 Samples
 -----------

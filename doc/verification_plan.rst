@@ -458,7 +458,7 @@ of period ``R_k`` as the model gives them.
    C6    line FIFO region overflow, and no free ring slot
    C7    data-write error and header-write error
    C8    write to a locked shadow bank
-   C9    ``COMMIT`` in the cycle of an accepted frame-start trigger
+   C9    ``COMMIT`` performed in the cycle of an accepted frame-start trigger
    C10   W1C in the cycle its cause sets, counter clear in the cycle it counts
    C11   trigger overrun, held frame start, trigger in the cycle recording ends
    C12   record rejected by each rule V1 to V10, record late, record read error

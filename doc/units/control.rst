@@ -48,24 +48,29 @@ the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
 2.1 Register port
 -----------------
 
-A write is performed in the cycle in which the later of its address and data
-is accepted, and its response is valid from the next cycle. Until the
-response has been taken, neither ``awready`` nor ``wready`` is high. A
-``CHANNEL`` word is the exception. Its decoded write, index, data and
-strobes are registered, and the word is written in the next cycle, because
-the address decode of the port cannot also drive the write enables of every
-channel word of the large build within one cycle. The lock and the response
-are still decided in the accepting cycle. No other write, a ``COMMIT``
-included, can be accepted before the word is written, and a swap needs the
-pending flag. The word therefore lands in the bank that was the unlocked
-shadow bank when the write was accepted. ``arready`` is low in the cycle in
-which the word is written. A read of a register outside the tables is
-accepted when no read response is pending, and its data is valid in the next
-cycle. A table read (``GAIN`` or ``DEPTH_WEIGHT``) takes one more cycle, and
-longer while the corrector reads the same bank. A read accepted together
-with a write sees the state from before the write. Every ready and valid
-output is gated by ``i_rst_n``, so each is low in reset and high in the
-first cycle after it when its channel is free.
+The address, data and strobes of a write and the address of a read are
+taken into registers at the port, and every decode and read multiplexer
+starts from those registers. A write is performed in the cycle after the
+later of its address and data is accepted, and its response is valid from
+the next cycle. Until the response has been taken, neither ``awready`` nor
+``wready`` is high. A ``CHANNEL`` word is written one cycle later again,
+from a registered decode, index, data and strobes, so that the decode does
+not also drive the write enables of every channel word of the large build.
+The lock and the response are decided in the cycle in which the write is
+performed. No other write, a ``COMMIT`` included, can be performed before
+the word is written, and a swap needs the pending flag. The word therefore
+lands in the bank that was the unlocked shadow bank when the write was
+performed.
+
+A read is performed in the cycle after its address is accepted, when no
+read response is pending, and its data is valid in the next cycle. A table
+read (``GAIN`` or ``DEPTH_WEIGHT``) takes one more cycle, and longer while
+the corrector reads the same bank. A read waits while a ``CHANNEL`` word is
+pending, and while a write accepted before it is still held by the table,
+so that it returns every earlier write. A read accepted together with a
+write sees the state from before the write. Every ready and valid output is
+gated by ``i_rst_n``, so each is low in reset and high in the first cycle
+after it when its channel is free.
 
 Byte strobes apply to every writable field. A write to a counter clears it
 whatever the strobes are. ``COMMIT``, ``IRQ_STATUS`` and ``STICKY_ERR`` look

@@ -1005,8 +1005,9 @@ async def interrupt_moderation(dut):
 
 @cocotb.test()
 async def commit_in_trigger_cycle(dut):
-    """A COMMIT write accepted in the cycle of an accepted frame-start trigger
-    (cover point C9) is not applied by that trigger: BANK_GEN stays at 1,
+    """A COMMIT write performed in the cycle of an accepted frame-start trigger
+    (cover point C9), and so accepted one cycle before the trigger, is not
+    applied by that trigger: BANK_GEN stays at 1,
     COMMIT_PENDING stays set and the window uses the old bank. The next frame
     start applies it. Five transmits of W = 256 in frames of two, the new bank
     having other gains, every record bit-exact."""
@@ -1023,14 +1024,14 @@ async def commit_in_trigger_cycle(dut):
         cycle = None if t == 0 else run.trigger_cycle(tb.timeline.stream_cycle() + 64)
         if t == 2:
             accepted = []
-            tb.timed_write(cycle, regs.COMMIT, 1, accepted)
+            tb.timed_write(cycle - 1, regs.COMMIT, 1, accepted)
         window = run.transmit(t % 2, t % 2 == 0, record, lanes_for(run, run.block.active, record, 80 + t),
                               cycle=cycle)
         if t == 2:
             response = await tb.take_response()
-            tb.check(accepted == [True], f"COMMIT not accepted in the trigger cycle ({accepted})")
+            tb.check(accepted == [True], f"COMMIT not accepted in the cycle before the trigger ({accepted})")
             tb.check(response == 0, f"COMMIT answered {response}")
-            tb.cover["C9 commit in the cycle of an accepted frame-start trigger"] += int(accepted == [True])
+            tb.cover["C9 commit performed in the cycle of an accepted frame-start trigger"] += int(accepted == [True])
             run.block.commit(run.shadow)
             run.commit_pending = True
             status = await tb.read(regs.STATUS)
@@ -1044,7 +1045,7 @@ async def commit_in_trigger_cycle(dut):
              f"model generations {[w.generation for w in run.windows]}")
     generation = await tb.read(regs.BANK_GEN)
     tb.check(generation == 2, f"BANK_GEN {generation} at the end")
-    tb.require_cover(["C9 commit in the cycle of an accepted frame-start trigger"])
+    tb.require_cover(["C9 commit performed in the cycle of an accepted frame-start trigger"])
     await finish_run(tb, run)
     tb.finish()
 
@@ -1061,9 +1062,10 @@ async def clear_in_event_cycle(dut):
     """Overrun triggers during one window of W = 2,048, each met by a counter clear
     of CNT_TRIG_OVERRUN, or a W1C of TRIG_OVERRUN, accepted on the trigger's edge
     plus -2 to 8 cycles. For each kind the value read afterwards is 1 (or set) up
-    to some offset and 0 (or clear) beyond it, with exactly one step. The last
-    offset that keeps the event is the cycle in which it counts or sets, so the
-    step places a clear in that cycle (cover point C10). At the ports this cannot
+    to some offset and 0 (or clear) beyond it, with exactly one step. The write
+    accepted at the last offset that keeps the event is performed in the cycle
+    in which it counts or sets, so the step places a clear in that cycle (cover
+    point C10). At the ports this cannot
     be told apart from a design whose event comes one cycle later and whose
     clear wins, so the rule itself is checked by the register unit test."""
     bank = make_bank(64, 2048, pitch=256)

@@ -437,6 +437,8 @@ class Env:
         }
         self.pending_reads = []
         self.pending_writes = []
+        self.accepted_write = None
+        self.accepted_read = None
         self.ring_clears = 0
 
     async def start(self):
@@ -525,14 +527,16 @@ class Env:
         read_taken = read is not None and bool(int(dut.o_axil_arready.value))
         self.ring_clears += int(dut.o_ring_clear.value)
 
+        # A write or read is performed in the cycle after its acceptance
         self.model.begin_cycle()
-        read_result, write_resp = self.model.cycle(
-            self.inputs, events, write if write_taken else None, read if read_taken else None
-        )
-        if read_taken:
-            self.pending_reads.append((read, read_result))
-        if write_taken:
-            self.pending_writes.append((write, write_resp))
+        performed_write, performed_read = self.accepted_write, self.accepted_read
+        read_result, write_resp = self.model.cycle(self.inputs, events, performed_write, performed_read)
+        if performed_read is not None:
+            self.pending_reads.append((performed_read, read_result))
+        if performed_write is not None:
+            self.pending_writes.append((performed_write, write_resp))
+        self.accepted_write = write if write_taken else None
+        self.accepted_read = read if read_taken else None
 
         await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
@@ -567,12 +571,22 @@ class Env:
                 break
         await self.drain()
 
+    def outstanding(self):
+        return bool(self.pending_reads or self.pending_writes or self.accepted_write is not None
+                    or self.accepted_read is not None)
+
     async def drain(self):
         for _ in range(8):
-            if not self.pending_reads and not self.pending_writes:
+            if not self.outstanding():
                 return
             await self.cycle()
-        assert not self.pending_reads and not self.pending_writes, "response missing"
+        assert not self.outstanding(), "response missing"
+
+    def forget(self):
+        self.pending_reads.clear()
+        self.pending_writes.clear()
+        self.accepted_write = None
+        self.accepted_read = None
 
 
 class TableEnables:
@@ -748,10 +762,10 @@ async def interrupts_and_sticky(dut):
     await env.write(IRQ_STATUS, 1 << TRIG_OVERRUN)
     await env.read(IRQ_STATUS)
 
-    # Clearing write in the cycle the cause sets again, one cycle after its pulse
-    await env.idle(1, line_drop=1)
-    taken, _ = await env.cycle(write=(IRQ_STATUS, 1 << LINE_DROP, 0xF))
-    assert taken, "clearing write not taken in the cycle after the pulse"
+    # Clearing write performed in the cycle the cause sets again, one cycle
+    # after its pulse, so accepted with the pulse
+    taken, _ = await env.cycle(write=(IRQ_STATUS, 1 << LINE_DROP, 0xF), line_drop=1)
+    assert taken, "clearing write not taken in the cycle of the pulse"
     await env.drain()
     await env.read(IRQ_STATUS)
     await env.write(STICKY_ERR, 0b11)
@@ -794,20 +808,19 @@ async def counters_clear(dut):
     await env.read(ISSUED_LO)
     await env.read(ISSUED_HI)
 
-    # Clear with an increment in the same cycle, one cycle after its pulse
+    # Clear performed with an increment in the same cycle, one cycle after
+    # its pulse, so accepted with the pulse
     for addr, event in ((COUNTERS + 4 * C_TRANSMITS, {"accept": 1}),
                         (CNT_EXTRA + 4, {"extra": (0, 3, 0, 0)}),
                         (COUNTERS + 4 * C_LINE_DROP, {})):
-        await env.idle(1, **event)
-        taken, _ = await env.cycle(write=(addr, 0, 0x0))
-        assert taken, f"clearing write of {addr:#06x} not taken in the cycle after the pulse"
+        taken, _ = await env.cycle(write=(addr, 0, 0x0), **event)
+        assert taken, f"clearing write of {addr:#06x} not taken in the cycle of the pulse"
         await env.drain()
         await env.read(addr)
 
     # ISSUED_HI clears all 48 bits and keeps the increment
-    await env.idle(1, issue=5)
-    taken, _ = await env.cycle(write=(ISSUED_HI, 0, 0xF))
-    assert taken, "ISSUED_HI write not taken in the cycle after the pulse"
+    taken, _ = await env.cycle(write=(ISSUED_HI, 0, 0xF), issue=5)
+    assert taken, "ISSUED_HI write not taken in the cycle of the pulse"
     await env.drain()
     await env.read(ISSUED_LO)
     await env.read(ISSUED_HI)
@@ -1133,8 +1146,7 @@ async def reset_mid_traffic(dut):
     await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
     env.model.reset()
-    env.pending_reads.clear()
-    env.pending_writes.clear()
+    env.forget()
     env.drive_idle()
     await Timer(1, unit="ns")
     assert int(dut.o_axil_awready.value) == 1, "write address not accepted after reset"

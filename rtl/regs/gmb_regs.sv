@@ -186,17 +186,18 @@ module gmb_regs
   logic           table_write_blocked;
   logic           unused_prot;
 
-  // Protection bits carry no meaning here
+  // Address, data and strobes are taken into registers and decoded in the
+  // next cycle, so no port reaches the decode or a write enable.
   assign unused_prot    = ^{i_axil_awprot, i_axil_arprot};
   assign o_axil_awready = i_rst_n && !aw_held_r && !b_valid_r;
   assign o_axil_wready  = i_rst_n && !w_held_r && !b_valid_r;
   assign aw_fire        = i_axil_awvalid && o_axil_awready;
   assign w_fire         = i_axil_wvalid && o_axil_wready;
-  assign write_addr     = aw_held_r ? aw_addr_r : i_axil_awaddr;
-  assign write_data     = w_held_r ? w_data_r : i_axil_wdata;
-  assign write_strb     = w_held_r ? w_strb_r : i_axil_wstrb;
+  assign write_addr     = aw_addr_r;
+  assign write_data     = w_data_r;
+  assign write_strb     = w_strb_r;
   assign write_decode   = decode(write_addr);
-  assign write_ready    = (aw_held_r || aw_fire) && (w_held_r || w_fire) && !b_valid_r;
+  assign write_ready    = aw_held_r && w_held_r;
   assign write_go       = write_ready && !table_write_blocked;
 
   // Pipeline idle, no window between acceptance and the ring
@@ -245,16 +246,15 @@ module gmb_regs
         w_held_r  <= 1'b0;
         b_valid_r <= 1'b1;
         b_resp_r  <= write_ok ? RESP_OKAY : RESP_SLVERR;
-      end else begin
-        if (aw_fire) begin
-          aw_held_r <= 1'b1;
-          aw_addr_r <= i_axil_awaddr;
-        end
-        if (w_fire) begin
-          w_held_r <= 1'b1;
-          w_data_r <= i_axil_wdata;
-          w_strb_r <= i_axil_wstrb;
-        end
+      end
+      if (aw_fire) begin
+        aw_held_r <= 1'b1;
+        aw_addr_r <= i_axil_awaddr;
+      end
+      if (w_fire) begin
+        w_held_r <= 1'b1;
+        w_data_r <= i_axil_wdata;
+        w_strb_r <= i_axil_wstrb;
       end
     end
   end
@@ -274,13 +274,32 @@ module gmb_regs
   // ==========================================================================
 
   logic                             ar_fire;
+  logic                             read_go;
+  logic                             read_hold;
+  logic                             read_behind_write_r;
+  logic    [                  15:0] read_addr;
   decode_t                          read_decode;
   logic                             table_read_busy;
   logic                             channel_write_pending;
   logic                             table_read_valid;
   logic    [DEPTH_WEIGHT_WIDTH-1:0] table_read_data;
 
-  assign read_decode = decode(i_axil_araddr);
+  assign read_decode = decode(read_addr);
+
+  // A read waits for a channel word still being written and for a write
+  // accepted before it that the tables still hold back, so that it returns
+  // every earlier write. A write accepted with it is not waited for.
+  assign read_hold = channel_write_pending || (read_behind_write_r && write_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_behind_write_r <= 1'b0;
+    end else if (ar_fire) begin
+      read_behind_write_r <= write_ready && !write_go;
+    end else if (write_go) begin
+      read_behind_write_r <= 1'b0;
+    end
+  end
 
   gmb_regs_table u_table (
       .i_clk          (i_clk),
@@ -290,7 +309,7 @@ module gmb_regs
       .i_table_bank   (i_table_bank),
       .i_table_addr   (i_table_addr),
       .o_table_data   (o_table_data),
-      .i_read_start   (ar_fire && read_decode.kind == K_TABLE),
+      .i_read_start   (read_go && read_decode.kind == K_TABLE),
       .i_read_index   (read_decode.index),
       .o_read_busy    (table_read_busy),
       .o_read_valid   (table_read_valid),
@@ -360,12 +379,14 @@ module gmb_regs
       .i_axil_rready          (i_axil_rready),
       .o_axil_rdata           (o_axil_rdata),
       .o_axil_rresp           (o_axil_rresp),
-      .i_read_kind            (read_decode.kind),
       .o_read_accept          (ar_fire),
+      .o_read_addr            (read_addr),
+      .i_read_hold            (read_hold),
+      .o_read_go              (read_go),
+      .i_read_kind            (read_decode.kind),
       .i_table_read_busy      (table_read_busy),
       .i_table_read_valid     (table_read_valid),
       .i_table_read_data      (table_read_data),
-      .i_channel_write_pending(channel_write_pending),
       .i_enable               (enable_r),
       .i_commit               (commit_r),
       .i_status               (status),
@@ -437,7 +458,7 @@ module gmb_regs
       .i_write_data        (write_data),
       .i_write_strb        (write_strb),
       .o_channel_pending   (channel_write_pending),
-      .i_read_bank_index   (i_axil_araddr[4:2]),
+      .i_read_bank_index   (read_addr[4:2]),
       .i_read_channel_index(read_decode.index[$clog2(NUM_CHANNELS)-1:0]),
       .o_read_bank_value   (bank_read_value),
       .o_read_channel_value(channel_read_value),
@@ -502,7 +523,7 @@ module gmb_regs
       .i_sticky_clear          (sticky_clear),
       .i_counter_clear         (counter_clear),
       .i_issued_clear          (issued_clear),
-      .i_issued_latch          (ar_fire && i_axil_araddr == A_ISSUED_LO),
+      .i_issued_latch          (read_go && read_addr == A_ISSUED_LO),
       .o_irq_status            (irq_status),
       .o_sticky                (sticky),
       .o_counter               (counter),
@@ -548,6 +569,18 @@ module gmb_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the simulator starts from a
+  // random state and can show a clock edge before the reset is driven.
+  /* verilator lint_off PROCASSINIT */
+  logic checking_r = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checking_r <= 1'b1;
+    end
+  end
+
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && o_axil_bresp == $past(
@@ -557,8 +590,16 @@ module gmb_regs
   a_swap_needs_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> commit_r);
 
+  a_write_one_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
+      aw_fire || w_fire |-> !write_go && !b_valid_r);
+
+  a_read_after_held_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
+      read_behind_write_r |-> write_ready);
+
   a_clear_takes_effect :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
       (issued_clear || (counter_clear != '0) || (write_ready && (write_addr == A_IRQ_STATUS ||
       write_addr == A_STICKY_ERR))) |-> write_effect);
 `endif

@@ -83,9 +83,9 @@ module gmb_regs_banks
   // one memory over the size limit of the flow.
   channel_t [                   1:0][NUM_CHANNELS-1:0] channel_r;
 
-  // A channel word is written one cycle after the host write is taken, from
-  // registers, to keep the address decode of the port off the write enables
-  // of every channel. The response of a write is taken before the next write
+  // A channel word is written one cycle after the host write is performed,
+  // from registers, to keep the address decode off the write enables of
+  // every channel. The response of a write is taken before the next write
   // is accepted, so no write can meet a pending one.
   logic                                                channel_write_r;
   logic                                                channel_bank_r;

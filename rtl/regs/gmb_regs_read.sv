@@ -24,15 +24,17 @@ module gmb_regs_read
     output logic [31:0] o_axil_rdata,
     output logic [ 1:0] o_axil_rresp,
 
-    // Decoded read address and accepted read
-    input  kind_e i_read_kind,
-    output logic  o_read_accept,
+    // Held read address, its decode and the read itself
+    output logic        o_read_accept,
+    output logic [15:0] o_read_addr,
+    input  logic        i_read_hold,
+    output logic        o_read_go,
+    input  kind_e       i_read_kind,
 
-    // Table reads and channel writes in progress
+    // Table reads in progress
     input logic                          i_table_read_busy,
     input logic                          i_table_read_valid,
     input logic [DEPTH_WEIGHT_WIDTH-1:0] i_table_read_data,
-    input logic                          i_channel_write_pending,
 
     // Register values
     input logic                      i_enable,
@@ -66,11 +68,14 @@ module gmb_regs_read
   localparam int C_MISSING = NUM_GLOBAL_COUNTERS;
   localparam int C_EXTRA = C_MISSING + NUM_STREAMS;
 
+  logic        ar_held_r;
+  logic [15:0] ar_addr_r;
   logic        r_valid_r;
   logic [31:0] r_data_r;
   logic [ 1:0] r_resp_r;
   logic [31:0] read_value;
   logic        ar_fire;
+  logic        read_go;
 
   // Counters seen through a power-of-two view for the read mux
   logic [31:0] counter_view[32];
@@ -81,10 +86,23 @@ module gmb_regs_read
     end
   end
 
-  // No read is taken while a channel word is still being written, so that a
-  // read issued with the write response already sees the new word.
-  assign o_axil_arready = i_rst_n && !r_valid_r && !i_table_read_busy && !i_channel_write_pending;
+  // The address is held in a register and read in a later cycle, so the
+  // decode and the read mux start from a register.
+  assign o_axil_arready = i_rst_n && !ar_held_r && !r_valid_r && !i_table_read_busy;
   assign ar_fire        = i_axil_arvalid && o_axil_arready;
+  assign read_go        = ar_held_r && !i_read_hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_held_r <= 1'b0;
+      ar_addr_r <= '0;
+    end else if (ar_fire) begin
+      ar_held_r <= 1'b1;
+      ar_addr_r <= i_axil_araddr;
+    end else if (read_go) begin
+      ar_held_r <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Read mux
@@ -92,7 +110,7 @@ module gmb_regs_read
 
   always_comb begin
     logic [15:0] addr;
-    addr       = i_axil_araddr;
+    addr       = ar_addr_r;
     read_value = '0;
     case (i_read_kind)
       K_GLOBAL: begin
@@ -154,7 +172,7 @@ module gmb_regs_read
         r_valid_r <= 1'b0;
       end
 
-      if (ar_fire && i_read_kind != K_TABLE) begin
+      if (read_go && i_read_kind != K_TABLE) begin
         r_valid_r <= 1'b1;
         r_data_r  <= read_value;
         r_resp_r  <= (i_read_kind == K_NONE) ? RESP_SLVERR : RESP_OKAY;
@@ -172,12 +190,26 @@ module gmb_regs_read
   assign o_axil_rdata  = r_data_r;
   assign o_axil_rresp  = r_resp_r;
   assign o_read_accept = ar_fire;
+  assign o_read_addr   = ar_addr_r;
+  assign o_read_go     = read_go;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Checks start at the first reset, because the simulator starts from a
+  // random state and can show a clock edge before the reset is driven.
+  /* verilator lint_off PROCASSINIT */
+  logic checking_r = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checking_r <= 1'b1;
+    end
+  end
+
   a_r_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && o_axil_rdata == $past(
@@ -186,7 +218,10 @@ module gmb_regs_read
 
   a_one_read_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_table_read_valid && ar_fire && i_read_kind != K_TABLE));
+      !(i_table_read_valid && read_go && i_read_kind != K_TABLE));
+
+  a_one_read_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r) ar_held_r |-> !r_valid_r);
 `endif
 
 endmodule
