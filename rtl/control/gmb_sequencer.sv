@@ -401,9 +401,14 @@ module gmb_sequencer
         bound_r[free_slot]     <= (want_pick == 2'd0);
       end
 
-      // Read data
+      // Read data. Each slot counts its own beats, so the read ID only
+      // selects and no adder sits behind the port.
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (i_axi_rvalid && read_slot == RECORD_SLOT_WIDTH'(s)) begin
+          beat_r[s] <= beat_r[s] + 1'b1;
+        end
+      end
       if (i_axi_rvalid) begin
-        beat_r[read_slot] <= read_beat + 1'b1;
         if (read_error) begin
           bus_error_r[read_slot] <= 1'b1;
         end

@@ -103,6 +103,9 @@ module gmb_window_ctrl
   logic                               new_bank;
   window_id_t                         new_id;
   sample_index_t                      new_length;
+  sample_index_t                      bank_length       [2];
+  logic          [  PERIOD_WIDTH-1:0] bank_end_period   [2];
+  logic          [   FRAME_WIDTH-1:0] next_frame;
 
   assign end_tick = started_r && i_tick && (period_r == end_period_r);
   assign deadline_tick = started_r && i_tick && (period_r == DEADLINE_PERIOD);
@@ -111,7 +114,18 @@ module gmb_window_ctrl
   assign swap = accept && frame_start && i_commit_pending;
   assign new_bank = i_active_bank ^ swap;
   assign new_id = newest_id_r + 1'b1;
-  assign new_length = i_window_len[new_bank] & LENGTH_MASK;
+
+  // The trigger port only selects among values formed from registers, so
+  // no adder sits behind it.
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_length[b]     = i_window_len[b] & LENGTH_MASK;
+      bank_end_period[b] = PERIOD_WIDTH'(bank_length[b]) + LAG;
+    end
+  end
+
+  assign new_length = bank_length[new_bank];
+  assign next_frame = frame_start ? frame_r + 1'b1 : frame_r;
 
   assign o_accept = accept;
   assign o_swap = swap;
@@ -130,11 +144,11 @@ module gmb_window_ctrl
       end_period_r       <= '0;
     end else if (accept) begin
       held_frame_start_r <= 1'b0;
-      frame_r            <= frame_r + FRAME_WIDTH'(frame_start);
+      frame_r            <= next_frame;
       last_tx_r          <= i_trig_tx_index;
       newest_id_r        <= new_id;
       length_r           <= new_length;
-      end_period_r       <= PERIOD_WIDTH'(new_length) + LAG;
+      end_period_r       <= bank_end_period[new_bank];
     end else if (o_overrun && i_trig_frame_start) begin
       held_frame_start_r <= 1'b1;
     end

@@ -121,7 +121,9 @@ module gmb_ingress_front
     logic [   COUNT_WIDTH-1:0] count_r;
     logic [   COUNT_WIDTH-1:0] count_nxt;
     logic [HISTORY_CYCLES-1:0] history_r;
+    logic [   COUNT_WIDTH-1:0] history_base;
     logic [   COUNT_WIDTH-1:0] history_count;
+    logic [   COUNT_WIDTH-1:0] count_step;
     logic                      arrival;
     logic [AFE_DATA_WIDTH-1:0] beat_r;
     logic                      missing_r;
@@ -131,12 +133,17 @@ module gmb_ingress_front
     assign arrival = i_afe_tvalid[s];
     assign o_afe_tready[s] = i_rst_n;
 
+    // Sums are formed from registers and the arrival only selects, so no
+    // adder sits behind the stream port.
     always_comb begin
-      history_count = COUNT_WIDTH'(arrival);
+      history_base = '0;
       for (int i = 0; i < HISTORY_CYCLES; i++) begin
-        history_count = history_count + COUNT_WIDTH'(history_r[i]);
+        history_base = history_base + COUNT_WIDTH'(history_r[i]);
       end
     end
+
+    assign history_count = arrival ? history_base + 1'b1 : history_base;
+    assign count_step = (count_r != COUNT_MAX) ? count_r + 1'b1 : count_r;
 
     // A realignment restarts the count with the beats of the last
     // TICK_SKEW cycles, which fall inside the new capture window.
@@ -145,8 +152,8 @@ module gmb_ingress_front
         count_nxt = history_count;
       end else if (tick) begin
         count_nxt = COUNT_WIDTH'(arrival);
-      end else if (arrival && count_r != COUNT_MAX) begin
-        count_nxt = count_r + 1'b1;
+      end else if (arrival) begin
+        count_nxt = count_step;
       end else begin
         count_nxt = count_r;
       end
