@@ -379,6 +379,15 @@ first, then regions in order of their index. Every burst is INCR on
 ``awid = 0``. Write data follows the address order through a four-beat W
 FIFO. Up to 16 bursts can wait for a response.
 
+The address and data channels each end in an output register with one skid
+entry. The planner sees a ready taken from the skid flag alone, and the W
+FIFO is read while the skid entry is empty, so ``awready`` and ``wready``
+steer only their own slice and reach no queue, planner or context. A burst
+address or data beat leaves one cycle after it enters the slice when the
+port is ready. A write response is registered at the port and pops the
+response queue in the next cycle, which needs no skid because ``bready``
+is never low out of reset.
+
 4.4 Completion and publication
 ------------------------------
 

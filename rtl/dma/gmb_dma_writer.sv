@@ -87,21 +87,39 @@ module gmb_dma_writer
 
   logic                                issue;
 
-  assign o_issue_ready = (!o_axi_awvalid || i_axi_awready) && !job_full && !response_full;
+  // Address slice with a skid entry. The issue ready comes from the slice
+  // registers alone, so awready only steers the slice and never reaches the
+  // planner, the queues or the record contexts.
+  logic                                aw_stall;
+  logic                                aw_skid_valid_r;
+  logic [          AXI_ADDR_WIDTH-1:0] aw_skid_addr_r;
+  logic [                         7:0] aw_skid_len_r;
+
+  assign o_issue_ready = !aw_skid_valid_r && !job_full && !response_full;
   assign issue         = i_issue_valid && o_issue_ready;
+  assign aw_stall      = o_axi_awvalid && !i_axi_awready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_axi_awvalid <= 1'b0;
-    end else if (issue) begin
-      o_axi_awvalid <= 1'b1;
-    end else if (i_axi_awready) begin
-      o_axi_awvalid <= 1'b0;
+      o_axi_awvalid   <= 1'b0;
+      aw_skid_valid_r <= 1'b0;
+    end else if (aw_stall) begin
+      aw_skid_valid_r <= aw_skid_valid_r || issue;
+    end else begin
+      o_axi_awvalid   <= aw_skid_valid_r || issue;
+      aw_skid_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue) begin
+    if (aw_stall && issue) begin
+      aw_skid_addr_r <= i_issue_address;
+      aw_skid_len_r  <= 8'(i_issue_length - 1'b1);
+    end
+    if (!aw_stall && aw_skid_valid_r) begin
+      o_axi_awaddr <= aw_skid_addr_r;
+      o_axi_awlen  <= aw_skid_len_r;
+    end else if (!aw_stall && issue) begin
       o_axi_awaddr <= i_issue_address;
       o_axi_awlen  <= 8'(i_issue_length - 1'b1);
     end
@@ -162,6 +180,12 @@ module gmb_dma_writer
   logic                            fetch_header_r;
   logic                            fetch_last_r;
   logic [      AXI_DATA_WIDTH-1:0] header_data_r;
+  logic                            data_pop;
+  logic                            w_stall;
+  logic                            w_valid_r;
+  logic                            w_skid_valid_r;
+  logic [          DATA_WIDTH-1:0] w_skid_r;
+  logic [          DATA_WIDTH-1:0] w_beat_r;
 
   // One beat per cycle leaves the job, either read from the line FIFO or
   // formatted from the record context.
@@ -204,15 +228,43 @@ module gmb_dma_writer
       .i_rst_n(i_rst_n),
       .i_push (fetch_valid_r),
       .i_wdata({fetch_last_r, fetch_header_r ? header_data_r : i_read_data}),
-      .i_pop  (o_axi_wvalid && i_axi_wready),
+      .i_pop  (data_pop),
       .o_rdata(data_rdata),
       .o_full (data_full),
       .o_empty(data_empty),
       .o_count(data_count)
   );
 
-  assign o_axi_wvalid               = !data_empty;
-  assign {o_axi_wlast, o_axi_wdata} = data_rdata;
+  // Data slice with a skid entry, so wready only steers the slice and
+  // never reaches the queue status
+  assign data_pop = !data_empty && !w_skid_valid_r;
+  assign w_stall  = w_valid_r && !i_axi_wready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_valid_r      <= 1'b0;
+      w_skid_valid_r <= 1'b0;
+    end else if (w_stall) begin
+      w_skid_valid_r <= w_skid_valid_r || data_pop;
+    end else begin
+      w_valid_r      <= w_skid_valid_r || data_pop;
+      w_skid_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_stall && data_pop) begin
+      w_skid_r <= data_rdata;
+    end
+    if (!w_stall && w_skid_valid_r) begin
+      w_beat_r <= w_skid_r;
+    end else if (!w_stall && data_pop) begin
+      w_beat_r <= data_rdata;
+    end
+  end
+
+  assign o_axi_wvalid               = w_valid_r;
+  assign {o_axi_wlast, o_axi_wdata} = w_beat_r;
   assign o_axi_wstrb                = '1;
 
   // ==========================================================================
@@ -220,9 +272,27 @@ module gmb_dma_writer
   // ==========================================================================
 
   // Ready follows reset directly, so that it is high in the first cycle
-  // after reset.
-  assign o_axi_bready               = i_rst_n;
-  assign response_pop               = i_axi_bvalid && !response_empty;
+  // after reset. The response is registered at the port before it pops its
+  // queue, which it can be because bready is never low out of reset.
+  logic b_valid_r;
+  logic b_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= i_axi_bvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_axi_bvalid) begin
+      b_error_r <= i_axi_bresp[1];
+    end
+  end
+
+  assign o_axi_bready = i_rst_n;
+  assign response_pop = b_valid_r && !response_empty;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,7 +305,7 @@ module gmb_dma_writer
   always_ff @(posedge i_clk) begin
     if (response_pop) begin
       {o_response_header, o_response_context} <= response_rdata;
-      o_response_error <= i_axi_bresp[1];
+      o_response_error <= b_error_r;
     end
   end
 
@@ -264,7 +334,15 @@ module gmb_dma_writer
       issue |-> 32'(i_issue_address[11:0]) + 16 * 32'(i_issue_length) <= 4096);
 
   a_response_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> !response_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> !response_empty);
+
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+      o_axi_wdata
+  ) && $stable(
+      o_axi_wlast
+  ));
 
   a_response_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> i_axi_bid == '0);
