@@ -300,7 +300,7 @@ module gmb_window_ctrl
         status_r[new_id]        <= '0;
         desc_r[new_id].slot     <= '0;
         desc_r[new_id].bank     <= new_bank;
-        desc_r[new_id].frame    <= frame_r + FRAME_WIDTH'(frame_start);
+        desc_r[new_id].frame    <= next_frame;
         desc_r[new_id].tx_index <= i_trig_tx_index;
         desc_r[new_id].length   <= new_length;
         desc_r[new_id].skip     <= 1'b1;
