@@ -90,6 +90,7 @@ module gmb_window_ctrl
   logic          [  PERIOD_WIDTH-1:0] end_period_r;
   logic                               held_frame_start_r;
   logic          [   FRAME_WIDTH-1:0] frame_r;
+  logic          [   FRAME_WIDTH-1:0] frame_next_r;
   logic          [TX_INDEX_WIDTH-1:0] last_tx_r;
   window_id_t                         newest_id_r;
   window_id_t                         recording_id_r;
@@ -125,7 +126,19 @@ module gmb_window_ctrl
   end
 
   assign new_length = bank_length[new_bank];
-  assign next_frame = frame_start ? frame_r + 1'b1 : frame_r;
+  assign next_frame = frame_start ? frame_next_r : frame_r;
+
+  // One more than the frame number, a cycle behind it. The frame changes
+  // only at an accepted trigger and the next one comes a window later, so
+  // the sum is ready, and the frame-start port selects between two
+  // registers rather than driving an incrementer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_next_r <= '0;
+    end else begin
+      frame_next_r <= frame_r + 1'b1;
+    end
+  end
 
   assign o_accept = accept;
   assign o_swap = swap;
@@ -388,6 +401,10 @@ module gmb_window_ctrl
 
   a_window_id_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !in_flight_r[new_id]);
+
+  a_frame_next_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> frame_next_r == frame_r + 1'b1);
 
   a_done_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
