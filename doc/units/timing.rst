@@ -52,8 +52,9 @@ source the unit needs, for example:
 
    make synth SYNTH_TOP=gmb_sequencer SYNTH_LIST=rtl/gmb_bf64.f
 
-The report is ``build/synth/<top>/synth.log``. Its last timing report lists
-every failing endpoint with its start point, one line each.
+The report is ``build/synth/<top>/synth.log``. It lists every failing
+endpoint with its start point, one line each, followed by the worst path
+of every port bus (section 5).
 
 The synth-margin target takes the same arguments and runs the same
 synthesis against a copy of the SDC with ``SYNTH_MARGIN`` ps (50 by default)
@@ -267,7 +268,131 @@ wraps side by side, and matches them against the slots in the next cycle.
 Binding therefore comes two cycles after the trigger, which is far ahead of
 the record deadline.
 
-5 Not run
+5 Port paths
+============
+
+5.1 Rule and report
+-------------------
+
+Every port is registered at both ends of the block, so the logic between an
+input port and its first register, and between the last register and an
+output port, should be no more than a compare or a select. A decode, an
+adder, an arbiter or a queue status behind a port is cut with a register,
+and a registered ready gets a skid entry.
+
+The synthesis script reports the worst path of every port bus after the
+failing endpoints. ``syn/port_paths.py`` reads that report and prints the
+worst path of each port group, with its start and end point, the number of
+cells on it (the launching register excluded), the cell types and the
+slack:
+
+.. code-block:: sh
+
+   python3 syn/port_paths.py build/synth/gmb_bf64/synth.log
+
+5.2 Paths cut
+-------------
+
+The table below compares the port paths of ``gmb_bf64`` that reached a
+decode, an adder or a queue status before their first register, in a run
+of ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` on the
+sources just before the cuts and in the run of section 5.3. Slacks are in
+ps. No port report of ``gmb_bf128`` was made before the cuts.
+
+.. table:: Port paths of gmb_bf64 before and after the cuts
+
+   ====================== ==================================================== ===== ======= ========================================== ===== =======
+   Port                   First register before                                Cells   Slack First register now                         Cells   Slack
+   ====================== ==================================================== ===== ======= ========================================== ===== =======
+   ``i_axil_awaddr``      ``u_regs.u_ring.ring_base_lo_r``, write decode          29   -59.6 ``u_regs.aw_addr_r``                           1  1831.2
+   ``i_axil_araddr``      ``u_regs.u_read.r_data_r``, read decode and mux         25   106.7 ``u_regs.u_read.ar_addr_r``                    1  1829.3
+   ``i_axi_awready``      ``u_output_dma.u_contexts.ctx_outstanding_r``, adder    16   887.9 ``u_output_dma.u_writer.aw_skid_len_r``        4  1307.1
+   ``i_axi_wready``       ``u_output_dma.u_writer.u_data.count_r``, queue          6  1643.8 ``u_output_dma.u_writer.w_beat_r``             8  1297.1
+   ``i_axi_bvalid``       ``u_output_dma.u_writer.u_responses.count_r``, queue    10  1365.3 ``u_output_dma.u_writer.b_error_r``            2  1819.8
+   ``i_trig_valid``       ``u_window_ctrl.end_period_r``, bank select, adder      17   963.2 ``u_window_ctrl.end_period_r``, select         9  1141.0
+   ``i_trig_frame_start`` ``u_window_ctrl.end_period_r``, bank select, adder      16  1042.4 ``u_window_ctrl.end_period_r``, select         9  1084.4
+   ``i_afe_tvalid``       ``u_ingress_front`` ``count_r``, beat sum                9  1302.8 ``u_ingress_front`` ``count_r``, select        8  1290.4
+   ====================== ==================================================== ===== ======= ========================================== ===== =======
+
+The write address was decoded from the port in the cycle of its handshake,
+and this path failed the clock. The register port now takes the address,
+data and strobes of a write and the address of a read into registers and
+decodes them in the next cycle, which adds one cycle to every access
+(Interface Specification, section Access rules). The DMA writer ends its
+address and data channels in an output register with a skid entry, so
+``awready`` and ``wready`` steer only that slice, and it registers the
+write response before the response queue. The window control forms the end
+period of both banks and the next frame number from registers, the ingress
+front forms its beat sums from registers, and the sequencer counts read
+beats per slot, so these ports only select. The cell count of ``wready``
+grew because the port now steers 129 bits of the slice through buffers.
+
+5.3 Worst path of each group
+----------------------------
+
+The two tables below give the worst path of each port group in
+``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` and in
+``make synth`` (``gmb_bf128``), both on the sources of this section. Slacks
+are in ps. The end points are under ``u_top``.
+
+.. table:: Port paths of gmb_bf64
+
+   ============================== ================================== ======================================== ===== ================================== =======
+   Group                          Start                              End                                      Cells Logic                                Slack
+   ============================== ================================== ======================================== ===== ================================== =======
+   AXI4-Lite in                   ``i_axil_wvalid``                  ``u_regs.w_data_r``                          3 handshake gate, load enable         1520.9
+   AXI4 read data and response    ``i_axi_rid``                      ``u_sequencer.raw_r``                       10 ID select, lane compare              974.0
+   AXI4 write response, readies   ``i_axi_wready``                   ``u_output_dma.u_writer.w_beat_r``           8 skid select, buffers                1297.1
+   AXI4 read address ready        ``i_axi_arready``                  ``u_sequencer.beat_r``                       9 enable of the allocated slot        1112.0
+   Sample streams                 ``i_afe_tvalid``                   ``u_ingress_front`` ``count_r``              8 OR of arrivals, realign select      1290.4
+   Trigger                        ``i_trig_frame_start``             ``u_window_ctrl.end_period_r``               9 acceptance, swap, bank select       1084.4
+   Reset                          ``i_rst_n``                        every register                               - synchronous reset                  untimed
+   AXI4-Lite out                  ``u_regs.u_table.capture_r``       ``o_axil_arready``                           2 busy and reset gate                 1560.9
+   AXI4 read address              ``u_sequencer.ar_valid_r``         ``o_axi_arvalid``                            1 reset gate                          1748.7
+   AXI4 write address and data    ``u_output_dma.u_writer``          ``o_axi_awlen``                              2 buffer                              1683.6
+   Stream and response readies    ``i_rst_n``                        ``o_afe_tready``, ``o_axi_bready``           0 no register (K60)                  untimed
+   Interrupt                      ``u_regs.u_events.irq_status_r``   ``o_irq``                                    3 OR of enabled causes                1607.7
+   ============================== ================================== ======================================== ===== ================================== =======
+
+.. table:: Port paths of gmb_bf128
+
+   ============================== ================================== ======================================== ===== ================================== =======
+   Group                          Start                              End                                      Cells Logic                                Slack
+   ============================== ================================== ======================================== ===== ================================== =======
+   AXI4-Lite in                   ``i_axil_wvalid``                  ``u_regs.w_data_r``                          4 handshake gate, load enable         1466.3
+   AXI4 read data and response    ``i_axi_rid``                      ``u_sequencer.raw_r``                        9 ID select, lane compare             1024.6
+   AXI4 write response, readies   ``i_axi_awready``                  ``u_output_dma.u_writer.aw_skid_len_r``      5 skid select                         1251.1
+   AXI4 read address ready        ``i_axi_arready``                  ``u_sequencer.tag_r``                        8 enable of the allocated slot        1164.8
+   Sample streams                 ``i_afe_tvalid``                   ``u_ingress_front`` ``count_r``              9 OR of arrivals, realign select      1174.2
+   Trigger                        ``i_trig_frame_start``             ``u_window_ctrl.end_period_r``               9 acceptance, swap, bank select       1176.8
+   Reset                          ``i_rst_n``                        every register                               - synchronous reset                  untimed
+   AXI4-Lite out                  ``u_regs.u_table.capture_r``       ``o_axil_arready``                           2 busy and reset gate                 1572.5
+   AXI4 read address              ``u_sequencer.ar_valid_r``         ``o_axi_arvalid``                            1 reset gate                          1748.7
+   AXI4 write address and data    ``u_output_dma.u_writer``          ``o_axi_awlen``                              2 buffer                              1691.5
+   Stream and response readies    ``i_rst_n``                        ``o_afe_tready``, ``o_axi_bready``           0 no register (K60)                  untimed
+   Interrupt                      ``u_regs.u_events.irq_status_r``   ``o_irq``                                    3 OR of enabled causes                1605.3
+   ============================== ================================== ======================================== ===== ================================== =======
+
+The stream readies and the AXI4 response readies (``o_afe_tready``,
+``o_axi_bready``, ``o_axi_rready``) are ``i_rst_n`` itself, and the reset
+is untimed in synthesis, so those groups have no path. The block has no
+input or output outside the groups of the tables. The trigger reaches the
+window's end period through the acceptance, the swap decision and the bank
+select, and the read ID selects the slot's beat count before its lane
+compare (K61). The other input paths are the handshake gating and one
+select into the port's first register, and every output path is at most a
+gate behind its register, ``o_irq`` being the OR of the enabled causes.
+
+In these runs ``gmb_bf64`` had a worst slack of -129.7 ps (772,123 cells,
+placed estimate 7 ps), on the cascade node path of K56, and ``gmb_bf128``
++127.9 ps (1,495,237 cells, placed estimate 70 ps), on the radicand's
+``y1_depth_x_r`` to ``y2_product_middle_r``. No port path is among the
+failing endpoints. Three runs of the same target on intermediate sources,
+with part of the cuts in, gave +142.7 ps, +15.4 ps and +143.8 ps, worst on
+the radicand or on the same node path, so the node path moves by over
+270 ps with changes that do not touch it.
+
+6 Not run
 =========
 
 The checks below were not run.
@@ -276,8 +401,9 @@ The checks below were not run.
 * Layout and its timing at the slow and fast corners (``make pnr``) were
   not run for either build. The layouts of the units were run on an earlier
   tree (Layout of the Units, section Results).
-* ``make synth`` of ``gmb_bf128``, the margin runs and the units alone were
-  not run on the present sources.
+* The margin runs and the units alone were not run on the present sources.
+  The rows of section 3 were not measured again after the cuts of section
+  5, whose own runs of both builds are given there.
 * The equivalence of the build netlists with the RTL (``make equiv``) was
   run part by part on an earlier tree only (Netlist Sign-off Runs, section
   Equivalence).
