@@ -263,3 +263,27 @@ corruption or hang.
        assertions of the read scheduler, the node and the power controller)
        follow the abandonment in the top-level tests. The L2 bound was
        checked by the review's own cycle model only.
+   * - K60
+     - The readies and valids that the reset gates have no register
+       between ``i_rst_n`` and their port. ``o_afe_tready``,
+       ``o_axi_bready`` and ``o_axi_rready`` are ``i_rst_n`` itself, and the
+       register port's readies and valids, ``o_axi_arvalid`` and ``o_irq``
+       pass it through one gate, so the rule that every port is registered
+       at both ends does not hold for these paths. Synthesis leaves the reset
+       untimed and reports no such path.
+     - The interface requires every ready to be low while ``i_rst_n`` is
+       low and high in the first cycle after it, which a register cannot
+       give. The layout times the reset, and these paths then get the 40 %
+       of the period left by the port delays. ``make pnr`` was not run on
+       these sources.
+   * - K61
+     - The AXI4 read ID selects the slot's beat count, which is then
+       compared to pick the 128-bit lane of the raw record, so a select and
+       a compare lie in series between ``i_axi_rid`` and ``raw_r`` (10
+       cells, +974.0 ps in ``make synth SYNTH_TOP=gmb_bf64
+       SYNTH_LIST=rtl/gmb_bf64.f``).
+     - Found by the port report (Timing at 360 MHz, section Port paths).
+       Registering the read channel would move every record by one cycle
+       against the record deadline rules, which count from the cycle of the
+       last beat. The lane compare could be taken per slot from registers
+       instead, and is not built.
