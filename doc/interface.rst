@@ -149,8 +149,9 @@ A write takes effect at the end of the cycle in which it is performed. A
 table read waits while the corrector reads the same bank. A read returns
 the value from before any write accepted in the same cycle and the value of
 every write accepted in an earlier cycle, and waits for such a write where
-needed. ``awready`` and ``wready`` stay low from the acceptance of a write
-until its response has been taken, and ``arready`` likewise for a read.
+needed. Each of ``awready`` and ``wready`` stays low from its own handshake
+until the response of the write has been taken, and ``arready`` stays low
+from its handshake until the read data have been taken.
 Counters are cleared by a write of any value. An increment in the cycle in
 which the clearing write is performed is kept, so the counter then reads 1.
 
