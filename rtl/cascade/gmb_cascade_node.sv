@@ -139,6 +139,86 @@ module gmb_cascade_node
   end
 
   // ==========================================================================
+  // Ownership
+  // ==========================================================================
+
+  // Every window's wake sample is compared side by side and the tag's
+  // window picks one result, so no wake sample is selected ahead of its
+  // compare.
+  function automatic logic owned_by(input window_id_t window, input sample_index_t sample,
+                                    input sample_index_t [NUM_WINDOWS-1:0] wake);
+    logic [NUM_WINDOWS-1:0] by_window;
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      by_window[w] = (wake[w] != NEVER_WAKE) && (sample >= wake[w]);
+    end
+    return by_window[window];
+  endfunction
+
+  sample_index_t [NUM_WINDOWS-1:0] wake_now;
+  sample_index_t [NUM_WINDOWS-1:0] wake_nxt;
+  logic                            acc_owned;
+  logic                            entry_owned  [QUEUE_DEPTH];
+  logic                            queue_owned_r[QUEUE_DEPTH];
+  logic                            head_owned;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      wake_now[w] = wake_r[w];
+    end
+    wake_nxt = wake_now;
+    if (!i_rst_n) begin
+      wake_nxt = '0;
+    end else if (i_wake_valid) begin
+      wake_nxt[i_window_id] = i_wake_sample;
+    end else if (i_abandon) begin
+      wake_nxt[i_abandon_id] = NEVER_WAKE;
+    end
+  end
+
+  // Every entry keeps its ownership under the wake samples of the next
+  // cycle and moves with it. The select of the add then starts from a
+  // register, because synthesis places it ahead of a ripple adder.
+  assign acc_owned = owned_by(i_acc_tag.window, i_acc_tag.sample, wake_nxt);
+
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      entry_owned[e] = owned_by(queue_r[e].tag.window, queue_r[e].tag.sample, wake_nxt);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    queue_owned_r[0] <= entry_owned[0];
+    queue_owned_r[1] <= entry_owned[1];
+    case ({
+      queue_push, queue_pop
+    })
+      2'b10: begin
+        if (!queue_valid_r[0]) begin
+          queue_owned_r[0] <= acc_owned;
+        end else begin
+          queue_owned_r[1] <= acc_owned;
+        end
+      end
+      2'b01: begin
+        if (queue_valid_r[1]) begin
+          queue_owned_r[0] <= entry_owned[1];
+        end
+      end
+      2'b11: begin
+        if (queue_valid_r[1]) begin
+          queue_owned_r[0] <= entry_owned[1];
+          queue_owned_r[1] <= acc_owned;
+        end else begin
+          queue_owned_r[0] <= acc_owned;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  assign head_owned = queue_owned_r[0];
+
+  // ==========================================================================
   // Token source
   // ==========================================================================
 
@@ -146,6 +226,8 @@ module gmb_cascade_node
   line_tag_t token_tag;
   sum_t      token_value;
   logic      token_take;
+  logic      owned;
+  logic      head_match;
 
   if (IS_HEAD) begin : g_head
 
@@ -264,6 +346,9 @@ module gmb_cascade_node
     assign token_value          = '0;
     assign o_chain_stop         = 1'b0;
 
+    assign owned                = owned_by(token_tag.tag.window, token_tag.tag.sample, wake_now);
+    assign head_match           = queue_head_valid && (queue_head.tag == token_tag.tag);
+
     // Chain input is not connected at the head
     logic unused_chain;
     assign unused_chain = ^{i_chain_valid, i_chain_tag, i_chain_value};
@@ -314,6 +399,20 @@ module gmb_cascade_node
     assign token_tag    = skid_valid_r ? skid_tag_r : i_chain_tag;
     assign token_value  = skid_valid_r ? skid_value_r : i_chain_value;
 
+    // Ownership and match per source, so that the skid flag selects single
+    // bits rather than the tag ahead of the compares
+    logic chain_owned;
+    logic skid_owned;
+    logic chain_match;
+    logic skid_match;
+
+    assign chain_owned = owned_by(i_chain_tag.tag.window, i_chain_tag.tag.sample, wake_now);
+    assign skid_owned  = owned_by(skid_tag_r.tag.window, skid_tag_r.tag.sample, wake_now);
+    assign chain_match = queue_head_valid && (queue_head.tag == i_chain_tag.tag);
+    assign skid_match  = queue_head_valid && (queue_head.tag == skid_tag_r.tag);
+    assign owned       = skid_valid_r ? skid_owned : chain_owned;
+    assign head_match  = skid_valid_r ? skid_match : chain_match;
+
     logic unused_window;
     assign unused_window = ^{i_tick, i_record_valid, i_skip, i_length};
 
@@ -324,16 +423,13 @@ module gmb_cascade_node
   // ==========================================================================
 
   logic output_free;
-  logic owned;
-  logic head_match;
   logic head_stale;
   logic mismatch;
+  logic add_partial;
   sum_t partial_extended;
+  sum_t token_sum;
 
   assign output_free = !o_chain_valid || !i_chain_stop;
-  assign owned = (wake_r[token_tag.tag.window] != NEVER_WAKE) &&
-      (token_tag.tag.sample >= wake_r[token_tag.tag.window]);
-  assign head_match = queue_head_valid && (queue_head.tag == token_tag.tag);
   assign mismatch = token_valid && owned && queue_head_valid && !head_match;
 
   // A head from another window or an earlier sample can never match and is
@@ -354,6 +450,10 @@ module gmb_cascade_node
   end
 
   assign partial_extended = SUM_WIDTH'(queue_head.partial[next_line_r]);
+
+  // The ownership of the head equals the token's whenever the tags match
+  assign token_sum = token_value + partial_extended;
+  assign add_partial = head_match && head_owned;
 
   always_comb begin
     token_take = 1'b0;
@@ -388,7 +488,7 @@ module gmb_cascade_node
       o_chain_tag <= token_tag;
     end
     if (token_valid && output_free) begin
-      o_chain_value <= (owned && head_match) ? token_value + partial_extended : token_value;
+      o_chain_value <= add_partial ? token_sum : token_value;
     end
   end
 
@@ -427,6 +527,12 @@ module gmb_cascade_node
 
   a_acc_no_push_when_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_stop |-> !queue_push);
+
+  a_head_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_head_valid |-> head_owned == owned_by(
+      queue_head.tag.window, queue_head.tag.sample, wake_now
+  ));
 
   a_abandon_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abandon |-> !i_wake_valid && !i_acc_valid);
