@@ -23,6 +23,11 @@ report_memories
 report_cell_usage
 report_checks -path_count 5 -path_delay min_max
 
+# Worst endpoints from register to register, which port paths can hide above
+puts "register to register"
+report_checks -path_count 5 -from [all_registers -clock_pins] -to [all_registers -data_pins] -format end
+puts "end of register to register"
+
 # Every failing endpoint, one line each with its start point
 report_checks -path_count 1000 -slack_max 0 -format end
 report_wns

@@ -91,7 +91,9 @@ SYNTH_LOG_CHECK = \
     ! grep -n 'SDC-002\|^ERROR' $(1) || { echo "error: $(1) has failed constraints or errors" >&2; exit 1; }; \
     for section in '^worst slack' '^total negative slack' '^wns ' '^tns ' '^cells '; do \
         grep -q "$$section" $(1) || { echo "error: $(1) lacks '$$section'" >&2; exit 1; }; \
-    done
+    done; \
+    sed -n '/^register to register$$/,/^end of register to register$$/p' $(1) | grep -q '^Endpoint' || \
+        { echo "error: $(1) lists no register-to-register endpoint" >&2; exit 1; }
 
 # ============================================================================
 # Equivalence
