@@ -149,10 +149,12 @@ the chain never stopped (``make test``).
 
 Every sample passes the same five stages whatever the mode: table step and
 entry, step times fraction, interpolated weight with the product operands,
-two partial products, and their rounded sum, followed by saturation to 24
+the split products, and their rounded sum, followed by saturation to 24
 bits in the output register. In gain mode the operands are ``V`` cut at bit
-14 and the gain. The result equals the formula of the design specification,
-because the low product is added before the 14-bit shift. The multiplier
+14 and the gain. The low product is formed in two parts, on the weight bits
+below and above bit 9, and the addend of overlap mode is added to the high
+product in the same stage. The result equals the formula of the design
+specification, because the low product is added before the 14-bit shift. The multiplier
 operands and the step product are held for samples that need no weight, so
 the multipliers do not toggle for them.
 

@@ -67,6 +67,9 @@ module gmb_corrector
   localparam int X_HIGH_WIDTH = SUM_WIDTH - GAIN_SPLIT;
   localparam int Y_LOW_WIDTH = DEPTH_WEIGHT_WIDTH;
   localparam int LOW_PRODUCT_WIDTH = X_LOW_WIDTH + Y_LOW_WIDTH;
+  localparam int LOW_WEIGHT_SPLIT = 9;
+  localparam int LOWER_PRODUCT_WIDTH = X_LOW_WIDTH + LOW_WEIGHT_SPLIT;
+  localparam int UPPER_PRODUCT_WIDTH = X_LOW_WIDTH + Y_LOW_WIDTH - LOW_WEIGHT_SPLIT;
   localparam int HIGH_PRODUCT_WIDTH = X_HIGH_WIDTH + TABLE_VALUE_WIDTH;
   localparam int LOW_ROUNDED_WIDTH = LOW_PRODUCT_WIDTH - GAIN_SPLIT + 1;
   localparam int RESULT_WIDTH = 32;
@@ -365,38 +368,42 @@ module gmb_corrector
   // Weight interpolation and products
   // ==========================================================================
 
-  logic                                  s1_weighted;
-  table_value_t                          s1_low_r;
-  table_value_t                          s1_step_r;
-  logic         [    FRACTION_WIDTH-1:0] s1_fraction_r;
+  logic                                   s1_weighted;
+  table_value_t                           s1_low_r;
+  table_value_t                           s1_step_r;
+  logic         [     FRACTION_WIDTH-1:0] s1_fraction_r;
 
-  logic                                  s2_valid_r;
-  sum_t                                  s2_value_r;
-  out_t                                  s2_a_r;
-  table_value_t                          s2_low_r;
-  logic signed  [STEP_PRODUCT_WIDTH-1:0] s2_product_r;
+  logic                                   s2_valid_r;
+  sum_t                                   s2_value_r;
+  out_t                                   s2_a_r;
+  table_value_t                           s2_low_r;
+  logic signed  [ STEP_PRODUCT_WIDTH-1:0] s2_product_r;
 
-  logic                                  s3_valid_r;
-  entry_t                                s3_entry_r;
-  table_value_t                          s3_weight_r;
-  logic         [       X_LOW_WIDTH-1:0] s3_x_low_r;
-  logic signed  [      X_HIGH_WIDTH-1:0] s3_x_high_r;
-  sum_t                                  s3_addend_r;
+  logic                                   s3_valid_r;
+  entry_t                                 s3_entry_r;
+  table_value_t                           s3_weight_r;
+  logic         [        X_LOW_WIDTH-1:0] s3_x_low_r;
+  logic signed  [       X_HIGH_WIDTH-1:0] s3_x_high_r;
+  sum_t                                   s3_addend_r;
 
-  logic                                  s4_valid_r;
-  entry_t                                s4_entry_r;
-  logic         [ LOW_PRODUCT_WIDTH-1:0] s4_low_r;
-  logic signed  [HIGH_PRODUCT_WIDTH-1:0] s4_high_r;
-  sum_t                                  s4_addend_r;
+  logic                                   s4_valid_r;
+  entry_t                                 s4_entry_r;
+  logic         [LOWER_PRODUCT_WIDTH-1:0] s4_low_lower_r;
+  logic         [UPPER_PRODUCT_WIDTH-1:0] s4_low_upper_r;
+  logic signed  [ HIGH_PRODUCT_WIDTH-1:0] s4_high_r;
+  sum_t                                   s4_addend_r;
 
-  logic                                  s5_valid_r;
-  entry_t                                s5_entry_r;
-  logic signed  [      RESULT_WIDTH-1:0] s5_result_r;
+  logic                                   s5_valid_r;
+  entry_t                                 s5_entry_r;
+  logic signed  [       RESULT_WIDTH-1:0] s5_rounded_r;
+  sum_t                                   s5_addend_r;
+  logic signed  [       RESULT_WIDTH-1:0] result;
 
-  table_value_t                          rounded_step;
-  logic signed  [        DIFF_WIDTH-1:0] difference;
-  logic         [ LOW_ROUNDED_WIDTH-1:0] low_rounded;
-  logic                                  s3_weighted;
+  table_value_t                           rounded_step;
+  logic signed  [         DIFF_WIDTH-1:0] difference;
+  logic         [    LOW_PRODUCT_WIDTH:0] low_sum;
+  logic         [  LOW_ROUNDED_WIDTH-1:0] low_rounded;
+  logic                                   s3_weighted;
 
   assign s1_weighted = (s1_entry_r.op == OP_GAIN) || (s1_entry_r.op == OP_COMBINE);
   assign s3_weighted = (s3_entry_r.op == OP_GAIN) || (s3_entry_r.op == OP_COMBINE);
@@ -404,13 +411,17 @@ module gmb_corrector
       STEP_PRODUCT_WIDTH'(128)
   )) >>> TABLE_STEP_SHIFT);
   assign difference = DIFF_WIDTH'(s2_a_r) - DIFF_WIDTH'(partner_value);
+  assign result = s5_rounded_r + RESULT_WIDTH'(s5_addend_r);
+
+  assign low_sum = (LOW_PRODUCT_WIDTH + 1)'(s4_low_lower_r) +
+      ((LOW_PRODUCT_WIDTH + 1)'(s4_low_upper_r) << LOW_WEIGHT_SPLIT);
 
   always_comb begin
     if (s4_entry_r.op == OP_COMBINE) begin
-      low_rounded = LOW_ROUNDED_WIDTH'(({1'b0, s4_low_r} + (LOW_PRODUCT_WIDTH + 1)'(1 << (WEIGHT_SPLIT - 1)))
+      low_rounded = LOW_ROUNDED_WIDTH'((low_sum + (LOW_PRODUCT_WIDTH + 1)'(1 << (WEIGHT_SPLIT - 1)))
                                        >> WEIGHT_SPLIT);
     end else begin
-      low_rounded = LOW_ROUNDED_WIDTH'(({1'b0, s4_low_r} + (LOW_PRODUCT_WIDTH + 1)'(1 << (GAIN_SPLIT - 1)))
+      low_rounded = LOW_ROUNDED_WIDTH'((low_sum + (LOW_PRODUCT_WIDTH + 1)'(1 << (GAIN_SPLIT - 1)))
                                        >> GAIN_SPLIT);
     end
   end
@@ -480,24 +491,28 @@ module gmb_corrector
       endcase
     end
 
-    // Split products
+    // Split products. The low product is formed in two parts, on the weight
+    // bits below and above LOW_WEIGHT_SPLIT, and summed in the next stage,
+    // which passes the addend on to the output register. No stage then
+    // holds more than two carry chains in a row.
     if (s3_valid_r) begin
       s4_entry_r  <= s3_entry_r;
       s4_addend_r <= s3_addend_r;
       if (s3_weighted) begin
-        s4_low_r  <= s3_x_low_r * s3_weight_r[Y_LOW_WIDTH-1:0];
-        s4_high_r <= s3_x_high_r * s3_weight_r;
+        s4_low_lower_r <= s3_x_low_r * s3_weight_r[LOW_WEIGHT_SPLIT-1:0];
+        s4_low_upper_r <= s3_x_low_r * s3_weight_r[Y_LOW_WIDTH-1:LOW_WEIGHT_SPLIT];
+        s4_high_r      <= s3_x_high_r * s3_weight_r;
       end
     end
 
     // Rounded sum
     if (s4_valid_r) begin
-      s5_entry_r <= s4_entry_r;
+      s5_entry_r  <= s4_entry_r;
+      s5_addend_r <= s4_addend_r;
       if (s4_entry_r.op == OP_PASS) begin
-        s5_result_r <= RESULT_WIDTH'(s4_addend_r);
+        s5_rounded_r <= '0;
       end else begin
-        s5_result_r <= RESULT_WIDTH'(s4_high_r) + RESULT_WIDTH'($signed({1'b0, low_rounded})) +
-            RESULT_WIDTH'(s4_addend_r);
+        s5_rounded_r <= RESULT_WIDTH'(s4_high_r) + RESULT_WIDTH'($signed({1'b0, low_rounded}));
       end
     end
   end
@@ -582,7 +597,7 @@ module gmb_corrector
       o_line_record <= s5_entry_r.record;
       o_line_first  <= s5_entry_r.first;
       o_line_last   <= s5_entry_r.last;
-      o_line_value  <= saturate(s5_result_r);
+      o_line_value  <= saturate(result);
     end
 
     // Header fields move only at the ends of a line
