@@ -29,6 +29,20 @@ module gmb_dma_packer
   logic [OFFSET_WIDTH_LOCAL-1:0] offset;
   logic [        SPAN_WIDTH-1:0] span;
   logic [         OUT_WIDTH-1:0] sample;
+  logic [ PHASE_WIDTH_LOCAL-1:0] phase_nxt;
+  logic                          closes_24_r;
+  logic                          closes_16_r;
+
+  // Whether a sample at this phase fills its beat, 3 or 2 bytes at a time
+  function automatic logic beat_closes(input logic [PHASE_WIDTH_LOCAL-1:0] at_phase,
+                                       input logic format16);
+    logic [OFFSET_WIDTH_LOCAL-1:0] at_offset;
+    if (format16) begin
+      return at_phase[PHASE_WIDTH_LOCAL-2:0] == '1;
+    end
+    at_offset = at_phase * OFFSET_WIDTH_LOCAL'(SAMPLE_BYTES);
+    return 32'(at_offset) + SAMPLE_BYTES >= BEAT_BYTES;
+  endfunction
 
   // A new line starts from an empty beat
   assign current = i_first ? '0 : current_r;
@@ -46,22 +60,24 @@ module gmb_dma_packer
   end
 
   // Bytes at and above the offset are still zero, so the sample is OR-ed in
-  assign span   = {{OUT_WIDTH{1'b0}}, current} | (SPAN_WIDTH'(sample) << (8 * offset));
+  assign span = {{OUT_WIDTH{1'b0}}, current} | (SPAN_WIDTH'(sample) << (8 * offset));
   assign o_beat = span[AXI_DATA_WIDTH-1:0];
 
-  always_comb begin
-    if (i_format16) begin
-      o_emit = i_valid && (i_last || (phase[PHASE_WIDTH_LOCAL-2:0] == '1));
-    end else begin
-      o_emit = i_valid && (i_last || (32'(offset) + SAMPLE_BYTES >= BEAT_BYTES));
-    end
-  end
+  // The beat of a continuing line closes by the flag kept with the phase,
+  // so that the emit does not wait for the first flag and the offset. A
+  // first sample closes its beat only as the last one.
+  assign o_emit = i_valid && (i_last || (!i_first && (i_format16 ? closes_16_r : closes_24_r)));
+  assign phase_nxt = phase + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r <= '0;
+      phase_r     <= '0;
+      closes_24_r <= beat_closes('0, 1'b0);
+      closes_16_r <= beat_closes('0, 1'b1);
     end else if (i_valid) begin
-      phase_r <= phase + 1'b1;
+      phase_r     <= phase_nxt;
+      closes_24_r <= beat_closes(phase_nxt, 1'b0);
+      closes_16_r <= beat_closes(phase_nxt, 1'b1);
     end
   end
 
@@ -77,6 +93,12 @@ module gmb_dma_packer
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  a_emit_at_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> o_emit == (i_last || beat_closes(
+      phase, i_format16
+  )));
+
   a_last_has_no_carry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_last |-> span[SPAN_WIDTH-1:AXI_DATA_WIDTH] == '0);
