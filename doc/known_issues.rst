@@ -221,21 +221,32 @@ corruption or hang.
        before any read. Neither is proved equivalent yet, and the table
        allows only one more waiver.
    * - K56
-     - ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` misses
-       360 MHz on the current sources by 167.9 ps (total -879.4 ps, 771,731
-       cells). The failing endpoints are ``o_chain_value`` of the cascade
-       nodes of slices 3 and 2, from the node's skid flag through the
-       window-indexed wake sample, the ownership compare and the select of
-       the 27-bit add, which synthesis merged into the adder's operand, and
-       the register port path from ``i_axil_awaddr`` to
-       ``u_regs.u_ring.ring_base_lo_r`` (-59.6 ps). ``gmb_bf128`` meets with
-       +78.8 ps (``make synth``).
-     - The best figure is +106.5 ps, from the same target just before the
-       read side of the buffer took the shared word split, with every unit
-       on the failing paths unchanged, where the estimate of the placed design
-       already named the same node path. The path's margin moves by over
-       270 ps between runs. It must be cut in the RTL, for example by
-       forming the ownership of a token before it reaches the node's add.
+     - ``make synth`` misses 360 MHz on the current sources by 1.0 ps (total
+       -1.0 ps, 1,501,511 cells) on the register port path from
+       ``i_axil_araddr[2]`` to ``u_regs.u_read.r_data_r``, and every internal
+       path of ``gmb_bf128`` has 85.0 ps or more. ``make synth
+       SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` meets with 35.5 ps
+       (774,858 cells), less than the 50 ps margin, on the corrector path from
+       ``s3_weight_r`` to ``s4_low_upper_r``.
+     - The cascade node path that missed by 167.9 ps was cut in the RTL, and
+       so were the corrector and DMA paths that came up after it (Timing at
+       360 MHz, section Failing paths). Each cut moved the worst internal path
+       of the small build to another unit within tens of ps of the clock. The
+       remaining path is a 15 x 8 bit product whose weight bit drives 34
+       loads before buffering, and a copy of the weight was merged back by
+       synthesis. The best figure of the small build was +41.3 ps, with the
+       node cut alone and the corrector's ``s3_x_low_r`` to ``s4_low_r`` as
+       its worst path. The failing path of the large build is a register
+       port path, which these cuts did not touch.
+   * - K58
+     - ``gmb_cascade_node`` synthesized alone misses by 70.1 ps (total
+       -157.9 ps) on the port path from ``i_chain_tag`` through the tag
+       compare into the 27-bit add to ``o_chain_value``, in ``make synth
+       SYNTH_TOP=gmb_cascade_node SYNTH_LIST=rtl/gmb_bf64.f``. Synthesis
+       builds the add as a ripple chain behind the select.
+     - In both builds the chain tag comes from the ``o_chain_tag`` register of
+       the node before, which gives the path the port budget of about 830 ps
+       back, and the node's paths have 85 ps or more in both builds.
    * - K53
      - A window whose samples were not due under a stop can still fault
        after a long stop. The chain carries the older window's remaining

@@ -31,8 +31,9 @@ replaces the layout run.
 Both builds are held to 50 ps of setup slack or more. Synthesis draws its
 cells anew after any change of the text, and a change in one unit has moved
 the worst path of a build by tens of ps, so a build that only just meets the
-clock can be taken below zero by unrelated work. Every path that came out
-under 50 ps in a build was therefore cut in the RTL (section 4).
+clock can be taken below zero by unrelated work. The paths that came out
+under 50 ps in a build were therefore cut in the RTL (section 4), and those
+still under it are listed in the known issues.
 
 2 Commands
 ==========
@@ -52,7 +53,9 @@ source the unit needs, for example:
 
    make synth SYNTH_TOP=gmb_sequencer SYNTH_LIST=rtl/gmb_bf64.f
 
-The report is ``build/synth/<top>/synth.log``. Its last timing report lists
+The report is ``build/synth/<top>/synth.log``. It lists the five worst
+endpoints of the design and then the five worst from register to register,
+which a port path can hide in the first list. Its last timing report lists
 every failing endpoint with its start point, one line each.
 
 The synth-margin target takes the same arguments and runs the same
@@ -67,18 +70,20 @@ Every figure of the tables comes from ``make synth``.
 
    make synth-margin SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f
 
-All runs below used two threads (``NPROC=2``), which changes the run time
-but not the netlist. ``gmb_bf64`` took 3.1 GB of memory and about 6 minutes, and
+All build runs below used two threads (``NPROC=2``) and the units alone of
+the present sources one, which changes the run time but not the netlist. ``gmb_bf64`` took 3.1 GB of memory and about 6 minutes, and
 ``gmb_bf128`` 5.5 GB and about 11 minutes, on a shared machine.
 
-Only the worst slack, total negative slack and worst path of ``gmb_bf64``
-were measured on the sources that this document is committed with. Every
-other figure was measured on an earlier tree, before the recording
-schedule, the memory clocks, the handover of lost transfers and the
-abandonment, and was not measured again. The build figures of
-``gmb_bf128`` and the margin runs come from that tree with the cuts of
-section 4 in, and the rows of the units from that tree or an earlier one.
-A release must repeat every run on the sources that ship.
+The build figures of section 3.1, the rows of ``gmb_cascade_node``,
+``gmb_corrector``, ``gmb_output_dma`` and ``gmb_dma_packer`` in section 3.2
+and the column "Now" of section 4 were measured on the sources that this
+document is committed with. The column "Before, synth" of the first four
+rows of section 4 comes from runs of the same target on the trees before
+and between the cuts. Every other figure was measured on an earlier tree, before the
+recording schedule, the memory clocks, the handover of lost transfers and
+the abandonment, and was not measured again. The margin runs come from that
+tree, and the other rows of the units from that tree or an earlier one. A
+release must repeat every run on the sources that ship.
 
 3 Results
 =========
@@ -94,29 +99,41 @@ The table below gives the two builds. Slacks are in ps.
    Build         Make target                                        Cells     Worst   Total    Placed     Worst path
                                                                               slack   negative estimate
    ============= ================================================== ========= ======= ======== ========== ====================================================
-   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      771,731  -167.9   -879.4          6 cascade node ``skid_valid_r`` to
-                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``o_chain_value``, slice 3
-   ``gmb_bf128`` ``make synth``                                     1,495,880    78.8        0        106 corrector ``s3_x_low_r`` to ``s4_low_r``
+   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      774,858    35.5        0         19 corrector ``s3_weight_r`` to ``s4_low_upper_r``
+                 SYNTH_LIST=rtl/gmb_bf64.f``
+   ``gmb_bf128`` ``make synth``                                     1,501,511    -1.0     -1.0          4 port ``i_axil_araddr[2]`` to
+                                                                                                          ``u_regs.u_read.r_data_r``
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
-The large build meets the clock with more than 50 ps to spare, and the
-small build misses it (K56). The row of ``gmb_bf64`` was measured on the
-sources of this document. A run of the same target just before the read
-side of the buffer took the shared word split, with the cascade node and
-every unit on the failing path unchanged, gave +106.5 ps (772,214 cells,
-placed estimate 41 ps) with its worst path from the register port
-``i_axil_wstrb[0]`` to ``u_regs.u_ring.ring_base_lo_r``, and its estimate
-of the placed design already named the same cascade node path as the
-latest. The path runs from the node's skid flag through the window-indexed
-wake sample and the ownership compare into the select of the 27-bit add,
-which synthesis merged into the adder's operand. The row of ``gmb_bf128`` was measured on
-the sources of this document. On the earlier tree, before the recording
-schedule, the memory clocks and the recovery from lost transfers, a run of
-``gmb_bf64`` gave 64.5 ps (768,991 cells, placed estimate 132 ps) on the
-same register port path and ``gmb_bf128`` 76.6 ps (1,492,342 cells) on the
-corrector's ``s3_x_high_r`` to ``s4_high_r``, and neither build's report showed
-a path of the offset interpolator, the radicand, the line engine's weight
-product or the record check among its five worst.
+The next table gives the worst endpoint from register to register of each
+build, from the same runs.
+
+.. table:: Worst internal paths at 2,778 ps
+
+   ============= ======= =================================================================
+   Build         Slack   Path
+   ============= ======= =================================================================
+   ``gmb_bf64``     35.5 corrector ``s3_weight_r`` to ``s4_low_upper_r``
+   ``gmb_bf128``    85.0 cascade node ``queue_r[0]`` to ``o_chain_value``, slice 10
+   ============= ======= =================================================================
+
+The small build meets the clock, and no port path is among its five worst
+endpoints, but its worst internal path has less than the 50 ps of
+section 1. The large build misses the clock by 1.0 ps on a register port
+path, and every internal path of it has 85 ps or more. Both are listed in
+the known issues (K56). The weight bit at the start of the small build's
+path drives 34 loads and the upper part of the corrector's low product, a
+15 x 8 bit product, before any buffering.
+
+Before the cuts of section 4 the same targets gave -167.9 ps for
+``gmb_bf64`` (771,731 cells) on the cascade node path from ``skid_valid_r``
+to ``o_chain_value`` of slice 3, and +78.8 ps for ``gmb_bf128`` (1,495,880
+cells) on the corrector's ``s3_x_low_r`` to ``s4_low_r``. On the earlier
+tree, before the recording schedule, the memory clocks and the recovery
+from lost transfers, a run of ``gmb_bf64`` gave 64.5 ps (768,991 cells,
+placed estimate 132 ps) on the register port path from ``i_axil_wstrb[0]``
+to ``u_regs.u_ring.ring_base_lo_r`` and ``gmb_bf128`` 76.6 ps (1,492,342
+cells) on the corrector's ``s3_x_high_r`` to ``s4_high_r``.
 
 The margin runs of the earlier tree show no failing endpoint in either build.
 Against the extra 50 ps of uncertainty the worst slack is 75.8 ps in
@@ -125,10 +142,13 @@ SYNTH_LIST=rtl/gmb_bf64.f``, the same port path) and 61.2 ps in
 ``gmb_bf128`` (``make synth-margin``, transmit recursion
 ``step_difference_r`` to ``sum_r`` of slice 4).
 
-The worst path of the small build moves with unrelated changes. A run of
-the earlier tree before the record check was changed gave 108.4 ps, on the
-cascade node path from ``skid_valid_r`` to ``o_chain_value`` of slice 6,
-and the register port path above did not appear among its five worst.
+The worst path of a build moves with unrelated changes. A run of the
+earlier tree before the record check was changed gave 108.4 ps for
+``gmb_bf64``, on the cascade node path from ``skid_valid_r`` to
+``o_chain_value`` of slice 6. On the present sources without the change of
+the DMA packer, ``gmb_bf128`` gave -88.3 ps on the power controller's
+``element_r`` to ``product_r``, a product of the 7-bit element index that
+is not among the five worst internal endpoints of the final run.
 
 3.2 Units
 ---------
@@ -137,9 +157,10 @@ The table below gives, for each unit synthesized alone by
 ``make synth SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f``, its size, its
 worst setup slack, its total negative slack, the slack estimated for the
 placed design and its worst path. Slacks are in ps. A worst path that starts
-at an input (``i_``) is a port path. Every row was measured on the earlier
-tree of section 2 or before it, and none was measured again on the present
-sources. The rows of ``gmb_delay_gen`` and
+at an input (``i_``) is a port path. The rows of ``gmb_cascade_node``,
+``gmb_corrector``, ``gmb_output_dma`` and ``gmb_dma_packer`` were measured on
+the present sources, and every other row on the earlier tree of section 2
+or before it. The rows of ``gmb_delay_gen`` and
 ``gmb_slice`` were measured flat. ``make synth`` now keeps their parts as
 modules for the layout (``SYNTH_KEEP``), and ``SYNTH_KEEP=`` on the command
 line gives the flat form again.
@@ -165,26 +186,30 @@ line gives the flat form again.
    ``gmb_line_engine``          4,374     -42.2     -65.9        103 port ``i_phase`` to ``select_coeff_r``
    ``gmb_slice_acc``            1,245       299         0        401 port ``i_channel`` to the partial queue
    ``gmb_slice``               83,897      85.4         0        267 offset generator ``sine_r`` to delay generator ``product_low_r``
-   ``gmb_cascade_node``         1,430       340         0        404 port ``i_chain_value`` to ``o_chain_value``
-   ``gmb_corrector``            9,692       116         0        110 ``s3_x_low_r`` to ``s4_low_r``
+   ``gmb_cascade_node``         1,852     -70.1    -157.9          7 port ``i_chain_tag`` to ``o_chain_value``
+   ``gmb_corrector``            9,911     128.7         0        149 ``s3_weight_r`` to ``s4_low_upper_r``
    ``gmb_line_store``           1,578       703         0        641 port ``i_partner_sample`` to ``o_partner``
-   ``gmb_output_dma``          20,349       220         0         16 input stage ``s2_first_r`` to line FIFO ``region_count_r``
+   ``gmb_output_dma``          20,366     336.9         0        507 port ``i_line_length`` to line FIFO ``region_head_r``
    ``gmb_dma_planner``          3,845      65.9         0   not read not read (``SYNTH_LIST=rtl/gmb_bf128.f``)
    ``gmb_dma_writer``           3,332       951         0        876 port ``i_axi_awready`` to ``o_issue_ready``
-   ``gmb_dma_packer``             667       119         0        110 port ``i_first`` to ``o_emit``
+   ``gmb_dma_packer``             670     203.5         0        196 port ``i_first`` to ``o_beat``
    ``gmb_power_ctrl``           3,559       231         0        366 port ``i_fnumber`` to ``scale_r``
    ======================== ========= ========= ========= ========== ==================================================================================
 
 4 Failing paths
 ===============
 
-No path of a build fails in section 3, and none has less than 50 ps of
-slack. One port path of a unit alone fails. ``gmb_line_engine`` misses by
-42.2 ps from port ``i_phase`` through the coefficient table to
-``select_coeff_r``, where it had 53 ps before the weight product was split.
-Inside both builds the phase comes from a register of the read scheduler,
-which gives the path about 700 ps more than the port budget, and the path
-is not among the five worst of either build. It is listed in the known
+In section 3 the large build fails on one register port path, and the
+worst internal path of the small build has less than 50 ps (K56). Two port
+paths of units alone fail. ``gmb_line_engine`` misses by 42.2 ps from port
+``i_phase`` through the coefficient table to ``select_coeff_r``, where it
+had 53 ps before the weight product was split. Inside both builds the
+phase comes from a register of the read scheduler, which gives the path
+about 700 ps more than the port budget, and the path is not among the five
+worst of either build. ``gmb_cascade_node`` misses by 70.1 ps from port
+``i_chain_tag`` through the tag compare into the 27-bit add. Inside both
+builds the tag comes from the ``o_chain_tag`` register of the node before,
+and the node's paths have 85 ps or more. Both are listed in the known
 issues.
 
 The port paths of ``gmb_regs`` (-22 ps from ``i_record_bus_error_event``)
@@ -198,11 +223,9 @@ estimate was not read.
 The paths below came out under 50 ps in a build and were cut in the RTL
 without a change of any pipeline depth. The table gives the slack before the
 cut in ``make synth`` and in ``make synth-margin``, whose 50 ps of extra
-uncertainty take 50 ps off the slack of a given netlist, and the worst slack
-of the build in section 3, below which no path of the build lies. For the
-small build, whose last run misses the clock (K56), the column names the
-known issue instead, and none of its rows is among that run's failing
-endpoints.
+uncertainty take 50 ps off the slack of a given netlist, and the worst
+internal slack of the build in section 3.1, below which no internal path of
+the build lies.
 
 .. table:: Paths cut for the 50 ps margin
 
@@ -210,15 +233,37 @@ endpoints.
    Build         Path                                                          Before,    Before,    Now
                                                                                synth      margin
    ============= ============================================================= ========== ========== =========
-   ``gmb_bf64``  offset interpolator, ``i1_fraction_r`` to ``i2_low_r``        -16.6      -3.2       K56  
-   ``gmb_bf64``  radicand, ``y1_sine_r`` to ``y2_product_middle_r``            not run    -35.9      K56  
-   ``gmb_bf64``  line engine, ``filter_weight_r`` to ``scale_product_r``       19.9       18.7       K56  
-   ``gmb_bf128`` line engine, ``filter_weight_r`` to ``scale_product_r``       not run    32.0       76.6
-   ``gmb_bf128`` sequencer ``state_r`` to record check ``xm_valid_r``          31.6       over 32.0  76.6
+   ``gmb_bf64``  cascade node, ``skid_valid_r`` to ``o_chain_value``           -167.9     not run    35.5
+   ``gmb_bf64``  corrector, ``s3_x_low_r`` to ``s4_low_r``                     41.3       not run    35.5
+   ``gmb_bf64``  corrector, ``s4_low_lower_r`` to ``s5_result_r``              34.2       not run    35.5
+   ``gmb_bf64``  output DMA, ``s2_first_r`` to ``region_count_r``              -132.4     not run    35.5
+   ``gmb_bf64``  offset interpolator, ``i1_fraction_r`` to ``i2_low_r``        -16.6      -3.2       35.5
+   ``gmb_bf64``  radicand, ``y1_sine_r`` to ``y2_product_middle_r``            not run    -35.9      35.5
+   ``gmb_bf64``  line engine, ``filter_weight_r`` to ``scale_product_r``       19.9       18.7       35.5
+   ``gmb_bf128`` line engine, ``filter_weight_r`` to ``scale_product_r``       not run    32.0       85.0
+   ``gmb_bf128`` sequencer ``state_r`` to record check ``xm_valid_r``          31.6       over 32.0  85.0
    ============= ============================================================= ========== ========== =========
 
 The cuts are these:
 
+* The cascade node keeps the ownership of each queued partial in a register
+  beside the entry, judged by the wake samples of the next cycle, and selects
+  its add by that ownership and the tag compare alone. The ownership of the
+  chain and skid tokens is formed for each source apart, with the wake
+  samples of all windows compared side by side, and the skid flag selects
+  single bits. Synthesis still moves the select into the adder's operand and
+  builds the add as a ripple chain, but the select now starts from
+  registers.
+* The corrector forms its low product as two products on the weight bits
+  below and above bit 9. The first form summed them with the rounding and
+  the addend in the next stage, which then failed (the third row). The
+  addend is now added in the output register, ahead of the saturation, so
+  that no stage holds more than two carry chains in a row.
+* The DMA packer keeps the beat-closing condition of the next sample in a
+  register beside its phase, one for each sample format. The emit of a
+  continuing line no longer waits for the first-sample select and the byte
+  offset, whose fan-out over the beat register filled the cycle ahead of the
+  line FIFO's region counts.
 * The offset interpolator forms each slope half as the sum of the
   difference shifted by each set fraction bit, gated by that bit. As a
   multiply, synthesis recoded the fraction, and the recoder and its select
@@ -235,6 +280,11 @@ The cuts are these:
 
 Both margin runs before the cuts had the qualified emit and no cut. The
 large build's run did not show the record check path among its five worst.
+The first four rows come from runs of the small build on the trees before
+and between the cuts, each row from the run that showed it as the worst internal path.
+A copy of the weight for the corrector's high product was tried against the
+path of section 3.1, but synthesis merged it with the weight register and
+the corrector alone came out unchanged, so it was not kept.
 The -16.6 ps and 19.9 ps come from the
 earlier runs of the small build with and without the qualified emit, on the
 tree of the figures that this section replaces. The 31.6 ps is a run of the
@@ -243,18 +293,19 @@ that kind was made before the cut.
 
 The paths below failed in earlier runs and were cut in the RTL. The table
 gives each earlier slack and the worst slack of the same unit or build in
-section 3, below which no path of it lies.
+section 3, below which no path of it lies, taken over internal paths for an
+internal one.
 
 .. table:: Paths cut since the earlier runs
 
    ==================== ============================================================= ========= =========
    Unit                 Path                                                          Earlier   Now
    ==================== ============================================================= ========= =========
-   ``gmb_bf128``        offset generator, knot position accumulator                   -60       76.6
-   ``gmb_bf128``        port ``i_axil_awaddr`` to the channel table of the banks      -44       76.6
-   ``gmb_bf64``         read scheduler, ``e_base_r`` to ``f_quotient_r``              -41       K56  
+   ``gmb_bf128``        offset generator, knot position accumulator                   -60       85.0
+   ``gmb_bf128``        port ``i_axil_awaddr`` to the channel table of the banks      -44       -1.0
+   ``gmb_bf64``         read scheduler, ``e_base_r`` to ``f_quotient_r``              -41       35.5
    ``gmb_slice``        offset generator, ``y1_sine_r`` to ``y2_product_low_r``       -125      85.4
-   ``gmb_output_dma``   port ``i_ring_slot_shift`` to ``ctx_page_r``                  -180      220
+   ``gmb_output_dma``   port ``i_ring_slot_shift`` to ``ctx_page_r``                  -180      336.9
    ``gmb_sequencer``    port ``i_tx_index`` to ``want_valid_r`` and ``drop_r``        -208      157
    ==================== ============================================================= ========= =========
 
@@ -276,8 +327,8 @@ The checks below were not run.
 * Layout and its timing at the slow and fast corners (``make pnr``) were
   not run for either build. The layouts of the units were run on an earlier
   tree (Layout of the Units, section Results).
-* ``make synth`` of ``gmb_bf128``, the margin runs and the units alone were
-  not run on the present sources.
+* The margin runs and the units alone, but for the four rows named in
+  section 2, were not run on the present sources.
 * The equivalence of the build netlists with the RTL (``make equiv``) was
   run part by part on an earlier tree only (Netlist Sign-off Runs, section
   Equivalence).
