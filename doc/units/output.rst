@@ -58,7 +58,10 @@ queued partials and sets the wake sample of window ``i_abandon_id`` to
 partial for a token is selected by a
 local line count, which the assertion ``a_line_order`` ties to the token's
 line, and the value register loads for every offered token while the output
-is free, to keep the tag compare off its enable.
+is free, to keep the tag compare off its enable. Each queue entry keeps its
+own ownership in a register, judged by the wake samples of the next cycle,
+and the add is selected by the head's ownership and the tag compare alone.
+The assertion ``a_head_owned`` ties that register to the wake samples.
 
 The head node creates the tokens. At ``i_record_valid`` without ``i_skip`` it
 produces ``4 W`` tokens, sample by sample and lines 0 to 3, at most one per
