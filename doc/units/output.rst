@@ -58,7 +58,10 @@ queued partials and sets the wake sample of window ``i_abandon_id`` to
 partial for a token is selected by a
 local line count, which the assertion ``a_line_order`` ties to the token's
 line, and the value register loads for every offered token while the output
-is free, to keep the tag compare off its enable.
+is free, to keep the tag compare off its enable. Each queue entry keeps its
+own ownership in a register, judged by the wake samples of the next cycle,
+and the add is selected by the head's ownership and the tag compare alone.
+The assertion ``a_head_owned`` ties that register to the wake samples.
 
 The head node creates the tokens. At ``i_record_valid`` without ``i_skip`` it
 produces ``4 W`` tokens, sample by sample and lines 0 to 3, at most one per
@@ -149,10 +152,12 @@ the chain never stopped (``make test``).
 
 Every sample passes the same five stages whatever the mode: table step and
 entry, step times fraction, interpolated weight with the product operands,
-two partial products, and their rounded sum, followed by saturation to 24
+the split products, and their rounded sum, followed by saturation to 24
 bits in the output register. In gain mode the operands are ``V`` cut at bit
-14 and the gain. The result equals the formula of the design specification,
-because the low product is added before the 14-bit shift. The multiplier
+14 and the gain. The low product is formed in two parts, on the weight bits
+below and above bit 9, and the addend of overlap mode is added to the high
+product in the same stage. The result equals the formula of the design
+specification, because the low product is added before the 14-bit shift. The multiplier
 operands and the step product are held for samples that need no weight, so
 the multipliers do not toggle for them.
 
