@@ -153,7 +153,7 @@ def rename_boxes(text, box_of_instance, is_part, where):
 # goes only where every instance leaves it open, and an input bit only where
 # the part's netlist never reads it, so that the proof of the part covers
 # what its parent sees.
-DECLARATION = re.compile(r"^\s*(input|output|inout|wire|reg)\s+(?:signed\s+)?(?:\[(\d+):(\d+)\]\s*)?([A-Za-z_][\w$]*)\s*;",
+DECLARATION = re.compile(r"^\s*(input|output|inout|wire|reg)\s+(?:signed\s+)?(?:\[(\d+):(\d+)\]\s*)?([A-Za-z_][\w$]*|\\\S+)\s*;",
                          re.MULTILINE)
 CONSTANT = re.compile(r"(\d+)'s?([bhd])([0-9a-fA-F_]+)$")
 
@@ -226,7 +226,18 @@ def expand(expression, ranges):
             bits += expand(element, ranges)
         return bits
     if expression.startswith("\\"):
-        return [expression]
+        # An escaped name ends at white space, which every bit keeps
+        match = re.fullmatch(r"(\\\S+)\s*(?:\[(\d+)(?::(\d+))?\])?", expression)
+        if not match:
+            raise PartError(f"connection '{expression[:60]}' is not handled")
+        name, high, low = match.groups()
+        if high is not None and low is None:
+            return [f"{name} [{high}]"]
+        if high is not None:
+            return [f"{name} [{bit}]" for bit in port_bits(int(high), int(low))]
+        if name in ranges and ranges[name][1] is not None:
+            return [f"{name} [{bit}]" for bit in port_bits(ranges[name][1], ranges[name][2])]
+        return [f"{name} "]
     match = CONSTANT.match(expression)
     if match:
         width, base, digits = int(match.group(1)), match.group(2), match.group(3).replace("_", "")
