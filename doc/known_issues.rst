@@ -26,11 +26,10 @@ corruption or hang.
        ``buffer_faults`` cover windows of up to 1,024 samples, and
        ``record_binding`` runs at a read lag of 8 and a deadline of 4
        periods with narrowed fields.
-     - Each size and its reason is given in the formal unit document. The
-       buffer proof also passed at the design sizes before its wake sample
-       and resume point were made free, but took 327 s of processor time,
-       over the five-minute budget of a job. The present buffer jobs were
-       not run at the design sizes.
+     - Each size and its reason is given in the formal unit document. At
+       the design sizes both buffer jobs passed in runs of their own, but
+       ``buffer_reads`` took 301 s of processor time, over the five-minute
+       budget of a job.
    * - K7
      - Record validation rule V9 is conservative: it rejects some wide
        apertures at broadside (64 channels, ``PITCH`` 1,024, F-number 0.5,
@@ -152,12 +151,6 @@ corruption or hang.
        lead from ``f_k`` would save 16 recording periods per paused slice.
        It is kept from the wake sample, which leaves a spare of 23 samples
        instead of 7 against any fault in the wake computation.
-   * - K36
-     - No test resets the block in the cycle of a loss or of an
-       abandonment.
-     - Found by reasoning. Reset clears the backlog, the run of lost
-       transfers and the power controller's window count synchronously,
-       which only the existing reset tests exercise, without a loss.
    * - K37
      - After a transfer is lost, every later channel sample of the slice is
        lost until the lost ones have left. Inside a window they leave at a
@@ -192,13 +185,6 @@ corruption or hang.
      - The test runs W = 4,096 to bound its run time. Closer figures need
        longer windows (see the verification plan, Tests), and -248 itself is
        not reachable at a first issued sample (K8).
-   * - K49
-     - The proof ``buffer_reads`` does not cover the placement of the
-       sample buffer's write pointer at a resume. Its harness runs the
-       pointer on one clock through the pause and ties ``i_resume`` low.
-     - The placement needs a stopped recording clock, which the proof's
-       single clock does not model. It is checked in simulation by the
-       sample buffer unit case ``resume_point`` in every phase ``R mod 8``.
    * - K52
      - ``make pnr``, ``make equiv``, the netlist runs and ``make power``
        have not been run with the memory clocks or the recording schedule,
@@ -209,33 +195,33 @@ corruption or hang.
        in the cycle of the access (bank enables, line FIFO read grant, table
        request decode) end at a clock-gate cell as well as at the macro
        pins.
-   * - K57
-     - Mutant rows M043 and M046, drawn from the lines of the recording
-       schedule, survive their unit test ``test_sample_buffer``. Each sets
-       the reset value of a register to 1 (``digits_valid_r`` of the write
-       pointer's resume split, ``resume_on_r`` of the read scheduler's
-       resume check).
-     - Found by ``make mutants``. Both registers are loaded before their
-       first use in a window: the write pointer is reset by the window start
-       before the lane writes, and the resume check is loaded at the wake
-       before any read. Neither is proved equivalent yet, and the table
-       allows only one more waiver.
    * - K56
-     - ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` misses
-       360 MHz on the current sources by 167.9 ps (total -879.4 ps, 771,731
-       cells). The failing endpoints are ``o_chain_value`` of the cascade
-       nodes of slices 3 and 2, from the node's skid flag through the
-       window-indexed wake sample, the ownership compare and the select of
-       the 27-bit add, which synthesis merged into the adder's operand, and
-       the register port path from ``i_axil_awaddr`` to
-       ``u_regs.u_ring.ring_base_lo_r`` (-59.6 ps). ``gmb_bf128`` meets with
-       +78.8 ps (``make synth``).
-     - The best figure is +106.5 ps, from the same target just before the
-       read side of the buffer took the shared word split, with every unit
-       on the failing paths unchanged, where the estimate of the placed design
-       already named the same node path. The path's margin moves by over
-       270 ps between runs. It must be cut in the RTL, for example by
-       forming the ownership of a token before it reaches the node's add.
+     - ``make synth`` misses 360 MHz on the current sources by 1.0 ps (total
+       -1.0 ps, 1,501,511 cells) on the register port path from
+       ``i_axil_araddr[2]`` to ``u_regs.u_read.r_data_r``, and every internal
+       path of ``gmb_bf128`` has 85.0 ps or more. ``make synth
+       SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` meets with 35.5 ps
+       (774,858 cells), less than the 50 ps margin, on the corrector path from
+       ``s3_weight_r`` to ``s4_low_upper_r``.
+     - The cascade node path that missed by 167.9 ps was cut in the RTL, and
+       so were the corrector and DMA paths that came up after it (Timing at
+       360 MHz, section Failing paths). Each cut moved the worst internal path
+       of the small build to another unit within tens of ps of the clock. The
+       remaining path is a 15 x 8 bit product whose weight bit drives 34
+       loads before buffering, and a copy of the weight was merged back by
+       synthesis. The best figure of the small build was +41.3 ps, with the
+       node cut alone and the corrector's ``s3_x_low_r`` to ``s4_low_r`` as
+       its worst path. The failing path of the large build is a register
+       port path, which these cuts did not touch.
+   * - K58
+     - ``gmb_cascade_node`` synthesized alone misses by 70.1 ps (total
+       -157.9 ps) on the port path from ``i_chain_tag`` through the tag
+       compare into the 27-bit add to ``o_chain_value``, in ``make synth
+       SYNTH_TOP=gmb_cascade_node SYNTH_LIST=rtl/gmb_bf64.f``. Synthesis
+       builds the add as a ripple chain behind the select.
+     - In both builds the chain tag comes from the ``o_chain_tag`` register of
+       the node before, which gives the path the port budget of about 830 ps
+       back, and the node's paths have 85 ps or more in both builds.
    * - K53
      - A window whose samples were not due under a stop can still fault
        after a long stop. The chain carries the older window's remaining
@@ -257,12 +243,15 @@ corruption or hang.
    * - K54
      - The buffer proofs tie the abandonment low. ``cascade_sum`` leaves it
        free within the rule of the specification, but only within its bound
-       of 16 steps (K68). The 18-cycle stop of review finding L2, which ends
-       before the window's last slot, has no test of its own.
+       of 16 steps (K68). The compute-clock bound of review finding L2 is
+       checked in simulation only.
      - The simulation checkers (the bound sum-node checker and the
        assertions of the read scheduler, the node and the power controller)
-       follow the abandonment in the top-level tests. The L2 bound was
-       checked by the review's own cycle model only.
+       follow the abandonment in the top-level tests.
+       ``test_power_short_stop`` checks the L2 bound for every woken slice
+       after 18-cycle stops that end before the last slot, one of them with
+       transfers still in the backlog there, and after one over the last
+       handover.
    * - K68
      - ``cascade_sum`` is a bounded run of 16 steps from reset, not an
        unbounded proof. The bound holds the abandonment case up to a
@@ -285,3 +274,36 @@ corruption or hang.
        the value checks of ``gmb_fv_sum_node.sv`` do not see. In simulation
        only the cycle watchdog of a top-level case that abandons a window
        would stop it.
+   * - K66
+     - The processor-time budget of a proof job (five minutes) is checked by
+       no run. Each job stops only at its wall-clock limit of 600 s, and
+       ``buffer_reads`` took 268 s of wall clock for 103 s of processor time
+       in a whole ``make formal`` at a load average of about 22.
+     - The limit of SymbiYosys is a wall-clock timeout. It was raised from
+       300 s to 600 s so that the load of the tests beside the proofs in CI
+       cannot end a proof that needs less than half its budget. The
+       processor time of each job is given in the formal unit document.
+   * - K60
+     - The readies and valids that the reset gates have no register
+       between ``i_rst_n`` and their port. ``o_afe_tready``,
+       ``o_axi_bready`` and ``o_axi_rready`` are ``i_rst_n`` itself, and the
+       register port's readies and valids, ``o_axi_arvalid`` and ``o_irq``
+       pass it through one gate, so the rule that every port is registered
+       at both ends does not hold for these paths. Synthesis leaves the reset
+       untimed and reports no such path.
+     - The interface requires every ready to be low while ``i_rst_n`` is
+       low and high in the first cycle after it, which a register cannot
+       give. The layout times the reset, and these paths then get the 40 %
+       of the period left by the port delays. ``make pnr`` was not run on
+       these sources.
+   * - K61
+     - The AXI4 read ID selects the slot's beat count, which is then
+       compared to pick the 128-bit lane of the raw record, so a select and
+       a compare lie in series between ``i_axi_rid`` and ``raw_r`` (10
+       cells, +974.0 ps in ``make synth SYNTH_TOP=gmb_bf64
+       SYNTH_LIST=rtl/gmb_bf64.f``).
+     - Found by the port report (Timing at 360 MHz, section Port paths).
+       Registering the read channel would move every record by one cycle
+       against the record deadline rules, which count from the cycle of the
+       last beat. The lane compare could be taken per slot from registers
+       instead, and is not built.

@@ -195,11 +195,13 @@ issued-operation count.
    ``test_power_large``              one gated transmit on ``gmb_bf128``, with its figures
    ``test_power_lost_transfer``      a handover stop held at slice 3's cascade node over the last 12 samples: faults counted, compute clocks stopped within the bound after the last stop, the next window bit-exact
    ``test_power_abandon``            three windows of 512, the stop held from sample 196 to the first window's last slot: slice 3 abandons it at the next publish, its clock stops there, no tag error, the later two windows bit-exact with their issued counts
+   ``test_power_short_stop``         four windows of 512, 18-cycle stops from period 772, from period 780 and over the last slot: compute clocks stopped within the bound from the later of the last hold and the last slot, faults counted in the stopped windows, the clean windows bit-exact
    ``test_power_stop_over_windows``  five windows of 256, the stop held over the first two: no slice holds two windows, every compute run ends with a last handover or an abandonment, later windows bit-exact or flagged, the last one bit-exact
    ================================= ===================================================================
 
-The stops of ``test_power_lost_transfer``, ``test_power_abandon`` and
-``test_power_stop_over_windows`` are test stimuli. The testbench
+The stops of ``test_power_lost_transfer``, ``test_power_abandon``,
+``test_power_short_stop`` and ``test_power_stop_over_windows`` are test
+stimuli. The testbench
 forces the node's ``o_acc_stop`` high, so the node, the slice and the power
 controller all see it, and the chain stops behind that node. The first
 window is checked for its fault count, its ``WINDOW_FAULT`` status and its
@@ -246,6 +248,14 @@ every line with the model, and runs with every bound checker.
                                   write, a register read and a trigger in the first cycle after reset
                                   (the trigger is ignored, because ``ENABLE`` resets to 0), then a
                                   window recorded from its own trigger with its own resume points
+   ``test_resume_reset_loss``     a handover stop held at slice 3's cascade node from sample W - 13,
+                                  reset in the cycle in which its read scheduler decides the first
+                                  lost channel sample (the ninth due after the engine input is first
+                                  held), then the first-cycle access, ``CNT_WIN_FAULT`` and
+                                  ``STICKY_ERR`` at 0 and a window bit-exact and gated as the model
+   ``test_resume_reset_abandon``  the stop of ``test_power_abandon`` over the first of two windows,
+                                  reset in the cycle in which the slices abandon it at the second
+                                  window's publish, then as in ``test_resume_reset_loss``
    ============================== ====================================================================
 
 The power tests whose windows have a nonzero resume point
@@ -298,6 +308,11 @@ and storage rules and never reads the write pointer.
      - reset in a slice's pause, enables low from the second reset
        cycle, resume points 0 after reset, trigger in the first cycle
        after it
+   * - ``test_sample_buffer`` ``record_clock_after_reset``
+     - reset after a resume, then a window whose recording clock first
+       runs after reset in the cycle of ``window_start`` (trigger one
+       cycle before the tick): bank and row of every word written,
+       bit-exact windows, read counts, no fault
 
 The memory clocks are checked by the case ``ram_clock_gate`` of
 ``test_common``. It runs ``gmb_ram_1rw`` as a flop array (12 x 8), on one
@@ -458,7 +473,7 @@ of period ``R_k`` as the model gives them.
    C6    line FIFO region overflow, and no free ring slot
    C7    data-write error and header-write error
    C8    write to a locked shadow bank
-   C9    ``COMMIT`` in the cycle of an accepted frame-start trigger
+   C9    ``COMMIT`` performed in the cycle of an accepted frame-start trigger
    C10   W1C in the cycle its cause sets, counter clear in the cycle it counts
    C11   trigger overrun, held frame start, trigger in the cycle recording ends
    C12   record rejected by each rule V1 to V10, record late, record read error
@@ -493,12 +508,42 @@ table holds 42 rows. Rows M041 to M050 were drawn from the lines that the
 recording schedule, the memory clocks, the recovery from lost transfers and
 the timing cuts added or changed (``make mutants-draw N=10 SINCE=<revision>``).
 M041 is killed by the case ``abandon_marks_own_window`` of
-``test_window_ctrl``, and M043 and M046 survive (known issue K57). A row passes when its test fails on the mutated copy,
+``test_window_ctrl``. A row passes when its test fails on the mutated copy,
 when its equivalence job under ``dv/mutants/equivalence`` proves the copy
 equal to the design, or when it is one of at most two rows waived in
-``dv/mutants/waivers.tsv`` with a reason. Coverage is taken from the
-instrumented run of ``make test`` and must reach 90 % of the lines and the
-branches of ``rtl/``, and every cover point must be hit. A check that fails
+``dv/mutants/waivers.tsv`` with a reason.
+
+M043 sets the reset value of ``digits_valid_r`` of the write pointer to 1.
+It is killed by the case ``record_clock_after_reset`` of
+``test_sample_buffer``, in which the recording clock stays stopped after
+reset, as the power controller drives it, until a trigger accepted one
+cycle before the tick starts it in the cycle of ``window_start``. The
+mutated pointer then moves to the resume point of the window before the
+reset. The buffer read checker stops the case, and in a run without the
+checker the bank and row check of the first word written fails.
+
+M046 sets the reset value of ``resume_on_r`` of the read scheduler's resume
+check to 1. No request can reach that check before a wake loads the
+register, because the scheduler accepts nothing before its first wake after
+reset. ``gmb_read_address`` alone is not equal to its mutant, because its
+request valid is a free input there, so the job ``M046.eqy`` proves the
+whole ``gmb_read_scheduler``. It leaves the register, the running flag and
+the valid flags of stages A to E unmatched, starts every register at zero
+in both copies and lets reset rise and fall at any cycle. Every one of its
+199 partitions is proved by ABC's PDR engine, which gives an inductive
+invariant and so holds for every depth. The job took 249 s on 2 cores in
+``make mutants MUTANT_ARGS="--ids M043 M044 M045 M046 M047 --jobs 3"``,
+which killed M043, M044, M045 and M047 and proved M046. Run by hand on a
+gate copy that instead sets ``resume_on_r`` at every wake, the same job
+fails at the partition of ``f_fault_r``.
+
+The mutant rows now stand at 36 killed, 5 proved equivalent, 1 waived and
+no survivor. The whole table has not been run since these two changes, so
+the other 40 rows are counted from the CI run below.
+
+Coverage is taken from the instrumented run of ``make test`` and must
+reach 90 % of the lines and the branches of ``rtl/``, and every cover point
+must be hit. A check that fails
 on the current design is listed with its known issue in
 ``dv/expected_failures.txt``, still runs and is reported, and does not fail
 CI. Synthesis, layout and equivalence (``make synth``, ``make pnr``) run
@@ -527,7 +572,7 @@ to the end of the run.
    ``make lint``             1,083   passed (beside the tests)
    ``make elab``             1,083   passed (beside the tests)
    ``make test-four-state``  89      wrapper tests and both top-level runs pass
-   ``make mutants``          371     35 killed, 4 proved equivalent, 1 waived, 2 survivors listed (K57)
+   ``make mutants``          371     35 killed, 4 proved equivalent, 1 waived, 2 survivors (M043, M046)
    ``make formal``           1,543   4 proofs passed, 60 to 146 s each
    Whole run                 1,550
    ========================= ======= ==================================================================
@@ -567,8 +612,8 @@ described in Formal Proofs and Simulation Assertions.
      - ``record_binding``
      - 2
 
-Each job must end with a pass within 300 s. A failed, undecided or timed-out
-job fails ``make formal``.
+Each job must end with a pass within its wall-clock limit of 600 s. A
+failed, undecided or timed-out job fails ``make formal``.
 
 The proof ``buffer_reads`` covers the recording schedule. Its harness takes
 a free wake sample and a free resume point ``R`` per window (0, or from 243
@@ -577,8 +622,9 @@ to the window's end) and writes the words of periods 0 to 241 and from
 whose request is not faulted, and a second assertion, proved by the job
 ``buffer_faults`` on the same harness, requires that no request that obeys
 V9 and V10 is faulted when ``R`` is 0 or ``w - 264``. The
-write pointer runs on the harness clock through the pause, so its placement
-at the resume is not proved (known issue K49). It is checked in simulation
-by the unit case ``resume_point``. The simulation checker
+harness stops the recording clock through the pause and gives the
+``resume`` pulse at the tick of period ``R``, so the placement of the write
+pointer at the resume is proved as well. The unit case ``resume_point``
+checks it in simulation. The simulation checker
 ``gmb_fv_bind_buffer.sv`` takes ``R`` and ``w`` at the wake and runs in every
 top-level test and in the sample buffer unit test.

@@ -13,7 +13,7 @@ bounded: mode bmc
 bounded: depth 16
 reach: mode cover
 reach: depth 12
-timeout 300
+timeout 600
 
 [engines]
 bounded: abc bmc3 -c

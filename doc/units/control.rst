@@ -48,24 +48,29 @@ the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
 2.1 Register port
 -----------------
 
-A write is performed in the cycle in which the later of its address and data
-is accepted, and its response is valid from the next cycle. Until the
-response has been taken, neither ``awready`` nor ``wready`` is high. A
-``CHANNEL`` word is the exception. Its decoded write, index, data and
-strobes are registered, and the word is written in the next cycle, because
-the address decode of the port cannot also drive the write enables of every
-channel word of the large build within one cycle. The lock and the response
-are still decided in the accepting cycle. No other write, a ``COMMIT``
-included, can be accepted before the word is written, and a swap needs the
-pending flag. The word therefore lands in the bank that was the unlocked
-shadow bank when the write was accepted. ``arready`` is low in the cycle in
-which the word is written. A read of a register outside the tables is
-accepted when no read response is pending, and its data is valid in the next
-cycle. A table read (``GAIN`` or ``DEPTH_WEIGHT``) takes one more cycle, and
-longer while the corrector reads the same bank. A read accepted together
-with a write sees the state from before the write. Every ready and valid
-output is gated by ``i_rst_n``, so each is low in reset and high in the
-first cycle after it when its channel is free.
+The address, data and strobes of a write and the address of a read are
+taken into registers at the port, and every decode and read multiplexer
+starts from those registers. A write is performed in the cycle after the
+later of its address and data is accepted, and its response is valid from
+the next cycle. Until the response has been taken, neither ``awready`` nor
+``wready`` is high. A ``CHANNEL`` word is written one cycle later again,
+from a registered decode, index, data and strobes, so that the decode does
+not also drive the write enables of every channel word of the large build.
+The lock and the response are decided in the cycle in which the write is
+performed. No other write, a ``COMMIT`` included, can be performed before
+the word is written, and a swap needs the pending flag. The word therefore
+lands in the bank that was the unlocked shadow bank when the write was
+performed.
+
+A read is performed in the cycle after its address is accepted, when no
+read response is pending, and its data is valid in the next cycle. A table
+read (``GAIN`` or ``DEPTH_WEIGHT``) takes one more cycle, and longer while
+the corrector reads the same bank. A read waits while a ``CHANNEL`` word is
+pending, and while a write accepted before it is still held by the table,
+so that it returns every earlier write. A read accepted together with a
+write sees the state from before the write. Every ready and valid output is
+gated by ``i_rst_n``, so each is low in reset and high in the first cycle
+after it when its channel is free.
 
 Byte strobes apply to every writable field. A write to a counter clears it
 whatever the strobes are. ``COMMIT``, ``IRQ_STATUS`` and ``STICKY_ERR`` look
@@ -282,10 +287,13 @@ is found by a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)``
 with adds only.
 
 The check takes one record at a time, in the order and for the cycle
-counts of the design specification (Check schedule). A bound slot waits for
-at most the check that is running, so one multiplier is enough. The latest
-last beat that still arms a record by its deadline is given in the interface
-specification (Latest record read).
+counts of the design specification (Check schedule). A check that starts
+in cycle ``s`` raises ``o_done`` of ``gmb_record_check`` in cycle
+``s + C - 1``. The sequencer arms the slot on the edge that ends that
+cycle, and ``o_busy`` is low again in cycle ``s + C``, when the next check
+can start. A bound slot waits for at most the check that is running, so
+one multiplier is enough. The latest last beat that still arms a record by
+its deadline is given in the interface specification (Latest record read).
 
 5 Top level
 ===========
@@ -322,8 +330,10 @@ Python models written from the interface and design specifications.
                                mid-traffic
    ``test_record_check.py``    rules V1 to V10 on both builds, with each field rule broken
                                alone and both sides of every accept-to-reject edge found
-                               along the pitch and along the line-sine difference, and the
-                               count of rejections by the first rule broken (C12)
+                               along the pitch and along the line-sine difference, the
+                               check time of every case against ``C`` with each row of its
+                               table reached, and the count of rejections by the first rule
+                               broken (C12)
    ``test_sequencer.py``       demand fetch and prefetch order, binding across a commit and
                                a swap, refetch after a commit that follows a prefetch,
                                rejected, failed and late records, slot release, a trigger

@@ -90,6 +90,7 @@ module gmb_window_ctrl
   logic          [  PERIOD_WIDTH-1:0] end_period_r;
   logic                               held_frame_start_r;
   logic          [   FRAME_WIDTH-1:0] frame_r;
+  logic          [   FRAME_WIDTH-1:0] frame_next_r;
   logic          [TX_INDEX_WIDTH-1:0] last_tx_r;
   window_id_t                         newest_id_r;
   window_id_t                         recording_id_r;
@@ -103,6 +104,9 @@ module gmb_window_ctrl
   logic                               new_bank;
   window_id_t                         new_id;
   sample_index_t                      new_length;
+  sample_index_t                      bank_length       [2];
+  logic          [  PERIOD_WIDTH-1:0] bank_end_period   [2];
+  logic          [   FRAME_WIDTH-1:0] next_frame;
 
   assign end_tick = started_r && i_tick && (period_r == end_period_r);
   assign deadline_tick = started_r && i_tick && (period_r == DEADLINE_PERIOD);
@@ -111,7 +115,30 @@ module gmb_window_ctrl
   assign swap = accept && frame_start && i_commit_pending;
   assign new_bank = i_active_bank ^ swap;
   assign new_id = newest_id_r + 1'b1;
-  assign new_length = i_window_len[new_bank] & LENGTH_MASK;
+
+  // The trigger port only selects among values formed from registers, so
+  // no adder sits behind it.
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_length[b]     = i_window_len[b] & LENGTH_MASK;
+      bank_end_period[b] = PERIOD_WIDTH'(bank_length[b]) + LAG;
+    end
+  end
+
+  assign new_length = bank_length[new_bank];
+  assign next_frame = frame_start ? frame_next_r : frame_r;
+
+  // One more than the frame number, a cycle behind it. The frame changes
+  // only at an accepted trigger and the next one comes a window later, so
+  // the sum is ready, and the frame-start port selects between two
+  // registers rather than driving an incrementer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_next_r <= '0;
+    end else begin
+      frame_next_r <= frame_r + 1'b1;
+    end
+  end
 
   assign o_accept = accept;
   assign o_swap = swap;
@@ -130,11 +157,11 @@ module gmb_window_ctrl
       end_period_r       <= '0;
     end else if (accept) begin
       held_frame_start_r <= 1'b0;
-      frame_r            <= frame_r + FRAME_WIDTH'(frame_start);
+      frame_r            <= next_frame;
       last_tx_r          <= i_trig_tx_index;
       newest_id_r        <= new_id;
       length_r           <= new_length;
-      end_period_r       <= PERIOD_WIDTH'(new_length) + LAG;
+      end_period_r       <= bank_end_period[new_bank];
     end else if (o_overrun && i_trig_frame_start) begin
       held_frame_start_r <= 1'b1;
     end
@@ -286,7 +313,7 @@ module gmb_window_ctrl
         status_r[new_id]        <= '0;
         desc_r[new_id].slot     <= '0;
         desc_r[new_id].bank     <= new_bank;
-        desc_r[new_id].frame    <= frame_r + FRAME_WIDTH'(frame_start);
+        desc_r[new_id].frame    <= next_frame;
         desc_r[new_id].tx_index <= i_trig_tx_index;
         desc_r[new_id].length   <= new_length;
         desc_r[new_id].skip     <= 1'b1;
@@ -374,6 +401,10 @@ module gmb_window_ctrl
 
   a_window_id_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !in_flight_r[new_id]);
+
+  a_frame_next_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> frame_next_r == frame_r + 1'b1);
 
   a_done_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
