@@ -2,22 +2,13 @@
 # cascade_sum.sby  One contribution per issued channel-line
 # ============================================================================
 
-# make formal runs the bounded task. The reach task shows the covers of the
-# harness and is run by hand.
-[tasks]
-bounded default
-reach
-
 [options]
-bounded: mode bmc
-bounded: depth 16
-reach: mode cover
-reach: depth 12
+mode prove
+depth 4
 timeout 600
 
 [engines]
-bounded: abc bmc3 -c
-reach: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS gmb_pkg.sv gmb_sync_fifo.sv gmb_slice_acc.sv gmb_cascade_node.sv gmb_fv_cascade_sum.sv --top gmb_fv_cascade_sum
