@@ -241,9 +241,10 @@ corruption or hang.
        the DMA, so only a faster drain of lost transfers (a whole sample per
        cycle) would shorten the lag, and it is not built.
    * - K54
-     - The buffer proofs tie the abandonment low. ``cascade_sum`` leaves it
-       free within the rule of the specification, but only within its bound
-       of 16 steps (K68). The compute-clock bound of review finding L2 is
+     - The buffer proofs and the unbounded proof ``cascade_sum`` tie the
+       abandonment low. Only the bounded job ``cascade_abandon`` leaves it
+       free, within the rule of the specification, and only for 16 steps
+       from reset (K68). The compute-clock bound of review finding L2 is
        checked in simulation only.
      - The simulation checkers (the bound sum-node checker and the
        assertions of the read scheduler, the node and the power controller)
@@ -253,21 +254,23 @@ corruption or hang.
        transfers still in the backlog there, and after one over the last
        handover.
    * - K68
-     - ``cascade_sum`` is a bounded run of 16 steps from reset, not an
-       unbounded proof. The bound holds the abandonment case up to a
-       newer window's watched output (step 10), but two full windows of
-       four samples do not fit in it (a cover run did not reach them in
-       19 steps).
-     - The harness binds to the ports of the cascade node only, so that it
-       holds for any node with the same behaviour. Without helpers on the
-       node's internal registers, k-induction of depth 8 failed in its
-       induction step. An unbounded run with ABC's property-directed
-       reachability proved three of the ten assertions and was stopped
-       after 60 minutes with seven undecided. Each further step of the
-       bounded run costs about twice the processor time of the one before
-       (16 steps took 45 s in ``make formal``).
+     - The abandonment is proved by the bounded job ``cascade_abandon``, a
+       run of 16 steps from reset, and not by an unbounded proof. The
+       unbounded ``cascade_sum`` ties it low on both nodes. The bound holds
+       the abandonment case up to a newer window's watched output (step
+       10), but two full windows of four samples do not fit in it (a cover
+       run did not reach them in 19 steps).
+     - The harness of ``cascade_abandon`` binds to the ports of the cascade
+       node only, so that it holds for any node with the same behaviour.
+       Without helpers on the node's internal registers, k-induction of
+       depth 8 failed in its induction step. An unbounded run with ABC's
+       property-directed reachability, on the node before its queue entries
+       carried their own ownership, proved three of the ten assertions and
+       was stopped after 60 minutes with seven undecided. Each further step
+       of the bounded run costs about twice the processor time of the one
+       before (16 steps took 39 s in ``make formal``).
    * - K69
-     - The progress assertions of ``cascade_sum`` for an abandoned window
+     - The progress assertions of ``cascade_abandon`` for an abandoned window
        (``a_body_passes_abandoned``, ``a_head_sends_abandoned``) have no
        concurrent counterpart in the bound simulation checkers.
      - A node that keeps owning an abandoned window hangs the chain, which

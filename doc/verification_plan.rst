@@ -581,13 +581,15 @@ to the end of the run.
 ===============
 
 ``make formal`` proves the three properties of the requirements with
-SymbiYosys in four jobs, at reduced sizes, and each property is also bound
-into simulation as concurrent assertions. Every
-proof except ``cascade_sum`` is unbounded (k-induction with helper
-assertions proved alongside), so the depth of such a job is the induction
-depth and not a limit on the behaviour covered. ``cascade_sum`` is a bounded
-run of 16 steps from reset (known issue K68). The harnesses, reduced sizes and helper assertions are
-described in Formal Proofs and Simulation Assertions.
+SymbiYosys in five jobs, at reduced sizes, and each property is also bound
+into simulation as concurrent assertions. Every proof is unbounded
+(k-induction with helper assertions proved alongside) except
+``cascade_abandon``, a bounded run of 16 steps from reset (known issue K68).
+The depth of an unbounded job is its induction depth and not a limit on the
+behaviour covered. ``cascade_sum`` ties the abandonment low, and
+``cascade_abandon`` proves the same property with the abandonment free. The
+harnesses, reduced sizes and helper assertions are described in Formal
+Proofs and Simulation Assertions.
 
 .. list-table:: Formal proofs
    :header-rows: 1
@@ -607,6 +609,9 @@ described in Formal Proofs and Simulation Assertions.
    * - Each output sample holds exactly one contribution from every issued
        channel-line
      - ``cascade_sum``
+     - 4, with the abandonment tied low
+   * - The same, for windows that a slice abandons
+     - ``cascade_abandon``
      - bound of 16 steps, not an induction
    * - Every line of a transmit uses a single parameter record
      - ``record_binding``

@@ -19,13 +19,15 @@ solver picks freely, so that the proof covers every object of its kind.
 Sequence properties are tracked by harness registers and checked with
 immediate assertions, because the proof front end takes no sequences.
 
-Every job except ``cascade_sum`` is an unbounded proof by k-induction with
-the Yices solver, or with Bitwuzla in the two buffer jobs. Helper assertions
-in each harness (named ``inv_*``) hold the induction to reachable states and
-are proved together with the property, so they weaken nothing. The depth of
-each of these jobs is the number of steps that its induction needs with
-these helpers, not a bound on the behaviour covered. ``cascade_sum`` is a
-bounded run, and its depth is the bound (section 3.3).
+Every job except ``cascade_abandon`` is an unbounded proof by k-induction
+with the Yices solver, or with Bitwuzla in the two buffer jobs. Helper
+assertions in each harness (named ``inv_*``) hold the induction to reachable
+states and are proved together with the property, so they weaken nothing.
+The depth of each of these jobs is the number of steps that its induction
+needs with these helpers, not a bound on the behaviour covered.
+``cascade_sum`` ties the abandonment of the cascade nodes low.
+``cascade_abandon`` proves the same property with the abandonment free, as
+a bounded run whose depth is the bound (section 4.3).
 
 .. table:: Proof jobs
 
@@ -34,7 +36,8 @@ bounded run, and its depth is the bound (section 3.3).
    ============================ ============================ ================================================ =======
    ``formal/buffer_reads``      ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``     10
    ``formal/buffer_faults``     ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``     10
-   ``formal/cascade_sum``       ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``   16
+   ``formal/cascade_sum``       ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``   4
+   ``formal/cascade_abandon``   ``gmb_fv_cascade_abandon``   two ``gmb_slice_acc``, two ``gmb_cascade_node``   16
    ``formal/record_binding``    ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``            2
    ============================ ============================ ================================================ =======
 
@@ -47,29 +50,38 @@ property. The reductions are listed below with the reason for each.
 
 .. table:: Reduced package sizes
 
-   ================== ========================== ======== ========= ==================================================================
-   Job                Parameter                  Design   Proof     Reason
-   ================== ========================== ======== ========= ==================================================================
-   ``buffer_reads``   ``SAMPLE_INDEX_WIDTH``     15       11        holds windows of 1,024 samples
-   ``buffer_reads``   ``MAX_WINDOW``             16,384   1,024     more than twice the 528 samples of a channel's ring
-   ``buffer_faults``  ``SAMPLE_INDEX_WIDTH``     15       11        as ``buffer_reads``
-   ``buffer_faults``  ``MAX_WINDOW``             16,384   1,024     as ``buffer_reads``
-   ``cascade_sum``    ``SAMPLE_INDEX_WIDTH``     15       3         windows of the harness are at most 4 samples long
-   ``cascade_sum``    ``CONTRIB_WIDTH``          19       2         issued contributions are 0 or 1, others are not added
-   ``cascade_sum``    ``PARTIAL_WIDTH``          22       2         a correct partial is 0 or 1, and a doubled one (2) differs from 1
-   ``cascade_sum``    ``SUM_WIDTH``              27       2         as above for a line value
-   ``cascade_sum``    ``WINDOW_ID_WIDTH``        2        1         at most two windows are in the chain
-   ``cascade_sum``    ``CHANNELS_PER_SLICE``     8        2         the accumulator order does not depend on the count
-   ``cascade_sum``    ``CHANNEL_INDEX_WIDTH``    3        1         follows ``CHANNELS_PER_SLICE``
-   ``cascade_sum``    ``NUM_LINES``              4        2         every line takes the same path through the chain
-   ``cascade_sum``    ``LINE_WIDTH``             2        1         follows ``NUM_LINES``
-   ``record_binding`` ``READ_LAG``               272      8         periods can be stretched (section 4.2), 8 keeps the end last
-   ``record_binding`` ``RECORD_DEADLINE``        240      4         as above
-   ``record_binding`` ``SAMPLE_INDEX_WIDTH``     15       4         window lengths 0 and 8, which end at periods 8 and 16
-   ``record_binding`` ``PERIOD_WIDTH``           16       5         holds the last period, 16
-   ``record_binding`` ``TX_INDEX_WIDTH``         12       3         the index only decides which slots match, 8 exceed the 7 live tags
-   ``record_binding`` ``FRAME_WIDTH``            16       1         the frame count is not read by the units under proof
-   ================== ========================== ======== ========= ==================================================================
+   ===================== ========================== ======== ========= ==================================================================
+   Job                   Parameter                  Design   Proof     Reason
+   ===================== ========================== ======== ========= ==================================================================
+   ``buffer_reads``      ``SAMPLE_INDEX_WIDTH``     15       11        holds windows of 1,024 samples
+   ``buffer_reads``      ``MAX_WINDOW``             16,384   1,024     more than twice the 528 samples of a channel's ring
+   ``buffer_faults``     ``SAMPLE_INDEX_WIDTH``     15       11        as ``buffer_reads``
+   ``buffer_faults``     ``MAX_WINDOW``             16,384   1,024     as ``buffer_reads``
+   ``cascade_sum``       ``SAMPLE_INDEX_WIDTH``     15       3         windows of the harness are at most 4 samples long
+   ``cascade_sum``       ``CONTRIB_WIDTH``          19       2         issued contributions are 0 or 1, others are not added
+   ``cascade_sum``       ``PARTIAL_WIDTH``          22       2         a correct partial is 0 or 1, and a doubled one (2) differs from 1
+   ``cascade_sum``       ``SUM_WIDTH``              27       2         as above for a line value
+   ``cascade_sum``       ``WINDOW_ID_WIDTH``        2        1         at most two windows are in the chain
+   ``cascade_sum``       ``CHANNELS_PER_SLICE``     8        2         the accumulator order does not depend on the count
+   ``cascade_sum``       ``CHANNEL_INDEX_WIDTH``    3        1         follows ``CHANNELS_PER_SLICE``
+   ``cascade_sum``       ``NUM_LINES``              4        2         every line takes the same path through the chain
+   ``cascade_sum``       ``LINE_WIDTH``             2        1         follows ``NUM_LINES``
+   ``cascade_abandon``   ``SAMPLE_INDEX_WIDTH``     15       3         as ``cascade_sum``
+   ``cascade_abandon``   ``CONTRIB_WIDTH``          19       2         as ``cascade_sum``
+   ``cascade_abandon``   ``PARTIAL_WIDTH``          22       2         as ``cascade_sum``
+   ``cascade_abandon``   ``SUM_WIDTH``              27       2         as ``cascade_sum``
+   ``cascade_abandon``   ``WINDOW_ID_WIDTH``        2        1         as ``cascade_sum``
+   ``cascade_abandon``   ``CHANNELS_PER_SLICE``     8        2         as ``cascade_sum``
+   ``cascade_abandon``   ``CHANNEL_INDEX_WIDTH``    3        1         as ``cascade_sum``
+   ``cascade_abandon``   ``NUM_LINES``              4        2         as ``cascade_sum``
+   ``cascade_abandon``   ``LINE_WIDTH``             2        1         as ``cascade_sum``
+   ``record_binding``    ``READ_LAG``               272      8         periods can be stretched (section 5.2), 8 keeps the end last
+   ``record_binding``    ``RECORD_DEADLINE``        240      4         as above
+   ``record_binding``    ``SAMPLE_INDEX_WIDTH``     15       4         window lengths 0 and 8, which end at periods 8 and 16
+   ``record_binding``    ``PERIOD_WIDTH``           16       5         holds the last period, 16
+   ``record_binding``    ``TX_INDEX_WIDTH``         12       3         the index only decides which slots match, 8 exceed the 7 live tags
+   ``record_binding``    ``FRAME_WIDTH``            16       1         the frame count is not read by the units under proof
+   ===================== ========================== ======== ========= ==================================================================
 
 ``make formal`` runs every job under ``formal/`` side by side, writes each
 log to ``build/formal/<job>.log`` and fails when any job does not end with
@@ -202,7 +214,8 @@ need no helpers of their own. With
 the read engine stop held low, the issue backlog and the run of lost
 transfers stay empty, which the helper ``inv_backlog_idle`` states. The
 harness ties the abandonment input low, so neither buffer job covers it, and
-``cascade_sum`` ties it low on both nodes as well.
+``cascade_sum`` ties it low on both nodes as well. Only ``cascade_abandon``
+(section 4) leaves it free.
 
 While the recording clock is stopped, and in slots 0 to 2 of period ``R``,
 the write pointer holds the phase, bank and row of period 242
@@ -233,16 +246,74 @@ split of the read scheduler needs its full digit width.
 3.1 Property
 ------------
 
-Each output sample of a window that is not abandoned holds exactly one
-contribution from every issued channel-line. The solver picks a window, a
-slice, a channel and a sample. The issued contribution of that channel-line
-is one and every other issued contribution is zero, while contributions
-that are not issued carry any value. Every line value of the window that
-leaves the last node must then be one exactly where the watched
-channel-line was issued and zero elsewhere, and every line value of any
-other window must be zero. The assertions are listed in the next table.
+Each output sample holds exactly one contribution from every issued
+channel-line. The solver picks a window, a slice, a channel and a sample.
+The issued contribution of that channel-line is one and every other issued
+contribution is zero, while contributions that are not issued carry any
+value. Every line value of the window that leaves the last node must then
+be one exactly where the watched channel-line was issued and zero
+elsewhere. The harness also checks that the watched sample leaves once per
+line, that it leaves only after the watched contribution was handed over
+when the slice owns the sample, and that no node reports a tag error.
 
-.. table:: Assertions of ``cascade_sum``
+3.2 Harness
+-----------
+
+Two slice accumulators feed a head node and a body node. The engines of
+each slice hand over every channel of the slice for each sample from the
+slice's wake sample to the end of the window, with free valid timing and
+free stops at the tail. The window control is modelled: a record may arrive
+while the last window still has tokens in the chain, but at most one window
+waits at the head and window identifiers are not reused while in the chain.
+The wake samples are published with the record, and the pacing tick of the
+head is a free input. Partials of a window start only after the previous
+window has left the chain, as the 272-period lag guarantees. Windows are up
+to four samples long. The abandonment inputs of both nodes are tied low, so
+no window of this job is abandoned.
+
+3.3 Induction invariants
+------------------------
+
+Every partial and token in flight is tied to its tag. A partial of slice
+``k`` (in the accumulator, its queue or the node queue) holds 1 on a line
+exactly when its tag is the watched sample, ``k`` is the watched slice and
+the watched contribution has been handed over on that line, and 0
+otherwise. A token at the output of node ``k`` holds the same with the
+slice at or below ``k``. The other helpers state the order:
+
+* the tokens in the output and skid registers and the token source follow
+  one another in sample, line and window order, and the older window
+  comes first;
+* the partials of slice ``k`` run in order from the first owned sample
+  whose token has not passed node ``k``, and their number equals the
+  samples handed over by the slice minus those consumed;
+* the line count of a node equals the line of its next token when the
+  sample is owned, and the partial of that sample is still queued after
+  its first line;
+* an engine waits while the older window is in the chain, and starts from
+  its wake sample;
+* the watched contribution has been handed over exactly when its engine
+  has passed it, and a line of the watched sample has left the chain
+  exactly when the oldest token is past it.
+
+4 Contributions with abandoned windows
+======================================
+
+4.1 Property
+------------
+
+The job ``cascade_abandon`` proves the property of section 3 with the
+abandonment of both nodes free. Each output sample of a window that is not
+abandoned holds exactly one contribution from every issued channel-line. The
+solver picks a window, a slice, a channel and a sample. The issued
+contribution of that channel-line is one and every other issued contribution
+is zero, while contributions that are not issued carry any value. Every line
+value of the window that leaves the last node must then be one exactly where
+the watched channel-line was issued and zero elsewhere, and every line value
+of any other window must be zero. The assertions are listed in the next
+table.
+
+.. table:: Assertions of ``cascade_abandon``
 
    ============================== ==================================================================
    Assertion                      Requirement
@@ -274,16 +345,16 @@ Summation cascade, that no token of an abandoned window waits for a partial
 that will not come. Without them a node that kept owning an abandoned
 window would only hang, which no value check sees.
 
-3.2 Harness
+4.2 Harness
 -----------
 
-Two slice accumulators feed a head node and a body node. The harness binds
-to the ports of the nodes only and reads none of their internal signals, so
-it runs unchanged on any node with the same ports and behaviour. The
-engines of each slice hand over every channel of the slice for each sample
-from the slice's wake sample to the end of the window, with free valid
-timing and free stops at the tail. The pacing tick of the head is a free
-input. Windows are up to four samples long.
+Two slice accumulators feed a head node and a body node. Unlike the harness
+of ``cascade_sum``, this one binds to the ports of the nodes only and reads
+none of their internal signals, so it runs unchanged on any node with the
+same ports and behaviour. The engines of each slice hand over every channel
+of the slice for each sample from the slice's wake sample to the end of the
+window, with free valid timing and free stops at the tail. The pacing tick
+of the head is a free input. Windows are up to four samples long.
 
 The window control is modelled. A record may arrive while the last window
 still has tokens in the chain, but at most one window waits at the head and
@@ -306,24 +377,26 @@ engines and the node queue. It never falls while the slice holds a partial
 of the newer window, because that window is not yet published. The
 identifier is free in cycles without an abandonment.
 
-3.3 Bound
+4.3 Bound
 ---------
 
 The job is a bounded run of 16 steps from reset with the bounded model
-checker of ABC and CaDiCaL. Every assertion of section 3.1 holds in every
-trace of that length. The run took 45 s of processor time
-(``make formal``, section 5), and each further step costs about twice as
+checker of ABC and CaDiCaL. Every assertion of section 4.1 holds in every
+trace of that length. The run took 39 s of processor time
+(``make formal``, section 6), and each further step costs about twice as
 much as the one before.
 
 The harness reads no internal signal of the nodes, so it has no helpers on
 their queues, wake samples, token source or skid register. Without them
 k-induction of depth 8 failed in its induction step (at
 ``a_contribution_first``). An unbounded run with ABC's property-directed
-reachability, outside ``make formal`` and on the same sources, proved
-``a_body_passes_abandoned``, ``a_every_line_out`` and ``a_token_once`` but
-had decided none of the other seven assertions when it was stopped at a
-limit of 60 minutes of wall-clock time. The bound is therefore the result
-of this job (known issue K68).
+reachability, outside ``make formal``, proved ``a_body_passes_abandoned``,
+``a_every_line_out`` and ``a_token_once`` but had decided none of the other
+seven assertions when it was stopped at a limit of 60 minutes of wall-clock
+time. The bound is therefore the result of this job (known issue K68).
+The run with property-directed reachability was made on the node before its
+queue entries carried their own ownership and was not repeated on the
+present node.
 
 The covers of the harness show that the bound holds the whole abandonment
 case. They are reached by the ``reach`` task of the job in the steps listed
@@ -333,7 +406,7 @@ The two ``c_abandon_later_queued`` covers therefore take the later cycle in
 which a token of the abandoned window passes a node that already holds a
 partial of the newer window.
 
-.. table:: Covers of ``cascade_sum`` (``reach`` task)
+.. table:: Covers of ``cascade_abandon`` (``reach`` task)
 
    ================================= ========================================================== ======
    Cover                             State reached                                              Step
@@ -349,18 +422,22 @@ partial of the newer window.
                                      after the older window was abandoned
    ================================= ========================================================== ======
 
-The cover run is not part of ``make formal``. It took about 20 s of processor
-time and runs, once ``make formal`` has written the reduced package, as
+The cover run is not part of ``make formal``. On the present sources it took
+14 s of processor time and reached every cover in the step listed. It runs,
+once ``make formal`` has written the reduced package, as
 
-``GMB_FORMAL_PACKAGES=$PWD/build/formal/packages sby -f -d build/formal/cascade_sum_reach formal/cascade_sum.sby reach``
+``GMB_FORMAL_PACKAGES=$PWD/build/formal/packages sby -f -d build/formal/cascade_abandon_reach formal/cascade_abandon.sby reach``
 
-3.4 Deliberate test bugs
+4.4 Deliberate test bugs
 ------------------------
 
 The test bugs below are deliberate and are applied to copies of
 ``gmb_cascade_node.sv`` in the build folder, never to the product. Each
-copy was run in place of the node with the bounded task of the job, and
-every one fails it. The results are listed in the next table.
+copy of the present node was run in place of the node with the bounded task
+of the job, and every one fails it. The wake faults leave the abandoned
+window's wake sample unchanged both in ``wake_r`` and in the next-cycle
+value from which the queue entries take their ownership. The results are
+listed in the next table.
 
 .. table:: Deliberate test bugs in copies of the cascade node
 
@@ -383,10 +460,10 @@ harness copy, the node with both faults fails ``a_no_later_partial`` in
 step 10, where a token of the abandoned window takes the newer window's
 partial of the same sample.
 
-4 One record per transmit
+5 One record per transmit
 =========================
 
-4.1 Property
+5.1 Property
 ------------
 
 Every line of a transmit uses a single parameter record. The solver picks a
@@ -398,7 +475,7 @@ until the window is done, the descriptor slot and the stored record do not
 change, the slot is not fetched again and is not released for another
 window. No address is issued for a slot that still has a burst open.
 
-4.2 Harness
+5.2 Harness
 -----------
 
 The harness models the commit, swap and bank generation of the registers,
@@ -429,7 +506,7 @@ fetches of one slot, or a record taken from a wrong slot or beat, can
 differ there. The units do not branch on record data, because the check
 unit is cut out.
 
-4.3 Induction invariants
+5.3 Induction invariants
 ------------------------
 
 Helper assertions hold the harness to reachable states:
@@ -448,7 +525,7 @@ Helper assertions hold the harness to reachable states:
 * the watched window is the newest while it is being bound and formed
   while in flight.
 
-4.4 Failure at a short read lag
+5.4 Failure at a short read lag
 -------------------------------
 
 An earlier form of the harness, in which the slot was free at all times,
@@ -462,9 +539,9 @@ then ended, the next trigger was accepted while the first window was still
 bound, and the sequencer bound the new window. The ingress front gives a
 tick after every slot 8 while a window records, so this slot sequence
 cannot occur and the failure was a fault of the harness, not of the
-design. The slot rule of section 4.2 removes it.
+design. The slot rule of section 5.2 removes it.
 
-5 Results
+6 Results
 =========
 
 The table lists one run of ``make formal`` with the three jobs side by
@@ -540,41 +617,48 @@ build, reached the limit in its induction step. With the helper,
 ``make formal FORMAL_JOBS=buffer_reads FORMAL_AT_ONCE=1`` passed in 233 s
 (159 s of processor time).
 
-The cascade job with the abandonment was run on its own with
-``make formal FORMAL_JOBS=cascade_sum FORMAL_AT_ONCE=1``. An earlier run of
-the same harness at a load average of about 24 took 123 s of wall-clock
-time and 48 s of processor time.
+The two cascade jobs were run on the present sources with ``make formal
+FORMAL_JOBS="cascade_sum cascade_abandon" FORMAL_AT_ONCE=2``, side by side,
+at a load average of about 15 to 20. ``cascade_sum`` is the unbounded proof
+by k-induction at depth 4 with the abandonment tied low, and
+``cascade_abandon`` the bounded run of 16 steps with the abandonment free.
 
-.. table:: Cascade proof result (``make formal``, cascade job only)
+.. table:: Cascade proof results (``make formal``, cascade jobs only)
 
    ======================= ================= ================ ================= ===========
    Job                     Result            Wall clock (s)   Processor (s)     Limit (s)
    ======================= ================= ================ ================= ===========
-   ``cascade_sum``         passed, 16 steps  48               45                300
+   ``cascade_sum``         passed            28               27                600
+   ``cascade_abandon``     passed, 16 steps  41               39                600
    ======================= ================= ================ ================= ===========
 
-The results of the buffer table above are from the present sources. The
-cascade run predates the registered ownership of the queue entries in
-``gmb_cascade_node``, and every run of ``record_binding`` above predates the
+The buffer results and the cascade results of the two tables above are from
+the present sources. Every run of ``record_binding`` above predates the
 abandonment in ``gmb_window_ctrl``. A release must run ``make formal`` on
 the sources that ship.
 
 Every helper assertion is proved, so each job by k-induction shows its
 property for all reachable states of its harness at the reduced sizes of
-section 1. The test bugs of the cascade job are listed in section 3.4. A
-copy of the sequencer in which a bound slot can match a new trigger fails
-the induction of ``record_binding`` (``inv_release``), and a bounded run of
-that copy (with the data registers started at zero) reaches in step 24 a
-formed window whose slot is bound to the next window (``inv_formed_bound``).
+section 1. A copy of the present cascade node that adds the partial of
+line 0 to every line fails the induction of ``cascade_sum``
+(``inv_token_value``), so that job does not pass for that fault. The base
+case at depth 4 does not reach that trace. A copy of the sequencer in
+which a bound slot can match a new trigger fails the induction of
+``record_binding`` (``inv_release``), and a bounded run of that copy (with
+the data registers started at zero) reaches in step 24 a formed window
+whose slot is bound to the next window (``inv_formed_bound``). The test bugs
+of ``cascade_abandon`` are listed in section 4.4.
 
 Separate cover runs (``mode cover`` with the same harnesses, not part of
 ``make formal``) show that the watched objects reach the states that the
 properties check. The record harness reached a watched window in flight in
 step 15 and its slot release in step 16, with the data registers of the
-units started at zero to shorten the run. The cover run of the summation
-harness is given in section 3.3.
+units started at zero to shorten the run. The harness of ``cascade_sum``
+reached a token that carries the watched contribution of the body slice in
+step 8 and of the head slice in step 9. The covers of ``cascade_abandon``
+are given in section 4.3.
 
-6 Simulation assertions
+7 Simulation assertions
 =======================
 
 Each property is also written as concurrent assertions, bound into the real
