@@ -68,6 +68,9 @@ BUS_ERROR, STREAM_ERROR, FAULT = 4, 5, 6
 
 RING_REGISTERS = (RING_BASE_LO, RING_BASE_HI, RING_SLOTS, RING_SLOT_SHIFT)
 
+# Table load after reset, in cycles from the first cycle out of reset
+TABLE_LOAD_CYCLES = 325
+
 EVENT_DEFAULTS = {
     "swap": 0,
     "accept": 0,
@@ -440,6 +443,9 @@ class Env:
         self.accepted_write = None
         self.accepted_read = None
         self.ring_clears = 0
+        self.now = 0
+        self.write_answers = []
+        self.read_answers = []
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
@@ -540,12 +546,15 @@ class Env:
 
         await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
+        self.now += 1
         if int(dut.o_axil_bvalid.value) and self.pending_writes:
             write_done, expected = self.pending_writes.pop(0)
+            self.write_answers.append((write_done[0], self.now))
             got = int(dut.o_axil_bresp.value)
             assert got == expected, f"write {write_done[0]:#06x}: bresp {got}, model {expected}"
         if int(dut.o_axil_rvalid.value) and self.pending_reads:
             addr, (value, resp) = self.pending_reads.pop(0)
+            self.read_answers.append((addr, self.now))
             got = int(dut.o_axil_rdata.value)
             got_resp = int(dut.o_axil_rresp.value)
             assert got_resp == resp, f"read {addr:#06x}: rresp {got_resp}, model {resp}"
@@ -582,11 +591,32 @@ class Env:
             await self.cycle()
         assert not self.outstanding(), "response missing"
 
+    async def settle(self, limit):
+        for _ in range(limit):
+            if not self.outstanding():
+                return
+            await self.cycle()
+        assert not self.outstanding(), f"response missing after {limit} cycles"
+
     def forget(self):
         self.pending_reads.clear()
         self.pending_writes.clear()
         self.accepted_write = None
         self.accepted_read = None
+
+    async def reset(self, cycles=2):
+        """Reset with the ports idle, then count cycles from the first one out of reset."""
+        self.drive_idle()
+        self.dut.i_rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.i_clk)
+        await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        self.model.reset()
+        self.forget()
+        self.now = 1
+        self.write_answers.clear()
+        self.read_answers.clear()
 
 
 class TableEnables:
@@ -698,11 +728,16 @@ async def commit_swap_lock(dut):
     assert int(dut.o_active_bank.value) == 1
     assert int(dut.o_pitch[1].value) == 77, "committed pitch is not active"
 
-    # A commit written in the swap cycle stays pending for the next frame start
+    # A commit performed in the swap cycle stays pending for the next frame
+    # start. The write is performed one cycle after it is accepted, so it is
+    # accepted in the cycle before the swap.
     await env.write(COMMIT, 1)
     await env.idle(1)
-    taken, _ = await env.cycle(write=(COMMIT, 1, 0xF), swap=1)
-    assert taken, "write not accepted in the swap cycle"
+    generation = env.model.gen
+    taken, _ = await env.cycle(write=(COMMIT, 1, 0xF))
+    assert taken, "COMMIT not accepted in the cycle before the swap"
+    await env.cycle(swap=1)
+    assert env.model.gen == generation + 1 and env.model.commit == 1
     await env.drain()
     await env.read(COMMIT)
     await env.read(BANK_GEN)
@@ -769,6 +804,21 @@ async def interrupts_and_sticky(dut):
     await env.drain()
     await env.read(IRQ_STATUS)
     await env.write(STICKY_ERR, 0b11)
+    await env.read(STICKY_ERR)
+
+    # Sticky clear performed in the cycle its bit sets keeps the bit, and one
+    # performed a cycle later clears it
+    taken, _ = await env.cycle(write=(STICKY_ERR, 0b01, 0xF), fault=0b10)
+    assert taken, "sticky clear not taken in the cycle of the pulse"
+    await env.drain()
+    assert env.model.sticky & 0b01, "model lost the window fault"
+    await env.read(STICKY_ERR)
+    await env.write(STICKY_ERR, 0b01)
+    await env.cycle(tag_error=0b1)
+    taken, _ = await env.cycle(write=(STICKY_ERR, 0b10, 0xF))
+    assert taken, "sticky clear not taken in the cycle after the pulse"
+    await env.drain()
+    assert env.model.sticky == 0, "model kept the tag mismatch"
     await env.read(STICKY_ERR)
     await env.write(IRQ_ENABLE, 0)
     await env.write(IRQ_STATUS, 0x7F)
@@ -1131,6 +1181,27 @@ async def reset_mid_traffic(dut):
     await env.write(CTRL, 1)
     await env.write(IRQ_ENABLE, 0x7F)
     await env.idle(3, overrun=1, record_done=1)
+
+    # Reset with a write address held and its data not yet taken
+    dut.i_axil_awvalid.value = 1
+    dut.i_axil_awaddr.value = PITCH
+    await Timer(1, unit="ns")
+    assert int(dut.o_axil_awready.value) == 1, "write address not taken"
+    await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    await env.reset()
+    await Timer(1, unit="ns")
+    for name in ("o_axil_awready", "o_axil_wready", "o_axil_arready"):
+        assert int(getattr(dut, name).value) == 1, f"{name} low in the first cycle after reset"
+    taken, _ = await env.cycle(write=(CTRL, 1, 0xF))
+    assert taken, "write not accepted in the first cycle after reset"
+    await env.drain()
+    await env.read(PITCH)
+    await env.write(CTRL, 1)
+    await env.write(IRQ_ENABLE, 0x7F)
+    await env.idle(3, overrun=1, record_done=1)
+
+    # Reset with a write and its data presented
     dut.i_axil_awvalid.value = 1
     dut.i_axil_wvalid.value = 1
     dut.i_axil_awaddr.value = PITCH
@@ -1150,6 +1221,7 @@ async def reset_mid_traffic(dut):
     env.drive_idle()
     await Timer(1, unit="ns")
     assert int(dut.o_axil_awready.value) == 1, "write address not accepted after reset"
+    assert int(dut.o_axil_wready.value) == 1, "write data not accepted after reset"
     assert int(dut.o_axil_arready.value) == 1, "read address not accepted after reset"
     await env.write(CTRL, 1)
     await env.read(CTRL)
@@ -1158,6 +1230,129 @@ async def reset_mid_traffic(dut):
     await env.idle(340)
     await env.read(PITCH)
     await env.read(GAIN)
+
+
+@cocotb.test()
+async def table_after_reset(dut):
+    """Table accesses accepted in the first cycles after reset wait for the
+    table load and are then performed one per cycle in their order."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(simulation.seed() + 15)
+    first = TABLE_LOAD_CYCLES + 1
+    for index, same_cycle in ((100, True), (300, False), (7, True), (264, False)):
+        addr = GAIN + 4 * index if index < 260 else DEPTH_WEIGHT + 4 * (index - 260)
+        await env.write(addr, rng.getrandbits(17))
+        await env.reset()
+
+        # Cycle 1 takes the write, and the read with it or in cycle 2
+        data = rng.getrandbits(17)
+        if same_cycle:
+            write_taken, read_taken = await env.cycle(write=(addr, data, 0xF), read=addr)
+        else:
+            write_taken, _ = await env.cycle(write=(addr, data, 0xF))
+            _, read_taken = await env.cycle(read=addr)
+        assert write_taken and read_taken, f"entry {index}: access not taken after reset"
+        await env.settle(TABLE_LOAD_CYCLES + 20)
+
+        # Read first when taken together, otherwise the write first
+        if same_cycle:
+            expected = {"read": first + 2, "write": first + 2}
+        else:
+            expected = {"write": first + 1, "read": first + 3}
+        got = {"write": env.write_answers[0][1], "read": env.read_answers[0][1]}
+        assert got == expected, f"entry {index}: responses in cycles {got}, expected {expected}"
+        await env.read(addr)
+
+
+@cocotb.test()
+async def read_after_write(dut):
+    """A read right behind a channel word or a partial table write waits for it,
+    whatever the read's address, and returns the written value."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(simulation.seed() + 16)
+    channel = (CHANNEL + 4 * 9, 0xF)
+    gain = (GAIN + 4 * 40, 0b0010)
+    weight = (DEPTH_WEIGHT + 4 * 3, 0b0101)
+    full_gain = (GAIN + 4 * 41, 0b0011)
+    untouched = (GAIN + 4 * 42, 0b1100)
+    unlisted = (GAIN + 4 * 260, 0b0010)
+
+    # Write, its response delay, read address, read gap, cycles the read waits.
+    # A table write waits a cycle for a table read accepted with it.
+    cases = [
+        (channel, 2, CHANNEL + 4 * 9, 0, 0),
+        (channel, 2, CHANNEL + 4 * 9, 1, 1),
+        (channel, 2, STATUS, 1, 1),
+        (channel, 2, GAIN + 4 * 40, 1, 1),
+        (channel, 2, CHANNEL + 4 * 9, 2, 0),
+        (gain, 5, GAIN + 4 * 40, 0, 0),
+        (gain, 4, STATUS, 0, 0),
+        (gain, 4, GAIN + 4 * 40, 1, 2),
+        (gain, 4, IRQ_MOD_COUNT, 1, 2),
+        (gain, 4, GAIN + 4 * 40, 2, 1),
+        (gain, 4, CHANNEL + 4 * 9, 2, 1),
+        (gain, 4, PITCH, 3, 0),
+        (weight, 4, DEPTH_WEIGHT + 4 * 3, 1, 2),
+        (weight, 4, WINDOW_LEN, 2, 1),
+        (weight, 4, DEPTH_WEIGHT + 4 * 3, 3, 0),
+        (full_gain, 3, GAIN + 4 * 41, 0, 0),
+        (full_gain, 2, GAIN + 4 * 41, 1, 0),
+        (untouched, 2, GAIN + 4 * 42, 1, 0),
+        (unlisted, 2, STATUS, 1, 0),
+    ]
+    for (addr, strobe), write_delay, read_addr, gap, waited in cases:
+        case = f"write {addr:#06x} strobe {strobe:#x}, read {read_addr:#06x} after {gap}"
+        await env.idle(1)
+        env.write_answers.clear()
+        env.read_answers.clear()
+        while True:
+            write_taken, read_taken = await env.cycle(write=(addr, rng.getrandbits(32), strobe),
+                                                      read=read_addr if gap == 0 else None)
+            if write_taken:
+                break
+        accepted = env.now - 1
+        if gap:
+            await env.idle(gap - 1)
+            _, read_taken = await env.cycle(read=read_addr)
+        assert read_taken, f"{case}: read not taken"
+        await env.drain()
+
+        table_read = env.model.table_index(read_addr) is not None
+        read_expected = accepted + gap + 1 + waited + (2 if table_read else 1)
+        assert env.write_answers[0][1] == accepted + write_delay, \
+            f"{case}: write response in cycle {env.write_answers[0][1] - accepted} after acceptance"
+        assert env.read_answers[0][1] == read_expected, \
+            f"{case}: read response in cycle {env.read_answers[0][1] - accepted}, " \
+            f"expected {read_expected - accepted}"
+
+
+@cocotb.test()
+async def issued_latch_after_clear(dut):
+    """The issued count carries into its high half, a read of ISSUED_LO latches
+    that half, and a clearing write leaves the latched half until the next read."""
+    env = Env(dut)
+    await env.start()
+
+    # Preload the low half close to its carry, in the model and the block alike
+    start = 0xFFFF_FF00
+    dut.u_events.issued_lo_r.value = start
+    env.model.issued = start
+    await env.idle(1)
+    await env.idle(3, issue=200)
+    await env.idle(3)
+    assert env.model.issued >> 32 == 1
+    await env.read(ISSUED_LO)
+    await env.read(ISSUED_HI)
+    assert env.model.issued_latch == 1
+
+    # The write clears all 48 bits, and ISSUED_HI still returns the latch
+    await env.write(ISSUED_HI, 0)
+    await env.read(ISSUED_HI)
+    await env.read(ISSUED_LO)
+    await env.read(ISSUED_HI)
+    assert env.model.issued_latch == 0
 
 
 # ============================================================================
@@ -1181,6 +1376,9 @@ TESTS = [
     "table_port",
     "table_ram_enables",
     "reset_mid_traffic",
+    "table_after_reset",
+    "read_after_write",
+    "issued_latch_after_clear",
 ]
 
 
