@@ -113,9 +113,14 @@ The block has one clock domain, so ``i_rst_n`` resets all of it. While
 ``o_axi_rready`` are low, and every valid output and ``o_irq`` are low.
 Every register returns to its reset value, every window in flight is
 abandoned, and the frame counter, ring indexes and error counters are cleared.
-In the first cycle after ``i_rst_n`` rises every port accepts a transfer. The
+In the first cycle after ``i_rst_n`` rises every port accepts a transfer.
+A register access to ``GAIN`` or ``DEPTH_WEIGHT`` accepted then waits for
+the table load, which ends after 325 cycles (Access rules). The
 memory system behind the AXI4 master must be reset with the block, because
-responses to transactions issued before the reset are not expected.
+responses to transactions issued before the reset are not expected. The host
+of the register port must also be reset with the block, because a write
+address or data word taken before the reset is discarded and the write is
+never answered.
 
 3 Register map
 ==============
@@ -131,8 +136,14 @@ write-only bit returns 0.
 The slave accepts one write and one read at a time. ``awvalid`` and ``wvalid``
 may arrive in either order, and a write is accepted in the cycle in which the
 later of the two is taken. Every address, data word and strobe is registered
-at the port. The table below gives the cycle in which an access accepted in
-cycle ``a`` is performed and the first cycle of its response.
+at the port. Out of reset ``awready`` is low from its handshake up to and
+including the cycle in which the write response is taken, and high in every
+other cycle. The same holds for ``wready`` from its own handshake. ``arready``
+is low from its handshake up to and including the cycle in which the read
+data are taken, and high in every other cycle out of reset.
+
+The table below gives the cycle in which an access accepted in cycle ``a`` is
+performed and the first cycle of its response when it does not wait.
 
 .. table:: Register access timing
 
@@ -140,22 +151,86 @@ cycle ``a`` is performed and the first cycle of its response.
    Access                                    Performed         Response from
    ========================================= ================= ===================
    Write                                     ``a + 1``         ``a + 2``
-   Write of part of a table entry            ``a + 3``         ``a + 4``
+   Partial write of a table entry            ``a + 3``         ``a + 4``
    Read outside the tables                   ``a + 1``         ``a + 2``
    Read of a ``GAIN`` or ``DEPTH_WEIGHT``    ``a + 1``         ``a + 3``
    ========================================= ================= ===================
 
 A write takes effect at the end of the cycle in which it is performed. A
-table read waits while the corrector reads the same bank. A read returns
-the value from before any write accepted in the same cycle and the value of
-every write accepted in an earlier cycle, and waits for such a write where
-needed. Each of ``awready`` and ``wready`` stays low from its own handshake
-until the response of the write has been taken, and ``arready`` stays low
-from its handshake until the read data have been taken.
-Counters are cleared by a write of any value. An increment in the cycle in
-which the clearing write is performed is kept, so the counter then reads 1.
+``CHANNEL`` word is written one cycle later, at the end of ``a + 2``, but its
+lock and response are decided in ``a + 1``. A write to a table entry is
+partial when its strobes select some but not all of the entry's bytes, which
+are bytes 0 and 1 of a ``GAIN`` and bytes 0 to 2 of a ``DEPTH_WEIGHT``.
+Strobes of the other bytes are ignored, and a table write that selects none
+of the entry's bytes is performed in ``a + 1`` and changes nothing.
 
-3.2 Global registers
+An access waits in the cases of the next table, which gives the cycles that
+it adds to the timing above. A read waits in these cases whatever its
+address.
+
+.. table:: Register access waits
+
+   ================================================================= ====================
+   Access                                                            Cycles added
+   ================================================================= ====================
+   Read accepted in ``a + 1`` after a ``CHANNEL`` write in ``a``     1
+   Read accepted in ``a + 1`` after a partial table write in ``a``   2
+   Read accepted in ``a + 2`` after a partial table write in ``a``   1
+   Table write accepted together with a table read                   1
+   Table read while the corrector reads the same bank                1 per corrector read
+   ================================================================= ====================
+
+A write that gets ``SLVERR`` adds no wait. A read accepted in the same
+cycle as a write never waits for it and returns
+the value from before the write. A read therefore returns the value of every
+write accepted in an earlier cycle and of none accepted later. A table write
+waits for a table read accepted with it, so the read is performed first.
+
+After reset the gain and depth-weight tables are loaded with their reset
+values in cycles 1 to 325, where cycle 1 is the first cycle in which
+``i_rst_n`` is high. A table access accepted before cycle 326 is held
+until the load has finished. The held accesses are then performed one per
+cycle from cycle 326, in the order in which they were accepted, and a read
+accepted in the same cycle as a write is performed before it. A table read
+and a table write accepted together in cycle 1 are therefore answered in cycle
+328, and a write accepted in cycle 1 with a read in cycle 2 in cycles 327 and
+329.
+
+Counters are cleared by a write of any value. An increment in the cycle in
+which the clearing write is performed is kept, so the counter then holds that
+cycle's increment. A bit of ``IRQ_STATUS`` or ``STICKY_ERR`` that sets in the
+cycle in which a write of 1 to it is performed stays set.
+
+3.2 Event timing
+----------------
+
+An event at the ports changes its registers at the end of a fixed cycle,
+listed in the next table for an event in cycle ``t``. A host write performed
+in that cycle meets the event as the rules above state, so a clearing write
+accepted one cycle before it or earlier leaves the event counted or its
+cause set, and one accepted later removes it.
+
+.. table:: Event timing
+
+   ============================================ ================================================= ==============
+   Event in cycle ``t``                         Registers                                         Changed in
+   ============================================ ================================================= ==============
+   overrun trigger on ``i_trig_valid``          ``CNT_TRIG_OVERRUN``, ``TRIG_OVERRUN``            ``t + 1``
+   accepted trigger on ``i_trig_valid``         ``CNT_TRANSMITS``                                 ``t + 1``
+   tick with a missing or discarded beat        ``CNT_MISSING[s]``, ``CNT_EXTRA[s]``,             ``t + 2``
+                                                ``STREAM_ERROR``
+   ============================================ ================================================= ==============
+
+The tick is the capture cycle of section 5. The cycle in which an accepted
+trigger changes ``LAST_TX``, and the cycle in which a write response on
+``i_axi_b*`` changes ``CNT_BUS_ERR``, ``BUS_ERROR``, ``RING_ERR_SLOT``,
+``CNT_RECORDS``, ``RECORD_DONE`` and ``RING_PRODUCER``, are not specified
+yet. The remaining sources (record rejection, lateness and read errors at
+the record deadline, window faults, tag mismatches, line drops and the
+moderation timer) come from the block's own schedule, and their order
+against a host write is not specified.
+
+3.3 Global registers
 --------------------
 
 The registers in the next table are not banked.
@@ -217,6 +292,10 @@ refer to one ring.
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. ``RC`` means read, and cleared
 by a write. Stream counters exist for the streams of the build only.
+A write to ``ISSUED_HI`` clears all 48 bits of the issued count but not the
+latched high half. A read of ``ISSUED_HI`` returns the half latched by the
+last read of ``ISSUED_LO``, also after a clearing write, until ``ISSUED_LO``
+is read again.
 
 .. table:: STATUS fields
 
@@ -242,7 +321,7 @@ stays set once it is set. Stored overlap lines that wait for a partner (lines
 ``IDLE``. They are written, without a partner, into the ring that is in
 place when the next window flushes them.
 
-3.3 Banked registers
+3.4 Banked registers
 --------------------
 
 The configuration in the next table exists in two banks. Writes and reads at
@@ -273,7 +352,7 @@ of every banked field is 0, except ``WINDOW_LEN`` (256), ``TX_PER_FRAME``
 (1), ``PITCH`` (16), the lane of ``CHANNEL[g]`` (``g mod 16``) and every
 gain (16,384, which is 1.0).
 
-3.4 Commit, swap and lock
+3.5 Commit, swap and lock
 -------------------------
 
 The host writes the shadow bank and then writes 1 to ``COMMIT``, which sets
@@ -292,13 +371,11 @@ A ``COMMIT`` write that is performed in the cycle in which a frame-start
 trigger is accepted is not applied by that trigger. It stays pending for the next
 frame start.
 
-3.5 Interrupts
+3.6 Interrupts
 --------------
 
 Each cause is a sticky bit in ``IRQ_STATUS``, cleared by writing 1.
 ``o_irq`` is high while any cause is set whose bit in ``IRQ_ENABLE`` is set.
-When a cause sets in the cycle in which a clearing write is performed, the
-bit stays set.
 
 .. table:: Interrupt causes
 

@@ -67,10 +67,16 @@ read response is pending, and its data is valid in the next cycle. A table
 read (``GAIN`` or ``DEPTH_WEIGHT``) takes one more cycle, and longer while
 the corrector reads the same bank. A read waits while a ``CHANNEL`` word is
 pending, and while a write accepted before it is still held by the table,
-so that it returns every earlier write. A read accepted together with a
-write sees the state from before the write. Every ready and valid output is
-gated by ``i_rst_n``, so each is low in reset and high in the first cycle
-after it when its channel is free.
+so that it returns every earlier write. The wait is decided from these two
+conditions alone, so a read of any address waits. A read accepted together
+with a write sees the state from before the write, and a table write waits
+a cycle for a table read accepted with it, because both need the RAM port.
+The interface specification gives the cycles (Access rules).
+
+Every ready and valid output is gated by ``i_rst_n``, so each is low in
+reset and high in the first cycle after it when its channel is free. A
+reset discards a write address or data word that is held without its
+partner, so the host must be reset with the block.
 
 Byte strobes apply to every writable field. A write to a counter clears it
 whatever the strobes are. ``COMMIT``, ``IRQ_STATUS`` and ``STICKY_ERR`` look
@@ -102,7 +108,10 @@ The gain and depth-weight tables of a bank sit in one ``gmb_ram_1rw`` of 325
 words of 17 bits: word ``65 l + k`` holds ``GAIN[l][k]`` and word
 ``260 + k`` holds ``DEPTH_WEIGHT[k]``. After reset both RAMs are loaded with
 the reset values in 325 cycles. A host access to a table waits until the
-load has finished, and the corrector must not read in that time. The
+load has finished, and the corrector must not read in that time. A read
+held by the load keeps its index in the table block and a write stays in
+the port registers. When the load ends the held read goes first, unless it
+was accepted after the write, in which case it waits for the write. The
 corrector reads with ``i_table_req``, ``i_table_bank`` and ``i_table_addr``
 and gets the word on ``o_table_data`` in the next cycle, held until its next
 read. It has priority on its bank. The corrector only reads a bank to which a
@@ -320,14 +329,20 @@ Python models written from the interface and design specifications.
    Test                        Checks
    =========================== ===============================================================
    ``test_regs.py``            reset values, unlisted addresses, byte strobes, commit, swap
-                               and lock, W1C with a cause in the clearing cycle, counter
-                               clear with an increment in the same cycle, moderation by count
-                               and holdoff, ring geometry rules, ``IDLE`` and the refusal of
-                               ring writes while a window is in flight, recording or in the
-                               DMA, each range bound of the ring geometry with byte strobes,
-                               a read and a write in one cycle, channel writes directly
-                               followed by a commit and a swap, the table port, reset in
-                               mid-traffic
+                               and lock with a ``COMMIT`` performed in the swap cycle, W1C of
+                               ``IRQ_STATUS`` and ``STICKY_ERR`` with a bit set in the
+                               clearing cycle, counter clear with an increment in the same
+                               cycle, moderation by count and holdoff, ring geometry rules,
+                               ``IDLE`` and the refusal of ring writes while a window is in
+                               flight, recording or in the DMA, each range bound of the ring
+                               geometry with byte strobes, a read and a write in one cycle,
+                               reads one to three cycles behind a ``CHANNEL`` word or a
+                               partial table write with the response cycles of each,
+                               channel writes directly followed by a commit and a swap, the
+                               table port, table accesses in the first cycles after reset
+                               against the load, the carry into the high half of the issued
+                               count and the latched half after a clear, reset in
+                               mid-traffic with a write address held
    ``test_record_check.py``    rules V1 to V10 on both builds, with each field rule broken
                                alone and both sides of every accept-to-reject edge found
                                along the pitch and along the line-sine difference, the
@@ -346,8 +361,9 @@ Python models written from the interface and design specifications.
    =========================== ===============================================================
 
 The following are not covered by these tests: counter saturation at
-0xFFFFFFFF, the carry into the high part of the issued counter, the window
-status set by an abandonment and the slot release from the window control.
+0xFFFFFFFF, the window status set by an abandonment and the slot release
+from the window control. The carry of the issued count is reached by loading
+its low half close to 2^32 through the simulator, not by counting.
 The abandonment status is checked by the top-level power tests only. Planted faults
 were applied to a copy of each module, outside the repository: four in
 ``gmb_regs``, three in ``gmb_sequencer`` and two in ``gmb_window_ctrl``,
