@@ -495,3 +495,105 @@ without the RTL. The findings are listed in the table below.
      - For (a) the buffer unit test ``test_sample_buffer``
        (``resume_point``), for (b) the power controller unit test
        ``test_power_ctrl`` (``drain_across_pause``).
+
+6 Review of the registered register port
+========================================
+
+The register port was changed to take the write address, data and strobes
+and the read address into registers and to decode them a cycle later, and
+the DMA write channels got output registers and a registered write
+response. The changed sections of the interface specification (register
+port and access timing) and the register-port paragraph of the control unit
+document were reviewed against the requirements. The findings are listed in
+the table below.
+
+.. list-table:: Findings of the register-port review
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - The interface did not say in which cycle a port event changes its
+       register. An overrun trigger in cycle ``t`` met by a clear of
+       ``CNT_TRIG_OVERRUN`` or a W1C of ``TRIG_OVERRUN`` accepted in
+       ``t + 1`` had no specified outcome, nor had ``CNT_TRANSMITS`` and
+       ``LAST_TX`` after an accepted trigger, ``CNT_MISSING`` and
+       ``CNT_EXTRA`` after their tick, or ``CNT_BUS_ERR``, ``BUS_ERROR``,
+       ``CNT_RECORDS`` and ``RECORD_DONE`` after a registered write
+       response on ``i_axi_b*``.
+     - medium
+     - The interface (Event timing) gives ``t + 1`` for an overrun and an
+       accepted trigger and ``t + 2`` after the tick for the stream
+       counters, and says that the order of internal sources against a
+       host write is not specified. ``LAST_TX`` and the sources moved by a
+       write response are left unspecified (K62).
+     - The rule at the register inputs by ``test_regs``
+       (``counters_clear``, ``interrupts_and_sticky``). Top-level
+       ``test_register_races`` (``clear_in_event_cycle``) logs the step
+       of the overrun clear between offsets 0 and 1 but does not assert
+       its position (K62).
+   * - A2
+     - ``commit_swap_lock`` presented the ``COMMIT`` in the swap cycle.
+       It is performed a cycle later, so the case no longer placed a
+       ``COMMIT`` in the cycle in which the swap clears the flag.
+     - medium
+     - The ``COMMIT`` is accepted in the cycle before the swap and so
+       performed with it. ``BANK_GEN`` increments and ``COMMIT_PENDING``
+       stays set.
+     - ``test_regs`` (``commit_swap_lock``).
+   * - A3
+     - The interface left out the table load after reset, so a ``GAIN``
+       read accepted in the first cycle after reset is answered after the
+       load and not in cycle 3.
+     - medium
+     - The reset and access-rule sections give the load in cycles 1 to
+       325 and the order of the held accesses from cycle 326, a read
+       taken with a write first.
+     - ``test_regs`` (``table_after_reset``), a write and a read of one
+       gain or depth weight taken together in cycle 1 and taken in cycles
+       1 and 2, response cycles and values against the model.
+   * - A4
+     - The timing table was not exact. Reads wait behind a pending
+       ``CHANNEL`` word or a held partial table write whatever their
+       address, a partial write was not defined by its strobes, and no
+       test placed a read one or two cycles behind such a write. The new
+       test also showed that a table write waits a cycle for a table read
+       accepted with it, so a partial write is then answered in ``a + 5``.
+     - low
+     - A table of waits in cycles, including the table write behind a
+       table read, and the definition of a partial write by the entry's
+       bytes.
+     - ``test_regs`` (``read_after_write``), reads zero to three cycles
+       behind channel, partial, full, untouched and refused table writes,
+       with the response cycle of each.
+   * - A5
+     - "So the counter then reads 1" is wrong for ``CNT_WIN_FAULT`` (0 to
+       16 per cycle) and ``CNT_EXTRA`` (0 to 15).
+     - low
+     - The counter holds the increment of the clearing cycle.
+     - ``test_regs`` (``counters_clear``, ``CNT_EXTRA`` cleared in a cycle
+       that counts 3).
+   * - A6
+     - The rule for a W1C in the cycle a bit sets was given for
+       ``IRQ_STATUS`` only, not for ``STICKY_ERR``. ``ISSUED_HI`` after a
+       clearing write was not specified, while the unit test's model
+       returned the stale latched half.
+     - low
+     - Both rules are stated: the bit stays set, and ``ISSUED_HI``
+       returns the latched half until ``ISSUED_LO`` is read again.
+     - ``test_regs`` (``interrupts_and_sticky``,
+       ``issued_latch_after_clear`` with a latched half of 1 after a carry).
+   * - A7
+     - A reset between the address and the data of a write was not
+       covered, and the interface said when the readies are low but not
+       that they are high otherwise.
+     - low
+     - The host must be reset with the block (K63), and the access rules
+       say when ``awready``, ``wready`` and ``arready`` are high.
+     - ``test_regs`` (``reset_mid_traffic``, an address held at reset,
+       all three readies high in the first cycle after it and a write
+       accepted there).

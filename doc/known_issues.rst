@@ -285,3 +285,25 @@ corruption or hang.
        against the record deadline rules, which count from the cycle of the
        last beat. The lane compare could be taken per slot from registers
        instead, and is not built.
+   * - K62
+     - The event timing of the register port is checked at the top level
+       for no source. ``clear_in_event_cycle`` logs the overrun step
+       between a clear accepted in the trigger cycle and one accepted a
+       cycle later but asserts only that there is one step. The accepted
+       trigger and the stream counters have no top-level case, and the
+       cycles in which ``LAST_TX`` and the sources moved by a write
+       response (``CNT_BUS_ERR``, ``BUS_ERROR``, ``RING_ERR_SLOT``,
+       ``CNT_RECORDS``, ``RECORD_DONE``, ``RING_PRODUCER``) change are not
+       specified. The wait of one cycle per corrector read of a host table
+       read is not measured either.
+     - The stated cycles are taken from the specification's event path and
+       the ingress and output unit documents. A top-level case per source
+       that checks the stated cycle is not written yet.
+   * - K63
+     - A register host that is not reset with the block and completes a
+       write whose address or data was taken before the reset pairs that
+       half with the next write, which then goes to the wrong address or
+       carries the wrong data.
+     - The block discards a held half at reset and cannot tell it from a
+       new write. The interface requires the host to be reset with the
+       block.
