@@ -569,7 +569,8 @@ the table below.
        bytes.
      - ``test_regs`` (``read_after_write``), reads zero to three cycles
        behind channel, partial, full, untouched and refused table writes,
-       with the response cycle of each.
+       with the response cycle of each, and ``table_port`` for the wait
+       behind corrector reads.
    * - A5
      - "So the counter then reads 1" is wrong for ``CNT_WIN_FAULT`` (0 to
        16 per cycle) and ``CNT_EXTRA`` (0 to 15).

@@ -294,8 +294,7 @@ corruption or hang.
        cycles in which ``LAST_TX`` and the sources moved by a write
        response (``CNT_BUS_ERR``, ``BUS_ERROR``, ``RING_ERR_SLOT``,
        ``CNT_RECORDS``, ``RECORD_DONE``, ``RING_PRODUCER``) change are not
-       specified. The wait of one cycle per corrector read of a host table
-       read is not measured either.
+       specified.
      - The stated cycles are taken from the specification's event path and
        the ingress and output unit documents. A top-level case per source
        that checks the stated cycle is not written yet.

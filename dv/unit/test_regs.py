@@ -1096,11 +1096,18 @@ async def table_port(dut):
         _, taken = await env.cycle(read=GAIN + 4 * 5)
         if taken:
             break
-    for _ in range(4):
+    accepted = env.now - 1
+    corrector_reads = 4
+    for _ in range(corrector_reads):
         await env.cycle()
     assert env.pending_reads, "host read finished while the corrector held the bank"
     dut.i_table_req.value = 0
+    env.read_answers.clear()
     await env.drain()
+
+    # One cycle added for each corrector read in the cycle the host read needs
+    answered = env.read_answers[0][1] - accepted
+    assert answered == 3 + corrector_reads, f"host read answered {answered} cycles after acceptance"
 
 
 @cocotb.test()
