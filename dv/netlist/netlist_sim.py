@@ -38,6 +38,7 @@ TB_SOURCES = [source for source in top_build.TB_SOURCES if source.name != "gmb_t
 # optimise the netlist. The cell models carry their own time scale, and
 # their specify blocks are ignored.
 BUILD_ARGS = [
+    "-DGMB_TB_NETLIST",
     "--x-assign",
     "unique",
     "--x-initial",

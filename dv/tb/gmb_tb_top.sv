@@ -251,6 +251,9 @@ module gmb_tb_top (
 
   bit [NUM_SLICES-1:0] hold_handover_stop = '0;
 
+  // The synthesized netlist keeps no node to force, so its runs leave the
+  // stops free.
+`ifndef GMB_TB_NETLIST
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_hold
     always @(hold_handover_stop[k]) begin
       if (hold_handover_stop[k]) begin
@@ -260,6 +263,7 @@ module gmb_tb_top (
       end
     end
   end
+`endif
 `endif
 
   // ==========================================================================
