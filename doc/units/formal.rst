@@ -388,15 +388,16 @@ much as the one before.
 
 The harness reads no internal signal of the nodes, so it has no helpers on
 their queues, wake samples, token source or skid register. Without them
-k-induction of depth 8 failed in its induction step (at
-``a_contribution_first``). An unbounded run with ABC's property-directed
-reachability, outside ``make formal``, proved ``a_body_passes_abandoned``,
-``a_every_line_out`` and ``a_token_once`` but had decided none of the other
-seven assertions when it was stopped at a limit of 60 minutes of wall-clock
-time. The bound is therefore the result of this job (known issue K68).
-The run with property-directed reachability was made on the node before its
-queue entries carried their own ownership and was not repeated on the
-present node.
+k-induction of depth 8 with Yices, run from a copy of the job file on the
+present sources, passed its base case and failed its induction step at
+``a_sum_exact`` (68 s of processor time). An unbounded run with ABC's
+property-directed reachability, outside ``make formal``, proved
+``a_body_passes_abandoned``, ``a_every_line_out`` and ``a_token_once`` but
+had decided none of the other seven assertions when it was stopped at a
+limit of 60 minutes of wall-clock time. The bound is therefore the result of
+this job (known issue K68). The run with property-directed reachability was
+made on the node before its queue entries carried their own ownership and
+was not repeated on the present node.
 
 The covers of the harness show that the bound holds the whole abandonment
 case. They are reached by the ``reach`` task of the job in the steps listed
