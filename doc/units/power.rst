@@ -22,7 +22,7 @@ wrapper forces the enable high while reset is asserted.
 
 At the record deadline (``i_record_valid``, slot 1 of period 240) the
 controller computes one wake sample per slice. Two slices are handled per
-cycle in a three-stage pipeline:
+cycle in a four-stage pipeline:
 
 .. table:: Wake sample pipeline
 
@@ -31,8 +31,9 @@ cycle in a three-stage pipeline:
    ======== =================================================================
    D        ``F * PITCH`` registered, window length and skip flag kept
    D + 1    nearest live channel and its ``|2 g - N + 1|`` for two slices
-   D + 2    aperture product ``A = |2 g - N + 1| * F * PITCH``
-   D + 3    ``f_k = (A >> 8) + 1``, ``w_k`` or ``NEVER_WAKE`` and ``R_k`` staged
+   D + 2    ``F * PITCH`` times bits 3:0 and bits 6:4 of ``|2 g - N + 1|``
+   D + 3    their sum, the aperture product ``A = |2 g - N + 1| * F * PITCH``
+   D + 4    ``f_k = (A >> 8) + 1``, ``w_k`` or ``NEVER_WAKE`` and ``R_k`` staged
    ======== =================================================================
 
 The resume point is formed beside ``f_k`` from the quotient ``q = A >> 8``
@@ -45,9 +46,9 @@ array centre and the lowest live channel of a slice above it, because no
 slice straddles the centre. A slice with every channel dead, a slice with
 ``f_k >= W`` and every slice of a skipped window get ``NEVER_WAKE``. The
 staged samples and resume points are published together, and
-``o_wake_valid`` pulses in cycle ``D + PASSES + 4``, where ``PASSES`` is
-half the slice count. That is cycle ``D + 8`` (slot 0 of period 241) in the
-small build and ``D + 12`` (slot 4) in the large one. An elaboration check
+``o_wake_valid`` pulses in cycle ``D + PASSES + 5``, where ``PASSES`` is
+half the slice count. That is cycle ``D + 9`` (slot 1 of period 241) in the
+small build and ``D + 13`` (slot 5) in the large one. An elaboration check
 refuses a slice count whose publish would come after slot 7 of period 241,
 where the stop decision needs it.
 

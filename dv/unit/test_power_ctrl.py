@@ -34,8 +34,8 @@ CHANNELS_PER_SLICE = 8
 PARTIAL_SLOT = 3
 
 # Cycles from the record pulse to wake_valid: one pass per two slices and
-# four register stages. An open window is abandoned one cycle earlier.
-PUBLISH_STAGES = 4
+# five register stages. An open window is abandoned one cycle earlier.
+PUBLISH_STAGES = 5
 
 
 def channels():

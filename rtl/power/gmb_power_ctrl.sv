@@ -49,6 +49,8 @@ module gmb_power_ctrl
   localparam int PASS_WIDTH = (PASSES > 1) ? $clog2(PASSES) : 1;
   localparam int SLICE_WIDTH = $clog2(NUM_SLICES);
   localparam int ELEMENT_WIDTH = 7;
+  localparam int LOW_WIDTH = 4;
+  localparam int HIGH_WIDTH = ELEMENT_WIDTH - LOW_WIDTH;
   localparam int SCALE_WIDTH = FNUMBER_WIDTH + PITCH_WIDTH;
   localparam int PRODUCT_WIDTH = SCALE_WIDTH + ELEMENT_WIDTH;
   localparam int APERTURE_SHIFT = 8;
@@ -56,7 +58,7 @@ module gmb_power_ctrl
   localparam int OPEN_WIDTH = 2;
   localparam int TAIL_LIMIT = 2 * CYCLES_PER_PERIOD;
   localparam int TAIL_WIDTH = $clog2(TAIL_LIMIT + 1);
-  localparam int PUBLISH_LATENCY = PASSES + 4;
+  localparam int PUBLISH_LATENCY = PASSES + 5;
   localparam int PUBLISH_LIMIT = CYCLES_PER_PERIOD + 7;
   localparam int WAKE_CHECK_LATENCY = 2 * CYCLES_PER_PERIOD - 2;
   localparam logic [SLOT_WIDTH-1:0] LAST_SLOT = SLOT_WIDTH'(CYCLES_PER_PERIOD - 1);
@@ -186,25 +188,55 @@ module gmb_power_ctrl
   // Aperture product
   // ==========================================================================
 
-  logic                             product_valid_r;
-  logic         [PRODUCT_WIDTH-1:0] product_r       [LANES];
-  logic                             product_dead_r  [LANES];
-  slice_index_t                     product_slice_r [LANES];
+  // The element is split at bit LOW_WIDTH, and the two partial products are
+  // registered and summed in the next cycle. A full multiplier in one cycle
+  // leaves too little setup margin at 360 MHz.
+  logic                                      partial_valid_r;
+  logic         [ SCALE_WIDTH+LOW_WIDTH-1:0] low_partial_r   [LANES];
+  logic         [SCALE_WIDTH+HIGH_WIDTH-1:0] high_partial_r  [LANES];
+  logic                                      partial_dead_r  [LANES];
+  slice_index_t                              partial_slice_r [LANES];
+  logic                                      product_valid_r;
+  logic         [         PRODUCT_WIDTH-1:0] product_r       [LANES];
+  logic                                      product_dead_r  [LANES];
+  slice_index_t                              product_slice_r [LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      partial_valid_r <= 1'b0;
       product_valid_r <= 1'b0;
     end else begin
-      product_valid_r <= element_valid_r;
+      partial_valid_r <= element_valid_r;
+      product_valid_r <= partial_valid_r;
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_product
+    logic [ LOW_WIDTH-1:0] element_low;
+    logic [HIGH_WIDTH-1:0] element_high;
+
+    assign element_low  = element_r[lane][LOW_WIDTH-1:0];
+    assign element_high = element_r[lane][ELEMENT_WIDTH-1:LOW_WIDTH];
+
+    // Partial products
     always_ff @(posedge i_clk) begin
       if (element_valid_r) begin
-        product_r[lane]       <= PRODUCT_WIDTH'(element_r[lane]) * PRODUCT_WIDTH'(scale_r);
-        product_dead_r[lane]  <= all_dead_r[lane];
-        product_slice_r[lane] <= element_slice_r[lane];
+        low_partial_r[lane]   <= (SCALE_WIDTH + LOW_WIDTH)'(element_low) *
+            (SCALE_WIDTH + LOW_WIDTH)'(scale_r);
+        high_partial_r[lane]  <= (SCALE_WIDTH + HIGH_WIDTH)'(element_high) *
+            (SCALE_WIDTH + HIGH_WIDTH)'(scale_r);
+        partial_dead_r[lane] <= all_dead_r[lane];
+        partial_slice_r[lane] <= element_slice_r[lane];
+      end
+    end
+
+    // Sum
+    always_ff @(posedge i_clk) begin
+      if (partial_valid_r) begin
+        product_r[lane] <= PRODUCT_WIDTH'(low_partial_r[lane]) +
+            (PRODUCT_WIDTH'(high_partial_r[lane]) << LOW_WIDTH);
+        product_dead_r[lane] <= partial_dead_r[lane];
+        product_slice_r[lane] <= partial_slice_r[lane];
       end
     end
   end
@@ -521,7 +553,8 @@ module gmb_power_ctrl
 
   a_record_while_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_record_valid |-> !run_r && !element_valid_r && !product_valid_r && !publish_r);
+      i_record_valid |-> !run_r && !element_valid_r && !partial_valid_r && !product_valid_r &&
+      !publish_r);
 
   a_wake_valid_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wake_valid |=> !o_wake_valid);
