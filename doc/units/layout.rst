@@ -189,84 +189,66 @@ cells and the macros but not the fill cells.
 3 Results
 =========
 
-Every layout, equivalence and hold figure of this section was measured on
-a tree before the recording schedule, the memory clocks of the RAM wrapper,
-the handover of lost transfers and the abandonment, the resume-point check
-of the read scheduler, the timing cuts of the offset interpolator, radicand,
-line engine and record check, and the qualified DMA input emit. None was
-measured again after those changes. Of the seventeen units of ``make pnr``,
-only ``gmb_ingress_front`` and ``gmb_sqrt_engine`` contain no module changed
-since, so the other rows do not describe the sources that ship. A release
-must repeat ``make pnr``, with its equivalence and fast-corner hold checks,
-on those sources.
+Every figure of this section was measured on the sources that ship. The
+units were laid out in several calls of ``make pnr`` with a shorter
+``PNR_UNITS`` list, two or three units side by side (``PNR_JOBS``) with two
+or three threads each (``NPROC``), because the later units waited for their
+last RTL changes. Each unit's modules are the same in its run as in the
+shipped tree, and ``gmb_power_ctrl`` was laid out again after its last
+change. The table of section 3.1 was then read by ``make pnr-results``.
 
 3.1 Units
 ---------
 
 The table below gives the figures of each unit as laid out by ``make pnr``
-with ``SYNTH_LIST=rtl/gmb_bf64.f`` and ``NPROC=3``, and read by
-``make pnr-results``. Cells are the logic cells of the routed unit, clock
-and repair buffers included, without fill and tap cells. Slacks are the
-worst of the unit at each corner, in ps, from the parasitics extracted
-from the routed wires. Route DRC is the violation count of the last
-detailed-route pass, and unrouted nets are signal nets of two or more pins
-without a wire. Ten units were laid out again on the sources of that tree:
-``gmb_slice_acc``, ``gmb_sqrt_engine`` and ``gmb_cascade_node`` by
-``make pnr PNR_UNITS="gmb_slice_acc gmb_sqrt_engine gmb_cascade_node"
-NPROC=3`` (607 s for the three), ``gmb_corrector``, ``gmb_ingress_front``,
-``gmb_regs``, ``gmb_output_dma`` and ``gmb_offset_gen`` by the same target
-with those five (1,281 s), and the delay generator and the slice by
-``make pnr SYNTH_TOP=<unit>``. Every one of them met, with every arc at the
-fast corner, and its routed netlist was proved equal to its RTL. The
-``gmb_slice_acc``, ``gmb_sqrt_engine``, ``gmb_corrector``,
-``gmb_ingress_front`` and ``gmb_offset_gen`` rows came out the same as in
-the earlier runs. ``gmb_cascade_node``, ``gmb_regs`` and ``gmb_output_dma``
-changed with their RTL. The rows of ``gmb_power_ctrl``,
-``gmb_window_ctrl``, ``gmb_line_store``, ``gmb_sequencer``,
-``gmb_record_check``, ``gmb_line_engine`` and ``gmb_sample_buffer`` are
-those of runs on still earlier sources.
+with ``SYNTH_LIST=rtl/gmb_bf64.f`` and read by ``make pnr-results``. Cells
+are the logic cells of the routed unit, clock and repair buffers included,
+without fill and tap cells. Slacks are the worst of the unit at each corner,
+in ps, from the parasitics extracted from the routed wires. Route DRC is the
+violation count of the last detailed-route pass, and unrouted nets are
+signal nets of two or more pins without a wire. Every arc is the fast-corner
+hold of section 3.4, and Equivalence the check of section 3.3.
+``gmb_ingress_lane`` is not in ``PNR_UNITS`` and was laid out by the same
+target for the power figures of Power Controller and Slice Clocking.
 
 .. table:: Units laid out at 2,778 ps
 
-   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
-   Unit               Cells Macros Area um2 WC setup WC hold BC setup BC hold Route DRC Unrouted Result
-   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
-   gmb_cascade_node   2,080      0    273.0   509.17   35.14 1,213.04    1.64         0        0 met
-   gmb_power_ctrl     5,203      0    632.0   622.23   50.53   960.33    7.24         0        0 met
-   gmb_window_ctrl    7,751      0    960.0   817.71   56.54   944.58    6.61         0        0 met
-   gmb_line_store     4,912     10 34,596.0   582.93   81.49   914.36   12.42         0        0 met
-   gmb_sequencer     16,822      0  2,184.0   693.65   22.00   918.45    6.25         0        0 met
-   gmb_ingress_front 22,918      0  2,775.0   982.37   19.29 1,022.61    2.57         0        0 met
-   gmb_regs          24,625      2  9,901.0   645.59   43.39   897.74    7.35         0        0 met
-   gmb_corrector     19,241     10 36,328.0   393.25   57.99 1,242.43    0.89         0        0 met
-   gmb_output_dma    25,868      1  4,641.0   688.42   33.54   941.90    3.74         0        0 met
-   gmb_record_check   8,808      0  1,150.0   829.65   28.72 1,464.09    6.95         0        0 met
-   gmb_slice_acc      1,928      0    247.0   608.55   68.12   992.28    5.09         0        0 met
-   gmb_line_engine    5,386      0    690.0   615.82   41.40   947.03    7.65         0        0 met
-   gmb_sqrt_engine    7,175      0    954.0 1,128.01   32.24 1,749.16    3.10         0        0 met
-   gmb_sample_buffer 28,816      3  8,075.0   621.29   29.87   850.87    0.24         0        0 met
-   gmb_offset_gen    33,356      0  4,494.0   609.61   35.59 1,479.25    2.67         0        0 met
-   gmb_delay_gen     55,512      0  7,376.0   540.86   47.03   861.71    0.63         0        0 met
-   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ======
+   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ========= ====== ===========
+   Unit              Cells  Macros Area um2 WC setup WC hold BC setup BC hold Route DRC Unrouted Every arc Result Equivalence
+   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ========= ====== ===========
+   gmb_cascade_node   2,510      0    328.0   214.91   42.54 1,068.39    5.69         0        0      5.69 met    proved
+   gmb_power_ctrl     8,441      0  1,050.0   713.93   41.18   951.10    6.14         0        0      6.14 met    proved
+   gmb_window_ctrl    7,883      0    974.0   838.95   53.49   952.92    6.66         0        0      6.66 met    proved
+   gmb_line_store     3,467     10 34,463.0   558.23   56.09   820.71    6.14         0        0      6.14 met    proved
+   gmb_sequencer     16,827      0  2,184.0   695.58   22.94   906.88    6.52         0        0      6.52 met    proved
+   gmb_ingress_front 24,108      0  2,809.0   963.63   21.79 1,012.72    2.77         0        0      2.77 met    proved
+   gmb_regs          25,501      2  9,969.0   896.72   74.31   977.75    7.61         0        0      7.61 met    proved
+   gmb_corrector     19,549     10 36,305.0   803.23   76.67 1,392.78    4.29         0        0      4.29 met    proved
+   gmb_output_dma    28,006      1  4,927.0   677.15   40.74 1,009.21    4.16         0        0      4.16 met    proved
+   gmb_record_check   8,827      0  1,152.0   824.04   29.16 1,467.96    7.13         0        0      7.13 met    proved
+   gmb_slice_acc      1,928      0    247.0   608.55   68.12   992.28    5.09         0        0      5.09 met    proved
+   gmb_line_engine    5,505      0    705.0   700.95   42.61   947.93    7.68         0        0      7.68 met    proved
+   gmb_sqrt_engine    7,175      0    954.0 1,128.01   32.24 1,749.16    3.10         0        0      3.10 met    proved
+   gmb_sample_buffer 30,030      3  8,245.0   606.66   26.88   842.29    2.29         0        0      2.29 met    proved
+   gmb_offset_gen    33,817      0  4,530.0   603.93   40.56 1,519.73    3.21         0        0      3.21 met    proved
+   gmb_delay_gen     55,785      0  7,398.0   542.43   44.61   817.61    1.03         0        0      1.03 met    proved
+   gmb_ingress_lane   7,008      0    922.0   825.46   60.19 1,376.61    9.54         0        0      9.54 met    proved
+   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ========= ====== ===========
 
-Every unit meets its targets. The sample buffer is now timed on all three
-of its clocks, and its final report counts no register clock pin without a
-clock. Its 5,648 registers on the recording and compute clocks made the
-hold repair after clock-tree synthesis stop at its limit of 4,916 buffers
-(3,557 endpoints failing, the worst at -44 ps in ``u_scheduler.u_base``),
-and the repairs after routing closed the rest, to 0.24 ps at the fast
-corner.
+Every unit meets its targets. The sample buffer is timed on all three of
+its clocks, and its final report counts no register clock pin without a
+clock. The cascade node has the least setup slack of the units (214.91 ps,
+from ``i_chain_tag`` to ``o_chain_value``), a port path that takes the
+input budget of 833 ps, where in the builds the tag comes straight from the
+register of the node before.
 
 The row of ``gmb_delay_gen`` is its hierarchical layout (section 1), the
-form that is proved. Synthesis with the parts kept gave 43,095 cells,
-10,326 of them registers, against 41,737 cells flat, and estimated 117 ps
-to spare for the placed design. The flat layout had given 56,418 cells,
-545.67 ps of setup slack at the slow corner and 3.34 ps of hold at the fast
-corner. A first hierarchical run, in which the repairs and the clock tree
-were free to add ports to the parts, met as well (55,208 cells, 4.28 ps of
-fast-corner hold), but gave each part up to 23 new ports, so its parts
-could not be proved against the RTL. The run in the table keeps the ports
-of every part, and took about 690 s in the flow with a peak of 0.8 GB.
+form that is proved. On an earlier tree the flat layout met as well
+(56,418 cells), and a first hierarchical run, in which the repairs and the
+clock tree were free to add ports to the parts, gave each part up to 23 new
+ports, so its parts could not be proved against the RTL. The run in the
+table keeps the ports of every part. It took 1,671 s with its checks, on a
+machine shared with the other layouts.
 
 3.2 Slice
 ---------
@@ -277,16 +259,17 @@ The slice was laid out whole by
 
    make pnr SYNTH_TOP=gmb_slice SYNTH_LIST=rtl/gmb_bf64.f NPROC=3
 
-with its parameters at their defaults. The table below gives its three
-runs. The first run, with the settings of every unit, ended at -0.89 ps of hold
+with its parameters at their defaults. The table below gives its runs. The first run, with the settings of every unit, ended at -0.89 ps of hold
 at the fast corner on one endpoint of the read scheduler
 (``u_buffer.u_scheduler.b_position_r[3][15]`` to ``c_position_r[3][15]``,
 an inverter and an ``AO32x1`` behind the compute clock gate). The second
 run keeps 10 ps in hand in the hold repair (section 3.6) and meets every
 layout target. The third run repeats the second on the RTL in which the
 read scheduler is split into ``gmb_read_base``, ``gmb_read_address`` and
-``gmb_read_issue``. The rows of the first three runs were read by the same
-script before the next run replaced them.
+``gmb_read_issue``. The fourth is the first hierarchical layout, and the
+fifth lays out the sources that ship in the same way. The rows of the first
+four runs were read by the same script before the next run replaced them,
+all of them on earlier trees.
 
 .. table:: Slice laid out at 2,778 ps
 
@@ -297,16 +280,23 @@ script before the next run replaced them.
    10 ps margin   120,228      3 19,912.0   490.03   63.16   832.42    5.53         0        0 met
    split RTL      119,573      3 19,898.0   466.92   55.06   803.64    6.92         0        0 met
    hierarchical   120,225      3 19,766.0   490.22   33.70   809.30    6.49         0        0 met
+   shipped RTL    122,659      3 20,004.0   152.20   54.52   833.27    2.45         0        0 met
    ============== ======= ====== ======== ======== ======= ======== ======= ========= ======== ======
 
-The fourth run is the hierarchical layout of section 1, the form that is
-proved, and its row is read by ``make pnr-results``. Its synthesis with the
-parts kept gave 87,670 cells, 19,446 of them registers, and estimated
-178 ps to spare for the placed design. It took about 1,350 s in the flow
-with a peak of 1.6 GB, on a machine with a load of about 25.
+The fifth run is the hierarchical layout of section 1 on the sources that
+ship, the form that is proved, and its row is read by ``make pnr-results``.
+It meets every layout target, with 2.45 ps at the fast corner with every
+arc. Its slowest path at the slow corner is the port path from ``i_offset``
+to the ingress lane's ``o_word`` register, which takes the input budget of
+833 ps where the slice takes its offsets from registers of the ingress
+front. The layout and its checks took 2,719 s, of which the equivalence
+check stopped at once on the parser fault of section 3.3 and was run again
+by ``make pnr-equiv``. The fourth run took about 1,350 s in the flow with
+a peak of 1.6 GB.
 
-Synthesis gave 83,289 cells, 18,891 of them registers, with the two clock
-gates and three ``fakeram_256x128`` macros, in each run. In the third run
+On the earlier trees synthesis gave 83,289 cells, 18,891 of them
+registers, with the two clock gates and three ``fakeram_256x128`` macros,
+in each run. In the third run
 clock-tree synthesis traced ``i_clk`` through both gates to 18,894 sinks.
 The hold repair after it stopped at its limit of 18,396 buffers with
 17,855 endpoints failing, and the repair after global routing inserted
@@ -351,8 +341,7 @@ comparable with the RTL.
   proof of each part covers every bit that its parent reads.
 
 The table below gives the parts of the routed delay generator, proved by
-``make pnr-equiv SYNTH_TOP=gmb_delay_gen SYNTH_LIST=rtl/gmb_bf64.f NPROC=2
-EQUIV_UNIT_JOBS=2 EQUIV_UNIT_BUDGET=3600`` on the layout of section 3.1.
+the equivalence step of ``make pnr`` on the layout of section 3.1.
 Cells are those of the routed module without its boxes, repair buffers
 included, and the time includes the synthesis of the part alone, whose
 stages guide the check. Open bits are the bits held at 0 in the part's
@@ -363,74 +352,73 @@ proof.
    ======================= =========================================== ====== ===== ========= ========== ========
    Part                    Parameters                                   Cells Start Open bits Result     Time (s)
    ======================= =========================================== ====== ===== ========= ========== ========
-   ``gmb_delay_gen``       defaults                                     4,762 any         113 equivalent       36
-   ``gmb_depth_start``     ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40        1,140 any           2 equivalent       10
-   ``gmb_offset_gen``      NUM_CHANNELS=128 SLICE_INDEX=0               1,978 any          23 equivalent        7
-   ``gmb_sync_fifo``       DEPTH=24 WIDTH=37                            4,277 reset         1 equivalent       84
-   ``gmb_tx_recursion``    DIFFERENCE_WIDTH=37                          9,740 any           0 equivalent       30
-   ``gmb_aperture_weight`` APERTURE_WIDTH=27                            3,065 any           1 equivalent       36
-   ``gmb_offset_interp``   KNOT_SLOTS=3                                17,850 any          21 equivalent       55
-   ``gmb_radicand``        NUM_CHANNELS=128 TAG_WIDTH=10                4,076 any           0 equivalent    2,865
-   ``gmb_knot_schedule``   KNOT_SLOTS=3 NUM_CHANNELS=128 SLICE_INDEX=0  1,998 any           2 equivalent       27
-   ``gmb_sqrt_engine``     RADICAND_WIDTH=47 TAG_WIDTH=13               6,630 any           0 equivalent       13
+   ``gmb_delay_gen``       defaults                                     4,777 any         113 equivalent       15
+   ``gmb_depth_start``     ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40        1,123 any           2 equivalent        2
+   ``gmb_offset_gen``      NUM_CHANNELS=128 SLICE_INDEX=0               2,105 any          23 equivalent        3
+   ``gmb_sync_fifo``       DEPTH=24 WIDTH=37                            4,271 reset         0 equivalent        4
+   ``gmb_tx_recursion``    DIFFERENCE_WIDTH=37                          9,601 any           0 equivalent        4
+   ``gmb_aperture_weight`` APERTURE_WIDTH=27                            3,062 any           1 equivalent        6
+   ``gmb_offset_interp``   KNOT_SLOTS=3                                18,042 any          21 equivalent        9
+   ``gmb_radicand``        NUM_CHANNELS=128 TAG_WIDTH=10                4,289 any           0 equivalent    1,429
+   ``gmb_knot_schedule``   KNOT_SLOTS=3 NUM_CHANNELS=128 SLICE_INDEX=0  1,961 any           2 equivalent        8
+   ``gmb_sqrt_engine``     RADICAND_WIDTH=47 TAG_WIDTH=13               6,560 any           0 equivalent        3
    ======================= =========================================== ====== ===== ========= ========== ========
 
 Every part is equivalent, so the routed delay generator is proved equal to
-its RTL. The run took 49 minutes with two parts at a time on one thread
-each, most of it in ``gmb_radicand``. The same part, synthesized alone for
-the builds, is proved in under a minute. The hints of every part come from
-its own synthesis alone, while the routed module was built inside the
-delay generator, and the checker reads no hints of a part from the stages
-of the whole unit. The layout itself was made by ``make pnr
-SYNTH_TOP=gmb_delay_gen SYNTH_LIST=rtl/gmb_bf64.f NPROC=2``, whose own
-equivalence step was refused before the open bits were held at 0, and the
-table is from ``make pnr-equiv`` on that layout. The 113 open bits of the delay generator's own proof
-are inputs of its parts that their routed modules never read, most of them
-fields of the record that the offset generator does not use.
+its RTL. Most of the run was spent in ``gmb_radicand`` (1,429 s), which,
+synthesized alone for the builds, is proved in under a minute. The hints of
+every part come from its own synthesis alone, while the routed module was
+built inside the delay generator, and the checker reads no hints of a part
+from the stages of the whole unit. The 113 open bits of the delay
+generator's own proof are inputs of its parts that their routed modules
+never read, most of them fields of the record that the offset generator
+does not use.
 
 The table below gives the parts of the routed slice, proved by
-``make pnr-equiv SYNTH_TOP=gmb_slice SYNTH_LIST=rtl/gmb_bf64.f NPROC=4
-EQUIV_UNIT_JOBS=4 EQUIV_UNIT_BUDGET=3600`` on the hierarchical layout of
-section 3.2. The four line engines are copies of one module, one for each
-instance, in the routed netlist, and each is proved.
+``make pnr-equiv SYNTH_TOP=gmb_slice SYNTH_LIST=rtl/gmb_bf64.f NPROC=3
+EQUIV_UNIT_JOBS=3`` on the hierarchical layout of section 3.2. The four line
+engines are copies of one module, one for each instance, in the routed
+netlist, and each is proved.
 
 .. table:: Parts of the routed gmb_slice
 
    ====================================== =========================================== ====== ===== ========= ========== ========
    Part                                   Parameters                                   Cells Start Open bits Result     Time (s)
    ====================================== =========================================== ====== ===== ========= ========== ========
-   ``gmb_slice``                          defaults                                     1,749 any         111 equivalent        5
-   ``gmb_line_engine``                    defaults                                     5,005 any           0 equivalent      928
-   ``gmb_line_engine_g_line_1_.u_engine`` defaults                                     4,446 any          22 equivalent      951
-   ``gmb_line_engine_g_line_2_.u_engine`` defaults                                     4,440 any          22 equivalent      889
-   ``gmb_line_engine_g_line_3_.u_engine`` defaults                                     4,429 any          22 equivalent      907
-   ``gmb_slice_acc``                      defaults                                       720 any           0 equivalent        4
-   ``gmb_sample_buffer``                  defaults                                    25,176 any           1 equivalent       82
-   ``gmb_delay_gen``                      NUM_CHANNELS=128 SLICE_INDEX=0               4,442 any         113 equivalent       28
-   ``gmb_ingress_lane``                   SLICE_INDEX=0                               11,969 any          12 equivalent       21
-   ``gmb_sync_fifo__7f24d2e6``            DEPTH=2 WIDTH=106                            1,040 reset         0 equivalent        5
-   ``gmb_sync_fifo__e2c3e63a``            DEPTH=8 WIDTH=81                             3,666 reset         0 equivalent        7
-   ``gmb_depth_start``                    ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40        1,200 any           2 equivalent        6
-   ``gmb_offset_gen``                     NUM_CHANNELS=128 SLICE_INDEX=0               2,702 any          23 equivalent        6
-   ``gmb_sync_fifo__111a364a``            DEPTH=24 WIDTH=37                            4,306 reset         1 equivalent       56
-   ``gmb_tx_recursion``                   DIFFERENCE_WIDTH=37                         10,026 any           0 equivalent       23
-   ``gmb_aperture_weight``                APERTURE_WIDTH=27                            3,142 any           1 equivalent       21
-   ``gmb_offset_interp``                  KNOT_SLOTS=3                                18,099 any          21 equivalent       49
-   ``gmb_radicand``                       NUM_CHANNELS=128 TAG_WIDTH=10                4,803 any           0 equivalent    2,857
-   ``gmb_knot_schedule``                  KNOT_SLOTS=3 NUM_CHANNELS=128 SLICE_INDEX=0  2,108 any           0 equivalent       23
-   ``gmb_sqrt_engine``                    RADICAND_WIDTH=47 TAG_WIDTH=13               6,814 any           0 equivalent       13
+   ``gmb_slice``                          defaults                                     1,634 any         108 equivalent        1
+   ``gmb_line_engine``                    defaults                                     5,132 any           0 equivalent      407
+   ``gmb_line_engine_g_line_1_.u_engine`` defaults                                     4,562 any          21 equivalent      404
+   ``gmb_line_engine_g_line_2_.u_engine`` defaults                                     4,580 any          21 equivalent      413
+   ``gmb_line_engine_g_line_3_.u_engine`` defaults                                     4,554 any          21 equivalent      246
+   ``gmb_slice_acc``                      defaults                                       724 any           0 equivalent        2
+   ``gmb_sample_buffer``                  defaults                                    26,138 any           2 equivalent       46
+   ``gmb_delay_gen``                      NUM_CHANNELS=128 SLICE_INDEX=0               4,622 any         113 equivalent        9
+   ``gmb_ingress_lane``                   SLICE_INDEX=0                               11,688 any          12 equivalent       12
+   ``gmb_sync_fifo__48dd419e``            DEPTH=2 WIDTH=106                            1,049 reset         0 equivalent        1
+   ``gmb_sync_fifo__db91617f``            DEPTH=8 WIDTH=81                             4,347 reset         1 equivalent        2
+   ``gmb_depth_start``                    ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40        1,203 any           2 equivalent        1
+   ``gmb_offset_gen``                     NUM_CHANNELS=128 SLICE_INDEX=0               3,018 any          23 equivalent        3
+   ``gmb_sync_fifo__dd54e4d2``            DEPTH=24 WIDTH=37                            4,253 reset         0 equivalent        3
+   ``gmb_tx_recursion``                   DIFFERENCE_WIDTH=37                         10,013 any           0 equivalent       12
+   ``gmb_aperture_weight``                APERTURE_WIDTH=27                            3,114 any           1 equivalent        6
+   ``gmb_offset_interp``                  KNOT_SLOTS=3                                18,321 any          21 equivalent       27
+   ``gmb_radicand``                       NUM_CHANNELS=128 TAG_WIDTH=10                4,999 any           0 equivalent    1,298
+   ``gmb_knot_schedule``                  KNOT_SLOTS=3 NUM_CHANNELS=128 SLICE_INDEX=0  2,076 any           1 equivalent        8
+   ``gmb_sqrt_engine``                    RADICAND_WIDTH=47 TAG_WIDTH=13               6,693 any           0 equivalent        7
    ====================================== =========================================== ====== ===== ========= ========== ========
 
 Every part is equivalent, so the routed slice is proved equal to its RTL,
-the delay generator inside it included. The run took 66 minutes with four
-parts at a time on one thread each, of which ``gmb_radicand`` took 2,857 s
-and each line engine about 900 s. The slice's own logic, with its two
-clock gates, was proved in 5 s. The 22 open bits of each of line engines 1
-to 3 are the outputs that the slice reads from engine 0 alone, and the 111
-of the slice's own proof are inputs that its parts never read. The layout
-and the fast-corner hold were run by ``make pnr SYNTH_TOP=gmb_slice
-SYNTH_LIST=rtl/gmb_bf64.f NPROC=3``, whose equivalence step was stopped and
-run again by ``make pnr-equiv`` with more parts side by side.
+the delay generator inside it included. The run took about 35 minutes with
+three parts at a time, of which ``gmb_radicand`` took 1,298 s and each line
+engine 250 s to 410 s. The slice's own logic, with its two clock gates, was
+proved in 1 s. The 21 open bits of each of line engines 1 to 3 are the
+outputs that the slice reads from engine 0 alone, and the 108 of the
+slice's own proof are inputs that its parts never read. The equivalence
+step of ``make pnr SYNTH_TOP=gmb_slice`` had stopped on the sample buffer
+before any proof, because the part splitter read the escaped name of the
+issue backlog's data input as one bit. It now reads an escaped name with
+its declared width, and the run of the table is the one after that
+change.
 
 Before the hierarchical layouts the flat routed netlists of both units were
 checked whole and did not decide. The table below gives those runs of the
@@ -503,19 +491,12 @@ through them.
    ``gmb_offset_gen``                    2.67      2.67         52        10.25
    ================================= ======== ========= ========== ============
 
-In these runs the skipped arc hides no hold path. The worst path through
-the cells with the extra arc keeps at least 8.30 ps, and the worst hold
-slack of each unit is the same with every arc as in the flow. The seven
-units that had ended under 6.2 ps of fast-corner hold without this check
-(``gmb_ingress_front``, ``gmb_regs``, ``gmb_corrector``,
-``gmb_output_dma``, ``gmb_slice_acc``, ``gmb_sqrt_engine`` and
-``gmb_offset_gen``) were laid out again and checked, as was
-``gmb_cascade_node``. ``gmb_sqrt_engine`` holds none of the two cells.
-``gmb_line_engine``, ``gmb_power_ctrl``, ``gmb_window_ctrl``,
-``gmb_line_store``, ``gmb_sequencer`` and ``gmb_record_check`` were not
-laid out again and were not checked this way. All of them ended at 6.25 ps
-or more of fast-corner hold in the flow, above the 6.2 ps by which the
-skipped arc can be faster.
+In these runs, all on earlier trees, the skipped arc hid no hold path. The
+worst path through the cells with the extra arc kept at least 8.30 ps, and
+the worst hold slack of each unit was the same with every arc as in the
+flow. On the sources that ship, ``make pnr`` runs the same check on every
+unit, and the Every arc column of section 3.1 gives its result, which again
+equals the flow's fast-corner hold of each unit.
 
 3.5 Hold repair
 ---------------
@@ -576,7 +557,11 @@ Four units needed a setting of their own, and all are in
   154 um. It is laid out at 25 %.
 * ``gmb_corrector`` ended at -0.18 ps of hold at the fast corner (one
   endpoint, ``s4_entry_r`` to ``s5_entry_r``) with no margin. Its hold
-  repair keeps 10 ps in hand (``HOLD_SLACK_MARGIN``), and the table gives
+  repair keeps 10 ps in hand (``HOLD_SLACK_MARGIN``). On the sources that
+  ship, the repair after global routing then stopped at its limit of 4,779
+  buffers and left -4.46 ps, so the repairs after clock-tree synthesis and
+  global routing may add buffers up to 40 % of the instance count
+  (``HOLD_BUFFER_PERCENT``, ``syn/layout/hold_repair.tcl``). The table gives
   that run.
 * ``gmb_slice`` ended at -0.89 ps of hold at the fast corner with no
   margin (section 3.2). Its hold repair keeps 10 ps in hand too.
@@ -602,9 +587,8 @@ first placement steps, and had taken 160 iterations of global placement
 ========
 
 The figures hold for the sources and constraints they were measured on,
-which precede the present RTL (section 3), and must be measured again on
-the sources that ship. The following checks were not run or are weaker than
-they look.
+the sources that ship (section 3). The following checks were not run or are
+weaker than they look.
 
 * Each unit and the slice are laid out alone against the port budgets of
   section 1.1. Neither build has been laid out, so paths between slices
@@ -614,18 +598,13 @@ they look.
 * The sample buffer alone times its three clock ports as one synchronous
   group, each with a tree of its own. In the slice the three clocks share
   one root, and the slice row is the figure for that case.
-* No unit was laid out on the present sources. Ten units were laid out on
-  the tree of section 3, and the rows of ``gmb_power_ctrl``,
-  ``gmb_window_ctrl``, ``gmb_line_store``, ``gmb_sequencer``,
-  ``gmb_record_check``, ``gmb_line_engine`` and ``gmb_sample_buffer`` are
-  those of still earlier sources (section 3.1). ``make pnr`` with no unit
-  has not been run over all seventeen units in one call.
+* ``make pnr`` with no unit has not been run over all seventeen units in
+  one call. The units were laid out in several calls with shorter lists
+  (section 3), each on sources whose modules are those that ship.
 * The routed delay generator and slice are proved part by part. The proof
   holds at 0 the bits that the layout left without a driver because nothing
   across a kept border reads them, and ``gmb_sync_fifo`` is proved from
   reset only (section 3.3).
-* The fast-corner hold of the six units that were not laid out again is not
-  checked with every arc of ``XNOR2x2`` and ``XOR2x2`` (section 3.4).
 * The router's own rule check is the only design-rule check. There is no
   sign-off deck for ASAP7 in the flow, and the fakeram macros have no GDS
   view, so neither DRC nor LVS of the merged GDS was run.
