@@ -93,30 +93,19 @@ corruption or hang.
        after the last handover is checked against the bound of the design
        specification (section Wake schedule).
    * - K27
-     - Layout covers sixteen units alone and the slice whole, not either
-       build, and every layout figure comes from a tree before the recording
-       schedule, the memory clocks, the handover of lost transfers and the
-       abandonment, the resume-point check of the read scheduler, the timing
-       cuts and the qualified DMA input emit. Fifteen of the seventeen units
-       of ``make pnr`` contain a module changed since, and only
-       ``gmb_ingress_front`` and ``gmb_sqrt_engine`` do not. On that tree six
-       units (``gmb_power_ctrl``, ``gmb_window_ctrl``, ``gmb_line_store``,
-       ``gmb_sequencer``, ``gmb_record_check``, ``gmb_line_engine``) and the
-       sample buffer were laid out on still earlier sources, and the six
-       were not timed with every arc of the fast ``XNOR2x2`` and ``XOR2x2``
-       cells (``make pnr-fast-hold``). The layout of ``gmb_bf64`` whole was
-       stopped in global placement after 23 minutes, when the shared machine
-       ran short of memory (``make pnr SYNTH_TOP=gmb_bf64 NPROC=3``).
-       ``make pnr`` has not run all seventeen units in one call.
-     - A release must repeat ``make pnr`` on the sources that ship. On the
-       earlier tree the delay generator and the slice were laid out with
-       their parts kept and proved part by part (``make pnr
-       SYNTH_TOP=gmb_delay_gen``, ``make pnr-equiv SYNTH_TOP=gmb_slice``),
-       bits that no reader across a kept border uses held at 0 on both
-       sides, and the six units ended at 6.25 ps or more of fast-corner
-       hold, above the 6.2 ps by which the skipped arc can be faster. No DRC
-       or LVS beyond the router's own check was run, because the kit has no
-       sign-off deck and the memory macros have no GDS view.
+     - Layout covers the seventeen units of ``make pnr``, the ingress lane
+       and the slice, each alone, not either build whole, so the wires
+       between units and slices are timed only by the placed estimate of
+       synthesis, which leaves 13 ps in ``gmb_bf64`` and 41 ps in
+       ``gmb_bf128`` (``make synth``). ``make pnr`` has not run all
+       seventeen units in one call. The layout of ``gmb_bf64`` whole was
+       stopped in global placement on an earlier tree, when the shared
+       machine ran short of memory.
+     - The builds are far over 40,000 cells, and each unit was laid out on
+       sources whose modules are those that ship (Layout of the Units,
+       section Results). No DRC or LVS beyond the router's own check was
+       run, because the kit has no sign-off deck and the memory macros have
+       no GDS view.
    * - K31
      - ``gmb_power_ctrl`` and ``gmb_delay_gen`` are laid out for 128
        channels and ``gmb_ingress_front`` for eight streams, their default
@@ -127,20 +116,14 @@ corruption or hang.
      - Limits of the power figures, found while taking them.
    * - K32
      - The part-by-part equivalence of the builds (``make equiv
-       SYNTH_TOP=gmb_bf64``, 65 parts, and ``make equiv
-       SYNTH_TOP=gmb_bf128``, 105 parts, each in one run) was run on the
-       same earlier tree as the layouts (K27), not on the sources that ship.
-       It proved every ``gmb_sync_fifo`` only from two cycles of reset, not
-       from any power-up state as the other parts are, and it covers the
-       syntheses of the parts, not the flat netlist of ``make synth``.
-     - A release must repeat both runs on the sources that ship. On that
-       tree the delay generator's output queue had 24 entries, and a read
-       pointer that powered up past them read outside the storage, where the
-       RTL gave x, so the check from any power-up state ended with no
-       answer. The FIFO now reads zero for those pointer values, and the
-       check from any power-up state has not been tried since. Both builds
-       passed on that tree, the glue (wiring, slice clock gates and their
-       enables, and the top's sum of the issue counts) included.
+       SYNTH_TOP=gmb_bf64``, 65 parts, and ``make equiv``, 105 parts)
+       covers the syntheses of the parts, not the flat netlist of ``make
+       synth``, and proves every ``gmb_sync_fifo`` only from two cycles of
+       reset, not from any power-up state as the other parts are.
+     - The whole build does not decide within the memory of this machine
+       (Netlist Sign-off Runs, section Equivalence). The FIFO reads zero for
+       a read pointer past its storage, and its check from any power-up
+       state has not been tried since.
    * - K35
      - A slice that pauses its recording still records periods 0 to 241 of
        every window, although it never reads those words, and it records
@@ -185,34 +168,6 @@ corruption or hang.
      - The test runs W = 4,096 to bound its run time. Closer figures need
        longer windows (see the verification plan, Tests), and -248 itself is
        not reachable at a first issued sample (K8).
-   * - K52
-     - ``make pnr``, ``make equiv``, the netlist runs and ``make power``
-       have not been run with the memory clocks or the recording schedule,
-       so the clock trees of the macros after layout and the power of the
-       gated RAMs are not measured.
-     - ``make synth`` of both builds was run on these sources and met the
-       clock with more than 50 ps to spare (Timing at 360 MHz). The enables that are formed
-       in the cycle of the access (bank enables, line FIFO read grant, table
-       request decode) end at a clock-gate cell as well as at the macro
-       pins.
-   * - K56
-     - ``make synth`` misses 360 MHz on the current sources by 1.0 ps (total
-       -1.0 ps, 1,501,511 cells) on the register port path from
-       ``i_axil_araddr[2]`` to ``u_regs.u_read.r_data_r``, and every internal
-       path of ``gmb_bf128`` has 85.0 ps or more. ``make synth
-       SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` meets with 35.5 ps
-       (774,858 cells), less than the 50 ps margin, on the corrector path from
-       ``s3_weight_r`` to ``s4_low_upper_r``.
-     - The cascade node path that missed by 167.9 ps was cut in the RTL, and
-       so were the corrector and DMA paths that came up after it (Timing at
-       360 MHz, section Failing paths). Each cut moved the worst internal path
-       of the small build to another unit within tens of ps of the clock. The
-       remaining path is a 15 x 8 bit product whose weight bit drives 34
-       loads before buffering, and a copy of the weight was merged back by
-       synthesis. The best figure of the small build was +41.3 ps, with the
-       node cut alone and the corrector's ``s3_x_low_r`` to ``s4_low_r`` as
-       its worst path. The failing path of the large build is a register
-       port path, which these cuts did not touch.
    * - K58
      - ``gmb_cascade_node`` synthesized alone misses by 70.1 ps (total
        -157.9 ps) on the port path from ``i_chain_tag`` through the tag
@@ -302,8 +257,8 @@ corruption or hang.
    * - K61
      - The AXI4 read ID selects the slot's beat count, which is then
        compared to pick the 128-bit lane of the raw record, so a select and
-       a compare lie in series between ``i_axi_rid`` and ``raw_r`` (10
-       cells, +974.0 ps in ``make synth SYNTH_TOP=gmb_bf64
+       a compare lie in series between ``i_axi_rid`` and ``raw_r`` (9
+       cells, +1,016.4 ps in ``make synth SYNTH_TOP=gmb_bf64
        SYNTH_LIST=rtl/gmb_bf64.f``).
      - Found by the port report (Timing at 360 MHz, section Port paths).
        Registering the read channel would move every record by one cycle

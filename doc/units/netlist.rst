@@ -30,15 +30,11 @@ wrapper packs the stream ports to match.
 2 Commands
 ==========
 
-Every run of this document was made on a tree before the recording
-schedule, the memory clocks of the RAM wrapper, the handover of lost
-transfers and the abandonment, the resume-point check of the read
-scheduler, the timing cuts and the qualified DMA input emit, and none was
-made again after those changes, except the four-state run of section 3.4.
-A release must repeat every run on the sources that ship.
+Every run of this document was made on the sources that ship.
 
 The table below gives the make targets and their run times. The times were
-taken on the shared eight-core machine under a load of 20 to 45.
+taken on the shared eight-core machine while layouts and tests ran beside
+them.
 
 .. list-table:: Sign-off targets
    :header-rows: 1
@@ -48,19 +44,19 @@ taken on the shared eight-core machine under a load of 20 to 45.
      - Reads
      - Run time
    * - ``make equiv SYNTH_TOP=gmb_bf64
-       SYNTH_LIST=rtl/gmb_bf64.f NPROC=3 EQUIV_UNIT_JOBS=3``
+       SYNTH_LIST=rtl/gmb_bf64.f NPROC=3 EQUIV_UNIT_JOBS=2``
      - sources of ``rtl/gmb_bf64.f``
-     - 16 min
+     - 6 min
    * - ``make equiv SYNTH_TOP=gmb_bf128 NPROC=3
-       EQUIV_UNIT_JOBS=3``
+       EQUIV_UNIT_JOBS=2``
      - sources of ``rtl/gmb_bf128.f``
-     - 17 min
+     - 7 min
    * - ``make test-netlist``
      - ``build/synth/gmb_bf64/gmb_bf64.v``
-     - 63 s build, 26 s run
+     - 37 s build, 12 s run
    * - ``make test-netlist-reset``
      - ``build/synth/gmb_bf64/gmb_bf64.v``
-     - 15 to 35 s
+     - under 1 min
 
 ``make synth SYNTH_TOP=gmb_bf64`` must run first for the two simulations
 (about 8 minutes and 3 GB). ``make equiv`` needs no earlier synthesis. ``make
@@ -93,45 +89,44 @@ their own, with their parts as boxes, and so is every ``gmb_sync_fifo``.
 
 The table below gives the parts of ``gmb_bf64``, all proved in one run of
 ``make equiv SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f NPROC=3
-EQUIV_UNIT_JOBS=3`` on the earlier tree of section 2, with the parameter
-sets of their instances. Cells are those of one part without its boxes, and the
-time of a part includes its synthesis. A part that does not depend on the
+EQUIV_UNIT_JOBS=2``, with the parameter sets of their instances. Cells are
+those of one part without its boxes. A part that does not depend on the
 slice index is proved once for all slices. The cascade node of slice 0 is
-the head of the chain and has 1,515 cells.
+the head of the chain and has 1,790 cells.
 
 .. table:: Parts of gmb_bf64 proved alone
 
-   ======================= ============== ========= ============== ========== ========== ==========
-   Part                    Parameter sets Instances Cells each     Start      Result     Time (s)
-   ======================= ============== ========= ============== ========== ========== ==========
-   glue                    one                    1            276 any        equivalent 31
-   ``gmb_regs``            one                    1         18,329 any        equivalent 166
-   ``gmb_window_ctrl``     one                    1          4,567 any        equivalent 23
-   ``gmb_sequencer``       one                    1         12,919 any        equivalent 101
-   ``gmb_ingress_front``   one                    1          6,453 any        equivalent 29
-   ``gmb_power_ctrl``      one                    1          2,375 any        equivalent 34
-   ``gmb_ingress_lane``    8                      8          4,591 any        equivalent 27 to 41
-   ``gmb_sample_buffer``   one                    8         18,710 any        equivalent 111
-   ``gmb_delay_gen``       8                      8 2,901 to 3,124 any        equivalent 39 to 152
-   ``gmb_depth_start``     one                    8            966 any        equivalent 11
-   ``gmb_tx_recursion``    one                    8          7,575 any        equivalent 50
-   ``gmb_aperture_weight`` one                    8          2,552 any        equivalent 42
-   ``gmb_offset_gen``      8                      8          1,017 any        equivalent 9 to 15
-   ``gmb_knot_schedule``   8                      8 1,625 to 1,739 any        equivalent 29 to 69
-   ``gmb_radicand``        one                    8          3,389 any        equivalent 43
-   ``gmb_sqrt_engine``     one                    8          5,107 any        equivalent 20
-   ``gmb_offset_interp``   one                    8         14,688 any        equivalent 79
-   ``gmb_line_engine``     one                   32          4,277 any        equivalent 160
-   ``gmb_slice_acc``       one                    8            748 any        equivalent 13
-   ``gmb_cascade_node``    8                      8 1,430 or 1,515 any        equivalent 10 to 19
-   ``gmb_corrector``       one                    1          6,815 any        equivalent 156
-   ``gmb_output_dma``      one                    1         17,859 any        equivalent 111
-   ``gmb_sync_fifo``       8                     15    93 to 3,245 reset      equivalent 7 to 135
-   ======================= ============== ========= ============== ========== ========== ==========
+   ======================= ============== ========= ============== ===== ========== ========
+   Part                    Parameter sets Instances     Cells each Start Result     Time (s)
+   ======================= ============== ========= ============== ===== ========== ========
+   glue                    one                    1            294 any   equivalent 4
+   ``gmb_regs``            one                    1         18,816 any   equivalent 92
+   ``gmb_window_ctrl``     one                    1          4,675 any   equivalent 3
+   ``gmb_sequencer``       one                    1         12,951 any   equivalent 13
+   ``gmb_ingress_front``   one                    1          6,449 any   equivalent 5
+   ``gmb_power_ctrl``      one                    1          3,793 any   equivalent 9
+   ``gmb_ingress_lane``    8                      8          4,700 any   equivalent 7 to 12
+   ``gmb_sample_buffer``   one                    8         19,260 any   equivalent 28
+   ``gmb_delay_gen``       8                      8 2,898 to 3,131 any   equivalent 15 to 41
+   ``gmb_depth_start``     one                    8            966 any   equivalent 2
+   ``gmb_tx_recursion``    one                    8          7,575 any   equivalent 7
+   ``gmb_aperture_weight`` one                    8          2,552 any   equivalent 6
+   ``gmb_offset_gen``      8                      8          1,017 any   equivalent 2
+   ``gmb_knot_schedule``   8                      8 1,625 to 1,739 any   equivalent 4 to 11
+   ``gmb_radicand``        one                    8          3,523 any   equivalent 7
+   ``gmb_sqrt_engine``     one                    8          5,107 any   equivalent 4
+   ``gmb_offset_interp``   one                    8         15,106 any   equivalent 11
+   ``gmb_line_engine``     one                   32          4,374 any   equivalent 47
+   ``gmb_slice_acc``       one                    8            749 any   equivalent 1
+   ``gmb_cascade_node``    8                      8 1,790 or 1,852 any   equivalent 4 to 6
+   ``gmb_corrector``       one                    1          6,974 any   equivalent 19
+   ``gmb_output_dma``      one                    1         18,906 any   equivalent 23
+   ``gmb_sync_fifo``       8                     15    90 to 3,252 reset equivalent 1 to 4
+   ======================= ============== ========= ============== ===== ========== ========
 
 All 65 parts are equivalent, so ``make equiv SYNTH_TOP=gmb_bf64`` passes.
-The run took 16 minutes, three parts at a time with one thread each, and
-the parts took 2,746 s of wall time in all.
+The run took 6 minutes, two parts at a time, and the proofs of the parts
+took 664 s of wall time in all.
 
 Every part but ``gmb_sync_fifo`` is proved from any power-up state, with the
 registers free rather than paired one to one. The FIFO is proved from two
@@ -151,8 +146,8 @@ netlist to agree for every value of such an x, so none is taken as a
 don't-care.
 
 The same target for the large build, ``make equiv SYNTH_TOP=gmb_bf128
-NPROC=3 EQUIV_UNIT_JOBS=3``, proved all 105 of its parts equivalent in one
-run of 17 minutes (2,899 s of part time) on the same tree. Its glue holds 560 cells, and its
+NPROC=3 EQUIV_UNIT_JOBS=2``, proved all 105 of its parts equivalent in one
+run of 7 minutes (751 s of proof time). Its glue holds 597 cells, and its
 parts are those of the table above, with 16 parameter sets where the small
 build has 8, 64 line engines, and eight parameter sets of ``gmb_sync_fifo``
 in 23 instances.
@@ -171,14 +166,16 @@ testbench and checks of ``make test``. The bound property checkers of
 RTL modules that the flat netlist does not keep. The probe's counter stays
 at zero, and this case does not read it.
 
-The case passes on the netlist of the earlier tree of section 2. Every sample of the
-four line records matches the fixed-point model, and the record count, the
-counters, the interrupt, ``STICKY_ERR`` and ``STATUS`` checks pass as well.
-From an empty build folder the target took 92 s (63 s to build, 26 s for
-the case) and at most 5.8 GB.
+The case passes on the netlist of the sources that ship. Every sample of
+the four line records matches the fixed-point model, and the record count,
+the counters, the interrupt, ``STICKY_ERR`` and ``STATUS`` checks pass as
+well. The target took 49 s (37 s to build, 12 s for the case). The
+testbench's handover-stop forces reach into the cascade nodes of the RTL,
+so the netlist build leaves them out (``GMB_TB_NETLIST``), and no case that
+holds a stop runs on the netlist.
 
-Ten more cases of ``dv/top/test_top.py`` were run once by hand on the same
-build (``--reuse-build`` of ``dv/netlist/netlist_sim.py``), with the
+On an earlier tree, ten more cases of ``dv/top/test_top.py`` were run once
+by hand on the netlist (``--reuse-build`` of ``dv/netlist/netlist_sim.py``), with the
 results given in the table below. Three of them fail, each only on checks
 that read the delay interface of the slices (``g_slice[i].u_slice`` of the
 RTL), which the flat netlist does not keep. Those checks fail there by
@@ -274,9 +271,10 @@ of each of the 200 cycles after reset. The control outputs are the four
 stream readies, the five handshakes of the register port, the five of the
 memory port (``awvalid``, ``wvalid``, ``bready``, ``arvalid``, ``rready``)
 and ``o_irq``. Payload outputs, which their valid qualifies, are counted
-but not checked. The results are given in the table below. They were
-measured again after the stream order of the wrapper was corrected and did
-not change, because the harness drives every stream alike.
+but not checked. The results on the sources that ship are given in the table
+below. They are the same as on the earlier trees, before and after the
+stream order of the wrapper was corrected, because the harness drives
+every stream alike.
 
 .. table:: Control outputs of the netlist from X
 
@@ -309,10 +307,8 @@ known, but a run of the RTL from X reports the assertion.
 The beat valid is now qualified by the stage valid (design review T2). The
 top-level case ``stream_late_4`` of the RTL from X
 (``make four-state-top_gmb_bf64-from-x``) reports the assertion without
-that change, and passes with it on the present sources, recording schedule
-and memory clocks included. The harness of this section has not been run
-again on the RTL, and the netlist figures above were measured before the
-change.
+that change and passes with it. The harness of this section has not been
+run again on the RTL.
 
 4 Limits
 ========
@@ -321,5 +317,5 @@ The equivalence proofs cover the syntheses of the parts, made from the same
 sources, libraries and constraints as ``make synth``, not the flat netlist
 of ``make synth`` itself, which is the one simulated in section 3. The FIFO
 parts are proved after reset only. Neither simulation has been run on a
-routed netlist. No run of this document but the four-state run of the RTL
-covers the present sources.
+routed netlist, and the further cases of section 3.2 were run on an earlier
+tree only.

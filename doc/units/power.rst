@@ -317,8 +317,8 @@ present sources, with the recording schedule of section 2.2.
    Transmit                                           Compute Recording SRAM     Measured by
                                                       clock   clock     accesses
    ================================================== ======= ========= ======== =====================================
-   Small build, W = 2,048, F-number 1, ``PITCH`` 256  0.7277  0.9682    0.2259   ``make test``, ``test_power_figures``
-   Large build, W = 1,024, F-number 1, ``PITCH`` 128  0.4677  0.9167    0.1755   ``make test``, ``test_power_large``
+   Small build, W = 2,048, F-number 1, ``PITCH`` 256  0.7277  0.9681    0.2250   ``make test``, ``test_power_figures``
+   Large build, W = 1,024, F-number 1, ``PITCH`` 128  0.4677  0.9165    0.1755   ``make test``, ``test_power_large``
    ================================================== ======= ========= ======== =====================================
 
 7 Power Figures
@@ -381,14 +381,9 @@ missing section or a line it cannot parse. A unit without a routed
 netlist, or a missing activity file, fails the target.
 
 Every unit of the table was laid out by ``make pnr`` with
-``SYNTH_LIST=rtl/gmb_bf64.f`` on an earlier tree, before the recording
-schedule of section 2.2, the memory clocks of section 2.3 and the
-abandonment, and passed the layout checks of that target. The activity run
-of section 7.1 was made on the same tree. The equivalence check that the
-target runs after the layout proved every routed netlist equal to its RTL
-but that of ``gmb_delay_gen``, whose check ended undecided after 40
-minutes. None of these runs was repeated on the present sources, and a
-release must repeat them on the sources that ship.
+``SYNTH_LIST=rtl/gmb_bf64.f`` on the sources that ship and passed the layout
+checks of that target, its equivalence check included (Layout of the
+Units). The activity run of section 7.1 was made on the same sources.
 
 A clock defined in the constraints takes its activity from its period, not
 from the activity file, so a gated clock counts as running. Each report
@@ -415,30 +410,34 @@ traced clock port of the instance.
    ================= ===================================== =========== ============ ========== ======== ============= ======================= ====== ==================================================
    Unit              Instance                              Internal uW Switching uW Leakage uW Total uW Free clock uW Annotated nets          Pins   Clock running
    ================= ===================================== =========== ============ ========== ======== ============= ======================= ====== ==================================================
-   gmb_ingress_lane  g_slice[3].u_slice.u_lane                   512.1        138.5        1.0    651.5         657.2 542 of 7,370 (7.4 %)    2.03 % i_clk 99 %
-   gmb_sample_buffer g_slice[3].u_slice.u_buffer               4,943.4        711.9      389.6  6,044.8       6,044.8 700 of 23,707 (3.0 %)   0.73 % i_clk 100 %, i_compute_clk 81 %, i_record_clk 99 %
-   gmb_delay_gen     g_slice[3].u_slice.u_delay_gen            4,742.9      1,977.9        7.9  6,728.7       8,260.6 433 of 59,513 (0.7 %)   0.21 % i_clk 81 %
-   gmb_line_engine   g_slice[3].u_slice.g_line[0].u_engine     1,387.5      1,187.4        0.6  2,575.4       2,946.3 430 of 6,307 (6.8 %)    1.89 % i_clk 81 %
-   gmb_slice_acc     g_slice[3].u_slice.u_acc                    313.8        190.1        0.2    504.1         614.8 216 of 2,114 (10.2 %)   3.38 % i_clk 81 %
-   gmb_cascade_node  g_slice[3].u_cascade_node                   244.2        111.8        0.3    356.3         356.3 247 of 2,299 (10.7 %)   3.28 % i_clk 100 %
-   gmb_corrector     u_corrector                              10,837.0        417.0    1,291.9 12,546.0      12,546.0 1,365 of 21,319 (6.4 %) 2.14 % i_clk 100 %
-   gmb_output_dma    u_output_dma                              3,434.6      1,261.9      132.3  4,828.8       4,828.8 494 of 26,550 (1.9 %)   0.50 % i_clk 100 %
-   gmb_regs          u_regs                                    3,747.2        485.3      261.1  4,493.6       4,493.6 657 of 25,018 (2.6 %)   0.73 % i_clk 100 %
-   gmb_sequencer     u_sequencer                               1,384.3        357.9        2.3  1,744.5       1,744.5 763 of 17,534 (4.4 %)   1.19 % i_clk 100 %
-   gmb_window_ctrl   u_window_ctrl                               680.4        177.1        1.1    858.6         858.6 1,758 of 8,103 (21.7 %) 7.08 % i_clk 100 %
-   gmb_ingress_front u_ingress_front                           2,366.5        726.7        2.8  3,096.0       3,096.0 2,091 of 24,994 (8.4 %) 2.93 % i_clk 100 %
-   gmb_power_ctrl    u_power_ctrl                                474.8        201.5        0.7    676.9         676.9 300 of 5,617 (5.3 %)    1.62 % i_clk 100 %
+   gmb_ingress_lane  g_slice[3].u_slice.u_lane                   705.6        332.3        1.0  1,038.9       1,045.6 558 of 7,542 (7.4 %)    2.05 % i_clk 99 %
+   gmb_sample_buffer g_slice[3].u_slice.u_buffer               3,123.8      1,156.9      390.9  4,671.5       4,671.5 717 of 30,966 (2.3 %)   0.64 % i_clk 100 %, i_compute_clk 81 %, i_record_clk 99 %
+   gmb_delay_gen     g_slice[3].u_slice.u_delay_gen            5,216.5      2,819.6        7.0  8,043.1      10,084.0 430 of 5,789 (7.4 %)    0.21 % i_clk 81 %
+   gmb_line_engine   g_slice[3].u_slice.g_line[0].u_engine     1,411.3      1,197.6        0.6  2,609.5       2,941.1 430 of 6,445 (6.7 %)    1.86 % i_clk 81 %
+   gmb_slice_acc     g_slice[3].u_slice.u_acc                    313.8        190.0        0.2    504.0         616.3 216 of 2,114 (10.2 %)   3.38 % i_clk 81 %
+   gmb_cascade_node  g_slice[3].u_cascade_node                   214.7         73.3        0.3    288.3         288.3 250 of 2,732 (9.2 %)    2.58 % i_clk 100 %
+   gmb_corrector     u_corrector                               1,116.7        335.4    1,292.0  2,744.1       2,744.1 1,365 of 21,640 (6.3 %) 2.11 % i_clk 100 %
+   gmb_output_dma    u_output_dma                              3,758.2      1,561.9      132.6  5,452.7       5,452.7 494 of 28,682 (1.7 %)   0.47 % i_clk 100 %
+   gmb_regs          u_regs                                    3,815.8        535.1      261.2  4,612.1       4,612.1 657 of 25,896 (2.5 %)   0.71 % i_clk 100 %
+   gmb_sequencer     u_sequencer                               1,482.2        571.5        2.3  2,055.9       2,055.9 763 of 17,539 (4.4 %)   1.20 % i_clk 100 %
+   gmb_window_ctrl   u_window_ctrl                               686.9        178.9        1.1    866.9         866.9 1,761 of 8,238 (21.4 %) 6.97 % i_clk 100 %
+   gmb_ingress_front u_ingress_front                           2,336.1        702.4        2.8  3,041.4       3,041.4 2,091 of 26,184 (8.0 %) 2.84 % i_clk 100 %
+   gmb_power_ctrl    u_power_ctrl                                744.3        278.3        1.1  1,023.6       1,023.6 438 of 8,881 (4.9 %)    1.46 % i_clk 100 %
    ================= ===================================== =========== ============ ========== ======== ============= ======================= ====== ==================================================
 
 Only the ports of a unit are matched to the activity file, because the
-routed netlists keep no internal net names of the RTL. Between 0.7 % and
-21.7 % of the nets of a unit, and 0.21 % to 7.1 % of its pins, take their
+routed netlists keep no internal net names of the RTL. Between 1.7 % and
+21.4 % of the nets of a unit, and 0.21 % to 7.0 % of its pins, take their
 activity from the file. The other pins take the activity that the timer
 propagates from the annotated inputs and its default activity for the
 rest, so the internal and switching figures are estimates of the timer
-rather than measurements of the transmit. The gating shows where a clock stopped: the delay generator,
-the line engine and the slice accumulator of slice 3 ran in 81 % of the
-cycles and draw 81 % to 87 % of their free-running figure.
+rather than measurements of the transmit. The gating shows where a clock
+stopped: the delay generator, the line engine and the slice accumulator of
+slice 3 ran in 81 % of the cycles and draw 80 % to 89 % of their
+free-running figure. With each memory clocked only in the cycles of its
+accesses (section 2.3), the corrector, whose memories charge a fixed energy
+at every clock edge, fell from 12,546.0 uW on the earlier tree to
+2,744.1 uW, and the sample buffer from 6,044.8 uW to 4,671.5 uW.
 
 7.4 Limits
 ----------
@@ -459,13 +458,10 @@ The following limits apply to the figures of section 7.3.
   gates, the slices other than slice 3 and the few registers of
   ``gmb_top`` outside the units are not included.
 * The fakeram Liberty files charge a fixed energy at every clock edge of a
-  macro, whether it is selected or not, and give the macros a fixed
-  leakage. The figures were measured before the recording schedule and the
-  memory clocks of section 2.3 were added, when every macro took every core clock edge, and have not
-  been measured again. The macro figures of ``gmb_corrector``,
-  ``gmb_regs``, ``gmb_output_dma`` and ``gmb_sample_buffer`` therefore do
-  not show the deselection of idle memories, and they are the larger part
-  of the corrector's total.
+  macro and give the macros a fixed leakage. Each macro's clock runs only
+  in the cycles of its accesses (section 2.3), so its internal power follows
+  the accesses, and the macros' leakage makes up close to half of the
+  corrector's total.
 * The recording and compute clocks of ``gmb_sample_buffer`` are not
   defined in the unit constraints, so their nets follow the activity file
   as data nets.

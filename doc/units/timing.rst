@@ -100,41 +100,30 @@ The table below gives the two builds. Slacks are in ps.
    Build         Make target                                        Cells     Worst   Total    Placed     Worst path
                                                                               slack   negative estimate
    ============= ================================================== ========= ======= ======== ========== ====================================================
-   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      774,858    35.5        0         19 corrector ``s3_weight_r`` to ``s4_low_upper_r``
-                 SYNTH_LIST=rtl/gmb_bf64.f``
-   ``gmb_bf128`` ``make synth``                                     1,501,511    -1.0     -1.0          4 port ``i_axil_araddr[2]`` to
-                                                                                                          ``u_regs.u_read.r_data_r``
+   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      780,334   137.0        0         13 radicand ``y1_depth_x_r`` to ``y2_product_middle_r``,
+                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              slice 2
+   ``gmb_bf128`` ``make synth``                                     1,512,744    66.3        0         41 corrector ``s3_weight_r`` to ``s4_low_upper_r``
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
-The next table gives the worst endpoint from register to register of each
-build, from the same runs.
+Both worst paths run from register to register, and no port path is among
+the five worst endpoints of either build. Both builds meet the clock with
+more than the 50 ps of section 1. The placed estimate of synthesis, which
+adds wires, a clock tree and port buffers, leaves 13 ps in the small build
+(corrector, from the line store's ``read_row_r`` to ``s3_x_high_r``) and
+41 ps in the large build (from one cascade node's ``o_chain_tag`` to the
+next node's ``o_chain_value``). The large build was synthesized on a
+worktree whose RTL is that of the shipped tree, and the small build on the
+shipped tree itself.
 
-.. table:: Worst internal paths at 2,778 ps
-
-   ============= ======= =================================================================
-   Build         Slack   Path
-   ============= ======= =================================================================
-   ``gmb_bf64``     35.5 corrector ``s3_weight_r`` to ``s4_low_upper_r``
-   ``gmb_bf128``    85.0 cascade node ``queue_r[0]`` to ``o_chain_value``, slice 10
-   ============= ======= =================================================================
-
-The small build meets the clock, and no port path is among its five worst
-endpoints, but its worst internal path has less than the 50 ps of
-section 1. The large build misses the clock by 1.0 ps on a register port
-path, and every internal path of it has 85 ps or more. Both are listed in
-the known issues (K56). The weight bit at the start of the small build's
-path drives 34 loads and the upper part of the corrector's low product, a
-15 x 8 bit product, before any buffering.
-
-Before the cuts of section 4 the same targets gave -167.9 ps for
-``gmb_bf64`` (771,731 cells) on the cascade node path from ``skid_valid_r``
-to ``o_chain_value`` of slice 3, and +78.8 ps for ``gmb_bf128`` (1,495,880
-cells) on the corrector's ``s3_x_low_r`` to ``s4_low_r``. On the earlier
-tree, before the recording schedule, the memory clocks and the recovery
-from lost transfers, a run of ``gmb_bf64`` gave 64.5 ps (768,991 cells,
-placed estimate 132 ps) on the register port path from ``i_axil_wstrb[0]``
-to ``u_regs.u_ring.ring_base_lo_r`` and ``gmb_bf128`` 76.6 ps (1,492,342
-cells) on the corrector's ``s3_x_high_r`` to ``s4_high_r``.
+The cuts of section 4 moved the worst path from unit to unit. Before them
+the same targets gave -167.9 ps for ``gmb_bf64`` (771,731 cells) on the
+cascade node path from ``skid_valid_r`` to ``o_chain_value`` of slice 3,
+and +78.8 ps for ``gmb_bf128`` (1,495,880 cells) on the corrector's
+``s3_x_low_r`` to ``s4_low_r``. With the node, corrector and DMA packer
+cuts but not the power controller's, ``gmb_bf64`` gave 85.0 ps on the node
+path ``queue_r[0]`` to ``o_chain_value`` and ``gmb_bf128`` 22.7 ps on the
+power controller's ``element_r`` to ``product_r``, the product that section
+4 then split over two cycles.
 
 The margin runs of the earlier tree show no failing endpoint in either build.
 Against the extra 50 ps of uncertainty the worst slack is 75.8 ps in
@@ -148,8 +137,7 @@ earlier tree before the record check was changed gave 108.4 ps for
 ``gmb_bf64``, on the cascade node path from ``skid_valid_r`` to
 ``o_chain_value`` of slice 6. On the present sources without the change of
 the DMA packer, ``gmb_bf128`` gave -88.3 ps on the power controller's
-``element_r`` to ``product_r``, a product of the 7-bit element index that
-is not among the five worst internal endpoints of the final run.
+``element_r`` to ``product_r``.
 
 3.2 Units
 ---------
@@ -200,8 +188,7 @@ line gives the flat form again.
 4 Failing paths
 ===============
 
-In section 3 the large build fails on one register port path, and the
-worst internal path of the small build has less than 50 ps (K56). Two port
+Both builds of section 3 meet the clock with more than 50 ps. Two port
 paths of units alone fail. ``gmb_line_engine`` misses by 42.2 ps from port
 ``i_phase`` through the coefficient table to ``select_coeff_r``, where it
 had 53 ps before the weight product was split. Inside both builds the
@@ -210,8 +197,9 @@ about 700 ps more than the port budget, and the path is not among the five
 worst of either build. ``gmb_cascade_node`` misses by 70.1 ps from port
 ``i_chain_tag`` through the tag compare into the 27-bit add. Inside both
 builds the tag comes from the ``o_chain_tag`` register of the node before,
-and the node's paths have 85 ps or more. Both are listed in the known
-issues.
+and neither build lists a node path among its five worst. Both are listed
+in the known issues, and both units meet their layout targets (Layout of
+the Units).
 
 The port paths of ``gmb_regs`` (-22 ps from ``i_record_bus_error_event``)
 and ``gmb_dma_planner`` (-66 ps from ``i_region_head``) were cut earlier by
@@ -225,8 +213,7 @@ The paths below came out under 50 ps in a build and were cut in the RTL
 without a change of any pipeline depth. The table gives the slack before the
 cut in ``make synth`` and in ``make synth-margin``, whose 50 ps of extra
 uncertainty take 50 ps off the slack of a given netlist, and the worst
-internal slack of the build in section 3.1, below which no internal path of
-the build lies.
+slack of the build in section 3.1, below which no path of the build lies.
 
 .. table:: Paths cut for the 50 ps margin
 
@@ -234,15 +221,16 @@ the build lies.
    Build         Path                                                          Before,    Before,    Now
                                                                                synth      margin
    ============= ============================================================= ========== ========== =========
-   ``gmb_bf64``  cascade node, ``skid_valid_r`` to ``o_chain_value``           -167.9     not run    35.5
-   ``gmb_bf64``  corrector, ``s3_x_low_r`` to ``s4_low_r``                     41.3       not run    35.5
-   ``gmb_bf64``  corrector, ``s4_low_lower_r`` to ``s5_result_r``              34.2       not run    35.5
-   ``gmb_bf64``  output DMA, ``s2_first_r`` to ``region_count_r``              -132.4     not run    35.5
-   ``gmb_bf64``  offset interpolator, ``i1_fraction_r`` to ``i2_low_r``        -16.6      -3.2       35.5
-   ``gmb_bf64``  radicand, ``y1_sine_r`` to ``y2_product_middle_r``            not run    -35.9      35.5
-   ``gmb_bf64``  line engine, ``filter_weight_r`` to ``scale_product_r``       19.9       18.7       35.5
-   ``gmb_bf128`` line engine, ``filter_weight_r`` to ``scale_product_r``       not run    32.0       85.0
-   ``gmb_bf128`` sequencer ``state_r`` to record check ``xm_valid_r``          31.6       over 32.0  85.0
+   ``gmb_bf64``  cascade node, ``skid_valid_r`` to ``o_chain_value``           -167.9     not run    137.0
+   ``gmb_bf64``  corrector, ``s3_x_low_r`` to ``s4_low_r``                     41.3       not run    137.0
+   ``gmb_bf64``  corrector, ``s4_low_lower_r`` to ``s5_result_r``              34.2       not run    137.0
+   ``gmb_bf64``  output DMA, ``s2_first_r`` to ``region_count_r``              -132.4     not run    137.0
+   ``gmb_bf64``  offset interpolator, ``i1_fraction_r`` to ``i2_low_r``        -16.6      -3.2       137.0
+   ``gmb_bf64``  radicand, ``y1_sine_r`` to ``y2_product_middle_r``            not run    -35.9      137.0
+   ``gmb_bf64``  line engine, ``filter_weight_r`` to ``scale_product_r``       19.9       18.7       137.0
+   ``gmb_bf128`` line engine, ``filter_weight_r`` to ``scale_product_r``       not run    32.0       66.3
+   ``gmb_bf128`` sequencer ``state_r`` to record check ``xm_valid_r``          31.6       over 32.0  66.3
+   ``gmb_bf128`` power controller, ``element_r`` to ``product_r``              22.7       not run    66.3
    ============= ============================================================= ========== ========== =========
 
 The cuts are these:
@@ -255,6 +243,10 @@ The cuts are these:
   single bits. Synthesis still moves the select into the adder's operand and
   builds the add as a ripple chain, but the select now starts from
   registers.
+* The power controller takes its aperture product as two partial products
+  on the element bits below and above bit 4, registered in one cycle and
+  summed in the next. The wake samples are then published one cycle later,
+  in slot 5 of period 241 in the large build, inside the bound of slot 7.
 * The corrector forms its low product as two products on the weight bits
   below and above bit 9. The first form summed them with the rounding and
   the addend in the next stage, which then failed (the third row). The
@@ -302,9 +294,9 @@ internal one.
    ==================== ============================================================= ========= =========
    Unit                 Path                                                          Earlier   Now
    ==================== ============================================================= ========= =========
-   ``gmb_bf128``        offset generator, knot position accumulator                   -60       85.0
+   ``gmb_bf128``        offset generator, knot position accumulator                   -60       66.3
    ``gmb_bf128``        port ``i_axil_awaddr`` to the channel table of the banks      -44       -1.0
-   ``gmb_bf64``         read scheduler, ``e_base_r`` to ``f_quotient_r``              -41       35.5
+   ``gmb_bf64``         read scheduler, ``e_base_r`` to ``f_quotient_r``              -41       137.0
    ``gmb_slice``        offset generator, ``y1_sine_r`` to ``y2_product_low_r``       -125      85.4
    ``gmb_output_dma``   port ``i_ring_slot_shift`` to ``ctx_page_r``                  -180      336.9
    ``gmb_sequencer``    port ``i_tx_index`` to ``want_valid_r`` and ``drop_r``        -208      157
@@ -350,20 +342,24 @@ of ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` on the
 sources just before the cuts and in the run of section 5.3. Slacks are in
 ps. No port report of ``gmb_bf128`` was made before the cuts.
 
-.. table:: Port paths of gmb_bf64 before and after the cuts
+.. table:: Port paths of gmb_bf64
 
-   ====================== ==================================================== ===== ======= ========================================== ===== =======
-   Port                   First register before                                Cells   Slack First register now                         Cells   Slack
-   ====================== ==================================================== ===== ======= ========================================== ===== =======
-   ``i_axil_awaddr``      ``u_regs.u_ring.ring_base_lo_r``, write decode          29   -59.6 ``u_regs.aw_addr_r``                           1  1831.2
-   ``i_axil_araddr``      ``u_regs.u_read.r_data_r``, read decode and mux         25   106.7 ``u_regs.u_read.ar_addr_r``                    1  1829.3
-   ``i_axi_awready``      ``u_output_dma.u_contexts.ctx_outstanding_r``, adder    16   887.9 ``u_output_dma.u_writer.aw_skid_len_r``        4  1307.1
-   ``i_axi_wready``       ``u_output_dma.u_writer.u_data.count_r``, queue          6  1643.8 ``u_output_dma.u_writer.w_beat_r``             8  1297.1
-   ``i_axi_bvalid``       ``u_output_dma.u_writer.u_responses.count_r``, queue    10  1365.3 ``u_output_dma.u_writer.b_error_r``            2  1819.8
-   ``i_trig_valid``       ``u_window_ctrl.end_period_r``, bank select, adder      17   963.2 ``u_window_ctrl.end_period_r``, select         9  1141.0
-   ``i_trig_frame_start`` ``u_window_ctrl.end_period_r``, bank select, adder      16  1042.4 ``u_window_ctrl.end_period_r``, select         9  1084.4
-   ``i_afe_tvalid``       ``u_ingress_front`` ``count_r``, beat sum                9  1302.8 ``u_ingress_front`` ``count_r``, select        8  1290.4
-   ====================== ==================================================== ===== ======= ========================================== ===== =======
+   ============================== ================================== ======================================== ===== ================================== =======
+   Group                          Start                              End                                      Cells Logic                                Slack
+   ============================== ================================== ======================================== ===== ================================== =======
+   AXI4-Lite in                   ``i_axil_wvalid``                  ``u_regs.w_data_r``                          3 handshake gate, load enable         1515.8
+   AXI4 read data and response    ``i_axi_rid``                      ``u_sequencer.raw_r``                        9 ID select, lane compare             1016.4
+   AXI4 write response, readies   ``i_axi_awready``                  ``u_output_dma.u_writer.aw_skid_addr_r``     5 skid select                         1251.8
+   AXI4 read address ready        ``i_axi_arready``                  ``u_sequencer.tag_r``                        7 enable of the allocated slot        1123.9
+   Sample streams                 ``i_afe_tvalid``                   ``u_ingress_front`` ``count_r``              8 OR of arrivals, realign select      1258.5
+   Trigger                        ``i_trig_frame_start``             ``u_window_ctrl.end_period_r``               9 acceptance, swap, bank select       1083.4
+   Reset                          ``i_rst_n``                        every register                               - synchronous reset                  untimed
+   AXI4-Lite out                  ``u_regs.u_table.capture_r``       ``o_axil_arready``                           2 busy and reset gate                 1543.6
+   AXI4 read address              ``u_sequencer.ar_valid_r``         ``o_axi_arvalid``                            1 reset gate                          1754.2
+   AXI4 write address and data    ``u_output_dma.u_writer``          ``o_axi_awlen``                              2 buffer                              1683.6
+   Stream and response readies    ``i_rst_n``                        ``o_afe_tready``, ``o_axi_bready``           0 no register (K60)                  untimed
+   Interrupt                      ``u_regs.u_events.irq_status_r``   ``o_irq``                                    3 OR of enabled causes                1617.6
+   ============================== ================================== ======================================== ===== ================================== =======
 
 The write address was decoded from the port in the cycle of its handshake,
 and this path failed the clock. The register port now takes the address,
@@ -383,8 +379,8 @@ grew because the port now steers 129 bits of the slice through buffers.
 
 The two tables below give the worst path of each port group in
 ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` and in
-``make synth`` (``gmb_bf128``), both on the sources of this section. Slacks
-are in ps. The end points are under ``u_top``.
+``make synth`` (``gmb_bf128``), the runs of section 3.1. Slacks are in ps.
+The end points are under ``u_top``.
 
 .. table:: Port paths of gmb_bf64
 
@@ -410,18 +406,18 @@ are in ps. The end points are under ``u_top``.
    ============================== ================================== ======================================== ===== ================================== =======
    Group                          Start                              End                                      Cells Logic                                Slack
    ============================== ================================== ======================================== ===== ================================== =======
-   AXI4-Lite in                   ``i_axil_wvalid``                  ``u_regs.w_data_r``                          4 handshake gate, load enable         1466.3
-   AXI4 read data and response    ``i_axi_rid``                      ``u_sequencer.raw_r``                        9 ID select, lane compare             1024.6
-   AXI4 write response, readies   ``i_axi_awready``                  ``u_output_dma.u_writer.aw_skid_len_r``      5 skid select                         1251.1
-   AXI4 read address ready        ``i_axi_arready``                  ``u_sequencer.tag_r``                        8 enable of the allocated slot        1164.8
-   Sample streams                 ``i_afe_tvalid``                   ``u_ingress_front`` ``count_r``              9 OR of arrivals, realign select      1174.2
-   Trigger                        ``i_trig_frame_start``             ``u_window_ctrl.end_period_r``               9 acceptance, swap, bank select       1176.8
+   AXI4-Lite in                   ``i_axil_awvalid``                 ``u_regs.aw_addr_r``                         3 handshake gate, load enable         1605.3
+   AXI4 read data and response    ``i_axi_rid``                      ``u_sequencer.raw_r``                        9 ID select, lane compare              835.3
+   AXI4 write response, readies   ``i_axi_awready``                  ``u_output_dma.u_writer.aw_skid_len_r``      5 skid select                         1218.3
+   AXI4 read address ready        ``i_axi_arready``                  ``u_sequencer.tag_r``                        8 enable of the allocated slot        1133.1
+   Sample streams                 ``i_afe_tvalid``                   ``u_ingress_front`` ``count_r``              9 OR of arrivals, realign select      1132.2
+   Trigger                        ``i_trig_valid``                   ``u_window_ctrl.final_r``                    7 acceptance, load enable             1196.6
    Reset                          ``i_rst_n``                        every register                               - synchronous reset                  untimed
-   AXI4-Lite out                  ``u_regs.u_table.capture_r``       ``o_axil_arready``                           2 busy and reset gate                 1572.5
+   AXI4-Lite out                  ``u_regs.u_table.capture_r``       ``o_axil_arready``                           2 busy and reset gate                 1586.7
    AXI4 read address              ``u_sequencer.ar_valid_r``         ``o_axi_arvalid``                            1 reset gate                          1748.7
    AXI4 write address and data    ``u_output_dma.u_writer``          ``o_axi_awlen``                              2 buffer                              1691.5
    Stream and response readies    ``i_rst_n``                        ``o_afe_tready``, ``o_axi_bready``           0 no register (K60)                  untimed
-   Interrupt                      ``u_regs.u_events.irq_status_r``   ``o_irq``                                    3 OR of enabled causes                1605.3
+   Interrupt                      ``u_regs.irq_enable_r``            ``o_irq``                                    3 OR of enabled causes                1615.0
    ============================== ================================== ======================================== ===== ================================== =======
 
 The stream readies and the AXI4 response readies (``o_afe_tready``,
@@ -434,14 +430,11 @@ compare (K61). The other input paths are the handshake gating and one
 select into the port's first register, and every output path is at most a
 gate behind its register, ``o_irq`` being the OR of the enabled causes.
 
-In these runs ``gmb_bf64`` had a worst slack of -129.7 ps (772,123 cells,
-placed estimate 7 ps), on the cascade node path of K56, and ``gmb_bf128``
-+127.9 ps (1,495,237 cells, placed estimate 70 ps), on the radicand's
-``y1_depth_x_r`` to ``y2_product_middle_r``. No port path is among the
-failing endpoints. Three runs of the same target on intermediate sources,
-with part of the cuts in, gave +142.7 ps, +15.4 ps and +143.8 ps, worst on
-the radicand or on the same node path, so the node path moves by over
-270 ps with changes that do not touch it.
+No port path is among the five worst endpoints of either run. While the
+ports were being registered, three runs of the small build on intermediate
+sources gave +142.7 ps, +15.4 ps and +143.8 ps and one -129.7 ps, worst on
+the radicand or on the cascade node path, so the node path moved by over
+270 ps with changes that did not touch it before it was cut.
 
 6 Not run
 =========
@@ -449,11 +442,7 @@ the radicand or on the same node path, so the node path moves by over
 The checks below were not run.
 
 * Hold is not timed in synthesis, and the reset tree is left to layout.
-* Layout and its timing at the slow and fast corners (``make pnr``) were
-  not run for either build. The layouts of the units were run on an earlier
-  tree (Layout of the Units, section Results).
+* Neither build was laid out whole. The units and the slice were laid out
+  alone on the sources that ship (Layout of the Units, section Results).
 * The margin runs and the units alone, but for the four rows named in
   section 2, were not run on the present sources.
-* The equivalence of the build netlists with the RTL (``make equiv``) was
-  run part by part on an earlier tree only (Netlist Sign-off Runs, section
-  Equivalence).
