@@ -537,9 +537,8 @@ which killed M043, M044, M045 and M047 and proved M046. Run by hand on a
 gate copy that instead sets ``resume_on_r`` at every wake, the same job
 fails at the partition of ``f_fault_r``.
 
-The mutant rows now stand at 36 killed, 5 proved equivalent, 1 waived and
-no survivor. The whole table has not been run since these two changes, so
-the other 40 rows are counted from the CI run below.
+The mutant rows stand at 36 killed, 5 proved equivalent, 1 waived and no
+survivor in the CI run of section 6.1.
 
 Coverage is taken from the instrumented run of ``make test`` and must
 reach 90 % of the lines and the branches of ``rtl/``, and every cover point
@@ -553,28 +552,27 @@ outside CI.
 -----------------
 
 A run of ``.ci/run`` on a clean clone of the present RTL and tests took
-the times below, in seconds, on all 8 cores of one machine, while other
-work ran beside it. The two earlier runs, on a tree before the recording
-schedule, the memory clocks, the recovery from lost transfers and the
-timing cuts, took 1,400 s held to 6 cores and 3,873 s held to 2 cores. The
-present tree has not been run on 2 cores. Lint, elaboration and the proofs
-run beside the tests, so their times overlap, and the proofs' step is timed
-to the end of the run.
+the times below, in seconds, on all 8 cores of one machine, while layouts
+and equivalence runs went on beside it. Two runs on an earlier tree took
+1,400 s held to 6 cores and 3,873 s held to 2 cores. The present tree has
+not been run on 2 cores. Lint, elaboration and the proofs run beside the
+tests, so their times overlap, and the proofs' step is timed to the end of
+the run. The commits after that run change documents only.
 
 .. table:: CI step times, 8 cores
 
    ========================= ======= ==================================================================
    Step                      Seconds Result
    ========================= ======= ==================================================================
-   ``make test``             1,076   287 tests passed
-   ``make coverage``         7       passed, 99.5 % of lines and 99.3 % of branches of ``rtl/`` in the
-                                     same tree's ``make coverage``, every cover point hit
-   ``make lint``             1,083   passed (beside the tests)
-   ``make elab``             1,083   passed (beside the tests)
-   ``make test-four-state``  89      wrapper tests and both top-level runs pass
-   ``make mutants``          371     35 killed, 4 proved equivalent, 1 waived, 2 survivors (M043, M046)
-   ``make formal``           1,543   4 proofs passed, 60 to 146 s each
-   Whole run                 1,550
+   ``make test``             778     295 tests passed
+   ``make coverage``         5       passed, 99.4 % of lines and 99.2 % of branches of ``rtl/``,
+                                     every cover point hit
+   ``make lint``             783     passed (beside the tests)
+   ``make elab``             783     passed (beside the tests)
+   ``make test-four-state``  53      wrapper tests and both top-level runs pass
+   ``make mutants``          256     36 killed, 5 proved equivalent, 1 waived, no survivor
+   ``make formal``           1,092   5 proofs passed, 42 to 96 s of processor time each
+   Whole run                 1,096
    ========================= ======= ==================================================================
 
 7 Formal proofs
