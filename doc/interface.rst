@@ -110,8 +110,11 @@ Write data of a burst may be presented before its address. ``bready`` and
 The block has one clock domain, so ``i_rst_n`` resets all of it. While
 ``i_rst_n`` is low no port accepts a transfer: ``o_afe_tready``,
 ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``, ``o_axi_bready`` and
-``o_axi_rready`` are low, and every valid output and ``o_irq`` are low.
-Every register returns to its reset value, every window in flight is
+``o_axi_rready`` are low, and every valid output and ``o_irq`` are low
+from the first clock edge of the reset on. Because the reset is
+synchronous, a valid output that leaves a register can be unknown before
+that edge, so reset must be held for at least one clock edge. Every
+register returns to its reset value, every window in flight is
 abandoned, and the frame counter, ring indexes and error counters are cleared.
 In the first cycle after ``i_rst_n`` rises every port accepts a transfer.
 A register access to ``GAIN`` or ``DEPTH_WEIGHT`` accepted then waits for
