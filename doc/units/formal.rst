@@ -545,22 +545,28 @@ design. The slot rule of section 5.2 removes it.
 6 Results
 =========
 
-The table lists one run of ``make formal`` with the three jobs side by
-side, started under ``taskset -c 2-7`` on the shared 8-core machine, which
-carried a load average of 22 to 25 from other work during the run. A job's
-wall-clock time is therefore about twice its processor time, and the
-processor time is the measure of one core. The whole target took 176 s.
+The table below lists the run of ``make formal`` in ``.ci/run`` on a clean
+clone of the sources that ship, on 8 cores, with the five jobs side by side
+and the tests running beside them (Ganges-MLA Verification Plan, section CI
+step times). A job's wall-clock time is about twice its processor time, and
+the processor time is the measure of one core.
 
-.. table:: Proof results (``make formal``)
+.. table:: Proof results on the sources that ship (``make formal`` in CI)
 
-   ======================= ========== ================ ================= ===========
-   Job                     Result     Wall clock (s)   Processor (s)     Limit (s)
-   ======================= ========== ================ ================= ===========
-   ``buffer_reads``        passed     175              93                300
-   ``cascade_sum``         passed     104              39                300
-   ``record_binding``      passed     164              84                300
-   ======================= ========== ================ ================= ===========
+   ======================= ================= ================ ================= ===========
+   Job                     Result            Wall clock (s)   Processor (s)     Limit (s)
+   ======================= ================= ================ ================= ===========
+   ``buffer_reads``        passed            194              96                600
+   ``buffer_faults``       passed            89               42                600
+   ``cascade_sum``         passed            91               42                600
+   ``cascade_abandon``     passed, 16 steps  113              53                600
+   ``record_binding``      passed            152              67                600
+   ======================= ================= ================ ================= ===========
 
+The runs below were made while the harnesses were changed, on earlier
+sources or with part of the jobs. An earlier run of the three jobs of that
+time took 93 s (``buffer_reads``), 39 s (``cascade_sum``) and 84 s
+(``record_binding``) of processor time against a limit of 300 s.
 A later run with the same harnesses and units, at a load average of 28 to 35,
 passed all three jobs in 242 s, with ``buffer_reads`` at 240 s (114 s of
 processor time), so on a machine this loaded the wall-clock margin to the
@@ -633,10 +639,10 @@ by k-induction at depth 4 with the abandonment tied low, and
    ``cascade_abandon``     passed, 16 steps  41               39                600
    ======================= ================= ================ ================= ===========
 
-The buffer results and the cascade results of the two tables above are from
-the present sources. Every run of ``record_binding`` above predates the
-abandonment in ``gmb_window_ctrl``. A release must run ``make formal`` on
-the sources that ship.
+The buffer and cascade results of the two tables above were taken on
+sources that differ from those that ship only outside the units under proof
+or in the cascade node's ownership registers, and the first table of this
+section repeats every job on the sources that ship.
 
 Every helper assertion is proved, so each job by k-induction shows its
 property for all reachable states of its harness at the reduced sizes of
