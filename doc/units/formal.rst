@@ -640,8 +640,7 @@ by k-induction at depth 4 with the abandonment tied low, and
    ======================= ================= ================ ================= ===========
 
 The buffer and cascade results of the two tables above were taken on
-sources that differ from those that ship only outside the units under proof
-or in the cascade node's ownership registers, and the first table of this
+earlier sources while the harnesses were changed. The first table of this
 section repeats every job on the sources that ship.
 
 Every helper assertion is proved, so each job by k-induction shows its
