@@ -265,6 +265,17 @@ async def ram_hold(dut):
         assert int(rdata.value) == second, f"{name}: second read"
 
 
+def check_fifo(dut, model, cycle):
+    """The FIFO's count, flags and head against the model; returns the count."""
+    count = len(model.queue)
+    assert int(dut.fifo_count.value) == count, f"cycle {cycle}: count"
+    assert int(dut.fifo_empty.value) == (count == 0), f"cycle {cycle}: empty"
+    assert int(dut.fifo_full.value) == (count == model.depth), f"cycle {cycle}: full"
+    if count:
+        assert int(dut.fifo_rdata.value) == model.queue[0], f"cycle {cycle}: head"
+    return count
+
+
 @cocotb.test()
 async def fifo_random(dut):
     """Random push and pop with resets in mid-traffic."""
@@ -276,12 +287,7 @@ async def fifo_random(dut):
     for cycle in range(CYCLES):
         await FallingEdge(dut.clk)
 
-        count = len(model.queue)
-        assert int(dut.fifo_count.value) == count, f"cycle {cycle}: count"
-        assert int(dut.fifo_empty.value) == (count == 0), f"cycle {cycle}: empty"
-        assert int(dut.fifo_full.value) == (count == model.depth), f"cycle {cycle}: full"
-        if count:
-            assert int(dut.fifo_rdata.value) == model.queue[0], f"cycle {cycle}: head"
+        count = check_fifo(dut, model, cycle)
 
         reset = rng.random() < 0.02
         push = count < model.depth and rng.random() < 0.55
@@ -310,12 +316,7 @@ async def fifo_clear(dut):
     for cycle in range(CYCLES):
         await FallingEdge(dut.clk)
 
-        count = len(model.queue)
-        assert int(dut.fifo_count.value) == count, f"cycle {cycle}: count"
-        assert int(dut.fifo_empty.value) == (count == 0), f"cycle {cycle}: empty"
-        assert int(dut.fifo_full.value) == (count == model.depth), f"cycle {cycle}: full"
-        if count:
-            assert int(dut.fifo_rdata.value) == model.queue[0], f"cycle {cycle}: head"
+        count = check_fifo(dut, model, cycle)
 
         # Fill towards full between clears so that a clear meets every level
         clear = rng.random() < 0.08
