@@ -391,6 +391,27 @@ async def resume_back_to_back(dut):
 # ============================================================================
 
 
+async def quiet_window_after_reset(tb, monitor, bank, record, seed, reset_cycle, released):
+    """A window from its own trigger after a reset, with no gated clock
+    running between the reset and that trigger, checked against the model's
+    schedule. Returns the checked windows of check_schedule."""
+    run = TopRun(tb)
+    await run.configure(bank, [record])
+    await run.enable()
+    window = transmit(run, record.tx_index, True, record, lanes_for(run, bank, record, seed))
+    quiet_end = accept_cycle(window)
+    await publish(tb, run, window)
+    await finish_run(tb, run)
+    if monitor is not None:
+        await monitor.check_fault_status(run)
+        for k in range(run.build.slices):
+            for kind in ("record", "compute"):
+                runs = monitor.runs_from(kind, k, reset_cycle, quiet_end)
+                tb.check(not runs, f"slice {k} {kind} clock runs {runs_text(runs)} between reset and the next "
+                                   f"trigger (released in cycle {released})")
+    return check_schedule(tb, run, monitor)
+
+
 @cocotb.test()
 async def resume_reset(dut):
     """Reset at period 300 of a window of W = 1,024 at F-number 2 and PITCH 128,
@@ -439,21 +460,7 @@ async def resume_reset(dut):
     tb.check(transmits == 0, f"CNT_TRANSMITS {transmits} after the trigger in the first cycle after reset")
 
     # Next window from its own trigger
-    run = TopRun(tb)
-    await run.configure(bank, [later])
-    await run.enable()
-    window = transmit(run, 0, True, later, lanes_for(run, bank, later, 361))
-    quiet_end = accept_cycle(window)
-    await publish(tb, run, window)
-    await finish_run(tb, run)
-    if monitor is not None:
-        await monitor.check_fault_status(run)
-        for k in range(run.build.slices):
-            for kind in ("record", "compute"):
-                runs = monitor.runs_from(kind, k, reset_cycle, quiet_end)
-                tb.check(not runs, f"slice {k} {kind} clock runs {runs_text(runs)} between reset and the next "
-                                   f"trigger (released in cycle {released})")
-    (after,) = check_schedule(tb, run, monitor)
+    (after,) = await quiet_window_after_reset(tb, monitor, bank, later, 361, reset_cycle, released)
     check_model_resume(tb, after, [701, 381, 0, 0, 0, 0, 381, 701], "the window after reset")
     tb.check(tb.cover["C18 gated clocks running in reset"] > 0, "no reset cycle with every gated clock running")
     tb.finish()
@@ -498,21 +505,7 @@ async def window_after_reset(tb, monitor, bank, record, reset_cycle, seed):
     tb.check((faults, sticky, transmits) == (0, 0, 0),
              f"after reset CNT_WIN_FAULT {faults}, STICKY_ERR 0x{sticky:x}, CNT_TRANSMITS {transmits}")
 
-    run = TopRun(tb)
-    await run.configure(bank, [record])
-    await run.enable()
-    window = transmit(run, record.tx_index, True, record, lanes_for(run, bank, record, seed))
-    quiet_end = accept_cycle(window)
-    await publish(tb, run, window)
-    await finish_run(tb, run)
-    if monitor is not None:
-        await monitor.check_fault_status(run)
-        for k in range(run.build.slices):
-            for kind in ("record", "compute"):
-                runs = monitor.runs_from(kind, k, reset_cycle, quiet_end)
-                tb.check(not runs, f"slice {k} {kind} clock runs {runs_text(runs)} between reset and the next "
-                                   f"trigger (released in cycle {released})")
-    check_schedule(tb, run, monitor)
+    await quiet_window_after_reset(tb, monitor, bank, record, seed, reset_cycle, released)
     tb.check(tb.cover["C18 gated clocks running in reset"] > 0, "no reset cycle with every gated clock running")
 
 
