@@ -557,7 +557,9 @@ and equivalence runs went on beside it. Two runs on an earlier tree took
 1,400 s held to 6 cores and 3,873 s held to 2 cores. The present tree has
 not been run on 2 cores. Lint, elaboration and the proofs run beside the
 tests, so their times overlap, and the proofs' step is timed to the end of
-the run. The commits after that run change documents only.
+the run. The commits after that run change documents and two shared test
+helpers, whose files were run again (``test_common`` and the three reset
+cases of ``test_top_resume``).
 
 .. table:: CI step times, 8 cores
 
