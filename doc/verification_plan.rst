@@ -551,30 +551,29 @@ outside CI.
 6.1 CI step times
 -----------------
 
-A run of ``.ci/run`` on a clean clone of the present RTL and tests took
-the times below, in seconds, on all 8 cores of one machine, while layouts
-and equivalence runs went on beside it. Two runs on an earlier tree took
-1,400 s held to 6 cores and 3,873 s held to 2 cores. The present tree has
-not been run on 2 cores. Lint, elaboration and the proofs run beside the
-tests, so their times overlap, and the proofs' step is timed to the end of
-the run. The commits after that run change documents and two shared test
-helpers, whose files were run again (``test_common`` and the three reset
-cases of ``test_top_resume``).
+A run of ``.ci/run`` on a clean clone of the release tree took the times
+below, in seconds, on all 8 cores of one machine. An earlier run on the
+same RTL, while layouts and equivalence runs went on beside it, took
+1,096 s, and two runs on an earlier tree took 1,400 s held to 6 cores and
+3,873 s held to 2 cores. The present tree has not been run on 2 cores.
+Lint, elaboration and the proofs run beside the tests, so their times
+overlap, and the proofs' step is timed to the end of the run. The commit
+that wrote this table changes nothing else.
 
 .. table:: CI step times, 8 cores
 
    ========================= ======= ==================================================================
    Step                      Seconds Result
    ========================= ======= ==================================================================
-   ``make test``             778     295 tests passed
-   ``make coverage``         5       passed, 99.4 % of lines and 99.2 % of branches of ``rtl/``,
+   ``make test``             573     295 tests passed
+   ``make coverage``         4       passed, 99.4 % of lines and 99.2 % of branches of ``rtl/``,
                                      every cover point hit
-   ``make lint``             783     passed (beside the tests)
-   ``make elab``             783     passed (beside the tests)
-   ``make test-four-state``  53      wrapper tests and both top-level runs pass
-   ``make mutants``          256     36 killed, 5 proved equivalent, 1 waived, no survivor
-   ``make formal``           1,092   5 proofs passed, 42 to 96 s of processor time each
-   Whole run                 1,096
+   ``make lint``             577     passed (beside the tests)
+   ``make elab``             577     passed (beside the tests)
+   ``make test-four-state``  45      wrapper tests and both top-level runs pass
+   ``make mutants``          259     36 killed, 5 proved equivalent, 1 waived, no survivor
+   ``make formal``           881     5 proofs passed, 23 to 68 s of processor time each
+   Whole run                 882
    ========================= ======= ==================================================================
 
 7 Formal proofs
