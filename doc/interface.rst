@@ -276,6 +276,9 @@ The registers in the next table are not banked.
    0x007C  ``ISSUED_HI``        RC     0            issued operations [47:32] as latched, a write clears all 48 bits
    0x0080  ``CNT_MISSING[s]``   RC     0            missing beats of stream s, at 0x0080 + 4 s
    0x00A0  ``CNT_EXTRA[s]``     RC     0            discarded extra beats of stream s, at 0x00A0 + 4 s
+   0x00C0  ``CNT_IQ_SAT``       RC     0            saturated IQ output values, I and Q counted apart
+   0x00C4  ``IQ_OPS_LO``        RO     0            IQ operations [31:0], a read latches the high half
+   0x00C8  ``IQ_OPS_HI``        RC     0            IQ operations [63:32] as latched, a write clears all 64 bits
    ======= ==================== ====== ============ ==============================================
 
 RW\* registers can be written only while ``ENABLE`` is clear and
@@ -299,6 +302,9 @@ A write to ``ISSUED_HI`` clears all 48 bits of the issued count but not the
 latched high half. A read of ``ISSUED_HI`` returns the half latched by the
 last read of ``ISSUED_LO``, also after a clearing write, until ``ISSUED_LO``
 is read again.
+``IQ_OPS_LO`` and ``IQ_OPS_HI`` follow the same rules for the 64-bit count
+of IQ operations, one per sample and output of an IQ record with ``0 <= m <
+M`` (specification, IQ demodulation). The count wraps at 2^64.
 
 .. table:: STATUS fields
 
@@ -316,7 +322,7 @@ is read again.
 
 ``IDLE`` is set when no window records (``RECORDING`` clear), every accepted
 window has left the line-artifact corrector, or has passed its record deadline
-skipped, and ``DMA_IDLE`` is set. It therefore stays clear from the cycle
+skipped, the IQ demodulator holds no record and ``DMA_IDLE`` is set. It therefore stays clear from the cycle
 after a trigger is accepted until every record written during that window
 is published. While ``ENABLE`` is clear no trigger is accepted, so ``IDLE`` then
 stays set once it is set. Stored overlap lines that wait for a partner (lines
@@ -342,13 +348,19 @@ newest window.
    0x100C           ``FRAME_TABLE_HI``     [7:0] frame-table base bits 39:32
    0x1010           ``PITCH``              [11:0] element pitch in 1/16 of a sample depth, 16 to 4,095
    0x1014           ``FORMAT``             [0] 0 for 24-bit packed samples, 1 for rounded 16-bit samples
+   0x1018           ``IQ_CTRL``            [0] ``IQ_ENABLE``, [2:1] ``DECIMATION`` code ``c``, ``D = 2^c``
+   0x101C           ``IQ_PHASE_INC``       [15:0] phase increment ``P``, demodulation at ``P x 40 MHz / 2^16``
    0x1100 + 4 g     ``CHANNEL[g]``         [3:0] lane within the stream, [8] dead, [29:16] offset (signed)
    0x1400 + 4 i     ``GAIN[l][k]``         [15:0] gain, unsigned with 14 fraction bits, i = 65 l + k
    0x1900 + 4 k     ``DEPTH_WEIGHT[k]``    [16:0] overlap weight, 0 to 32,768 (1.0)
+   0x1A00 + 4 i     ``IQ_COEFF[i]``        [17:0] filter coefficient, signed with 16 fraction bits, i = 0 to 63
    ================ ====================== ============================================================
 
 ``g`` runs over the channels of the build, ``l`` over the four lines and ``k``
-from 0 to 64. Values written outside the stated ranges are stored as written.
+from 0 to 64. ``IQ_COEFF`` entries are plain registers, read and
+written with the timing of every register outside the tables, and a read
+returns bits 17:0 with bit 17 repeated in bits 31:18. An IQ record uses the
+entries 0 to ``8 D - 1``. Values written outside the stated ranges are stored as written.
 A window length outside its range is taken modulo the field and rounded down
 to a multiple of 8, and a length below 256 is not supported. The reset value
 of every banked field is 0, except ``WINDOW_LEN`` (256), ``TX_PER_FRAME``
@@ -364,9 +376,11 @@ The host writes the shadow bank and then writes 1 to ``COMMIT``, which sets
 and ``COMMIT_PENDING`` clears. The window of that trigger uses the new active
 bank.
 
-The shadow bank is locked while ``COMMIT_PENDING`` is set and while any window
-in flight is bound to it, which after a swap lasts until the last window bound
-to the old bank has left the line-artifact corrector. Records of that window
+The shadow bank is locked while ``COMMIT_PENDING`` is set, while any window
+in flight is bound to it and while the IQ demodulator holds a record of it,
+so after a swap the lock lasts until the last window bound to the old bank
+has left the line-artifact corrector and the last sample of its records has
+left the IQ demodulator, in RF mode as in IQ mode. Records of that window
 still draining to memory and its stored overlap lines do not hold the lock,
 because they keep their own copy of every field they need (section 6.3). A
 write to a locked bank gets ``SLVERR`` and has no effect. ``STATUS.SHADOW_LOCKED`` shows the lock.
@@ -545,10 +559,16 @@ the cycle in which it is performed.
 In the 24-bit format each sample takes three bytes, least significant first,
 so sample ``m`` sits at bytes ``32 + 3 m`` to ``34 + 3 m``. In the 16-bit
 format each sample is rounded to 16 bits (specification, Output formats) and
-takes two bytes at ``32 + 2 m``. The data is written in whole 16-byte beats,
+takes two bytes at ``32 + 2 m``. An IQ record carries ``M = W / D``
+complex samples, I then Q. In IQ24 complex sample ``m`` takes six bytes at
+``32 + 6 m`` (I at ``32 + 6 m``, Q at ``35 + 6 m``), and in IQ16 four bytes at
+``32 + 4 m`` (I at ``32 + 4 m``, Q at ``34 + 4 m``). The arithmetic is given
+in the specification, IQ demodulation. The data is written in whole 16-byte beats,
 and bytes past the last sample of the last beat are zero. A record whose
 header and data do not fit its slot is dropped with ``NO_FIT`` set in its
 header, ``samples = 0`` and no data written. It counts as a dropped line.
+The data of a record takes ``3 W``, ``2 W``, ``6 M`` or ``4 M`` bytes in the
+formats RF24, RF16, IQ24 and IQ16.
 
 6.3 Header
 ----------
@@ -566,9 +586,10 @@ The header is 32 bytes at the start of the slot, written as two beats.
    5      1      ``mode``        [0] overlap mode, [1] 16-bit format
    6      2      ``direction``   ``4 t + line`` in no-overlap mode, ``2 t + k`` in overlap mode
    8      2      ``angle``       sine of the line
-   10     2      reserved        0
+   10     1      ``iq``          [0] IQ record, [2:1] decimation code ``c``
+   11     1      reserved        0
    12     4      ``status``      flags, see below
-   16     4      ``samples``     valid samples in the record, ``W`` or 0
+   16     4      ``samples``     valid samples in the record, ``W`` (RF) or ``M`` (IQ), or 0
    20     4      ``length``      window length ``W``
    24     4      ``slot``        slot index of the record
    28     4      reserved        0
@@ -587,6 +608,7 @@ The header is 32 bytes at the start of the slot, written as two beats.
    5     ``COMBINED``        overlap mode, the line is the weighted sum of two lines
    6     ``TAG_ERROR``       a tag mismatch was detected in the window
    7     ``NO_FIT``          the record does not fit its slot, no data written
+   8     ``SATURATED``       an I or Q output value of the record saturated
    ===== =================== =====================================================================
 
 The status of a record of a window's own lines (lines 0 to 3) is copied

@@ -42,9 +42,14 @@ complement range, and ``round(x)`` for ``floor(x + 1/2)``.
    Slice                     ``gmb_slice``             1 per slice
    Cascade node              ``gmb_cascade_node``      1 per slice
    Line-artifact corrector   ``gmb_corrector``         1
+   IQ demodulator            ``gmb_iq_demod``          1
    Output DMA                ``gmb_output_dma``        1
    Power controller          ``gmb_power_ctrl``        1
    ========================= ========================= ==============================================
+
+The IQ demodulator sits between the corrector and the DMA. In RF mode it
+passes the line samples on unchanged, and in IQ mode it mixes each line to
+baseband, filters and decimates it (section 15).
 
 The wrappers ``gmb_ram_1rw``, ``gmb_clock_gate`` and ``gmb_sync_fifo`` are
 shared. Types, widths and layouts live in ``gmb_pkg``.
@@ -1185,3 +1190,281 @@ delay-error monitor of the top-level tests measures the result.
    Coefficient, product and sum rounding     below -80 dB
    Target                                    -45 dB
    ========================================= ============
+
+15 IQ demodulation
+==================
+
+The IQ demodulator takes the corrector's line samples, one token per cycle
+at most, and hands records to the DMA. A record in RF mode passes through
+unchanged. A record in IQ mode is mixed to baseband, low-pass filtered by a
+transposed polyphase filter and decimated by ``D``, so it carries ``M = W /
+D`` complex samples. The unit never stops the corrector.
+
+15.1 Settings of a record
+-------------------------
+
+Each record takes its settings with its first token and keeps them to its
+end. The corrector gives them with every token, from the bank of the
+record's window for lines 0 to 3, and from the copy kept with the store for
+flushed lines (section 15.8).
+
+.. table:: Settings of a record
+
+   ================ ======= ==========================================================
+   Setting          Width   Meaning
+   ================ ======= ==========================================================
+   ``iq``           1       ``IQ_ENABLE`` of the bank, 0 for RF mode
+   ``decim``        2       code ``c`` of ``DECIMATION``, ``D = 2^c``
+   ``phase_inc``    16      ``P`` of ``IQ_PHASE_INC``, frequency ``P x 40 MHz / 2^16``
+   ``format16``     1       ``FORMAT`` of the bank, for RF and IQ samples alike
+   ``bank``         1       bank whose ``IQ_COEFF`` table the record reads
+   ================ ======= ==========================================================
+
+The filter has ``N = 8 D`` taps ``h[k] = IQ_COEFF[k]`` (``k`` from 0 to
+``N - 1``) of the record's bank, signed with 16 fraction bits. Entries from
+``N`` to 63 are not used. The coefficients are read per sample, which is why
+the bank lock of section 15.7 lasts until the record has left the unit.
+
+15.2 Phase and table
+--------------------
+
+The phase of sample ``n`` is taken from the sample index of its token, never
+from a running sum, so it is referenced to sample 0 of the window whatever
+tokens came before:
+
+``theta(n) = (n * P) mod 2^16``
+
+The table phase is ``p = ((theta + 32) >> 6) mod 1024``, with quadrant ``q =
+p >> 8`` and ``a = p mod 256``. A constant quarter-wave table of 257 entries
+``T[i] = round(131071 * sin(pi * i / 512))`` gives the cosine and sine with
+17 fraction bits.
+
+.. table:: Cosine and sine from the quarter-wave table
+
+   ===== ================= =================
+   ``q`` ``cos``           ``sin``
+   ===== ================= =================
+   0     ``T[256 - a]``    ``T[a]``
+   1     ``-T[a]``         ``T[256 - a]``
+   2     ``-T[256 - a]``   ``-T[a]``
+   3     ``T[a]``          ``-T[256 - a]``
+   ===== ================= =================
+
+15.3 Mixer
+----------
+
+The 24-bit line sample ``z(n)``, the corrector's ``out`` before any 16-bit
+rounding, is mixed with ``e^(-j theta)``:
+
+``xi(n) = (z(n) * cos + 2^16) >>> 17``
+
+``xq(n) = (z(n) * (-sin) + 2^16) >>> 17``
+
+The negated sine fits 18 bits because ``|T[i]| <= 131071``. Both results
+fit 24 bits, so the mixer never saturates.
+
+15.4 Filter
+-----------
+
+Output ``m`` of a record (0 to ``M - 1``) is
+
+``y(m) = sum over k = 0 .. N - 1 of h[k] * x(m D + 4 D - k)``
+
+with ``x`` zero outside samples 0 to ``W - 1``. For an even-length
+symmetric filter output ``m`` therefore lies at depth ``m D + 1/2``. The
+sum is formed in transposed form. Sample ``n`` has ``u = ceil(n / D)``, so
+``u = (n + D - 1) >> c``, and ``r = (u D - n)``, which is ``(-n) mod D``.
+It feeds the eight outputs ``m = u - 4 + j`` (``j`` from 0 to 7) with the
+coefficient ``h[j D + r]``, and each term is
+
+``t = (x * h[j D + r]) >>> 8``
+
+taken for I and Q alike. Only outputs with ``0 <= m < M`` are accumulated.
+Each such term pair (one sample and one output) is one IQ operation, so a
+sample makes up to eight. The I and Q accumulators of an output are 40 bits
+and start from zero. A term fits 34 bits and an output sums at most 64 of
+them, so the accumulators never overflow.
+
+``yi(m) = sat_24((acc_i(m) + 128) >>> 8)``, and ``yq(m)`` likewise.
+
+Every saturated value, I and Q counted apart, increments ``CNT_IQ_SAT`` and
+sets ``SATURATED`` in the header of its record. A 16-bit IQ record carries
+``sat_16((y + 128) >>> 8)`` for I and Q, as for RF samples (section 10.4).
+
+15.5 Emission
+-------------
+
+Output ``m`` is complete once sample ``(m + 4) D`` has added its term, so a
+token whose sample has ``n mod D = 0`` and ``u >= 4`` emits output ``u - 4``
+after its terms. The token that carries the last flag, sample ``W - 1``,
+adds its terms and then emits the outputs from the lowest not yet emitted
+to ``M - 1``. These are the four tail outputs ``M - 4`` to ``M - 1``, with
+zero padding, and at ``D = 1`` the regular output ``M - 5`` before them, so
+the last token of a record emits five outputs at ``D = 1`` and four
+otherwise. The accumulator of an emitted output starts the next output of
+its slot from zero.
+
+The outputs of a record leave in order ``m = 0`` to ``M - 1``. The first
+token of every record also produces an open token, which carries no sample
+and the record's header fields, so the DMA allocates the record's slot in
+the order of the records' first tokens, exactly as for RF records. In an RF
+record the first sample is itself the open token. Every token that the unit
+hands on, open, RF sample or IQ output, leaves through one output stage, at
+most one per cycle, in the order of the input tokens that made them.
+
+15.6 Throughput, queue and latency
+----------------------------------
+
+The unit accepts a token in every cycle. Every token reaches the output
+queue a fixed number of cycles after it is captured, at most 10, and pushes
+at most five entries there: its open token, RF sample or regular output,
+and up to four tail outputs. The queue pops one entry per cycle.
+
+The queue holds 32 entries. At most six records are open, and only a last
+token pushes more than one entry, so the six last tokens of one burst push
+at most 30 entries. Every other token pushes at most one entry and the
+corrector delivers at most six tokens per period, so the queue drains
+between bursts and 32 entries always suffice. An assertion checks that the
+queue never overflows. Every token and output therefore leaves the unit at
+most 42 cycles after its token was captured, and 43 cycles after it left the
+corrector.
+
+15.7 Clocks, reset and bank lock
+--------------------------------
+
+The input register, the record-open flags with each record's settings and
+header fields, the token pipeline of valid and record bits, the queue and
+the output register run on the free clock. The phase, table, mixer,
+coefficient, filter and accumulator registers run on the unit's gated
+clock, through ``gmb_clock_gate``, enabled while an IQ token is in the
+input register or in any gated stage, and forced on while reset is
+asserted. The first token of a window is captured by the free clock and
+opens the gate, so it is never lost. An RF-only window, and the time
+between windows, give the gated clock no edge. A cycle without a token
+loads no operand register.
+
+A reset clears every open record, the pipeline valids and the queue. While
+``i_rst_n`` is low the unit takes no token.
+
+The unit holds bank ``b`` from the cycle in which it captures the first
+token of a record of bank ``b`` until that record's last token has left it,
+whatever the record's mode. The shadow bank is locked while the unit holds
+it, besides the rules of the interface specification, so the lock after a
+swap lasts until the last token bound to the old bank has left the IQ
+demodulator.
+
+15.8 Stored lines
+-----------------
+
+When the corrector plans a window that stores its lines 2 and 3, it keeps
+with them, besides the fields of section 10.3, the window's ``iq``,
+``decim``, ``phase_inc`` and ``FORMAT`` and the bank generation
+``BANK_GEN`` at that plan, which is the generation of the window. Flushed
+lines take these kept settings, never the bank's. A stored line whose kept
+``iq`` is set and whose kept generation differs from the flushing window's
+generation is dropped, as a stored line of another length is: it becomes a
+record with ``DROPPED``, ``samples = 0``, ``length`` equal to the stored
+``W`` and no data, because its coefficients may no longer exist. A flushed
+IQ line of the same generation reads the coefficients of the flushing
+window's bank, which is its own, because the active bank cannot change
+within one generation. A stored RF line is flushed whatever the generation.
+
+15.9 Interfaces of the IQ demodulator
+-------------------------------------
+
+The corrector drives the line stream of the next table into the IQ
+demodulator, which has no stop. Every field is valid with ``valid``.
+
+.. table:: Corrector to IQ demodulator (one line sample per transfer)
+
+   ==================== ============== ===================================================
+   Signal               Width          Meaning
+   ==================== ============== ===================================================
+   ``valid``            1              one token
+   ``record``           3              0 to 3 for lines 0 to 3, 4 and 5 for stored lines 2 and 3
+   ``first``, ``last``  1, 1           first and last sample of the record
+   ``sample``           15             sample index ``n`` of the token
+   ``value``            24             ``out``, 24 bits
+   ``format16``         1              ``FORMAT`` of the record
+   ``iq``               1              ``IQ_ENABLE`` of the record
+   ``decim``            2              decimation code of the record
+   ``phase_inc``        16             ``P`` of the record
+   ``bank``             1              coefficient bank of the record
+   ``window``           2              window of the line, for records 0 to 3
+   ``frame``            16             header field
+   ``tx_index``         12             header field
+   ``number``           2              line of the transmit
+   ``overlap``          1              header mode bit
+   ``direction``        16             header field
+   ``angle``            16             header field
+   ``length``           15             ``W``
+   ``status``           8              status known at the corrector
+   ==================== ============== ===================================================
+
+A record dropped at the corrector is one token with ``first``, ``last`` and
+``DROPPED`` set, and the unit hands it on as an open token with ``last``
+set and no sample. The IQ demodulator drives the stream of the next table
+into the DMA. The header fields and settings are valid with ``open``.
+
+.. table:: IQ demodulator to DMA (one token per transfer)
+
+   ==================== ============== ===================================================
+   Signal               Width          Meaning
+   ==================== ============== ===================================================
+   ``valid``            1              one token
+   ``record``           3              as above
+   ``open``             1              first token of the record, allocates its slot
+   ``data``             1              the token carries a sample
+   ``last``             1              last token of the record
+   ``value``            24             RF sample, or ``yi``
+   ``value_q``          24             ``yq``, zero in RF records
+   ``saturated``        1              ``yi`` or ``yq`` of this output saturated
+   ``format16``         1              16-bit samples
+   ``iq``, ``decim``    1, 2           mode and decimation code
+   header fields        as above       ``window`` to ``status`` as from the corrector
+   ==================== ============== ===================================================
+
+The DMA takes a token in every cycle, also several tokens of one record in
+consecutive cycles, as the tail of an IQ record gives.
+
+The registers drive both banks' ``IQ_ENABLE``, ``DECIMATION``,
+``IQ_PHASE_INC`` and the 64 coefficients of each bank to the corrector and
+the IQ demodulator, and take from the IQ demodulator the bank hold of
+section 15.7, a count of IQ operations per cycle (0 to 8) and a count of
+saturated values per cycle (0 to 10), each through their event stage.
+
+.. table:: Ports of the IQ demodulator ``gmb_iq_demod``
+
+   ========================= ===== ================== ==================================================
+   Port                      Dir   Type               Meaning
+   ========================= ===== ================== ==================================================
+   ``i_clk``, ``i_rst_n``    in    1, 1               free clock, synchronous reset
+   ``i_line_valid``          in    1                  corrector token
+   ``i_line_record``         in    3                  record 0 to 5
+   ``i_line_first``          in    1                  first token of the record
+   ``i_line_last``           in    1                  last token of the record
+   ``i_line_sample``         in    ``sample_index_t`` ``n``
+   ``i_line_value``          in    ``out_t``          ``z(n)``
+   ``i_line_settings``       in    ``iq_settings_t``  settings of the record
+   ``i_line_window`` ...     in    as the corrector   ``window``, ``frame``, ``tx_index``, ``number``,
+                                                      ``overlap``, ``direction``, ``angle``, ``length``,
+                                                      ``status``
+   ``i_coeff[2]``            in    ``iq_table_t``     ``IQ_COEFF`` of banks 0 and 1
+   ``o_out_valid``           out   1                  token to the DMA
+   ``o_out_record``          out   3                  record
+   ``o_out_open``            out   1                  open token
+   ``o_out_data``            out   1                  the token carries a sample
+   ``o_out_last``            out   1                  last token of the record
+   ``o_out_value``           out   ``out_t``          RF sample or ``yi``
+   ``o_out_value_q``         out   ``out_t``          ``yq``
+   ``o_out_saturated``       out   1                  ``yi`` or ``yq`` saturated
+   ``o_out_format16``        out   1                  with ``open``
+   ``o_out_iq``              out   1                  with ``open``
+   ``o_out_decim``           out   2                  with ``open``
+   ``o_out_window`` ...      out   as the inputs      header fields, with ``open``
+   ``o_bank_hold``           out   2                  the unit holds a record of bank 0 or 1
+   ``o_ops_increment``       out   4                  IQ operations of this cycle, 0 to 8
+   ``o_sat_increment``       out   4                  saturated values of this cycle, 0 to 10
+   ========================= ===== ================== ==================================================
+
+The gated clock of the unit is the net ``iq_clk`` of ``gmb_iq_demod``.

@@ -275,6 +275,62 @@ package gmb_pkg;
   localparam int LINE_REGION_BEATS = 42;
 
   // ==========================================================================
+  // IQ demodulation
+  // ==========================================================================
+
+  localparam int IQ_DECIM_WIDTH = 2;
+  localparam int IQ_PHASE_WIDTH = 16;
+  localparam int IQ_BRANCH_TAPS = 8;
+  localparam int IQ_MAX_TAPS = 64;
+  localparam int IQ_COEFF_INDEX_WIDTH = 6;
+  localparam int IQ_COEFF_WIDTH = 18;
+  localparam int IQ_COEFF_FRAC = 16;
+  localparam int IQ_TABLE_PHASE_WIDTH = 10;
+  localparam int IQ_TABLE_ROUND = 32;
+  localparam int IQ_QUARTER = 256;
+  localparam int IQ_TRIG_WIDTH = 18;
+  localparam int IQ_TRIG_AMPLITUDE = 131071;
+  localparam int IQ_MIX_SHIFT = 17;
+  localparam int IQ_PRODUCT_WIDTH = OUT_WIDTH + IQ_COEFF_WIDTH;
+  localparam int IQ_TERM_SHIFT = 8;
+  localparam int IQ_TERM_WIDTH = IQ_PRODUCT_WIDTH - IQ_TERM_SHIFT;
+  localparam int IQ_ACC_WIDTH = 40;
+  localparam int IQ_OUT_SHIFT = 8;
+  localparam int IQ_LEAD = 4;
+  localparam int IQ_TAIL = 4;
+  localparam int IQ_MAX_PUSH = IQ_TAIL + 1;
+  localparam int IQ_QUEUE_DEPTH = 32;
+  localparam int IQ_MAX_LATENCY = 10;
+  localparam int IQ_OPS_WIDTH = 64;
+  localparam int IQ_OPS_STEP_WIDTH = 4;
+  localparam int IQ_SAT_STEP_WIDTH = 4;
+
+  typedef logic signed [IQ_COEFF_WIDTH-1:0] iq_coeff_t;
+  typedef logic signed [IQ_TRIG_WIDTH-1:0] iq_trig_t;
+  typedef logic signed [IQ_ACC_WIDTH-1:0] iq_acc_t;
+  typedef logic [IQ_PHASE_WIDTH-1:0] iq_phase_t;
+  typedef iq_coeff_t [IQ_MAX_TAPS-1:0] iq_table_t;
+
+  // IQ fields of one register bank
+  typedef struct packed {
+    logic                      iq;
+    logic [IQ_DECIM_WIDTH-1:0] decim;
+    iq_phase_t                 phase_inc;
+  } iq_bank_t;
+
+  // Settings a record takes with its first token
+  typedef struct packed {
+    logic                      iq;
+    logic [IQ_DECIM_WIDTH-1:0] decim;
+    iq_phase_t                 phase_inc;
+    logic                      format16;
+    logic                      bank;
+  } iq_settings_t;
+
+  // Header status bit kept beside status_t by the DMA
+  localparam int ST_SATURATED = 8;
+
+  // ==========================================================================
   // Interrupt causes
   // ==========================================================================
 
