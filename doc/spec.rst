@@ -1394,7 +1394,9 @@ raises ``LINE_DROP``, as a line dropped for its length does.
 -------------------------------------
 
 The corrector drives the line stream of the next table into the IQ
-demodulator, which has no stop. Every field is valid with ``valid``.
+demodulator, which has no stop. ``sample``, ``value`` and the settings are
+valid with every token, and the header fields with ``first``. A record
+dropped at the corrector carries sample index 0.
 
 .. table:: Corrector to IQ demodulator (one line sample per transfer)
 
