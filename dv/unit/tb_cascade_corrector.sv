@@ -39,6 +39,7 @@ module tb_cascade_corrector
     output logic        [      2:0]                line_record,
     output logic                                   line_first,
     output logic                                   line_last,
+    output logic        [     14:0]                line_sample,
     output logic        [     23:0]                line_value,
     output logic        [     15:0]                line_direction,
     output logic        [     15:0]                line_angle,
@@ -124,14 +125,18 @@ module tb_cascade_corrector
   logic       unused_format16;
   window_id_t unused_window;
   logic       format_array    [2];
+  iq_bank_t   iq_bank_array   [2];
 
-  assign format_array[0] = 1'b0;
-  assign format_array[1] = 1'b0;
+  assign format_array[0]  = 1'b0;
+  assign format_array[1]  = 1'b0;
+  assign iq_bank_array[0] = '0;
+  assign iq_bank_array[1] = '0;
   logic          [   FRAME_WIDTH-1:0] unused_frame;
   logic          [TX_INDEX_WIDTH-1:0] unused_tx_index;
   logic          [    LINE_WIDTH-1:0] unused_number;
   logic                               unused_overlap;
   sample_index_t                      unused_length;
+  iq_settings_t                       unused_settings;
 
   gmb_corrector u_corrector (
       .i_clk           (clk),
@@ -148,6 +153,8 @@ module tb_cascade_corrector
       .i_status        (status_array),
       .i_tx_per_frame  (tx_per_frame_array),
       .i_format        (format_array),
+      .i_iq_bank       (iq_bank_array),
+      .i_bank_gen      ('0),
       .o_table_req     (table_req),
       .o_table_bank    (table_bank),
       .o_table_addr    (table_addr),
@@ -156,7 +163,9 @@ module tb_cascade_corrector
       .o_line_record   (line_record),
       .o_line_first    (line_first),
       .o_line_last     (line_last),
+      .o_line_sample   (line_sample),
       .o_line_value    (line_value),
+      .o_line_settings (unused_settings),
       .o_line_format16 (unused_format16),
       .o_line_window   (unused_window),
       .o_line_frame    (unused_frame),

@@ -5,50 +5,55 @@
 module tb_corrector_overlap
   import gmb_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     // Chain
-    input  logic                                    chain_valid,
-    output logic                                    chain_stop,
-    input  line_tag_t                               chain_tag,
-    input  sum_t                                    chain_value,
+    input  logic                                     chain_valid,
+    output logic                                     chain_stop,
+    input  line_tag_t                                chain_tag,
+    input  sum_t                                     chain_value,
     // Record deadline
-    input  logic                                    record_valid,
-    input  logic        [ 1:0]                      window_id,
-    input  logic                                    skip,
+    input  logic                                     record_valid,
+    input  logic         [ 1:0]                      window_id,
+    input  logic                                     skip,
     // Window information
-    input  descriptor_t [ 3:0]                      desc,
-    input  logic        [ 3:0]                      overlap,
-    input  logic        [ 3:0][NUM_LINES-1:0][15:0] sines,
-    input  logic        [ 3:0][          7:0]       status,
-    input  logic        [ 1:0][         12:0]       tx_per_frame,
-    input  logic                                    format0,
-    input  logic                                    format1,
+    input  descriptor_t  [ 3:0]                      desc,
+    input  logic         [ 3:0]                      overlap,
+    input  logic         [ 3:0][NUM_LINES-1:0][15:0] sines,
+    input  logic         [ 3:0][          7:0]       status,
+    input  logic         [ 1:0][         12:0]       tx_per_frame,
+    input  logic                                     format0,
+    input  logic                                     format1,
+    input  iq_bank_t                                 iq_bank0,
+    input  iq_bank_t                                 iq_bank1,
+    input  logic         [15:0]                      bank_gen,
     // Table port
-    output logic                                    table_req,
-    output logic                                    table_bank,
-    output logic        [ 8:0]                      table_addr,
-    input  logic        [16:0]                      table_data,
+    output logic                                     table_req,
+    output logic                                     table_bank,
+    output logic         [ 8:0]                      table_addr,
+    input  logic         [16:0]                      table_data,
     // Output
-    output logic                                    line_valid,
-    output logic        [ 2:0]                      line_record,
-    output logic                                    line_first,
-    output logic                                    line_last,
-    output logic        [23:0]                      line_value,
-    output logic                                    line_bank,
-    output logic        [15:0]                      line_frame,
-    output logic        [11:0]                      line_tx_index,
-    output logic        [ 1:0]                      line_number,
-    output logic                                    line_overlap,
-    output logic        [15:0]                      line_direction,
-    output logic        [15:0]                      line_angle,
-    output logic        [14:0]                      line_length,
-    output logic        [ 7:0]                      line_status,
-    output logic                                    window_done,
-    output logic        [ 1:0]                      window_done_id,
+    output logic                                     line_valid,
+    output logic         [ 2:0]                      line_record,
+    output logic                                     line_first,
+    output logic                                     line_last,
+    output logic         [14:0]                      line_sample,
+    output logic         [23:0]                      line_value,
+    output logic                                     line_bank,
+    output iq_settings_t                             line_settings,
+    output logic         [15:0]                      line_frame,
+    output logic         [11:0]                      line_tx_index,
+    output logic         [ 1:0]                      line_number,
+    output logic                                     line_overlap,
+    output logic         [15:0]                      line_direction,
+    output logic         [15:0]                      line_angle,
+    output logic         [14:0]                      line_length,
+    output logic         [ 7:0]                      line_status,
+    output logic                                     window_done,
+    output logic         [ 1:0]                      window_done_id,
     // Line store activity
-    output logic                                    store_enable,
-    output logic                                    store_write
+    output logic                                     store_enable,
+    output logic                                     store_write
 );
 
   descriptor_t                    desc_array        [4];
@@ -56,10 +61,13 @@ module tb_corrector_overlap
   status_t                        status_array      [4];
   logic        [TX_INDEX_WIDTH:0] tx_per_frame_array[2];
   logic                           format_array      [2];
+  iq_bank_t                       iq_bank_array     [2];
   window_id_t                     unused_window;
 
-  assign format_array[0] = format0;
-  assign format_array[1] = format1;
+  assign format_array[0]  = format0;
+  assign format_array[1]  = format1;
+  assign iq_bank_array[0] = iq_bank0;
+  assign iq_bank_array[1] = iq_bank1;
 
   for (genvar w = 0; w < 4; w++) begin : g_window
     assign desc_array[w]   = desc[w];
@@ -91,6 +99,8 @@ module tb_corrector_overlap
       .i_status        (status_array),
       .i_tx_per_frame  (tx_per_frame_array),
       .i_format        (format_array),
+      .i_iq_bank       (iq_bank_array),
+      .i_bank_gen      (bank_gen),
       .o_table_req     (table_req),
       .o_table_bank    (table_bank),
       .o_table_addr    (table_addr),
@@ -99,7 +109,9 @@ module tb_corrector_overlap
       .o_line_record   (line_record),
       .o_line_first    (line_first),
       .o_line_last     (line_last),
+      .o_line_sample   (line_sample),
       .o_line_value    (line_value),
+      .o_line_settings (line_settings),
       .o_line_format16 (line_bank),
       .o_line_window   (unused_window),
       .o_line_frame    (line_frame),

@@ -5,7 +5,8 @@
 module gmb_corrector
   import gmb_pkg::*;
 #(
-    parameter int RECORD_WIDTH = $clog2(LINE_RECORDS)
+    parameter  int RECORD_WIDTH = $clog2(LINE_RECORDS),
+    localparam int GEN_WIDTH    = 16
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -24,6 +25,8 @@ module gmb_corrector
     input  status_t                            i_status        [4],
     input  logic          [  TX_INDEX_WIDTH:0] i_tx_per_frame  [2],
     input  logic                               i_format        [2],
+    input  iq_bank_t                           i_iq_bank       [2],
+    input  logic          [     GEN_WIDTH-1:0] i_bank_gen,
     // Table read port
     output logic                               o_table_req,
     output logic                               o_table_bank,
@@ -34,7 +37,9 @@ module gmb_corrector
     output logic          [  RECORD_WIDTH-1:0] o_line_record,
     output logic                               o_line_first,
     output logic                               o_line_last,
+    output sample_index_t                      o_line_sample,
     output out_t                               o_line_value,
+    output iq_settings_t                       o_line_settings,
     output logic                               o_line_format16,
     output window_id_t                         o_line_window,
     output logic          [   FRAME_WIDTH-1:0] o_line_frame,
@@ -131,7 +136,7 @@ module gmb_corrector
   sample_index_t                      store_length;
   logic          [TX_INDEX_WIDTH-1:0] flush_tx;
   logic          [   FRAME_WIDTH-1:0] flush_frame;
-  logic                               flush_format16;
+  iq_settings_t                       flush_settings;
   sample_index_t                      flush_length;
   sine_t         [               1:0] flush_sine;
   status_t                            flush_status;
@@ -150,6 +155,8 @@ module gmb_corrector
       .i_status        (i_status),
       .i_tx_per_frame  (i_tx_per_frame),
       .i_format        (i_format),
+      .i_iq_bank       (i_iq_bank),
+      .i_bank_gen      (i_bank_gen),
       .i_window_end    (window_end),
       .i_end_id        (end_id),
       .i_flush_busy    (flush_busy),
@@ -164,7 +171,7 @@ module gmb_corrector
       .o_store_length  (store_length),
       .o_flush_tx      (flush_tx),
       .o_flush_frame   (flush_frame),
-      .o_flush_format16(flush_format16),
+      .o_flush_settings(flush_settings),
       .o_flush_length  (flush_length),
       .o_flush_sine    (flush_sine),
       .o_flush_status  (flush_status)
@@ -526,7 +533,8 @@ module gmb_corrector
   record_t                            out_record;
   plan_t                              out_plan;
   window_id_t                         out_window;
-  logic                               out_format16;
+  iq_settings_t                       bank_settings;
+  iq_settings_t                       out_settings;
   logic          [   FRAME_WIDTH-1:0] out_frame;
   logic          [TX_INDEX_WIDTH-1:0] out_tx;
   logic                               out_overlap;
@@ -544,10 +552,18 @@ module gmb_corrector
           store: plan_store[out_window]
       };
 
+  assign bank_settings = '{
+          iq: i_iq_bank[out_desc.bank].iq,
+          decim: i_iq_bank[out_desc.bank].decim,
+          phase_inc: i_iq_bank[out_desc.bank].phase_inc,
+          format16: i_format[out_desc.bank],
+          bank: out_desc.bank
+      };
+
   // Header fields of the line
   always_comb begin
     if (s5_entry_r.flush) begin
-      out_format16 = flush_format16;
+      out_settings = flush_settings;
       out_frame    = flush_frame;
       out_tx       = flush_tx;
       out_overlap  = 1'b1;
@@ -555,7 +571,7 @@ module gmb_corrector
       out_length   = flush_length;
       out_status   = flush_status;
     end else begin
-      out_format16 = i_format[out_desc.bank];
+      out_settings = bank_settings;
       out_frame    = out_desc.frame;
       out_tx       = out_desc.tx_index;
       out_overlap  = out_plan.overlap;
@@ -595,15 +611,16 @@ module gmb_corrector
 
   always_ff @(posedge i_clk) begin
     if (s5_valid_r && s5_entry_r.emit) begin
-      o_line_record <= s5_entry_r.record;
-      o_line_first  <= s5_entry_r.first;
-      o_line_last   <= s5_entry_r.last;
-      o_line_value  <= saturate(result);
+      o_line_record   <= s5_entry_r.record;
+      o_line_first    <= s5_entry_r.first;
+      o_line_last     <= s5_entry_r.last;
+      o_line_sample   <= s5_entry_r.tag.tag.sample;
+      o_line_value    <= saturate(result);
+      o_line_settings <= out_settings;
     end
 
     // Header fields move only at the ends of a line
     if (s5_valid_r && s5_entry_r.emit && (s5_entry_r.first || s5_entry_r.last)) begin
-      o_line_format16  <= out_format16;
       o_line_window    <= out_window;
       o_line_frame     <= out_frame;
       o_line_tx_index  <= out_tx;
@@ -615,6 +632,9 @@ module gmb_corrector
       o_line_status    <= out_status;
     end
   end
+
+  // FORMAT is the settings bit, so the two outputs never differ
+  assign o_line_format16 = o_line_settings.format16;
 
   // A flush entry counts as busy until it has left the last stage
   assign flush_busy = flush_active || (s1_valid_r && s1_entry_r.flush) || (s2_valid_r && s2_entry_r.flush) ||

@@ -5,7 +5,8 @@
 module gmb_corrector_plan
   import gmb_pkg::*;
 #(
-    localparam int NUM_WINDOWS = 2 ** WINDOW_ID_WIDTH
+    localparam int NUM_WINDOWS = 2 ** WINDOW_ID_WIDTH,
+    localparam int GEN_WIDTH   = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,6 +22,8 @@ module gmb_corrector_plan
     input status_t                        i_status      [NUM_WINDOWS],
     input logic        [TX_INDEX_WIDTH:0] i_tx_per_frame[          2],
     input logic                           i_format      [          2],
+    input iq_bank_t                       i_iq_bank     [          2],
+    input logic        [   GEN_WIDTH-1:0] i_bank_gen,
 
     // Window end and flush activity in the pipeline
     input logic       i_window_end,
@@ -41,7 +44,7 @@ module gmb_corrector_plan
     output sample_index_t                      o_store_length,
     output logic          [TX_INDEX_WIDTH-1:0] o_flush_tx,
     output logic          [   FRAME_WIDTH-1:0] o_flush_frame,
-    output logic                               o_flush_format16,
+    output iq_settings_t                       o_flush_settings,
     output sample_index_t                      o_flush_length,
     output sine_t         [               1:0] o_flush_sine,
     output status_t                            o_flush_status
@@ -96,6 +99,8 @@ module gmb_corrector_plan
   logic          [TX_INDEX_WIDTH-1:0] store_tx_r;
   logic          [   FRAME_WIDTH-1:0] store_frame_r;
   logic                               store_format16_r;
+  iq_bank_t                           store_iq_r;
+  logic          [     GEN_WIDTH-1:0] store_gen_r;
   sample_index_t                      store_length_r;
   sine_t         [               1:0] store_sine_r;
   status_t                            store_status_r;
@@ -103,7 +108,7 @@ module gmb_corrector_plan
   // Lines being flushed
   logic          [TX_INDEX_WIDTH-1:0] flush_tx_r;
   logic          [   FRAME_WIDTH-1:0] flush_frame_r;
-  logic                               flush_format16_r;
+  iq_settings_t                       flush_settings_r;
   sample_index_t                      flush_length_r;
   sine_t         [               1:0] flush_sine_r;
   status_t                            flush_status_r;
@@ -116,7 +121,9 @@ module gmb_corrector_plan
   logic                               apply_partner;
   logic                               apply_flush;
   logic                               apply_drop;
+  logic                               apply_stale;
   logic                               apply_store;
+  iq_settings_t                       kept_settings;
 
   assign apply_desc = i_desc[apply_id];
   assign apply_record = i_record[apply_id];
@@ -126,9 +133,19 @@ module gmb_corrector_plan
   assign apply_partner = apply_overlap && store_valid_r && apply_follows &&
       (store_frame_r == apply_desc.frame) && (store_sine_r == apply_record.sine[1:0]);
   assign apply_flush = store_valid_r && !apply_partner;
-  assign apply_drop = (store_length_r != apply_desc.length);
+  assign apply_stale = store_iq_r.iq && (store_gen_r != i_bank_gen);
+  assign apply_drop = (store_length_r != apply_desc.length) || apply_stale;
   assign apply_store = apply_overlap && !apply_last;
   assign event_pop = !event_empty && !window_open_r && !i_flush_busy;
+
+  // A flushed line reads the coefficients of the flushing window's bank
+  assign kept_settings = '{
+          iq: store_iq_r.iq,
+          decim: store_iq_r.decim,
+          phase_inc: store_iq_r.phase_inc,
+          format16: store_format16_r,
+          bank: apply_desc.bank
+      };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -168,7 +185,7 @@ module gmb_corrector_plan
     if (event_pop && apply_flush) begin
       flush_tx_r       <= store_tx_r;
       flush_frame_r    <= store_frame_r;
-      flush_format16_r <= store_format16_r;
+      flush_settings_r <= kept_settings;
       flush_length_r   <= store_length_r;
       flush_sine_r     <= store_sine_r;
       flush_status_r   <= store_status_r | NO_PARTNER | (apply_drop ? DROPPED : '0);
@@ -177,9 +194,11 @@ module gmb_corrector_plan
     if (event_pop && apply_store) begin
       store_tx_r       <= apply_desc.tx_index;
       store_frame_r    <= apply_desc.frame;
-      // FORMAT is kept with the stored lines, because their bank can be
-      // rewritten once their window has left.
+      // FORMAT and the IQ settings are kept with the stored lines, because
+      // their bank can be rewritten once their window has left.
       store_format16_r <= i_format[apply_desc.bank];
+      store_iq_r       <= i_iq_bank[apply_desc.bank];
+      store_gen_r      <= i_bank_gen;
       store_length_r   <= apply_desc.length;
       store_sine_r     <= apply_record.sine[3:2];
     end
@@ -204,7 +223,7 @@ module gmb_corrector_plan
   assign o_store_length   = store_length_r;
   assign o_flush_tx       = flush_tx_r;
   assign o_flush_frame    = flush_frame_r;
-  assign o_flush_format16 = flush_format16_r;
+  assign o_flush_settings = flush_settings_r;
   assign o_flush_length   = flush_length_r;
   assign o_flush_sine     = flush_sine_r;
   assign o_flush_status   = flush_status_r;
