@@ -221,6 +221,7 @@ async def collect(dut, outputs, counters):
                     int(dut.line_first.value),
                     int(dut.line_last.value),
                     value - (1 << 24) if value >> 23 else value,
+                    int(dut.line_sample.value),
                     int(dut.line_direction.value),
                     int(dut.line_angle.value),
                     int(dut.line_status.value),
@@ -333,6 +334,7 @@ def expected_lines(windows, tables, angles):
                         int(sample == 0),
                         int(sample == length - 1),
                         corrected(value, table, line, sample),
+                        sample,
                         4 * window["tx"] + line,
                         angles[line] & 0xFFFF,
                         window["status"],
@@ -350,8 +352,8 @@ async def check_lines(dut, outputs, counters, expected, windows):
     for index, (got, want) in enumerate(zip(outputs, expected)):
         # Header fields are only defined at the ends of a line
         if not (want[1] or want[2]):
-            got = got[:4]
-            want = want[:4]
+            got = got[:5]
+            want = want[:5]
         assert got == want, f"output {index}: got {got}, want {want}"
     assert counters["done"] == [window["id"] for window in windows]
 
@@ -524,15 +526,19 @@ async def overlap_flush_pace(dut):
         return sum(window["partials"][node][sample][line] for node in range(NODES) if sample >= wakes[node])
 
     expected = {record_id: [] for record_id in range(LINES + 2)}
+    samples = {record_id: [] for record_id in range(LINES + 2)}
     for window in windows[:2]:
         for line in range(2):
             expected[line] += [saturate(line_sum(window, line, n), 24) for n in range(window["length"])]
+            samples[line] += list(range(window["length"]))
         for line in range(2, LINES):
             expected[LINES + line - 2] += [saturate(line_sum(window, line, n), 24) for n in range(window["length"])]
+            samples[LINES + line - 2] += list(range(window["length"]))
     last = windows[3]
     for line in range(LINES):
         expected[line] += [corrected(line_sum(last, line, n), tables[last["bank"]], line, n)
                            for n in range(last["length"])]
+        samples[line] += list(range(last["length"]))
 
     total = sum(len(values) for values in expected.values())
     while len(outputs) < total:
@@ -543,6 +549,8 @@ async def overlap_flush_pace(dut):
         got = [output[3] for output in outputs if output[0] == record_id]
         first = next((i for i, (a, b) in enumerate(zip(got, values)) if a != b), min(len(got), len(values)))
         assert got == values, f"record {record_id}: {len(got)} values, {len(values)} expected, first difference at {first}"
+        indices = [output[4] for output in outputs if output[0] == record_id]
+        assert indices == samples[record_id], f"record {record_id}: sample indices differ"
     assert counters["done"] == [0, 1, 3], f"windows done {counters['done']}"
 
     # The corrector keeps up at the head's pace, flushes included, and with

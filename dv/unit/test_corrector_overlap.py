@@ -57,6 +57,7 @@ class Bank:
     tx_per_frame: int
     gain: list
     depth_weight: list
+    iq: tuple = (0, 0, 0)
 
 
 @dataclass
@@ -72,6 +73,8 @@ class WindowCase:
     racing: bool = False
     paced: bool = False
     length: int = 0
+    generation: int = 0
+    iq: tuple = None
     values: list = field(default=None, repr=False)
 
 
@@ -88,14 +91,22 @@ class Record:
     length: int
     status: int
     values: list = field(repr=False)
+    settings: tuple = None
+
+
+def window_iq(case, banks):
+    """IQ_ENABLE, DECIMATION and IQ_PHASE_INC of the window's bank at its plan."""
+    return case.iq if case.iq is not None else banks[case.bank].iq
 
 
 def model(windows, banks):
     """Line records and store accesses per window, in ring order.
 
     Written from the overlap rules of the design specification: partner rule,
-    combined lines, lines without partner, the last transmit, orphan flush and
-    the length-mismatch drop.
+    combined lines, lines without partner, the last transmit, orphan flush,
+    the length-mismatch drop, and the settings and generation drop of stored
+    lines. FORMAT of bank b is b. Settings are (iq, decim, phase_inc,
+    format16, bank).
     """
     store = None
     records = []
@@ -117,7 +128,8 @@ def model(windows, banks):
 
         # Stored lines without their partner, ahead of the window's own lines
         if store is not None and not partner:
-            drop = store["length"] != length
+            stale = store["iq"][0] and store["generation"] != case.generation
+            drop = store["length"] != length or stale
             for k in range(2):
                 records.append(Record(
                     record=LINES + k,
@@ -131,6 +143,7 @@ def model(windows, banks):
                     length=store["length"],
                     status=store["status"] | NO_PARTNER | (DROPPED if drop else 0),
                     values=[0] if drop else store["values"][k],
+                    settings=store["iq"] + (store["bank"], case.bank),
                 ))
             if not drop:
                 reads += store["length"] // 4
@@ -150,6 +163,7 @@ def model(windows, banks):
                     length=length,
                     status=status,
                     values=values,
+                    settings=window_iq(case, banks) + (case.bank, case.bank),
                 )
 
             if not overlap:
@@ -189,6 +203,8 @@ def model(windows, banks):
                         "sines": tuple(case.sines[2:]),
                         "status": case.status & CARRIED,
                         "values": own[2:],
+                        "iq": tuple(window_iq(case, banks)),
+                        "generation": case.generation,
                     }
                     writes += length // 4
         store = new_store
@@ -199,6 +215,16 @@ def model(windows, banks):
 # ============================================================================
 # Drivers and monitors
 # ============================================================================
+
+
+def settings_fields(value):
+    """iq_settings_t as (iq, decim, phase_inc, format16, bank)."""
+    return (value >> 20, (value >> 18) & 0x3, (value >> 2) & 0xFFFF, (value >> 1) & 1, value & 1)
+
+
+def iq_bank_value(iq):
+    enable, decim, phase_inc = iq
+    return (enable << 18) | (decim << 16) | phase_inc
 
 
 def tag_value(window, sample, last, line):
@@ -262,13 +288,20 @@ class Collector:
             record = int(dut.line_record.value)
             value = int(dut.line_value.value)
             value = value - (1 << 24) if value >> 23 else value
+            sample = int(dut.line_sample.value)
+            settings = settings_fields(int(dut.line_settings.value))
             if int(dut.line_first.value):
                 assert record not in self.open, f"record {record} opened twice"
-                entry = {"record": record, "header": self.header(), "values": [], "cycle": self.cycles}
+                entry = {"record": record, "header": self.header(), "values": [], "cycle": self.cycles,
+                         "settings": settings, "samples": []}
                 self.open[record] = entry
                 self.records.append(entry)
             assert record in self.open, f"sample for record {record}, which is not open"
             entry = self.open[record]
+            assert settings == entry["settings"], \
+                f"record {record} sample {sample}: settings {settings}, at the first sample {entry['settings']}"
+            assert settings[3] == int(dut.line_bank.value), f"record {record} sample {sample}: FORMAT differs"
+            entry["samples"].append(sample)
             entry["values"].append(value)
             if int(dut.line_last.value):
                 entry["last_header"] = self.header()
@@ -342,11 +375,11 @@ async def drive_paced(dut, case, length):
 
 def make_banks(rng):
     banks = []
-    for length, tx_per_frame in ((256, 4), (264, 3)):
+    for (length, tx_per_frame), iq in zip(((256, 4), (264, 3)), ((0, 2, 0x8421), (1, 1, 0x1F0B))):
         gain = [rng.choice((16384, 65535, rng.randrange(1 << 16))) for _ in range(LINES * POINTS)]
         weight = [rng.choice((0, 32768, rng.randrange(32769))) for _ in range(POINTS)]
         weight[3] = 100_000
-        banks.append(Bank(length=length, tx_per_frame=tx_per_frame, gain=gain, depth_weight=weight))
+        banks.append(Bank(length=length, tx_per_frame=tx_per_frame, gain=gain, depth_weight=weight, iq=iq))
     return banks
 
 
@@ -404,6 +437,9 @@ class Harness:
         self.overlaps[case.window_id] = int(case.overlap)
         self.sine_words[case.window_id] = sum(s << (16 * line) for line, s in enumerate(case.sines))
         self.statuses[case.window_id] = case.status
+        if case.iq is not None:
+            getattr(dut, f"iq_bank{case.bank}").value = iq_bank_value(case.iq)
+        dut.bank_gen.value = case.generation
         dut.desc.value = sum(d << (47 * w) for w, d in enumerate(self.descriptors))
         dut.overlap.value = sum(o << w for w, o in enumerate(self.overlaps))
         dut.sines.value = sum(s << (64 * w) for w, s in enumerate(self.sine_words))
@@ -433,12 +469,14 @@ class Harness:
 async def start(dut, rng):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in ("chain_valid", "chain_tag", "chain_value", "record_valid", "window_id", "skip", "desc", "overlap",
-                 "sines", "status", "table_data"):
+                 "sines", "status", "table_data", "iq_bank0", "iq_bank1", "bank_gen"):
         getattr(dut, name).value = 0
     # FORMAT of bank b is b, so the format output of a line names its bank
     dut.format0.value = 0
     dut.format1.value = 1
     banks = make_banks(rng)
+    dut.iq_bank0.value = iq_bank_value(banks[0].iq)
+    dut.iq_bank1.value = iq_bank_value(banks[1].iq)
     dut.tx_per_frame.value = banks[0].tx_per_frame | (banks[1].tx_per_frame << 13)
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 3)
@@ -458,6 +496,8 @@ def check_records(records, expected):
         assert got["header"] == header, f"{where}: header {got['header']}, want {header}"
         assert got["last_header"] == header, f"{where}: last header {got['last_header']}, want {header}"
         assert got["status"] == want.status, f"{where}: status {got['status']:#x}, want {want.status:#x}"
+        assert got["settings"] == want.settings, f"{where}: settings {got['settings']}, want {want.settings}"
+        assert got["samples"] == list(range(len(want.values))), f"{where}: sample indices {got['samples'][:8]}"
         assert len(got["values"]) == len(want.values), f"{where}: {len(got['values'])} samples"
         for n, (a, b) in enumerate(zip(got["values"], want.values)):
             assert a == b, f"{where}: sample {n} is {a}, want {b}"
@@ -756,6 +796,59 @@ async def bank_swap_flush(dut):
 
 
 @cocotb.test()
+async def iq_generation_flush(dut):
+    """Settings and generation of stored lines. Transmit 5 of frame 7 stores
+    RF lines in generation 0, bank 0 is rewritten to IQ once it has left, and
+    the window of generation 1 flushes them with the kept settings. Its own
+    IQ lines are flushed in the same generation by a window with other sines,
+    whose IQ lines are then dropped by a window of generation 2 with the same
+    length. That window's lines are dropped by a window of generation 3 and
+    another length."""
+    rng = random.Random(simulation.seed() + 7)
+    banks, collector, harness = await start(dut, rng)
+
+    def sines(first):
+        return tuple((1000 * (first + k) - 9000) & 0xFFFF for k in range(LINES))
+
+    rewritten = (1, 3, 0x7777)
+    cases = [
+        WindowCase(0, 0, 7, 5, True, sines(10), status=WINDOW_FAULT),
+        WindowCase(1, 1, 8, 0, True, sines(30), length=256, generation=1),
+        WindowCase(2, 1, 8, 1, True, sines(40), length=256, generation=1, status=MISSING_SAMPLE),
+        WindowCase(3, 0, 9, 0, True, sines(50), generation=2, iq=rewritten),
+        WindowCase(0, 1, 10, 0, False, sines(60), generation=3),
+    ]
+    fill_values(rng, cases, banks)
+    assert banks[0].iq[0] == 0 and banks[1].iq[0] == 1
+    expected, expected_accesses = model(cases, banks)
+
+    for index, case in enumerate(cases):
+        while len(collector.complete()) < len(model(cases[:index], banks)[0]):
+            await FallingEdge(dut.clk)
+        await ClockCycles(dut.clk, 20)
+        if index == 1:
+            dut.iq_bank0.value = iq_bank_value(rewritten)
+        await harness.window(case, collector)
+    while len(collector.complete()) < len(expected):
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 50)
+    check_records(collector.complete(), expected)
+    assert len(collector.records) == len(collector.complete()), "a record was left open"
+    assert collector.accesses == expected_accesses, \
+        f"store accesses {collector.accesses}, want {expected_accesses}"
+
+    # Flushes in ring order: RF across a generation, IQ within one, IQ
+    # across one, IQ across one with another length
+    flushed = [record for record in expected if record.record >= LINES]
+    assert [(r.frame, r.tx, bool(r.status & DROPPED), r.length) for r in flushed[::2]] == [
+        (7, 5, False, 256), (8, 0, False, 256), (8, 1, True, 256), (9, 0, True, 256)]
+    assert flushed[0].settings == (0, 2, 0x8421, 0, 1)
+    assert flushed[2].settings == (1, 1, 0x1F0B, 1, 1)
+    assert flushed[6].settings == rewritten + (0, 1)
+    assert all(len(r.values) == 1 for r in flushed[4:])
+
+
+@cocotb.test()
 async def dma_overlap_records(dut):
     """The DMA takes a one-sample DROPPED record as a drop with no data."""
     rng = random.Random(simulation.seed() + 1)
@@ -828,7 +921,7 @@ def runner():
 
 @pytest.mark.parametrize("testcase", ["overlap_sequence", "orphan_format", "reset_mid_flush",
                                       "paced_flush_unowned", "last_transmit_breaks_pair",
-                                      "bank_swap_flush"])
+                                      "bank_swap_flush", "iq_generation_flush"])
 def test_corrector_overlap(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_corrector_overlap", testcase=testcase)
 
