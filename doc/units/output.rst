@@ -232,11 +232,28 @@ the window's own tokens:
   pace, so the wait lasts at most one word.
 
 With tokens at the rate of the cascade, which start 34 periods after the
-record deadline, neither wait occurs. When the stored length differs from
-the window's length, the flush reads nothing and emits one sample (value 0)
-per stored line, flagged first and last, with ``DROPPED`` added, at the start
-of the flush and so before any token of the window. The DMA takes such a
-sample as a record without data and with the stored length (section 4.1).
+record deadline, neither wait occurs.
+
+A plan that stores lines 2 and 3 also keeps, beside the fields of section
+3.3, ``IQ_ENABLE``, ``DECIMATION`` and ``IQ_PHASE_INC`` of the window's bank
+and ``i_bank_gen``, which at the plan is the window's generation. Flushed
+samples carry these settings with the kept ``FORMAT`` and the bank of the
+flushing window, whose ``IQ_COEFF`` table a flushed IQ line reads. A bank
+rewritten after its window has left therefore changes no stored line.
+
+The stored lines are dropped instead of flushed when either of two rules
+holds at the plan of the flushing window:
+
+* the stored length differs from the window's length;
+* the kept ``IQ_ENABLE`` is set and the kept generation differs from
+  ``i_bank_gen``, because the coefficients of the stored window's bank may
+  have been rewritten.
+
+A stored RF line is flushed whatever the generation. A drop reads nothing
+and emits one sample (value 0, index 0) per stored line, flagged first and
+last, with ``DROPPED`` added, at the start of the flush and so before any
+token of the window. The DMA takes such a sample as a record without data
+and with the stored length (section 4.1).
 
 A flush runs ``W`` periods from the record deadline and is therefore over
 before the window's timeline ends. A window can carry six records: four of
@@ -246,9 +263,9 @@ The corrector takes the window control signals in the next table.
 
 .. table:: Window control ports of the corrector
 
-   ===================== === ================ ====================================================
+   ===================== === ================ ==============================================================
    Port                  Dir Width            Description
-   ===================== === ================ ====================================================
+   ===================== === ================ ==============================================================
    ``i_record_valid``    in  1                record deadline of the newest window
    ``i_window_id``       in  2                its window identifier
    ``i_skip``            in  1                the window forms no lines
@@ -257,7 +274,9 @@ The corrector takes the window control signals in the next table.
    ``i_status[w]``       in  8                status of window ``w``, read at a line's last sample
    ``i_format[b]``       in  1                ``FORMAT`` of bank ``b``
    ``i_tx_per_frame[b]`` in  13               ``TX_PER_FRAME`` of bank ``b``
-   ===================== === ================ ====================================================
+   ``i_iq_bank[b]``      in  ``iq_bank_t``    ``IQ_ENABLE``, ``DECIMATION`` and ``IQ_PHASE_INC`` of bank ``b``
+   ``i_bank_gen``        in  16               ``BANK_GEN``, the count of bank swaps
+   ===================== === ================ ==============================================================
 
 3.5 Readings of the specification
 ---------------------------------
@@ -275,7 +294,9 @@ the next table.
    transmit after the frame's last, no frame start          no partner, the frame's last stored nothing
    order of ring slots                                      orphans before the window's own lines, line 2 before line 3
    frame, length and ``FORMAT`` of an orphan record         those of the stored window, ``FORMAT`` taken when the window's plan stores its lines
-   orphan dropped on a length mismatch                      counts in ``CNT_LINE_DROP`` and raises ``LINE_DROP``
+   generation of a window                                   ``i_bank_gen`` at the window's plan
+   sample index of a dropped orphan                         0
+   orphan dropped on a length or generation mismatch        counts in ``CNT_LINE_DROP`` and raises ``LINE_DROP``
    ``DEPTH_WEIGHT`` above 32,768                            enters the formula as stored (17 bits)
    skipped window                                           flushes the store, has no done pulse
    ======================================================== ==============================================================================
@@ -289,11 +310,15 @@ window are reported before its last token reaches the corrector.
 ------------------------
 
 The corrector delivers at most one sample per cycle and the DMA never
-stops it. Header fields are valid with the first and the last sample of a
-line. The status of a line's last sample holds its window's status at that
-time. Because line 0 of the last sample leaves before a tag mismatch on line
-3 of that sample can be reported, a record of one of the window's own lines
-(records 0 to 3) takes the window status again, through
+stops it. The sample index and the settings are valid with every sample,
+and the other header fields with the first and the last sample of a line.
+The settings of a window's own lines are read from the window's bank as
+each sample leaves, which the bank lock keeps stable, and those of flushed
+lines are the copy kept with the store (section 3.4). The status of a
+line's last sample holds its window's status at that time. Because line 0
+of the last sample leaves before a tag mismatch on line 3 of that sample
+can be reported, a record of one of the window's own lines (records 0 to 3)
+takes the window status again, through
 ``i_window_status`` and ``line_window``, in the cycle after the window
 control sets ``i_window_final`` for its window, and its header is not issued
 before that. The context copies the status once, when it sees the flag
@@ -305,15 +330,17 @@ that the corrector stored with them and do not wait.
 
 .. table:: Corrector to DMA
 
-   ====================== ======= ==================================================
+   ====================== ======= ================================================================
    Signal                 Width   Meaning
-   ====================== ======= ==================================================
+   ====================== ======= ================================================================
    ``line_valid``         1       one sample
    ``line_record``        3       line 0 to 3, or 4 and 5 for stored lines 2 and 3
    ``line_first``         1       sample 0 of the line
    ``line_last``          1       sample ``W - 1`` of the line
+   ``line_sample``        15      sample index ``n``, or ``m`` of a flushed line
    ``line_value``         24      ``out_l(n)``
-   ``line_format16``      1       ``FORMAT`` of the line's window, 1 for 16-bit samples
+   ``line_settings``      21      settings ``iq``, ``decim``, ``phase_inc``, ``format16``, ``bank``
+   ``line_format16``      1       ``format16`` of ``line_settings``, 1 for 16-bit samples
    ``line_window``        2       window of the line, for records 0 to 3
    ``line_frame``         16      frame number
    ``line_tx_index``      12      transmit index
@@ -323,7 +350,7 @@ that the corrector stored with them and do not wait.
    ``line_angle``         16      sine of the line
    ``line_length``        15      ``W``
    ``line_status``        8       status of the line, valid with the last sample
-   ====================== ======= ==================================================
+   ====================== ======= ================================================================
 
 ``o_window_done`` pulses with ``o_window_done_id`` when the line 3 token of
 the window's last sample leaves the corrector. A skipped window has no done
