@@ -214,6 +214,9 @@ module gmb_top
   sine_t                              line_angle;
   sample_index_t                      line_length;
   status_t                            line_status;
+  iq_bank_t                           corrector_iq_bank    [2];
+  sample_index_t                      unused_line_sample;
+  iq_settings_t                       unused_line_settings;
   logic                               window_done;
   window_id_t                         window_done_id;
   logic                               record_done;
@@ -600,6 +603,10 @@ module gmb_top
   // Corrector and output DMA
   // ==========================================================================
 
+  // The IQ settings read as RF until the demodulator is wired
+  assign corrector_iq_bank[0] = '0;
+  assign corrector_iq_bank[1] = '0;
+
   gmb_corrector u_corrector (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -615,6 +622,8 @@ module gmb_top
       .i_status        (window_status),
       .i_tx_per_frame  (bank_tx_per_frame),
       .i_format        (bank_format),
+      .i_iq_bank       (corrector_iq_bank),
+      .i_bank_gen      (bank_gen),
       .o_table_req     (table_req),
       .o_table_bank    (table_bank),
       .o_table_addr    (table_addr),
@@ -623,7 +632,9 @@ module gmb_top
       .o_line_record   (line_record),
       .o_line_first    (line_first),
       .o_line_last     (line_last),
+      .o_line_sample   (unused_line_sample),
       .o_line_value    (line_value),
+      .o_line_settings (unused_line_settings),
       .o_line_format16 (line_format16),
       .o_line_window   (line_window),
       .o_line_frame    (line_frame),
