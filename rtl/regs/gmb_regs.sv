@@ -39,16 +39,18 @@ module gmb_regs
     output logic        o_irq,
 
     // Control and banks
-    output logic                          o_enable,
-    output logic                          o_commit_pending,
-    output logic                          o_active_bank,
-    output logic [         GEN_WIDTH-1:0] o_bank_gen,
-    output logic [SAMPLE_INDEX_WIDTH-1:0] o_window_len    [2],
-    output logic [         TPF_WIDTH-1:0] o_tx_per_frame  [2],
-    output logic [    AXI_ADDR_WIDTH-1:0] o_frame_table   [2],
-    output logic [       PITCH_WIDTH-1:0] o_pitch         [2],
-    output logic                          o_format        [2],
-    output logic [      NUM_CHANNELS-1:0] o_dead          [2],
+    output logic                               o_enable,
+    output logic                               o_commit_pending,
+    output logic                               o_active_bank,
+    output logic      [         GEN_WIDTH-1:0] o_bank_gen,
+    output logic      [SAMPLE_INDEX_WIDTH-1:0] o_window_len    [2],
+    output logic      [         TPF_WIDTH-1:0] o_tx_per_frame  [2],
+    output logic      [    AXI_ADDR_WIDTH-1:0] o_frame_table   [2],
+    output logic      [       PITCH_WIDTH-1:0] o_pitch         [2],
+    output logic                               o_format        [2],
+    output logic      [      NUM_CHANNELS-1:0] o_dead          [2],
+    output iq_bank_t                           o_iq_bank       [2],
+    output iq_table_t                          o_iq_coeff      [2],
 
     // Channel configuration of the active bank
     output logic        [ REMAP_WIDTH-1:0] o_remap [NUM_CHANNELS],
@@ -89,6 +91,10 @@ module gmb_regs
     input logic [ NUM_SLICES-1:0] i_tag_error_event,
     input logic [ISSUE_WIDTH-1:0] i_issue_increment,
 
+    // IQ demodulator
+    input logic [IQ_OPS_STEP_WIDTH-1:0] i_iq_ops_increment,
+    input logic [IQ_SAT_STEP_WIDTH-1:0] i_iq_sat_increment,
+
     // Output DMA
     input logic        i_record_done,
     input logic        i_line_drop_event,
@@ -99,10 +105,11 @@ module gmb_regs
 
   localparam int GAIN_ENTRIES = NUM_LINES * TABLE_POINTS;
 
-  // Counters in register order, then the stream counters
+  // Counters in register order, then the stream counters and CNT_IQ_SAT
   localparam int C_MISSING = NUM_GLOBAL_COUNTERS;
   localparam int C_EXTRA = C_MISSING + NUM_STREAMS;
-  localparam int NUM_COUNTERS = C_EXTRA + NUM_STREAMS;
+  localparam int C_IQ_SAT = C_EXTRA + NUM_STREAMS;
+  localparam int NUM_COUNTERS = C_IQ_SAT + 1;
 
   // ==========================================================================
   // Address decode
@@ -123,7 +130,9 @@ module gmb_regs
         result.kind = K_GLOBAL;
       end else if (addr >= A_CNT_EXTRA && addr < A_CNT_EXTRA + 16'(4 * NUM_STREAMS)) begin
         result.kind = K_GLOBAL;
-      end else if (addr >= A_WINDOW_LEN && addr <= A_FORMAT) begin
+      end else if (addr >= A_CNT_IQ_SAT && addr <= A_IQ_OPS_HI) begin
+        result.kind = K_GLOBAL;
+      end else if (addr >= A_WINDOW_LEN && addr <= A_IQ_PHASE_INC) begin
         result.kind = K_BANK;
       end else if (addr >= A_CHANNEL && addr < A_CHANNEL + 16'(4 * NUM_CHANNELS)) begin
         result.kind  = K_CHANNEL;
@@ -134,6 +143,9 @@ module gmb_regs
       end else if (addr >= A_DEPTH_WEIGHT && addr < A_DEPTH_WEIGHT + 16'(4 * TABLE_POINTS)) begin
         result.kind  = K_TABLE;
         result.index = TABLE_ADDR'(word - A_DEPTH_WEIGHT[15:2] + 14'(GAIN_ENTRIES));
+      end else if (addr >= A_IQ_COEFF && addr < A_IQ_COEFF + 16'(4 * IQ_MAX_TAPS)) begin
+        result.kind  = K_COEFF;
+        result.index = TABLE_ADDR'(addr[7:2]);
       end
     end
     return result;
@@ -158,6 +170,7 @@ module gmb_regs
   logic                  locked;
   logic [          31:0] bank_read_value;
   logic [          31:0] channel_read_value;
+  logic [          31:0] coeff_read_value;
 
   assign shadow = !active_r;
   assign locked = commit_r || i_bank_busy[shadow];
@@ -289,7 +302,7 @@ module gmb_regs
   // A read waits for a channel word still being written and for a write
   // accepted before it that the tables still hold back, so that it returns
   // every earlier write. A write accepted with it is not waited for.
-  assign read_hold = channel_write_pending || (read_behind_write_r && write_ready);
+  assign read_hold   = channel_write_pending || (read_behind_write_r && write_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -361,6 +374,8 @@ module gmb_regs
 
   logic [15:0] issued_latch;
   logic [31:0] issued_lo;
+  logic [31:0] iq_ops_latch;
+  logic [31:0] iq_ops_lo;
   logic [ 6:0] status;
 
   assign status = {
@@ -370,48 +385,51 @@ module gmb_regs
   gmb_regs_read #(
       .NUM_STREAMS(NUM_STREAMS)
   ) u_read (
-      .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
-      .i_axil_arvalid         (i_axil_arvalid),
-      .o_axil_arready         (o_axil_arready),
-      .i_axil_araddr          (i_axil_araddr),
-      .o_axil_rvalid          (o_axil_rvalid),
-      .i_axil_rready          (i_axil_rready),
-      .o_axil_rdata           (o_axil_rdata),
-      .o_axil_rresp           (o_axil_rresp),
-      .o_read_accept          (ar_fire),
-      .o_read_addr            (read_addr),
-      .i_read_hold            (read_hold),
-      .o_read_go              (read_go),
-      .i_read_kind            (read_decode.kind),
-      .i_table_read_busy      (table_read_busy),
-      .i_table_read_valid     (table_read_valid),
-      .i_table_read_data      (table_read_data),
-      .i_enable               (enable_r),
-      .i_commit               (commit_r),
-      .i_status               (status),
-      .i_bank_gen             (bank_gen_r),
-      .i_last_tx              (i_last_tx),
-      .i_frame                (i_frame),
-      .i_irq_status           (irq_status),
-      .i_irq_enable           (irq_enable_r),
-      .i_mod_count            (mod_count_r),
-      .i_mod_holdoff          (mod_holdoff_r),
-      .i_ring_base_lo         (ring_base_lo),
-      .i_ring_base_hi         (ring_base_hi),
-      .i_ring_slots           (o_ring_slots),
-      .i_ring_slot_shift      (o_ring_slot_shift),
-      .i_ring_clear           (o_ring_clear),
-      .i_ring_producer        (i_ring_producer),
-      .i_ring_consumer        (o_ring_consumer),
-      .i_ring_err_slot        (ring_err_slot),
-      .i_ring_err_valid       (ring_err_valid),
-      .i_sticky               (sticky),
-      .i_issued_lo            (issued_lo),
-      .i_issued_latch         (issued_latch),
-      .i_counter              (counter),
-      .i_bank_value           (bank_read_value),
-      .i_channel_value        (channel_read_value)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_axil_arvalid    (i_axil_arvalid),
+      .o_axil_arready    (o_axil_arready),
+      .i_axil_araddr     (i_axil_araddr),
+      .o_axil_rvalid     (o_axil_rvalid),
+      .i_axil_rready     (i_axil_rready),
+      .o_axil_rdata      (o_axil_rdata),
+      .o_axil_rresp      (o_axil_rresp),
+      .o_read_accept     (ar_fire),
+      .o_read_addr       (read_addr),
+      .i_read_hold       (read_hold),
+      .o_read_go         (read_go),
+      .i_read_kind       (read_decode.kind),
+      .i_table_read_busy (table_read_busy),
+      .i_table_read_valid(table_read_valid),
+      .i_table_read_data (table_read_data),
+      .i_enable          (enable_r),
+      .i_commit          (commit_r),
+      .i_status          (status),
+      .i_bank_gen        (bank_gen_r),
+      .i_last_tx         (i_last_tx),
+      .i_frame           (i_frame),
+      .i_irq_status      (irq_status),
+      .i_irq_enable      (irq_enable_r),
+      .i_mod_count       (mod_count_r),
+      .i_mod_holdoff     (mod_holdoff_r),
+      .i_ring_base_lo    (ring_base_lo),
+      .i_ring_base_hi    (ring_base_hi),
+      .i_ring_slots      (o_ring_slots),
+      .i_ring_slot_shift (o_ring_slot_shift),
+      .i_ring_clear      (o_ring_clear),
+      .i_ring_producer   (i_ring_producer),
+      .i_ring_consumer   (o_ring_consumer),
+      .i_ring_err_slot   (ring_err_slot),
+      .i_ring_err_valid  (ring_err_valid),
+      .i_sticky          (sticky),
+      .i_issued_lo       (issued_lo),
+      .i_issued_latch    (issued_latch),
+      .i_iq_ops_lo       (iq_ops_lo),
+      .i_iq_ops_latch    (iq_ops_latch),
+      .i_counter         (counter),
+      .i_bank_value      (bank_read_value),
+      .i_channel_value   (channel_read_value),
+      .i_coeff_value     (coeff_read_value)
   );
 
   // ==========================================================================
@@ -444,6 +462,13 @@ module gmb_regs
   // Banked configuration
   // ==========================================================================
 
+  // A coefficient write never waits for the tables, so it takes effect when
+  // it is ready. The write enables of the 128 entries are decoded without
+  // the table arbitration to keep it off their path.
+  logic coeff_write;
+
+  assign coeff_write = write_ready && !locked && write_decode.kind == K_COEFF;
+
   gmb_regs_banks #(
       .NUM_STREAMS(NUM_STREAMS)
   ) u_banks (
@@ -455,19 +480,25 @@ module gmb_regs
       .i_bank_index        (write_addr[4:2]),
       .i_channel_write     (write_effect && write_decode.kind == K_CHANNEL),
       .i_channel_index     (write_decode.index[$clog2(NUM_CHANNELS)-1:0]),
+      .i_coeff_write       (coeff_write),
+      .i_coeff_index       (write_addr[7:2]),
       .i_write_data        (write_data),
       .i_write_strb        (write_strb),
       .o_channel_pending   (channel_write_pending),
       .i_read_bank_index   (read_addr[4:2]),
       .i_read_channel_index(read_decode.index[$clog2(NUM_CHANNELS)-1:0]),
+      .i_read_coeff_index  (read_addr[7:2]),
       .o_read_bank_value   (bank_read_value),
       .o_read_channel_value(channel_read_value),
+      .o_read_coeff_value  (coeff_read_value),
       .o_window_len        (o_window_len),
       .o_tx_per_frame      (o_tx_per_frame),
       .o_frame_table       (o_frame_table),
       .o_pitch             (o_pitch),
       .o_format            (o_format),
       .o_dead              (o_dead),
+      .o_iq_bank           (o_iq_bank),
+      .o_iq_coeff          (o_iq_coeff),
       .o_remap             (o_remap),
       .o_offset            (o_offset)
   );
@@ -480,6 +511,7 @@ module gmb_regs
   logic [             1:0] sticky_clear;
   logic [NUM_COUNTERS-1:0] counter_clear;
   logic                    issued_clear;
+  logic                    iq_ops_clear;
 
   // Every clearing address is a global register outside the ring, which is
   // always writable and never waits for the tables, so its write takes
@@ -488,6 +520,7 @@ module gmb_regs
   assign irq_clear = (write_ready && write_addr == A_IRQ_STATUS) ? write_bits[NUM_CAUSES-1:0] : '0;
   assign sticky_clear = (write_ready && write_addr == A_STICKY_ERR) ? write_bits[1:0] : '0;
   assign issued_clear = write_ready && write_addr == A_ISSUED_HI;
+  assign iq_ops_clear = write_ready && write_addr == A_IQ_OPS_HI;
 
   always_comb begin
     for (int k = 0; k < NUM_GLOBAL_COUNTERS; k++) begin
@@ -497,6 +530,7 @@ module gmb_regs
       counter_clear[C_MISSING+s] = (write_ready && write_addr == A_CNT_MISSING + 16'(4 * s));
       counter_clear[C_EXTRA+s]   = (write_ready && write_addr == A_CNT_EXTRA + 16'(4 * s));
     end
+    counter_clear[C_IQ_SAT] = (write_ready && write_addr == A_CNT_IQ_SAT);
   end
 
   gmb_regs_events #(
@@ -514,6 +548,8 @@ module gmb_regs
       .i_fault_event           (i_fault_event),
       .i_tag_error_event       (i_tag_error_event),
       .i_issue_increment       (i_issue_increment),
+      .i_iq_ops_increment      (i_iq_ops_increment),
+      .i_iq_sat_increment      (i_iq_sat_increment),
       .i_record_done           (i_record_done),
       .i_line_drop_event       (i_line_drop_event),
       .i_bus_error_event       (i_bus_error_event),
@@ -524,11 +560,15 @@ module gmb_regs
       .i_counter_clear         (counter_clear),
       .i_issued_clear          (issued_clear),
       .i_issued_latch          (read_go && read_addr == A_ISSUED_LO),
+      .i_iq_ops_clear          (iq_ops_clear),
+      .i_iq_ops_latch          (read_go && read_addr == A_IQ_OPS_LO),
       .o_irq_status            (irq_status),
       .o_sticky                (sticky),
       .o_counter               (counter),
       .o_issued_lo             (issued_lo),
-      .o_issued_latch          (issued_latch)
+      .o_issued_latch          (issued_latch),
+      .o_iq_ops_lo             (iq_ops_lo),
+      .o_iq_ops_latch          (iq_ops_latch)
   );
 
   assign o_irq = i_rst_n && |(irq_status & irq_enable_r);
@@ -600,8 +640,12 @@ module gmb_regs
 
   a_clear_takes_effect :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
-      (issued_clear || (counter_clear != '0) || (write_ready && (write_addr == A_IRQ_STATUS ||
-      write_addr == A_STICKY_ERR))) |-> write_effect);
+      (issued_clear || iq_ops_clear || (counter_clear != '0) || (write_ready && (
+      write_addr == A_IRQ_STATUS || write_addr == A_STICKY_ERR))) |-> write_effect);
+
+  a_coeff_write_takes_effect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
+      coeff_write |-> write_effect && write_decode.kind == K_COEFF);
 `endif
 
 endmodule

@@ -16,27 +16,33 @@ module gmb_regs_banks
     input logic i_active,
 
     // Host writes of the shadow bank
-    input  logic                     i_bank_write,
-    input  logic [              2:0] i_bank_index,
-    input  logic                     i_channel_write,
-    input  logic [CHANNEL_WIDTH-1:0] i_channel_index,
-    input  logic [             31:0] i_write_data,
-    input  logic [              3:0] i_write_strb,
-    output logic                     o_channel_pending,
+    input  logic                            i_bank_write,
+    input  logic [                     2:0] i_bank_index,
+    input  logic                            i_channel_write,
+    input  logic [       CHANNEL_WIDTH-1:0] i_channel_index,
+    input  logic                            i_coeff_write,
+    input  logic [IQ_COEFF_INDEX_WIDTH-1:0] i_coeff_index,
+    input  logic [                    31:0] i_write_data,
+    input  logic [                     3:0] i_write_strb,
+    output logic                            o_channel_pending,
 
     // Host reads of the shadow bank
-    input  logic [              2:0] i_read_bank_index,
-    input  logic [CHANNEL_WIDTH-1:0] i_read_channel_index,
-    output logic [             31:0] o_read_bank_value,
-    output logic [             31:0] o_read_channel_value,
+    input  logic [                     2:0] i_read_bank_index,
+    input  logic [       CHANNEL_WIDTH-1:0] i_read_channel_index,
+    input  logic [IQ_COEFF_INDEX_WIDTH-1:0] i_read_coeff_index,
+    output logic [                    31:0] o_read_bank_value,
+    output logic [                    31:0] o_read_channel_value,
+    output logic [                    31:0] o_read_coeff_value,
 
     // Both banks
-    output logic [SAMPLE_INDEX_WIDTH-1:0] o_window_len  [2],
-    output logic [         TPF_WIDTH-1:0] o_tx_per_frame[2],
-    output logic [    AXI_ADDR_WIDTH-1:0] o_frame_table [2],
-    output logic [       PITCH_WIDTH-1:0] o_pitch       [2],
-    output logic                          o_format      [2],
-    output logic [      NUM_CHANNELS-1:0] o_dead        [2],
+    output logic      [SAMPLE_INDEX_WIDTH-1:0] o_window_len  [2],
+    output logic      [         TPF_WIDTH-1:0] o_tx_per_frame[2],
+    output logic      [    AXI_ADDR_WIDTH-1:0] o_frame_table [2],
+    output logic      [       PITCH_WIDTH-1:0] o_pitch       [2],
+    output logic                               o_format      [2],
+    output logic      [      NUM_CHANNELS-1:0] o_dead        [2],
+    output iq_bank_t                           o_iq_bank     [2],
+    output iq_table_t                          o_iq_coeff    [2],
 
     // Channel configuration of the active bank
     output logic        [ REMAP_WIDTH-1:0] o_remap [NUM_CHANNELS],
@@ -49,6 +55,9 @@ module gmb_regs_banks
   localparam logic [2:0] R_FRAME_TABLE_LO = 3'd2;
   localparam logic [2:0] R_FRAME_TABLE_HI = 3'd3;
   localparam logic [2:0] R_PITCH = 3'd4;
+  localparam logic [2:0] R_FORMAT = 3'd5;
+  localparam logic [2:0] R_IQ_CTRL = 3'd6;
+  localparam logic [2:0] R_IQ_PHASE_INC = 3'd7;
 
   typedef struct packed {
     logic                           dead;
@@ -73,25 +82,27 @@ module gmb_regs_banks
   // Registers
   // ==========================================================================
 
-  logic     [SAMPLE_INDEX_WIDTH-1:0]                   window_len_r    [2];
-  logic     [         TPF_WIDTH-1:0]                   tx_per_frame_r  [2];
-  logic     [                  31:0]                   frame_table_lo_r[2];
-  logic     [                   7:0]                   frame_table_hi_r[2];
-  logic     [       PITCH_WIDTH-1:0]                   pitch_r         [2];
-  logic                                                format_r        [2];
+  logic      [SAMPLE_INDEX_WIDTH-1:0]                   window_len_r    [2];
+  logic      [         TPF_WIDTH-1:0]                   tx_per_frame_r  [2];
+  logic      [                  31:0]                   frame_table_lo_r[2];
+  logic      [                   7:0]                   frame_table_hi_r[2];
+  logic      [       PITCH_WIDTH-1:0]                   pitch_r         [2];
+  logic                                                 format_r        [2];
+  iq_bank_t                                             iq_bank_r       [2];
   // Packed so that synthesis keeps both banks as registers and does not infer
   // one memory over the size limit of the flow.
-  channel_t [                   1:0][NUM_CHANNELS-1:0] channel_r;
+  channel_t  [                   1:0][NUM_CHANNELS-1:0] channel_r;
+  iq_table_t [                   1:0]                   coeff_r;
 
   // A channel word is written one cycle after the host write is performed,
   // from registers, to keep the address decode off the write enables of
   // every channel. The response of a write is taken before the next write
   // is accepted, so no write can meet a pending one.
-  logic                                                channel_write_r;
-  logic                                                channel_bank_r;
-  logic     [     CHANNEL_WIDTH-1:0]                   channel_index_r;
-  logic     [                  31:0]                   channel_data_r;
-  logic     [                   3:0]                   channel_strb_r;
+  logic                                                 channel_write_r;
+  logic                                                 channel_bank_r;
+  logic      [     CHANNEL_WIDTH-1:0]                   channel_index_r;
+  logic      [                  31:0]                   channel_data_r;
+  logic      [                   3:0]                   channel_strb_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -135,6 +146,7 @@ module gmb_regs_banks
         frame_table_hi_r[b] <= '0;
         pitch_r[b]          <= PITCH_WIDTH'(16);
         format_r[b]         <= 1'b0;
+        iq_bank_r[b]        <= '0;
         for (int g = 0; g < NUM_CHANNELS; g++) begin
           channel_r[b][g].lane   <= REMAP_WIDTH'(g % LANES_PER_STREAM);
           channel_r[b][g].dead   <= 1'b0;
@@ -164,9 +176,22 @@ module gmb_regs_banks
             pitch_r[i_shadow] <=
                 PITCH_WIDTH'(merge(32'(pitch_r[i_shadow]), i_write_data, i_write_strb));
           end
-          default: begin
+          R_FORMAT: begin
             if (i_write_strb[0]) begin
               format_r[i_shadow] <= i_write_data[0];
+            end
+          end
+          R_IQ_CTRL: begin
+            if (i_write_strb[0]) begin
+              iq_bank_r[i_shadow].iq    <= i_write_data[0];
+              iq_bank_r[i_shadow].decim <= i_write_data[2:1];
+            end
+          end
+          R_IQ_PHASE_INC: begin
+            for (int k = 0; k < IQ_PHASE_WIDTH / 8; k++) begin
+              if (i_write_strb[k]) begin
+                iq_bank_r[i_shadow].phase_inc[8*k+:8] <= i_write_data[8*k+:8];
+              end
             end
           end
         endcase
@@ -178,8 +203,46 @@ module gmb_regs_banks
   end
 
   // ==========================================================================
+  // IQ coefficients
+  // ==========================================================================
+
+  // Each entry merges the strobed bytes into its own value, so a write needs
+  // no read of the addressed entry. Byte 2 holds bits 17:16.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coeff_r <= '0;
+    end else if (i_coeff_write) begin
+      for (int k = 0; k < IQ_MAX_TAPS; k++) begin
+        if (i_coeff_index == IQ_COEFF_INDEX_WIDTH'(k)) begin
+          coeff_r[i_shadow][k] <= IQ_COEFF_WIDTH'(
+              merge({(32 - IQ_COEFF_WIDTH)'(0), coeff_r[i_shadow][k]}, i_write_data, i_write_strb));
+        end
+      end
+    end
+  end
+
+  // Address first, then the bank
+  iq_coeff_t coeff_read[2];
+  iq_coeff_t coeff_shadow;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      coeff_read[b] = coeff_r[b][i_read_coeff_index];
+    end
+  end
+
+  assign coeff_shadow = coeff_read[i_shadow];
+  assign o_read_coeff_value = {
+    {(32 - IQ_COEFF_WIDTH) {coeff_shadow[IQ_COEFF_WIDTH-1]}}, coeff_shadow
+  };
+
+  // ==========================================================================
   // Reads and outputs
   // ==========================================================================
+
+  iq_bank_t shadow_iq;
+
+  assign shadow_iq = iq_bank_r[i_shadow];
 
   always_comb begin
     case (i_read_bank_index)
@@ -188,7 +251,9 @@ module gmb_regs_banks
       R_FRAME_TABLE_LO: o_read_bank_value = frame_table_lo_r[i_shadow];
       R_FRAME_TABLE_HI: o_read_bank_value = 32'(frame_table_hi_r[i_shadow]);
       R_PITCH:          o_read_bank_value = 32'(pitch_r[i_shadow]);
-      default:          o_read_bank_value = 32'(format_r[i_shadow]);
+      R_FORMAT:         o_read_bank_value = 32'(format_r[i_shadow]);
+      R_IQ_CTRL:        o_read_bank_value = {29'd0, shadow_iq.decim, shadow_iq.iq};
+      R_IQ_PHASE_INC:   o_read_bank_value = 32'(shadow_iq.phase_inc);
     endcase
   end
 
@@ -201,6 +266,8 @@ module gmb_regs_banks
       o_frame_table[b]  = {frame_table_hi_r[b], frame_table_lo_r[b]};
       o_pitch[b]        = pitch_r[b];
       o_format[b]       = format_r[b];
+      o_iq_bank[b]      = iq_bank_r[b];
+      o_iq_coeff[b]     = coeff_r[b];
       for (int g = 0; g < NUM_CHANNELS; g++) begin
         o_dead[b][g] = channel_r[b][g].dead;
       end
@@ -227,8 +294,9 @@ module gmb_regs_banks
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       channel_write_r |-> channel_bank_r == i_shadow);
 
-  a_bank_index_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_write |-> i_bank_index <= 3'd5);
+  a_coeff_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_coeff_write |-> !i_bank_write && !i_channel_write && !channel_write_r);
 `endif
 
 endmodule

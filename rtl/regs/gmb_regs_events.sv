@@ -7,26 +7,28 @@ module gmb_regs_events
 #(
     parameter  int NUM_STREAMS  = 4,
     localparam int NUM_SLICES   = NUM_STREAMS * SLICES_PER_STREAM,
-    localparam int NUM_COUNTERS = 9 + 2 * NUM_STREAMS,
+    localparam int NUM_COUNTERS = 10 + 2 * NUM_STREAMS,
     localparam int ISSUE_WIDTH  = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Events
-    input logic                   i_accept,
-    input logic                   i_overrun,
-    input logic                   i_record_reject_event,
-    input logic                   i_record_late_event,
-    input logic                   i_record_bus_error_event,
-    input logic [NUM_STREAMS-1:0] i_missing_event,
-    input logic [            3:0] i_extra_count           [NUM_STREAMS],
-    input logic [ NUM_SLICES-1:0] i_fault_event,
-    input logic [ NUM_SLICES-1:0] i_tag_error_event,
-    input logic [ISSUE_WIDTH-1:0] i_issue_increment,
-    input logic                   i_record_done,
-    input logic                   i_line_drop_event,
-    input logic                   i_bus_error_event,
+    input logic                         i_accept,
+    input logic                         i_overrun,
+    input logic                         i_record_reject_event,
+    input logic                         i_record_late_event,
+    input logic                         i_record_bus_error_event,
+    input logic [      NUM_STREAMS-1:0] i_missing_event,
+    input logic [                  3:0] i_extra_count           [NUM_STREAMS],
+    input logic [       NUM_SLICES-1:0] i_fault_event,
+    input logic [       NUM_SLICES-1:0] i_tag_error_event,
+    input logic [      ISSUE_WIDTH-1:0] i_issue_increment,
+    input logic [IQ_OPS_STEP_WIDTH-1:0] i_iq_ops_increment,
+    input logic [IQ_SAT_STEP_WIDTH-1:0] i_iq_sat_increment,
+    input logic                         i_record_done,
+    input logic                         i_line_drop_event,
+    input logic                         i_bus_error_event,
 
     // Moderation settings
     input logic [15:0] i_mod_count,
@@ -38,16 +40,20 @@ module gmb_regs_events
     input logic [NUM_COUNTERS-1:0] i_counter_clear,
     input logic                    i_issued_clear,
     input logic                    i_issued_latch,
+    input logic                    i_iq_ops_clear,
+    input logic                    i_iq_ops_latch,
 
     // Register values
     output logic [NUM_CAUSES-1:0] o_irq_status,
     output logic [           1:0] o_sticky,
     output logic [          31:0] o_counter     [NUM_COUNTERS],
     output logic [          31:0] o_issued_lo,
-    output logic [          15:0] o_issued_latch
+    output logic [          15:0] o_issued_latch,
+    output logic [          31:0] o_iq_ops_lo,
+    output logic [          31:0] o_iq_ops_latch
 );
 
-  // Counters in register order, then the stream counters
+  // Counters in register order, then the stream counters and CNT_IQ_SAT
   localparam int C_TRIG_OVERRUN = 0;
   localparam int C_REC_REJECT = 1;
   localparam int C_REC_LATE = 2;
@@ -59,6 +65,7 @@ module gmb_regs_events
   localparam int C_RECORDS = 8;
   localparam int C_MISSING = 9;
   localparam int C_EXTRA = C_MISSING + NUM_STREAMS;
+  localparam int C_IQ_SAT = C_EXTRA + NUM_STREAMS;
   localparam int INC_WIDTH = 6;
   localparam int FAULT_SUM_WIDTH = $clog2(NUM_SLICES + 1);
 
@@ -71,20 +78,22 @@ module gmb_regs_events
   // units and a counter add does not fit behind the port budget. Events
   // therefore take effect one cycle after their pulse. The window faults of
   // all slices are summed on the way in.
-  logic                       accept_r;
-  logic                       overrun_r;
-  logic                       record_reject_r;
-  logic                       record_late_r;
-  logic                       record_bus_error_r;
-  logic [    NUM_STREAMS-1:0] missing_r;
-  logic [                3:0] extra_count_r      [NUM_STREAMS];
-  logic                       fault_r;
-  logic [FAULT_SUM_WIDTH-1:0] fault_sum_r;
-  logic                       tag_error_r;
-  logic [    ISSUE_WIDTH-1:0] issue_increment_r;
-  logic                       record_done_r;
-  logic                       line_drop_r;
-  logic                       bus_error_r;
+  logic                         accept_r;
+  logic                         overrun_r;
+  logic                         record_reject_r;
+  logic                         record_late_r;
+  logic                         record_bus_error_r;
+  logic [      NUM_STREAMS-1:0] missing_r;
+  logic [                  3:0] extra_count_r      [NUM_STREAMS];
+  logic                         fault_r;
+  logic [  FAULT_SUM_WIDTH-1:0] fault_sum_r;
+  logic                         tag_error_r;
+  logic [      ISSUE_WIDTH-1:0] issue_increment_r;
+  logic [IQ_OPS_STEP_WIDTH-1:0] iq_ops_increment_r;
+  logic [IQ_SAT_STEP_WIDTH-1:0] iq_sat_increment_r;
+  logic                         record_done_r;
+  logic                         line_drop_r;
+  logic                         bus_error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -97,6 +106,8 @@ module gmb_regs_events
       fault_r            <= 1'b0;
       tag_error_r        <= 1'b0;
       issue_increment_r  <= '0;
+      iq_ops_increment_r <= '0;
+      iq_sat_increment_r <= '0;
       record_done_r      <= 1'b0;
       line_drop_r        <= 1'b0;
       bus_error_r        <= 1'b0;
@@ -113,6 +124,8 @@ module gmb_regs_events
       fault_r            <= |i_fault_event;
       tag_error_r        <= |i_tag_error_event;
       issue_increment_r  <= i_issue_increment;
+      iq_ops_increment_r <= i_iq_ops_increment;
+      iq_sat_increment_r <= i_iq_sat_increment;
       record_done_r      <= i_record_done;
       line_drop_r        <= i_line_drop_event;
       bus_error_r        <= i_bus_error_event;
@@ -224,6 +237,7 @@ module gmb_regs_events
       increment[C_MISSING+s] = INC_WIDTH'(missing_r[s]);
       increment[C_EXTRA+s]   = INC_WIDTH'(extra_count_r[s]);
     end
+    increment[C_IQ_SAT] = INC_WIDTH'(iq_sat_increment_r);
   end
 
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
@@ -282,6 +296,45 @@ module gmb_regs_events
   end
 
   // ==========================================================================
+  // IQ operations
+  // ==========================================================================
+
+  // 64 bits, with the carry into the upper half one cycle late
+  logic [31:0] iq_ops_lo_r;
+  logic [31:0] iq_ops_hi_r;
+  logic        iq_ops_carry_r;
+  logic [31:0] iq_ops_latch_r;
+  logic [32:0] iq_ops_sum;
+
+  assign iq_ops_sum = 33'(iq_ops_lo_r) + 33'(iq_ops_increment_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iq_ops_lo_r    <= '0;
+      iq_ops_hi_r    <= '0;
+      iq_ops_carry_r <= 1'b0;
+      iq_ops_latch_r <= '0;
+    end else begin
+      if (i_iq_ops_clear) begin
+        iq_ops_lo_r    <= 32'(iq_ops_increment_r);
+        iq_ops_hi_r    <= '0;
+        iq_ops_carry_r <= 1'b0;
+      end else begin
+        if (iq_ops_increment_r != '0) begin
+          iq_ops_lo_r <= iq_ops_sum[31:0];
+        end
+        iq_ops_carry_r <= (iq_ops_increment_r != '0) && iq_ops_sum[32];
+        if (iq_ops_carry_r) begin
+          iq_ops_hi_r <= iq_ops_hi_r + 1'b1;
+        end
+      end
+      if (i_iq_ops_latch) begin
+        iq_ops_latch_r <= iq_ops_hi_r + 32'(iq_ops_carry_r);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
 
@@ -290,14 +343,39 @@ module gmb_regs_events
   assign o_counter      = counter_r;
   assign o_issued_lo    = issued_lo_r;
   assign o_issued_latch = issued_latch_r;
+  assign o_iq_ops_lo    = iq_ops_lo_r;
+  assign o_iq_ops_latch = iq_ops_latch_r;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Checks of the inputs start at the first reset, because the simulator
+  // starts from a random state and can show a clock edge before the reset.
+  /* verilator lint_off PROCASSINIT */
+  logic checking_r = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checking_r <= 1'b1;
+    end
+  end
+
   a_one_carry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issued_carry_r |=> !issued_carry_r);
+
+  a_one_iq_ops_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) iq_ops_carry_r |=> !iq_ops_carry_r);
+
+  a_iq_ops_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
+      i_iq_ops_increment <= IQ_OPS_STEP_WIDTH'(IQ_BRANCH_TAPS));
+
+  a_iq_sat_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
+      i_iq_sat_increment <= IQ_SAT_STEP_WIDTH'(2 * IQ_MAX_PUSH));
 
   a_moderation_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -39,13 +39,17 @@ package gmb_regs_pkg;
   localparam logic [15:0] A_ISSUED_HI = 16'h007C;
   localparam logic [15:0] A_CNT_MISSING = 16'h0080;
   localparam logic [15:0] A_CNT_EXTRA = 16'h00A0;
+  localparam logic [15:0] A_CNT_IQ_SAT = 16'h00C0;
+  localparam logic [15:0] A_IQ_OPS_LO = 16'h00C4;
+  localparam logic [15:0] A_IQ_OPS_HI = 16'h00C8;
   localparam logic [15:0] A_WINDOW_LEN = 16'h1000;
-  localparam logic [15:0] A_FORMAT = 16'h1014;
+  localparam logic [15:0] A_IQ_PHASE_INC = 16'h101C;
   localparam logic [15:0] A_CHANNEL = 16'h1100;
   localparam logic [15:0] A_GAIN = 16'h1400;
   localparam logic [15:0] A_DEPTH_WEIGHT = 16'h1900;
+  localparam logic [15:0] A_IQ_COEFF = 16'h1B00;
 
-  // Counters in register order, then the stream counters
+  // Counters in register order, then the stream counters and CNT_IQ_SAT
   localparam int NUM_GLOBAL_COUNTERS = 9;
 
   // ==========================================================================
@@ -57,7 +61,8 @@ package gmb_regs_pkg;
     K_GLOBAL,
     K_BANK,
     K_CHANNEL,
-    K_TABLE
+    K_TABLE,
+    K_COEFF
   } kind_e;
 
   typedef struct packed {

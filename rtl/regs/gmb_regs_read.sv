@@ -9,7 +9,7 @@ module gmb_regs_read
     parameter  int NUM_STREAMS  = 4,
     localparam int NUM_CHANNELS = NUM_STREAMS * LANES_PER_STREAM,
     localparam int NUM_SLICES   = NUM_STREAMS * SLICES_PER_STREAM,
-    localparam int NUM_COUNTERS = NUM_GLOBAL_COUNTERS + 2 * NUM_STREAMS,
+    localparam int NUM_COUNTERS = NUM_GLOBAL_COUNTERS + 2 * NUM_STREAMS + 1,
     localparam int GEN_WIDTH    = 16
 ) (
     input logic i_clk,
@@ -25,11 +25,11 @@ module gmb_regs_read
     output logic [ 1:0] o_axil_rresp,
 
     // Held read address, its decode and the read itself
-    output logic        o_read_accept,
-    output logic [15:0] o_read_addr,
-    input  logic        i_read_hold,
-    output logic        o_read_go,
-    input  kind_e       i_read_kind,
+    output logic         o_read_accept,
+    output logic  [15:0] o_read_addr,
+    input  logic         i_read_hold,
+    output logic         o_read_go,
+    input  kind_e        i_read_kind,
 
     // Table reads in progress
     input logic                          i_table_read_busy,
@@ -59,14 +59,18 @@ module gmb_regs_read
     input logic [               1:0] i_sticky,
     input logic [              31:0] i_issued_lo,
     input logic [              15:0] i_issued_latch,
+    input logic [              31:0] i_iq_ops_lo,
+    input logic [              31:0] i_iq_ops_latch,
     input logic [              31:0] i_counter        [NUM_COUNTERS],
     input logic [              31:0] i_bank_value,
-    input logic [              31:0] i_channel_value
+    input logic [              31:0] i_channel_value,
+    input logic [              31:0] i_coeff_value
 );
 
   localparam logic [31:0] BUILD_WORD = {15'd0, 5'(NUM_SLICES), 4'(NUM_STREAMS), 8'(NUM_CHANNELS)};
   localparam int C_MISSING = NUM_GLOBAL_COUNTERS;
   localparam int C_EXTRA = C_MISSING + NUM_STREAMS;
+  localparam int C_IQ_SAT = C_EXTRA + NUM_STREAMS;
 
   logic        ar_held_r;
   logic [15:0] ar_addr_r;
@@ -137,6 +141,9 @@ module gmb_regs_read
           A_STICKY_ERR:      read_value = 32'(i_sticky);
           A_ISSUED_LO:       read_value = i_issued_lo;
           A_ISSUED_HI:       read_value = 32'(i_issued_latch);
+          A_CNT_IQ_SAT:      read_value = i_counter[C_IQ_SAT];
+          A_IQ_OPS_LO:       read_value = i_iq_ops_lo;
+          A_IQ_OPS_HI:       read_value = i_iq_ops_latch;
           default: begin
             if (addr >= A_COUNTERS && addr < A_STICKY_ERR) begin
               read_value = counter_view[(addr[6:2]-A_COUNTERS[6:2])];
@@ -153,6 +160,9 @@ module gmb_regs_read
       end
       K_CHANNEL: begin
         read_value = i_channel_value;
+      end
+      K_COEFF: begin
+        read_value = i_coeff_value;
       end
       default: read_value = '0;
     endcase
