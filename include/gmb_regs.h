@@ -44,6 +44,9 @@
 #define GMB_ISSUED_HI                0x007Cu
 #define GMB_CNT_MISSING(s)           (0x0080u + 4u * (unsigned)(s))
 #define GMB_CNT_EXTRA(s)             (0x00A0u + 4u * (unsigned)(s))
+#define GMB_CNT_IQ_SAT               0x00C0u
+#define GMB_IQ_OPS_LO                0x00C4u
+#define GMB_IQ_OPS_HI                0x00C8u
 
 #define GMB_ID_VALUE                 0x474D4231u
 
@@ -147,6 +150,9 @@
 #define GMB_CHANNEL(g)               (0x1100u + 4u * (unsigned)(g))
 #define GMB_GAIN(l, k)               (0x1400u + 4u * (65u * (unsigned)(l) + (unsigned)(k)))
 #define GMB_DEPTH_WEIGHT(k)          (0x1900u + 4u * (unsigned)(k))
+#define GMB_IQ_CTRL                  0x1018u
+#define GMB_IQ_PHASE_INC             0x101Cu
+#define GMB_IQ_COEFF(i)              (0x1B00u + 4u * (unsigned)(i))
 
 #define GMB_WINDOW_LEN_SHIFT         0
 #define GMB_WINDOW_LEN_MASK          0x00007FFFu
@@ -176,6 +182,18 @@
 
 #define GMB_LINES                    4u
 #define GMB_TABLE_POINTS             65u
+
+/* IQ demodulation, D = 2^DECIMATION */
+#define GMB_IQ_CTRL_ENABLE_SHIFT     0
+#define GMB_IQ_CTRL_ENABLE_MASK      0x00000001u
+#define GMB_IQ_CTRL_DECIMATION_SHIFT 1
+#define GMB_IQ_CTRL_DECIMATION_MASK  0x00000006u
+#define GMB_IQ_PHASE_INC_SHIFT       0
+#define GMB_IQ_PHASE_INC_MASK        0x0000FFFFu
+#define GMB_IQ_COEFF_SHIFT           0
+#define GMB_IQ_COEFF_MASK            0x0003FFFFu
+#define GMB_IQ_COEFF_ONE             65536u
+#define GMB_IQ_TAPS                  64u
 
 /* ============================================================================
  * Frame-table record, byte offsets
@@ -215,6 +233,7 @@
 #define GMB_HDR_MODE                 5u
 #define GMB_HDR_DIRECTION            6u
 #define GMB_HDR_ANGLE                8u
+#define GMB_HDR_IQ                   10u
 #define GMB_HDR_STATUS               12u
 #define GMB_HDR_SAMPLES              16u
 #define GMB_HDR_LENGTH               20u
@@ -224,6 +243,10 @@
 #define GMB_HDR_MODE_OVERLAP         0x01u
 #define GMB_HDR_MODE_16BIT           0x02u
 
+#define GMB_HDR_IQ_ENABLE            0x01u
+#define GMB_HDR_IQ_DECIMATION_SHIFT  1
+#define GMB_HDR_IQ_DECIMATION_MASK   0x06u
+
 #define GMB_HDR_MISSING_SAMPLE       0x00000001u
 #define GMB_HDR_WINDOW_FAULT         0x00000002u
 #define GMB_HDR_DROPPED              0x00000004u
@@ -232,5 +255,6 @@
 #define GMB_HDR_COMBINED             0x00000020u
 #define GMB_HDR_TAG_ERROR            0x00000040u
 #define GMB_HDR_NO_FIT               0x00000080u
+#define GMB_HDR_SATURATED            0x00000100u
 
 #endif
