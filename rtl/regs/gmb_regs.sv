@@ -155,22 +155,23 @@ module gmb_regs
   // State
   // ==========================================================================
 
-  logic                  enable_r;
-  logic                  commit_r;
-  logic                  active_r;
-  logic [ GEN_WIDTH-1:0] bank_gen_r;
-  logic [NUM_CAUSES-1:0] irq_status;
-  logic [NUM_CAUSES-1:0] irq_enable_r;
-  logic [          15:0] mod_count_r;
-  logic [          23:0] mod_holdoff_r;
-  logic [           1:0] sticky;
-  logic [          31:0] counter            [NUM_COUNTERS];
+  logic                   enable_r;
+  logic                   commit_r;
+  logic                   active_r;
+  logic [  GEN_WIDTH-1:0] bank_gen_r;
+  logic [ NUM_CAUSES-1:0] irq_status;
+  logic [ NUM_CAUSES-1:0] irq_enable_r;
+  logic [           15:0] mod_count_r;
+  logic [           23:0] mod_holdoff_r;
+  logic [            1:0] sticky;
+  logic [           31:0] counter            [NUM_COUNTERS];
 
-  logic                  shadow;
-  logic                  locked;
-  logic [          31:0] bank_read_value;
-  logic [          31:0] channel_read_value;
-  logic [          31:0] coeff_read_value;
+  logic                   shadow;
+  logic                   locked;
+  logic [           31:0] bank_read_value;
+  logic [           31:0] channel_read_value;
+  logic [           31:0] coeff_read_value;
+  logic [IQ_MAX_TAPS-1:0] read_coeff_select;
 
   assign shadow = !active_r;
   assign locked = commit_r || i_bank_busy[shadow];
@@ -385,51 +386,52 @@ module gmb_regs
   gmb_regs_read #(
       .NUM_STREAMS(NUM_STREAMS)
   ) u_read (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_axil_arvalid    (i_axil_arvalid),
-      .o_axil_arready    (o_axil_arready),
-      .i_axil_araddr     (i_axil_araddr),
-      .o_axil_rvalid     (o_axil_rvalid),
-      .i_axil_rready     (i_axil_rready),
-      .o_axil_rdata      (o_axil_rdata),
-      .o_axil_rresp      (o_axil_rresp),
-      .o_read_accept     (ar_fire),
-      .o_read_addr       (read_addr),
-      .i_read_hold       (read_hold),
-      .o_read_go         (read_go),
-      .i_read_kind       (read_decode.kind),
-      .i_table_read_busy (table_read_busy),
-      .i_table_read_valid(table_read_valid),
-      .i_table_read_data (table_read_data),
-      .i_enable          (enable_r),
-      .i_commit          (commit_r),
-      .i_status          (status),
-      .i_bank_gen        (bank_gen_r),
-      .i_last_tx         (i_last_tx),
-      .i_frame           (i_frame),
-      .i_irq_status      (irq_status),
-      .i_irq_enable      (irq_enable_r),
-      .i_mod_count       (mod_count_r),
-      .i_mod_holdoff     (mod_holdoff_r),
-      .i_ring_base_lo    (ring_base_lo),
-      .i_ring_base_hi    (ring_base_hi),
-      .i_ring_slots      (o_ring_slots),
-      .i_ring_slot_shift (o_ring_slot_shift),
-      .i_ring_clear      (o_ring_clear),
-      .i_ring_producer   (i_ring_producer),
-      .i_ring_consumer   (o_ring_consumer),
-      .i_ring_err_slot   (ring_err_slot),
-      .i_ring_err_valid  (ring_err_valid),
-      .i_sticky          (sticky),
-      .i_issued_lo       (issued_lo),
-      .i_issued_latch    (issued_latch),
-      .i_iq_ops_lo       (iq_ops_lo),
-      .i_iq_ops_latch    (iq_ops_latch),
-      .i_counter         (counter),
-      .i_bank_value      (bank_read_value),
-      .i_channel_value   (channel_read_value),
-      .i_coeff_value     (coeff_read_value)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_axil_arvalid     (i_axil_arvalid),
+      .o_axil_arready     (o_axil_arready),
+      .i_axil_araddr      (i_axil_araddr),
+      .o_axil_rvalid      (o_axil_rvalid),
+      .i_axil_rready      (i_axil_rready),
+      .o_axil_rdata       (o_axil_rdata),
+      .o_axil_rresp       (o_axil_rresp),
+      .o_read_accept      (ar_fire),
+      .o_read_addr        (read_addr),
+      .i_read_hold        (read_hold),
+      .o_read_go          (read_go),
+      .i_read_kind        (read_decode.kind),
+      .o_read_coeff_select(read_coeff_select),
+      .i_table_read_busy  (table_read_busy),
+      .i_table_read_valid (table_read_valid),
+      .i_table_read_data  (table_read_data),
+      .i_enable           (enable_r),
+      .i_commit           (commit_r),
+      .i_status           (status),
+      .i_bank_gen         (bank_gen_r),
+      .i_last_tx          (i_last_tx),
+      .i_frame            (i_frame),
+      .i_irq_status       (irq_status),
+      .i_irq_enable       (irq_enable_r),
+      .i_mod_count        (mod_count_r),
+      .i_mod_holdoff      (mod_holdoff_r),
+      .i_ring_base_lo     (ring_base_lo),
+      .i_ring_base_hi     (ring_base_hi),
+      .i_ring_slots       (o_ring_slots),
+      .i_ring_slot_shift  (o_ring_slot_shift),
+      .i_ring_clear       (o_ring_clear),
+      .i_ring_producer    (i_ring_producer),
+      .i_ring_consumer    (o_ring_consumer),
+      .i_ring_err_slot    (ring_err_slot),
+      .i_ring_err_valid   (ring_err_valid),
+      .i_sticky           (sticky),
+      .i_issued_lo        (issued_lo),
+      .i_issued_latch     (issued_latch),
+      .i_iq_ops_lo        (iq_ops_lo),
+      .i_iq_ops_latch     (iq_ops_latch),
+      .i_counter          (counter),
+      .i_bank_value       (bank_read_value),
+      .i_channel_value    (channel_read_value),
+      .i_coeff_value      (coeff_read_value)
   );
 
   // ==========================================================================
@@ -487,7 +489,7 @@ module gmb_regs
       .o_channel_pending   (channel_write_pending),
       .i_read_bank_index   (read_addr[4:2]),
       .i_read_channel_index(read_decode.index[$clog2(NUM_CHANNELS)-1:0]),
-      .i_read_coeff_index  (read_addr[7:2]),
+      .i_read_coeff_select (read_coeff_select),
       .o_read_bank_value   (bank_read_value),
       .o_read_channel_value(channel_read_value),
       .o_read_coeff_value  (coeff_read_value),

@@ -27,12 +27,12 @@ module gmb_regs_banks
     output logic                            o_channel_pending,
 
     // Host reads of the shadow bank
-    input  logic [                     2:0] i_read_bank_index,
-    input  logic [       CHANNEL_WIDTH-1:0] i_read_channel_index,
-    input  logic [IQ_COEFF_INDEX_WIDTH-1:0] i_read_coeff_index,
-    output logic [                    31:0] o_read_bank_value,
-    output logic [                    31:0] o_read_channel_value,
-    output logic [                    31:0] o_read_coeff_value,
+    input  logic [              2:0] i_read_bank_index,
+    input  logic [CHANNEL_WIDTH-1:0] i_read_channel_index,
+    input  logic [  IQ_MAX_TAPS-1:0] i_read_coeff_select,
+    output logic [             31:0] o_read_bank_value,
+    output logic [             31:0] o_read_channel_value,
+    output logic [             31:0] o_read_coeff_value,
 
     // Both banks
     output logic      [SAMPLE_INDEX_WIDTH-1:0] o_window_len  [2],
@@ -221,13 +221,16 @@ module gmb_regs_banks
     end
   end
 
-  // Address first, then the bank
+  // One-hot entry first, then the bank
   iq_coeff_t coeff_read[2];
   iq_coeff_t coeff_shadow;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      coeff_read[b] = coeff_r[b][i_read_coeff_index];
+      coeff_read[b] = '0;
+      for (int k = 0; k < IQ_MAX_TAPS; k++) begin
+        coeff_read[b] |= coeff_r[b][k] & {IQ_COEFF_WIDTH{i_read_coeff_select[k]}};
+      end
     end
   end
 

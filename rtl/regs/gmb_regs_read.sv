@@ -25,11 +25,12 @@ module gmb_regs_read
     output logic [ 1:0] o_axil_rresp,
 
     // Held read address, its decode and the read itself
-    output logic         o_read_accept,
-    output logic  [15:0] o_read_addr,
-    input  logic         i_read_hold,
-    output logic         o_read_go,
-    input  kind_e        i_read_kind,
+    output logic                    o_read_accept,
+    output logic  [           15:0] o_read_addr,
+    input  logic                    i_read_hold,
+    output logic                    o_read_go,
+    input  kind_e                   i_read_kind,
+    output logic  [IQ_MAX_TAPS-1:0] o_read_coeff_select,
 
     // Table reads in progress
     input logic                          i_table_read_busy,
@@ -91,18 +92,30 @@ module gmb_regs_read
   end
 
   // The address is held in a register and read in a later cycle, so the
-  // decode and the read mux start from a register.
+  // decode and the read mux start from a register. The IQ_COEFF entry is
+  // also held one-hot, decoded from the port address, because a 64-way
+  // select by address bits and then the bank left no margin in the read
+  // cycle of the large build. It is zero for every other address.
   assign o_axil_arready = i_rst_n && !ar_held_r && !r_valid_r && !i_table_read_busy;
   assign ar_fire        = i_axil_arvalid && o_axil_arready;
   assign read_go        = ar_held_r && !i_read_hold;
 
+  logic [IQ_MAX_TAPS-1:0] coeff_select_r;
+  logic                   coeff_address;
+
+  assign coeff_address = i_axil_araddr[15:8] == A_IQ_COEFF[15:8] && i_axil_araddr[1:0] == 2'b00;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_held_r <= 1'b0;
-      ar_addr_r <= '0;
+      ar_held_r      <= 1'b0;
+      ar_addr_r      <= '0;
+      coeff_select_r <= '0;
     end else if (ar_fire) begin
       ar_held_r <= 1'b1;
       ar_addr_r <= i_axil_araddr;
+      if (coeff_address || coeff_select_r != '0) begin
+        coeff_select_r <= coeff_address ? IQ_MAX_TAPS'(1) << i_axil_araddr[7:2] : '0;
+      end
     end else if (read_go) begin
       ar_held_r <= 1'b0;
     end
@@ -196,12 +209,13 @@ module gmb_regs_read
     end
   end
 
-  assign o_axil_rvalid = i_rst_n && r_valid_r;
-  assign o_axil_rdata  = r_data_r;
-  assign o_axil_rresp  = r_resp_r;
-  assign o_read_accept = ar_fire;
-  assign o_read_addr   = ar_addr_r;
-  assign o_read_go     = read_go;
+  assign o_axil_rvalid       = i_rst_n && r_valid_r;
+  assign o_axil_rdata        = r_data_r;
+  assign o_axil_rresp        = r_resp_r;
+  assign o_read_accept       = ar_fire;
+  assign o_read_addr         = ar_addr_r;
+  assign o_read_go           = read_go;
+  assign o_read_coeff_select = coeff_select_r;
 
   // ==========================================================================
   // Assertions
@@ -229,6 +243,14 @@ module gmb_regs_read
   a_one_read_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_table_read_valid && read_go && i_read_kind != K_TABLE));
+
+  a_coeff_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
+      ar_held_r && i_read_kind == K_COEFF |-> coeff_select_r == IQ_MAX_TAPS'(1) << ar_addr_r[7:2]);
+
+  a_coeff_select_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
+      ar_held_r && i_read_kind != K_COEFF |-> coeff_select_r == '0);
 
   a_one_read_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r) ar_held_r |-> !r_valid_r);
