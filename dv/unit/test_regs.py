@@ -48,19 +48,28 @@ ISSUED_LO = 0x0078
 ISSUED_HI = 0x007C
 CNT_MISSING = 0x0080
 CNT_EXTRA = 0x00A0
+CNT_IQ_SAT = 0x00C0
+IQ_OPS_LO = 0x00C4
+IQ_OPS_HI = 0x00C8
 WINDOW_LEN = 0x1000
 TX_PER_FRAME = 0x1004
 FRAME_TABLE_LO = 0x1008
 FRAME_TABLE_HI = 0x100C
 PITCH = 0x1010
 FORMAT = 0x1014
+IQ_CTRL = 0x1018
+IQ_PHASE_INC = 0x101C
 CHANNEL = 0x1100
 GAIN = 0x1400
 DEPTH_WEIGHT = 0x1900
+IQ_COEFF = 0x1B00
 
 # Counter order from CNT_TRIG_OVERRUN
 C_TRIG_OVERRUN, C_REC_REJECT, C_REC_LATE, C_REC_BUS_ERR = 0, 1, 2, 3
 C_LINE_DROP, C_BUS_ERR, C_WIN_FAULT, C_TRANSMITS, C_RECORDS = 4, 5, 6, 7, 8
+# After the stream counters
+C_IQ_SAT = 9 + 2 * STREAMS
+IQ_TAPS = 64
 
 # Interrupt causes
 RECORD_DONE, TRIG_OVERRUN, RECORD_ERROR, LINE_DROP = 0, 1, 2, 3
@@ -83,6 +92,8 @@ EVENT_DEFAULTS = {
     "fault": 0,
     "tag_error": 0,
     "issue": 0,
+    "iq_ops": 0,
+    "iq_sat": 0,
     "record_done": 0,
     "line_drop": 0,
     "bus_error": 0,
@@ -102,6 +113,11 @@ def merge(old, data, strobe):
 
 def strobe_bits(data, strobe):
     return merge(0, data, strobe)
+
+
+def coeff_word(entry):
+    """IQ_COEFF read: bits 17:0 with bit 17 repeated in bits 31:18."""
+    return entry | 0xFFFC0000 if entry & 0x20000 else entry
 
 
 # ============================================================================
@@ -129,9 +145,11 @@ class RegsModel:
         self.consumer = 0
         self.err_slot = 0
         self.sticky = 0
-        self.counters = [0] * (9 + 2 * STREAMS)
+        self.counters = [0] * (10 + 2 * STREAMS)
         self.issued = 0
         self.issued_latch = 0
+        self.iq_ops = 0
+        self.iq_ops_latch = 0
         self.unsignalled = 0
         self.holdoff_run = False
         self.elapsed = 0
@@ -148,6 +166,9 @@ class RegsModel:
             "format": 0,
             "channel": [g % 16 for g in range(CHANNELS)],
             "table": [16384] * 260 + [0] * 65,
+            "iq_ctrl": 0,
+            "phase_inc": 0,
+            "coeff": [0] * IQ_TAPS,
         }
 
     @property
@@ -176,7 +197,11 @@ class RegsModel:
             return True
         if CNT_EXTRA <= addr < CNT_EXTRA + 4 * STREAMS:
             return True
-        if WINDOW_LEN <= addr <= FORMAT:
+        if CNT_IQ_SAT <= addr <= IQ_OPS_HI:
+            return True
+        if WINDOW_LEN <= addr <= IQ_PHASE_INC:
+            return True
+        if IQ_COEFF <= addr < IQ_COEFF + 4 * IQ_TAPS:
             return True
         if CHANNEL <= addr < CHANNEL + 4 * CHANNELS:
             return True
@@ -189,6 +214,7 @@ class RegsModel:
         counter_regs = {COUNTERS + 4 * k: k for k in range(9)}
         counter_regs.update({CNT_MISSING + 4 * s: 9 + s for s in range(STREAMS)})
         counter_regs.update({CNT_EXTRA + 4 * s: 9 + STREAMS + s for s in range(STREAMS)})
+        counter_regs[CNT_IQ_SAT] = C_IQ_SAT
         status = (
             inputs["recording"]
             | self.locked(inputs["busy"]) << 1
@@ -217,12 +243,16 @@ class RegsModel:
             STICKY_ERR: self.sticky,
             ISSUED_LO: self.issued & MASK32,
             ISSUED_HI: self.issued_latch,
+            IQ_OPS_LO: self.iq_ops & MASK32,
+            IQ_OPS_HI: self.iq_ops_latch,
             WINDOW_LEN: bank["window_len"],
             TX_PER_FRAME: bank["tpf"],
             FRAME_TABLE_LO: bank["ft_lo"],
             FRAME_TABLE_HI: bank["ft_hi"],
             PITCH: bank["pitch"],
             FORMAT: bank["format"],
+            IQ_CTRL: bank["iq_ctrl"],
+            IQ_PHASE_INC: bank["phase_inc"],
         }
         fixed.update(self.ring)
         if addr in fixed:
@@ -231,10 +261,14 @@ class RegsModel:
             value = self.counters[counter_regs[addr]]
         elif CHANNEL <= addr < CHANNEL + 4 * CHANNELS:
             value = bank["channel"][(addr - CHANNEL) // 4]
+        elif IQ_COEFF <= addr < IQ_COEFF + 4 * IQ_TAPS:
+            value = coeff_word(bank["coeff"][(addr - IQ_COEFF) // 4])
         else:
             value = bank["table"][self.table_index(addr)]
         if addr == ISSUED_LO:
             self.issued_latch_next = self.issued >> 32
+        if addr == IQ_OPS_LO:
+            self.iq_ops_latch_next = self.iq_ops >> 32
         return value, OKAY
 
     @staticmethod
@@ -266,6 +300,7 @@ class RegsModel:
         events = dict(staged, swap=events["swap"], header_error=events["header_error"],
                       header_slot=events["header_slot"])
         self.issued_latch_next = None
+        self.iq_ops_latch_next = None
         read_result = self.read(read, inputs) if read is not None else None
         busy = inputs["busy"]
         write_resp = None
@@ -274,6 +309,7 @@ class RegsModel:
         w1c_sticky = 0
         commit_write = False
         issued_clear = False
+        iq_ops_clear = False
 
         if write is not None:
             addr, data, strobe = write
@@ -313,6 +349,10 @@ class RegsModel:
                     w1c_sticky = bits & 3
                 elif addr == ISSUED_HI:
                     issued_clear = True
+                elif addr == CNT_IQ_SAT:
+                    clears.add(C_IQ_SAT)
+                elif addr == IQ_OPS_HI:
+                    iq_ops_clear = True
                 elif CNT_MISSING <= addr < CNT_MISSING + 4 * STREAMS:
                     clears.add(9 + (addr - CNT_MISSING) // 4)
                 elif CNT_EXTRA <= addr < CNT_EXTRA + 4 * STREAMS:
@@ -329,6 +369,13 @@ class RegsModel:
                     bank["pitch"] = merge(bank["pitch"], data, strobe) & 0xFFF
                 elif addr == FORMAT:
                     bank["format"] = merge(bank["format"], data, strobe) & 1
+                elif addr == IQ_CTRL:
+                    bank["iq_ctrl"] = merge(bank["iq_ctrl"], data, strobe) & 0x7
+                elif addr == IQ_PHASE_INC:
+                    bank["phase_inc"] = merge(bank["phase_inc"], data, strobe) & 0xFFFF
+                elif IQ_COEFF <= addr < IQ_COEFF + 4 * IQ_TAPS:
+                    i = (addr - IQ_COEFF) // 4
+                    bank["coeff"][i] = merge(bank["coeff"][i], data, strobe) & 0x3FFFF
                 elif CHANNEL <= addr < CHANNEL + 4 * CHANNELS:
                     g = (addr - CHANNEL) // 4
                     bank["channel"][g] = merge(bank["channel"][g], data, strobe) & 0x3FFF010F
@@ -355,6 +402,7 @@ class RegsModel:
         for s in range(STREAMS):
             increments[9 + s] = events["missing"] >> s & 1
             increments[9 + STREAMS + s] = events["extra"][s]
+        increments[C_IQ_SAT] = events["iq_sat"]
         for k, increment in enumerate(increments):
             if k in clears:
                 self.counters[k] = increment
@@ -401,6 +449,13 @@ class RegsModel:
         if self.issued_latch_next is not None:
             self.issued_latch = self.issued_latch_next
 
+        if iq_ops_clear:
+            self.iq_ops = events["iq_ops"]
+        else:
+            self.iq_ops = (self.iq_ops + events["iq_ops"]) % (1 << 64)
+        if self.iq_ops_latch_next is not None:
+            self.iq_ops_latch = self.iq_ops_latch_next
+
         # Commit and swap; a commit of the swap cycle stays pending
         if events["swap"]:
             self.active ^= 1
@@ -446,6 +501,7 @@ class Env:
         self.now = 0
         self.write_answers = []
         self.read_answers = []
+        self.last_write_resp = None
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
@@ -496,6 +552,8 @@ class Env:
         dut.i_fault_event.value = events["fault"]
         dut.i_tag_error_event.value = events["tag_error"]
         dut.i_issue_increment.value = events["issue"]
+        dut.i_iq_ops_increment.value = events["iq_ops"]
+        dut.i_iq_sat_increment.value = events["iq_sat"]
         dut.i_record_done.value = events["record_done"]
         dut.i_line_drop_event.value = events["line_drop"]
         dut.i_bus_error_event.value = events["bus_error"]
@@ -552,6 +610,7 @@ class Env:
             self.write_answers.append((write_done[0], self.now))
             got = int(dut.o_axil_bresp.value)
             assert got == expected, f"write {write_done[0]:#06x}: bresp {got}, model {expected}"
+            self.last_write_resp = got
         if int(dut.o_axil_rvalid.value) and self.pending_reads:
             addr, (value, resp) = self.pending_reads.pop(0)
             self.read_answers.append((addr, self.now))
@@ -654,9 +713,10 @@ async def reset_values(dut):
     """Every global register and a sample of banked entries read their reset values."""
     env = Env(dut)
     await env.start()
-    for addr in list(range(0, 0x50, 4)) + list(range(0x50, 0xC0, 4)):
+    for addr in list(range(0, 0x50, 4)) + list(range(0x50, 0xCC, 4)):
         await env.read(addr)
-    for addr in (WINDOW_LEN, TX_PER_FRAME, FRAME_TABLE_LO, FRAME_TABLE_HI, PITCH, FORMAT):
+    for addr in (WINDOW_LEN, TX_PER_FRAME, FRAME_TABLE_LO, FRAME_TABLE_HI, PITCH, FORMAT,
+                 IQ_CTRL, IQ_PHASE_INC):
         await env.read(addr)
     for g in (0, 1, 15, 16, 17, CHANNELS - 1):
         await env.read(CHANNEL + 4 * g)
@@ -671,13 +731,13 @@ async def unlisted_addresses(dut):
     """Addresses off the map return SLVERR on reads and writes and change nothing."""
     env = Env(dut)
     await env.start()
-    bad = [0x004C, 0x0002, 0x00C0, 0x0100, 0x0FFC, 0x1018, CHANNEL + 4 * CHANNELS,
-           GAIN + 4 * 260, 0x18FC, DEPTH_WEIGHT + 4 * 65, 0x2000, 0xFFFC,
-           CNT_MISSING + 4 * STREAMS, CNT_EXTRA + 4 * STREAMS]
+    bad = [0x004C, 0x0002, 0x00CC, 0x0100, 0x0FFC, 0x1020, CHANNEL + 4 * CHANNELS,
+           GAIN + 4 * 260, 0x18FC, DEPTH_WEIGHT + 4 * 65, 0x1AFC, IQ_COEFF + 4 * IQ_TAPS,
+           IQ_COEFF + 2, 0x2000, 0xFFFC, CNT_MISSING + 4 * STREAMS, CNT_EXTRA + 4 * STREAMS]
     for addr in bad:
         await env.write(addr, 0xFFFFFFFF)
         await env.read(addr)
-    for addr in (CTRL, IRQ_ENABLE, WINDOW_LEN, PITCH):
+    for addr in (CTRL, IRQ_ENABLE, WINDOW_LEN, PITCH, IQ_PHASE_INC, IQ_COEFF + 4 * (IQ_TAPS - 1)):
         await env.read(addr)
 
 
@@ -689,7 +749,8 @@ async def byte_strobes(dut):
     rng = random.Random(simulation.seed() + 11)
     targets = [IRQ_MOD_HOLDOFF, IRQ_MOD_COUNT, RING_BASE_LO, WINDOW_LEN, FRAME_TABLE_LO,
                CHANNEL + 4 * 5, CHANNEL + 4 * (CHANNELS - 1), GAIN + 4 * 7, GAIN + 4 * 259,
-               DEPTH_WEIGHT, DEPTH_WEIGHT + 4 * 64]
+               DEPTH_WEIGHT, DEPTH_WEIGHT + 4 * 64, IQ_CTRL, IQ_PHASE_INC, IQ_COEFF,
+               IQ_COEFF + 4 * 37]
     for addr in targets:
         for _ in range(4):
             await env.write(addr, rng.getrandbits(32), rng.getrandbits(4))
@@ -1363,6 +1424,353 @@ async def issued_latch_after_clear(dut):
 
 
 # ============================================================================
+# IQ registers
+# ============================================================================
+
+
+def check_iq_outputs(dut, model, step):
+    """Both banks' IQ fields and coefficients at the outputs match the model."""
+    for bank in range(2):
+        fields = model.banks[bank]
+        value = dut.o_iq_bank[bank].value
+        ctrl = fields["iq_ctrl"]
+        expected = (ctrl & 1) << 18 | (ctrl >> 1 & 3) << 16 | fields["phase_inc"]
+        got = int(value)
+        assert got == expected, f"{step}: o_iq_bank[{bank}] {got:#x}, expected {expected:#x}"
+        table = int(dut.o_iq_coeff[bank].value)
+        for i in range(IQ_TAPS):
+            got = table >> (18 * i) & 0x3FFFF
+            assert got == fields["coeff"][i], \
+                f"{step}: o_iq_coeff[{bank}][{i}] {got:#x}, expected {fields['coeff'][i]:#x}"
+
+
+def coeff_value(rng):
+    """A coefficient write word, negative about half of the time."""
+    value = rng.getrandbits(17)
+    if rng.random() < 0.5:
+        value |= 0x20000
+    return value | rng.getrandbits(14) << 18
+
+
+@cocotb.test()
+async def iq_reset_values(dut):
+    """Every IQ register and output holds 0 after reset, also after a reset that follows writes."""
+    env = Env(dut)
+    await env.start()
+    check_iq_outputs(dut, env.model, "after the first reset")
+    for addr in (IQ_CTRL, IQ_PHASE_INC, CNT_IQ_SAT, IQ_OPS_LO, IQ_OPS_HI):
+        await env.read(addr)
+    for i in range(IQ_TAPS):
+        await env.read(IQ_COEFF + 4 * i)
+
+    # Nonzero state in both banks and the counts, then reset again
+    rng = random.Random(simulation.seed() + 21)
+    for _ in range(2):
+        await env.write(IQ_CTRL, 0x7)
+        await env.write(IQ_PHASE_INC, 0xFFFF)
+        for i in range(IQ_TAPS):
+            await env.write(IQ_COEFF + 4 * i, coeff_value(rng))
+        await env.write(COMMIT, 1)
+        await env.cycle(swap=1)
+        await env.idle(1)
+    await env.idle(3, iq_ops=8, iq_sat=10)
+    await env.read(IQ_OPS_LO)
+    assert any(env.model.banks[b]["coeff"][i] for b in range(2) for i in range(IQ_TAPS))
+    await env.reset()
+    await env.idle(2)
+    check_iq_outputs(dut, env.model, "after the second reset")
+    for addr in (IQ_CTRL, IQ_PHASE_INC, CNT_IQ_SAT, IQ_OPS_LO, IQ_OPS_HI, IQ_COEFF,
+                 IQ_COEFF + 4 * (IQ_TAPS - 1)):
+        await env.read(addr)
+
+
+@cocotb.test()
+async def iq_fields_and_coefficients(dut):
+    """Every IQ field and all 64 coefficients of both banks are written and read
+    back, with byte strobes and sign extension, and the outputs follow."""
+    env = Env(dut)
+    await env.start()
+    model = env.model
+    rng = random.Random(simulation.seed() + 22)
+
+    # Read values written out from the register description
+    signs = [(0x0001FFFF, 0x0001FFFF), (0x00020000, 0xFFFE0000), (0xFFFFFFFF, 0xFFFFFFFF),
+             (0x12345678, 0x00005678), (0xABCE0001, 0xFFFE0001), (0x00000000, 0x00000000)]
+    for i, (data, expected) in enumerate(signs):
+        await env.write(IQ_COEFF + 4 * i, data)
+        await env.read(IQ_COEFF + 4 * i)
+        assert model.read(IQ_COEFF + 4 * i, env.inputs)[0] == expected, f"model entry {i}"
+    for data, ctrl in ((0xFFFFFFFF, 7), (0x00000005, 5), (0xFFFFFFF8, 0), (0x00000002, 2)):
+        await env.write(IQ_CTRL, data)
+        await env.read(IQ_CTRL)
+        assert model.banks[1]["iq_ctrl"] == ctrl
+    for data, phase in ((0xFFFFFFFF, 0xFFFF), (0x12345678, 0x5678), (0xABCD0000, 0)):
+        await env.write(IQ_PHASE_INC, data)
+        await env.read(IQ_PHASE_INC)
+        assert model.banks[1]["phase_inc"] == phase
+
+    # Every entry of each bank, the shadow bank first, then the other after a swap
+    for _ in range(2):
+        shadow = model.shadow
+        for i in range(IQ_TAPS):
+            await env.write(IQ_COEFF + 4 * i, coeff_value(rng))
+        await env.write(IQ_CTRL, rng.getrandbits(32))
+        await env.write(IQ_PHASE_INC, rng.getrandbits(32))
+        for i in rng.sample(range(IQ_TAPS), 16):
+            await env.write(IQ_COEFF + 4 * i, coeff_value(rng), rng.getrandbits(4))
+        for addr in (IQ_CTRL, IQ_PHASE_INC):
+            await env.write(addr, rng.getrandbits(32), rng.getrandbits(4))
+        for i in range(IQ_TAPS):
+            await env.read(IQ_COEFF + 4 * i)
+        await env.read(IQ_CTRL)
+        await env.read(IQ_PHASE_INC)
+        check_iq_outputs(dut, model, f"bank {shadow} written")
+        negative = sum(entry >> 17 for entry in model.banks[shadow]["coeff"])
+        assert 0 < negative < IQ_TAPS, f"bank {shadow}: {negative} negative entries"
+        await env.write(COMMIT, 1)
+        await env.cycle(swap=1)
+        await env.idle(1)
+        assert int(dut.o_active_bank.value) == shadow
+        check_iq_outputs(dut, model, f"bank {shadow} active")
+    assert model.banks[0]["coeff"] != model.banks[1]["coeff"]
+
+
+@cocotb.test()
+async def iq_lock(dut):
+    """Writes of the IQ fields and coefficients get SLVERR and change nothing
+    while COMMIT is pending or the shadow bank is busy, and succeed otherwise."""
+    env = Env(dut)
+    await env.start()
+    model = env.model
+    rng = random.Random(simulation.seed() + 23)
+    targets = [IQ_CTRL, IQ_PHASE_INC, IQ_COEFF, IQ_COEFF + 4 * 31, IQ_COEFF + 4 * (IQ_TAPS - 1)]
+
+    async def write_all(expected):
+        for addr in targets:
+            before = len(env.write_answers)
+            await env.write(addr, coeff_value(rng))
+            assert len(env.write_answers) == before + 1, f"{addr:#06x}: no response"
+            assert env.last_write_resp == expected, f"{addr:#06x}: response {env.last_write_resp}"
+            await env.read(addr)
+        await env.read(STATUS)
+        check_iq_outputs(dut, model, f"after writes answered {expected}")
+
+    # Unlocked, then a pending commit locks the shadow bank
+    await write_all(OKAY)
+    await env.write(COMMIT, 1)
+    await write_all(SLVERR)
+
+    # The swap clears the pending flag, and a hold on the new shadow bank
+    # (bank 1, now active: bank 0 is the shadow) keeps it locked
+    env.inputs["busy"] = 0b01
+    await env.cycle(swap=1)
+    await env.idle(1)
+    await write_all(SLVERR)
+
+    # A hold on the active bank alone leaves the shadow bank open
+    env.inputs["busy"] = 0b10
+    await env.idle(1)
+    await write_all(OKAY)
+    env.inputs["busy"] = 0b11
+    await env.idle(1)
+    await write_all(SLVERR)
+    env.inputs["busy"] = 0
+    await env.idle(1)
+    await write_all(OKAY)
+    check_iq_outputs(dut, model, "end")
+
+
+@cocotb.test()
+async def iq_commit_swap(dut):
+    """Shadow writes reach only the shadow bank's outputs, and a swap makes them active."""
+    env = Env(dut)
+    await env.start()
+    model = env.model
+    rng = random.Random(simulation.seed() + 24)
+    for round_ in range(4):
+        shadow = model.shadow
+        active_before = {key: list(value) if isinstance(value, list) else value
+                         for key, value in model.banks[model.active].items()}
+        await env.write(IQ_CTRL, rng.getrandbits(3))
+        await env.write(IQ_PHASE_INC, rng.getrandbits(16))
+        for i in rng.sample(range(IQ_TAPS), 8):
+            await env.write(IQ_COEFF + 4 * i, coeff_value(rng))
+        check_iq_outputs(dut, model, f"round {round_}: shadow written")
+        assert model.banks[model.active] == active_before, "active bank changed"
+        assert int(dut.o_active_bank.value) == 1 - shadow
+
+        # The swap takes the pending commit at a frame start with the new
+        # shadow bank busy, and the written bank becomes active
+        await env.write(COMMIT, 1)
+        await env.idle(rng.randrange(3))
+        env.inputs["busy"] = 1 << shadow
+        await env.cycle(swap=1)
+        await env.idle(1)
+        assert int(dut.o_active_bank.value) == shadow
+        check_iq_outputs(dut, model, f"round {round_}: after the swap")
+        await env.read(IQ_COEFF)
+        await env.read(STATUS)
+        env.inputs["busy"] = 0
+        await env.idle(1)
+
+
+@cocotb.test()
+async def iq_sat_counter(dut):
+    """CNT_IQ_SAT adds 0 to 10 per cycle, keeps the increment of its clearing
+    cycle and saturates at 0xFFFFFFFF."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(simulation.seed() + 25)
+    for _ in range(40):
+        await env.idle(1, iq_sat=rng.choice((0, 1, 2, 9, 10)))
+    await env.idle(1, iq_sat=10)
+    await env.idle(2)
+    await env.read(CNT_IQ_SAT)
+    assert env.model.counters[C_IQ_SAT] > 10
+
+    # A read accepted in the cycle after a pulse
+    await env.cycle(iq_sat=10)
+    _, taken = await env.cycle(read=CNT_IQ_SAT)
+    assert taken, "read not taken"
+    await env.drain()
+    await env.read(CNT_IQ_SAT)
+
+    # Clear performed with an increment of 10 in the same cycle
+    taken, _ = await env.cycle(write=(CNT_IQ_SAT, 0, 0x0), iq_sat=10)
+    assert taken, "clearing write not taken in the cycle of the pulse"
+    await env.drain()
+    assert env.model.counters[C_IQ_SAT] == 10
+    await env.read(CNT_IQ_SAT)
+    await env.write(CNT_IQ_SAT, 0xFFFFFFFF)
+    await env.read(CNT_IQ_SAT)
+
+    # Saturation, from a value loaded close to it
+    start = 0xFFFF_FFF0
+    dut.u_events.counter_r[C_IQ_SAT].value = start
+    env.model.counters[C_IQ_SAT] = start
+    await env.idle(1, iq_sat=10)
+    await env.idle(1, iq_sat=5)
+    await env.idle(1, iq_sat=10)
+    await env.idle(2)
+    assert env.model.counters[C_IQ_SAT] == MASK32
+    await env.read(CNT_IQ_SAT)
+    await env.idle(1, iq_sat=10)
+    await env.read(CNT_IQ_SAT)
+    await env.write(CNT_IQ_SAT, 0)
+    await env.read(CNT_IQ_SAT)
+
+    # The other counters stay untouched
+    for addr in list(range(COUNTERS, STICKY_ERR, 4)) + [CNT_EXTRA + 4 * (STREAMS - 1)]:
+        await env.read(addr)
+
+
+@cocotb.test()
+async def iq_ops_count(dut):
+    """IQ_OPS counts 0 to 8 per cycle over 64 bits, carries across bit 32, a read
+    of IQ_OPS_LO latches the high half, and a write of IQ_OPS_HI clears the count
+    but not the latch."""
+    env = Env(dut)
+    await env.start()
+    model = env.model
+    rng = random.Random(simulation.seed() + 26)
+
+    for _ in range(30):
+        await env.idle(1, iq_ops=rng.randrange(9))
+    await env.idle(1, iq_ops=8)
+    await env.idle(2)
+    await env.read(IQ_OPS_LO)
+    await env.read(IQ_OPS_HI)
+
+    # Carry across bit 32, with a read of IQ_OPS_LO accepted in each of the
+    # cycles around it. The pulse reaches the count one cycle late.
+    for delay in range(-1, 4):
+        start = 0x89AB_CDEF_FFFF_FFFA
+        dut.u_events.iq_ops_lo_r.value = start & MASK32
+        dut.u_events.iq_ops_hi_r.value = start >> 32
+        model.iq_ops = start
+        await env.idle(1)
+        if delay < 0:
+            _, taken = await env.cycle(read=IQ_OPS_LO, iq_ops=8)
+            assert taken, "read not taken with the pulse"
+            await env.drain()
+        else:
+            await env.cycle(iq_ops=8)
+            await env.idle(delay)
+            await env.read(IQ_OPS_LO)
+        await env.read(IQ_OPS_HI)
+        latched = 0x89AB_CDEF if delay < 0 else 0x89AB_CDF0
+        assert model.iq_ops_latch == latched, f"delay {delay}: latched half"
+        assert model.iq_ops == 0x89AB_CDF0_0000_0002
+
+    # The clear keeps the increment of its cycle and leaves the latch, until
+    # IQ_OPS_LO is read again
+    taken, _ = await env.cycle(write=(IQ_OPS_HI, 0, 0xF), iq_ops=7)
+    assert taken, "IQ_OPS_HI write not taken in the cycle of the pulse"
+    await env.drain()
+    assert model.iq_ops == 7 and model.iq_ops_latch == 0x89AB_CDF0
+    await env.read(IQ_OPS_HI)
+    await env.read(IQ_OPS_LO)
+    await env.read(IQ_OPS_HI)
+    assert model.iq_ops_latch == 0
+
+    # A write of IQ_OPS_LO changes nothing
+    await env.write(IQ_OPS_LO, 0xFFFFFFFF)
+    await env.read(IQ_OPS_LO)
+
+    # Wrap at 2^64
+    start = (1 << 64) - 3
+    dut.u_events.iq_ops_lo_r.value = start & MASK32
+    dut.u_events.iq_ops_hi_r.value = start >> 32
+    model.iq_ops = start
+    await env.idle(1)
+    await env.idle(1, iq_ops=8)
+    await env.idle(3)
+    assert model.iq_ops == 5
+    await env.read(IQ_OPS_LO)
+    await env.read(IQ_OPS_HI)
+
+    # The issued count is a separate count
+    await env.read(ISSUED_LO)
+    await env.read(ISSUED_HI)
+
+
+@cocotb.test()
+async def iq_first_cycle_after_reset(dut):
+    """IQ accesses in the first cycles after reset do not wait for the table load."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(simulation.seed() + 27)
+    cases = [
+        (IQ_COEFF + 4 * 63, IQ_COEFF + 4 * 63, True),
+        (IQ_COEFF + 4 * 9, IQ_COEFF + 4 * 9, False),
+        (IQ_CTRL, IQ_CTRL, True),
+        (IQ_PHASE_INC, IQ_PHASE_INC, False),
+        (CNT_IQ_SAT, IQ_OPS_LO, True),
+    ]
+    for write_addr, read_addr, same_cycle in cases:
+        case = f"write {write_addr:#06x}, read {read_addr:#06x}"
+        await env.write(write_addr, coeff_value(rng))
+        await env.reset()
+
+        # Cycle 1 takes the write, and the read with it or in cycle 2
+        data = coeff_value(rng)
+        if same_cycle:
+            write_taken, read_taken = await env.cycle(write=(write_addr, data, 0xF),
+                                                      read=read_addr, iq_sat=3, iq_ops=4)
+        else:
+            write_taken, _ = await env.cycle(write=(write_addr, data, 0xF), iq_sat=3, iq_ops=4)
+            _, read_taken = await env.cycle(read=read_addr)
+        assert write_taken and read_taken, f"{case}: access not taken after reset"
+        await env.drain()
+        expected = {"write": 3, "read": 3 if same_cycle else 4}
+        got = {"write": env.write_answers[0][1], "read": env.read_answers[0][1]}
+        assert got == expected, f"{case}: responses in cycles {got}, expected {expected}"
+        await env.read(read_addr)
+        await env.read(write_addr)
+        check_iq_outputs(dut, env.model, case)
+
+
+# ============================================================================
 # Runner
 # ============================================================================
 
@@ -1386,6 +1794,13 @@ TESTS = [
     "table_after_reset",
     "read_after_write",
     "issued_latch_after_clear",
+    "iq_reset_values",
+    "iq_fields_and_coefficients",
+    "iq_lock",
+    "iq_commit_swap",
+    "iq_sat_counter",
+    "iq_ops_count",
+    "iq_first_cycle_after_reset",
 ]
 
 
@@ -1411,3 +1826,30 @@ def runner():
 @pytest.mark.parametrize("testcase", TESTS)
 def test_regs(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_regs", testcase=testcase)
+
+
+def test_header_iq_registers():
+    """The register header gives the IQ offsets and fields of the register map."""
+    header = simulation.REPO / "include" / "gmb_regs.h"
+    defines = {}
+    for line in header.read_text().splitlines():
+        words = line.split(None, 2)
+        if len(words) == 3 and words[0] == "#define":
+            defines[words[1]] = words[2].strip()
+    expected = {
+        "GMB_CNT_IQ_SAT": CNT_IQ_SAT,
+        "GMB_IQ_OPS_LO": IQ_OPS_LO,
+        "GMB_IQ_OPS_HI": IQ_OPS_HI,
+        "GMB_IQ_CTRL": IQ_CTRL,
+        "GMB_IQ_PHASE_INC": IQ_PHASE_INC,
+        "GMB_IQ_CTRL_ENABLE_MASK": 0x1,
+        "GMB_IQ_CTRL_DECIMATION_MASK": 0x6,
+        "GMB_IQ_PHASE_INC_MASK": 0xFFFF,
+        "GMB_IQ_COEFF_MASK": 0x3FFFF,
+        "GMB_IQ_TAPS": IQ_TAPS,
+    }
+    for name, value in expected.items():
+        assert name in defines, f"{name} is missing from the header"
+        assert int(defines[name].rstrip("uU"), 0) == value, f"{name} is {defines[name]}"
+    coeff = f"(0x{IQ_COEFF:04X}u + 4u * (unsigned)(i))"
+    assert defines["GMB_IQ_COEFF(i)"] == coeff, f"GMB_IQ_COEFF(i) is {defines['GMB_IQ_COEFF(i)']}"
