@@ -30,8 +30,8 @@ the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
    ``gmb_regs_pkg``            register offsets, decode types, byte merge
    ``gmb_regs_read``           AXI4-Lite read channel and read multiplexer
    ``gmb_regs_ring``           ring geometry registers, range and space checks
-   ``gmb_regs_banks``          banked scalars and channel words of both banks
-   ``gmb_regs_events``         event stage, counters, interrupt causes, moderation, sticky errors
+   ``gmb_regs_banks``          banked scalars, channel words and IQ coefficients of both banks
+   ``gmb_regs_events``         event stage, counters, IQ counts, interrupt causes, moderation, sticky errors
    ``gmb_regs_table``          gain and depth-weight RAMs of both banks, arbitration
    ``gmb_window_ctrl``         trigger acceptance, timeline, per-window tables
    ``gmb_sequencer``           AXI4 read master, four record slots, binding
@@ -100,6 +100,8 @@ the other units. The table of outputs below lists what each unit receives.
    ``o_pitch[b]``                  both            sequencer, slices (active bank)
    ``o_format[b]``                 both            output DMA
    ``o_dead[b]``                   both            sequencer, slices (active bank)
+   ``o_iq_bank[b]``                both            corrector, IQ demodulator
+   ``o_iq_coeff[b]``               both            IQ demodulator
    ``o_remap[g]``, ``o_offset[g]`` active          slices
    table read port                 requested       corrector
    =============================== =============== =====================================
@@ -120,6 +122,28 @@ so a corrector read can only meet a host read, which then waits. A host write
 that sets only some bytes of a table entry reads the entry first and writes
 it in a later cycle, because the RAM has no write mask.
 
+``o_iq_bank[b]`` carries ``IQ_ENABLE``, ``DECIMATION`` and ``IQ_PHASE_INC``
+of bank ``b`` as an ``iq_bank_t``. The 64 ``IQ_COEFF`` entries of each bank
+are 18-bit flops, driven out whole on ``o_iq_coeff[b]`` as an
+``iq_table_t``, because the IQ demodulator reads up to eight of them per
+sample. They are not tables in the sense of the access rules: a write is
+performed in the cycle after its acceptance like any register write, and no
+access waits for the table load after reset. Each entry takes the strobed
+bytes of a write into its own value (byte 2 holds bits 17:16), so a write
+needs no read of the entry. The write enables are decoded from the port
+registers and the lock alone, without the table arbitration, because a
+coefficient write never waits for it. The read port keeps, beside the read
+address, a one-hot select of the entry, decoded from the port address when
+the read is accepted and zero for any other address. In the cycle in which
+the read is performed the select picks the entry of both banks by an AND-OR
+and then the shadow bank, and the word returns bit 17 repeated in bits 31:18.
+A select by address bits and then the bank in that cycle left too little
+margin in the read path of the large build. The read still sees every write
+performed before it, because only the select is formed early.
+
+The entries sit at ``0x1B00 + 4 i``. The offset ``0x1A00`` would place
+``IQ_COEFF[0]`` on ``DEPTH_WEIGHT[64]``, which is ``0x1900 + 4 x 64``.
+
 2.3 Commit, swap and lock
 -------------------------
 
@@ -128,8 +152,12 @@ the cycle of an accepted trigger that carries a frame start while the flag
 is set. In that cycle the active bank toggles, ``BANK_GEN`` increments and
 the flag clears, and a ``COMMIT`` write of the same cycle sets it again. The
 shadow bank is locked while the flag is set or while
-``o_bank_busy[shadow]`` is high, that is while a window bound to it is in
-flight.
+``i_bank_busy[shadow]`` is high. The top level forms ``i_bank_busy[b]`` as
+the window control's ``o_bank_busy[b]``, high while a window bound to bank
+``b`` is in flight, ORed with the IQ demodulator's ``o_bank_hold[b]``, high
+while the demodulator holds a record of bank ``b``. The same input forms
+``STATUS.IDLE`` (section 2.5), so ``IDLE`` also stays clear while the
+demodulator holds a record.
 
 2.4 Interrupts and counters
 ---------------------------
@@ -158,12 +186,20 @@ The table below lists the events that drive the counters.
    ``CNT_RECORDS``          output DMA, published slots                      0 or 1
    ``CNT_MISSING[s]``       ingress front                                    0 or 1
    ``CNT_EXTRA[s]``         ingress front                                    0 to 15
+   ``CNT_IQ_SAT``           IQ demodulator, saturated I and Q values         0 to 10
    ======================== ================================================ ========
 
 The issued-operation counter is 48 bits. It is kept as a 32-bit low part and
 a 16-bit high part whose carry is added one cycle later, so that no add is
 wider than 32 bits. A read of ``ISSUED_LO`` latches the high part including
 that carry. The counter wraps at 2^48 instead of saturating.
+
+The IQ operation count (``IQ_OPS_LO``, ``IQ_OPS_HI``) is built the same way
+from two 32-bit halves and wraps at 2^64. It takes 0 to 8 per cycle from
+``i_iq_ops_increment``. ``CNT_IQ_SAT`` takes 0 to 10 per cycle from
+``i_iq_sat_increment``. Both increments pass the event stage like every
+other event, so they reach their counts one cycle after their cycle at the
+port. ``CNT_IQ_SAT`` sits after the stream counters in the counter array.
 
 2.5 Ring registers
 ------------------
@@ -179,9 +215,14 @@ from inputs they already have:
 the corrector's done pulse (or its deadline when skipped), ``i_recording``
 covers a skipped window until its timeline ends, which is after the flush
 that it carries, and ``i_dma_idle`` covers the records from their first
-sample to their publication. The done pulse leaves the corrector with or
-after the window's last line sample, so when ``i_bank_busy`` falls the DMA
-holds the window's records or has dropped them. With ``ENABLE`` clear no trigger is accepted, so ``IDLE`` does not
+sample to their publication. Between the corrector and the DMA a record is
+covered by the IQ demodulator's hold, which the top level ORs into
+``i_bank_busy``. The done pulse leaves the corrector with or after the
+window's last line sample, so when ``i_bank_busy`` falls the DMA holds the
+window's records or has dropped them. No cycle is left uncovered as long as
+``o_bank_hold[b]`` is high from the cycle after the demodulator captures a
+record's first token up to and including the cycle in which its last token
+is on ``o_out_valid``. With ``ENABLE`` clear no trigger is accepted, so ``IDLE`` does not
 fall again once set. A successful write clears the consumer index in the cycle of the write and
 pulses ``o_ring_clear`` from a register in the next cycle, so that no path
 runs from the register port into the DMA. The DMA clears ``RING_PRODUCER``
@@ -342,7 +383,18 @@ Python models written from the interface and design specifications.
                                table port, table accesses in the first cycles after reset
                                against the load, the carry into the high half of the issued
                                count and the latched half after a clear, reset in
-                               mid-traffic with a write address held
+                               mid-traffic with a write address held, reset values of the
+                               IQ registers, every IQ field and all 64 coefficients of both
+                               banks with byte strobes and sign extension against values
+                               written out from the register map, ``SLVERR`` on the IQ
+                               registers of a locked shadow bank (pending commit, hold on
+                               the shadow bank) and ``OKAY`` with a hold on the active bank
+                               alone, ``o_iq_bank`` and ``o_iq_coeff`` of both banks over
+                               commits and swaps, ``CNT_IQ_SAT`` with 10 in one cycle, its
+                               clear and saturation, ``IQ_OPS`` with a read of
+                               ``IQ_OPS_LO`` in each cycle around a carry across bit 32, its
+                               clear and wrap at 2^64, IQ accesses in the first cycles
+                               after reset, and the IQ offsets of the register header
    ``test_record_check.py``    rules V1 to V10 on both builds, with each field rule broken
                                alone and both sides of every accept-to-reject edge found
                                along the pitch and along the line-sine difference, the
@@ -360,11 +412,20 @@ Python models written from the interface and design specifications.
                                final status flag against done pulses, recording and reuse
    =========================== ===============================================================
 
-The following are not covered by these tests: counter saturation at
-0xFFFFFFFF, the window status set by an abandonment and the slot release
-from the window control. The carry of the issued count is reached by loading
-its low half close to 2^32 through the simulator, not by counting.
+The following are not covered by these tests: saturation at 0xFFFFFFFF of
+every counter but ``CNT_IQ_SAT``, the window status set by an abandonment
+and the slot release from the window control. The carry of the issued count
+and of ``IQ_OPS``, the wrap of ``IQ_OPS`` and the saturation of
+``CNT_IQ_SAT`` are reached by loading the count close to them through the
+simulator, not by counting. The bank hold of the IQ demodulator is driven
+on ``i_bank_busy`` directly, since the top level forms the OR.
 The abandonment status is checked by the top-level power tests only. Planted faults
 were applied to a copy of each module, outside the repository: four in
 ``gmb_regs``, three in ``gmb_sequencer`` and two in ``gmb_window_ctrl``,
-and each was caught by these tests. They are not rows of the mutant table.
+and each was caught by these tests. Eight more in the IQ registers of
+``gmb_regs`` (sign extension, bank of a coefficient write, lock of a
+coefficient write, carry in the ``IQ_OPS`` latch, the clear of its high half,
+the width of the ``CNT_IQ_SAT`` increment, the upper byte of
+``IQ_PHASE_INC`` and the clear of the one-hot read select) were applied the
+same way, and each was caught by the IQ cases of ``test_regs.py``. They are
+not rows of the mutant table.
