@@ -225,6 +225,10 @@ module gmb_top
   assign active_dead  = bank_dead[active_bank];
   assign active_pitch = bank_pitch[active_bank];
 
+  // IQ demodulator not yet in place
+  iq_bank_t  unused_iq_bank [2];
+  iq_table_t unused_iq_coeff[2];
+
   gmb_regs #(
       .NUM_STREAMS(NUM_STREAMS)
   ) u_regs (
@@ -260,6 +264,8 @@ module gmb_top
       .o_pitch                 (bank_pitch),
       .o_format                (bank_format),
       .o_dead                  (bank_dead),
+      .o_iq_bank               (unused_iq_bank),
+      .o_iq_coeff              (unused_iq_coeff),
       .o_remap                 (channel_remap),
       .o_offset                (channel_offset),
       .i_table_req             (table_req),
@@ -289,6 +295,8 @@ module gmb_top
       .i_fault_event           (fault_events | abandon),
       .i_tag_error_event       (tag_error_events),
       .i_issue_increment       (issue_increment),
+      .i_iq_ops_increment      ('0),
+      .i_iq_sat_increment      ('0),
       .i_record_done           (record_done),
       .i_line_drop_event       (line_drop_event),
       .i_bus_error_event       (bus_error_event),
