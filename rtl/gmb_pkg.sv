@@ -304,6 +304,13 @@ package gmb_pkg;
   localparam int IQ_OPS_WIDTH = 64;
   localparam int IQ_OPS_STEP_WIDTH = 4;
   localparam int IQ_SAT_STEP_WIDTH = 4;
+  localparam int IQ_TABLE_ENTRIES = IQ_QUARTER + 1;
+  localparam int IQ_TABLE_INDEX_WIDTH = 9;
+  localparam int IQ_MAGNITUDE_WIDTH = IQ_TRIG_WIDTH - 1;
+  localparam int IQ_RECORD_WIDTH = $clog2(LINE_RECORDS);
+  localparam int IQ_PUSH_COUNT_WIDTH = 3;
+  localparam int IQ_MIX_STAGES = 5;
+  localparam int IQ_LATENCY = 9;
 
   typedef logic signed [IQ_COEFF_WIDTH-1:0] iq_coeff_t;
   typedef logic signed [IQ_TRIG_WIDTH-1:0] iq_trig_t;
@@ -326,6 +333,40 @@ package gmb_pkg;
     logic                      format16;
     logic                      bank;
   } iq_settings_t;
+
+  // Header fields of a record, kept from its first token
+  typedef struct packed {
+    window_id_t                window;
+    logic [FRAME_WIDTH-1:0]    frame;
+    logic [TX_INDEX_WIDTH-1:0] tx_index;
+    logic [LINE_WIDTH-1:0]     number;
+    logic                      overlap;
+    logic [15:0]               direction;
+    sine_t                     angle;
+    sample_index_t             length;
+    status_t                   status;
+  } iq_header_t;
+
+  // Token in the pipeline of the demodulator
+  typedef struct packed {
+    logic                       valid;
+    logic                       iq;
+    logic                       data;
+    logic                       first;
+    logic                       last;
+    logic [IQ_RECORD_WIDTH-1:0] record;
+  } iq_token_t;
+
+  // Output queue entry
+  typedef struct packed {
+    logic [IQ_RECORD_WIDTH-1:0] record;
+    logic                       open;
+    logic                       data;
+    logic                       last;
+    logic                       saturated;
+    out_t                       value;
+    out_t                       value_q;
+  } iq_entry_t;
 
   // Header status bit kept beside status_t by the DMA
   localparam int ST_SATURATED = 8;
