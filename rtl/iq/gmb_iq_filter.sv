@@ -1,0 +1,491 @@
+// ============================================================================
+// gmb_iq_filter.sv  Polyphase low-pass filter and decimator of IQ records
+// ============================================================================
+
+module gmb_iq_filter
+  import gmb_pkg::*;
+(
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    // IQ token in stages 0 to 8
+    input  logic          [      IQ_LATENCY-1:0] i_active,
+    // Token in the input register
+    input  sample_index_t                        i_sample,
+    input  logic          [  IQ_DECIM_WIDTH-1:0] i_decim,
+    input  logic                                 i_bank,
+    input  sample_index_t                        i_length,
+    input  logic                                 i_first,
+    input  logic                                 i_last,
+    // Records in the two accumulator stages
+    input  logic          [ IQ_RECORD_WIDTH-1:0] i_low_record,
+    input  logic          [ IQ_RECORD_WIDTH-1:0] i_high_record,
+    // Coefficients and mixed sample
+    input  iq_table_t                            i_coeff         [2],
+    input  out_t                                 i_mixed_i,
+    input  out_t                                 i_mixed_q,
+    // Outputs of the token in stage 8
+    output logic          [IQ_PUSH_COUNT_WIDTH-1:0] o_emit_count,
+    output out_t                                 o_emit_i        [IQ_MAX_PUSH],
+    output out_t                                 o_emit_q        [IQ_MAX_PUSH],
+    output logic          [     IQ_MAX_PUSH-1:0] o_emit_saturated,
+    // Counts of this cycle
+    output logic          [IQ_OPS_STEP_WIDTH-1:0] o_ops_count,
+    output logic          [IQ_SAT_STEP_WIDTH-1:0] o_sat_count
+);
+
+  localparam int TAPS = IQ_BRANCH_TAPS;
+  localparam int BRANCH_WIDTH = $clog2(IQ_BRANCH_TAPS);
+  localparam int RESIDUE_WIDTH = 3;
+  localparam int REMAINING_WIDTH = SAMPLE_INDEX_WIDTH + 1;
+  localparam int SPLIT = 20;
+  localparam int HIGH_WIDTH = IQ_ACC_WIDTH - SPLIT;
+  localparam int TERM_HIGH_WIDTH = IQ_TERM_WIDTH - SPLIT;
+  localparam int EMIT_LOW_WIDTH = SPLIT - IQ_OUT_SHIFT;
+  localparam int EMIT_WIDTH = IQ_ACC_WIDTH - IQ_OUT_SHIFT;
+
+  // Accumulators start at 128 rather than 0, so the rounding of the output
+  // is already in the sum and the output is a plain bit slice.
+  localparam logic [SPLIT-1:0] ROUND_BIAS = SPLIT'(1 << (IQ_OUT_SHIFT - 1));
+
+  localparam logic signed [EMIT_WIDTH-1:0] EMIT_MAX = (1 << (OUT_WIDTH - 1)) - 1;
+  localparam logic signed [EMIT_WIDTH-1:0] EMIT_MIN = -(1 << (OUT_WIDTH - 1));
+
+  typedef logic [BRANCH_WIDTH-1:0] branch_t;
+  typedef logic [RESIDUE_WIDTH-1:0] residue_t;
+  typedef logic [IQ_PUSH_COUNT_WIDTH-1:0] count_t;
+  typedef logic [SPLIT-1:0] low_t;
+  typedef logic [HIGH_WIDTH-1:0] high_t;
+  typedef logic signed [IQ_TERM_WIDTH-1:0] term_t;
+  typedef logic signed [TERM_HIGH_WIDTH-1:0] term_high_t;
+  typedef logic [EMIT_LOW_WIDTH-1:0] emit_low_t;
+  typedef logic signed [EMIT_WIDTH-1:0] emit_t;
+
+  function automatic iq_coeff_t branch_coeff(input iq_table_t table_row, input branch_t branch,
+                                             input logic [IQ_DECIM_WIDTH-1:0] decim,
+                                             input residue_t residue);
+    logic [IQ_COEFF_INDEX_WIDTH-1:0] index;
+
+    index = IQ_COEFF_INDEX_WIDTH'(branch) << decim;
+    index = index | IQ_COEFF_INDEX_WIDTH'(residue);
+    return table_row[index];
+  endfunction
+
+  // ==========================================================================
+  // Output index and residue
+  // ==========================================================================
+
+  // u = ceil(n / D) and r = (-n) mod D
+  residue_t      decim_mask;
+  sample_index_t rounded_sample;
+
+  sample_index_t                         s1_output_r;
+  sample_index_t                         s1_outputs_r;
+  residue_t                              s1_residue_r;
+  logic          [IQ_DECIM_WIDTH-1:0]    s1_decim_r;
+  logic                                  s1_bank_r;
+  logic                                  s1_first_r;
+  logic                                  s1_last_r;
+
+  assign decim_mask     = RESIDUE_WIDTH'((1 << i_decim) - 1);
+  assign rounded_sample = i_sample + SAMPLE_INDEX_WIDTH'(decim_mask);
+
+  always_ff @(posedge i_clk) begin
+    if (i_active[0]) begin
+      s1_output_r  <= rounded_sample >> i_decim;
+      s1_outputs_r <= i_length >> i_decim;
+      s1_residue_r <= (RESIDUE_WIDTH'(0) - i_sample[RESIDUE_WIDTH-1:0]) & decim_mask;
+      s1_decim_r   <= i_decim;
+      s1_bank_r    <= i_bank;
+      s1_first_r   <= i_first;
+      s1_last_r    <= i_last;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs in range
+  // ==========================================================================
+
+  // Branch j feeds output m = u - 4 + j, which is accumulated only for
+  // 0 <= m < M.
+  logic signed [REMAINING_WIDTH-1:0] remaining;
+  logic        [           TAPS-1:0] in_range;
+
+  logic        [           TAPS-1:0] s2_valid_r;
+  logic                              s2_regular_r;
+  branch_t                           s2_base_r;
+  residue_t                          s2_residue_r;
+  logic        [ IQ_DECIM_WIDTH-1:0] s2_decim_r;
+  logic                              s2_bank_r;
+  logic                              s2_first_r;
+  logic                              s2_last_r;
+
+  assign remaining = $signed({1'b0, s1_outputs_r}) - $signed({1'b0, s1_output_r});
+
+  always_comb begin
+    for (int branch = 0; branch < TAPS; branch++) begin
+      in_range[branch] = ((branch >= IQ_LEAD) || (s1_output_r >= SAMPLE_INDEX_WIDTH'(IQ_LEAD - branch))) &&
+          (remaining > REMAINING_WIDTH'(branch - IQ_LEAD));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_active[1]) begin
+      s2_valid_r   <= in_range;
+      s2_regular_r <= (s1_residue_r == '0) && (s1_output_r >= SAMPLE_INDEX_WIDTH'(IQ_LEAD));
+      s2_base_r    <= s1_output_r[BRANCH_WIDTH-1:0] - BRANCH_WIDTH'(IQ_LEAD);
+      s2_residue_r <= s1_residue_r;
+      s2_decim_r   <= s1_decim_r;
+      s2_bank_r    <= s1_bank_r;
+      s2_first_r   <= s1_first_r;
+      s2_last_r    <= s1_last_r;
+    end
+  end
+
+  // ==========================================================================
+  // Control delay to the coefficient fetch
+  // ==========================================================================
+
+  logic     [          TAPS-1:0] s3_valid_r;
+  logic                          s3_regular_r;
+  branch_t                       s3_base_r;
+  residue_t                      s3_residue_r;
+  logic     [IQ_DECIM_WIDTH-1:0] s3_decim_r;
+  logic                          s3_bank_r;
+  logic                          s3_first_r;
+  logic                          s3_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_active[2]) begin
+      s3_valid_r   <= s2_valid_r;
+      s3_regular_r <= s2_regular_r;
+      s3_base_r    <= s2_base_r;
+      s3_residue_r <= s2_residue_r;
+      s3_decim_r   <= s2_decim_r;
+      s3_bank_r    <= s2_bank_r;
+      s3_first_r   <= s2_first_r;
+      s3_last_r    <= s2_last_r;
+    end
+  end
+
+  // ==========================================================================
+  // Coefficient fetch
+  // ==========================================================================
+
+  // Branch j takes h[j D + r] from the record's bank
+  iq_table_t            bank_table;
+
+  iq_coeff_t            s4_coeff_r   [TAPS];
+  logic      [TAPS-1:0] s4_valid_r;
+  logic                 s4_regular_r;
+  branch_t              s4_base_r;
+  logic                 s4_first_r;
+  logic                 s4_last_r;
+
+  assign bank_table = i_coeff[s3_bank_r];
+
+  always_ff @(posedge i_clk) begin
+    if (i_active[3]) begin
+      for (int branch = 0; branch < TAPS; branch++) begin
+        s4_coeff_r[branch] <= branch_coeff(bank_table, BRANCH_WIDTH'(branch), s3_decim_r, s3_residue_r);
+      end
+      s4_valid_r   <= s3_valid_r;
+      s4_regular_r <= s3_regular_r;
+      s4_base_r    <= s3_base_r;
+      s4_first_r   <= s3_first_r;
+      s4_last_r    <= s3_last_r;
+    end
+  end
+
+  // ==========================================================================
+  // Slot order and write masks
+  // ==========================================================================
+
+  // Output m lives in slot m mod 8, so branch j of the token goes to slot
+  // (base + j) mod 8 with base = (u - 4) mod 8. The outputs to emit are
+  // branches 0 to count - 1: the regular output first, then the tail.
+  count_t               emit_count;
+  branch_t              slot_branch  [TAPS];
+
+  iq_coeff_t            s5_coeff_r   [TAPS];
+  logic      [TAPS-1:0] s5_write_r;
+  logic      [TAPS-1:0] s5_clear_r;
+  count_t               s5_count_r;
+  branch_t              s5_base_r;
+  logic                 s5_first_r;
+
+  assign emit_count = count_t'(s4_regular_r) + (s4_last_r ? count_t'(IQ_TAIL) : '0);
+
+  always_comb begin
+    for (int slot = 0; slot < TAPS; slot++) begin
+      slot_branch[slot] = BRANCH_WIDTH'(slot) - s4_base_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_active[4]) begin
+      for (int slot = 0; slot < TAPS; slot++) begin
+        s5_coeff_r[slot] <= s4_valid_r[slot_branch[slot]] ? s4_coeff_r[slot_branch[slot]] : '0;
+        s5_clear_r[slot] <= count_t'(slot_branch[slot]) < emit_count;
+        s5_write_r[slot] <= s4_first_r || s4_valid_r[slot_branch[slot]] ||
+            (count_t'(slot_branch[slot]) < emit_count);
+      end
+      s5_count_r <= emit_count;
+      s5_base_r  <= s4_base_r;
+      s5_first_r <= s4_first_r;
+    end
+  end
+
+  // ==========================================================================
+  // Term multipliers
+  // ==========================================================================
+
+  logic signed [IQ_PRODUCT_WIDTH-1:0] product_i  [TAPS];
+  logic signed [IQ_PRODUCT_WIDTH-1:0] product_q  [TAPS];
+
+  term_t                              s6_term_i_r[TAPS];
+  term_t                              s6_term_q_r[TAPS];
+  logic        [            TAPS-1:0] s6_write_r;
+  logic        [            TAPS-1:0] s6_clear_r;
+  count_t                             s6_count_r;
+  branch_t                            s6_base_r;
+  logic                               s6_first_r;
+
+  always_comb begin
+    for (int slot = 0; slot < TAPS; slot++) begin
+      product_i[slot] = i_mixed_i * s5_coeff_r[slot];
+      product_q[slot] = i_mixed_q * s5_coeff_r[slot];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_active[5]) begin
+      for (int slot = 0; slot < TAPS; slot++) begin
+        s6_term_i_r[slot] <= product_i[slot][IQ_TERM_SHIFT+:IQ_TERM_WIDTH];
+        s6_term_q_r[slot] <= product_q[slot][IQ_TERM_SHIFT+:IQ_TERM_WIDTH];
+      end
+      s6_write_r <= s5_write_r;
+      s6_clear_r <= s5_clear_r;
+      s6_count_r <= s5_count_r;
+      s6_base_r  <= s5_base_r;
+      s6_first_r <= s5_first_r;
+    end
+  end
+
+  // ==========================================================================
+  // Accumulators, low half
+  // ==========================================================================
+
+  // Each half is read, added and written back in its own cycle, so a
+  // record whose next token follows in the next cycle reads the updated
+  // half and needs no forwarding. The carry passes to the high half.
+  low_t                  acc_low_i_r      [LINE_RECORDS][TAPS];
+  low_t                  acc_low_q_r      [LINE_RECORDS][TAPS];
+  low_t                  low_read_i       [TAPS];
+  low_t                  low_read_q       [TAPS];
+  logic      [SPLIT:0]   low_sum_i        [TAPS];
+  logic      [SPLIT:0]   low_sum_q        [TAPS];
+
+  logic      [ TAPS-1:0] s7_carry_i_r;
+  logic      [ TAPS-1:0] s7_carry_q_r;
+  term_high_t            s7_term_i_r      [TAPS];
+  term_high_t            s7_term_q_r      [TAPS];
+  emit_low_t             s7_emit_low_i_r  [IQ_MAX_PUSH];
+  emit_low_t             s7_emit_low_q_r  [IQ_MAX_PUSH];
+  logic      [ TAPS-1:0] s7_write_r;
+  logic      [ TAPS-1:0] s7_clear_r;
+  count_t                s7_count_r;
+  branch_t               s7_base_r;
+  logic                  s7_first_r;
+
+  // Record select
+  always_comb begin
+    low_read_i = '{default: '0};
+    low_read_q = '{default: '0};
+    for (int record = 0; record < LINE_RECORDS; record++) begin
+      if (i_low_record == IQ_RECORD_WIDTH'(record)) begin
+        low_read_i = acc_low_i_r[record];
+        low_read_q = acc_low_q_r[record];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < TAPS; slot++) begin
+      low_sum_i[slot] = {1'b0, s6_first_r ? ROUND_BIAS : low_read_i[slot]} +
+          {1'b0, s6_term_i_r[slot][SPLIT-1:0]};
+      low_sum_q[slot] = {1'b0, s6_first_r ? ROUND_BIAS : low_read_q[slot]} +
+          {1'b0, s6_term_q_r[slot][SPLIT-1:0]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_active[6]) begin
+      for (int record = 0; record < LINE_RECORDS; record++) begin
+        for (int slot = 0; slot < TAPS; slot++) begin
+          if ((i_low_record == IQ_RECORD_WIDTH'(record)) && s6_write_r[slot]) begin
+            acc_low_i_r[record][slot] <= s6_clear_r[slot] ? ROUND_BIAS : low_sum_i[slot][SPLIT-1:0];
+            acc_low_q_r[record][slot] <= s6_clear_r[slot] ? ROUND_BIAS : low_sum_q[slot][SPLIT-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_active[6]) begin
+      for (int slot = 0; slot < TAPS; slot++) begin
+        s7_carry_i_r[slot] <= low_sum_i[slot][SPLIT];
+        s7_carry_q_r[slot] <= low_sum_q[slot][SPLIT];
+        s7_term_i_r[slot]  <= s6_term_i_r[slot][IQ_TERM_WIDTH-1:SPLIT];
+        s7_term_q_r[slot]  <= s6_term_q_r[slot][IQ_TERM_WIDTH-1:SPLIT];
+      end
+      for (int entry = 0; entry < IQ_MAX_PUSH; entry++) begin
+        s7_emit_low_i_r[entry] <= low_sum_i[s6_base_r+BRANCH_WIDTH'(entry)][SPLIT-1:IQ_OUT_SHIFT];
+        s7_emit_low_q_r[entry] <= low_sum_q[s6_base_r+BRANCH_WIDTH'(entry)][SPLIT-1:IQ_OUT_SHIFT];
+      end
+      s7_write_r <= s6_write_r;
+      s7_clear_r <= s6_clear_r;
+      s7_count_r <= s6_count_r;
+      s7_base_r  <= s6_base_r;
+      s7_first_r <= s6_first_r;
+    end
+  end
+
+  // ==========================================================================
+  // Accumulators, high half
+  // ==========================================================================
+
+  high_t  acc_high_i_r [LINE_RECORDS][TAPS];
+  high_t  acc_high_q_r [LINE_RECORDS][TAPS];
+  high_t  high_read_i  [TAPS];
+  high_t  high_read_q  [TAPS];
+  high_t  high_sum_i   [TAPS];
+  high_t  high_sum_q   [TAPS];
+
+  emit_t  s8_emit_i_r  [IQ_MAX_PUSH];
+  emit_t  s8_emit_q_r  [IQ_MAX_PUSH];
+  count_t s8_count_r;
+
+  // Record select
+  always_comb begin
+    high_read_i = '{default: '0};
+    high_read_q = '{default: '0};
+    for (int record = 0; record < LINE_RECORDS; record++) begin
+      if (i_high_record == IQ_RECORD_WIDTH'(record)) begin
+        high_read_i = acc_high_i_r[record];
+        high_read_q = acc_high_q_r[record];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < TAPS; slot++) begin
+      high_sum_i[slot] = (s7_first_r ? '0 : high_read_i[slot]) + HIGH_WIDTH'(s7_term_i_r[slot]) +
+          HIGH_WIDTH'(s7_carry_i_r[slot]);
+      high_sum_q[slot] = (s7_first_r ? '0 : high_read_q[slot]) + HIGH_WIDTH'(s7_term_q_r[slot]) +
+          HIGH_WIDTH'(s7_carry_q_r[slot]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_active[7]) begin
+      for (int record = 0; record < LINE_RECORDS; record++) begin
+        for (int slot = 0; slot < TAPS; slot++) begin
+          if ((i_high_record == IQ_RECORD_WIDTH'(record)) && s7_write_r[slot]) begin
+            acc_high_i_r[record][slot] <= s7_clear_r[slot] ? '0 : high_sum_i[slot];
+            acc_high_q_r[record][slot] <= s7_clear_r[slot] ? '0 : high_sum_q[slot];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_active[7]) begin
+      for (int entry = 0; entry < IQ_MAX_PUSH; entry++) begin
+        s8_emit_i_r[entry] <= {high_sum_i[s7_base_r+BRANCH_WIDTH'(entry)], s7_emit_low_i_r[entry]};
+        s8_emit_q_r[entry] <= {high_sum_q[s7_base_r+BRANCH_WIDTH'(entry)], s7_emit_low_q_r[entry]};
+      end
+      s8_count_r <= s7_count_r;
+    end
+  end
+
+  // ==========================================================================
+  // Saturation and counts
+  // ==========================================================================
+
+  logic [IQ_MAX_PUSH-1:0] saturated_i;
+  logic [IQ_MAX_PUSH-1:0] saturated_q;
+
+  always_comb begin
+    for (int entry = 0; entry < IQ_MAX_PUSH; entry++) begin
+      saturated_i[entry] = (s8_emit_i_r[entry] > EMIT_MAX) || (s8_emit_i_r[entry] < EMIT_MIN);
+      saturated_q[entry] = (s8_emit_q_r[entry] > EMIT_MAX) || (s8_emit_q_r[entry] < EMIT_MIN);
+      o_emit_i[entry] = saturated_i[entry] ? (s8_emit_i_r[entry][EMIT_WIDTH-1] ? EMIT_MIN[OUT_WIDTH-1:0] :
+          EMIT_MAX[OUT_WIDTH-1:0]) : s8_emit_i_r[entry][OUT_WIDTH-1:0];
+      o_emit_q[entry] = saturated_q[entry] ? (s8_emit_q_r[entry][EMIT_WIDTH-1] ? EMIT_MIN[OUT_WIDTH-1:0] :
+          EMIT_MAX[OUT_WIDTH-1:0]) : s8_emit_q_r[entry][OUT_WIDTH-1:0];
+    end
+  end
+
+  assign o_emit_count     = s8_count_r;
+  assign o_emit_saturated = saturated_i | saturated_q;
+
+  always_comb begin
+    o_sat_count = '0;
+    if (i_active[8]) begin
+      for (int entry = 0; entry < IQ_MAX_PUSH; entry++) begin
+        if (count_t'(entry) < s8_count_r) begin
+          o_sat_count = o_sat_count + IQ_SAT_STEP_WIDTH'(saturated_i[entry]) +
+              IQ_SAT_STEP_WIDTH'(saturated_q[entry]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_ops_count = '0;
+    if (i_active[4]) begin
+      for (int branch = 0; branch < TAPS; branch++) begin
+        o_ops_count = o_ops_count + IQ_OPS_STEP_WIDTH'(s4_valid_r[branch]);
+      end
+    end
+  end
+
+  // Product bits below the term shift
+  logic unused_bits;
+  always_comb begin
+    unused_bits = 1'b0;
+    for (int slot = 0; slot < TAPS; slot++) begin
+      unused_bits = unused_bits ^ (^product_i[slot][IQ_TERM_SHIFT-1:0]) ^ (^product_q[slot][IQ_TERM_SHIFT-1:0]);
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_records_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_active[6] |-> i_low_record < IQ_RECORD_WIDTH'(LINE_RECORDS)) and
+      (i_active[7] |-> i_high_record < IQ_RECORD_WIDTH'(LINE_RECORDS)));
+
+  a_emit_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_active[5] |-> s5_count_r <= count_t'(IQ_MAX_PUSH));
+
+  a_first_emits_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_active[5] && s5_first_r |-> s5_count_r == '0);
+
+  a_clear_is_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_active[5] |-> (s5_clear_r & ~s5_write_r) == '0);
+
+  a_emitted_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_active[4] |-> (~s4_valid_r & TAPS'((1 << emit_count) - 1)) == '0);
+`endif
+
+endmodule
