@@ -67,6 +67,13 @@ corrector/gmb_corrector_cache.sv
 corrector/gmb_corrector_plan.sv
 corrector/gmb_line_store.sv
 
+// IQ demodulator
+iq/gmb_iq_demod.sv
+iq/gmb_iq_filter.sv
+iq/gmb_iq_mixer.sv
+iq/gmb_iq_queue.sv
+iq/gmb_iq_table.sv
+
 // Output DMA
 dma/gmb_dma_contexts.sv
 dma/gmb_dma_input.sv
