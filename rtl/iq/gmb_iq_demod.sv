@@ -247,7 +247,7 @@ module gmb_iq_demod
 
   assign gate_enable = |iq_active;
 
-  gmb_clock_gate u_clock_gate (
+  gmb_clock_gate u_gate (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (gate_enable),

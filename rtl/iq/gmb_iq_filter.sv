@@ -116,6 +116,7 @@ module gmb_iq_filter
   residue_t                          s2_residue_r;
   logic        [ IQ_DECIM_WIDTH-1:0] s2_decim_r;
   logic                              s2_bank_r;
+  logic                              s2_opening_r;
   logic                              s2_first_r;
   logic                              s2_last_r;
 
@@ -134,6 +135,7 @@ module gmb_iq_filter
       s2_regular_r <= (s1_residue_r == '0) && (s1_output_r >= SAMPLE_INDEX_WIDTH'(IQ_LEAD));
       s2_base_r    <= s1_output_r[BRANCH_WIDTH-1:0] - BRANCH_WIDTH'(IQ_LEAD);
       s2_residue_r <= s1_residue_r;
+      s2_opening_r <= s1_residue_r == RESIDUE_WIDTH'((1 << s1_decim_r) - 1);
       s2_decim_r   <= s1_decim_r;
       s2_bank_r    <= s1_bank_r;
       s2_first_r   <= s1_first_r;
@@ -151,6 +153,7 @@ module gmb_iq_filter
   residue_t                      s3_residue_r;
   logic     [IQ_DECIM_WIDTH-1:0] s3_decim_r;
   logic                          s3_bank_r;
+  logic                          s3_opening_r;
   logic                          s3_first_r;
   logic                          s3_last_r;
 
@@ -162,6 +165,7 @@ module gmb_iq_filter
       s3_residue_r <= s2_residue_r;
       s3_decim_r   <= s2_decim_r;
       s3_bank_r    <= s2_bank_r;
+      s3_opening_r <= s2_opening_r;
       s3_first_r   <= s2_first_r;
       s3_last_r    <= s2_last_r;
     end
@@ -178,6 +182,7 @@ module gmb_iq_filter
   logic      [TAPS-1:0] s4_valid_r;
   logic                 s4_regular_r;
   branch_t              s4_base_r;
+  logic                 s4_opening_r;
   logic                 s4_first_r;
   logic                 s4_last_r;
 
@@ -191,6 +196,7 @@ module gmb_iq_filter
       s4_valid_r   <= s3_valid_r;
       s4_regular_r <= s3_regular_r;
       s4_base_r    <= s3_base_r;
+      s4_opening_r <= s3_opening_r;
       s4_first_r   <= s3_first_r;
       s4_last_r    <= s3_last_r;
     end
@@ -202,16 +208,17 @@ module gmb_iq_filter
 
   // Output m lives in slot m mod 8, so branch j of the token goes to slot
   // (base + j) mod 8 with base = (u - 4) mod 8. The outputs to emit are
-  // branches 0 to count - 1: the regular output first, then the tail.
+  // branches 0 to count - 1: the regular output first, then the tail. The
+  // first term of an output replaces the slot: every term of sample 0, and
+  // branch 7 of a sample with r = D - 1.
   count_t               emit_count;
   branch_t              slot_branch  [TAPS];
 
   iq_coeff_t            s5_coeff_r   [TAPS];
   logic      [TAPS-1:0] s5_write_r;
-  logic      [TAPS-1:0] s5_clear_r;
+  logic      [TAPS-1:0] s5_replace_r;
   count_t               s5_count_r;
   branch_t              s5_base_r;
-  logic                 s5_first_r;
 
   assign emit_count = count_t'(s4_regular_r) + (s4_last_r ? count_t'(IQ_TAIL) : '0);
 
@@ -225,13 +232,12 @@ module gmb_iq_filter
     if (i_active[4]) begin
       for (int slot = 0; slot < TAPS; slot++) begin
         s5_coeff_r[slot] <= s4_valid_r[slot_branch[slot]] ? s4_coeff_r[slot_branch[slot]] : '0;
-        s5_clear_r[slot] <= count_t'(slot_branch[slot]) < emit_count;
-        s5_write_r[slot] <= s4_first_r || s4_valid_r[slot_branch[slot]] ||
-            (count_t'(slot_branch[slot]) < emit_count);
+        s5_write_r[slot] <= s4_valid_r[slot_branch[slot]];
+        s5_replace_r[slot] <= s4_valid_r[slot_branch[slot]] &&
+            (s4_first_r || (s4_opening_r && (slot_branch[slot] == BRANCH_WIDTH'(TAPS - 1))));
       end
       s5_count_r <= emit_count;
       s5_base_r  <= s4_base_r;
-      s5_first_r <= s4_first_r;
     end
   end
 
@@ -245,10 +251,9 @@ module gmb_iq_filter
   term_t                              s6_term_i_r[TAPS];
   term_t                              s6_term_q_r[TAPS];
   logic        [            TAPS-1:0] s6_write_r;
-  logic        [            TAPS-1:0] s6_clear_r;
+  logic        [            TAPS-1:0] s6_replace_r;
   count_t                             s6_count_r;
   branch_t                            s6_base_r;
-  logic                               s6_first_r;
 
   always_comb begin
     for (int slot = 0; slot < TAPS; slot++) begin
@@ -263,11 +268,10 @@ module gmb_iq_filter
         s6_term_i_r[slot] <= product_i[slot][IQ_TERM_SHIFT+:IQ_TERM_WIDTH];
         s6_term_q_r[slot] <= product_q[slot][IQ_TERM_SHIFT+:IQ_TERM_WIDTH];
       end
-      s6_write_r <= s5_write_r;
-      s6_clear_r <= s5_clear_r;
-      s6_count_r <= s5_count_r;
-      s6_base_r  <= s5_base_r;
-      s6_first_r <= s5_first_r;
+      s6_write_r   <= s5_write_r;
+      s6_replace_r <= s5_replace_r;
+      s6_count_r   <= s5_count_r;
+      s6_base_r    <= s5_base_r;
     end
   end
 
@@ -277,7 +281,8 @@ module gmb_iq_filter
 
   // Each half is read, added and written back in its own cycle, so a
   // record whose next token follows in the next cycle reads the updated
-  // half and needs no forwarding. The carry passes to the high half.
+  // half and needs no forwarding. The carry passes to the high half. A
+  // replacing term starts from the rounding bias.
   low_t                  acc_low_i_r      [LINE_RECORDS][TAPS];
   low_t                  acc_low_q_r      [LINE_RECORDS][TAPS];
   low_t                  low_read_i       [TAPS];
@@ -292,10 +297,9 @@ module gmb_iq_filter
   emit_low_t             s7_emit_low_i_r  [IQ_MAX_PUSH];
   emit_low_t             s7_emit_low_q_r  [IQ_MAX_PUSH];
   logic      [ TAPS-1:0] s7_write_r;
-  logic      [ TAPS-1:0] s7_clear_r;
+  logic      [ TAPS-1:0] s7_replace_r;
   count_t                s7_count_r;
   branch_t               s7_base_r;
-  logic                  s7_first_r;
 
   // Record select
   always_comb begin
@@ -311,9 +315,9 @@ module gmb_iq_filter
 
   always_comb begin
     for (int slot = 0; slot < TAPS; slot++) begin
-      low_sum_i[slot] = {1'b0, s6_first_r ? ROUND_BIAS : low_read_i[slot]} +
+      low_sum_i[slot] = {1'b0, s6_replace_r[slot] ? ROUND_BIAS : low_read_i[slot]} +
           {1'b0, s6_term_i_r[slot][SPLIT-1:0]};
-      low_sum_q[slot] = {1'b0, s6_first_r ? ROUND_BIAS : low_read_q[slot]} +
+      low_sum_q[slot] = {1'b0, s6_replace_r[slot] ? ROUND_BIAS : low_read_q[slot]} +
           {1'b0, s6_term_q_r[slot][SPLIT-1:0]};
     end
   end
@@ -323,8 +327,8 @@ module gmb_iq_filter
       for (int record = 0; record < LINE_RECORDS; record++) begin
         for (int slot = 0; slot < TAPS; slot++) begin
           if ((i_low_record == IQ_RECORD_WIDTH'(record)) && s6_write_r[slot]) begin
-            acc_low_i_r[record][slot] <= s6_clear_r[slot] ? ROUND_BIAS : low_sum_i[slot][SPLIT-1:0];
-            acc_low_q_r[record][slot] <= s6_clear_r[slot] ? ROUND_BIAS : low_sum_q[slot][SPLIT-1:0];
+            acc_low_i_r[record][slot] <= low_sum_i[slot][SPLIT-1:0];
+            acc_low_q_r[record][slot] <= low_sum_q[slot][SPLIT-1:0];
           end
         end
       end
@@ -343,11 +347,10 @@ module gmb_iq_filter
         s7_emit_low_i_r[entry] <= low_sum_i[s6_base_r+BRANCH_WIDTH'(entry)][SPLIT-1:IQ_OUT_SHIFT];
         s7_emit_low_q_r[entry] <= low_sum_q[s6_base_r+BRANCH_WIDTH'(entry)][SPLIT-1:IQ_OUT_SHIFT];
       end
-      s7_write_r <= s6_write_r;
-      s7_clear_r <= s6_clear_r;
-      s7_count_r <= s6_count_r;
-      s7_base_r  <= s6_base_r;
-      s7_first_r <= s6_first_r;
+      s7_write_r   <= s6_write_r;
+      s7_replace_r <= s6_replace_r;
+      s7_count_r   <= s6_count_r;
+      s7_base_r    <= s6_base_r;
     end
   end
 
@@ -380,9 +383,9 @@ module gmb_iq_filter
 
   always_comb begin
     for (int slot = 0; slot < TAPS; slot++) begin
-      high_sum_i[slot] = (s7_first_r ? '0 : high_read_i[slot]) + HIGH_WIDTH'(s7_term_i_r[slot]) +
+      high_sum_i[slot] = (s7_replace_r[slot] ? '0 : high_read_i[slot]) + HIGH_WIDTH'(s7_term_i_r[slot]) +
           HIGH_WIDTH'(s7_carry_i_r[slot]);
-      high_sum_q[slot] = (s7_first_r ? '0 : high_read_q[slot]) + HIGH_WIDTH'(s7_term_q_r[slot]) +
+      high_sum_q[slot] = (s7_replace_r[slot] ? '0 : high_read_q[slot]) + HIGH_WIDTH'(s7_term_q_r[slot]) +
           HIGH_WIDTH'(s7_carry_q_r[slot]);
     end
   end
@@ -392,8 +395,8 @@ module gmb_iq_filter
       for (int record = 0; record < LINE_RECORDS; record++) begin
         for (int slot = 0; slot < TAPS; slot++) begin
           if ((i_high_record == IQ_RECORD_WIDTH'(record)) && s7_write_r[slot]) begin
-            acc_high_i_r[record][slot] <= s7_clear_r[slot] ? '0 : high_sum_i[slot];
-            acc_high_q_r[record][slot] <= s7_clear_r[slot] ? '0 : high_sum_q[slot];
+            acc_high_i_r[record][slot] <= high_sum_i[slot];
+            acc_high_q_r[record][slot] <= high_sum_q[slot];
           end
         end
       end
@@ -471,17 +474,46 @@ module gmb_iq_filter
       (i_active[6] |-> i_low_record < IQ_RECORD_WIDTH'(LINE_RECORDS)) and
       (i_active[7] |-> i_high_record < IQ_RECORD_WIDTH'(LINE_RECORDS)));
 
-  a_emit_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_active[5] |-> s5_count_r <= count_t'(IQ_MAX_PUSH));
-
   a_first_emits_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_active[5] && s5_first_r |-> s5_count_r == '0);
+      i_active[4] && s4_first_r |-> emit_count == '0);
 
-  a_clear_is_written :
+  // Slots that hold a started output of their record
+  logic [TAPS-1:0] live_r [LINE_RECORDS];
+  logic [TAPS-1:0] live;
+  logic [TAPS-1:0] emitted;
+
+  always_comb begin
+    live = '0;
+    for (int record = 0; record < LINE_RECORDS; record++) begin
+      if (i_low_record == IQ_RECORD_WIDTH'(record)) begin
+        live = live_r[record];
+      end
+    end
+    for (int slot = 0; slot < TAPS; slot++) begin
+      emitted[slot] = count_t'(BRANCH_WIDTH'(slot) - s6_base_r) < s6_count_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '{default: '0};
+    end else if (i_active[6]) begin
+      live_r[i_low_record] <= (live | s6_replace_r) & ~emitted;
+    end
+  end
+
+  a_added_to_started_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_active[5] |-> (s5_clear_r & ~s5_write_r) == '0);
+      i_active[6] |-> (s6_write_r & ~s6_replace_r & ~live) == '0);
+
+  a_emitted_output_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_active[6] |-> (emitted & ~live) == '0);
+
+  a_replaced_output_not_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_active[6] |-> (s6_replace_r & live) == '0);
 
   a_emitted_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
