@@ -450,6 +450,10 @@ module gmb_iq_demod
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_line_valid && i_line_first |-> i_line_sample == '0);
 
+  a_dropped_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_line_valid && i_line_status[ST_DROPPED] |-> i_line_first && i_line_last);
+
   a_sample_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_line_valid && !dropped |-> i_line_sample < entry_length);
