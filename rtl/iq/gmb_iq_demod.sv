@@ -27,7 +27,7 @@ module gmb_iq_demod
     input  sample_index_t                         i_line_length,
     input  status_t                               i_line_status,
     // Filter coefficients of both banks
-    input  iq_table_t                             i_coeff           [2],
+    input  iq_table_t                             i_coeff         [2],
     // Tokens to the output DMA
     output logic                                  o_out_valid,
     output logic          [     RECORD_WIDTH-1:0] o_out_record,
@@ -81,8 +81,8 @@ module gmb_iq_demod
   // last entry has left the output register.
   logic         [NUM_RECORDS-1:0] open_r;
   logic         [NUM_RECORDS-1:0] held_r;
-  iq_settings_t                   settings_r [NUM_RECORDS];
-  iq_header_t                     header_r   [NUM_RECORDS];
+  iq_settings_t                   settings_r     [NUM_RECORDS];
+  iq_header_t                     header_r       [NUM_RECORDS];
   record_t                        out_record;
   logic                           release_record;
 
@@ -114,7 +114,7 @@ module gmb_iq_demod
     for (int record = 0; record < NUM_RECORDS; record++) begin
       if (capture && i_line_first && (line_record == IQ_RECORD_WIDTH'(record))) begin
         settings_r[record] <= i_line_settings;
-        header_r[record]   <= '{
+        header_r[record] <= '{
             window: i_line_window,
             frame: i_line_frame,
             tx_index: i_line_tx_index,
@@ -261,8 +261,8 @@ module gmb_iq_demod
   out_t                           mixed_i;
   out_t                           mixed_q;
   count_t                         emit_count;
-  out_t                           emit_i          [IQ_MAX_PUSH];
-  out_t                           emit_q          [IQ_MAX_PUSH];
+  out_t                           emit_i         [IQ_MAX_PUSH];
+  out_t                           emit_q         [IQ_MAX_PUSH];
   logic   [      IQ_MAX_PUSH-1:0] emit_saturated;
   logic   [IQ_OPS_STEP_WIDTH-1:0] ops_count;
   logic   [IQ_SAT_STEP_WIDTH-1:0] sat_count;
@@ -330,7 +330,7 @@ module gmb_iq_demod
       if (tail_token.iq && !tail_token.first) begin
         push_count = emit_count;
       end else begin
-        push_count    = count_t'(1);
+        push_count = count_t'(1);
         push_entry[0] = '{
             record: tail_token.record,
             open: tail_token.first,

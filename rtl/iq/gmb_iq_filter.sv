@@ -5,32 +5,32 @@
 module gmb_iq_filter
   import gmb_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // IQ token in stages 0 to 8
-    input  logic          [      IQ_LATENCY-1:0] i_active,
+    input  logic          [         IQ_LATENCY-1:0] i_active,
     // Token in the input register
-    input  sample_index_t                        i_sample,
-    input  logic          [  IQ_DECIM_WIDTH-1:0] i_decim,
-    input  logic                                 i_bank,
-    input  sample_index_t                        i_length,
-    input  logic                                 i_first,
-    input  logic                                 i_last,
+    input  sample_index_t                           i_sample,
+    input  logic          [     IQ_DECIM_WIDTH-1:0] i_decim,
+    input  logic                                    i_bank,
+    input  sample_index_t                           i_length,
+    input  logic                                    i_first,
+    input  logic                                    i_last,
     // Records in the two accumulator stages
-    input  logic          [ IQ_RECORD_WIDTH-1:0] i_low_record,
-    input  logic          [ IQ_RECORD_WIDTH-1:0] i_high_record,
+    input  logic          [    IQ_RECORD_WIDTH-1:0] i_low_record,
+    input  logic          [    IQ_RECORD_WIDTH-1:0] i_high_record,
     // Coefficients and mixed sample
-    input  iq_table_t                            i_coeff         [2],
-    input  out_t                                 i_mixed_i,
-    input  out_t                                 i_mixed_q,
+    input  iq_table_t                               i_coeff         [          2],
+    input  out_t                                    i_mixed_i,
+    input  out_t                                    i_mixed_q,
     // Outputs of the token in stage 8
     output logic          [IQ_PUSH_COUNT_WIDTH-1:0] o_emit_count,
-    output out_t                                 o_emit_i        [IQ_MAX_PUSH],
-    output out_t                                 o_emit_q        [IQ_MAX_PUSH],
-    output logic          [     IQ_MAX_PUSH-1:0] o_emit_saturated,
+    output out_t                                    o_emit_i        [IQ_MAX_PUSH],
+    output out_t                                    o_emit_q        [IQ_MAX_PUSH],
+    output logic          [        IQ_MAX_PUSH-1:0] o_emit_saturated,
     // Counts of this cycle
-    output logic          [IQ_OPS_STEP_WIDTH-1:0] o_ops_count,
-    output logic          [IQ_SAT_STEP_WIDTH-1:0] o_sat_count
+    output logic          [  IQ_OPS_STEP_WIDTH-1:0] o_ops_count,
+    output logic          [  IQ_SAT_STEP_WIDTH-1:0] o_sat_count
 );
 
   localparam int TAPS = IQ_BRANCH_TAPS;
@@ -75,16 +75,16 @@ module gmb_iq_filter
   // ==========================================================================
 
   // u = ceil(n / D) and r = (-n) mod D
-  residue_t      decim_mask;
-  sample_index_t rounded_sample;
+  residue_t                           decim_mask;
+  sample_index_t                      rounded_sample;
 
-  sample_index_t                         s1_output_r;
-  sample_index_t                         s1_outputs_r;
-  residue_t                              s1_residue_r;
-  logic          [IQ_DECIM_WIDTH-1:0]    s1_decim_r;
-  logic                                  s1_bank_r;
-  logic                                  s1_first_r;
-  logic                                  s1_last_r;
+  sample_index_t                      s1_output_r;
+  sample_index_t                      s1_outputs_r;
+  residue_t                           s1_residue_r;
+  logic          [IQ_DECIM_WIDTH-1:0] s1_decim_r;
+  logic                               s1_bank_r;
+  logic                               s1_first_r;
+  logic                               s1_last_r;
 
   assign decim_mask     = RESIDUE_WIDTH'((1 << i_decim) - 1);
   assign rounded_sample = i_sample + SAMPLE_INDEX_WIDTH'(decim_mask);
@@ -191,7 +191,8 @@ module gmb_iq_filter
   always_ff @(posedge i_clk) begin
     if (i_active[3]) begin
       for (int branch = 0; branch < TAPS; branch++) begin
-        s4_coeff_r[branch] <= branch_coeff(bank_table, BRANCH_WIDTH'(branch), s3_decim_r, s3_residue_r);
+        s4_coeff_r[branch] <=
+            branch_coeff(bank_table, BRANCH_WIDTH'(branch), s3_decim_r, s3_residue_r);
       end
       s4_valid_r   <= s3_valid_r;
       s4_regular_r <= s3_regular_r;
@@ -245,11 +246,11 @@ module gmb_iq_filter
   // Term multipliers
   // ==========================================================================
 
-  logic signed [IQ_PRODUCT_WIDTH-1:0] product_i  [TAPS];
-  logic signed [IQ_PRODUCT_WIDTH-1:0] product_q  [TAPS];
+  logic signed [IQ_PRODUCT_WIDTH-1:0] product_i    [TAPS];
+  logic signed [IQ_PRODUCT_WIDTH-1:0] product_q    [TAPS];
 
-  term_t                              s6_term_i_r[TAPS];
-  term_t                              s6_term_q_r[TAPS];
+  term_t                              s6_term_i_r  [TAPS];
+  term_t                              s6_term_q_r  [TAPS];
   logic        [            TAPS-1:0] s6_write_r;
   logic        [            TAPS-1:0] s6_replace_r;
   count_t                             s6_count_r;
@@ -283,21 +284,21 @@ module gmb_iq_filter
   // record whose next token follows in the next cycle reads the updated
   // half and needs no forwarding. The carry passes to the high half. A
   // replacing term starts from the rounding bias.
-  low_t                  acc_low_i_r      [LINE_RECORDS][TAPS];
-  low_t                  acc_low_q_r      [LINE_RECORDS][TAPS];
-  low_t                  low_read_i       [TAPS];
-  low_t                  low_read_q       [TAPS];
-  logic      [SPLIT:0]   low_sum_i        [TAPS];
-  logic      [SPLIT:0]   low_sum_q        [TAPS];
+  low_t                  acc_low_i_r    [LINE_RECORDS] [TAPS];
+  low_t                  acc_low_q_r    [LINE_RECORDS] [TAPS];
+  low_t                  low_read_i     [        TAPS];
+  low_t                  low_read_q     [        TAPS];
+  logic       [ SPLIT:0] low_sum_i      [        TAPS];
+  logic       [ SPLIT:0] low_sum_q      [        TAPS];
 
-  logic      [ TAPS-1:0] s7_carry_i_r;
-  logic      [ TAPS-1:0] s7_carry_q_r;
-  term_high_t            s7_term_i_r      [TAPS];
-  term_high_t            s7_term_q_r      [TAPS];
-  emit_low_t             s7_emit_low_i_r  [IQ_MAX_PUSH];
-  emit_low_t             s7_emit_low_q_r  [IQ_MAX_PUSH];
-  logic      [ TAPS-1:0] s7_write_r;
-  logic      [ TAPS-1:0] s7_replace_r;
+  logic       [TAPS-1:0] s7_carry_i_r;
+  logic       [TAPS-1:0] s7_carry_q_r;
+  term_high_t            s7_term_i_r    [        TAPS];
+  term_high_t            s7_term_q_r    [        TAPS];
+  emit_low_t             s7_emit_low_i_r[ IQ_MAX_PUSH];
+  emit_low_t             s7_emit_low_q_r[ IQ_MAX_PUSH];
+  logic       [TAPS-1:0] s7_write_r;
+  logic       [TAPS-1:0] s7_replace_r;
   count_t                s7_count_r;
   branch_t               s7_base_r;
 
@@ -479,7 +480,7 @@ module gmb_iq_filter
       i_active[4] && s4_first_r |-> emit_count == '0);
 
   // Slots that hold a started output of their record
-  logic [TAPS-1:0] live_r [LINE_RECORDS];
+  logic [TAPS-1:0] live_r  [LINE_RECORDS];
   logic [TAPS-1:0] live;
   logic [TAPS-1:0] emitted;
 
@@ -508,8 +509,7 @@ module gmb_iq_filter
       i_active[6] |-> (s6_write_r & ~s6_replace_r & ~live) == '0);
 
   a_emitted_output_started :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_active[6] |-> (emitted & ~live) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active[6] |-> (emitted & ~live) == '0);
 
   a_replaced_output_not_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,17 +5,17 @@
 module gmb_iq_mixer
   import gmb_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // IQ token in stages 0 to 4
     input  logic          [IQ_MIX_STAGES-1:0] i_active,
     // Token in the input register
-    input  sample_index_t             i_sample,
-    input  iq_phase_t                 i_phase_inc,
-    input  out_t                      i_value,
+    input  sample_index_t                     i_sample,
+    input  iq_phase_t                         i_phase_inc,
+    input  out_t                              i_value,
     // Mixed sample in stage 5
-    output out_t                      o_mixed_i,
-    output out_t                      o_mixed_q
+    output out_t                              o_mixed_i,
+    output out_t                              o_mixed_q
 );
 
   localparam int PHASE_SAMPLE_WIDTH = 14;
@@ -50,14 +50,14 @@ module gmb_iq_mixer
   // Table phase and quadrant
   // ==========================================================================
 
-  iq_phase_t                         rounded_theta;
-  logic      [IQ_TABLE_PHASE_WIDTH-1:0] table_phase;
-  logic      [        ANGLE_WIDTH-1:0] offset;
+  iq_phase_t                               rounded_theta;
+  logic         [IQ_TABLE_PHASE_WIDTH-1:0] table_phase;
+  logic         [         ANGLE_WIDTH-1:0] offset;
 
-  table_index_t                      s2_index_a_r;
-  table_index_t                      s2_index_b_r;
-  logic      [                   1:0] s2_quadrant_r;
-  out_t                              s2_value_r;
+  table_index_t                            s2_index_a_r;
+  table_index_t                            s2_index_b_r;
+  logic         [                     1:0] s2_quadrant_r;
+  out_t                                    s2_value_r;
 
   assign rounded_theta = s1_theta_r + IQ_PHASE_WIDTH'(IQ_TABLE_ROUND);
   assign table_phase   = rounded_theta[IQ_PHASE_WIDTH-1-:IQ_TABLE_PHASE_WIDTH];

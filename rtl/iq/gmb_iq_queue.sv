@@ -5,19 +5,19 @@
 module gmb_iq_queue
   import gmb_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     // Entries of the token in the last stage, in order
     input  logic         [IQ_PUSH_COUNT_WIDTH-1:0] i_push_count,
-    input  iq_entry_t                             i_push_entry [IQ_MAX_PUSH],
+    input  iq_entry_t                              i_push_entry[ IQ_MAX_PUSH],
     // Record table
-    input  iq_settings_t                          i_settings   [LINE_RECORDS],
-    input  iq_header_t                            i_header     [LINE_RECORDS],
+    input  iq_settings_t                           i_settings  [LINE_RECORDS],
+    input  iq_header_t                             i_header    [LINE_RECORDS],
     // Output register
-    output logic                                  o_valid,
-    output iq_entry_t                             o_entry,
-    output iq_settings_t                          o_settings,
-    output iq_header_t                            o_header
+    output logic                                   o_valid,
+    output iq_entry_t                              o_entry,
+    output iq_settings_t                           o_settings,
+    output iq_header_t                             o_header
 );
 
   localparam int DEPTH = IQ_QUEUE_DEPTH;
@@ -31,7 +31,7 @@ module gmb_iq_queue
   // Storage
   // ==========================================================================
 
-  iq_entry_t entry_r      [DEPTH];
+  iq_entry_t entry_r       [DEPTH];
   index_t    write_index_r;
   index_t    read_index_r;
   count_t    count_r;
