@@ -40,6 +40,12 @@ module gmb_iq_filter
   localparam int SPLIT = 20;
   localparam int HIGH_WIDTH = IQ_ACC_WIDTH - SPLIT;
   localparam int TERM_HIGH_WIDTH = IQ_TERM_WIDTH - SPLIT;
+  localparam int LOW_SUM_WIDTH = SPLIT + 2;
+  localparam int COEFF_SPLIT = 9;
+  localparam int UPPER_WIDTH = OUT_WIDTH + IQ_COEFF_WIDTH - COEFF_SPLIT;
+  localparam int LOWER_PRODUCT_WIDTH = OUT_WIDTH + COEFF_SPLIT + 1;
+  localparam int LOWER_WIDTH = LOWER_PRODUCT_WIDTH - IQ_TERM_SHIFT;
+  localparam int LOWER_HIGH_WIDTH = LOWER_WIDTH - SPLIT;
   localparam int EMIT_LOW_WIDTH = SPLIT - IQ_OUT_SHIFT;
   localparam int EMIT_WIDTH = IQ_ACC_WIDTH - IQ_OUT_SHIFT;
 
@@ -57,6 +63,12 @@ module gmb_iq_filter
   typedef logic [HIGH_WIDTH-1:0] high_t;
   typedef logic signed [IQ_TERM_WIDTH-1:0] term_t;
   typedef logic signed [TERM_HIGH_WIDTH-1:0] term_high_t;
+  typedef logic [LOW_SUM_WIDTH-1:0] low_sum_t;
+  typedef logic [LOW_SUM_WIDTH-SPLIT-1:0] carry_t;
+  typedef logic signed [UPPER_WIDTH-1:0] upper_t;
+  typedef logic signed [LOWER_PRODUCT_WIDTH-1:0] lower_product_t;
+  typedef logic signed [LOWER_WIDTH-1:0] lower_t;
+  typedef logic signed [LOWER_HIGH_WIDTH-1:0] lower_high_t;
   typedef logic [EMIT_LOW_WIDTH-1:0] emit_low_t;
   typedef logic signed [EMIT_WIDTH-1:0] emit_t;
 
@@ -246,28 +258,41 @@ module gmb_iq_filter
   // Term multipliers
   // ==========================================================================
 
-  logic signed [IQ_PRODUCT_WIDTH-1:0] product_i    [TAPS];
-  logic signed [IQ_PRODUCT_WIDTH-1:0] product_q    [TAPS];
+  // Each term is formed from two partial products, on the coefficient bits
+  // below and above bit 9, so that no multiplier ends in a carry chain of the
+  // full product width. With the upper product p and the lower product q,
+  // (512 p + q) >>> 8 = 2 p + (q >>> 8) exactly, so the accumulators add the
+  // two parts and the term itself is never formed.
+  upper_t                    upper_product_i[TAPS];
+  upper_t                    upper_product_q[TAPS];
+  lower_product_t            lower_product_i[TAPS];
+  lower_product_t            lower_product_q[TAPS];
 
-  term_t                              s6_term_i_r  [TAPS];
-  term_t                              s6_term_q_r  [TAPS];
-  logic        [            TAPS-1:0] s6_write_r;
-  logic        [            TAPS-1:0] s6_replace_r;
-  count_t                             s6_count_r;
-  branch_t                            s6_base_r;
+  upper_t                    s6_upper_i_r   [TAPS];
+  upper_t                    s6_upper_q_r   [TAPS];
+  lower_t                    s6_lower_i_r   [TAPS];
+  lower_t                    s6_lower_q_r   [TAPS];
+  logic           [TAPS-1:0] s6_write_r;
+  logic           [TAPS-1:0] s6_replace_r;
+  count_t                    s6_count_r;
+  branch_t                   s6_base_r;
 
   always_comb begin
     for (int slot = 0; slot < TAPS; slot++) begin
-      product_i[slot] = i_mixed_i * s5_coeff_r[slot];
-      product_q[slot] = i_mixed_q * s5_coeff_r[slot];
+      upper_product_i[slot] = i_mixed_i * $signed(s5_coeff_r[slot][IQ_COEFF_WIDTH-1:COEFF_SPLIT]);
+      upper_product_q[slot] = i_mixed_q * $signed(s5_coeff_r[slot][IQ_COEFF_WIDTH-1:COEFF_SPLIT]);
+      lower_product_i[slot] = i_mixed_i * $signed({1'b0, s5_coeff_r[slot][COEFF_SPLIT-1:0]});
+      lower_product_q[slot] = i_mixed_q * $signed({1'b0, s5_coeff_r[slot][COEFF_SPLIT-1:0]});
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_active[5]) begin
       for (int slot = 0; slot < TAPS; slot++) begin
-        s6_term_i_r[slot] <= product_i[slot][IQ_TERM_SHIFT+:IQ_TERM_WIDTH];
-        s6_term_q_r[slot] <= product_q[slot][IQ_TERM_SHIFT+:IQ_TERM_WIDTH];
+        s6_upper_i_r[slot] <= upper_product_i[slot];
+        s6_upper_q_r[slot] <= upper_product_q[slot];
+        s6_lower_i_r[slot] <= lower_product_i[slot][IQ_TERM_SHIFT+:LOWER_WIDTH];
+        s6_lower_q_r[slot] <= lower_product_q[slot][IQ_TERM_SHIFT+:LOWER_WIDTH];
       end
       s6_write_r   <= s5_write_r;
       s6_replace_r <= s5_replace_r;
@@ -282,25 +307,29 @@ module gmb_iq_filter
 
   // Each half is read, added and written back in its own cycle, so a
   // record whose next token follows in the next cycle reads the updated
-  // half and needs no forwarding. The carry passes to the high half. A
+  // half and needs no forwarding. The carries pass to the high half. A
   // replacing term starts from the rounding bias.
-  low_t                  acc_low_i_r    [LINE_RECORDS] [TAPS];
-  low_t                  acc_low_q_r    [LINE_RECORDS] [TAPS];
-  low_t                  low_read_i     [        TAPS];
-  low_t                  low_read_q     [        TAPS];
-  logic       [ SPLIT:0] low_sum_i      [        TAPS];
-  logic       [ SPLIT:0] low_sum_q      [        TAPS];
+  low_t                   acc_low_i_r    [LINE_RECORDS] [TAPS];
+  low_t                   acc_low_q_r    [LINE_RECORDS] [TAPS];
+  low_t                   low_read_i     [        TAPS];
+  low_t                   low_read_q     [        TAPS];
+  term_t                  upper_term_i   [        TAPS];
+  term_t                  upper_term_q   [        TAPS];
+  low_sum_t               low_sum_i      [        TAPS];
+  low_sum_t               low_sum_q      [        TAPS];
 
-  logic       [TAPS-1:0] s7_carry_i_r;
-  logic       [TAPS-1:0] s7_carry_q_r;
-  term_high_t            s7_term_i_r    [        TAPS];
-  term_high_t            s7_term_q_r    [        TAPS];
-  emit_low_t             s7_emit_low_i_r[ IQ_MAX_PUSH];
-  emit_low_t             s7_emit_low_q_r[ IQ_MAX_PUSH];
-  logic       [TAPS-1:0] s7_write_r;
-  logic       [TAPS-1:0] s7_replace_r;
-  count_t                s7_count_r;
-  branch_t               s7_base_r;
+  carry_t                 s7_carry_i_r   [        TAPS];
+  carry_t                 s7_carry_q_r   [        TAPS];
+  term_high_t             s7_upper_i_r   [        TAPS];
+  term_high_t             s7_upper_q_r   [        TAPS];
+  lower_high_t            s7_lower_i_r   [        TAPS];
+  lower_high_t            s7_lower_q_r   [        TAPS];
+  emit_low_t              s7_emit_low_i_r[ IQ_MAX_PUSH];
+  emit_low_t              s7_emit_low_q_r[ IQ_MAX_PUSH];
+  logic        [TAPS-1:0] s7_write_r;
+  logic        [TAPS-1:0] s7_replace_r;
+  count_t                 s7_count_r;
+  branch_t                s7_base_r;
 
   // Record select
   always_comb begin
@@ -316,10 +345,12 @@ module gmb_iq_filter
 
   always_comb begin
     for (int slot = 0; slot < TAPS; slot++) begin
-      low_sum_i[slot] = {1'b0, s6_replace_r[slot] ? ROUND_BIAS : low_read_i[slot]} +
-          {1'b0, s6_term_i_r[slot][SPLIT-1:0]};
-      low_sum_q[slot] = {1'b0, s6_replace_r[slot] ? ROUND_BIAS : low_read_q[slot]} +
-          {1'b0, s6_term_q_r[slot][SPLIT-1:0]};
+      upper_term_i[slot] = {s6_upper_i_r[slot], 1'b0};
+      upper_term_q[slot] = {s6_upper_q_r[slot], 1'b0};
+      low_sum_i[slot] = LOW_SUM_WIDTH'(s6_replace_r[slot] ? ROUND_BIAS : low_read_i[slot]) +
+          LOW_SUM_WIDTH'(upper_term_i[slot][SPLIT-1:0]) + LOW_SUM_WIDTH'(s6_lower_i_r[slot][SPLIT-1:0]);
+      low_sum_q[slot] = LOW_SUM_WIDTH'(s6_replace_r[slot] ? ROUND_BIAS : low_read_q[slot]) +
+          LOW_SUM_WIDTH'(upper_term_q[slot][SPLIT-1:0]) + LOW_SUM_WIDTH'(s6_lower_q_r[slot][SPLIT-1:0]);
     end
   end
 
@@ -339,10 +370,12 @@ module gmb_iq_filter
   always_ff @(posedge i_clk) begin
     if (i_active[6]) begin
       for (int slot = 0; slot < TAPS; slot++) begin
-        s7_carry_i_r[slot] <= low_sum_i[slot][SPLIT];
-        s7_carry_q_r[slot] <= low_sum_q[slot][SPLIT];
-        s7_term_i_r[slot]  <= s6_term_i_r[slot][IQ_TERM_WIDTH-1:SPLIT];
-        s7_term_q_r[slot]  <= s6_term_q_r[slot][IQ_TERM_WIDTH-1:SPLIT];
+        s7_carry_i_r[slot] <= low_sum_i[slot][LOW_SUM_WIDTH-1:SPLIT];
+        s7_carry_q_r[slot] <= low_sum_q[slot][LOW_SUM_WIDTH-1:SPLIT];
+        s7_upper_i_r[slot] <= upper_term_i[slot][IQ_TERM_WIDTH-1:SPLIT];
+        s7_upper_q_r[slot] <= upper_term_q[slot][IQ_TERM_WIDTH-1:SPLIT];
+        s7_lower_i_r[slot] <= s6_lower_i_r[slot][LOWER_WIDTH-1:SPLIT];
+        s7_lower_q_r[slot] <= s6_lower_q_r[slot][LOWER_WIDTH-1:SPLIT];
       end
       for (int entry = 0; entry < IQ_MAX_PUSH; entry++) begin
         s7_emit_low_i_r[entry] <= low_sum_i[s6_base_r+BRANCH_WIDTH'(entry)][SPLIT-1:IQ_OUT_SHIFT];
@@ -384,10 +417,10 @@ module gmb_iq_filter
 
   always_comb begin
     for (int slot = 0; slot < TAPS; slot++) begin
-      high_sum_i[slot] = (s7_replace_r[slot] ? '0 : high_read_i[slot]) + HIGH_WIDTH'(s7_term_i_r[slot]) +
-          HIGH_WIDTH'(s7_carry_i_r[slot]);
-      high_sum_q[slot] = (s7_replace_r[slot] ? '0 : high_read_q[slot]) + HIGH_WIDTH'(s7_term_q_r[slot]) +
-          HIGH_WIDTH'(s7_carry_q_r[slot]);
+      high_sum_i[slot] = (s7_replace_r[slot] ? '0 : high_read_i[slot]) + HIGH_WIDTH'(s7_upper_i_r[slot]) +
+          HIGH_WIDTH'(s7_lower_i_r[slot]) + HIGH_WIDTH'(s7_carry_i_r[slot]);
+      high_sum_q[slot] = (s7_replace_r[slot] ? '0 : high_read_q[slot]) + HIGH_WIDTH'(s7_upper_q_r[slot]) +
+          HIGH_WIDTH'(s7_lower_q_r[slot]) + HIGH_WIDTH'(s7_carry_q_r[slot]);
     end
   end
 
@@ -461,7 +494,8 @@ module gmb_iq_filter
   always_comb begin
     unused_bits = 1'b0;
     for (int slot = 0; slot < TAPS; slot++) begin
-      unused_bits = unused_bits ^ (^product_i[slot][IQ_TERM_SHIFT-1:0]) ^ (^product_q[slot][IQ_TERM_SHIFT-1:0]);
+      unused_bits = unused_bits ^ (^lower_product_i[slot][IQ_TERM_SHIFT-1:0]) ^
+          (^lower_product_q[slot][IQ_TERM_SHIFT-1:0]);
     end
   end
 

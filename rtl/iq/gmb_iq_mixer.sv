@@ -22,13 +22,14 @@ module gmb_iq_mixer
   localparam int ANGLE_WIDTH = IQ_TABLE_PHASE_WIDTH - 2;
   localparam int OPERAND_WIDTH = OUT_WIDTH + 1;
   localparam int PRODUCT_WIDTH = OPERAND_WIDTH + IQ_TRIG_WIDTH;
-  localparam int ROUND_SHIFT = IQ_MIX_SHIFT - 1;
-  localparam int HALF_WIDTH = PRODUCT_WIDTH - 2 - ROUND_SHIFT;
+  localparam int MAGNITUDE_SPLIT = 9;
+  localparam int LOW_PRODUCT_WIDTH = OPERAND_WIDTH + MAGNITUDE_SPLIT + 1;
+  localparam int HIGH_PRODUCT_WIDTH = OPERAND_WIDTH + IQ_MAGNITUDE_WIDTH - MAGNITUDE_SPLIT + 1;
+  localparam int MIX_ROUND = 1 << (IQ_MIX_SHIFT - 1);
 
   typedef logic [IQ_TABLE_INDEX_WIDTH-1:0] table_index_t;
   typedef logic [IQ_MAGNITUDE_WIDTH-1:0] magnitude_t;
   typedef logic signed [OPERAND_WIDTH-1:0] operand_t;
-  typedef logic signed [HALF_WIDTH-1:0] half_t;
 
   // ==========================================================================
   // Phase product
@@ -118,20 +119,34 @@ module gmb_iq_mixer
   // Mixer products
   // ==========================================================================
 
-  // |z T| < 2^40, so bits 40:16 hold the product shifted by 16
-  logic signed [PRODUCT_WIDTH-1:0] product_i;
-  logic signed [PRODUCT_WIDTH-1:0] product_q;
+  // Each product is formed as two partial products on the table bits below
+  // and above bit 9, summed in the next stage, so that no multiplier ends
+  // in a carry chain of the full product width.
+  logic signed [ LOW_PRODUCT_WIDTH-1:0] low_product_i;
+  logic signed [ LOW_PRODUCT_WIDTH-1:0] low_product_q;
+  logic signed [HIGH_PRODUCT_WIDTH-1:0] high_product_i;
+  logic signed [HIGH_PRODUCT_WIDTH-1:0] high_product_q;
 
-  half_t                           s4_half_i_r;
-  half_t                           s4_half_q_r;
+  logic signed [ LOW_PRODUCT_WIDTH-1:0] s4_low_i_r;
+  logic signed [ LOW_PRODUCT_WIDTH-1:0] s4_low_q_r;
+  logic signed [HIGH_PRODUCT_WIDTH-1:0] s4_high_i_r;
+  logic signed [HIGH_PRODUCT_WIDTH-1:0] s4_high_q_r;
 
-  assign product_i = s3_value_cos_r * $signed({1'b0, s3_cos_r});
-  assign product_q = s3_value_sin_r * $signed({1'b0, s3_sin_r});
+  assign low_product_i = s3_value_cos_r * $signed({1'b0, s3_cos_r[MAGNITUDE_SPLIT-1:0]});
+  assign low_product_q = s3_value_sin_r * $signed({1'b0, s3_sin_r[MAGNITUDE_SPLIT-1:0]});
+  assign high_product_i = s3_value_cos_r * $signed(
+      {1'b0, s3_cos_r[IQ_MAGNITUDE_WIDTH-1:MAGNITUDE_SPLIT]}
+  );
+  assign high_product_q = s3_value_sin_r * $signed(
+      {1'b0, s3_sin_r[IQ_MAGNITUDE_WIDTH-1:MAGNITUDE_SPLIT]}
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_active[3]) begin
-      s4_half_i_r <= product_i[ROUND_SHIFT+:HALF_WIDTH];
-      s4_half_q_r <= product_q[ROUND_SHIFT+:HALF_WIDTH];
+      s4_low_i_r  <= low_product_i;
+      s4_low_q_r  <= low_product_q;
+      s4_high_i_r <= high_product_i;
+      s4_high_q_r <= high_product_q;
     end
   end
 
@@ -139,19 +154,21 @@ module gmb_iq_mixer
   // Rounding
   // ==========================================================================
 
-  // (p + 2^16) >>> 17 is ((p >>> 16) + 1) >>> 1
-  half_t rounded_i;
-  half_t rounded_q;
-  out_t  s5_mixed_i_r;
-  out_t  s5_mixed_q_r;
+  // |z T| < 2^40, so the rounded product fits bits 40:17
+  logic signed [PRODUCT_WIDTH-1:0] rounded_i;
+  logic signed [PRODUCT_WIDTH-1:0] rounded_q;
+  out_t                            s5_mixed_i_r;
+  out_t                            s5_mixed_q_r;
 
-  assign rounded_i = s4_half_i_r + half_t'(1);
-  assign rounded_q = s4_half_q_r + half_t'(1);
+  assign rounded_i = (PRODUCT_WIDTH'(s4_high_i_r) <<< MAGNITUDE_SPLIT) + PRODUCT_WIDTH'(s4_low_i_r) +
+      PRODUCT_WIDTH'(MIX_ROUND);
+  assign rounded_q = (PRODUCT_WIDTH'(s4_high_q_r) <<< MAGNITUDE_SPLIT) + PRODUCT_WIDTH'(s4_low_q_r) +
+      PRODUCT_WIDTH'(MIX_ROUND);
 
   always_ff @(posedge i_clk) begin
     if (i_active[4]) begin
-      s5_mixed_i_r <= rounded_i[1+:OUT_WIDTH];
-      s5_mixed_q_r <= rounded_q[1+:OUT_WIDTH];
+      s5_mixed_i_r <= rounded_i[IQ_MIX_SHIFT+:OUT_WIDTH];
+      s5_mixed_q_r <= rounded_q[IQ_MIX_SHIFT+:OUT_WIDTH];
     end
   end
 
@@ -163,12 +180,10 @@ module gmb_iq_mixer
   assign unused_bits = ^{
     i_sample[SAMPLE_INDEX_WIDTH-1:PHASE_SAMPLE_WIDTH],
     rounded_theta[IQ_PHASE_WIDTH-IQ_TABLE_PHASE_WIDTH-1:0],
-    product_i[PRODUCT_WIDTH-1-:2],
-    product_i[ROUND_SHIFT-1:0],
-    product_q[PRODUCT_WIDTH-1-:2],
-    product_q[ROUND_SHIFT-1:0],
-    rounded_i[0],
-    rounded_q[0]
+    rounded_i[PRODUCT_WIDTH-1-:2],
+    rounded_i[IQ_MIX_SHIFT-1:0],
+    rounded_q[PRODUCT_WIDTH-1-:2],
+    rounded_q[IQ_MIX_SHIFT-1:0]
   };
 
   // ==========================================================================
@@ -186,8 +201,8 @@ module gmb_iq_mixer
 
   a_product_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_active[3] |-> product_i[PRODUCT_WIDTH-1-:3] inside {3'b000, 3'b111} &&
-                      product_q[PRODUCT_WIDTH-1-:3] inside {3'b000, 3'b111});
+      i_active[4] |-> rounded_i[PRODUCT_WIDTH-1-:3] inside {3'b000, 3'b111} &&
+                      rounded_q[PRODUCT_WIDTH-1-:3] inside {3'b000, 3'b111});
 `endif
 
 endmodule
