@@ -48,9 +48,11 @@ committed table with a fresh output and fails when they differ.
 A token is captured in the input register (stage 0) and moves one stage per
 cycle. Stage 8 forms its queue entries, which are written at the end of
 that cycle. The next table gives what the registers of each stage hold for
-an IQ token, formed by the logic in front of them. The three multiplies
-(in front of stages 1, 4 and 6) each have a cycle of their own, and every
-wide add is in a cycle without a multiply.
+an IQ token, formed by the logic in front of them. The multiplies (in
+front of stages 1, 4 and 6) each have a cycle of their own, and every wide
+add is in a cycle without a multiply. The mixer and term products are formed
+as two partial products each (sections 3 and 4.2), so that no multiplier
+ends in a carry chain of the full product width.
 
 .. table:: Register contents of the stages
 
@@ -62,11 +64,12 @@ wide add is in a cycle without a multiply.
    2       indexes ``a`` and ``256 - a``, quadrant        branch range mask, regular flag, base slot,
                                                           replace flag for ``r = D - 1``
    3       magnitudes, ``z`` or ``-z`` per product        control delay
-   4       products ``z cos`` and ``z (-sin)``,           ``h[j D + r]`` per branch from the record's
-           bits 40:16 (25 x 18 multiply)                  bank
+   4       partial products of ``z cos`` and              ``h[j D + r]`` per branch from the record's
+           ``z (-sin)`` (25 x 10 and 25 x 9)              bank
    5       ``x`` rounded to 24 bits                       coefficients in slot order, write and
                                                           replace masks, emit count
-   6                                                      16 terms (24 x 18 multiply)
+   6                                                      16 pairs of partial products (24 x 9 and
+                                                          24 x 10)
    7                                                      low 20 bits of the accumulators written,
                                                           carries, emitted low sums
    8                                                      high 20 bits written, emitted sums, then
@@ -95,9 +98,10 @@ The quadrant table of the specification is applied to ``z`` rather than to
 the table value. The two magnitudes ``T[a]`` and ``T[256 - a]`` are looked
 up in stage 3 and exchanged for odd quadrants, and ``z`` or ``-z`` (25 bits)
 is chosen for each product, so the multipliers take an unsigned table
-operand and no negation follows them. The product ``p`` is cut to bits 40:16
-in stage 4, and stage 5 forms ``((p >>> 16) + 1) >>> 1``, which equals
-``(p + 2^16) >>> 17``.
+operand and no negation follows them. Stage 4 holds the products of ``z``
+with the table bits 8:0 and 16:9. Stage 5 adds them with the rounding
+constant, ``p = 512 p_high + p_low + 2^16``, and keeps bits 40:17 of ``p``,
+which is ``(z T + 2^16) >>> 17`` because ``|z T| < 2^40``.
 
 4 Filter
 ========
@@ -117,11 +121,18 @@ operation count of the sample.
 4.2 Accumulators
 ----------------
 
+A coefficient is split into its signed bits 17:9 and its unsigned bits
+8:0. Stage 6 holds the product ``p`` of ``x`` with the upper bits and the
+product ``q`` with the lower bits, shifted by 8. Because ``512 p`` is a
+multiple of 256, the term ``(x h) >>> 8`` equals ``2 p + (q >>> 8)`` exactly,
+so the accumulators add the two parts and the term is never formed.
+
 Each record has eight I and eight Q accumulators of 40 bits, held as a low
 and a high half of 20 bits on the gated clock. Stage 7 reads the low halves
-of the token's record, adds the low 20 bits of the terms and writes them
-back in the same cycle, and it passes the carries on. Stage 8 does the same
-for the high halves with the sign-extended upper term bits and the carries.
+of the token's record, adds the low 20 bits of both parts and writes the
+result back in the same cycle, and it passes the two carry bits on. Stage 8
+does the same for the high halves with the sign-extended upper bits of both
+parts and the carries.
 Because each half is read, added and written back in one cycle, a record
 whose next token follows in the next cycle reads the updated half, so no
 forwarding path is needed and a record may return in every cycle. The
