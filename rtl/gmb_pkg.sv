@@ -306,10 +306,11 @@ package gmb_pkg;
   localparam int IQ_SAT_STEP_WIDTH = 4;
   localparam int IQ_TABLE_ENTRIES = IQ_QUARTER + 1;
   localparam int IQ_TABLE_INDEX_WIDTH = 9;
+  localparam int IQ_ANGLE_WIDTH = IQ_TABLE_PHASE_WIDTH - 2;
   localparam int IQ_MAGNITUDE_WIDTH = IQ_TRIG_WIDTH - 1;
   localparam int IQ_RECORD_WIDTH = $clog2(LINE_RECORDS);
   localparam int IQ_PUSH_COUNT_WIDTH = 3;
-  localparam int IQ_MIX_STAGES = 5;
+  localparam int IQ_MIX_STAGES = 4;
   localparam int IQ_LATENCY = 9;
 
   typedef logic signed [IQ_COEFF_WIDTH-1:0] iq_coeff_t;

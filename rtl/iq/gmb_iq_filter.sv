@@ -40,14 +40,18 @@ module gmb_iq_filter
   localparam int SPLIT = 20;
   localparam int HIGH_WIDTH = IQ_ACC_WIDTH - SPLIT;
   localparam int TERM_HIGH_WIDTH = IQ_TERM_WIDTH - SPLIT;
-  localparam int LOW_SUM_WIDTH = SPLIT + 2;
-  localparam int COEFF_SPLIT = 9;
-  localparam int UPPER_WIDTH = OUT_WIDTH + IQ_COEFF_WIDTH - COEFF_SPLIT;
-  localparam int LOWER_PRODUCT_WIDTH = OUT_WIDTH + COEFF_SPLIT + 1;
-  localparam int LOWER_WIDTH = LOWER_PRODUCT_WIDTH - IQ_TERM_SHIFT;
-  localparam int LOWER_HIGH_WIDTH = LOWER_WIDTH - SPLIT;
   localparam int EMIT_LOW_WIDTH = SPLIT - IQ_OUT_SHIFT;
   localparam int EMIT_WIDTH = IQ_ACC_WIDTH - IQ_OUT_SHIFT;
+
+  // Partial products of x (split at bit 12) and h (split at bit 9)
+  localparam int SAMPLE_SPLIT = 12;
+  localparam int COEFF_SPLIT = 9;
+  localparam int SAMPLE_HIGH_WIDTH = OUT_WIDTH - SAMPLE_SPLIT;
+  localparam int COEFF_HIGH_WIDTH = IQ_COEFF_WIDTH - COEFF_SPLIT;
+  localparam int HIGH_HIGH_WIDTH = SAMPLE_HIGH_WIDTH + COEFF_HIGH_WIDTH;
+  localparam int HIGH_LOW_WIDTH = SAMPLE_HIGH_WIDTH + COEFF_SPLIT + 1;
+  localparam int LOW_HIGH_WIDTH = SAMPLE_SPLIT + 1 + COEFF_HIGH_WIDTH;
+  localparam int LOW_LOW_KEPT = SAMPLE_SPLIT + COEFF_SPLIT - IQ_TERM_SHIFT;
 
   // Accumulators start at 128 rather than 0, so the rounding of the output
   // is already in the sum and the output is a plain bit slice.
@@ -63,14 +67,20 @@ module gmb_iq_filter
   typedef logic [HIGH_WIDTH-1:0] high_t;
   typedef logic signed [IQ_TERM_WIDTH-1:0] term_t;
   typedef logic signed [TERM_HIGH_WIDTH-1:0] term_high_t;
-  typedef logic [LOW_SUM_WIDTH-1:0] low_sum_t;
-  typedef logic [LOW_SUM_WIDTH-SPLIT-1:0] carry_t;
-  typedef logic signed [UPPER_WIDTH-1:0] upper_t;
-  typedef logic signed [LOWER_PRODUCT_WIDTH-1:0] lower_product_t;
-  typedef logic signed [LOWER_WIDTH-1:0] lower_t;
-  typedef logic signed [LOWER_HIGH_WIDTH-1:0] lower_high_t;
   typedef logic [EMIT_LOW_WIDTH-1:0] emit_low_t;
   typedef logic signed [EMIT_WIDTH-1:0] emit_t;
+  typedef logic signed [HIGH_HIGH_WIDTH-1:0] high_high_t;
+  typedef logic signed [HIGH_LOW_WIDTH-1:0] high_low_t;
+  typedef logic signed [LOW_HIGH_WIDTH-1:0] low_high_t;
+  typedef logic [LOW_LOW_KEPT-1:0] low_low_kept_t;
+
+  // Four partial products of one term
+  typedef struct packed {
+    high_high_t    high_high;
+    high_low_t     high_low;
+    low_high_t     low_high;
+    low_low_kept_t low_low;
+  } parts_t;
 
   function automatic iq_coeff_t branch_coeff(input iq_table_t table_row, input branch_t branch,
                                              input logic [IQ_DECIM_WIDTH-1:0] decim,
@@ -80,6 +90,36 @@ module gmb_iq_filter
     index = IQ_COEFF_INDEX_WIDTH'(branch) << decim;
     index = index | IQ_COEFF_INDEX_WIDTH'(residue);
     return table_row[index];
+  endfunction
+
+  // With x = 4096 xh + xl and h = 512 hh + hl, (x h) >>> 8 equals
+  // 8192 xh hh + 16 xh hl + 2 xl hh + ((xl hl) >>> 8) exactly, because the
+  // first three products are multiples of 256.
+  function automatic parts_t term_parts(input out_t sample, input iq_coeff_t coeff);
+    logic signed [       SAMPLE_HIGH_WIDTH-1:0] sample_high;
+    logic signed [              SAMPLE_SPLIT:0] sample_low;
+    logic signed [        COEFF_HIGH_WIDTH-1:0] coeff_high;
+    logic signed [               COEFF_SPLIT:0] coeff_low;
+    logic        [SAMPLE_SPLIT+COEFF_SPLIT-1:0] low_low;
+    parts_t                                     parts;
+
+    sample_high     = sample[OUT_WIDTH-1:SAMPLE_SPLIT];
+    sample_low      = $signed({1'b0, sample[SAMPLE_SPLIT-1:0]});
+    coeff_high      = coeff[IQ_COEFF_WIDTH-1:COEFF_SPLIT];
+    coeff_low       = $signed({1'b0, coeff[COEFF_SPLIT-1:0]});
+    low_low         = sample[SAMPLE_SPLIT-1:0] * coeff[COEFF_SPLIT-1:0];
+    parts.high_high = sample_high * coeff_high;
+    parts.high_low  = sample_high * coeff_low;
+    parts.low_high  = sample_low * coeff_high;
+    parts.low_low   = LOW_LOW_KEPT'(low_low >> IQ_TERM_SHIFT);
+    return parts;
+  endfunction
+
+  function automatic term_t term_sum(input parts_t parts);
+    return (IQ_TERM_WIDTH'(parts.high_high) <<< (SAMPLE_SPLIT + COEFF_SPLIT - IQ_TERM_SHIFT)) +
+        (IQ_TERM_WIDTH'(parts.high_low) <<< (SAMPLE_SPLIT - IQ_TERM_SHIFT)) +
+        (IQ_TERM_WIDTH'(parts.low_high) <<< (COEFF_SPLIT - IQ_TERM_SHIFT)) +
+        IQ_TERM_WIDTH'(parts.low_low);
   endfunction
 
   // ==========================================================================
@@ -126,9 +166,9 @@ module gmb_iq_filter
   logic                              s2_regular_r;
   branch_t                           s2_base_r;
   residue_t                          s2_residue_r;
+  logic                              s2_opening_r;
   logic        [ IQ_DECIM_WIDTH-1:0] s2_decim_r;
   logic                              s2_bank_r;
-  logic                              s2_opening_r;
   logic                              s2_first_r;
   logic                              s2_last_r;
 
@@ -156,62 +196,34 @@ module gmb_iq_filter
   end
 
   // ==========================================================================
-  // Control delay to the coefficient fetch
-  // ==========================================================================
-
-  logic     [          TAPS-1:0] s3_valid_r;
-  logic                          s3_regular_r;
-  branch_t                       s3_base_r;
-  residue_t                      s3_residue_r;
-  logic     [IQ_DECIM_WIDTH-1:0] s3_decim_r;
-  logic                          s3_bank_r;
-  logic                          s3_opening_r;
-  logic                          s3_first_r;
-  logic                          s3_last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_active[2]) begin
-      s3_valid_r   <= s2_valid_r;
-      s3_regular_r <= s2_regular_r;
-      s3_base_r    <= s2_base_r;
-      s3_residue_r <= s2_residue_r;
-      s3_decim_r   <= s2_decim_r;
-      s3_bank_r    <= s2_bank_r;
-      s3_opening_r <= s2_opening_r;
-      s3_first_r   <= s2_first_r;
-      s3_last_r    <= s2_last_r;
-    end
-  end
-
-  // ==========================================================================
   // Coefficient fetch
   // ==========================================================================
 
   // Branch j takes h[j D + r] from the record's bank
   iq_table_t            bank_table;
 
-  iq_coeff_t            s4_coeff_r   [TAPS];
-  logic      [TAPS-1:0] s4_valid_r;
-  logic                 s4_regular_r;
-  branch_t              s4_base_r;
-  logic                 s4_opening_r;
-  logic                 s4_first_r;
-  logic                 s4_last_r;
+  iq_coeff_t            s3_coeff_r   [TAPS];
+  logic      [TAPS-1:0] s3_valid_r;
+  logic                 s3_regular_r;
+  branch_t              s3_base_r;
+  logic                 s3_opening_r;
+  logic                 s3_first_r;
+  logic                 s3_last_r;
 
-  assign bank_table = i_coeff[s3_bank_r];
+  assign bank_table = i_coeff[s2_bank_r];
 
   always_ff @(posedge i_clk) begin
-    if (i_active[3]) begin
+    if (i_active[2]) begin
       for (int branch = 0; branch < TAPS; branch++) begin
-        s4_coeff_r[branch] <=
-            branch_coeff(bank_table, BRANCH_WIDTH'(branch), s3_decim_r, s3_residue_r);
+        s3_coeff_r[branch] <=
+            branch_coeff(bank_table, BRANCH_WIDTH'(branch), s2_decim_r, s2_residue_r);
       end
-      s4_valid_r   <= s3_valid_r;
-      s4_regular_r <= s3_regular_r;
-      s4_base_r    <= s3_base_r;
-      s4_opening_r <= s3_opening_r;
-      s4_first_r   <= s3_first_r;
-      s4_last_r    <= s3_last_r;
+      s3_valid_r   <= s2_valid_r;
+      s3_regular_r <= s2_regular_r;
+      s3_base_r    <= s2_base_r;
+      s3_opening_r <= s2_opening_r;
+      s3_first_r   <= s2_first_r;
+      s3_last_r    <= s2_last_r;
     end
   end
 
@@ -227,30 +239,30 @@ module gmb_iq_filter
   count_t               emit_count;
   branch_t              slot_branch  [TAPS];
 
-  iq_coeff_t            s5_coeff_r   [TAPS];
-  logic      [TAPS-1:0] s5_write_r;
-  logic      [TAPS-1:0] s5_replace_r;
-  count_t               s5_count_r;
-  branch_t              s5_base_r;
+  iq_coeff_t            s4_coeff_r   [TAPS];
+  logic      [TAPS-1:0] s4_write_r;
+  logic      [TAPS-1:0] s4_replace_r;
+  count_t               s4_count_r;
+  branch_t              s4_base_r;
 
-  assign emit_count = count_t'(s4_regular_r) + (s4_last_r ? count_t'(IQ_TAIL) : '0);
+  assign emit_count = count_t'(s3_regular_r) + (s3_last_r ? count_t'(IQ_TAIL) : '0);
 
   always_comb begin
     for (int slot = 0; slot < TAPS; slot++) begin
-      slot_branch[slot] = BRANCH_WIDTH'(slot) - s4_base_r;
+      slot_branch[slot] = BRANCH_WIDTH'(slot) - s3_base_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_active[4]) begin
+    if (i_active[3]) begin
       for (int slot = 0; slot < TAPS; slot++) begin
-        s5_coeff_r[slot] <= s4_valid_r[slot_branch[slot]] ? s4_coeff_r[slot_branch[slot]] : '0;
-        s5_write_r[slot] <= s4_valid_r[slot_branch[slot]];
-        s5_replace_r[slot] <= s4_valid_r[slot_branch[slot]] &&
-            (s4_first_r || (s4_opening_r && (slot_branch[slot] == BRANCH_WIDTH'(TAPS - 1))));
+        s4_coeff_r[slot] <= s3_valid_r[slot_branch[slot]] ? s3_coeff_r[slot_branch[slot]] : '0;
+        s4_write_r[slot] <= s3_valid_r[slot_branch[slot]];
+        s4_replace_r[slot] <= s3_valid_r[slot_branch[slot]] &&
+            (s3_first_r || (s3_opening_r && (slot_branch[slot] == BRANCH_WIDTH'(TAPS - 1))));
       end
-      s5_count_r <= emit_count;
-      s5_base_r  <= s4_base_r;
+      s4_count_r <= emit_count;
+      s4_base_r  <= s3_base_r;
     end
   end
 
@@ -258,41 +270,45 @@ module gmb_iq_filter
   // Term multipliers
   // ==========================================================================
 
-  // Each term is formed from two partial products, on the coefficient bits
-  // below and above bit 9, so that no multiplier ends in a carry chain of the
-  // full product width. With the upper product p and the lower product q,
-  // (512 p + q) >>> 8 = 2 p + (q >>> 8) exactly, so the accumulators add the
-  // two parts and the term itself is never formed.
-  upper_t                    upper_product_i[TAPS];
-  upper_t                    upper_product_q[TAPS];
-  lower_product_t            lower_product_i[TAPS];
-  lower_product_t            lower_product_q[TAPS];
+  // Each term is formed from four partial products, summed in the next
+  // stage, so that no multiplier ends in a carry chain of the full product
+  // width.
+  parts_t             s5_parts_i_r [TAPS];
+  parts_t             s5_parts_q_r [TAPS];
+  logic    [TAPS-1:0] s5_write_r;
+  logic    [TAPS-1:0] s5_replace_r;
+  count_t             s5_count_r;
+  branch_t            s5_base_r;
 
-  upper_t                    s6_upper_i_r   [TAPS];
-  upper_t                    s6_upper_q_r   [TAPS];
-  lower_t                    s6_lower_i_r   [TAPS];
-  lower_t                    s6_lower_q_r   [TAPS];
-  logic           [TAPS-1:0] s6_write_r;
-  logic           [TAPS-1:0] s6_replace_r;
-  count_t                    s6_count_r;
-  branch_t                   s6_base_r;
-
-  always_comb begin
-    for (int slot = 0; slot < TAPS; slot++) begin
-      upper_product_i[slot] = i_mixed_i * $signed(s5_coeff_r[slot][IQ_COEFF_WIDTH-1:COEFF_SPLIT]);
-      upper_product_q[slot] = i_mixed_q * $signed(s5_coeff_r[slot][IQ_COEFF_WIDTH-1:COEFF_SPLIT]);
-      lower_product_i[slot] = i_mixed_i * $signed({1'b0, s5_coeff_r[slot][COEFF_SPLIT-1:0]});
-      lower_product_q[slot] = i_mixed_q * $signed({1'b0, s5_coeff_r[slot][COEFF_SPLIT-1:0]});
+  always_ff @(posedge i_clk) begin
+    if (i_active[4]) begin
+      for (int slot = 0; slot < TAPS; slot++) begin
+        s5_parts_i_r[slot] <= term_parts(i_mixed_i, s4_coeff_r[slot]);
+        s5_parts_q_r[slot] <= term_parts(i_mixed_q, s4_coeff_r[slot]);
+      end
+      s5_write_r   <= s4_write_r;
+      s5_replace_r <= s4_replace_r;
+      s5_count_r   <= s4_count_r;
+      s5_base_r    <= s4_base_r;
     end
   end
+
+  // ==========================================================================
+  // Terms
+  // ==========================================================================
+
+  term_t              s6_term_i_r  [TAPS];
+  term_t              s6_term_q_r  [TAPS];
+  logic    [TAPS-1:0] s6_write_r;
+  logic    [TAPS-1:0] s6_replace_r;
+  count_t             s6_count_r;
+  branch_t            s6_base_r;
 
   always_ff @(posedge i_clk) begin
     if (i_active[5]) begin
       for (int slot = 0; slot < TAPS; slot++) begin
-        s6_upper_i_r[slot] <= upper_product_i[slot];
-        s6_upper_q_r[slot] <= upper_product_q[slot];
-        s6_lower_i_r[slot] <= lower_product_i[slot][IQ_TERM_SHIFT+:LOWER_WIDTH];
-        s6_lower_q_r[slot] <= lower_product_q[slot][IQ_TERM_SHIFT+:LOWER_WIDTH];
+        s6_term_i_r[slot] <= term_sum(s5_parts_i_r[slot]);
+        s6_term_q_r[slot] <= term_sum(s5_parts_q_r[slot]);
       end
       s6_write_r   <= s5_write_r;
       s6_replace_r <= s5_replace_r;
@@ -307,29 +323,25 @@ module gmb_iq_filter
 
   // Each half is read, added and written back in its own cycle, so a
   // record whose next token follows in the next cycle reads the updated
-  // half and needs no forwarding. The carries pass to the high half. A
+  // half and needs no forwarding. The carry passes to the high half. A
   // replacing term starts from the rounding bias.
-  low_t                   acc_low_i_r    [LINE_RECORDS] [TAPS];
-  low_t                   acc_low_q_r    [LINE_RECORDS] [TAPS];
-  low_t                   low_read_i     [        TAPS];
-  low_t                   low_read_q     [        TAPS];
-  term_t                  upper_term_i   [        TAPS];
-  term_t                  upper_term_q   [        TAPS];
-  low_sum_t               low_sum_i      [        TAPS];
-  low_sum_t               low_sum_q      [        TAPS];
+  low_t                  acc_low_i_r    [LINE_RECORDS] [TAPS];
+  low_t                  acc_low_q_r    [LINE_RECORDS] [TAPS];
+  low_t                  low_read_i     [        TAPS];
+  low_t                  low_read_q     [        TAPS];
+  logic       [ SPLIT:0] low_sum_i      [        TAPS];
+  logic       [ SPLIT:0] low_sum_q      [        TAPS];
 
-  carry_t                 s7_carry_i_r   [        TAPS];
-  carry_t                 s7_carry_q_r   [        TAPS];
-  term_high_t             s7_upper_i_r   [        TAPS];
-  term_high_t             s7_upper_q_r   [        TAPS];
-  lower_high_t            s7_lower_i_r   [        TAPS];
-  lower_high_t            s7_lower_q_r   [        TAPS];
-  emit_low_t              s7_emit_low_i_r[ IQ_MAX_PUSH];
-  emit_low_t              s7_emit_low_q_r[ IQ_MAX_PUSH];
-  logic        [TAPS-1:0] s7_write_r;
-  logic        [TAPS-1:0] s7_replace_r;
-  count_t                 s7_count_r;
-  branch_t                s7_base_r;
+  logic       [TAPS-1:0] s7_carry_i_r;
+  logic       [TAPS-1:0] s7_carry_q_r;
+  term_high_t            s7_term_i_r    [        TAPS];
+  term_high_t            s7_term_q_r    [        TAPS];
+  emit_low_t             s7_emit_low_i_r[ IQ_MAX_PUSH];
+  emit_low_t             s7_emit_low_q_r[ IQ_MAX_PUSH];
+  logic       [TAPS-1:0] s7_write_r;
+  logic       [TAPS-1:0] s7_replace_r;
+  count_t                s7_count_r;
+  branch_t               s7_base_r;
 
   // Record select
   always_comb begin
@@ -345,12 +357,10 @@ module gmb_iq_filter
 
   always_comb begin
     for (int slot = 0; slot < TAPS; slot++) begin
-      upper_term_i[slot] = {s6_upper_i_r[slot], 1'b0};
-      upper_term_q[slot] = {s6_upper_q_r[slot], 1'b0};
-      low_sum_i[slot] = LOW_SUM_WIDTH'(s6_replace_r[slot] ? ROUND_BIAS : low_read_i[slot]) +
-          LOW_SUM_WIDTH'(upper_term_i[slot][SPLIT-1:0]) + LOW_SUM_WIDTH'(s6_lower_i_r[slot][SPLIT-1:0]);
-      low_sum_q[slot] = LOW_SUM_WIDTH'(s6_replace_r[slot] ? ROUND_BIAS : low_read_q[slot]) +
-          LOW_SUM_WIDTH'(upper_term_q[slot][SPLIT-1:0]) + LOW_SUM_WIDTH'(s6_lower_q_r[slot][SPLIT-1:0]);
+      low_sum_i[slot] = {1'b0, s6_replace_r[slot] ? ROUND_BIAS : low_read_i[slot]} +
+          {1'b0, s6_term_i_r[slot][SPLIT-1:0]};
+      low_sum_q[slot] = {1'b0, s6_replace_r[slot] ? ROUND_BIAS : low_read_q[slot]} +
+          {1'b0, s6_term_q_r[slot][SPLIT-1:0]};
     end
   end
 
@@ -370,12 +380,10 @@ module gmb_iq_filter
   always_ff @(posedge i_clk) begin
     if (i_active[6]) begin
       for (int slot = 0; slot < TAPS; slot++) begin
-        s7_carry_i_r[slot] <= low_sum_i[slot][LOW_SUM_WIDTH-1:SPLIT];
-        s7_carry_q_r[slot] <= low_sum_q[slot][LOW_SUM_WIDTH-1:SPLIT];
-        s7_upper_i_r[slot] <= upper_term_i[slot][IQ_TERM_WIDTH-1:SPLIT];
-        s7_upper_q_r[slot] <= upper_term_q[slot][IQ_TERM_WIDTH-1:SPLIT];
-        s7_lower_i_r[slot] <= s6_lower_i_r[slot][LOWER_WIDTH-1:SPLIT];
-        s7_lower_q_r[slot] <= s6_lower_q_r[slot][LOWER_WIDTH-1:SPLIT];
+        s7_carry_i_r[slot] <= low_sum_i[slot][SPLIT];
+        s7_carry_q_r[slot] <= low_sum_q[slot][SPLIT];
+        s7_term_i_r[slot]  <= s6_term_i_r[slot][IQ_TERM_WIDTH-1:SPLIT];
+        s7_term_q_r[slot]  <= s6_term_q_r[slot][IQ_TERM_WIDTH-1:SPLIT];
       end
       for (int entry = 0; entry < IQ_MAX_PUSH; entry++) begin
         s7_emit_low_i_r[entry] <= low_sum_i[s6_base_r+BRANCH_WIDTH'(entry)][SPLIT-1:IQ_OUT_SHIFT];
@@ -417,10 +425,10 @@ module gmb_iq_filter
 
   always_comb begin
     for (int slot = 0; slot < TAPS; slot++) begin
-      high_sum_i[slot] = (s7_replace_r[slot] ? '0 : high_read_i[slot]) + HIGH_WIDTH'(s7_upper_i_r[slot]) +
-          HIGH_WIDTH'(s7_lower_i_r[slot]) + HIGH_WIDTH'(s7_carry_i_r[slot]);
-      high_sum_q[slot] = (s7_replace_r[slot] ? '0 : high_read_q[slot]) + HIGH_WIDTH'(s7_upper_q_r[slot]) +
-          HIGH_WIDTH'(s7_lower_q_r[slot]) + HIGH_WIDTH'(s7_carry_q_r[slot]);
+      high_sum_i[slot] = (s7_replace_r[slot] ? '0 : high_read_i[slot]) + HIGH_WIDTH'(s7_term_i_r[slot]) +
+          HIGH_WIDTH'(s7_carry_i_r[slot]);
+      high_sum_q[slot] = (s7_replace_r[slot] ? '0 : high_read_q[slot]) + HIGH_WIDTH'(s7_term_q_r[slot]) +
+          HIGH_WIDTH'(s7_carry_q_r[slot]);
     end
   end
 
@@ -482,20 +490,10 @@ module gmb_iq_filter
 
   always_comb begin
     o_ops_count = '0;
-    if (i_active[4]) begin
+    if (i_active[3]) begin
       for (int branch = 0; branch < TAPS; branch++) begin
-        o_ops_count = o_ops_count + IQ_OPS_STEP_WIDTH'(s4_valid_r[branch]);
+        o_ops_count = o_ops_count + IQ_OPS_STEP_WIDTH'(s3_valid_r[branch]);
       end
-    end
-  end
-
-  // Product bits below the term shift
-  logic unused_bits;
-  always_comb begin
-    unused_bits = 1'b0;
-    for (int slot = 0; slot < TAPS; slot++) begin
-      unused_bits = unused_bits ^ (^lower_product_i[slot][IQ_TERM_SHIFT-1:0]) ^
-          (^lower_product_q[slot][IQ_TERM_SHIFT-1:0]);
     end
   end
 
@@ -511,7 +509,7 @@ module gmb_iq_filter
 
   a_first_emits_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_active[4] && s4_first_r |-> emit_count == '0);
+      i_active[3] && s3_first_r |-> emit_count == '0);
 
   // Slots that hold a started output of their record
   logic [TAPS-1:0] live_r  [LINE_RECORDS];
@@ -551,7 +549,7 @@ module gmb_iq_filter
 
   a_emitted_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_active[4] |-> (~s4_valid_r & TAPS'((1 << emit_count) - 1)) == '0);
+      i_active[3] |-> (~s3_valid_r & TAPS'((1 << emit_count) - 1)) == '0);
 `endif
 
 endmodule

@@ -7,19 +7,18 @@ module gmb_iq_mixer
 (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
-    // IQ token in stages 0 to 4
+    // IQ token in stages 0 to 3
     input  logic          [IQ_MIX_STAGES-1:0] i_active,
     // Token in the input register
     input  sample_index_t                     i_sample,
     input  iq_phase_t                         i_phase_inc,
     input  out_t                              i_value,
-    // Mixed sample in stage 5
+    // Mixed sample in stage 4
     output out_t                              o_mixed_i,
     output out_t                              o_mixed_q
 );
 
   localparam int PHASE_SAMPLE_WIDTH = 14;
-  localparam int ANGLE_WIDTH = IQ_TABLE_PHASE_WIDTH - 2;
   localparam int OPERAND_WIDTH = OUT_WIDTH + 1;
   localparam int PRODUCT_WIDTH = OPERAND_WIDTH + IQ_TRIG_WIDTH;
   localparam int MAGNITUDE_SPLIT = 9;
@@ -27,9 +26,11 @@ module gmb_iq_mixer
   localparam int HIGH_PRODUCT_WIDTH = OPERAND_WIDTH + IQ_MAGNITUDE_WIDTH - MAGNITUDE_SPLIT + 1;
   localparam int MIX_ROUND = 1 << (IQ_MIX_SHIFT - 1);
 
-  typedef logic [IQ_TABLE_INDEX_WIDTH-1:0] table_index_t;
   typedef logic [IQ_MAGNITUDE_WIDTH-1:0] magnitude_t;
   typedef logic signed [OPERAND_WIDTH-1:0] operand_t;
+  typedef logic signed [LOW_PRODUCT_WIDTH-1:0] low_product_t;
+  typedef logic signed [HIGH_PRODUCT_WIDTH-1:0] high_product_t;
+  typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
 
   // ==========================================================================
   // Phase product
@@ -48,70 +49,47 @@ module gmb_iq_mixer
   end
 
   // ==========================================================================
-  // Table phase and quadrant
-  // ==========================================================================
-
-  iq_phase_t                               rounded_theta;
-  logic         [IQ_TABLE_PHASE_WIDTH-1:0] table_phase;
-  logic         [         ANGLE_WIDTH-1:0] offset;
-
-  table_index_t                            s2_index_a_r;
-  table_index_t                            s2_index_b_r;
-  logic         [                     1:0] s2_quadrant_r;
-  out_t                                    s2_value_r;
-
-  assign rounded_theta = s1_theta_r + IQ_PHASE_WIDTH'(IQ_TABLE_ROUND);
-  assign table_phase   = rounded_theta[IQ_PHASE_WIDTH-1-:IQ_TABLE_PHASE_WIDTH];
-  assign offset        = table_phase[ANGLE_WIDTH-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (i_active[1]) begin
-      s2_index_a_r  <= table_index_t'(offset);
-      s2_index_b_r  <= table_index_t'(IQ_QUARTER) - table_index_t'(offset);
-      s2_quadrant_r <= table_phase[IQ_TABLE_PHASE_WIDTH-1-:2];
-      s2_value_r    <= s1_value_r;
-    end
-  end
-
-  // ==========================================================================
-  // Table lookup
+  // Table phase and lookup
   // ==========================================================================
 
   // The sign of cos and -sin is moved onto z, so that each product has an
   // unsigned table operand and no negation follows a multiplier.
-  magnitude_t magnitude_a;
-  magnitude_t magnitude_b;
-  operand_t   value;
-  operand_t   negated;
-  logic       cos_negative;
-  logic       sin_negative;
+  iq_phase_t                             rounded_theta;
+  logic       [IQ_TABLE_PHASE_WIDTH-1:0] table_phase;
+  logic       [                     1:0] quadrant;
+  magnitude_t                            sine;
+  magnitude_t                            cosine;
+  operand_t                              value;
+  operand_t                              negated;
+  logic                                  cos_negative;
+  logic                                  sin_negative;
 
-  magnitude_t s3_cos_r;
-  magnitude_t s3_sin_r;
-  operand_t   s3_value_cos_r;
-  operand_t   s3_value_sin_r;
+  magnitude_t                            s2_cos_r;
+  magnitude_t                            s2_sin_r;
+  operand_t                              s2_value_cos_r;
+  operand_t                              s2_value_sin_r;
 
-  gmb_iq_table u_table_a (
-      .i_index(s2_index_a_r),
-      .o_value(magnitude_a)
+  assign rounded_theta = s1_theta_r + IQ_PHASE_WIDTH'(IQ_TABLE_ROUND);
+  assign table_phase   = rounded_theta[IQ_PHASE_WIDTH-1-:IQ_TABLE_PHASE_WIDTH];
+  assign quadrant      = table_phase[IQ_TABLE_PHASE_WIDTH-1-:2];
+
+  gmb_iq_table u_table (
+      .i_angle (table_phase[IQ_ANGLE_WIDTH-1:0]),
+      .o_sine  (sine),
+      .o_cosine(cosine)
   );
 
-  gmb_iq_table u_table_b (
-      .i_index(s2_index_b_r),
-      .o_value(magnitude_b)
-  );
-
-  assign value        = OPERAND_WIDTH'(s2_value_r);
+  assign value        = OPERAND_WIDTH'(s1_value_r);
   assign negated      = -value;
-  assign cos_negative = s2_quadrant_r[0] ^ s2_quadrant_r[1];
-  assign sin_negative = !s2_quadrant_r[1];
+  assign cos_negative = quadrant[0] ^ quadrant[1];
+  assign sin_negative = !quadrant[1];
 
   always_ff @(posedge i_clk) begin
-    if (i_active[2]) begin
-      s3_cos_r       <= s2_quadrant_r[0] ? magnitude_a : magnitude_b;
-      s3_sin_r       <= s2_quadrant_r[0] ? magnitude_b : magnitude_a;
-      s3_value_cos_r <= cos_negative ? negated : value;
-      s3_value_sin_r <= sin_negative ? negated : value;
+    if (i_active[1]) begin
+      s2_cos_r       <= quadrant[0] ? sine : cosine;
+      s2_sin_r       <= quadrant[0] ? cosine : sine;
+      s2_value_cos_r <= cos_negative ? negated : value;
+      s2_value_sin_r <= sin_negative ? negated : value;
     end
   end
 
@@ -122,31 +100,31 @@ module gmb_iq_mixer
   // Each product is formed as two partial products on the table bits below
   // and above bit 9, summed in the next stage, so that no multiplier ends
   // in a carry chain of the full product width.
-  logic signed [ LOW_PRODUCT_WIDTH-1:0] low_product_i;
-  logic signed [ LOW_PRODUCT_WIDTH-1:0] low_product_q;
-  logic signed [HIGH_PRODUCT_WIDTH-1:0] high_product_i;
-  logic signed [HIGH_PRODUCT_WIDTH-1:0] high_product_q;
+  low_product_t  low_product_i;
+  low_product_t  low_product_q;
+  high_product_t high_product_i;
+  high_product_t high_product_q;
 
-  logic signed [ LOW_PRODUCT_WIDTH-1:0] s4_low_i_r;
-  logic signed [ LOW_PRODUCT_WIDTH-1:0] s4_low_q_r;
-  logic signed [HIGH_PRODUCT_WIDTH-1:0] s4_high_i_r;
-  logic signed [HIGH_PRODUCT_WIDTH-1:0] s4_high_q_r;
+  low_product_t  s3_low_i_r;
+  low_product_t  s3_low_q_r;
+  high_product_t s3_high_i_r;
+  high_product_t s3_high_q_r;
 
-  assign low_product_i = s3_value_cos_r * $signed({1'b0, s3_cos_r[MAGNITUDE_SPLIT-1:0]});
-  assign low_product_q = s3_value_sin_r * $signed({1'b0, s3_sin_r[MAGNITUDE_SPLIT-1:0]});
-  assign high_product_i = s3_value_cos_r * $signed(
-      {1'b0, s3_cos_r[IQ_MAGNITUDE_WIDTH-1:MAGNITUDE_SPLIT]}
+  assign low_product_i = s2_value_cos_r * $signed({1'b0, s2_cos_r[MAGNITUDE_SPLIT-1:0]});
+  assign low_product_q = s2_value_sin_r * $signed({1'b0, s2_sin_r[MAGNITUDE_SPLIT-1:0]});
+  assign high_product_i = s2_value_cos_r * $signed(
+      {1'b0, s2_cos_r[IQ_MAGNITUDE_WIDTH-1:MAGNITUDE_SPLIT]}
   );
-  assign high_product_q = s3_value_sin_r * $signed(
-      {1'b0, s3_sin_r[IQ_MAGNITUDE_WIDTH-1:MAGNITUDE_SPLIT]}
+  assign high_product_q = s2_value_sin_r * $signed(
+      {1'b0, s2_sin_r[IQ_MAGNITUDE_WIDTH-1:MAGNITUDE_SPLIT]}
   );
 
   always_ff @(posedge i_clk) begin
-    if (i_active[3]) begin
-      s4_low_i_r  <= low_product_i;
-      s4_low_q_r  <= low_product_q;
-      s4_high_i_r <= high_product_i;
-      s4_high_q_r <= high_product_q;
+    if (i_active[2]) begin
+      s3_low_i_r  <= low_product_i;
+      s3_low_q_r  <= low_product_q;
+      s3_high_i_r <= high_product_i;
+      s3_high_q_r <= high_product_q;
     end
   end
 
@@ -155,25 +133,25 @@ module gmb_iq_mixer
   // ==========================================================================
 
   // |z T| < 2^40, so the rounded product fits bits 40:17
-  logic signed [PRODUCT_WIDTH-1:0] rounded_i;
-  logic signed [PRODUCT_WIDTH-1:0] rounded_q;
-  out_t                            s5_mixed_i_r;
-  out_t                            s5_mixed_q_r;
+  product_t rounded_i;
+  product_t rounded_q;
+  out_t     s4_mixed_i_r;
+  out_t     s4_mixed_q_r;
 
-  assign rounded_i = (PRODUCT_WIDTH'(s4_high_i_r) <<< MAGNITUDE_SPLIT) + PRODUCT_WIDTH'(s4_low_i_r) +
+  assign rounded_i = (PRODUCT_WIDTH'(s3_high_i_r) <<< MAGNITUDE_SPLIT) + PRODUCT_WIDTH'(s3_low_i_r) +
       PRODUCT_WIDTH'(MIX_ROUND);
-  assign rounded_q = (PRODUCT_WIDTH'(s4_high_q_r) <<< MAGNITUDE_SPLIT) + PRODUCT_WIDTH'(s4_low_q_r) +
+  assign rounded_q = (PRODUCT_WIDTH'(s3_high_q_r) <<< MAGNITUDE_SPLIT) + PRODUCT_WIDTH'(s3_low_q_r) +
       PRODUCT_WIDTH'(MIX_ROUND);
 
   always_ff @(posedge i_clk) begin
-    if (i_active[4]) begin
-      s5_mixed_i_r <= rounded_i[IQ_MIX_SHIFT+:OUT_WIDTH];
-      s5_mixed_q_r <= rounded_q[IQ_MIX_SHIFT+:OUT_WIDTH];
+    if (i_active[3]) begin
+      s4_mixed_i_r <= rounded_i[IQ_MIX_SHIFT+:OUT_WIDTH];
+      s4_mixed_q_r <= rounded_q[IQ_MIX_SHIFT+:OUT_WIDTH];
     end
   end
 
-  assign o_mixed_i = s5_mixed_i_r;
-  assign o_mixed_q = s5_mixed_q_r;
+  assign o_mixed_i = s4_mixed_i_r;
+  assign o_mixed_q = s4_mixed_q_r;
 
   // Bits that carry no information
   logic unused_bits;
@@ -195,13 +173,9 @@ module gmb_iq_mixer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_active[0] |-> i_sample < SAMPLE_INDEX_WIDTH'(MAX_WINDOW));
 
-  a_index_in_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_active[2] |-> s2_index_b_r <= table_index_t'(IQ_QUARTER) && s2_index_b_r != '0);
-
   a_product_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_active[4] |-> rounded_i[PRODUCT_WIDTH-1-:3] inside {3'b000, 3'b111} &&
+      i_active[3] |-> rounded_i[PRODUCT_WIDTH-1-:3] inside {3'b000, 3'b111} &&
                       rounded_q[PRODUCT_WIDTH-1-:3] inside {3'b000, 3'b111});
 `endif
 

@@ -8,8 +8,9 @@
 module gmb_iq_table
   import gmb_pkg::*;
 (
-    input  logic [IQ_TABLE_INDEX_WIDTH-1:0] i_index,
-    output logic [  IQ_MAGNITUDE_WIDTH-1:0] o_value
+    input  logic [    IQ_ANGLE_WIDTH-1:0] i_angle,
+    output logic [IQ_MAGNITUDE_WIDTH-1:0] o_sine,
+    output logic [IQ_MAGNITUDE_WIDTH-1:0] o_cosine
 );
 
   // verilog_format: off
@@ -50,7 +51,8 @@ module gmb_iq_table
   };
   // verilog_format: on
 
-  // Indexes above 256 never occur
-  assign o_value = (i_index <= IQ_TABLE_INDEX_WIDTH'(IQ_QUARTER)) ? QUARTER_WAVE[i_index] : '0;
+  // T[a] and T[256 - a]
+  assign o_sine   = QUARTER_WAVE[{1'b0, i_angle}];
+  assign o_cosine = QUARTER_WAVE[IQ_TABLE_INDEX_WIDTH'(IQ_QUARTER)-{1'b0, i_angle}];
 
 endmodule
