@@ -49,10 +49,10 @@ A token is captured in the input register (stage 0) and moves one stage per
 cycle. Stage 8 forms its queue entries, which are written at the end of
 that cycle. The next table gives what the registers of each stage hold for
 an IQ token, formed by the logic in front of them. The multiplies (in
-front of stages 1, 4 and 6) each have a cycle of their own, and every wide
+front of stages 1, 3 and 5) each have a cycle of their own, and every wide
 add is in a cycle without a multiply. The mixer and term products are formed
-as two partial products each (sections 3 and 4.2), so that no multiplier
-ends in a carry chain of the full product width.
+as partial products (sections 3 and 4.2), so that no multiplier ends in a
+carry chain of the full product width.
 
 .. table:: Register contents of the stages
 
@@ -61,15 +61,14 @@ ends in a carry chain of the full product width.
    ======= ============================================== ==============================================
    0       token, ``n``, ``z``, settings and ``W``        same register
    1       ``theta = n P mod 2^16`` (14 x 16 multiply)    ``u``, ``r``, ``M``
-   2       indexes ``a`` and ``256 - a``, quadrant        branch range mask, regular flag, base slot,
-                                                          replace flag for ``r = D - 1``
-   3       magnitudes, ``z`` or ``-z`` per product        control delay
-   4       partial products of ``z cos`` and              ``h[j D + r]`` per branch from the record's
+   2       ``T[a]`` and ``T[256 - a]`` in the order of    branch range mask, regular flag, base slot,
+           the quadrant, ``z`` or ``-z`` per product      replace flag for ``r = D - 1``
+   3       partial products of ``z cos`` and              ``h[j D + r]`` per branch from the record's
            ``z (-sin)`` (25 x 10 and 25 x 9)              bank
-   5       ``x`` rounded to 24 bits                       coefficients in slot order, write and
+   4       ``x`` rounded to 24 bits                       coefficients in slot order, write and
                                                           replace masks, emit count
-   6                                                      16 pairs of partial products (24 x 9 and
-                                                          24 x 10)
+   5                                                      four partial products per term, 16 terms
+   6                                                      16 terms of 34 bits
    7                                                      low 20 bits of the accumulators written,
                                                           carries, emitted low sums
    8                                                      high 20 bits written, emitted sums, then
@@ -94,13 +93,16 @@ token in stage 8, when the count has returned to it.
 3 Mixer
 =======
 
-The quadrant table of the specification is applied to ``z`` rather than to
-the table value. The two magnitudes ``T[a]`` and ``T[256 - a]`` are looked
-up in stage 3 and exchanged for odd quadrants, and ``z`` or ``-z`` (25 bits)
-is chosen for each product, so the multipliers take an unsigned table
-operand and no negation follows them. Stage 4 holds the products of ``z``
-with the table bits 8:0 and 16:9. Stage 5 adds them with the rounding
-constant, ``p = 512 p_high + p_low + 2^16``, and keeps bits 40:17 of ``p``,
+The table phase ``p``, its quadrant and the angle ``a = p mod 256`` are
+formed from ``theta`` in front of stage 2. ``gmb_iq_table`` returns both
+``T[a]`` and ``T[256 - a]`` from ``a``, so the lookup needs no subtract in
+front of it. The quadrant table of the specification is applied to ``z``
+rather than to the table value. The two magnitudes are exchanged for odd
+quadrants, and ``z`` or ``-z`` (25 bits) is chosen for each product, so the
+multipliers take an unsigned table operand and no negation follows them.
+Stage 3 holds the products of ``z`` with the table bits 8:0 and 16:9. The
+logic in front of stage 4 adds them with the rounding constant,
+``p = 512 p_high + p_low + 2^16``, and stage 4 keeps bits 40:17 of ``p``,
 which is ``(z T + 2^16) >>> 17`` because ``|z T| < 2^40``.
 
 4 Filter
@@ -111,28 +113,32 @@ which is ``(z T + 2^16) >>> 17`` because ``|z T| < 2^40``.
 
 Output ``m`` lives in slot ``m mod 8`` of its record, so the eight branches
 of a sample always fall in eight different slots. Branch ``j`` goes to slot
-``(base + j) mod 8`` with ``base = (u - 4) mod 8``. Stage 4 selects
+``(base + j) mod 8`` with ``base = (u - 4) mod 8``. Stage 3 holds
 ``h[j D + r]`` per branch from the record's bank (a 15-way choice per branch
-after the bank select), and stage 5 rotates the coefficients into slot
-order. A branch outside ``0 <= m < M`` gets a zero coefficient and writes
-nothing. Stage 4 also counts the branches in range, which is the IQ
-operation count of the sample.
+after the bank select), and stage 4 holds the coefficients in slot order. A
+branch outside ``0 <= m < M`` gets a zero coefficient and writes nothing.
+The branches in range are counted in stage 3, which is the IQ operation
+count of the sample.
 
 4.2 Accumulators
 ----------------
 
-A coefficient is split into its signed bits 17:9 and its unsigned bits
-8:0. Stage 6 holds the product ``p`` of ``x`` with the upper bits and the
-product ``q`` with the lower bits, shifted by 8. Because ``512 p`` is a
-multiple of 256, the term ``(x h) >>> 8`` equals ``2 p + (q >>> 8)`` exactly,
-so the accumulators add the two parts and the term is never formed.
+A sample ``x`` is split into its signed bits 23:12 (``xh``) and unsigned bits
+11:0 (``xl``), a coefficient into its signed bits 17:9 (``hh``) and unsigned
+bits 8:0 (``hl``). Stage 5 holds the four partial products of every term,
+none wider than 13 by 10 bits, and stage 6 their sum
+
+``t = 8192 xh hh + 16 xh hl + 2 xl hh + ((xl hl) >>> 8)``
+
+which equals ``(x h) >>> 8`` exactly, because the first three products of
+``x h`` are multiples of 256.
 
 Each record has eight I and eight Q accumulators of 40 bits, held as a low
 and a high half of 20 bits on the gated clock. Stage 7 reads the low halves
-of the token's record, adds the low 20 bits of both parts and writes the
-result back in the same cycle, and it passes the two carry bits on. Stage 8
-does the same for the high halves with the sign-extended upper bits of both
-parts and the carries.
+of the token's record, adds the low 20 bits of the terms and writes the
+result back in the same cycle, and it passes the carries on. Stage 8 does
+the same for the high halves with the sign-extended upper term bits and the
+carries.
 Because each half is read, added and written back in one cycle, a record
 whose next token follows in the next cycle reads the updated half, so no
 forwarding path is needed and a record may return in every cycle. The
@@ -272,7 +278,7 @@ next table.
    header fields of an open entry                 read from the record table when the entry leaves the queue
    value of an open entry                         0, and ``value_q`` 0 for every RF entry
    header outputs between open entries            hold the last open entry's fields
-   cycle of the operation count                   stage 4 of the token, registered, so 5 cycles after capture
+   cycle of the operation count                   stage 3 of the token, registered, so 4 cycles after capture
    cycle of the saturation count                  stage 8 of the token, registered, so 9 cycles after capture
    phase of samples at or above 16,384            not reached, ``n`` is taken as 14 bits
    ============================================== ==================================================================
