@@ -13,8 +13,11 @@ module gmb_iq_table
     output logic [IQ_MAGNITUDE_WIDTH-1:0] o_cosine
 );
 
+  typedef logic [IQ_MAGNITUDE_WIDTH-1:0] magnitude_t;
+  typedef magnitude_t angle_table_t[IQ_QUARTER];
+
   // verilog_format: off
-  localparam logic [IQ_MAGNITUDE_WIDTH-1:0] QUARTER_WAVE[IQ_TABLE_ENTRIES] = '{
+  localparam magnitude_t QUARTER_WAVE[IQ_TABLE_ENTRIES] = '{
            17'd0,    17'd804,   17'd1608,   17'd2413,   17'd3217,   17'd4021,   17'd4824,   17'd5628,  // 0
         17'd6431,   17'd7234,   17'd8037,   17'd8840,   17'd9642,  17'd10444,  17'd11246,  17'd12047,  // 8
        17'd12847,  17'd13647,  17'd14447,  17'd15246,  17'd16044,  17'd16842,  17'd17640,  17'd18436,  // 16
@@ -51,8 +54,19 @@ module gmb_iq_table
   };
   // verilog_format: on
 
-  // T[a] and T[256 - a]
+  // T[256 - a] for every angle, so that both reads take the angle alone
+  function automatic angle_table_t mirrored();
+    angle_table_t mirror;
+
+    for (int angle = 0; angle < IQ_QUARTER; angle++) begin
+      mirror[angle] = QUARTER_WAVE[IQ_QUARTER-angle];
+    end
+    return mirror;
+  endfunction
+
+  localparam angle_table_t MIRRORED = mirrored();
+
   assign o_sine   = QUARTER_WAVE[{1'b0, i_angle}];
-  assign o_cosine = QUARTER_WAVE[IQ_TABLE_INDEX_WIDTH'(IQ_QUARTER)-{1'b0, i_angle}];
+  assign o_cosine = MIRRORED[i_angle];
 
 endmodule
