@@ -21,16 +21,49 @@ module gmb_iq_mixer
   localparam int PHASE_SAMPLE_WIDTH = 14;
   localparam int OPERAND_WIDTH = OUT_WIDTH + 1;
   localparam int PRODUCT_WIDTH = OPERAND_WIDTH + IQ_TRIG_WIDTH;
-  localparam int MAGNITUDE_SPLIT = 9;
-  localparam int LOW_PRODUCT_WIDTH = OPERAND_WIDTH + MAGNITUDE_SPLIT + 1;
-  localparam int HIGH_PRODUCT_WIDTH = OPERAND_WIDTH + IQ_MAGNITUDE_WIDTH - MAGNITUDE_SPLIT + 1;
   localparam int MIX_ROUND = 1 << (IQ_MIX_SHIFT - 1);
+
+  // Partial products of z (split at bit 12) and T (split at bit 9)
+  localparam int VALUE_SPLIT = 12;
+  localparam int MAGNITUDE_SPLIT = 9;
+  localparam int VALUE_HIGH_WIDTH = OPERAND_WIDTH - VALUE_SPLIT;
+  localparam int MAGNITUDE_HIGH_WIDTH = IQ_MAGNITUDE_WIDTH - MAGNITUDE_SPLIT;
+  localparam int HIGH_HIGH_WIDTH = VALUE_HIGH_WIDTH + MAGNITUDE_HIGH_WIDTH + 1;
+  localparam int HIGH_LOW_WIDTH = VALUE_HIGH_WIDTH + MAGNITUDE_SPLIT + 1;
+  localparam int LOW_HIGH_WIDTH = VALUE_SPLIT + MAGNITUDE_HIGH_WIDTH;
+  localparam int LOW_LOW_WIDTH = VALUE_SPLIT + MAGNITUDE_SPLIT;
 
   typedef logic [IQ_MAGNITUDE_WIDTH-1:0] magnitude_t;
   typedef logic signed [OPERAND_WIDTH-1:0] operand_t;
-  typedef logic signed [LOW_PRODUCT_WIDTH-1:0] low_product_t;
-  typedef logic signed [HIGH_PRODUCT_WIDTH-1:0] high_product_t;
   typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
+
+  // Four partial products of one mixer product
+  typedef struct packed {
+    logic signed [HIGH_HIGH_WIDTH-1:0] high_high;
+    logic signed [HIGH_LOW_WIDTH-1:0]  high_low;
+    logic [LOW_HIGH_WIDTH-1:0]         low_high;
+    logic [LOW_LOW_WIDTH-1:0]          low_low;
+  } parts_t;
+
+  function automatic parts_t product_parts(input operand_t operand, input magnitude_t magnitude);
+    logic signed [VALUE_HIGH_WIDTH-1:0] value_high;
+    parts_t                             parts;
+
+    value_high = operand[OPERAND_WIDTH-1:VALUE_SPLIT];
+    parts.high_high = value_high * $signed({1'b0, magnitude[IQ_MAGNITUDE_WIDTH-1:MAGNITUDE_SPLIT]});
+    parts.high_low = value_high * $signed({1'b0, magnitude[MAGNITUDE_SPLIT-1:0]});
+    parts.low_high = operand[VALUE_SPLIT-1:0] * magnitude[IQ_MAGNITUDE_WIDTH-1:MAGNITUDE_SPLIT];
+    parts.low_low = operand[VALUE_SPLIT-1:0] * magnitude[MAGNITUDE_SPLIT-1:0];
+    return parts;
+  endfunction
+
+  // z T + 2^16 from the four parts
+  function automatic product_t rounded_product(input parts_t parts);
+    return (PRODUCT_WIDTH'(parts.high_high) <<< (VALUE_SPLIT + MAGNITUDE_SPLIT)) +
+        (PRODUCT_WIDTH'(parts.high_low) <<< VALUE_SPLIT) +
+        (PRODUCT_WIDTH'(parts.low_high) << MAGNITUDE_SPLIT) + PRODUCT_WIDTH'(parts.low_low) +
+        PRODUCT_WIDTH'(MIX_ROUND);
+  endfunction
 
   // ==========================================================================
   // Phase product
@@ -97,34 +130,16 @@ module gmb_iq_mixer
   // Mixer products
   // ==========================================================================
 
-  // Each product is formed as two partial products on the table bits below
-  // and above bit 9, summed in the next stage, so that no multiplier ends
-  // in a carry chain of the full product width.
-  low_product_t  low_product_i;
-  low_product_t  low_product_q;
-  high_product_t high_product_i;
-  high_product_t high_product_q;
-
-  low_product_t  s3_low_i_r;
-  low_product_t  s3_low_q_r;
-  high_product_t s3_high_i_r;
-  high_product_t s3_high_q_r;
-
-  assign low_product_i = s2_value_cos_r * $signed({1'b0, s2_cos_r[MAGNITUDE_SPLIT-1:0]});
-  assign low_product_q = s2_value_sin_r * $signed({1'b0, s2_sin_r[MAGNITUDE_SPLIT-1:0]});
-  assign high_product_i = s2_value_cos_r * $signed(
-      {1'b0, s2_cos_r[IQ_MAGNITUDE_WIDTH-1:MAGNITUDE_SPLIT]}
-  );
-  assign high_product_q = s2_value_sin_r * $signed(
-      {1'b0, s2_sin_r[IQ_MAGNITUDE_WIDTH-1:MAGNITUDE_SPLIT]}
-  );
+  // Each product is formed from four partial products, summed in the next
+  // stage, so that no multiplier ends in a carry chain of the full product
+  // width.
+  parts_t s3_parts_i_r;
+  parts_t s3_parts_q_r;
 
   always_ff @(posedge i_clk) begin
     if (i_active[2]) begin
-      s3_low_i_r  <= low_product_i;
-      s3_low_q_r  <= low_product_q;
-      s3_high_i_r <= high_product_i;
-      s3_high_q_r <= high_product_q;
+      s3_parts_i_r <= product_parts(s2_value_cos_r, s2_cos_r);
+      s3_parts_q_r <= product_parts(s2_value_sin_r, s2_sin_r);
     end
   end
 
@@ -138,10 +153,8 @@ module gmb_iq_mixer
   out_t     s4_mixed_i_r;
   out_t     s4_mixed_q_r;
 
-  assign rounded_i = (PRODUCT_WIDTH'(s3_high_i_r) <<< MAGNITUDE_SPLIT) + PRODUCT_WIDTH'(s3_low_i_r) +
-      PRODUCT_WIDTH'(MIX_ROUND);
-  assign rounded_q = (PRODUCT_WIDTH'(s3_high_q_r) <<< MAGNITUDE_SPLIT) + PRODUCT_WIDTH'(s3_low_q_r) +
-      PRODUCT_WIDTH'(MIX_ROUND);
+  assign rounded_i = rounded_product(s3_parts_i_r);
+  assign rounded_q = rounded_product(s3_parts_q_r);
 
   always_ff @(posedge i_clk) begin
     if (i_active[3]) begin
