@@ -63,8 +63,8 @@ carry chain of the full product width.
    1       ``theta = n P mod 2^16`` (14 x 16 multiply)    ``u``, ``r``, ``M``
    2       ``T[a]`` and ``T[256 - a]`` in the order of    branch range mask, regular flag, base slot,
            the quadrant, ``z`` or ``-z`` per product      replace flag for ``r = D - 1``
-   3       partial products of ``z cos`` and              ``h[j D + r]`` per branch from the record's
-           ``z (-sin)`` (25 x 10 and 25 x 9)              bank
+   3       four partial products each of ``z cos`` and    ``h[j D + r]`` per branch from the record's
+           ``z (-sin)``                                   bank
    4       ``x`` rounded to 24 bits                       coefficients in slot order, write and
                                                           replace masks, emit count
    5                                                      four partial products per term, 16 terms
@@ -100,10 +100,11 @@ front of it. The quadrant table of the specification is applied to ``z``
 rather than to the table value. The two magnitudes are exchanged for odd
 quadrants, and ``z`` or ``-z`` (25 bits) is chosen for each product, so the
 multipliers take an unsigned table operand and no negation follows them.
-Stage 3 holds the products of ``z`` with the table bits 8:0 and 16:9. The
-logic in front of stage 4 adds them with the rounding constant,
-``p = 512 p_high + p_low + 2^16``, and stage 4 keeps bits 40:17 of ``p``,
-which is ``(z T + 2^16) >>> 17`` because ``|z T| < 2^40``.
+The 25-bit operand is split at bit 12 and the table value at bit 9, and
+stage 3 holds the four partial products, none wider than 13 by 10 bits. The
+logic in front of stage 4 adds them with the rounding constant ``2^16``,
+and stage 4 keeps bits 40:17 of the sum, which is ``(z T + 2^16) >>> 17``
+because ``|z T| < 2^40``.
 
 4 Filter
 ========
@@ -262,7 +263,29 @@ With the queue bound and one pop per cycle, an entry is in the output
 register at most 32 cycles after it enters the queue, so every output
 leaves within 41 cycles of its capture edge.
 
-8 Readings of the specification
+8 Timing
+========
+
+The unit alone was synthesized at the slow corner against the block's
+constraints with ``make synth SYNTH_TOP=gmb_iq_demod
+SYNTH_LIST=rtl/gmb_bf64.f``. The next table gives the result on the sources
+of this document.
+
+.. table:: Synthesis of the unit at 2,778 ps
+
+   ========= ============= ================ ===================================================
+   Cells     Worst slack   Placed estimate  Worst path
+   ========= ============= ================ ===================================================
+   53,179    224.1 ps      248 ps           coefficient ``s4_coeff_r`` to the partial products
+                                            ``s5_parts_q_r``
+   ========= ============= ================ ===================================================
+
+No path of the unit misses the clock, and no port path is among the five
+worst endpoints. An earlier version with each product formed whole (24 by
+18 and 25 by 18 bits) missed the clock by up to 136 ps on the multipliers,
+which is why every product is now split into partial products.
+
+9 Readings of the specification
 ===============================
 
 Where the specification leaves a choice, the unit takes the reading in the
