@@ -473,7 +473,8 @@ module gmb_iq_filter
     end
   end
 
-  assign o_emit_count     = s8_count_r;
+  // Counts leave the gated domain only with a token in stage 8
+  assign o_emit_count     = i_active[8] ? s8_count_r : '0;
   assign o_emit_saturated = saturated_i | saturated_q;
 
   always_comb begin
