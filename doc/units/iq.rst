@@ -202,8 +202,10 @@ and filter registers, accumulators included, run on ``iq_clk`` from
 ``u_gate`` (``gmb_clock_gate``). Its enable is high while an IQ token is in
 any of stages 0 to 8, and the wrapper forces it on while reset is asserted.
 An RF-only window, a dropped record and the time between windows give
-``iq_clk`` no edge. Every register of a stage loads only when a token enters
-it.
+``iq_clk`` no edge, and an isolated IQ token gives it nine edges. Every
+register of a stage loads only when a token enters it. The emit count and
+the two event counts leave the gated registers qualified by the stage
+valids of the free clock, so they are zero while the gate is closed.
 
 A reset clears the open and held flags, the stage valids, the queue indexes,
 the output valid and the two counts. Tokens presented while ``i_rst_n`` is
@@ -255,13 +257,15 @@ disabled in reset.
    ``a_push_count_bound``           ``gmb_iq_queue``   at most five entries per cycle
    ``a_never_overflows``            ``gmb_iq_queue``   at most 32 entries
    ``a_count_matches_indexes``      ``gmb_iq_queue``   count equals write index minus read index
+   ``a_wait_bound``                 ``gmb_iq_queue``   an entry leaves at most 32 cycles after it was
+                                                       written
    ``a_head_record_in_range``       ``gmb_iq_queue``   popped record 0 to 5
    ``a_open_carries_no_output``     ``gmb_iq_queue``   an open RF entry has no Q value or saturation
    ================================ ================== ===============================================
 
-With the queue bound and one pop per cycle, an entry is in the output
-register at most 32 cycles after it enters the queue, so every output
-leaves within 41 cycles of its capture edge.
+Together ``a_fixed_latency`` and ``a_wait_bound`` give the bound of the
+specification: every entry is in the output register within 41 cycles of
+its token's capture edge.
 
 8 Timing
 ========

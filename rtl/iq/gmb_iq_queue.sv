@@ -116,6 +116,27 @@ module gmb_iq_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write_index_r - read_index_r == index_t'(count_r));
 
+  // Cycle in which each entry was written
+  logic [15:0] cycle_r;
+  logic [15:0] written_r[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r <= '0;
+    end else begin
+      cycle_r <= cycle_r + 1'b1;
+    end
+    for (int entry = 0; entry < IQ_MAX_PUSH; entry++) begin
+      if (IQ_PUSH_COUNT_WIDTH'(entry) < i_push_count) begin
+        written_r[write_index_r+index_t'(entry)] <= cycle_r;
+      end
+    end
+  end
+
+  a_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop |-> cycle_r - written_r[read_index_r] <= 16'(DEPTH));
+
   a_head_record_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pop |-> head.record < IQ_RECORD_WIDTH'(LINE_RECORDS));
