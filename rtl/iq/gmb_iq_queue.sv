@@ -65,9 +65,9 @@ module gmb_iq_queue
   // Output register
   // ==========================================================================
 
-  // Header fields and settings are read from the record table when the
-  // open entry leaves, which is safe because a record is never reopened
-  // while any of its entries is still in the unit.
+  iq_settings_t head_settings;
+  iq_header_t   head_header;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_valid <= 1'b0;
@@ -76,9 +76,9 @@ module gmb_iq_queue
     end
   end
 
-  iq_settings_t head_settings;
-  iq_header_t   head_header;
-
+  // Header fields and settings are read from the record table when the
+  // open entry leaves, which is safe because a record is never reopened
+  // while any of its entries is still in the unit.
   always_comb begin
     head_settings = '0;
     head_header   = '0;
