@@ -58,6 +58,8 @@ module gmb_iq_demod
   localparam int NUM_RECORDS = LINE_RECORDS;
   localparam int STAGES = IQ_LATENCY;
   localparam int LAST_STAGE = STAGES - 1;
+  localparam int LOW_HALF_STAGE = 6;
+  localparam int HIGH_HALF_STAGE = 7;
   localparam int RING_DEPTH = STAGES - 1;
   localparam int RING_INDEX_WIDTH = $clog2(RING_DEPTH);
 
@@ -288,8 +290,8 @@ module gmb_iq_demod
       .i_length        (length_r),
       .i_first         (token_r[0].first),
       .i_last          (token_r[0].last),
-      .i_low_record    (token_r[6].record),
-      .i_high_record   (token_r[7].record),
+      .i_low_record    (token_r[LOW_HALF_STAGE].record),
+      .i_high_record   (token_r[HIGH_HALF_STAGE].record),
       .i_coeff         (i_coeff),
       .i_mixed_i       (mixed_i),
       .i_mixed_q       (mixed_q),
@@ -307,37 +309,37 @@ module gmb_iq_demod
 
   // The entry of an open token, an RF sample or a regular output goes
   // first, the tail outputs after it.
-  iq_token_t tail_token;
+  iq_token_t exit_token;
   count_t    push_count;
   iq_entry_t push_entry [IQ_MAX_PUSH];
 
-  assign tail_token = token_r[LAST_STAGE];
+  assign exit_token = token_r[LAST_STAGE];
 
   always_comb begin
     push_count = '0;
     for (int entry = 0; entry < IQ_MAX_PUSH; entry++) begin
       push_entry[entry] = '{
-          record: tail_token.record,
+          record: exit_token.record,
           open: 1'b0,
           data: 1'b1,
-          last: tail_token.last && (count_t'(entry + 1) == emit_count),
+          last: exit_token.last && (count_t'(entry + 1) == emit_count),
           saturated: emit_saturated[entry],
           value: emit_i[entry],
           value_q: emit_q[entry]
       };
     end
-    if (tail_token.valid) begin
-      if (tail_token.iq && !tail_token.first) begin
+    if (exit_token.valid) begin
+      if (exit_token.iq && !exit_token.first) begin
         push_count = emit_count;
       end else begin
         push_count = count_t'(1);
         push_entry[0] = '{
-            record: tail_token.record,
-            open: tail_token.first,
-            data: tail_token.data,
-            last: tail_token.last,
+            record: exit_token.record,
+            open: exit_token.first,
+            data: exit_token.data,
+            last: exit_token.last,
             saturated: 1'b0,
-            value: tail_token.data ? ring_value : '0,
+            value: exit_token.data ? ring_value : '0,
             value_q: '0
         };
       end
@@ -472,18 +474,18 @@ module gmb_iq_demod
 
   a_fixed_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      token_r[0].valid |-> ##(LAST_STAGE) tail_token.valid && tail_token.record == $past(
+      token_r[0].valid |-> ##(LAST_STAGE) exit_token.valid && exit_token.record == $past(
       entry_record, LAST_STAGE
   ));
 
   a_iq_first_emits_open_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tail_token.valid && tail_token.iq && tail_token.first |-> emit_count == '0);
+      exit_token.valid && exit_token.iq && exit_token.first |-> emit_count == '0);
 
   a_tail_at_last_token :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tail_token.valid && tail_token.iq && !tail_token.first |->
-      (emit_count >= count_t'(IQ_TAIL)) == tail_token.last);
+      exit_token.valid && exit_token.iq && !exit_token.first |->
+      (emit_count >= count_t'(IQ_TAIL)) == exit_token.last);
 
   a_output_of_held_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_valid |-> held_r[out_record]);
