@@ -280,8 +280,8 @@ of this document.
    ========= ============= ================ ===================================================
    Cells     Worst slack   Placed estimate  Worst path
    ========= ============= ================ ===================================================
-   53,179    224.1 ps      248 ps           coefficient ``s4_coeff_r`` to the partial products
-                                            ``s5_parts_q_r``
+   53,355    199.0 ps      192 ps           coefficient ``s4_coeff_r`` to the partial products
+                                            ``s5_parts_i_r``
    ========= ============= ================ ===================================================
 
 No path of the unit misses the clock, and no port path is among the five
