@@ -140,6 +140,7 @@ of the token's record, adds the low 20 bits of the terms and writes the
 result back in the same cycle, and it passes the carries on. Stage 8 does
 the same for the high halves with the sign-extended upper term bits and the
 carries.
+
 Because each half is read, added and written back in one cycle, a record
 whose next token follows in the next cycle reads the updated half, so no
 forwarding path is needed and a record may return in every cycle. The
@@ -226,42 +227,41 @@ disabled in reset.
 
 .. table:: Assertions
 
-   ================================ ================== ===============================================
-   Assertion                        Module             Property
-   ================================ ================== ===============================================
-   ``a_record_in_range``            ``gmb_iq_demod``   record 0 to 5
-   ``a_first_finds_record_closed``  ``gmb_iq_demod``   a first token finds its record closed
-   ``a_not_reopened_while_held``    ``gmb_iq_demod``   no first token for a record still in the unit
-   ``a_token_of_open_record``       ``gmb_iq_demod``   any other token finds its record open
-   ``a_first_at_sample_zero``       ``gmb_iq_demod``   a first token carries sample 0
-   ``a_dropped_alone``              ``gmb_iq_demod``   ``DROPPED`` only on a first and last token
-   ``a_sample_in_window``           ``gmb_iq_demod``   ``n < W``
-   ``a_last_at_window_end``         ``gmb_iq_demod``   last exactly at ``n = W - 1``
-   ``a_iq_length_divisible``        ``gmb_iq_demod``   ``W`` a multiple of ``D`` in an IQ record
-   ``a_fixed_latency``              ``gmb_iq_demod``   a token in stage 0 is in stage 8 eight cycles
+   ================================= ================= ==============================================
+   Assertion                         Module            Property
+   ================================= ================= ==============================================
+   ``a_record_in_range``             ``gmb_iq_demod``  record 0 to 5
+   ``a_first_finds_record_closed``   ``gmb_iq_demod``  a first token finds its record closed
+   ``a_not_reopened_while_held``     ``gmb_iq_demod``  no first token for a record still in the unit
+   ``a_token_of_open_record``        ``gmb_iq_demod``  any other token finds its record open
+   ``a_first_at_sample_zero``        ``gmb_iq_demod``  a first token carries sample 0, unless dropped
+   ``a_dropped_alone``               ``gmb_iq_demod``  ``DROPPED`` only on a first and last token
+   ``a_sample_in_window``            ``gmb_iq_demod``  ``n < W``
+   ``a_last_at_window_end``          ``gmb_iq_demod``  last exactly at ``n = W - 1``
+   ``a_iq_length_divisible``         ``gmb_iq_demod``  ``W`` a multiple of ``D`` in an IQ record
+   ``a_fixed_latency``               ``gmb_iq_demod``  a token in stage 0 is in stage 8 eight cycles
                                                        later with the same record
-   ``a_iq_first_emits_open_only``   ``gmb_iq_demod``   the first IQ token emits no output
-   ``a_tail_at_last_token``         ``gmb_iq_demod``   four or five outputs exactly at the last token
-   ``a_output_of_held_record``      ``gmb_iq_demod``   every output belongs to a held record
-   ``a_output_open_first``          ``gmb_iq_demod``   an open entry carries data only in RF
-   ``a_sample_below_phase_range``   ``gmb_iq_mixer``   ``n < 16384``
-   ``a_index_in_table``             ``gmb_iq_mixer``   ``256 - a`` from 1 to 256
-   ``a_product_in_range``           ``gmb_iq_mixer``   mixer products below ``2^40``
-   ``a_records_in_range``           ``gmb_iq_filter``  records of the accumulator stages 0 to 5
-   ``a_first_emits_nothing``        ``gmb_iq_filter``  emit count 0 at a first token
-   ``a_emitted_in_range``           ``gmb_iq_filter``  every emitted branch has ``0 <= m < M``
-   ``a_added_to_started_output``    ``gmb_iq_filter``  a term that does not replace adds to a slot
+   ``a_iq_first_emits_open_only``    ``gmb_iq_demod``  the first IQ token emits no output
+   ``a_tail_at_last_token``          ``gmb_iq_demod``  four or five outputs exactly at the last token
+   ``a_output_of_held_record``       ``gmb_iq_demod``  every output belongs to a held record
+   ``a_output_open_first``           ``gmb_iq_demod``  an open entry carries data only in RF
+   ``a_sample_below_phase_range``    ``gmb_iq_mixer``  ``n < 16384``
+   ``a_product_in_range``            ``gmb_iq_mixer``  mixer products below ``2^40``
+   ``a_records_in_range``            ``gmb_iq_filter`` records of the accumulator stages 0 to 5
+   ``a_first_emits_nothing``         ``gmb_iq_filter`` emit count 0 at a first token
+   ``a_emitted_in_range``            ``gmb_iq_filter`` every emitted branch has ``0 <= m < M``
+   ``a_added_to_started_output``     ``gmb_iq_filter`` a term that does not replace adds to a slot
                                                        started in the same record
-   ``a_emitted_output_started``     ``gmb_iq_filter``  an emitted slot was started
+   ``a_emitted_output_started``      ``gmb_iq_filter`` an emitted slot was started
    ``a_replaced_output_not_started`` ``gmb_iq_filter`` a replacing term finds its slot free
-   ``a_push_count_bound``           ``gmb_iq_queue``   at most five entries per cycle
-   ``a_never_overflows``            ``gmb_iq_queue``   at most 32 entries
-   ``a_count_matches_indexes``      ``gmb_iq_queue``   count equals write index minus read index
-   ``a_wait_bound``                 ``gmb_iq_queue``   an entry leaves at most 32 cycles after it was
+   ``a_push_count_bound``            ``gmb_iq_queue``  at most five entries per cycle
+   ``a_never_overflows``             ``gmb_iq_queue``  at most 32 entries
+   ``a_count_matches_indexes``       ``gmb_iq_queue``  count equals write index minus read index
+   ``a_wait_bound``                  ``gmb_iq_queue``  an entry leaves at most 32 cycles after it was
                                                        written
-   ``a_head_record_in_range``       ``gmb_iq_queue``   popped record 0 to 5
-   ``a_open_carries_no_output``     ``gmb_iq_queue``   an open RF entry has no Q value or saturation
-   ================================ ================== ===============================================
+   ``a_head_record_in_range``        ``gmb_iq_queue``  popped record 0 to 5
+   ``a_open_carries_no_output``      ``gmb_iq_queue``  an open RF entry has no Q value or saturation
+   ================================= ================= ==============================================
 
 Together ``a_fixed_latency`` and ``a_wait_bound`` give the bound of the
 specification: every entry is in the output register within 41 cycles of

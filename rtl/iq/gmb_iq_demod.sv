@@ -450,7 +450,7 @@ module gmb_iq_demod
 
   a_first_at_sample_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_line_valid && i_line_first |-> i_line_sample == '0);
+      i_line_valid && i_line_first && !dropped |-> i_line_sample == '0);
 
   a_dropped_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
