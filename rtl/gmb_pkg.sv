@@ -138,9 +138,9 @@ package gmb_pkg;
   localparam sample_index_t NEVER_WAKE = '1;
 
   typedef struct packed {
-    window_id_t            window;
+    window_id_t    window;
     sample_index_t sample;
-    logic                  last;
+    logic          last;
   } tag_t;
 
   typedef struct packed {
