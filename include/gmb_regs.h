@@ -115,7 +115,7 @@
 #define GMB_RING_BASE_ALIGN_MASK     0x00000FFFu
 #define GMB_RING_SLOTS_MIN           2u
 #define GMB_RING_SLOT_SHIFT_MIN      12u
-#define GMB_RING_SLOT_SHIFT_MAX      16u
+#define GMB_RING_SLOT_SHIFT_MAX      17u
 #define GMB_RING_END_MAX             0x10000000000ull
 #define GMB_RING_PRODUCER_SHIFT      0
 #define GMB_RING_PRODUCER_MASK       0x0000FFFFu

@@ -281,7 +281,7 @@ class RegsModel:
             return False
         if addr == RING_SLOTS and value & 0xFFFF < 2:
             return False
-        if addr == RING_SLOT_SHIFT and not 12 <= value & 0x1F <= 16:
+        if addr == RING_SLOT_SHIFT and not 12 <= value & 0x1F <= 17:
             return False
 
         # The ring with the written value must end at or below 2^40
@@ -1047,7 +1047,7 @@ async def ring_ranges(dut):
         (RING_SLOTS, 0x0100, 0xF), (RING_SLOTS, 0x0000, 0b0010), (RING_SLOTS, 0x0001, 0b0001),
         (RING_SLOTS, 0xABCD0003, 0xF),
         (RING_SLOT_SHIFT, 12, 0xF), (RING_SLOT_SHIFT, 11, 0xF), (RING_SLOT_SHIFT, 16, 0xF),
-        (RING_SLOT_SHIFT, 17, 0xF), (RING_SLOT_SHIFT, 0, 0xF), (RING_SLOT_SHIFT, 31, 0xF),
+        (RING_SLOT_SHIFT, 17, 0xF), (RING_SLOT_SHIFT, 18, 0xF), (RING_SLOT_SHIFT, 0, 0xF), (RING_SLOT_SHIFT, 31, 0xF),
         (RING_SLOT_SHIFT, 0x2D, 0xF), (RING_SLOT_SHIFT, 0x0E00, 0b0010),
         (RING_BASE_LO, 0x1000, 0xF), (RING_BASE_LO, 0x1001, 0xF), (RING_BASE_LO, 0x800, 0xF),
         (RING_BASE_LO, 0xFFFFF000, 0xF), (RING_BASE_LO, 0x0000_0F00, 0b0010),

@@ -36,7 +36,7 @@ module gmb_regs_ring
   localparam int RING_PAGE_SHIFT = 12;
   localparam logic [15:0] RING_MIN_SLOTS = 16'd2;
   localparam logic [4:0] RING_MIN_SHIFT = 5'd12;
-  localparam logic [4:0] RING_MAX_SHIFT = 5'd16;
+  localparam logic [4:0] RING_MAX_SHIFT = 5'd17;
   localparam int RING_PAGE_WIDTH = AXI_ADDR_WIDTH - RING_PAGE_SHIFT;
   localparam int RING_SPAN_WIDTH = RING_PAGE_WIDTH + 1;
   localparam logic [RING_SPAN_WIDTH-1:0] RING_ALL_PAGES = RING_SPAN_WIDTH'(1) << RING_PAGE_WIDTH;
@@ -70,6 +70,7 @@ module gmb_regs_ring
       5'd14:   return RING_SPAN_WIDTH'({slots, 2'b0});
       5'd15:   return RING_SPAN_WIDTH'({slots, 3'b0});
       5'd16:   return RING_SPAN_WIDTH'({slots, 4'b0});
+      5'd17:   return RING_SPAN_WIDTH'({slots, 5'b0});
       default: return '0;
     endcase
   endfunction
