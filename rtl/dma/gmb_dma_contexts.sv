@@ -30,6 +30,8 @@ module gmb_dma_contexts
     input logic          [    LINE_WIDTH-1:0] i_alloc_line,
     input logic                               i_alloc_overlap,
     input logic                               i_alloc_format16,
+    input logic                               i_alloc_iq,
+    input logic          [IQ_DECIM_WIDTH-1:0] i_alloc_decim,
     input logic          [              15:0] i_alloc_direction,
     input sine_t                              i_alloc_angle,
     input sample_index_t                      i_alloc_length,
@@ -40,7 +42,9 @@ module gmb_dma_contexts
     input logic    [CONTEXT_WIDTH-1:0] i_input_ctx,
     input logic                        i_input_last,
     input status_t                     i_input_status,
+    input logic                        i_input_saturated,
     input logic                        i_reserve,
+    input logic                        i_reserve_carry,
     input logic                        i_overflow,
     input logic                        i_line_drop,
     input logic                        i_write_valid,
@@ -99,6 +103,8 @@ module gmb_dma_contexts
     logic [LINE_WIDTH-1:0]     line;
     logic                      overlap;
     logic                      format16;
+    logic                      iq;
+    logic [IQ_DECIM_WIDTH-1:0] decim;
     logic [15:0]               direction;
     sine_t                     angle;
     sample_index_t             length;
@@ -112,6 +118,7 @@ module gmb_dma_contexts
   logic                              ctx_complete_r     [NUM_CONTEXTS];
   logic                              ctx_final_r        [NUM_CONTEXTS];
   status_t                           ctx_status_r       [NUM_CONTEXTS];
+  logic                              ctx_saturated_r    [NUM_CONTEXTS];
   window_id_t                        ctx_window_r       [NUM_CONTEXTS];
   beats_t                            ctx_reserved_r     [NUM_CONTEXTS];
   beats_t                            ctx_written_r      [NUM_CONTEXTS];
@@ -128,18 +135,29 @@ module gmb_dma_contexts
 
   header_fields_t                    header_fields;
   status_t                           header_status;
+  logic                              header_saturated;
+  sample_index_t                     header_length;
   logic           [            31:0] header_samples;
 
+  // An IQ record holds M = W >> c complex samples
   assign header_fields = ctx_fields_r[i_header_ctx];
   assign header_status = ctx_status_r[i_header_ctx];
+  assign header_saturated = ctx_saturated_r[i_header_ctx];
+  assign header_length = header_fields.iq ? header_fields.length >> header_fields.decim :
+      header_fields.length;
   assign header_samples = (header_status[ST_DROPPED] || header_status[ST_NO_FIT]) ? '0 :
-      32'(header_fields.length);
+      32'(header_length);
 
   always_comb begin
     if (!i_header_beat) begin
       o_header_data = {
-        32'(header_status),
-        16'h0000,
+        (32 - ST_SATURATED - 1)'(0),
+        header_saturated,
+        header_status,
+        8'h00,
+        (8 - IQ_DECIM_WIDTH - 1)'(0),
+        header_fields.decim,
+        header_fields.iq,
         header_fields.angle,
         header_fields.direction,
         6'd0,
@@ -189,6 +207,7 @@ module gmb_dma_contexts
         ctx_complete_r[c]      <= 1'b0;
         ctx_final_r[c]         <= 1'b0;
         ctx_status_r[c]        <= '0;
+        ctx_saturated_r[c]     <= 1'b0;
         ctx_reserved_r[c]      <= '0;
         ctx_written_r[c]       <= '0;
         ctx_issued_r[c]        <= '0;
@@ -220,6 +239,7 @@ module gmb_dma_contexts
           ctx_complete_r[c]      <= 1'b0;
           ctx_final_r[c]         <= !(32'(i_alloc_record) < NUM_LINES);
           ctx_status_r[c]        <= i_alloc_fits ? '0 : status_t'(1 << ST_NO_FIT);
+          ctx_saturated_r[c]     <= 1'b0;
           ctx_reserved_r[c]      <= '0;
           ctx_written_r[c]       <= '0;
           ctx_issued_r[c]        <= '0;
@@ -227,7 +247,10 @@ module gmb_dma_contexts
         end else begin
           // Input side
           if (here_input && i_reserve) begin
-            ctx_reserved_r[c] <= ctx_reserved_r[c] + 1'b1;
+            ctx_reserved_r[c] <= ctx_reserved_r[c] + (i_reserve_carry ? beats_t'(2) : beats_t'(1));
+          end
+          if (here_input && i_input_saturated) begin
+            ctx_saturated_r[c] <= 1'b1;
           end
           if (here_input && (i_overflow || i_input_last)) begin
             ctx_beats_final_r[c] <= 1'b1;
@@ -286,6 +309,8 @@ module gmb_dma_contexts
           line: i_alloc_line,
           overlap: i_alloc_overlap,
           format16: i_alloc_format16,
+          iq: i_alloc_iq,
+          decim: i_alloc_iq ? i_alloc_decim : '0,
           direction: i_alloc_direction,
           angle: i_alloc_angle,
           length: i_alloc_length

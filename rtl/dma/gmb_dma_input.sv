@@ -5,26 +5,31 @@
 module gmb_dma_input
   import gmb_pkg::*;
 #(
-    parameter  int RECORD_WIDTH     = 3,
-    parameter  int CONTEXT_WIDTH    = 3,
-    parameter  int BEAT_COUNT_WIDTH = 12,
-    localparam int NUM_CONTEXTS     = 2 ** CONTEXT_WIDTH,
-    localparam int INDEX_WIDTH      = 16,
-    localparam int PAGE_SHIFT       = 12,
-    localparam int PAGE_WIDTH       = AXI_ADDR_WIDTH - PAGE_SHIFT
+    parameter  int RECORD_WIDTH  = 3,
+    parameter  int CONTEXT_WIDTH = 3,
+    parameter  int CARRY_WIDTH   = 32,
+    localparam int NUM_CONTEXTS  = 2 ** CONTEXT_WIDTH,
+    localparam int INDEX_WIDTH   = 16,
+    localparam int PAGE_SHIFT    = 12,
+    localparam int PAGE_WIDTH    = AXI_ADDR_WIDTH - PAGE_SHIFT
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Line samples from the corrector
-    input logic                             i_line_valid,
-    input logic          [RECORD_WIDTH-1:0] i_line_record,
-    input logic                             i_line_first,
-    input logic                             i_line_last,
-    input out_t                             i_line_value,
-    input logic                             i_line_format16,
-    input sample_index_t                    i_line_length,
-    input status_t                          i_line_status,
+    // Line tokens from the IQ demodulator
+    input logic                               i_line_valid,
+    input logic          [  RECORD_WIDTH-1:0] i_line_record,
+    input logic                               i_line_open,
+    input logic                               i_line_data,
+    input logic                               i_line_last,
+    input out_t                               i_line_value,
+    input out_t                               i_line_value_q,
+    input logic                               i_line_saturated,
+    input logic                               i_line_format16,
+    input logic                               i_line_iq,
+    input logic          [IQ_DECIM_WIDTH-1:0] i_line_decim,
+    input sample_index_t                      i_line_length,
+    input status_t                            i_line_status,
 
     // Ring
     input logic [AXI_ADDR_WIDTH-1:0] i_ring_base,
@@ -42,16 +47,20 @@ module gmb_dma_input
     output logic [  INDEX_WIDTH-1:0] o_alloc_slot,
     output logic [   PAGE_WIDTH-1:0] o_slot_page,
 
-    // Packed beats, one cycle after the sample
+    // Packed beats, one cycle after the token
     input  logic                         i_reserve,
+    input  logic                         i_reserve_carry,
     output logic                         o_input_valid,
     output logic    [  RECORD_WIDTH-1:0] o_input_record,
     output logic                         o_input_last,
     output logic                         o_input_has_ctx,
     output logic    [ CONTEXT_WIDTH-1:0] o_input_ctx,
     output status_t                      o_input_status,
+    output logic                         o_input_saturated,
     output logic                         o_emit,
     output logic    [AXI_DATA_WIDTH-1:0] o_beat,
+    output logic                         o_emit_carry,
+    output logic    [   CARRY_WIDTH-1:0] o_carry,
     output logic                         o_overflow,
     output logic                         o_line_drop,
     output logic                         o_any_record
@@ -59,91 +68,116 @@ module gmb_dma_input
 
   localparam int NUM_RECORDS = LINE_RECORDS;
   localparam int RECORD_ENTRIES = 2 ** RECORD_WIDTH;
-  localparam int BEAT_SHIFT = 4;
-  localparam int HEADER_BEATS = HEADER_BYTES / (AXI_DATA_WIDTH / 8);
+  localparam int PACKED_WIDTH = 2 * OUT_WIDTH;
+  localparam int BYTES_WIDTH = SAMPLE_INDEX_WIDTH + 3;
 
   typedef logic [CONTEXT_WIDTH-1:0] context_t;
-  typedef logic [BEAT_COUNT_WIDTH-1:0] beats_t;
 
   // Per-record input state
-  logic                           rec_active_r    [RECORD_ENTRIES];
-  logic                           rec_has_ctx_r   [RECORD_ENTRIES];
-  logic                           rec_discard_r   [RECORD_ENTRIES];
-  logic                           rec_format16_r  [RECORD_ENTRIES];
-  context_t                       rec_ctx_r       [RECORD_ENTRIES];
-  context_t                       alloc_ctx_r;
-  logic        [ INDEX_WIDTH-1:0] alloc_slot_r;
+  logic                        rec_active_r    [RECORD_ENTRIES];
+  logic                        rec_has_ctx_r   [RECORD_ENTRIES];
+  logic                        rec_discard_r   [RECORD_ENTRIES];
+  logic                        rec_format16_r  [RECORD_ENTRIES];
+  logic                        rec_iq_r        [RECORD_ENTRIES];
+  context_t                    rec_ctx_r       [RECORD_ENTRIES];
+  context_t                    alloc_ctx_r;
+  logic     [ INDEX_WIDTH-1:0] alloc_slot_r;
 
   // ==========================================================================
   // Allocation
   // ==========================================================================
 
-  logic        [RECORD_WIDTH-1:0] in_record;
-  logic                           in_format16;
-  logic        [ INDEX_WIDTH-1:0] next_alloc_slot;
-  logic                           slot_free;
-  logic                           allocate;
-  logic                           fits;
-  beats_t                         total_beats;
-  beats_t                         fit_limit;
-  logic        [  PAGE_WIDTH-1:0] slot_page;
-  logic        [   OUT16_WIDTH:0] rounded;
-  logic        [ OUT16_WIDTH-1:0] value16;
-  logic signed [   OUT_WIDTH+1:0] round_sum;
+  logic     [RECORD_WIDTH-1:0] in_record;
+  logic                        in_format16;
+  logic                        in_iq;
+  logic     [ INDEX_WIDTH-1:0] next_alloc_slot;
+  logic                        slot_free;
+  logic                        allocate;
+  logic                        fits;
+  logic     [ BYTES_WIDTH-1:0] rf_bytes;
+  logic     [ BYTES_WIDTH-1:0] record_bytes;
+  logic     [ BYTES_WIDTH-1:0] fit_bytes;
+  logic     [  PAGE_WIDTH-1:0] slot_page;
 
   assign in_record       = i_line_record;
-  assign in_format16     = i_line_first ? i_line_format16 : rec_format16_r[in_record];
+  assign in_format16     = i_line_open ? i_line_format16 : rec_format16_r[in_record];
+  assign in_iq           = i_line_open ? i_line_iq : rec_iq_r[in_record];
   assign next_alloc_slot = (alloc_slot_r + 1'b1 == i_ring_slots) ? '0 : alloc_slot_r + 1'b1;
   assign slot_free       = (next_alloc_slot != i_ring_consumer) && !i_ctx_valid[alloc_ctx_r];
-  assign allocate        = i_line_valid && i_line_first && slot_free;
+  assign allocate        = i_line_valid && i_line_open && slot_free;
 
-  // A lone sample flagged DROPPED opens a record with no data. The corrector
-  // sends one for each stored line dropped on a length mismatch.
+  // A lone open token flagged DROPPED opens a record with no data. The
+  // corrector sends one for each stored line dropped at the flush.
   logic in_empty;
 
-  assign in_empty = i_line_first && i_line_last && i_line_status[ST_DROPPED];
+  assign in_empty = i_line_open && i_line_last && i_line_status[ST_DROPPED];
 
-  // Record size in beats, 2 W bytes or 3 W bytes rounded up to a beat
+  // Data bytes of the record: 3 W or 2 W, and 6 M or 4 M with M = W / D.
+  // The window length is a multiple of 8, so the shift by the decimation
+  // code is exact.
   always_comb begin
-    if (i_line_format16) begin
-      total_beats = beats_t'(i_line_length >> 3);
-    end else begin
-      total_beats = beats_t'(((17)'(i_line_length) * 17'd3 + 17'd15) >> BEAT_SHIFT);
+    rf_bytes = BYTES_WIDTH'(i_line_length) << 1;
+    if (!i_line_format16) begin
+      rf_bytes = rf_bytes + BYTES_WIDTH'(i_line_length);
     end
+    record_bytes = i_line_iq ? (rf_bytes << 1) >> i_line_decim : rf_bytes;
 
     case (i_ring_slot_shift)
-      5'd12:   fit_limit = beats_t'(2 ** (12 - BEAT_SHIFT) - HEADER_BEATS);
-      5'd13:   fit_limit = beats_t'(2 ** (13 - BEAT_SHIFT) - HEADER_BEATS);
-      5'd14:   fit_limit = beats_t'(2 ** (14 - BEAT_SHIFT) - HEADER_BEATS);
-      5'd15:   fit_limit = beats_t'(2 ** (15 - BEAT_SHIFT) - HEADER_BEATS);
-      default: fit_limit = '1;
+      5'd12:   fit_bytes = BYTES_WIDTH'(2 ** 12 - HEADER_BYTES);
+      5'd13:   fit_bytes = BYTES_WIDTH'(2 ** 13 - HEADER_BYTES);
+      5'd14:   fit_bytes = BYTES_WIDTH'(2 ** 14 - HEADER_BYTES);
+      5'd15:   fit_bytes = BYTES_WIDTH'(2 ** 15 - HEADER_BYTES);
+      5'd16:   fit_bytes = BYTES_WIDTH'(2 ** 16 - HEADER_BYTES);
+      default: fit_bytes = '1;
     endcase
   end
 
   // Ring geometry, taken at reset and at every geometry write, which the
   // registers accept only while the DMA is idle. The slot page then follows
   // the allocation index by one add, so no port reaches the context pages.
-  logic   [PAGE_WIDTH-1:0] base_page_r;
-  logic   [PAGE_WIDTH-1:0] slot_pages_r;
-  logic   [PAGE_WIDTH-1:0] slot_offset_r;
-  beats_t                  fit_limit_r;
+  logic [ PAGE_WIDTH-1:0] base_page_r;
+  logic [ PAGE_WIDTH-1:0] slot_pages_r;
+  logic [ PAGE_WIDTH-1:0] slot_offset_r;
+  logic [BYTES_WIDTH-1:0] fit_bytes_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_ring_clear) begin
       base_page_r  <= i_ring_base[AXI_ADDR_WIDTH-1:PAGE_SHIFT];
       slot_pages_r <= PAGE_WIDTH'(1) << (i_ring_slot_shift - 5'(PAGE_SHIFT));
-      fit_limit_r  <= fit_limit;
+      fit_bytes_r  <= fit_bytes;
     end
   end
 
-  assign fits = (total_beats <= fit_limit_r);
+  // Header and data fit the slot when the data bytes fill at most the
+  // slot's beats after the header
+  assign fits = (record_bytes <= fit_bytes_r);
   assign slot_page = base_page_r + slot_offset_r;
 
   // 16-bit rounding, sat_16((out + 128) >>> 8)
-  assign round_sum = (OUT_WIDTH + 2)'($signed(i_line_value)) + (OUT_WIDTH + 2)'(128);
-  assign rounded = (OUT16_WIDTH + 1)'(round_sum >>> 8);
-  assign value16   = (rounded[OUT16_WIDTH] == rounded[OUT16_WIDTH-1]) ? rounded[OUT16_WIDTH-1:0] :
-      {rounded[OUT16_WIDTH], {(OUT16_WIDTH - 1) {!rounded[OUT16_WIDTH]}}};
+  function automatic logic [OUT16_WIDTH-1:0] round16(input out_t value);
+    logic signed [OUT_WIDTH+1:0] round_sum;
+    logic        [OUT16_WIDTH:0] rounded;
+    round_sum = (OUT_WIDTH + 2)'(value) + (OUT_WIDTH + 2)'(128);
+    rounded   = (OUT16_WIDTH + 1)'(round_sum >>> 8);
+    if (rounded[OUT16_WIDTH] == rounded[OUT16_WIDTH-1]) begin
+      return rounded[OUT16_WIDTH-1:0];
+    end
+    return {rounded[OUT16_WIDTH], {(OUT16_WIDTH - 1) {!rounded[OUT16_WIDTH]}}};
+  endfunction
+
+  // Sample bytes in memory order, I before Q
+  logic [PACKED_WIDTH-1:0] in_sample;
+
+  always_comb begin
+    case ({
+      in_iq, in_format16
+    })
+      2'b00:   in_sample = {{OUT_WIDTH{1'b0}}, i_line_value};
+      2'b01:   in_sample = PACKED_WIDTH'(round16(i_line_value));
+      2'b10:   in_sample = {i_line_value_q, i_line_value};
+      default: in_sample = PACKED_WIDTH'({round16(i_line_value_q), round16(i_line_value)});
+    endcase
+  end
 
   // Allocation index and slot
   always_ff @(posedge i_clk) begin
@@ -170,17 +204,39 @@ module gmb_dma_input
   // Packing stage
   // ==========================================================================
 
-  logic                        s2_valid_r;
-  logic     [RECORD_WIDTH-1:0] s2_record_r;
-  logic                        s2_first_r;
-  logic                        s2_last_r;
-  logic                        s2_format16_r;
-  out_t                        s2_value_r;
-  logic                        s2_keep_r;
-  logic                        s2_has_ctx_r;
-  logic                        s2_drop_first_r;
-  context_t                    s2_ctx_r;
-  status_t                     s2_status_r;
+  logic                          s2_valid_r;
+  logic     [  RECORD_WIDTH-1:0] s2_record_r;
+  logic                          s2_open_r;
+  logic                          s2_data_r;
+  logic                          s2_last_r;
+  logic                          s2_format16_r;
+  logic                          s2_iq_r;
+  logic     [  PACKED_WIDTH-1:0] s2_sample_r;
+  logic                          s2_saturated_r;
+  logic                          s2_keep_r;
+  logic                          s2_has_ctx_r;
+  logic                          s2_drop_first_r;
+  context_t                      s2_ctx_r;
+  status_t                       s2_status_r;
+  logic                          packer_emit      [RECORD_ENTRIES];
+  logic     [AXI_DATA_WIDTH-1:0] packer_beat      [RECORD_ENTRIES];
+  logic                          packer_emit_carry[RECORD_ENTRIES];
+  logic     [   CARRY_WIDTH-1:0] packer_carry     [RECORD_ENTRIES];
+  logic                          emit;
+  logic                          emit_carry;
+  logic                          overflow;
+  logic                          discard_now;
+
+  // The stage valid is redundant in hardware, but the record index has no
+  // reset, so without it the emit is unknown after reset in four states.
+  assign emit        = s2_valid_r && packer_emit[s2_record_r];
+  assign emit_carry  = s2_valid_r && packer_emit_carry[s2_record_r];
+  assign overflow    = emit && (!i_reserve || (emit_carry && !i_reserve_carry));
+
+  // Tokens of one record can come in consecutive cycles, so a token whose
+  // predecessor overflows in this cycle is discarded here, before the
+  // discard flag of its record is set.
+  assign discard_now = overflow && (s2_record_r == in_record);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -192,19 +248,22 @@ module gmb_dma_input
 
   always_ff @(posedge i_clk) begin
     if (i_line_valid) begin
-      s2_record_r   <= in_record;
-      s2_first_r    <= i_line_first;
-      s2_last_r     <= i_line_last;
-      s2_format16_r <= in_format16;
-      s2_value_r    <= in_format16 ? out_t'(value16) : i_line_value;
-      s2_status_r   <= i_line_status;
-      if (i_line_first) begin
+      s2_record_r    <= in_record;
+      s2_open_r      <= i_line_open;
+      s2_data_r      <= i_line_data;
+      s2_last_r      <= i_line_last;
+      s2_format16_r  <= in_format16;
+      s2_iq_r        <= in_iq;
+      s2_sample_r    <= in_sample;
+      s2_saturated_r <= i_line_data && i_line_saturated;
+      s2_status_r    <= i_line_status;
+      if (i_line_open) begin
         s2_keep_r       <= allocate && fits && !in_empty;
         s2_has_ctx_r    <= allocate;
         s2_drop_first_r <= !(allocate && fits) || in_empty;
         s2_ctx_r        <= alloc_ctx_r;
       end else begin
-        s2_keep_r       <= rec_has_ctx_r[in_record] && !rec_discard_r[in_record];
+        s2_keep_r       <= rec_has_ctx_r[in_record] && !rec_discard_r[in_record] && !discard_now;
         s2_has_ctx_r    <= rec_has_ctx_r[in_record];
         s2_drop_first_r <= 1'b0;
         s2_ctx_r        <= rec_ctx_r[in_record];
@@ -212,40 +271,39 @@ module gmb_dma_input
     end
   end
 
-  logic                      packer_emit[RECORD_ENTRIES];
-  logic [AXI_DATA_WIDTH-1:0] packer_beat[RECORD_ENTRIES];
-
   for (genvar r = NUM_RECORDS; r < RECORD_ENTRIES; r++) begin : g_spare_packer
-    assign packer_emit[r] = 1'b0;
-    assign packer_beat[r] = '0;
+    assign packer_emit[r]       = 1'b0;
+    assign packer_beat[r]       = '0;
+    assign packer_emit_carry[r] = 1'b0;
+    assign packer_carry[r]      = '0;
   end
 
   for (genvar r = 0; r < NUM_RECORDS; r++) begin : g_packer
-    gmb_dma_packer u_packer (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_valid   (s2_valid_r && s2_keep_r && (s2_record_r == RECORD_WIDTH'(r))),
-        .i_first   (s2_first_r),
-        .i_last    (s2_last_r),
-        .i_format16(s2_format16_r),
-        .i_value   (s2_value_r),
-        .o_emit    (packer_emit[r]),
-        .o_beat    (packer_beat[r])
+    gmb_dma_packer #(
+        .CARRY_WIDTH(CARRY_WIDTH)
+    ) u_packer (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_valid     (s2_valid_r && s2_keep_r && (s2_record_r == RECORD_WIDTH'(r))),
+        .i_open      (s2_open_r),
+        .i_data      (s2_data_r),
+        .i_last      (s2_last_r),
+        .i_format16  (s2_format16_r),
+        .i_iq        (s2_iq_r),
+        .i_sample    (s2_sample_r),
+        .o_emit      (packer_emit[r]),
+        .o_beat      (packer_beat[r]),
+        .o_emit_carry(packer_emit_carry[r]),
+        .o_carry     (packer_carry[r])
     );
   end
-
-  logic emit;
-  logic overflow;
-
-  // The stage valid is redundant in hardware, but the record index has no
-  // reset, so without it the emit is unknown after reset in four states.
-  assign emit     = s2_valid_r && packer_emit[s2_record_r];
-  assign overflow = emit && !i_reserve;
 
   // ==========================================================================
   // Records
   // ==========================================================================
 
+  // An overflow on the last token of a record and the open token of the next
+  // record of that index meet in one cycle, and the open must win.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int r = 0; r < RECORD_ENTRIES; r++) begin
@@ -253,21 +311,23 @@ module gmb_dma_input
         rec_has_ctx_r[r]  <= 1'b0;
         rec_discard_r[r]  <= 1'b0;
         rec_format16_r[r] <= 1'b0;
+        rec_iq_r[r]       <= 1'b0;
         rec_ctx_r[r]      <= '0;
       end
     end else begin
-      if (i_line_valid && i_line_first) begin
+      if (overflow) begin
+        rec_discard_r[s2_record_r] <= 1'b1;
+      end
+      if (i_line_valid && i_line_open) begin
         rec_active_r[in_record]   <= 1'b1;
         rec_has_ctx_r[in_record]  <= allocate;
         rec_discard_r[in_record]  <= !(allocate && fits) || in_empty;
         rec_format16_r[in_record] <= in_format16;
+        rec_iq_r[in_record]       <= in_iq;
         rec_ctx_r[in_record]      <= alloc_ctx_r;
       end
       if (i_line_valid && i_line_last) begin
         rec_active_r[in_record] <= 1'b0;
-      end
-      if (s2_valid_r && overflow) begin
-        rec_discard_r[s2_record_r] <= 1'b1;
       end
     end
   end
@@ -283,29 +343,32 @@ module gmb_dma_input
 
   // The ring base is page aligned
   logic unused_base;
-  assign unused_base     = ^i_ring_base[PAGE_SHIFT-1:0];
+  assign unused_base       = ^i_ring_base[PAGE_SHIFT-1:0];
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
 
-  assign o_allocate      = allocate;
-  assign o_fits          = fits;
-  assign o_format16      = in_format16;
-  assign o_alloc_ctx     = alloc_ctx_r;
-  assign o_alloc_slot    = alloc_slot_r;
-  assign o_slot_page     = slot_page;
-  assign o_input_valid   = s2_valid_r;
-  assign o_input_record  = s2_record_r;
-  assign o_input_last    = s2_last_r;
-  assign o_input_has_ctx = s2_has_ctx_r;
-  assign o_input_ctx     = s2_ctx_r;
-  assign o_input_status  = s2_status_r;
-  assign o_emit          = emit;
-  assign o_beat          = packer_beat[s2_record_r];
-  assign o_overflow      = overflow;
-  assign o_line_drop     = s2_valid_r && (s2_drop_first_r || overflow);
-  assign o_any_record    = any_record;
+  assign o_allocate        = allocate;
+  assign o_fits            = fits;
+  assign o_format16        = in_format16;
+  assign o_alloc_ctx       = alloc_ctx_r;
+  assign o_alloc_slot      = alloc_slot_r;
+  assign o_slot_page       = slot_page;
+  assign o_input_valid     = s2_valid_r;
+  assign o_input_record    = s2_record_r;
+  assign o_input_last      = s2_last_r;
+  assign o_input_has_ctx   = s2_has_ctx_r;
+  assign o_input_ctx       = s2_ctx_r;
+  assign o_input_status    = s2_status_r;
+  assign o_input_saturated = s2_saturated_r;
+  assign o_emit            = emit;
+  assign o_beat            = packer_beat[s2_record_r];
+  assign o_emit_carry      = emit_carry;
+  assign o_carry           = packer_carry[s2_record_r];
+  assign o_overflow        = overflow;
+  assign o_line_drop       = s2_valid_r && (s2_drop_first_r || overflow);
+  assign o_any_record      = any_record;
 
   // ==========================================================================
   // Assertions
@@ -314,11 +377,19 @@ module gmb_dma_input
 `ifndef SYNTHESIS
   a_record_opens_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_line_valid && i_line_first |-> !rec_active_r[i_line_record]);
+      i_line_valid && i_line_open |-> !rec_active_r[i_line_record]);
 
-  a_sample_in_open_record :
+  a_token_in_open_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_line_valid && !i_line_first |-> rec_active_r[i_line_record]);
+      i_line_valid && !i_line_open |-> rec_active_r[i_line_record]);
+
+  a_rf_open_carries_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_line_valid && i_line_open && !i_line_iq && !in_empty |-> i_line_data);
+
+  a_nothing_after_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && s2_keep_r && !s2_open_r |-> !rec_discard_r[s2_record_r]);
 
   a_record_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,6 +7,7 @@ module gmb_dma_line_fifo
 #(
     parameter  int RECORD_WIDTH  = 3,
     parameter  int CONTEXT_WIDTH = 3,
+    parameter  int CARRY_WIDTH   = 32,
     localparam int NUM_RECORDS   = LINE_RECORDS
 ) (
     input logic i_clk,
@@ -17,9 +18,13 @@ module gmb_dma_line_fifo
     input  logic [  RECORD_WIDTH-1:0] i_beat_region,
     input  logic [AXI_DATA_WIDTH-1:0] i_beat_data,
     input  logic [ CONTEXT_WIDTH-1:0] i_beat_context,
+    input  logic                      i_carry_valid,
+    input  logic [   CARRY_WIDTH-1:0] i_carry_data,
     output logic                      o_reserve,
+    output logic                      o_reserve_carry,
     output logic                      o_write_valid,
     output logic [ CONTEXT_WIDTH-1:0] o_write_context,
+    output logic                      o_write_pending,
 
     // Records opened and finished in each region
     input  logic                     i_append,
@@ -54,19 +59,36 @@ module gmb_dma_line_fifo
   endfunction
 
   // Regions, each a ring of beats and a list of the contexts with beats in it
-  fifo_addr_t                          write_ptr_r   [RECORD_ENTRIES];
-  fifo_addr_t                          read_ptr_r    [RECORD_ENTRIES];
-  logic       [REGION_COUNT_WIDTH-1:0] region_count_r[RECORD_ENTRIES];
-  logic                                region_busy_r [   NUM_RECORDS];
-  context_t                            region_head_r [   NUM_RECORDS];
-  context_t                            region_tail_r [   NUM_RECORDS];
-  context_t                            ctx_next_r    [  NUM_CONTEXTS];
+  fifo_addr_t                          write_ptr_r    [RECORD_ENTRIES];
+  fifo_addr_t                          read_ptr_r     [RECORD_ENTRIES];
+  logic       [REGION_COUNT_WIDTH-1:0] region_count_r [RECORD_ENTRIES];
+  logic                                region_busy_r  [   NUM_RECORDS];
+  context_t                            region_head_r  [   NUM_RECORDS];
+  context_t                            region_tail_r  [   NUM_RECORDS];
+  context_t                            ctx_next_r     [  NUM_CONTEXTS];
 
-  // A beat is kept while its region has room, otherwise its line is dropped
-  logic                                reserve;
+  // Row after the write pointer of each region, for a carry beat
+  fifo_addr_t                          write_ptr_next [RECORD_ENTRIES];
+  fifo_addr_t                          next_write_ptr;
 
-  assign reserve = i_beat_valid &&
-      (region_count_r[i_beat_region] < REGION_COUNT_WIDTH'(LINE_REGION_BEATS));
+  always_comb begin
+    for (int r = 0; r < RECORD_ENTRIES; r++) begin
+      write_ptr_next[r] = region_advance(write_ptr_r[r], r);
+    end
+  end
+
+  assign next_write_ptr = write_ptr_next[i_beat_region];
+
+  // A beat is kept while its region has room, otherwise its line is dropped.
+  // The carry beat of a record's last token needs a second row.
+  logic                          reserve;
+  logic                          reserve_carry;
+  logic [REGION_COUNT_WIDTH-1:0] beat_region_count;
+
+  assign beat_region_count = region_count_r[i_beat_region];
+  assign reserve = i_beat_valid && (beat_region_count < REGION_COUNT_WIDTH'(LINE_REGION_BEATS));
+  assign reserve_carry = i_carry_valid &&
+      (beat_region_count < REGION_COUNT_WIDTH'(LINE_REGION_BEATS - 1));
 
   // ==========================================================================
   // Line FIFO RAM
@@ -77,12 +99,22 @@ module gmb_dma_line_fifo
   fifo_addr_t                      write_addr_r;
   logic       [AXI_DATA_WIDTH-1:0] write_data_r;
   context_t                        write_ctx_r;
+  logic                            carry_valid_r;
+  fifo_addr_t                      carry_addr_r;
+  logic       [   CARRY_WIDTH-1:0] carry_data_r;
+  context_t                        carry_ctx_r;
 
+  // A carry beat waits in its own register for a cycle without a new beat.
+  // The IQ demodulator gives the tail outputs of a record in consecutive
+  // cycles, and the two outputs before an IQ24 last token that crosses a
+  // beat close no beat, so the register is empty at the next carry.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_valid_r <= 1'b0;
+      carry_valid_r <= 1'b0;
     end else begin
-      write_valid_r <= reserve;
+      write_valid_r <= reserve || carry_valid_r;
+      carry_valid_r <= reserve_carry || (carry_valid_r && reserve);
     end
   end
 
@@ -91,6 +123,15 @@ module gmb_dma_line_fifo
       write_addr_r <= write_ptr_r[i_beat_region];
       write_data_r <= i_beat_data;
       write_ctx_r  <= i_beat_context;
+    end else if (carry_valid_r) begin
+      write_addr_r <= carry_addr_r;
+      write_data_r <= AXI_DATA_WIDTH'(carry_data_r);
+      write_ctx_r  <= carry_ctx_r;
+    end
+    if (reserve_carry) begin
+      carry_addr_r <= next_write_ptr;
+      carry_data_r <= i_carry_data;
+      carry_ctx_r  <= i_beat_context;
     end
   end
 
@@ -127,22 +168,21 @@ module gmb_dma_line_fifo
       for (int r = 0; r < NUM_RECORDS; r++) begin
         logic busy_after_pop;
         logic write_here;
+        logic carry_here;
         logic read_here;
 
         write_here = reserve && (i_beat_region == RECORD_WIDTH'(r));
+        carry_here = reserve_carry && (i_beat_region == RECORD_WIDTH'(r));
         read_here  = o_read_grant && (i_read_region == RECORD_WIDTH'(r));
 
         if (write_here) begin
-          write_ptr_r[r] <= region_advance(write_ptr_r[r], r);
+          write_ptr_r[r] <= carry_here ? region_advance(write_ptr_next[r], r) : write_ptr_next[r];
         end
         if (read_here) begin
           read_ptr_r[r] <= region_advance(read_ptr_r[r], r);
         end
-        if (write_here && !read_here) begin
-          region_count_r[r] <= region_count_r[r] + 1'b1;
-        end else if (read_here && !write_here) begin
-          region_count_r[r] <= region_count_r[r] - 1'b1;
-        end
+        region_count_r[r] <= region_count_r[r] + REGION_COUNT_WIDTH'(write_here) +
+            REGION_COUNT_WIDTH'(carry_here) - REGION_COUNT_WIDTH'(read_here);
 
         // Context list of the region
         busy_after_pop = region_busy_r[r];
@@ -179,8 +219,10 @@ module gmb_dma_line_fifo
   // ==========================================================================
 
   assign o_reserve       = reserve;
+  assign o_reserve_carry = reserve_carry;
   assign o_write_valid   = write_valid_r;
   assign o_write_context = write_ctx_r;
+  assign o_write_pending = write_valid_r || carry_valid_r;
 
   always_comb begin
     for (int r = 0; r < NUM_RECORDS; r++) begin
@@ -202,6 +244,12 @@ module gmb_dma_line_fifo
   a_read_from_filled_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_read_grant |-> region_count_r[i_read_region] != '0);
+
+  a_carry_register_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_carry_valid |-> !carry_valid_r);
+
+  a_carry_with_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_carry_valid |-> i_beat_valid);
 
   a_beat_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

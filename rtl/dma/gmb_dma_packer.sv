@@ -4,87 +4,109 @@
 
 module gmb_dma_packer
   import gmb_pkg::*;
-(
+#(
+    parameter  int CARRY_WIDTH  = 32,
+    localparam int PACKED_WIDTH = 2 * OUT_WIDTH
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_valid,
-    input  logic                      i_first,
+    input  logic                      i_open,
+    input  logic                      i_data,
     input  logic                      i_last,
     input  logic                      i_format16,
-    input  logic [     OUT_WIDTH-1:0] i_value,
+    input  logic                      i_iq,
+    input  logic [  PACKED_WIDTH-1:0] i_sample,
     output logic                      o_emit,
-    output logic [AXI_DATA_WIDTH-1:0] o_beat
+    output logic [AXI_DATA_WIDTH-1:0] o_beat,
+    output logic                      o_emit_carry,
+    output logic [   CARRY_WIDTH-1:0] o_carry
 );
 
   localparam int BEAT_BYTES = AXI_DATA_WIDTH / 8;
-  localparam int SAMPLE_BYTES = OUT_WIDTH / 8;
-  localparam int SPAN_WIDTH = AXI_DATA_WIDTH + OUT_WIDTH;
+  localparam int SPAN_WIDTH = AXI_DATA_WIDTH + PACKED_WIDTH;
   localparam int PHASE_WIDTH_LOCAL = $clog2(BEAT_BYTES);
   localparam int OFFSET_WIDTH_LOCAL = $clog2(BEAT_BYTES);
 
-  logic [    AXI_DATA_WIDTH-1:0] current_r;
-  logic [ PHASE_WIDTH_LOCAL-1:0] phase_r;
-  logic [    AXI_DATA_WIDTH-1:0] current;
-  logic [ PHASE_WIDTH_LOCAL-1:0] phase;
-  logic [OFFSET_WIDTH_LOCAL-1:0] offset;
-  logic [        SPAN_WIDTH-1:0] span;
-  logic [         OUT_WIDTH-1:0] sample;
-  logic [ PHASE_WIDTH_LOCAL-1:0] phase_nxt;
-  logic                          closes_24_r;
-  logic                          closes_16_r;
+  typedef logic [PHASE_WIDTH_LOCAL-1:0] phase_t;
+  typedef logic [OFFSET_WIDTH_LOCAL-1:0] offset_t;
 
-  // Whether a sample at this phase fills its beat, 3 or 2 bytes at a time
-  function automatic logic beat_closes(input logic [PHASE_WIDTH_LOCAL-1:0] at_phase,
-                                       input logic format16);
-    logic [OFFSET_WIDTH_LOCAL-1:0] at_offset;
-    if (format16) begin
-      return at_phase[PHASE_WIDTH_LOCAL-2:0] == '1;
+  logic    [AXI_DATA_WIDTH-1:0] current_r;
+  phase_t                       phase_r;
+  logic                         closes_r;
+  logic                         crosses_r;
+  logic    [AXI_DATA_WIDTH-1:0] current;
+  phase_t                       phase;
+  phase_t                       phase_nxt;
+  offset_t                      offset;
+  logic    [    SPAN_WIDTH-1:0] span;
+
+  // Bytes of one sample: 2, 3, 4 or 6
+  function automatic int sample_bytes(input logic format16, input logic iq);
+    if (iq) begin
+      return format16 ? 2 * OUT16_WIDTH / 8 : 2 * OUT_WIDTH / 8;
     end
-    at_offset = at_phase * OFFSET_WIDTH_LOCAL'(SAMPLE_BYTES);
-    return 32'(at_offset) + SAMPLE_BYTES >= BEAT_BYTES;
+    return format16 ? OUT16_WIDTH / 8 : OUT_WIDTH / 8;
   endfunction
 
-  // A new line starts from an empty beat
-  assign current = i_first ? '0 : current_r;
-  assign phase   = i_first ? '0 : phase_r;
+  // Byte offset of sample p in its beat, (bytes x p) mod 16
+  function automatic offset_t sample_offset(input phase_t at_phase, input logic format16,
+                                            input logic iq);
+    return offset_t'(32'(at_phase) * sample_bytes(format16, iq));
+  endfunction
 
-  // Byte offset of the sample in its beat, 3 p mod 16 or 2 p mod 16
-  always_comb begin
-    if (i_format16) begin
-      offset = {phase[PHASE_WIDTH_LOCAL-2:0], 1'b0};
-      sample = {{(OUT_WIDTH - OUT16_WIDTH) {1'b0}}, i_value[OUT16_WIDTH-1:0]};
-    end else begin
-      offset = phase * OFFSET_WIDTH_LOCAL'(SAMPLE_BYTES);
-      sample = i_value;
-    end
-  end
+  // The sample at this phase fills its beat
+  function automatic logic beat_closes(input phase_t at_phase, input logic format16,
+                                       input logic iq);
+    return 32'(sample_offset(at_phase, format16, iq)) + sample_bytes(format16, iq) >= BEAT_BYTES;
+  endfunction
+
+  // The sample at this phase runs into the next beat
+  function automatic logic beat_crosses(input phase_t at_phase, input logic format16,
+                                        input logic iq);
+    return 32'(sample_offset(at_phase, format16, iq)) + sample_bytes(format16, iq) > BEAT_BYTES;
+  endfunction
+
+  // An open token starts the record from an empty beat
+  assign current      = i_open ? '0 : current_r;
+  assign phase        = i_open ? '0 : phase_r;
+  assign phase_nxt    = phase + PHASE_WIDTH_LOCAL'(i_data);
+  assign offset       = sample_offset(phase, i_format16, i_iq);
 
   // Bytes at and above the offset are still zero, so the sample is OR-ed in
-  assign span = {{OUT_WIDTH{1'b0}}, current} | (SPAN_WIDTH'(sample) << (8 * offset));
-  assign o_beat = span[AXI_DATA_WIDTH-1:0];
+  assign span         = {{PACKED_WIDTH{1'b0}}, current} | (SPAN_WIDTH'(i_sample) << (8 * offset));
+  assign o_beat       = span[AXI_DATA_WIDTH-1:0];
+  assign o_carry      = span[AXI_DATA_WIDTH+:CARRY_WIDTH];
 
-  // The beat of a continuing line closes by the flag kept with the phase,
-  // so that the emit does not wait for the first flag and the offset. A
-  // first sample closes its beat only as the last one.
-  assign o_emit = i_valid && (i_last || (!i_first && (i_format16 ? closes_16_r : closes_24_r)));
-  assign phase_nxt = phase + 1'b1;
+  // The beat closes by the flags kept with the phase, so that the emit does
+  // not wait for the open flag and the offset. A sample of an open token
+  // closes its beat only as the last one. The last sample of an IQ24 record
+  // can cross into one more beat, which leaves as the carry beat.
+  assign o_emit       = i_valid && i_data && (i_last || (!i_open && closes_r));
+  assign o_emit_carry = i_valid && i_data && i_last && !i_open && crosses_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r     <= '0;
-      closes_24_r <= beat_closes('0, 1'b0);
-      closes_16_r <= beat_closes('0, 1'b1);
+      phase_r   <= '0;
+      closes_r  <= 1'b0;
+      crosses_r <= 1'b0;
     end else if (i_valid) begin
-      phase_r     <= phase_nxt;
-      closes_24_r <= beat_closes(phase_nxt, 1'b0);
-      closes_16_r <= beat_closes(phase_nxt, 1'b1);
+      phase_r   <= phase_nxt;
+      closes_r  <= beat_closes(phase_nxt, i_format16, i_iq);
+      crosses_r <= beat_crosses(phase_nxt, i_format16, i_iq);
     end
   end
 
   // Bytes past the beat carry into the next one
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      current_r <= o_emit ? AXI_DATA_WIDTH'(span[SPAN_WIDTH-1:AXI_DATA_WIDTH]) : span[AXI_DATA_WIDTH-1:0];
+      if (!i_data) begin
+        current_r <= current;
+      end else if (o_emit) begin
+        current_r <= AXI_DATA_WIDTH'(o_carry);
+      end else begin
+        current_r <= o_beat;
+      end
     end
   end
 
@@ -95,13 +117,22 @@ module gmb_dma_packer
 `ifndef SYNTHESIS
   a_emit_at_offset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> o_emit == (i_last || beat_closes(
-      phase, i_format16
+      i_valid && i_data |-> o_emit == (i_last || beat_closes(
+      phase, i_format16, i_iq
   )));
 
-  a_last_has_no_carry :
+  a_carry_at_offset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_last |-> span[SPAN_WIDTH-1:AXI_DATA_WIDTH] == '0);
+      i_valid && i_data && i_last |-> o_emit_carry == beat_crosses(
+      phase, i_format16, i_iq
+  ));
+
+  a_carry_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_data |-> span[SPAN_WIDTH-1:AXI_DATA_WIDTH+CARRY_WIDTH] == '0);
+
+  a_last_carries_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_last && !i_open |-> i_data);
 `endif
 
 endmodule

@@ -9,13 +9,18 @@ module gmb_output_dma
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
-    // Line samples from the corrector
+    // Line tokens from the IQ demodulator
     input  logic                               i_line_valid,
     input  logic          [  RECORD_WIDTH-1:0] i_line_record,
-    input  logic                               i_line_first,
+    input  logic                               i_line_open,
+    input  logic                               i_line_data,
     input  logic                               i_line_last,
     input  out_t                               i_line_value,
+    input  out_t                               i_line_value_q,
+    input  logic                               i_line_saturated,
     input  logic                               i_line_format16,
+    input  logic                               i_line_iq,
+    input  logic          [IQ_DECIM_WIDTH-1:0] i_line_decim,
     input  window_id_t                         i_line_window,
     input  logic          [   FRAME_WIDTH-1:0] i_line_frame,
     input  logic          [TX_INDEX_WIDTH-1:0] i_line_tx_index,
@@ -72,6 +77,7 @@ module gmb_output_dma
   localparam int PAGE_SHIFT = 12;
   localparam int PAGE_WIDTH = AXI_ADDR_WIDTH - PAGE_SHIFT;
   localparam int LENGTH_WIDTH = 5;
+  localparam int CARRY_WIDTH = 32;
 
   typedef logic [CONTEXT_WIDTH-1:0] context_t;
   typedef logic [BEAT_COUNT_WIDTH-1:0] beats_t;
@@ -86,7 +92,7 @@ module gmb_output_dma
   context_t                      alloc_ctx;
   logic     [   INDEX_WIDTH-1:0] alloc_slot;
   logic     [    PAGE_WIDTH-1:0] slot_page;
-  logic                          ctx_valid     [NUM_CONTEXTS];
+  logic                          ctx_valid       [NUM_CONTEXTS];
   logic                          reserve;
   logic                          input_valid;
   logic     [  RECORD_WIDTH-1:0] input_record;
@@ -94,25 +100,34 @@ module gmb_output_dma
   logic                          input_has_ctx;
   context_t                      input_ctx;
   status_t                       input_status;
+  logic                          input_saturated;
   logic                          emit;
   logic     [AXI_DATA_WIDTH-1:0] beat;
+  logic                          emit_carry;
+  logic     [   CARRY_WIDTH-1:0] carry;
+  logic                          reserve_carry;
   logic                          overflow;
   logic                          line_drop;
   logic                          any_record;
 
   gmb_dma_input #(
-      .RECORD_WIDTH    (RECORD_WIDTH),
-      .CONTEXT_WIDTH   (CONTEXT_WIDTH),
-      .BEAT_COUNT_WIDTH(BEAT_COUNT_WIDTH)
+      .RECORD_WIDTH (RECORD_WIDTH),
+      .CONTEXT_WIDTH(CONTEXT_WIDTH),
+      .CARRY_WIDTH  (CARRY_WIDTH)
   ) u_input (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_line_valid     (i_line_valid),
       .i_line_record    (i_line_record),
-      .i_line_first     (i_line_first),
+      .i_line_open      (i_line_open),
+      .i_line_data      (i_line_data),
       .i_line_last      (i_line_last),
       .i_line_value     (i_line_value),
+      .i_line_value_q   (i_line_value_q),
+      .i_line_saturated (i_line_saturated),
       .i_line_format16  (i_line_format16),
+      .i_line_iq        (i_line_iq),
+      .i_line_decim     (i_line_decim),
       .i_line_length    (i_line_length),
       .i_line_status    (i_line_status),
       .i_ring_base      (i_ring_base),
@@ -128,14 +143,18 @@ module gmb_output_dma
       .o_alloc_slot     (alloc_slot),
       .o_slot_page      (slot_page),
       .i_reserve        (reserve),
+      .i_reserve_carry  (reserve_carry),
       .o_input_valid    (input_valid),
       .o_input_record   (input_record),
       .o_input_last     (input_last),
       .o_input_has_ctx  (input_has_ctx),
       .o_input_ctx      (input_ctx),
       .o_input_status   (input_status),
+      .o_input_saturated(input_saturated),
       .o_emit           (emit),
       .o_beat           (beat),
+      .o_emit_carry     (emit_carry),
+      .o_carry          (carry),
       .o_overflow       (overflow),
       .o_line_drop      (line_drop),
       .o_any_record     (any_record)
@@ -147,17 +166,19 @@ module gmb_output_dma
 
   logic                          write_valid;
   context_t                      write_ctx;
+  logic                          write_pending;
   logic                          read_valid;
   logic     [  RECORD_WIDTH-1:0] read_region;
   logic                          read_grant;
   logic     [AXI_DATA_WIDTH-1:0] read_data;
-  logic                          region_busy [NUM_RECORDS];
-  logic                          region_done [NUM_RECORDS];
-  context_t                      region_head [NUM_RECORDS];
+  logic                          region_busy   [NUM_RECORDS];
+  logic                          region_done   [NUM_RECORDS];
+  context_t                      region_head   [NUM_RECORDS];
 
   gmb_dma_line_fifo #(
       .RECORD_WIDTH (RECORD_WIDTH),
-      .CONTEXT_WIDTH(CONTEXT_WIDTH)
+      .CONTEXT_WIDTH(CONTEXT_WIDTH),
+      .CARRY_WIDTH  (CARRY_WIDTH)
   ) u_regions (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -165,9 +186,13 @@ module gmb_output_dma
       .i_beat_region   (input_record),
       .i_beat_data     (beat),
       .i_beat_context  (input_ctx),
+      .i_carry_valid   (emit_carry),
+      .i_carry_data    (carry),
       .o_reserve       (reserve),
+      .o_reserve_carry (reserve_carry),
       .o_write_valid   (write_valid),
       .o_write_context (write_ctx),
+      .o_write_pending (write_pending),
       .i_append        (allocate && fits),
       .i_append_region (i_line_record),
       .i_append_context(alloc_ctx),
@@ -318,6 +343,8 @@ module gmb_output_dma
       .i_alloc_line       (i_line_number),
       .i_alloc_overlap    (i_line_overlap),
       .i_alloc_format16   (in_format16),
+      .i_alloc_iq         (i_line_iq),
+      .i_alloc_decim      (i_line_decim),
       .i_alloc_direction  (i_line_direction),
       .i_alloc_angle      (i_line_angle),
       .i_alloc_length     (i_line_length),
@@ -326,7 +353,9 @@ module gmb_output_dma
       .i_input_ctx        (input_ctx),
       .i_input_last       (input_last),
       .i_input_status     (input_status),
+      .i_input_saturated  (input_saturated),
       .i_reserve          (reserve),
+      .i_reserve_carry    (reserve_carry),
       .i_overflow         (overflow),
       .i_line_drop        (line_drop),
       .i_write_valid      (write_valid),
@@ -365,7 +394,7 @@ module gmb_output_dma
       .o_header_error_slot(o_header_error_slot)
   );
 
-  assign o_dma_idle = !any_ctx && !any_record && !input_valid && !write_valid;
+  assign o_dma_idle = !any_ctx && !any_record && !input_valid && !write_pending;
 
   // ==========================================================================
   // Assertions
