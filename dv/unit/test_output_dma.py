@@ -26,6 +26,7 @@ ST_DROPPED = 2
 ST_BUS_ERROR = 3
 ST_TAG_ERROR = 6
 ST_NO_FIT = 7
+ST_SATURATED = 8
 
 
 # ============================================================================
@@ -43,17 +44,42 @@ def round16(value):
     return saturate((value + 128) >> 8, 16)
 
 
-def data_bytes(samples, format16):
-    """Sample area of a record, padded with zeros to whole beats."""
+def value_bytes(value, format16):
     if format16:
-        raw = b"".join((round16(v) & 0xFFFF).to_bytes(2, "little") for v in samples)
-    else:
-        raw = b"".join((v & 0xFFFFFF).to_bytes(3, "little") for v in samples)
+        return (round16(value) & 0xFFFF).to_bytes(2, "little")
+    return (value & 0xFFFFFF).to_bytes(3, "little")
+
+
+def data_bytes(samples, format16):
+    """Sample area of an RF record, padded with zeros to whole beats."""
+    raw = b"".join(value_bytes(v, format16) for v in samples)
     return raw + bytes(-len(raw) % 16)
 
 
+def record_data(line):
+    """Sample area of any record: IQ records carry I then Q of each output."""
+    if not line.get("iq"):
+        return data_bytes(line["samples"], line["format16"])
+    raw = b"".join(value_bytes(i, line["format16"]) + value_bytes(q, line["format16"])
+                   for i, q, _ in line["outputs"])
+    return raw + bytes(-len(raw) % 16)
+
+
+def record_samples(line):
+    """The samples field: W for RF, M = W / D for IQ."""
+    return line["length"] >> line["decim"] if line.get("iq") else line["length"]
+
+
+def iq_byte(line):
+    return (1 | (line["decim"] << 1)) if line.get("iq") else 0
+
+
+def saturated(line):
+    return any(sat for _, _, sat in line.get("outputs", []))
+
+
 def header_bytes(line, slot, status):
-    samples = 0 if status & ((1 << ST_DROPPED) | (1 << ST_NO_FIT)) else line["length"]
+    samples = 0 if status & ((1 << ST_DROPPED) | (1 << ST_NO_FIT)) else record_samples(line)
     return b"".join(
         (
             line["frame"].to_bytes(2, "little"),
@@ -62,7 +88,8 @@ def header_bytes(line, slot, status):
             (line["overlap"] | (line["format16"] << 1)).to_bytes(1, "little"),
             line["direction"].to_bytes(2, "little"),
             (line["angle"] & 0xFFFF).to_bytes(2, "little"),
-            bytes(2),
+            iq_byte(line).to_bytes(1, "little"),
+            bytes(1),
             status.to_bytes(4, "little"),
             samples.to_bytes(4, "little"),
             line["length"].to_bytes(4, "little"),
@@ -73,7 +100,7 @@ def header_bytes(line, slot, status):
 
 
 def fits(line, shift):
-    return 32 + len(data_bytes(line["samples"], line["format16"])) <= (1 << shift)
+    return 32 + len(record_data(line)) <= (1 << shift)
 
 
 def make_window(rng, frame, tx_index, length, bank, format16, extremes=False):
@@ -102,6 +129,125 @@ def make_window(rng, frame, tx_index, length, bank, format16, extremes=False):
             }
         )
     return lines
+
+
+def make_iq_window(rng, frame, tx_index, length, bank, format16, decim, saturate_rate=0.0):
+    """Four IQ lines of M = W / D random complex outputs, each with a flag
+    for a saturated I or Q value."""
+    lines = make_window(rng, frame, tx_index, length, bank, format16)
+    for line in lines:
+        pool = [-(1 << 23), (1 << 23) - 1, (1 << 23) - 128, (1 << 23) - 129, -129, -128, -1, 0, 127, 128]
+        outputs = []
+        for _ in range(length >> decim):
+            i, q = (rng.choice(pool) if rng.random() < 0.2 else rng.randrange(-(1 << 23), 1 << 23)
+                    for _ in range(2))
+            outputs.append((i, q, int(rng.random() < saturate_rate)))
+        line.update(iq=1, decim=decim, outputs=outputs, samples=None)
+    return lines
+
+
+def as_record(line, record):
+    """The same line as record 4 or 5, a stored line written on its own."""
+    return dict(line, record=record, overlap=1, direction=2 * line["tx_index"] + record - 2)
+
+
+def record_of(line):
+    return line.get("record", line["line"])
+
+
+def record_tokens(line):
+    """DMA tokens of one record in order. An IQ record opens with a token
+    that carries no sample, an RF record opens with its first sample."""
+    if line.get("iq"):
+        tokens = [{"open": 1, "data": 0, "last": 0, "value": 0, "value_q": 0, "saturated": 0}]
+        for m, (i, q, sat) in enumerate(line["outputs"]):
+            tokens.append({"open": 0, "data": 1, "last": int(m == len(line["outputs"]) - 1),
+                           "value": i, "value_q": q, "saturated": sat})
+        return tokens
+    length = len(line["samples"])
+    return [{"open": int(n == 0), "data": 1, "last": int(n == length - 1), "value": v, "value_q": 0,
+             "saturated": 0} for n, v in enumerate(line["samples"])]
+
+
+def tokens_after_sample(line, sample):
+    """Tokens the IQ demodulator has handed on once the corrector token of
+    this sample has gone in (Design Specification, Emission). Output m leaves
+    with sample (m + 4) D, and the last sample sends the tail outputs."""
+    if not line.get("iq"):
+        return sample + 1
+    outputs = len(line["outputs"])
+    if sample == line["length"] - 1:
+        return 1 + outputs
+    return 1 + max(0, sample // (1 << line["decim"]) - 3)
+
+
+def paced_stream(window, flush=(), rate=PERIOD):
+    """Cycle-by-cycle DMA tokens as the IQ demodulator gives them: the
+    corrector hands lines 0 to 3 in the first four cycles of each period and
+    the stored lines 4 and 5 in the next two, and the demodulator's output
+    queue passes one token per cycle in the order its input tokens made them."""
+    lines = list(window) + list(flush)
+    tokens = {id(line): record_tokens(line) for line in lines}
+    sent = {id(line): 0 for line in lines}
+    queue = []
+    stream = []
+    periods = max(line["length"] for line in lines)
+    for period in range(periods):
+        for slot in range(rate):
+            line = lines[slot] if slot < len(lines) else None
+            if line is not None and period < line["length"]:
+                upto = tokens_after_sample(line, period)
+                queue += [(line, token) for token in tokens[id(line)][sent[id(line)]:upto]]
+                sent[id(line)] = upto
+            stream.append(queue.pop(0) if queue else None)
+    while queue:
+        stream.append(queue.pop(0))
+    return stream
+
+
+def dense_stream(rng, lines):
+    """One token in every cycle, records interleaved at random. The tail
+    outputs of an IQ record stay together, as the demodulator emits them."""
+    blocks = {}
+    for line in lines:
+        tokens = record_tokens(line)
+        tail = (5 if line["decim"] == 0 else 4) if line.get("iq") else 1
+        blocks[id(line)] = [[token] for token in tokens[:-tail]] + [tokens[-tail:]]
+    stream = []
+    pending = list(lines)
+    while pending:
+        line = rng.choice(pending)
+        stream += [(line, token) for token in blocks[id(line)].pop(0)]
+        if not blocks[id(line)]:
+            pending.remove(line)
+    return stream
+
+
+def longest_run(stream):
+    """Longest run of one record's tokens in consecutive cycles that the
+    token of another record follows in the next cycle."""
+    best = 0
+    run = 0
+    for previous, current in zip(stream, stream[1:] + [None]):
+        if previous is None:
+            run = 0
+            continue
+        run += 1
+        if current is not None and record_of(current[0]) != record_of(previous[0]):
+            best = max(best, run)
+            run = 0
+        elif current is None:
+            run = 0
+    return best
+
+
+def crosses_last_beat(line):
+    """The last IQ24 output runs into one more beat."""
+    return line.get("iq") and not line["format16"] and (6 * len(line["outputs"])) % 16 in (2, 4)
+
+
+def expected_status(line, extra=0):
+    return line["status"] | extra | ((1 << ST_SATURATED) if saturated(line) else 0)
 
 
 # ============================================================================
@@ -199,8 +345,13 @@ class Env:
                     dut.line_valid.value = 1
                     dut.line_record.value = line["line"]
                     dut.line_first.value = int(sample == 0)
+                    dut.line_data.value = 1
                     dut.line_last.value = int(sample == length - 1)
                     dut.line_value.value = line["samples"][sample] & 0xFFFFFF
+                    dut.line_value_q.value = 0
+                    dut.line_saturated.value = 0
+                    dut.line_iq.value = 0
+                    dut.line_decim.value = 0
                     dut.line_bank.value = line["bank"]
                     dut.line_frame.value = line["frame"]
                     dut.line_tx_index.value = line["tx_index"]
@@ -217,6 +368,38 @@ class Env:
                     await RisingEdge(dut.clk)
             for _ in range(gap_periods * PERIOD):
                 await RisingEdge(dut.clk)
+
+    async def drive_stream(self, stream):
+        """One DMA token, or none, per cycle."""
+        dut = self.dut
+        for entry in stream:
+            await RisingEdge(dut.clk)
+            if entry is None:
+                dut.line_valid.value = 0
+                continue
+            line, token = entry
+            dut.line_valid.value = 1
+            dut.line_record.value = record_of(line)
+            dut.line_first.value = token["open"]
+            dut.line_data.value = token["data"]
+            dut.line_last.value = token["last"]
+            dut.line_value.value = token["value"] & 0xFFFFFF
+            dut.line_value_q.value = token["value_q"] & 0xFFFFFF
+            dut.line_saturated.value = token["saturated"]
+            dut.line_iq.value = line.get("iq", 0)
+            dut.line_decim.value = line.get("decim", 0)
+            dut.line_bank.value = line["bank"]
+            dut.line_frame.value = line["frame"]
+            dut.line_tx_index.value = line["tx_index"]
+            dut.line_number.value = line["line"]
+            dut.line_overlap.value = line["overlap"]
+            dut.line_direction.value = line["direction"]
+            dut.line_angle.value = line["angle"] & 0xFFFF
+            dut.line_length.value = line["length"]
+            dut.line_status.value = line["status"]
+            dut.line_window.value = line.get("window", 0)
+        await RisingEdge(dut.clk)
+        dut.line_valid.value = 0
 
     async def wait_idle(self, limit=200_000):
         dut = self.dut
@@ -245,8 +428,11 @@ class Env:
 def idle_inputs(dut):
     for name in ("line_valid", "line_record", "line_first", "line_last", "line_value", "line_bank",
                  "line_frame", "line_tx_index", "line_number", "line_overlap", "line_direction",
-                 "line_angle", "line_length", "line_status", "line_window", "window_status_word"):
+                 "line_angle", "line_length", "line_status", "line_window", "window_status_word",
+                 "line_value_q", "line_saturated", "line_iq", "line_decim"):
         getattr(dut, name).value = 0
+    # RF tokens carry a sample unless a test drives IQ records
+    dut.line_data.value = 1
     # Every window status final unless a test models the window control
     dut.window_final.value = 0xF
     dut.m_axi_awready.value = 0
@@ -281,7 +467,7 @@ def check_published(env, expected, slot_of):
             f"record {index} slot {slot}: header\n got {got.hex()}\nwant {header.hex()}"
         )
         if check_data:
-            want = data_bytes(line["samples"], line["format16"])
+            want = record_data(line)
             got = env.read_slot(slot, 32 + len(want))[32:]
             if got != want:
                 first = next(i for i in range(len(want)) if got[i] != want[i])
@@ -694,13 +880,245 @@ async def reset_mid_traffic(dut):
     check_published(env, expected, list(range(len(expected))))
 
 
+@cocotb.test()
+async def iq_records_exact(dut):
+    """IQ24 and IQ16 records at every decimation code, paced as the IQ
+    demodulator gives them, with stored lines 4 and 5 beside two windows:
+    byte layout, iq header byte, M samples and SATURATED."""
+    rng = random.Random(simulation.seed() + 12)
+    env = await start(dut, slots=64, shift=13, formats=(0, 1))
+    env.ram.aw_channel.set_pause_generator(random_pauses(rng, 0.3))
+    env.ram.w_channel.set_pause_generator(random_pauses(rng, 0.3))
+    env.ram.b_channel.set_pause_generator(random_pauses(rng, 0.3))
+
+    # (length, bank and format, decimation code)
+    settings = [(256, 0, 0), (512, 1, 1), (280, 0, 2), (264, 1, 3),
+                (280, 0, 3), (256, 1, 0), (520, 0, 1), (520, 1, 2)]
+    stream = []
+    records = []
+    for tx_index, (length, bank, decim) in enumerate(settings):
+        window = make_iq_window(rng, 11, tx_index, length, bank, bank, decim, saturate_rate=0.02)
+        window[0]["outputs"] = [(i, q, 0) for i, q, _ in window[0]["outputs"]]
+        position = rng.randrange(len(window[1]["outputs"]))
+        i, q, _ = window[1]["outputs"][position]
+        window[1]["outputs"][position] = (i, q, 1)
+        flush = []
+        if tx_index == 1:
+            flush = [as_record(line, LINES + k) for k, line in enumerate(make_window(rng, 10, 9, length, 0, 0)[2:])]
+        if tx_index == 4:
+            stored = make_iq_window(rng, 10, 9, length, 1, 1, 3, saturate_rate=0.05)[2:]
+            flush = [as_record(line, LINES + k) for k, line in enumerate(stored)]
+        part = paced_stream(window, flush)
+        assert longest_run(part) >= (5 if decim == 0 else 4), "no run of tail tokens"
+        stream += part + [None] * (40 * PERIOD)
+        records += sorted(window + flush, key=lambda line: next(
+            n for n, entry in enumerate(part) if entry is not None and entry[0] is line))
+    assert any(crosses_last_beat(line) for line in records), "no IQ24 record ends past a beat"
+    assert any(saturated(line) for line in records) and not all(saturated(line) for line in records)
+
+    await env.drive_stream(stream)
+    expected = [(line, expected_status(line), True) for line in records]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    env.check_record_done()
+    check_published(env, expected, list(range(len(expected))))
+    assert env.events["line_drop_event"] == 0
+    assert env.events["record_done"] == len(expected)
+
+
+@cocotb.test()
+async def iq_dense_tokens(dut):
+    """A token in every cycle from six records of every kind, so that tokens
+    of one record come back to back, the tail of an IQ record five in a row,
+    interleaved with the other records."""
+    rng = random.Random(simulation.seed() + 13)
+    env = await start(dut, slots=32, shift=12, formats=(0, 1))
+    env.ram.aw_channel.set_pause_generator(random_pauses(rng, 0.2))
+    env.ram.w_channel.set_pause_generator(random_pauses(rng, 0.2))
+    env.ram.b_channel.set_pause_generator(random_pauses(rng, 0.2))
+
+    records = []
+    for round_index in range(3):
+        lines = [
+            make_iq_window(rng, 12, round_index, 280, 0, 0, 3, saturate_rate=0.02)[0],
+            make_iq_window(rng, 12, round_index, 280, 0, 0, 2, saturate_rate=0.02)[1],
+            make_iq_window(rng, 12, round_index, 256, 1, 1, 0, saturate_rate=0.02)[2],
+            make_window(rng, 12, round_index, 256, 0, 0, extremes=True)[3],
+            as_record(make_iq_window(rng, 12, round_index, 256, 0, 0, 0, saturate_rate=0.02)[2], 4),
+            as_record(make_window(rng, 12, round_index, 264, 1, 1, extremes=True)[3], 5),
+        ]
+        stream = dense_stream(rng, lines)
+        assert None not in stream and longest_run(stream) >= 5
+        order = sorted(lines, key=lambda line: next(n for n, entry in enumerate(stream) if entry[0] is line))
+        records += order
+        await env.drive_stream(stream)
+        env.expected_producer = len(records) % env.slots
+        await env.wait_idle()
+    assert any(crosses_last_beat(line) for line in records)
+
+    expected = [(line, expected_status(line), True) for line in records]
+    env.check_record_done()
+    check_published(env, expected, [n % env.slots for n in range(len(expected))])
+    assert env.events["line_drop_event"] == 0
+    assert env.events["record_done"] == len(expected)
+
+
+@cocotb.test()
+async def iq_overflow_drops(dut):
+    """A write stall fills the regions of IQ records whose tokens come back
+    to back. Those lines are dropped whole, the records that fit their
+    regions are exact, and the next records of every region are exact."""
+    rng = random.Random(simulation.seed() + 14)
+    env = await start(dut, slots=32, shift=13, formats=(0, 1))
+    env.ram.w_channel.set_pause_generator(itertools.chain(itertools.repeat(True, 4000), itertools.repeat(False)))
+
+    # 192, 64 and 96 beats overflow the 42 of a region, 8 and 33 beats fit
+    overflowing = [
+        make_iq_window(rng, 13, 0, 512, 0, 0, 0, saturate_rate=0.01)[0],
+        make_iq_window(rng, 13, 0, 512, 1, 1, 1, saturate_rate=0.01)[1],
+        make_iq_window(rng, 13, 0, 512, 0, 0, 1, saturate_rate=0.01)[2],
+        make_iq_window(rng, 13, 0, 512, 0, 0, 0)[3],
+    ]
+    fitting = [
+        as_record(make_iq_window(rng, 13, 0, 256, 1, 1, 3, saturate_rate=0.05)[2], 4),
+        as_record(make_window(rng, 13, 0, 264, 1, 1)[3], 5),
+    ]
+    assert saturated(overflowing[0]) or saturated(overflowing[1])
+
+    # Record 0 runs alone, so its region fills while its next token follows
+    # in the next cycle
+    stream = [(overflowing[0], token) for token in record_tokens(overflowing[0])]
+    stream += dense_stream(rng, overflowing[1:] + fitting)
+    await env.drive_stream(stream)
+    order = [overflowing[0]] + sorted(overflowing[1:] + fitting, key=lambda line: next(
+        n for n, entry in enumerate(stream) if entry[0] is line))
+    expected = [(line, expected_status(line, (1 << ST_DROPPED) if line in overflowing else 0),
+                 line not in overflowing) for line in order]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    env.check_record_done()
+    check_published(env, expected, list(range(len(expected))))
+    assert env.events["line_drop_event"] == len(overflowing)
+
+    # The regions hold nothing of the dropped lines
+    again = [make_iq_window(rng, 13, 1, 280, 0, 0, 3, saturate_rate=0.02)[number] for number in range(LINES)]
+    again += [as_record(line, LINES + k) for k, line in enumerate(make_window(rng, 13, 1, 256, 1, 1)[2:])]
+    stream = dense_stream(rng, again)
+    await env.drive_stream(stream)
+    order = sorted(again, key=lambda line: next(n for n, entry in enumerate(stream) if entry[0] is line))
+    expected_again = [(line, expected_status(line), True) for line in order]
+    env.expected_producer = len(expected) + len(expected_again)
+    await env.wait_idle()
+    env.check_record_done()
+    check_published(env, expected_again, list(range(len(expected), len(expected) + len(expected_again))))
+    assert env.events["line_drop_event"] == len(overflowing)
+
+
+@cocotb.test()
+async def overflow_at_last_token(dut):
+    """Under a write stall, RF16 records of 40 to 55 beats on record 0 are
+    each followed in the next cycle by the open token of the next record 0.
+    One of them overflows first on its last token, and the next record, whose
+    open meets that overflow, keeps every sample."""
+    rng = random.Random(simulation.seed() + 17)
+    env = await start(dut, slots=64, shift=12, formats=(0, 1))
+    expected = []
+    dropped = []
+    for beats in range(40, 56):
+        first = make_window(rng, 16, beats, 8 * beats, 1, 1)[0]
+        second = make_iq_window(rng, 16, beats, 256, 1, 1, 3, saturate_rate=0.05)[0]
+        second_tokens = record_tokens(second)
+
+        env.ram.w_channel.set_pause_generator(itertools.repeat(True))
+        await env.drive_stream([(first, token) for token in record_tokens(first)] + [(second, second_tokens[0])])
+        env.ram.w_channel.clear_pause_generator()
+        env.ram.w_channel.pause = False
+        await env.drive_stream([None] * 200 + [(second, token) for token in second_tokens[1:]])
+        env.expected_producer = len(expected) + 2
+        await env.wait_idle()
+
+        # The first record is exact or dropped, the second always exact
+        slot = len(expected)
+        drop = env.read_slot(slot, 32) != header_bytes(first, slot, first["status"])
+        dropped.append(drop)
+        expected.append((first, first["status"] | ((1 << ST_DROPPED) if drop else 0), not drop))
+        expected.append((second, expected_status(second), True))
+        check_published(env, expected[-2:], [slot, slot + 1])
+
+    assert dropped == sorted(dropped) and any(dropped) and not all(dropped), dropped
+    assert env.events["line_drop_event"] == sum(dropped)
+    env.check_record_done()
+
+
+@cocotb.test()
+async def iq_no_fit(dut):
+    """NO_FIT is judged at the IQ size: 4 KB slots take 4,064 data bytes, so
+    IQ24 at W = 1024 does not fit although its RF size would, IQ24 at
+    W = 2048 and D = 4 fits although its RF size would not, and IQ16 at
+    M = 1016 fits exactly where M = 1020 does not."""
+    rng = random.Random(simulation.seed() + 15)
+    env = await start(dut, slots=16, shift=12, formats=(0, 1))
+    env.ram.w_channel.set_pause_generator(random_pauses(rng, 0.2))
+
+    # (length, bank and format, decimation code, fits)
+    settings = [(1024, 0, 0, False), (2048, 0, 2, True), (2032, 1, 1, True),
+                (2040, 1, 1, False), (8192, 1, 3, False), (5416, 0, 3, True)]
+    lines = []
+    for record, (length, bank, decim, fit) in enumerate(settings):
+        line = make_iq_window(rng, 14, 0, length, bank, bank, decim, saturate_rate=0.002)[record % LINES]
+        if record >= LINES:
+            line = as_record(line, record)
+        assert fits(line, 12) == fit, f"record {record}: the model disagrees with the case"
+        lines.append(line)
+    assert 32 + 3 * lines[0]["length"] <= 4096 < 32 + 3 * lines[1]["length"], "RF sizes do not tell the cases apart"
+
+    stream = dense_stream(rng, lines)
+    await env.drive_stream(stream)
+    order = sorted(lines, key=lambda line: next(n for n, entry in enumerate(stream) if entry[0] is line))
+    expected = [(line, expected_status(line, 0 if fits(line, 12) else 1 << ST_NO_FIT), fits(line, 12))
+                for line in order]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    env.check_record_done()
+    check_published(env, expected, list(range(len(expected))))
+    for slot, (line, _, fit) in enumerate(expected):
+        if not fit:
+            assert env.read_slot(slot, 4096)[32:] == bytes(4064), f"slot {slot}: data written for NO_FIT"
+    assert env.events["line_drop_event"] == sum(1 for _, _, fit in expected if not fit)
+
+
+@cocotb.test()
+async def iq_no_fit_64k(dut):
+    """In 64 KB slots an IQ24 record of 4,092 beats fits and one of 4,095
+    beats does not."""
+    rng = random.Random(simulation.seed() + 16)
+    env = await start(dut, slots=4, shift=16, formats=(0, 1))
+    lines = [make_iq_window(rng, 15, 0, length, 0, 0, 0)[number]
+             for number, length in enumerate((10920, 10912))]
+    assert [len(record_data(line)) // 16 for line in lines] == [4095, 4092]
+    assert [fits(line, 16) for line in lines] == [False, True]
+
+    stream = [(line, token) for line in lines for token in record_tokens(line)]
+    await env.drive_stream(stream)
+    expected = [(lines[0], expected_status(lines[0], 1 << ST_NO_FIT), False),
+                (lines[1], expected_status(lines[1]), True)]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    env.check_record_done()
+    check_published(env, expected, [0, 1])
+    assert env.read_slot(0, 1 << 16)[32:] == bytes((1 << 16) - 32), "data written for NO_FIT"
+    assert env.events["line_drop_event"] == 1
+
+
 # ============================================================================
 # Runner
 # ============================================================================
 
 TESTS = ["records_exact", "ring_wrap_and_consumer", "ring_full_drops", "no_fit", "bus_errors",
          "overflow_drops", "reset_mid_traffic", "late_window_status", "stall_spans_window_reuse",
-         "held_over_four_triggers", "format_fixed_at_first_sample", "geometry_change"]
+         "held_over_four_triggers", "format_fixed_at_first_sample", "geometry_change",
+         "iq_records_exact", "iq_dense_tokens", "iq_overflow_drops", "overflow_at_last_token", "iq_no_fit",
+         "iq_no_fit_64k"]
 
 
 @pytest.fixture(scope="module")
