@@ -335,45 +335,110 @@ pulse.
 4.1 Records and slots
 ---------------------
 
-At the first sample of a line the DMA takes the next slot and a record
-context. A line that finds no free slot, or all eight contexts in use, is
-dropped whole: nothing is written and ``o_line_drop_event`` pulses. Contexts
-are allocated and published in order, so a context also holds the slot's
+The DMA takes one token per cycle from the IQ demodulator and never stops
+it. A record starts with its open token, which takes the next slot and a
+record context and carries the record's header fields, format and IQ
+settings. An RF record opens with its first sample. An IQ record opens with a
+token that carries no sample, and its ``M`` outputs follow as data tokens
+with ``I`` and ``Q``. The DMA takes the header fields and settings from the
+open token only and the status from the last token. The line input is
+listed in the next table. The header fields keep the widths and meanings of
+the corrector's signals (section 3.6).
+
+.. table:: Line input of the DMA
+
+   ====================== ===== ======= ==================================================
+   Port                   Dir   Width   Description
+   ====================== ===== ======= ==================================================
+   ``i_line_valid``       in    1       one token
+   ``i_line_record``      in    3       record 0 to 5
+   ``i_line_open``        in    1       first token of the record, allocates its slot
+   ``i_line_data``        in    1       the token carries a sample
+   ``i_line_last``        in    1       last token of the record
+   ``i_line_value``       in    24      RF sample or ``I``
+   ``i_line_value_q``     in    24      ``Q``, zero in RF records
+   ``i_line_saturated``   in    1       ``I`` or ``Q`` of this output saturated
+   ``i_line_format16``    in    1       16-bit samples, with ``i_line_open``
+   ``i_line_iq``          in    1       IQ record, with ``i_line_open``
+   ``i_line_decim``       in    2       decimation code ``c``, with ``i_line_open``
+   ``i_line_window`` ...  in    ...     header fields ``i_line_window``, ``i_line_frame``,
+                                        ``i_line_tx_index``, ``i_line_number``,
+                                        ``i_line_overlap``, ``i_line_direction``,
+                                        ``i_line_angle`` and ``i_line_length``, with
+                                        ``i_line_open``
+   ``i_line_status``      in    8       status of the record, with ``i_line_last``
+   ====================== ===== ======= ==================================================
+
+A line that finds no free slot, or all eight contexts in use, is dropped
+whole. Nothing is written and ``o_line_drop_event`` pulses. Contexts are
+allocated and published in order, so a context also holds the slot's
 completion bit. A record whose header and data do not fit its slot gets a
 context with ``NO_FIT`` and no data, and it also counts as a dropped line.
-A line that arrives as a single sample, first and last at once, with
-``DROPPED`` in its status takes a slot and a context but writes no data. Its
-header carries ``samples = 0`` and it counts as a dropped line. The corrector
-sends such lines for stored lines dropped on a length mismatch.
-
-.. table:: Record size in beats of 16 bytes
-
-   ============ ==========================
-   Format       Data beats
-   ============ ==========================
-   24-bit       ``ceil(3 W / 16)``
-   16-bit       ``W / 8``
-   ============ ==========================
-
-A record fits when ``32 + 16 * beats`` is at most ``2^RING_SLOT_SHIFT``.
+The fit is judged on the data bytes of the record's own format, so an IQ
+record is judged at its IQ size. The record fits when its data bytes are at
+most ``2^RING_SLOT_SHIFT - 32``, a limit that is taken into a register with
+the ring geometry. A record that arrives as a single open token with
+``last`` and ``DROPPED`` takes a slot and a context but writes no data. Its
+header carries ``samples = 0`` and it counts as a dropped line. The
+corrector sends such records for stored lines dropped at the flush.
 
 4.2 Packing and line FIFO
 -------------------------
 
 Each record of a window has a packer and a region of 42 beats in the line
 FIFO, one ``gmb_ram_1rw`` of 256 x 128 bits. Region ``r`` covers rows
-``42 r`` to ``42 r + 41``. A 24-bit sample takes bytes ``3 p`` to ``3 p + 2``
-of a 48-byte group of three beats, and a 16-bit sample bytes ``2 p`` and
-``2 p + 1`` of a beat. A completed beat is written to its region in the next
-cycle. Writes take the RAM port first, and reads use the free cycles.
+``42 r`` to ``42 r + 41``. The input stage rounds the values of a 16-bit
+record and hands the packer the bytes of one sample in memory order, 3, 2, 6
+or 4 bytes in RF24, RF16, IQ24 and IQ16. The packer places them after the
+bytes already in its beat and carries any bytes past the beat into the next
+one. A completed beat is written to its region in the next cycle. Writes
+take the RAM port first, and reads use the free cycles.
+
+The last output of an IQ24 record with ``M mod 8`` equal to 3 or 6 runs two
+or four bytes past its beat, so its token completes two beats. The second
+one, the carry beat, takes the next row of the region at once and waits in a
+carry register for a cycle in which no other beat is written. The two
+outputs before such a last token complete no beat, and the IQ demodulator
+hands the tail outputs of a record on in consecutive cycles, so the carry
+register is empty whenever a carry beat arrives. The assertion
+``a_carry_register_free`` checks this rule.
 
 A line is dropped when a beat completes and its region already holds 42
-beats. The context takes ``DROPPED``, later samples are discarded, the beats
-already in the region are still written, and the header carries
-``samples = 0``. A region can hold beats of a record and of the next record
-of the same index, so a region is a linked list of contexts.
+beats, or when a carry beat finds 41. The context takes ``DROPPED``, later
+tokens are discarded, the beats already in the region are still written,
+and the header carries ``samples = 0``. A region can hold beats of a record
+and of the next record of the same index, so a region is a linked list of
+contexts.
 
-4.3 Bursts
+Tokens of one record can arrive in consecutive cycles. The tail of an IQ
+record gives up to five in a row. Every piece of per-record state is
+therefore read and written in the same cycle, or forwarded, as the next
+table shows.
+
+.. table:: Per-record state under back-to-back tokens
+
+   ============================= ============= ==========================================================
+   State                         Stage         Handling
+   ============================= ============= ==========================================================
+   record flags, format, context input         read and written in one cycle
+   discard flag                  packing       an overflow discards the next token of its record at once,
+                                               and the open of the next record of that index wins over it
+   beat, phase and close flags   packing       read and written in one cycle
+   region count and pointer      packing       one or two rows reserved in one cycle
+   context counters, status      packing       read and written in one cycle
+   ============================= ============= ==========================================================
+
+4.3 Header
+----------
+
+The context keeps the header fields of the open token together with ``iq``
+and the decimation code. It keeps ``SATURATED`` beside its eight status
+bits, set by every data token of the record whose ``i_line_saturated`` is
+high, also after a drop. The header carries ``samples = W >> c`` for an IQ
+record, ``W`` for an RF record and 0 with ``DROPPED`` or ``NO_FIT``. The
+decimation code in the ``iq`` byte is zero for an RF record.
+
+4.4 Bursts
 ----------
 
 A planner computes, for the oldest context of every region, the next burst:
@@ -393,7 +458,7 @@ port is ready. A write response is registered at the port and pops the
 response queue in the next cycle, which needs no skid because ``bready``
 is never low out of reset.
 
-4.4 Completion and publication
+4.5 Completion and publication
 ------------------------------
 
 Responses arrive in order. A data response with ``SLVERR`` or ``DECERR``
