@@ -69,7 +69,6 @@ module gmb_dma_input
   localparam int NUM_RECORDS = LINE_RECORDS;
   localparam int RECORD_ENTRIES = 2 ** RECORD_WIDTH;
   localparam int PACKED_WIDTH = 2 * OUT_WIDTH;
-  localparam int BYTES_WIDTH = SAMPLE_INDEX_WIDTH + 3;
 
   typedef logic [CONTEXT_WIDTH-1:0] context_t;
 
@@ -94,9 +93,6 @@ module gmb_dma_input
   logic                        slot_free;
   logic                        allocate;
   logic                        fits;
-  logic     [ BYTES_WIDTH-1:0] rf_bytes;
-  logic     [ BYTES_WIDTH-1:0] record_bytes;
-  logic     [ BYTES_WIDTH-1:0] fit_bytes;
   logic     [  PAGE_WIDTH-1:0] slot_page;
 
   assign in_record       = i_line_record;
@@ -112,45 +108,61 @@ module gmb_dma_input
 
   assign in_empty = i_line_open && i_line_last && i_line_status[ST_DROPPED];
 
-  // Data bytes of the record: 3 W or 2 W, and 6 M or 4 M with M = W / D.
-  // The window length is a multiple of 8, so the shift by the decimation
-  // code is exact.
-  always_comb begin
-    rf_bytes = BYTES_WIDTH'(i_line_length) << 1;
-    if (!i_line_format16) begin
-      rf_bytes = rf_bytes + BYTES_WIDTH'(i_line_length);
-    end
-    record_bytes = i_line_iq ? (rf_bytes << 1) >> i_line_decim : rf_bytes;
+  // Length limits of the four formats, taken with the geometry. The data
+  // bytes fit when at most 2^shift - 32, so the longest RF line is that over
+  // 3 or 2 bytes, and an IQ line, whose W is a multiple of D, fits when W is
+  // at most D times that over 6 or 4 bytes. This keeps the multiply by 3 off
+  // the path from the token to the allocation. The divides are of constants.
+  localparam int LIMIT_WIDTH = SAMPLE_INDEX_WIDTH + 2 ** IQ_DECIM_WIDTH - 1;
 
-    case (i_ring_slot_shift)
-      5'd12:   fit_bytes = BYTES_WIDTH'(2 ** 12 - HEADER_BYTES);
-      5'd13:   fit_bytes = BYTES_WIDTH'(2 ** 13 - HEADER_BYTES);
-      5'd14:   fit_bytes = BYTES_WIDTH'(2 ** 14 - HEADER_BYTES);
-      5'd15:   fit_bytes = BYTES_WIDTH'(2 ** 15 - HEADER_BYTES);
-      5'd16:   fit_bytes = BYTES_WIDTH'(2 ** 16 - HEADER_BYTES);
-      default: fit_bytes = '1;
+  typedef logic [LIMIT_WIDTH-1:0] limit_t;
+
+  function automatic limit_t slot_limit(input logic [4:0] shift, input int sample_bytes);
+    case (shift)
+      5'd12:   return limit_t'((2 ** 12 - HEADER_BYTES) / sample_bytes);
+      5'd13:   return limit_t'((2 ** 13 - HEADER_BYTES) / sample_bytes);
+      5'd14:   return limit_t'((2 ** 14 - HEADER_BYTES) / sample_bytes);
+      5'd15:   return limit_t'((2 ** 15 - HEADER_BYTES) / sample_bytes);
+      5'd16:   return limit_t'((2 ** 16 - HEADER_BYTES) / sample_bytes);
+      default: return '1;
     endcase
-  end
+  endfunction
+
+  logic   [PAGE_WIDTH-1:0] base_page_r;
+  logic   [PAGE_WIDTH-1:0] slot_pages_r;
+  logic   [PAGE_WIDTH-1:0] slot_offset_r;
+  limit_t                  limit_rf24_r;
+  limit_t                  limit_rf16_r;
+  limit_t                  limit_iq24_r;
+  limit_t                  limit_iq16_r;
+  limit_t                  format_limit;
+  limit_t                  length_limit;
 
   // Ring geometry, taken at reset and at every geometry write, which the
   // registers accept only while the DMA is idle. The slot page then follows
   // the allocation index by one add, so no port reaches the context pages.
-  logic [ PAGE_WIDTH-1:0] base_page_r;
-  logic [ PAGE_WIDTH-1:0] slot_pages_r;
-  logic [ PAGE_WIDTH-1:0] slot_offset_r;
-  logic [BYTES_WIDTH-1:0] fit_bytes_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_ring_clear) begin
       base_page_r  <= i_ring_base[AXI_ADDR_WIDTH-1:PAGE_SHIFT];
       slot_pages_r <= PAGE_WIDTH'(1) << (i_ring_slot_shift - 5'(PAGE_SHIFT));
-      fit_bytes_r  <= fit_bytes;
+      limit_rf24_r <= slot_limit(i_ring_slot_shift, OUT_WIDTH / 8);
+      limit_rf16_r <= slot_limit(i_ring_slot_shift, OUT16_WIDTH / 8);
+      limit_iq24_r <= slot_limit(i_ring_slot_shift, 2 * OUT_WIDTH / 8);
+      limit_iq16_r <= slot_limit(i_ring_slot_shift, 2 * OUT16_WIDTH / 8);
     end
   end
 
-  // Header and data fit the slot when the data bytes fill at most the
-  // slot's beats after the header
-  assign fits = (record_bytes <= fit_bytes_r);
+  always_comb begin
+    if (i_line_iq) begin
+      format_limit = i_line_format16 ? limit_iq16_r : limit_iq24_r;
+      length_limit = format_limit << i_line_decim;
+    end else begin
+      format_limit = i_line_format16 ? limit_rf16_r : limit_rf24_r;
+      length_limit = format_limit;
+    end
+  end
+
+  assign fits = (LIMIT_WIDTH'(i_line_length) <= length_limit);
   assign slot_page = base_page_r + slot_offset_r;
 
   // 16-bit rounding, sat_16((out + 128) >>> 8)
