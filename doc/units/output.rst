@@ -342,8 +342,7 @@ settings. An RF record opens with its first sample. An IQ record opens with a
 token that carries no sample, and its ``M`` outputs follow as data tokens
 with ``I`` and ``Q``. The DMA takes the header fields and settings from the
 open token only and the status from the last token. The line input is
-listed in the next table. The header fields keep the widths and meanings of
-the corrector's signals (section 3.6).
+listed in the next table.
 
 .. table:: Line input of the DMA
 
@@ -361,11 +360,14 @@ the corrector's signals (section 3.6).
    ``i_line_format16``    in    1       16-bit samples, with ``i_line_open``
    ``i_line_iq``          in    1       IQ record, with ``i_line_open``
    ``i_line_decim``       in    2       decimation code ``c``, with ``i_line_open``
-   ``i_line_window`` ...  in    ...     header fields ``i_line_window``, ``i_line_frame``,
-                                        ``i_line_tx_index``, ``i_line_number``,
-                                        ``i_line_overlap``, ``i_line_direction``,
-                                        ``i_line_angle`` and ``i_line_length``, with
-                                        ``i_line_open``
+   ``i_line_window``      in    2       window of the line, with ``i_line_open``
+   ``i_line_frame``       in    16      frame number, with ``i_line_open``
+   ``i_line_tx_index``    in    12      transmit index, with ``i_line_open``
+   ``i_line_number``      in    2       line of the transmit, with ``i_line_open``
+   ``i_line_overlap``     in    1       header ``mode[0]``, with ``i_line_open``
+   ``i_line_direction``   in    16      header direction, with ``i_line_open``
+   ``i_line_angle``       in    16      sine of the line, with ``i_line_open``
+   ``i_line_length``      in    15      ``W``, with ``i_line_open``
    ``i_line_status``      in    8       status of the record, with ``i_line_last``
    ====================== ===== ======= ==================================================
 
