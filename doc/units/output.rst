@@ -377,9 +377,12 @@ allocated and published in order, so a context also holds the slot's
 completion bit. A record whose header and data do not fit its slot gets a
 context with ``NO_FIT`` and no data, and it also counts as a dropped line.
 The fit is judged on the data bytes of the record's own format, so an IQ
-record is judged at its IQ size. The record fits when its data bytes are at
-most ``2^RING_SLOT_SHIFT - 32``, a limit that is taken into a register with
-the ring geometry. A record that arrives as a single open token with
+record is judged at its IQ size. The data bytes must be at most
+``2^RING_SLOT_SHIFT - 32``. The DMA keeps this limit as the longest ``W`` of
+each of the four formats at ``D = 1``, taken into registers with the ring
+geometry, and shifts the IQ limits left by ``c``, which is exact because
+``W`` is a multiple of 8. The allocation therefore compares ``W`` with one
+of these limits and needs no multiply. A record that arrives as a single open token with
 ``last`` and ``DROPPED`` takes a slot and a context but writes no data. Its
 header carries ``samples = 0`` and it counts as a dropped line. The
 corrector sends such records for stored lines dropped at the flush.
