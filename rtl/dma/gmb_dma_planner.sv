@@ -47,7 +47,7 @@ module gmb_dma_planner
   localparam int BEAT_SHIFT = 4;
   localparam int BEATS_PER_PAGE = 2 ** (PAGE_SHIFT - BEAT_SHIFT);
   localparam int HEADER_BEATS = HEADER_BYTES / (AXI_DATA_WIDTH / 8);
-  localparam int SLOT_OFFSET_WIDTH = 16;
+  localparam int SLOT_OFFSET_WIDTH = BEAT_COUNT_WIDTH + BEAT_SHIFT;
 
   typedef logic [CONTEXT_WIDTH-1:0] context_t;
   typedef logic [BEAT_COUNT_WIDTH-1:0] beats_t;

@@ -72,7 +72,7 @@ module gmb_output_dma
   localparam int NUM_RECORDS = LINE_RECORDS;
   localparam int NUM_CONTEXTS = 8;
   localparam int CONTEXT_WIDTH = $clog2(NUM_CONTEXTS);
-  localparam int BEAT_COUNT_WIDTH = 12;
+  localparam int BEAT_COUNT_WIDTH = 13;
   localparam int INDEX_WIDTH = 16;
   localparam int PAGE_SHIFT = 12;
   localparam int PAGE_WIDTH = AXI_ADDR_WIDTH - PAGE_SHIFT;

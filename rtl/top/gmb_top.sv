@@ -214,11 +214,35 @@ module gmb_top
   sine_t                              line_angle;
   sample_index_t                      line_length;
   status_t                            line_status;
-  iq_bank_t                           corrector_iq_bank    [2];
-  sample_index_t                      unused_line_sample;
-  iq_settings_t                       unused_line_settings;
+  sample_index_t                      line_sample;
+  iq_settings_t                       line_settings;
   logic                               window_done;
   window_id_t                         window_done_id;
+
+  logic                               iq_valid;
+  logic          [  RECORD_WIDTH-1:0] iq_record;
+  logic                               iq_open;
+  logic                               iq_data;
+  logic                               iq_last;
+  out_t                               iq_value;
+  out_t                               iq_value_q;
+  logic                               iq_saturated;
+  logic                               iq_format16;
+  logic                               iq_mode;
+  logic          [IQ_DECIM_WIDTH-1:0] iq_decim;
+  window_id_t                         iq_window;
+  logic          [   FRAME_WIDTH-1:0] iq_frame;
+  logic          [TX_INDEX_WIDTH-1:0] iq_tx_index;
+  logic          [    LINE_WIDTH-1:0] iq_number;
+  logic                               iq_overlap;
+  logic          [              15:0] iq_direction;
+  sine_t                              iq_angle;
+  sample_index_t                      iq_length;
+  status_t                            iq_status;
+  logic          [               1:0] iq_bank_hold;
+  logic       [IQ_OPS_STEP_WIDTH-1:0] iq_ops_increment;
+  logic       [IQ_SAT_STEP_WIDTH-1:0] iq_sat_increment;
+
   logic                               record_done;
   logic                               line_drop_event;
   logic                               bus_error_event;
@@ -228,9 +252,8 @@ module gmb_top
   assign active_dead  = bank_dead[active_bank];
   assign active_pitch = bank_pitch[active_bank];
 
-  // IQ demodulator not yet in place
-  iq_bank_t  unused_iq_bank [2];
-  iq_table_t unused_iq_coeff[2];
+  iq_bank_t  bank_iq      [2];
+  iq_table_t bank_iq_coeff[2];
 
   gmb_regs #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -267,8 +290,8 @@ module gmb_top
       .o_pitch                 (bank_pitch),
       .o_format                (bank_format),
       .o_dead                  (bank_dead),
-      .o_iq_bank               (unused_iq_bank),
-      .o_iq_coeff              (unused_iq_coeff),
+      .o_iq_bank               (bank_iq),
+      .o_iq_coeff              (bank_iq_coeff),
       .o_remap                 (channel_remap),
       .o_offset                (channel_offset),
       .i_table_req             (table_req),
@@ -288,7 +311,7 @@ module gmb_top
       .i_recording             (recording),
       .i_frame                 (frame),
       .i_last_tx               (last_tx),
-      .i_bank_busy             (bank_busy),
+      .i_bank_busy             (bank_busy | iq_bank_hold),
       .i_record_reject_event   (record_reject_event),
       .i_record_late_event     (record_late_event),
       .i_record_bus_error_event(record_bus_error_event),
@@ -298,8 +321,8 @@ module gmb_top
       .i_fault_event           (fault_events | abandon),
       .i_tag_error_event       (tag_error_events),
       .i_issue_increment       (issue_increment),
-      .i_iq_ops_increment      ('0),
-      .i_iq_sat_increment      ('0),
+      .i_iq_ops_increment      (iq_ops_increment),
+      .i_iq_sat_increment      (iq_sat_increment),
       .i_record_done           (record_done),
       .i_line_drop_event       (line_drop_event),
       .i_bus_error_event       (bus_error_event),
@@ -608,12 +631,8 @@ module gmb_top
   assign issue_increment = issue_tree_r[LEVELS][0];
 
   // ==========================================================================
-  // Corrector and output DMA
+  // Corrector, IQ demodulator and output DMA
   // ==========================================================================
-
-  // The IQ settings read as RF until the demodulator is wired
-  assign corrector_iq_bank[0] = '0;
-  assign corrector_iq_bank[1] = '0;
 
   gmb_corrector u_corrector (
       .i_clk           (i_clk),
@@ -630,7 +649,7 @@ module gmb_top
       .i_status        (window_status),
       .i_tx_per_frame  (bank_tx_per_frame),
       .i_format        (bank_format),
-      .i_iq_bank       (corrector_iq_bank),
+      .i_iq_bank       (bank_iq),
       .i_bank_gen      (bank_gen),
       .o_table_req     (table_req),
       .o_table_bank    (table_bank),
@@ -640,9 +659,9 @@ module gmb_top
       .o_line_record   (line_record),
       .o_line_first    (line_first),
       .o_line_last     (line_last),
-      .o_line_sample   (unused_line_sample),
+      .o_line_sample   (line_sample),
       .o_line_value    (line_value),
-      .o_line_settings (unused_line_settings),
+      .o_line_settings (line_settings),
       .o_line_format16 (line_format16),
       .o_line_window   (line_window),
       .o_line_frame    (line_frame),
@@ -657,29 +676,79 @@ module gmb_top
       .o_window_done_id(window_done_id)
   );
 
+  // The format bit also travels in the settings
+  logic unused_line_format16;
+
+  assign unused_line_format16 = line_format16;
+
+  gmb_iq_demod u_iq_demod (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_line_valid    (line_valid),
+      .i_line_record   (line_record),
+      .i_line_first    (line_first),
+      .i_line_last     (line_last),
+      .i_line_sample   (line_sample),
+      .i_line_value    (line_value),
+      .i_line_settings (line_settings),
+      .i_line_window   (line_window),
+      .i_line_frame    (line_frame),
+      .i_line_tx_index (line_tx_index),
+      .i_line_number   (line_number),
+      .i_line_overlap  (line_overlap),
+      .i_line_direction(line_direction),
+      .i_line_angle    (line_angle),
+      .i_line_length   (line_length),
+      .i_line_status   (line_status),
+      .i_coeff         (bank_iq_coeff),
+      .o_out_valid     (iq_valid),
+      .o_out_record    (iq_record),
+      .o_out_open      (iq_open),
+      .o_out_data      (iq_data),
+      .o_out_last      (iq_last),
+      .o_out_value     (iq_value),
+      .o_out_value_q   (iq_value_q),
+      .o_out_saturated (iq_saturated),
+      .o_out_format16  (iq_format16),
+      .o_out_iq        (iq_mode),
+      .o_out_decim     (iq_decim),
+      .o_out_window    (iq_window),
+      .o_out_frame     (iq_frame),
+      .o_out_tx_index  (iq_tx_index),
+      .o_out_number    (iq_number),
+      .o_out_overlap   (iq_overlap),
+      .o_out_direction (iq_direction),
+      .o_out_angle     (iq_angle),
+      .o_out_length    (iq_length),
+      .o_out_status    (iq_status),
+      .o_bank_hold     (iq_bank_hold),
+      .o_ops_increment (iq_ops_increment),
+      .o_sat_increment (iq_sat_increment)
+  );
+
   gmb_output_dma u_output_dma (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_line_valid       (line_valid),
-      .i_line_record      (line_record),
-      .i_line_open        (line_first),
-      .i_line_data        (1'b1),
-      .i_line_last        (line_last),
-      .i_line_value       (line_value),
-      .i_line_value_q     ('0),
-      .i_line_saturated   (1'b0),
-      .i_line_format16    (line_format16),
-      .i_line_iq          (1'b0),
-      .i_line_decim       ('0),
-      .i_line_window      (line_window),
-      .i_line_frame       (line_frame),
-      .i_line_tx_index    (line_tx_index),
-      .i_line_number      (line_number),
-      .i_line_overlap     (line_overlap),
-      .i_line_direction   (line_direction),
-      .i_line_angle       (line_angle),
-      .i_line_length      (line_length),
-      .i_line_status      (line_status),
+      .i_line_valid       (iq_valid),
+      .i_line_record      (iq_record),
+      .i_line_open        (iq_open),
+      .i_line_data        (iq_data),
+      .i_line_last        (iq_last),
+      .i_line_value       (iq_value),
+      .i_line_value_q     (iq_value_q),
+      .i_line_saturated   (iq_saturated),
+      .i_line_format16    (iq_format16),
+      .i_line_iq          (iq_mode),
+      .i_line_decim       (iq_decim),
+      .i_line_window      (iq_window),
+      .i_line_frame       (iq_frame),
+      .i_line_tx_index    (iq_tx_index),
+      .i_line_number      (iq_number),
+      .i_line_overlap     (iq_overlap),
+      .i_line_direction   (iq_direction),
+      .i_line_angle       (iq_angle),
+      .i_line_length      (iq_length),
+      .i_line_status      (iq_status),
       .i_window_status    (window_status),
       .i_window_final     (window_final),
       .o_axi_awid         (o_axi_awid),
