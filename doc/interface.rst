@@ -208,30 +208,39 @@ cycle in which a write of 1 to it is performed stays set.
 ----------------
 
 An event at the ports changes its registers at the end of a fixed cycle,
-listed in the next table for an event in cycle ``t``. A host write performed
-in that cycle meets the event as the rules above state, so a clearing write
-accepted one cycle before it or earlier leaves the event counted or its
-cause set, and one accepted later removes it.
+listed in the next table for an event in cycle ``t``. A register changed in
+cycle ``c`` holds its new value from cycle ``c + 1``, so a read performed in
+``c`` returns the earlier value and a read performed in ``c + 1`` the new
+one. A host write performed in that cycle meets the event as the rules above
+state, so a clearing write accepted one cycle before it or earlier leaves
+the event counted or its cause set, and one accepted later removes it.
 
 .. table:: Event timing
 
    ============================================ ================================================= ==============
    Event in cycle ``t``                         Registers                                         Changed in
    ============================================ ================================================= ==============
-   overrun trigger on ``i_trig_valid``          ``CNT_TRIG_OVERRUN``, ``TRIG_OVERRUN``            ``t + 1``
+   accepted trigger on ``i_trig_valid``         ``LAST_TX``                                       ``t``
    accepted trigger on ``i_trig_valid``         ``CNT_TRANSMITS``                                 ``t + 1``
+   overrun trigger on ``i_trig_valid``          ``CNT_TRIG_OVERRUN``, ``TRIG_OVERRUN``            ``t + 1``
    tick with a missing or discarded beat        ``CNT_MISSING[s]``, ``CNT_EXTRA[s]``,             ``t + 2``
                                                 ``STREAM_ERROR``
+   error response on ``i_axi_b*``               ``CNT_BUS_ERR``, ``BUS_ERROR``                    ``t + 4``
+   error response to a header write             ``RING_ERR_SLOT``                                 ``t + 3``
+   header response of the record at the         ``RING_PRODUCER``                                 ``t + 3``
+   producer index                               ``CNT_RECORDS``, ``RECORD_DONE``                  ``t + 5``
    ============================================ ================================================= ==============
 
-The tick is the capture cycle of section 5. The cycle in which an accepted
-trigger changes ``LAST_TX``, and the cycle in which a write response on
-``i_axi_b*`` changes ``CNT_BUS_ERR``, ``BUS_ERROR``, ``RING_ERR_SLOT``,
-``CNT_RECORDS``, ``RECORD_DONE`` and ``RING_PRODUCER``, are not specified
-yet. The remaining sources (record rejection, lateness and read errors at
-the record deadline, window faults, tag mismatches, line drops and the
-moderation timer) come from the block's own schedule, and their order
-against a host write is not specified.
+The tick is the capture cycle of section 5. A write response is in the
+cycle of its handshake (``bvalid`` with ``bready`` high). A header response
+of any status completes its record. When the producer index stands at that
+record's slot, it passes the slot in ``t + 3`` and every further complete
+slot in one more cycle each, and each slot passed adds to ``CNT_RECORDS``
+two cycles after it passes. ``RECORD_DONE`` then changes in the cycle of the
+count that reaches ``IRQ_MOD_COUNT``. The remaining sources (record
+rejection, lateness and read errors at the record deadline, window faults,
+tag mismatches, line drops and the moderation timer) come from the block's
+own schedule, and their order against a host write is not specified.
 
 3.3 Global registers
 --------------------

@@ -266,18 +266,17 @@ corruption or hang.
        last beat. The lane compare could be taken per slot from registers
        instead, and is not built.
    * - K62
-     - The event timing of the register port is checked at the top level
-       for no source. ``clear_in_event_cycle`` logs the overrun step
-       between a clear accepted in the trigger cycle and one accepted a
-       cycle later but asserts only that there is one step. The accepted
-       trigger and the stream counters have no top-level case, and the
-       cycles in which ``LAST_TX`` and the sources moved by a write
-       response (``CNT_BUS_ERR``, ``BUS_ERROR``, ``RING_ERR_SLOT``,
-       ``CNT_RECORDS``, ``RECORD_DONE``, ``RING_PRODUCER``) change are not
-       specified.
-     - The stated cycles are taken from the specification's event path and
-       the ingress and output unit documents. A top-level case per source
-       that checks the stated cycle is not written yet.
+     - The event timing of the interface (section Event timing) is checked
+       at the top level on the small build only, with one read per event
+       (``test_event_timing``). Its write responses come at most one per
+       eight cycles, so a producer index that passes several complete slots
+       in consecutive cycles, and ``RECORD_DONE`` at an ``IRQ_MOD_COUNT``
+       above 1, are not checked for their cycle.
+     - The register port takes one read in three cycles, and the responses
+       are spaced so that the reads placed around one response never meet
+       those of the next. The cycles of the write-response sources follow
+       the path through the output DMA and the registers, which the output
+       unit document does not give cycle by cycle.
    * - K63
      - A register host that is not reset with the block and completes a
        write whose address or data was taken before the reset pairs that

@@ -83,6 +83,7 @@ permutation and gives every channel a nonzero offset.
    ``test_steering``               sector transmits at 0, +-30 and +-45 degrees: error-to-signal, delays, C4, C5
    ``test_commit_after_prefetch``  commit with a new table base and pitch after the next frame's record was prefetched
    ``test_register_races``         interrupt moderation by count and hold-off, C9, C10
+   ``test_event_timing``           port events of the interface's Event timing, read in the change cycle and the next
    ``test_overlap_frame``          six overlap transmits, 2T + 2 records in ring order, partner flags
    ``test_overlap_skips``          rejected record, late record and a no-overlap record inside an overlap frame
    ``test_overlap_errors``         missing beat carried by the stored lines, DMA stall dropping combined lines

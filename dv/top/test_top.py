@@ -1051,6 +1051,9 @@ async def commit_in_trigger_cycle(dut):
 
 
 CLEAR_OFFSETS = range(-2, 9)
+
+# The overrun counts in t + 1, where the clear accepted in t is performed
+CLEAR_LAST_KEEPING = 0
 CLEAR_POINTS = {
     "counter": "C10 counter clear in the cycle it counts",
     "cause": "C10 W1C in the cycle its cause sets",
@@ -1061,13 +1064,11 @@ CLEAR_POINTS = {
 async def clear_in_event_cycle(dut):
     """Overrun triggers during one window of W = 2,048, each met by a counter clear
     of CNT_TRIG_OVERRUN, or a W1C of TRIG_OVERRUN, accepted on the trigger's edge
-    plus -2 to 8 cycles. For each kind the value read afterwards is 1 (or set) up
-    to some offset and 0 (or clear) beyond it, with exactly one step. The write
-    accepted at the last offset that keeps the event is performed in the cycle
-    in which it counts or sets, so the step places a clear in that cycle (cover
-    point C10). At the ports this cannot
-    be told apart from a design whose event comes one cycle later and whose
-    clear wins, so the rule itself is checked by the register unit test."""
+    plus -2 to 8 cycles. An overrun in cycle t counts and sets its cause in t + 1,
+    and a write accepted in a is performed in a + 1, so the clear accepted in t is
+    performed in the cycle of the event and keeps it (cover point C10). The value
+    read afterwards must be 1 (or set) for offsets up to 0 and 0 (or clear) from
+    offset 1 on."""
     bank = make_bank(64, 2048, pitch=256)
     records = sector_records(1, fnumber=16)
     tb, run = await start(dut, bank, records)
@@ -1092,11 +1093,13 @@ async def clear_in_event_cycle(dut):
             await tb.cycles(20)
             read = await tb.read(address)
             results.append(int(read & regs.IRQ_TRIG_OVERRUN != 0) if kind == "cause" else read)
-        dut._log.info("%s after a clear at trigger offsets %s: %s", kind, list(CLEAR_OFFSETS), results)
-        steps = sum(1 for a, b in zip(results, results[1:]) if a != b)
-        tb.check(set(results) <= {0, 1} and results[0] == 1 and results[-1] == 0 and steps == 1,
-                 f"{kind}: values {results} after clears around the event")
-        tb.cover[CLEAR_POINTS[kind]] += int(steps == 1 and results[0] == 1)
+        expected = [int(offset <= CLEAR_LAST_KEEPING) for offset in CLEAR_OFFSETS]
+        dut._log.info("%s after a clear at trigger offsets %s: %s, expected %s", kind, list(CLEAR_OFFSETS),
+                      results, expected)
+        tb.check(results == expected, f"{kind}: values {results} after clears at offsets {list(CLEAR_OFFSETS)}, "
+                                      f"expected {expected}")
+        kept = results[CLEAR_OFFSETS.index(CLEAR_LAST_KEEPING)]
+        tb.cover[CLEAR_POINTS[kind]] += int(kept == 1)
     tb.require_cover(list(CLEAR_POINTS.values()))
 
     # The model counts every overrun, the block only those after the last clear
