@@ -225,13 +225,13 @@ corruption or hang.
        of the bounded run costs about twice the processor time of the one
        before (16 steps took 39 s in ``make formal``).
    * - K69
-     - The progress assertions of ``cascade_abandon`` for an abandoned window
-       (``a_body_passes_abandoned``, ``a_head_sends_abandoned``) have no
-       concurrent counterpart in the bound simulation checkers.
-     - A node that keeps owning an abandoned window hangs the chain, which
-       the value checks of ``gmb_fv_sum_node.sv`` do not see. In simulation
-       only the cycle watchdog of a top-level case that abandons a window
-       would stop it.
+     - The progress checker of abandoned windows in simulation
+       (``gmb_fv_abandon_progress.sv``) follows a window only at the node
+       of the slice that abandoned it. A token of that window that waits at
+       another node is seen only by the cycle watchdog of the case, and the
+       checker acts only in top-level cases in which a window is abandoned.
+     - Another node may still own tokens of the window, so the abandonment
+       alone gives no bound there.
    * - K66
      - The processor-time budget of a proof job (five minutes) is checked by
        no run. Each job stops only at its wall-clock limit of 600 s, and

@@ -769,6 +769,17 @@ tokens follow them. A newer window whose tokens have not left the head when
 its slices present their partials has its handovers held like any window
 under a stop.
 
+The abandonment bounds the progress of the older window's tokens. Let the
+slice abandon in cycle ``a``. From cycle ``a + 1`` its cascade node takes
+every token of the older window that reaches it while the node's output is
+free, so the token leaves one cycle later, and a token that the node holds
+at its input leaves in the cycle after the first cycle with its output
+free. When the head's own slice abandons, the head presents a token of the
+older window in every cycle that follows a cycle with its output free, from
+cycle ``a + 3`` until the window's last token has left. The remaining
+``N`` tokens of the window therefore leave the head within ``N + 3`` cycles
+of the abandonment plus the cycles in which its output is stopped.
+
 The recording clock follows the recording schedule of section 12.6.
 
 12.3 Recursion start at depth

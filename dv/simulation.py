@@ -37,6 +37,7 @@ ASSERTION_SOURCES = [
     FORMAL / "gmb_fv_bind_buffer.sv",
     FORMAL / "gmb_fv_sum_slice.sv",
     FORMAL / "gmb_fv_sum_node.sv",
+    FORMAL / "gmb_fv_abandon_progress.sv",
     FORMAL / "gmb_fv_bind_sum.sv",
     FORMAL / "gmb_fv_bind_record.sv",
 ]

@@ -1,5 +1,5 @@
 // ============================================================================
-// gmb_fv_bind_sum.sv  Contribution count checks bound into simulation
+// gmb_fv_bind_sum.sv  Contribution and progress checks bound into simulation
 // ============================================================================
 
 bind gmb_slice_acc gmb_fv_sum_slice u_fv_sum_slice (
@@ -40,6 +40,23 @@ bind gmb_cascade_node gmb_fv_sum_node #(
     .i_length      (i_length),
     .i_wake_valid  (i_wake_valid),
     .i_wake_sample (i_wake_sample),
+    .i_abandon     (i_abandon),
+    .i_abandon_id  (i_abandon_id)
+);
+
+bind gmb_cascade_node gmb_fv_abandon_progress #(
+    .IS_HEAD(IS_HEAD)
+) u_fv_abandon_progress (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_in_valid    (i_chain_valid),
+    .i_in_stop     (o_chain_stop),
+    .i_in_tag      (i_chain_tag),
+    .i_out_valid   (o_chain_valid),
+    .i_out_stop    (i_chain_stop),
+    .i_out_tag     (o_chain_tag),
+    .i_window_id   (i_window_id),
+    .i_record_valid(i_record_valid),
     .i_abandon     (i_abandon),
     .i_abandon_id  (i_abandon_id)
 );

@@ -675,19 +675,21 @@ forms use no ``or``, ``within`` or ``[->N]``, which Verilator does not check.
 
 .. table:: Simulation checkers
 
-   ============================ ========================= ===============================================================
-   File                         Bound into                Assertions
-   ============================ ========================= ===============================================================
-   ``gmb_fv_bind_buffer.sv``    ``gmb_sample_buffer``     ``a_read_served``, ``a_read_written``, ``a_read_owned``,
-                                                          ``a_read_in_window``, ``a_lawful_not_faulted``
-   ``gmb_fv_sum_slice.sv``      ``gmb_slice_acc``         ``a_partial_expected``, ``a_partial_exact``
-   ``gmb_fv_sum_node.sv``       ``gmb_cascade_node``      ``a_token_expected``, ``a_token_in_order``,
-                                                          ``a_partial_present``, ``a_sum_exact``
-   ``gmb_fv_bind_record.sv``    ``gmb_top``               ``a_bind_held``, ``a_armed_record_held``,
-                                                          ``a_armed_not_refetched``, ``a_record_bound``,
-                                                          ``a_flight_not_refetched``, ``a_flight_slot``,
-                                                          ``a_flight_record``
-   ============================ ========================= ===============================================================
+   =============================== ========================= ===============================================================
+   File                            Bound into                Assertions
+   =============================== ========================= ===============================================================
+   ``gmb_fv_bind_buffer.sv``       ``gmb_sample_buffer``     ``a_read_served``, ``a_read_written``, ``a_read_owned``,
+                                                             ``a_read_in_window``, ``a_lawful_not_faulted``
+   ``gmb_fv_sum_slice.sv``         ``gmb_slice_acc``         ``a_partial_expected``, ``a_partial_exact``
+   ``gmb_fv_sum_node.sv``          ``gmb_cascade_node``      ``a_token_expected``, ``a_token_in_order``,
+                                                             ``a_partial_present``, ``a_sum_exact``
+   ``gmb_fv_abandon_progress.sv``  ``gmb_cascade_node``      ``a_body_passes_abandoned``, ``a_body_releases_abandoned``,
+                                                             ``a_head_sends_abandoned``
+   ``gmb_fv_bind_record.sv``       ``gmb_top``               ``a_bind_held``, ``a_armed_record_held``,
+                                                             ``a_armed_not_refetched``, ``a_record_bound``,
+                                                             ``a_flight_not_refetched``, ``a_flight_slot``,
+                                                             ``a_flight_record``
+   =============================== ========================= ===============================================================
 
 The summation property is checked in two parts that together give it. The
 slice checker keeps its own running sum of the issued contributions of each
@@ -699,6 +701,51 @@ value plus the line's partial of its sample where the slice owns the
 sample, with each partial used for all lines of its sample and then
 dropped. The bind files hold only the ``bind`` statements (``gmb_fv_bind_sum.sv``)
 where the checker is a module of its own.
+
+The progress checker (``gmb_fv_abandon_progress.sv``) is the simulation
+form of the two progress assertions of ``cascade_abandon``. It holds the
+bound of the Design Specification, section Wake schedule, for a slice that
+abandons a window in cycle ``a``. The checker notes the window at the node
+from cycle ``a + 1`` until the window's last token (line 3 of its last
+sample) leaves the node, and requires the following:
+
+* ``a_body_passes_abandoned``: a body node that takes a token of the window
+  at its input while its output is free presents that token at its output
+  in the next cycle.
+* ``a_body_releases_abandoned``: a body node that holds a token of the
+  window at its input (stop high) while its output is free presents that
+  token in the next cycle and lowers its stop.
+* ``a_head_sends_abandoned``: from cycle ``a + 2`` on, the head presents a
+  token in the cycle after every cycle in which its output is free, except
+  after the cycle in which the window's last token leaves.
+
+The head's rule takes the window one cycle later than the body's, as the
+proof does, because in the proof harness the newer record pulse comes with
+``wake_valid``, one cycle after the abandonment. In the block the record
+pulse comes in period 240, before the publish. The checker watches only the
+node of the slice that abandons, because another node may still own tokens
+of the window. A bind statement in ``gmb_fv_bind_sum.sv`` places it in
+every cascade node of every top-level build.
+
+A deliberate test bug shows that each assertion can fail. The bug is
+applied to a copy of ``rtl/``, ``dv/``, ``formal/`` and ``doc/`` under
+``build/``, never to the product, and the top-level case is run from the
+copy. The results are listed in the next table.
+
+.. table:: Deliberate test bugs in copies of the cascade node, top-level runs
+
+   ================================================== ================================== ===================================== =========
+   Fault                                              Case                               First failing assertion               Time (ns)
+   ================================================== ================================== ===================================== =========
+   abandonment does not set the window's wake sample  ``test_power_abandon``             ``a_body_passes_abandoned``, node 4   26,899
+   to ``NEVER_WAKE`` (``wake_r`` and its next value)
+   the same in the head node only                     ``test_power_abandon``             ``a_head_sends_abandoned``, node 0    26,905
+   the same in the head node only                     ``test_power_stop_over_windows``   ``a_head_sends_abandoned``, node 0    22,491
+   ================================================== ================================== ===================================== =========
+
+With the product node, ``test_power_abandon``, ``test_power_stop_over_windows``,
+``test_power_short_stop``, ``test_resume_back_to_back`` and
+``test_resume_reset_abandon`` pass with the checker bound.
 
 The buffer checker skips the word checks of a request whose fault flag the
 scheduler has set, and takes that flag from the issue metadata in the cycle
