@@ -251,9 +251,14 @@ corruption or hang.
        untimed and reports no such path.
      - The interface requires every ready to be low while ``i_rst_n`` is
        low and high in the first cycle after it, which a register cannot
-       give. The layout times the reset, and these paths then get the 40 %
-       of the period left by the port delays. ``make pnr`` was not run on
-       these sources.
+       give. The gates sit in ``gmb_ingress_front``, ``gmb_output_dma``,
+       ``gmb_sequencer`` and ``gmb_regs``, which ``make pnr`` laid out
+       alone on sources whose modules are those that ship. Their layout
+       times the reset from placement on, so these paths had the 40 % of
+       the period left by the port budgets, and all four units met setup
+       and hold at both corners (Layout of the Units, section Results).
+       Neither build was laid out whole (K27), so the paths from the
+       block's reset pin to its ports are not timed after layout.
    * - K61
      - The AXI4 read ID selects the slot's beat count, which is then
        compared to pick the 128-bit lane of the raw record, so a select and
