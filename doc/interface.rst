@@ -234,9 +234,9 @@ the event counted or its cause set, and one accepted later removes it.
 The tick is the capture cycle of section 5. A write response is in the
 cycle of its handshake (``bvalid`` with ``bready`` high). A header response
 of any status completes its record. When the producer index stands at that
-record's slot, it passes the slot in ``t + 3`` and every further complete
-slot in one more cycle each, and each slot passed adds to ``CNT_RECORDS``
-two cycles after it passes. ``RECORD_DONE`` then changes in the cycle of the
+record's slot in cycle ``t + 3``, it passes the slot in that cycle and every
+further complete slot in one more cycle each, and each slot passed adds to
+``CNT_RECORDS`` two cycles after it passes. ``RECORD_DONE`` then changes in the cycle of the
 count that reaches ``IRQ_MOD_COUNT``. The remaining sources (record
 rejection, lateness and read errors at the record deadline, window faults,
 tag mismatches, line drops and the moderation timer) come from the block's

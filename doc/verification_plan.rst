@@ -453,10 +453,12 @@ and the shapes of windows with issued samples are tallied. ``test_steering``
 asserts every C4 event, all four window shapes and all 64 phases.
 ``test_register_races`` drives the C9 and C10 writes at the register port pins
 so that they are accepted on a chosen edge, and asserts both points. For C10
-it sweeps the clear over the cycles around the event and finds the last one
-that keeps the event. At the ports that outcome cannot be told apart from a
-design whose event comes one cycle later and whose clear wins, so the rule is checked
-by ``test_regs``, which drives the register block cycle by cycle. C20, C21
+it sweeps the clear over the cycles around an overrun and requires the
+outcome of the interface: a clear accepted in the trigger's cycle or earlier
+keeps the overrun, and one accepted later removes it. ``test_event_timing``
+reads the overrun's counter and cause in the cycle of their change and in
+the next, so the two cases together fix the rule at the ports.
+``test_regs`` checks it at the register block cycle by cycle. C20, C21
 and C23 count an event only when the power monitor saw the slice's
 recording clock stop at the tick of period 242 and start again at the tick
 of period ``R_k`` as the model gives them.
