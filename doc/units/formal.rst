@@ -729,8 +729,9 @@ every cascade node of every top-level build.
 
 A deliberate test bug shows that each assertion can fail. The bug is
 applied to a copy of ``rtl/``, ``dv/``, ``formal/`` and ``doc/`` under
-``build/``, never to the product, and the top-level case is run from the
-copy. The results are listed in the next table.
+``build/``, never to the product, and the top-level test is run in the
+copy with ``python3 -m pytest`` and ``PYTHONPATH=dv``, as the mutant runner
+runs a row. The results are listed in the next table.
 
 .. table:: Deliberate test bugs in copies of the cascade node, top-level runs
 
