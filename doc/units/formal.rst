@@ -744,6 +744,13 @@ runs a row. The results are listed in the next table.
    the same in the head node only                     ``test_power_stop_over_windows``   ``a_head_sends_abandoned``, node 0    22,491
    ================================================== ================================== ===================================== =========
 
+No test bug was made that fails ``a_body_releases_abandoned`` first. A copy
+of the checker in which that assertion fails whenever its condition holds
+fails in ``test_power_abandon`` (node 2, 26,897 ns) and
+``test_power_stop_over_windows`` (node 3, 20,485 ns), so its condition is
+reached there, and passes in ``test_resume_back_to_back`` and
+``test_resume_reset_abandon``, which therefore do not reach it.
+
 With the product node, ``test_power_abandon``, ``test_power_stop_over_windows``,
 ``test_power_short_stop``, ``test_resume_back_to_back`` and
 ``test_resume_reset_abandon`` pass with the checker bound.
