@@ -727,7 +727,8 @@ node of the slice that abandons, because another node may still own tokens
 of the window. A bind statement in ``gmb_fv_bind_sum.sv`` places it in
 every cascade node of every top-level build.
 
-A deliberate test bug shows that each assertion can fail. The bug is
+Deliberate test bugs show that the passing rule and the head rule can fail.
+Each bug is
 applied to a copy of ``rtl/``, ``dv/``, ``formal/`` and ``doc/`` under
 ``build/``, never to the product, and the top-level test is run in the
 copy with ``python3 -m pytest`` and ``PYTHONPATH=dv``, as the mutant runner
