@@ -728,11 +728,10 @@ of the window. A bind statement in ``gmb_fv_bind_sum.sv`` places it in
 every cascade node of every top-level build.
 
 Deliberate test bugs show that the passing rule and the head rule can fail.
-Each bug is
-applied to a copy of ``rtl/``, ``dv/``, ``formal/`` and ``doc/`` under
-``build/``, never to the product, and the top-level test is run in the
-copy with ``python3 -m pytest`` and ``PYTHONPATH=dv``, as the mutant runner
-runs a row. The results are listed in the next table.
+Each bug is applied to a copy of ``rtl/``, ``dv/``, ``formal/`` and
+``doc/`` under ``build/``, never to the product, and the top-level test is
+run in the copy with ``python3 -m pytest`` and ``PYTHONPATH=dv``, as the
+mutant runner runs a row. The results are listed in the next table.
 
 .. table:: Deliberate test bugs in copies of the cascade node, top-level runs
 
