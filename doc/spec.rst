@@ -1340,8 +1340,8 @@ most one per cycle, in the order of the input tokens that made them.
 ----------------------------------
 
 The unit accepts a token in every cycle. Every token reaches the output
-queue a fixed number of cycles after it is captured, at most 10, and pushes
-at most five entries there: its open token, RF sample or regular output,
+queue nine cycles after it is captured, whatever its kind, and pushes at
+most five entries there: its open token, RF sample or regular output,
 and up to four tail outputs. The queue pops one entry per cycle.
 
 The queue holds 32 entries. At most six records are open, and only a last
@@ -1351,8 +1351,10 @@ pushes at most one entry, so it never grows the queue, and the queue holds
 at most 26 entries after six last tokens in consecutive cycles at ``D =
 1``. Thirty-two entries therefore suffice. An assertion checks that the
 queue never overflows. Every token and output therefore leaves the unit at
-most 42 cycles after its token was captured, and 43 cycles after it left the
-corrector.
+most 41 cycles after its token was captured, and 42 cycles after it left the
+corrector. The operation count of a token reaches the registers' event
+stage four cycles after its capture and the saturation count nine cycles
+after it, so neither is aligned with the output that it belongs to.
 
 15.7 Clocks, reset and bank lock
 --------------------------------
@@ -1375,7 +1377,9 @@ stopped gate never counts.
 
 The unit holds bank ``b`` from the cycle in which it captures the first
 token of a record of bank ``b`` until that record's last token has left it,
-whatever the record's mode. The bank of a flushed or dropped stored line is
+whatever the record's mode. The hold is registered, so it rises in the
+cycle after that capture, and the window's own in-flight state covers that
+cycle. The bank of a flushed or dropped stored line is
 the flushing window's bank (section 15.8), which that window holds anyway,
 so a stored line never holds a bank of its own. The shadow bank is locked while the unit holds
 it, besides the rules of the interface specification, so the lock after a
