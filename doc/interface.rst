@@ -545,9 +545,9 @@ from the consumer index up to, but not including, the producer index (modulo
 ``RING_SLOTS``) hold published records. A line record takes the next free
 slot at its first sample, in the order of the lines' first samples. For an
 IQ record that is the cycle in which its open token reaches the DMA, which
-the IQ demodulator hands on 10 to 41 cycles after the record's first line
-sample (specification, IQ demodulation), in the order of the first line
-samples, so the slot is taken before any complex sample of the record is
+the IQ demodulator hands on 11 to 42 cycles after the corrector presents
+the record's first line sample (specification, IQ demodulation), in the
+order of the first line samples, so the slot is taken before any complex sample of the record is
 formed. Stored
 lines 2 and 3 of an earlier transmit written without a partner, dropped ones
 included, take their slots after every line of the transmit that stored them
