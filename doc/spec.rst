@@ -1410,7 +1410,8 @@ raises ``LINE_DROP``, as a line dropped for its length does.
 
 The corrector drives the line stream of the next table into the IQ
 demodulator, which has no stop. ``sample``, ``value`` and the settings are
-valid with every token, and the header fields with ``first``. A record
+valid with every token, the header fields with ``first``, and ``status``
+again with ``last``, which is the status the DMA keeps. A record
 dropped at the corrector carries sample index 0.
 
 .. table:: Corrector to IQ demodulator (one line sample per transfer)
@@ -1459,7 +1460,8 @@ into the DMA. The header fields and settings are valid with ``open``.
    ``saturated``        1              ``yi`` or ``yq`` of this output saturated
    ``format16``         1              16-bit samples
    ``iq``, ``decim``    1, 2           mode and decimation code
-   header fields        as above       ``window`` to ``status`` as from the corrector
+   header fields        as above       ``window`` to ``status`` as from the corrector,
+                                       ``status`` as taken with the last input token
    ==================== ============== ===================================================
 
 The DMA takes a token in every cycle, also several tokens of one record in

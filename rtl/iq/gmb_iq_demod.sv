@@ -127,6 +127,8 @@ module gmb_iq_demod
             length: i_line_length,
             status: i_line_status
         };
+      end else if (capture && i_line_last && (line_record == IQ_RECORD_WIDTH'(record))) begin
+        header_r[record].status <= i_line_status;
       end
     end
   end

@@ -78,7 +78,9 @@ module gmb_iq_queue
 
   // Header fields and settings are read from the record table when the
   // open entry leaves, which is safe because a record is never reopened
-  // while any of its entries is still in the unit.
+  // while any of its entries is still in the unit. The last entry reads the
+  // header again, because the corrector gives the final status with the
+  // last sample and the table takes it then.
   always_comb begin
     head_settings = '0;
     head_header   = '0;
@@ -95,7 +97,9 @@ module gmb_iq_queue
       o_entry <= head;
       if (head.open) begin
         o_settings <= head_settings;
-        o_header   <= head_header;
+      end
+      if (head.open || head.last) begin
+        o_header <= head_header;
       end
     end
   end
