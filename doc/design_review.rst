@@ -529,13 +529,15 @@ the table below.
      - The interface (Event timing) gives ``t + 1`` for an overrun and an
        accepted trigger and ``t + 2`` after the tick for the stream
        counters, and says that the order of internal sources against a
-       host write is not specified. ``LAST_TX`` and the sources moved by a
-       write response are left unspecified (K62).
+       host write is not specified. It also gives ``t`` for ``LAST_TX``,
+       ``t + 3`` for ``RING_ERR_SLOT`` and ``RING_PRODUCER``, ``t + 4`` for
+       ``CNT_BUS_ERR`` and ``BUS_ERROR`` and ``t + 5`` for ``CNT_RECORDS``
+       and ``RECORD_DONE`` after a write response.
      - The rule at the register inputs by ``test_regs``
        (``counters_clear``, ``interrupts_and_sticky``). Top-level
-       ``test_register_races`` (``clear_in_event_cycle``) logs the step
-       of the overrun clear between offsets 0 and 1 but does not assert
-       its position (K62).
+       ``test_event_timing`` (one read in the change cycle and one in the
+       next, per source) and ``test_register_races``
+       (``clear_in_event_cycle`` asserts the outcome at every offset).
    * - A2
      - ``commit_swap_lock`` presented the ``COMMIT`` in the swap cycle.
        It is performed a cycle later, so the case no longer placed a

@@ -46,11 +46,6 @@ corruption or hang.
      - The SRAM access count of the fixed-point model covers the sample
        buffer only, not the line store or the line FIFO.
      - The testbench counts every RAM wrapper, which is the measured figure.
-   * - K15
-     - At the ports the C10 sweep of the register races cannot tell the
-       same-cycle outcome from a design whose event comes a cycle later and
-       whose clear wins.
-     - That rule is checked by the register unit test ``test_regs`` only.
    * - K17
      - The delay generator's unit test runs slices other than 0 and 15 of
        the large build, and every slice of the small build, on 256-sample
