@@ -8,6 +8,7 @@ gmb_pkg.sv
 // Shared wrappers
 common/gmb_clock_gate.sv
 common/gmb_ram_1rw.sv
+common/gmb_skid_slice.sv
 common/gmb_sync_fifo.sv
 
 // Registers

@@ -37,7 +37,7 @@ specifications leave open.
    ``gmb_dma_packer``        one line's sample-to-beat packer
    ``gmb_dma_line_fifo``     line FIFO RAM, regions and their context lists
    ``gmb_dma_planner``       burst and header planning, issue order
-   ``gmb_dma_writer``        AW register, job and response queues, W FIFO
+   ``gmb_dma_writer``        AW and W slices, job and response queues, W FIFO
    ========================= ================================================
 
 2 Cascade node
@@ -384,10 +384,11 @@ first, then regions in order of their index. Every burst is INCR on
 ``awid = 0``. Write data follows the address order through a four-beat W
 FIFO. Up to 16 bursts can wait for a response.
 
-The address and data channels each end in an output register with one skid
-entry. The planner sees a ready taken from the skid flag alone, and the W
-FIFO is read while the skid entry is empty, so ``awready`` and ``wready``
-steer only their own slice and reach no queue, planner or context. A burst
+The address and data channels each end in a register slice
+(``gmb_skid_slice``), an output register with one skid entry. The planner
+sees a ready taken from the skid flag alone, and the W FIFO is read while
+the skid entry is empty, so ``awready`` and ``wready`` steer only their own
+slice and reach no queue, planner or context. A burst
 address or data beat leaves one cycle after it enters the slice when the
 port is ready. A write response is registered at the port and pops the
 response queue in the next cycle, which needs no skid because ``bready``

@@ -86,44 +86,28 @@ module gmb_dma_writer
   logic                                response_pop;
 
   logic                                issue;
+  logic                                aw_slice_valid;
+  logic                                aw_slice_ready;
 
-  // Address slice with a skid entry. The issue ready comes from the slice
-  // registers alone, so awready only steers the slice and never reaches the
-  // planner, the queues or the record contexts.
-  logic                                aw_stall;
-  logic                                aw_skid_valid_r;
-  logic [          AXI_ADDR_WIDTH-1:0] aw_skid_addr_r;
-  logic [                         7:0] aw_skid_len_r;
+  // The issue ready comes from the slice registers alone, so awready only
+  // steers the slice and never reaches the planner, the queues or the
+  // record contexts.
+  assign aw_slice_valid = i_issue_valid && !job_full && !response_full;
+  assign o_issue_ready  = aw_slice_ready && !job_full && !response_full;
+  assign issue          = i_issue_valid && o_issue_ready;
 
-  assign o_issue_ready = !aw_skid_valid_r && !job_full && !response_full;
-  assign issue         = i_issue_valid && o_issue_ready;
-  assign aw_stall      = o_axi_awvalid && !i_axi_awready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_axi_awvalid   <= 1'b0;
-      aw_skid_valid_r <= 1'b0;
-    end else if (aw_stall) begin
-      aw_skid_valid_r <= aw_skid_valid_r || issue;
-    end else begin
-      o_axi_awvalid   <= aw_skid_valid_r || issue;
-      aw_skid_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (aw_stall && issue) begin
-      aw_skid_addr_r <= i_issue_address;
-      aw_skid_len_r  <= 8'(i_issue_length - 1'b1);
-    end
-    if (!aw_stall && aw_skid_valid_r) begin
-      o_axi_awaddr <= aw_skid_addr_r;
-      o_axi_awlen  <= aw_skid_len_r;
-    end else if (!aw_stall && issue) begin
-      o_axi_awaddr <= i_issue_address;
-      o_axi_awlen  <= 8'(i_issue_length - 1'b1);
-    end
-  end
+  gmb_skid_slice #(
+      .WIDTH(AXI_ADDR_WIDTH + 8)
+  ) u_aw_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(aw_slice_valid),
+      .o_ready(aw_slice_ready),
+      .i_data ({i_issue_address, 8'(i_issue_length - 1'b1)}),
+      .o_valid(o_axi_awvalid),
+      .i_ready(i_axi_awready),
+      .o_data ({o_axi_awaddr, o_axi_awlen})
+  );
 
   assign o_axi_awid    = '0;
   assign o_axi_awsize  = SIZE_16_BYTES;
@@ -183,11 +167,7 @@ module gmb_dma_writer
   logic                            fetch_last_r;
   logic [      AXI_DATA_WIDTH-1:0] header_data_r;
   logic                            data_pop;
-  logic                            w_stall;
-  logic                            w_valid_r;
-  logic                            w_skid_valid_r;
-  logic [          DATA_WIDTH-1:0] w_skid_r;
-  logic [          DATA_WIDTH-1:0] w_beat_r;
+  logic                            data_ready;
 
   // One beat per cycle leaves the job, either read from the line FIFO or
   // formatted from the record context.
@@ -238,37 +218,23 @@ module gmb_dma_writer
       .o_count(data_count)
   );
 
-  // Data slice with a skid entry, so wready only steers the slice and
-  // never reaches the queue status
-  assign data_pop = !data_empty && !w_skid_valid_r;
-  assign w_stall  = w_valid_r && !i_axi_wready;
+  // Data slice, so wready never reaches the queue status
+  assign data_pop = !data_empty && data_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w_valid_r      <= 1'b0;
-      w_skid_valid_r <= 1'b0;
-    end else if (w_stall) begin
-      w_skid_valid_r <= w_skid_valid_r || data_pop;
-    end else begin
-      w_valid_r      <= w_skid_valid_r || data_pop;
-      w_skid_valid_r <= 1'b0;
-    end
-  end
+  gmb_skid_slice #(
+      .WIDTH(DATA_WIDTH)
+  ) u_w_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(!data_empty),
+      .o_ready(data_ready),
+      .i_data (data_rdata),
+      .o_valid(o_axi_wvalid),
+      .i_ready(i_axi_wready),
+      .o_data ({o_axi_wlast, o_axi_wdata})
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (w_stall && data_pop) begin
-      w_skid_r <= data_rdata;
-    end
-    if (!w_stall && w_skid_valid_r) begin
-      w_beat_r <= w_skid_r;
-    end else if (!w_stall && data_pop) begin
-      w_beat_r <= data_rdata;
-    end
-  end
-
-  assign o_axi_wvalid               = w_valid_r;
-  assign {o_axi_wlast, o_axi_wdata} = w_beat_r;
-  assign o_axi_wstrb                = '1;
+  assign o_axi_wstrb = '1;
 
   // ==========================================================================
   // Response channel
