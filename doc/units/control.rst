@@ -283,6 +283,14 @@ its burst is outstanding is kept like a discarded one until the last beat,
 and the data of the burst is dropped, so its ``arid`` is never reused while
 that burst is in flight.
 
+Each slot counts the beats of its burst in a one-hot register, set to beat
+0 when the slot is allocated. The bit of the current beat enables the
+128-bit lane of the raw record directly, so ``i_axi_rid`` passes only the
+slot compare before the record registers and no lane compare follows it.
+Each beat is stored on the edge that ends its handshake cycle, so a slot
+can join the check queue in the cycle after its last beat (design
+specification, Check schedule). The reserved bytes 34 to 63 are not stored.
+
 4.2 Validation
 --------------
 

@@ -425,16 +425,55 @@ The stream readies and the AXI4 response readies (``o_afe_tready``,
 is untimed in synthesis, so those groups have no path. The block has no
 input or output outside the groups of the tables. The trigger reaches the
 window's end period through the acceptance, the swap decision and the bank
-select, and the read ID selects the slot's beat count before its lane
-compare (K61). The other input paths are the handshake gating and one
+select. In these runs the read ID selected the slot's beat count before its
+lane compare, a path that is now cut (section 5.4). The other input paths
+are the handshake gating and one
 select into the port's first register, and every output path is at most a
 gate behind its register, ``o_irq`` being the OR of the enabled causes.
+The DMA writer registers named in the tables (``aw_skid_addr_r``,
+``aw_skid_len_r`` and ``w_beat_r``) are now the ``skid_r`` and ``data_r``
+registers of its two register slices, ``u_aw_slice`` and ``u_w_slice``,
+with the same logic in front of them.
 
 No port path is among the five worst endpoints of either run. While the
 ports were being registered, three runs of the small build on intermediate
 sources gave +142.7 ps, +15.4 ps and +143.8 ps and one -129.7 ps, worst on
 the radicand or on the cascade node path, so the node path moved by over
 270 ps with changes that did not touch it before it was cut.
+
+5.4 Read ID path
+----------------
+
+The sequencer keeps the beat count of each slot as a one-hot register, and
+the bit of the current beat enables its 128-bit lane of ``raw_r``. The
+path from ``i_axi_rid`` to ``raw_r`` therefore holds the slot compare, the
+AND with that bit and the fan-out of the enable to the lane, and no select
+of a count or lane compare. Every beat is written in the same cycle as
+before, so no record moves against its deadline.
+
+The builds were not synthesized again after this change, so the read ID
+rows of section 5.3 still show the lane compare. The table below gives the
+worst path from ``i_axi_rid`` of the sequencer alone, from ``make synth
+SYNTH_TOP=gmb_sequencer SYNTH_LIST=rtl/gmb_bf64.f`` on the sources just
+before and just after the change. Slacks are in ps.
+
+.. table:: Read ID path of gmb_sequencer alone
+
+   ====== ========================= ===== ============================================== =======
+   Run    End                       Cells Logic                                          Slack
+   ====== ========================= ===== ============================================== =======
+   Before ``beat_r``                    6 slot decode, two-bit beat compare, enable       1147.8
+   After  ``raw_r``                     6 slot decode, AND with the beat bit, enable      1174.2
+   ====== ========================= ===== ============================================== =======
+
+Synthesis of the unit alone already took the compare per slot before the
+change, so the select of the count does not show there. In both runs the
+last three cells are the buffered enable of one 128-bit lane and the hold
+mux of its flops, and in the run before the change the same enable also
+advanced the beat count, whose flop is the end that the report names. The
+worst slack of the unit was 46.1 ps before and 80.5 ps after, both on the
+register path from ``want_valid_r`` to ``ar_addr_r``, which the change does
+not touch.
 
 6 Not run
 =========

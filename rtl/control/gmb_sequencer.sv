@@ -58,7 +58,6 @@ module gmb_sequencer
   localparam int NUM_WANTS = 3;
   localparam int RAW_WIDTH = 272;
   localparam int RECORD_BEATS = RECORD_BYTES / (AXI_DATA_WIDTH / 8);
-  localparam int BEAT_WIDTH = $clog2(RECORD_BEATS);
   localparam int RECORD_SHIFT = $clog2(RECORD_BYTES);
   localparam logic [2:0] BEAT_SIZE = 3'($clog2(AXI_DATA_WIDTH / 8));
 
@@ -85,7 +84,7 @@ module gmb_sequencer
   logic        [        NUM_SLOTS-1:0] drop_r;
   logic        [        NUM_SLOTS-1:0] reject_r;
   logic        [        NUM_SLOTS-1:0] bus_error_r;
-  logic        [       BEAT_WIDTH-1:0] beat_r        [NUM_SLOTS];
+  logic        [     RECORD_BEATS-1:0] beat_onehot_r [NUM_SLOTS];
   logic        [        RAW_WIDTH-1:0] raw_r         [NUM_SLOTS];
 
   // Wanted records, 0 is the demand fetch of the newest window
@@ -341,15 +340,18 @@ module gmb_sequencer
   // ==========================================================================
 
   logic [RECORD_SLOT_WIDTH-1:0] read_slot;
-  logic [       BEAT_WIDTH-1:0] read_beat;
+  logic [        NUM_SLOTS-1:0] read_hit;
   logic                         read_error;
   logic                         unused_read_bits;
 
   // SLVERR and DECERR both fail the record, OKAY and EXOKAY pass
   assign read_slot        = RECORD_SLOT_WIDTH'(i_axi_rid);
-  assign read_beat        = beat_r[read_slot];
   assign read_error       = i_axi_rresp[1];
   assign unused_read_bits = i_axi_rresp[0];
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_read_hit
+    assign read_hit[s] = i_axi_rvalid && (read_slot == RECORD_SLOT_WIDTH'(s));
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -360,9 +362,9 @@ module gmb_sequencer
       bank_r       <= '0;
       check_slot_r <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        state_r[s] <= SLOT_FREE;
-        tag_r[s]   <= '0;
-        beat_r[s]  <= '0;
+        state_r[s]       <= SLOT_FREE;
+        tag_r[s]         <= '0;
+        beat_onehot_r[s] <= RECORD_BEATS'(1);
       end
     end else begin
       // Release after the window left the corrector
@@ -391,21 +393,22 @@ module gmb_sequencer
       end
 
       if (allocate) begin
-        state_r[free_slot]     <= SLOT_FETCH;
-        tag_r[free_slot]       <= alloc_tag;
-        bank_r[free_slot]      <= alloc_bank;
-        beat_r[free_slot]      <= '0;
-        drop_r[free_slot]      <= 1'b0;
-        reject_r[free_slot]    <= 1'b0;
-        bus_error_r[free_slot] <= 1'b0;
-        bound_r[free_slot]     <= (want_pick == 2'd0);
+        state_r[free_slot]       <= SLOT_FETCH;
+        tag_r[free_slot]         <= alloc_tag;
+        bank_r[free_slot]        <= alloc_bank;
+        beat_onehot_r[free_slot] <= RECORD_BEATS'(1);
+        drop_r[free_slot]        <= 1'b0;
+        reject_r[free_slot]      <= 1'b0;
+        bus_error_r[free_slot]   <= 1'b0;
+        bound_r[free_slot]       <= (want_pick == 2'd0);
       end
 
-      // Read data. Each slot counts its own beats, so the read ID only
-      // selects and no adder sits behind the port.
+      // Read beats, counted per slot as a rotating one-hot
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (i_axi_rvalid && read_slot == RECORD_SLOT_WIDTH'(s)) begin
-          beat_r[s] <= beat_r[s] + 1'b1;
+        if (read_hit[s]) begin
+          beat_onehot_r[s] <= {
+            beat_onehot_r[s][RECORD_BEATS-2:0], beat_onehot_r[s][RECORD_BEATS-1]
+          };
         end
       end
       if (i_axi_rvalid) begin
@@ -439,15 +442,20 @@ module gmb_sequencer
     end
   end
 
-  // Record bytes 0 to 33 are kept, the rest is reserved
+  // Record bytes 0 to 33 are kept, the rest is reserved. The lane of a
+  // beat is a bit of its slot's one-hot count, so the read ID only meets a
+  // slot compare on its way to the raw record.
   always_ff @(posedge i_clk) begin
-    if (i_axi_rvalid) begin
-      case (read_beat)
-        2'd0: raw_r[read_slot][127:0] <= i_axi_rdata;
-        2'd1: raw_r[read_slot][255:128] <= i_axi_rdata;
-        2'd2: raw_r[read_slot][271:256] <= i_axi_rdata[15:0];
-        default: ;
-      endcase
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (read_hit[s] && beat_onehot_r[s][0]) begin
+        raw_r[s][127:0] <= i_axi_rdata;
+      end
+      if (read_hit[s] && beat_onehot_r[s][1]) begin
+        raw_r[s][255:128] <= i_axi_rdata;
+      end
+      if (read_hit[s] && beat_onehot_r[s][2]) begin
+        raw_r[s][271:256] <= i_axi_rdata[15:0];
+      end
     end
   end
 
@@ -554,7 +562,12 @@ module gmb_sequencer
 
   a_last_on_fourth_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_axi_rvalid |-> i_axi_rlast == (read_beat == BEAT_WIDTH'(RECORD_BEATS - 1)));
+      i_axi_rvalid |-> i_axi_rlast == beat_onehot_r[read_slot][RECORD_BEATS-1]);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_beat_check
+    a_beat_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(beat_onehot_r[s]));
+  end
 
   a_release_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
