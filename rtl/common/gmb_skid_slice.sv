@@ -63,6 +63,17 @@ module gmb_skid_slice #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Beats taken and not yet handed on, counted at the ports
+  logic [1:0] held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held_r + 2'(i_valid && o_ready) - 2'(o_valid && i_ready);
+    end
+  end
+
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && !i_ready |=> o_valid && $stable(
@@ -75,14 +86,15 @@ module gmb_skid_slice #(
       skid_r
   ));
 
-  a_taken_beat_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && stall |=> skid_valid_r);
-
   a_skid_behind_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> valid_r);
 
+  a_no_beat_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r == 2'(valid_r) + 2'(skid_valid_r));
+
   a_no_skid_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && o_ready |-> !(valid_r && skid_valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= 2'd2);
 `endif
 
 endmodule
