@@ -427,13 +427,15 @@ input or output outside the groups of the tables. The trigger reaches the
 window's end period through the acceptance, the swap decision and the bank
 select. In these runs the read ID selected the slot's beat count before its
 lane compare, a path that is now cut (section 5.4). The other input paths
-are the handshake gating and one
-select into the port's first register, and every output path is at most a
-gate behind its register, ``o_irq`` being the OR of the enabled causes.
-The DMA writer registers named in the tables (``aw_skid_addr_r``,
-``aw_skid_len_r`` and ``w_beat_r``) are now the ``skid_r`` and ``data_r``
-registers of its two register slices, ``u_aw_slice`` and ``u_w_slice``,
-with the same logic in front of them.
+are the handshake gating and one select into the port's first register,
+and every output path is at most a gate behind its register, ``o_irq``
+being the OR of the enabled causes.
+
+Some registers named in the tables have changed since these runs. The DMA
+writer's ``aw_skid_addr_r``, ``aw_skid_len_r`` and ``w_beat_r`` are now the
+``skid_r`` and ``data_r`` registers of its two register slices,
+``u_aw_slice`` and ``u_w_slice``, with the same logic in front of them. The
+sequencer's ``beat_r`` is now the one-hot ``beat_onehot_r`` of section 5.4.
 
 No port path is among the five worst endpoints of either run. While the
 ports were being registered, three runs of the small build on intermediate
