@@ -536,7 +536,7 @@ module gmb_fv_record_binding
       inv_address :
       assert (!u_sequencer.ar_valid_r ||
           (slot_state[u_sequencer.ar_slot_r] == SLOT_FETCH && !burst_open_r[u_sequencer.ar_slot_r] &&
-           u_sequencer.beat_r[u_sequencer.ar_slot_r] == '0));
+           u_sequencer.beat_onehot_r[u_sequencer.ar_slot_r] == RECORD_BEATS'(1)));
       inv_check :
       assert (!(check_running_r || check_done_r) ||
           (slot_state[u_sequencer.check_slot_r] == SLOT_CHECK && !(check_running_r && check_done_r)));
@@ -574,7 +574,9 @@ module gmb_fv_record_binding
         inv_fetch :
         assert (slot_state[s] != SLOT_FETCH ||
             ((u_sequencer.ar_valid_r && u_sequencer.ar_slot_r == slot_t'(s)) != burst_open_r[s]));
-        inv_beat : assert (burst_open_r[s] ? u_sequencer.beat_r[s] == beat_r[s] : beat_r[s] == '0);
+        inv_beat :
+        assert (burst_open_r[s] ? u_sequencer.beat_onehot_r[s] == RECORD_BEATS'(1) << beat_r[s] :
+            beat_r[s] == '0 && u_sequencer.beat_onehot_r[s] == RECORD_BEATS'(1));
       end
     end
   end

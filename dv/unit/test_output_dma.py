@@ -1127,6 +1127,7 @@ def runner():
         simulation.RTL / "gmb_pkg.sv",
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
         simulation.RTL / "common" / "gmb_clock_gate.sv",
+        simulation.RTL / "common" / "gmb_skid_slice.sv",
         simulation.RTL / "common" / "gmb_sync_fifo.sv",
         simulation.RTL / "dma" / "gmb_dma_contexts.sv",
         simulation.RTL / "dma" / "gmb_dma_input.sv",
