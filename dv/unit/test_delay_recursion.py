@@ -807,6 +807,7 @@ OUTER_TESTS = ["steer_45_full_window", "line_sweep", "random_stop", "latest_cons
 SOURCES = [
     simulation.RTL / "gmb_pkg.sv",
     simulation.RTL / "common" / "gmb_clock_gate.sv",
+    simulation.RTL / "common" / "gmb_skid_slice.sv",
     simulation.RTL / "common" / "gmb_sync_fifo.sv",
     simulation.RTL / "engine" / "gmb_window_table.sv",
     simulation.RTL / "offsets" / "gmb_sqrt_engine.sv",

@@ -460,9 +460,9 @@ module gmb_delay_gen
   // Both streams run sample by sample, channels 0 to 7, so the heads always
   // belong to the same channel sample and are taken together. The line add
   // sits behind the queue's read multiplexer, so its result is registered.
-  // A skid register behind the output stage lets the join decide from
-  // registers alone, because the stop input would otherwise run through the
-  // join into every stage of the offset generator.
+  // A register slice behind the join lets it decide from registers alone,
+  // because the stop input would otherwise run through the join into every
+  // stage of the offset generator.
   typedef struct packed {
     tag_t                   tag;
     channel_index_t         channel;
@@ -470,18 +470,15 @@ module gmb_delay_gen
     delay_t [NUM_LINES-1:0] delay;
   } out_word_t;
 
-  logic           out_valid_r;
-  out_word_t      out_word_r;
-  logic           skid_valid_r;
-  out_word_t      skid_word_r;
+  logic           out_valid;
+  out_word_t      out_word;
   out_word_t      merge_word;
   sample_index_t  merge_sample_r;
   channel_index_t merge_channel_r;
-  logic           out_free;
+  logic           merge_ready;
   logic           merge;
 
-  assign out_free    = !out_valid_r || !i_dly_stop;
-  assign merge       = !skid_valid_r && !queue_empty && offset_valid;
+  assign merge       = merge_ready && !queue_empty && offset_valid;
   assign pop         = merge;
   assign offset_stop = !merge;
 
@@ -511,42 +508,27 @@ module gmb_delay_gen
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r  <= 1'b0;
-      skid_valid_r <= 1'b0;
-    end else begin
-      if (out_free) begin
-        out_valid_r <= merge || skid_valid_r;
-      end
+  gmb_skid_slice #(
+      .WIDTH($bits(out_word_t))
+  ) u_out_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(!queue_empty && offset_valid),
+      .o_ready(merge_ready),
+      .i_data (merge_word),
+      .o_valid(out_valid),
+      .i_ready(!i_dly_stop),
+      .o_data (out_word)
+  );
 
-      if (skid_valid_r) begin
-        skid_valid_r <= !out_free;
-      end else begin
-        skid_valid_r <= merge && !out_free;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (out_free && skid_valid_r) begin
-      out_word_r <= skid_word_r;
-    end else if (out_free && merge) begin
-      out_word_r <= merge_word;
-    end
-    if (!out_free && merge) begin
-      skid_word_r <= merge_word;
-    end
-  end
-
-  assign o_dly_valid   = i_rst_n && out_valid_r;
-  assign o_dly_tag     = out_word_r.tag;
-  assign o_dly_channel = out_word_r.channel;
-  assign o_dly_weight  = out_word_r.weight;
+  assign o_dly_valid   = i_rst_n && out_valid;
+  assign o_dly_tag     = out_word.tag;
+  assign o_dly_channel = out_word.channel;
+  assign o_dly_weight  = out_word.weight;
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
-    assign o_dly_int[line]   = out_word_r.delay[line][DELAY_WIDTH-1:PHASE_WIDTH];
-    assign o_dly_phase[line] = out_word_r.delay[line][PHASE_WIDTH-1:0];
+    assign o_dly_int[line]   = out_word.delay[line][DELAY_WIDTH-1:PHASE_WIDTH];
+    assign o_dly_phase[line] = out_word.delay[line][PHASE_WIDTH-1:0];
   end
 
   // ==========================================================================
@@ -575,14 +557,11 @@ module gmb_delay_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !setup_busy_r);
 
   a_drained_at_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> queue_empty && !out_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> queue_empty && !out_valid);
 
   a_drained_at_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wake |-> queue_empty && !out_valid_r && !skid_valid_r && !running_r && !advance_r);
-
-  a_skid_behind_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r);
+    i_wake |-> queue_empty && !out_valid && merge_ready && !running_r && !advance_r);
 
   a_start_roots_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -601,7 +580,7 @@ module gmb_delay_gen
   ) && $stable(
       o_dly_channel
   ) && $stable(
-      out_word_r
+      out_word
   ) && $stable(
       o_dly_weight
   ));
