@@ -255,16 +255,17 @@ corruption or hang.
        Neither build was laid out whole (K27), so the paths from the
        block's reset pin to its ports are not timed after layout.
    * - K61
-     - The AXI4 read ID selects the slot's beat count, which is then
-       compared to pick the 128-bit lane of the raw record, so a select and
-       a compare lie in series between ``i_axi_rid`` and ``raw_r`` (9
-       cells, +1,016.4 ps in ``make synth SYNTH_TOP=gmb_bf64
-       SYNTH_LIST=rtl/gmb_bf64.f``).
-     - Found by the port report (Timing at 360 MHz, section Port paths).
-       Registering the read channel would move every record by one cycle
-       against the record deadline rules, which count from the cycle of the
-       last beat. The lane compare could be taken per slot from registers
-       instead, and is not built.
+     - The port tables of Timing at 360 MHz (section Port paths) still show
+       the AXI4 read ID of the sequencer selecting a slot's beat count
+       before its lane compare, because neither build was synthesized after
+       the read beats were counted one-hot per slot.
+     - In the RTL ``i_axi_rid`` passes only the slot compare and an AND with
+       a registered beat bit before ``raw_r``, and every beat is written in
+       the same cycle, so no record moves against its deadline. The
+       sequencer alone gives 6 cells, +1,174.2 ps (``make synth
+       SYNTH_TOP=gmb_sequencer SYNTH_LIST=rtl/gmb_bf64.f``). The row closes
+       when ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f``
+       shows the path.
    * - K62
      - The event timing of the interface (section Event timing) is checked
        at the top level on the small build only, with one read per event
