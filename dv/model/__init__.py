@@ -26,6 +26,7 @@ from .block import (
     MISSING_SAMPLE,
     NO_FIT,
     NO_PARTNER,
+    SATURATED,
     TAG_ERROR,
     WINDOW_FAULT,
     BlockModel,
@@ -57,6 +58,29 @@ from .config import (
     reset_bank,
 )
 from .double import bandlimited, delay_errors, double_lines, error_to_signal_db, exact_delays
+from .iq import (
+    IqLine,
+    IqOutput,
+    IqSettings,
+    IqStream,
+    IqToken,
+    QUARTER_TABLE,
+    TransposedFilter,
+    demodulate,
+    double_demodulate,
+    emission_schedule,
+    filter_direct,
+    filter_transposed,
+    iq16,
+    iq_error_to_signal_db,
+    lowpass,
+    mix,
+    operation_count,
+    output_count,
+    quarter_table,
+    settings_of,
+    trig,
+)
 from .fixed import (
     Beamformed,
     beamform,

@@ -11,6 +11,7 @@ import numpy as np
 from .build import BEAT_BYTES, HEADER_BYTES, NUM_LINES, READ_LAG
 from .config import Ring, reset_bank
 from .fixed import beamform, combine, corrected_samples, equalize, format16, saturate
+from .iq import demodulate, iq16
 from .records import Record, validate
 
 # ============================================================================
@@ -25,6 +26,7 @@ NO_PARTNER     = 1 << 4
 COMBINED       = 1 << 5
 TAG_ERROR      = 1 << 6
 NO_FIT         = 1 << 7
+SATURATED      = 1 << 8
 
 # ============================================================================
 # Line records
@@ -44,15 +46,25 @@ class LineRecord:
     length: int
     values: np.ndarray = field(repr=False)
     slot: int = None
+    iq: bool = False
+    decim: int = 0
+    values_q: np.ndarray = field(default=None, repr=False)
+    ops: int = 0
+    saturations: int = 0
+
+    @property
+    def outputs(self):
+        """Samples of the record, W in RF mode and M = W / D in IQ mode."""
+        return self.length >> self.decim if self.iq else self.length
 
     @property
     def samples(self):
-        """Header samples field: W, or 0 when the record carries no valid samples."""
-        return 0 if self.status & (DROPPED | NO_FIT) else self.length
+        """Header samples field: W or M, or 0 when the record carries no valid samples."""
+        return 0 if self.status & (DROPPED | NO_FIT) else self.outputs
 
     def data_length(self):
         """Bytes of sample data as written, whole 16-byte beats."""
-        size = self.length * (2 if self.format16 else 3)
+        size = self.outputs * (2 if self.format16 else 3) * (2 if self.iq else 1)
         return -(-size // BEAT_BYTES) * BEAT_BYTES
 
     def fits(self, slot_bytes):
@@ -61,14 +73,14 @@ class LineRecord:
     def header_bytes(self):
         mode = int(self.overlap) | int(self.format16) << 1
         return struct.pack(
-            "<HHBBHhHIIIII",
+            "<HHBBHhBxIIIII",
             self.frame & 0xFFFF,
             self.tx_index & 0xFFFF,
             self.line,
             mode,
             self.direction & 0xFFFF,
             self.angle,
-            0,
+            int(self.iq) | (self.decim & 3) << 1,
             self.status,
             self.samples,
             self.length,
@@ -77,7 +89,11 @@ class LineRecord:
         )
 
     def sample_words(self):
-        """Samples as carried in the record: out, or sat_16((out + 128) >>> 8)."""
+        """Samples as carried in the record: out, or sat_16((out + 128) >>> 8). IQ records
+        interleave I and Q, I first."""
+        if self.iq:
+            words = np.stack([self.values, self.values_q], axis=-1).reshape(-1)
+            return iq16(words) if self.format16 else np.asarray(words, dtype=np.int64)
         return format16(self.values) if self.format16 else np.asarray(self.values, dtype=np.int64)
 
     def data_bytes(self):
@@ -103,6 +119,10 @@ class StoredLines:
     sines: tuple
     values: np.ndarray
     status: int
+    iq: bool = False
+    decim: int = 0
+    phase_inc: int = 0
+    generation: int = 0
 
 
 @dataclass
@@ -221,13 +241,15 @@ class BlockModel:
                 and tuple(stored.sines) == tuple(record.sine[:2])
             )
 
-        # Stored lines without their partner go out first
+        # Stored lines without their partner go out first. An IQ line stored in
+        # another bank generation is dropped, because its coefficients may be gone.
         if stored is not None and not partner:
+            dropped = stored.length != window or (stored.iq and stored.generation != self.generation)
             for line in range(2):
                 flush_status = stored.status | NO_PARTNER
-                if stored.length != window:
+                if dropped:
                     flush_status |= DROPPED
-                produced.append(LineRecord(
+                flushed = LineRecord(
                     frame=stored.frame,
                     tx_index=stored.tx_index,
                     line=line + 2,
@@ -238,7 +260,12 @@ class BlockModel:
                     status=flush_status,
                     length=stored.length,
                     values=stored.values[line],
-                ))
+                    iq=stored.iq,
+                    decim=stored.decim,
+                )
+                if not dropped:
+                    self._demodulate(flushed, stored.phase_inc, bank.iq_coeff)
+                produced.append(flushed)
 
         if not skip:
             if samples is None:
@@ -258,6 +285,10 @@ class BlockModel:
                     sines=tuple(record.sine[2:]),
                     values=saturate(result.lines[2:], 24),
                     status=status,
+                    iq=bool(bank.iq_enable),
+                    decim=bank.decimation & 3,
+                    phase_inc=bank.phase_inc & 0xFFFF,
+                    generation=self.generation,
                 )
 
         placed, unplaced = self._place(produced)
@@ -278,9 +309,23 @@ class BlockModel:
             unplaced=unplaced,
         )
 
+    def _demodulate(self, line_record, phase_inc, coefficients):
+        """Replace the line samples of an IQ record by its I and Q outputs."""
+        if not line_record.iq:
+            return
+        result = demodulate(line_record.values, coefficients, line_record.decim, phase_inc)
+        line_record.values = result.i
+        line_record.values_q = result.q
+        line_record.ops = result.ops
+        line_record.saturations = result.saturations
+        if result.saturated:
+            line_record.status |= SATURATED
+        self.counters["iq_ops"] += result.ops
+        self.counters["iq_sat"] += result.saturations
+
     def _lines(self, record, bank, tx_index, lines, status, partner, last):
         def line_record(line, direction, values, flags):
-            return LineRecord(
+            produced = LineRecord(
                 frame=self.frame,
                 tx_index=tx_index,
                 line=line,
@@ -291,7 +336,11 @@ class BlockModel:
                 status=flags,
                 length=bank.window,
                 values=values,
+                iq=bool(bank.iq_enable),
+                decim=bank.decimation & 3,
             )
+            self._demodulate(produced, bank.phase_inc & 0xFFFF, bank.iq_coeff)
+            return produced
 
         if not record.overlap:
             out = equalize(lines, bank)

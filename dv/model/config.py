@@ -37,9 +37,14 @@ REG_FRAME_TABLE_LO  = 0x1008
 REG_FRAME_TABLE_HI  = 0x100C
 REG_PITCH           = 0x1010
 REG_FORMAT          = 0x1014
+REG_IQ_CTRL         = 0x1018
+REG_IQ_PHASE_INC    = 0x101C
 REG_CHANNEL         = 0x1100
 REG_GAIN            = 0x1400
 REG_DEPTH_WEIGHT    = 0x1900
+REG_IQ_COEFF        = 0x1A00
+
+IQ_TAPS = 64
 
 BLOCK_ID = 0x474D4231
 
@@ -68,6 +73,10 @@ class Bank:
     offset: np.ndarray = None
     gain: np.ndarray = None
     depth_weight: np.ndarray = None
+    iq_enable: bool = False
+    decimation: int = 0
+    phase_inc: int = 0
+    iq_coeff: np.ndarray = None
 
     def __post_init__(self):
         count = self.channels
@@ -81,11 +90,15 @@ class Bank:
             self.gain = np.full((NUM_LINES, TABLE_POINTS), 16384, dtype=np.int64)
         if self.depth_weight is None:
             self.depth_weight = np.zeros(TABLE_POINTS, dtype=np.int64)
+        if self.iq_coeff is None:
+            self.iq_coeff = np.zeros(IQ_TAPS, dtype=np.int64)
         self.lane = np.asarray(self.lane, dtype=np.int64) & 0xF
         self.dead = np.asarray(self.dead, dtype=bool)
         self.offset = _signed(np.asarray(self.offset, dtype=np.int64), 14)
         self.gain = np.asarray(self.gain, dtype=np.int64).reshape(NUM_LINES, TABLE_POINTS) & 0xFFFF
         self.depth_weight = np.asarray(self.depth_weight, dtype=np.int64) & 0x1FFFF
+        self.iq_coeff = _signed(np.asarray(self.iq_coeff, dtype=np.int64), 18)
+        assert self.iq_coeff.shape == (IQ_TAPS,)
         assert self.lane.shape == (count,) and self.dead.shape == (count,)
 
     @property
@@ -110,6 +123,10 @@ class Bank:
             offset=self.offset.copy(),
             gain=self.gain.copy(),
             depth_weight=self.depth_weight.copy(),
+            iq_enable=self.iq_enable,
+            decimation=self.decimation,
+            phase_inc=self.phase_inc,
+            iq_coeff=self.iq_coeff.copy(),
         )
 
     def positions(self):
@@ -149,6 +166,8 @@ def bank_register_writes(bank):
         (REG_FRAME_TABLE_HI, bank.frame_table >> 32 & 0xFF),
         (REG_PITCH, bank.pitch & 0xFFF),
         (REG_FORMAT, int(bank.format16)),
+        (REG_IQ_CTRL, int(bank.iq_enable) | (bank.decimation & 3) << 1),
+        (REG_IQ_PHASE_INC, bank.phase_inc & 0xFFFF),
     ]
     for channel in range(bank.channels):
         writes.append((REG_CHANNEL + 4 * channel, channel_register(bank, channel)))
@@ -158,6 +177,13 @@ def bank_register_writes(bank):
             writes.append((REG_GAIN + 4 * index, int(bank.gain[line, point])))
     for point in range(TABLE_POINTS):
         writes.append((REG_DEPTH_WEIGHT + 4 * point, int(bank.depth_weight[point])))
+    # IQ_COEFF[0] shares its address with DEPTH_WEIGHT[64] in the register map,
+    # so it is left out to keep the depth table intact.
+    for index in range(IQ_TAPS):
+        address = REG_IQ_COEFF + 4 * index
+        if address < REG_DEPTH_WEIGHT + 4 * TABLE_POINTS:
+            continue
+        writes.append((address, int(bank.iq_coeff[index]) & 0x3FFFF))
     return writes
 
 
@@ -184,6 +210,11 @@ def apply_bank_write(bank, address, value):
         bank.pitch = value & 0xFFF
     elif address == REG_FORMAT:
         bank.format16 = bool(value & 1)
+    elif address == REG_IQ_CTRL:
+        bank.iq_enable = bool(value & 1)
+        bank.decimation = value >> 1 & 3
+    elif address == REG_IQ_PHASE_INC:
+        bank.phase_inc = value & 0xFFFF
     elif REG_CHANNEL <= address < REG_CHANNEL + 4 * bank.channels and address % 4 == 0:
         channel = (address - REG_CHANNEL) // 4
         bank.lane[channel] = value & 0xF
@@ -194,6 +225,8 @@ def apply_bank_write(bank, address, value):
         bank.gain[index // TABLE_POINTS, index % TABLE_POINTS] = value & 0xFFFF
     elif REG_DEPTH_WEIGHT <= address < REG_DEPTH_WEIGHT + 4 * TABLE_POINTS and address % 4 == 0:
         bank.depth_weight[(address - REG_DEPTH_WEIGHT) // 4] = value & 0x1FFFF
+    elif REG_IQ_COEFF <= address < REG_IQ_COEFF + 4 * IQ_TAPS and address % 4 == 0:
+        bank.iq_coeff[(address - REG_IQ_COEFF) // 4] = _signed(value, 18)
     else:
         return False
     return True

@@ -11,6 +11,7 @@ import numpy as np
 import pytest
 
 from model import (BF64, BF128, COMBINED, DEADLINE_CYCLES, DROPPED, MISSING_SAMPLE, NEVER_WAKE, NO_FIT, NO_PARTNER,
+                   SATURATED,
                    BlockModel, Record, RecordRead, Ring, Scatterer, Trigger, afe_lanes, aperture_extent,
                    aperture_exists, apply_bank_write, apply_triggers, armed_by_rule, bank_from_registers, bank_register_writes, beamform,
                    check_schedule, check_time, coefficient_table, corrected_samples, delay_bound_record, delay_errors,
@@ -21,7 +22,10 @@ from model import (BF64, BF128, COMBINED, DEADLINE_CYCLES, DROPPED, MISSING_SAMP
                    transmit_root_recursion, unpack_beats, validate, wake_samples, weights,
                    window_table, window_power, first_samples, resume_point, resume_points,
                    wake_schedule, write_periods)
-from model.fixed import buffer_schedule, depth_table, engine_outputs
+from model.fixed import buffer_schedule, depth_table, engine_outputs, equalize
+from model.iq import (QUARTER_TABLE, IqSettings, IqStream, IqToken, demodulate, double_demodulate,
+                      emission_schedule, filter_direct, filter_transposed, iq16, iq_error_to_signal_db, lowpass,
+                      mix, operation_count, table_phase, trig)
 from model.records import (direction_degrees, nearest_transmit, sector_frame, sector_record,
                            sector_transmits, transmit_degrees)
 
@@ -636,12 +640,20 @@ def test_bank_register_round_trip():
     bank.offset = rng.integers(-8192, 8192, 128)
     bank.gain = rng.integers(0, 1 << 16, (4, 65))
     bank.depth_weight = rng.integers(0, 32769, 65)
+    bank.iq_enable = True
+    bank.decimation = 2
+    bank.phase_inc = 0xBEEF
+    bank.iq_coeff = rng.integers(-(1 << 17), 1 << 17, 64)
     again = bank_from_registers(BF128, dict(bank_register_writes(bank)))
     assert bank.window == again.window == 1000 & ~7
     for name in ("lane", "dead", "offset", "gain", "depth_weight"):
         assert np.array_equal(getattr(bank, name), getattr(again, name))
+
+    # IQ_COEFF[0] and DEPTH_WEIGHT[64] share address 0x1A00, and the depth weight is kept
+    assert np.array_equal(bank.iq_coeff[1:], again.iq_coeff[1:]) and again.iq_coeff[0] == 0
     assert again.frame_table == bank.frame_table and again.pitch == 300
-    assert not apply_bank_write(again, 0x1018, 1)
+    assert (again.iq_enable, again.decimation, again.phase_inc) == (True, 2, 0xBEEF)
+    assert not apply_bank_write(again, 0x1020, 1)
 
 
 def test_afe_packing_and_ingress():
@@ -968,3 +980,352 @@ def test_sector_frame_geometry(overlap):
     assert transmit_degrees(nearest_transmit(-45, overlap), overlap) < -43.9
     assert abs(transmit_degrees(nearest_transmit(30, overlap), overlap) - 30) < 0.75
     assert sector_record(5, overlap=overlap, tx_index=0).tx_index == 0
+
+
+# ============================================================================
+# IQ demodulation
+# ============================================================================
+
+IQ_DECIMATIONS = [0, 1, 2, 3]
+
+
+def random_coefficients(rng, bits=18):
+    return list(rng.integers(-(1 << (bits - 1)), 1 << (bits - 1), 64))
+
+
+def test_quarter_table():
+    assert QUARTER_TABLE[0] == 0 and QUARTER_TABLE[256] == 131071 and QUARTER_TABLE[128] == 92681
+    assert np.all(np.diff(QUARTER_TABLE) > 0)
+    exact = 131071 * np.sin(np.pi * np.arange(257) / 512)
+    assert np.all(np.abs(QUARTER_TABLE - exact) <= 0.5)
+
+    # Table phase is theta / 64 rounded half up, and the quadrants follow cos and sin
+    n = np.arange(4096)
+    for phase_inc in (0, 1, 37, 4096, 0x7FFF, 0x8000, 0xFFFF):
+        theta = (n * phase_inc) % 65536
+        p = np.floor(theta / 64 + 0.5).astype(np.int64) % 1024
+        assert np.array_equal(table_phase(n, phase_inc), p)
+        cos, sin = trig(n, phase_inc)
+        assert np.all(np.abs(cos - 131071 * np.cos(2 * np.pi * p / 1024)) <= 0.5)
+        assert np.all(np.abs(sin - 131071 * np.sin(2 * np.pi * p / 1024)) <= 0.5)
+
+
+def test_mixer_scalar():
+    rng = np.random.default_rng(RNG_SEED + 30)
+    z = rng.integers(-(1 << 23), 1 << 23, 512)
+    z[:4] = [-(1 << 23), (1 << 23) - 1, 0, -1]
+    xi, xq = mix(z, 0x1234)
+    cos, sin = trig(np.arange(512), 0x1234)
+    for n in range(512):
+        assert xi[n] == (int(z[n]) * int(cos[n]) + 65536) // 131072
+        assert xq[n] == (-int(z[n]) * int(sin[n]) + 65536) // 131072
+        assert -(1 << 23) <= xi[n] < 1 << 23 and -(1 << 23) <= xq[n] < 1 << 23
+
+
+@pytest.mark.parametrize("decim", IQ_DECIMATIONS)
+def test_transposed_equals_direct(decim):
+    rng = np.random.default_rng(RNG_SEED + 31 + decim)
+    for length in (256, 264, 1024):
+        z = rng.integers(-(1 << 23), 1 << 23, length)
+        coefficients = random_coefficients(rng)
+        phase_inc = int(rng.integers(0, 1 << 16))
+        transposed = demodulate(z, coefficients, decim, phase_inc, form="transposed")
+        direct = demodulate(z, coefficients, decim, phase_inc, form="direct")
+        assert transposed.outputs == length >> decim
+        assert np.array_equal(transposed.acc_i, direct.acc_i)
+        assert np.array_equal(transposed.acc_q, direct.acc_q)
+        assert np.array_equal(transposed.i, direct.i) and np.array_equal(transposed.q, direct.q)
+        assert transposed.ops == direct.ops
+
+    # Largest terms of both signs in every tap reach the 40-bit bound but not past it
+    z = np.where(np.arange(256) % 2 == 0, -(1 << 23), (1 << 23) - 1)
+    extreme = [-(1 << 17)] * 64
+    result = demodulate(z, extreme, decim, 0)
+    assert np.abs(result.acc_i).max() < 1 << 39
+
+
+def test_filter_scalar_definition():
+    """acc(m) from the formula in Python integers, for one record per decimation."""
+    rng = np.random.default_rng(RNG_SEED + 35)
+    for decim in IQ_DECIMATIONS:
+        factor = 1 << decim
+        x = [int(v) for v in rng.integers(-(1 << 23), 1 << 23, 256)]
+        h = [int(v) for v in random_coefficients(rng)]
+        acc = filter_direct(np.array(x), h, decim)
+        for m in range(256 // factor):
+            total = 0
+            for k in range(8 * factor):
+                n = m * factor + 4 * factor - k
+                if 0 <= n < 256:
+                    total += (h[k] * x[n]) >> 8
+            assert acc[m] == total
+
+
+@pytest.mark.parametrize("decim", IQ_DECIMATIONS)
+def test_operation_count(decim):
+    for length in (256, 264, 2048):
+        brute = 0
+        factor = 1 << decim
+        for n in range(length):
+            u = -(-n // factor)
+            brute += sum(1 for j in range(8) if 0 <= u - 4 + j < length // factor)
+        _, _, ops = filter_transposed(np.zeros(length, dtype=np.int64), np.zeros(length, dtype=np.int64),
+                                      [0] * 64, decim)
+        assert ops == brute == operation_count(length, decim)
+        # Every output sums 8 D terms but the first four and the last ones, which miss samples outside the record
+        assert ops < 8 * length
+
+
+@pytest.mark.parametrize("decim", IQ_DECIMATIONS)
+def test_emission_schedule(decim):
+    factor = 1 << decim
+    for length in (256, 264, 16384):
+        count = length // factor
+        schedule = emission_schedule(length, decim)
+        order = [m for n in sorted(schedule) for m in schedule[n]]
+        assert order == list(range(count))
+        for n, released in schedule.items():
+            for m in released:
+                # Every sample that feeds output m has come
+                assert min(m * factor + 4 * factor, length - 1) <= n
+            if n != length - 1:
+                assert len(released) == 1 and n % factor == 0 and released[0] == n // factor - 4
+        assert schedule[length - 1] == list(range(count - (5 if decim == 0 else 4), count))
+        assert max(len(released) for released in schedule.values()) == (5 if decim == 0 else 4)
+
+
+def symmetric_lowpass(decim, cutoff=0.1):
+    h = lowpass(decim, cutoff)
+    taps = 8 << decim
+    assert h[:taps] == h[:taps][::-1]
+    return h
+
+
+@pytest.mark.parametrize("decim", IQ_DECIMATIONS)
+def test_output_depth(decim):
+    """Output m of an even-length symmetric filter lies at depth m D + 1/2."""
+    factor = 1 << decim
+    h = symmetric_lowpass(decim)
+    gain = sum(h) / 65536
+    length = 512
+    count = length // factor
+    interior = np.arange(4, count - 4)
+
+    # A ramp comes out as its own depth, scaled by the DC gain
+    ramp = double_demodulate(np.arange(length, dtype=float), h, decim, 0)
+    assert np.allclose(ramp.real[interior] / gain, interior * factor + 0.5, atol=1e-9)
+
+    # A constant line mixed by e^(-j w n) is a slowly turning phasor. The fixed
+    # chain returns its phase at m D + 1/2, and P = 64 keeps the table phase exact.
+    phase_inc = 64
+    omega = 2 * np.pi * phase_inc / 65536
+    result = demodulate(np.full(length, 1 << 20), h, decim, phase_inc)
+    phasor = result.i[interior] + 1j * result.q[interior]
+    depth = -np.unwrap(np.angle(phasor)) / omega
+    assert np.allclose(depth, interior * factor + 0.5, atol=0.02)
+
+
+def test_saturation_counted_i_and_q_apart():
+    rng = np.random.default_rng(RNG_SEED + 36)
+    big = [1 << 16] * 64
+
+    # P = 0 has sin = 0, so only I saturates
+    z = rng.integers(1 << 22, 1 << 23, 256)
+    only_i = demodulate(z, big, 0, 0)
+    assert only_i.saturated_i.sum() > 0 and only_i.saturated_q.sum() == 0
+    assert only_i.saturations == int(only_i.saturated_i.sum())
+
+    # P = 2^14 turns a quarter per sample, so I sees the even and Q the odd samples
+    z = np.tile([1000, (1 << 23) - 1, -1000, -(1 << 23)], 64)
+    only_q = demodulate(z, big, 0, 1 << 14)
+    assert only_q.saturated_q.sum() > 0 and only_q.saturated_i.sum() == 0
+
+    # Independent count from the unsaturated outputs
+    for result in (only_i, only_q, demodulate(rng.integers(-(1 << 23), 1 << 23, 512), random_coefficients(rng), 1, 999)):
+        for acc, values, flags in ((result.acc_i, result.i, result.saturated_i), (result.acc_q, result.q, result.saturated_q)):
+            raw = [(int(a) + 128) >> 8 for a in acc]
+            assert list(flags) == [not -(1 << 23) <= v < 1 << 23 for v in raw]
+            assert list(values) == [min(max(v, -(1 << 23)), (1 << 23) - 1) for v in raw]
+
+
+def test_iq16_rounding():
+    values = np.array([-(1 << 23), -129, -128, -1, 0, 127, 128, 32767 * 256 + 127, 32767 * 256 + 128, (1 << 23) - 1])
+    expected = [max(-32768, min(32767, (int(v) + 128) // 256)) for v in values]
+    assert list(iq16(values)) == expected
+
+
+def test_stream_matches_records():
+    """Interleaved tokens of RF, IQ and dropped records give each record's outputs, in token order."""
+    rng = np.random.default_rng(RNG_SEED + 37)
+    tables = (random_coefficients(rng, 14), random_coefficients(rng, 14))
+    plans = []
+    for record in range(5):
+        settings = IqSettings(iq=record != 2, decim=record % 4, phase_inc=int(rng.integers(0, 1 << 16)),
+                              format16=bool(record % 2), bank=record % 2)
+        length = 256 + 8 * record
+        plans.append((record, settings, length, rng.integers(-(1 << 22), 1 << 22, length)))
+    tokens = []
+    positions = [0] * 5
+    while any(positions[r] < plans[r][2] for r in range(5)):
+        record = int(rng.choice([r for r in range(5) if positions[r] < plans[r][2]]))
+        _, settings, length, z = plans[record]
+        n = positions[record]
+        positions[record] += 1
+        tokens.append(IqToken(record, n == 0, n == length - 1, n, int(z[n]), settings,
+                              {"length": length, "status": 0, "frame": record}))
+    tokens.insert(100, IqToken(5, True, True, 0, 0, IqSettings(iq=True), {"length": 256, "status": 4}))
+
+    stream = IqStream()
+    produced = []
+    for token in tokens[:100]:
+        produced += stream.token(token, tables)[0]
+    dropped, ops, saturations = stream.token(tokens[100], tables)
+    assert len(dropped) == 1 and dropped[0].open and dropped[0].last and not dropped[0].data
+    assert ops == 0 and saturations == 0
+    for token in tokens[101:]:
+        produced += stream.token(token, tables)[0]
+
+    total_ops = 0
+    for record, settings, length, z in plans:
+        mine = [out for out in produced if out.record == record]
+        assert mine[0].open and mine[0].settings == settings and mine[0].header["frame"] == record
+        data = [out for out in mine if out.data]
+        assert [out.last for out in data] == [False] * (len(data) - 1) + [True]
+        if not settings.iq:
+            assert mine[0].data and [out.value for out in data] == list(z)
+            continue
+        assert not mine[0].data
+        expected = demodulate(z, tables[settings.bank], settings.decim, settings.phase_inc)
+        assert [out.value for out in data] == list(expected.i)
+        assert [out.value_q for out in data] == list(expected.q)
+        total_ops += expected.ops
+    assert stream.ops == total_ops and not stream.open
+
+
+def point_line(decim_cases=IQ_DECIMATIONS):
+    bank, record, x = point_case()
+    fixed = equalize(beamform(x, record, bank, BF64).lines, bank)
+    reference = double_lines(x, record, bank)
+    return fixed, reference
+
+
+@pytest.fixture(scope="module")
+def point_lines():
+    return point_line()
+
+
+@pytest.mark.parametrize("decim", IQ_DECIMATIONS)
+def test_iq_error_to_signal(point_lines, decim):
+    fixed, reference = point_lines
+    h = symmetric_lowpass(decim)
+    phase_inc = 4096
+    figures = []
+    for line in range(4):
+        result = demodulate(fixed[line], h, decim, phase_inc)
+        exact = double_demodulate(reference[line], h, decim, phase_inc)
+        figures.append(iq_error_to_signal_db(result.i, result.q, exact))
+        assert result.saturations == 0
+    print(f"IQ error to signal, D = {1 << decim}, 2.5 MHz: {max(figures):.1f} dB")
+    assert max(figures) <= -45.0
+
+
+# ============================================================================
+# IQ records and ring
+# ============================================================================
+
+
+def iq_bank(decim=1, format16=False, **fields):
+    bank = small_sequence_bank(**fields)
+    bank.iq_enable = True
+    bank.decimation = decim
+    bank.phase_inc = 4096
+    bank.format16 = format16
+    bank.iq_coeff = np.array(lowpass(decim, 0.1))
+    return bank
+
+
+@pytest.mark.parametrize("format16", [False, True])
+def test_iq_record_header_and_bytes(format16):
+    bank = iq_bank(decim=2, format16=format16)
+    model = BlockModel(BF64, bank, Ring(slots=16, slot_shift=12))
+    window = model.transmit(0, frame_start=True, record=make_record(), samples=random_samples(9, bank))
+    record = window.records[1]
+    assert record.iq and record.outputs == 64
+    header = record.header_bytes()
+    iq_byte, reserved = header[10], header[11]
+    status, samples, length = struct.unpack_from("<III", header, 12)
+    assert (iq_byte, reserved, samples, length) == (1 | 2 << 1, 0, 64, 256)
+
+    # Samples from the window's own line values
+    out = equalize(window.lines, bank)[1]
+    expected = demodulate(out, bank.iq_coeff, 2, 4096)
+    width = 2 if format16 else 3
+    data = record.data_bytes()
+    assert len(data) == -(-64 * 2 * width // 16) * 16
+    for m in (0, 1, 31, 63):
+        i = int.from_bytes(data[2 * width * m:2 * width * m + width], "little", signed=True)
+        q = int.from_bytes(data[2 * width * m + width:2 * width * (m + 1)], "little", signed=True)
+        if format16:
+            assert (i, q) == (iq16(expected.i[m]), iq16(expected.q[m]))
+        else:
+            assert (i, q) == (expected.i[m], expected.q[m])
+    assert status & SATURATED == 0
+    assert model.counters["iq_ops"] == 4 * expected.ops
+
+
+def test_iq_saturated_status_and_no_fit():
+    bank = iq_bank(decim=0)
+    bank.iq_coeff = np.full(64, 1 << 16)
+    bank.gain = np.full((4, 65), 65535)
+    model = BlockModel(BF64, bank, Ring(slots=16, slot_shift=12))
+    samples = np.full((bank.channels, bank.window + 272), 8000)
+    window = model.transmit(0, frame_start=True, record=make_record(), samples=samples)
+    assert any(r.status & SATURATED for r in window.records)
+    assert model.counters["iq_sat"] == sum(r.saturations for r in window.records) > 0
+
+    # IQ24 at D = 1 on 680 samples needs 4,080 bytes of data, which misses a 4 KB slot by 16
+    bank = iq_bank(decim=0)
+    bank.window_len = 680
+    model = BlockModel(BF64, bank, Ring(slots=16, slot_shift=12))
+    window = model.transmit(0, frame_start=True, record=make_record(),
+                            samples=np.zeros((bank.channels, 680 + 272), dtype=np.int64))
+    assert window.records[0].data_length() == 4080
+    assert window.records[0].status & NO_FIT and window.records[0].samples == 0
+    bank.decimation = 1
+    model = BlockModel(BF64, bank, Ring(slots=16, slot_shift=12))
+    window = model.transmit(0, frame_start=True, record=make_record(),
+                            samples=np.zeros((bank.channels, 680 + 272), dtype=np.int64))
+    assert not window.records[0].status & NO_FIT and window.records[0].samples == 340
+
+
+@pytest.mark.parametrize("stored_iq", [False, True])
+def test_stored_line_across_generations(stored_iq):
+    """Stored lines keep their settings. An IQ stored line flushed in another generation is dropped."""
+    bank = iq_bank(decim=1, tx_per_frame=8)
+    bank.iq_enable = stored_iq
+    model = BlockModel(BF64, bank, Ring(slots=32, slot_shift=12))
+    model.transmit(0, frame_start=True, record=make_record(tx_index=0, overlap=True), samples=random_samples(11, bank))
+
+    # Same generation: flushed with the kept settings, the coefficients of the bank
+    later = model.transmit(1, fetch="late")
+    assert [r.line for r in later.records] == [2, 3]
+    assert all(r.iq == stored_iq and not r.status & DROPPED for r in later.records)
+    if stored_iq:
+        assert later.records[0].samples == 128 and later.records[0].decim == 1
+
+    # Next generation, same length, settings changed in the new bank
+    model.transmit(2, record=make_record(tx_index=2, overlap=True), samples=random_samples(12, bank))
+    changed = bank.copy()
+    changed.iq_enable = not stored_iq
+    changed.decimation = 3
+    changed.format16 = True
+    model.commit(changed)
+    flushed = model.transmit(0, frame_start=True, record=make_record(tx_index=0), samples=random_samples(13, changed))
+    stored = flushed.records[:2]
+    assert flushed.generation == 1 and [r.line for r in stored] == [2, 3]
+    assert all(r.iq == stored_iq and r.format16 is False for r in stored)
+    if stored_iq:
+        assert all(r.status & DROPPED and r.samples == 0 and r.length == 256 and r.decim == 1 for r in stored)
+    else:
+        assert all(not r.status & DROPPED and r.samples == 256 for r in stored)
+    assert all(r.iq != stored_iq and r.decim == 3 for r in flushed.records[2:])
