@@ -258,7 +258,7 @@ The registers in the next table are not banked.
    0x0030  ``RING_BASE_LO``     RW\*   0            [31:0] ring base, bits 11:0 must be 0
    0x0034  ``RING_BASE_HI``     RW\*   0            [7:0] ring base bits 39:32
    0x0038  ``RING_SLOTS``       RW\*   0            [15:0] slots in the ring, 2 to 65,535
-   0x003C  ``RING_SLOT_SHIFT``  RW\*   16           [4:0] slot size is 2^n bytes, n from 12 to 16
+   0x003C  ``RING_SLOT_SHIFT``  RW\*   16           [4:0] slot size is 2^n bytes, n from 12 to 17
    0x0040  ``RING_PRODUCER``    RO     0            [15:0] producer index
    0x0044  ``RING_CONSUMER``    RW     0            [15:0] consumer index
    0x0048  ``RING_ERR_SLOT``    RO     0            [15:0] slot of the last failed header, [31] valid
@@ -284,7 +284,7 @@ The registers in the next table are not banked.
 RW\* registers can be written only while ``ENABLE`` is clear and
 ``STATUS.IDLE`` is set, and only with a value in the range of the table
 above: ``RING_BASE_LO`` with bits 11:0 zero, ``RING_SLOTS`` [15:0] of 2 or
-more and ``RING_SLOT_SHIFT`` [4:0] from 12 to 16. The ring must also end
+more and ``RING_SLOT_SHIFT`` [4:0] from 12 to 17. The ring must also end
 within the 40-bit address space, ``RING_BASE + RING_SLOTS * 2^RING_SLOT_SHIFT``
 at most 2^40, judged with the written value and the current values of the
 other ring registers. The host therefore orders its writes so that every
@@ -317,7 +317,7 @@ M`` (specification, IQ demodulation). The count wraps at 2^64.
    3     ``ACTIVE_BANK``    bank in use by the newest window
    4     ``DMA_IDLE``       no line record is open or has writes outstanding
    5     ``TICK_LOCKED``    the period tick has been aligned to the streams
-   6     ``IDLE``           no window is recording, in flight or in the DMA
+   6     ``IDLE``           no window is recording, in flight, in the IQ demodulator or in the DMA
    ===== ================== =====================================================
 
 ``IDLE`` is set when no window records (``RECORDING`` clear), every accepted
@@ -534,7 +534,11 @@ The host ring is ``RING_SLOTS`` slots of ``2^RING_SLOT_SHIFT`` bytes at
 The block owns ``RING_PRODUCER`` and the host owns ``RING_CONSUMER``. Slots
 from the consumer index up to, but not including, the producer index (modulo
 ``RING_SLOTS``) hold published records. A line record takes the next free
-slot at its first sample, in the order of the lines' first samples. Stored
+slot at its first sample, in the order of the lines' first samples. For an
+IQ record that is the cycle in which its open token reaches the DMA, which
+the IQ demodulator hands on with a fixed latency after the record's first
+line sample (specification, IQ demodulation), so the slot is taken before
+any complex sample of the record is formed. Stored
 lines 2 and 3 of an earlier transmit written without a partner, dropped ones
 included, take their slots after every line of the transmit that stored them
 and before any line of the window that flushes them, line 2 first. The next
@@ -602,7 +606,8 @@ The header is 32 bytes at the start of the slot, written as two beats.
    ===== =================== =====================================================================
    0     ``MISSING_SAMPLE``  a beat was missing while the window (or its stored partner) recorded
    1     ``WINDOW_FAULT``    a window fault was detected in the window (or its stored partner)
-   2     ``DROPPED``         FIFO region overflow or stored line of another length, no samples
+   2     ``DROPPED``         FIFO region overflow, stored line of another length, or stored IQ
+                             line across a bank swap, no samples
    3     ``BUS_ERROR``       a data write of the record got an error response
    4     ``NO_PARTNER``      overlap mode, the line went out without its partner
    5     ``COMBINED``        overlap mode, the line is the weighted sum of two lines
@@ -644,8 +649,9 @@ lines of its partner, or alone with ``NO_PARTNER``) and stores lines 2 and 3.
 The last transmit of a frame (``tx_index = TX_PER_FRAME - 1``) also writes its
 lines 2 and 3 directly. Stored lines that find no partner in the next window
 are written during that window as records of their own with ``NO_PARTNER``.
-When the next window has another length ``W``, they are dropped instead and
-written as two records with ``DROPPED``, ``samples = 0`` and the stored
-length, each of which counts as a dropped line. A transmit that follows the frame's last without a frame start has no
+When the next window has another length ``W``, or when the stored lines are
+IQ lines and a bank swap has come between the store and the flush, they are
+dropped instead and written as two records with ``DROPPED``, ``samples =
+0`` and the stored length, each of which counts as a dropped line. A transmit that follows the frame's last without a frame start has no
 partner. The specification gives the partner rule, the timing of the flush
 and the arithmetic.

@@ -684,6 +684,8 @@ corrector and the DMA.
    memory clock           one per macro row or flop  macros or flop array of every ``gmb_ram_1rw``: the
                           array, in ``gmb_ram_1rw``  three buffer banks of each slice, the line store, the
                                                      line FIFO and the two register tables
+   IQ clock ``iq_clk``    ``u_gate`` in              phase, table, mixer, coefficient, term and
+                          ``gmb_iq_demod``           accumulator registers of the IQ demodulator
    ====================== ========================== =====================================================
 
 A gate enable that is high in a cycle lets the gated flops take the clock
@@ -1281,15 +1283,22 @@ coefficient ``h[j D + r]``, and each term is
 
 taken for I and Q alike. Only outputs with ``0 <= m < M`` are accumulated.
 Each such term pair (one sample and one output) is one IQ operation, so a
-sample makes up to eight. The I and Q accumulators of an output are 40 bits
-and start from zero. A term fits 34 bits and an output sums at most 64 of
-them, so the accumulators never overflow.
+sample makes up to eight and a record of ``W`` samples makes ``8 W - 16 D``.
+The I and Q accumulators of an output are 40 bits. The first term of an
+output replaces its accumulator instead of adding to it. The first sample of
+output ``m`` is ``max(0, (m - 4) D + 1)``, so the replacing terms are those
+with ``j = 7`` and ``r = D - 1``, and every term of sample 0. No accumulator
+therefore needs a reset, and a record never sees the sums of a record cut
+off by a reset. A term fits 33 bits and an output sums at most 64 of them,
+so the accumulators never overflow.
 
 ``yi(m) = sat_24((acc_i(m) + 128) >>> 8)``, and ``yq(m)`` likewise.
 
-Every saturated value, I and Q counted apart, increments ``CNT_IQ_SAT`` and
-sets ``SATURATED`` in the header of its record. A 16-bit IQ record carries
-``sat_16((y + 128) >>> 8)`` for I and Q, as for RF samples (section 10.4).
+Every value saturated by ``sat_24``, I and Q counted apart, increments
+``CNT_IQ_SAT`` and sets ``SATURATED`` in the header of its record. A 16-bit
+IQ record carries ``sat_16((y + 128) >>> 8)`` for I and Q, as for RF samples
+(section 10.4). That 16-bit rounding is the DMA's and is neither counted
+nor flagged, as for RF records.
 
 15.5 Emission
 -------------
@@ -1301,8 +1310,12 @@ adds its terms and then emits the outputs from the lowest not yet emitted
 to ``M - 1``. These are the four tail outputs ``M - 4`` to ``M - 1``, with
 zero padding, and at ``D = 1`` the regular output ``M - 5`` before them, so
 the last token of a record emits five outputs at ``D = 1`` and four
-otherwise. The accumulator of an emitted output starts the next output of
-its slot from zero.
+otherwise. The slot of an emitted output is taken by output ``m + 8``,
+whose first term replaces it (section 15.4).
+
+A token with ``DROPPED`` set (a record dropped at the corrector, section
+15.9) makes no terms and no outputs and counts no operation, whatever its
+``iq`` setting. It is handed on as one open token with ``last`` set.
 
 The outputs of a record leave in order ``m = 0`` to ``M - 1``. The first
 token of every record also produces an open token, which carries no sample
@@ -1322,9 +1335,10 @@ and up to four tail outputs. The queue pops one entry per cycle.
 
 The queue holds 32 entries. At most six records are open, and only a last
 token pushes more than one entry, so the six last tokens of one burst push
-at most 30 entries. Every other token pushes at most one entry and the
-corrector delivers at most six tokens per period, so the queue drains
-between bursts and 32 entries always suffice. An assertion checks that the
+at most 30 entries while the queue pops one per cycle. Every other token
+pushes at most one entry, so it never grows the queue, and the queue holds
+at most 26 entries after six last tokens in consecutive cycles at ``D =
+1``. Thirty-two entries therefore suffice. An assertion checks that the
 queue never overflows. Every token and output therefore leaves the unit at
 most 42 cycles after its token was captured, and 43 cycles after it left the
 corrector.
@@ -1344,11 +1358,15 @@ between windows, give the gated clock no edge. A cycle without a token
 loads no operand register.
 
 A reset clears every open record, the pipeline valids and the queue. While
-``i_rst_n`` is low the unit takes no token.
+``i_rst_n`` is low the unit takes no token. The operation and saturation
+counts are qualified by the valids of the free clock, so a reset or a
+stopped gate never counts.
 
 The unit holds bank ``b`` from the cycle in which it captures the first
 token of a record of bank ``b`` until that record's last token has left it,
-whatever the record's mode. The shadow bank is locked while the unit holds
+whatever the record's mode. The bank of a flushed or dropped stored line is
+the flushing window's bank (section 15.8), which that window holds anyway,
+so a stored line never holds a bank of its own. The shadow bank is locked while the unit holds
 it, besides the rules of the interface specification, so the lock after a
 swap lasts until the last token bound to the old bank has left the IQ
 demodulator.
@@ -1368,6 +1386,9 @@ record with ``DROPPED``, ``samples = 0``, ``length`` equal to the stored
 IQ line of the same generation reads the coefficients of the flushing
 window's bank, which is its own, because the active bank cannot change
 within one generation. A stored RF line is flushed whatever the generation.
+The ``bank`` setting of every flushed or dropped stored line is the flushing
+window's bank. A line dropped by this rule counts in ``CNT_LINE_DROP`` and
+raises ``LINE_DROP``, as a line dropped for its length does.
 
 15.9 Interfaces of the IQ demodulator
 -------------------------------------
