@@ -427,7 +427,7 @@ class IqStream:
         if token.first:
             state = _OpenRecord(token.settings, dict(token.header))
             self.open[token.record] = state
-            dropped = bool(token.header.get("status", 0) & DROPPED_FLAG) and token.last
+            dropped = bool(token.header.get("status", 0) & DROPPED_FLAG)
             opening = IqOutput(token.record, True, False, dropped, settings=state.settings, header=state.header)
             if dropped:
                 del self.open[token.record]

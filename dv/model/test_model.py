@@ -1071,9 +1071,7 @@ def test_operation_count(decim):
             brute += sum(1 for j in range(8) if 0 <= u - 4 + j < length // factor)
         _, _, ops = filter_transposed(np.zeros(length, dtype=np.int64), np.zeros(length, dtype=np.int64),
                                       [0] * 64, decim)
-        assert ops == brute == operation_count(length, decim)
-        # Every output sums 8 D terms but the first four and the last ones, which miss samples outside the record
-        assert ops < 8 * length
+        assert ops == brute == operation_count(length, decim) == 8 * length - 16 * factor
 
 
 @pytest.mark.parametrize("decim", IQ_DECIMATIONS)
