@@ -32,6 +32,11 @@ GATE_MARGIN = PUSH_LATENCY + 2
 # corrector's pace of six tokens per period does.
 BACKLOG_BUDGET = QUEUE_DEPTH - 4
 
+# A record number is used again only once the tokens of its previous record
+# have left the unit. The design asserts this, and windows of one record
+# number lie hundreds of periods apart at the corrector.
+REUSE_GAP = LATENCY_LIMIT + 1
+
 HEADER_WIDTHS = {
     "window":    2,
     "frame":     16,
@@ -141,6 +146,7 @@ class Interleaver:
         self.backlog = 0
         self.peak = 0
         self.zero_tables = ([0] * 64, [0] * 64)
+        self.released = [0] * RECORDS
 
     def _advance(self, pushes):
         self.backlog = max(0, self.backlog - 1) + pushes
@@ -170,16 +176,20 @@ class Interleaver:
             scramble = random_settings(self.rng)
         self.steps.append(Step(token=token, scramble=scramble))
         self._advance(pushes)
+        if token.last:
+            self.released[token.record] = len(self.steps) + REUSE_GAP
+
+    def free_records(self, active):
+        return [r for r in range(RECORDS) if r not in active and self.released[r] <= len(self.steps)]
 
     def run(self, plans, concurrency=RECORDS, check_budget=True):
         """Tokens of the plans; a record starts when fewer than `concurrency` are open."""
         waiting = deque(plans)
         active = {}
         while waiting or active:
-            while waiting and len(active) < concurrency:
-                free = [r for r in range(RECORDS) if r not in active]
-                active[self.rng.choice(free)] = [waiting.popleft(), 0]
-            if self.idle and self.rng.random() < self.idle:
+            while waiting and len(active) < concurrency and self.free_records(active):
+                active[self.rng.choice(self.free_records(active))] = [waiting.popleft(), 0]
+            if not active or (self.idle and self.rng.random() < self.idle):
                 self.idle_cycles(1)
                 continue
             record = self.rng.choice(sorted(active))
@@ -697,6 +707,8 @@ async def reset_in_mid_record(dut):
         stimulus.steps.append(Step(token=make_token(2, random_record(rng, length=256, iq=True), 0), reset=True))
         after = Interleaver(rng, idle=0.05)
         after.run([random_record(rng, iq=index != 1) for index in range(6)])
+        while after.steps[0].token is None:
+            after.steps.pop(0)
         await env.run(stimulus.steps + after.steps, drain=80)
         assert env.segments[-2].cut is not None
     env.finish()
