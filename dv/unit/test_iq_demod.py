@@ -263,8 +263,9 @@ class Segment:
 
 
 class Env:
-    def __init__(self, dut, tables):
+    def __init__(self, dut, tables, noise=None):
         self.dut = dut
+        self.noise = noise
         self.tables = tuple(list(table) for table in tables)
         self.model = IqStream()
         self.expected = deque()
@@ -289,12 +290,14 @@ class Env:
     # ------------------------------------------------------------------------
 
     def idle_inputs(self):
+        """No token. With noise every other field carries random bits, which the unit must ignore."""
         dut = self.dut
-        for name in ("line_valid", "line_record", "line_first", "line_last", "line_sample", "line_value",
-                     "line_iq", "line_decim", "line_phase_inc", "line_format16", "line_bank"):
-            getattr(dut, name).value = 0
-        for name in HEADER_WIDTHS:
-            getattr(dut, f"line_{name}").value = 0
+        dut.line_valid.value = 0
+        fields = {"line_record": 3, "line_first": 1, "line_last": 1, "line_sample": 15, "line_value": 24,
+                  "line_iq": 1, "line_decim": 2, "line_phase_inc": 16, "line_format16": 1, "line_bank": 1}
+        fields.update({f"line_{name}": width for name, width in HEADER_WIDTHS.items()})
+        for name, width in fields.items():
+            getattr(dut, name).value = self.noise.getrandbits(width) if self.noise else 0
 
     def drive_token(self, token, scramble):
         dut = self.dut
@@ -564,8 +567,8 @@ class Env:
                 assert during > 0, f"reset in cycles {run[0]} to {run[-1]} gave the gated clock no edge"
 
 
-async def start(dut, tables):
-    env = Env(dut, tables)
+async def start(dut, tables, noise=None):
+    env = Env(dut, tables, noise)
     await env.start()
     return env
 
@@ -579,7 +582,7 @@ async def start(dut, tables):
 async def random_interleaved(dut):
     """Up to six records at one token per cycle, every D, RF beside IQ, settings only on first tokens."""
     rng = random.Random(simulation.seed() + 1)
-    env = await start(dut, (random_table(rng, 16), random_table(rng, 14)))
+    env = await start(dut, (random_table(rng, 16), random_table(rng, 14)), noise=random.Random(simulation.seed()))
     for round_index in range(4):
         stimulus = Interleaver(rng, idle=0.02, scramble=True)
         plans = [random_record(rng) for _ in range(10)]
@@ -655,7 +658,7 @@ async def saturation_of_i_and_of_q(dut):
 async def rf_records_and_idle_gate(dut):
     """RF records alone give the gated clock no edge. After a long gap an IQ record is exact from its first token."""
     rng = random.Random(simulation.seed() + 5)
-    env = await start(dut, (random_table(rng, 14), random_table(rng, 14)))
+    env = await start(dut, (random_table(rng, 14), random_table(rng, 14)), noise=random.Random(simulation.seed()))
     stimulus = Interleaver(rng, idle=0.1)
     stimulus.idle_cycles(40)
     stimulus.run([random_record(rng, iq=False) for _ in range(8)] + [dropped_record(rng, iq=False)])
@@ -714,12 +717,49 @@ async def reset_in_mid_record(dut):
     env.finish()
 
 
+@cocotb.test()
+async def corrector_pace(dut):
+    """Windows of four lines and two stored lines at six tokens per period, back to back."""
+    rng = random.Random(simulation.seed() + 8)
+    env = await start(dut, (random_table(rng, 16), random_table(rng, 16)))
+    stimulus = Interleaver(rng, budget=QUEUE_DEPTH)
+    for window in range(3):
+        bank = window % 2
+        settings = random_settings(rng, iq=True, bank=bank)
+        length = rng.choice([256, 264])
+        plans = [RecordPlan(settings, random_header(rng, length), random_values(rng, length)) for _ in range(RECORDS)]
+        plans[4].settings = plans[5].settings = random_settings(rng, bank=bank)
+        for n in range(length):
+            for record, plan in enumerate(plans):
+                stimulus.token(make_token(record, plan, n), check_budget=False)
+            stimulus.idle_cycles(3)
+        stimulus.idle_cycles(REUSE_GAP)
+    assert stimulus.peak <= QUEUE_DEPTH
+    dut._log.info(f"backlog of the model queue reaches {stimulus.peak} entries")
+    await env.run(stimulus.steps)
+    env.finish()
+
+
+@cocotb.test()
+async def longest_window(dut):
+    """An IQ record of 16,384 samples beside RF records, so the sample index and phase run their whole range."""
+    rng = random.Random(simulation.seed() + 9)
+    env = await start(dut, (lowpass(0, 0.3), random_table(rng, 14)))
+    stimulus = Interleaver(rng)
+    iq = RecordPlan(IqSettings(iq=True, decim=0, phase_inc=rng.randrange(1 << 16) | 1, bank=0),
+                    random_header(rng, 16384), random_values(rng, 16384, bits=24))
+    rf = [random_record(rng, length=512, iq=False) for _ in range(4)]
+    stimulus.run([iq] + rf, concurrency=2)
+    await env.run(stimulus.steps)
+    env.finish()
+
+
 # ============================================================================
 # Runner
 # ============================================================================
 
 TESTS = ["random_interleaved", "one_record_back_to_back", "six_records_end_together", "saturation_of_i_and_of_q",
-         "rf_records_and_idle_gate", "dropped_tokens", "reset_in_mid_record"]
+         "rf_records_and_idle_gate", "dropped_tokens", "reset_in_mid_record", "corrector_pace", "longest_window"]
 
 
 def demodulator_sources():
