@@ -88,6 +88,7 @@ class Step:
     token: IqToken = None
     reset: bool = False
     tables: tuple = None
+    table: tuple = None
     scramble: IqSettings = None
 
 
@@ -136,11 +137,13 @@ class Interleaver:
     put in wherever the backlog would pass the budget.
     """
 
-    def __init__(self, rng, idle=0.0, scramble=False, budget=BACKLOG_BUDGET):
+    def __init__(self, rng, idle=0.0, scramble=False, budget=BACKLOG_BUDGET, rewrite=0.0):
         self.rng = rng
         self.idle = idle
         self.scramble = scramble
         self.budget = budget
+        self.rewrite = rewrite
+        self.bank_used = [0, 0]
         self.steps = []
         self.counter = IqStream()
         self.backlog = 0
@@ -178,6 +181,17 @@ class Interleaver:
         self._advance(pushes)
         if token.last:
             self.released[token.record] = len(self.steps) + REUSE_GAP
+        self.bank_used[token.settings.bank] = len(self.steps)
+
+    def rewrite_idle_bank(self, active):
+        """New coefficients for a bank that no record has used for a while, as a host write to the shadow bank."""
+        for bank in range(2):
+            busy = any(plan.settings.bank == bank for plan, _ in active.values())
+            if not busy and len(self.steps) - self.bank_used[bank] > REUSE_GAP and self.rng.random() < self.rewrite:
+                self.steps.append(Step(table=(bank, random_table(self.rng))))
+                self._advance(0)
+                return True
+        return False
 
     def free_records(self, active):
         return [r for r in range(RECORDS) if r not in active and self.released[r] <= len(self.steps)]
@@ -189,6 +203,8 @@ class Interleaver:
         while waiting or active:
             while waiting and len(active) < concurrency and self.free_records(active):
                 active[self.rng.choice(self.free_records(active))] = [waiting.popleft(), 0]
+            if self.rewrite and self.rewrite_idle_bank(active):
+                continue
             if not active or (self.idle and self.rng.random() < self.idle):
                 self.idle_cycles(1)
                 continue
@@ -284,6 +300,7 @@ class Env:
         self.previous_out = None
         self.max_latency = 0
         self.previous_reset = False
+        self.rewrites = 0
 
     # ------------------------------------------------------------------------
     # Driving
@@ -349,6 +366,11 @@ class Env:
         if step.tables is not None:
             self.tables = tuple(list(table) for table in step.tables)
             self.load_tables()
+        if step.table is not None:
+            bank, table = step.table
+            self.tables = tuple(list(table) if index == bank else self.tables[index] for index in range(2))
+            self.load_tables()
+            self.rewrites += 1
 
         dut.rst_n.value = 0 if step.reset else 1
         first_reset = step.reset and not self.in_reset
@@ -495,7 +517,8 @@ class Env:
         self.check_holds()
         self.check_gate()
         self.dut._log.info(
-            f"{self.matched} tokens, latency {self.latency} through an empty queue, largest {self.max_latency}")
+            f"{self.matched} tokens, latency {self.latency} through an empty queue, largest {self.max_latency}, "
+            f"{self.rewrites} coefficient rewrites")
 
     def check_counts(self):
         for index, segment in enumerate(self.segments):
@@ -584,14 +607,16 @@ async def random_interleaved(dut):
     rng = random.Random(simulation.seed() + 1)
     env = await start(dut, (random_table(rng, 16), random_table(rng, 14)), noise=random.Random(simulation.seed()))
     for round_index in range(4):
-        stimulus = Interleaver(rng, idle=0.02, scramble=True)
-        plans = [random_record(rng) for _ in range(10)]
+        stimulus = Interleaver(rng, idle=0.02, scramble=True, rewrite=0.02)
+        bank = rng.randrange(2)
+        plans = [random_record(rng, bank=bank if index < 6 else None) for index in range(10)]
         plans.insert(rng.randrange(len(plans)), dropped_record(rng))
         stimulus.run(plans)
         await env.run(stimulus.steps)
 
         # New coefficients for the next round while no record is open
         await env.run([Step(tables=(random_table(rng), random_table(rng)))], drain=2)
+    assert env.rewrites > 0, "no bank was rewritten while the other was in use"
     env.finish()
 
 
