@@ -27,7 +27,6 @@ OUT_SHIFT        = 8
 ACC_BITS         = 40
 OUT_BITS         = 24
 QUEUE_DEPTH      = 32
-MAX_PUSHES       = TAIL + 1
 PUSH_LATENCY     = 10
 MAX_LATENCY      = PUSH_LATENCY + QUEUE_DEPTH
 
@@ -468,19 +467,9 @@ class IqStream:
         self.saturations += saturations
         return produced, ops, saturations
 
-    def holds(self, bank):
-        return any(state.settings.bank == bank for state in self.open.values())
-
 
 def settings_of(bank, bank_index=0):
     """Settings that a record of a window takes from its bank."""
     return IqSettings(iq=bool(bank.iq_enable), decim=bank.decimation & 3, phase_inc=bank.phase_inc & 0xFFFF,
                       format16=bool(bank.format16), bank=bank_index)
 
-
-__all__ = [
-    "IqLine", "IqOutput", "IqSettings", "IqStream", "IqToken", "QUARTER_TABLE", "TransposedFilter",
-    "coefficients_signed", "demodulate", "double_demodulate", "emission_schedule", "filter_direct",
-    "filter_transposed", "iq16", "iq_error_to_signal_db", "lowpass", "mix", "operation_count",
-    "output_count", "output_value", "outputs", "quarter_table", "settings_of", "table_phase", "trig",
-]
