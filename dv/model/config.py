@@ -42,7 +42,7 @@ REG_IQ_PHASE_INC    = 0x101C
 REG_CHANNEL         = 0x1100
 REG_GAIN            = 0x1400
 REG_DEPTH_WEIGHT    = 0x1900
-REG_IQ_COEFF        = 0x1A00
+REG_IQ_COEFF        = 0x1B00
 
 IQ_TAPS = 64
 
@@ -177,13 +177,8 @@ def bank_register_writes(bank):
             writes.append((REG_GAIN + 4 * index, int(bank.gain[line, point])))
     for point in range(TABLE_POINTS):
         writes.append((REG_DEPTH_WEIGHT + 4 * point, int(bank.depth_weight[point])))
-    # IQ_COEFF[0] shares its address with DEPTH_WEIGHT[64] in the register map,
-    # so it is left out to keep the depth table intact.
     for index in range(IQ_TAPS):
-        address = REG_IQ_COEFF + 4 * index
-        if address < REG_DEPTH_WEIGHT + 4 * TABLE_POINTS:
-            continue
-        writes.append((address, int(bank.iq_coeff[index]) & 0x3FFFF))
+        writes.append((REG_IQ_COEFF + 4 * index, int(bank.iq_coeff[index]) & 0x3FFFF))
     return writes
 
 

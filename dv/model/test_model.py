@@ -646,14 +646,12 @@ def test_bank_register_round_trip():
     bank.iq_coeff = rng.integers(-(1 << 17), 1 << 17, 64)
     again = bank_from_registers(BF128, dict(bank_register_writes(bank)))
     assert bank.window == again.window == 1000 & ~7
-    for name in ("lane", "dead", "offset", "gain", "depth_weight"):
+    for name in ("lane", "dead", "offset", "gain", "depth_weight", "iq_coeff"):
         assert np.array_equal(getattr(bank, name), getattr(again, name))
-
-    # IQ_COEFF[0] and DEPTH_WEIGHT[64] share address 0x1A00, and the depth weight is kept
-    assert np.array_equal(bank.iq_coeff[1:], again.iq_coeff[1:]) and again.iq_coeff[0] == 0
     assert again.frame_table == bank.frame_table and again.pitch == 300
     assert (again.iq_enable, again.decimation, again.phase_inc) == (True, 2, 0xBEEF)
     assert not apply_bank_write(again, 0x1020, 1)
+    assert not apply_bank_write(again, 0x1A04, 1)
 
 
 def test_afe_packing_and_ingress():
