@@ -342,8 +342,13 @@ class Env:
         self.idle_inputs()
         self.load_tables()
         dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+
+        # The first rising edge comes after reset is driven, so no edge sees the random start value of rst_n
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
         cocotb.start_soon(self.count_gate())
+
+        # Reset is driven from time 0, before the first edge
+        self.reset_cycles.append(0)
         await self.run([Step(reset=True)] * 4)
 
     async def count_gate(self):
@@ -586,7 +591,7 @@ class Env:
                 runs.append([cycle])
         for run in runs:
             if len(run) >= 2:
-                during = sum(edges[c] for c in run[1:] if c < len(edges))
+                during = sum(edges[c - 1] for c in run[1:] if c <= len(edges))
                 assert during > 0, f"reset in cycles {run[0]} to {run[-1]} gave the gated clock no edge"
 
 
