@@ -65,9 +65,9 @@ module gmb_iq_queue
   // Output register
   // ==========================================================================
 
-  // Header fields and settings are read from the record table when the
-  // open entry leaves, which is safe because a record is never reopened
-  // while any of its entries is still in the unit.
+  iq_settings_t head_settings;
+  iq_header_t   head_header;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_valid <= 1'b0;
@@ -76,9 +76,9 @@ module gmb_iq_queue
     end
   end
 
-  iq_settings_t head_settings;
-  iq_header_t   head_header;
-
+  // Header fields and settings are read from the record table when the
+  // open entry leaves, which is safe because a record is never reopened
+  // while any of its entries is still in the unit.
   always_comb begin
     head_settings = '0;
     head_header   = '0;
@@ -115,6 +115,27 @@ module gmb_iq_queue
   a_count_matches_indexes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write_index_r - read_index_r == index_t'(count_r));
+
+  // Cycle in which each entry was written
+  logic [15:0] cycle_r;
+  logic [15:0] written_r[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r <= '0;
+    end else begin
+      cycle_r <= cycle_r + 1'b1;
+    end
+    for (int entry = 0; entry < IQ_MAX_PUSH; entry++) begin
+      if (IQ_PUSH_COUNT_WIDTH'(entry) < i_push_count) begin
+        written_r[write_index_r+index_t'(entry)] <= cycle_r;
+      end
+    end
+  end
+
+  a_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop |-> cycle_r - written_r[read_index_r] <= 16'(DEPTH));
 
   a_head_record_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
