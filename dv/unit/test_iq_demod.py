@@ -342,12 +342,11 @@ class Env:
         self.idle_inputs()
         self.load_tables()
         dut.rst_n.value = 0
-
-        # The first rising edge comes after reset is driven, so no edge sees the random start value of rst_n
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
         cocotb.start_soon(self.count_gate())
 
-        # Reset is driven from time 0, before the first edge
+        # Reset is driven from time 0. Gated edges before the first clock edge,
+        # from the random start state, count as edges in reset.
         self.reset_cycles.append(0)
         await self.run([Step(reset=True)] * 4)
 
