@@ -1349,8 +1349,15 @@ token pushes more than one entry, so the six last tokens of one burst push
 at most 30 entries while the queue pops one per cycle. Every other token
 pushes at most one entry, so it never grows the queue, and the queue holds
 at most 26 entries after six last tokens in consecutive cycles at ``D =
-1``. Thirty-two entries therefore suffice. An assertion checks that the
-queue never overflows. Every token and output therefore leaves the unit at
+1``. A record spans at least 256 samples, one per period, so after such a
+burst no last token comes for over 2,000 cycles, in which the queue
+drains. Thirty-two entries therefore suffice. An assertion checks that the
+queue never overflows.
+
+A record number takes a first token only after every token of its previous
+record has left the unit. The corrector gives lines 0 to 3 records 0 to 3
+and stored lines records 4 and 5, so a number is used again only by a later
+window, at least 240 periods later. Every token and output therefore leaves the unit at
 most 41 cycles after its token was captured, and 42 cycles after it left the
 corrector. The operation count of a token reaches the registers' event
 stage four cycles after its capture and the saturation count nine cycles

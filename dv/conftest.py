@@ -27,6 +27,7 @@ LONG_FIRST = [
     "top/test_top_random.py",
     "top/test_top_overlap.py",
     "unit/test_delay_recursion.py",
+    "unit/test_iq_demod.py",
     "unit/test_offsets.py",
     "unit/test_regs.py",
     "unit/test_sample_buffer.py",
