@@ -600,3 +600,129 @@ the table below.
      - ``test_regs`` (``reset_mid_traffic``, an address held at reset,
        all three readies high in the first cycle after it and a write
        accepted there).
+
+3 IQ demodulation
+=================
+
+The IQ demodulation addendum to the plan was reviewed before its
+specification was written, and the specification was reviewed again before
+its RTL, in each case against the requirements and the changed text alone.
+The findings are listed in the table below.
+
+.. list-table:: IQ demodulation findings
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - The unit's clock is enabled only while a record is open, and a record
+       opens at its first sample, so after an idle gap the first token of a
+       window meets a stopped clock and every IQ token of the window is lost.
+     - high
+     - The input register, the record-open flags and the gate enable run on
+       the free clock, and an IQ token in the input register enables the
+       gate.
+     - Unit ``test_iq_demod`` (``rf_records_and_idle_gate``,
+       ``reset_in_mid_record``); top-level ``test_top_iq``
+       (``iq_after_idle_gap``, ``iq_after_reset``, ``iq_clock_rf_window``).
+   * - I2
+     - A no-overlap window after an overlap transmit has six live records,
+       and at ``D = 1`` the six can end together with 24 tail outputs beside
+       the live ones.
+     - high
+     - Six DMA packers and 42-beat regions, as built. The output queue is
+       derived for six last tokens at ``D = 1`` (32 entries, at most 26
+       held) and asserted.
+     - Unit ``test_iq_demod`` (``six_records_end_together``); top-level
+       ``test_top_iq_control`` (six live records in IQ mode).
+   * - I3
+     - IQ24 at ``D = 1`` doubles the line FIFO traffic and can push the SRAM
+       figure toward the 0.3 target.
+     - medium
+     - The figure is measured in IQ24 at ``D = 1`` with four lines on the
+       shortest test window and on a long one, beside the RF figure.
+     - Top-level ``test_top_iq`` (``iq_sram_accesses``,
+       ``iq_sram_accesses_long``).
+   * - I4
+     - A stored RF line waits through a swap, the old bank is rewritten with
+       IQ on, and the flushed line reads the rewritten bank. An RF line
+       flushed beside an IQ window can also meet an IQ output at the DMA.
+     - medium
+     - Stored lines keep their IQ settings and bank generation, and every
+       token leaves through one output stage, one per cycle.
+     - Corrector unit ``iq_generation_flush``; top-level
+       ``test_top_iq_control`` (rejected last transmit, commit and rewrite
+       before the flush).
+   * - I5
+     - Output depth of an even symmetric filter is ``m D + 1/2``, the phase
+       product was not counted among the multipliers, and the lock rule
+       never fired for a bank in RF mode.
+     - low
+     - Depth stated as ``m D + 1/2``, the phase product counted, and the
+       lock held until the last token of the old bank has left the unit
+       whatever its mode.
+     - Model self-test of the output depth; top-level
+       ``test_top_iq_control`` (lock with an RF old bank and an IQ new
+       bank).
+   * - I6
+     - The accumulators were cleared only by an emission, so a reset in
+       mid-record left the sums of the cut record in the slots that the next
+       record's first outputs use.
+     - high
+     - The first term of an output replaces its accumulator (``j = 7`` with
+       ``r = D - 1``, and every term of sample 0), so no accumulator needs a
+       reset.
+     - Unit ``test_iq_demod`` (``reset_in_mid_record``); top-level
+       ``iq_after_reset``.
+   * - I7
+     - The bank of a flushed or dropped stored line was not given, and its
+       kept bank would lock the shadow bank again during the flush.
+     - medium
+     - A flushed or dropped stored line carries the flushing window's bank.
+     - Corrector unit ``iq_generation_flush`` (bank of flushed lines).
+   * - I8
+     - IQ24 at ``D = 1`` needs ``32 + 6 W`` bytes, so no window over 10,912
+       samples fits a 64 KiB slot.
+     - medium
+     - ``RING_SLOT_SHIFT`` may be 17, and the DMA's beat counts have 13
+       bits.
+     - Top-level ``test_top_iq`` (``iq_back_to_back_16384`` with 128 KiB
+       slots); register unit test of the shift range.
+   * - I9
+     - In IQ24 at ``D = 1`` a long no-overlap window that also flushes two
+       stored lines needs about 0.32 SRAM accesses per channel and input
+       sample.
+     - medium
+     - None in the arithmetic, because the bytes are needed. The figure is
+       measured on a long window and a miss is listed, the target
+       unchanged.
+     - Top-level ``iq_sram_accesses_long``.
+   * - I10
+     - The interface placed the slot allocation of a record at its first
+       sample, while an IQ record allocates at its open token.
+     - low
+     - The interface gives the open token and its delay.
+     - Top-level ring order checks of ``test_top_iq_control``.
+   * - I11
+     - A dropped stored IQ line is one token with the last flag, and the
+       tail rule would have emitted up to ``M`` outputs for it.
+     - low
+     - A token with ``DROPPED`` makes no terms, no outputs and no
+       operations.
+     - Unit ``test_iq_demod`` (``dropped_tokens``).
+   * - I12
+     - The interface named only the length drop of stored lines.
+     - low
+     - The generation drop is named in the header flags and the lines of a
+       transmit, and it counts as a dropped line.
+     - Top-level ``test_top_iq_control`` (IQ stored line across a swap).
+   * - I13
+     - The 16-bit clip of an IQ16 value was not said to be counted or not.
+     - low
+     - Only ``sat_24`` counts and flags. The 16-bit rounding is the DMA's,
+       as for RF records.
+     - DMA unit ``iq_records_exact``.
