@@ -601,12 +601,13 @@ the table below.
        all three readies high in the first cycle after it and a write
        accepted there).
 
-3 IQ demodulation
-=================
+7 Review of IQ demodulation
+===========================
 
-The IQ demodulation addendum to the plan was reviewed before its
-specification was written, and the specification was reviewed again before
-its RTL, in each case against the requirements and the changed text alone.
+The IQ demodulation addendum to the plan was reviewed against the
+requirements and the plan (I1 to I5). Its specification was then reviewed
+against the requirements and the changed specification alone, before the
+RTL was merged (I6 to I13).
 The findings are listed in the table below.
 
 .. list-table:: IQ demodulation findings
