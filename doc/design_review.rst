@@ -606,8 +606,9 @@ the table below.
 
 The IQ demodulation addendum to the plan was reviewed against the
 requirements and the plan (I1 to I5). Its specification was then reviewed
-against the requirements and the changed specification alone, before the
-RTL was merged (I6 to I13).
+against the requirements and the changed specification alone while the RTL
+was being written (I6 to I13). The fixes were made in the specification and
+the RTL before the RTL was merged.
 The findings are listed in the table below.
 
 .. list-table:: IQ demodulation findings
