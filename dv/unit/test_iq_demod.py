@@ -3,6 +3,8 @@
 # ============================================================================
 
 import random
+import subprocess
+import sys
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -814,3 +816,10 @@ def runner():
 @pytest.mark.parametrize("testcase", TESTS)
 def test_iq_demod(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_iq_demod", testcase=testcase)
+
+
+def test_iq_table_current():
+    """The committed quarter-wave table equals a fresh run of its generator."""
+    script = simulation.RTL / "gen" / "gen_iq_table.py"
+    result = subprocess.run([sys.executable, str(script), "--check"], capture_output=True, text=True)
+    assert result.returncode == 0, result.stderr
