@@ -158,9 +158,17 @@ other prefetched pairs run on the small build only.
 
 The unit tests are ``test_sample_buffer``, ``test_delay_recursion``,
 ``test_offsets``, ``test_line_engine``, ``test_cascade_corrector``,
-``test_corrector_overlap``, ``test_output_dma``, ``test_regs``,
-``test_record_check``, ``test_sequencer``, ``test_window_ctrl``,
-``test_power_ctrl`` and ``test_common``, all under ``dv/unit``.
+``test_corrector_overlap``, ``test_iq_demod``, ``test_output_dma``,
+``test_regs``, ``test_record_check``, ``test_sequencer``,
+``test_window_ctrl``, ``test_power_ctrl`` and ``test_common``, all under
+``dv/unit``. ``test_iq_demod`` drives the IQ demodulator alone against the
+IQ model of ``dv/model`` with random interleavings of up to six records at
+one token per cycle, one record in every cycle, every ``D``, random
+coefficients and phase increments, six records ending together, saturation
+of I and of Q, RF records beside IQ records with the gated clock watched,
+dropped records, a reset in mid-record and a 16,384-sample window. It checks
+every output token in order, the latency bound, the operation and
+saturation counts and the bank hold.
 
 The power tests in the next table attach a monitor to both clock gates of
 every slice, sample their enables in every cycle and compare them with the
