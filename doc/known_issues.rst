@@ -286,3 +286,36 @@ corruption or hang.
      - The block discards a held half at reset and cannot tell it from a
        new write. The interface requires the host to be reset with the
        block.
+   * - K70
+     - IQ demodulation is not signed off. No cover points of the IQ
+       demodulator are in the plan, no mutant row is drawn over it or over
+       the lines changed for it in the registers, corrector and DMA, no
+       routed netlist of it is proved equal to its RTL, neither build has
+       been run as a netlist with an IQ transmit, and ``make activity`` and
+       ``make power`` have no IQ transmit. Release 1.1 is not declared.
+     - The feature has its specification, review, RTL and tests. Its
+       sign-off runs are the next work. Runs made so far are listed in
+       Timing at 360 MHz and Layout of the Units.
+   * - K71
+     - Unit tests can stop at time 0 on a concurrent assertion for some
+       random start states (``GMB_SEED`` 11, 12 and 16 in
+       ``test_iq_demod`` and ``test_output_dma``), because the simulator
+       evaluates a clock edge at time 0 with ``i_rst_n`` and the inputs
+       still at their random values.
+     - CI runs the fixed seed 20261220, which does not hit it. The
+       harnesses would need to hold reset from time 0.
+   * - K72
+     - The DMA keeps one carry beat at a time. It relies on the IQ
+       demodulator handing the tail outputs of a record on in consecutive
+       cycles, so a stream that put a beat-completing token of another
+       record between the tail outputs of an IQ24 record ending past a beat
+       could lose a carry beat.
+     - The demodulator emits a record's tail outputs in consecutive cycles
+       by design. The assertion ``a_carry_register_free`` checks the rule
+       in simulation only.
+   * - K73
+     - The unit testbench of the IQ demodulator does not check that its
+       operand registers stay unloaded in cycles without a token.
+     - The check needs the unit's internal registers, which the testbench
+       written from the specification does not read. The gated clock's
+       edges are checked instead.
