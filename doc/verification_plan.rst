@@ -618,6 +618,10 @@ Proofs and Simulation Assertions.
    * - Every line of a transmit uses a single parameter record
      - ``record_binding``
      - 2
+   * - Every IQ output holds exactly one contribution from every sample of
+       its span and none from another record
+     - ``iq_sum``
+     - bound of 18 steps, not an induction
 
 Each job must end with a pass within its wall-clock limit of 600 s. A
 failed, undecided or timed-out job fails ``make formal``.

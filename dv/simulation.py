@@ -31,8 +31,8 @@ LOG_TAIL = 40
 # Random start state, fixed unless overridden
 DEFAULT_SEED = 20261220
 
-# Concurrent assertions of the three proved properties, bound into the units
-# of every top-level build
+# Concurrent assertions of the proved properties, bound into the units of
+# every top-level build
 ASSERTION_SOURCES = [
     FORMAL / "gmb_fv_bind_buffer.sv",
     FORMAL / "gmb_fv_sum_slice.sv",
@@ -40,6 +40,7 @@ ASSERTION_SOURCES = [
     FORMAL / "gmb_fv_abandon_progress.sv",
     FORMAL / "gmb_fv_bind_sum.sv",
     FORMAL / "gmb_fv_bind_record.sv",
+    FORMAL / "gmb_fv_bind_iq.sv",
 ]
 
 # Lint warnings are judged by make lint against the waiver file, so the

@@ -774,3 +774,212 @@ builds) no bound checker failed. On the four-state simulator, ``make
 test-four-state`` runs one case of each build with the checkers from a
 random start state, and both passed in the CI run of the Verification
 Plan, section CI step times, which was made on an earlier tree.
+
+8 IQ output sums
+================
+
+8.1 Property
+------------
+
+Every output of an IQ record holds exactly one contribution from every
+sample of its span and none from another record. The span of output ``m``
+is samples ``m D - 4 D + 1`` to ``m D + 4 D`` that lie within 0 to
+``W - 1`` (Design Specification, section IQ demodulation). The solver
+picks one IQ record, one sample index and a sign. The line value of that
+sample is +1 or -1 and every other line value is 0. Each term of the
+watched sample is then 256 or -256, so every output of that record must
+read +1 or -1 for I, and the opposite sign for Q, exactly where the sample
+lies in its span, and every output of every record must read 0 elsewhere.
+A lost, repeated or misplaced term, a term added to the other record and a
+slot that keeps an old sum all change some output.
+
+The harness also counts the outputs of each record from its first token
+and requires that every output index is below ``M``, that ``last`` is set
+exactly on output ``M - 1`` and that the last token of a record brings the
+count to ``M``. The assertions are on the entries that stage 8 pushes into
+the queue (``a_output_sum``, ``a_output_count``, ``a_all_emitted``).
+
+8.2 Harness
+-----------
+
+``formal/gmb_fv_iq_sum.sv`` instantiates ``gmb_iq_demod`` with its filter
+and queue unchanged. The rules in the next table limit its inputs.
+
+.. list-table:: Rules assumed by the IQ harness
+   :header-rows: 1
+   :widths: 67 33
+
+   * - Rule
+     - Source
+   * - the tokens of a record carry samples 0 to ``W - 1`` in order, with
+       ``first`` on sample 0 and ``last`` on sample ``W - 1``
+     - corrector interface
+   * - the two records interleave freely, with gaps of any length, and a
+       record may take a token in every cycle
+     - corrector interface
+   * - a record opens again only after its last token has left stage 8
+     - bank hold and record release
+   * - ``W`` is ``4 D`` or ``5 D``, with ``D`` of 1 or 2, in IQ and RF
+       records alike
+     - reduced size
+   * - no record is dropped
+     - not covered
+
+The specification releases a record only when its last entry leaves the
+output register, which is later than the harness release, so the harness
+allows every order that the unit can see and some more. RF records take
+part in the interleaving with zero samples.
+
+The mixer and the term multipliers are not part of the proof. The term
+registers of stage 6 (``s6_term_i_r`` and ``s6_term_q_r``) are cut points,
+and the harness assumes that each holds ``x h >>> 8`` of the watched value
+``x`` with the coefficient 1.0 where ``s6_write_r`` is set, and 0 elsewhere,
+as the coefficient fetch gives for a branch outside ``0 <= m < M``. The
+harness keeps ``x`` of the token in stage 6 in its own delay line. Because
+the reduced sample index does not fit the 14-bit phase of the mixer, the
+job reads a mixer stand-in (``formal/gmb_fv_iq_mixer.sv``) that passes the
+line value through, and its outputs are removed with the multipliers. The
+write and replace masks, the slot base, the emit count, both halves of
+every accumulator, their carries, record selects and the emission are the
+unit's own logic. The gated clock is handled as in section 2.2, with the
+flops on ``iq_clk`` moved to the harness clock as enable flops of the
+gate's enable. The accumulators have no reset and start from any value.
+
+The queue and the output register are not part of the proof. The
+simulation checker of section 8.5 checks the same sums at the output
+ports.
+
+8.3 Reduced sizes
+-----------------
+
+The job reads the package with the sizes of the next table. The filter
+keeps its fixed splits (bit 12 of a sample, bit 9 of a coefficient, bit 20
+of an accumulator), so the data widths are cut only to the narrowest values
+that these splits allow. The branch count is halved with the lead and the
+tail, which keeps the slot ring, the replace on the last branch and the
+tail emission of the unit. The span of an output is then ``4 D`` samples,
+from ``m D - 2 D + 1`` to ``m D + 2 D``, and the harness takes it from
+``IQ_LEAD``.
+
+.. table:: Reduced package sizes of ``iq_sum``
+
+   ======================= ======== ======= =================================================================
+   Parameter               Design   Proof   Reason
+   ======================= ======== ======= =================================================================
+   ``LINE_RECORDS``        6        2       the watched record and one other
+   ``SAMPLE_INDEX_WIDTH``  15       5       records of at most 10 samples
+   ``OUT_WIDTH``           24       14      two bits above the sample split, so the sign of x is kept
+   ``IQ_ACC_WIDTH``        40       24      a high half of 4 bits, as wide as the high bits of a term
+   ``IQ_BRANCH_TAPS``      8        4       four slots per record, so a slot is used twice at ``M = 5``
+   ``IQ_LEAD``             4        2       half of the branch count, as in the design
+   ``IQ_TAIL``             4        2       as ``IQ_LEAD``
+   ======================= ======== ======= =================================================================
+
+8.4 Bound
+---------
+
+The job is a bounded run of 18 steps from reset with the bounded model
+checker of ABC. Every assertion of section 8.1 holds in every trace of
+that length. A token taken in step 1 reaches stage 8 in step 10, so the
+bound holds the whole of a record at ``D = 1`` (up to 5 samples, with a
+slot used twice), the whole of a record of 8 samples at ``D = 2``, and
+every mix of the two records whose outputs leave by step 17. It does not
+hold a full record of 10 samples at ``D = 2``, nor a record that opens
+again after an earlier one of the same number. Each further step costs
+about twice the one before. A run of 19 steps, from a copy of the job
+file outside ``make formal``, took 121 s of processor time, and 18 steps
+were kept so that the job stays well inside its budget on a loaded machine.
+
+The job was run alone with ``make formal FORMAL_JOBS=iq_sum
+FORMAL_AT_ONCE=1`` at a load average of about 10, with the result in the
+next table. An earlier run of the same job beside a top-level test build
+passed in 123 s of wall clock and 78 s of processor time.
+
+.. table:: Result of ``iq_sum`` (``make formal``, this job only)
+
+   ============ ======================== ================ ================= ===========
+   Job          Result                   Wall clock (s)   Processor (s)     Limit (s)
+   ============ ======================== ================ ================= ===========
+   ``iq_sum``   passed, 18 steps         76               75                600
+   ============ ======================== ================ ================= ===========
+
+The job is not an unbounded proof. An accumulator slot holds a live output
+for as long as its record's next tokens take, so k-induction would need a
+helper on the contents of every slot of both records and on every stage
+register, which the harness does not have. The bound is therefore the
+result of this job, and it is listed as a known issue.
+
+The covers of the next table show that the bound reaches the cases of the
+property. They are reached by the ``reach`` task of the job in the steps
+listed.
+
+.. table:: Covers of ``iq_sum`` (``reach`` task)
+
+   ================================ ========================================================== ======
+   Cover                            State reached                                              Step
+   ================================ ========================================================== ======
+   ``c_records_alternate``          tokens of the two records follow one another through the   9
+                                    accumulator stages while a record is watched
+   ``c_same_record_back_to_back``   tokens of one record in consecutive cycles in the          9
+                                    accumulator stages while a record is watched
+   ``c_watched_output``             an output that holds the watched contribution is emitted   12
+   ``c_watched_tail``               such an output is emitted by the last token                13
+   ``c_watched_reused_slot``        such an output is output 4, in the slot used by output 0   14
+   ``c_watched_decimated``          such an output is emitted at ``D = 2``                     14
+   ``c_watched_decimated_tail``     such an output is emitted by the last token at ``D = 2``   17
+   ================================ ========================================================== ======
+
+The cover run is not part of ``make formal``. It took 10 s of processor
+time and runs, once ``make formal`` has written the reduced package, as
+
+``GMB_FORMAL_PACKAGES=$PWD/build/formal/packages sby -f -d build/formal/iq_sum_reach formal/iq_sum.sby reach``
+
+The test bugs below are deliberate and are applied to copies of
+``gmb_iq_filter.sv`` under ``build/``, never to the product. Each copy was
+run with the bounded task from a copy of ``formal/iq_sum.sby`` placed
+beside it that names the copied filter, as in
+
+``GMB_FORMAL_PACKAGES=$PWD/build/formal/packages sby -f -d build/fvtry/fault/run build/fvtry/fault/iq_sum.sby bounded``
+
+.. table:: Deliberate test bugs in copies of the IQ filter
+
+   ===================================================== ============================== ======
+   Fault                                                 First failing assertion        Step
+   ===================================================== ============================== ======
+   the I term is added twice to the low half             ``a_output_sum``, entry 0      12
+   (``low_sum_i``)
+   the slot of each branch is one off (``slot_branch``   ``a_output_sum``, entry 0      13
+   plus one)
+   ===================================================== ============================== ======
+
+8.5 Simulation checker
+----------------------
+
+``formal/gmb_fv_bind_iq.sv`` is bound into every ``gmb_iq_demod`` and is
+compiled into every top-level build. It stores the mixed value of every IQ
+sample under its record and index when its token is in stage 4, takes the
+record's coefficients with its first token, and forms each output from the
+filter sum of the specification, with every term rounded down by 8 bits
+and the result rounded and saturated to 24 bits. Its assertions are listed
+in the next table.
+
+.. table:: Assertions of ``gmb_fv_bind_iq``
+
+   ============================ ================================================================
+   Assertion                    Property
+   ============================ ================================================================
+   ``a_iq_mixed_in_stage``      its own token in stage 4 is an IQ token exactly when the unit's is
+   ``a_iq_output_index``        every IQ output index is below ``M``, ``last`` on ``M - 1``
+   ``a_iq_output_sum``          ``yi`` and ``yq`` equal the filter sum of the record's own samples
+   ``a_iq_output_saturated``    ``saturated`` is set exactly when ``yi`` or ``yq`` saturated
+   ============================ ================================================================
+
+The checker reads the mixer output and the stage valids of the unit
+(``mixed_i``, ``mixed_q`` and ``iq_active``), which must keep their names.
+The mixer is checked only through the tests that compare the records with
+the model. No top-level test runs a record in IQ mode, so in those tests
+only ``a_iq_mixed_in_stage`` is reached, and there is no unit test of the
+IQ demodulator. The checker was run in a scratch testbench outside the
+project (six records, ``D`` from 1 to 8, random values, coefficients
+and gaps), where it checked 1,164 outputs without a failure, and with the copy of the filter whose slots are one off it failed
+``a_iq_output_sum`` at the first output that the fault changed.
