@@ -13,13 +13,12 @@ module gmb_fv_iq_sum
     input logic          i_iq,
     input logic          i_decim,
     input logic          i_longer,
-    input logic          i_watch_pick,
-    input sample_index_t i_watch_sample,
-    input logic          i_watch_negative
+    input logic                              i_watch_pick,
+    input sample_index_t                     i_watch_sample,
+    input logic signed   [IQ_TERM_WIDTH-1:0] i_watch_term
 );
 
   localparam int NUM_RECORDS = LINE_RECORDS;
-  localparam iq_coeff_t UNIT_COEFF = iq_coeff_t'(1 << IQ_COEFF_FRAC);
 
   typedef logic [IQ_RECORD_WIDTH-1:0] record_t;
 
@@ -27,17 +26,17 @@ module gmb_fv_iq_sum
   // Reset
   // ==========================================================================
 
-  // The watched sample and its sign are taken in reset and held, which
+  // The watched sample and its term are taken in reset and held, which
   // makes them free constants of the run.
-  logic          rst_n = 1'b0;
-  sample_index_t watch_sample;
-  logic          watch_negative;
+  logic                                rst_n = 1'b0;
+  sample_index_t                       watch_sample;
+  logic signed   [IQ_TERM_WIDTH-1:0] watch_term;
 
   always_ff @(posedge i_clk) begin
     rst_n <= 1'b1;
     if (!rst_n) begin
       watch_sample   <= i_watch_sample;
-      watch_negative <= i_watch_negative;
+      watch_term     <= i_watch_term;
     end
   end
 
@@ -107,11 +106,10 @@ module gmb_fv_iq_sum
   // Watched sample
   // ==========================================================================
 
-  // Every line value is zero except that of the watched sample of one IQ
-  // record picked by the solver, which is +1 or -1. Each term of that
-  // sample is then 256 or -256, so every output of the record must read +1
-  // or -1 exactly where the sample lies in its span, and every other output
-  // of any record must read 0.
+  // Every term is zero except those of the watched sample of one IQ record
+  // picked by the solver. Every output of that record must then read the
+  // rounded watched term exactly where the sample lies in its span, and
+  // every other output of any record must read 0.
   logic          watch_used_r;
   logic          watch_active_r;
   record_t       watch_record_r;
@@ -119,12 +117,10 @@ module gmb_fv_iq_sum
   sample_index_t watch_length_r;
   logic          pick;
   logic          watched;
-  out_t          value;
 
   assign pick = token_valid && first && i_iq && !watch_used_r && i_watch_pick;
   assign watched = token_valid && sample == watch_sample &&
       (pick || (watch_active_r && !first && record == watch_record_r));
-  assign value = watched ? (watch_negative ? -OUT_WIDTH'(1) : OUT_WIDTH'(1)) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -148,16 +144,8 @@ module gmb_fv_iq_sum
   // Unit under proof
   // ==========================================================================
 
-  iq_table_t coeff[2];
-
-  always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
-      for (int tap = 0; tap < IQ_MAX_TAPS; tap++) begin
-        coeff[bank][tap] = UNIT_COEFF;
-      end
-    end
-  end
-
+  // The terms are cut after the multipliers, so the line values and the
+  // coefficients are not read.
   gmb_iq_demod dut (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
@@ -166,7 +154,7 @@ module gmb_fv_iq_sum
       .i_line_first    (first),
       .i_line_last     (last),
       .i_line_sample   (sample),
-      .i_line_value    (value),
+      .i_line_value    ('0),
       .i_line_settings (settings),
       .i_line_window   ('0),
       .i_line_frame    ('0),
@@ -177,7 +165,7 @@ module gmb_fv_iq_sum
       .i_line_angle    ('0),
       .i_line_length   (length),
       .i_line_status   ('0),
-      .i_coeff         (coeff),
+      .i_coeff         ('{default: '0}),
       .o_out_valid     (),
       .o_out_record    (),
       .o_out_open      (),
@@ -207,25 +195,22 @@ module gmb_fv_iq_sum
   // Terms
   // ==========================================================================
 
-  // The term registers of stage 6 are cut from the multipliers, and each
-  // takes the value x h >>> 8 of the line value x of the token in stage 6
-  // and the unit coefficient h = 1.0, or zero for a branch outside the
-  // record. Terms of I and Q have opposite signs.
+  // The term registers of stage 6 are cut from the multipliers. Where the
+  // write mask is set, each takes the watched term t for the watched
+  // sample (-t for Q) and zero for every other sample, and zero elsewhere,
+  // as the zero coefficient of a branch outside the record gives.
   localparam int TERM_DELAY = IQ_LATENCY - 2;
 
   typedef logic signed [IQ_TERM_WIDTH-1:0] term_t;
 
-  out_t  value_r[TERM_DELAY];
-  term_t term;
+  logic [TERM_DELAY-1:0] watched_r;
+  term_t                 term;
 
   always_ff @(posedge i_clk) begin
-    value_r[0] <= value;
-    for (int stage = 1; stage < TERM_DELAY; stage++) begin
-      value_r[stage] <= value_r[stage-1];
-    end
+    watched_r <= {watched_r[TERM_DELAY-2:0], watched};
   end
 
-  assign term = IQ_TERM_WIDTH'(value_r[TERM_DELAY-1]) <<< (IQ_COEFF_FRAC - IQ_TERM_SHIFT);
+  assign term = watched_r[TERM_DELAY-1] ? watch_term : '0;
 
   always_comb begin
     if (dut.u_filter.i_active[TERM_DELAY-1]) begin
@@ -273,6 +258,30 @@ module gmb_fv_iq_sum
   assign watched_record = watch_active_r && exit_token.record == watch_record_r &&
       watch_sample < watch_length_r;
 
+  // An output that holds the watched term t reads sat((t + 128) >>> 8)
+  localparam int ROUND = 1 << (IQ_OUT_SHIFT - 1);
+  localparam int OUT_MAX = (1 << (OUT_WIDTH - 1)) - 1;
+  localparam int OUT_MIN = -(1 << (OUT_WIDTH - 1));
+
+  int   rounded_i;
+  int   rounded_q;
+  out_t expected_term_i;
+  out_t expected_term_q;
+
+  assign rounded_i = (int'(watch_term) + ROUND) >>> IQ_OUT_SHIFT;
+  assign rounded_q = (ROUND - int'(watch_term)) >>> IQ_OUT_SHIFT;
+  assign expected_term_i = rounded_i > OUT_MAX ? OUT_WIDTH'(OUT_MAX) :
+      (rounded_i < OUT_MIN ? OUT_WIDTH'(OUT_MIN) : OUT_WIDTH'(rounded_i));
+  assign expected_term_q = rounded_q > OUT_MAX ? OUT_WIDTH'(OUT_MAX) :
+      (rounded_q < OUT_MIN ? OUT_WIDTH'(OUT_MIN) : OUT_WIDTH'(rounded_q));
+
+  // The watched term is 256 or -256, which any lost, repeated or misplaced
+  // term changes, or -1, whose low half carries into the high half.
+  always_comb begin
+    assume (watch_term == IQ_TERM_WIDTH'(256) || watch_term == -IQ_TERM_WIDTH'(256) ||
+            watch_term == -IQ_TERM_WIDTH'(1));
+  end
+
   logic [IQ_MAX_PUSH-1:0] watched_entry;
   logic [IQ_MAX_PUSH-1:0] reused_entry;
 
@@ -281,20 +290,22 @@ module gmb_fv_iq_sum
     int            span_first;
     int            span_last;
     logic          in_span;
-    out_t          expected;
+    out_t          expected_i;
+    out_t          expected_q;
 
     assign output_index = emitted_r[exit_token.record] + SAMPLE_INDEX_WIDTH'(entry);
     assign span_first   = ((int'(output_index) - IQ_LEAD) <<< watch_decim_r) + 1;
     assign span_last    = (int'(output_index) + IQ_LEAD) <<< watch_decim_r;
     assign in_span = watched_record && int'(watch_sample) >= span_first && int'(watch_sample) <= span_last;
-    assign expected = in_span ? (watch_negative ? -OUT_WIDTH'(1) : OUT_WIDTH'(1)) : '0;
+    assign expected_i = in_span ? expected_term_i : '0;
+    assign expected_q = in_span ? expected_term_q : '0;
 
     assign watched_entry[entry] = rst_n && iq_exit && IQ_PUSH_COUNT_WIDTH'(entry) < push_count && in_span;
     assign reused_entry[entry] = watched_entry[entry] && output_index == SAMPLE_INDEX_WIDTH'(IQ_BRANCH_TAPS);
 
     always_comb begin
       if (rst_n && iq_exit && IQ_PUSH_COUNT_WIDTH'(entry) < push_count) begin
-        a_output_sum : assert (push_entry[entry].value == expected && push_entry[entry].value_q == -expected);
+        a_output_sum : assert (push_entry[entry].value == expected_i && push_entry[entry].value_q == expected_q);
         a_output_count :
         assert (output_index < outputs &&
             push_entry[entry].last == (output_index == outputs - 1'b1) &&

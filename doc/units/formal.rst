@@ -785,13 +785,17 @@ Every output of an IQ record holds exactly one contribution from every
 sample of its span and none from another record. The span of output ``m``
 is samples ``m D - 4 D + 1`` to ``m D + 4 D`` that lie within 0 to
 ``W - 1`` (Design Specification, section IQ demodulation). The solver
-picks one IQ record, one sample index and a sign. The line value of that
-sample is +1 or -1 and every other line value is 0. Each term of the
-watched sample is then 256 or -256, so every output of that record must
-read +1 or -1 for I, and the opposite sign for Q, exactly where the sample
-lies in its span, and every output of every record must read 0 elsewhere.
-A lost, repeated or misplaced term, a term added to the other record and a
-slot that keeps an old sum all change some output.
+picks one IQ record, one sample index and a term ``t`` of 256, -256 or -1.
+Every term of the watched sample is ``t`` for I and ``-t`` for Q, and every
+other term is 0. Every output of that record must then read ``(t + 128)
+>>> 8`` for I, and the same of ``-t`` for Q, saturated to the output width,
+exactly
+where the sample lies in its span, and every output of every record must
+read 0 elsewhere. With ``t`` of 256 or -256, a lost, repeated or misplaced
+term, a term added to the other record and a slot that keeps an old sum
+all change some output. With ``t = -1`` the low half of the accumulator
+carries into the high half, and the high half takes the sign of the term,
+so the carry and the sign extension are part of the proof.
 
 The harness also counts the outputs of each record from its first token
 and requires that every output index is below ``M``, that ``last`` is set
@@ -830,18 +834,18 @@ output register, which is later than the harness release, so the harness
 allows every order that the unit can see and some more. RF records take
 part in the interleaving with zero samples.
 
-The mixer and the term multipliers are not part of the proof. The term
-registers of stage 6 (``s6_term_i_r`` and ``s6_term_q_r``) are cut points,
-and the harness assumes that each holds ``x h >>> 8`` of the watched value
-``x`` with the coefficient 1.0 where ``s6_write_r`` is set, and 0 elsewhere,
-as the coefficient fetch gives for a branch outside ``0 <= m < M``. The
-harness keeps ``x`` of the token in stage 6 in its own delay line. Because
-the reduced sample index does not fit the 14-bit phase of the mixer, the
-job reads a mixer stand-in (``formal/gmb_fv_iq_mixer.sv``) that passes the
-line value through, and its outputs are removed with the multipliers. The
-write and replace masks, the slot base, the emit count, both halves of
-every accumulator, their carries, record selects and the emission are the
-unit's own logic. The gated clock is handled as in section 2.2, with the
+The mixer, the coefficient fetch and the term multipliers are not part of
+the proof. The term registers of stage 6 (``s6_term_i_r`` and
+``s6_term_q_r``) are cut points. Where ``s6_write_r`` is set, the harness
+assumes that they hold the terms of the token in stage 6 as above, and 0
+elsewhere, as the zero coefficient of a branch outside ``0 <= m < M``
+gives. The harness follows the watched token to stage 6 in its own delay
+line. Because the reduced sample index does not fit the 14-bit phase of the
+mixer, the job reads a mixer stand-in (``formal/gmb_fv_iq_mixer.sv``),
+whose outputs are removed with the multipliers. The write and replace
+masks, the slot base, the emit count, both halves of every accumulator,
+their carries, the record selects and the emission are the unit's own
+logic. The gated clock is handled as in section 2.2, with the
 flops on ``iq_clk`` moved to the harness clock as enable flops of the
 gate's enable. The accumulators have no reset and start from any value.
 
@@ -868,8 +872,9 @@ from ``m D - 2 D + 1`` to ``m D + 2 D``, and the harness takes it from
    ======================= ======== ======= =================================================================
    ``LINE_RECORDS``        6        2       the watched record and one other
    ``SAMPLE_INDEX_WIDTH``  15       5       records of at most 10 samples
-   ``OUT_WIDTH``           24       14      two bits above the sample split, so the sign of x is kept
-   ``IQ_ACC_WIDTH``        40       24      a high half of 4 bits, as wide as the high bits of a term
+   ``OUT_WIDTH``           24       14      two bits above the sample split of the filter
+   ``IQ_ACC_WIDTH``        40       24      a high half of 4 bits, as wide as the high bits of a term,
+                                           which holds every sum of the harness
    ``IQ_BRANCH_TAPS``      8        4       four slots per record, so a slot is used twice at ``M = 5``
    ``IQ_LEAD``             4        2       half of the branch count, as in the design
    ``IQ_TAIL``             4        2       as ``IQ_LEAD``
@@ -885,22 +890,23 @@ bound holds the whole of a record at ``D = 1`` (up to 5 samples, with a
 slot used twice), the whole of a record of 8 samples at ``D = 2``, and
 every mix of the two records whose outputs leave by step 17. It does not
 hold a full record of 10 samples at ``D = 2``, nor a record that opens
-again after an earlier one of the same number. Each further step costs
-about twice the one before. A run of 19 steps, from a copy of the job
-file outside ``make formal``, took 121 s of processor time, and 18 steps
-were kept so that the job stays well inside its budget on a loaded machine.
+again after an earlier one of the same number. The accumulators start from
+any value, which stands for the sums that an earlier record leaves behind.
+Each further step costs
+two to three times the one before, so 18 steps were kept to hold the job
+well inside its budget of five minutes of processor time on a loaded
+machine.
 
 The job was run alone with ``make formal FORMAL_JOBS=iq_sum
-FORMAL_AT_ONCE=1`` at a load average of about 10, with the result in the
-next table. An earlier run of the same job beside a top-level test build
-passed in 123 s of wall clock and 78 s of processor time.
+FORMAL_AT_ONCE=1`` at a load average of about 9, with the result in
+the next table.
 
 .. table:: Result of ``iq_sum`` (``make formal``, this job only)
 
    ============ ======================== ================ ================= ===========
    Job          Result                   Wall clock (s)   Processor (s)     Limit (s)
    ============ ======================== ================ ================= ===========
-   ``iq_sum``   passed, 18 steps         76               75                600
+   ``iq_sum``   passed, 18 steps         109              108               600
    ============ ======================== ================ ================= ===========
 
 The job is not an unbounded proof. An accumulator slot holds a live output
@@ -950,7 +956,13 @@ beside it that names the copied filter, as in
    (``low_sum_i``)
    the slot of each branch is one off (``slot_branch``   ``a_output_sum``, entry 0      13
    plus one)
+   the carry of the I low half is not added to the       ``a_output_sum``, entry 0      12
+   high half (``high_sum_i``)
    ===================================================== ============================== ======
+
+The dropped carry passed the bound with an earlier form of the harness
+whose terms were only 256 and -256, because one such term in a slot that
+starts from 128 never carries. The term -1 was added for this reason.
 
 8.5 Simulation checker
 ----------------------
@@ -977,9 +989,13 @@ in the next table.
 The checker reads the mixer output and the stage valids of the unit
 (``mixed_i``, ``mixed_q`` and ``iq_active``), which must keep their names.
 The mixer is checked only through the tests that compare the records with
-the model. No top-level test runs a record in IQ mode, so in those tests
-only ``a_iq_mixed_in_stage`` is reached, and there is no unit test of the
-IQ demodulator. The checker was run in a scratch testbench outside the
-project (six records, ``D`` from 1 to 8, random values, coefficients
-and gaps), where it checked 1,164 outputs without a failure, and with the copy of the filter whose slots are one off it failed
-``a_iq_output_sum`` at the first output that the fault changed.
+the model. No top-level test of this tree runs a record in IQ mode, so in
+those tests only ``a_iq_mixed_in_stage`` is reached, and there is no unit
+test of the IQ demodulator. With the checker bound, the top-level case
+``single_transmit`` passed. The checker was also run in a scratch
+testbench outside the project (six records, ``D`` from 1 to 8, random
+values, coefficients and gaps) on the simulator and on the four-state
+simulator, where it checked 1,164 and 1,008 outputs without a failure. With
+the copy of the filter whose slots are one off (simulator) or whose I term
+is added twice (four-state simulator), it failed ``a_iq_output_sum`` at the
+first output that the fault changed.
