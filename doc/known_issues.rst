@@ -319,3 +319,15 @@ corruption or hang.
      - The check needs the unit's internal registers, which the testbench
        written from the specification does not read. The gated clock's
        edges are checked instead.
+   * - K74
+     - The proof ``iq_sum`` is a bounded run of 18 steps, not an induction.
+       At its reduced size it holds whole records of up to 5 samples at
+       ``D = 1`` and 8 samples at ``D = 2``, but not a 10-sample record at
+       ``D = 2`` nor a reopened record. The mixer, the coefficient fetch,
+       the term multipliers and the output queue are outside the proof, and
+       only one sample per run has a nonzero term.
+     - The harness has no helper assertions on the accumulator slots or the
+       stage registers, so k-induction was not tried. Each further step
+       costs two to three times the one before. The concurrent checker
+       ``gmb_fv_bind_iq`` recomputes every output from the filter sum in
+       every simulation of the unit.

@@ -592,9 +592,11 @@ that wrote this table changes nothing else.
 
 ``make formal`` proves the three properties of the requirements with
 SymbiYosys in five jobs, at reduced sizes, and each property is also bound
-into simulation as concurrent assertions. Every proof is unbounded
-(k-induction with helper assertions proved alongside) except
-``cascade_abandon``, a bounded run of 16 steps from reset (known issue K68).
+into simulation as concurrent assertions. A sixth job, ``iq_sum``, proves
+that every IQ output sums exactly the terms of its own samples. Every proof
+is unbounded (k-induction with helper assertions proved alongside) except
+``cascade_abandon``, a bounded run of 16 steps from reset (known issue K68),
+and ``iq_sum``, a bounded run of 18 steps (known issue K74).
 The depth of an unbounded job is its induction depth and not a limit on the
 behaviour covered. ``cascade_sum`` ties the abandonment low, and
 ``cascade_abandon`` proves the same property with the abandonment free. The

@@ -19,7 +19,7 @@ solver picks freely, so that the proof covers every object of its kind.
 Sequence properties are tracked by harness registers and checked with
 immediate assertions, because the proof front end takes no sequences.
 
-Every job except ``cascade_abandon`` is an unbounded proof by k-induction
+Every job except ``cascade_abandon`` and ``iq_sum`` is an unbounded proof by k-induction
 with the Yices solver, or with Bitwuzla in the two buffer jobs. Helper
 assertions in each harness (named ``inv_*``) hold the induction to reachable
 states and are proved together with the property, so they weaken nothing.
@@ -27,7 +27,8 @@ The depth of each of these jobs is the number of steps that its induction
 needs with these helpers, not a bound on the behaviour covered.
 ``cascade_sum`` ties the abandonment of the cascade nodes low.
 ``cascade_abandon`` proves the same property with the abandonment free, as
-a bounded run whose depth is the bound (section 4.3).
+a bounded run whose depth is the bound (section 4.3). ``iq_sum`` is a
+bounded run of 18 steps (section 8).
 
 .. table:: Proof jobs
 
@@ -39,6 +40,7 @@ a bounded run whose depth is the bound (section 4.3).
    ``formal/cascade_sum``       ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``   4
    ``formal/cascade_abandon``   ``gmb_fv_cascade_abandon``   two ``gmb_slice_acc``, two ``gmb_cascade_node``   16
    ``formal/record_binding``    ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``            2
+   ``formal/iq_sum``            ``gmb_fv_iq_sum``            ``gmb_iq_demod``                                  18
    ============================ ============================ ================================================ =======
 
 A job may read the package with some sizes reduced. ``make formal`` writes

@@ -808,7 +808,7 @@ def runner():
         simulation.RTL / "common" / "gmb_clock_gate.sv",
         simulation.RTL / "common" / "gmb_sync_fifo.sv",
         simulation.RTL / "common" / "gmb_ram_1rw.sv",
-    ] + demodulator_sources() + [simulation.DV / "unit" / "tb_iq_demod.sv"]
+    ] + demodulator_sources() + [simulation.FORMAL / "gmb_fv_bind_iq.sv", simulation.DV / "unit" / "tb_iq_demod.sv"]
     sources += simulation.read_file_list(simulation.RTL / "sim_models.f")
     return simulation.build(TOPLEVEL, sources, name="iq_demod")
 
