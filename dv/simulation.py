@@ -219,7 +219,7 @@ def run(runner, toplevel, test_module, testcase=None, extra_env=None):
     data_file = COVERAGE_DATA / f"{label}.dat"
     data_file.unlink(missing_ok=True)
     try:
-        runner.test(
+        results = runner.test(
             test_module=test_module,
             hdl_toplevel=toplevel,
             hdl_toplevel_lang="verilog",
@@ -243,6 +243,11 @@ def run(runner, toplevel, test_module, testcase=None, extra_env=None):
         raise SimTestFailure(f"{toplevel}: {test_module} failed ({error}), log {log}:\n{tail}") from error
     finally:
         record_cover_points(test_dir / "simulation.log", label)
+
+    # A filter that matches no test leaves an empty result, which must not
+    # count as a pass
+    if not Path(results).is_file() or "<testcase" not in Path(results).read_text(errors="replace"):
+        raise SimTestFailure(f"{toplevel}: {test_module} ran no test case ({testcase}), results {results}")
 
 
 COVER_LINE = re.compile(r"\bcover (C\d+ [^:]*): (\d+)\s*$")
