@@ -600,7 +600,7 @@ The header is 32 bytes at the start of the slot, written as two beats.
    5      1      ``mode``        [0] overlap mode, [1] 16-bit format
    6      2      ``direction``   ``4 t + line`` in no-overlap mode, ``2 t + k`` in overlap mode
    8      2      ``angle``       sine of the line
-   10     1      ``iq``          [0] IQ record, [2:1] decimation code ``c``
+   10     1      ``iq``          [0] IQ record, [2:1] decimation code ``c``, 0 in an RF record
    11     1      reserved        0
    12     4      ``status``      flags, see below
    16     4      ``samples``     valid samples in the record, ``W`` (RF) or ``M`` (IQ), or 0

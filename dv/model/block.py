@@ -80,7 +80,7 @@ class LineRecord:
             mode,
             self.direction & 0xFFFF,
             self.angle,
-            int(self.iq) | (self.decim & 3) << 1,
+            (1 | (self.decim & 3) << 1) if self.iq else 0,
             self.status,
             self.samples,
             self.length,
