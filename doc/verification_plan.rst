@@ -97,7 +97,29 @@ permutation and gives every channel a nonzero offset.
    ``test_large_build``            one full-width transmit on ``gmb_bf128``: error-to-signal, delays
    ``test_large_record_bound``     latest record read on ``gmb_bf128``, demand-fetched and prefetched with interleaved
                                    beats, at the bound and one cycle beyond
+   ``test_iq_one_transmit``        one IQ transmit of W = 1,024 at D = 1, 2, 4 and 8 in IQ24 and at D = 4 in IQ16:
+                                   bit-exact, error-to-signal against the double IQ chain, ``IQ_OPS``
+   ``test_iq_back_to_back``        IQ triggers 64 cycles after the last record, W = 256 at D = 8 and W = 16,384 at
+                                   D = 1 in 128 KiB slots, deepest outputs
+   ``test_iq_sram_accesses``       SRAM accesses per channel and input sample in IQ24 at D = 1, beside RF at W = 1,024,
+                                   and at W = 10,912, the longest IQ24 window at D = 1 in a 64 KiB slot
+   ``test_iq_first_token``         IQ window after 20,000 idle cycles and after a reset in mid-record, bit-exact from
+                                   output 0, ``iq_clk`` quiet while idle and running in reset
+   ``test_iq_clock_gate``          no ``iq_clk`` edge over an RF window and after an IQ window
+   ``test_iq_saturation``          I alone saturated (P = 0), then I and Q: ``CNT_IQ_SAT``, ``SATURATED`` per line
+   ``test_iq_large_build``         one full-width IQ24 transmit at D = 2 on ``gmb_bf128``: error-to-signal, ``IQ_OPS``
    =============================== ===================================================================================
+
+The IQ tests demodulate at P = 4,096 (2.5 MHz). Their low-pass has 8 D taps
+from the window method, cut off at 1.37 MHz, where the pulse spectrum is
+20 dB below its peak, and scaled to a DC gain of 2 with 16 fraction bits. Its
+first tap is held at zero, because ``IQ_COEFF[0]`` shares its address with
+``DEPTH_WEIGHT[64]``. Every IQ test compares each record bit for bit with the
+model, ``IQ_OPS`` and ``CNT_IQ_SAT`` with the model's counts, and each
+record's count with ``8 W - 16 D``. The error-to-signal target applies to the
+IQ outputs against a double-precision chain of exact phase and the same taps,
+fed with the double-precision line. ``iq_clk`` is the gated clock of
+``u_iq_demod``, whose edges the tests count out of reset and in reset.
 
 ``test_random_frame`` draws one frame per seed of
 ``dv/tests/cases/top_random_frame_seeds.txt`` on the small build. The frame

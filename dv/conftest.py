@@ -19,7 +19,9 @@ KNOWN_ISSUES = DV.parent / "doc" / "known_issues.rst"
 LONG_FIRST = [
     "top/test_top_large.py",
     "top/test_top_power_large.py",
+    "top/test_top_iq_large.py",
     "top/test_top.py",
+    "top/test_top_iq.py",
     "top/test_top_power.py",
     "top/test_top_resume.py",
     "top/test_top_cases.py",

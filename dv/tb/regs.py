@@ -39,6 +39,9 @@ ISSUED_LO        = 0x0078
 ISSUED_HI        = 0x007C
 CNT_MISSING      = 0x0080
 CNT_EXTRA        = 0x00A0
+CNT_IQ_SAT       = 0x00C0
+IQ_OPS_LO        = 0x00C4
+IQ_OPS_HI        = 0x00C8
 
 ID_VALUE = 0x474D4231
 
@@ -52,11 +55,15 @@ FRAME_TABLE_LO = 0x1008
 FRAME_TABLE_HI = 0x100C
 PITCH          = 0x1010
 FORMAT         = 0x1014
+IQ_CTRL        = 0x1018
+IQ_PHASE_INC   = 0x101C
 CHANNEL        = 0x1100
 GAIN           = 0x1400
 DEPTH_WEIGHT   = 0x1900
+IQ_COEFF       = 0x1A00
 
 TABLE_POINTS = 65
+IQ_TAPS      = 64
 
 
 def channel_address(channel):
@@ -71,6 +78,10 @@ def depth_weight_address(point):
     return DEPTH_WEIGHT + 4 * point
 
 
+def iq_coeff_address(index):
+    return IQ_COEFF + 4 * index
+
+
 def missing_address(stream):
     return CNT_MISSING + 4 * stream
 
@@ -81,6 +92,21 @@ def extra_address(stream):
 
 def channel_value(lane, dead=False, offset=0):
     return (lane & 0xF) | (int(bool(dead)) << 8) | ((offset & 0x3FFF) << 16)
+
+
+def iq_ctrl_value(enable, decimation):
+    return int(bool(enable)) | (decimation & IQ_DECIMATION_MASK) << IQ_DECIMATION_SHIFT
+
+
+def coefficient_value(coefficient):
+    """IQ_COEFF word of a signed 18-bit coefficient."""
+    return coefficient & IQ_COEFF_MASK
+
+
+def coefficient_read(value):
+    """Signed coefficient of an IQ_COEFF read, whose bit 17 repeats in bits 31:18."""
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
 
 
 # ============================================================================
@@ -109,6 +135,15 @@ IRQ_ALL          = 0x7F
 STICKY_WINDOW_FAULT = 1 << 0
 STICKY_TAG_ERROR    = 1 << 1
 
+IQ_ENABLE           = 1 << 0
+IQ_DECIMATION_SHIFT = 1
+IQ_DECIMATION_MASK  = 0x3
+IQ_COEFF_MASK       = 0x3FFFF
+IQ_COEFF_FRACTION   = 16
+
+SLOT_SHIFT_MIN = 12
+SLOT_SHIFT_MAX = 17
+
 # ============================================================================
 # Line record header
 # ============================================================================
@@ -123,6 +158,10 @@ ST_NO_PARTNER     = 1 << 4
 ST_COMBINED       = 1 << 5
 ST_TAG_ERROR      = 1 << 6
 ST_NO_FIT         = 1 << 7
+ST_SATURATED      = 1 << 8
+
+HEADER_IQ           = 1 << 0
+HEADER_DECIM_SHIFT  = 1
 
 # ============================================================================
 # Frame table

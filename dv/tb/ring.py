@@ -19,7 +19,8 @@ class LineRecord:
     mode: int
     direction: int
     angle: int
-    reserved_10: int
+    iq_field: int
+    reserved_11: int
     status: int
     samples: int
     length: int
@@ -36,21 +37,46 @@ class LineRecord:
     def short_format(self):
         return bool(self.mode & 2)
 
+    @property
+    def iq(self):
+        return bool(self.iq_field & regs.HEADER_IQ)
+
+    @property
+    def decimation(self):
+        """Decimation code c of the header, D = 2^c."""
+        return self.iq_field >> regs.HEADER_DECIM_SHIFT & regs.IQ_DECIMATION_MASK
+
+    @property
+    def values_per_sample(self):
+        return 2 if self.iq else 1
+
+    @property
+    def i(self):
+        """I of an IQ record, or the samples of an RF record."""
+        return self.data[0::2] if self.iq else self.data
+
+    @property
+    def q(self):
+        return self.data[1::2] if self.iq else None
+
     def flags(self):
         names = ["MISSING_SAMPLE", "WINDOW_FAULT", "DROPPED", "BUS_ERROR",
-                 "NO_PARTNER", "COMBINED", "TAG_ERROR", "NO_FIT"]
+                 "NO_PARTNER", "COMBINED", "TAG_ERROR", "NO_FIT", "SATURATED"]
         return [name for bit, name in enumerate(names) if self.status >> bit & 1]
 
 
 def parse_header(slot, raw):
-    (frame, tx_index, line, mode, direction, angle, reserved_10, status,
-     samples, length, slot_field, reserved_28) = struct.unpack("<HHBBHhHIIIII", raw[:32])
-    return LineRecord(slot, frame, tx_index, line, mode, direction, angle,
-                      reserved_10, status, samples, length, slot_field, reserved_28)
+    (frame, tx_index, line, mode, direction, angle, iq_field, reserved_11, status,
+     samples, length, slot_field, reserved_28) = struct.unpack("<HHBBHhBBIIIII", raw[:32])
+    return LineRecord(slot, frame, tx_index, line, mode, direction, angle, iq_field,
+                      reserved_11, status, samples, length, slot_field, reserved_28)
 
 
 def unpack_samples(raw, count, short_format):
-    """Samples of a record body, sign-extended, and whether the tail is zero."""
+    """Values of a record body, sign-extended, and whether the tail is zero.
+
+    An IQ record holds two values per complex sample, I first.
+    """
     width = 2 if short_format else 3
     body = np.frombuffer(raw[:count * width], dtype=np.uint8).reshape(count, width).astype(np.int64)
     if short_format:
@@ -86,7 +112,7 @@ class Ring:
         record = parse_header(slot, self.memory.peek(address, regs.HEADER_BYTES))
         if record.samples and not record.status & (regs.ST_DROPPED | regs.ST_NO_FIT):
             width = 2 if record.short_format else 3
-            count = min(record.samples, (self.slot_bytes - regs.HEADER_BYTES) // width)
+            count = min(record.samples * record.values_per_sample, (self.slot_bytes - regs.HEADER_BYTES) // width)
             padded = -(-count * width // 16) * 16
             raw = self.memory.peek(address + regs.HEADER_BYTES, padded)
             record.data, record.tail_zero = unpack_samples(raw, count, record.short_format)

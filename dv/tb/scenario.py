@@ -24,6 +24,34 @@ def sector_scatterers(sine, window, count=3, seed=1):
     return result
 
 
+def with_iq(bank, decimation, phase_inc, coefficients, enable=True):
+    """Copy of a bank with IQ demodulation set: code c of D = 2^c, P and up to 64 taps."""
+    result = bank.copy()
+    taps = np.zeros(regs.IQ_TAPS, dtype=np.int64)
+    taps[:len(coefficients)] = coefficients
+    result.iq_enable = enable
+    result.decimation = decimation
+    result.phase_inc = phase_inc
+    result.iq_coeff = taps
+    return result
+
+
+def record_bytes(bank):
+    """Header and data of one line record of the bank, in bytes.
+
+    RF records keep the 24-bit size whatever the format, as the RF tests
+    always sized their slots.
+    """
+    if bank.iq_enable:
+        outputs = bank.window >> (bank.decimation & regs.IQ_DECIMATION_MASK)
+        return regs.HEADER_BYTES + (4 if bank.format16 else 6) * outputs
+    return regs.HEADER_BYTES + 3 * bank.window
+
+
+def slot_shift_for(bank):
+    return max(regs.SLOT_SHIFT_MIN, (record_bytes(bank) - 1).bit_length())
+
+
 class TopRun:
     """One run of the top against the block model.
 
@@ -43,6 +71,7 @@ class TopRun:
         self.frame_start_held = False
         self.commit_pending = False
         self.consumer = 0
+        self.iq_used = False
 
     # ========================================================================
     # Configuration
@@ -50,11 +79,17 @@ class TopRun:
 
     async def write_shadow(self, bank):
         """Write the shadow-bank registers that differ from what it holds."""
+        # IQ_COEFF[0] and DEPTH_WEIGHT[64] share address 0x1A00 in the register
+        # map, and the model writes only the depth weight there. An IQ bank must
+        # therefore hold the same value in both, so that either decode agrees.
+        if bank.iq_enable and int(bank.iq_coeff[0]) != int(bank.depth_weight[regs.TABLE_POINTS - 1]):
+            raise ValueError("IQ_COEFF[0] differs from DEPTH_WEIGHT[64], which share one address")
         old = dict(model.bank_register_writes(self.shadow))
         for address, value in model.bank_register_writes(bank):
             if old.get(address) != value:
                 await self.tb.write(address, value)
         self.shadow = bank.copy()
+        self.iq_used |= bool(bank.iq_enable)
 
     async def commit(self):
         await self.tb.write(regs.COMMIT, 1)
@@ -81,8 +116,7 @@ class TopRun:
     async def configure(self, bank, records, ring_slots=32, slot_shift=None):
         """Shadow bank, commit, frame table, ring and interrupts, before ENABLE."""
         if slot_shift is None:
-            need = regs.HEADER_BYTES + 3 * bank.window
-            slot_shift = max(12, (need - 1).bit_length())
+            slot_shift = slot_shift_for(bank)
         self.load_frame_table(records, bank.frame_table)
         await self.write_shadow(bank)
         await self.commit()
@@ -253,7 +287,8 @@ class TopRun:
                     "samples": (got.samples, expected.samples),
                     "length": (got.length, expected.length),
                     "slot": (got.slot_field, expected.slot),
-                    "reserved": ((got.reserved_10, got.reserved_28), (0, 0)),
+                    "iq": (got.iq_field, int(expected.iq) | (expected.decim & 3) << regs.HEADER_DECIM_SHIFT),
+                    "reserved": ((got.reserved_11, got.reserved_28), (0, 0)),
                 }
                 for name, (value, want) in fields.items():
                     tb.check(value == want, f"{where}: header {name} {value}, model {want}")
@@ -266,8 +301,13 @@ class TopRun:
                     wrong = np.nonzero(data != want)[0]
                     if wrong.size:
                         first = int(wrong[0])
-                        tb.check(False, f"{where}: {wrong.size} samples differ, first n={first} "
-                                        f"design {int(data[first])} model {int(want[first])}")
+                        if expected.iq:
+                            part = "IQ"[first % 2]
+                            tb.check(False, f"{where}: {wrong.size} values differ, first {part} of m={first // 2} "
+                                            f"design {int(data[first])} model {int(want[first])}")
+                        else:
+                            tb.check(False, f"{where}: {wrong.size} samples differ, first n={first} "
+                                            f"design {int(data[first])} model {int(want[first])}")
                     tb.check(got.tail_zero, f"{where}: bytes past the last sample are not zero")
                 checked += 1
         return checked
@@ -298,7 +338,26 @@ class TopRun:
             tb.check(value == want, f"{name} reads {value}, model {want}")
         issued = await tb.read_issued()
         tb.check(issued == counters["issued"], f"ISSUED reads {issued}, model {counters['issued']}")
+        if self.iq_used:
+            await self.check_iq_counters()
         return issued
+
+    async def read_iq_ops(self):
+        low = await self.tb.read(regs.IQ_OPS_LO)
+        high = await self.tb.read(regs.IQ_OPS_HI)
+        return high << 32 | low
+
+    async def check_iq_counters(self):
+        """IQ_OPS and CNT_IQ_SAT against the model's counts, returned as read."""
+        tb = self.tb
+        counters = self.block.counters
+        operations = await self.read_iq_ops()
+        tb.check(operations == counters["iq_ops"], f"IQ_OPS reads {operations}, model {counters['iq_ops']}")
+        saturations = await tb.read(regs.CNT_IQ_SAT)
+        tb.check(saturations == counters["iq_sat"], f"CNT_IQ_SAT reads {saturations}, model {counters['iq_sat']}")
+        tb.dut._log.info("IQ_OPS %d, CNT_IQ_SAT %d (model %d and %d)", operations, saturations,
+                         counters["iq_ops"], counters["iq_sat"])
+        return operations, saturations
 
     def error_to_signal(self, window):
         """Error-to-signal of the block's lines against the double model, in dB."""
@@ -313,6 +372,33 @@ class TopRun:
             got.append(self.ring.read_slot(expected.slot).data)
         lines = np.stack(got)
         return model.error_to_signal_db(lines, reference[[r.line for r in window.records]])
+
+    def iq_error_to_signal(self, window):
+        """Error-to-signal of a no-overlap window's IQ records against the double chain, in dB.
+
+        The reference is the double-precision line demodulated with exact phase
+        and the same taps. A 16-bit record is scaled back by 256 first. A record
+        that is not IQ or lacks outputs gives an infinite ratio.
+        """
+        bank = window.bank
+        recorded = bank.window + model.READ_LAG
+        x = model.corrected_samples(np.asarray(window.lanes)[:, :recorded], bank)
+        reference = model.double_lines(x, window.record, bank)
+        gains = np.stack([model.depth_table(bank.gain[line], np.arange(bank.window)) for line in range(4)])
+        reference = reference * gains / 16384.0
+        error = 0.0
+        energy = 0.0
+        for expected in window.records:
+            got = self.ring.read_slot(expected.slot)
+            exact = model.double_demodulate(reference[expected.line], bank.iq_coeff, expected.decim,
+                                            bank.phase_inc)
+            if not got.iq or got.i.shape != exact.shape or got.q.shape != exact.shape:
+                return float("inf")
+            scale = 256.0 if got.short_format else 1.0
+            fixed = scale * (got.i.astype(np.float64) + 1j * got.q.astype(np.float64))
+            error += float(np.sum(np.abs(fixed - exact) ** 2))
+            energy += float(np.sum(np.abs(exact) ** 2))
+        return 10 * np.log10(error / energy) if energy else float("inf")
 
     def model_delay_error(self, window):
         """Largest |applied - exact| delay of the model's issued channel-lines, in samples."""
