@@ -237,7 +237,7 @@ async def iq_back_to_back_16384(dut):
 # ============================================================================
 
 
-def sram_figure(dut, run, window, before):
+def sram_figure(dut, window, before):
     accesses = int(dut.ram_accesses.value) - before
     inputs = 64 * (window.bank.window + model.READ_LAG)
     return accesses, accesses / inputs
@@ -258,7 +258,7 @@ async def iq_sram_accesses(dut):
         before = int(dut.ram_accesses.value)
         window = await transmit_and_publish(tb, run, own, records[0], seed=7)
         await tb.cycles(20)
-        figures[label] = sram_figure(dut, run, window, before)
+        figures[label] = sram_figure(dut, window, before)
     await finish_iq(tb, run)
 
     for label, (accesses, rate) in figures.items():
@@ -280,7 +280,7 @@ async def iq_sram_accesses_long(dut):
     before = int(dut.ram_accesses.value)
     window = await transmit_and_publish(tb, run, bank, records[0], seed=8)
     await tb.cycles(20)
-    accesses, rate = sram_figure(dut, run, window, before)
+    accesses, rate = sram_figure(dut, window, before)
     await finish_iq(tb, run)
 
     dut._log.info("SRAM accesses IQ24 D = 1, W = %d: %d, %.4f per channel per input sample (limit %.1f)",
@@ -426,9 +426,13 @@ async def saturation(dut, phase_inc, coefficients, decimation, q_expected):
         flagged = bool(got.status & regs.ST_SATURATED)
         tb.check(flagged == bool(expected.status & model.SATURATED),
                  f"line {expected.line}: SATURATED {flagged}, model {bool(expected.status & model.SATURATED)}")
-        if got.data.size:
-            tb.check(int(np.isin(got.i, limits).sum()) == int(np.isin(expected.values, limits).sum()),
-                     f"line {expected.line}: I outputs at the limits differ from the model")
+        if got.iq and got.data.size:
+            for part, values, want in (("I", got.i, expected.values), ("Q", got.q, expected.values_q)):
+                pinned, modelled = int(np.isin(values, limits).sum()), int(np.isin(want, limits).sum())
+                tb.check(pinned == modelled, f"line {expected.line}: {pinned} {part} outputs at the limits, "
+                                             f"model {modelled}")
+        else:
+            tb.check(False, f"line {expected.line}: no IQ outputs to compare")
     tb.finish()
 
 
