@@ -112,9 +112,8 @@ permutation and gives every channel a nonzero offset.
 
 The IQ tests demodulate at P = 4,096 (2.5 MHz). Their low-pass has 8 D taps
 from the window method, cut off at 1.37 MHz, where the pulse spectrum is
-20 dB below its peak, and scaled to a DC gain of 2 with 16 fraction bits. Its
-first tap is held at zero, because ``IQ_COEFF[0]`` shares its address with
-``DEPTH_WEIGHT[64]``. Every IQ test compares each record bit for bit with the
+20 dB below its peak, and scaled to a DC gain of 2 with 16 fraction bits.
+Every IQ test compares each record bit for bit with the
 model, ``IQ_OPS`` and ``CNT_IQ_SAT`` with the model's counts, and each
 record's count with ``8 W - 16 D``. The error-to-signal target applies to the
 IQ outputs against a double-precision chain of exact phase and the same taps,

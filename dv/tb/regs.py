@@ -60,7 +60,7 @@ IQ_PHASE_INC   = 0x101C
 CHANNEL        = 0x1100
 GAIN           = 0x1400
 DEPTH_WEIGHT   = 0x1900
-IQ_COEFF       = 0x1A00
+IQ_COEFF       = 0x1B00
 
 TABLE_POINTS = 65
 IQ_TAPS      = 64

@@ -79,11 +79,6 @@ class TopRun:
 
     async def write_shadow(self, bank):
         """Write the shadow-bank registers that differ from what it holds."""
-        # IQ_COEFF[0] and DEPTH_WEIGHT[64] share address 0x1A00 in the register
-        # map, and the model writes only the depth weight there. An IQ bank must
-        # therefore hold the same value in both, so that either decode agrees.
-        if bank.iq_enable and int(bank.iq_coeff[0]) != int(bank.depth_weight[regs.TABLE_POINTS - 1]):
-            raise ValueError("IQ_COEFF[0] differs from DEPTH_WEIGHT[64], which share one address")
         old = dict(model.bank_register_writes(self.shadow))
         for address, value in model.bank_register_writes(bank):
             if old.get(address) != value:

@@ -46,10 +46,6 @@ def pulse_halfwidth_mhz(level_db=STOP_DB):
 def lowpass(decimation, gain=DC_GAIN):
     """Window-method low-pass of 8 D taps, 16 fraction bits, DC gain ``gain``."""
     taps = firwin(8 << decimation, pulse_halfwidth_mhz() / (SAMPLE_MHZ / 2))
-
-    # IQ_COEFF[0] shares its address with DEPTH_WEIGHT[64], so the first tap
-    # is held at zero, the reset value of both, and either decode agrees.
-    taps[0] = 0.0
     coefficients = np.round(taps * gain / taps.sum() * (1 << regs.IQ_COEFF_FRACTION)).astype(np.int64)
     assert np.all(np.abs(coefficients) < COEFF_LIMIT), "tap outside 18 bits"
     return coefficients
