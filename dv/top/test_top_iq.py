@@ -124,7 +124,8 @@ class EdgeCounter:
 
     def expect_quiet(self, since, what):
         edges = self.edges - since
-        self.tb.check(self.handle is not None and edges == 0, f"iq_clk took {edges} edges {what}")
+        if self.tb.check(self.handle is not None, f"iq_clk not counted {what}"):
+            self.tb.check(edges == 0, f"iq_clk took {edges} edges {what}")
         self.tb.dut._log.info("iq_clk: %d edges %s", edges, what)
 
     def expect_running(self, since, what):
