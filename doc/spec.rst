@@ -776,6 +776,17 @@ tokens follow them. A newer window whose tokens have not left the head when
 its slices present their partials has its handovers held like any window
 under a stop.
 
+The abandonment bounds the progress of the older window's tokens. Let the
+slice abandon in cycle ``a``. From cycle ``a + 1`` its cascade node takes
+every token of the older window that reaches it while the node's output is
+free, so the token leaves one cycle later, and a token that the node holds
+at its input leaves in the cycle after the first cycle with its output
+free. When the head's own slice abandons, the head presents a token of the
+older window in every cycle that follows a cycle with its output free, from
+cycle ``a + 3`` until the window's last token has left. The remaining
+``N`` tokens of the window therefore leave the head within ``N + 3`` cycles
+of the abandonment plus the cycles in which its output is stopped.
+
 The recording clock follows the recording schedule of section 12.6.
 
 12.3 Recursion start at depth
@@ -1329,8 +1340,8 @@ most one per cycle, in the order of the input tokens that made them.
 ----------------------------------
 
 The unit accepts a token in every cycle. Every token reaches the output
-queue a fixed number of cycles after it is captured, at most 10, and pushes
-at most five entries there: its open token, RF sample or regular output,
+queue nine cycles after it is captured, whatever its kind, and pushes at
+most five entries there: its open token, RF sample or regular output,
 and up to four tail outputs. The queue pops one entry per cycle.
 
 The queue holds 32 entries. At most six records are open, and only a last
@@ -1340,8 +1351,10 @@ pushes at most one entry, so it never grows the queue, and the queue holds
 at most 26 entries after six last tokens in consecutive cycles at ``D =
 1``. Thirty-two entries therefore suffice. An assertion checks that the
 queue never overflows. Every token and output therefore leaves the unit at
-most 42 cycles after its token was captured, and 43 cycles after it left the
-corrector.
+most 41 cycles after its token was captured, and 42 cycles after it left the
+corrector. The operation count of a token reaches the registers' event
+stage four cycles after its capture and the saturation count nine cycles
+after it, so neither is aligned with the output that it belongs to.
 
 15.7 Clocks, reset and bank lock
 --------------------------------
@@ -1364,7 +1377,9 @@ stopped gate never counts.
 
 The unit holds bank ``b`` from the cycle in which it captures the first
 token of a record of bank ``b`` until that record's last token has left it,
-whatever the record's mode. The bank of a flushed or dropped stored line is
+whatever the record's mode. The hold is registered, so it rises in the
+cycle after that capture, and the window's own in-flight state covers that
+cycle. The bank of a flushed or dropped stored line is
 the flushing window's bank (section 15.8), which that window holds anyway,
 so a stored line never holds a bank of its own. The shadow bank is locked while the unit holds
 it, besides the rules of the interface specification, so the lock after a
@@ -1395,7 +1410,8 @@ raises ``LINE_DROP``, as a line dropped for its length does.
 
 The corrector drives the line stream of the next table into the IQ
 demodulator, which has no stop. ``sample``, ``value`` and the settings are
-valid with every token, and the header fields with ``first``. A record
+valid with every token, the header fields with ``first``, and ``status``
+again with ``last``, which is the status the DMA keeps. A record
 dropped at the corrector carries sample index 0.
 
 .. table:: Corrector to IQ demodulator (one line sample per transfer)
@@ -1444,7 +1460,8 @@ into the DMA. The header fields and settings are valid with ``open``.
    ``saturated``        1              ``yi`` or ``yq`` of this output saturated
    ``format16``         1              16-bit samples
    ``iq``, ``decim``    1, 2           mode and decimation code
-   header fields        as above       ``window`` to ``status`` as from the corrector
+   header fields        as above       ``window`` to ``status`` as from the corrector,
+                                       ``status`` as taken with the last input token
    ==================== ============== ===================================================
 
 The DMA takes a token in every cycle, also several tokens of one record in
