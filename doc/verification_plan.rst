@@ -102,8 +102,8 @@ permutation and gives every channel a nonzero offset.
                                    bit-exact, error-to-signal against the double IQ chain, ``IQ_OPS``
    ``test_iq_back_to_back``        IQ triggers 64 cycles after the last record, W = 256 at D = 8 and W = 16,384 at
                                    D = 1 in 128 KiB slots, deepest outputs
-   ``test_iq_sram_accesses``       SRAM accesses per channel and input sample in IQ24 at D = 1, beside RF at W = 1,024,
-                                   and at W = 10,912, the longest IQ24 window at D = 1 in a 64 KiB slot
+   ``test_iq_sram_accesses``       SRAM accesses per channel and input sample in IQ24 at D = 1, beside RF at W = 1,024
+                                   and 16,384, and alone at W = 10,912, the longest IQ24 window at D = 1 in 64 KiB
    ``test_iq_first_token``         IQ window after 20,000 idle cycles and after a reset in mid-record, bit-exact from
                                    output 0, ``iq_clk`` quiet while idle and running in reset
    ``test_iq_clock_gate``          no ``iq_clk`` edge over an RF window and after an IQ window
@@ -114,11 +114,11 @@ permutation and gives every channel a nonzero offset.
 The IQ tests demodulate at P = 4,096 (2.5 MHz). Their low-pass has 8 D taps
 from the window method, cut off at 1.37 MHz, where the pulse spectrum is
 20 dB below its peak, and scaled to a DC gain of 2 with 16 fraction bits.
-Every IQ test compares each record bit for bit with the
-model, ``IQ_OPS`` and ``CNT_IQ_SAT`` with the model's counts, and each
-record's count with ``8 W - 16 D``. The error-to-signal target applies to the
-IQ outputs against a double-precision chain of exact phase and the same taps,
-fed with the double-precision line. ``iq_clk`` is the gated clock of
+Every IQ test compares each record bit for bit with the model, ``IQ_OPS``
+and ``CNT_IQ_SAT`` with the model's counts, and each record's count with
+``8 W - 16 D``. The error-to-signal target applies to the IQ outputs
+against a double-precision chain of exact phase and the same taps, fed with
+the double-precision line. ``iq_clk`` is the gated clock of
 ``u_iq_demod``, whose edges the tests count out of reset and in reset.
 
 ``test_random_frame`` draws one frame per seed of

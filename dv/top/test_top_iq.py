@@ -89,11 +89,11 @@ async def finish_iq(tb, run):
     check_operation_counts(tb, run)
 
 
-async def start_with_slots(dut, bank, records, slot_shift, seed=11):
+async def start_with_slots(dut, bank, records, slot_shift, ring_slots=32, seed=11):
     tb = Testbench(dut, seed=seed)
     await tb.start()
     run = TopRun(tb)
-    await run.configure(bank, records, slot_shift=slot_shift)
+    await run.configure(bank, records, ring_slots=ring_slots, slot_shift=slot_shift)
     await run.enable()
     return tb, run
 
@@ -240,12 +240,11 @@ def sram_figure(dut, window, before):
     return accesses, accesses / inputs
 
 
-@cocotb.test()
-async def iq_sram_accesses(dut):
-    rf_bank = make_bank(64, 1024, pitch=64)
+async def sram_beside_rf(dut, window_length, ring_slots=32):
+    rf_bank = make_bank(64, window_length, pitch=64)
     bank = with_iq(rf_bank, 0, PHASE_INC, lowpass(0))
     records = sector_records(1, fnumber=8)
-    tb, run = await start_with_slots(dut, rf_bank, records, slot_shift_for(bank))
+    tb, run = await start_with_slots(dut, rf_bank, records, slot_shift_for(bank), ring_slots=ring_slots)
 
     figures = {}
     for label, own in (("RF24", rf_bank), ("IQ24 D = 1", bank)):
@@ -259,12 +258,23 @@ async def iq_sram_accesses(dut):
     await finish_iq(tb, run)
 
     for label, (accesses, rate) in figures.items():
-        dut._log.info("SRAM accesses %s: %d, %.4f per channel per input sample (limit %.1f)",
-                      label, accesses, rate, SRAM_LIMIT)
+        dut._log.info("SRAM accesses %s, W = %d: %d, %.4f per channel per input sample (limit %.1f)",
+                      label, window_length, accesses, rate, SRAM_LIMIT)
     accesses, rate = figures["IQ24 D = 1"]
     tb.check(accesses > 0, "no SRAM access counted")
-    tb.check(rate <= SRAM_LIMIT, f"IQ24 D = 1: {rate:.4f} SRAM accesses per channel per input sample")
+    tb.check(rate <= SRAM_LIMIT, f"IQ24 D = 1, W = {window_length}: {rate:.4f} SRAM accesses per channel "
+                                 f"per input sample")
     tb.finish()
+
+
+@cocotb.test()
+async def iq_sram_accesses(dut):
+    await sram_beside_rf(dut, 1024)
+
+
+@cocotb.test()
+async def iq_sram_accesses_16384(dut):
+    await sram_beside_rf(dut, 16384, ring_slots=16)
 
 
 @cocotb.test()
@@ -455,7 +465,7 @@ PLAN = {
     "test_iq_one_transmit": ["iq24_decimation_1", "iq24_decimation_2", "iq24_decimation_4",
                              "iq24_decimation_8", "iq16_decimation_4"],
     "test_iq_back_to_back": ["iq_back_to_back_256", "iq_back_to_back_16384"],
-    "test_iq_sram_accesses": ["iq_sram_accesses", "iq_sram_accesses_long"],
+    "test_iq_sram_accesses": ["iq_sram_accesses", "iq_sram_accesses_long", "iq_sram_accesses_16384"],
     "test_iq_first_token": ["iq_after_idle_gap", "iq_after_reset"],
     "test_iq_clock_gate": ["iq_clock_rf_window"],
     "test_iq_saturation": ["iq_saturation_i_only", "iq_saturation_i_and_q"],
