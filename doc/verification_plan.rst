@@ -100,8 +100,8 @@ permutation and gives every channel a nonzero offset.
                                    beats, at the bound and one cycle beyond
    ``test_iq_one_transmit``        one IQ transmit of W = 1,024 at D = 1, 2, 4 and 8 in IQ24 and at D = 4 in IQ16:
                                    bit-exact, error-to-signal against the double IQ chain, ``IQ_OPS``
-   ``test_iq_back_to_back``        IQ triggers 64 cycles after the last record, W = 256 at D = 8 and W = 16,384 at
-                                   D = 1 in 128 KiB slots, deepest outputs
+   ``test_iq_back_to_back``        IQ triggers 64 cycles after the memory takes the last data beat of the window
+                                   before, W = 256 at D = 8 and W = 16,384 at D = 1 in 128 KiB slots, deepest outputs
    ``test_iq_sram_accesses``       SRAM accesses per channel and input sample in IQ24 at D = 1, beside RF at W = 1,024
                                    and 16,384, and alone at W = 10,912, the longest IQ24 window at D = 1 in 64 KiB
    ``test_iq_first_token``         IQ window after 20,000 idle cycles and after a reset in mid-record, bit-exact from

@@ -4,7 +4,7 @@
 
 import numpy as np
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import Event, RisingEdge
 from scipy.signal import firwin
 
 import model
@@ -134,6 +134,54 @@ class EdgeCounter:
         self.tb.dut._log.info("iq_clk: %d edges %s", edges, what)
 
 
+class LastOutput:
+    """Stream cycle of the last data beat that the memory takes for the records of a window."""
+
+    def __init__(self, tb, run):
+        self.tb = tb
+        self.run = run
+        self.remaining = {}
+        self.cycle = None
+        self.done = Event()
+        tb.memory.write_listeners.append(self._on_write)
+
+    def expect(self, window):
+        self.remaining = {record.slot: record.data_length() for record in window.records
+                          if not record.status & (model.DROPPED | model.NO_FIT)}
+        self.cycle = None
+        self.done.clear()
+
+    def _on_write(self, address, length):
+        ring = self.run.ring
+        slot, offset = divmod(address - ring.base, ring.slot_bytes)
+        if slot not in self.remaining or offset < regs.HEADER_BYTES:
+            return
+        self.remaining[slot] -= length
+        if self.remaining[slot] <= 0:
+            del self.remaining[slot]
+        if not self.remaining and self.cycle is None:
+            self.cycle = self.tb.timeline.stream_cycle()
+            self.done.set()
+
+
+async def run_after_last_output(tb, run, bank, records, count, gap=64, seed=100):
+    """Transmits with each trigger ``gap`` cycles after the last data beat of the window before."""
+    last = LastOutput(tb, run)
+    for t in range(count):
+        record = records[t % len(records)]
+        cycle = None if t == 0 else run.trigger_cycle(last.cycle + gap)
+        lanes = run.window_lanes(bank, sector_scatterers(record.sine_tx, bank.window, seed=seed + t),
+                                 seed=seed + t)
+        window = run.transmit(record.tx_index, t % bank.tx_per_frame == 0, record, lanes, cycle=cycle)
+        last.expect(window)
+        tb.timeline.set_watchdog(run.wait_budget(window) + 4000, f"transmit {t}")
+        await last.done.wait()
+        tb.dut._log.info("tx %d: last data beat in stream cycle %d, %d cycles after its trigger", t,
+                         last.cycle, last.cycle - window.trigger_cycle)
+    await run.wait_published(run.wait_budget(window))
+    return run.windows
+
+
 async def transmit_and_publish(tb, run, bank, record, seed, gap=64):
     cycle = run.trigger_cycle(tb.timeline.stream_cycle() + gap) if run.windows else None
     frame_start = record.tx_index % bank.tx_per_frame == 0
@@ -199,7 +247,7 @@ async def iq_back_to_back_256(dut):
     bank = iq_bank(256, 3, tx_per_frame=3, pitch=32)
     records = sector_records(3, fnumber=8)
     tb, run = await start(dut, bank, records, streams_from_reset=True)
-    await run_transmits(tb, run, bank, records, 3)
+    await run_after_last_output(tb, run, bank, records, 3)
     await finish_iq(tb, run)
     for window in run.windows:
         tb.check([record.samples for record in window.records] == [32] * 4,
@@ -215,7 +263,7 @@ async def iq_back_to_back_16384(dut):
     tb.check(run.ring.slot_shift == 17, f"RING_SLOT_SHIFT {run.ring.slot_shift} for IQ24 at W = 16,384")
     shift = await tb.read(regs.RING_SLOT_SHIFT)
     tb.check(shift == 17, f"RING_SLOT_SHIFT reads {shift}")
-    await run_transmits(tb, run, bank, records, 2)
+    await run_after_last_output(tb, run, bank, records, 2)
     await finish_iq(tb, run)
 
     # Deepest outputs on their own
