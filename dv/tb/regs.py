@@ -94,21 +94,6 @@ def channel_value(lane, dead=False, offset=0):
     return (lane & 0xF) | (int(bool(dead)) << 8) | ((offset & 0x3FFF) << 16)
 
 
-def iq_ctrl_value(enable, decimation):
-    return int(bool(enable)) | (decimation & IQ_DECIMATION_MASK) << IQ_DECIMATION_SHIFT
-
-
-def coefficient_value(coefficient):
-    """IQ_COEFF word of a signed 18-bit coefficient."""
-    return coefficient & IQ_COEFF_MASK
-
-
-def coefficient_read(value):
-    """Signed coefficient of an IQ_COEFF read, whose bit 17 repeats in bits 31:18."""
-    value &= 0xFFFFFFFF
-    return value - (1 << 32) if value >> 31 else value
-
-
 # ============================================================================
 # Fields
 # ============================================================================
@@ -138,7 +123,6 @@ STICKY_TAG_ERROR    = 1 << 1
 IQ_ENABLE           = 1 << 0
 IQ_DECIMATION_SHIFT = 1
 IQ_DECIMATION_MASK  = 0x3
-IQ_COEFF_MASK       = 0x3FFFF
 IQ_COEFF_FRACTION   = 16
 
 SLOT_SHIFT_MIN = 12
