@@ -353,7 +353,7 @@ newest window.
    0x1100 + 4 g     ``CHANNEL[g]``         [3:0] lane within the stream, [8] dead, [29:16] offset (signed)
    0x1400 + 4 i     ``GAIN[l][k]``         [15:0] gain, unsigned with 14 fraction bits, i = 65 l + k
    0x1900 + 4 k     ``DEPTH_WEIGHT[k]``    [16:0] overlap weight, 0 to 32,768 (1.0)
-   0x1A00 + 4 i     ``IQ_COEFF[i]``        [17:0] filter coefficient, signed with 16 fraction bits, i = 0 to 63
+   0x1B00 + 4 i     ``IQ_COEFF[i]``        [17:0] filter coefficient, signed with 16 fraction bits, i = 0 to 63
    ================ ====================== ============================================================
 
 ``g`` runs over the channels of the build, ``l`` over the four lines and ``k``
