@@ -337,6 +337,60 @@ a cycle with an access to the clock's row, with the row taken from the
 address as the Design Specification (section Memories and data registers)
 gives it. An unknown access counts as a fault, and any fault fails the test.
 
+The tests in the next table check the control of IQ demodulation at the top
+level and are in ``dv/top/test_top_iq_control.py``. Each runs on the small
+build with windows of 512 samples, compares every header and sample byte of
+the ring with the model, padding included, and compares ``IQ_OPS`` and
+``CNT_IQ_SAT`` with the model's counts. The coefficients are a window-method
+low-pass of ``8 D`` taps at ``P = 4096`` with ``IQ_COEFF[0]`` and
+``DEPTH_WEIGHT[64]`` at 0, because the two share address 0x1A00 in the
+register map.
+
+.. table:: IQ control tests
+
+   ============================== ====================================================================
+   Test                           Checks
+   ============================== ====================================================================
+   ``test_iq_flush_six``          IQ24 at D = 1, an overlap transmit storing lines 2 and 3, then a
+                                  no-overlap transmit: six records open together, slot order of the
+                                  interface specification (Ring)
+   ``test_iq_kept_settings``      stored RF24 lines carried through a swap to an IQ16 bank, the old
+                                  bank rewritten with IQ on before the flush: flushed as RF24
+   ``test_iq_stored_generation``  stored IQ lines flushed as IQ within one bank generation, dropped
+                                  across a swap (``DROPPED``, samples 0, stored length, counted)
+   ``test_iq_bank_lock``          lock after a swap from RF to IQ and from IQ to RF, polled at the
+                                  register port around its release, trigger in the tick of ``W + 272``
+   ``test_iq_fifo_overflow``      DMA stall in IQ24 at D = 1, whole lines dropped, next window intact
+   ``test_iq_reset``              reset halfway through an IQ window, register write, read and
+                                  trigger in the first cycle after it, next window bit-exact
+   ``test_iq_line_status``        ``MISSING_SAMPLE`` in IQ records and through stored IQ lines,
+                                  ``WINDOW_FAULT`` from a held handover stop
+   ``test_iq_mode_switch``        RF to IQ, D from 1 to 4, IQ to RF, each at a frame start with the
+                                  previous window's tail in flight
+   ============================== ====================================================================
+
+In ``test_iq_bank_lock`` the host polls ``STATUS`` and writes old-bank
+coefficients back to back from 60 cycles before the swap, and the
+register-port handshakes are sampled in every cycle. The specification fixes
+no single cycle for the release, so the test takes a range from its rules.
+No access performed up to cycle 30 after the tick of period ``W + 271`` may
+find the bank unlocked, because line 3 of sample ``W - 1`` passes the last
+cascade node of the small build no earlier than cycle 29 (Cascade pacing).
+Every access performed from two cycles after the write of the old window's
+last data beat must find it unlocked, because that beat leaves the IQ
+demodulator before it is written and the bank hold reaches the registers
+through one event stage. The outcome must step once from locked to
+unlocked, and the old window must stay bit-exact although its coefficients
+are written as soon as the lock allows it.
+
+No top-level test provokes a tag mismatch, because a mismatch is an
+assertion failure of the cascade and stops the simulation. The path of
+``TAG_ERROR`` into an IQ record is therefore not tested at the top level.
+The stored lines that a rejected last transmit of a frame leaves are
+flushed by its own skipped window, before any swap, so
+``test_iq_kept_settings`` carries them through the swap by starting the
+next frame after a transmit that stores its lines.
+
 4 Stress tests
 ==============
 
