@@ -88,6 +88,7 @@ class Step:
     token: IqToken = None
     reset: bool = False
     tables: tuple = None
+    table: tuple = None
     scramble: IqSettings = None
 
 
@@ -136,11 +137,13 @@ class Interleaver:
     put in wherever the backlog would pass the budget.
     """
 
-    def __init__(self, rng, idle=0.0, scramble=False, budget=BACKLOG_BUDGET):
+    def __init__(self, rng, idle=0.0, scramble=False, budget=BACKLOG_BUDGET, rewrite=0.0):
         self.rng = rng
         self.idle = idle
         self.scramble = scramble
         self.budget = budget
+        self.rewrite = rewrite
+        self.bank_used = [0, 0]
         self.steps = []
         self.counter = IqStream()
         self.backlog = 0
@@ -178,6 +181,17 @@ class Interleaver:
         self._advance(pushes)
         if token.last:
             self.released[token.record] = len(self.steps) + REUSE_GAP
+        self.bank_used[token.settings.bank] = len(self.steps)
+
+    def rewrite_idle_bank(self, active):
+        """New coefficients for a bank that no record has used for a while, as a host write to the shadow bank."""
+        for bank in range(2):
+            busy = any(plan.settings.bank == bank for plan, _ in active.values())
+            if not busy and len(self.steps) - self.bank_used[bank] > REUSE_GAP and self.rng.random() < self.rewrite:
+                self.steps.append(Step(table=(bank, random_table(self.rng))))
+                self._advance(0)
+                return True
+        return False
 
     def free_records(self, active):
         return [r for r in range(RECORDS) if r not in active and self.released[r] <= len(self.steps)]
@@ -189,6 +203,8 @@ class Interleaver:
         while waiting or active:
             while waiting and len(active) < concurrency and self.free_records(active):
                 active[self.rng.choice(self.free_records(active))] = [waiting.popleft(), 0]
+            if self.rewrite and self.rewrite_idle_bank(active):
+                continue
             if not active or (self.idle and self.rng.random() < self.idle):
                 self.idle_cycles(1)
                 continue
@@ -263,8 +279,9 @@ class Segment:
 
 
 class Env:
-    def __init__(self, dut, tables):
+    def __init__(self, dut, tables, noise=None):
         self.dut = dut
+        self.noise = noise
         self.tables = tuple(list(table) for table in tables)
         self.model = IqStream()
         self.expected = deque()
@@ -283,18 +300,21 @@ class Env:
         self.previous_out = None
         self.max_latency = 0
         self.previous_reset = False
+        self.rewrites = 0
 
     # ------------------------------------------------------------------------
     # Driving
     # ------------------------------------------------------------------------
 
     def idle_inputs(self):
+        """No token. With noise every other field carries random bits, which the unit must ignore."""
         dut = self.dut
-        for name in ("line_valid", "line_record", "line_first", "line_last", "line_sample", "line_value",
-                     "line_iq", "line_decim", "line_phase_inc", "line_format16", "line_bank"):
-            getattr(dut, name).value = 0
-        for name in HEADER_WIDTHS:
-            getattr(dut, f"line_{name}").value = 0
+        dut.line_valid.value = 0
+        fields = {"line_record": 3, "line_first": 1, "line_last": 1, "line_sample": 15, "line_value": 24,
+                  "line_iq": 1, "line_decim": 2, "line_phase_inc": 16, "line_format16": 1, "line_bank": 1}
+        fields.update({f"line_{name}": width for name, width in HEADER_WIDTHS.items()})
+        for name, width in fields.items():
+            getattr(dut, name).value = self.noise.getrandbits(width) if self.noise else 0
 
     def drive_token(self, token, scramble):
         dut = self.dut
@@ -346,6 +366,11 @@ class Env:
         if step.tables is not None:
             self.tables = tuple(list(table) for table in step.tables)
             self.load_tables()
+        if step.table is not None:
+            bank, table = step.table
+            self.tables = tuple(list(table) if index == bank else self.tables[index] for index in range(2))
+            self.load_tables()
+            self.rewrites += 1
 
         dut.rst_n.value = 0 if step.reset else 1
         first_reset = step.reset and not self.in_reset
@@ -492,7 +517,8 @@ class Env:
         self.check_holds()
         self.check_gate()
         self.dut._log.info(
-            f"{self.matched} tokens, latency {self.latency} through an empty queue, largest {self.max_latency}")
+            f"{self.matched} tokens, latency {self.latency} through an empty queue, largest {self.max_latency}, "
+            f"{self.rewrites} coefficient rewrites")
 
     def check_counts(self):
         for index, segment in enumerate(self.segments):
@@ -564,8 +590,8 @@ class Env:
                 assert during > 0, f"reset in cycles {run[0]} to {run[-1]} gave the gated clock no edge"
 
 
-async def start(dut, tables):
-    env = Env(dut, tables)
+async def start(dut, tables, noise=None):
+    env = Env(dut, tables, noise)
     await env.start()
     return env
 
@@ -579,16 +605,18 @@ async def start(dut, tables):
 async def random_interleaved(dut):
     """Up to six records at one token per cycle, every D, RF beside IQ, settings only on first tokens."""
     rng = random.Random(simulation.seed() + 1)
-    env = await start(dut, (random_table(rng, 16), random_table(rng, 14)))
+    env = await start(dut, (random_table(rng, 16), random_table(rng, 14)), noise=random.Random(simulation.seed()))
     for round_index in range(4):
-        stimulus = Interleaver(rng, idle=0.02, scramble=True)
-        plans = [random_record(rng) for _ in range(10)]
+        stimulus = Interleaver(rng, idle=0.02, scramble=True, rewrite=0.02)
+        bank = rng.randrange(2)
+        plans = [random_record(rng, bank=bank if index < 6 else None) for index in range(10)]
         plans.insert(rng.randrange(len(plans)), dropped_record(rng))
         stimulus.run(plans)
         await env.run(stimulus.steps)
 
         # New coefficients for the next round while no record is open
         await env.run([Step(tables=(random_table(rng), random_table(rng)))], drain=2)
+    assert env.rewrites > 0, "no bank was rewritten while the other was in use"
     env.finish()
 
 
@@ -655,7 +683,7 @@ async def saturation_of_i_and_of_q(dut):
 async def rf_records_and_idle_gate(dut):
     """RF records alone give the gated clock no edge. After a long gap an IQ record is exact from its first token."""
     rng = random.Random(simulation.seed() + 5)
-    env = await start(dut, (random_table(rng, 14), random_table(rng, 14)))
+    env = await start(dut, (random_table(rng, 14), random_table(rng, 14)), noise=random.Random(simulation.seed()))
     stimulus = Interleaver(rng, idle=0.1)
     stimulus.idle_cycles(40)
     stimulus.run([random_record(rng, iq=False) for _ in range(8)] + [dropped_record(rng, iq=False)])
@@ -714,12 +742,49 @@ async def reset_in_mid_record(dut):
     env.finish()
 
 
+@cocotb.test()
+async def corrector_pace(dut):
+    """Windows of four lines and two stored lines at six tokens per period, back to back."""
+    rng = random.Random(simulation.seed() + 8)
+    env = await start(dut, (random_table(rng, 16), random_table(rng, 16)))
+    stimulus = Interleaver(rng, budget=QUEUE_DEPTH)
+    for window in range(3):
+        bank = window % 2
+        settings = random_settings(rng, iq=True, bank=bank)
+        length = rng.choice([256, 264])
+        plans = [RecordPlan(settings, random_header(rng, length), random_values(rng, length)) for _ in range(RECORDS)]
+        plans[4].settings = plans[5].settings = random_settings(rng, bank=bank)
+        for n in range(length):
+            for record, plan in enumerate(plans):
+                stimulus.token(make_token(record, plan, n), check_budget=False)
+            stimulus.idle_cycles(3)
+        stimulus.idle_cycles(REUSE_GAP)
+    assert stimulus.peak <= QUEUE_DEPTH
+    dut._log.info(f"backlog of the model queue reaches {stimulus.peak} entries")
+    await env.run(stimulus.steps)
+    env.finish()
+
+
+@cocotb.test()
+async def longest_window(dut):
+    """An IQ record of 16,384 samples beside RF records, so the sample index and phase run their whole range."""
+    rng = random.Random(simulation.seed() + 9)
+    env = await start(dut, (lowpass(0, 0.3), random_table(rng, 14)))
+    stimulus = Interleaver(rng)
+    iq = RecordPlan(IqSettings(iq=True, decim=0, phase_inc=rng.randrange(1 << 16) | 1, bank=0),
+                    random_header(rng, 16384), random_values(rng, 16384, bits=24))
+    rf = [random_record(rng, length=512, iq=False) for _ in range(4)]
+    stimulus.run([iq] + rf, concurrency=2)
+    await env.run(stimulus.steps)
+    env.finish()
+
+
 # ============================================================================
 # Runner
 # ============================================================================
 
 TESTS = ["random_interleaved", "one_record_back_to_back", "six_records_end_together", "saturation_of_i_and_of_q",
-         "rf_records_and_idle_gate", "dropped_tokens", "reset_in_mid_record"]
+         "rf_records_and_idle_gate", "dropped_tokens", "reset_in_mid_record", "corrector_pace", "longest_window"]
 
 
 def demodulator_sources():
