@@ -377,7 +377,9 @@ register map.
                                   no-overlap transmit: six records open together, slot order of the
                                   interface specification (Ring)
    ``test_iq_kept_settings``      stored RF24 lines carried through a swap to an IQ16 bank, the old
-                                  bank rewritten with IQ on before the flush: flushed as RF24
+                                  bank rewritten with IQ on before the flush: flushed as RF24. Stored
+                                  RF24 lines flushed by a rejected last transmit with an IQ commit
+                                  pending
    ``test_iq_stored_generation``  stored IQ lines flushed as IQ within one bank generation, dropped
                                   across a swap (``DROPPED``, samples 0, stored length, counted)
    ``test_iq_bank_lock``          lock after a swap from RF to IQ and from IQ to RF, polled at the
@@ -408,10 +410,11 @@ are written as soon as the lock allows it.
 No top-level test provokes a tag mismatch, because a mismatch is an
 assertion failure of the cascade and stops the simulation. The path of
 ``TAG_ERROR`` into an IQ record is therefore not tested at the top level.
-The stored lines that a rejected last transmit of a frame leaves are
-flushed by its own skipped window, before any swap, so
-``test_iq_kept_settings`` carries them through the swap by starting the
-next frame after a transmit that stores its lines.
+The stored lines that wait for a rejected last transmit of a frame are
+flushed by its own skipped window, before any swap. ``test_iq_kept_settings``
+therefore carries stored lines through a swap by starting the next frame
+after a transmit that stores its lines, and checks the rejected last
+transmit as a case of its own.
 
 4 Stress tests
 ==============

@@ -73,7 +73,7 @@ def iq_overlap_bank(transmits, decim=0, format16=False, window=WINDOW):
     return set_iq(overlap_bank(transmits, window=window), decim, format16)
 
 
-def slot_shift_for(bank):
+def slot_shift_any_format(bank):
     """Smallest slot that holds a record of the bank in any format."""
     need = regs.HEADER_BYTES + 6 * bank.window
     return max(12, (need - 1).bit_length())
@@ -144,30 +144,12 @@ def check_records(tb, run, windows=None, compare_data=True):
     return checked
 
 
-async def read_iq_ops(tb):
-    low = await tb.read(regs.IQ_OPS_LO)
-    high = await tb.read(regs.IQ_OPS_HI)
-    return high << 32 | low
-
-
-async def check_iq_counters(tb, run):
-    ops = await read_iq_ops(tb)
-    want = run.block.counters["iq_ops"]
-    tb.check(ops == want, f"IQ_OPS reads {ops}, model {want}")
-    saturated = await tb.read(regs.CNT_IQ_SAT)
-    tb.check(saturated == run.block.counters["iq_sat"],
-             f"CNT_IQ_SAT reads {saturated}, model {run.block.counters['iq_sat']}")
-    tb.dut._log.info("IQ_OPS %d and CNT_IQ_SAT %d, model %d and %d", ops, saturated, want,
-                     run.block.counters["iq_sat"])
-
-
 async def finish_iq(tb, run, irq_expected=regs.IRQ_RECORD_DONE, extra=None, sticky=0, compare=True):
     """Records, counters, interrupt causes, sticky errors and an idle DMA."""
     if compare:
         checked = check_records(tb, run)
         tb.check(checked == sum(len(window.records) for window in run.windows), f"{checked} records compared")
     await run.check_counters(extra=extra)
-    await check_iq_counters(tb, run)
     status = await tb.check_irq_level()
     tb.check(status & regs.IRQ_ALL == irq_expected, f"IRQ_STATUS 0x{status:x}, expected 0x{irq_expected:x}")
     value = await tb.read(regs.STICKY_ERR)
@@ -181,7 +163,7 @@ async def start_iq(dut, bank, records, ring_slots=32, seed=11):
     tb = Testbench(dut, seed=seed)
     await tb.start()
     run = TopRun(tb)
-    await run.configure(bank, records, ring_slots=ring_slots, slot_shift=slot_shift_for(bank))
+    await run.configure(bank, records, ring_slots=ring_slots, slot_shift=slot_shift_any_format(bank))
     await run.enable()
     return tb, run
 
@@ -351,9 +333,10 @@ async def iq_kept_settings_after_rewrite(dut):
     phase increment and other coefficients, before period 240 of the new window
     at which the flush starts. The flushed lines go out as RF24 records of
     transmit 1 with NO_PARTNER (header iq byte 0, 512 samples), beside the four
-    IQ16 lines of the new window, every record bit-exact. Note that a rejected
-    last transmit of the frame would flush the stored lines in its own skipped
-    window, before any swap, so the frame is cut short instead."""
+    IQ16 lines of the new window, every record bit-exact. A rejected last
+    transmit would flush the stored lines in its own skipped window, before
+    any swap (iq_rejected_last_transmit), so this frame is cut short
+    instead."""
     bank = set_rf(overlap_bank(3))
     records = overlap_frame(3)
     new_bank = iq_bank(decim=1, format16=True)
@@ -406,6 +389,52 @@ async def iq_kept_settings_after_rewrite(dut):
     tb.finish()
 
 
+@cocotb.test()
+async def iq_rejected_last_transmit(dut):
+    """Three overlap transmits of W = 512 in RF24 whose last record has
+    F-number 0.25 (rule V3). A bank with IQ16 at D = 2 is committed during the
+    second window, which stores its lines 2 and 3. The skipped third window
+    flushes them with the commit still pending: two RF24 records of transmit
+    1 with NO_PARTNER, bit-exact. The next frame start swaps in the IQ bank,
+    the host rewrites the old bank with IQ on once it is unlocked, and the new
+    window's four IQ16 records are bit-exact. CNT_REC_REJECT is 1."""
+    bank = set_rf(overlap_bank(3))
+    records = overlap_frame(3)
+    records[2] = model.sector_record(FIRST_TRANSMIT + 2, overlap=True, tx_index=2, fnumber=4, shape=1)
+    new_bank = iq_bank(decim=1, format16=True)
+    new_bank.frame_table = SECOND_TABLE
+    new_records = sector_records(1, fnumber=16)
+    tb, run = await start_iq(dut, bank, records)
+    run.load_frame_table(new_records, SECOND_TABLE)
+
+    for t in range(3):
+        cycle = None if t == 0 else run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+        window = run.transmit(t, t == 0, records[t], lanes_for(run, bank, records[t], 200 + t), cycle=cycle)
+        if t == 1:
+            await tb.cycles(9 * 100)
+            await run.write_shadow(new_bank)
+            await run.commit()
+        await publish(tb, run, window)
+    skipped = run.windows[2]
+    flushed = [(r.tx_index, r.line, r.iq, r.format16) for r in skipped.records]
+    tb.check(skipped.skip == "reject" and flushed == [(1, 2, False, False), (1, 3, False, False)],
+             f"model: third window {skipped.skip}, flushed {flushed}")
+    status = await tb.read(regs.STATUS)
+    tb.check(status & regs.STATUS_COMMIT_PENDING, f"STATUS 0x{status:x}: commit no longer pending after the frame")
+
+    cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+    last = run.transmit(0, True, new_records[0], lanes_for(run, new_bank, new_records[0], 203), cycle=cycle)
+    await wait_for(tb, tb.timeline.origin + cycle + 2)
+    await tb.wait_register(regs.STATUS, lambda value: not value & regs.STATUS_SHADOW_LOCKED, 600,
+                           "shadow bank unlocked after the swap")
+    rewritten = set_iq(bank.copy(), 3, format16=True, phase_inc=9000, cutoff=0.05)
+    await run.write_shadow(rewritten)
+    await publish(tb, run, last)
+    tb.check(all(r.iq and r.format16 for r in last.records), "model: new window not IQ16")
+    await finish_iq(tb, run, irq_expected=regs.IRQ_RECORD_DONE | regs.IRQ_RECORD_ERROR)
+    tb.finish()
+
+
 # ============================================================================
 # 3 Stored IQ lines and bank generations
 # ============================================================================
@@ -437,11 +466,11 @@ async def iq_stored_generation(dut):
             await run.write_shadow(new_bank)
             await run.commit()
         await publish(tb, run, window)
-    ops_before = await read_iq_ops(tb)
+    ops_before = await run.read_iq_ops()
     cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
     last = run.transmit(0, True, records[0], lanes_for(run, new_bank, records[0], 133), cycle=cycle)
     await publish(tb, run, last)
-    ops_after = await read_iq_ops(tb)
+    ops_after = await run.read_iq_ops()
 
     same = run.windows[1].records[:2]
     tb.check([(r.tx_index, r.line, r.iq, r.samples) for r in same] == [(0, 2, True, 256), (0, 3, True, 256)],
@@ -636,7 +665,7 @@ async def iq_reset_mid_line(dut):
     first = run.transmit(0, True, records[0], lanes_for(run, bank, records[0], 160))
     tb.timeline.set_watchdog(3 * run.wait_budget(first) + 8000, "reset case")
     await wait_for(tb, tick_cycle(tb, first, model.READ_LAG + WINDOW // 2 + 2))
-    ops = await read_iq_ops(tb)
+    ops = await run.read_iq_ops()
     dut._log.info("IQ_OPS %d before the reset, model %d for the whole window", ops, run.block.counters["iq_ops"])
     tb.check(0 < ops < run.block.counters["iq_ops"], f"setup: IQ_OPS {ops} is not mid-window")
 
@@ -693,7 +722,7 @@ async def iq_reset_mid_line(dut):
     run.load_frame_table(records, bank.frame_table)
     await run.write_shadow(bank)
     await run.commit()
-    await run.setup_ring(32, slot_shift_for(bank))
+    await run.setup_ring(32, slot_shift_any_format(bank))
     await run.setup_interrupts()
     await run.enable()
     await run_transmits(tb, run, bank, records, 1, seed=161)
@@ -840,7 +869,7 @@ async def iq_mode_switch_in_tail(dut):
 
 PLAN = {
     "test_iq_flush_six": ["iq_flush_six_records"],
-    "test_iq_kept_settings": ["iq_kept_settings_after_rewrite"],
+    "test_iq_kept_settings": ["iq_kept_settings_after_rewrite", "iq_rejected_last_transmit"],
     "test_iq_stored_generation": ["iq_stored_generation"],
     "test_iq_bank_lock": ["iq_bank_lock_rf_to_iq", "iq_bank_lock_iq_to_rf"],
     "test_iq_fifo_overflow": ["iq_fifo_overflow"],
