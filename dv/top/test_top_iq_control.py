@@ -855,6 +855,10 @@ async def iq_mode_switch_in_tail(dut):
 
     settings = [(w.bank.iq_enable, w.bank.decimation, w.bank.format16) for w in run.windows]
     want = [(b.iq_enable, b.decimation, b.format16) for b in banks]
+    for window in run.windows:
+        dut._log.info("window %d: trigger in stream cycle %d, IQ %s, D %d, 16-bit %s, records in slots %s",
+                      window.number, window.trigger_cycle, window.bank.iq_enable, 1 << window.bank.decimation,
+                      window.bank.format16, [r.slot for r in window.records])
     tb.check(settings == want, f"model windows took {settings}")
     generation = await tb.read(regs.BANK_GEN)
     tb.check(generation == 4, f"BANK_GEN {generation}, four swaps")
