@@ -46,10 +46,6 @@ def pulse_halfwidth_mhz(level_db=STOP_DB):
 def lowpass(decimation, gain=DC_GAIN):
     """Window-method low-pass of 8 D taps, 16 fraction bits, DC gain ``gain``."""
     taps = firwin(8 << decimation, pulse_halfwidth_mhz() / (SAMPLE_MHZ / 2))
-
-    # IQ_COEFF[0] shares its address with DEPTH_WEIGHT[64], so the first tap
-    # is held at zero, the reset value of both, and either decode agrees.
-    taps[0] = 0.0
     coefficients = np.round(taps * gain / taps.sum() * (1 << regs.IQ_COEFF_FRACTION)).astype(np.int64)
     assert np.all(np.abs(coefficients) < COEFF_LIMIT), "tap outside 18 bits"
     return coefficients
@@ -128,7 +124,8 @@ class EdgeCounter:
 
     def expect_quiet(self, since, what):
         edges = self.edges - since
-        self.tb.check(self.handle is not None and edges == 0, f"iq_clk took {edges} edges {what}")
+        if self.tb.check(self.handle is not None, f"iq_clk not counted {what}"):
+            self.tb.check(edges == 0, f"iq_clk took {edges} edges {what}")
         self.tb.dut._log.info("iq_clk: %d edges %s", edges, what)
 
     def expect_running(self, since, what):
