@@ -363,9 +363,8 @@ level and are in ``dv/top/test_top_iq_control.py``. Each runs on the small
 build with windows of 512 samples, compares every header and sample byte of
 the ring with the model, padding included, and compares ``IQ_OPS`` and
 ``CNT_IQ_SAT`` with the model's counts. The coefficients are a window-method
-low-pass of ``8 D`` taps at ``P = 4096`` with ``IQ_COEFF[0]`` and
-``DEPTH_WEIGHT[64]`` at 0, because the two share address 0x1A00 in the
-register map.
+low-pass of ``8 D`` taps cut off at 2 MHz, and the demodulation frequency is
+2.5 MHz (``P = 4096``).
 
 .. table:: IQ control tests
 

@@ -41,19 +41,12 @@ SECOND_TABLE = FRAME_TABLE_BASE + 0x10000
 
 
 def set_iq(bank, decim, format16=False, phase_inc=PHASE_INC, cutoff=CUTOFF):
-    """IQ mode with a window-method low-pass of 8 D taps.
-
-    IQ_COEFF[0] and DEPTH_WEIGHT[64] share one address in the register map,
-    so both are kept at 0. No window here reaches depth-table point 64.
-    """
-    coefficients = np.array(model.lowpass(decim, cutoff), dtype=np.int64)
-    coefficients[0] = 0
+    """IQ mode with a window-method low-pass of 8 D taps."""
     bank.iq_enable = True
     bank.decimation = decim
     bank.phase_inc = phase_inc
     bank.format16 = format16
-    bank.iq_coeff = coefficients
-    bank.depth_weight[model.build.TABLE_POINTS - 1] = 0
+    bank.iq_coeff = np.array(model.lowpass(decim, cutoff), dtype=np.int64)
     return bank
 
 
@@ -61,7 +54,6 @@ def set_rf(bank, format16=False):
     bank.iq_enable = False
     bank.decimation = 0
     bank.format16 = format16
-    bank.depth_weight[model.build.TABLE_POINTS - 1] = 0
     return bank
 
 
