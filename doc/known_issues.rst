@@ -46,11 +46,6 @@ corruption or hang.
      - The SRAM access count of the fixed-point model covers the sample
        buffer only, not the line store or the line FIFO.
      - The testbench counts every RAM wrapper, which is the measured figure.
-   * - K15
-     - At the ports the C10 sweep of the register races cannot tell the
-       same-cycle outcome from a design whose event comes a cycle later and
-       whose clear wins.
-     - That rule is checked by the register unit test ``test_regs`` only.
    * - K17
      - The delay generator's unit test runs slices other than 0 and 15 of
        the large build, and every slice of the small build, on 256-sample
@@ -225,13 +220,13 @@ corruption or hang.
        of the bounded run costs about twice the processor time of the one
        before (16 steps took 39 s in ``make formal``).
    * - K69
-     - The progress assertions of ``cascade_abandon`` for an abandoned window
-       (``a_body_passes_abandoned``, ``a_head_sends_abandoned``) have no
-       concurrent counterpart in the bound simulation checkers.
-     - A node that keeps owning an abandoned window hangs the chain, which
-       the value checks of ``gmb_fv_sum_node.sv`` do not see. In simulation
-       only the cycle watchdog of a top-level case that abandons a window
-       would stop it.
+     - The progress checker of abandoned windows in simulation
+       (``gmb_fv_abandon_progress.sv``) follows a window only at the node
+       of the slice that abandoned it. A token of that window that waits at
+       another node is seen only by the cycle watchdog of the case, and the
+       checker acts only in top-level cases in which a window is abandoned.
+     - Another node may still own tokens of the window, so the abandonment
+       alone gives no bound there.
    * - K66
      - The processor-time budget of a proof job (five minutes) is checked by
        no run. Each job stops only at its wall-clock limit of 600 s, and
@@ -251,33 +246,38 @@ corruption or hang.
        untimed and reports no such path.
      - The interface requires every ready to be low while ``i_rst_n`` is
        low and high in the first cycle after it, which a register cannot
-       give. The layout times the reset, and these paths then get the 40 %
-       of the period left by the port delays. ``make pnr`` was not run on
-       these sources.
+       give. The gates sit in ``gmb_ingress_front``, ``gmb_output_dma``,
+       ``gmb_sequencer`` and ``gmb_regs``, which ``make pnr`` laid out
+       alone on sources whose modules are those that ship. Their layout
+       times the reset from placement on, so these paths had the 40 % of
+       the period left by the port budgets, and all four units met setup
+       and hold at both corners (Layout of the Units, section Results).
+       Neither build was laid out whole (K27), so the paths from the
+       block's reset pin to its ports are not timed after layout.
    * - K61
-     - The AXI4 read ID selects the slot's beat count, which is then
-       compared to pick the 128-bit lane of the raw record, so a select and
-       a compare lie in series between ``i_axi_rid`` and ``raw_r`` (9
-       cells, +1,016.4 ps in ``make synth SYNTH_TOP=gmb_bf64
-       SYNTH_LIST=rtl/gmb_bf64.f``).
-     - Found by the port report (Timing at 360 MHz, section Port paths).
-       Registering the read channel would move every record by one cycle
-       against the record deadline rules, which count from the cycle of the
-       last beat. The lane compare could be taken per slot from registers
-       instead, and is not built.
+     - The port tables of Timing at 360 MHz (section Port paths) still show
+       the AXI4 read ID of the sequencer selecting a slot's beat count
+       before its lane compare, because neither build was synthesized after
+       the read beats were counted one-hot per slot.
+     - In the RTL ``i_axi_rid`` passes only the slot compare and an AND with
+       a registered beat bit before ``raw_r``, and every beat is written in
+       the same cycle, so no record moves against its deadline. The
+       sequencer alone gives 6 cells, +1,174.2 ps (``make synth
+       SYNTH_TOP=gmb_sequencer SYNTH_LIST=rtl/gmb_bf64.f``). The row closes
+       when ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f``
+       shows the path.
    * - K62
-     - The event timing of the register port is checked at the top level
-       for no source. ``clear_in_event_cycle`` logs the overrun step
-       between a clear accepted in the trigger cycle and one accepted a
-       cycle later but asserts only that there is one step. The accepted
-       trigger and the stream counters have no top-level case, and the
-       cycles in which ``LAST_TX`` and the sources moved by a write
-       response (``CNT_BUS_ERR``, ``BUS_ERROR``, ``RING_ERR_SLOT``,
-       ``CNT_RECORDS``, ``RECORD_DONE``, ``RING_PRODUCER``) change are not
-       specified.
-     - The stated cycles are taken from the specification's event path and
-       the ingress and output unit documents. A top-level case per source
-       that checks the stated cycle is not written yet.
+     - The event timing of the interface (section Event timing) is checked
+       at the top level on the small build only, with one read per event
+       (``test_event_timing``). Its write responses come at most one per
+       eight cycles, so a producer index that passes several complete slots
+       in consecutive cycles, and ``RECORD_DONE`` at an ``IRQ_MOD_COUNT``
+       above 1, are not checked for their cycle.
+     - The register port takes one read in three cycles, and the responses
+       are spaced so that the reads placed around one response never meet
+       those of the next. The cycles of the write-response sources follow
+       the path through the output DMA and the registers, which the output
+       unit document does not give cycle by cycle.
    * - K63
      - A register host that is not reset with the block and completes a
        write whose address or data was taken before the reset pairs that

@@ -37,7 +37,7 @@ specifications leave open.
    ``gmb_dma_packer``        one line's sample-to-beat packer
    ``gmb_dma_line_fifo``     line FIFO RAM, regions and their context lists
    ``gmb_dma_planner``       burst and header planning, issue order
-   ``gmb_dma_writer``        AW register, job and response queues, W FIFO
+   ``gmb_dma_writer``        AW and W slices, job and response queues, W FIFO
    ========================= ================================================
 
 2 Cascade node
@@ -362,45 +362,115 @@ pulse.
 4.1 Records and slots
 ---------------------
 
-At the first sample of a line the DMA takes the next slot and a record
-context. A line that finds no free slot, or all eight contexts in use, is
-dropped whole: nothing is written and ``o_line_drop_event`` pulses. Contexts
-are allocated and published in order, so a context also holds the slot's
+The DMA takes one token per cycle from the IQ demodulator and never stops
+it. A record starts with its open token, which takes the next slot and a
+record context and carries the record's header fields, format and IQ
+settings. An RF record opens with its first sample. An IQ record opens with a
+token that carries no sample, and its ``M`` outputs follow as data tokens
+with ``I`` and ``Q``. The DMA takes the header fields and settings from the
+open token only and the status from the last token. The line input is
+listed in the next table.
+
+.. table:: Line input of the DMA
+
+   ====================== ===== ======= ==================================================
+   Port                   Dir   Width   Description
+   ====================== ===== ======= ==================================================
+   ``i_line_valid``       in    1       one token
+   ``i_line_record``      in    3       record 0 to 5
+   ``i_line_open``        in    1       first token of the record, allocates its slot
+   ``i_line_data``        in    1       the token carries a sample
+   ``i_line_last``        in    1       last token of the record
+   ``i_line_value``       in    24      RF sample or ``I``
+   ``i_line_value_q``     in    24      ``Q``, zero in RF records
+   ``i_line_saturated``   in    1       ``I`` or ``Q`` of this output saturated
+   ``i_line_format16``    in    1       16-bit samples, with ``i_line_open``
+   ``i_line_iq``          in    1       IQ record, with ``i_line_open``
+   ``i_line_decim``       in    2       decimation code ``c``, with ``i_line_open``
+   ``i_line_window``      in    2       window of the line, with ``i_line_open``
+   ``i_line_frame``       in    16      frame number, with ``i_line_open``
+   ``i_line_tx_index``    in    12      transmit index, with ``i_line_open``
+   ``i_line_number``      in    2       line of the transmit, with ``i_line_open``
+   ``i_line_overlap``     in    1       header ``mode[0]``, with ``i_line_open``
+   ``i_line_direction``   in    16      header direction, with ``i_line_open``
+   ``i_line_angle``       in    16      sine of the line, with ``i_line_open``
+   ``i_line_length``      in    15      ``W``, with ``i_line_open``
+   ``i_line_status``      in    8       status of the record, with ``i_line_last``
+   ====================== ===== ======= ==================================================
+
+A line that finds no free slot, or all eight contexts in use, is dropped
+whole. Nothing is written and ``o_line_drop_event`` pulses. Contexts are
+allocated and published in order, so a context also holds the slot's
 completion bit. A record whose header and data do not fit its slot gets a
 context with ``NO_FIT`` and no data, and it also counts as a dropped line.
-A line that arrives as a single sample, first and last at once, with
-``DROPPED`` in its status takes a slot and a context but writes no data. Its
-header carries ``samples = 0`` and it counts as a dropped line. The corrector
-sends such lines for stored lines dropped on a length mismatch.
-
-.. table:: Record size in beats of 16 bytes
-
-   ============ ==========================
-   Format       Data beats
-   ============ ==========================
-   24-bit       ``ceil(3 W / 16)``
-   16-bit       ``W / 8``
-   ============ ==========================
-
-A record fits when ``32 + 16 * beats`` is at most ``2^RING_SLOT_SHIFT``.
+The fit is judged on the data bytes of the record's own format, so an IQ
+record is judged at its IQ size. The data bytes must be at most
+``2^RING_SLOT_SHIFT - 32``. The DMA keeps this limit as the longest ``W`` of
+each of the four formats at ``D = 1``, taken into registers with the ring
+geometry, and shifts the IQ limits left by ``c``, which is exact because
+``W`` is a multiple of 8. The allocation therefore compares ``W`` with one
+of these limits and needs no multiply. A record that arrives as a single open token with
+``last`` and ``DROPPED`` takes a slot and a context but writes no data. Its
+header carries ``samples = 0`` and it counts as a dropped line. The
+corrector sends such records for stored lines dropped at the flush.
 
 4.2 Packing and line FIFO
 -------------------------
 
 Each record of a window has a packer and a region of 42 beats in the line
 FIFO, one ``gmb_ram_1rw`` of 256 x 128 bits. Region ``r`` covers rows
-``42 r`` to ``42 r + 41``. A 24-bit sample takes bytes ``3 p`` to ``3 p + 2``
-of a 48-byte group of three beats, and a 16-bit sample bytes ``2 p`` and
-``2 p + 1`` of a beat. A completed beat is written to its region in the next
-cycle. Writes take the RAM port first, and reads use the free cycles.
+``42 r`` to ``42 r + 41``. The input stage rounds the values of a 16-bit
+record and hands the packer the bytes of one sample in memory order, 3, 2, 6
+or 4 bytes in RF24, RF16, IQ24 and IQ16. The packer places them after the
+bytes already in its beat and carries any bytes past the beat into the next
+one. A completed beat is written to its region in the next cycle. Writes
+take the RAM port first, and reads use the free cycles.
+
+The last output of an IQ24 record with ``M mod 8`` equal to 3 or 6 runs two
+or four bytes past its beat, so its token completes two beats. The second
+one, the carry beat, takes the next row of the region at once and waits in a
+carry register for a cycle in which no other beat is written. The two
+outputs before such a last token complete no beat, and the IQ demodulator
+hands the tail outputs of a record on in consecutive cycles, so the carry
+register is empty whenever a carry beat arrives. The assertion
+``a_carry_register_free`` checks this rule.
 
 A line is dropped when a beat completes and its region already holds 42
-beats. The context takes ``DROPPED``, later samples are discarded, the beats
-already in the region are still written, and the header carries
-``samples = 0``. A region can hold beats of a record and of the next record
-of the same index, so a region is a linked list of contexts.
+beats, or when a carry beat finds 41. The context takes ``DROPPED``, later
+tokens are discarded, the beats already in the region are still written,
+and the header carries ``samples = 0``. A region can hold beats of a record
+and of the next record of the same index, so a region is a linked list of
+contexts.
 
-4.3 Bursts
+Tokens of one record can arrive in consecutive cycles. The tail of an IQ
+record gives up to five in a row. Every piece of per-record state is
+therefore read and written in the same cycle, or forwarded, as the next
+table shows.
+
+.. table:: Per-record state under back-to-back tokens
+
+   ============================= ============= ==========================================================
+   State                         Stage         Handling
+   ============================= ============= ==========================================================
+   record flags, format, context input         read and written in one cycle
+   discard flag                  packing       an overflow discards the next token of its record at once,
+                                               and the open of the next record of that index wins over it
+   beat, phase and close flags   packing       read and written in one cycle
+   region count and pointer      packing       one or two rows reserved in one cycle
+   context counters, status      packing       read and written in one cycle
+   ============================= ============= ==========================================================
+
+4.3 Header
+----------
+
+The context keeps the header fields of the open token together with ``iq``
+and the decimation code. It keeps ``SATURATED`` beside its eight status
+bits, set by every data token of the record whose ``i_line_saturated`` is
+high, also after a drop. The header carries ``samples = W >> c`` for an IQ
+record, ``W`` for an RF record and 0 with ``DROPPED`` or ``NO_FIT``. The
+decimation code in the ``iq`` byte is zero for an RF record.
+
+4.4 Bursts
 ----------
 
 A planner computes, for the oldest context of every region, the next burst:
@@ -411,16 +481,17 @@ first, then regions in order of their index. Every burst is INCR on
 ``awid = 0``. Write data follows the address order through a four-beat W
 FIFO. Up to 16 bursts can wait for a response.
 
-The address and data channels each end in an output register with one skid
-entry. The planner sees a ready taken from the skid flag alone, and the W
-FIFO is read while the skid entry is empty, so ``awready`` and ``wready``
-steer only their own slice and reach no queue, planner or context. A burst
+The address and data channels each end in a register slice
+(``gmb_skid_slice``), an output register with one skid entry. The planner
+sees a ready taken from the skid flag alone, and the W FIFO is read while
+the skid entry is empty, so ``awready`` and ``wready`` steer only their own
+slice and reach no queue, planner or context. A burst
 address or data beat leaves one cycle after it enters the slice when the
 port is ready. A write response is registered at the port and pops the
 response queue in the next cycle, which needs no skid because ``bready``
 is never low out of reset.
 
-4.4 Completion and publication
+4.5 Completion and publication
 ------------------------------
 
 Responses arrive in order. A data response with ``SLVERR`` or ``DECERR``
