@@ -396,15 +396,30 @@ In ``test_iq_bank_lock`` the host polls ``STATUS`` and writes old-bank
 coefficients back to back from 60 cycles before the swap, and the
 register-port handshakes are sampled in every cycle. The specification fixes
 no single cycle for the release, so the test takes a range from its rules.
-No access performed up to cycle 30 after the tick of period ``W + 271`` may
+No access performed up to cycle 41 after the tick of period ``W + 271`` may
 find the bank unlocked, because line 3 of sample ``W - 1`` passes the last
-cascade node of the small build no earlier than cycle 29 (Cascade pacing).
+cascade node of the small build no earlier than cycle 29 (Cascade pacing),
+leaves the corrector a cycle later at the earliest, is captured by the IQ
+demodulator a cycle after that, reaches its output queue nine cycles after
+the capture and leaves through the output stage a cycle later. With the old bank at D = 1 the bound is cycle 45, because
+the last token's four tail outputs leave one per cycle.
 Every access performed from two cycles after the write of the old window's
 last data beat must find it unlocked, because that beat leaves the IQ
 demodulator before it is written and the bank hold reaches the registers
 through one event stage. The outcome must step once from locked to
 unlocked, and the old window must stay bit-exact although its coefficients
-are written as soon as the lock allows it.
+are written as soon as the lock allows it. The measured figures are listed
+in the next table, in cycles after the tick of period ``W + 271``, from
+``make test TEST_ARGS='-k test_iq_bank_lock'``.
+
+.. table:: Bank lock release
+
+   =========== ============= ================ ================= =======================
+   Old to new  Lower bound   Last locked      First unlocked    Last data beat written
+   =========== ============= ================ ================= =======================
+   RF to IQ    41            47               51                118
+   IQ to RF    45            63               67                127
+   =========== ============= ================ ================= =======================
 
 No top-level test provokes a tag mismatch, because a mismatch is an
 assertion failure of the cascade and stops the simulation. The path of

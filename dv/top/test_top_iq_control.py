@@ -24,9 +24,15 @@ PERIOD = regs.CYCLES_PER_PERIOD
 PHASE_INC = 4096
 CUTOFF = 0.1
 
-# The head passes line 3 of a sample to the last node of the small build in
-# cycle 29 after the tick of period n + READ_LAG (Cascade pacing).
+# Earliest cycle after the tick of period n + READ_LAG in which the last
+# token of sample n can have left the IQ demodulator: line 3 passes the last
+# node of the small build in cycle 29 (Cascade pacing), leaves the corrector
+# a cycle later at the earliest, is captured a cycle after that and reaches
+# the output queue nine cycles after its capture. At D = 1 its four tail
+# outputs follow one per cycle.
 LAST_NODE_CYCLE = 22 + 7
+EARLIEST_LEAVE = LAST_NODE_CYCLE + 1 + 1 + 9 + 1
+TAIL_OUTPUTS = 4
 
 # Header layout, byte 11 and bytes 28 to 31 reserved
 HEADER_FORMAT = "<HHBBHhBBIIIII"
@@ -492,11 +498,11 @@ async def bank_lock_case(dut, old, new, label):
     trigger comes in the tick cycle of period W + 272, so the old window's tail
     is still in the cascade at the swap. From 60 cycles before the swap the
     host polls STATUS and writes the shadow bank back to back. No access
-    performed up to cycle 30 after the tick of period W + 271, the earliest
-    in which line 3 of the last sample has passed the last cascade node, may
-    find the bank unlocked. Every access performed from two cycles after the
-    write burst that carries the old window's last record's last data beat
-    must find it unlocked. The outcome steps once from locked to unlocked.
+    performed up to cycle 41 after the tick of period W + 271 (45 with the
+    old bank at D = 1), the earliest in which the old window's last token
+    can have left the IQ demodulator, may find the bank unlocked. Every
+    access performed from two cycles after the write burst that carries the
+    old window's last record's last data beat must find it unlocked. The outcome steps once from locked to unlocked.
     The writes change coefficients of the old bank, so an early release would
     also change the old window's outputs. Both windows bit-exact."""
     records = sector_records(1, fnumber=12)
@@ -512,7 +518,7 @@ async def bank_lock_case(dut, old, new, label):
     second = run.transmit(0, True, records[0], lanes_for(run, new, records[0], 141), cycle=swap)
     swap += tb.timeline.origin
     tail_tick = tick_cycle(tb, first, WINDOW + model.READ_LAG - 1)
-    earliest = tail_tick + LAST_NODE_CYCLE + 1
+    earliest = tail_tick + EARLIEST_LEAVE + (TAIL_OUTPUTS if old.iq_enable and old.decimation == 0 else 0)
 
     last_record = max(first.records, key=lambda record: record.slot)
     last_byte = regs.HEADER_BYTES + last_record.data_length() - 1
