@@ -421,6 +421,10 @@ in the next table, in cycles after the tick of period ``W + 271``, from
    IQ to RF    45            63               67                127
    =========== ============= ================ ================= =======================
 
+In ``test_iq_flush_six`` the six records of the second window were open
+together (from the first data write to the header write of each), and their
+last data writes came within 312 cycles, in the same run.
+
 No top-level test provokes a tag mismatch, because a mismatch is an
 assertion failure of the cascade and stops the simulation. The path of
 ``TAG_ERROR`` into an IQ record is therefore not tested at the top level.
