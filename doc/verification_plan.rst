@@ -418,7 +418,7 @@ through one event stage. The outcome must step once from locked to
 unlocked, and the old window must stay bit-exact although its coefficients
 are written as soon as the lock allows it. The measured figures are listed
 in the next table, in cycles after the tick of period ``W + 271``, from
-``make test TEST_ARGS='-k test_iq_bank_lock'``.
+``make test TEST_ARGS='-k "test_iq_bank_lock or test_iq_flush_six"'``.
 
 .. table:: Bank lock release
 
