@@ -409,12 +409,12 @@ find the bank unlocked, because line 3 of sample ``W - 1`` passes the last
 cascade node of the small build no earlier than cycle 29 (Cascade pacing),
 leaves the corrector a cycle later at the earliest, is captured by the IQ
 demodulator a cycle after that, reaches its output queue nine cycles after
-the capture and leaves through the output stage a cycle later. With the old bank at D = 1 the bound is cycle 45, because
-the last token's four tail outputs leave one per cycle.
-Every access performed from two cycles after the write of the old window's
-last data beat must find it unlocked, because that beat leaves the IQ
-demodulator before it is written and the bank hold reaches the registers
-through one event stage. The outcome must step once from locked to
+the capture and leaves through the output stage a cycle later. With the old
+bank at D = 1 the bound is cycle 45, because the last token's four tail
+outputs leave one per cycle. Every access performed from two cycles after
+the write of the old window's last data beat must find it unlocked, because
+that beat leaves the IQ demodulator before it is written and the bank hold
+reaches the registers through one event stage. The outcome must step once from locked to
 unlocked, and the old window must stay bit-exact although its coefficients
 are written as soon as the lock allows it. The measured figures are listed
 in the next table, in cycles after the tick of period ``W + 271``, from
