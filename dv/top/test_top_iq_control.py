@@ -616,7 +616,7 @@ async def iq_fifo_overflow(dut):
     """IQ24 at D = 1, W = 512, which doubles the bytes per sample over RF24. The
     memory holds awready and wready low from the trigger until 4,000 cycles
     after the first output sample: every line is dropped whole (DROPPED,
-    samples 0, M in no field), CNT_LINE_DROP counts four, LINE_DROP is raised,
+    samples 0), CNT_LINE_DROP counts four, LINE_DROP is raised,
     IQ_OPS still counts the demodulated lines, and the next transmit is
     bit-exact."""
     bank = iq_bank(decim=0, tx_per_frame=2, pitch=128)
