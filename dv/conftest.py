@@ -28,6 +28,7 @@ LONG_FIRST = [
     "top/test_top_stress.py",
     "top/test_top_random.py",
     "top/test_top_overlap.py",
+    "top/test_top_iq_control.py",
     "unit/test_delay_recursion.py",
     "unit/test_iq_demod.py",
     "unit/test_offsets.py",
