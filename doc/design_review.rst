@@ -629,8 +629,8 @@ The findings are listed in the table below.
        the free clock, and an IQ token in the input register enables the
        gate.
      - Unit ``test_iq_demod`` (``rf_records_and_idle_gate``,
-       ``reset_in_mid_record``); top-level ``test_top_iq``
-       (``iq_after_idle_gap``, ``iq_after_reset``, ``iq_clock_rf_window``).
+       ``reset_in_mid_record``); top-level ``test_iq_first_token`` and
+       ``test_iq_clock_gate``.
    * - I2
      - A no-overlap window after an overlap transmit has six live records,
        and at ``D = 1`` the six can end together with 24 tail outputs beside
@@ -640,15 +640,15 @@ The findings are listed in the table below.
        derived for six last tokens at ``D = 1`` (32 entries, at most 26
        held) and asserted.
      - Unit ``test_iq_demod`` (``six_records_end_together``); top-level
-       ``test_top_iq_control`` (six live records in IQ mode).
+       ``test_iq_flush_six`` (six live records at ``D = 1``).
    * - I3
      - IQ24 at ``D = 1`` doubles the line FIFO traffic and can push the SRAM
        figure toward the 0.3 target.
      - medium
      - The figure is measured in IQ24 at ``D = 1`` with four lines on the
        shortest test window and on a long one, beside the RF figure.
-     - Top-level ``test_top_iq`` (``iq_sram_accesses``,
-       ``iq_sram_accesses_long``).
+     - Top-level ``test_iq_sram_accesses`` (0.2559 at W = 1,024 beside RF
+       0.2374).
    * - I4
      - A stored RF line waits through a swap, the old bank is rewritten with
        IQ on, and the flushed line reads the rewritten bank. An RF line
@@ -657,8 +657,9 @@ The findings are listed in the table below.
      - Stored lines keep their IQ settings and bank generation, and every
        token leaves through one output stage, one per cycle.
      - Corrector unit ``iq_generation_flush``; top-level
-       ``test_top_iq_control`` (rejected last transmit, commit and rewrite
-       before the flush).
+       ``test_iq_kept_settings`` (``iq_kept_settings_after_rewrite``, a
+       swap and a rewrite of the old bank before the flush, and
+       ``iq_rejected_last_transmit``).
    * - I5
      - Output depth of an even symmetric filter is ``m D + 1/2``, the phase
        product was not counted among the multipliers, and the lock rule
@@ -668,8 +669,8 @@ The findings are listed in the table below.
        lock held until the last token of the old bank has left the unit
        whatever its mode.
      - Model self-test of the output depth; top-level
-       ``test_top_iq_control`` (lock with an RF old bank and an IQ new
-       bank).
+       ``test_iq_bank_lock`` (an RF old bank with an IQ new bank, and the
+       reverse).
    * - I6
      - The accumulators were cleared only by an emission, so a reset in
        mid-record left the sums of the cut record in the slots that the next
@@ -679,7 +680,7 @@ The findings are listed in the table below.
        ``r = D - 1``, and every term of sample 0), so no accumulator needs a
        reset.
      - Unit ``test_iq_demod`` (``reset_in_mid_record``); top-level
-       ``iq_after_reset``.
+       ``test_iq_first_token`` and ``test_iq_reset``.
    * - I7
      - The bank of a flushed or dropped stored line was not given, and its
        kept bank would lock the shadow bank again during the flush.
@@ -692,8 +693,8 @@ The findings are listed in the table below.
      - medium
      - ``RING_SLOT_SHIFT`` may be 17, and the DMA's beat counts have 13
        bits.
-     - Top-level ``test_top_iq`` (``iq_back_to_back_16384`` with 128 KiB
-       slots); register unit test of the shift range.
+     - Top-level ``test_iq_back_to_back`` (``iq_back_to_back_16384`` with
+       128 KiB slots); register unit test of the shift range.
    * - I9
      - In IQ24 at ``D = 1`` a long no-overlap window that also flushes two
        stored lines needs about 0.32 SRAM accesses per channel and input
@@ -702,13 +703,16 @@ The findings are listed in the table below.
      - None in the arithmetic, because the bytes are needed. The figure is
        measured on a long window and a miss is listed, the target
        unchanged.
-     - Top-level ``iq_sram_accesses_long``.
+     - Top-level ``test_iq_sram_accesses`` (W = 10,912 and 16,384). The
+       no-overlap window with two flushed stored lines is not measured
+       (K75).
    * - I10
      - The interface placed the slot allocation of a record at its first
        sample, while an IQ record allocates at its open token.
      - low
      - The interface gives the open token and its delay.
-     - Top-level ring order checks of ``test_top_iq_control``.
+     - Top-level ring order checks of ``test_iq_flush_six`` and
+       ``test_iq_kept_settings``.
    * - I11
      - A dropped stored IQ line is one token with the last flag, and the
        tail rule would have emitted up to ``M`` outputs for it.
@@ -721,7 +725,7 @@ The findings are listed in the table below.
      - low
      - The generation drop is named in the header flags and the lines of a
        transmit, and it counts as a dropped line.
-     - Top-level ``test_top_iq_control`` (IQ stored line across a swap).
+     - Top-level ``test_iq_stored_generation``.
    * - I13
      - The 16-bit clip of an IQ16 value was not said to be counted or not.
      - low
