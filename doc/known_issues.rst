@@ -331,3 +331,26 @@ corruption or hang.
        costs two to three times the one before. The concurrent checker
        ``gmb_fv_bind_iq`` recomputes every output from the filter sum in
        every simulation of the unit.
+   * - K75
+     - The SRAM figure of IQ24 at ``D = 1`` is not measured for a
+       no-overlap window that also flushes two stored lines (six records).
+       The review of the IQ specification estimated 0.320 accesses per
+       channel and input sample for it at ``W = 10,912``, over the target
+       of 0.3.
+     - ``test_iq_sram_accesses`` measures four records only: 0.2559 at
+       ``W = 1,024``, 0.2923 at 10,912 and 0.2939 at 16,384. The figure
+       rises with the window length because the IQ24 bytes double the line
+       FIFO traffic.
+   * - K76
+     - ``TAG_ERROR`` in the status of an IQ record, and Q saturating
+       alone, are not tested at the top level.
+     - A tag mismatch is an assertion failure of the cascade, so no
+       top-level stimulus reaches it without stopping the simulation, and
+       no setting of the tests makes Q saturate without I. The unit test of
+       the demodulator saturates I and Q apart.
+   * - K77
+     - The IQ back-to-back cases time their trigger from the memory model's
+       write of the last data beat, which can come later than the W
+       handshake, so the gap can exceed 64 cycles.
+     - The RF back-to-back cases keep their own timing. The IQ cases still
+       check that no IQ sample is dropped or repeated.
