@@ -39,6 +39,10 @@ Each target of the requirements is measured by a test, as listed below.
    Every applied delay within 1/32 sample                   ``test_steering``, ``test_one_transmit``, ``test_large_build``
    At most 0.3 SRAM accesses per channel and input sample   ``test_sram_accesses``, ``test_power_figures``, ``test_power_large``
    Issued operations equal the model's count                every top-level test
+   IQ output bit-exact, issued IQ operations equal          every IQ test, ``test_iq_demod``
+   IQ error-to-signal at most -45 dB, D = 1, 2, 4, 8        ``test_iq_one_transmit``, ``test_iq_large_build``
+   No dropped or repeated IQ sample, windows 256 to 16,384  ``test_iq_back_to_back``
+   At most 0.3 SRAM accesses in IQ24 at D = 1               ``test_iq_sram_accesses`` (six records not measured, K75)
    ======================================================= ======================================================================
 
 3 Tests
