@@ -354,3 +354,18 @@ corruption or hang.
        handshake, so the gap can exceed 64 cycles.
      - The RF back-to-back cases keep their own timing. The IQ cases still
        check that no IQ sample is dropped or repeated.
+   * - K78
+     - ``gmb_bf64`` misses 360 MHz in synthesis by 55.1 ps (TNS -217.1 ps,
+       seven endpoints, ``make synth SYNTH_TOP=gmb_bf64
+       SYNTH_LIST=rtl/gmb_bf64.f``), every failing endpoint in the term
+       multipliers of the IQ filter, from the coefficient register of a tap
+       (``s4_coeff_r``) to its partial products (``s5_parts_i_r``).
+       ``gmb_bf128`` meets with 85.0 ps and the demodulator alone with
+       216.9 ps.
+     - Two attempts. The partial products split the 24 x 18 products (the
+       unit alone missed by 136 ps before). A copy that held each
+       coefficient as radix-4 Booth digits in ``s4`` cut the IQ miss to
+       43.8 ps but gave the build -140.5 ps on a delay generator path that
+       had met, so it was not taken. The next step is to register the
+       digit selects of the sample as well, or to take the products over
+       two stages with the latency of the specification raised by one.
