@@ -189,13 +189,22 @@ cells and the macros but not the fill cells.
 3 Results
 =========
 
-Every figure of this section was measured on the sources that ship. The
-units were laid out in several calls of ``make pnr`` with a shorter
-``PNR_UNITS`` list, two or three units side by side (``PNR_JOBS``) with two
-or three threads each (``NPROC``), because the later units waited for their
-last RTL changes. Each unit's modules are the same in its run as in the
-shipped tree, and ``gmb_power_ctrl`` was laid out again after its last
-change. The table of section 3.1 was then read by ``make pnr-results``.
+The IQ demodulator (section 3.8) was laid out on the sources that this
+document is committed with. Every other figure of this section was measured
+on the tree before the IQ demodulator was integrated. The units were laid
+out in several calls of ``make pnr`` with a shorter ``PNR_UNITS`` list, two
+or three units side by side (``PNR_JOBS``) with two or three threads each
+(``NPROC``), because the later units waited for their last RTL changes.
+Each unit's modules were the same in its run as in that tree, and
+``gmb_power_ctrl`` was laid out again after its last change. The table of
+section 3.1 was then read by ``make pnr-results``.
+
+Since then the IQ demodulator was added and ``gmb_regs``,
+``gmb_corrector``, ``gmb_output_dma``, ``gmb_sequencer`` and
+``gmb_delay_gen`` were changed for it, for the common register slice
+(``gmb_skid_slice``) or for the one-hot beat count.
+These five units, and the slice, which holds the delay generator, were not
+laid out again, so their rows are those of the earlier tree.
 
 3.1 Units
 ---------
@@ -210,6 +219,8 @@ signal nets of two or more pins without a wire. Every arc is the fast-corner
 hold of section 3.4, and Equivalence the check of section 3.3.
 ``gmb_ingress_lane`` is not in ``PNR_UNITS`` and was laid out by the same
 target for the power figures of Power Controller and Slice Clocking.
+``gmb_iq_demod`` is not in ``PNR_UNITS`` either and was laid out alone by
+the same target (section 3.8).
 
 .. table:: Units laid out at 2,778 ps
 
@@ -233,6 +244,7 @@ target for the power figures of Power Controller and Slice Clocking.
    gmb_offset_gen    33,817      0  4,530.0   603.93   40.56 1,519.73    3.21         0        0      3.21 met    proved
    gmb_delay_gen     55,785      0  7,398.0   542.43   44.61   817.61    1.03         0        0      1.03 met    proved
    gmb_ingress_lane   7,008      0    922.0   825.46   60.19 1,376.61    9.54         0        0      9.54 met    proved
+   gmb_iq_demod      74,064      0  9,677.0   748.74   47.84 1,566.67    6.54         0        0      6.54 met    proved
    ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ========= ====== ===========
 
 Every unit meets its targets. The sample buffer is timed on all three of
@@ -267,7 +279,7 @@ run keeps 10 ps in hand in the hold repair (section 3.6) and meets every
 layout target. The third run repeats the second on the RTL in which the
 read scheduler is split into ``gmb_read_base``, ``gmb_read_address`` and
 ``gmb_read_issue``. The fourth is the first hierarchical layout, and the
-fifth lays out the sources that ship in the same way. The rows of the first
+fifth lays out the tree before the IQ demodulator in the same way. The rows of the first
 four runs were read by the same script before the next run replaced them,
 all of them on earlier trees.
 
@@ -280,11 +292,11 @@ all of them on earlier trees.
    10 ps margin   120,228      3 19,912.0   490.03   63.16   832.42    5.53         0        0 met
    split RTL      119,573      3 19,898.0   466.92   55.06   803.64    6.92         0        0 met
    hierarchical   120,225      3 19,766.0   490.22   33.70   809.30    6.49         0        0 met
-   shipped RTL    122,659      3 20,004.0   152.20   54.52   833.27    2.45         0        0 met
+   before IQ      122,659      3 20,004.0   152.20   54.52   833.27    2.45         0        0 met
    ============== ======= ====== ======== ======== ======= ======== ======= ========= ======== ======
 
-The fifth run is the hierarchical layout of section 1 on the sources that
-ship, the form that is proved, and its row is read by ``make pnr-results``.
+The fifth run is the hierarchical layout of section 1 on the tree before
+the IQ demodulator, the form that is proved, and its row is read by ``make pnr-results``.
 It meets every layout target, with 2.45 ps at the fast corner with every
 arc. Its slowest path at the slow corner is the port path from ``i_offset``
 to the ingress lane's ``o_word`` register, which takes the input budget of
@@ -494,8 +506,7 @@ through them.
 In these runs, all on earlier trees, the skipped arc hid no hold path. The
 worst path through the cells with the extra arc kept at least 8.30 ps, and
 the worst hold slack of each unit was the same with every arc as in the
-flow. On the sources that ship, ``make pnr`` runs the same check on every
-unit, and the Every arc column of section 3.1 gives its result, which again
+flow. ``make pnr`` now runs the same check on every unit, and the Every arc column of section 3.1 gives its result, which again
 equals the flow's fast-corner hold of each unit.
 
 3.5 Hold repair
@@ -583,11 +594,44 @@ first placement steps, and had taken 160 iterations of global placement
 23 minutes after the start. The run was stopped there, with a peak of
 5.8 GB of its own. No timing after placement was reached.
 
+3.8 IQ demodulator
+------------------
+
+The IQ demodulator was laid out flat by
+
+.. code-block:: sh
+
+   make pnr SYNTH_TOP=gmb_iq_demod SYNTH_LIST=rtl/gmb_bf64.f NPROC=3 EQUIV_WALL=1200
+
+with the settings of every unit and none of its own. Its row of section 3.1
+was read by ``make pnr-results``. Synthesis gave 53,599 cells, 9,974 of
+them registers, with one clock gate (``u_gate``) and no macro. The layout
+meets every target. Clock-tree synthesis traced ``i_clk`` through the gate,
+and the final report counts no register clock pin without a clock.
+
+The hold repair after clock-tree synthesis found 7,961 failing endpoints,
+the worst at -147.9 ps (``header_r[5][17]``), and
+inserted 12,647 buffers without reaching its limit. The repair after global
+routing inserted 531 more. These buffers make up most of the growth from
+53,599 to 74,064 cells. The slowest path at the slow corner runs in the
+filter from ``s5_parts_q_r`` to ``s6_term_q_r`` of tap 5 (748.74 ps), and
+the least hold slack at the fast corner is 6.54 ps. The fast-corner check
+with every arc gives the same 6.54 ps, and the 39 ``XNOR2x2`` and
+``XOR2x2`` cells lie on no hold path with less than 38.40 ps.
+
+The equivalence step of the same run proved the routed netlist equal to the
+unit's RTL, whole and from any power-up state, with the clock gate compared
+at its pins, in about a minute. Its budget was cut from 3,600 s to
+1,200 s (``EQUIV_WALL``), which it did not approach.
+
+The flow took 217 s from floorplan to the final report on three threads,
+and the whole target with synthesis and its checks 7.5 minutes.
+
 4 Limits
 ========
 
-The figures hold for the sources and constraints they were measured on,
-the sources that ship (section 3). The following checks were not run or are
+The figures hold for the sources and constraints they were measured on
+(section 3). The following checks were not run or are
 weaker than they look.
 
 * Each unit and the slice are laid out alone against the port budgets of
@@ -600,7 +644,11 @@ weaker than they look.
   one root, and the slice row is the figure for that case.
 * ``make pnr`` with no unit has not been run over all seventeen units in
   one call. The units were laid out in several calls with shorter lists
-  (section 3), each on sources whose modules are those that ship.
+  (section 3).
+  The rows of the units changed for the IQ demodulator are those of the
+  tree before it (section 3).
+* ``gmb_iq_demod`` is not in ``PNR_UNITS``, so ``make pnr`` with no unit
+  leaves it out. It was laid out alone (section 3.8).
 * The routed delay generator and slice are proved part by part. The proof
   holds at 0 the bits that the layout left without a driver because nothing
   across a kept border reads them, and ``gmb_sync_fifo`` is proved from

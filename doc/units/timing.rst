@@ -32,7 +32,7 @@ Both builds are held to 50 ps of setup slack or more. Synthesis draws its
 cells anew after any change of the text, and a change in one unit has moved
 the worst path of a build by tens of ps, so a build that only just meets the
 clock can be taken below zero by unrelated work. The paths that came out
-under 50 ps in a build were therefore cut in the RTL (section 4), and those
+under 50 ps in a build were therefore cut in the RTL (section 4.2), and those
 still under it are listed in the known issues.
 
 2 Commands
@@ -71,20 +71,27 @@ Every figure of the tables comes from ``make synth``.
 
    make synth-margin SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f
 
-All build runs below used two threads (``NPROC=2``) and the units alone of
-the present sources one, which changes the run time but not the netlist. ``gmb_bf64`` took 3.1 GB of memory and about 6 minutes, and
-``gmb_bf128`` 5.5 GB and about 11 minutes, on a shared machine.
+The thread count changes the run time but not the netlist. In the runs of
+section 3.1, ``gmb_bf64`` took 7.0 minutes on four threads (``NPROC=4``)
+and ``gmb_bf128`` 11.5 minutes on three (``NPROC=3``), on a shared machine.
+Their memory was not recorded. Earlier runs on two threads took 3.1 GB and
+5.5 GB.
 
-The build figures of section 3.1, the rows of ``gmb_cascade_node``,
-``gmb_corrector``, ``gmb_output_dma`` and ``gmb_dma_packer`` in section 3.2
-and the column "Now" of section 4 were measured on the sources that this
-document is committed with. The column "Before, synth" of the first four
-rows of section 4 comes from runs of the same target on the trees before
-and between the cuts. Every other figure was measured on an earlier tree, before the
-recording schedule, the memory clocks, the handover of lost transfers and
-the abandonment, and was not measured again. The margin runs come from that
-tree, and the other rows of the units from that tree or an earlier one. A
-release must repeat every run on the sources that ship.
+The build figures of section 3.1, the IQ demodulator of section 3.3, the
+failing paths of section 4.1 and the port paths of sections 5.3 and 5.4
+were measured on the sources that this document is committed with, which
+hold the IQ demodulator, the register slice of the DMA writer and the delay
+generator, and the one-hot beat count of the sequencer. The rows of
+``gmb_cascade_node``, ``gmb_corrector``, ``gmb_output_dma`` and
+``gmb_dma_packer`` in section 3.2 and the column "Now" of section 4.2 come
+from the tree before the IQ demodulator was integrated. The column "Before,
+synth" of the first four rows of section 4.2 comes from runs of the same
+target on the trees before and between the cuts. Every other figure was
+measured on an earlier tree, before the recording schedule, the memory
+clocks, the handover of lost transfers and the abandonment, and was not
+measured again. The margin runs come from that tree, and the other rows of
+the units from that tree or an earlier one. A release must repeat every run
+on the sources that ship.
 
 3 Results
 =========
@@ -100,22 +107,31 @@ The table below gives the two builds. Slacks are in ps.
    Build         Make target                                        Cells     Worst   Total    Placed     Worst path
                                                                               slack   negative estimate
    ============= ================================================== ========= ======= ======== ========== ====================================================
-   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      780,334   137.0        0         13 radicand ``y1_depth_x_r`` to ``y2_product_middle_r``,
-                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              slice 2
-   ``gmb_bf128`` ``make synth``                                     1,512,744    66.3        0         41 corrector ``s3_weight_r`` to ``s4_low_upper_r``
+   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      847,550   -55.1   -217.1          3 IQ filter ``s4_coeff_r[3][1]`` to
+                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``s5_parts_i_r[3][55]``
+   ``gmb_bf128`` ``make synth``                                     1,580,760    85.0        0         10 cascade node ``queue_r[0][105]`` to
+                                                                                                          ``o_chain_value[26]``, slice 9
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
+The small build misses the clock by 55.1 ps. Its seven failing endpoints
+all lie in the filter of the IQ demodulator (section 4.1), and every other
+endpoint of the build meets the clock. The large build meets it with
+85.0 ps, more than the 50 ps of section 1, on the cascade node path from a
+queue entry through the ownership select into the 27-bit add (39 cells).
 Both worst paths run from register to register, and no port path is among
-the five worst endpoints of either build. Both builds meet the clock with
-more than the 50 ps of section 1. The placed estimate of synthesis, which
-adds wires, a clock tree and port buffers, leaves 13 ps in the small build
-(corrector, from the line store's ``read_row_r`` to ``s3_x_high_r``) and
-41 ps in the large build (from one cascade node's ``o_chain_tag`` to the
-next node's ``o_chain_value``). The large build was synthesized on a
-worktree whose RTL is that of the shipped tree, and the small build on the
-shipped tree itself.
+the five worst endpoints of either build. The placed estimate of synthesis,
+which adds wires, a clock tree and port buffers, leaves 3 ps in the small
+build (from one cascade node's ``o_chain_tag`` to the next node's
+``o_chain_value``, slices 6 and 7) and 10 ps in the large build (line
+engine ``select_tap_r`` to ``multiply_product_r``, slice 9). Both builds
+were synthesized on the sources of this document.
 
-The cuts of section 4 moved the worst path from unit to unit. Before them
+Before the IQ demodulator was integrated, the same targets gave +137.0 ps
+for ``gmb_bf64`` (780,334 cells, radicand ``y1_depth_x_r`` to
+``y2_product_middle_r``) and +66.3 ps for ``gmb_bf128`` (1,512,744 cells,
+corrector ``s3_weight_r`` to ``s4_low_upper_r``).
+
+The cuts of section 4.2 moved the worst path from unit to unit. Before them
 the same targets gave -167.9 ps for ``gmb_bf64`` (771,731 cells) on the
 cascade node path from ``skid_valid_r`` to ``o_chain_value`` of slice 3,
 and +78.8 ps for ``gmb_bf128`` (1,495,880 cells) on the corrector's
@@ -185,12 +201,82 @@ line gives the flat form again.
    ``gmb_power_ctrl``           3,559       231         0        366 port ``i_fnumber`` to ``scale_r``
    ======================== ========= ========= ========= ========== ==================================================================================
 
+3.3 IQ demodulator
+------------------
+
+The longest paths of the IQ demodulator (``gmb_iq_demod``) are in its
+filter, from the coefficient register of a tap (``s4_coeff_r``) through the
+recoding of the partial products to ``s5_parts_i_r`` and ``s5_parts_q_r``.
+Each coefficient feeds the four partial products of both the I and the Q
+term of its tap. The table below gives the worst path of the unit in each
+run. Slacks are in ps, and cells are those of the path, the launching
+register excluded.
+
+.. table:: Worst path of gmb_iq_demod
+
+   =========== ================================================== ===== ======== ================================================
+   Run         Make target                                        Cells    Slack Path
+   =========== ================================================== ===== ======== ================================================
+   Small build ``make synth SYNTH_TOP=gmb_bf64                       35    -55.1 ``s4_coeff_r[3][1]`` to ``s5_parts_i_r[3][55]``
+               SYNTH_LIST=rtl/gmb_bf64.f``
+   Large build ``make synth``                                      none     none no path of the unit among the five worst, so
+                                                                                 none under the build's worst of 85.0
+   Unit alone  ``make pnr SYNTH_TOP=gmb_iq_demod                     37    216.9 ``s4_coeff_r[0][1]`` to ``s5_parts_i_r[0][55]``
+               SYNTH_LIST=rtl/gmb_bf64.f``, synthesis step
+   =========== ================================================== ===== ======== ================================================
+
+The unit alone has 53,599 cells, 9,974 of them registers, and the placed
+estimate of synthesis leaves 283 ps. Its worst input path runs from
+``i_line_valid`` to ``header_r`` (7 cells, 1,127.3 ps) and its worst output
+path from ``settings_r`` to ``o_bank_hold`` (3 cells, 1,654.0 ps), so no
+port of the unit is near the clock.
+
+In the small build the coefficient bit drives, through inverters with
+fan-outs of 24 to 35, the select of the partial-product bits, which takes
+1,328 ps after the clock-to-output delay of the register. Sixteen full
+adders and the load enable of ``s5_parts_i_r`` follow. The same logic meets
+the clock with 216.9 ps alone and with 85.0 ps or more in the large build,
+so the miss depends on how synthesis built the select in this run
+(section 1).
+
 4 Failing paths
 ===============
 
-Both builds of section 3 meet the clock with more than 50 ps. Two port
-paths of units alone fail. ``gmb_line_engine`` misses by 42.2 ps from port
-``i_phase`` through the coefficient table to ``select_coeff_r``, where it
+4.1 IQ filter in the small build
+--------------------------------
+
+Every failing endpoint of ``make synth SYNTH_TOP=gmb_bf64
+SYNTH_LIST=rtl/gmb_bf64.f`` is a partial product of the IQ filter,
+launched by bit 1 of a tap's coefficient. The table below lists them.
+Slacks are in ps, and the total negative slack is -217.1 ps.
+
+.. table:: Failing endpoints of gmb_bf64
+
+   ======================= ============================= =======
+   Start                   End                           Slack
+   ======================= ============================= =======
+   ``s4_coeff_r[3][1]``    ``s5_parts_i_r[3][55]``       -55.1
+   ``s4_coeff_r[3][1]``    ``s5_parts_q_r[3][55]``       -49.9
+   ``s4_coeff_r[3][1]``    ``s5_parts_q_r[3][12]``       -43.5
+   ``s4_coeff_r[5][1]``    ``s5_parts_i_r[5][55]``       -26.9
+   ``s4_coeff_r[3][1]``    ``s5_parts_i_r[3][54]``       -17.8
+   ``s4_coeff_r[3][1]``    ``s5_parts_q_r[3][54]``       -12.8
+   ``s4_coeff_r[0][1]``    ``s5_parts_i_r[0][55]``       -11.1
+   ======================= ============================= =======
+
+The path is not cut yet, so the small build does not meet 360 MHz in
+synthesis, and the miss is listed in the known issues. A cut like that of
+the radicand (section 4.2), with one copy of the coefficient register for
+each partial product, would take the shared select and its fan-out off the
+path without a change of the pipeline depth.
+
+4.2 Units alone and earlier cuts
+--------------------------------
+
+Before the IQ demodulator was integrated, both builds met the clock with
+more than 50 ps (section 3.1). Two port paths of units alone fail.
+``gmb_line_engine`` misses by 42.2 ps from port ``i_phase`` through the
+coefficient table to ``select_coeff_r``, where it
 had 53 ps before the weight product was split. Inside both builds the
 phase comes from a register of the read scheduler, which gives the path
 about 700 ps more than the port budget, and the path is not among the five
@@ -213,7 +299,11 @@ The paths below came out under 50 ps in a build and were cut in the RTL
 without a change of any pipeline depth. The table gives the slack before the
 cut in ``make synth`` and in ``make synth-margin``, whose 50 ps of extra
 uncertainty take 50 ps off the slack of a given netlist, and the worst
-slack of the build in section 3.1, below which no path of the build lies.
+slack of the build before the IQ demodulator was integrated (section 3.1),
+below which no path of the build lay. In the runs of section 3.1 none of
+these paths fails, because every failing endpoint of ``gmb_bf64`` lies in
+the IQ filter and ``gmb_bf128`` has 85.0 ps or more throughout. Their
+margin against 50 ps in those runs was not read.
 
 .. table:: Paths cut for the 50 ps margin
 
@@ -286,8 +376,8 @@ that kind was made before the cut.
 
 The paths below failed in earlier runs and were cut in the RTL. The table
 gives each earlier slack and the worst slack of the same unit or build in
-section 3, below which no path of it lies, taken over internal paths for an
-internal one.
+section 3 before the IQ demodulator was integrated, below which no path
+of it lay, taken over internal paths for an internal one.
 
 .. table:: Paths cut since the earlier runs
 
@@ -384,58 +474,54 @@ The end points are under ``u_top``.
 
 .. table:: Port paths of gmb_bf64
 
-   ============================== ================================== ======================================== ===== ================================== =======
-   Group                          Start                              End                                      Cells Logic                                Slack
-   ============================== ================================== ======================================== ===== ================================== =======
-   AXI4-Lite in                   ``i_axil_wvalid``                  ``u_regs.w_data_r``                          3 handshake gate, load enable         1520.9
-   AXI4 read data and response    ``i_axi_rid``                      ``u_sequencer.raw_r``                       10 ID select, lane compare              974.0
-   AXI4 write response, readies   ``i_axi_wready``                   ``u_output_dma.u_writer.w_beat_r``           8 skid select, buffers                1297.1
-   AXI4 read address ready        ``i_axi_arready``                  ``u_sequencer.beat_r``                       9 enable of the allocated slot        1112.0
-   Sample streams                 ``i_afe_tvalid``                   ``u_ingress_front`` ``count_r``              8 OR of arrivals, realign select      1290.4
-   Trigger                        ``i_trig_frame_start``             ``u_window_ctrl.end_period_r``               9 acceptance, swap, bank select       1084.4
-   Reset                          ``i_rst_n``                        every register                               - synchronous reset                  untimed
-   AXI4-Lite out                  ``u_regs.u_table.capture_r``       ``o_axil_arready``                           2 busy and reset gate                 1560.9
-   AXI4 read address              ``u_sequencer.ar_valid_r``         ``o_axi_arvalid``                            1 reset gate                          1748.7
-   AXI4 write address and data    ``u_output_dma.u_writer``          ``o_axi_awlen``                              2 buffer                              1683.6
-   Stream and response readies    ``i_rst_n``                        ``o_afe_tready``, ``o_axi_bready``           0 no register (K60)                  untimed
-   Interrupt                      ``u_regs.u_events.irq_status_r``   ``o_irq``                                    3 OR of enabled causes                1607.7
-   ============================== ================================== ======================================== ===== ================================== =======
+   ============================== ================================== ================================================ ===== ================================== =======
+   Group                          Start                              End                                              Cells Logic                                Slack
+   ============================== ================================== ================================================ ===== ================================== =======
+   AXI4-Lite in                   ``i_axil_araddr``                  ``u_regs.u_read.coeff_select_r``                     7 one-hot coefficient address        1349.9
+   AXI4 read data and response    ``i_axi_rid``                      ``u_sequencer.raw_r``                                6 slot compare, beat bit, enable       983.1
+   AXI4 write response, readies   ``i_axi_awready``                  ``u_output_dma.u_writer.u_aw_slice.skid_r``          5 skid select                         1261.3
+   AXI4 read address ready        ``i_axi_arready``                  ``u_sequencer.tag_r``                                9 enable of the allocated slot        1012.3
+   Sample streams                 ``i_afe_tvalid``                   ``u_ingress_front`` ``count_r``                      7 OR of arrivals, realign select      1340.6
+   Trigger                        ``i_trig_valid``                   ``u_window_ctrl.period_r``                           7 acceptance, load enable             1204.6
+   Reset                          ``i_rst_n``                        every register                                       - synchronous reset                  untimed
+   AXI4-Lite out                  ``u_regs.u_table.read_pending_r``  ``o_axil_arready``                                   2 busy and reset gate                 1613.2
+   AXI4 read address              ``u_sequencer.ar_valid_r``         ``o_axi_arvalid``                                    1 reset gate                          1748.7
+   AXI4 write address and data    ``u_output_dma.u_writer``          ``o_axi_awlen``                                      2 buffer                              1683.6
+   Stream and response readies    ``i_rst_n``                        ``o_afe_tready``, ``o_axi_bready``                   0 no register (K60)                  untimed
+   Interrupt                      ``u_regs.u_events.irq_status_r``   ``o_irq``                                            3 OR of enabled causes                1605.3
+   ============================== ================================== ================================================ ===== ================================== =======
 
 .. table:: Port paths of gmb_bf128
 
-   ============================== ================================== ======================================== ===== ================================== =======
-   Group                          Start                              End                                      Cells Logic                                Slack
-   ============================== ================================== ======================================== ===== ================================== =======
-   AXI4-Lite in                   ``i_axil_awvalid``                 ``u_regs.aw_addr_r``                         3 handshake gate, load enable         1605.3
-   AXI4 read data and response    ``i_axi_rid``                      ``u_sequencer.raw_r``                        9 ID select, lane compare              835.3
-   AXI4 write response, readies   ``i_axi_awready``                  ``u_output_dma.u_writer.aw_skid_len_r``      5 skid select                         1218.3
-   AXI4 read address ready        ``i_axi_arready``                  ``u_sequencer.tag_r``                        8 enable of the allocated slot        1133.1
-   Sample streams                 ``i_afe_tvalid``                   ``u_ingress_front`` ``count_r``              9 OR of arrivals, realign select      1132.2
-   Trigger                        ``i_trig_valid``                   ``u_window_ctrl.final_r``                    7 acceptance, load enable             1196.6
-   Reset                          ``i_rst_n``                        every register                               - synchronous reset                  untimed
-   AXI4-Lite out                  ``u_regs.u_table.capture_r``       ``o_axil_arready``                           2 busy and reset gate                 1586.7
-   AXI4 read address              ``u_sequencer.ar_valid_r``         ``o_axi_arvalid``                            1 reset gate                          1748.7
-   AXI4 write address and data    ``u_output_dma.u_writer``          ``o_axi_awlen``                              2 buffer                              1691.5
-   Stream and response readies    ``i_rst_n``                        ``o_afe_tready``, ``o_axi_bready``           0 no register (K60)                  untimed
-   Interrupt                      ``u_regs.irq_enable_r``            ``o_irq``                                    3 OR of enabled causes                1615.0
-   ============================== ================================== ======================================== ===== ================================== =======
+   ============================== ================================== ================================================ ===== ================================== =======
+   Group                          Start                              End                                              Cells Logic                                Slack
+   ============================== ================================== ================================================ ===== ================================== =======
+   AXI4-Lite in                   ``i_axil_araddr``                  ``u_regs.u_read.coeff_select_r``                     6 one-hot coefficient address        1357.5
+   AXI4 read data and response    ``i_axi_rid``                      ``u_sequencer.raw_r``                                7 slot compare, beat bit, enable      1052.3
+   AXI4 write response, readies   ``i_axi_wready``                   ``u_output_dma.u_writer.u_w_slice.data_r``           6 skid select, buffers                1085.7
+   AXI4 read address ready        ``i_axi_arready``                  ``u_sequencer.tag_r``                                8 enable of the allocated slot        1171.7
+   Sample streams                 ``i_afe_tvalid``                   ``u_ingress_front`` ``hold_r``                       5 load enable of the stream hold      1140.3
+   Trigger                        ``i_trig_frame_start``             ``u_window_ctrl.end_period_r``                       9 acceptance, swap, bank select       1100.3
+   Reset                          ``i_rst_n``                        every register                                       - synchronous reset                  untimed
+   AXI4-Lite out                  ``u_regs.u_table.capture_r``       ``o_axil_arready``                                   1 busy and reset gate                 1608.2
+   AXI4 read address              ``u_sequencer.ar_valid_r``         ``o_axi_arvalid``                                    1 reset gate                          1739.9
+   AXI4 write address and data    ``u_output_dma.u_writer``          ``o_axi_awlen``                                      2 buffer                              1683.6
+   Stream and response readies    ``i_rst_n``                        ``o_afe_tready``, ``o_axi_bready``                   0 no register (K60)                  untimed
+   Interrupt                      ``u_regs.u_events.irq_status_r``   ``o_irq``                                            3 OR of enabled causes                1605.2
+   ============================== ================================== ================================================ ===== ================================== =======
 
 The stream readies and the AXI4 response readies (``o_afe_tready``,
 ``o_axi_bready``, ``o_axi_rready``) are ``i_rst_n`` itself, and the reset
 is untimed in synthesis, so those groups have no path. The block has no
 input or output outside the groups of the tables. The trigger reaches the
 window's end period through the acceptance, the swap decision and the bank
-select. In these runs the read ID selected the slot's beat count before its
-lane compare, a path that is now cut (section 5.4). The other input paths
-are the handshake gating and one select into the port's first register,
-and every output path is at most a gate behind its register, ``o_irq``
-being the OR of the enabled causes.
-
-Some registers named in the tables have changed since these runs. The DMA
-writer's ``aw_skid_addr_r``, ``aw_skid_len_r`` and ``w_beat_r`` are now the
-``skid_r`` and ``data_r`` registers of its two register slices,
-``u_aw_slice`` and ``u_w_slice``, with the same logic in front of them. The
-sequencer's ``beat_r`` is now the one-hot ``beat_onehot_r`` of section 5.4.
+select. The read address of the register port is decoded at the port into
+the one-hot coefficient select (``coeff_select_r``) of the IQ coefficient
+table, a 64-way decode ahead of the first register that the rule of section
+5.1 does not allow for. It has over 1,300 ps of slack in both builds. The
+other input paths are the handshake gating and one select into the port's
+first register, and every output path is at most a gate behind its
+register, ``o_irq`` being the OR of the enabled causes.
 
 No port path is among the five worst endpoints of either run. While the
 ports were being registered, three runs of the small build on intermediate
@@ -453,11 +539,16 @@ AND with that bit and the fan-out of the enable to the lane, and no select
 of a count or lane compare. Every beat is written in the same cycle as
 before, so no record moves against its deadline.
 
-The builds were not synthesized again after this change, so the read ID
-rows of section 5.3 still show the lane compare. The table below gives the
-worst path from ``i_axi_rid`` of the sequencer alone, from ``make synth
-SYNTH_TOP=gmb_sequencer SYNTH_LIST=rtl/gmb_bf64.f`` on the sources just
-before and just after the change. Slacks are in ps.
+Both builds of section 3.1 were synthesized with this change, and their
+read ID rows in section 5.3 show it. In ``gmb_bf64`` the path from
+``i_axi_rid`` ends at ``u_sequencer.raw_r`` after 6 cells with 983.1 ps
+(three gates of the slot compare, the OR and inverter of the lane enable,
+each driving 129 loads, and the hold mux of the flop), and in ``gmb_bf128``
+after 7 cells with 1,052.3 ps. No count select or lane compare is left on
+it. The table below gives the worst path from ``i_axi_rid`` of the
+sequencer alone, from ``make synth SYNTH_TOP=gmb_sequencer
+SYNTH_LIST=rtl/gmb_bf64.f`` on the sources just before and just after the
+change. Slacks are in ps.
 
 .. table:: Read ID path of gmb_sequencer alone
 
@@ -484,6 +575,13 @@ The checks below were not run.
 
 * Hold is not timed in synthesis, and the reset tree is left to layout.
 * Neither build was laid out whole. The units and the slice were laid out
-  alone on the sources that ship (Layout of the Units, section Results).
-* The margin runs and the units alone, but for the four rows named in
-  section 2, were not run on the present sources.
+  alone (Layout of the Units, section Results).
+* The margin runs and the units alone, but for the IQ demodulator and the
+  four rows named in section 2, were not run on the present sources. The
+  changed units (``gmb_regs``, ``gmb_corrector``, ``gmb_output_dma``,
+  ``gmb_sequencer`` and ``gmb_delay_gen``) were not synthesized alone
+  again.
+* The synthesis report gives the worst path of a build and its failing
+  endpoints, not the worst path inside each unit of a build, so the
+  changed units have no figure of their own from the builds of section
+  3.1.
