@@ -189,9 +189,14 @@ cells and the macros but not the fill cells.
 3 Results
 =========
 
-The IQ demodulator (section 3.8) was laid out on the sources that this
-document is committed with. Every other figure of this section was measured
-on the tree before the IQ demodulator was integrated. The units were laid
+The IQ demodulator (section 3.8) and the units changed for it,
+``gmb_regs``, ``gmb_corrector``, ``gmb_output_dma``, ``gmb_sequencer`` and
+``gmb_delay_gen``, were laid out on the sources that this document is committed with, one at a
+time by ``make pnr SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f`` with four
+threads (``NPROC=4``), the first four in 3 to 4 minutes each with their
+checks (``EQUIV_UNIT_JOBS=2`` for the delay generator's parts). Every other
+figure of this section was measured on the tree before the IQ demodulator
+was integrated. The units were laid
 out in several calls of ``make pnr`` with a shorter ``PNR_UNITS`` list, two
 or three units side by side (``PNR_JOBS``) with two or three threads each
 (``NPROC``), because the later units waited for their last RTL changes.
@@ -199,12 +204,12 @@ Each unit's modules were the same in its run as in that tree, and
 ``gmb_power_ctrl`` was laid out again after its last change. The table of
 section 3.1 was then read by ``make pnr-results``.
 
-Since then the IQ demodulator was added and ``gmb_regs``,
-``gmb_corrector``, ``gmb_output_dma``, ``gmb_sequencer`` and
-``gmb_delay_gen`` were changed for it, for the common register slice
-(``gmb_skid_slice``) or for the one-hot beat count.
-These five units, and the slice, which holds the delay generator, were not
-laid out again, so their rows are those of the earlier tree.
+On that tree the IQ demodulator was not yet part of the design, the DMA
+writer and the delay generator had their own output registers in place of
+the common register slice (``gmb_skid_slice``), and the sequencer counted
+its read beats in binary.The slice, which holds the delay
+generator, was not laid out again, so its rows in section 3.2 are those of
+the earlier tree.
 
 3.1 Units
 ---------
@@ -231,23 +236,23 @@ the same target (section 3.8).
    gmb_power_ctrl     8,441      0  1,050.0   713.93   41.18   951.10    6.14         0        0      6.14 met    proved
    gmb_window_ctrl    7,883      0    974.0   838.95   53.49   952.92    6.66         0        0      6.66 met    proved
    gmb_line_store     3,467     10 34,463.0   558.23   56.09   820.71    6.14         0        0      6.14 met    proved
-   gmb_sequencer     16,827      0  2,184.0   695.58   22.94   906.88    6.52         0        0      6.52 met    proved
+   gmb_sequencer     17,044      0  2,210.0   644.06   18.85   941.92    6.22         0        0      6.22 met    proved
    gmb_ingress_front 24,108      0  2,809.0   963.63   21.79 1,012.72    2.77         0        0      2.77 met    proved
-   gmb_regs          25,501      2  9,969.0   896.72   74.31   977.75    7.61         0        0      7.61 met    proved
-   gmb_corrector     19,549     10 36,305.0   803.23   76.67 1,392.78    4.29         0        0      4.29 met    proved
-   gmb_output_dma    28,006      1  4,927.0   677.15   40.74 1,009.21    4.16         0        0      4.16 met    proved
+   gmb_regs          42,929      2 11,999.0   658.74   46.15   859.39    3.94         0        0      3.94 met    proved
+   gmb_corrector     19,605     10 36,329.0   701.98   70.95 1,350.79    9.18         0        0      9.18 met    proved
+   gmb_output_dma    29,577      1  5,130.0   964.81   29.97 1,016.69    5.51         0        0      5.51 met    proved
    gmb_record_check   8,827      0  1,152.0   824.04   29.16 1,467.96    7.13         0        0      7.13 met    proved
    gmb_slice_acc      1,928      0    247.0   608.55   68.12   992.28    5.09         0        0      5.09 met    proved
    gmb_line_engine    5,505      0    705.0   700.95   42.61   947.93    7.68         0        0      7.68 met    proved
    gmb_sqrt_engine    7,175      0    954.0 1,128.01   32.24 1,749.16    3.10         0        0      3.10 met    proved
    gmb_sample_buffer 30,030      3  8,245.0   606.66   26.88   842.29    2.29         0        0      2.29 met    proved
    gmb_offset_gen    33,817      0  4,530.0   603.93   40.56 1,519.73    3.21         0        0      3.21 met    proved
-   gmb_delay_gen     55,785      0  7,398.0   542.43   44.61   817.61    1.03         0        0      1.03 met    proved
+   gmb_delay_gen     55,687      0  7,399.0   542.02   55.33   816.74    0.52         0        0      0.52 met    DG_EQUIV
    gmb_ingress_lane   7,008      0    922.0   825.46   60.19 1,376.61    9.54         0        0      9.54 met    proved
    gmb_iq_demod      74,064      0  9,677.0   748.74   47.84 1,566.67    6.54         0        0      6.54 met    proved
    ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ========= ====== ===========
 
-Every unit meets its targets. The sample buffer is timed on all three of
+Every unit meets its targets DG_MEETS. The sample buffer is timed on all three of
 its clocks, and its final report counts no register clock pin without a
 clock. The cascade node has the least setup slack of the units (214.91 ps,
 from ``i_chain_tag`` to ``o_chain_value``), a port path that takes the
@@ -259,8 +264,15 @@ form that is proved. On an earlier tree the flat layout met as well
 (56,418 cells), and a first hierarchical run, in which the repairs and the
 clock tree were free to add ports to the parts, gave each part up to 23 new
 ports, so its parts could not be proved against the RTL. The run in the
-table keeps the ports of every part. It took 1,671 s with its checks, on a
-machine shared with the other layouts.
+table keeps the ports of every part. On the present sources, with the
+common register slice as its output stage, the flow took 287 s on four
+threads and met every layout target. Its fast-corner hold of 0.52 ps, the
+least of the units, is on the offset generator's path from the knot
+schedule's ``first_fraction_r`` to the interpolator's ``out_fraction_r``,
+and the fast-corner check with every arc gives the same figure (5.26 ps
+through its 113 ``XNOR2x2`` and ``XOR2x2`` cells). The hold repair after
+clock-tree synthesis inserted 9,535 buffers for 4,087 failing endpoints,
+and the repair after global routing 577 more. DG_EQUIV_TEXT
 
 3.2 Slice
 ---------
@@ -645,8 +657,9 @@ weaker than they look.
 * ``make pnr`` with no unit has not been run over all seventeen units in
   one call. The units were laid out in several calls with shorter lists
   (section 3).
-  The rows of the units changed for the IQ demodulator are those of the
-  tree before it (section 3).
+  Only the IQ demodulator and the five units changed for it were laid out
+  on the present sources. The other units and the slice keep the rows of
+  the tree before (section 3).
 * ``gmb_iq_demod`` is not in ``PNR_UNITS``, so ``make pnr`` with no unit
   leaves it out. It was laid out alone (section 3.8).
 * The routed delay generator and slice are proved part by part. The proof

@@ -162,13 +162,32 @@ The table below gives, for each unit synthesized alone by
 ``make synth SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f``, its size, its
 worst setup slack, its total negative slack, the slack estimated for the
 placed design and its worst path. Slacks are in ps. A worst path that starts
-at an input (``i_``) is a port path. The rows of ``gmb_cascade_node``,
-``gmb_corrector``, ``gmb_output_dma`` and ``gmb_dma_packer`` were measured on
-the present sources, and every other row on the earlier tree of section 2
-or before it. The rows of ``gmb_delay_gen`` and
-``gmb_slice`` were measured flat. ``make synth`` now keeps their parts as
-modules for the layout (``SYNTH_KEEP``), and ``SYNTH_KEEP=`` on the command
-line gives the flat form again.
+at an input (``i_``) is a port path. The rows of ``gmb_regs``,
+``gmb_sequencer``, ``gmb_corrector``, ``gmb_output_dma`` and
+``gmb_iq_demod`` were measured on the present sources, by the synthesis
+that ``make pnr SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f`` runs first
+with the same arguments. The rows of ``gmb_cascade_node`` and
+``gmb_dma_packer`` come from the tree before the IQ demodulator, and every
+other row from the earlier tree of section 2 or before it. The rows of
+``gmb_delay_gen`` and ``gmb_slice`` were measured flat. ``make synth`` now
+keeps their parts as modules for the layout (``SYNTH_KEEP``), and
+``SYNTH_KEEP=`` on the command line gives the flat form again. The worst
+register-to-register path of ``gmb_output_dma`` alone has 393.3 ps, from
+``alloc_slot_r`` to ``ctx_beats_final_r``.
+
+Synthesized with its parts kept, as the synthesis step of ``make pnr
+SYNTH_TOP=gmb_delay_gen SYNTH_LIST=rtl/gmb_bf64.f`` does, the delay
+generator (43,731 cells) reports -1,325.1 ps and a total negative slack of
+-701,366.6 ps. Its worst path runs from the square-root engine's
+``root_r`` of stage 23 through the offset generator's adder to the
+interpolator's ``knot_offset_r``, where the last full adder drives 96 loads
+across the border of the kept interpolator with no buffer (2,003 ps on one
+cell). The placed estimate of the same run, which buffers such nets, gives
++301 ps, and the layout of that netlist meets the clock with 542.02 ps at
+the slow corner (Layout of the Units, section Units). The figure is
+therefore one of a netlist before buffering, and the flat row of the table
+is the one that describes the unit's logic. The flat form was not
+synthesized again on the present sources.
 
 .. table:: Units alone at 2,778 ps
 
@@ -176,11 +195,11 @@ line gives the flat form again.
    Unit                     Cells     Worst     Total     Placed     Worst path
                                       slack     negative  estimate
    ======================== ========= ========= ========= ========== ==================================================================================
-   ``gmb_regs``                18,329      70.8         0   not read not read (``SYNTH_LIST=rtl/gmb_bf128.f``)
+   ``gmb_regs``                29,045     757.9         0        137 ``aw_addr_r`` to the frame table ``frame_table_lo_r``
    ``gmb_regs_banks``          12,682       262         0         30 port ``i_read_channel_index`` to ``o_read_channel_value``
    ``gmb_regs_events``          3,504       264         0        478 port ``i_record_late_event`` to ``counter_r``
    ``gmb_window_ctrl``          4,567       802         0        693 port ``i_tick`` to ``o_deadline``
-   ``gmb_sequencer``           12,960       157         0        321 ``want_valid_r`` to ``ar_addr_r``
+   ``gmb_sequencer``           13,088      80.5         0        248 ``want_valid_r`` to ``ar_addr_r``
    ``gmb_record_check``         6,885       677         0        651 multiplier ``carry_in_r`` to ``result_r``
    ``gmb_ingress_front``       12,854     1,178         0      1,117 port ``i_afe_tvalid`` to ``count_r``
    ``gmb_sample_buffer``       21,104       611         0        532 port ``i_dly_tag`` to ``o_dly_stop``
@@ -192,13 +211,14 @@ line gives the flat form again.
    ``gmb_slice_acc``            1,245       299         0        401 port ``i_channel`` to the partial queue
    ``gmb_slice``               83,897      85.4         0        267 offset generator ``sine_r`` to delay generator ``product_low_r``
    ``gmb_cascade_node``         1,852     -70.1    -157.9          7 port ``i_chain_tag`` to ``o_chain_value``
-   ``gmb_corrector``            9,911     128.7         0        149 ``s3_weight_r`` to ``s4_low_upper_r``
+   ``gmb_corrector``           10,464     132.4         0        150 ``s3_weight_r`` to ``s4_low_upper_r``
    ``gmb_line_store``           1,578       703         0        641 port ``i_partner_sample`` to ``o_partner``
-   ``gmb_output_dma``          20,366     336.9         0        507 port ``i_line_length`` to line FIFO ``region_head_r``
+   ``gmb_output_dma``          22,739     175.5         0        275 port ``i_ring_slots`` to ``ctx_beats_final_r``
    ``gmb_dma_planner``          3,845      65.9         0   not read not read (``SYNTH_LIST=rtl/gmb_bf128.f``)
    ``gmb_dma_writer``           3,332       951         0        876 port ``i_axi_awready`` to ``o_issue_ready``
    ``gmb_dma_packer``             670     203.5         0        196 port ``i_first`` to ``o_beat``
    ``gmb_power_ctrl``           3,559       231         0        366 port ``i_fnumber`` to ``scale_r``
+   ``gmb_iq_demod``            53,599     216.9         0        283 filter ``s4_coeff_r`` to ``s5_parts_i_r``
    ======================== ========= ========= ========= ========== ==================================================================================
 
 3.3 IQ demodulator
@@ -291,9 +311,9 @@ The port paths of ``gmb_regs`` (-22 ps from ``i_record_bus_error_event``)
 and ``gmb_dma_planner`` (-66 ps from ``i_region_head``) were cut earlier by
 an event register stage at the port of the registers and by forming each
 context's next burst before the region head selects it. The rows of
-``gmb_regs``, ``gmb_read_scheduler`` and ``gmb_dma_planner`` were measured
-after that change with ``SYNTH_LIST=rtl/gmb_bf128.f``, and their placed
-estimate was not read.
+``gmb_read_scheduler`` and ``gmb_dma_planner`` were measured after that
+change with ``SYNTH_LIST=rtl/gmb_bf128.f``, and their placed estimate was
+not read.
 
 The paths below came out under 50 ps in a build and were cut in the RTL
 without a change of any pipeline depth. The table gives the slack before the
@@ -576,12 +596,10 @@ The checks below were not run.
 * Hold is not timed in synthesis, and the reset tree is left to layout.
 * Neither build was laid out whole. The units and the slice were laid out
   alone (Layout of the Units, section Results).
-* The margin runs and the units alone, but for the IQ demodulator and the
-  four rows named in section 2, were not run on the present sources. The
-  changed units (``gmb_regs``, ``gmb_corrector``, ``gmb_output_dma``,
-  ``gmb_sequencer`` and ``gmb_delay_gen``) were not synthesized alone
-  again.
+* The margin runs were not run on the present sources, and of the units
+  alone only the rows named in section 3.2 were. The delay generator was
+  synthesized on them only with its parts kept.
 * The synthesis report gives the worst path of a build and its failing
   endpoints, not the worst path inside each unit of a build, so the
   changed units have no figure of their own from the builds of section
-  3.1.
+  3.1, only from their syntheses alone (section 3.2).
