@@ -194,7 +194,8 @@ The IQ demodulator (section 3.8) and the units changed for it,
 ``gmb_delay_gen``, were laid out on the sources that this document is committed with, one at a
 time by ``make pnr SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f`` with four
 threads (``NPROC=4``), the first four in 3 to 4 minutes each with their
-checks (``EQUIV_UNIT_JOBS=2`` for the delay generator's parts). Every other
+checks and the delay generator in 1,582 s, its parts proved two at a time
+(``EQUIV_UNIT_JOBS=2``). Every other
 figure of this section was measured on the tree before the IQ demodulator
 was integrated. The units were laid
 out in several calls of ``make pnr`` with a shorter ``PNR_UNITS`` list, two
@@ -247,12 +248,12 @@ the same target (section 3.8).
    gmb_sqrt_engine    7,175      0    954.0 1,128.01   32.24 1,749.16    3.10         0        0      3.10 met    proved
    gmb_sample_buffer 30,030      3  8,245.0   606.66   26.88   842.29    2.29         0        0      2.29 met    proved
    gmb_offset_gen    33,817      0  4,530.0   603.93   40.56 1,519.73    3.21         0        0      3.21 met    proved
-   gmb_delay_gen     55,687      0  7,399.0   542.02   55.33   816.74    0.52         0        0      0.52 met    DG_EQUIV
+   gmb_delay_gen     55,687      0  7,399.0   542.02   55.33   816.74    0.52         0        0      0.52 met    proved
    gmb_ingress_lane   7,008      0    922.0   825.46   60.19 1,376.61    9.54         0        0      9.54 met    proved
    gmb_iq_demod      74,064      0  9,677.0   748.74   47.84 1,566.67    6.54         0        0      6.54 met    proved
    ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ========= ====== ===========
 
-Every unit meets its targets DG_MEETS. The sample buffer is timed on all three of
+Every unit meets its targets. The sample buffer is timed on all three of
 its clocks, and its final report counts no register clock pin without a
 clock. The cascade node has the least setup slack of the units (214.91 ps,
 from ``i_chain_tag`` to ``o_chain_value``), a port path that takes the
@@ -272,7 +273,9 @@ schedule's ``first_fraction_r`` to the interpolator's ``out_fraction_r``,
 and the fast-corner check with every arc gives the same figure (5.26 ps
 through its 113 ``XNOR2x2`` and ``XOR2x2`` cells). The hold repair after
 clock-tree synthesis inserted 9,535 buffers for 4,087 failing endpoints,
-and the repair after global routing 577 more. DG_EQUIV_TEXT
+and the repair after global routing 577 more.Its routed netlist was proved part
+by part by the same run, every part equivalent, ``gmb_radicand`` again
+taking most of the time.
 
 3.2 Slice
 ---------
@@ -365,7 +368,8 @@ comparable with the RTL.
   proof of each part covers every bit that its parent reads.
 
 The table below gives the parts of the routed delay generator, proved by
-the equivalence step of ``make pnr`` on the layout of section 3.1.
+the equivalence step of ``make pnr`` on the layout of section 3.1, on the
+present sources.
 Cells are those of the routed module without its boxes, repair buffers
 included, and the time includes the synthesis of the part alone, whose
 stages guide the check. Open bits are the bits held at 0 in the part's
@@ -376,20 +380,21 @@ proof.
    ======================= =========================================== ====== ===== ========= ========== ========
    Part                    Parameters                                   Cells Start Open bits Result     Time (s)
    ======================= =========================================== ====== ===== ========= ========== ========
-   ``gmb_delay_gen``       defaults                                     4,777 any         113 equivalent       15
-   ``gmb_depth_start``     ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40        1,123 any           2 equivalent        2
-   ``gmb_offset_gen``      NUM_CHANNELS=128 SLICE_INDEX=0               2,105 any          23 equivalent        3
-   ``gmb_sync_fifo``       DEPTH=24 WIDTH=37                            4,271 reset         0 equivalent        4
-   ``gmb_tx_recursion``    DIFFERENCE_WIDTH=37                          9,601 any           0 equivalent        4
-   ``gmb_aperture_weight`` APERTURE_WIDTH=27                            3,062 any           1 equivalent        6
-   ``gmb_offset_interp``   KNOT_SLOTS=3                                18,042 any          21 equivalent        9
-   ``gmb_radicand``        NUM_CHANNELS=128 TAG_WIDTH=10                4,289 any           0 equivalent    1,429
-   ``gmb_knot_schedule``   KNOT_SLOTS=3 NUM_CHANNELS=128 SLICE_INDEX=0  1,961 any           2 equivalent        8
-   ``gmb_sqrt_engine``     RADICAND_WIDTH=47 TAG_WIDTH=13               6,560 any           0 equivalent        3
+   ``gmb_delay_gen``       defaults                                     4,836 any         113 equivalent       10
+   ``gmb_depth_start``     ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40        1,113 any           2 equivalent        2
+   ``gmb_offset_gen``      NUM_CHANNELS=128 SLICE_INDEX=0               2,156 any          23 equivalent        2
+   ``gmb_sync_fifo``       DEPTH=24 WIDTH=37                            4,461 reset         0 equivalent        4
+   ``gmb_tx_recursion``    DIFFERENCE_WIDTH=37                          9,636 any           0 equivalent        9
+   ``gmb_aperture_weight`` APERTURE_WIDTH=27                            3,054 any           1 equivalent        8
+   ``gmb_offset_interp``   KNOT_SLOTS=3                                17,695 any          21 equivalent       17
+   ``gmb_radicand``        NUM_CHANNELS=128 TAG_WIDTH=10                4,235 any           0 equivalent    1,259
+   ``gmb_knot_schedule``   KNOT_SLOTS=3 NUM_CHANNELS=128 SLICE_INDEX=0  1,956 any           2 equivalent        6
+   ``gmb_sqrt_engine``     RADICAND_WIDTH=47 TAG_WIDTH=13               6,550 any           0 equivalent        5
    ======================= =========================================== ====== ===== ========= ========== ========
 
 Every part is equivalent, so the routed delay generator is proved equal to
-its RTL. Most of the run was spent in ``gmb_radicand`` (1,429 s), which,
+its RTL. Most of the run was spent in ``gmb_radicand`` (1,259 s, and
+1,429 s on the earlier tree), which,
 synthesized alone for the builds, is proved in under a minute. The hints of
 every part come from its own synthesis alone, while the routed module was
 built inside the delay generator, and the checker reads no hints of a part
