@@ -189,13 +189,28 @@ cells and the macros but not the fill cells.
 3 Results
 =========
 
-Every figure of this section was measured on the sources that ship. The
-units were laid out in several calls of ``make pnr`` with a shorter
-``PNR_UNITS`` list, two or three units side by side (``PNR_JOBS``) with two
-or three threads each (``NPROC``), because the later units waited for their
-last RTL changes. Each unit's modules are the same in its run as in the
-shipped tree, and ``gmb_power_ctrl`` was laid out again after its last
-change. The table of section 3.1 was then read by ``make pnr-results``.
+The IQ demodulator (section 3.8) and the units changed for it,
+``gmb_regs``, ``gmb_corrector``, ``gmb_output_dma``, ``gmb_sequencer`` and
+``gmb_delay_gen``, were laid out on the sources that this document is committed with, one at a
+time by ``make pnr SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f`` with four
+threads (``NPROC=4``), the first four in 3 to 4 minutes each with their
+checks and the delay generator in 1,582 s, its parts proved two at a time
+(``EQUIV_UNIT_JOBS=2``). Every other
+figure of this section was measured on the tree before the IQ demodulator
+was integrated. The units were laid
+out in several calls of ``make pnr`` with a shorter ``PNR_UNITS`` list, two
+or three units side by side (``PNR_JOBS``) with two or three threads each
+(``NPROC``), because the later units waited for their last RTL changes.
+Each unit's modules were the same in its run as in that tree, and
+``gmb_power_ctrl`` was laid out again after its last change. The table of
+section 3.1 was then read by ``make pnr-results``.
+
+On that tree the IQ demodulator was not yet part of the design, the DMA
+writer and the delay generator had their own output registers in place of
+the common register slice (``gmb_skid_slice``), and the sequencer counted
+its read beats in binary.The slice, which holds the delay
+generator, was not laid out again, so its rows in section 3.2 are those of
+the earlier tree.
 
 3.1 Units
 ---------
@@ -210,6 +225,8 @@ signal nets of two or more pins without a wire. Every arc is the fast-corner
 hold of section 3.4, and Equivalence the check of section 3.3.
 ``gmb_ingress_lane`` is not in ``PNR_UNITS`` and was laid out by the same
 target for the power figures of Power Controller and Slice Clocking.
+``gmb_iq_demod`` is not in ``PNR_UNITS`` either and was laid out alone by
+the same target (section 3.8).
 
 .. table:: Units laid out at 2,778 ps
 
@@ -220,19 +237,20 @@ target for the power figures of Power Controller and Slice Clocking.
    gmb_power_ctrl     8,441      0  1,050.0   713.93   41.18   951.10    6.14         0        0      6.14 met    proved
    gmb_window_ctrl    7,883      0    974.0   838.95   53.49   952.92    6.66         0        0      6.66 met    proved
    gmb_line_store     3,467     10 34,463.0   558.23   56.09   820.71    6.14         0        0      6.14 met    proved
-   gmb_sequencer     16,827      0  2,184.0   695.58   22.94   906.88    6.52         0        0      6.52 met    proved
+   gmb_sequencer     17,044      0  2,210.0   644.06   18.85   941.92    6.22         0        0      6.22 met    proved
    gmb_ingress_front 24,108      0  2,809.0   963.63   21.79 1,012.72    2.77         0        0      2.77 met    proved
-   gmb_regs          25,501      2  9,969.0   896.72   74.31   977.75    7.61         0        0      7.61 met    proved
-   gmb_corrector     19,549     10 36,305.0   803.23   76.67 1,392.78    4.29         0        0      4.29 met    proved
-   gmb_output_dma    28,006      1  4,927.0   677.15   40.74 1,009.21    4.16         0        0      4.16 met    proved
+   gmb_regs          42,929      2 11,999.0   658.74   46.15   859.39    3.94         0        0      3.94 met    proved
+   gmb_corrector     19,605     10 36,329.0   701.98   70.95 1,350.79    9.18         0        0      9.18 met    proved
+   gmb_output_dma    29,577      1  5,130.0   964.81   29.97 1,016.69    5.51         0        0      5.51 met    proved
    gmb_record_check   8,827      0  1,152.0   824.04   29.16 1,467.96    7.13         0        0      7.13 met    proved
    gmb_slice_acc      1,928      0    247.0   608.55   68.12   992.28    5.09         0        0      5.09 met    proved
    gmb_line_engine    5,505      0    705.0   700.95   42.61   947.93    7.68         0        0      7.68 met    proved
    gmb_sqrt_engine    7,175      0    954.0 1,128.01   32.24 1,749.16    3.10         0        0      3.10 met    proved
    gmb_sample_buffer 30,030      3  8,245.0   606.66   26.88   842.29    2.29         0        0      2.29 met    proved
    gmb_offset_gen    33,817      0  4,530.0   603.93   40.56 1,519.73    3.21         0        0      3.21 met    proved
-   gmb_delay_gen     55,785      0  7,398.0   542.43   44.61   817.61    1.03         0        0      1.03 met    proved
+   gmb_delay_gen     55,687      0  7,399.0   542.02   55.33   816.74    0.52         0        0      0.52 met    proved
    gmb_ingress_lane   7,008      0    922.0   825.46   60.19 1,376.61    9.54         0        0      9.54 met    proved
+   gmb_iq_demod      74,064      0  9,677.0   748.74   47.84 1,566.67    6.54         0        0      6.54 met    proved
    ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ========= ====== ===========
 
 Every unit meets its targets. The sample buffer is timed on all three of
@@ -247,8 +265,17 @@ form that is proved. On an earlier tree the flat layout met as well
 (56,418 cells), and a first hierarchical run, in which the repairs and the
 clock tree were free to add ports to the parts, gave each part up to 23 new
 ports, so its parts could not be proved against the RTL. The run in the
-table keeps the ports of every part. It took 1,671 s with its checks, on a
-machine shared with the other layouts.
+table keeps the ports of every part. On the present sources, with the
+common register slice as its output stage, the flow took 287 s on four
+threads and met every layout target. Its fast-corner hold of 0.52 ps, the
+least of the units, is on the offset generator's path from the knot
+schedule's ``first_fraction_r`` to the interpolator's ``out_fraction_r``,
+and the fast-corner check with every arc gives the same figure (5.26 ps
+through its 113 ``XNOR2x2`` and ``XOR2x2`` cells). The hold repair after
+clock-tree synthesis inserted 9,535 buffers for 4,087 failing endpoints,
+and the repair after global routing 577 more.Its routed netlist was proved part
+by part by the same run, every part equivalent, ``gmb_radicand`` again
+taking most of the time.
 
 3.2 Slice
 ---------
@@ -267,7 +294,7 @@ run keeps 10 ps in hand in the hold repair (section 3.6) and meets every
 layout target. The third run repeats the second on the RTL in which the
 read scheduler is split into ``gmb_read_base``, ``gmb_read_address`` and
 ``gmb_read_issue``. The fourth is the first hierarchical layout, and the
-fifth lays out the sources that ship in the same way. The rows of the first
+fifth lays out the tree before the IQ demodulator in the same way. The rows of the first
 four runs were read by the same script before the next run replaced them,
 all of them on earlier trees.
 
@@ -280,11 +307,11 @@ all of them on earlier trees.
    10 ps margin   120,228      3 19,912.0   490.03   63.16   832.42    5.53         0        0 met
    split RTL      119,573      3 19,898.0   466.92   55.06   803.64    6.92         0        0 met
    hierarchical   120,225      3 19,766.0   490.22   33.70   809.30    6.49         0        0 met
-   shipped RTL    122,659      3 20,004.0   152.20   54.52   833.27    2.45         0        0 met
+   before IQ      122,659      3 20,004.0   152.20   54.52   833.27    2.45         0        0 met
    ============== ======= ====== ======== ======== ======= ======== ======= ========= ======== ======
 
-The fifth run is the hierarchical layout of section 1 on the sources that
-ship, the form that is proved, and its row is read by ``make pnr-results``.
+The fifth run is the hierarchical layout of section 1 on the tree before
+the IQ demodulator, the form that is proved, and its row is read by ``make pnr-results``.
 It meets every layout target, with 2.45 ps at the fast corner with every
 arc. Its slowest path at the slow corner is the port path from ``i_offset``
 to the ingress lane's ``o_word`` register, which takes the input budget of
@@ -341,7 +368,8 @@ comparable with the RTL.
   proof of each part covers every bit that its parent reads.
 
 The table below gives the parts of the routed delay generator, proved by
-the equivalence step of ``make pnr`` on the layout of section 3.1.
+the equivalence step of ``make pnr`` on the layout of section 3.1, on the
+present sources.
 Cells are those of the routed module without its boxes, repair buffers
 included, and the time includes the synthesis of the part alone, whose
 stages guide the check. Open bits are the bits held at 0 in the part's
@@ -352,20 +380,21 @@ proof.
    ======================= =========================================== ====== ===== ========= ========== ========
    Part                    Parameters                                   Cells Start Open bits Result     Time (s)
    ======================= =========================================== ====== ===== ========= ========== ========
-   ``gmb_delay_gen``       defaults                                     4,777 any         113 equivalent       15
-   ``gmb_depth_start``     ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40        1,123 any           2 equivalent        2
-   ``gmb_offset_gen``      NUM_CHANNELS=128 SLICE_INDEX=0               2,105 any          23 equivalent        3
-   ``gmb_sync_fifo``       DEPTH=24 WIDTH=37                            4,271 reset         0 equivalent        4
-   ``gmb_tx_recursion``    DIFFERENCE_WIDTH=37                          9,601 any           0 equivalent        4
-   ``gmb_aperture_weight`` APERTURE_WIDTH=27                            3,062 any           1 equivalent        6
-   ``gmb_offset_interp``   KNOT_SLOTS=3                                18,042 any          21 equivalent        9
-   ``gmb_radicand``        NUM_CHANNELS=128 TAG_WIDTH=10                4,289 any           0 equivalent    1,429
-   ``gmb_knot_schedule``   KNOT_SLOTS=3 NUM_CHANNELS=128 SLICE_INDEX=0  1,961 any           2 equivalent        8
-   ``gmb_sqrt_engine``     RADICAND_WIDTH=47 TAG_WIDTH=13               6,560 any           0 equivalent        3
+   ``gmb_delay_gen``       defaults                                     4,836 any         113 equivalent       10
+   ``gmb_depth_start``     ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40        1,113 any           2 equivalent        2
+   ``gmb_offset_gen``      NUM_CHANNELS=128 SLICE_INDEX=0               2,156 any          23 equivalent        2
+   ``gmb_sync_fifo``       DEPTH=24 WIDTH=37                            4,461 reset         0 equivalent        4
+   ``gmb_tx_recursion``    DIFFERENCE_WIDTH=37                          9,636 any           0 equivalent        9
+   ``gmb_aperture_weight`` APERTURE_WIDTH=27                            3,054 any           1 equivalent        8
+   ``gmb_offset_interp``   KNOT_SLOTS=3                                17,695 any          21 equivalent       17
+   ``gmb_radicand``        NUM_CHANNELS=128 TAG_WIDTH=10                4,235 any           0 equivalent    1,259
+   ``gmb_knot_schedule``   KNOT_SLOTS=3 NUM_CHANNELS=128 SLICE_INDEX=0  1,956 any           2 equivalent        6
+   ``gmb_sqrt_engine``     RADICAND_WIDTH=47 TAG_WIDTH=13               6,550 any           0 equivalent        5
    ======================= =========================================== ====== ===== ========= ========== ========
 
 Every part is equivalent, so the routed delay generator is proved equal to
-its RTL. Most of the run was spent in ``gmb_radicand`` (1,429 s), which,
+its RTL. Most of the run was spent in ``gmb_radicand`` (1,259 s, and
+1,429 s on the earlier tree), which,
 synthesized alone for the builds, is proved in under a minute. The hints of
 every part come from its own synthesis alone, while the routed module was
 built inside the delay generator, and the checker reads no hints of a part
@@ -494,8 +523,7 @@ through them.
 In these runs, all on earlier trees, the skipped arc hid no hold path. The
 worst path through the cells with the extra arc kept at least 8.30 ps, and
 the worst hold slack of each unit was the same with every arc as in the
-flow. On the sources that ship, ``make pnr`` runs the same check on every
-unit, and the Every arc column of section 3.1 gives its result, which again
+flow. ``make pnr`` now runs the same check on every unit, and the Every arc column of section 3.1 gives its result, which again
 equals the flow's fast-corner hold of each unit.
 
 3.5 Hold repair
@@ -583,11 +611,44 @@ first placement steps, and had taken 160 iterations of global placement
 23 minutes after the start. The run was stopped there, with a peak of
 5.8 GB of its own. No timing after placement was reached.
 
+3.8 IQ demodulator
+------------------
+
+The IQ demodulator was laid out flat by
+
+.. code-block:: sh
+
+   make pnr SYNTH_TOP=gmb_iq_demod SYNTH_LIST=rtl/gmb_bf64.f NPROC=3 EQUIV_WALL=1200
+
+with the settings of every unit and none of its own. Its row of section 3.1
+was read by ``make pnr-results``. Synthesis gave 53,599 cells, 9,974 of
+them registers, with one clock gate (``u_gate``) and no macro. The layout
+meets every target. Clock-tree synthesis traced ``i_clk`` through the gate,
+and the final report counts no register clock pin without a clock.
+
+The hold repair after clock-tree synthesis found 7,961 failing endpoints,
+the worst at -147.9 ps (``header_r[5][17]``), and
+inserted 12,647 buffers without reaching its limit. The repair after global
+routing inserted 531 more. These buffers make up most of the growth from
+53,599 to 74,064 cells. The slowest path at the slow corner runs in the
+filter from ``s5_parts_q_r`` to ``s6_term_q_r`` of tap 5 (748.74 ps), and
+the least hold slack at the fast corner is 6.54 ps. The fast-corner check
+with every arc gives the same 6.54 ps, and the 39 ``XNOR2x2`` and
+``XOR2x2`` cells lie on no hold path with less than 38.40 ps.
+
+The equivalence step of the same run proved the routed netlist equal to the
+unit's RTL, whole and from any power-up state, with the clock gate compared
+at its pins, in about a minute. Its budget was cut from 3,600 s to
+1,200 s (``EQUIV_WALL``), which it did not approach.
+
+The flow took 217 s from floorplan to the final report on three threads,
+and the whole target with synthesis and its checks 7.5 minutes.
+
 4 Limits
 ========
 
-The figures hold for the sources and constraints they were measured on,
-the sources that ship (section 3). The following checks were not run or are
+The figures hold for the sources and constraints they were measured on
+(section 3). The following checks were not run or are
 weaker than they look.
 
 * Each unit and the slice are laid out alone against the port budgets of
@@ -600,7 +661,12 @@ weaker than they look.
   one root, and the slice row is the figure for that case.
 * ``make pnr`` with no unit has not been run over all seventeen units in
   one call. The units were laid out in several calls with shorter lists
-  (section 3), each on sources whose modules are those that ship.
+  (section 3).
+  Only the IQ demodulator and the five units changed for it were laid out
+  on the present sources. The other units and the slice keep the rows of
+  the tree before (section 3).
+* ``gmb_iq_demod`` is not in ``PNR_UNITS``, so ``make pnr`` with no unit
+  leaves it out. It was laid out alone (section 3.8).
 * The routed delay generator and slice are proved part by part. The proof
   holds at 0 the bits that the layout left without a driver because nothing
   across a kept border reads them, and ``gmb_sync_fifo`` is proved from
