@@ -254,18 +254,6 @@ corruption or hang.
        and hold at both corners (Layout of the Units, section Results).
        Neither build was laid out whole (K27), so the paths from the
        block's reset pin to its ports are not timed after layout.
-   * - K61
-     - The port tables of Timing at 360 MHz (section Port paths) still show
-       the AXI4 read ID of the sequencer selecting a slot's beat count
-       before its lane compare, because neither build was synthesized after
-       the read beats were counted one-hot per slot.
-     - In the RTL ``i_axi_rid`` passes only the slot compare and an AND with
-       a registered beat bit before ``raw_r``, and every beat is written in
-       the same cycle, so no record moves against its deadline. The
-       sequencer alone gives 6 cells, +1,174.2 ps (``make synth
-       SYNTH_TOP=gmb_sequencer SYNTH_LIST=rtl/gmb_bf64.f``). The row closes
-       when ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f``
-       shows the path.
    * - K62
      - The event timing of the interface (section Event timing) is checked
        at the top level on the small build only, with one read per event
@@ -369,3 +357,12 @@ corruption or hang.
        had met, so it was not taken. The next step is to register the
        digit selects of the sample as well, or to take the products over
        two stages with the latency of the specification raised by one.
+   * - K79
+     - The register port decodes ``i_axil_araddr`` into the one-hot
+       coefficient select ``coeff_select_r`` ahead of its first register
+       (7 cells, +1,349.9 ps in ``make synth SYNTH_TOP=gmb_bf64
+       SYNTH_LIST=rtl/gmb_bf64.f``), against the rule that a port is
+       registered but for a compare or a select.
+     - The decode shortens the read cycle of the large build, where the
+       coefficient read left little layout margin. Found in the port
+       tables of Timing at 360 MHz, section Port paths.
