@@ -277,10 +277,12 @@ corruption or hang.
    * - K70
      - IQ demodulation is not signed off. No cover points of the IQ
        demodulator are in the plan, no mutant row is drawn over it or over
-       the lines changed for it in the registers, corrector and DMA, no
-       routed netlist of it is proved equal to its RTL, neither build has
-       been run as a netlist with an IQ transmit, and ``make activity`` and
-       ``make power`` have no IQ transmit. Release 1.1 is not declared.
+       the lines changed for it in the registers, corrector and DMA,
+       ``make equiv`` of the builds part by part and the layout of the
+       slice with the changed delay generator were not run on this tree,
+       neither build has been run as a netlist with an IQ transmit, and
+       ``make activity`` and ``make power`` have no IQ transmit. Release
+       1.1 is not declared.
      - The feature has its specification, review, RTL and tests. Its
        sign-off runs are the next work. Runs made so far are listed in
        Timing at 360 MHz and Layout of the Units.
