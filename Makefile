@@ -361,7 +361,7 @@ synth-margin: lint-lists
 # takes the netlist of make synth as one design.
 EQUIV_BY_UNIT := gmb_bf64 gmb_bf128
 EQUIV_UNITS   := gmb_regs gmb_window_ctrl gmb_sequencer gmb_ingress_front gmb_power_ctrl \
-                 gmb_cascade_node gmb_corrector gmb_output_dma \
+                 gmb_cascade_node gmb_corrector gmb_iq_demod gmb_output_dma \
                  gmb_ingress_lane gmb_sample_buffer gmb_line_engine gmb_slice_acc \
                  gmb_delay_gen gmb_depth_start gmb_tx_recursion gmb_aperture_weight \
                  gmb_offset_gen gmb_knot_schedule gmb_radicand gmb_sqrt_engine gmb_offset_interp \
@@ -397,7 +397,7 @@ equiv-units: lint-lists
 # that unit alone. A unit that fails does not stop the others, and the
 # target fails at the end if any did.
 PNR_UNITS := gmb_cascade_node gmb_power_ctrl gmb_window_ctrl gmb_line_store gmb_sequencer \
-             gmb_ingress_front gmb_regs gmb_corrector gmb_output_dma gmb_record_check \
+             gmb_ingress_front gmb_regs gmb_corrector gmb_iq_demod gmb_output_dma gmb_record_check \
              gmb_slice_acc gmb_line_engine gmb_sqrt_engine gmb_sample_buffer gmb_offset_gen \
              gmb_delay_gen gmb_slice
 PNR_LIST  ?= rtl/gmb_bf64.f
