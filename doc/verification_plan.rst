@@ -615,7 +615,8 @@ slice of the second window for it.
 
 CI runs ``make lint``, ``make test``, ``make coverage``, ``make elab``,
 ``make test-four-state``, ``make mutants`` and ``make formal``. The mutant
-table holds 42 rows. Rows M041 to M050 were drawn from the lines that the
+table holds 41 rows. Row M026 left it when the sequencer's read beats were
+counted one-hot, because its line is gone. Rows M041 to M050 were drawn from the lines that the
 recording schedule, the memory clocks, the recovery from lost transfers and
 the timing cuts added or changed (``make mutants-draw N=10 SINCE=<revision>``).
 M041 is killed by the case ``abandon_marks_own_window`` of
@@ -662,29 +663,30 @@ outside CI.
 6.1 CI step times
 -----------------
 
-A run of ``.ci/run`` on a clean clone of the release tree took the times
-below, in seconds, on all 8 cores of one machine. An earlier run on the
-same RTL, while layouts and equivalence runs went on beside it, took
-1,096 s, and two runs on an earlier tree took 1,400 s held to 6 cores and
-3,873 s held to 2 cores. The present tree has not been run on 2 cores.
-Lint, elaboration and the proofs run beside the tests, so their times
-overlap, and the proofs' step is timed to the end of the run. The commit
-that wrote this table changes nothing else.
+A run of ``.ci/run`` on a clean clone of this tree, before its last
+document and Makefile commits, took the times below, in seconds, on all 8
+cores of one machine. For the first half of the run synthesis, layout and
+test runs of other work went on beside it, so the times are long. The
+release tree took 882 s on the same machine, and an earlier tree 3,873 s
+held to 2 cores. This tree has not been run on 2 cores, and with 86 more
+tests it may come near the limit of 7,200 s there. Lint, elaboration and
+the proofs run beside the tests, so their times overlap, and the proofs'
+step is timed to the end of the run.
 
 .. table:: CI step times, 8 cores
 
    ========================= ======= ==================================================================
    Step                      Seconds Result
    ========================= ======= ==================================================================
-   ``make test``             573     295 tests passed
-   ``make coverage``         4       passed, 99.4 % of lines and 99.2 % of branches of ``rtl/``,
+   ``make test``             1,753   381 tests passed
+   ``make coverage``         12      passed, 99.2 % of lines and 99.4 % of branches of ``rtl/``,
                                      every cover point hit
-   ``make lint``             577     passed (beside the tests)
-   ``make elab``             577     passed (beside the tests)
-   ``make test-four-state``  45      wrapper tests and both top-level runs pass
-   ``make mutants``          259     36 killed, 5 proved equivalent, 1 waived, no survivor
-   ``make formal``           881     5 proofs passed, 23 to 68 s of processor time each
-   Whole run                 882
+   ``make lint``             1,765   passed (beside the tests)
+   ``make elab``             1,765   passed (beside the tests)
+   ``make test-four-state``  83      wrapper tests and both top-level runs pass
+   ``make mutants``          525     35 killed, 5 proved equivalent, 1 waived, no survivor
+   ``make formal``           2,373   6 proofs passed, 72 to 171 s of processor time each
+   Whole run                 2,376
    ========================= ======= ==================================================================
 
 7 Formal proofs

@@ -548,12 +548,12 @@ design. The slot rule of section 5.2 removes it.
 =========
 
 The table below lists the run of ``make formal`` in ``.ci/run`` on a clean
-clone of the sources that ship, on 8 cores, with the five jobs side by side
+clone of release 1.0, on 8 cores, with the five jobs side by side
 and the tests running beside them (Ganges-MLA Verification Plan, section CI
 step times). A job's wall-clock time is about twice its processor time, and
 the processor time is the measure of one core.
 
-.. table:: Proof results on the sources that ship (``make formal`` in CI)
+.. table:: Proof results of release 1.0 (``make formal`` in CI)
 
    ======================= ================= ================ ================= ===========
    Job                     Result            Wall clock (s)   Processor (s)     Limit (s)
@@ -564,6 +564,12 @@ the processor time is the measure of one core.
    ``cascade_abandon``     passed, 16 steps  113              53                600
    ``record_binding``      passed            152              67                600
    ======================= ================= ================ ================= ===========
+
+In ``.ci/run`` on a clean clone of the present tree, on 8 cores with other
+work beside it, every job passed: ``buffer_faults`` in 72 s,
+``cascade_sum`` in 73 s, ``cascade_abandon`` in 97 s, ``iq_sum`` in 129 s,
+``buffer_reads`` in 168 s and ``record_binding`` in 171 s of processor time,
+each under its wall-clock limit of 600 s (the longest took 313 s).
 
 The runs below were made while the harnesses were changed, on earlier
 sources or with part of the jobs. An earlier run of the three jobs of that
