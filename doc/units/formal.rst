@@ -882,7 +882,7 @@ from ``m D - 2 D + 1`` to ``m D + 2 D``, and the harness takes it from
    ``SAMPLE_INDEX_WIDTH``  15       5       records of at most 10 samples
    ``OUT_WIDTH``           24       14      two bits above the sample split of the filter
    ``IQ_ACC_WIDTH``        40       24      a high half of 4 bits, as wide as the high bits of a term,
-                                           which holds every sum of the harness
+                                            which holds every sum of the harness
    ``IQ_BRANCH_TAPS``      8        4       four slots per record, so a slot is used twice at ``M = 5``
    ``IQ_LEAD``             4        2       half of the branch count, as in the design
    ``IQ_TAIL``             4        2       as ``IQ_LEAD``
