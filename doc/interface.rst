@@ -155,8 +155,9 @@ performed and the first cycle of its response when it does not wait.
    ========================================= ================= ===================
    Write                                     ``a + 1``         ``a + 2``
    Partial write of a table entry            ``a + 3``         ``a + 4``
-   Read outside the tables                   ``a + 1``         ``a + 2``
+   Read of an ``IQ_COEFF`` entry             ``a + 2``         ``a + 3``
    Read of a ``GAIN`` or ``DEPTH_WEIGHT``    ``a + 1``         ``a + 3``
+   Read of any other address                 ``a + 1``         ``a + 2``
    ========================================= ================= ===================
 
 A write takes effect at the end of the cycle in which it is performed. A
@@ -169,7 +170,9 @@ of the entry's bytes is performed in ``a + 1`` and changes nothing.
 
 An access waits in the cases of the next table, which gives the cycles that
 it adds to the timing above. A read waits in these cases whatever its
-address.
+address, but an ``IQ_COEFF`` read adds one cycle less than the table gives,
+and none where it gives 1, because the extra cycle of its own timing
+overlaps the wait.
 
 .. table:: Register access waits
 
@@ -180,6 +183,7 @@ address.
    Read accepted in ``a + 1`` after a partial table write in ``a``   2
    Read accepted in ``a + 2`` after a partial table write in ``a``   1
    Table write accepted together with a table read                   1
+   Write accepted together with an ``IQ_COEFF`` read                 1
    Table read while the corrector reads the same bank                1 per corrector read
    ================================================================= ====================
 
@@ -187,7 +191,9 @@ A write that gets ``SLVERR`` adds no wait. A read accepted in the same
 cycle as a write never waits for it and returns
 the value from before the write. A read therefore returns the value of every
 write accepted in an earlier cycle and of none accepted later. A table write
-waits for a table read accepted with it, so the read is performed first.
+waits for a table read accepted with it, and any write for an ``IQ_COEFF``
+read accepted with it, so the read is performed first. A partial table write
+accepted with an ``IQ_COEFF`` read is performed in ``a + 3`` as usual.
 
 After reset the gain and depth-weight tables are loaded with their reset
 values in cycles 1 to 325, where cycle 1 is the first cycle in which
@@ -366,9 +372,9 @@ newest window.
    ================ ====================== ============================================================
 
 ``g`` runs over the channels of the build, ``l`` over the four lines and ``k``
-from 0 to 64. ``IQ_COEFF`` entries are plain registers, read and
-written with the timing of every register outside the tables, and a read
-returns bits 17:0 with bit 17 repeated in bits 31:18. An IQ record uses the
+from 0 to 64. ``IQ_COEFF`` entries are plain registers, written with the
+timing of every register outside the tables and read one cycle later (section
+3.1). A read returns bits 17:0 with bit 17 repeated in bits 31:18. An IQ record uses the
 entries 0 to ``8 D - 1``. Values written outside the stated ranges are stored as written.
 A window length outside its range is taken modulo the field and rounded down
 to a multiple of 8, and a length below 256 is not supported. The reset value

@@ -115,6 +115,11 @@ def strobe_bits(data, strobe):
     return merge(0, data, strobe)
 
 
+def coeff_address(addr):
+    """IQ_COEFF entries, whose reads are performed one cycle later."""
+    return IQ_COEFF <= addr < IQ_COEFF + 4 * IQ_TAPS and addr % 4 == 0
+
+
 def coeff_word(entry):
     """IQ_COEFF read: bits 17:0 with bit 17 repeated in bits 31:18."""
     return entry | 0xFFFC0000 if entry & 0x20000 else entry
@@ -497,6 +502,7 @@ class Env:
         self.pending_writes = []
         self.accepted_write = None
         self.accepted_read = None
+        self.read_decoded = False
         self.ring_clears = 0
         self.now = 0
         self.write_answers = []
@@ -591,16 +597,25 @@ class Env:
         read_taken = read is not None and bool(int(dut.o_axil_arready.value))
         self.ring_clears += int(dut.o_ring_clear.value)
 
-        # A write or read is performed in the cycle after its acceptance
+        # A write or read is performed in the cycle after its acceptance. An
+        # IQ_COEFF read is performed one cycle later, and a write accepted with
+        # it waits with it.
         self.model.begin_cycle()
         performed_write, performed_read = self.accepted_write, self.accepted_read
+        held_write = held_read = None
+        if performed_read is not None and coeff_address(performed_read) and not self.read_decoded:
+            held_write, held_read = performed_write, performed_read
+            performed_write = performed_read = None
+        self.read_decoded = held_read is not None
         read_result, write_resp = self.model.cycle(self.inputs, events, performed_write, performed_read)
         if performed_read is not None:
             self.pending_reads.append((performed_read, read_result))
         if performed_write is not None:
             self.pending_writes.append((performed_write, write_resp))
-        self.accepted_write = write if write_taken else None
-        self.accepted_read = read if read_taken else None
+        assert not (write_taken and held_write is not None), "write taken while another waits"
+        assert not (read_taken and held_read is not None), "read taken while another waits"
+        self.accepted_write = write if write_taken else held_write
+        self.accepted_read = read if read_taken else held_read
 
         await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
@@ -662,6 +677,7 @@ class Env:
         self.pending_writes.clear()
         self.accepted_write = None
         self.accepted_read = None
+        self.read_decoded = False
 
     async def reset(self, cycles=2):
         """Reset with the ports idle, then count cycles from the first one out of reset."""
@@ -1336,7 +1352,8 @@ async def table_after_reset(dut):
 @cocotb.test()
 async def read_after_write(dut):
     """A read right behind a channel word or a partial table write waits for it,
-    whatever the read's address, and returns the written value."""
+    whatever the read's address, and returns the written value. An IQ_COEFF read
+    waits one cycle less, and a write accepted with it waits for it."""
     env = Env(dut)
     await env.start()
     rng = random.Random(simulation.seed() + 16)
@@ -1369,6 +1386,13 @@ async def read_after_write(dut):
         (full_gain, 2, GAIN + 4 * 41, 1, 0),
         (untouched, 2, GAIN + 4 * 42, 1, 0),
         (unlisted, 2, STATUS, 1, 0),
+        (channel, 3, IQ_COEFF + 4 * 5, 0, 0),
+        (channel, 2, IQ_COEFF + 4 * 5, 1, 0),
+        (gain, 4, IQ_COEFF + 4 * 6, 0, 0),
+        (gain, 4, IQ_COEFF + 4 * 6, 1, 1),
+        (gain, 4, IQ_COEFF + 4 * 7, 2, 0),
+        (full_gain, 3, IQ_COEFF + 4 * 8, 0, 0),
+        (weight, 4, IQ_COEFF + 4 * 63, 1, 1),
     ]
     for (addr, strobe), write_delay, read_addr, gap, waited in cases:
         case = f"write {addr:#06x} strobe {strobe:#x}, read {read_addr:#06x} after {gap}"
@@ -1387,8 +1411,8 @@ async def read_after_write(dut):
         assert read_taken, f"{case}: read not taken"
         await env.drain()
 
-        table_read = env.model.table_index(read_addr) is not None
-        read_expected = accepted + gap + 1 + waited + (2 if table_read else 1)
+        slow_read = env.model.table_index(read_addr) is not None or coeff_address(read_addr)
+        read_expected = accepted + gap + 1 + waited + (2 if slow_read else 1)
         assert env.write_answers[0][1] == accepted + write_delay, \
             f"{case}: write response in cycle {env.write_answers[0][1] - accepted} after acceptance"
         assert env.read_answers[0][1] == read_expected, \
@@ -1762,7 +1786,10 @@ async def iq_first_cycle_after_reset(dut):
             _, read_taken = await env.cycle(read=read_addr)
         assert write_taken and read_taken, f"{case}: access not taken after reset"
         await env.drain()
-        expected = {"write": 3, "read": 3 if same_cycle else 4}
+        coeff_read = coeff_address(read_addr)
+        read_accepted = 1 if same_cycle else 2
+        expected = {"write": 3 + (same_cycle and coeff_read),
+                    "read": read_accepted + (3 if coeff_read else 2)}
         got = {"write": env.write_answers[0][1], "read": env.read_answers[0][1]}
         assert got == expected, f"{case}: responses in cycles {got}, expected {expected}"
         await env.read(read_addr)

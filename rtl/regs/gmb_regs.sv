@@ -198,6 +198,8 @@ module gmb_regs
   decode_t        write_decode;
   logic           write_ok;
   logic           table_write_blocked;
+  logic           write_behind_read;
+  logic           write_open;
   logic           unused_prot;
 
   // Address, data and strobes are taken into registers and decoded in the
@@ -212,7 +214,8 @@ module gmb_regs
   assign write_strb     = w_strb_r;
   assign write_decode   = decode(write_addr);
   assign write_ready    = aw_held_r && w_held_r;
-  assign write_go       = write_ready && !table_write_blocked;
+  assign write_open     = write_ready && !write_behind_read;
+  assign write_go       = write_open && !table_write_blocked;
 
   // Pipeline idle, no window between acceptance and the ring
   logic pipeline_idle;
@@ -289,6 +292,7 @@ module gmb_regs
 
   logic                             ar_fire;
   logic                             read_go;
+  logic                             read_decoding;
   logic                             read_hold;
   logic                             read_behind_write_r;
   logic    [                  15:0] read_addr;
@@ -303,7 +307,12 @@ module gmb_regs
   // A read waits for a channel word still being written and for a write
   // accepted before it that the tables still hold back, so that it returns
   // every earlier write. A write accepted with it is not waited for.
-  assign read_hold   = channel_write_pending || (read_behind_write_r && write_ready);
+  assign read_hold = channel_write_pending || (read_behind_write_r && write_ready);
+
+  // A write accepted with an IQ_COEFF read waits out the cycle in which the
+  // read decodes its address, so that the read still returns the value from
+  // before the write.
+  assign write_behind_read = read_decoding && !read_behind_write_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -399,6 +408,7 @@ module gmb_regs
       .o_read_addr        (read_addr),
       .i_read_hold        (read_hold),
       .o_read_go          (read_go),
+      .o_read_decoding    (read_decoding),
       .i_read_kind        (read_decode.kind),
       .o_read_coeff_select(read_coeff_select),
       .i_table_read_busy  (table_read_busy),
@@ -465,11 +475,11 @@ module gmb_regs
   // ==========================================================================
 
   // A coefficient write never waits for the tables, so it takes effect when
-  // it is ready. The write enables of the 128 entries are decoded without
+  // it is ready and not held behind a coefficient read. The write enables of the 128 entries are decoded without
   // the table arbitration to keep it off their path.
   logic coeff_write;
 
-  assign coeff_write = write_ready && !locked && write_decode.kind == K_COEFF;
+  assign coeff_write = write_open && !locked && write_decode.kind == K_COEFF;
 
   gmb_regs_banks #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -519,20 +529,20 @@ module gmb_regs
   // always writable and never waits for the tables, so its write takes
   // effect exactly when it is ready. The clears are decoded from the address
   // alone to keep the port decode off the counter path.
-  assign irq_clear = (write_ready && write_addr == A_IRQ_STATUS) ? write_bits[NUM_CAUSES-1:0] : '0;
-  assign sticky_clear = (write_ready && write_addr == A_STICKY_ERR) ? write_bits[1:0] : '0;
-  assign issued_clear = write_ready && write_addr == A_ISSUED_HI;
-  assign iq_ops_clear = write_ready && write_addr == A_IQ_OPS_HI;
+  assign irq_clear = (write_open && write_addr == A_IRQ_STATUS) ? write_bits[NUM_CAUSES-1:0] : '0;
+  assign sticky_clear = (write_open && write_addr == A_STICKY_ERR) ? write_bits[1:0] : '0;
+  assign issued_clear = write_open && write_addr == A_ISSUED_HI;
+  assign iq_ops_clear = write_open && write_addr == A_IQ_OPS_HI;
 
   always_comb begin
     for (int k = 0; k < NUM_GLOBAL_COUNTERS; k++) begin
-      counter_clear[k] = (write_ready && write_addr == A_COUNTERS + 16'(4 * k));
+      counter_clear[k] = (write_open && write_addr == A_COUNTERS + 16'(4 * k));
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      counter_clear[C_MISSING+s] = (write_ready && write_addr == A_CNT_MISSING + 16'(4 * s));
-      counter_clear[C_EXTRA+s]   = (write_ready && write_addr == A_CNT_EXTRA + 16'(4 * s));
+      counter_clear[C_MISSING+s] = (write_open && write_addr == A_CNT_MISSING + 16'(4 * s));
+      counter_clear[C_EXTRA+s]   = (write_open && write_addr == A_CNT_EXTRA + 16'(4 * s));
     end
-    counter_clear[C_IQ_SAT] = (write_ready && write_addr == A_CNT_IQ_SAT);
+    counter_clear[C_IQ_SAT] = (write_open && write_addr == A_CNT_IQ_SAT);
   end
 
   gmb_regs_events #(
@@ -642,7 +652,7 @@ module gmb_regs
 
   a_clear_takes_effect :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
-      (issued_clear || iq_ops_clear || (counter_clear != '0) || (write_ready && (
+      (issued_clear || iq_ops_clear || (counter_clear != '0) || (write_open && (
       write_addr == A_IRQ_STATUS || write_addr == A_STICKY_ERR))) |-> write_effect);
 
   a_coeff_write_takes_effect :

@@ -29,6 +29,7 @@ module gmb_regs_read
     output logic  [           15:0] o_read_addr,
     input  logic                    i_read_hold,
     output logic                    o_read_go,
+    output logic                    o_read_decoding,
     input  kind_e                   i_read_kind,
     output logic  [IQ_MAX_TAPS-1:0] o_read_coeff_select,
 
@@ -81,9 +82,10 @@ module gmb_regs_read
   logic [31:0] read_value;
   logic        ar_fire;
   logic        read_go;
+  logic        coeff_decoding;
 
   // Counters seen through a power-of-two view for the read mux
-  logic [31:0] counter_view[32];
+  logic [31:0] counter_view   [32];
 
   always_comb begin
     for (int k = 0; k < 32; k++) begin
@@ -92,32 +94,46 @@ module gmb_regs_read
   end
 
   // The address is held in a register and read in a later cycle, so the
-  // decode and the read mux start from a register. The IQ_COEFF entry is
-  // also held one-hot, decoded from the port address, because a 64-way
-  // select by address bits and then the bank left no margin in the read
-  // cycle of the large build. It is zero for every other address.
+  // decode and the read mux start from a register.
   assign o_axil_arready = i_rst_n && !ar_held_r && !r_valid_r && !i_table_read_busy;
   assign ar_fire        = i_axil_arvalid && o_axil_arready;
-  assign read_go        = ar_held_r && !i_read_hold;
-
-  logic [IQ_MAX_TAPS-1:0] coeff_select_r;
-  logic                   coeff_address;
-
-  assign coeff_address = i_axil_araddr[15:8] == A_IQ_COEFF[15:8] && i_axil_araddr[1:0] == 2'b00;
+  assign read_go        = ar_held_r && !i_read_hold && !coeff_decoding;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_held_r      <= 1'b0;
-      ar_addr_r      <= '0;
-      coeff_select_r <= '0;
+      ar_held_r <= 1'b0;
+      ar_addr_r <= '0;
     end else if (ar_fire) begin
       ar_held_r <= 1'b1;
       ar_addr_r <= i_axil_araddr;
-      if (coeff_address || coeff_select_r != '0) begin
-        coeff_select_r <= coeff_address ? IQ_MAX_TAPS'(1) << i_axil_araddr[7:2] : '0;
-      end
     end else if (read_go) begin
       ar_held_r <= 1'b0;
+    end
+  end
+
+  // Coefficient select
+  //
+  // An IQ_COEFF read spends its first held cycle decoding the held address
+  // into a one-hot select and is read in the next, because a 64-way select
+  // by address bits and then the bank left no margin in the read cycle of
+  // the large build. The select is zero for every other address and changes
+  // only on the way into or out of a coefficient read.
+  logic [IQ_MAX_TAPS-1:0] coeff_select_r;
+  logic                   coeff_decoded_r;
+  logic                   coeff_read;
+
+  assign coeff_read     = i_read_kind == K_COEFF;
+  assign coeff_decoding = ar_held_r && coeff_read && !coeff_decoded_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coeff_decoded_r <= 1'b0;
+      coeff_select_r  <= '0;
+    end else begin
+      coeff_decoded_r <= coeff_decoding || (coeff_decoded_r && !read_go);
+      if (ar_held_r && !coeff_decoded_r && (coeff_read || coeff_select_r != '0)) begin
+        coeff_select_r <= coeff_read ? IQ_MAX_TAPS'(1) << ar_addr_r[7:2] : '0;
+      end
     end
   end
 
@@ -215,6 +231,7 @@ module gmb_regs_read
   assign o_read_accept       = ar_fire;
   assign o_read_addr         = ar_addr_r;
   assign o_read_go           = read_go;
+  assign o_read_decoding     = coeff_decoding;
   assign o_read_coeff_select = coeff_select_r;
 
   // ==========================================================================
@@ -246,11 +263,17 @@ module gmb_regs_read
 
   a_coeff_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
-      ar_held_r && i_read_kind == K_COEFF |-> coeff_select_r == IQ_MAX_TAPS'(1) << ar_addr_r[7:2]);
+      read_go && coeff_read |-> coeff_decoded_r &&
+      coeff_select_r == IQ_MAX_TAPS'(1) << ar_addr_r[7:2]);
 
   a_coeff_select_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r) ar_held_r && $past(
+      ar_held_r
+  ) && !coeff_read |-> coeff_select_r == '0);
+
+  a_coeff_decode_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
-      ar_held_r && i_read_kind != K_COEFF |-> coeff_select_r == '0);
+      coeff_decoding |=> !coeff_decoding && ar_held_r);
 
   a_one_read_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r) ar_held_r |-> !r_valid_r);
