@@ -18,6 +18,7 @@ regs/gmb_regs_banks.sv
 regs/gmb_regs_events.sv
 regs/gmb_regs_read.sv
 regs/gmb_regs_ring.sv
+regs/gmb_regs_split_counter.sv
 regs/gmb_regs_table.sv
 
 // Control

@@ -1429,7 +1429,7 @@ async def issued_latch_after_clear(dut):
 
     # Preload the low half close to its carry, in the model and the block alike
     start = 0xFFFF_FF00
-    dut.u_events.issued_lo_r.value = start
+    dut.u_events.u_issued.low_r.value = start
     env.model.issued = start
     await env.idle(1)
     await env.idle(3, issue=200)
@@ -1709,8 +1709,8 @@ async def iq_ops_count(dut):
     # cycles around it. The pulse reaches the count one cycle late.
     for delay in range(-1, 4):
         start = 0x89AB_CDEF_FFFF_FFFA
-        dut.u_events.iq_ops_lo_r.value = start & MASK32
-        dut.u_events.iq_ops_hi_r.value = start >> 32
+        dut.u_events.u_iq_ops.low_r.value = start & MASK32
+        dut.u_events.u_iq_ops.high_r.value = start >> 32
         model.iq_ops = start
         await env.idle(1)
         if delay < 0:
@@ -1743,8 +1743,8 @@ async def iq_ops_count(dut):
 
     # Wrap at 2^64
     start = (1 << 64) - 3
-    dut.u_events.iq_ops_lo_r.value = start & MASK32
-    dut.u_events.iq_ops_hi_r.value = start >> 32
+    dut.u_events.u_iq_ops.low_r.value = start & MASK32
+    dut.u_events.u_iq_ops.high_r.value = start >> 32
     model.iq_ops = start
     await env.idle(1)
     await env.idle(1, iq_ops=8)
@@ -1842,6 +1842,7 @@ def runner():
         simulation.RTL / "regs" / "gmb_regs_events.sv",
         simulation.RTL / "regs" / "gmb_regs_read.sv",
         simulation.RTL / "regs" / "gmb_regs_ring.sv",
+        simulation.RTL / "regs" / "gmb_regs_split_counter.sv",
         simulation.RTL / "regs" / "gmb_regs_table.sv",
         simulation.RTL / "regs" / "gmb_regs.sv",
     ]

@@ -257,94 +257,42 @@ module gmb_regs_events
   end
 
   // ==========================================================================
-  // Issued operations
+  // Issued and IQ operations
   // ==========================================================================
 
-  // 48 bits, with the carry into the upper half one cycle late
-  logic [31:0] issued_lo_r;
-  logic [15:0] issued_hi_r;
-  logic        issued_carry_r;
-  logic [15:0] issued_latch_r;
-  logic [32:0] issued_sum;
+  gmb_regs_split_counter #(
+      .STEP_WIDTH(ISSUE_WIDTH),
+      .HIGH_WIDTH(16)
+  ) u_issued (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_increment (issue_increment_r),
+      .i_clear     (i_issued_clear),
+      .i_latch     (i_issued_latch),
+      .o_low       (o_issued_lo),
+      .o_high_latch(o_issued_latch)
+  );
 
-  assign issued_sum = 33'(issued_lo_r) + 33'(issue_increment_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      issued_lo_r    <= '0;
-      issued_hi_r    <= '0;
-      issued_carry_r <= 1'b0;
-      issued_latch_r <= '0;
-    end else begin
-      if (i_issued_clear) begin
-        issued_lo_r    <= 32'(issue_increment_r);
-        issued_hi_r    <= '0;
-        issued_carry_r <= 1'b0;
-      end else begin
-        if (issue_increment_r != '0) begin
-          issued_lo_r <= issued_sum[31:0];
-        end
-        issued_carry_r <= (issue_increment_r != '0) && issued_sum[32];
-        if (issued_carry_r) begin
-          issued_hi_r <= issued_hi_r + 1'b1;
-        end
-      end
-      if (i_issued_latch) begin
-        issued_latch_r <= issued_hi_r + 16'(issued_carry_r);
-      end
-    end
-  end
-
-  // ==========================================================================
-  // IQ operations
-  // ==========================================================================
-
-  // 64 bits, with the carry into the upper half one cycle late
-  logic [31:0] iq_ops_lo_r;
-  logic [31:0] iq_ops_hi_r;
-  logic        iq_ops_carry_r;
-  logic [31:0] iq_ops_latch_r;
-  logic [32:0] iq_ops_sum;
-
-  assign iq_ops_sum = 33'(iq_ops_lo_r) + 33'(iq_ops_increment_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      iq_ops_lo_r    <= '0;
-      iq_ops_hi_r    <= '0;
-      iq_ops_carry_r <= 1'b0;
-      iq_ops_latch_r <= '0;
-    end else begin
-      if (i_iq_ops_clear) begin
-        iq_ops_lo_r    <= 32'(iq_ops_increment_r);
-        iq_ops_hi_r    <= '0;
-        iq_ops_carry_r <= 1'b0;
-      end else begin
-        if (iq_ops_increment_r != '0) begin
-          iq_ops_lo_r <= iq_ops_sum[31:0];
-        end
-        iq_ops_carry_r <= (iq_ops_increment_r != '0) && iq_ops_sum[32];
-        if (iq_ops_carry_r) begin
-          iq_ops_hi_r <= iq_ops_hi_r + 1'b1;
-        end
-      end
-      if (i_iq_ops_latch) begin
-        iq_ops_latch_r <= iq_ops_hi_r + 32'(iq_ops_carry_r);
-      end
-    end
-  end
+  gmb_regs_split_counter #(
+      .STEP_WIDTH(IQ_OPS_STEP_WIDTH),
+      .HIGH_WIDTH(32)
+  ) u_iq_ops (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_increment (iq_ops_increment_r),
+      .i_clear     (i_iq_ops_clear),
+      .i_latch     (i_iq_ops_latch),
+      .o_low       (o_iq_ops_lo),
+      .o_high_latch(o_iq_ops_latch)
+  );
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
 
-  assign o_irq_status   = irq_status_r;
-  assign o_sticky       = sticky_r;
-  assign o_counter      = counter_r;
-  assign o_issued_lo    = issued_lo_r;
-  assign o_issued_latch = issued_latch_r;
-  assign o_iq_ops_lo    = iq_ops_lo_r;
-  assign o_iq_ops_latch = iq_ops_latch_r;
+  assign o_irq_status = irq_status_r;
+  assign o_sticky     = sticky_r;
+  assign o_counter    = counter_r;
 
   // ==========================================================================
   // Assertions
@@ -362,12 +310,6 @@ module gmb_regs_events
       checking_r <= 1'b1;
     end
   end
-
-  a_one_carry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issued_carry_r |=> !issued_carry_r);
-
-  a_one_iq_ops_carry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) iq_ops_carry_r |=> !iq_ops_carry_r);
 
   a_iq_ops_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
