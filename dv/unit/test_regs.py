@@ -1121,6 +1121,39 @@ async def ring_end(dut):
 
 
 @cocotb.test()
+async def ring_end_every_shift(dut):
+    """At every slot shift a ring of two slots that ends exactly at 2^40 is
+    taken, and one slot more, a larger shift or a base one page higher is refused."""
+    env = Env(dut)
+    await env.start()
+    for shift in range(12, 18):
+        top = (1 << 40) - (2 << shift)
+        cases = [
+            (RING_BASE_HI, 0, True),
+            (RING_BASE_LO, 0, True),
+            (RING_SLOTS, 2, True),
+            (RING_SLOT_SHIFT, shift, True),
+            (RING_BASE_HI, top >> 32, True),
+            (RING_BASE_LO, top & MASK32, True),
+            (RING_SLOTS, 3, False),
+            (RING_SLOT_SHIFT, shift + 1, False),
+            (RING_BASE_LO, (top & MASK32) + 0x1000, False),
+        ]
+        for addr, value, accepted in cases:
+            case = f"shift {shift}: {addr:#x} = {value:#x}"
+            clears = env.ring_clears
+            await env.write(addr, value)
+            await env.idle(2)
+            assert env.last_write_resp == (0 if accepted else 2), f"{case}: bresp {env.last_write_resp}"
+            assert env.ring_clears == clears + int(accepted), f"{case}: ring clear"
+            for register in RING_REGISTERS:
+                await env.read(register)
+        assert int(dut.o_ring_slot_shift.value) == shift, f"shift {shift}: o_ring_slot_shift"
+        assert int(dut.o_ring_slots.value) == 2, f"shift {shift}: o_ring_slots"
+        assert int(dut.o_ring_base.value) == top, f"shift {shift}: o_ring_base"
+
+
+@cocotb.test()
 async def read_write_same_cycle(dut):
     """A read accepted with a write in the same cycle returns the value from before the write."""
     env = Env(dut)
@@ -1814,6 +1847,7 @@ TESTS = [
     "ring_geometry",
     "ring_idle_rule",
     "ring_ranges",
+    "ring_end_every_shift",
     "read_write_same_cycle",
     "table_port",
     "table_ram_enables",

@@ -64,15 +64,17 @@ module gmb_regs_ring
   // Ring size in pages, slots << (shift - 12)
   function automatic logic [RING_SPAN_WIDTH-1:0] ring_pages(input logic [15:0] slots,
                                                             input logic [4:0] shift);
+    logic [RING_SPAN_WIDTH-1:0] pages;
     case (shift)
-      5'd12:   return RING_SPAN_WIDTH'(slots);
-      5'd13:   return RING_SPAN_WIDTH'({slots, 1'b0});
-      5'd14:   return RING_SPAN_WIDTH'({slots, 2'b0});
-      5'd15:   return RING_SPAN_WIDTH'({slots, 3'b0});
-      5'd16:   return RING_SPAN_WIDTH'({slots, 4'b0});
-      5'd17:   return RING_SPAN_WIDTH'({slots, 5'b0});
-      default: return '0;
+      5'd12:   pages = RING_SPAN_WIDTH'(slots);
+      5'd13:   pages = RING_SPAN_WIDTH'({slots, 1'b0});
+      5'd14:   pages = RING_SPAN_WIDTH'({slots, 2'b0});
+      5'd15:   pages = RING_SPAN_WIDTH'({slots, 3'b0});
+      5'd16:   pages = RING_SPAN_WIDTH'({slots, 4'b0});
+      5'd17:   pages = RING_SPAN_WIDTH'({slots, 5'b0});
+      default: pages = '0;
     endcase
+    return pages;
   endfunction
 
   // The ring must end at or below 2^40. The room above the base and the
