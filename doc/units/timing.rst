@@ -162,11 +162,12 @@ The table below gives, for each unit synthesized alone by
 ``make synth SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f``, its size, its
 worst setup slack, its total negative slack, the slack estimated for the
 placed design and its worst path. Slacks are in ps. A worst path that starts
-at an input (``i_``) is a port path. The rows of ``gmb_regs``,
-``gmb_sequencer``, ``gmb_corrector``, ``gmb_output_dma`` and
-``gmb_iq_demod`` were measured on the present sources, by the synthesis
-that ``make pnr SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f`` runs first
-with the same arguments. The rows of ``gmb_cascade_node`` and
+at an input (``i_``) is a port path. The row of ``gmb_regs`` was measured
+on the present sources by ``make synth SYNTH_TOP=gmb_regs
+SYNTH_LIST=rtl/gmb_bf64.f``. The rows of ``gmb_sequencer``,
+``gmb_corrector``, ``gmb_output_dma`` and ``gmb_iq_demod`` were measured on
+the present sources, by the synthesis that ``make pnr SYNTH_TOP=<unit>
+SYNTH_LIST=rtl/gmb_bf64.f`` runs first with the same arguments. The rows of ``gmb_cascade_node`` and
 ``gmb_dma_packer`` come from the tree before the IQ demodulator, and every
 other row from the earlier tree of section 2 or before it. The rows of
 ``gmb_delay_gen`` and ``gmb_slice`` were measured flat. ``make synth`` now
@@ -195,7 +196,7 @@ synthesized again on the present sources.
    Unit                     Cells     Worst     Total     Placed     Worst path
                                       slack     negative  estimate
    ======================== ========= ========= ========= ========== ==================================================================================
-   ``gmb_regs``                29,045     757.9         0        137 ``aw_addr_r`` to the frame table ``frame_table_lo_r``
+   ``gmb_regs``                29,030     716.2         0        181 read address ``ar_addr_r`` to the read data ``r_data_r``
    ``gmb_regs_banks``          12,682       262         0         30 port ``i_read_channel_index`` to ``o_read_channel_value``
    ``gmb_regs_events``          3,504       264         0        478 port ``i_record_late_event`` to ``counter_r``
    ``gmb_window_ctrl``          4,567       802         0        693 port ``i_tick`` to ``o_deadline``
@@ -535,13 +536,39 @@ The stream readies and the AXI4 response readies (``o_afe_tready``,
 is untimed in synthesis, so those groups have no path. The block has no
 input or output outside the groups of the tables. The trigger reaches the
 window's end period through the acceptance, the swap decision and the bank
-select. The read address of the register port is decoded at the port into
-the one-hot coefficient select (``coeff_select_r``) of the IQ coefficient
-table, a 64-way decode ahead of the first register that the rule of section
-5.1 does not allow for. It has over 1,300 ps of slack in both builds. The
-other input paths are the handshake gating and one select into the port's
-first register, and every output path is at most a gate behind its
-register, ``o_irq`` being the OR of the enabled causes.
+select. In both runs the read address of the register port was decoded at
+the port into the one-hot coefficient select (``coeff_select_r``) of the IQ
+coefficient table, a 64-way decode ahead of the first register that the rule
+of section 5.1 does not allow for. The select is now decoded from the held
+address in the next cycle, so the rows of ``u_regs`` in both tables predate
+that change. Neither build was synthesized again after it. The other input
+paths are the handshake gating and one select into the port's first
+register, and every output path is at most a gate behind its register,
+``o_irq`` being the OR of the enabled causes.
+
+The table below gives the port paths of the register block alone in
+``make synth SYNTH_TOP=gmb_regs SYNTH_LIST=rtl/gmb_bf64.f`` on the present
+sources. Slacks are in ps, and the end points are under ``gmb_regs``.
+
+.. table:: Port paths of gmb_regs
+
+   ============================== ================================== ================================== ===== ================================== =======
+   Group                          Start                              End                                Cells Logic                                Slack
+   ============================== ================================== ================================== ===== ================================== =======
+   AXI4-Lite in                   ``i_axil_wvalid``                  ``w_strb_r``                           3 handshake gate, load enable         1555.9
+   AXI4-Lite read address         ``i_axil_araddr``                  ``u_read.ar_addr_r``                   1 load enable                         1837.6
+   Other inputs                   ``i_bank_busy``                    ``u_banks.coeff_r``                    9 bank lock, coefficient enable        854.6
+   AXI4-Lite out                  ``u_table.read_pending_r``         ``o_axil_arready``                     1 busy and reset gate                 1591.8
+   Interrupt                      ``u_events.irq_status_r``          ``o_irq``                              3 OR of enabled causes                1611.7
+   Other outputs                  ``active_r``                       ``o_offset``                           5 bank select                         1205.2
+   ============================== ================================== ================================== ===== ================================== =======
+
+The same run on the sources before the change gave 5 cells and 1,439.7 ps
+from ``i_axil_araddr`` to ``u_read.coeff_select_r``, and its worst
+AXI4-Lite input was ``i_axil_arvalid`` to ``coeff_select_r`` (4 cells,
+1,356.3 ps). In both builds ``i_bank_busy`` is driven inside the block, by
+the window control and the bank hold of the IQ demodulator, so the lock path
+is not a port path of the block.
 
 No port path is among the five worst endpoints of either run. While the
 ports were being registered, three runs of the small build on intermediate
