@@ -115,6 +115,11 @@ def strobe_bits(data, strobe):
     return merge(0, data, strobe)
 
 
+def coeff_address(addr):
+    """IQ_COEFF entries, whose reads are performed one cycle later."""
+    return IQ_COEFF <= addr < IQ_COEFF + 4 * IQ_TAPS and addr % 4 == 0
+
+
 def coeff_word(entry):
     """IQ_COEFF read: bits 17:0 with bit 17 repeated in bits 31:18."""
     return entry | 0xFFFC0000 if entry & 0x20000 else entry
@@ -497,6 +502,7 @@ class Env:
         self.pending_writes = []
         self.accepted_write = None
         self.accepted_read = None
+        self.read_decoded = False
         self.ring_clears = 0
         self.now = 0
         self.write_answers = []
@@ -591,16 +597,25 @@ class Env:
         read_taken = read is not None and bool(int(dut.o_axil_arready.value))
         self.ring_clears += int(dut.o_ring_clear.value)
 
-        # A write or read is performed in the cycle after its acceptance
+        # A write or read is performed in the cycle after its acceptance. An
+        # IQ_COEFF read is performed one cycle later, and a write accepted with
+        # it waits with it.
         self.model.begin_cycle()
         performed_write, performed_read = self.accepted_write, self.accepted_read
+        held_write = held_read = None
+        if performed_read is not None and coeff_address(performed_read) and not self.read_decoded:
+            held_write, held_read = performed_write, performed_read
+            performed_write = performed_read = None
+        self.read_decoded = held_read is not None
         read_result, write_resp = self.model.cycle(self.inputs, events, performed_write, performed_read)
         if performed_read is not None:
             self.pending_reads.append((performed_read, read_result))
         if performed_write is not None:
             self.pending_writes.append((performed_write, write_resp))
-        self.accepted_write = write if write_taken else None
-        self.accepted_read = read if read_taken else None
+        assert not (write_taken and held_write is not None), "write taken while another waits"
+        assert not (read_taken and held_read is not None), "read taken while another waits"
+        self.accepted_write = write if write_taken else held_write
+        self.accepted_read = read if read_taken else held_read
 
         await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
@@ -662,6 +677,7 @@ class Env:
         self.pending_writes.clear()
         self.accepted_write = None
         self.accepted_read = None
+        self.read_decoded = False
 
     async def reset(self, cycles=2):
         """Reset with the ports idle, then count cycles from the first one out of reset."""
@@ -1105,6 +1121,39 @@ async def ring_end(dut):
 
 
 @cocotb.test()
+async def ring_end_every_shift(dut):
+    """At every slot shift a ring of two slots that ends exactly at 2^40 is
+    taken, and one slot more, a larger shift or a base one page higher is refused."""
+    env = Env(dut)
+    await env.start()
+    for shift in range(12, 18):
+        top = (1 << 40) - (2 << shift)
+        cases = [
+            (RING_BASE_HI, 0, True),
+            (RING_BASE_LO, 0, True),
+            (RING_SLOTS, 2, True),
+            (RING_SLOT_SHIFT, shift, True),
+            (RING_BASE_HI, top >> 32, True),
+            (RING_BASE_LO, top & MASK32, True),
+            (RING_SLOTS, 3, False),
+            (RING_SLOT_SHIFT, shift + 1, False),
+            (RING_BASE_LO, (top & MASK32) + 0x1000, False),
+        ]
+        for addr, value, accepted in cases:
+            case = f"shift {shift}: {addr:#x} = {value:#x}"
+            clears = env.ring_clears
+            await env.write(addr, value)
+            await env.idle(2)
+            assert env.last_write_resp == (0 if accepted else 2), f"{case}: bresp {env.last_write_resp}"
+            assert env.ring_clears == clears + int(accepted), f"{case}: ring clear"
+            for register in RING_REGISTERS:
+                await env.read(register)
+        assert int(dut.o_ring_slot_shift.value) == shift, f"shift {shift}: o_ring_slot_shift"
+        assert int(dut.o_ring_slots.value) == 2, f"shift {shift}: o_ring_slots"
+        assert int(dut.o_ring_base.value) == top, f"shift {shift}: o_ring_base"
+
+
+@cocotb.test()
 async def read_write_same_cycle(dut):
     """A read accepted with a write in the same cycle returns the value from before the write."""
     env = Env(dut)
@@ -1336,7 +1385,8 @@ async def table_after_reset(dut):
 @cocotb.test()
 async def read_after_write(dut):
     """A read right behind a channel word or a partial table write waits for it,
-    whatever the read's address, and returns the written value."""
+    whatever the read's address, and returns the written value. An IQ_COEFF read
+    waits one cycle less, and a write accepted with it waits for it."""
     env = Env(dut)
     await env.start()
     rng = random.Random(simulation.seed() + 16)
@@ -1369,6 +1419,13 @@ async def read_after_write(dut):
         (full_gain, 2, GAIN + 4 * 41, 1, 0),
         (untouched, 2, GAIN + 4 * 42, 1, 0),
         (unlisted, 2, STATUS, 1, 0),
+        (channel, 3, IQ_COEFF + 4 * 5, 0, 0),
+        (channel, 2, IQ_COEFF + 4 * 5, 1, 0),
+        (gain, 4, IQ_COEFF + 4 * 6, 0, 0),
+        (gain, 4, IQ_COEFF + 4 * 6, 1, 1),
+        (gain, 4, IQ_COEFF + 4 * 7, 2, 0),
+        (full_gain, 3, IQ_COEFF + 4 * 8, 0, 0),
+        (weight, 4, IQ_COEFF + 4 * 63, 1, 1),
     ]
     for (addr, strobe), write_delay, read_addr, gap, waited in cases:
         case = f"write {addr:#06x} strobe {strobe:#x}, read {read_addr:#06x} after {gap}"
@@ -1387,8 +1444,8 @@ async def read_after_write(dut):
         assert read_taken, f"{case}: read not taken"
         await env.drain()
 
-        table_read = env.model.table_index(read_addr) is not None
-        read_expected = accepted + gap + 1 + waited + (2 if table_read else 1)
+        slow_read = env.model.table_index(read_addr) is not None or coeff_address(read_addr)
+        read_expected = accepted + gap + 1 + waited + (2 if slow_read else 1)
         assert env.write_answers[0][1] == accepted + write_delay, \
             f"{case}: write response in cycle {env.write_answers[0][1] - accepted} after acceptance"
         assert env.read_answers[0][1] == read_expected, \
@@ -1405,7 +1462,7 @@ async def issued_latch_after_clear(dut):
 
     # Preload the low half close to its carry, in the model and the block alike
     start = 0xFFFF_FF00
-    dut.u_events.issued_lo_r.value = start
+    dut.u_events.u_issued.low_r.value = start
     env.model.issued = start
     await env.idle(1)
     await env.idle(3, issue=200)
@@ -1685,8 +1742,8 @@ async def iq_ops_count(dut):
     # cycles around it. The pulse reaches the count one cycle late.
     for delay in range(-1, 4):
         start = 0x89AB_CDEF_FFFF_FFFA
-        dut.u_events.iq_ops_lo_r.value = start & MASK32
-        dut.u_events.iq_ops_hi_r.value = start >> 32
+        dut.u_events.u_iq_ops.low_r.value = start & MASK32
+        dut.u_events.u_iq_ops.high_r.value = start >> 32
         model.iq_ops = start
         await env.idle(1)
         if delay < 0:
@@ -1719,8 +1776,8 @@ async def iq_ops_count(dut):
 
     # Wrap at 2^64
     start = (1 << 64) - 3
-    dut.u_events.iq_ops_lo_r.value = start & MASK32
-    dut.u_events.iq_ops_hi_r.value = start >> 32
+    dut.u_events.u_iq_ops.low_r.value = start & MASK32
+    dut.u_events.u_iq_ops.high_r.value = start >> 32
     model.iq_ops = start
     await env.idle(1)
     await env.idle(1, iq_ops=8)
@@ -1762,7 +1819,10 @@ async def iq_first_cycle_after_reset(dut):
             _, read_taken = await env.cycle(read=read_addr)
         assert write_taken and read_taken, f"{case}: access not taken after reset"
         await env.drain()
-        expected = {"write": 3, "read": 3 if same_cycle else 4}
+        coeff_read = coeff_address(read_addr)
+        read_accepted = 1 if same_cycle else 2
+        expected = {"write": 3 + (same_cycle and coeff_read),
+                    "read": read_accepted + (3 if coeff_read else 2)}
         got = {"write": env.write_answers[0][1], "read": env.read_answers[0][1]}
         assert got == expected, f"{case}: responses in cycles {got}, expected {expected}"
         await env.read(read_addr)
@@ -1787,6 +1847,7 @@ TESTS = [
     "ring_geometry",
     "ring_idle_rule",
     "ring_ranges",
+    "ring_end_every_shift",
     "read_write_same_cycle",
     "table_port",
     "table_ram_enables",
@@ -1815,6 +1876,7 @@ def runner():
         simulation.RTL / "regs" / "gmb_regs_events.sv",
         simulation.RTL / "regs" / "gmb_regs_read.sv",
         simulation.RTL / "regs" / "gmb_regs_ring.sv",
+        simulation.RTL / "regs" / "gmb_regs_split_counter.sv",
         simulation.RTL / "regs" / "gmb_regs_table.sv",
         simulation.RTL / "regs" / "gmb_regs.sv",
     ]
