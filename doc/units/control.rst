@@ -32,6 +32,7 @@ the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
    ``gmb_regs_ring``           ring geometry registers, range and space checks
    ``gmb_regs_banks``          banked scalars, channel words and IQ coefficients of both banks
    ``gmb_regs_events``         event stage, counters, IQ counts, interrupt causes, moderation, sticky errors
+   ``gmb_regs_split_counter``  wide event counter with a late carry into the upper half
    ``gmb_regs_table``          gain and depth-weight RAMs of both banks, arbitration
    ``gmb_window_ctrl``         trigger acceptance, timeline, per-window tables
    ``gmb_sequencer``           AXI4 read master, four record slots, binding
@@ -133,13 +134,15 @@ bytes of a write into its own value (byte 2 holds bits 17:16), so a write
 needs no read of the entry. The write enables are decoded from the port
 registers and the lock alone, without the table arbitration, because a
 coefficient write never waits for it. The read port keeps, beside the read
-address, a one-hot select of the entry, decoded from the port address when
-the read is accepted and zero for any other address. In the cycle in which
+address, a one-hot select of the entry, decoded from the held read address
+in the cycle after the read is accepted and zero for any other address. The
+read is therefore performed one cycle later than other register reads, and
+a write accepted with it waits that cycle. In the cycle in which
 the read is performed the select picks the entry of both banks by an AND-OR
 and then the shadow bank, and the word returns bit 17 repeated in bits 31:18.
 A select by address bits and then the bank in that cycle left too little
 margin in the read path of the large build. The read still sees every write
-performed before it, because only the select is formed early.
+performed before it and none accepted after it.
 
 The entries sit at ``0x1B00 + 4 i``. The offset ``0x1A00`` would place
 ``IQ_COEFF[0]`` on ``DEPTH_WEIGHT[64]``, which is ``0x1900 + 4 x 64``.
