@@ -732,3 +732,69 @@ The findings are listed in the table below.
      - Only ``sat_24`` counts and flags. The 16-bit rounding is the DMA's,
        as for RF records.
      - DMA unit ``iq_records_exact``.
+
+8 Review of the coefficient read decode
+=======================================
+
+The register port decoded the read address of an ``IQ_COEFF`` entry into a
+one-hot select ahead of its first register. The select is now decoded from
+the held read address, so an ``IQ_COEFF`` read is performed one cycle later
+than other reads. The changed access timing of the interface specification
+(sections 3.1 and 3.2 and the ``IQ_COEFF`` paragraph) was reviewed against
+the requirements by working the cases of a write, a clear, a table access,
+a reset and a commit that meet an ``IQ_COEFF`` read. The RTL was not read.
+The findings are listed in the table below.
+
+.. list-table:: Findings of the coefficient read review
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - Every write accepted with an ``IQ_COEFF`` read waited one cycle, so a
+       counter clear or a W1C of ``IRQ_STATUS`` accepted one cycle before its
+       event was performed in the event's cycle and removed it, against the
+       event timing rule stated by the cycle of acceptance.
+     - medium
+     - Only an ``IQ_COEFF`` or ``CHANNEL`` write waits for an ``IQ_COEFF``
+       read accepted with it. Every other write keeps its timing.
+     - Unit ``test_regs`` (``read_after_write``, counter and
+       ``IRQ_STATUS`` writes with an ``IQ_COEFF`` read), and the cycle model
+       of every ``test_regs`` case.
+   * - Q2
+     - The cycle in which a waiting write is checked for ``SLVERR`` was not
+       given, so a write whose bank lock changes in its wait had two
+       outcomes.
+     - low
+     - A write that waits is checked again in the cycle in which it is
+       performed.
+     - The cycle model of ``test_regs`` decides the lock in the performed
+       cycle. No case was built with the lock changing in the wait.
+   * - Q3
+     - The waits table and the text gave a partial table write accepted with
+       an ``IQ_COEFF`` read two different response cycles.
+     - low
+     - No table write waits for an ``IQ_COEFF`` read (Q1), and the sentence
+       was removed.
+     - Unit ``test_regs`` (``read_after_write``, partial writes with an
+       ``IQ_COEFF`` read).
+   * - Q4
+     - A table write held by the load after reset and accepted with an
+       ``IQ_COEFF`` read could add the new wait to the load's hold.
+     - low
+     - No table write waits for an ``IQ_COEFF`` read (Q1).
+     - Follows from Q1. No case accepts a table write with an ``IQ_COEFF``
+       read during the load after reset.
+   * - Q5
+     - The cycle of the bank swap was not in the event timing table, so an
+       ``IQ_COEFF`` read performed in the trigger's cycle could return
+       either bank. The gap predates the change.
+     - low
+     - The swap, ``BANK_GEN``, ``COMMIT_PENDING`` and ``ACTIVE_BANK`` change
+       in the cycle ``t`` of the accepted frame-start trigger.
+     - Not tested at the ports. The unit ``test_regs`` model swaps in the
+       cycle of ``i_swap``. Listed as K80.

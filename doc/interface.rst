@@ -176,24 +176,26 @@ overlaps the wait.
 
 .. table:: Register access waits
 
-   ================================================================= ====================
-   Access                                                            Cycles added
-   ================================================================= ====================
-   Read accepted in ``a + 1`` after a ``CHANNEL`` write in ``a``     1
-   Read accepted in ``a + 1`` after a partial table write in ``a``   2
-   Read accepted in ``a + 2`` after a partial table write in ``a``   1
-   Table write accepted together with a table read                   1
-   Write accepted together with an ``IQ_COEFF`` read                 1
-   Table read while the corrector reads the same bank                1 per corrector read
-   ================================================================= ====================
+   ==================================================================== ====================
+   Access                                                               Cycles added
+   ==================================================================== ====================
+   Read accepted in ``a + 1`` after a ``CHANNEL`` write in ``a``        1
+   Read accepted in ``a + 1`` after a partial table write in ``a``      2
+   Read accepted in ``a + 2`` after a partial table write in ``a``      1
+   Table write accepted together with a table read                      1
+   ``IQ_COEFF`` or ``CHANNEL`` write accepted with an ``IQ_COEFF`` read 1
+   Table read while the corrector reads the same bank                   1 per corrector read
+   ==================================================================== ====================
 
-A write that gets ``SLVERR`` adds no wait. A read accepted in the same
-cycle as a write never waits for it and returns
-the value from before the write. A read therefore returns the value of every
-write accepted in an earlier cycle and of none accepted later. A table write
-waits for a table read accepted with it, and any write for an ``IQ_COEFF``
-read accepted with it, so the read is performed first. A partial table write
-accepted with an ``IQ_COEFF`` read is performed in ``a + 3`` as usual.
+A write that gets ``SLVERR`` adds no wait. A write that waits is checked
+for ``SLVERR`` again in the cycle in which it is performed, and gets it if
+its bank is locked then. A read accepted in the same cycle as a write never
+waits for it and returns the value from before the write. A read therefore
+returns the value of every write accepted in an earlier cycle and of none
+accepted later. A table write waits for a table read accepted with it, and
+an ``IQ_COEFF`` or ``CHANNEL`` write for an ``IQ_COEFF`` read accepted with
+it, so the read is performed first. Every other write keeps its timing when
+accepted together with an ``IQ_COEFF`` read.
 
 After reset the gain and depth-weight tables are loaded with their reset
 values in cycles 1 to 325, where cycle 1 is the first cycle in which
@@ -228,6 +230,8 @@ the event counted or its cause set, and one accepted later removes it.
    ============================================ ================================================= ==============
    accepted trigger on ``i_trig_valid``         ``LAST_TX``                                       ``t``
    accepted trigger on ``i_trig_valid``         ``CNT_TRANSMITS``                                 ``t + 1``
+   accepted frame start with a commit pending   the banks, ``BANK_GEN``, ``COMMIT_PENDING``,      ``t``
+                                                ``ACTIVE_BANK``
    overrun trigger on ``i_trig_valid``          ``CNT_TRIG_OVERRUN``, ``TRIG_OVERRUN``            ``t + 1``
    tick with a missing or discarded beat        ``CNT_MISSING[s]``, ``CNT_EXTRA[s]``,             ``t + 2``
                                                 ``STREAM_ERROR``

@@ -598,14 +598,19 @@ class Env:
         self.ring_clears += int(dut.o_ring_clear.value)
 
         # A write or read is performed in the cycle after its acceptance. An
-        # IQ_COEFF read is performed one cycle later, and a write accepted with
-        # it waits with it.
+        # IQ_COEFF read is performed one cycle later, and an IQ_COEFF or
+        # CHANNEL write that is not refused waits with it when accepted in its
+        # cycle.
         self.model.begin_cycle()
         performed_write, performed_read = self.accepted_write, self.accepted_read
         held_write = held_read = None
         if performed_read is not None and coeff_address(performed_read) and not self.read_decoded:
-            held_write, held_read = performed_write, performed_read
-            performed_write = performed_read = None
+            held_read, performed_read = performed_read, None
+            waiting_kind = (coeff_address(performed_write[0])
+                            or CHANNEL <= performed_write[0] < CHANNEL + 4 * CHANNELS
+                            ) if performed_write is not None else False
+            if waiting_kind and not self.model.locked(self.inputs["busy"]):
+                held_write, performed_write = performed_write, None
         self.read_decoded = held_read is not None
         read_result, write_resp = self.model.cycle(self.inputs, events, performed_write, performed_read)
         if performed_read is not None:
@@ -1386,7 +1391,8 @@ async def table_after_reset(dut):
 async def read_after_write(dut):
     """A read right behind a channel word or a partial table write waits for it,
     whatever the read's address, and returns the written value. An IQ_COEFF read
-    waits one cycle less, and a write accepted with it waits for it."""
+    waits one cycle less, and an IQ_COEFF or CHANNEL write accepted with it
+    waits for it."""
     env = Env(dut)
     await env.start()
     rng = random.Random(simulation.seed() + 16)
@@ -1396,6 +1402,9 @@ async def read_after_write(dut):
     full_gain = (GAIN + 4 * 41, 0b0011)
     untouched = (GAIN + 4 * 42, 0b1100)
     unlisted = (GAIN + 4 * 260, 0b0010)
+    coeff = (IQ_COEFF + 4 * 5, 0xF)
+    counter = (CNT_IQ_SAT, 0xF)
+    irq_status = (IRQ_STATUS, 0xF)
 
     # Write, its response delay, read address, read gap, cycles the read waits.
     # A table write waits a cycle for a table read accepted with it.
@@ -1424,8 +1433,13 @@ async def read_after_write(dut):
         (gain, 4, IQ_COEFF + 4 * 6, 0, 0),
         (gain, 4, IQ_COEFF + 4 * 6, 1, 1),
         (gain, 4, IQ_COEFF + 4 * 7, 2, 0),
-        (full_gain, 3, IQ_COEFF + 4 * 8, 0, 0),
+        (full_gain, 2, IQ_COEFF + 4 * 8, 0, 0),
         (weight, 4, IQ_COEFF + 4 * 63, 1, 1),
+        (coeff, 3, IQ_COEFF + 4 * 5, 0, 0),
+        (coeff, 3, IQ_COEFF + 4 * 9, 0, 0),
+        (coeff, 2, IQ_COEFF + 4 * 5, 1, 0),
+        (counter, 2, IQ_COEFF + 4 * 5, 0, 0),
+        (irq_status, 2, IQ_COEFF + 4 * 5, 0, 0),
     ]
     for (addr, strobe), write_delay, read_addr, gap, waited in cases:
         case = f"write {addr:#06x} strobe {strobe:#x}, read {read_addr:#06x} after {gap}"

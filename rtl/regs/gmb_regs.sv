@@ -309,10 +309,13 @@ module gmb_regs
   // every earlier write. A write accepted with it is not waited for.
   assign read_hold = channel_write_pending || (read_behind_write_r && write_ready);
 
-  // A write accepted with an IQ_COEFF read waits out the cycle in which the
-  // read decodes its address, so that the read still returns the value from
-  // before the write.
-  assign write_behind_read = read_decoding && !read_behind_write_r;
+  // An IQ_COEFF write accepted with an IQ_COEFF read waits out the cycle in
+  // which the read decodes its address, so that the read still returns the
+  // value from before the write. A CHANNEL word written a cycle late would
+  // hold the read, so a CHANNEL write waits too. Other writes keep their
+  // timing, and a refused write has no effect to order.
+  assign write_behind_read = read_decoding && !read_behind_write_r &&
+      (write_decode.kind == K_COEFF || write_decode.kind == K_CHANNEL) && write_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -475,8 +478,9 @@ module gmb_regs
   // ==========================================================================
 
   // A coefficient write never waits for the tables, so it takes effect when
-  // it is ready and not held behind a coefficient read. The write enables of the 128 entries are decoded without
-  // the table arbitration to keep it off their path.
+  // it is ready and not held behind a coefficient read. The write enables of
+  // the 128 entries are decoded without the table arbitration to keep it off
+  // their path.
   logic coeff_write;
 
   assign coeff_write = write_open && !locked && write_decode.kind == K_COEFF;
