@@ -137,7 +137,8 @@ coefficient write never waits for it. The read port keeps, beside the read
 address, a one-hot select of the entry, decoded from the held read address
 in the cycle after the read is accepted and zero for any other address. The
 read is therefore performed one cycle later than other register reads, and
-a write accepted with it waits that cycle. In the cycle in which
+an ``IQ_COEFF`` or ``CHANNEL`` write accepted with it waits that cycle, so
+the read is performed first. In the cycle in which
 the read is performed the select picks the entry of both banks by an AND-OR
 and then the shadow bank, and the word returns bit 17 repeated in bits 31:18.
 A select by address bits and then the bank in that cycle left too little
