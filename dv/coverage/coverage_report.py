@@ -10,13 +10,16 @@ import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
 from collections import defaultdict
+from fnmatch import fnmatch
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 RTL = REPO / "rtl"
 COVER_PLAN = Path(__file__).resolve().with_name("cover_points.tsv")
+EXCLUSIONS = Path(__file__).resolve().with_name("exclusions.vlt")
 EXPECTED_FAILURES = REPO / "dv" / "expected_failures.txt"
 LARGEST_HOLES = 15
+PROCEDURAL = re.compile(r"\b(always|always_ff|always_comb|always_latch|initial|final|function|task)\b")
 
 
 class CoverageError(RuntimeError):
@@ -36,6 +39,20 @@ def listed_sources():
     return sources
 
 
+def is_unit(path):
+    """A source that declares a module, as against a package."""
+    return re.search(r"^\s*module\b", strip_comments(path.read_text()), re.MULTILINE) is not None
+
+
+def strip_comments(text):
+    """Comments blanked, strings and line breaks kept, so line numbers still hold."""
+    def blank(match):
+        if match.group(0).startswith('"'):
+            return match.group(0)
+        return re.sub(r"[^\n]", " ", match.group(0))
+    return re.sub(r'"(?:\\.|[^"\\\n])*"|//[^\n]*|/\*.*?\*/', blank, text, flags=re.DOTALL)
+
+
 def compiled_sources(builds):
     """Sources that the simulator read, from the dependency file of each build."""
     sources = set()
@@ -46,6 +63,37 @@ def compiled_sources(builds):
         _, _, inputs = dependency_file.read_text().partition(" : ")
         sources.update(Path(word).resolve() for word in inputs.split() if word.endswith(".sv"))
     return sources
+
+
+def read_exclusions():
+    """File pattern and line range of every coverage_off rule, None for a whole file."""
+    if not EXCLUSIONS.is_file():
+        raise CoverageError(f"{EXCLUSIONS} is missing")
+    rules = []
+    for number, line in enumerate(strip_comments(EXCLUSIONS.read_text()).splitlines(), 1):
+        line = line.strip()
+        if not line or line == "`verilator_config":
+            continue
+        match = re.fullmatch(r'coverage_off\s+-file\s+"([^"]+)"(?:\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?)?', line)
+        if match is None:
+            raise CoverageError(f"{EXCLUSIONS}:{number}: line not understood: {line[:80]}")
+        pattern, first, last = match.groups()
+        lines = None if first is None else set(range(int(first), int(last or first) + 1))
+        rules.append((pattern, lines))
+    return rules
+
+
+def uncounted_code(path, rules):
+    """Lines of procedural code in a source that no exclusion switches off."""
+    excluded = set()
+    for pattern, lines in rules:
+        if fnmatch(str(path), pattern):
+            if lines is None:
+                return []
+            excluded |= lines
+    text = strip_comments(path.read_text())
+    return [number for number, line in enumerate(text.splitlines(), 1)
+            if PROCEDURAL.search(line) and number not in excluded]
 
 
 def merge(coverage_dir):
@@ -265,16 +313,36 @@ def report(coverage_dir, builds, minimum):
     missing = sorted(sources - compiled)
     without_points = sorted((sources & compiled) - measured)
 
+    rules = read_exclusions()
+    units = {path for path in sources if is_unit(path)}
+
     rows = []
     total = [0, 0, 0, 0]
+    unit_problems = []
     for path in sorted(measured):
+        name = path.relative_to(REPO)
         line_found = len(lines[path])
         line_hit = sum(1 for count in lines[path].values() if count)
         branch_found = len(branches[path])
         branch_hit = sum(1 for count in branches[path].values() if count)
         for index, value in enumerate((line_hit, line_found, branch_hit, branch_found)):
             total[index] += value
-        rows.append((path.relative_to(REPO), line_hit, line_found, branch_hit, branch_found))
+        below = []
+        if path in units and line_found and percent(line_hit, line_found) < minimum:
+            below.append(f"lines {percent(line_hit, line_found):.1f}%")
+        if path in units and branch_found and percent(branch_hit, branch_found) < minimum:
+            below.append(f"branches {percent(branch_hit, branch_found):.1f}%")
+        if below:
+            unit_problems.append(f"unit {name} is below {minimum}%: {', '.join(below)}")
+        rows.append((name, line_hit, line_found, branch_hit, branch_found, bool(below)))
+
+    # A unit without points passes only when it holds no procedural code
+    # outside the exclusions, since otherwise its data is missing.
+    for path in without_points:
+        code = uncounted_code(path, rules)
+        if path in units and code:
+            unit_problems.append(f"unit {path.relative_to(REPO)} has no coverage points, although line "
+                                 f"{code[0]} holds procedural code")
 
     print(f"coverage: {data_count} simulation runs merged, {tests} tests, {len(failed)} failed")
     for name in failed:
@@ -283,14 +351,16 @@ def report(coverage_dir, builds, minimum):
         print(f"coverage: run wrote no data: {name}")
     print()
     print(f"{'File':<44} {'Lines':>18} {'Branches':>18}")
-    for name, line_hit, line_found, branch_hit, branch_found in rows:
-        print(f"{str(name):<44} {figure(line_hit, line_found)} {figure(branch_hit, branch_found)}")
+    for name, line_hit, line_found, branch_hit, branch_found, below in rows:
+        mark = "  below" if below else ""
+        print(f"{str(name):<44} {figure(line_hit, line_found)} {figure(branch_hit, branch_found)}{mark}")
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
     for path in without_points:
         print(f"{str(path.relative_to(REPO)):<44} {'no points':>18} {'no points':>18}")
     print(f"{'Total rtl/':<44} {figure(total[0], total[1])} {figure(total[2], total[3])}")
-    print("A file without points holds only constants, declarations or continuous assignments.")
+    print(f"Every module file is judged alone against {minimum}%, packages only in the total.")
+    print("A module file without points must hold no procedural code outside the exclusions.")
 
     print()
     print("Largest uncovered line runs:")
@@ -305,6 +375,7 @@ def report(coverage_dir, builds, minimum):
     problems = cover_point_report(coverage_dir)
     for path in missing:
         problems.append(f"{path.relative_to(REPO)} is under rtl/ but no test build read it")
+    problems += unit_problems
     if line_percent < minimum:
         problems.append(f"line coverage {line_percent:.1f}% is below {minimum}%")
     if branch_percent < minimum:

@@ -11,3 +11,8 @@ coverage_off -file "*/rtl/macros/*"
 // The simulator never counts an if or case arm that ends in a return inside
 // a function. Such arms show as uncovered and are left in, so that a real
 // hole among them stays visible.
+
+// The mirrored table is built by a function that only sets a localparam,
+// so it runs at elaboration and never in simulation. Its lines (58 to 64,
+// as the generator writes them) would always show as unhit.
+coverage_off -file "*/rtl/iq/gmb_iq_table.sv" -lines 58-64
