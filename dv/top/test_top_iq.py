@@ -83,10 +83,20 @@ def check_iq_window(tb, run, window, label):
     return esr
 
 
+def count_iq_records(tb, run):
+    """IQ records in the ring with their samples, by decimation."""
+    for window in run.windows:
+        for expected in window.records:
+            got = run.ring.read_slot(expected.slot)
+            if run.ring.header_written(expected.slot) and got.iq and got.data.size:
+                tb.cover[f"C25 IQ record at D = {1 << got.decimation}"] += 1
+
+
 async def finish_iq(tb, run):
     """Records, counters with IQ_OPS and CNT_IQ_SAT, interrupt, then the model's own counts."""
     await finish_run(tb, run)
     check_operation_counts(tb, run)
+    count_iq_records(tb, run)
 
 
 async def start_with_slots(dut, bank, records, slot_shift, ring_slots=32, seed=11):
@@ -209,6 +219,7 @@ async def one_transmit(dut, decimation, format16=False):
     tb.check(all(record.saturations == 0 for record in window.records), "model: an output saturated")
     layout = "IQ16" if format16 else "IQ24"
     check_iq_window(tb, run, window, f"{layout} D = {1 << decimation}")
+    tb.require_cover([f"C25 IQ record at D = {1 << decimation}"])
     tb.finish()
 
 

@@ -6,7 +6,7 @@ import struct
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import model
 from tb import regs, top_build
@@ -18,6 +18,7 @@ from test_top_power import HELD_PERIODS, HELD_SLICE, RELEASE_PERIODS, gated_reco
 
 BUILD = "gmb_bf64"
 WINDOW = 512
+LINE_RECORDS = 6
 PERIOD = regs.CYCLES_PER_PERIOD
 
 # Demodulation at 2.5 MHz, low-pass cut off at 2 MHz
@@ -272,6 +273,29 @@ class PortLog:
         return [(ar[0], ar[1], r[1], r[2]) for ar, r in zip(self.ar, self.r)]
 
 
+class OpenRecords:
+    """Cycles in which the IQ demodulator's six records all become open in IQ mode."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self._task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        unit = self.tb.dut.u_dut.u_top.u_iq_demod
+        every = (1 << LINE_RECORDS) - 1
+        previous = False
+        while True:
+            await RisingEdge(self.tb.dut.clk)
+            await ReadOnly()
+            all_iq = False
+            if unit.open_r.value.is_resolvable and int(unit.open_r.value) == every:
+                modes = [unit.settings_r[record].value for record in range(LINE_RECORDS)]
+                all_iq = all(int(mode) >> (len(mode) - 1) & 1 for mode in modes)
+            if all_iq and not previous:
+                self.tb.cover["C26 six IQ records open at once"] += 1
+            previous = all_iq
+
+
 # ============================================================================
 # 1 Six live records at D = 1
 # ============================================================================
@@ -293,6 +317,7 @@ async def iq_flush_six_records(dut):
     records[1] = model.sector_record(FIRST_TRANSMIT // 2 + 1, overlap=False, tx_index=1, fnumber=16, shape=1)
     tb, run = await start_iq(dut, bank, records)
     writes = SlotWrites(tb, run)
+    OpenRecords(tb)
     await run_frame(tb, run, bank, records, 110)
 
     order = ring_order(run)
@@ -313,6 +338,7 @@ async def iq_flush_six_records(dut):
                   max(ends) - min(ends) if None not in ends else "unknown")
     tb.check(together == 6, f"setup: only {together} records of the second window were open together")
     await finish_iq(tb, run)
+    tb.require_cover(["C26 six IQ records open at once"])
     tb.finish()
 
 

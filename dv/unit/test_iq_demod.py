@@ -5,7 +5,7 @@
 import random
 import subprocess
 import sys
-from collections import deque
+from collections import Counter, deque
 from dataclasses import dataclass, field
 
 import cocotb
@@ -14,7 +14,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import simulation
-from model.iq import MAX_LATENCY, PUSH_LATENCY, QUEUE_DEPTH, IqSettings, IqStream, IqToken, lowpass
+from model.iq import MAX_LATENCY, PUSH_LATENCY, QUEUE_DEPTH, TAIL, IqSettings, IqStream, IqToken, lowpass
 
 TOPLEVEL = "tb_iq_demod"
 WATCHDOG_CYCLES = 400_000
@@ -33,6 +33,11 @@ GATE_MARGIN = PUSH_LATENCY + 2
 # Random stimulus keeps the queue backlog at or below this, as the
 # corrector's pace of six tokens per period does.
 BACKLOG_BUDGET = QUEUE_DEPTH - 4
+
+# Six last tokens at D = 1 in consecutive cycles push five entries each,
+# and the queue pops one in every cycle of the burst but the first.
+BURST_PUSH = TAIL + 1
+BURST_DEPTH = RECORDS * BURST_PUSH - (RECORDS - 1)
 
 # A record number is used again only once the tokens of its previous record
 # have left the unit. The design asserts this, and windows of one record
@@ -303,6 +308,12 @@ class Env:
         self.max_latency = 0
         self.previous_reset = False
         self.rewrites = 0
+        self.cover = Counter()
+        self.record_modes = {}
+        self.open_iq = 0
+        self.tail_run = 0
+        self.burst = False
+        self.queue_peak = 0
 
     # ------------------------------------------------------------------------
     # Driving
@@ -459,6 +470,7 @@ class Env:
         assert segment.sat_seen <= sat_before, (
             f"cycle {cycle}: {segment.sat_seen} saturated values counted, {sat_before} from tokens captured so far")
 
+        self.count_events()
         if valid:
             self.check_output(cycle)
 
@@ -466,6 +478,7 @@ class Env:
         dut = self.dut
         assert self.expected, f"cycle {cycle}: unexpected token for record {int(dut.out_record.value)}"
         entry = self.expected.popleft()
+        self.count_output_events()
         want = entry.output
         where = f"cycle {cycle}, token {self.matched} (record {want.record}, from cycle {entry.cycle})"
         got = {
@@ -514,10 +527,74 @@ class Env:
         self.matched += 1
 
     # ------------------------------------------------------------------------
+    # Cover points
+    # ------------------------------------------------------------------------
+
+    def count_events(self):
+        """Events of the cycle from the unit's record table, filter and queue."""
+        unit = self.dut.u_iq
+        queue = int(unit.u_queue.count_r.value)
+        self.queue_peak = max(self.queue_peak, queue)
+
+        # Six open IQ records
+        open_records = int(unit.open_r.value)
+        count = 0
+        if open_records == (1 << RECORDS) - 1:
+            for record in range(RECORDS):
+                settings = unit.settings_r[record].value
+                count += int(settings) >> (len(settings) - 1) & 1
+        if count == RECORDS and self.open_iq < RECORDS:
+            self.cover["C26 six IQ records open at once"] += 1
+        self.open_iq = count
+
+        # Six tails at D = 1 in a row, then the queue at its burst depth
+        if self.burst and queue >= BURST_DEPTH:
+            self.cover["C28 tail of six records with the queue at its depth"] += 1
+        pushes = int(unit.push_count.value)
+        self.tail_run = self.tail_run + 1 if pushes == BURST_PUSH else 0
+        self.burst = self.tail_run >= RECORDS
+
+        # Saturated I and Q values among the emitted outputs
+        stage = unit.u_filter
+        if int(stage.i_active.value) >> (len(stage.i_active.value) - 1) & 1:
+            emitted = int(stage.s8_count_r.value)
+            saturated_i = int(stage.saturated_i.value)
+            saturated_q = int(stage.saturated_q.value)
+            for entry in range(emitted):
+                if saturated_i >> entry & 1:
+                    self.cover["C29 I saturated"] += 1
+                if saturated_q >> entry & 1:
+                    self.cover["C29 Q saturated"] += 1
+
+    def count_output_events(self):
+        """Events of the token in the output register, with the queue behind it."""
+        dut = self.dut
+        record = int(dut.out_record.value)
+        if int(dut.out_open.value):
+            self.record_modes[record] = (int(dut.out_iq.value), int(dut.out_decim.value))
+        iq, decim = self.record_modes.get(record, (None, None))
+
+        if iq and int(dut.out_last.value) and int(dut.out_data.value):
+            self.cover[f"C25 IQ record at D = {1 << decim}"] += 1
+
+        # The queue holds the next entries of the model's order
+        if iq == 0 and int(dut.out_data.value):
+            waiting = int(dut.u_iq.u_queue.count_r.value)
+            behind = [self.expected[index] for index in range(min(waiting, len(self.expected)))]
+            if any(other.iq and other.output.data and other.output.record != record for other in behind):
+                self.cover["C30 RF token beside IQ outputs"] += 1
+
+    def require_cover(self, events):
+        for event in events:
+            assert self.cover[event] > 0, f"cover {event} not hit"
+
+    # ------------------------------------------------------------------------
     # Final checks
     # ------------------------------------------------------------------------
 
     def finish(self):
+        for event in sorted(self.cover):
+            self.dut._log.info("cover %s: %d", event, self.cover[event])
         assert not self.expected, f"{len(self.expected)} tokens never left, first {self.expected[0].output}"
         self.check_counts()
         self.check_holds()
@@ -624,6 +701,7 @@ async def random_interleaved(dut):
         await env.run([Step(tables=(random_table(rng), random_table(rng)))], drain=2)
     assert env.rewrites > 0, "no bank was rewritten while the other was in use"
     env.finish()
+    env.require_cover(["C30 RF token beside IQ outputs"])
 
 
 @cocotb.test()
@@ -641,6 +719,7 @@ async def one_record_back_to_back(dut):
                 stimulus.idle_cycles(gap)
             await env.run(stimulus.steps)
     env.finish()
+    env.require_cover([f"C25 IQ record at D = {1 << decim}" for decim in range(4)])
 
 
 @cocotb.test()
@@ -656,8 +735,12 @@ async def six_records_end_together(dut):
         round_robin(stimulus, plans, rng.sample(range(RECORDS), RECORDS))
         assert stimulus.peak <= QUEUE_DEPTH
         dut._log.info(f"D = {1 << decim}: backlog of the model queue reaches {stimulus.peak} entries")
+        env.queue_peak = 0
         await env.run(stimulus.steps)
+        assert env.queue_peak == stimulus.peak, (
+            f"D = {1 << decim}: queue count reached {env.queue_peak}, model {stimulus.peak}")
     env.finish()
+    env.require_cover(["C26 six IQ records open at once", "C28 tail of six records with the queue at its depth"])
 
 
 @cocotb.test()
@@ -683,6 +766,7 @@ async def saturation_of_i_and_of_q(dut):
     counts = [sum(count for _, count in segment.sat_model) for segment in env.segments]
     assert sum(counts) > 0
     env.finish()
+    env.require_cover(["C29 I saturated", "C29 Q saturated"])
 
 
 @cocotb.test()
