@@ -4,7 +4,7 @@
 
 import numpy as np
 import cocotb
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from scipy.signal import firwin
 
 import model
@@ -144,52 +144,57 @@ class EdgeCounter:
         self.tb.dut._log.info("iq_clk: %d edges %s", edges, what)
 
 
-class LastOutput:
-    """Stream cycle of the last data beat that the memory takes for the records of a window."""
+class WriteBeats:
+    """Stream cycles of the W handshakes of the ring, sorted into data and header beats."""
 
     def __init__(self, tb, run):
         self.tb = tb
         self.run = run
-        self.remaining = {}
-        self.cycle = None
-        self.done = Event()
-        tb.memory.write_listeners.append(self._on_write)
+        self.addresses = []
+        self.beats = []
+        self._task = cocotb.start_soon(self._watch())
 
-    def expect(self, window):
-        self.remaining = {record.slot: record.data_length() for record in window.records
-                          if not record.status & (model.DROPPED | model.NO_FIT)}
-        self.cycle = None
-        self.done.clear()
+    async def _watch(self):
+        dut = self.tb.dut
 
-    def _on_write(self, address, length):
+        def both(valid, ready):
+            return valid.value.is_resolvable and ready.value.is_resolvable and \
+                int(valid.value) == 1 and int(ready.value) == 1
+
+        while True:
+            await FallingEdge(dut.clk)
+            if both(dut.m_axi_awvalid, dut.m_axi_awready):
+                self.addresses.append(int(dut.m_axi_awaddr.value))
+            if both(dut.m_axi_wvalid, dut.m_axi_wready):
+                cycle = self.tb.timeline.stream_cycle()
+                self.beats.append((-1 if cycle is None else cycle, int(dut.m_axi_wlast.value)))
+
+    def last_before(self, cycle):
+        """Stream cycles of the last data beat and the last header beat before ``cycle``."""
         ring = self.run.ring
-        slot, offset = divmod(address - ring.base, ring.slot_bytes)
-        if slot not in self.remaining or offset < regs.HEADER_BYTES:
-            return
-        self.remaining[slot] -= length
-        if self.remaining[slot] <= 0:
-            del self.remaining[slot]
-        if not self.remaining and self.cycle is None:
-            self.cycle = self.tb.timeline.stream_cycle()
-            self.done.set()
+        last = {"data": None, "header": None}
+        beats = iter(self.beats)
+        for address in self.addresses:
+            within = (address - ring.base) % ring.slot_bytes
+            kind = "header" if within < regs.HEADER_BYTES else "data"
+            for beat_cycle, final in beats:
+                if beat_cycle < cycle:
+                    last[kind] = beat_cycle
+                if final:
+                    break
+        return last["data"], last["header"]
 
 
-async def run_after_last_output(tb, run, bank, records, count, gap=64, seed=100):
-    """Transmits with each trigger ``gap`` cycles after the last data beat of the window before."""
-    last = LastOutput(tb, run)
-    for t in range(count):
-        record = records[t % len(records)]
-        cycle = None if t == 0 else run.trigger_cycle(last.cycle + gap)
-        lanes = run.window_lanes(bank, sector_scatterers(record.sine_tx, bank.window, seed=seed + t),
-                                 seed=seed + t)
-        window = run.transmit(record.tx_index, t % bank.tx_per_frame == 0, record, lanes, cycle=cycle)
-        last.expect(window)
-        tb.timeline.set_watchdog(run.wait_budget(window) + 4000, f"transmit {t}")
-        await last.done.wait()
-        tb.dut._log.info("tx %d: last data beat in stream cycle %d, %d cycles after its trigger", t,
-                         last.cycle, last.cycle - window.trigger_cycle)
-    await run.wait_published(run.wait_budget(window))
-    return run.windows
+def log_trigger_gaps(tb, run, beats):
+    """Cycles from the last data and header beats of each window to the next trigger."""
+    for window in run.windows[1:]:
+        data, header = beats.last_before(window.trigger_cycle)
+        if not tb.check(data is not None and header is not None,
+                        f"tx {window.tx_index}: no ring write seen before its trigger"):
+            continue
+        tb.dut._log.info("tx %d: trigger %d cycles after the last data beat and %d after the last header "
+                         "beat of the window before", window.tx_index, window.trigger_cycle - data,
+                         window.trigger_cycle - header)
 
 
 async def transmit_and_publish(tb, run, bank, record, seed, gap=64):
@@ -258,8 +263,10 @@ async def iq_back_to_back_256(dut):
     bank = iq_bank(256, 3, tx_per_frame=3, pitch=32)
     records = sector_records(3, fnumber=8)
     tb, run = await start(dut, bank, records, streams_from_reset=True)
-    await run_after_last_output(tb, run, bank, records, 3)
+    beats = WriteBeats(tb, run)
+    await run_transmits(tb, run, bank, records, 3)
     await finish_iq(tb, run)
+    log_trigger_gaps(tb, run, beats)
     for window in run.windows:
         tb.check([record.samples for record in window.records] == [32] * 4,
                  f"model: tx {window.tx_index} records carry {[r.samples for r in window.records]} outputs")
@@ -274,8 +281,10 @@ async def iq_back_to_back_16384(dut):
     tb.check(run.ring.slot_shift == 17, f"RING_SLOT_SHIFT {run.ring.slot_shift} for IQ24 at W = 16,384")
     shift = await tb.read(regs.RING_SLOT_SHIFT)
     tb.check(shift == 17, f"RING_SLOT_SHIFT reads {shift}")
-    await run_after_last_output(tb, run, bank, records, 2)
+    beats = WriteBeats(tb, run)
+    await run_transmits(tb, run, bank, records, 2)
     await finish_iq(tb, run)
+    log_trigger_gaps(tb, run, beats)
 
     # Deepest outputs on their own
     deep = slice(2 * (16384 - 256), 2 * 16384)
