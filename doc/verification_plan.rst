@@ -104,8 +104,8 @@ permutation and gives every channel a nonzero offset.
                                    beats, at the bound and one cycle beyond
    ``test_iq_one_transmit``        one IQ transmit of W = 1,024 at D = 1, 2, 4 and 8 in IQ24 and at D = 4 in IQ16:
                                    bit-exact, error-to-signal against the double IQ chain, ``IQ_OPS``
-   ``test_iq_back_to_back``        IQ triggers 64 cycles after the memory takes the last data beat of the window
-                                   before, W = 256 at D = 8 and W = 16,384 at D = 1 in 128 KiB slots, deepest outputs
+   ``test_iq_back_to_back``        IQ triggers 64 cycles after the last record of the window before is published,
+                                   W = 256 at D = 8 and W = 16,384 at D = 1 in 128 KiB slots, deepest outputs
    ``test_iq_sram_accesses``       SRAM accesses per channel and input sample in IQ24 at D = 1, beside RF at W = 1,024
                                    and 16,384, and alone at W = 10,912, the longest IQ24 window at D = 1 in 64 KiB
    ``test_iq_first_token``         IQ window after 20,000 idle cycles and after a reset in mid-record, bit-exact from
@@ -571,6 +571,21 @@ and C23 count an event only when the power monitor saw the slice's
 recording clock stop at the tick of period 242 and start again at the tick
 of period ``R_k`` as the model gives them.
 
+C25 to C30 are events of the IQ demodulator. The unit test
+``test_iq_demod`` counts them from the unit's record table (open flags and
+settings), from the entries that the last stage pushes and the count of the
+output queue, from the saturation of each emitted I and Q value in the
+filter, and from the tokens in the output register with the queue entries
+behind them, whose order the model gives. At the top level C25 is counted
+from the headers of the IQ records in the ring and C26 from the record table
+of ``gmb_iq_demod``. C28 is counted when six last tokens at D = 1 push their
+tails in six consecutive cycles and the queue then holds 25 entries, the
+model's count for such a burst. The specification bounds the queue at 26
+entries after that burst, but the queue pops in every cycle of the burst
+after the first, so 25 is the most it can hold. ``six_records_end_together``
+also requires the peak of the queue in each of its rounds to equal the
+model's.
+
 .. table:: Cover points
 
    ===== ================================================================
@@ -600,6 +615,17 @@ of period ``R_k`` as the model gives them.
    C21   missing beat in a slice's pause, and missing beat after its resume
    C23   reset while a slice is paused
    C24   read faulted because its word lies before the resume point, unit test only
+   C25   IQ record at D = 1, 2, 4 and 8, asserted by each case of ``test_iq_one_transmit``
+         at its own D and by ``one_record_back_to_back`` of ``test_iq_demod``
+   C26   six IQ records open at once in the demodulator, asserted by ``test_iq_flush_six``
+         and by ``six_records_end_together`` of ``test_iq_demod``
+   C27   accumulator read taking a value forwarded from a write in flight, not reachable
+         (see below)
+   C28   tails of six records at D = 1 in consecutive cycles with the queue at 25 entries,
+         asserted by ``six_records_end_together``, unit test only
+   C29   I saturated and Q saturated, asserted by ``saturation_of_i_and_of_q``, unit test only
+   C30   RF sample handed on while IQ outputs of another record wait in the queue, asserted
+         by ``random_interleaved``, unit test only
    ===== ================================================================
 
 There is no cover point C22. A slice abandons an older window at the newer
@@ -609,6 +635,14 @@ the slice paused. The unit case ``drain_across_pause`` of
 ``test_power_ctrl`` holds the older window's last handover past the pause
 and checks the abandonment, and ``test_resume_back_to_back`` checks every
 slice of the second window for it.
+
+C27 cannot be hit, because the demodulator has no forwarding path. Each half
+of an accumulator is read, added and written back in one cycle, so a token
+of the same record in the next cycle reads the updated half (IQ Demodulator,
+section Accumulators), and the Design Specification (section IQ
+demodulation) requires no forwarding. The point is listed in
+``dv/expected_failures.txt``. ``one_record_back_to_back`` gives one record a
+token in every cycle at every D and compares every output with the model.
 
 6 Sign-off checks
 =================
@@ -652,9 +686,16 @@ fails at the partition of ``f_fault_r``.
 The mutant rows stand at 36 killed, 5 proved equivalent, 1 waived and no
 survivor in the CI run of section 6.1.
 
-Coverage is taken from the instrumented run of ``make test`` and must
-reach 90 % of the lines and the branches of ``rtl/``, and every cover point
-must be hit. A check that fails
+Coverage is taken from the instrumented run of ``make test``. It must reach
+90 % of the lines and of the branches of ``rtl/`` as a whole and of every
+module file under it on its own, and every cover point must be hit.
+Packages count in the total only. A module file without points fails unless
+it holds no procedural code outside the exclusions of
+``dv/coverage/exclusions.vlt``, each of which gives its reason. The
+exclusions are the macro models and the function that builds the mirrored
+quarter-wave table of ``gmb_iq_table``, which runs only at elaboration. The
+run of section 6.1 was judged before the rule for each module file was
+added. A check that fails
 on the current design is listed with its known issue in
 ``dv/expected_failures.txt``, still runs and is reported, and does not fail
 CI. Synthesis, layout and equivalence (``make synth``, ``make pnr``) run
