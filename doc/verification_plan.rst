@@ -619,8 +619,8 @@ model's.
          at its own D and by ``one_record_back_to_back`` of ``test_iq_demod``
    C26   six IQ records open at once in the demodulator, asserted by ``test_iq_flush_six``
          and by ``six_records_end_together`` of ``test_iq_demod``
-   C27   accumulator read taking a value forwarded from a write in flight, not reachable
-         (see below)
+   C27   accumulator slot of one record written in two cycles in a row, asserted by
+         ``one_record_back_to_back``, unit test only
    C28   tails of six records at D = 1 in consecutive cycles with the queue at 25 entries,
          asserted by ``six_records_end_together``, unit test only
    C29   I saturated and Q saturated, asserted by ``saturation_of_i_and_of_q``, unit test only
@@ -636,13 +636,12 @@ the slice paused. The unit case ``drain_across_pause`` of
 and checks the abandonment, and ``test_resume_back_to_back`` checks every
 slice of the second window for it.
 
-C27 cannot be hit, because the demodulator has no forwarding path. Each half
-of an accumulator is read, added and written back in one cycle, so a token
-of the same record in the next cycle reads the updated half (IQ Demodulator,
-section Accumulators), and the Design Specification (section IQ
-demodulation) requires no forwarding. The point is listed in
-``dv/expected_failures.txt``. ``one_record_back_to_back`` gives one record a
-token in every cycle at every D and compares every output with the model.
+The demodulator has no forwarding path. Each half of an accumulator is
+read, added and written back in one cycle, so a token of the same record in
+the next cycle reads the half written the cycle before (IQ Demodulator,
+section Accumulators). C27 is that case, the one a forwarding path would
+serve, and ``one_record_back_to_back`` compares every output of it with the
+model.
 
 6 Sign-off checks
 =================

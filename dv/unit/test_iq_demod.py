@@ -309,6 +309,8 @@ class Env:
         self.previous_reset = False
         self.rewrites = 0
         self.cover = Counter()
+        self.previous_low_writes = 0
+        self.previous_low_record = 0
         self.record_modes = {}
         self.open_iq = 0
         self.tail_run = 0
@@ -554,8 +556,17 @@ class Env:
         self.tail_run = self.tail_run + 1 if pushes == BURST_PUSH else 0
         self.burst = self.tail_run >= RECORDS
 
-        # Saturated I and Q values among the emitted outputs
+        # Accumulator slot of one record written in two cycles in a row, so
+        # the second read takes the value written the cycle before
         stage = unit.u_filter
+        low_writes = int(stage.s6_write_r.value)
+        low_record = int(stage.i_low_record.value)
+        if low_writes & self.previous_low_writes and low_record == self.previous_low_record:
+            self.cover["C27 accumulator slot updated in consecutive cycles"] += 1
+        self.previous_low_writes = low_writes
+        self.previous_low_record = low_record
+
+        # Saturated I and Q values among the emitted outputs
         if int(stage.i_active.value) >> (len(stage.i_active.value) - 1) & 1:
             emitted = int(stage.s8_count_r.value)
             saturated_i = int(stage.saturated_i.value)
@@ -719,7 +730,8 @@ async def one_record_back_to_back(dut):
                 stimulus.idle_cycles(gap)
             await env.run(stimulus.steps)
     env.finish()
-    env.require_cover([f"C25 IQ record at D = {1 << decim}" for decim in range(4)])
+    env.require_cover([f"C25 IQ record at D = {1 << decim}" for decim in range(4)]
+                      + ["C27 accumulator slot updated in consecutive cycles"])
 
 
 @cocotb.test()
