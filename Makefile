@@ -72,7 +72,7 @@ help:
 	@echo "make test              cocotb tests of dv/ on the simulator"
 	@echo "make test-four-state   wrapper tests from X and one top-level case of each build from a random state, four states"
 	@echo "make four-state-top_gmb_bf64-from-x  the top-level case of gmb_bf64 from X, four states (not in CI)"
-	@echo "make coverage          line and branch coverage and cover points of the make test runs, 90 % over rtl/"
+	@echo "make coverage          line and branch coverage and cover points of the make test runs, 90 % of rtl/ and of every module file"
 	@echo "make elab              synthesis elaboration check of each build"
 	@echo "make mutants           every row of the mutant table"
 	@echo "make formal            every proof job under formal/"
