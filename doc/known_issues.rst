@@ -339,11 +339,15 @@ corruption or hang.
        no setting of the tests makes Q saturate without I. The unit test of
        the demodulator saturates I and Q apart.
    * - K77
-     - The IQ back-to-back cases time their trigger from the memory model's
-       write of the last data beat, which can come later than the W
-       handshake, so the gap can exceed 64 cycles.
-     - The RF back-to-back cases keep their own timing. The IQ cases still
-       check that no IQ sample is dropped or repeated.
+     - The back-to-back cases, RF and IQ, trigger 64 cycles after the host's
+       poll of ``RING_PRODUCER`` finds the window before published, so the
+       trigger comes later than 64 cycles after that window's last output.
+       In ``test_iq_back_to_back`` it came 81 cycles after the last header
+       beat and 92 after the last data beat at ``W = 256``, and 78 and 89 at
+       ``W = 16,384``.
+     - The register poll and the placement of the trigger clear of the
+       sample tick add the extra cycles. The RF cases share this timing and
+       were not measured.
    * - K78
      - ``gmb_bf64`` misses 360 MHz in synthesis by 55.1 ps (TNS -217.1 ps,
        seven endpoints, ``make synth SYNTH_TOP=gmb_bf64
@@ -359,12 +363,12 @@ corruption or hang.
        had met, so it was not taken. The next step is to register the
        digit selects of the sample as well, or to take the products over
        two stages with the latency of the specification raised by one.
-   * - K79
-     - The register port decodes ``i_axil_araddr`` into the one-hot
-       coefficient select ``coeff_select_r`` ahead of its first register
-       (7 cells, +1,349.9 ps in ``make synth SYNTH_TOP=gmb_bf64
-       SYNTH_LIST=rtl/gmb_bf64.f``), against the rule that a port is
-       registered but for a compare or a select.
-     - The decode shortens the read cycle of the large build, where the
-       coefficient read left little layout margin. Found in the port
-       tables of Timing at 360 MHz, section Port paths.
+   * - K80
+     - The cycle of the bank swap (``BANK_GEN``, ``COMMIT_PENDING``,
+       ``ACTIVE_BANK`` and the bank an ``IQ_COEFF`` read returns), given in
+       the event timing table of the Interface Specification, is not
+       checked at the ports.
+     - Found by the review of the coefficient read decode (Q5). The unit
+       test of the register block swaps its model in the cycle of the swap
+       input, and no top-level case reads these registers in the cycle of
+       the trigger.
