@@ -82,6 +82,11 @@ module gmb_iq_filter
     low_low_kept_t low_low;
   } parts_t;
 
+  // Copies of one coefficient, by the sample piece that reads them
+  localparam int COPIES = 2;
+  localparam int LOW_COPY = 0;
+  localparam int HIGH_COPY = 1;
+
   function automatic iq_coeff_t branch_coeff(input iq_table_t table_row, input branch_t branch,
                                              input logic [IQ_DECIM_WIDTH-1:0] decim,
                                              input residue_t residue);
@@ -94,24 +99,28 @@ module gmb_iq_filter
 
   // With x = 4096 xh + xl and h = 512 hh + hl, (x h) >>> 8 equals
   // 8192 xh hh + 16 xh hl + 2 xl hh + ((xl hl) >>> 8) exactly, because the
-  // first three products are multiples of 256.
-  function automatic parts_t term_parts(input out_t sample, input iq_coeff_t coeff);
+  // first three products are multiples of 256. Each sample piece takes its
+  // own copy of h.
+  function automatic parts_t term_parts(input out_t sample, input iq_coeff_t by_high,
+                                        input iq_coeff_t by_low);
     logic signed [       SAMPLE_HIGH_WIDTH-1:0] sample_high;
     logic signed [              SAMPLE_SPLIT:0] sample_low;
     logic signed [        COEFF_HIGH_WIDTH-1:0] coeff_high;
     logic signed [               COEFF_SPLIT:0] coeff_low;
+    logic signed [        COEFF_HIGH_WIDTH-1:0] coeff_high_by_low;
     logic        [SAMPLE_SPLIT+COEFF_SPLIT-1:0] low_low;
     parts_t                                     parts;
 
-    sample_high     = sample[OUT_WIDTH-1:SAMPLE_SPLIT];
-    sample_low      = $signed({1'b0, sample[SAMPLE_SPLIT-1:0]});
-    coeff_high      = coeff[IQ_COEFF_WIDTH-1:COEFF_SPLIT];
-    coeff_low       = $signed({1'b0, coeff[COEFF_SPLIT-1:0]});
-    low_low         = sample[SAMPLE_SPLIT-1:0] * coeff[COEFF_SPLIT-1:0];
-    parts.high_high = sample_high * coeff_high;
-    parts.high_low  = sample_high * coeff_low;
-    parts.low_high  = sample_low * coeff_high;
-    parts.low_low   = LOW_LOW_KEPT'(low_low >> IQ_TERM_SHIFT);
+    sample_high       = sample[OUT_WIDTH-1:SAMPLE_SPLIT];
+    sample_low        = $signed({1'b0, sample[SAMPLE_SPLIT-1:0]});
+    coeff_high        = by_high[IQ_COEFF_WIDTH-1:COEFF_SPLIT];
+    coeff_low         = $signed({1'b0, by_high[COEFF_SPLIT-1:0]});
+    coeff_high_by_low = by_low[IQ_COEFF_WIDTH-1:COEFF_SPLIT];
+    low_low           = sample[SAMPLE_SPLIT-1:0] * by_low[COEFF_SPLIT-1:0];
+    parts.high_high   = sample_high * coeff_high;
+    parts.high_low    = sample_high * coeff_low;
+    parts.low_high    = sample_low * coeff_high_by_low;
+    parts.low_low     = LOW_LOW_KEPT'(low_low >> IQ_TERM_SHIFT);
     return parts;
   endfunction
 
@@ -238,8 +247,16 @@ module gmb_iq_filter
   // branch 7 of a sample with r = D - 1.
   count_t               emit_count;
   branch_t              slot_branch  [TAPS];
+  iq_coeff_t            slot_coeff   [TAPS];
 
-  iq_coeff_t            s4_coeff_r   [TAPS];
+  // Each coefficient is held four times, once for each sample piece of the
+  // I and the Q term, and the copies are kept apart in synthesis. A shared
+  // register drove the recoding of all four multipliers and missed the clock
+  // in the small build on its fan-out.
+  (* keep *)
+  iq_coeff_t            s4_coeff_i_r [TAPS] [COPIES];
+  (* keep *)
+  iq_coeff_t            s4_coeff_q_r [TAPS] [COPIES];
   logic      [TAPS-1:0] s4_write_r;
   logic      [TAPS-1:0] s4_replace_r;
   count_t               s4_count_r;
@@ -250,13 +267,15 @@ module gmb_iq_filter
   always_comb begin
     for (int slot = 0; slot < TAPS; slot++) begin
       slot_branch[slot] = BRANCH_WIDTH'(slot) - s3_base_r;
+      slot_coeff[slot]  = s3_valid_r[slot_branch[slot]] ? s3_coeff_r[slot_branch[slot]] : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_active[3]) begin
       for (int slot = 0; slot < TAPS; slot++) begin
-        s4_coeff_r[slot] <= s3_valid_r[slot_branch[slot]] ? s3_coeff_r[slot_branch[slot]] : '0;
+        s4_coeff_i_r[slot] <= '{default: slot_coeff[slot]};
+        s4_coeff_q_r[slot] <= '{default: slot_coeff[slot]};
         s4_write_r[slot] <= s3_valid_r[slot_branch[slot]];
         s4_replace_r[slot] <= s3_valid_r[slot_branch[slot]] &&
             (s3_first_r || (s3_opening_r && (slot_branch[slot] == BRANCH_WIDTH'(TAPS - 1))));
@@ -283,8 +302,12 @@ module gmb_iq_filter
   always_ff @(posedge i_clk) begin
     if (i_active[4]) begin
       for (int slot = 0; slot < TAPS; slot++) begin
-        s5_parts_i_r[slot] <= term_parts(i_mixed_i, s4_coeff_r[slot]);
-        s5_parts_q_r[slot] <= term_parts(i_mixed_q, s4_coeff_r[slot]);
+        s5_parts_i_r[slot] <= term_parts(
+            i_mixed_i, s4_coeff_i_r[slot][HIGH_COPY], s4_coeff_i_r[slot][LOW_COPY]
+        );
+        s5_parts_q_r[slot] <= term_parts(
+            i_mixed_q, s4_coeff_q_r[slot][HIGH_COPY], s4_coeff_q_r[slot][LOW_COPY]
+        );
       end
       s5_write_r   <= s4_write_r;
       s5_replace_r <= s4_replace_r;
@@ -551,6 +574,43 @@ module gmb_iq_filter
   a_emitted_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_active[3] |-> (~s3_valid_r & TAPS'((1 << emit_count) - 1)) == '0);
+
+  // Multiplier registers hold without a token. The previous values and
+  // stage bits are kept on the gated clock, because sampling the free-clock
+  // stage bits at a gated edge gave the stage of the next cycle.
+  logic [TAPS-1:0][4*IQ_COEFF_WIDTH-1:0] coeffs;
+  logic [TAPS-1:0][2*$bits(parts_t)-1:0] products;
+  logic [TAPS-1:0][4*IQ_COEFF_WIDTH-1:0] coeffs_before_r;
+  logic [TAPS-1:0][2*$bits(parts_t)-1:0] products_before_r;
+  logic                                  coeff_token_r;
+  logic                                  parts_token_r;
+
+  always_comb begin
+    for (int slot = 0; slot < TAPS; slot++) begin
+      coeffs[slot] = {
+        s4_coeff_i_r[slot][LOW_COPY],
+        s4_coeff_i_r[slot][HIGH_COPY],
+        s4_coeff_q_r[slot][LOW_COPY],
+        s4_coeff_q_r[slot][HIGH_COPY]
+      };
+      products[slot] = {s5_parts_i_r[slot], s5_parts_q_r[slot]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    coeffs_before_r <= coeffs;
+    products_before_r <= products;
+    coeff_token_r <= i_active[3] || !i_rst_n;
+    parts_token_r <= i_active[4] || !i_rst_n;
+  end
+
+  a_coeff_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !coeff_token_r |-> coeffs === coeffs_before_r);
+
+  a_parts_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !parts_token_r |-> products === products_before_r);
 `endif
 
 endmodule

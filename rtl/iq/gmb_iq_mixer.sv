@@ -190,6 +190,46 @@ module gmb_iq_mixer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_active[3] |-> rounded_i[PRODUCT_WIDTH-1-:3] inside {3'b000, 3'b111} &&
                       rounded_q[PRODUCT_WIDTH-1-:3] inside {3'b000, 3'b111});
+
+  // Operand registers hold without a token. The previous values and stage
+  // bits are kept on the gated clock, because sampling the free-clock stage
+  // bits at a gated edge gave the stage of the next cycle.
+  logic [            IQ_PHASE_WIDTH+OUT_WIDTH-1:0] phase_operands;
+  logic [2*IQ_MAGNITUDE_WIDTH+2*OPERAND_WIDTH-1:0] lookup_operands;
+  logic [                    2*$bits(parts_t)-1:0] products;
+  logic [                         2*OUT_WIDTH-1:0] mixed;
+  logic [            IQ_PHASE_WIDTH+OUT_WIDTH-1:0] phase_operands_before_r;
+  logic [2*IQ_MAGNITUDE_WIDTH+2*OPERAND_WIDTH-1:0] lookup_operands_before_r;
+  logic [                    2*$bits(parts_t)-1:0] products_before_r;
+  logic [                         2*OUT_WIDTH-1:0] mixed_before_r;
+  logic [                       IQ_MIX_STAGES-1:0] token_r;
+
+  assign phase_operands  = {s1_theta_r, s1_value_r};
+  assign lookup_operands = {s2_cos_r, s2_sin_r, s2_value_cos_r, s2_value_sin_r};
+  assign products        = {s3_parts_i_r, s3_parts_q_r};
+  assign mixed           = {s4_mixed_i_r, s4_mixed_q_r};
+
+  always_ff @(posedge i_clk) begin
+    phase_operands_before_r  <= phase_operands;
+    lookup_operands_before_r <= lookup_operands;
+    products_before_r        <= products;
+    mixed_before_r           <= mixed;
+    token_r                  <= i_active | {IQ_MIX_STAGES{!i_rst_n}};
+  end
+
+  a_phase_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !token_r[0] |-> phase_operands === phase_operands_before_r);
+
+  a_lookup_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !token_r[1] |-> lookup_operands === lookup_operands_before_r);
+
+  a_parts_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !token_r[2] |-> products === products_before_r);
+
+  a_mixed_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !token_r[3] |-> mixed === mixed_before_r);
 `endif
 
 endmodule
