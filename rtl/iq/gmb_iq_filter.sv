@@ -575,9 +575,9 @@ module gmb_iq_filter
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_active[3] |-> (~s3_valid_r & TAPS'((1 << emit_count) - 1)) == '0);
 
-  // Multiplier registers hold without a token. The previous values and
-  // stage bits are kept on the gated clock, because sampling the free-clock
-  // stage bits at a gated edge gave the stage of the next cycle.
+  // Multiplier registers hold without a token. The previous values and stage
+  // bits are registered on the gated clock, because $stable against the
+  // free-clock stage bits failed in simulation on a correct design.
   logic [TAPS-1:0][4*IQ_COEFF_WIDTH-1:0] coeffs;
   logic [TAPS-1:0][2*$bits(parts_t)-1:0] products;
   logic [TAPS-1:0][4*IQ_COEFF_WIDTH-1:0] coeffs_before_r;

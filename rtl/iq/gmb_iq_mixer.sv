@@ -192,8 +192,8 @@ module gmb_iq_mixer
                       rounded_q[PRODUCT_WIDTH-1-:3] inside {3'b000, 3'b111});
 
   // Operand registers hold without a token. The previous values and stage
-  // bits are kept on the gated clock, because sampling the free-clock stage
-  // bits at a gated edge gave the stage of the next cycle.
+  // bits are registered on the gated clock, because $stable against the
+  // free-clock stage bits failed in simulation on a correct design.
   logic [            IQ_PHASE_WIDTH+OUT_WIDTH-1:0] phase_operands;
   logic [2*IQ_MAGNITUDE_WIDTH+2*OPERAND_WIDTH-1:0] lookup_operands;
   logic [                    2*$bits(parts_t)-1:0] products;
