@@ -118,6 +118,9 @@ of a sample always fall in eight different slots. Branch ``j`` goes to slot
 ``h[j D + r]`` per branch from the record's bank (a 15-way choice per branch
 after the bank select), and stage 4 holds the coefficients in slot order. A
 branch outside ``0 <= m < M`` gets a zero coefficient and writes nothing.
+Stage 4 holds each coefficient four times, once for each sample piece of
+the I and the Q term (section 4.2), and synthesis keeps the copies apart,
+so that no coefficient bit drives more than one multiplier.
 The branches in range are counted in stage 3, which is the IQ operation
 count of the sample.
 
@@ -247,6 +250,14 @@ disabled in reset.
    ``a_output_open_first``           ``gmb_iq_demod``  an open entry carries data only in RF
    ``a_sample_below_phase_range``    ``gmb_iq_mixer``  ``n < 16384``
    ``a_product_in_range``            ``gmb_iq_mixer``  mixer products below ``2^40``
+   ``a_phase_held``                  ``gmb_iq_mixer``  stage 1 unchanged after a cycle without a
+                                                       token in stage 0
+   ``a_lookup_held``                 ``gmb_iq_mixer``  stage 2 unchanged after a cycle without a
+                                                       token in stage 1
+   ``a_parts_held``                  ``gmb_iq_mixer``  stage 3 unchanged after a cycle without a
+                                                       token in stage 2
+   ``a_mixed_held``                  ``gmb_iq_mixer``  stage 4 unchanged after a cycle without a
+                                                       token in stage 3
    ``a_records_in_range``            ``gmb_iq_filter`` records of the accumulator stages 0 to 5
    ``a_first_emits_nothing``         ``gmb_iq_filter`` emit count 0 at a first token
    ``a_emitted_in_range``            ``gmb_iq_filter`` every emitted branch has ``0 <= m < M``
@@ -254,6 +265,10 @@ disabled in reset.
                                                        started in the same record
    ``a_emitted_output_started``      ``gmb_iq_filter`` an emitted slot was started
    ``a_replaced_output_not_started`` ``gmb_iq_filter`` a replacing term finds its slot free
+   ``a_coeff_held``                  ``gmb_iq_filter`` coefficient copies of stage 4 unchanged after
+                                                       a cycle without a token in stage 3
+   ``a_parts_held``                  ``gmb_iq_filter`` partial products of stage 5 unchanged after a
+                                                       cycle without a token in stage 4
    ``a_push_count_bound``            ``gmb_iq_queue``  at most five entries per cycle
    ``a_never_overflows``             ``gmb_iq_queue``  at most 32 entries
    ``a_count_matches_indexes``       ``gmb_iq_queue``  count equals write index minus read index
@@ -280,14 +295,22 @@ of this document.
    ========= ============= ================ ===================================================
    Cells     Worst slack   Placed estimate  Worst path
    ========= ============= ================ ===================================================
-   53,355    199.0 ps      192 ps           coefficient ``s4_coeff_r`` to the partial products
-                                            ``s5_parts_i_r``
+   56,759    360.5 ps      216 ps           stage bit ``token_r[6]`` through the low
+                                            accumulator add to ``s7_emit_low_q_r``
    ========= ============= ================ ===================================================
 
 No path of the unit misses the clock, and no port path is among the five
-worst endpoints. An earlier version with each product formed whole (24 by
-18 and 25 by 18 bits) missed the clock by up to 136 ps on the multipliers,
-which is why every product is now split into partial products.
+worst endpoints. The unit has 10,406 registers, of which 432 are the extra
+coefficient copies of stage 4. Inside the builds the unit is not among the
+five worst endpoints of either build (Timing at 360 MHz, section IQ
+demodulator).
+
+With one register per coefficient, the register drove the recoding of the
+four multipliers of its I and Q terms, and the small build missed the
+clock by 55.1 ps on that fan-out. An earlier version with each product
+formed whole (24 by 18 and 25 by 18 bits) missed the clock by up to 136 ps
+on the multipliers, which is why every product is split into partial
+products.
 
 9 Readings of the specification
 ===============================

@@ -72,17 +72,18 @@ Every figure of the tables comes from ``make synth``.
    make synth-margin SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f
 
 The thread count changes the run time but not the netlist. In the runs of
-section 3.1, ``gmb_bf64`` took 7.0 minutes on four threads (``NPROC=4``)
-and ``gmb_bf128`` 11.5 minutes on three (``NPROC=3``), on a shared machine.
-Their memory was not recorded. Earlier runs on two threads took 3.1 GB and
-5.5 GB.
+section 3.1, ``gmb_bf64`` and ``gmb_bf128`` took 18 minutes each on three
+threads (``NPROC=3``), on a loaded shared machine where the two runs
+overlapped by three minutes. Their memory was not recorded. Earlier runs on
+two threads took 3.1 GB and 5.5 GB.
 
-The build figures of section 3.1, the IQ demodulator of section 3.3, the
-failing paths of section 4.1 and the port paths of sections 5.3 and 5.4
-were measured on the sources that this document is committed with, which
-hold the IQ demodulator, the register slice of the DMA writer and the delay
-generator, and the one-hot beat count of the sequencer. The rows of
-``gmb_cascade_node``, ``gmb_corrector``, ``gmb_output_dma`` and
+The build figures of section 3.1 and the IQ demodulator of section 3.3 were
+measured on the sources that this document is committed with, which hold the
+IQ demodulator with the coefficient copies of its filter, the register slice
+of the DMA writer and the delay generator, and the one-hot beat count of the
+sequencer. The failing paths of section 4.1 and the port paths of sections
+5.3 and 5.4 come from the same sources without the coefficient copies. The
+rows of ``gmb_cascade_node``, ``gmb_corrector``, ``gmb_output_dma`` and
 ``gmb_dma_packer`` in section 3.2 and the column "Now" of section 4.2 come
 from the tree before the IQ demodulator was integrated. The column "Before,
 synth" of the first four rows of section 4.2 comes from runs of the same
@@ -107,24 +108,32 @@ The table below gives the two builds. Slacks are in ps.
    Build         Make target                                        Cells     Worst   Total    Placed     Worst path
                                                                               slack   negative estimate
    ============= ================================================== ========= ======= ======== ========== ====================================================
-   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      847,550   -55.1   -217.1          3 IQ filter ``s4_coeff_r[3][1]`` to
-                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``s5_parts_i_r[3][55]``
-   ``gmb_bf128`` ``make synth``                                     1,580,760    85.0        0         10 cascade node ``queue_r[0][105]`` to
-                                                                                                          ``o_chain_value[26]``, slice 9
+   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      851,255     0.9        0         14 sequencer record check ``step_r[0]`` to
+                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              multiplier ``b_r[32]``
+   ``gmb_bf128`` ``make synth``                                     1,582,551    85.0        0         24 cascade node ``queue_r[0][105]`` to
+                                                                                                          ``o_chain_value[26]``, slice 5
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
-The small build misses the clock by 55.1 ps. Its seven failing endpoints
-all lie in the filter of the IQ demodulator (section 4.1), and every other
-endpoint of the build meets the clock. The large build meets it with
-85.0 ps, more than the 50 ps of section 1, on the cascade node path from a
-queue entry through the ownership select into the 27-bit add (39 cells).
-Both worst paths run from register to register, and no port path is among
-the five worst endpoints of either build. The placed estimate of synthesis,
-which adds wires, a clock tree and port buffers, leaves 3 ps in the small
-build (from one cascade node's ``o_chain_tag`` to the next node's
-``o_chain_value``, slices 6 and 7) and 10 ps in the large build (line
-engine ``select_tap_r`` to ``multiply_product_r``, slice 9). Both builds
-were synthesized on the sources of this document.
+The small build meets the clock with 0.9 ps, on the record check of the
+sequencer from ``step_r[0]`` through the operand select to the multiplier
+register ``b_r[32]`` (15 cells, with nets of up to 111 loads). This is less
+than the 50 ps of section 1, so the path is listed in the known issues. No
+path of the IQ demodulator is among the five worst endpoints of the build.
+The large build meets the clock with 85.0 ps, more than the 50 ps of
+section 1, on the cascade node path from a queue entry through the
+ownership select into the 27-bit add. Both worst paths run from register
+to register, and no port path is among the five worst endpoints of either
+build. The placed estimate of synthesis, which adds wires, a clock tree
+and port buffers, leaves 14 ps in the small build (line store ``read_row_r``
+to the corrector's ``s3_x_high_r``) and 24 ps in the large build (cascade
+node ``queue_r[0]`` to ``o_chain_value``, slice 7). Both builds were
+synthesized on the sources of this document.
+
+With one coefficient register per tap in the IQ filter, the same targets
+gave -55.1 ps for ``gmb_bf64`` (847,550 cells, TNS -217.1 ps, seven failing
+endpoints, all in the IQ filter, section 4.1) and 85.0 ps for ``gmb_bf128``
+(1,580,760 cells, cascade node ``queue_r[0][105]`` to
+``o_chain_value[26]``, slice 9).
 
 Before the IQ demodulator was integrated, the same targets gave +137.0 ps
 for ``gmb_bf64`` (780,334 cells, radicand ``y1_depth_x_r`` to
@@ -162,11 +171,12 @@ The table below gives, for each unit synthesized alone by
 ``make synth SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f``, its size, its
 worst setup slack, its total negative slack, the slack estimated for the
 placed design and its worst path. Slacks are in ps. A worst path that starts
-at an input (``i_``) is a port path. The rows of ``gmb_regs``,
-``gmb_sequencer``, ``gmb_corrector``, ``gmb_output_dma`` and
-``gmb_iq_demod`` were measured on the present sources, by the synthesis
-that ``make pnr SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f`` runs first
-with the same arguments. The rows of ``gmb_cascade_node`` and
+at an input (``i_``) is a port path. The row of ``gmb_iq_demod`` was
+measured on the present sources by ``make synth SYNTH_TOP=gmb_iq_demod
+SYNTH_LIST=rtl/gmb_bf64.f``. The rows of ``gmb_regs``, ``gmb_sequencer``,
+``gmb_corrector`` and ``gmb_output_dma`` were measured on the present
+sources, by the synthesis that ``make pnr SYNTH_TOP=<unit>
+SYNTH_LIST=rtl/gmb_bf64.f`` runs first with the same arguments. The rows of ``gmb_cascade_node`` and
 ``gmb_dma_packer`` come from the tree before the IQ demodulator, and every
 other row from the earlier tree of section 2 or before it. The rows of
 ``gmb_delay_gen`` and ``gmb_slice`` were measured flat. ``make synth`` now
@@ -218,46 +228,39 @@ synthesized again on the present sources.
    ``gmb_dma_writer``           3,332       951         0        876 port ``i_axi_awready`` to ``o_issue_ready``
    ``gmb_dma_packer``             670     203.5         0        196 port ``i_first`` to ``o_beat``
    ``gmb_power_ctrl``           3,559       231         0        366 port ``i_fnumber`` to ``scale_r``
-   ``gmb_iq_demod``            53,599     216.9         0        283 filter ``s4_coeff_r`` to ``s5_parts_i_r``
+   ``gmb_iq_demod``            56,759     360.5         0        216 ``token_r[6]`` to filter ``s7_emit_low_q_r``
    ======================== ========= ========= ========= ========== ==================================================================================
 
 3.3 IQ demodulator
 ------------------
 
-The longest paths of the IQ demodulator (``gmb_iq_demod``) are in its
-filter, from the coefficient register of a tap (``s4_coeff_r``) through the
-recoding of the partial products to ``s5_parts_i_r`` and ``s5_parts_q_r``.
-Each coefficient feeds the four partial products of both the I and the Q
-term of its tap. The table below gives the worst path of the unit in each
-run. Slacks are in ps, and cells are those of the path, the launching
-register excluded.
+The filter of the IQ demodulator (``gmb_iq_demod``) holds four copies of
+each coefficient in stage 4 (``s4_coeff_i_r`` and ``s4_coeff_q_r``), one for
+each sample piece of the I and the Q term, and each copy feeds the two
+partial products of its piece alone. The copies are kept apart in
+synthesis. The table below gives the worst path of the unit in each run.
+Slacks are in ps, and cells are those of the path, the launching register
+excluded.
 
 .. table:: Worst path of gmb_iq_demod
 
    =========== ================================================== ===== ======== ================================================
    Run         Make target                                        Cells    Slack Path
    =========== ================================================== ===== ======== ================================================
-   Small build ``make synth SYNTH_TOP=gmb_bf64                       35    -55.1 ``s4_coeff_r[3][1]`` to ``s5_parts_i_r[3][55]``
-               SYNTH_LIST=rtl/gmb_bf64.f``
+   Small build ``make synth SYNTH_TOP=gmb_bf64                     none     none no path of the unit among the five worst, so
+               SYNTH_LIST=rtl/gmb_bf64.f``                                       none under the build's worst of 0.9
    Large build ``make synth``                                      none     none no path of the unit among the five worst, so
                                                                                  none under the build's worst of 85.0
-   Unit alone  ``make pnr SYNTH_TOP=gmb_iq_demod                     37    216.9 ``s4_coeff_r[0][1]`` to ``s5_parts_i_r[0][55]``
-               SYNTH_LIST=rtl/gmb_bf64.f``, synthesis step
+   Unit alone  ``make synth SYNTH_TOP=gmb_iq_demod                   33    360.5 ``token_r[6][0]`` through the low accumulator
+               SYNTH_LIST=rtl/gmb_bf64.f``                                       add to ``s7_emit_low_q_r[2][11]``
    =========== ================================================== ===== ======== ================================================
 
-The unit alone has 53,599 cells, 9,974 of them registers, and the placed
-estimate of synthesis leaves 283 ps. Its worst input path runs from
-``i_line_valid`` to ``header_r`` (7 cells, 1,127.3 ps) and its worst output
-path from ``settings_r`` to ``o_bank_hold`` (3 cells, 1,654.0 ps), so no
-port of the unit is near the clock.
-
-In the small build the coefficient bit drives, through inverters with
-fan-outs of 24 to 35, the select of the partial-product bits, which takes
-1,328 ps after the clock-to-output delay of the register. Sixteen full
-adders and the load enable of ``s5_parts_i_r`` follow. The same logic meets
-the clock with 216.9 ps alone and with 85.0 ps or more in the large build,
-so the miss depends on how synthesis built the select in this run
-(section 1).
+The unit alone has 56,759 cells, 10,406 of them registers, and the placed
+estimate of synthesis leaves 216 ps. No port path of the unit is among its
+five worst endpoints. The coefficient copies add 432 registers. Before
+them the unit alone had 53,599 cells and 216.9 ps, from ``s4_coeff_r`` to
+``s5_parts_i_r``, in the synthesis step of ``make pnr
+SYNTH_TOP=gmb_iq_demod SYNTH_LIST=rtl/gmb_bf64.f``.
 
 4 Failing paths
 ===============
@@ -265,12 +268,15 @@ so the miss depends on how synthesis built the select in this run
 4.1 IQ filter in the small build
 --------------------------------
 
-Every failing endpoint of ``make synth SYNTH_TOP=gmb_bf64
-SYNTH_LIST=rtl/gmb_bf64.f`` is a partial product of the IQ filter,
-launched by bit 1 of a tap's coefficient. The table below lists them.
-Slacks are in ps, and the total negative slack is -217.1 ps.
+With one coefficient register per tap, every failing endpoint of ``make
+synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f`` was a partial product
+of the IQ filter, launched by bit 1 of a tap's coefficient. The bit drove,
+through inverters with fan-outs of 24 to 35, the select of the
+partial-product bits of the I and the Q term, which took 1,328 ps after the
+clock-to-output delay of the register. The table below lists those
+endpoints. Slacks are in ps, and the total negative slack was -217.1 ps.
 
-.. table:: Failing endpoints of gmb_bf64
+.. table:: Failing endpoints of gmb_bf64 with one coefficient register
 
    ======================= ============================= =======
    Start                   End                           Slack
@@ -284,11 +290,12 @@ Slacks are in ps, and the total negative slack is -217.1 ps.
    ``s4_coeff_r[0][1]``    ``s5_parts_i_r[0][55]``       -11.1
    ======================= ============================= =======
 
-The path is not cut yet, so the small build does not meet 360 MHz in
-synthesis, and the miss is listed in the known issues. A cut like that of
-the radicand (section 4.2), with one copy of the coefficient register for
-each partial product, would take the shared select and its fan-out off the
-path without a change of the pipeline depth.
+The path was cut like the radicand (section 4.2), with one copy of the
+coefficient for each sample piece of each term (section 3.3), without a
+change of the pipeline depth. A version that held each coefficient as
+radix-4 Booth digits in stage 4 instead left the IQ filter of the small
+build 43.8 ps short and gave -140.5 ps on a delay generator path that had
+met, and was not taken.
 
 4.2 Units alone and earlier cuts
 --------------------------------
@@ -321,8 +328,7 @@ cut in ``make synth`` and in ``make synth-margin``, whose 50 ps of extra
 uncertainty take 50 ps off the slack of a given netlist, and the worst
 slack of the build before the IQ demodulator was integrated (section 3.1),
 below which no path of the build lay. In the runs of section 3.1 none of
-these paths fails, because every failing endpoint of ``gmb_bf64`` lies in
-the IQ filter and ``gmb_bf128`` has 85.0 ps or more throughout. Their
+these paths fails, because neither build has a failing endpoint. Their
 margin against 50 ps in those runs was not read.
 
 .. table:: Paths cut for the 50 ps margin
