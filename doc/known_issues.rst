@@ -304,11 +304,14 @@ corruption or hang.
        by design. The assertion ``a_carry_register_free`` checks the rule
        in simulation only.
    * - K73
-     - The unit testbench of the IQ demodulator does not check that its
-       operand registers stay unloaded in cycles without a token.
-     - The check needs the unit's internal registers, which the testbench
-       written from the specification does not read. The gated clock's
-       edges are checked instead.
+     - The operand-register rule of the IQ demodulator is asserted for the
+       mixer's four stages and the filter's coefficient and partial-product
+       stages only (``a_phase_held``, ``a_lookup_held``, ``a_parts_held``,
+       ``a_mixed_held``, ``a_coeff_held``). Filter stages 1 to 3 and 6 to 8
+       carry no such assertion.
+     - These are the multiplier operand registers, whose toggling costs the
+       most. Each assertion failed on a planted copy that cleared its
+       register in a cycle without a token of its stage.
    * - K74
      - The proof ``iq_sum`` is a bounded run of 18 steps, not an induction.
        At its reduced size it holds whole records of up to 5 samples at
