@@ -18,6 +18,10 @@ from tb.timeline import Timeline
 CLOCK_PERIOD_PS = 2778
 POLL_GAP = 4
 
+# Readies sampled in the first cycle after reset
+FIRST_CYCLE_READIES = ("s_axil_awready", "s_axil_wready", "s_axil_arready", "m_axi_bready", "m_axi_rready",
+                       "afe0_tready")
+
 
 class CheckFailed(AssertionError):
     pass
@@ -140,6 +144,61 @@ class Testbench:
             await clock
             low = [h._name for h in readies if not h.value.is_resolvable or int(h.value) != 1]
             self.check(not low, f"{', '.join(low)} low in the first cycle after reset")
+
+    async def first_cycle_access(self, write_address, write_value, read_address, read_value, tx_index=1,
+                                 pending=None):
+        """Release reset with the streams restarting, and present a register
+        write, a register read and a trigger in the first cycle after it.
+
+        Every ready of the register port, the memory port and the streams must
+        be high in that cycle, the write answered OKAY and the read give
+        ``read_value``. ``pending`` is an access flushed by the reset, which is
+        cancelled before the responses are taken so that it cannot take one.
+        Returns the stream origin of the release.
+        """
+        dut = self.dut
+        timeline = self.timeline
+        timeline.stop_streams()
+        await self.cycles(4)
+        seen = {}
+
+        def release():
+            dut.rst_n.value = 1
+            dut.s_axil_awvalid.value = 1
+            dut.s_axil_awaddr.value = write_address
+            dut.s_axil_awprot.value = 0
+            dut.s_axil_wvalid.value = 1
+            dut.s_axil_wdata.value = write_value & 0xFFFFFFFF
+            dut.s_axil_wstrb.value = 0xF
+            dut.s_axil_arvalid.value = 1
+            dut.s_axil_araddr.value = read_address
+            dut.s_axil_arprot.value = 0
+
+        def sample():
+            for name in FIRST_CYCLE_READIES:
+                seen[name] = int(getattr(dut, name).value)
+            for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid"):
+                getattr(dut, name).value = 0
+
+        timeline.start_streams(delay=3)
+        released = timeline.origin
+        timeline.actions[0] = release
+        timeline.actions[1] = sample
+        timeline.schedule_trigger(0, tx_index, True)
+        await self.cycles(12)
+        if pending is not None:
+            pending.cancel()
+
+        for name, value in seen.items():
+            self.check(value == 1, f"{name} low in the first cycle after reset")
+        self.check(len(seen) == len(FIRST_CYCLE_READIES), "first-cycle sample not taken")
+        response = await self.axil.write_if.b_channel.recv()
+        self.check(int(response.bresp) == 0, f"first-cycle write answered {int(response.bresp)}")
+        response = await self.axil.read_if.r_channel.recv()
+        self.check(int(response.rdata) == read_value,
+                   f"first-cycle read of 0x{read_address:04x} gave 0x{int(response.rdata):x}, "
+                   f"expected 0x{read_value:x}")
+        return released
 
     # ========================================================================
     # Register port

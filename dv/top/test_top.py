@@ -352,7 +352,6 @@ async def reset_mid_traffic(dut):
     bank = make_bank(64, 512, pitch=128)
     records = sector_records(1, fnumber=12)
     tb, run = await start(dut, bank, records)
-    timeline = tb.timeline
 
     first = run.transmit(0, True, records[0], lanes_for(run, bank, records[0], 1))
     await tb.cycles(9 * (512 + 272 - 40))
@@ -363,44 +362,7 @@ async def reset_mid_traffic(dut):
     await tb.cycles(2)
     dut.rst_n.value = 0
     await tb.cycles(10)
-    timeline.stop_streams()
-    await tb.cycles(4)
-
-    seen = {}
-
-    def release():
-        dut.rst_n.value = 1
-        dut.s_axil_awvalid.value = 1
-        dut.s_axil_awaddr.value = regs.IRQ_ENABLE
-        dut.s_axil_awprot.value = 0
-        dut.s_axil_wvalid.value = 1
-        dut.s_axil_wdata.value = 0x55
-        dut.s_axil_wstrb.value = 0xF
-        dut.s_axil_arvalid.value = 1
-        dut.s_axil_araddr.value = regs.ID
-        dut.s_axil_arprot.value = 0
-
-    def sample():
-        for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready",
-                     "m_axi_bready", "m_axi_rready", "afe0_tready"):
-            seen[name] = int(getattr(dut, name).value)
-        for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid"):
-            getattr(dut, name).value = 0
-
-    timeline.start_streams(delay=3)
-    timeline.actions[0] = release
-    timeline.actions[1] = sample
-    timeline.schedule_trigger(0, 5, True)
-    await tb.cycles(12)
-    pending.cancel()
-
-    for name, value in seen.items():
-        tb.check(value == 1, f"{name} low in the first cycle after reset")
-    tb.check(len(seen) == 6, "first-cycle sample not taken")
-    response = await tb.axil.write_if.b_channel.recv()
-    tb.check(int(response.bresp) == 0, f"first-cycle write answered {int(response.bresp)}")
-    response = await tb.axil.read_if.r_channel.recv()
-    tb.check(int(response.rdata) == regs.ID_VALUE, f"first-cycle read of ID gave 0x{int(response.rdata):x}")
+    await tb.first_cycle_access(regs.IRQ_ENABLE, 0x55, regs.ID, regs.ID_VALUE, tx_index=5, pending=pending)
 
     # Reset values
     resets = {

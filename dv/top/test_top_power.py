@@ -244,46 +244,8 @@ async def trigger_after_gated_window(dut):
 
 
 async def first_cycle_access(tb, irq_enable):
-    """Release reset, with the streams restarting, a write of IRQ_ENABLE, a
-    read of ID and a trigger all in the first cycle after it. Every register
-    port ready must be high in that cycle, and both accesses answered
-    without error. Returns the stream origin of the release."""
-    dut = tb.dut
-    timeline = tb.timeline
-    timeline.stop_streams()
-    await tb.cycles(4)
-    seen = {}
-
-    def release():
-        dut.rst_n.value = 1
-        dut.s_axil_awvalid.value = 1
-        dut.s_axil_awaddr.value = regs.IRQ_ENABLE
-        dut.s_axil_awprot.value = 0
-        dut.s_axil_wvalid.value = 1
-        dut.s_axil_wdata.value = irq_enable
-        dut.s_axil_wstrb.value = 0xF
-        dut.s_axil_arvalid.value = 1
-        dut.s_axil_araddr.value = regs.ID
-        dut.s_axil_arprot.value = 0
-
-    def sample():
-        for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready"):
-            seen[name] = int(getattr(dut, name).value)
-        for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid"):
-            getattr(dut, name).value = 0
-
-    timeline.start_streams(delay=3)
-    released = timeline.origin
-    timeline.actions[0] = release
-    timeline.actions[1] = sample
-    timeline.schedule_trigger(0, 1, True)
-    await tb.cycles(12)
-    tb.check(seen and all(value == 1 for value in seen.values()), f"readies in the first cycle: {seen}")
-    response = await tb.axil.write_if.b_channel.recv()
-    tb.check(int(response.bresp) == 0, f"first-cycle write answered {int(response.bresp)}")
-    response = await tb.axil.read_if.r_channel.recv()
-    tb.check(int(response.rdata) == regs.ID_VALUE, f"first-cycle read of ID gave 0x{int(response.rdata):x}")
-    return released
+    """First-cycle write of IRQ_ENABLE and read of ID after reset. Returns the stream origin of the release."""
+    return await tb.first_cycle_access(regs.IRQ_ENABLE, irq_enable, regs.ID, regs.ID_VALUE)
 
 
 @cocotb.test()
