@@ -54,6 +54,17 @@ module tb_cascade_corrector
     output logic        [      4:0]                corrector_fill
 );
 
+  // Reset held from time 0
+  // The simulator can evaluate a clock edge at time 0 from its random start
+  // state, before the testbench drives rst_n. Reset is therefore forced until
+  // the first edge of clk, so no flop or assertion sees that edge out of reset.
+  logic clk_seen = 1'b0;
+  logic rst_held_n;
+
+  always @(posedge clk) clk_seen <= 1'b1;
+
+  assign rst_held_n = rst_n && clk_seen;
+
   logic      chain_valid[NODES+1];
   logic      chain_stop [NODES+1];
   line_tag_t chain_tag  [NODES+1];
@@ -71,7 +82,7 @@ module tb_cascade_corrector
         .IS_HEAD    (k == 0)
     ) u_node (
         .i_clk             (clk),
-        .i_rst_n           (rst_n),
+        .i_rst_n           (rst_held_n),
         .i_tick            (tick),
         .i_acc_valid       (acc_valid[k]),
         .o_acc_stop        (acc_stop[k]),
@@ -140,7 +151,7 @@ module tb_cascade_corrector
 
   gmb_corrector u_corrector (
       .i_clk           (clk),
-      .i_rst_n         (rst_n),
+      .i_rst_n         (rst_held_n),
       .i_chain_valid   (chain_valid[NODES]),
       .o_chain_stop    (chain_stop[NODES]),
       .i_chain_tag     (chain_tag[NODES]),

@@ -51,12 +51,23 @@ module tb_common (
     output logic [  7:0] tiled_ram_high_edges
 );
 
+  // Reset held from time 0
+  // The simulator can evaluate a clock edge at time 0 from its random start
+  // state, before the testbench drives rst_n. Reset is therefore forced until
+  // the first edge of clk, so no flop or assertion sees that edge out of reset.
+  logic clk_seen = 1'b0;
+  logic rst_held_n;
+
+  always @(posedge clk) clk_seen <= 1'b1;
+
+  assign rst_held_n = rst_n && clk_seen;
+
   gmb_ram_1rw #(
       .DEPTH(12),
       .WIDTH(8)
   ) u_flop_ram (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(rst_held_n),
       .i_en   (flop_ram_en),
       .i_we   (flop_ram_we),
       .i_addr (flop_ram_addr),
@@ -69,7 +80,7 @@ module tb_common (
       .WIDTH(112)
   ) u_macro_ram (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(rst_held_n),
       .i_en   (macro_ram_en),
       .i_we   (macro_ram_we),
       .i_addr (macro_ram_addr),
@@ -82,7 +93,7 @@ module tb_common (
       .WIDTH(17)
   ) u_table_ram (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(rst_held_n),
       .i_en   (table_ram_en),
       .i_we   (table_ram_we),
       .i_addr (table_ram_addr),
@@ -95,7 +106,7 @@ module tb_common (
       .WIDTH(192)
   ) u_tiled_ram (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(rst_held_n),
       .i_en   (tiled_ram_en),
       .i_we   (tiled_ram_we),
       .i_addr (tiled_ram_addr),
@@ -108,7 +119,7 @@ module tb_common (
       .WIDTH(8)
   ) u_fifo (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(rst_held_n),
       .i_clear(fifo_clear),
       .i_push (fifo_push),
       .i_wdata(fifo_wdata),
@@ -124,13 +135,13 @@ module tb_common (
 
   gmb_clock_gate u_clock_gate (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(rst_held_n),
       .i_en   (gate_en),
       .o_gclk (gated_clk)
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_held_n) begin
       free_count <= '0;
     end else begin
       free_count <= free_count + 1'b1;
@@ -140,7 +151,7 @@ module tb_common (
   // The sample must see the free counter's value from before the shared
   // edge, or the gated clock races its own source.
   always_ff @(posedge gated_clk) begin
-    if (!rst_n) begin
+    if (!rst_held_n) begin
       gated_count  <= '0;
       gated_sample <= '0;
     end else begin

@@ -56,6 +56,17 @@ module tb_corrector_overlap
     output logic                                     store_write
 );
 
+  // Reset held from time 0
+  // The simulator can evaluate a clock edge at time 0 from its random start
+  // state, before the testbench drives rst_n. Reset is therefore forced until
+  // the first edge of clk, so no flop or assertion sees that edge out of reset.
+  logic clk_seen = 1'b0;
+  logic rst_held_n;
+
+  always @(posedge clk) clk_seen <= 1'b1;
+
+  assign rst_held_n = rst_n && clk_seen;
+
   descriptor_t                    desc_array        [4];
   record_t                        record_array      [4];
   status_t                        status_array      [4];
@@ -86,7 +97,7 @@ module tb_corrector_overlap
 
   gmb_corrector u_corrector (
       .i_clk           (clk),
-      .i_rst_n         (rst_n),
+      .i_rst_n         (rst_held_n),
       .i_chain_valid   (chain_valid),
       .o_chain_stop    (chain_stop),
       .i_chain_tag     (chain_tag),

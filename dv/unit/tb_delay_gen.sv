@@ -45,6 +45,17 @@ module tb_delay_gen
     output logic [PROBE_WIDTH-1:0] status
 );
 
+  // Reset held from time 0
+  // The simulator can evaluate a clock edge at time 0 from its random start
+  // state, before the testbench drives rst_n. Reset is therefore forced until
+  // the first edge of clk, so no flop or assertion sees that edge out of reset.
+  logic clk_seen = 1'b0;
+  logic rst_held_n;
+
+  always @(posedge clk) clk_seen <= 1'b1;
+
+  assign rst_held_n = rst_n && clk_seen;
+
   // ==========================================================================
   // Time base and window control
   // ==========================================================================
@@ -74,7 +85,7 @@ module tb_delay_gen
   assign time_base = {period_now, slot_r};
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_held_n) begin
       slot_r         <= '0;
       period_r       <= IDLE_PERIOD;
       open_pending_r <= 1'b0;
@@ -128,7 +139,7 @@ module tb_delay_gen
   logic compute_clk;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_held_n) begin
       compute_en_r <= 1'b0;
     end else if (window_start) begin
       compute_en_r <= 1'b0;
@@ -139,7 +150,7 @@ module tb_delay_gen
 
   gmb_clock_gate u_compute_gate (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(rst_held_n),
       .i_en   (wake || compute_en_r),
       .o_gclk (compute_clk)
   );
@@ -175,7 +186,7 @@ module tb_delay_gen
         .SLICE_INDEX (SLICE)
     ) u_delay_gen (
         .i_clk        (compute_clk),
-        .i_rst_n      (rst_n),
+        .i_rst_n      (rst_held_n),
         .i_tick       (tick),
         .i_slot       (slot_r),
         .i_wake       (wake),
@@ -236,7 +247,7 @@ module tb_delay_gen
   logic woken_r;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || window_start) begin
+    if (!rst_held_n || window_start) begin
       output_seen_r   <= 1'b0;
       offset_seen_r   <= 1'b0;
       early_output_r  <= 1'b0;

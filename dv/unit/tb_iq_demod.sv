@@ -58,6 +58,17 @@ module tb_iq_demod
     output logic [ IQ_SAT_STEP_WIDTH-1:0] sat_increment
 );
 
+  // Reset held from time 0
+  // The simulator can evaluate a clock edge at time 0 from its random start
+  // state, before the testbench drives rst_n. Reset is therefore forced until
+  // the first edge of clk, so no flop or assertion sees that edge out of reset.
+  logic clk_seen = 1'b0;
+  logic rst_held_n;
+
+  always @(posedge clk) clk_seen <= 1'b1;
+
+  assign rst_held_n = rst_n && clk_seen;
+
   iq_settings_t settings;
   iq_table_t    coeff   [2];
 
@@ -71,7 +82,7 @@ module tb_iq_demod
 
   gmb_iq_demod u_iq (
       .i_clk           (clk),
-      .i_rst_n         (rst_n),
+      .i_rst_n         (rst_held_n),
       .i_line_valid    (line_valid),
       .i_line_record   (line_record),
       .i_line_first    (line_first),

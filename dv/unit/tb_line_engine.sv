@@ -24,6 +24,17 @@ module tb_line_engine
     output logic    [                           2:0] issue_count
 );
 
+  // Reset held from time 0
+  // The simulator can evaluate a clock edge at time 0 from its random start
+  // state, before the testbench drives rst_n. Reset is therefore forced until
+  // the first edge of clk, so no flop or assertion sees that edge out of reset.
+  logic clk_seen = 1'b0;
+  logic rst_held_n;
+
+  always @(posedge clk) clk_seen <= 1'b1;
+
+  assign rst_held_n = rst_n && clk_seen;
+
   logic                            line_valid  [NUM_LINES];
   logic                            line_stop   [NUM_LINES];
   logic                            line_issued [NUM_LINES];
@@ -36,7 +47,7 @@ module tb_line_engine
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
     gmb_line_engine u_engine (
         .i_clk       (clk),
-        .i_rst_n     (rst_n),
+        .i_rst_n     (rst_held_n),
         .i_valid     (valid),
         .o_stop      (line_stop[line]),
         .i_tag       (tag),
@@ -56,7 +67,7 @@ module tb_line_engine
 
   gmb_slice_acc u_acc (
       .i_clk        (clk),
-      .i_rst_n      (rst_n),
+      .i_rst_n      (rst_held_n),
       .i_valid      (line_valid[0]),
       .o_stop       (acc_full),
       .i_tag        (line_tag[0]),

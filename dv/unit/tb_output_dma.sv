@@ -67,6 +67,17 @@ module tb_output_dma
     output logic [ 15:0] header_error_slot
 );
 
+  // Reset held from time 0
+  // The simulator can evaluate a clock edge at time 0 from its random start
+  // state, before the testbench drives rst_n. Reset is therefore forced until
+  // the first edge of clk, so no flop or assertion sees that edge out of reset.
+  logic clk_seen = 1'b0;
+  logic rst_held_n;
+
+  always @(posedge clk) clk_seen <= 1'b1;
+
+  assign rst_held_n = rst_n && clk_seen;
+
   logic    format       [2];
   status_t window_status[4];
 
@@ -79,7 +90,7 @@ module tb_output_dma
 
   gmb_output_dma u_dma (
       .i_clk              (clk),
-      .i_rst_n            (rst_n),
+      .i_rst_n            (rst_held_n),
       .i_line_valid       (line_valid),
       .i_line_record      (line_record),
       .i_line_open        (line_first),

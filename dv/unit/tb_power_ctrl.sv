@@ -45,6 +45,17 @@ module tb_power_ctrl
     output logic [        NUM_SLICES*EDGE_WIDTH-1:0] compute_edges
 );
 
+  // Reset held from time 0
+  // The simulator can evaluate a clock edge at time 0 from its random start
+  // state, before the testbench drives rst_n. Reset is therefore forced until
+  // the first edge of clk, so no flop or assertion sees that edge out of reset.
+  logic clk_seen = 1'b0;
+  logic rst_held_n;
+
+  always @(posedge clk) clk_seen <= 1'b1;
+
+  assign rst_held_n = rst_n && clk_seen;
+
   sample_index_t wake_sample_array  [NUM_SLICES];
   sample_index_t resume_sample_array[NUM_SLICES];
 
@@ -52,7 +63,7 @@ module tb_power_ctrl
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_dut (
       .i_clk          (clk),
-      .i_rst_n        (rst_n),
+      .i_rst_n        (rst_held_n),
       .i_tick         (tick),
       .i_slot         (slot),
       .i_period       (period),
@@ -100,7 +111,7 @@ module tb_power_ctrl
 
     gmb_clock_gate u_record_gate (
         .i_clk  (clk),
-        .i_rst_n(rst_n),
+        .i_rst_n(rst_held_n),
         .i_en   (record_en[k]),
         .o_gclk (record_gclk)
     );
@@ -113,7 +124,7 @@ module tb_power_ctrl
 
     gmb_clock_gate u_compute_gate (
         .i_clk  (clk),
-        .i_rst_n(rst_n),
+        .i_rst_n(rst_held_n),
         .i_en   (compute_en[k]),
         .o_gclk (compute_gclk)
     );

@@ -61,6 +61,17 @@ module tb_sample_buffer
     output logic [      NUM_BANKS*BANK_ADDR_WIDTH-1:0] bank_addr
 );
 
+  // Reset held from time 0
+  // The simulator can evaluate a clock edge at time 0 from its random start
+  // state, before the testbench drives rst_n. Reset is therefore forced until
+  // the first edge of clk, so no flop or assertion sees that edge out of reset.
+  logic clk_seen = 1'b0;
+  logic rst_held_n;
+
+  always @(posedge clk) clk_seen <= 1'b1;
+
+  assign rst_held_n = rst_n && clk_seen;
+
   // ==========================================================================
   // Ingress front, one stream
   // ==========================================================================
@@ -84,7 +95,7 @@ module tb_sample_buffer
       .NUM_STREAMS(1)
   ) u_front (
       .i_clk          (clk),
-      .i_rst_n        (rst_n),
+      .i_rst_n        (rst_held_n),
       .i_afe_tvalid   (afe_tvalid_array),
       .i_afe_tdata    (afe_tdata_array),
       .o_afe_tready   (afe_tready_array),
@@ -108,7 +119,7 @@ module tb_sample_buffer
 
   gmb_clock_gate u_record_gate (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(rst_held_n),
       .i_en   (record_enable),
       .o_gclk (record_clk)
   );
@@ -135,7 +146,7 @@ module tb_sample_buffer
       .SLICE_INDEX(0)
   ) u_lane (
       .i_clk          (record_clk),
-      .i_rst_n        (rst_n),
+      .i_rst_n        (rst_held_n),
       .i_beat_valid   (beat_valid),
       .i_beat         (beat_array[0]),
       .i_missing      (missing_array[0]),
@@ -180,7 +191,7 @@ module tb_sample_buffer
 
   gmb_clock_gate u_compute_gate (
       .i_clk  (clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(rst_held_n),
       .i_en   (compute_enable),
       .o_gclk (compute_clk)
   );
@@ -189,7 +200,7 @@ module tb_sample_buffer
       .i_clk           (clk),
       .i_record_clk    (record_clk),
       .i_compute_clk   (compute_clk),
-      .i_rst_n         (rst_n),
+      .i_rst_n         (rst_held_n),
       .i_tick          (tick),
       .i_slot          (slot),
       .i_window_start  (window_start),
