@@ -170,12 +170,26 @@ module gmb_tb_top (
   assign afe7_tready = all_tready[7];
 
   // ==========================================================================
+  // Reset held from time 0
+  // ==========================================================================
+
+  // The simulator can evaluate a clock edge at time 0 from its random start
+  // state, before the testbench drives rst_n. Reset is therefore forced until
+  // the first edge of clk, so no flop or assertion sees that edge out of reset.
+  logic clk_seen = 1'b0;
+  logic rst_held_n;
+
+  always @(posedge clk) clk_seen <= 1'b1;
+
+  assign rst_held_n = rst_n && clk_seen;
+
+  // ==========================================================================
   // Design
   // ==========================================================================
 
   `GMB_TB_DUT u_dut (
       .i_clk             (clk),
-      .i_rst_n           (rst_n),
+      .i_rst_n           (rst_held_n),
       .i_afe_tvalid      (afe_tvalid),
       .i_afe_tdata       (afe_tdata),
       .o_afe_tready      (afe_tready),
