@@ -286,14 +286,6 @@ corruption or hang.
      - The feature has its specification, review, RTL and tests. Its
        sign-off runs are the next work. Runs made so far are listed in
        Timing at 360 MHz and Layout of the Units.
-   * - K71
-     - Unit tests can stop at time 0 on a concurrent assertion for some
-       random start states (``GMB_SEED`` 11, 12 and 16 in
-       ``test_iq_demod`` and ``test_output_dma``), because the simulator
-       evaluates a clock edge at time 0 with ``i_rst_n`` and the inputs
-       still at their random values.
-     - CI runs the fixed seed 20261220, which does not hit it. The
-       harnesses would need to hold reset from time 0.
    * - K72
      - The DMA keeps one carry beat at a time. It relies on the IQ
        demodulator handing the tail outputs of a record on in consecutive
@@ -325,22 +317,22 @@ corruption or hang.
        ``gmb_fv_bind_iq`` recomputes every output from the filter sum in
        every simulation of the unit.
    * - K75
-     - The SRAM figure of IQ24 at ``D = 1`` is not measured for a
-       no-overlap window that also flushes two stored lines (six records).
-       The review of the IQ specification estimated 0.320 accesses per
-       channel and input sample for it at ``W = 10,912``, over the target
-       of 0.3.
-     - ``test_iq_sram_accesses`` measures four records only: 0.2559 at
-       ``W = 1,024``, 0.2923 at 10,912 and 0.2939 at 16,384. The figure
-       rises with the window length because the IQ24 bytes double the line
-       FIFO traffic.
+     - In IQ24 at ``D = 1`` and ``W = 10,912``, a no-overlap window that
+       flushes two stored lines (six records) makes 0.3190 SRAM accesses per
+       channel and input sample, over the target of 0.3 (``make test``,
+       ``test_iq_sram_six_records``).
+     - The target is stated for four lines. With four records
+       ``test_iq_sram_accesses`` measures 0.2559 at ``W = 1,024``, 0.2923 at
+       10,912 and 0.2939 at 16,384. The flushed lines add their line-store
+       reads and their IQ24 bytes, which double the line FIFO traffic. The
+       case is listed as an expected failure. No design change was tried.
    * - K76
-     - ``TAG_ERROR`` in the status of an IQ record, and Q saturating
-       alone, are not tested at the top level.
-     - A tag mismatch is an assertion failure of the cascade, so no
-       top-level stimulus reaches it without stopping the simulation, and
-       no setting of the tests makes Q saturate without I. The unit test of
-       the demodulator saturates I and Q apart.
+     - ``TAG_ERROR`` in the status of an IQ record is not tested at the top
+       level.
+     - A tag mismatch is an assertion failure of the cascade, which stops
+       the simulation, so no top-level stimulus reaches it. Q saturating
+       alone is tested by ``test_iq_saturation_q`` and I by
+       ``test_iq_saturation``.
    * - K77
      - The back-to-back cases, RF and IQ, trigger 64 cycles after the host's
        poll of ``RING_PRODUCER`` finds the window before published, so the

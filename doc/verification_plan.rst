@@ -42,7 +42,7 @@ Each target of the requirements is measured by a test, as listed below.
    IQ output bit-exact, issued IQ operations equal          every IQ test, ``test_iq_demod``
    IQ error-to-signal at most -45 dB, D = 1, 2, 4, 8        ``test_iq_one_transmit``, ``test_iq_large_build``
    No dropped or repeated IQ sample, windows 256 to 16,384  ``test_iq_back_to_back``
-   At most 0.3 SRAM accesses in IQ24 at D = 1               ``test_iq_sram_accesses`` (six records not measured, K75)
+   At most 0.3 SRAM accesses in IQ24 at D = 1               ``test_iq_sram_accesses``, ``test_iq_sram_six_records`` (missed, K75)
    ======================================================= ======================================================================
 
 3 Tests
@@ -112,6 +112,9 @@ permutation and gives every channel a nonzero offset.
                                    output 0, ``iq_clk`` quiet while idle and running in reset
    ``test_iq_clock_gate``          no ``iq_clk`` edge over an RF window and after an IQ window
    ``test_iq_saturation``          I alone saturated (P = 0), then I and Q: ``CNT_IQ_SAT``, ``SATURATED`` per line
+   ``test_iq_saturation_q``        Q alone saturated (P = 16,384, D = 2, odd taps): ``CNT_IQ_SAT``, ``SATURATED`` per
+                                   line
+   ``test_iq_sram_six_records``    SRAM accesses in IQ24 at D = 1 with two flushed stored lines, W = 10,912
    ``test_iq_large_build``         one full-width IQ24 transmit at D = 2 on ``gmb_bf128``: error-to-signal, ``IQ_OPS``
    =============================== ===================================================================================
 

@@ -22,6 +22,7 @@ LONG_FIRST = [
     "top/test_top_iq_large.py",
     "top/test_top.py",
     "top/test_top_iq.py",
+    "top/test_top_iq_limits.py",
     "top/test_top_power.py",
     "top/test_top_resume.py",
     "top/test_top_cases.py",

@@ -684,7 +684,6 @@ async def iq_reset_mid_line(dut):
     bank = iq_bank(decim=0, pitch=128)
     records = sector_records(1, fnumber=12)
     tb, run = await start_iq(dut, bank, records)
-    timeline = tb.timeline
 
     first = run.transmit(0, True, records[0], lanes_for(run, bank, records[0], 160))
     tb.timeline.set_watchdog(3 * run.wait_budget(first) + 8000, "reset case")
@@ -696,42 +695,7 @@ async def iq_reset_mid_line(dut):
     tb.cover["C13 reset in mid-window"] += 1
     dut.rst_n.value = 0
     await tb.cycles(10)
-    timeline.stop_streams()
-    await tb.cycles(4)
-
-    seen = {}
-
-    def release():
-        dut.rst_n.value = 1
-        dut.s_axil_awvalid.value = 1
-        dut.s_axil_awaddr.value = regs.IQ_PHASE_INC
-        dut.s_axil_awprot.value = 0
-        dut.s_axil_wvalid.value = 1
-        dut.s_axil_wdata.value = 0x1234
-        dut.s_axil_wstrb.value = 0xF
-        dut.s_axil_arvalid.value = 1
-        dut.s_axil_araddr.value = regs.IQ_OPS_LO
-        dut.s_axil_arprot.value = 0
-
-    def sample():
-        for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready"):
-            seen[name] = int(getattr(dut, name).value)
-        for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid"):
-            getattr(dut, name).value = 0
-
-    timeline.start_streams(delay=3)
-    timeline.actions[0] = release
-    timeline.actions[1] = sample
-    timeline.schedule_trigger(0, 0, True)
-    await tb.cycles(12)
-
-    for name, value in seen.items():
-        tb.check(value == 1, f"{name} low in the first cycle after reset")
-    tb.check(len(seen) == 3, "first-cycle sample not taken")
-    response = await tb.axil.write_if.b_channel.recv()
-    tb.check(int(response.bresp) == 0, f"first-cycle write answered {int(response.bresp)}")
-    response = await tb.axil.read_if.r_channel.recv()
-    tb.check(int(response.rdata) == 0, f"first-cycle read of IQ_OPS_LO gave {int(response.rdata)}")
+    await tb.first_cycle_access(regs.IQ_PHASE_INC, 0x1234, regs.IQ_OPS_LO, 0, tx_index=0)
 
     resets = {
         regs.IQ_PHASE_INC: 0x1234, regs.IQ_CTRL: 0, regs.IQ_COEFF + 4 * 5: 0, regs.IQ_OPS_LO: 0,
