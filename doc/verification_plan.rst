@@ -697,8 +697,12 @@ SymbiYosys in five jobs, at reduced sizes, and each property is also bound
 into simulation as concurrent assertions. A sixth job, ``iq_sum``, proves
 that every IQ output sums exactly the terms of its own samples. Every proof
 is unbounded (k-induction with helper assertions proved alongside) except
-``cascade_abandon``, a bounded run of 16 steps from reset (known issue K68),
-and ``iq_sum``, a bounded run of 18 steps (known issue K74).
+``cascade_abandon``, a bounded run of 16 steps from reset (known issue K68).
+The helpers of ``iq_sum`` are also concurrent assertions of its simulation
+checker, which every simulation of the IQ demodulator runs. In ``make
+formal FORMAL_JOBS=iq_sum FORMAL_AT_ONCE=1`` the job passed with Bitwuzla
+in 33 s of processor time. Its limits (one watched sample, the mixer, the
+multipliers and the queue outside the proof) are known issue K74.
 The depth of an unbounded job is its induction depth and not a limit on the
 behaviour covered. ``cascade_sum`` ties the abandonment low, and
 ``cascade_abandon`` proves the same property with the abandonment free. The
@@ -733,7 +737,7 @@ Proofs and Simulation Assertions.
    * - Every IQ output holds exactly one contribution from every sample of
        its span and none from another record
      - ``iq_sum``
-     - bound of 18 steps, not an induction
+     - 2
 
 Each job must end with a pass within its wall-clock limit of 600 s. A
 failed, undecided or timed-out job fails ``make formal``.

@@ -19,16 +19,18 @@ solver picks freely, so that the proof covers every object of its kind.
 Sequence properties are tracked by harness registers and checked with
 immediate assertions, because the proof front end takes no sequences.
 
-Every job except ``cascade_abandon`` and ``iq_sum`` is an unbounded proof by k-induction
-with the Yices solver, or with Bitwuzla in the two buffer jobs. Helper
+Every job except ``cascade_abandon`` is an unbounded proof by k-induction
+with the Yices solver, or with Bitwuzla in the two buffer jobs and in
+``iq_sum``. Helper
 assertions in each harness (named ``inv_*``) hold the induction to reachable
 states and are proved together with the property, so they weaken nothing.
 The depth of each of these jobs is the number of steps that its induction
 needs with these helpers, not a bound on the behaviour covered.
 ``cascade_sum`` ties the abandonment of the cascade nodes low.
 ``cascade_abandon`` proves the same property with the abandonment free, as
-a bounded run whose depth is the bound (section 4.3). ``iq_sum`` is a
-bounded run of 18 steps (section 8).
+a bounded run whose depth is the bound (section 4.3). The helpers of
+``iq_sum`` are concurrent assertions of its simulation checker, with a few
+more that exist only in the proof (section 8.4).
 
 .. table:: Proof jobs
 
@@ -40,7 +42,7 @@ bounded run of 18 steps (section 8).
    ``formal/cascade_sum``       ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``   4
    ``formal/cascade_abandon``   ``gmb_fv_cascade_abandon``   two ``gmb_slice_acc``, two ``gmb_cascade_node``   16
    ``formal/record_binding``    ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``            2
-   ``formal/iq_sum``            ``gmb_fv_iq_sum``            ``gmb_iq_demod``                                  18
+   ``formal/iq_sum``            ``gmb_fv_iq_sum``            ``gmb_iq_demod``                                  2
    ============================ ============================ ================================================ =======
 
 A job may read the package with some sizes reduced. ``make formal`` writes
@@ -857,6 +859,14 @@ logic. The gated clock is handled as in section 2.2, with the
 flops on ``iq_clk`` moved to the harness clock as enable flops of the
 gate's enable. The accumulators have no reset and start from any value.
 
+The job also reads the simulation checker ``formal/gmb_fv_bind_iq.sv``,
+which is bound into ``gmb_iq_demod`` as in simulation, so its helper
+assertions (section 8.4) are proved on the same unit. The job compiles it
+with ``GMB_FV_IQ_PROOF`` defined, which leaves out the stored mixed samples
+and the output sums of section 8.5, because they hold a whole window per
+record. The assertions that tie the harness to the checker are in
+``formal/gmb_fv_iq_sum_invariants.sv``, bound into the harness.
+
 The queue and the output register are not part of the proof. The
 simulation checker of section 8.5 checks the same sums at the output
 ports.
@@ -888,25 +898,102 @@ from ``m D - 2 D + 1`` to ``m D + 2 D``, and the harness takes it from
    ``IQ_TAIL``             4        2       as ``IQ_LEAD``
    ======================= ======== ======= =================================================================
 
-8.4 Bound
----------
+8.4 Induction invariants
+------------------------
 
-The job is a bounded run of 18 steps from reset with the bounded model
-checker of ABC. Every assertion of section 8.1 holds in every trace of
-that length. A token taken in step 1 reaches stage 8 in step 10, so the
-bound holds the whole of a record at ``D = 1`` (up to 5 samples, with a
-slot used twice), the whole of a record of 8 samples at ``D = 2``, and
-every mix of the two records whose outputs leave by step 17. It does not
-hold a full record of 10 samples at ``D = 2``, nor a record that opens
-again after an earlier one of the same number. The accumulators start from
-any value, which stands for the sums that an earlier record leaves behind.
-Each further step costs
-two to three times the one before, so 18 steps were kept to hold the job
-well inside its budget of five minutes of processor time on a loaded
-machine.
+The job is an unbounded proof by k-induction at depth 2 with the Bitwuzla
+solver. Its helper assertions are proved together with the property, so
+they weaken nothing, and the proof holds for records of every length the
+harness allows (up to 10 samples at ``D = 2``), for every interleaving of
+the two records and for a record number that opens again, whose slots
+still hold the sums of the earlier record.
+
+The checker follows every token through its own copy of the nine stages,
+with the sample index that the unit does not carry, and keeps a table of
+the mode, decimation, length and next sample of every record, taken from
+the line inputs. For every slot of every record it keeps a reference sum
+at the full accumulator width (40 bits, 24 in the proof), which takes the
+terms of stage 6 with write and replace masks of its own. These masks come
+from the span of each output and not from the unit's slot arithmetic. A
+slot of a record holds output ``m`` once sample ``n`` of the record is in
+the low half when ``n`` lies in the span of ``m`` (or ``n`` is the last
+sample of the previous output of the slot). The helpers in the next table
+are concurrent assertions of the checker and run in every simulation of
+the unit.
+
+.. table:: Helper assertions of ``gmb_fv_bind_iq``
+
+   ========================== ======================================================================
+   Assertion                  Property
+   ========================== ======================================================================
+   ``inv_iq_token``           each stage of the checker holds the unit's token (``token_r``)
+   ``inv_iq_token_order``     a token of a record that is not dropped carries the sample after those
+                              of its record's tokens ahead of it, with ``first`` on sample 0, ``last``
+                              on sample ``W - 1`` and the record's mode
+   ``inv_iq_record_progress`` an open record has taken 1 to ``W - 1`` samples, a closed one with
+                              tokens in the stages all ``W``
+   ``inv_iq_record_table``    the unit's record table holds the mode, ``D`` and ``W`` of an open record
+   ``inv_iq_record_length``   ``W`` of an IQ record is a multiple of ``D``
+   ``inv_iq_entry``           the input register holds the sample index, ``D`` and ``W`` of its token
+   ``inv_iq_stage1`` to       stages 1 to 3 hold ``u = ceil(n / D)``, ``M``, ``r``, the branches in
+   ``inv_iq_stage3``          range, the regular output, the slot base and the opening residue of
+                              their token
+   ``inv_iq_stage_slots``     stages 4 to 7 hold the write and replace masks, the emit count and the
+                              slot base of their token
+   ``inv_iq_stage8_count``    stage 8 holds the emit count of its token
+   ``inv_iq_slot_low``        the low half of a slot that holds an output equals the low 20 bits of
+                              its reference
+   ``inv_iq_slot_high``       the high half equals the high bits of the reference, once the carry and
+                              high term of the record's token in stage 7 are added
+   ``inv_iq_slot_sum``        the reference of a slot written by the token in stage 7 equals 128 and
+                              the model terms of the output's samples up to that token (simulation
+                              only)
+   ========================== ======================================================================
+
+``inv_iq_slot_sum`` forms the model terms from the stored mixed samples
+and the record's coefficients, so it is left out of the proof with them.
+Its place in the proof is taken by ``inv_iq_slot_watched`` below. The
+helpers read these registers of ``gmb_iq_filter``, which must keep their
+names and meaning: the stage registers ``s1_*`` to ``s3_*``, the masks,
+counts and bases ``s4_write_r`` to ``s7_write_r``, ``s4_replace_r`` to
+``s7_replace_r``, ``s4_count_r`` to ``s8_count_r`` and ``s4_base_r`` to
+``s7_base_r``, the terms ``s6_term_i_r`` and ``s6_term_q_r``, the carries
+and high terms of stage 7, and the four accumulator arrays.
+
+The helpers in the next table tie the free choices of the harness to the
+checker. They name harness registers, so they exist only in the proof
+(``formal/gmb_fv_iq_sum_invariants.sv``).
+
+.. table:: Helper assertions of the proof only
+
+   ============================ ====================================================================
+   Assertion                    Property
+   ============================ ====================================================================
+   ``inv_iq_harness_record``    the harness's open, held, next sample, ``W`` and ``D`` of a record
+                                equal the checker's, and ``W`` is ``4 D`` or ``5 D``
+   ``inv_iq_harness_emitted``   the harness's output count of a record equals the number of its
+                                outputs whose last sample has left stage 8
+   ``inv_iq_watch_record``      a watched record is an IQ record in the stages, with the harness's
+                                ``D`` and ``W``
+   ``inv_iq_watched_stage``     the harness's delay line marks exactly the stages that hold the
+                                watched sample
+   ``inv_iq_slot_watched``      the reference of a slot that holds output ``m`` is ``128 + t`` for I
+                                and ``128 - t`` for Q when the watched sample lies in the span of
+                                ``m`` and is in the low half, and 128 otherwise
+   ============================ ====================================================================
+
+The proof front end samples a clocked assertion at the clock edge and
+checks it in the next step, so each helper binds the induction one step
+later than an immediate assertion would. Depth 2 is the least depth at
+which the induction closes, and it fails at depth 1. It also closed at
+depths 3 and 4 in 46 s and 45 s of processor time, run by hand side by
+side at a load average of about 4. The Yices solver, used by the other
+jobs, did not finish the induction step at depth 2 within 300 s. With an
+earlier form of these helpers it did not finish at depth 4 within 9
+minutes, nor did ABC's PDR engine within 600 s.
 
 The job was run alone with ``make formal FORMAL_JOBS=iq_sum
-FORMAL_AT_ONCE=1`` at a load average of about 9, with the result in
+FORMAL_AT_ONCE=1`` at a load average of about 3, with the result in
 the next table.
 
 .. table:: Result of ``iq_sum`` (``make formal``, this job only)
@@ -914,18 +1001,12 @@ the next table.
    ============ ======================== ================ ================= ===========
    Job          Result                   Wall clock (s)   Processor (s)     Limit (s)
    ============ ======================== ================ ================= ===========
-   ``iq_sum``   passed, 18 steps         109              108               600
+   ``iq_sum``   passed, induction at 2   32               33                600
    ============ ======================== ================ ================= ===========
 
-The job is not an unbounded proof. An accumulator slot holds a live output
-for as long as its record's next tokens take, so k-induction would need a
-helper on the contents of every slot of both records and on every stage
-register, which the harness does not have. The bound is therefore the
-result of this job, and it is listed as a known issue.
-
-The covers of the next table show that the bound reaches the cases of the
-property. They are reached by the ``reach`` task of the job in the steps
-listed.
+The covers of the next table show that the harness reaches the cases of
+the property. They are reached by the ``reach`` task of the job, a cover
+run of 26 steps from reset, in the steps listed.
 
 .. table:: Covers of ``iq_sum`` (``reach`` task)
 
@@ -941,36 +1022,51 @@ listed.
    ``c_watched_reused_slot``        such an output is output 4, in the slot used by output 0   14
    ``c_watched_decimated``          such an output is emitted at ``D = 2``                     14
    ``c_watched_decimated_tail``     such an output is emitted by the last token at ``D = 2``   17
+   ``c_watched_longest``            such an output is emitted by the last token of a record    19
+                                    of 10 samples at ``D = 2``
+   ``c_watched_reopened``           such an output is emitted from a record number that was    25
+                                    released before
    ================================ ========================================================== ======
 
-The cover run is not part of ``make formal``. It took 10 s of processor
+The cover run is not part of ``make formal``. It took 22 s of processor
 time and runs, once ``make formal`` has written the reduced package, as
 
 ``GMB_FORMAL_PACKAGES=$PWD/build/formal/packages sby -f -d build/formal/iq_sum_reach formal/iq_sum.sby reach``
 
 The test bugs below are deliberate and are applied to copies of
 ``gmb_iq_filter.sv`` under ``build/``, never to the product. Each copy was
-run with the bounded task from a copy of ``formal/iq_sum.sby`` placed
-beside it that names the copied filter, as in
+run with the proof task and with the bounded task (18 steps from reset with
+the bounded model checker of ABC) from a copy of ``formal/iq_sum.sby``
+placed beside it that names the copied filter, as in
 
 ``GMB_FORMAL_PACKAGES=$PWD/build/formal/packages sby -f -d build/fvtry/fault/run build/fvtry/fault/iq_sum.sby bounded``
+
+In every case the proof task ended undecided, with its induction step
+failing, which fails ``make formal``, and the bounded task found a trace
+from reset. The table gives the assertions that the trace fails first.
 
 .. table:: Deliberate test bugs in copies of the IQ filter
 
    ===================================================== ============================== ======
-   Fault                                                 First failing assertion        Step
+   Fault                                                 First failing assertions       Step
    ===================================================== ============================== ======
-   the I term is added twice to the low half             ``a_output_sum``, entry 0      12
-   (``low_sum_i``)
-   the slot of each branch is one off (``slot_branch``   ``a_output_sum``, entry 0      13
-   plus one)
-   the carry of the I low half is not added to the       ``a_output_sum``, entry 0      12
+   the low half reads every slot as it was one cycle     ``inv_iq_slot_low`` and        11
+   earlier, so a token misses the term of its record's   ``inv_iq_slot_high``
+   token just ahead (``low_read_i``, ``low_read_q``)
+   the I term is added twice to the low half             ``inv_iq_slot_low`` and        10
+   (``low_sum_i``)                                       ``inv_iq_slot_high``
+   the slot of each branch is one off (``slot_branch``   ``inv_iq_stage_slots``,        7
+   plus one)                                             stage 4
+   the carry of the I low half is not added to the       ``inv_iq_slot_high``           11
    high half (``high_sum_i``)
    ===================================================== ============================== ======
 
-The dropped carry passed the bound with an earlier form of the harness
-whose terms were only 256 and -256, because one such term in a slot that
-starts from 128 never carries. The term -1 was added for this reason.
+With the stale slot read, the bounded task of the earlier harness, which
+had no helpers, failed ``a_output_sum`` at step 12, so the property itself
+fails as well. The dropped carry passed the bound with an earlier form of
+the harness whose terms were only 256 and -256, because one such term in a
+slot that starts from 128 never carries. The term -1 was added for this
+reason.
 
 8.5 Simulation checker
 ----------------------
@@ -994,16 +1090,24 @@ in the next table.
    ``a_iq_output_saturated``    ``saturated`` is set exactly when ``yi`` or ``yq`` saturated
    ============================ ================================================================
 
-The checker reads the mixer output and the stage valids of the unit
-(``mixed_i``, ``mixed_q`` and ``iq_active``), which must keep their names.
-The mixer is checked only through the tests that compare the records with
-the model. No top-level test of this tree runs a record in IQ mode, so in
-those tests only ``a_iq_mixed_in_stage`` is reached, and there is no unit
-test of the IQ demodulator. With the checker bound, the top-level case
-``single_transmit`` passed. The checker was also run in a scratch
-testbench outside the project (six records, ``D`` from 1 to 8, random
-values, coefficients and gaps) on the simulator and on the four-state
-simulator, where it checked 1,164 and 1,008 outputs without a failure. With
-the copy of the filter whose slots are one off (simulator) or whose I term
-is added twice (four-state simulator), it failed ``a_iq_output_sum`` at the
-first output that the fault changed.
+The checker also carries the helper assertions of section 8.4. It reads
+the mixer output and the stage valids of the unit (``mixed_i``,
+``mixed_q`` and ``iq_active``), the record table, input register and token
+stages (``settings_r``, ``header_r``, ``sample_r``, ``settings_in_r``,
+``length_r`` and ``token_r``) and the filter registers listed in section
+8.4, which must keep their names. The mixer is checked only through the
+tests that compare the records with the model.
+
+With the present checker bound, the ten tests of the unit's own file
+(``dv/unit/test_iq_demod.py``, part of ``make test``) passed, run with
+``pytest -n 2`` on the simulator. The top-level IQ tests and the
+four-state runs were not repeated with it. Two copies of the tree under
+``build/`` carried deliberate test bugs in the filter and ran the cases
+``one_record_back_to_back`` and ``random_interleaved``. With the stale
+slot read of section 8.4, both failed ``inv_iq_slot_low`` at 945 ns. With
+terms that leave out the low partial product (``term_sum``), both failed
+``inv_iq_slot_sum`` at 935 ns, before the output that the fault changes.
+An earlier form of the checker, without the helpers, was run in a scratch
+testbench outside the project (six records, ``D`` from 1 to 8) on the
+simulator and on the four-state simulator, where it checked 1,164 and
+1,008 outputs without a failure.
