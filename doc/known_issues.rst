@@ -305,16 +305,16 @@ corruption or hang.
        most. Each assertion failed on a planted copy that cleared its
        register in a cycle without a token of its stage.
    * - K74
-     - The proof ``iq_sum`` is a bounded run of 18 steps, not an induction.
-       At its reduced size it holds whole records of up to 5 samples at
-       ``D = 1`` and 8 samples at ``D = 2``, but not a 10-sample record at
-       ``D = 2`` nor a reopened record. The mixer, the coefficient fetch,
-       the term multipliers and the output queue are outside the proof, and
-       only one sample per run has a nonzero term.
-     - The harness has no helper assertions on the accumulator slots or the
-       stage registers, so k-induction was not tried. Each further step
-       costs two to three times the one before. The concurrent checker
-       ``gmb_fv_bind_iq`` recomputes every output from the filter sum in
+     - The proof ``iq_sum`` is an unbounded proof by k-induction (depth 2),
+       but only at its reduced size: two records, ``D`` of 1 or 2 and ``W``
+       of ``4 D`` or ``5 D``. The mixer, the coefficient fetch, the term
+       multipliers and the output queue are outside the proof, only one
+       sample per run has a nonzero term, and no record is dropped. Five of
+       its helper assertions tie the harness to the checker and exist only
+       in the proof.
+     - The terms of stage 6 are cut points whose values the harness
+       assumes. The simulation checker ``gmb_fv_bind_iq`` carries the other
+       helpers and recomputes every slot and output from the model terms in
        every simulation of the unit.
    * - K75
      - In IQ24 at ``D = 1`` and ``W = 10,912``, a no-overlap window that
