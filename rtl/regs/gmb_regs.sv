@@ -497,7 +497,7 @@ module gmb_regs
       .i_channel_write     (write_effect && write_decode.kind == K_CHANNEL),
       .i_channel_index     (write_decode.index[$clog2(NUM_CHANNELS)-1:0]),
       .i_coeff_write       (coeff_write),
-      .i_coeff_index       (write_addr[7:2]),
+      .i_coeff_index       (write_decode.index[IQ_COEFF_INDEX_WIDTH-1:0]),
       .i_write_data        (write_data),
       .i_write_strb        (write_strb),
       .o_channel_pending   (channel_write_pending),
