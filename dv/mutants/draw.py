@@ -39,6 +39,7 @@ TESTS_BY_UNIT = {
     "dma": "dv/unit/test_output_dma.py",
     "regs": "dv/unit/test_regs.py",
     "power": "dv/unit/test_power_ctrl.py",
+    "iq": "dv/unit/test_iq_demod.py",
 }
 
 # ============================================================================
@@ -201,6 +202,27 @@ def candidates(units=None, changed=None):
     return found
 
 
+def parse_exclusions(entries):
+    """Files or line ranges left out of a draw, from FILE or FILE:FIRST-LAST."""
+    excluded = {}
+    for entry in entries or ():
+        file_name, _, span = entry.partition(":")
+        if not (REPO / file_name).is_file():
+            sys.exit(f"error: excluded file {file_name} does not exist")
+        if not span:
+            excluded.setdefault(file_name, []).append((1, float("inf")))
+            continue
+        match = re.fullmatch(r"(\d+)-(\d+)", span)
+        if not match or int(match.group(1)) > int(match.group(2)):
+            sys.exit(f"error: {entry} is not FILE or FILE:FIRST-LAST")
+        excluded.setdefault(file_name, []).append((int(match.group(1)), int(match.group(2))))
+    return excluded
+
+
+def is_excluded(excluded, file_name, number):
+    return any(first <= number <= last for first, last in excluded.get(file_name, ()))
+
+
 def shuffled(entries):
     """Order the entries with shuf and the fixed random source."""
     if not entries:
@@ -245,6 +267,7 @@ def main():
     parser.add_argument("--default-test", help="test of units without a unit test")
     parser.add_argument("--units", nargs="*", help="draw from these unit folders only, as for a unit that joins")
     parser.add_argument("--changed-since", metavar="REVISION", help="draw from lines added or changed since REVISION only")
+    parser.add_argument("--exclude", nargs="*", metavar="FILE[:FIRST-LAST]", help="files or line ranges to pass over")
     args = parser.parse_args()
 
     if not SEED_FILE.is_file():
@@ -261,6 +284,7 @@ def main():
     quota = {"control": (args.count + 1) // 2, "data": args.count // 2}
     changed = changed_lines(args.changed_since) if args.changed_since else None
     found = candidates(args.units, changed)
+    excluded = parse_exclusions(args.exclude)
     new_rows = []
     draw_index = 0
     for kind in ("control", "data"):
@@ -270,7 +294,10 @@ def main():
                 break
             file_name, number = entry.rsplit(":", 1)
             number = int(number)
-            if (file_name, number) in taken:
+            # Excluded lines are passed over after the shuffle, as taken
+            # lines are, so the order of the other lines stays that of the
+            # seed file.
+            if (file_name, number) in taken or is_excluded(excluded, file_name, number):
                 continue
 
             text = (REPO / file_name).read_text().splitlines()[number - 1]
