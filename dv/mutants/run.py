@@ -26,7 +26,7 @@ MAX_WAIVERS = 2
 # Seconds of each test module in the junit report of make test
 TEST_SECONDS = {}
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "kind", "test"]
-COPIED = ("rtl", "dv", "formal", "doc")
+COPIED = ("rtl", "dv", "formal", "doc", "include")
 
 # Outcomes. Only a failed test kills, as reported by the simulation helpers
 # of dv/ (SimTestFailure). A build error or a wall-clock time-out
