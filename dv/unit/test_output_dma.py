@@ -16,6 +16,7 @@ import simulation
 TOPLEVEL = "tb_output_dma"
 MEMORY_SIZE = 1 << 22
 RING_BASE = 0x10_0000
+HIGH_RING_BASE = 0xC5_9A3D_7000
 PERIOD = 9
 LINES = 4
 WATCHDOG_CYCLES = 400_000
@@ -261,19 +262,21 @@ class ErrorRam(AxiRamWrite):
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.error_beats = set()
+        self.addresses = []
 
     async def _write(self, address, data):
+        self.addresses.append(address)
         if (address >> 4) in self.error_beats:
             raise ValueError("injected error")
         await super()._write(address, data)
 
 
 class Env:
-    def __init__(self, dut, slots, shift, formats=(0, 1)):
+    def __init__(self, dut, slots, shift, formats=(0, 1), base=RING_BASE):
         self.dut = dut
         self.slots = slots
         self.shift = shift
-        self.base = RING_BASE
+        self.base = base
         self.formats = formats
         self.ram = ErrorRam(AxiWriteBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
                             reset_active_level=False, size=MEMORY_SIZE)
@@ -440,10 +443,10 @@ def idle_inputs(dut):
     dut.m_axi_bvalid.value = 0
 
 
-async def start(dut, slots, shift, formats=(0, 1)):
+async def start(dut, slots, shift, formats=(0, 1), base=RING_BASE):
     idle_inputs(dut)
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    env = Env(dut, slots, shift, formats)
+    env = Env(dut, slots, shift, formats, base)
     env.configure()
 
     # Monitor through reset, so the first cycle after it is counted too
@@ -856,6 +859,28 @@ async def geometry_change(dut):
 
 
 @cocotb.test()
+async def high_ring_base(dut):
+    """A ring high in the 40-bit address space is written at its own
+    addresses, every address bit above the memory model's size included."""
+    rng = random.Random(simulation.seed() + 19)
+    env = await start(dut, slots=16, shift=12, base=HIGH_RING_BASE)
+    env.ram.aw_channel.set_pause_generator(random_pauses(rng, 0.3))
+    windows = [make_window(rng, 3, 0, 256, 0, 0), make_window(rng, 3, 1, 264, 1, 1)]
+    await env.drive(windows)
+
+    expected = [(line, line["status"], True) for lines in windows for line in lines]
+    env.expected_producer = len(expected)
+    await env.wait_idle()
+    check_published(env, expected, list(range(len(expected))))
+
+    # Slot i spans RING_BASE + i * 2^shift up to the next slot
+    assert env.ram.addresses, "no write reached the memory"
+    for address in env.ram.addresses:
+        slot = (address - HIGH_RING_BASE) >> env.shift
+        assert 0 <= slot < len(expected), f"write at {address:#012x} outside slots 0 to {len(expected) - 1}"
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     """A reset in mid-window abandons it, and the next window is exact."""
     rng = random.Random(simulation.seed() + 6)
@@ -1118,7 +1143,7 @@ TESTS = ["records_exact", "ring_wrap_and_consumer", "ring_full_drops", "no_fit",
          "overflow_drops", "reset_mid_traffic", "late_window_status", "stall_spans_window_reuse",
          "held_over_four_triggers", "format_fixed_at_first_sample", "geometry_change",
          "iq_records_exact", "iq_dense_tokens", "iq_overflow_drops", "overflow_at_last_token", "iq_no_fit",
-         "iq_no_fit_64k"]
+         "iq_no_fit_64k", "high_ring_base"]
 
 
 @pytest.fixture(scope="module")
