@@ -615,7 +615,7 @@ slice of the second window for it.
 
 CI runs ``make lint``, ``make test``, ``make coverage``, ``make elab``,
 ``make test-four-state``, ``make mutants`` and ``make formal``. The mutant
-table holds 41 rows. Row M026 left it when the sequencer's read beats were
+table holds 51 rows. Row M026 left it when the sequencer's read beats were
 counted one-hot, because its line is gone. Rows M041 to M050 were drawn from the lines that the
 recording schedule, the memory clocks, the recovery from lost transfers and
 the timing cuts added or changed (``make mutants-draw N=10 SINCE=<revision>``).
@@ -624,6 +624,26 @@ M041 is killed by the case ``abandon_marks_own_window`` of
 when its equivalence job under ``dv/mutants/equivalence`` proves the copy
 equal to the design, or when it is one of at most two rows waived in
 ``dv/mutants/waivers.tsv`` with a reason.
+
+Rows M051 to M060 are new and cover the IQ feature. They were drawn from
+the IQ demodulator and from the lines of the registers, the corrector and
+the DMA added or changed since revision ``4511c8e``, the last before the
+IQ sources, with the command below. The
+term multipliers of the IQ filter (stages ``s4`` to ``s6`` and their
+product functions), the IQ mixer, the register read path and the event
+counters were passed over, because their sources are being reworked.
+
+.. code-block:: none
+
+   python3 dv/mutants/draw.py --count 10 --units iq regs corrector dma \
+       --changed-since 4511c8e \
+       --exclude rtl/iq/gmb_iq_mixer.sv rtl/regs/gmb_regs_read.sv \
+       rtl/regs/gmb_regs_events.sv rtl/iq/gmb_iq_filter.sv:95-123 \
+       rtl/iq/gmb_iq_filter.sv:230-319
+
+An excluded line is passed over after the shuffle, as a line already in
+the table is, so the order of the other lines is still that of the seed
+file. No corrector line was drawn.
 
 M043 sets the reset value of ``digits_valid_r`` of the write pointer to 1.
 It is killed by the case ``record_clock_after_reset`` of
@@ -649,8 +669,39 @@ which killed M043, M044, M045 and M047 and proved M046. Run by hand on a
 gate copy that instead sets ``resume_on_r`` at every wake, the same job
 fails at the partition of ``f_fault_r``.
 
-The mutant rows stand at 36 killed, 5 proved equivalent, 1 waived and no
-survivor in the CI run of section 6.1.
+Rows M051, M052, M054, M055 and M057 are killed by ``test_iq_demod`` and
+M058 by ``test_output_dma``. M060 narrows the write address register
+slice of the DMA writer from 48 to 32 bits, which loses address bits 39
+to 24. It is killed by
+the case ``high_ring_base`` of ``test_output_dma``, which places the ring
+at ``0xC5_9A3D_7000`` and checks that every write falls in its slot. The
+memory model of the other cases wraps at 4 MiB and their rings lie below
+16 MiB, so they cannot see it. M059 widens the part select of the packer's
+beat, and the assignment to the narrower port cuts it back, so the job
+``M059.eqy`` proves the packer equal to its mutant. M056 changes the
+table index that the address decode gives a coefficient access. Only table
+and channel accesses read that index, because coefficient writes take
+address bits 7 to 2 directly and coefficient reads use their own one-hot
+select, so the row is equal to the design. It survives
+``test_regs`` and has no equivalence job, because no job of the whole
+register block has finished. With every register bit matched the
+partitioning alone took 1,150 s, and the proof of the single merged
+partition ran out of memory at 23 GB after 345 s. M056 is therefore
+listed with the known issues.
+
+M053 narrows the line FIFO's write-pending flag to a data beat and a carry beat
+waiting together. Only ``DMA_IDLE`` reads the flag, and a pending write
+always belongs to a valid record context, which holds ``DMA_IDLE`` low by
+itself. No equivalence job has shown this in a bounded time, so M053 is
+the second waived row, with its reason in ``dv/mutants/waivers.tsv``.
+
+In the CI run of section 6.1 the 41 rows then in the table stood at 35
+killed, 5 proved equivalent, 1 waived and no survivor. Rows M051 to M060
+add 7 killed, 1 proved equivalent, 1 waived and 1 listed survivor (M056), in
+``python3 dv/mutants/run.py --ids M051 M052 M053 M054 M055 M056 M057 M058
+M059 M060 --jobs 2``, which took 362 s with its baseline runs, the rows
+themselves 438 s of job time. The table therefore stands at
+42 killed, 6 proved equivalent, 2 waived and 1 listed survivor.
 
 Coverage is taken from the instrumented run of ``make test`` and must
 reach 90 % of the lines and the branches of ``rtl/``, and every cover point
