@@ -238,7 +238,8 @@ mutants-ci:
 
 mutants-draw:
 	@test -n "$(N)" || { echo "error: give the number of rows, as in make mutants-draw N=30" >&2; exit 1; }
-	$(PYTHON) dv/mutants/draw.py --count $(N) $(if $(UNITS),--units $(UNITS)) $(if $(SINCE),--changed-since $(SINCE))
+	$(PYTHON) dv/mutants/draw.py --count $(N) $(if $(UNITS),--units $(UNITS)) $(if $(SINCE),--changed-since $(SINCE)) \
+	    $(if $(EXCLUDE),--exclude $(EXCLUDE))
 
 # ============================================================================
 # Formal
