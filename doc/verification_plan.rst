@@ -715,15 +715,13 @@ memory model of the other cases wraps at 4 MiB and their rings lie below
 16 MiB, so they cannot see it. M059 widens the part select of the packer's
 beat, and the assignment to the narrower port cuts it back, so the job
 ``M059.eqy`` proves the packer equal to its mutant. M056 changes the
-table index that the address decode gives a coefficient access. Only table
-and channel accesses read that index, because coefficient writes take
-address bits 7 to 2 directly and coefficient reads use their own one-hot
-select, so the row is equal to the design. It survives
-``test_regs`` and has no equivalence job, because no job of the whole
-register block has finished. With every register bit matched the
-partitioning alone took 1,150 s, and the proof of the single merged
-partition ran out of memory at 23 GB after 345 s. M056 is therefore
-listed with the known issues.
+table index that the address decode gives a coefficient access. When it was
+drawn, coefficient writes took address bits 7 to 2 directly, so nothing read
+that index and the row survived. Two equivalence jobs of the whole register
+block did not finish, one by running out of memory. The coefficient write
+now takes its index from the decode, as the channel write does, and
+``test_regs`` kills the row (``python3 dv/mutants/run.py --ids M054 M056
+M057 --jobs 2``, also run for the moved rows M054 and M057, both killed).
 
 M053 narrows the line FIFO's write-pending flag to a data beat and a carry beat
 waiting together. Only ``DMA_IDLE`` reads the flag, and a pending write
@@ -733,11 +731,11 @@ the second waived row, with its reason in ``dv/mutants/waivers.tsv``.
 
 In the CI run of section 6.1 the 41 rows then in the table stood at 35
 killed, 5 proved equivalent, 1 waived and no survivor. Rows M051 to M060
-add 7 killed, 1 proved equivalent, 1 waived and 1 listed survivor (M056), in
-``python3 dv/mutants/run.py --ids M051 M052 M053 M054 M055 M056 M057 M058
-M059 M060 --jobs 2``, which took 362 s with its baseline runs, the rows
-themselves 438 s of job time. The table therefore stands at
-42 killed, 6 proved equivalent, 2 waived and 1 listed survivor.
+add 8 killed, 1 proved equivalent and 1 waived, in ``python3
+dv/mutants/run.py --ids M051 M052 M053 M054 M055 M056 M057 M058 M059 M060
+--jobs 2``, which took 362 s with its baseline runs, the rows themselves
+438 s of job time, with M056 killed in the later run above. The table
+therefore stands at 43 killed, 6 proved equivalent and 2 waived.
 
 Coverage is taken from the instrumented run of ``make test``. It must reach
 90 % of the lines and of the branches of ``rtl/`` as a whole and of every
