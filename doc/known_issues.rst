@@ -69,7 +69,17 @@ corruption or hang.
        own time base. The controller alone takes that time base as a free
        input, so no proof of it alone can hold, and a job with the window
        control and the ingress front as its environment had no answer after
-       12 minutes. It is the one waiver of the mutant table.
+       12 minutes.
+   * - K82
+     - Mutant M053 of the DMA line FIFO (its write-pending flag narrowed to a
+       data beat and a carry beat waiting together) is waived by reasoning,
+       not proved equivalent. With M035 it is the second and last waiver the
+       mutant table allows.
+     - Only ``DMA_IDLE`` reads the flag, and a pending write always comes
+       with a valid record context, which holds ``DMA_IDLE`` low by itself.
+       A job of the whole DMA did not partition with the line FIFO RAM as a
+       black box, and with its read data matched the proof of the
+       ``DMA_IDLE`` partition ran 900 s without converging.
    * - K23
      - The stress cases hold no stop on the chain on purpose, so the margin
        of ``19 - k`` cycles before a hold at the corrector stops the line
