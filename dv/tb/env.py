@@ -23,6 +23,12 @@ FIRST_CYCLE_READIES = ("s_axil_awready", "s_axil_wready", "s_axil_arready", "m_a
                        "afe0_tready")
 
 
+def handshake(valid, ready):
+    """A valid and ready both resolved and high in the sampled cycle."""
+    return valid.value.is_resolvable and ready.value.is_resolvable and \
+        int(valid.value) == 1 and int(ready.value) == 1
+
+
 class CheckFailed(AssertionError):
     pass
 

@@ -9,7 +9,7 @@ from scipy.signal import firwin
 
 import model
 from tb import regs, top_build
-from tb.env import Testbench
+from tb.env import Testbench, handshake
 from tb.scenario import TopRun, sector_scatterers, slot_shift_for, with_iq
 from test_top import ESR_LIMIT_DB, SRAM_LIMIT, finish_run, make_bank, run_transmits, sector_records, start
 
@@ -157,15 +157,11 @@ class WriteBeats:
     async def _watch(self):
         dut = self.tb.dut
 
-        def both(valid, ready):
-            return valid.value.is_resolvable and ready.value.is_resolvable and \
-                int(valid.value) == 1 and int(ready.value) == 1
-
         while True:
             await FallingEdge(dut.clk)
-            if both(dut.m_axi_awvalid, dut.m_axi_awready):
+            if handshake(dut.m_axi_awvalid, dut.m_axi_awready):
                 self.addresses.append(int(dut.m_axi_awaddr.value))
-            if both(dut.m_axi_wvalid, dut.m_axi_wready):
+            if handshake(dut.m_axi_wvalid, dut.m_axi_wready):
                 cycle = self.tb.timeline.stream_cycle()
                 self.beats.append((-1 if cycle is None else cycle, int(dut.m_axi_wlast.value)))
 

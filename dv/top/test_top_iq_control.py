@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import model
 from tb import regs, top_build
-from tb.env import Testbench
+from tb.env import Testbench, handshake
 from tb.scenario import FRAME_TABLE_BASE, TopRun
 from test_top import lanes_for, make_bank, run_transmits, sector_records, start
 from test_top_overlap import FIRST_TRANSMIT, overlap_bank, overlap_frame, ring_order, run_frame
@@ -246,22 +246,18 @@ class PortLog:
     async def _run(self):
         dut = self.tb.dut
 
-        def both(valid, ready):
-            return valid.value.is_resolvable and ready.value.is_resolvable and \
-                int(valid.value) == 1 and int(ready.value) == 1
-
         while True:
             await FallingEdge(dut.clk)
             cycle = self.tb.timeline.cycle
-            if both(dut.s_axil_awvalid, dut.s_axil_awready):
+            if handshake(dut.s_axil_awvalid, dut.s_axil_awready):
                 self.aw.append((cycle, int(dut.s_axil_awaddr.value)))
-            if both(dut.s_axil_wvalid, dut.s_axil_wready):
+            if handshake(dut.s_axil_wvalid, dut.s_axil_wready):
                 self.w.append(cycle)
-            if both(dut.s_axil_bvalid, dut.s_axil_bready):
+            if handshake(dut.s_axil_bvalid, dut.s_axil_bready):
                 self.b.append((cycle, int(dut.s_axil_bresp.value)))
-            if both(dut.s_axil_arvalid, dut.s_axil_arready):
+            if handshake(dut.s_axil_arvalid, dut.s_axil_arready):
                 self.ar.append((cycle, int(dut.s_axil_araddr.value)))
-            if both(dut.s_axil_rvalid, dut.s_axil_rready):
+            if handshake(dut.s_axil_rvalid, dut.s_axil_rready):
                 self.r.append((cycle, int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)))
 
     def writes(self):
