@@ -88,6 +88,7 @@ permutation and gives every channel a nonzero offset.
    ``test_commit_after_prefetch``  commit with a new table base and pitch after the next frame's record was prefetched
    ``test_register_races``         interrupt moderation by count and hold-off, C9, C10
    ``test_event_timing``           port events of the interface's Event timing, read in the change cycle and the next
+   ``test_swap_timing``            ``IQ_COEFF``, ``BANK_GEN`` and ``STATUS`` read in the cycle of a swap and the next
    ``test_overlap_frame``          six overlap transmits, 2T + 2 records in ring order, partner flags
    ``test_overlap_skips``          rejected record, late record and a no-overlap record inside an overlap frame
    ``test_overlap_errors``         missing beat carried by the stored lines, DMA stall dropping combined lines

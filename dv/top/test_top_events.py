@@ -13,6 +13,7 @@ BUILD = "gmb_bf64"
 
 # Cycles from an event in cycle t to the cycle in which its registers change
 LAST_TX_DELAY = 0
+SWAP_DELAY = 0
 TRANSMITS_DELAY = 1
 OVERRUN_DELAY = 1
 STREAM_DELAY = 2
@@ -31,6 +32,10 @@ SIDE_NAMES = ("old", "new")
 READ_SPACING = 3
 WORD = 0xFFFF_FFFF
 
+# Cycles from acceptance to the cycle in which a read is performed
+READ_LATENCY = 1
+COEFF_READ_LATENCY = 2
+
 # ============================================================================
 # Helpers
 # ============================================================================
@@ -48,9 +53,9 @@ def add_action(timeline, cycle, action):
         timeline.actions[cycle] = both
 
 
-def read_cycle(event, delay, side):
-    """Cycle in which the read must be accepted, one cycle before it is performed."""
-    return event + delay - 1 + side
+def read_cycle(event, delay, side, latency=READ_LATENCY):
+    """Cycle in which the read must be accepted, ``latency`` cycles before it is performed."""
+    return event + delay - latency + side
 
 
 class TimedReads:
@@ -71,11 +76,11 @@ class TimedReads:
         return cycle > self.tb.timeline.stream_cycle() and \
             all(abs(cycle - other) >= READ_SPACING for other in self.accepts)
 
-    def schedule(self, cycle, address, mask, expected, label):
+    def schedule(self, cycle, address, mask, expected, label, latency=READ_LATENCY):
         tb = self.tb
         dut = tb.dut
         probe = {"cycle": cycle, "address": address, "mask": mask, "expected": expected,
-                 "label": label, "ready": None}
+                 "label": label, "ready": None, "performed": cycle + latency}
 
         def present():
             dut.s_axil_araddr.value = address
@@ -106,9 +111,9 @@ class TimedReads:
             tb.check(probe["ready"] is True, f"{label}: arready low in cycle {probe['cycle']}")
             tb.check(int(response.rresp) == 0, f"{label}: read answered {int(response.rresp)}")
             tb.dut._log.info("%s: read performed in cycle %d, 0x%x, expected 0x%x under mask 0x%x", label,
-                             probe["cycle"] + 1, value, probe["expected"], probe["mask"])
+                             probe["performed"], value, probe["expected"], probe["mask"])
             tb.check(value & probe["mask"] == probe["expected"],
-                     f"{label}: read performed in cycle {probe['cycle'] + 1} gives 0x{value & probe['mask']:x}, "
+                     f"{label}: read performed in cycle {probe['performed']} gives 0x{value & probe['mask']:x}, "
                      f"expected 0x{probe['expected']:x}")
             self.done.append(label)
         self.collector = None
@@ -486,11 +491,112 @@ async def write_response_event_timing(dut):
 
 
 # ============================================================================
+# 4 Bank swap
+# ============================================================================
+
+COEFF_ENTRY = 37
+
+# Entry value committed before each swap, 18-bit signed, each unlike the last
+COEFF_VALUES = (46021, -74565, 99999, -1, 12345, -131072, 131071)
+
+SWAP_BITS = regs.STATUS_COMMIT_PENDING | regs.STATUS_ACTIVE_BANK
+SWAP_PROBES = (
+    ("IQ_COEFF", BEFORE),
+    ("IQ_COEFF", AFTER),
+    ("BANK_GEN", BEFORE),
+    ("BANK_GEN", AFTER),
+    ("STATUS", BEFORE),
+    ("STATUS", AFTER),
+)
+
+
+def swap_bits(pending, active):
+    return (regs.STATUS_COMMIT_PENDING if pending else 0) | (regs.STATUS_ACTIVE_BANK if active else 0)
+
+
+@cocotb.test()
+async def bank_swap_timing(dut):
+    """Seven frames of one transmit of W = 256, each starting with a commit
+    pending. The first frame start loads the banks, and every later one meets
+    one read performed in its cycle t (old value) or in t + 1 (new value):
+    IQ_COEFF[37], BANK_GEN, and COMMIT_PENDING with ACTIVE_BANK. Before each
+    commit the shadow bank gets a new value of the entry, unlike the value in
+    the active bank. Reads reach the shadow bank, so the entry reads the value
+    just written in t and the old active bank's value in t + 1. Records
+    bit-exact."""
+    bank = make_bank(64, 256, pitch=64)
+    bank.iq_coeff[COEFF_ENTRY] = COEFF_VALUES[0]
+    records = sector_records(1, fnumber=8)
+    record = records[0]
+    tb, run = await start(dut, bank, records)
+    reads = TimedReads(tb)
+
+    # The reset value of ACTIVE_BANK is not specified, so the bank read before
+    # the first swap is the reference and every swap must invert it.
+    status = await tb.read(regs.STATUS)
+    active = int(status & regs.STATUS_ACTIVE_BANK != 0)
+    tb.check(status & regs.STATUS_COMMIT_PENDING, f"STATUS 0x{status:x}: the first commit is not pending")
+    coeff = [0, 0]
+    coeff[1 - active] = COEFF_VALUES[0]
+    generation = 0
+
+    for step in range(len(SWAP_PROBES) + 1):
+        if step:
+            await tb.wait_register(regs.STATUS, lambda value: not value & regs.STATUS_SHADOW_LOCKED, 4000,
+                                   "STATUS.SHADOW_LOCKED clear")
+            loaded = bank.copy()
+            loaded.iq_coeff[COEFF_ENTRY] = COEFF_VALUES[step]
+            await run.write_shadow(loaded)
+            await run.commit()
+            coeff[1 - active] = COEFF_VALUES[step]
+        entry = await tb.read(regs.iq_coeff_address(COEFF_ENTRY))
+        tb.check(entry == coeff[1 - active] & WORD, f"IQ_COEFF[{COEFF_ENTRY}] reads 0x{entry:x} before frame {step}, "
+                                                    f"written 0x{coeff[1 - active] & WORD:x}")
+
+        cycle = run.trigger_cycle(tb.timeline.stream_cycle() + 64)
+        window = run.transmit(record.tx_index, True, record, lanes_for(run, bank, record, 60 + step), cycle=cycle)
+        tb.timeline.set_watchdog(run.wait_budget(window) + 8000, f"frame {step}")
+
+        if step:
+            name, side = SWAP_PROBES[step - 1]
+            latency = READ_LATENCY
+            if name == "IQ_COEFF":
+                address, mask, latency = regs.iq_coeff_address(COEFF_ENTRY), WORD, COEFF_READ_LATENCY
+                expected = (coeff[active] if side else coeff[1 - active]) & WORD
+            elif name == "BANK_GEN":
+                address, mask = regs.BANK_GEN, 0xFFFF
+                expected = generation + side
+            else:
+                address, mask = regs.STATUS, SWAP_BITS
+                expected = swap_bits(False, 1 - active) if side else swap_bits(True, active)
+            reads.schedule(read_cycle(cycle, SWAP_DELAY, side, latency), address, mask, expected,
+                           f"{name} {SIDE_NAMES[side]}, frame start in {cycle}", latency)
+            await reads.drain()
+        active = 1 - active
+        generation += 1
+
+        await run.wait_recorded(window)
+        await run.wait_published(run.wait_budget(window))
+        generation_read = await tb.read(regs.BANK_GEN)
+        tb.check(generation_read == generation, f"BANK_GEN {generation_read} after frame {step}, {generation} swaps")
+        status = await tb.read(regs.STATUS)
+        tb.check(status & SWAP_BITS == swap_bits(False, active),
+                 f"STATUS 0x{status:x} after frame {step}, active bank {active} expected")
+
+    tb.check(len(reads.done) == len(SWAP_PROBES), f"{len(reads.done)} of {len(SWAP_PROBES)} timed reads answered")
+    tb.check([w.generation for w in run.windows] == list(range(1, len(SWAP_PROBES) + 2)),
+             f"model generations {[w.generation for w in run.windows]}")
+    await finish_run(tb, run)
+    tb.finish()
+
+
+# ============================================================================
 # Runner
 # ============================================================================
 
 PLAN = {
     "test_event_timing": ["trigger_event_timing", "stream_event_timing", "write_response_event_timing"],
+    "test_swap_timing": ["bank_swap_timing"],
 }
 
 top_build.add_plan_tests(globals(), PLAN, BUILD)
