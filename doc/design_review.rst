@@ -796,5 +796,7 @@ The findings are listed in the table below.
      - low
      - The swap, ``BANK_GEN``, ``COMMIT_PENDING`` and ``ACTIVE_BANK`` change
        in the cycle ``t`` of the accepted frame-start trigger.
-     - Not tested at the ports. The unit ``test_regs`` model swaps in the
-       cycle of ``i_swap``. Listed as K80.
+     - ``test_swap_timing`` reads ``IQ_COEFF``, ``BANK_GEN`` and ``STATUS``
+       at the ports in the cycle of the trigger and in the next. The unit
+       ``test_regs`` model swaps in the cycle of ``i_swap`` and reads
+       ``ACTIVE_BANK`` as 0 after reset.

@@ -333,7 +333,7 @@ M`` (specification, IQ demodulation). The count wraps at 2^64.
    0     ``RECORDING``      a window is recording
    1     ``SHADOW_LOCKED``  writes to the shadow bank get ``SLVERR``
    2     ``COMMIT_PENDING`` a commit waits for the next accepted frame start
-   3     ``ACTIVE_BANK``    bank in use by the newest window
+   3     ``ACTIVE_BANK``    bank in use by the newest window, 0 after reset
    4     ``DMA_IDLE``       no line record is open or has writes outstanding
    5     ``TICK_LOCKED``    the period tick has been aligned to the streams
    6     ``IDLE``           no window is recording, in flight, in the IQ demodulator or in the DMA
@@ -391,8 +391,9 @@ gain (16,384, which is 1.0).
 
 The host writes the shadow bank and then writes 1 to ``COMMIT``, which sets
 ``COMMIT_PENDING``. At the next accepted trigger whose frame-start flag is set
-(its own or a held one) the banks swap in one cycle, ``BANK_GEN`` increments
-and ``COMMIT_PENDING`` clears. The window of that trigger uses the new active
+(its own or a held one) the banks swap roles in one cycle, with no copy, so
+the shadow bank then holds the configuration of the previous active bank.
+``BANK_GEN`` increments and ``COMMIT_PENDING`` clears. The window of that trigger uses the new active
 bank.
 
 The shadow bank is locked while ``COMMIT_PENDING`` is set, while any window

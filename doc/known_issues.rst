@@ -368,12 +368,3 @@ corruption or hang.
        had met, so it was not taken. The next step is to register the
        digit selects of the sample as well, or to take the products over
        two stages with the latency of the specification raised by one.
-   * - K80
-     - The cycle of the bank swap (``BANK_GEN``, ``COMMIT_PENDING``,
-       ``ACTIVE_BANK`` and the bank an ``IQ_COEFF`` read returns), given in
-       the event timing table of the Interface Specification, is not
-       checked at the ports.
-     - Found by the review of the coefficient read decode (Q5). The unit
-       test of the register block swaps its model in the cycle of the swap
-       input, and no top-level case reads these registers in the cycle of
-       the trigger.
