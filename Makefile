@@ -556,13 +556,14 @@ test-netlist-reset: $(NETLIST_RENAMED) netlist-cell-models
 # Activity and power
 # ============================================================================
 
-# The switching activity of one transmit of the small build, from the
+# The switching activity of each transmit of the small build, from the
 # trigger to the interrupt, is written by a traced build of its own under
-# build/activity, so the test build is left alone.
-ACTIVITY_DIR   := $(BUILD)/activity
-ACTIVITY_FILE  := $(ACTIVITY_DIR)/single_transmit.vcd
-ACTIVITY_SPAN  := $(ACTIVITY_DIR)/single_transmit.span
-POWER_DIR      := $(BUILD)/power
+# build/activity, so the test build is left alone. Each transmit is a
+# top-level test case, named with the tag of its table columns.
+ACTIVITY_DIR        := $(BUILD)/activity
+ACTIVITY_TRANSMITS  := single_transmit:RF iq24_decimation_2:IQ
+ACTIVITY_CASES      := $(foreach transmit,$(ACTIVITY_TRANSMITS),$(firstword $(subst :, ,$(transmit))))
+POWER_DIR           := $(BUILD)/power
 POWER_SCRIPT   := syn/layout/power.tcl
 
 # Typical corner, macros last
@@ -577,9 +578,9 @@ POWER_LIBS     := $(LIB_DIR)/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
 # those of slice 3, at the array centre, and the cascade node is that of
 # slice 3 too, because the head node has a different parameter.
 POWER_UNITS    ?= gmb_ingress_lane gmb_sample_buffer gmb_delay_gen gmb_line_engine \
-                  gmb_slice_acc gmb_cascade_node gmb_corrector gmb_output_dma \
-                  gmb_regs gmb_sequencer gmb_window_ctrl gmb_ingress_front \
-                  gmb_power_ctrl
+                  gmb_slice_acc gmb_cascade_node gmb_corrector gmb_iq_demod \
+                  gmb_output_dma gmb_regs gmb_sequencer gmb_window_ctrl \
+                  gmb_ingress_front gmb_power_ctrl
 POWER_TOP_SCOPE   := gmb_tb_top/u_dut/u_top
 POWER_SLICE_SCOPE := $(POWER_TOP_SCOPE)/g_slice[3]/u_slice
 
@@ -589,6 +590,7 @@ POWER_SCOPE_gmb_sequencer     := $(POWER_TOP_SCOPE)/u_sequencer
 POWER_SCOPE_gmb_ingress_front := $(POWER_TOP_SCOPE)/u_ingress_front
 POWER_SCOPE_gmb_power_ctrl    := $(POWER_TOP_SCOPE)/u_power_ctrl
 POWER_SCOPE_gmb_corrector     := $(POWER_TOP_SCOPE)/u_corrector
+POWER_SCOPE_gmb_iq_demod      := $(POWER_TOP_SCOPE)/u_iq_demod
 POWER_SCOPE_gmb_output_dma    := $(POWER_TOP_SCOPE)/u_output_dma
 POWER_SCOPE_gmb_cascade_node  := $(POWER_TOP_SCOPE)/g_slice[3]/u_cascade_node
 POWER_SCOPE_gmb_ingress_lane  := $(POWER_SLICE_SCOPE)/u_lane
@@ -600,20 +602,26 @@ POWER_SCOPE_gmb_slice_acc     := $(POWER_SLICE_SCOPE)/u_acc
 .PHONY: activity power
 
 activity:
-	$(PYTHON) dv/activity/activity.py --jobs 2 --output $(ACTIVITY_FILE)
+	$(PYTHON) dv/activity/activity.py --jobs 2 --output-dir $(ACTIVITY_DIR) $(ACTIVITY_CASES)
 
-# Every unit of POWER_UNITS must have been laid out by make pnr. A missing
-# layout, activity file, report or report section fails the target.
+# Every unit of POWER_UNITS must have been laid out by make pnr, and is
+# read with the activity of every transmit. A missing layout, activity
+# file, report or report section fails the target.
 power:
-	@test -s $(ACTIVITY_FILE) || { echo "error: $(ACTIVITY_FILE) is missing, run make activity" >&2; exit 1; }
-	@test -s $(ACTIVITY_SPAN) || { echo "error: $(ACTIVITY_SPAN) is missing, run make activity" >&2; exit 1; }
+	@for transmit in $(ACTIVITY_CASES); do \
+	    for file in $(ACTIVITY_DIR)/$$transmit.vcd $(ACTIVITY_DIR)/$$transmit.span; do \
+	        test -s $$file || { echo "error: $$file is missing, run make activity" >&2; exit 1; }; \
+	    done; \
+	done
 	@for unit in $(POWER_UNITS); do \
 	    test -s $(BUILD)/pnr/$$unit/results/asap7/$$unit/base/6_final.v || \
 	        { echo "error: $$unit has no routed netlist, run make pnr SYNTH_TOP=$$unit" >&2; exit 1; }; \
 	done
-	@$(foreach unit,$(POWER_UNITS),echo "power: $(unit)"; \
-	    $(call POWER_RUN,$(unit),$(BUILD)/pnr/$(unit)/results/asap7/$(unit)/base,$(ACTIVITY_FILE),$(ACTIVITY_SPAN),$(POWER_SCOPE_$(unit)),$(POWER_DIR)/$(unit).rpt);)
-	$(PYTHON) syn/layout/power_table.py --reports $(POWER_DIR) --span $(ACTIVITY_SPAN) $(POWER_UNITS) | tee $(POWER_DIR)/table.rst
+	@rm -rf $(POWER_DIR)
+	@$(foreach transmit,$(ACTIVITY_CASES),$(foreach unit,$(POWER_UNITS),echo "power: $(unit), $(transmit)"; \
+	    $(call POWER_RUN,$(unit),$(BUILD)/pnr/$(unit)/results/asap7/$(unit)/base,$(ACTIVITY_DIR)/$(transmit).vcd,$(ACTIVITY_DIR)/$(transmit).span,$(POWER_SCOPE_$(unit)),$(POWER_DIR)/$(transmit)/$(unit).rpt);))
+	$(PYTHON) syn/layout/power_table.py --reports $(POWER_DIR) --activity $(ACTIVITY_DIR) \
+	    $(addprefix --transmit ,$(ACTIVITY_TRANSMITS)) $(POWER_UNITS) | tee $(POWER_DIR)/table.rst
 
 clean:
 	rm -rf $(BUILD)

@@ -1,5 +1,5 @@
 # ============================================================================
-# activity.py  Switching activity of one top-level transmit
+# activity.py  Switching activity of the top-level transmits
 # ============================================================================
 
 import argparse
@@ -27,14 +27,21 @@ from tb import top_build  # noqa: E402
 from tb.env import CLOCK_PERIOD_PS  # noqa: E402
 
 BUILD = "gmb_bf64"
-TEST_MODULE = "test_top"
-TESTCASE = "single_transmit"
 TRACE_SCOPES = DV / "activity" / "trace_scopes.vlt"
+
+# Transmits, by test case: test module and description. The IQ transmit is
+# the RF transmit with the demodulator's settings of its test module.
+TRANSMITS = {
+    "single_transmit":   ("test_top",    "RF"),
+    "iq24_decimation_2": ("test_top_iq", "IQ24 D = 2"),
+}
 
 # Ports of the build that bound the transmit
 DUT_SCOPE = ("gmb_tb_top", "u_dut")
 TRIGGER = "i_trig_valid"
 INTERRUPT = "o_irq"
+GATE_CLOCK = "o_gclk"
+GATE_ENABLE = "enable"
 TIME_UNITS_PS = {"1ps": 1, "1ns": 1000, "10ps": 10, "100ps": 100}
 
 
@@ -43,8 +50,8 @@ TIME_UNITS_PS = {"1ps": 1, "1ns": 1000, "10ps": 10, "100ps": 100}
 # ============================================================================
 
 
-def simulate(jobs):
-    """Build the traced testbench, run the test and return its dump."""
+def simulate(jobs, transmits):
+    """Build the traced testbench once, run each transmit and return its dump."""
     simulation.BUILD = ACTIVITY_DIR
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs
     sources = simulation.design_sources(BUILD) + top_build.TB_SOURCES
@@ -54,13 +61,16 @@ def simulate(jobs):
         name=f"top_{BUILD}",
         build_args=top_build.TB_BUILD_ARGS + [str(TRACE_SCOPES)],
     )
-    simulation.run(runner, top_build.TOPLEVEL, TEST_MODULE, testcase=TESTCASE,
-                   extra_env={"GMB_TB_BUILD": BUILD})
-    label = f"top_{BUILD}_{TESTCASE}"
-    dump = ACTIVITY_DIR / f"top_{BUILD}" / "runs" / label / "dump.vcd"
-    if not dump.is_file():
-        raise SystemExit(f"error: the run left no dump at {dump}")
-    return dump
+    dumps = {}
+    for testcase in transmits:
+        test_module = TRANSMITS[testcase][0]
+        simulation.run(runner, top_build.TOPLEVEL, test_module, testcase=testcase,
+                       extra_env={"GMB_TB_BUILD": BUILD})
+        dump = ACTIVITY_DIR / f"top_{BUILD}" / "runs" / f"top_{BUILD}_{testcase}" / "dump.vcd"
+        if not dump.is_file():
+            raise SystemExit(f"error: the run of {testcase} left no dump at {dump}")
+        dumps[testcase] = dump
+    return dumps
 
 
 # ============================================================================
@@ -165,8 +175,9 @@ def cut(dump, output):
     """Write the part of the dump from the trigger to the interrupt.
 
     The new dump starts with the value of every signal at the trigger, so
-    that its activity covers the transmit alone. Returns the span in ps and
-    the rising edges in it of every traced clock port of a unit.
+    that its activity covers the transmit alone. Returns the span in ps,
+    the rising edges in it of every traced clock port of a unit, and the
+    toggles and high time of the enable of every traced clock-gate wrapper.
     """
     with open(dump) as stream:
         header, timescale, codes = read_header(stream)
@@ -175,6 +186,16 @@ def cut(dump, output):
             if name.endswith("clk") and len(scope) > len(DUT_SCOPE):
                 clocks.setdefault(code, []).append(("/".join(scope), name))
         edges = dict.fromkeys(clocks, 0)
+
+        # Wrappers hold the gated clock and the enable that the cell latches
+        gates = {}
+        for (*scope, name), code in codes.items():
+            if name == GATE_ENABLE and (*scope, GATE_CLOCK) in codes:
+                gates.setdefault(code, []).append("/".join(scope))
+        toggles = dict.fromkeys(gates, 0)
+        high = dict.fromkeys(gates, 0)
+        rose = {}
+
         try:
             trigger = codes[(*DUT_SCOPE, TRIGGER)]
             interrupt = codes[(*DUT_SCOPE, INTERRUPT)]
@@ -195,6 +216,7 @@ def cut(dump, output):
                     out.writelines(f"{value}{code}\n" if len(value) == 1 else f"{value} {code}\n"
                                    for code, value in values.items())
                     out.write("$end\n")
+                    rose = {code: start for code in gates if values.get(code) == "1"}
                 time = int(line[1:])
                 if end is not None:
                     break
@@ -209,6 +231,12 @@ def cut(dump, output):
                 out.write(line)
                 if code in edges and value == "1" and values.get(code) == "0":
                     edges[code] += 1
+                if code in gates and value != values.get(code):
+                    toggles[code] += 1
+                    if value == "1":
+                        rose[code] = time
+                    elif code in rose:
+                        high[code] += time - rose.pop(code)
             values[code] = value
             if start is None and code == trigger and value == "1":
                 start = time
@@ -221,28 +249,49 @@ def cut(dump, output):
                 Path(output).unlink()
             raise SystemExit(f"error: no trigger followed by an interrupt in {dump}")
         out.close()
+    for code, since in rose.items():
+        high[code] += end - since
     counts = sorted((scope, name, edges[code]) for code, ports in clocks.items() for scope, name in ports)
-    return start * timescale, end * timescale, counts
+    enables = sorted((scope, toggles[code], high[code] * timescale) for code, scopes in gates.items()
+                     for scope in scopes)
+    return start * timescale, end * timescale, counts, enables
+
+
+def write_activity(testcase, dump, folder):
+    """Cut one dump into its activity file and write the span file beside it."""
+    test_module, description = TRANSMITS[testcase]
+    output = folder / f"{testcase}.vcd"
+    start, end, counts, enables = cut(dump, output)
+    cycles = (end - start) / CLOCK_PERIOD_PS
+    lines = [f"test {test_module}.{testcase}", f"transmit {description}", f"build {BUILD}",
+             f"start_ps {start}", f"end_ps {end}", f"cycles {cycles:.1f}"]
+    lines += [f"clock {scope} {name} {count}" for scope, name, count in counts]
+    lines += [f"enable {scope} {count} {time}" for scope, count, time in enables]
+    output.with_suffix(".span").write_text("\n".join(lines) + "\n")
+    print(f"activity: {output}, {test_module}.{testcase} on {BUILD}, "
+          f"trigger at {start} ps to interrupt at {end} ps ({cycles:.1f} cycles)")
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--output", type=Path, default=ACTIVITY_DIR / f"{TESTCASE}.vcd")
+    parser.add_argument("--output-dir", type=Path, default=ACTIVITY_DIR)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--dump", type=Path, help="cut this dump, with no new simulation")
+    parser.add_argument("--dump", type=Path, help="cut this dump of the one transmit given, with no new simulation")
+    parser.add_argument("transmits", nargs="*", default=list(TRANSMITS), help=", ".join(TRANSMITS))
     arguments = parser.parse_args()
+    unknown = [name for name in arguments.transmits if name not in TRANSMITS]
+    if unknown:
+        parser.error(f"unknown transmit {', '.join(unknown)}")
 
-    dump = arguments.dump or simulate(arguments.jobs)
-    arguments.output.parent.mkdir(parents=True, exist_ok=True)
-    start, end, counts = cut(dump, arguments.output)
-    cycles = (end - start) / CLOCK_PERIOD_PS
-    lines = [f"test {TEST_MODULE}.{TESTCASE}", f"build {BUILD}", f"start_ps {start}", f"end_ps {end}",
-             f"cycles {cycles:.1f}"]
-    lines += [f"clock {scope} {name} {count}" for scope, name, count in counts]
-    span = arguments.output.with_suffix(".span")
-    span.write_text("\n".join(lines) + "\n")
-    print(f"activity: {arguments.output}, {TEST_MODULE}.{TESTCASE} on {BUILD}, "
-          f"trigger at {start} ps to interrupt at {end} ps ({cycles:.1f} cycles)")
+    if arguments.dump:
+        if len(arguments.transmits) != 1:
+            parser.error("--dump takes exactly one transmit")
+        dumps = {arguments.transmits[0]: arguments.dump}
+    else:
+        dumps = simulate(arguments.jobs, arguments.transmits)
+    arguments.output_dir.mkdir(parents=True, exist_ok=True)
+    for testcase, dump in dumps.items():
+        write_activity(testcase, dump, arguments.output_dir)
 
 
 if __name__ == "__main__":
