@@ -24,8 +24,66 @@ read_sdc $::env(POWER_SDC)
 set_propagated_clock [all_clocks]
 read_spef $::env(POWER_SPEF)
 
+# Span and traced clocks
+set span [dict create clocks {} enables {}]
+set channel [open $::env(POWER_SPAN) r]
+foreach line [split [read $channel] "\n"] {
+  switch -- [lindex $line 0] {
+    start_ps -
+    end_ps -
+    cycles {
+      dict set span [lindex $line 0] [lindex $line 1]
+    }
+    clock {
+      dict set span clocks [list [lindex $line 1] [lindex $line 2]] [lindex $line 3]
+    }
+    enable {
+      dict set span enables [lindex $line 1] [lrange $line 2 3]
+    }
+  }
+}
+close $channel
+foreach key {start_ps end_ps cycles} {
+  if {![dict exists $span $key]} {
+    error "power.tcl: $::env(POWER_SPAN) gives no $key"
+  }
+}
+set cycles [dict get $span cycles]
+set span_ps [expr {[dict get $span end_ps] - [dict get $span start_ps]}]
+
 # Activity of the unit's instance in the top-level run
 read_vcd -scope $::env(POWER_SCOPE) $::env(POWER_ACTIVITY)
+
+# Clock gates
+# The timer derives a gated clock from the duty of the gate's enable, which
+# it would otherwise estimate from the unit's inputs. Every clock-gate cell
+# therefore takes the edges of its wrapper's gated clock and the duty of
+# its enable from the dump, and a gate whose wrapper was not traced fails
+# the run.
+set gate_lines {}
+foreach lib_cell [get_lib_cells *] {
+  if {![get_property $lib_cell is_clock_gate]} {
+    continue
+  }
+  foreach cell [get_cells -quiet -filter "ref_name == [get_name $lib_cell]" *] {
+    set name [get_full_name $cell]
+    if {![regexp {^(.+)\.u_icg$} $name -> wrapper]} {
+      error "power.tcl: clock gate $name is not the cell of a clock-gate wrapper"
+    }
+    set scope $::env(POWER_SCOPE)/[string map {. /} $wrapper]
+    set key [list $scope o_gclk]
+    if {![dict exists $span clocks $key] || ![dict exists $span enables $scope]} {
+      error "power.tcl: the wrapper $scope of clock gate $name is not traced in $::env(POWER_SPAN)"
+    }
+    set edges [dict get $span clocks $key]
+    lassign [dict get $span enables $scope] toggles high_ps
+    set_power_activity -pins [get_pins $name/GCLK] -clock i_clk \
+      -activity [expr {2.0 * $edges / $cycles}] -duty [expr {0.5 * $edges / $cycles}]
+    set_power_activity -pins [get_pins $name/ENA] -clock i_clk \
+      -activity [expr {double($toggles) / $cycles}] -duty [expr {double($high_ps) / $span_ps}]
+    lappend gate_lines "gate $name edges $edges enable toggles $toggles high [format %.4f [expr {double($high_ps) / $span_ps}]]"
+  }
+}
 
 # Reports
 set report $::env(POWER_REPORT)
@@ -33,6 +91,10 @@ set channel [open $report w]
 puts $channel "unit $::env(POWER_TOP)"
 puts $channel "activity $::env(POWER_ACTIVITY)"
 puts $channel "scope $::env(POWER_SCOPE)"
+puts $channel "gates [llength $gate_lines]"
+foreach line $gate_lines {
+  puts $channel $line
+}
 close $channel
 
 report_activity_annotation >> $report
@@ -79,20 +141,11 @@ report_power -digits 4 >> $report
 # says, so a gated clock would count as running. The clock is defined
 # again with the mean period of its traced edges over the transmit, which
 # scales the clock tree and every activity derived from the clock.
-set cycles ""
-set edges ""
-set channel [open $::env(POWER_SPAN) r]
-foreach line [split [read $channel] "\n"] {
-  if {[lindex $line 0] eq "cycles"} {
-    set cycles [lindex $line 1]
-  } elseif {[lrange $line 0 2] eq [list clock $::env(POWER_SCOPE) i_clk]} {
-    set edges [lindex $line 3]
-  }
+set key [list $::env(POWER_SCOPE) i_clk]
+if {![dict exists $span clocks $key]} {
+  error "power.tcl: $::env(POWER_SPAN) gives no i_clk edges of $::env(POWER_SCOPE)"
 }
-close $channel
-if {$cycles eq "" || $edges eq ""} {
-  error "power.tcl: $::env(POWER_SPAN) gives no cycle count or no i_clk edges of $::env(POWER_SCOPE)"
-}
+set edges [dict get $span clocks $key]
 if {$edges == 0} {
   error "power.tcl: i_clk of $::env(POWER_SCOPE) has no edge in the transmit"
 }
