@@ -325,125 +325,226 @@ present sources, with the recording schedule of section 2.2.
 ===============
 
 The power of each laid-out unit is taken from ``report_power`` of the
-timer, run on the unit's routed netlist with the switching activity of one
-simulated transmit. The figures are recorded for information. They are not
-a target, and the units are reported one by one, not summed to a figure of
+timer, run on the unit's routed netlist with the switching activity of a
+simulated transmit. Two transmits are read, one with RF output and one with
+IQ output, so that the IQ demodulator is seen both working and with its
+clock gated off. The figures are recorded for information. They are not a
+target, and the units are reported one by one, not summed to a figure of
 the build.
 
 7.1 Activity
 ------------
 
-``make activity`` runs the top-level test ``single_transmit`` of
-``dv/top/test_top.py`` on the small build in a traced build of its own
-under ``build/activity``, so the build of ``make test`` is left unchanged.
-As in every top-level test, the power controller gates the slice clocks.
-The traced build records the ports and the own signals, not those of
-submodules, of one instance of each unit (``dv/activity/trace_scopes.vlt``),
-and
-``dv/activity/activity.py`` cuts the dump to the transmit. The run is
-summarized below.
+``make activity`` compiles the small build with tracing in a folder of its
+own under ``build/activity``, so the build of ``make test`` is left
+unchanged, and runs the two top-level test cases of the next table in it.
+The IQ transmit is the RF transmit with IQ demodulation set in the bank,
+with the settings of its test case: the same window, record and
+scatterers, and the demodulator's phase increment, decimation and
+low-pass taps. As in every top-level test, the power controller gates the
+slice clocks, and the demodulator gates its own clock (``u_gate``) while no
+IQ record is in it.
 
-.. table:: Activity run
+.. table:: Activity runs
 
-   ===================== ========================================================
-   Item                  Value
-   ===================== ========================================================
-   Test                  ``single_transmit``, one transmit of W = 1,024 on
-                         64 channels, F-number 16
-   Build                 ``gmb_bf64``
-   Span                  from the cycle of ``i_trig_valid`` to the first cycle
-                         of ``o_irq``, 11,776 cycles (32.7 us at 2,778 ps)
-   Activity file         ``build/activity/single_transmit.vcd``
-   Span and clock edges  ``build/activity/single_transmit.span``
-   ===================== ========================================================
+   ============== ================================================ ====================================================
+   Item           RF transmit                                      IQ transmit
+   ============== ================================================ ====================================================
+   Test case      ``single_transmit`` of ``dv/top/test_top.py``    ``iq24_decimation_2`` of ``dv/top/test_top_iq.py``
+   Window         W = 1,024 on 64 channels, F-number 16            the same
+   Output         RF24                                             IQ24, D = 2, phase increment 4,096 (2.5 MHz),
+                                                                   16 window-method low-pass taps of DC gain 2
+   Build          ``gmb_bf64``                                     ``gmb_bf64``
+   Span           11,789 cycles (32.7 us)                          11,796 cycles (32.8 us)
+   Activity file  ``build/activity/single_transmit.vcd``           ``build/activity/iq24_decimation_2.vcd``
+   Span file      ``build/activity/single_transmit.span``          ``build/activity/iq24_decimation_2.span``
+   ============== ================================================ ====================================================
 
-The activity file starts with the value of every traced signal at the
-trigger, so it holds the transmit alone. Synthesis flattens a port that is
-an unpacked array in the RTL into one vector with element 0 at the most
-significant end, while the trace names each element apart. The elements
-are therefore renamed to their bit ranges in that vector (``i_z[0]`` of
-``gmb_slice_acc`` becomes ``i_z[75:57]``). The span file gives the rising
-edges of every traced clock port in the span, from which the share of
-cycles in which a gated clock ran is taken.
+Each span runs from the cycle of ``i_trig_valid`` to the first cycle of
+``o_irq``, at 2,778 ps a cycle. The traced build records the ports and the
+own signals, not those of submodules, of one instance of each unit and of
+every clock-gate wrapper (``gmb_clock_gate``) inside the units
+(``dv/activity/trace_scopes.vlt``). ``dv/activity/activity.py`` cuts each
+dump to its transmit. The activity file starts with the value of every
+traced signal at the trigger, so it holds the transmit alone.
+
+Synthesis flattens a port that is an unpacked array in the RTL into one
+vector with element 0 at the most significant end, while the trace names
+each element apart. The elements are therefore renamed to their bit ranges
+in that vector (``i_z[0]`` of ``gmb_slice_acc`` becomes ``i_z[75:57]``).
+The span file gives the rising edges of every traced clock port in the
+span, and the toggles and high time of the enable of every clock-gate
+wrapper.
 
 7.2 Power run
 -------------
 
-``make power`` reads, for each unit of ``POWER_UNITS``, the routed netlist
-and the parasitics extracted after routing by ``make pnr``, the unit
-constraints (``syn/constraints.sdc``) with propagated clocks, and the
-typical-corner libraries (TT, 0.7 V, 25 C, RVT cells and the two fakeram
-macros). The activity of the unit's instance is read with ``read_vcd
--scope`` (``syn/layout/power.tcl``), and ``report_power`` is written to
-``build/power/<unit>.rpt``. ``syn/layout/power_table.py`` reads the
-reports into ``build/power/table.rst`` and fails on a missing report, a
-missing section or a line it cannot parse. A unit without a routed
-netlist, or a missing activity file, fails the target.
+``make power`` reads, for each unit of ``POWER_UNITS`` and each transmit,
+the routed netlist and the parasitics extracted after routing by ``make
+pnr``, the unit constraints (``syn/constraints.sdc``) with propagated
+clocks, and the typical-corner libraries (TT, 0.7 V, 25 C, RVT cells and
+the two fakeram macros). The activity of the unit's instance is read with
+``read_vcd -scope`` (``syn/layout/power.tcl``), and ``report_power`` is
+written to ``build/power/<transmit>/<unit>.rpt``.
+``syn/layout/power_table.py`` reads the reports of both transmits into
+``build/power/table.rst`` and fails on a missing report, a missing section
+or a line it cannot parse. A unit without a routed netlist, or a missing
+activity or span file of either transmit, fails the target.
+``POWER_UNITS`` can be given on the command line, so that only the units
+laid out on a tree are read.
 
-Every unit of the table was laid out by ``make pnr`` with
-``SYNTH_LIST=rtl/gmb_bf64.f`` on the sources that ship and passed the layout
-checks of that target, its equivalence check included (Layout of the
-Units). The activity run of section 7.1 was made on the same sources.
+The timer derives a gated clock from the clock and the duty of the gate's
+enable. That enable is formed inside the unit, where the routed netlist
+keeps no RTL names, so the timer would estimate it from the unit's inputs
+and count a clock that was stopped for the whole transmit as running part
+of the time. ``power.tcl`` therefore gives the output of every clock-gate
+cell two transitions for each edge that its wrapper passed in the span,
+and its enable the traced toggles and duty. A clock-gate cell whose wrapper
+is not in the span file fails the run.
 
 A clock defined in the constraints takes its activity from its period, not
-from the activity file, so a gated clock counts as running. Each report
-therefore holds two power tables. The first has the 360 MHz clock of the
-constraints (free-running clock). The second has ``i_clk`` defined again
-with the mean period of its traced edges over the span, which scales the
-clock tree and every activity that the timer derives from the clock (traced
-clock rate). The two agree for a unit whose clock runs in every cycle.
+from the activity file, so a unit whose clock port is gated would count as
+running. Each report therefore holds two power tables. The first has the
+360 MHz clock of the constraints (free-running clock). The second has
+``i_clk`` defined again with the mean period of its traced edges over the
+span, which scales the clock tree and every activity that the timer derives
+from the clock (traced clock rate). The two agree for a unit whose clock
+port runs in every cycle.
 
 7.3 Results
 -----------
 
-The table below gives the power of each unit as measured by ``make power``
-with the activity of ``make activity``. Internal, switching, leakage and
-total power are those of the traced clock rate, in uW at the typical
-corner. Free clock gives the total with the free-running clock. Annotated
-nets are the nets with a pin that took its activity from the file, of all
-nets of the unit, and Pins gives the share of the unit's pins that did.
-Clock running is the share of the span's cycles with a rising edge on each
-traced clock port of the instance.
+Six units have routed netlists of the sources that this document is
+committed with, and only these were measured on this tree, by ``make
+activity`` and
 
-.. table:: Power of one transmit, typical corner
+.. code-block:: sh
 
-   ================= ===================================== =========== ============ ========== ======== ============= ======================= ====== ==================================================
-   Unit              Instance                              Internal uW Switching uW Leakage uW Total uW Free clock uW Annotated nets          Pins   Clock running
-   ================= ===================================== =========== ============ ========== ======== ============= ======================= ====== ==================================================
-   gmb_ingress_lane  g_slice[3].u_slice.u_lane                   705.6        332.3        1.0  1,038.9       1,045.6 558 of 7,542 (7.4 %)    2.05 % i_clk 99 %
-   gmb_sample_buffer g_slice[3].u_slice.u_buffer               3,123.8      1,156.9      390.9  4,671.5       4,671.5 717 of 30,966 (2.3 %)   0.64 % i_clk 100 %, i_compute_clk 81 %, i_record_clk 99 %
-   gmb_delay_gen     g_slice[3].u_slice.u_delay_gen            5,216.5      2,819.6        7.0  8,043.1      10,084.0 430 of 5,789 (7.4 %)    0.21 % i_clk 81 %
-   gmb_line_engine   g_slice[3].u_slice.g_line[0].u_engine     1,411.3      1,197.6        0.6  2,609.5       2,941.1 430 of 6,445 (6.7 %)    1.86 % i_clk 81 %
-   gmb_slice_acc     g_slice[3].u_slice.u_acc                    313.8        190.0        0.2    504.0         616.3 216 of 2,114 (10.2 %)   3.38 % i_clk 81 %
-   gmb_cascade_node  g_slice[3].u_cascade_node                   214.7         73.3        0.3    288.3         288.3 250 of 2,732 (9.2 %)    2.58 % i_clk 100 %
-   gmb_corrector     u_corrector                               1,116.7        335.4    1,292.0  2,744.1       2,744.1 1,365 of 21,640 (6.3 %) 2.11 % i_clk 100 %
-   gmb_output_dma    u_output_dma                              3,758.2      1,561.9      132.6  5,452.7       5,452.7 494 of 28,682 (1.7 %)   0.47 % i_clk 100 %
-   gmb_regs          u_regs                                    3,815.8        535.1      261.2  4,612.1       4,612.1 657 of 25,896 (2.5 %)   0.71 % i_clk 100 %
-   gmb_sequencer     u_sequencer                               1,482.2        571.5        2.3  2,055.9       2,055.9 763 of 17,539 (4.4 %)   1.20 % i_clk 100 %
-   gmb_window_ctrl   u_window_ctrl                               686.9        178.9        1.1    866.9         866.9 1,761 of 8,238 (21.4 %) 6.97 % i_clk 100 %
-   gmb_ingress_front u_ingress_front                           2,336.1        702.4        2.8  3,041.4       3,041.4 2,091 of 26,184 (8.0 %) 2.84 % i_clk 100 %
-   gmb_power_ctrl    u_power_ctrl                                744.3        278.3        1.1  1,023.6       1,023.6 438 of 8,881 (4.9 %)    1.46 % i_clk 100 %
-   ================= ===================================== =========== ============ ========== ======== ============= ======================= ====== ==================================================
+   make power POWER_UNITS="gmb_delay_gen gmb_corrector gmb_iq_demod gmb_output_dma gmb_regs gmb_sequencer"
 
-Only the ports of a unit are matched to the activity file, because the
-routed netlists keep no internal net names of the RTL. Between 1.7 % and
-21.4 % of the nets of a unit, and 0.21 % to 7.0 % of its pins, take their
-activity from the file. The other pins take the activity that the timer
-propagates from the annotated inputs and its default activity for the
-rest, so the internal and switching figures are estimates of the timer
-rather than measurements of the transmit. The gating shows where a clock
-stopped: the delay generator, the line engine and the slice accumulator of
-slice 3 ran in 81 % of the cycles and draw 80 % to 89 % of their
-free-running figure. With each memory clocked only in the cycles of its
-accesses (section 2.3), the corrector, whose memories charge a fixed energy
-at every clock edge, fell from 12,546.0 uW on the earlier tree to
-2,744.1 uW, and the sample buffer from 6,044.8 uW to 4,671.5 uW.
+The other seven units of ``POWER_UNITS`` have no layout of these sources
+and were not read. Each of the six was laid out by ``make pnr`` with
+``SYNTH_LIST=rtl/gmb_bf64.f`` and passed the checks of that target, its
+equivalence check included (Layout of the Units).
 
-7.4 Limits
+The table below gives the power of the six units in both transmits, as
+measured by ``make power``. Internal, switching, leakage and total power
+are those of the traced clock rate, in uW at the typical corner.
+
+.. table:: Power of the units measured on this tree, typical corner
+
+   ============== =========== =========== ============ ============ ========== ========== ======== ========
+   Unit           RF internal IQ internal RF switching IQ switching RF leakage IQ leakage RF total IQ total
+                  uW          uW          uW           uW           uW         uW         uW       uW
+   ============== =========== =========== ============ ============ ========== ========== ======== ========
+   gmb_delay_gen      5,461.1     5,457.5      3,054.9      3,051.8        7.0        7.0  8,523.1  8,516.2
+   gmb_corrector      1,151.1     1,151.1        351.9        351.9    1,291.9    1,291.9  2,794.9  2,794.9
+   gmb_iq_demod       1,758.8     5,094.8      1,091.9      3,186.9       10.6       10.4  2,861.3  8,292.1
+   gmb_output_dma     2,880.1     2,819.8      1,477.6      1,404.5      132.8      132.8  4,490.5  4,357.1
+   gmb_regs           3,090.7     3,099.3        824.0        829.3      263.6      263.6  4,178.4  4,192.2
+   gmb_sequencer      1,471.4     1,471.4        527.5        527.5        2.3        2.3  2,001.2  2,001.2
+   ============== =========== =========== ============ ============ ========== ========== ======== ========
+
+The next table gives, for the same runs, the total with the free-running
+clock, the nets with a pin that took its activity from the file, of all
+nets of the unit, the share of the unit's pins that did, and the share of
+the span's cycles with a rising edge on each traced clock of the instance.
+The annotated nets and pins are the same in both transmits.
+
+.. table:: Activity of the units measured on this tree
+
+   ============== ============================== ======== ======== ======================= ====== =========== ===========
+   Unit           Instance                       RF free  IQ free  Annotated nets          Pins   RF clock    IQ clock
+                                                 clock uW clock uW                                running     running
+   ============== ============================== ======== ======== ======================= ====== =========== ===========
+   gmb_delay_gen  g_slice[3].u_slice.u_delay_gen 10,543.0 10,542.0 430 of 5,843 (7.4 %)    0.21 % i_clk 80 %  i_clk 80 %
+   gmb_corrector  u_corrector                     2,794.9  2,794.9 1,459 of 21,750 (6.7 %) 2.22 % i_clk 100 % i_clk 100 %
+   gmb_iq_demod   u_iq_demod                      2,861.3  8,292.1 2,620 of 81,943 (3.2 %) 0.92 % i_clk 100 % i_clk 100 %
+                                                                                                  iq_clk 0 %  iq_clk 78 %
+   gmb_output_dma u_output_dma                    4,490.5  4,357.1 525 of 30,327 (1.7 %)   0.47 % i_clk 100 % i_clk 100 %
+   gmb_regs       u_regs                          4,178.4  4,192.2 3,011 of 43,338 (6.9 %) 2.00 % i_clk 100 % i_clk 100 %
+   gmb_sequencer  u_sequencer                     2,001.2  2,001.2 763 of 17,756 (4.3 %)   1.18 % i_clk 100 % i_clk 100 %
+   ============== ============================== ======== ======== ======================= ====== =========== ===========
+
+The clock gates inside the six units passed the shares of cycles listed
+below, each read from its wrapper in the same runs.
+
+.. table:: Clock gates of the units measured on this tree
+
+   ============== =========================================== ========== ==========
+   Unit           Clock gate                                  RF running IQ running
+   ============== =========================================== ========== ==========
+   gmb_corrector  u_line_store.u_store.g_gate[0].u_gate            0.0 %      0.0 %
+   gmb_corrector  u_line_store.u_store.g_gate[1].u_gate            0.0 %      0.0 %
+   gmb_iq_demod   u_gate                                           0.0 %     78.1 %
+   gmb_output_dma u_regions.u_line_fifo.g_gate[0].u_gate          13.0 %     13.0 %
+   gmb_regs       u_table.g_table[0].u_table.g_gate[0].u_gate      0.0 %      0.0 %
+   gmb_regs       u_table.g_table[1].u_table.g_gate[0].u_gate      0.2 %      0.2 %
+   ============== =========================================== ========== ==========
+
+The IQ demodulator draws 8,292.1 uW in the IQ transmit, in which its gated
+clock ran in 78.1 % of the cycles, and 2,861.3 uW in the RF transmit, in
+which the gate passed no edge. The RF figure is that of the logic on the
+free-running clock and of the data pins of the gated registers, whose
+activity the timer propagates from the unit's inputs. The other units
+differ by 3.0 % or less between the two transmits. The line store of the
+corrector is not clocked in either transmit, because neither uses overlap
+mode.
+
+7.4 All units
+-------------
+
+The table below gives the total power of every unit of ``POWER_UNITS``.
+The rows marked "this tree" are those of section 7.3. The rows marked
+"release 1.0" are release 1.0's figures for an RF transmit
+(``single_transmit``, 11,776 cycles), measured by ``make power`` on that
+release's routed netlists. They were not measured again on this tree and
+have no IQ figure. Release 1.0 had no clock-gate step, so the clocks of
+its RAMs were estimated by the timer.
+
+.. table:: Power of one transmit, every unit, typical corner
+
+   ================= ===================================== ======== ======== ===========
+   Unit              Instance                              RF total IQ total Source
+                                                           uW       uW
+   ================= ===================================== ======== ======== ===========
+   gmb_ingress_lane  g_slice[3].u_slice.u_lane              1,038.9 --       release 1.0
+   gmb_sample_buffer g_slice[3].u_slice.u_buffer            4,671.5 --       release 1.0
+   gmb_delay_gen     g_slice[3].u_slice.u_delay_gen         8,523.1  8,516.2 this tree
+   gmb_line_engine   g_slice[3].u_slice.g_line[0].u_engine  2,609.5 --       release 1.0
+   gmb_slice_acc     g_slice[3].u_slice.u_acc                 504.0 --       release 1.0
+   gmb_cascade_node  g_slice[3].u_cascade_node                288.3 --       release 1.0
+   gmb_corrector     u_corrector                            2,794.9  2,794.9 this tree
+   gmb_iq_demod      u_iq_demod                             2,861.3  8,292.1 this tree
+   gmb_output_dma    u_output_dma                           4,490.5  4,357.1 this tree
+   gmb_regs          u_regs                                 4,178.4  4,192.2 this tree
+   gmb_sequencer     u_sequencer                            2,001.2  2,001.2 this tree
+   gmb_window_ctrl   u_window_ctrl                            866.9 --       release 1.0
+   gmb_ingress_front u_ingress_front                        3,041.4 --       release 1.0
+   gmb_power_ctrl    u_power_ctrl                           1,023.6 --       release 1.0
+   ================= ===================================== ======== ======== ===========
+
+Release 1.0 gave 8,043.1 uW for the delay generator, 2,744.1 uW for the
+corrector, 5,452.7 uW for the DMA, 4,612.1 uW for the registers and
+2,055.9 uW for the sequencer in its RF transmit. These units changed for
+IQ demodulation, and the DMA's line FIFO clock is now taken from the trace,
+so the rows of this tree replace those figures.
+
+7.5 Limits
 ----------
 
-The following limits apply to the figures of section 7.3.
+The following limits apply to the figures of sections 7.3 and 7.4.
 
+* Only the ports of a unit and the pins of its clock-gate cells take their
+  activity from the file, because the routed netlists keep no internal net
+  names of the RTL. Between 1.7 % and 7.4 % of the nets of a measured unit,
+  and 0.21 % to 2.22 % of its pins, are annotated. The other pins take the
+  activity that the timer propagates from the annotated pins and its
+  default activity for the rest, so the internal and switching figures are
+  estimates of the timer rather than measurements of the transmit.
+* Only six units were measured on this tree. The other seven rows of
+  section 7.4 are release 1.0's RF figures, on that release's sources and
+  without the clock-gate step, and no IQ figure exists for them.
 * Each unit is laid out with the default values of its parameters.
   ``gmb_power_ctrl`` and ``gmb_delay_gen`` are therefore laid out for 128
   channels and ``gmb_ingress_front`` for eight streams. The ports that the
@@ -454,8 +555,8 @@ The following limits apply to the figures of section 7.3.
   read with the activity of slice 3.
 * Slice 3 is one of the two slices at the array centre, which are woken
   first, so its units run longer than those of the outer slices.
-* The figures cover the units alone. The wires between units, the clock
-  gates, the slices other than slice 3 and the few registers of
+* The figures cover the units alone. The wires between units, the slice
+  clock gates, the slices other than slice 3 and the few registers of
   ``gmb_top`` outside the units are not included.
 * The fakeram Liberty files charge a fixed energy at every clock edge of a
   macro and give the macros a fixed leakage. Each macro's clock runs only
@@ -465,3 +566,6 @@ The following limits apply to the figures of section 7.3.
 * The recording and compute clocks of ``gmb_sample_buffer`` are not
   defined in the unit constraints, so their nets follow the activity file
   as data nets.
+* One transmit of each kind is read. The IQ figures hold for IQ24 at
+  D = 2 and the taps of its test case. Other decimations and the IQ16
+  layout were not read.
