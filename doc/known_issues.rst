@@ -69,7 +69,17 @@ corruption or hang.
        own time base. The controller alone takes that time base as a free
        input, so no proof of it alone can hold, and a job with the window
        control and the ingress front as its environment had no answer after
-       12 minutes. It is the one waiver of the mutant table.
+       12 minutes.
+   * - K82
+     - Mutant M053 of the DMA line FIFO (its write-pending flag narrowed to a
+       data beat and a carry beat waiting together) is waived by reasoning,
+       not proved equivalent. With M035 it is the second and last waiver the
+       mutant table allows.
+     - Only ``DMA_IDLE`` reads the flag, and a pending write always comes
+       with a valid record context, which holds ``DMA_IDLE`` low by itself.
+       A job of the whole DMA did not partition with the line FIFO RAM as a
+       black box, and with its read data matched the proof of the
+       ``DMA_IDLE`` partition ran 900 s without converging.
    * - K23
      - The stress cases hold no stop on the chain on purpose, so the margin
        of ``19 - k`` cycles before a hold at the corrector stops the line
@@ -286,14 +296,6 @@ corruption or hang.
      - The feature has its specification, review, RTL and tests. Its
        sign-off runs are the next work. Runs made so far are listed in
        Timing at 360 MHz and Layout of the Units.
-   * - K71
-     - Unit tests can stop at time 0 on a concurrent assertion for some
-       random start states (``GMB_SEED`` 11, 12 and 16 in
-       ``test_iq_demod`` and ``test_output_dma``), because the simulator
-       evaluates a clock edge at time 0 with ``i_rst_n`` and the inputs
-       still at their random values.
-     - CI runs the fixed seed 20261220, which does not hit it. The
-       harnesses would need to hold reset from time 0.
    * - K72
      - The DMA keeps one carry beat at a time. It relies on the IQ
        demodulator handing the tail outputs of a record on in consecutive
@@ -304,46 +306,53 @@ corruption or hang.
        by design. The assertion ``a_carry_register_free`` checks the rule
        in simulation only.
    * - K73
-     - The unit testbench of the IQ demodulator does not check that its
-       operand registers stay unloaded in cycles without a token.
-     - The check needs the unit's internal registers, which the testbench
-       written from the specification does not read. The gated clock's
-       edges are checked instead.
+     - The operand-register rule of the IQ demodulator is asserted for the
+       mixer's four stages and the filter's coefficient and partial-product
+       stages only (``a_phase_held``, ``a_lookup_held``, ``a_parts_held``,
+       ``a_mixed_held``, ``a_coeff_held``). Filter stages 1 to 3 and 6 to 8
+       carry no such assertion.
+     - These are the multiplier operand registers, whose toggling costs the
+       most. Each assertion failed on a planted copy that cleared its
+       register in a cycle without a token of its stage.
    * - K74
-     - The proof ``iq_sum`` is a bounded run of 18 steps, not an induction.
-       At its reduced size it holds whole records of up to 5 samples at
-       ``D = 1`` and 8 samples at ``D = 2``, but not a 10-sample record at
-       ``D = 2`` nor a reopened record. The mixer, the coefficient fetch,
-       the term multipliers and the output queue are outside the proof, and
-       only one sample per run has a nonzero term.
-     - The harness has no helper assertions on the accumulator slots or the
-       stage registers, so k-induction was not tried. Each further step
-       costs two to three times the one before. The concurrent checker
-       ``gmb_fv_bind_iq`` recomputes every output from the filter sum in
+     - The proof ``iq_sum`` is an unbounded proof by k-induction (depth 2),
+       but only at its reduced size: two records, ``D`` of 1 or 2 and ``W``
+       of ``4 D`` or ``5 D``. The mixer, the coefficient fetch, the term
+       multipliers and the output queue are outside the proof, only one
+       sample per run has a nonzero term, and no record is dropped. Five of
+       its helper assertions tie the harness to the checker and exist only
+       in the proof.
+     - The terms of stage 6 are cut points whose values the harness
+       assumes. The simulation checker ``gmb_fv_bind_iq`` carries the other
+       helpers and recomputes every slot and output from the model terms in
        every simulation of the unit.
    * - K75
-     - The SRAM figure of IQ24 at ``D = 1`` is not measured for a
-       no-overlap window that also flushes two stored lines (six records).
-       The review of the IQ specification estimated 0.320 accesses per
-       channel and input sample for it at ``W = 10,912``, over the target
-       of 0.3.
-     - ``test_iq_sram_accesses`` measures four records only: 0.2559 at
-       ``W = 1,024``, 0.2923 at 10,912 and 0.2939 at 16,384. The figure
-       rises with the window length because the IQ24 bytes double the line
-       FIFO traffic.
+     - In IQ24 at ``D = 1`` and ``W = 10,912``, a no-overlap window that
+       flushes two stored lines (six records) makes 0.3190 SRAM accesses per
+       channel and input sample, over the target of 0.3 (``make test``,
+       ``test_iq_sram_six_records``).
+     - The target is stated for four lines. With four records
+       ``test_iq_sram_accesses`` measures 0.2559 at ``W = 1,024``, 0.2923 at
+       10,912 and 0.2939 at 16,384. The flushed lines add their line-store
+       reads and their IQ24 bytes, which double the line FIFO traffic. The
+       case is listed as an expected failure. No design change was tried.
    * - K76
-     - ``TAG_ERROR`` in the status of an IQ record, and Q saturating
-       alone, are not tested at the top level.
-     - A tag mismatch is an assertion failure of the cascade, so no
-       top-level stimulus reaches it without stopping the simulation, and
-       no setting of the tests makes Q saturate without I. The unit test of
-       the demodulator saturates I and Q apart.
+     - ``TAG_ERROR`` in the status of an IQ record is not tested at the top
+       level.
+     - A tag mismatch is an assertion failure of the cascade, which stops
+       the simulation, so no top-level stimulus reaches it. Q saturating
+       alone is tested by ``test_iq_saturation_q`` and I by
+       ``test_iq_saturation``.
    * - K77
-     - The IQ back-to-back cases time their trigger from the memory model's
-       write of the last data beat, which can come later than the W
-       handshake, so the gap can exceed 64 cycles.
-     - The RF back-to-back cases keep their own timing. The IQ cases still
-       check that no IQ sample is dropped or repeated.
+     - The back-to-back cases, RF and IQ, trigger 64 cycles after the host's
+       poll of ``RING_PRODUCER`` finds the window before published, so the
+       trigger comes later than 64 cycles after that window's last output.
+       In ``test_iq_back_to_back`` it came 81 cycles after the last header
+       beat and 92 after the last data beat at ``W = 256``, and 78 and 89 at
+       ``W = 16,384``.
+     - The register poll and the placement of the trigger clear of the
+       sample tick add the extra cycles. The RF cases share this timing and
+       were not measured.
    * - K78
      - ``gmb_bf64`` misses 360 MHz in synthesis by 55.1 ps (TNS -217.1 ps,
        seven endpoints, ``make synth SYNTH_TOP=gmb_bf64
@@ -359,12 +368,12 @@ corruption or hang.
        had met, so it was not taken. The next step is to register the
        digit selects of the sample as well, or to take the products over
        two stages with the latency of the specification raised by one.
-   * - K79
-     - The register port decodes ``i_axil_araddr`` into the one-hot
-       coefficient select ``coeff_select_r`` ahead of its first register
-       (7 cells, +1,349.9 ps in ``make synth SYNTH_TOP=gmb_bf64
-       SYNTH_LIST=rtl/gmb_bf64.f``), against the rule that a port is
-       registered but for a compare or a select.
-     - The decode shortens the read cycle of the large build, where the
-       coefficient read left little layout margin. Found in the port
-       tables of Timing at 360 MHz, section Port paths.
+   * - K80
+     - The cycle of the bank swap (``BANK_GEN``, ``COMMIT_PENDING``,
+       ``ACTIVE_BANK`` and the bank an ``IQ_COEFF`` read returns), given in
+       the event timing table of the Interface Specification, is not
+       checked at the ports.
+     - Found by the review of the coefficient read decode (Q5). The unit
+       test of the register block swaps its model in the cycle of the swap
+       input, and no top-level case reads these registers in the cycle of
+       the trigger.
