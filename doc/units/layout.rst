@@ -191,11 +191,15 @@ cells and the macros but not the fill cells.
 
 The IQ demodulator (section 3.8) and the units changed for it,
 ``gmb_regs``, ``gmb_corrector``, ``gmb_output_dma``, ``gmb_sequencer`` and
-``gmb_delay_gen``, were laid out on the sources that this document is committed with, one at a
-time by ``make pnr SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f`` with four
-threads (``NPROC=4``), the first four in 3 to 4 minutes each with their
-checks and the delay generator in 1,582 s, its parts proved two at a time
-(``EQUIV_UNIT_JOBS=2``). Every other
+``gmb_delay_gen``, were laid out on the sources that this document is
+committed with, one at a time by ``make pnr SYNTH_TOP=<unit>
+SYNTH_LIST=rtl/gmb_bf64.f``. The IQ demodulator and ``gmb_regs`` were laid
+out last, after the changes to the IQ filter, the mixer and the register
+block, on the sources of commit ``8ca24db`` with three threads
+(``NPROC=3``). The corrector, the DMA and the sequencer were laid out with
+four threads (``NPROC=4``) in 3 to 4 minutes each with their checks, and
+the delay generator in 1,582 s, its parts proved two at a time
+(``EQUIV_UNIT_JOBS=2``). Their modules are unchanged in that commit. Every other
 figure of this section was measured on the tree before the IQ demodulator
 was integrated. The units were laid
 out in several calls of ``make pnr`` with a shorter ``PNR_UNITS`` list, two
@@ -239,7 +243,7 @@ the same target (section 3.8).
    gmb_line_store     3,467     10 34,463.0   558.23   56.09   820.71    6.14         0        0      6.14 met    proved
    gmb_sequencer     17,044      0  2,210.0   644.06   18.85   941.92    6.22         0        0      6.22 met    proved
    gmb_ingress_front 24,108      0  2,809.0   963.63   21.79 1,012.72    2.77         0        0      2.77 met    proved
-   gmb_regs          42,929      2 11,999.0   658.74   46.15   859.39    3.94         0        0      3.94 met    proved
+   gmb_regs          41,674      2 11,865.0   679.01   64.20   866.88    5.02         0        0      5.02 met    proved
    gmb_corrector     19,605     10 36,329.0   701.98   70.95 1,350.79    9.18         0        0      9.18 met    proved
    gmb_output_dma    29,577      1  5,130.0   964.81   29.97 1,016.69    5.51         0        0      5.51 met    proved
    gmb_record_check   8,827      0  1,152.0   824.04   29.16 1,467.96    7.13         0        0      7.13 met    proved
@@ -250,7 +254,7 @@ the same target (section 3.8).
    gmb_offset_gen    33,817      0  4,530.0   603.93   40.56 1,519.73    3.21         0        0      3.21 met    proved
    gmb_delay_gen     55,687      0  7,399.0   542.02   55.33   816.74    0.52         0        0      0.52 met    proved
    gmb_ingress_lane   7,008      0    922.0   825.46   60.19 1,376.61    9.54         0        0      9.54 met    proved
-   gmb_iq_demod      74,064      0  9,677.0   748.74   47.84 1,566.67    6.54         0        0      6.54 met    proved
+   gmb_iq_demod      76,559      0  9,981.0   787.78   36.63 1,601.35    5.73         0        0      5.73 met    proved
    ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ========= ====== ===========
 
 Every unit meets its targets. The sample buffer is timed on all three of
@@ -259,6 +263,17 @@ clock. The cascade node has the least setup slack of the units (214.91 ps,
 from ``i_chain_tag`` to ``o_chain_value``), a port path that takes the
 input budget of 833 ps, where in the builds the tag comes straight from the
 register of the node before.
+
+``gmb_regs`` took 259 s with synthesis and its checks, 122 s of them from
+floorplan to the final report. All 42,021 signal nets are routed with no
+violation left by the detailed router. Its least setup slack at the slow
+corner is on the port path from ``i_rst_n`` to ``o_axil_wready``
+(679.01 ps), and its least hold slack at the fast corner is 5.02 ps, the
+same with every arc, where the 26 ``XNOR2x2`` and ``XOR2x2`` cells lie on no
+hold path with less than 13.08 ps. The hold repair after clock-tree
+synthesis found 1,770 failing endpoints and inserted 6,171 buffers, and the
+repair after global routing 800 more for 32 endpoints. The routed netlist
+was proved equal to the RTL by the same run.
 
 The row of ``gmb_delay_gen`` is its hierarchical layout (section 1), the
 form that is proved. On an earlier tree the flat layout met as well
@@ -620,29 +635,31 @@ The IQ demodulator was laid out flat by
 
    make pnr SYNTH_TOP=gmb_iq_demod SYNTH_LIST=rtl/gmb_bf64.f NPROC=3 EQUIV_WALL=1200
 
-with the settings of every unit and none of its own. Its row of section 3.1
-was read by ``make pnr-results``. Synthesis gave 53,599 cells, 9,974 of
-them registers, with one clock gate (``u_gate``) and no macro. The layout
-meets every target. Clock-tree synthesis traced ``i_clk`` through the gate,
-and the final report counts no register clock pin without a clock.
+with the settings of every unit and none of its own, on the sources of
+commit ``8ca24db``, which carry the changed filter and mixer. Its row of
+section 3.1 was read by ``make pnr-results``. Synthesis gave 56,759 cells,
+10,406 of them registers, with one clock gate (``u_gate``) and no macro.
+The layout meets every target. Clock-tree synthesis traced ``i_clk``
+through the gate, and the final report counts no register clock pin without
+a clock. All 84,338 signal nets are routed, and the last pass of the
+detailed router left no violation.
 
-The hold repair after clock-tree synthesis found 7,961 failing endpoints,
-the worst at -147.9 ps (``header_r[5][17]``), and
-inserted 12,647 buffers without reaching its limit. The repair after global
-routing inserted 531 more. These buffers make up most of the growth from
-53,599 to 74,064 cells. The slowest path at the slow corner runs in the
-filter from ``s5_parts_q_r`` to ``s6_term_q_r`` of tap 5 (748.74 ps), and
-the least hold slack at the fast corner is 6.54 ps. The fast-corner check
-with every arc gives the same 6.54 ps, and the 39 ``XNOR2x2`` and
-``XOR2x2`` cells lie on no hold path with less than 38.40 ps.
+The hold repair after clock-tree synthesis found 7,905 failing endpoints,
+the worst at -147.9 ps (``value_r[8]``), and inserted 13,047 buffers
+without reaching its limit. The repair after global routing inserted 670
+more. These buffers make up most of the growth from 56,759 to 76,559
+cells. The slowest path at the slow corner runs in the filter from
+``s5_parts_q_r[7]`` to ``s6_term_q_r[7]`` of tap 7 (787.78 ps of slack),
+and the least hold slack at the fast corner is 5.73 ps. The fast-corner
+check with every arc gives the same 5.73 ps, and the 103 ``XNOR2x2`` and
+``XOR2x2`` cells lie on no hold path with less than 34.18 ps.
 
 The equivalence step of the same run proved the routed netlist equal to the
 unit's RTL, whole and from any power-up state, with the clock gate compared
-at its pins, in about a minute. Its budget was cut from 3,600 s to
-1,200 s (``EQUIV_WALL``), which it did not approach.
+at its pins, in about a minute of its 1,200 s budget (``EQUIV_WALL``).
 
-The flow took 217 s from floorplan to the final report on three threads,
-and the whole target with synthesis and its checks 7.5 minutes.
+The flow took 330 s from floorplan to the final report on three threads,
+and the whole target with synthesis and its checks 574 s.
 
 4 Limits
 ========
