@@ -415,17 +415,21 @@ port runs in every cycle.
 -----------
 
 Six units have routed netlists of the sources that this document is
-committed with, and only these were measured on this tree, by ``make
-activity`` and
+committed with, and only these were measured on this tree. The IQ
+demodulator and ``gmb_regs`` were laid out on the sources of commit
+``8ca24db``, with the changed IQ filter, mixer and register block, and the
+other four on earlier sources whose modules are the same. Each passed the
+checks of ``make pnr`` with ``SYNTH_LIST=rtl/gmb_bf64.f``, its equivalence
+check included (Layout of the Units). Both transmits were then simulated on
+the sources of commit ``8ca24db`` by ``make activity``, and the units were
+read by
 
 .. code-block:: sh
 
    make power POWER_UNITS="gmb_delay_gen gmb_corrector gmb_iq_demod gmb_output_dma gmb_regs gmb_sequencer"
 
 The other seven units of ``POWER_UNITS`` have no layout of these sources
-and were not read. Each of the six was laid out by ``make pnr`` with
-``SYNTH_LIST=rtl/gmb_bf64.f`` and passed the checks of that target, its
-equivalence check included (Layout of the Units).
+and were not read.
 
 The table below gives the power of the six units in both transmits, as
 measured by ``make power``. Internal, switching, leakage and total power
@@ -439,9 +443,9 @@ are those of the traced clock rate, in uW at the typical corner.
    ============== =========== =========== ============ ============ ========== ========== ======== ========
    gmb_delay_gen      5,461.1     5,457.5      3,054.9      3,051.8        7.0        7.0  8,523.1  8,516.2
    gmb_corrector      1,151.1     1,151.1        351.9        351.9    1,291.9    1,291.9  2,794.9  2,794.9
-   gmb_iq_demod       1,758.8     5,094.8      1,091.9      3,186.9       10.6       10.4  2,861.3  8,292.1
+   gmb_iq_demod       1,686.5     5,140.5        952.5      3,067.4       11.0       10.7  2,650.0  8,218.5
    gmb_output_dma     2,880.1     2,819.8      1,477.6      1,404.5      132.8      132.8  4,490.5  4,357.1
-   gmb_regs           3,090.7     3,099.3        824.0        829.3      263.6      263.6  4,178.4  4,192.2
+   gmb_regs           3,061.3     3,067.3        826.1        830.1      263.4      263.4  4,150.9  4,160.8
    gmb_sequencer      1,471.4     1,471.4        527.5        527.5        2.3        2.3  2,001.2  2,001.2
    ============== =========== =========== ============ ============ ========== ========== ======== ========
 
@@ -459,10 +463,10 @@ The annotated nets and pins are the same in both transmits.
    ============== ============================== ======== ======== ======================= ====== =========== ===========
    gmb_delay_gen  g_slice[3].u_slice.u_delay_gen 10,543.0 10,542.0 430 of 5,843 (7.4 %)    0.21 % i_clk 80 %  i_clk 80 %
    gmb_corrector  u_corrector                     2,794.9  2,794.9 1,459 of 21,750 (6.7 %) 2.22 % i_clk 100 % i_clk 100 %
-   gmb_iq_demod   u_iq_demod                      2,861.3  8,292.1 2,620 of 81,943 (3.2 %) 0.92 % i_clk 100 % i_clk 100 %
+   gmb_iq_demod   u_iq_demod                      2,650.0  8,218.5 2,620 of 84,435 (3.1 %) 0.90 % i_clk 100 % i_clk 100 %
                                                                                                   iq_clk 0 %  iq_clk 78 %
    gmb_output_dma u_output_dma                    4,490.5  4,357.1 525 of 30,327 (1.7 %)   0.47 % i_clk 100 % i_clk 100 %
-   gmb_regs       u_regs                          4,178.4  4,192.2 3,011 of 43,338 (6.9 %) 2.00 % i_clk 100 % i_clk 100 %
+   gmb_regs       u_regs                          4,150.9  4,160.8 3,011 of 42,071 (7.2 %) 2.04 % i_clk 100 % i_clk 100 %
    gmb_sequencer  u_sequencer                     2,001.2  2,001.2 763 of 17,756 (4.3 %)   1.18 % i_clk 100 % i_clk 100 %
    ============== ============================== ======== ======== ======================= ====== =========== ===========
 
@@ -482,8 +486,8 @@ below, each read from its wrapper in the same runs.
    gmb_regs       u_table.g_table[1].u_table.g_gate[0].u_gate      0.2 %      0.2 %
    ============== =========================================== ========== ==========
 
-The IQ demodulator draws 8,292.1 uW in the IQ transmit, in which its gated
-clock ran in 78.1 % of the cycles, and 2,861.3 uW in the RF transmit, in
+The IQ demodulator draws 8,218.5 uW in the IQ transmit, in which its gated
+clock ran in 78.1 % of the cycles, and 2,650.0 uW in the RF transmit, in
 which the gate passed no edge. The RF figure is that of the logic on the
 free-running clock and of the data pins of the gated registers, whose
 activity the timer propagates from the unit's inputs. The other units
@@ -515,9 +519,9 @@ its RAMs were estimated by the timer.
    gmb_slice_acc     g_slice[3].u_slice.u_acc                 504.0 --       release 1.0
    gmb_cascade_node  g_slice[3].u_cascade_node                288.3 --       release 1.0
    gmb_corrector     u_corrector                            2,794.9  2,794.9 this tree
-   gmb_iq_demod      u_iq_demod                             2,861.3  8,292.1 this tree
+   gmb_iq_demod      u_iq_demod                             2,650.0  8,218.5 this tree
    gmb_output_dma    u_output_dma                           4,490.5  4,357.1 this tree
-   gmb_regs          u_regs                                 4,178.4  4,192.2 this tree
+   gmb_regs          u_regs                                 4,150.9  4,160.8 this tree
    gmb_sequencer     u_sequencer                            2,001.2  2,001.2 this tree
    gmb_window_ctrl   u_window_ctrl                            866.9 --       release 1.0
    gmb_ingress_front u_ingress_front                        3,041.4 --       release 1.0
