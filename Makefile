@@ -91,8 +91,8 @@ help:
 	@echo "make pnr-dsec          routed netlist of $(SYNTH_TOP) against its synthesized netlist, by induction"
 	@echo "make pnr-fast-hold     fast-corner hold of the routed $(SYNTH_TOP) with every arc of the fast cells"
 	@echo "make pnr-results       table of every laid-out unit under build/pnr"
-	@echo "make activity          switching activity of one transmit, in build/activity"
-	@echo "make power             power of each laid-out unit from that activity"
+	@echo "make activity          switching activity of an RF and an IQ transmit, in build/activity"
+	@echo "make power             power of each laid-out unit in both transmits"
 
 # ============================================================================
 # Lint
