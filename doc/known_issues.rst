@@ -54,11 +54,14 @@ corruption or hang.
        over whole windows, and the depth-start test covers wake samples
        over the whole 16,384-sample range.
    * - K18
-     - The ``report_power`` figures of the units (``make power``) match only
-       the ports of each unit to the activity file, 0.21 % to 7.1 % of the
-       pins, so most of each figure is the timer's propagated estimate.
-       Unpacked-array ports such as ``i_z`` of the slice accumulator are not
-       matched either.
+     - The ``report_power`` figures of the units (``make power``) take from
+       the activity file only the ports of each unit and the pins of its
+       clock-gate cells, 0.21 % to 2.22 % of the pins of the units measured
+       on this tree (7.1 % at most in release 1.0), so most of each figure
+       is the timer's propagated estimate. The data pins of registers behind
+       a stopped clock gate also keep an estimated activity, so the IQ
+       demodulator's RF figure is an upper estimate. Unpacked-array ports
+       such as ``i_z`` of the slice accumulator are not matched either.
      - The routed netlists keep no internal RTL net names. The figures are
        given as estimates, not targets.
    * - K21
