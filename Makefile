@@ -516,7 +516,7 @@ NETLIST_BUILD       := gmb_bf64
 NETLIST_FILE        := $(BUILD)/synth/$(NETLIST_BUILD)/$(NETLIST_BUILD).v
 NETLIST_DIR         := $(BUILD)/netlist
 NETLIST_RENAMED     := $(NETLIST_DIR)/$(NETLIST_BUILD)_gates.v
-NETLIST_CASE        ?= stream_late_4
+NETLIST_CASES       ?= test_top:stream_late_4 test_top_iq:iq24_decimation_2
 NETLIST_JOBS        ?= 4
 NETLIST_CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 NETLIST_FLOP_MODELS := $(PLATFORM_DIR)/verilog/stdcell/dff.v
@@ -539,15 +539,18 @@ netlist-cell-models:
 	@test -n "$(NETLIST_CELL_MODELS)" || { echo "error: no ASAP7 cell models in $(PLATFORM_DIR)/verilog/stdcell" >&2; exit 1; }
 	@test -f $(NETLIST_FLOP_MODELS) || { echo "error: $(NETLIST_FLOP_MODELS) is missing" >&2; exit 1; }
 
-# One top-level case of dv/top/test_top.py on the netlist, with Verilator's
-# options and harness
+# Top-level cases on the netlist, each given as test module and case, with
+# Verilator's options and harness. Every case runs, and any that fails or
+# leaves no result fails the target.
 test-netlist: $(NETLIST_RENAMED) netlist-cell-models
-	$(PYTHON) dv/netlist/netlist_sim.py --netlist $(NETLIST_RENAMED) --case $(NETLIST_CASE) \
+	$(PYTHON) dv/netlist/netlist_sim.py --netlist $(NETLIST_RENAMED) --case $(NETLIST_CASES) \
 	    --jobs $(NETLIST_JOBS) --compiler "$(NETLIST_COMPILER)" \
 	    --flop-models $(NETLIST_FLOP_MODELS) --cell-models $(NETLIST_CELL_MODELS)
 
-# Reset held, then every control output 0 or 1, from X in four states
+# Reset held, then every control output 0 or 1, from X in four states. Every
+# output of the top must be named by the harness, as control or payload.
 test-netlist-reset: $(NETLIST_RENAMED) netlist-cell-models
+	@$(PYTHON) dv/netlist/reset_ports.py --top $(TOP_FILE) --harness dv/netlist/$(NETLIST_RESET_TB).sv
 	@$(call NETLIST_RESET_RUN,$(NETLIST_RESET_TB),$(NETLIST_RESET_FILES),$(NETLIST_DIR)/reset)
 	@grep -q '^netlist-reset: .* control outputs known in all' $(NETLIST_DIR)/reset/simulation.log || \
 	    { echo "error: the reset harness did not finish its checks" >&2; exit 1; }

@@ -117,10 +117,41 @@ def build(netlist, cell_models, flop_models, replacements, jobs, compiler):
     return runner
 
 
+def run_case(runner, module, case):
+    """One case in a folder of its own. Returns its result text, or None when it passed."""
+    test_dir = BUILD / "run" / f"{module}.{case}"
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = test_dir / "results.xml"
+    results.unlink(missing_ok=True)
+    log = test_dir / "simulation.log"
+    start = time.monotonic()
+    try:
+        runner.test(test_module=module, hdl_toplevel=TOPLEVEL, hdl_toplevel_lang="verilog",
+                    testcase=case, seed=simulation.seed(),
+                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{simulation.seed()}"],
+                    extra_env={"GMB_TB_BUILD": NETLIST_TOP}, test_dir=test_dir, results_xml=str(results),
+                    timescale=("1ns", "1ps"), log_file=log)
+    except (SystemExit, RuntimeError) as error:
+        print(f"netlist-sim: {module}:{case}: the simulator stopped ({error})", file=sys.stderr)
+    seconds = time.monotonic() - start
+
+    # The runner checks the results file only under pytest, so it is read
+    # here. A missing or unreadable file fails the case.
+    try:
+        count, failed = get_results(results)
+    except (RuntimeError, OSError) as error:
+        return f"no results after {seconds:.0f} s ({error}), log {log}"
+    if count != 1 or failed:
+        return f"{failed} of {count} tests failed after {seconds:.0f} s, log {log}"
+    print(f"netlist-sim: {module}:{case} passed in {seconds:.0f} s", flush=True)
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist", required=True, type=Path, help="netlist with its top renamed gmb_bf64_gates")
-    parser.add_argument("--case", required=True)
+    parser.add_argument("--case", required=True, nargs="+", metavar="MODULE:CASE",
+                        help="cases to run, each a test module of dv/top and one of its cases")
     parser.add_argument("--cell-models", required=True, nargs="+")
     parser.add_argument("--flop-models", required=True, help="the platform's flip-flop models for Verilator")
     parser.add_argument("--replace", nargs="*", default=[], help="cell models in place of the kit's of the same names")
@@ -131,6 +162,13 @@ def main():
     if not arguments.netlist.is_file():
         raise SystemExit(f"netlist-sim: {arguments.netlist} is missing, run make synth SYNTH_TOP={NETLIST_TOP}")
 
+    cases = []
+    for name in arguments.case:
+        module, _, case = name.rpartition(":")
+        if not module or not case or not (DV / "top" / f"{module}.py").is_file():
+            raise SystemExit(f"netlist-sim: {name} is not MODULE:CASE with a test module in dv/top")
+        cases.append((module, case))
+
     if arguments.reuse_build and (BUILD / "sim" / TOPLEVEL).is_file():
         runner = get_runner("verilator")
         runner.build_dir = BUILD / "sim"
@@ -138,30 +176,16 @@ def main():
         runner = build(arguments.netlist, arguments.cell_models, arguments.flop_models, arguments.replace,
                        arguments.jobs, arguments.compiler)
 
-    # The runner checks the results file only under pytest, so it is read
-    # here. A missing or unreadable file fails the run.
-    test_dir = BUILD / "run"
-    test_dir.mkdir(parents=True, exist_ok=True)
-    results = test_dir / "results.xml"
-    results.unlink(missing_ok=True)
-    start = time.monotonic()
-    try:
-        runner.test(test_module="test_top", hdl_toplevel=TOPLEVEL, hdl_toplevel_lang="verilog",
-                    testcase=arguments.case, seed=simulation.seed(),
-                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{simulation.seed()}"],
-                    extra_env={"GMB_TB_BUILD": NETLIST_TOP}, test_dir=test_dir, results_xml=str(results),
-                    timescale=("1ns", "1ps"), log_file=test_dir / "simulation.log")
-    except (SystemExit, RuntimeError) as error:
-        print(f"netlist-sim: the simulator stopped ({error})", file=sys.stderr)
-    seconds = time.monotonic() - start
-    try:
-        count, failed = get_results(results)
-    except (RuntimeError, OSError) as error:
-        raise SystemExit(f"netlist-sim: no results in {results} ({error}), log {test_dir / 'simulation.log'}")
-    if count != 1 or failed:
-        raise SystemExit(f"netlist-sim: {arguments.case}: {failed} of {count} tests failed after {seconds:.0f} s, "
-                         f"log {test_dir / 'simulation.log'}")
-    print(f"netlist-sim: {arguments.case} passed in {seconds:.0f} s")
+    # Every case runs, also after a failure
+    failures = {}
+    for module, case in cases:
+        failure = run_case(runner, module, case)
+        if failure is not None:
+            failures[f"{module}:{case}"] = failure
+            print(f"netlist-sim: {module}:{case} failed, {failure}", file=sys.stderr, flush=True)
+    print(f"netlist-sim: {len(cases) - len(failures)} passed, {len(failures)} failed")
+    if failures:
+        raise SystemExit(1)
 
 
 if __name__ == "__main__":
