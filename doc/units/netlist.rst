@@ -30,11 +30,9 @@ wrapper packs the stream ports to match.
 2 Commands
 ==========
 
-Every run of this document was made on the sources that ship.
-
-The table below gives the make targets and their run times. The times were
-taken on the shared eight-core machine while layouts and tests ran beside
-them.
+The table below gives the make targets, what each reads and its run time in
+the runs of section 3. The times were taken on the shared eight-core
+machine while other syntheses, layouts and tests ran beside them.
 
 .. list-table:: Sign-off targets
    :header-rows: 1
@@ -43,32 +41,42 @@ them.
    * - Target
      - Reads
      - Run time
+   * - ``make synth SYNTH_TOP=gmb_bf64
+       SYNTH_LIST=rtl/gmb_bf64.f NPROC=3``
+     - sources of ``rtl/gmb_bf64.f``
+     - @SYNTH64_TIME@
+   * - ``make synth NPROC=3``
+     - sources of ``rtl/gmb_bf128.f``
+     - @SYNTH128_TIME@
    * - ``make equiv SYNTH_TOP=gmb_bf64
        SYNTH_LIST=rtl/gmb_bf64.f NPROC=3 EQUIV_UNIT_JOBS=2``
      - sources of ``rtl/gmb_bf64.f``
-     - 6 min
-   * - ``make equiv SYNTH_TOP=gmb_bf128 NPROC=3
-       EQUIV_UNIT_JOBS=2``
+     - @EQUIV64_TIME@
+   * - ``make equiv NPROC=3 EQUIV_UNIT_JOBS=2``
      - sources of ``rtl/gmb_bf128.f``
-     - 7 min
+     - @EQUIV128_TIME@
    * - ``make test-netlist``
      - ``build/synth/gmb_bf64/gmb_bf64.v``
-     - 37 s build, 12 s run
+     - @TN_TIME@
    * - ``make test-netlist-reset``
      - ``build/synth/gmb_bf64/gmb_bf64.v``
-     - under 1 min
+     - @TR_TIME@
 
-``make synth SYNTH_TOP=gmb_bf64`` must run first for the two simulations
-(about 8 minutes and 3 GB). ``make equiv`` needs no earlier synthesis. ``make
-equiv-whole SYNTH_TOP=gmb_bf64`` proves the netlist of ``make synth`` as one
-design. ``NETLIST_CASE`` picks another case of ``dv/top/test_top.py`` for
-``make test-netlist`` (``stream_late_4`` by default). ``EQUIV_UNIT_JOBS``
-sets how many parts are proved side by side (1 by default), each with
-``NPROC / EQUIV_UNIT_JOBS`` threads, and ``EQUIV_UNIT_BUDGET`` the time limit
-of each in seconds (1,800).
+``make synth SYNTH_TOP=gmb_bf64`` must run first for the two simulations.
+``make equiv`` needs no earlier synthesis, because it synthesizes every
+part itself. ``make equiv-whole SYNTH_TOP=gmb_bf64`` proves the netlist of
+``make synth`` as one design. ``NETLIST_CASES`` lists the cases of ``make
+test-netlist``, each as a test module of ``dv/top`` and one of its cases
+(``test_top:stream_late_4 test_top_iq:iq24_decimation_2`` by default).
+Every case runs, and the target fails if any case fails or leaves no
+result. ``EQUIV_UNIT_JOBS`` sets how many parts are proved side by side
+(1 by default), each with ``NPROC / EQUIV_UNIT_JOBS`` threads, and
+``EQUIV_UNIT_BUDGET`` the time limit of each in seconds (1,800).
 
 3 Results
 =========
+
+@SOURCES@
 
 3.1 Equivalence
 ---------------

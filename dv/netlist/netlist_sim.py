@@ -141,6 +141,8 @@ def run_case(runner, module, case):
         count, failed = get_results(results)
     except (RuntimeError, OSError) as error:
         return f"no results after {seconds:.0f} s ({error}), log {log}"
+    if count == 0:
+        return f"no test ran in {seconds:.0f} s, log {log}"
     if count != 1 or failed:
         return f"{failed} of {count} tests failed after {seconds:.0f} s, log {log}"
     print(f"netlist-sim: {module}:{case} passed in {seconds:.0f} s", flush=True)
