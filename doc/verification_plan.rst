@@ -42,7 +42,7 @@ Each target of the requirements is measured by a test, as listed below.
    IQ output bit-exact, issued IQ operations equal          every IQ test, ``test_iq_demod``
    IQ error-to-signal at most -45 dB, D = 1, 2, 4, 8        ``test_iq_one_transmit``, ``test_iq_large_build``
    No dropped or repeated IQ sample, windows 256 to 16,384  ``test_iq_back_to_back``
-   At most 0.3 SRAM accesses in IQ24 at D = 1               ``test_iq_sram_accesses`` (six records not measured, K75)
+   At most 0.3 SRAM accesses in IQ24 at D = 1               ``test_iq_sram_accesses``, ``test_iq_sram_six_records`` (missed, K75)
    ======================================================= ======================================================================
 
 3 Tests
@@ -104,14 +104,17 @@ permutation and gives every channel a nonzero offset.
                                    beats, at the bound and one cycle beyond
    ``test_iq_one_transmit``        one IQ transmit of W = 1,024 at D = 1, 2, 4 and 8 in IQ24 and at D = 4 in IQ16:
                                    bit-exact, error-to-signal against the double IQ chain, ``IQ_OPS``
-   ``test_iq_back_to_back``        IQ triggers 64 cycles after the memory takes the last data beat of the window
-                                   before, W = 256 at D = 8 and W = 16,384 at D = 1 in 128 KiB slots, deepest outputs
+   ``test_iq_back_to_back``        IQ triggers 64 cycles after the last record of the window before is published,
+                                   W = 256 at D = 8 and W = 16,384 at D = 1 in 128 KiB slots, deepest outputs
    ``test_iq_sram_accesses``       SRAM accesses per channel and input sample in IQ24 at D = 1, beside RF at W = 1,024
                                    and 16,384, and alone at W = 10,912, the longest IQ24 window at D = 1 in 64 KiB
    ``test_iq_first_token``         IQ window after 20,000 idle cycles and after a reset in mid-record, bit-exact from
                                    output 0, ``iq_clk`` quiet while idle and running in reset
    ``test_iq_clock_gate``          no ``iq_clk`` edge over an RF window and after an IQ window
    ``test_iq_saturation``          I alone saturated (P = 0), then I and Q: ``CNT_IQ_SAT``, ``SATURATED`` per line
+   ``test_iq_saturation_q``        Q alone saturated (P = 16,384, D = 2, odd taps): ``CNT_IQ_SAT``, ``SATURATED`` per
+                                   line
+   ``test_iq_sram_six_records``    SRAM accesses in IQ24 at D = 1 with two flushed stored lines, W = 10,912
    ``test_iq_large_build``         one full-width IQ24 transmit at D = 2 on ``gmb_bf128``: error-to-signal, ``IQ_OPS``
    =============================== ===================================================================================
 
@@ -571,6 +574,21 @@ and C23 count an event only when the power monitor saw the slice's
 recording clock stop at the tick of period 242 and start again at the tick
 of period ``R_k`` as the model gives them.
 
+C25 to C30 are events of the IQ demodulator. The unit test
+``test_iq_demod`` counts them from the unit's record table (open flags and
+settings), from the entries that the last stage pushes and the count of the
+output queue, from the saturation of each emitted I and Q value in the
+filter, and from the tokens in the output register with the queue entries
+behind them, whose order the model gives. At the top level C25 is counted
+from the headers of the IQ records in the ring and C26 from the record table
+of ``gmb_iq_demod``. C28 is counted when six last tokens at D = 1 push their
+tails in six consecutive cycles and the queue then holds 25 entries, the
+model's count for such a burst. The specification bounds the queue at 26
+entries after that burst, but the queue pops in every cycle of the burst
+after the first, so 25 is the most it can hold. ``six_records_end_together``
+also requires the peak of the queue in each of its rounds to equal the
+model's.
+
 .. table:: Cover points
 
    ===== ================================================================
@@ -600,6 +618,17 @@ of period ``R_k`` as the model gives them.
    C21   missing beat in a slice's pause, and missing beat after its resume
    C23   reset while a slice is paused
    C24   read faulted because its word lies before the resume point, unit test only
+   C25   IQ record at D = 1, 2, 4 and 8, asserted by each case of ``test_iq_one_transmit``
+         at its own D and by ``one_record_back_to_back`` of ``test_iq_demod``
+   C26   six IQ records open at once in the demodulator, asserted by ``test_iq_flush_six``
+         and by ``six_records_end_together`` of ``test_iq_demod``
+   C27   accumulator slot of one record written in two cycles in a row, asserted by
+         ``one_record_back_to_back``, unit test only
+   C28   tails of six records at D = 1 in consecutive cycles with the queue at 25 entries,
+         asserted by ``six_records_end_together``, unit test only
+   C29   I saturated and Q saturated, asserted by ``saturation_of_i_and_of_q``, unit test only
+   C30   RF sample handed on while IQ outputs of another record wait in the queue, asserted
+         by ``random_interleaved``, unit test only
    ===== ================================================================
 
 There is no cover point C22. A slice abandons an older window at the newer
@@ -610,12 +639,19 @@ the slice paused. The unit case ``drain_across_pause`` of
 and checks the abandonment, and ``test_resume_back_to_back`` checks every
 slice of the second window for it.
 
+The demodulator has no forwarding path. Each half of an accumulator is
+read, added and written back in one cycle, so a token of the same record in
+the next cycle reads the half written the cycle before (IQ Demodulator,
+section Accumulators). C27 is that case, the one a forwarding path would
+serve, and ``one_record_back_to_back`` compares every output of it with the
+model.
+
 6 Sign-off checks
 =================
 
 CI runs ``make lint``, ``make test``, ``make coverage``, ``make elab``,
 ``make test-four-state``, ``make mutants`` and ``make formal``. The mutant
-table holds 41 rows. Row M026 left it when the sequencer's read beats were
+table holds 51 rows. Row M026 left it when the sequencer's read beats were
 counted one-hot, because its line is gone. Rows M041 to M050 were drawn from the lines that the
 recording schedule, the memory clocks, the recovery from lost transfers and
 the timing cuts added or changed (``make mutants-draw N=10 SINCE=<revision>``).
@@ -624,6 +660,26 @@ M041 is killed by the case ``abandon_marks_own_window`` of
 when its equivalence job under ``dv/mutants/equivalence`` proves the copy
 equal to the design, or when it is one of at most two rows waived in
 ``dv/mutants/waivers.tsv`` with a reason.
+
+Rows M051 to M060 are new and cover the IQ feature. They were drawn from
+the IQ demodulator and from the lines of the registers, the corrector and
+the DMA added or changed since revision ``4511c8e``, the last before the
+IQ sources, with the command below. The
+term multipliers of the IQ filter (stages ``s4`` to ``s6`` and their
+product functions), the IQ mixer, the register read path and the event
+counters were passed over, because their sources are being reworked.
+
+.. code-block:: none
+
+   python3 dv/mutants/draw.py --count 10 --units iq regs corrector dma \
+       --changed-since 4511c8e \
+       --exclude rtl/iq/gmb_iq_mixer.sv rtl/regs/gmb_regs_read.sv \
+       rtl/regs/gmb_regs_events.sv rtl/iq/gmb_iq_filter.sv:95-123 \
+       rtl/iq/gmb_iq_filter.sv:230-319
+
+An excluded line is passed over after the shuffle, as a line already in
+the table is, so the order of the other lines is still that of the seed
+file. No corrector line was drawn.
 
 M043 sets the reset value of ``digits_valid_r`` of the write pointer to 1.
 It is killed by the case ``record_clock_after_reset`` of
@@ -649,12 +705,48 @@ which killed M043, M044, M045 and M047 and proved M046. Run by hand on a
 gate copy that instead sets ``resume_on_r`` at every wake, the same job
 fails at the partition of ``f_fault_r``.
 
-The mutant rows stand at 36 killed, 5 proved equivalent, 1 waived and no
-survivor in the CI run of section 6.1.
+Rows M051, M052, M054, M055 and M057 are killed by ``test_iq_demod`` and
+M058 by ``test_output_dma``. M060 narrows the write address register
+slice of the DMA writer from 48 to 32 bits, which loses address bits 39
+to 24. It is killed by
+the case ``high_ring_base`` of ``test_output_dma``, which places the ring
+at ``0xC5_9A3D_7000`` and checks that every write falls in its slot. The
+memory model of the other cases wraps at 4 MiB and their rings lie below
+16 MiB, so they cannot see it. M059 widens the part select of the packer's
+beat, and the assignment to the narrower port cuts it back, so the job
+``M059.eqy`` proves the packer equal to its mutant. M056 changes the
+table index that the address decode gives a coefficient access. When it was
+drawn, coefficient writes took address bits 7 to 2 directly, so nothing read
+that index and the row survived. Two equivalence jobs of the whole register
+block did not finish, one by running out of memory. The coefficient write
+now takes its index from the decode, as the channel write does, and
+``test_regs`` kills the row (``python3 dv/mutants/run.py --ids M054 M056
+M057 --jobs 2``, also run for the moved rows M054 and M057, both killed).
 
-Coverage is taken from the instrumented run of ``make test`` and must
-reach 90 % of the lines and the branches of ``rtl/``, and every cover point
-must be hit. A check that fails
+M053 narrows the line FIFO's write-pending flag to a data beat and a carry beat
+waiting together. Only ``DMA_IDLE`` reads the flag, and a pending write
+always belongs to a valid record context, which holds ``DMA_IDLE`` low by
+itself. No equivalence job has shown this in a bounded time, so M053 is
+the second waived row, with its reason in ``dv/mutants/waivers.tsv``.
+
+In the CI run of section 6.1 the 41 rows then in the table stood at 35
+killed, 5 proved equivalent, 1 waived and no survivor. Rows M051 to M060
+add 8 killed, 1 proved equivalent and 1 waived, in ``python3
+dv/mutants/run.py --ids M051 M052 M053 M054 M055 M056 M057 M058 M059 M060
+--jobs 2``, which took 362 s with its baseline runs, the rows themselves
+438 s of job time, with M056 killed in the later run above. The table
+therefore stands at 43 killed, 6 proved equivalent and 2 waived.
+
+Coverage is taken from the instrumented run of ``make test``. It must reach
+90 % of the lines and of the branches of ``rtl/`` as a whole and of every
+module file under it on its own, and every cover point must be hit.
+Packages count in the total only. A module file without points fails unless
+it holds no procedural code outside the exclusions of
+``dv/coverage/exclusions.vlt``, each of which gives its reason. The
+exclusions are the macro models and the function that builds the mirrored
+quarter-wave table of ``gmb_iq_table``, which runs only at elaboration. The
+run of section 6.1 was judged before the rule for each module file was
+added. A check that fails
 on the current design is listed with its known issue in
 ``dv/expected_failures.txt``, still runs and is reported, and does not fail
 CI. Synthesis, layout and equivalence (``make synth``, ``make pnr``) run
@@ -697,8 +789,12 @@ SymbiYosys in five jobs, at reduced sizes, and each property is also bound
 into simulation as concurrent assertions. A sixth job, ``iq_sum``, proves
 that every IQ output sums exactly the terms of its own samples. Every proof
 is unbounded (k-induction with helper assertions proved alongside) except
-``cascade_abandon``, a bounded run of 16 steps from reset (known issue K68),
-and ``iq_sum``, a bounded run of 18 steps (known issue K74).
+``cascade_abandon``, a bounded run of 16 steps from reset (known issue K68).
+The helpers of ``iq_sum`` are also concurrent assertions of its simulation
+checker, which every simulation of the IQ demodulator runs. In ``make
+formal FORMAL_JOBS=iq_sum FORMAL_AT_ONCE=1`` the job passed with Bitwuzla
+in 33 s of processor time. Its limits (one watched sample, the mixer, the
+multipliers and the queue outside the proof) are known issue K74.
 The depth of an unbounded job is its induction depth and not a limit on the
 behaviour covered. ``cascade_sum`` ties the abandonment low, and
 ``cascade_abandon`` proves the same property with the abandonment free. The
@@ -733,7 +829,7 @@ Proofs and Simulation Assertions.
    * - Every IQ output holds exactly one contribution from every sample of
        its span and none from another record
      - ``iq_sum``
-     - bound of 18 steps, not an induction
+     - 2
 
 Each job must end with a pass within its wall-clock limit of 600 s. A
 failed, undecided or timed-out job fails ``make formal``.

@@ -6,11 +6,11 @@ import struct
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import model
 from tb import regs, top_build
-from tb.env import Testbench
+from tb.env import Testbench, handshake
 from tb.scenario import FRAME_TABLE_BASE, TopRun
 from test_top import lanes_for, make_bank, run_transmits, sector_records, start
 from test_top_overlap import FIRST_TRANSMIT, overlap_bank, overlap_frame, ring_order, run_frame
@@ -18,6 +18,7 @@ from test_top_power import HELD_PERIODS, HELD_SLICE, RELEASE_PERIODS, gated_reco
 
 BUILD = "gmb_bf64"
 WINDOW = 512
+LINE_RECORDS = 6
 PERIOD = regs.CYCLES_PER_PERIOD
 
 # Demodulation at 2.5 MHz, low-pass cut off at 2 MHz
@@ -245,22 +246,18 @@ class PortLog:
     async def _run(self):
         dut = self.tb.dut
 
-        def both(valid, ready):
-            return valid.value.is_resolvable and ready.value.is_resolvable and \
-                int(valid.value) == 1 and int(ready.value) == 1
-
         while True:
             await FallingEdge(dut.clk)
             cycle = self.tb.timeline.cycle
-            if both(dut.s_axil_awvalid, dut.s_axil_awready):
+            if handshake(dut.s_axil_awvalid, dut.s_axil_awready):
                 self.aw.append((cycle, int(dut.s_axil_awaddr.value)))
-            if both(dut.s_axil_wvalid, dut.s_axil_wready):
+            if handshake(dut.s_axil_wvalid, dut.s_axil_wready):
                 self.w.append(cycle)
-            if both(dut.s_axil_bvalid, dut.s_axil_bready):
+            if handshake(dut.s_axil_bvalid, dut.s_axil_bready):
                 self.b.append((cycle, int(dut.s_axil_bresp.value)))
-            if both(dut.s_axil_arvalid, dut.s_axil_arready):
+            if handshake(dut.s_axil_arvalid, dut.s_axil_arready):
                 self.ar.append((cycle, int(dut.s_axil_araddr.value)))
-            if both(dut.s_axil_rvalid, dut.s_axil_rready):
+            if handshake(dut.s_axil_rvalid, dut.s_axil_rready):
                 self.r.append((cycle, int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)))
 
     def writes(self):
@@ -270,6 +267,29 @@ class PortLog:
     def reads(self):
         """(accept cycle, address, rdata, rresp) of every answered read."""
         return [(ar[0], ar[1], r[1], r[2]) for ar, r in zip(self.ar, self.r)]
+
+
+class OpenRecords:
+    """Cycles in which the IQ demodulator's six records all become open in IQ mode."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self._task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        unit = self.tb.dut.u_dut.u_top.u_iq_demod
+        every = (1 << LINE_RECORDS) - 1
+        previous = False
+        while True:
+            await RisingEdge(self.tb.dut.clk)
+            await ReadOnly()
+            all_iq = False
+            if unit.open_r.value.is_resolvable and int(unit.open_r.value) == every:
+                modes = [unit.settings_r[record].value for record in range(LINE_RECORDS)]
+                all_iq = all(int(mode) >> (len(mode) - 1) & 1 for mode in modes)
+            if all_iq and not previous:
+                self.tb.cover["C26 six IQ records open at once"] += 1
+            previous = all_iq
 
 
 # ============================================================================
@@ -293,6 +313,7 @@ async def iq_flush_six_records(dut):
     records[1] = model.sector_record(FIRST_TRANSMIT // 2 + 1, overlap=False, tx_index=1, fnumber=16, shape=1)
     tb, run = await start_iq(dut, bank, records)
     writes = SlotWrites(tb, run)
+    OpenRecords(tb)
     await run_frame(tb, run, bank, records, 110)
 
     order = ring_order(run)
@@ -313,6 +334,7 @@ async def iq_flush_six_records(dut):
                   max(ends) - min(ends) if None not in ends else "unknown")
     tb.check(together == 6, f"setup: only {together} records of the second window were open together")
     await finish_iq(tb, run)
+    tb.require_cover(["C26 six IQ records open at once"])
     tb.finish()
 
 
@@ -658,7 +680,6 @@ async def iq_reset_mid_line(dut):
     bank = iq_bank(decim=0, pitch=128)
     records = sector_records(1, fnumber=12)
     tb, run = await start_iq(dut, bank, records)
-    timeline = tb.timeline
 
     first = run.transmit(0, True, records[0], lanes_for(run, bank, records[0], 160))
     tb.timeline.set_watchdog(3 * run.wait_budget(first) + 8000, "reset case")
@@ -670,42 +691,7 @@ async def iq_reset_mid_line(dut):
     tb.cover["C13 reset in mid-window"] += 1
     dut.rst_n.value = 0
     await tb.cycles(10)
-    timeline.stop_streams()
-    await tb.cycles(4)
-
-    seen = {}
-
-    def release():
-        dut.rst_n.value = 1
-        dut.s_axil_awvalid.value = 1
-        dut.s_axil_awaddr.value = regs.IQ_PHASE_INC
-        dut.s_axil_awprot.value = 0
-        dut.s_axil_wvalid.value = 1
-        dut.s_axil_wdata.value = 0x1234
-        dut.s_axil_wstrb.value = 0xF
-        dut.s_axil_arvalid.value = 1
-        dut.s_axil_araddr.value = regs.IQ_OPS_LO
-        dut.s_axil_arprot.value = 0
-
-    def sample():
-        for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready"):
-            seen[name] = int(getattr(dut, name).value)
-        for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid"):
-            getattr(dut, name).value = 0
-
-    timeline.start_streams(delay=3)
-    timeline.actions[0] = release
-    timeline.actions[1] = sample
-    timeline.schedule_trigger(0, 0, True)
-    await tb.cycles(12)
-
-    for name, value in seen.items():
-        tb.check(value == 1, f"{name} low in the first cycle after reset")
-    tb.check(len(seen) == 3, "first-cycle sample not taken")
-    response = await tb.axil.write_if.b_channel.recv()
-    tb.check(int(response.bresp) == 0, f"first-cycle write answered {int(response.bresp)}")
-    response = await tb.axil.read_if.r_channel.recv()
-    tb.check(int(response.rdata) == 0, f"first-cycle read of IQ_OPS_LO gave {int(response.rdata)}")
+    await tb.first_cycle_access(regs.IQ_PHASE_INC, 0x1234, regs.IQ_OPS_LO, 0, tx_index=0)
 
     resets = {
         regs.IQ_PHASE_INC: 0x1234, regs.IQ_CTRL: 0, regs.IQ_COEFF + 4 * 5: 0, regs.IQ_OPS_LO: 0,
