@@ -9,13 +9,14 @@ Netlist Sign-off Runs
 1 Design
 ========
 
-The synthesized small build (``gmb_bf64``) is checked in three ways before
-a release. Its synthesis is proved equal to the RTL, its netlist runs one
-top-level case of the cocotb testbench in place of the RTL, and the same
-netlist is started from X in the four-state simulator to show that every
-control output is known once reset is released. All three are sign-off
-runs outside CI. The tool behind each step and the reasons for the choices
-below are given in ``tools/README.rst``.
+The synthesized builds are checked in three ways before a release. The
+synthesis of each build is proved equal to its RTL part by part, the
+netlist of the small build (``gmb_bf64``) runs two top-level cases of the
+cocotb testbench in place of the RTL, one with RF and one with IQ records,
+and the same netlist is started from X in the four-state simulator to show
+that every control output is known once reset is released. All three are
+sign-off runs outside CI. The tool behind each step and the reasons for the
+choices below are given in ``tools/README.rst``.
 
 The netlist simulated is the one that ``make synth SYNTH_TOP=gmb_bf64``
 writes, at the slow corner of the ASAP7 libraries with the SRAM macros as
@@ -44,23 +45,23 @@ machine while other syntheses, layouts and tests ran beside them.
    * - ``make synth SYNTH_TOP=gmb_bf64
        SYNTH_LIST=rtl/gmb_bf64.f NPROC=3``
      - sources of ``rtl/gmb_bf64.f``
-     - @SYNTH64_TIME@
+     - 11 min, 4.0 GB
    * - ``make synth NPROC=3``
      - sources of ``rtl/gmb_bf128.f``
-     - @SYNTH128_TIME@
+     - 10 min, 6.9 GB
    * - ``make equiv SYNTH_TOP=gmb_bf64
        SYNTH_LIST=rtl/gmb_bf64.f NPROC=3 EQUIV_UNIT_JOBS=2``
      - sources of ``rtl/gmb_bf64.f``
-     - @EQUIV64_TIME@
+     - 11 min, 1.3 GB
    * - ``make equiv NPROC=3 EQUIV_UNIT_JOBS=2``
      - sources of ``rtl/gmb_bf128.f``
-     - @EQUIV128_TIME@
+     - 11 min, 1.3 GB
    * - ``make test-netlist``
      - ``build/synth/gmb_bf64/gmb_bf64.v``
-     - @TN_TIME@
+     - 139 s (88 s build, 47 s for the two cases), 6.6 GB
    * - ``make test-netlist-reset``
      - ``build/synth/gmb_bf64/gmb_bf64.v``
-     - @TR_TIME@
+     - 5 s, 1.3 GB
 
 ``make synth SYNTH_TOP=gmb_bf64`` must run first for the two simulations.
 ``make equiv`` needs no earlier synthesis, because it synthesizes every
@@ -76,120 +77,189 @@ result. ``EQUIV_UNIT_JOBS`` sets how many parts are proved side by side
 3 Results
 =========
 
-@SOURCES@
+The make targets of this section were run on the sources of main at commit
+``8ca24db``, which hold the IQ demodulator, with the shared coefficient
+copies of its filter, and the register block with its split counter module
+and its coefficient read decode. On these sources ``make synth
+SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f NPROC=3`` wrote a netlist of
+852,488 cells that meets the clock with 142.2 ps, and ``make synth
+NPROC=3`` one of 1,583,545 cells with 85.0 ps (Timing at 360 MHz, section
+Builds).
 
 3.1 Equivalence
 ---------------
 
 The whole build does not decide on this machine. ``make equiv-whole
-SYNTH_TOP=gmb_bf64`` on the netlist of 762,245 cells was stopped after
-6.5 minutes of its 60-minute budget, when the checker held 8.2 GB and its
-certificate checker 1.9 GB, still growing. ``make equiv`` therefore proves
-the build in parts. Each part is one module of ``EQUIV_UNITS`` under one
-set of parameters, synthesized alone with the part modules below it as
+SYNTH_TOP=gmb_bf64`` on an earlier netlist of 762,245 cells was stopped
+after 6.5 minutes of its 60-minute budget, when the checker held 8.2 GB and
+its certificate checker 1.9 GB, still growing. ``make equiv`` therefore
+proves a build in parts. Each part is one module of ``EQUIV_UNITS`` under
+one set of parameters, synthesized alone with the part modules below it as
 black boxes, and proved against its own RTL with the same boxes. The parts
 are found from the top down, so every parameter set that the instances of
-the build carry is proved. The glue is the top (``gmb_bf64`` and
-``gmb_top``) with every part as a black box. It holds the wiring of the top
-and the slices, the two clock gates of each slice and their enables, and
-the top's adder tree that sums the issue counts of the slices. The delay generator and the offset generator are parts of
-their own, with their parts as boxes, and so is every ``gmb_sync_fifo``.
+the build carry is proved. The glue is the top (``gmb_bf64`` or
+``gmb_bf128`` with ``gmb_top``) with every part as a black box. It holds
+the wiring of the top and the slices, the two clock gates of each slice and
+their enables, and the top's adder tree that sums the issue counts of the
+slices. The delay generator and the offset generator are parts of their
+own, with their parts as boxes, and so is every ``gmb_sync_fifo``. The IQ
+demodulator is one part, its mixer, filter, coefficient table and queue
+included.
 
-The table below gives the parts of ``gmb_bf64``, all proved in one run of
-``make equiv SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f NPROC=3
-EQUIV_UNIT_JOBS=2``, with the parameter sets of their instances. Cells are
-those of one part without its boxes. A part that does not depend on the
-slice index is proved once for all slices. The cascade node of slice 0 is
-the head of the chain and has 1,790 cells.
+The table below gives the parts of ``gmb_bf64`` in the run of ``make equiv
+SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f NPROC=3 EQUIV_UNIT_JOBS=2``,
+with the parameter sets of their instances. Cells are those of one part
+without its boxes. A part that does not depend on the slice index is proved
+once for all slices.
 
 .. table:: Parts of gmb_bf64 proved alone
 
    ======================= ============== ========= ============== ===== ========== ========
    Part                    Parameter sets Instances     Cells each Start Result     Time (s)
    ======================= ============== ========= ============== ===== ========== ========
-   glue                    one                    1            294 any   equivalent 4
-   ``gmb_regs``            one                    1         18,816 any   equivalent 92
-   ``gmb_window_ctrl``     one                    1          4,675 any   equivalent 3
-   ``gmb_sequencer``       one                    1         12,951 any   equivalent 13
-   ``gmb_ingress_front``   one                    1          6,449 any   equivalent 5
-   ``gmb_power_ctrl``      one                    1          3,793 any   equivalent 9
-   ``gmb_ingress_lane``    8                      8          4,700 any   equivalent 7 to 12
-   ``gmb_sample_buffer``   one                    8         19,260 any   equivalent 28
-   ``gmb_delay_gen``       8                      8 2,898 to 3,131 any   equivalent 15 to 41
-   ``gmb_depth_start``     one                    8            966 any   equivalent 2
-   ``gmb_tx_recursion``    one                    8          7,575 any   equivalent 7
-   ``gmb_aperture_weight`` one                    8          2,552 any   equivalent 6
-   ``gmb_offset_gen``      8                      8          1,017 any   equivalent 2
-   ``gmb_knot_schedule``   8                      8 1,625 to 1,739 any   equivalent 4 to 11
-   ``gmb_radicand``        one                    8          3,523 any   equivalent 7
-   ``gmb_sqrt_engine``     one                    8          5,107 any   equivalent 4
-   ``gmb_offset_interp``   one                    8         15,106 any   equivalent 11
-   ``gmb_line_engine``     one                   32          4,374 any   equivalent 47
-   ``gmb_slice_acc``       one                    8            749 any   equivalent 1
-   ``gmb_cascade_node``    8                      8 1,790 or 1,852 any   equivalent 4 to 6
-   ``gmb_corrector``       one                    1          6,974 any   equivalent 19
-   ``gmb_output_dma``      one                    1         18,906 any   equivalent 23
-   ``gmb_sync_fifo``       8                     15    90 to 3,252 reset equivalent 1 to 4
+   glue                    one                    1            296 any   equivalent 17
+   ``gmb_regs``            one                    1         29,210 any   equivalent 89
+   ``gmb_window_ctrl``     one                    1          4,675 any   equivalent 6
+   ``gmb_sequencer``       one                    1         13,088 any   equivalent 31
+   ``gmb_ingress_front``   one                    1          6,449 any   equivalent 10
+   ``gmb_power_ctrl``      one                    1          3,793 any   equivalent 13
+   ``gmb_ingress_lane``    8                      8          4,700 any   equivalent 14 to 19
+   ``gmb_sample_buffer``   one                    8         19,260 any   equivalent 59
+   ``gmb_delay_gen``       8                      8 2,898 to 3,133 any   equivalent 19 to 61
+   ``gmb_depth_start``     one                    8            966 any   equivalent 3
+   ``gmb_tx_recursion``    one                    8          7,575 any   equivalent 11
+   ``gmb_aperture_weight`` one                    8          2,552 any   equivalent 13
+   ``gmb_offset_gen``      8                      8          1,017 any   equivalent 3 to 5
+   ``gmb_knot_schedule``   8                      8 1,625 to 1,739 any   equivalent 7 to 17
+   ``gmb_radicand``        one                    8          3,523 any   equivalent 13
+   ``gmb_sqrt_engine``     one                    8          5,107 any   equivalent 9
+   ``gmb_offset_interp``   one                    8         15,106 any   equivalent 27
+   ``gmb_line_engine``     one                   32          4,374 any   equivalent 74
+   ``gmb_slice_acc``       one                    8            749 any   equivalent 7
+   ``gmb_cascade_node``    8                      8 1,790 or 1,852 any   equivalent 9 to 13
+   ``gmb_corrector``       one                    1          7,456 any   equivalent 32
+   ``gmb_iq_demod``        one                    1         56,759 any   equivalent 192
+   ``gmb_output_dma``      one                    1         20,390 any   equivalent 45
+   ``gmb_sync_fifo``       8                     15    90 to 3,252 reset equivalent 3 to 8
    ======================= ============== ========= ============== ===== ========== ========
 
-All 65 parts are equivalent, so ``make equiv SYNTH_TOP=gmb_bf64`` passes.
-The run took 6 minutes, two parts at a time, and the proofs of the parts
-took 664 s of wall time in all.
+All 66 parts are equivalent, the glue included, so ``make equiv
+SYNTH_TOP=gmb_bf64`` passes. The run took 11 minutes, two parts at a time,
+and the proofs of the parts took 1,293 s of wall time in all. The IQ
+demodulator is the largest part and its proof the longest.
 
-Every part but ``gmb_sync_fifo`` is proved from any power-up state, with the
-registers free rather than paired one to one. The FIFO is proved from two
-cycles of reset (``EQUIV_FROM_RESET``), because on that tree the delay
+The table below gives the parts of ``gmb_bf128`` in the run of ``make
+equiv NPROC=3 EQUIV_UNIT_JOBS=2``, in the same form.
+
+.. table:: Parts of gmb_bf128 proved alone
+
+   ======================= ============== ========= ============== ===== ========== ========
+   Part                    Parameter sets Instances     Cells each Start Result     Time (s)
+   ======================= ============== ========= ============== ===== ========== ========
+   glue                    one                    1            599 any   equivalent 11
+   ``gmb_regs``            one                    1         42,113 any   equivalent 291
+   ``gmb_window_ctrl``     one                    1          4,709 any   equivalent 4
+   ``gmb_sequencer``       one                    1         13,182 any   equivalent 20
+   ``gmb_ingress_front``   one                    1         12,867 any   equivalent 9
+   ``gmb_power_ctrl``      one                    1          6,030 any   equivalent 9
+   ``gmb_ingress_lane``    16                    16          4,700 any   equivalent 7 to 9
+   ``gmb_sample_buffer``   one                   16         19,260 any   equivalent 31
+   ``gmb_delay_gen``       16                    16 2,898 to 3,191 any   equivalent 9 to 38
+   ``gmb_depth_start``     one                   16            966 any   equivalent 2
+   ``gmb_tx_recursion``    one                   16          7,575 any   equivalent 7
+   ``gmb_aperture_weight`` one                   16          2,552 any   equivalent 7
+   ``gmb_offset_gen``      16                    16          1,015 any   equivalent 2 to 3
+   ``gmb_knot_schedule``   16                    16 1,632 to 1,767 any   equivalent 5 to 14
+   ``gmb_radicand``        one                   16          3,680 any   equivalent 7
+   ``gmb_sqrt_engine``     one                   16          5,107 any   equivalent 5
+   ``gmb_offset_interp``   one                   16         15,106 any   equivalent 16
+   ``gmb_line_engine``     one                   64          4,374 any   equivalent 40
+   ``gmb_slice_acc``       one                   16            749 any   equivalent 2
+   ``gmb_cascade_node``    16                    16 1,790 or 1,852 any   equivalent 4 to 5
+   ``gmb_corrector``       one                    1          7,456 any   equivalent 18
+   ``gmb_iq_demod``        one                    1         56,759 any   equivalent 105
+   ``gmb_output_dma``      one                    1         20,390 any   equivalent 26
+   ``gmb_sync_fifo``       8                     23    90 to 3,252 reset equivalent 2 to 4
+   ======================= ============== ========= ============== ===== ========== ========
+
+All 106 parts are equivalent, the glue included, so ``make equiv`` passes.
+The run took 11 minutes, two parts at a time, and the proofs of the parts
+took 1,213 s of wall time in all.
+
+Every part but ``gmb_sync_fifo`` is proved from any power-up state, with
+the registers free rather than paired one to one. The FIFO is proved from
+two cycles of reset (``EQUIV_FROM_RESET``). On an earlier tree the delay
 generator's output queue had 24 entries and a read pointer that powered up
-past them read outside the storage, where the RTL gave x. The FIFO has
-since been changed to read zero for those pointer values, and no check of
-it from any power-up state has been run since. On the hierarchical synthesis
-of ``gmb_delay_gen`` the check of that queue alone ended with no answer
-after 46 s, the checker naming the missing reset, while the delay
-generator's own logic around it, with the queue as a box, was proved in
-13 s. With the reset the same queue job was proved in 41 s. Its 15 instances carry 8 parameter
-sets, in the delay generators, the slice accumulators, the read
-scheduler, the corrector and the DMA writer. The references still leave some
-values open (x), such as constants with x bits, and every job requires the
-netlist to agree for every value of such an x, so none is taken as a
-don't-care.
+past them read outside the storage, where the RTL gave x, and the check of
+that queue alone ended with no answer after 46 s, the checker naming the
+missing reset. The FIFO now reads zero for those pointer values, but no
+check of it from any power-up state has been run since. The references
+still leave some values open (x), such as constants with x bits, and every
+job requires the netlist to agree for every value of such an x, so none is
+taken as a don't-care.
 
-The same target for the large build, ``make equiv SYNTH_TOP=gmb_bf128
-NPROC=3 EQUIV_UNIT_JOBS=2``, proved all 105 of its parts equivalent in one
-run of 7 minutes (751 s of proof time). Its glue holds 597 cells, and its
-parts are those of the table above, with 16 parameter sets where the small
-build has 8, 64 line engines, and eight parameter sets of ``gmb_sync_fifo``
-in 23 instances.
+3.2 Top-level cases on the netlist
+----------------------------------
 
-Still earlier runs had proved every unit but left
-the glue undecided after 1,484 s. That glue still held the logic of each
-delay generator and offset generator around their parts, the output queue
-among it, and the checker paired none of its registers.
+``make test-netlist`` builds the netlist once and runs the two cases of the
+table below with the testbench and checks of ``make test``. Each case
+checks every line record, header and samples, bit for bit against the
+fixed-point model, and then the counters, the interrupt, ``STICKY_ERR`` and
+``STATUS``. The IQ case also checks the model's IQ operation count and the
+error-to-signal ratio of its IQ records against the double-precision
+chain. The bound property checkers of ``formal/`` and the SRAM access probe
+are left out, because they bind into RTL modules that the flat netlist does
+not keep. The probe's counter stays at zero, and neither case reads it.
 
-3.2 Top-level case on the netlist
----------------------------------
+.. table:: Cases of make test-netlist
 
-``make test-netlist`` runs ``stream_late_4`` on the netlist with the
-testbench and checks of ``make test``. The bound property checkers of
-``formal/`` and the SRAM access probe are left out, because they bind into
-RTL modules that the flat netlist does not keep. The probe's counter stays
-at zero, and this case does not read it.
+   ========================================= ===================================== ====== =====
+   Case                                      Stimulus                              Result Run
+   ========================================= ===================================== ====== =====
+   ``stream_late_4`` (``test_top``)          one RF transmit, W = 512, stream 2    passes 20 s
+                                             four cycles late
+   ``iq24_decimation_2`` (``test_top_iq``)   one IQ24 transmit, D = 2, W = 1,024   passes 27 s
+   ========================================= ===================================== ====== =====
 
-The case passes on the netlist of the sources that ship. Every sample of
-the four line records matches the fixed-point model, and the record count,
-the counters, the interrupt, ``STICKY_ERR`` and ``STATUS`` checks pass as
-well. The target took 49 s (37 s to build, 12 s for the case). The
-testbench's handover-stop forces reach into the cascade nodes of the RTL,
-so the netlist build leaves them out (``GMB_TB_NETLIST``), and no case that
-holds a stop runs on the netlist.
+Both cases pass, so ``make test-netlist`` passes. Every one of the four
+line records of each case matched the model bit for bit. The IQ records of
+``iq24_decimation_2`` have an error-to-signal ratio of -57.62 dB against
+the double-precision chain, over 32,640 IQ operations.
+
+The cases of the table below were run once by hand on the netlist of the
+sources of commit ``f56d16e`` of main, before the last changes of
+the IQ filter and the register block (``--reuse-build`` of
+``dv/netlist/netlist_sim.py``). The first four are one IQ transmit each at
+W = 1,024, and the last is three back-to-back windows of 256 samples at
+D = 8. Every record of each matched the model.
+
+.. table:: Further IQ cases on the netlist
+
+   ======================== ================= ========= =======
+   Case                     Error-to-signal   Result    Run
+   ======================== ================= ========= =======
+   ``iq24_decimation_1``    -56.65 dB         passes    35 s
+   ``iq24_decimation_4``    -58.31 dB         passes    36 s
+   ``iq24_decimation_8``    -58.40 dB         passes    35 s
+   ``iq16_decimation_4``    -58.02 dB         passes    37 s
+   ``iq_back_to_back_256``  not computed      passes    40 s
+   ======================== ================= ========= =======
+
+The testbench's handover-stop forces reach into the cascade nodes of the
+RTL, so the netlist build leaves them out (``GMB_TB_NETLIST``), and no case
+that holds a stop runs on the netlist. The IQ cases that count the edges of
+the demodulator's gated clock read ``u_iq_demod.iq_clk`` of the RTL, and
+the SRAM cases read the probe, so both kinds would fail on the netlist and
+were not run there.
 
 On an earlier tree, ten more cases of ``dv/top/test_top.py`` were run once
-by hand on the netlist (``--reuse-build`` of ``dv/netlist/netlist_sim.py``), with the
-results given in the table below. Three of them fail, each only on checks
-that read the delay interface of the slices (``g_slice[i].u_slice`` of the
-RTL), which the flat netlist does not keep. Those checks fail there by
-design, and so do the cover points C4 and C5 that the same monitor counts.
-Every line record of the three matched the model, and their error-to-signal
-ratios were -51.2 to -60.3 dB.
+by hand on the netlist (``--reuse-build`` of
+``dv/netlist/netlist_sim.py``), with the results given in the table below.
+Three of them fail, each only on checks that read the delay interface of
+the slices (``g_slice[i].u_slice`` of the RTL), which the flat netlist does
+not keep. Those checks fail there by design, and so do the cover points C4
+and C5 that the same monitor counts. Every line record of the three matched
+the model, and their error-to-signal ratios were -51.2 to -60.3 dB.
 
 .. table:: Further cases on the netlist
 
@@ -279,10 +349,15 @@ of each of the 200 cycles after reset. The control outputs are the four
 stream readies, the five handshakes of the register port, the five of the
 memory port (``awvalid``, ``wvalid``, ``bready``, ``arvalid``, ``rready``)
 and ``o_irq``. Payload outputs, which their valid qualifies, are counted
-but not checked. The results on the sources that ship are given in the table
-below. They are the same as on the earlier trees, before and after the
-stream order of the wrapper was corrected, because the harness drives
-every stream alike.
+but not checked.
+
+Before the simulation the target runs ``dv/netlist/reset_ports.py``, which
+fails unless the harness names every output of ``rtl/top/gmb_bf64.sv``
+exactly once, as control or as payload, and every element of the stream
+readies. On the sources of this section the top has 34 outputs, 12 of them
+control (15 bits) and 22 payload (311 bits). The IQ demodulator added no
+port at the top. The results of the run are
+given in the table below.
 
 .. table:: Control outputs of the netlist from X
 
@@ -296,9 +371,10 @@ every stream alike.
    Payload bits unknown in the last cycle              173 of 311
    =================================================== ==========
 
-The run passes. A copy of the netlist in which the driver of ``o_irq`` was
-cut was run once by hand, and the harness reported ``o_irq`` as z in every
-cycle and failed.
+The run passes. The run of the same target on the sources of commit
+``f56d16e`` gave the same figures. A copy of the netlist in which the
+driver of ``o_irq`` was cut was run once by hand on an earlier tree, and
+the harness reported ``o_irq`` as z in every cycle and failed.
 
 3.4 Findings
 ------------
@@ -325,5 +401,7 @@ The equivalence proofs cover the syntheses of the parts, made from the same
 sources, libraries and constraints as ``make synth``, not the flat netlist
 of ``make synth`` itself, which is the one simulated in section 3. The FIFO
 parts are proved after reset only. Neither simulation has been run on a
-routed netlist, and the further cases of section 3.2 were run on an earlier
+routed netlist or on the large build. The further cases of section 3.2 were
+run on the sources before the last changes of the IQ filter and the
+register block, and the ten cases of ``dv/top/test_top.py`` on an earlier
 tree only.

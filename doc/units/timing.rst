@@ -108,10 +108,10 @@ The table below gives the two builds. Slacks are in ps.
    Build         Make target                                        Cells     Worst   Total    Placed     Worst path
                                                                               slack   negative estimate
    ============= ================================================== ========= ======= ======== ========== ====================================================
-   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      851,255     0.9        0         14 sequencer record check ``step_r[0]`` to
-                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              multiplier ``b_r[32]``
-   ``gmb_bf128`` ``make synth``                                     1,582,551    85.0        0         24 cascade node ``queue_r[0][105]`` to
-                                                                                                          ``o_chain_value[26]``, slice 5
+   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      852,488   142.2        0          8 radicand ``y1_depth_x_r[2]`` to
+                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``y2_product_low_r[27]``, slice 6
+   ``gmb_bf128`` ``make synth``                                     1,583,545    85.0        0          2 cascade node ``queue_r[0][105]`` to
+                                                                                                          ``o_chain_value[26]``, slice 11
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
 The small build meets the clock with 0.9 ps, on the record check of the
