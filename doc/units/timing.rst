@@ -114,20 +114,26 @@ The table below gives the two builds. Slacks are in ps.
                                                                                                           ``o_chain_value[26]``, slice 11
    ============= ================================================== ========= ======= ======== ========== ====================================================
 
-The small build meets the clock with 0.9 ps, on the record check of the
-sequencer from ``step_r[0]`` through the operand select to the multiplier
-register ``b_r[32]`` (15 cells, with nets of up to 111 loads). This is less
-than the 50 ps of section 1, so the path is listed in the known issues. No
-path of the IQ demodulator is among the five worst endpoints of the build.
-The large build meets the clock with 85.0 ps, more than the 50 ps of
-section 1, on the cascade node path from a queue entry through the
-ownership select into the 27-bit add. Both worst paths run from register
-to register, and no port path is among the five worst endpoints of either
-build. The placed estimate of synthesis, which adds wires, a clock tree
-and port buffers, leaves 14 ps in the small build (line store ``read_row_r``
-to the corrector's ``s3_x_high_r``) and 24 ps in the large build (cascade
-node ``queue_r[0]`` to ``o_chain_value``, slice 7). Both builds were
-synthesized on the sources of this document.
+The small build meets the clock with 142.2 ps, on the radicand path of
+slice 6 from ``y1_depth_x_r[2]`` to ``y2_product_low_r[27]``. The large
+build meets it with 85.0 ps, on the cascade node path of slice 11 from a
+queue entry through the ownership select into the 27-bit add. Both are
+more than the 50 ps of section 1. Both worst paths run from register to
+register, and no path of the IQ demodulator and no port path is among the
+five worst endpoints of either build. The placed estimate of synthesis,
+which adds wires, a clock tree and port buffers, leaves 8 ps in the small
+build (line store ``read_row_r`` to the corrector's ``s3_x_high_r[10]``)
+and 2 ps in the large build (cascade node ``skid_valid_r`` to
+``o_chain_value[26]``, slice 13). Both builds were synthesized on the
+sources of this document.
+
+An earlier run of the small build with the coefficient copies of the IQ
+filter, on sources without the register block's read decode change, gave
+0.9 ps (851,255 cells) on the record check of the sequencer, from
+``step_r[0]`` through the operand select to the multiplier register
+``b_r[32]`` (15 cells, with nets of up to 111 loads). The figure moves by
+this much between runs on a path whose unit alone has 677 ps, so the
+result of the build depends on how synthesis buffers the wide nets.
 
 With one coefficient register per tap in the IQ filter, the same targets
 gave -55.1 ps for ``gmb_bf64`` (847,550 cells, TNS -217.1 ps, seven failing
