@@ -131,9 +131,9 @@ An earlier run of the small build with the coefficient copies of the IQ
 filter, on sources without the register block's read decode change, gave
 0.9 ps (851,255 cells) on the record check of the sequencer, from
 ``step_r[0]`` through the operand select to the multiplier register
-``b_r[32]`` (15 cells, with nets of up to 111 loads). The figure moves by
-this much between runs on a path whose unit alone has 677 ps, so the
-result of the build depends on how synthesis buffers the wide nets.
+``b_r[32]`` (15 cells, with nets of up to 111 loads). The sequencer alone
+has 677 ps, and its path is not among the five worst endpoints of the run
+on the sources of this document.
 
 With one coefficient register per tap in the IQ filter, the same targets
 gave -55.1 ps for ``gmb_bf64`` (847,550 cells, TNS -217.1 ps, seven failing
