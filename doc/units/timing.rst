@@ -509,7 +509,7 @@ The end points are under ``u_top``.
    ============================== ================================== ================================================ ===== ================================== =======
    Group                          Start                              End                                              Cells Logic                                Slack
    ============================== ================================== ================================================ ===== ================================== =======
-   AXI4-Lite in                   ``i_axil_araddr``                  ``u_regs.u_read.coeff_select_r``                     7 one-hot coefficient address        1349.9
+   AXI4-Lite in                   ``i_axil_wvalid``                  ``u_regs.w_data_r``                                  3 handshake gate, load enable         1525.7
    AXI4 read data and response    ``i_axi_rid``                      ``u_sequencer.raw_r``                                6 slot compare, beat bit, enable       983.1
    AXI4 write response, readies   ``i_axi_awready``                  ``u_output_dma.u_writer.u_aw_slice.skid_r``          5 skid select                         1261.3
    AXI4 read address ready        ``i_axi_arready``                  ``u_sequencer.tag_r``                                9 enable of the allocated slot        1012.3
@@ -528,7 +528,7 @@ The end points are under ``u_top``.
    ============================== ================================== ================================================ ===== ================================== =======
    Group                          Start                              End                                              Cells Logic                                Slack
    ============================== ================================== ================================================ ===== ================================== =======
-   AXI4-Lite in                   ``i_axil_araddr``                  ``u_regs.u_read.coeff_select_r``                     6 one-hot coefficient address        1357.5
+   AXI4-Lite in                   ``i_axil_wvalid``                  ``u_regs.w_data_r``                                  4 handshake gate, load enable         1441.9
    AXI4 read data and response    ``i_axi_rid``                      ``u_sequencer.raw_r``                                7 slot compare, beat bit, enable      1052.3
    AXI4 write response, readies   ``i_axi_wready``                   ``u_output_dma.u_writer.u_w_slice.data_r``           6 skid select, buffers                1085.7
    AXI4 read address ready        ``i_axi_arready``                  ``u_sequencer.tag_r``                                8 enable of the allocated slot        1171.7
@@ -547,13 +547,16 @@ The stream readies and the AXI4 response readies (``o_afe_tready``,
 is untimed in synthesis, so those groups have no path. The block has no
 input or output outside the groups of the tables. The trigger reaches the
 window's end period through the acceptance, the swap decision and the bank
-select. In both runs the read address of the register port was decoded at
-the port into the one-hot coefficient select (``coeff_select_r``) of the IQ
-coefficient table, a 64-way decode ahead of the first register that the rule
-of section 5.1 does not allow for. The select is now decoded from the held
-address in the next cycle, so the rows of ``u_regs`` in both tables predate
-that change. Neither build was synthesized again after it. The other input
-paths are the handshake gating and one select into the port's first
+select. The rows of the AXI4-Lite inputs were taken from the runs of
+section 3.1, on the sources of this document, and the other rows from the
+earlier runs with one coefficient register per tap, whose RTL of those
+paths is the same. In those earlier runs the read address of the register
+port was decoded at the port into the one-hot coefficient select
+(``coeff_select_r``), a 64-way decode ahead of the first register that the
+rule of section 5.1 does not allow for. The select is now decoded from the
+held address in the next cycle, and ``i_axil_araddr`` reaches
+``u_read.ar_addr_r`` through one cell with 1,831.1 ps in the small build and
+1,831.0 ps in the large build. The other input paths are the handshake gating and one select into the port's first
 register, and every output path is at most a gate behind its register,
 ``o_irq`` being the OR of the enabled causes.
 
