@@ -124,7 +124,7 @@ corruption or hang.
      - Limits of the power figures, found while taking them.
    * - K32
      - The part-by-part equivalence of the builds (``make equiv
-       SYNTH_TOP=gmb_bf64``, 65 parts, and ``make equiv``, 105 parts)
+       SYNTH_TOP=gmb_bf64``, 66 parts, and ``make equiv``, 106 parts)
        covers the syntheses of the parts, not the flat netlist of ``make
        synth``, and proves every ``gmb_sync_fifo`` only from two cycles of
        reset, not from any power-up state as the other parts are.
@@ -288,17 +288,16 @@ corruption or hang.
        new write. The interface requires the host to be reset with the
        block.
    * - K70
-     - IQ demodulation is not signed off. No cover points of the IQ
-       demodulator are in the plan, no mutant row is drawn over it or over
-       the lines changed for it in the registers, corrector and DMA,
-       ``make equiv`` of the builds part by part and the layout of the
-       slice with the changed delay generator were not run on this tree,
-       neither build has been run as a netlist with an IQ transmit, and
-       ``make activity`` and ``make power`` have no IQ transmit. Release
-       1.1 is not declared.
-     - The feature has its specification, review, RTL and tests. Its
-       sign-off runs are the next work. Runs made so far are listed in
-       Timing at 360 MHz and Layout of the Units.
+     - The layout of the slice, whose delay generator now ends in the common
+       skid register, was not run on this tree. ``make power``
+       has figures of both transmits for six units only, and the other
+       units keep release 1.0's RF figures. Only ``gmb_bf64`` has been run
+       as a netlist with an IQ transmit.
+     - The delay generator alone was laid out and proved on this tree
+       (Layout of the Units). The seven other units of ``POWER_UNITS`` have
+       no layout of these sources on the machine that made the runs, and
+       laying out all of them and the slice takes longer than the rest of
+       the sign-off runs together.
    * - K72
      - The DMA keeps one carry beat at a time. It relies on the IQ
        demodulator handing the tail outputs of a record on in consecutive
@@ -356,18 +355,3 @@ corruption or hang.
      - The register poll and the placement of the trigger clear of the
        sample tick add the extra cycles. The RF cases share this timing and
        were not measured.
-   * - K78
-     - ``gmb_bf64`` misses 360 MHz in synthesis by 55.1 ps (TNS -217.1 ps,
-       seven endpoints, ``make synth SYNTH_TOP=gmb_bf64
-       SYNTH_LIST=rtl/gmb_bf64.f``), every failing endpoint in the term
-       multipliers of the IQ filter, from the coefficient register of a tap
-       (``s4_coeff_r``) to its partial products (``s5_parts_i_r``).
-       ``gmb_bf128`` meets with 85.0 ps and the demodulator alone with
-       216.9 ps.
-     - Two attempts. The partial products split the 24 x 18 products (the
-       unit alone missed by 136 ps before). A copy that held each
-       coefficient as radix-4 Booth digits in ``s4`` cut the IQ miss to
-       43.8 ps but gave the build -140.5 ps on a delay generator path that
-       had met, so it was not taken. The next step is to register the
-       digit selects of the sample as well, or to take the products over
-       two stages with the latency of the specification raised by one.
