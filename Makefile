@@ -83,7 +83,7 @@ help:
 	@echo "make synth-margin      the same with SYNTH_MARGIN ps more clock uncertainty, in build/synth_margin"
 	@echo "make equiv             equivalence of $(SYNTH_TOP), part by part for the builds"
 	@echo "make equiv-whole       equivalence of the netlist of make synth, part by part where parts are kept"
-	@echo "make test-netlist      one top-level case on the synthesized gmb_bf64 (sign-off, not in CI)"
+	@echo "make test-netlist      two top-level cases (RF and IQ) on the synthesized gmb_bf64 (sign-off, not in CI)"
 	@echo "make test-netlist-reset  synthesized gmb_bf64 from X: control outputs known after reset (sign-off)"
 	@echo "make pnr               layout, fast-corner hold and equivalence of every unit of PNR_UNITS, and their table"
 	@echo "make pnr SYNTH_TOP=U   the same for unit U alone"
