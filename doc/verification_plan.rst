@@ -757,29 +757,29 @@ outside CI.
 -----------------
 
 A run of ``.ci/run`` on a clean clone of this tree, before its last
-document and Makefile commits, took the times below, in seconds, on all 8
-cores of one machine. For the first half of the run synthesis, layout and
-test runs of other work went on beside it, so the times are long. The
-release tree took 882 s on the same machine, and an earlier tree 3,873 s
-held to 2 cores. This tree has not been run on 2 cores, and with 86 more
-tests it may come near the limit of 7,200 s there. Lint, elaboration and
-the proofs run beside the tests, so their times overlap, and the proofs'
-step is timed to the end of the run.
+document commits, took the times below, in seconds, on all 8 cores of one
+machine. The layout of the slice and its equivalence check went on beside
+it for the whole run, so the times are long. The release 1.0 tree took 882
+s on the same machine, and an earlier tree 3,873 s held to 2 cores. This
+tree has not been run on 2 cores, and with 91 more tests than release 1.0
+it may come near the limit of 7,200 s there. Lint, elaboration and the
+proofs run beside the tests, so their times overlap, and the proofs' step
+is timed to the end of the run.
 
 .. table:: CI step times, 8 cores
 
    ========================= ======= ==================================================================
    Step                      Seconds Result
    ========================= ======= ==================================================================
-   ``make test``             1,753   381 tests passed
-   ``make coverage``         12      passed, 99.2 % of lines and 99.4 % of branches of ``rtl/``,
-                                     every cover point hit
-   ``make lint``             1,765   passed (beside the tests)
-   ``make elab``             1,765   passed (beside the tests)
-   ``make test-four-state``  83      wrapper tests and both top-level runs pass
-   ``make mutants``          525     35 killed, 5 proved equivalent, 1 waived, no survivor
-   ``make formal``           2,373   6 proofs passed, 72 to 171 s of processor time each
-   Whole run                 2,376
+   ``make test``             1,641   385 tests passed, 1 listed failure (K75)
+   ``make coverage``         12      passed, 99.5 % of lines and 99.4 % of branches of ``rtl/``, 90 %
+                                     or more of each module file, every cover point hit
+   ``make lint``             1,653   passed (beside the tests)
+   ``make elab``             1,653   passed (beside the tests)
+   ``make test-four-state``  91      wrapper tests and both top-level runs pass
+   ``make mutants``          691     43 killed, 6 proved equivalent, 2 waived, no survivor
+   ``make formal``           2,435   6 proofs passed, 43 to 163 s of processor time each
+   Whole run                 2,438
    ========================= ======= ==================================================================
 
 7 Formal proofs

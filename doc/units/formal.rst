@@ -568,10 +568,10 @@ the processor time is the measure of one core.
    ======================= ================= ================ ================= ===========
 
 In ``.ci/run`` on a clean clone of the present tree, on 8 cores with other
-work beside it, every job passed: ``buffer_faults`` in 72 s,
-``cascade_sum`` in 73 s, ``cascade_abandon`` in 97 s, ``iq_sum`` in 129 s,
-``buffer_reads`` in 168 s and ``record_binding`` in 171 s of processor time,
-each under its wall-clock limit of 600 s (the longest took 313 s).
+work beside it, every job passed: ``iq_sum`` in 43 s,
+``buffer_faults`` in 64 s, ``cascade_sum`` in 66 s, ``cascade_abandon`` in
+89 s, ``buffer_reads`` in 155 s and ``record_binding`` in 163 s of processor
+time, each under its wall-clock limit of 600 s (the longest took 262 s).
 
 The runs below were made while the harnesses were changed, on earlier
 sources or with part of the jobs. An earlier run of the three jobs of that
