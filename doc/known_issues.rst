@@ -288,16 +288,13 @@ corruption or hang.
        new write. The interface requires the host to be reset with the
        block.
    * - K70
-     - The layout of the slice, whose delay generator now ends in the common
-       skid register, was not run on this tree. ``make power``
-       has figures of both transmits for six units only, and the other
-       units keep release 1.0's RF figures. Only ``gmb_bf64`` has been run
-       as a netlist with an IQ transmit.
-     - The delay generator alone was laid out and proved on this tree
-       (Layout of the Units). The seven other units of ``POWER_UNITS`` have
-       no layout of these sources on the machine that made the runs, and
-       laying out all of them and the slice takes longer than the rest of
-       the sign-off runs together.
+     - ``make power`` has figures of both transmits for six units only, and
+       the other units keep release 1.0's RF figures. Only ``gmb_bf64`` has
+       been run as a netlist with an IQ transmit.
+     - The seven other units of ``POWER_UNITS`` have no layout of these
+       sources on the machine that made the runs, and their modules are
+       those of release 1.0. The netlist run of the large build was not
+       tried.
    * - K72
      - The DMA keeps one carry beat at a time. It relies on the IQ
        demodulator handing the tail outputs of a record on in consecutive

@@ -229,8 +229,7 @@ signal nets of two or more pins without a wire. Every arc is the fast-corner
 hold of section 3.4, and Equivalence the check of section 3.3.
 ``gmb_ingress_lane`` is not in ``PNR_UNITS`` and was laid out by the same
 target for the power figures of Power Controller and Slice Clocking.
-``gmb_iq_demod`` is not in ``PNR_UNITS`` either and was laid out alone by
-the same target (section 3.8).
+``gmb_iq_demod`` was laid out alone by the same target (section 3.8).
 
 .. table:: Units laid out at 2,778 ps
 
@@ -309,9 +308,11 @@ run keeps 10 ps in hand in the hold repair (section 3.6) and meets every
 layout target. The third run repeats the second on the RTL in which the
 read scheduler is split into ``gmb_read_base``, ``gmb_read_address`` and
 ``gmb_read_issue``. The fourth is the first hierarchical layout, and the
-fifth lays out the tree before the IQ demodulator in the same way. The rows of the first
-four runs were read by the same script before the next run replaced them,
-all of them on earlier trees.
+fifth lays out the tree before the IQ demodulator in the same way. The
+sixth lays out the sources of this document, whose delay generator ends in
+the common skid register. The rows of the first five runs were read by the
+same script before the next run replaced them, all of them on earlier
+trees.
 
 .. table:: Slice laid out at 2,778 ps
 
@@ -323,10 +324,18 @@ all of them on earlier trees.
    split RTL      119,573      3 19,898.0   466.92   55.06   803.64    6.92         0        0 met
    hierarchical   120,225      3 19,766.0   490.22   33.70   809.30    6.49         0        0 met
    before IQ      122,659      3 20,004.0   152.20   54.52   833.27    2.45         0        0 met
+   this tree      121,989      3 19,975.0    88.64   62.58   801.85    6.65         0        0 met
    ============== ======= ====== ======== ======== ======= ======== ======= ========= ======== ======
 
+The sixth run, on the sources of this document, meets every layout target
+with 6.65 ps at the fast corner with every arc and 88.64 ps of setup at the
+slow corner, on the same port path from ``i_offset`` to the ingress lane's
+``o_word`` register. Its 20 parts were proved equal to their RTL, the
+radicand in 1,425 s, and the run with its checks took about 57 minutes on
+3 threads beside a CI run. Its row is read by ``make pnr-results``.
+
 The fifth run is the hierarchical layout of section 1 on the tree before
-the IQ demodulator, the form that is proved, and its row is read by ``make pnr-results``.
+the IQ demodulator, the form that is proved.
 It meets every layout target, with 2.45 ps at the fast corner with every
 arc. Its slowest path at the slow corner is the port path from ``i_offset``
 to the ingress lane's ``o_word`` register, which takes the input budget of
