@@ -290,7 +290,7 @@ The registers in the next table are not banked.
    0x0068  ``CNT_WIN_FAULT``    RC     0            channel samples with a window fault
    0x006C  ``CNT_TRANSMITS``    RC     0            accepted triggers
    0x0070  ``CNT_RECORDS``      RC     0            line records published
-   0x0074  ``STICKY_ERR``       W1C    0            [0] window fault, [1] tag mismatch
+   0x0074  ``STICKY_ERR``       W1C    0            [0] window fault, [1] tag mismatch, [2] lines lost to compounding
    0x0078  ``ISSUED_LO``        RO     0            issued operations [31:0], a read latches the high half
    0x007C  ``ISSUED_HI``        RC     0            issued operations [47:32] as latched, a write clears all 48 bits
    0x0080  ``CNT_MISSING[s]``   RC     0            missing beats of stream s, at 0x0080 + 4 s
@@ -298,6 +298,7 @@ The registers in the next table are not banked.
    0x00C0  ``CNT_IQ_SAT``       RC     0            saturated IQ output values, I and Q counted apart
    0x00C4  ``IQ_OPS_LO``        RO     0            IQ operations [31:0], a read latches the high half
    0x00C8  ``IQ_OPS_HI``        RC     0            IQ operations [63:32] as latched, a write clears all 64 bits
+   0x00CC  ``CNT_LOST_COMP``    RC     0            lines lost to compounding, discarded without a record
    ======= ==================== ====== ============ ==============================================
 
 RW\* registers can be written only while ``ENABLE`` is clear and
@@ -369,10 +370,12 @@ newest window.
    0x1014           ``FORMAT``             [0] 0 for 24-bit packed samples, 1 for rounded 16-bit samples
    0x1018           ``IQ_CTRL``            [0] ``IQ_ENABLE``, [2:1] ``DECIMATION`` code ``c``, ``D = 2^c``
    0x101C           ``IQ_PHASE_INC``       [15:0] phase increment ``P``, demodulation at ``P x 40 MHz / 2^16``
+   0x1020           ``LINE_MODE``          [1:0] lines per transmit: 0 four, 1 eight, 2 sixteen, 3 none
    0x1100 + 4 g     ``CHANNEL[g]``         [3:0] lane within the stream, [8] dead, [29:16] offset (signed)
    0x1400 + 4 i     ``GAIN[l][k]``         [15:0] gain, unsigned with 14 fraction bits, i = 65 l + k
    0x1900 + 4 k     ``DEPTH_WEIGHT[k]``    [16:0] overlap weight, 0 to 32,768 (1.0)
    0x1B00 + 4 i     ``IQ_COEFF[i]``        [17:0] filter coefficient, signed with 16 fraction bits, i = 0 to 63
+   0x2000 + 4 i     ``GAIN[l][k]``         [15:0] gain of lines 4 to 15, as above, i = 65 (l - 4) + k
    ================ ====================== ============================================================
 
 ``g`` runs over the channels of the build, ``l`` over the four lines and ``k``
@@ -426,6 +429,7 @@ Each cause is a sticky bit in ``IRQ_STATUS``, cleared by writing 1.
    4     ``BUS_ERROR``       a write burst or header gets an error response
    5     ``STREAM_ERROR``    a beat is missing or discarded while a window records
    6     ``FAULT``           a window fault or a tag mismatch is detected
+   7     ``COMPOUND_LOSS``   stored partials or stored overlap lines are discarded without a record
    ===== =================== ===========================================================
 
 ``RECORD_DONE`` is moderated. Every published record adds one to an
@@ -460,6 +464,36 @@ range makes the record invalid. Bytes 6, 7 and 34 to 63 are reserved and
 ignored. The window shapes are 0
 rectangular, 1 Hann, 2 Hamming and 3 Tukey with a taper of one half. The
 validation rules are given in the specification, Record validation.
+
+The record above is that of a four-line bank. A bank with ``LINE_MODE`` 1
+or 2 holds one 128-byte record per transmit at ``FRAME_TABLE + 128 t``,
+read as one INCR burst of eight beats (``arlen = 7``), with the layout
+below. A line beyond ``L`` has its sine and cosine reserved.
+
+.. table:: Record layout of 8- and 16-line banks
+
+   ====== ====== ================= =============================================================
+   Byte   Size   Field             Meaning
+   ====== ====== ================= =============================================================
+   0      2      ``tx_index``      [11:0] transmit index, must equal the trigger's
+   2      1      ``mode``          [0] overlap mode, must be 0, [2:1] window shape,
+                                   [3] diverging transmit, [4] compounding
+   3      1      ``fnumber``       F-number in 1/16, at least 8 (0.5)
+   4      2      ``sine_tx``       sine of the transmit axis
+   6      1      ``group_size``    [3:0] transmits per compounding group ``N_c``, 1 to 8
+   7      1      ``position``      [2:0] position ``k`` of the transmit in its group
+   8      4      ``source_x``      ``Xv``, virtual source ``x_v`` in 1/32 of a sample depth, signed
+   12     4      ``source_z``      ``Zv``, virtual source ``z_v`` in 1/32 of a sample depth, signed
+   24     6      ``zone_bound[3]`` start depths of zones 1 to 3, in samples
+   30     4      ``spacing[4]``    knot spacing of zones 0 to 3 as a power of two, 3 to 8
+   64     32     ``sine[16]``      sines of lines 0 to 15
+   96     32     ``cosine[16]``    cosines of lines 0 to 15
+   ====== ====== ================= =============================================================
+
+Bytes 16 to 23 and 34 to 63 are reserved and ignored. ``source_x`` and
+``source_z`` are ignored in a focused record, and ``group_size`` and
+``position`` in a record without compounding, whose line records count one
+contribution each.
 
 5 Window timeline
 =================
@@ -607,17 +641,20 @@ The header is 32 bytes at the start of the slot, written as two beats.
    ====== ====== =============== ==================================================================
    0      2      ``frame``       frame number of the window
    2      2      ``tx_index``    transmit index of the window
-   4      1      ``line``        line of the transmit, 0 to 3
-   5      1      ``mode``        [0] overlap mode, [1] 16-bit format
-   6      2      ``direction``   ``4 t + line`` in no-overlap mode, ``2 t + k`` in overlap mode
+   4      1      ``line``        line of the transmit, 0 to 3, or 0 to ``L - 1``
+   5      1      ``mode``        [0] overlap mode, [1] 16-bit format, [2] compounding, [3] diverging
+   6      2      ``direction``   ``4 t + line`` in no-overlap mode, ``2 t + k`` in overlap mode,
+                                 ``L (t - k) + line`` in 8- and 16-line banks
    8      2      ``angle``       sine of the line
    10     1      ``iq``          [0] IQ record, [2:1] decimation code ``c``, 0 in an RF record
-   11     1      reserved        0
+   11     1      ``contrib``     transmits summed into the line, 1 to 8, in 8- and 16-line banks,
+                                 0 in four-line banks
    12     4      ``status``      flags, see below
    16     4      ``samples``     valid samples in the record, ``W`` (RF) or ``M`` (IQ), or 0
    20     4      ``length``      window length ``W``
    24     4      ``slot``        slot index of the record
-   28     4      reserved        0
+   28     1      ``lines``       ``L`` in 8- and 16-line banks, 0 in four-line banks
+   29     3      reserved        0
    ====== ====== =============== ==================================================================
 
 .. table:: Header status flags
@@ -635,6 +672,7 @@ The header is 32 bytes at the start of the slot, written as two beats.
    6     ``TAG_ERROR``       a tag mismatch was detected in the window
    7     ``NO_FIT``          the record does not fit its slot, no data written
    8     ``SATURATED``       an I or Q output value of the record saturated
+   9     ``INCOMPLETE``      a compounded line that holds fewer than ``N_c`` contributions
    ===== =================== =====================================================================
 
 The status of a record of a window's own lines (lines 0 to 3) is copied

@@ -1515,3 +1515,126 @@ saturated values per cycle (0 to 10), each through their event stage.
    ========================= ===== ================== ==================================================
 
 The gated clock of the unit is the net ``iq_clk`` of ``gmb_iq_demod``.
+
+16 Multi-line acquisition and compounding
+=========================================
+
+16.1 Line modes
+---------------
+
+The banked field ``LINE_MODE`` selects the number of receive lines ``L``
+that every transmit of the bank forms. The lines form ``G = L / 4`` line
+groups, and group ``g`` holds lines ``4 g`` to ``4 g + 3``.
+
+.. table:: Line modes
+
+   ============= ====== ====== ============== =====================================
+   ``LINE_MODE`` ``L``  ``G``  Record         Modes of the record
+   ============= ====== ====== ============== =====================================
+   0             4      1      64 bytes       focused, overlap or no overlap
+   1             8      2      128 bytes      focused or diverging, no overlap,
+                                              compounding or none
+   2             16     4      128 bytes      as for 8 lines
+   3             none   none   none           every record of the bank is rejected
+   ============= ====== ====== ============== =====================================
+
+A bank with ``LINE_MODE = 0`` is a four-line bank. It behaves exactly as
+sections 1 to 15 state, with the same records, record limits, port timing,
+delay bounds and clock activity. Lines 4 to 15, line groups 1 to 3, the
+second and third root engines and back-end lane 1 take no clock edge in a
+four-line transmit.
+
+The top-level parameter ``MAX_LINES`` (4, 8 or 16) sets how many lines the
+hardware holds. Both shipped builds have ``MAX_LINES = 16``. Smaller values
+exist for proofs and reduced layouts, and a bank whose ``L`` exceeds
+``MAX_LINES`` has every record rejected.
+
+16.2 Geometry of a diverging transmit
+-------------------------------------
+
+A diverging transmit has a virtual source ``V = (x_v, z_v)`` behind the
+array (``z_v < 0``). The record carries it as the integers
+``Xv = 32 x_v`` and ``Zv = 32 z_v``, in the units of ``X_g`` (section 5).
+Line ``l`` has sine ``s_l`` and cosine ``c_l`` (record values ``sigma_l``
+and ``gamma_l``), and its focal point at sample ``n`` is
+``P_l(n) = n (s_l, c_l)``. The transmit path is
+
+``t_l(n) = |P_l(n) - V| - |V|``
+
+for a diverging transmit and ``t_l(n) = n`` for a focused one, so the
+wavefront passes the array origin at time zero. The delay of channel ``g`` on
+line ``l`` is ``32 t_l + 32 rho_l`` in 1/64 sample. The transmit-axis
+recursion of section 6.2 is unchanged and still gives ``32 n + q(n)``. The
+difference ``32 (t_l - n)`` is the transmit term. It depends on the line and
+the depth only and joins the line offset at the knots.
+
+In the scale of section 6.1 the transmit radicand of line ``l`` is
+
+``Yv_l(n) = 2^19 n^2 + 2^9 (Xv^2 + Zv^2) - n (Xv sigma_l + Zv gamma_l)``
+
+which equals ``512 (32 |P_l - V|)^2``. Its finer root ``rv_l(n)`` is taken
+with the rule of section 6.3, and ``rv_0 = r`` of ``Yv`` at ``n = 0``,
+which is ``round(128 |V|)`` and the same for every line. The transmit term
+at a knot, in 1/256 sample, is
+
+``T_l(n_k) = rv_l(n_k) - rv_0 - 128 n_k``
+
+and zero for a focused transmit. The knot value of line ``l`` and channel
+``g`` becomes ``O_l(n_k) + T_l(n_k)``, which is interpolated and rounded as
+``O_l`` is in section 6.3. The exact widths, the validation of the source,
+the error budget and the root schedule are given in section 16.6.
+
+16.3 Back-end lanes
+-------------------
+
+The corrector output, the IQ demodulator and the DMA input carry two lanes,
+each at most one token per cycle. In a four-line bank every record uses
+lane 0 with the record numbers of section 15, as before. In 8- and 16-line
+banks line ``l`` of a window uses lane ``l mod 2`` and keeps its order on
+that lane. Its lane record number is ``l >> 1``, so each lane carries at
+most eight records of a window.
+
+16.4 Shared definitions
+-----------------------
+
+The definitions in the next table are fixed in ``gmb_pkg`` and used by every
+unit of the feature.
+
+.. table:: Shared definitions of multi-line acquisition
+
+   ============================ ========= ==============================================
+   Name                         Value     Meaning
+   ============================ ========= ==============================================
+   ``LINES_PER_GROUP``          4         lines of one group token
+   ``MAX_GROUPS``               4         line groups of a 16-line bank
+   ``GROUP_WIDTH``              2         group index of a tag
+   ``LINE_NUMBER_WIDTH``        4         line number 0 to 15 of a header or record
+   ``LINE_MODE_WIDTH``          2         ``LINE_MODE`` code
+   ``WIDE_RECORD_BYTES``        128       record of an 8- or 16-line bank
+   ``WIDE_RECORD_BEATS``        8         its read burst, ``arlen = 7``
+   ``NUM_LANES``                2         back-end lanes
+   ``LANE_RECORDS``             8         records per lane and window in 8- and
+                                          16-line banks
+   ``MAX_GROUP_SIZE``           8         largest ``N_c``
+   ``STORE_SAMPLES``            131,072   samples of the compounding store
+   ``STORE_WORDS``              16,384    words of 192 bits
+   ``SOURCE_WIDTH``             32        ``Xv`` and ``Zv`` fields
+   ``ST_INCOMPLETE``            9         header status bit
+   ``IRQ_COMPOUND_LOSS``        7         interrupt cause bit
+   ============================ ========= ==============================================
+
+A group token is the unit of the cascade from the slice accumulator on. It
+carries the tag of section 2.3, the group index ``g`` and the four 27-bit
+values of lines ``4 g`` to ``4 g + 3`` (22-bit partials from the slice
+accumulator). In a four-line bank ``g`` is 0 and the token carries the
+four lines as one sample does today. A period carries at most ``G`` group
+tokens per sample, in the order of sample, then group.
+
+The compounding store keeps 16,384 words of 192 bits behind
+``gmb_ram_1rw``. A word holds eight samples of 24 bits. In 8- and 16-line
+banks word ``a`` holds lines ``8 h`` to ``8 h + 7`` of depth ``n`` with
+``a = n`` for ``L = 8`` and ``a = 2 n + h`` for ``L = 16``, line ``8 h + j``
+in bits ``24 j + 23 : 24 j``. In a four-line bank the store keeps the two
+overlap lines as the released line store does, four depths of two lines per
+word in words 0 to 4,095, so its accesses per sample are those of release
+1.1.

@@ -373,6 +373,29 @@ package gmb_pkg;
   localparam int ST_SATURATED = 8;
 
   // ==========================================================================
+  // Multi-line acquisition and compounding
+  // ==========================================================================
+
+  localparam int LINES_PER_GROUP = 4;
+  localparam int MAX_GROUPS = 4;
+  localparam int GROUP_WIDTH = 2;
+  localparam int LINE_NUMBER_WIDTH = 4;
+  localparam int LINE_MODE_WIDTH = 2;
+  localparam int LINE_MODE_4 = 0;
+  localparam int LINE_MODE_8 = 1;
+  localparam int LINE_MODE_16 = 2;
+  localparam int WIDE_RECORD_BYTES = 128;
+  localparam int WIDE_RECORD_BEATS = 8;
+  localparam int NUM_LANES = 2;
+  localparam int LANE_RECORDS = 8;
+  localparam int MAX_GROUP_SIZE = 8;
+  localparam int STORE_SAMPLES = 131072;
+  localparam int STORE_WORDS = 16384;
+  localparam int STORE_WORD_WIDTH = 8 * OUT_WIDTH;
+  localparam int SOURCE_WIDTH = 32;
+  localparam int ST_INCOMPLETE = 9;
+
+  // ==========================================================================
   // Interrupt causes
   // ==========================================================================
 
@@ -384,5 +407,6 @@ package gmb_pkg;
   localparam int IRQ_BUS_ERROR = 4;
   localparam int IRQ_STREAM_ERROR = 5;
   localparam int IRQ_FAULT = 6;
+  localparam int IRQ_COMPOUND_LOSS = 7;
 
 endpackage
