@@ -1607,7 +1607,7 @@ unit of the feature.
    ============================ ========= ==============================================
    ``LINES_PER_GROUP``          4         lines of one group token
    ``MAX_GROUPS``               4         line groups of a 16-line bank
-   ``GROUP_WIDTH``              2         group index of a tag
+   ``LINE_GROUP_WIDTH``         2         group index of a tag
    ``LINE_NUMBER_WIDTH``        4         line number 0 to 15 of a header or record
    ``LINE_MODE_WIDTH``          2         ``LINE_MODE`` code
    ``WIDE_RECORD_BYTES``        128       record of an 8- or 16-line bank
@@ -1616,8 +1616,8 @@ unit of the feature.
    ``LANE_RECORDS``             8         records per lane and window in 8- and
                                           16-line banks
    ``MAX_GROUP_SIZE``           8         largest ``N_c``
-   ``STORE_SAMPLES``            131,072   samples of the compounding store
-   ``STORE_WORDS``              16,384    words of 192 bits
+   ``COMPOUND_SAMPLES``         131,072   samples of the compounding store
+   ``COMPOUND_WORDS``           16,384    words of 192 bits
    ``SOURCE_WIDTH``             32        ``Xv`` and ``Zv`` fields
    ``ST_INCOMPLETE``            9         header status bit
    ``IRQ_COMPOUND_LOSS``        7         interrupt cause bit

@@ -378,7 +378,7 @@ package gmb_pkg;
 
   localparam int LINES_PER_GROUP = 4;
   localparam int MAX_GROUPS = 4;
-  localparam int GROUP_WIDTH = 2;
+  localparam int LINE_GROUP_WIDTH = 2;
   localparam int LINE_NUMBER_WIDTH = 4;
   localparam int LINE_MODE_WIDTH = 2;
   localparam int LINE_MODE_4 = 0;
@@ -389,9 +389,9 @@ package gmb_pkg;
   localparam int NUM_LANES = 2;
   localparam int LANE_RECORDS = 8;
   localparam int MAX_GROUP_SIZE = 8;
-  localparam int STORE_SAMPLES = 131072;
-  localparam int STORE_WORDS = 16384;
-  localparam int STORE_WORD_WIDTH = 8 * OUT_WIDTH;
+  localparam int COMPOUND_SAMPLES = 131072;
+  localparam int COMPOUND_WORDS = 16384;
+  localparam int COMPOUND_WORD_WIDTH = 8 * OUT_WIDTH;
   localparam int SOURCE_WIDTH = 32;
   localparam int ST_INCOMPLETE = 9;
 
