@@ -10,6 +10,8 @@ from dataclasses import dataclass
 
 READ_LAG           = 272
 NUM_LINES          = 4
+MAX_LINES          = 16
+LINES_PER_GROUP    = 4
 LANES_PER_STREAM   = 16
 CHANNELS_PER_SLICE = 8
 WAKE_LEAD          = 16

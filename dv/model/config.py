@@ -6,7 +6,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .build import NUM_LINES, TABLE_POINTS, LANES_PER_STREAM
+from .build import LANES_PER_STREAM, MAX_LINES, NUM_LINES, TABLE_POINTS
 
 # ============================================================================
 # Register offsets
@@ -39,10 +39,16 @@ REG_PITCH           = 0x1010
 REG_FORMAT          = 0x1014
 REG_IQ_CTRL         = 0x1018
 REG_IQ_PHASE_INC    = 0x101C
+REG_LINE_MODE       = 0x1020
 REG_CHANNEL         = 0x1100
 REG_GAIN            = 0x1400
 REG_DEPTH_WEIGHT    = 0x1900
 REG_IQ_COEFF        = 0x1B00
+REG_UPPER_GAIN      = 0x2000
+REG_CNT_LOST_COMP   = 0x00CC
+
+UPPER_LINES = MAX_LINES - NUM_LINES
+LINE_COUNTS = {0: 4, 1: 8, 2: 16, 3: None}
 
 IQ_TAPS = 64
 
@@ -77,6 +83,8 @@ class Bank:
     decimation: int = 0
     phase_inc: int = 0
     iq_coeff: np.ndarray = None
+    line_mode: int = 0
+    upper_gain: np.ndarray = None
 
     def __post_init__(self):
         count = self.channels
@@ -92,12 +100,16 @@ class Bank:
             self.depth_weight = np.zeros(TABLE_POINTS, dtype=np.int64)
         if self.iq_coeff is None:
             self.iq_coeff = np.zeros(IQ_TAPS, dtype=np.int64)
+        if self.upper_gain is None:
+            self.upper_gain = np.full((UPPER_LINES, TABLE_POINTS), 16384, dtype=np.int64)
         self.lane = np.asarray(self.lane, dtype=np.int64) & 0xF
         self.dead = np.asarray(self.dead, dtype=bool)
         self.offset = _signed(np.asarray(self.offset, dtype=np.int64), 14)
         self.gain = np.asarray(self.gain, dtype=np.int64).reshape(NUM_LINES, TABLE_POINTS) & 0xFFFF
         self.depth_weight = np.asarray(self.depth_weight, dtype=np.int64) & 0x1FFFF
         self.iq_coeff = _signed(np.asarray(self.iq_coeff, dtype=np.int64), 18)
+        self.upper_gain = np.asarray(self.upper_gain, dtype=np.int64).reshape(UPPER_LINES, TABLE_POINTS) & 0xFFFF
+        self.line_mode &= 3
         assert self.iq_coeff.shape == (IQ_TAPS,)
         assert self.lane.shape == (count,) and self.dead.shape == (count,)
 
@@ -105,6 +117,21 @@ class Bank:
     def window(self):
         """Window length W in force: the field modulo 2^15, rounded down to a multiple of 8."""
         return (self.window_len & 0x7FFF) & ~7
+
+    @property
+    def lines(self):
+        """L of LINE_MODE, None for code 3."""
+        return LINE_COUNTS[self.line_mode & 3]
+
+    @property
+    def wide(self):
+        """An 8- or 16-line bank, with 128-byte records."""
+        return self.line_mode & 3 in (1, 2)
+
+    def gains(self, count=None):
+        """GAIN tables of lines 0 to count - 1, shape (count, 65)."""
+        table = np.concatenate([self.gain, self.upper_gain])
+        return table[: NUM_LINES if count is None else count]
 
     @property
     def last_tx(self):
@@ -127,6 +154,8 @@ class Bank:
             decimation=self.decimation,
             phase_inc=self.phase_inc,
             iq_coeff=self.iq_coeff.copy(),
+            line_mode=self.line_mode,
+            upper_gain=self.upper_gain.copy(),
         )
 
     def positions(self):
@@ -168,6 +197,7 @@ def bank_register_writes(bank):
         (REG_FORMAT, int(bank.format16)),
         (REG_IQ_CTRL, int(bank.iq_enable) | (bank.decimation & 3) << 1),
         (REG_IQ_PHASE_INC, bank.phase_inc & 0xFFFF),
+        (REG_LINE_MODE, bank.line_mode & 3),
     ]
     for channel in range(bank.channels):
         writes.append((REG_CHANNEL + 4 * channel, channel_register(bank, channel)))
@@ -179,6 +209,10 @@ def bank_register_writes(bank):
         writes.append((REG_DEPTH_WEIGHT + 4 * point, int(bank.depth_weight[point])))
     for index in range(IQ_TAPS):
         writes.append((REG_IQ_COEFF + 4 * index, int(bank.iq_coeff[index]) & 0x3FFFF))
+    for line in range(UPPER_LINES):
+        for point in range(TABLE_POINTS):
+            index = TABLE_POINTS * line + point
+            writes.append((REG_UPPER_GAIN + 4 * index, int(bank.upper_gain[line, point])))
     return writes
 
 
@@ -210,6 +244,8 @@ def apply_bank_write(bank, address, value):
         bank.decimation = value >> 1 & 3
     elif address == REG_IQ_PHASE_INC:
         bank.phase_inc = value & 0xFFFF
+    elif address == REG_LINE_MODE:
+        bank.line_mode = value & 3
     elif REG_CHANNEL <= address < REG_CHANNEL + 4 * bank.channels and address % 4 == 0:
         channel = (address - REG_CHANNEL) // 4
         bank.lane[channel] = value & 0xF
@@ -222,6 +258,9 @@ def apply_bank_write(bank, address, value):
         bank.depth_weight[(address - REG_DEPTH_WEIGHT) // 4] = value & 0x1FFFF
     elif REG_IQ_COEFF <= address < REG_IQ_COEFF + 4 * IQ_TAPS and address % 4 == 0:
         bank.iq_coeff[(address - REG_IQ_COEFF) // 4] = _signed(value, 18)
+    elif REG_UPPER_GAIN <= address < REG_UPPER_GAIN + 4 * UPPER_LINES * TABLE_POINTS and address % 4 == 0:
+        index = (address - REG_UPPER_GAIN) // 4
+        bank.upper_gain[index // TABLE_POINTS, index % TABLE_POINTS] = value & 0xFFFF
     else:
         return False
     return True

@@ -650,7 +650,7 @@ def test_bank_register_round_trip():
         assert np.array_equal(getattr(bank, name), getattr(again, name))
     assert again.frame_table == bank.frame_table and again.pitch == 300
     assert (again.iq_enable, again.decimation, again.phase_inc) == (True, 2, 0xBEEF)
-    assert not apply_bank_write(again, 0x1020, 1)
+    assert not apply_bank_write(again, 0x1024, 1)
     assert not apply_bank_write(again, 0x1A04, 1)
 
 
