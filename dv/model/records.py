@@ -10,7 +10,10 @@ import numpy as np
 
 from .build import NUM_LINES, SINE_LIMIT_45
 
-RECORD_BYTES = 64
+RECORD_BYTES      = 64
+WIDE_RECORD_BYTES = 128
+WIDE_SINES        = 64
+WIDE_COSINES      = 96
 ZONE_MINIMUM = {3: 0, 4: 128, 5: 512, 6: 2048, 7: 8192, 8: 16384}
 
 # Cardiac sector of the requirements: 128 lines over +-45 degrees, 16 cm deep
@@ -68,6 +71,103 @@ class Record:
         )
 
 
+@dataclass
+class WideRecord:
+    """Record of an 8- or 16-line bank. ``sine`` and ``cosine`` hold the bank's L lines."""
+
+    tx_index: int = 0
+    overlap: bool = False
+    shape: int = 0
+    diverging: bool = False
+    compounding: bool = False
+    fnumber: int = 16
+    sine_tx: int = 0
+    group_size: int = 1
+    position: int = 0
+    source_x: int = 0
+    source_z: int = 0
+    zone_bound: tuple = (128, 512, 2048)
+    spacing: tuple = (3, 4, 5, 6)
+    sine: tuple = (0,) * 8
+    cosine: tuple = (32767,) * 8
+    mode_byte: int = field(default=None, compare=False)
+    raw: bytes = field(default=None, repr=False, compare=False)
+
+    @property
+    def lines(self):
+        return len(self.sine)
+
+    @property
+    def mode(self):
+        """Byte 2 as written, or as built from the flags."""
+        if self.mode_byte is not None:
+            return self.mode_byte
+        return (int(self.overlap) | (self.shape & 3) << 1 | int(self.diverging) << 3
+                | int(self.compounding) << 4)
+
+    @property
+    def contributions(self):
+        """N_c of a compounding record, 1 without compounding."""
+        return self.group_size & 0xF if self.compounding else 1
+
+    @property
+    def member(self):
+        """Position k of a compounding record, 0 without compounding."""
+        return self.position & 7 if self.compounding else 0
+
+    def to_bytes(self):
+        data = bytearray(WIDE_RECORD_BYTES)
+        struct.pack_into("<HBB", data, 0, self.tx_index & 0xFFFF, self.mode & 0xFF, self.fnumber & 0xFF)
+        struct.pack_into("<hBB", data, 4, self.sine_tx, self.group_size & 0xFF, self.position & 0xFF)
+        struct.pack_into("<ii", data, 8, _wrap32(self.source_x), _wrap32(self.source_z))
+        struct.pack_into("<3H", data, 24, *self.zone_bound)
+        struct.pack_into("<4B", data, 30, *self.spacing)
+        struct.pack_into(f"<{self.lines}h", data, WIDE_SINES, *self.sine)
+        struct.pack_into(f"<{self.lines}h", data, WIDE_COSINES, *self.cosine)
+        return bytes(data)
+
+    @classmethod
+    def from_bytes(cls, data, lines):
+        """Decode 128 bytes for a bank of ``lines`` lines. Lines beyond it are reserved."""
+        data = bytes(data)
+        if len(data) != WIDE_RECORD_BYTES:
+            raise ValueError("a record of an 8- or 16-line bank is 128 bytes")
+        tx_index, mode, fnumber = struct.unpack_from("<HBB", data, 0)
+        sine_tx, group_size, position = struct.unpack_from("<hBB", data, 4)
+        source_x, source_z = struct.unpack_from("<ii", data, 8)
+        return cls(
+            tx_index=tx_index & 0xFFF,
+            overlap=bool(mode & 1),
+            shape=mode >> 1 & 3,
+            diverging=bool(mode >> 3 & 1),
+            compounding=bool(mode >> 4 & 1),
+            fnumber=fnumber,
+            sine_tx=sine_tx,
+            group_size=group_size,
+            position=position,
+            source_x=source_x,
+            source_z=source_z,
+            zone_bound=struct.unpack_from("<3H", data, 24),
+            spacing=struct.unpack_from("<4B", data, 30),
+            sine=struct.unpack_from(f"<{lines}h", data, WIDE_SINES),
+            cosine=struct.unpack_from(f"<{lines}h", data, WIDE_COSINES),
+            mode_byte=mode,
+            raw=data,
+        )
+
+
+def _wrap32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+def decode_record(data, bank):
+    """Record of the bank's line mode from its frame-table bytes."""
+    if bank.wide:
+        return WideRecord.from_bytes(data, bank.lines)
+    return Record.from_bytes(data)
+
+
 def sine_value(degrees):
     return min(32767, max(-32768, round(32768 * math.sin(math.radians(degrees)))))
 
@@ -91,6 +191,35 @@ def make_record(tx_index=0, sine_tx=0, sines=None, fnumber=16, shape=0, overlap=
         cosine=tuple(cosine_for(s) for s in sines),
         zone_bound=tuple(zone_bound),
         spacing=tuple(spacing),
+    )
+
+
+def make_wide_record(lines=8, tx_index=0, sine_tx=0, sines=None, fnumber=16, shape=0, source=None,
+                     group_size=None, position=0, zone_bound=(128, 512, 2048), spacing=(3, 4, 5, 6)):
+    """Record of an 8- or 16-line bank with cosines derived from the sines.
+
+    ``source`` is the virtual source (x_v, z_v) in u and makes the transmit
+    diverging. ``group_size`` sets compounding with N_c transmits.
+    """
+    sines = tuple(int(s) for s in (sines if sines is not None else [sine_tx] * lines))
+    assert len(sines) == lines
+    diverging = source is not None
+    source_x, source_z = (round(32 * source[0]), round(32 * source[1])) if diverging else (0, 0)
+    return WideRecord(
+        tx_index=tx_index,
+        shape=shape,
+        diverging=diverging,
+        compounding=group_size is not None,
+        fnumber=fnumber,
+        sine_tx=int(sine_tx),
+        group_size=group_size if group_size is not None else 0,
+        position=position if group_size is not None else 0,
+        source_x=source_x,
+        source_z=source_z,
+        zone_bound=tuple(zone_bound),
+        spacing=tuple(spacing),
+        sine=sines,
+        cosine=tuple(cosine_for(s) for s in sines),
     )
 
 
@@ -144,8 +273,20 @@ def sector_frame(count, overlap=False, first=0, **options):
     return [sector_record(first + t, overlap=overlap, tx_index=t, **options) for t in range(count)]
 
 
+def wide_sector_record(group, lines, tx_index=None, fnumber=16, shape=0, **options):
+    """Record whose L lines take sector directions L g to L g + L - 1, axis at their centre.
+
+    ``tx_index`` defaults to ``group``. Other options go to make_wide_record.
+    """
+    first = lines * group
+    sines = [sine_value(direction_degrees(first + line)) for line in range(lines)]
+    sine_tx = sine_value(direction_degrees(first + (lines - 1) / 2))
+    return make_wide_record(lines=lines, tx_index=group if tx_index is None else tx_index,
+                            sine_tx=sine_tx, sines=sines, fnumber=fnumber, shape=shape, **options)
+
+
 def frame_table_bytes(records):
-    """Frame-table image: record t at offset 64 t."""
+    """Frame-table image: record t at offset 64 t, or 128 t for 8- and 16-line records."""
     return b"".join(record.to_bytes() for record in records)
 
 
