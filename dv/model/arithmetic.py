@@ -2,12 +2,12 @@
 # arithmetic.py  Exact roots, delays, weights and filter coefficients
 # ============================================================================
 
+import math
 from fractions import Fraction
 from functools import lru_cache
 
 import numpy as np
 
-from .build import NUM_LINES
 
 # ============================================================================
 # Integer square roots
@@ -98,19 +98,58 @@ def knot_offset(n, position, line_sine, transmit_sine):
     return fine_root(n, position, line_sine) - fine_root(n, position, transmit_sine)
 
 
+def diverging(record):
+    return bool(getattr(record, "diverging", False))
+
+
+def source_radicand(n, source_x, source_z, sine, cosine):
+    """Yv(n) = 2^19 n^2 + 2^9 (Xv^2 + Zv^2) - n (Xv sigma + Zv gamma), in Python integers."""
+    return (n * n << 19) + ((source_x * source_x + source_z * source_z) << 9) - n * (source_x * sine + source_z * cosine)
+
+
+def source_root(n, source_x, source_z, sine, cosine):
+    """rv(n) = round(128 |P - V|) as the integer with 8 (2 rv - 1)^2 <= Yv < 8 (2 rv + 1)^2."""
+    return (math.isqrt(source_radicand(n, source_x, source_z, sine, cosine) >> 3) + 1) >> 1
+
+
+def transmit_terms(record, knots):
+    """T_l(n_k) = rv_l(n_k) - rv_0 - 128 n_k in 1/256 sample, shape (lines, knots).
+
+    Zero for a focused record. The radicands exceed int64 for large sources,
+    so the roots are taken in Python integers, once per distinct knot.
+    """
+    knots = np.asarray(knots, dtype=np.int64)
+    lines = len(record.sine)
+    result = np.zeros((lines,) + knots.shape, dtype=np.int64)
+    if not diverging(record):
+        return result
+    xv, zv = int(record.source_x), int(record.source_z)
+    origin = source_root(0, xv, zv, 0, 0)
+    distinct, inverse = np.unique(knots, return_inverse=True)
+    for line in range(lines):
+        sine, cosine = int(record.sine[line]), int(record.cosine[line])
+        values = np.array([source_root(int(k), xv, zv, sine, cosine) - origin - 128 * int(k) for k in distinct],
+                          dtype=np.int64)
+        result[line] = values[inverse].reshape(knots.shape)
+    return result
+
+
 def line_offsets(record, positions, n):
-    """Interpolated offsets O_l(n), shape (channels, lines, samples)."""
+    """Interpolated offsets O_l(n), transmit term included, shape (channels, lines, samples)."""
     n = np.asarray(n, dtype=np.int64)
     knot, shift = knot_grid(record, n)
     step = np.int64(1) << shift
     x = np.asarray(positions, dtype=np.int64)[:, None]
-    result = np.empty((len(positions), NUM_LINES, len(n)), dtype=np.int64)
-    for line in range(NUM_LINES):
-        if record.sine[line] == record.sine_tx:
+    lines = len(record.sine)
+    low_terms = transmit_terms(record, knot)
+    high_terms = transmit_terms(record, knot + step)
+    result = np.empty((len(positions), lines, len(n)), dtype=np.int64)
+    for line in range(lines):
+        if record.sine[line] == record.sine_tx and not diverging(record):
             result[:, line, :] = 0
             continue
-        low = knot_offset(knot[None, :], x, record.sine[line], record.sine_tx)
-        high = knot_offset((knot + step)[None, :], x, record.sine[line], record.sine_tx)
+        low = knot_offset(knot[None, :], x, record.sine[line], record.sine_tx) + low_terms[line][None, :]
+        high = knot_offset((knot + step)[None, :], x, record.sine[line], record.sine_tx) + high_terms[line][None, :]
         result[:, line, :] = low + ((((high - low) * (n - knot)[None, :]) + (step >> 1)) >> shift)
     return result
 

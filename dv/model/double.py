@@ -5,22 +5,45 @@
 import numpy as np
 
 from .arithmetic import window_function, window_ratio
-from .build import NUM_LINES
 
 SINC_HALF_LENGTH = 32
 CHUNK            = 256
 BLACKMAN_HARRIS  = (0.35875, 0.48829, 0.14128, 0.01168)
 
 
+def exact_cosines(record):
+    """Cosine of each line's unit direction, sqrt(1 - s^2) with the sign of the record's cosine.
+
+    The receive path takes the direction as a unit vector of sine s, so the
+    transmit path does too. The record's cosine is within the V4 tolerance of it.
+    """
+    sine = np.asarray(record.sine, dtype=np.float64) / 32768.0
+    sign = np.where(np.asarray(record.cosine) < 0, -1.0, 1.0)
+    return sign * np.sqrt(np.maximum(1.0 - sine * sine, 0.0))
+
+
+def transmit_paths(record, n):
+    """t_l(n) in u, shape (lines, samples): n when focused, |P_l - V| - |V| when diverging."""
+    n = np.asarray(n, dtype=np.float64)
+    lines = len(record.sine)
+    if not getattr(record, "diverging", False):
+        return np.broadcast_to(n[None, :], (lines, n.size))
+    xv, zv = record.source_x / 32.0, record.source_z / 32.0
+    sine = (np.asarray(record.sine, dtype=np.float64) / 32768.0)[:, None]
+    cosine = exact_cosines(record)[:, None]
+    return np.hypot(n[None, :] * sine - xv, n[None, :] * cosine - zv) - np.hypot(xv, zv)
+
+
 def exact_delays(record, bank, n=None):
-    """(n + rho_l) / 2 in samples for every channel and line, shape (channels, lines, samples)."""
+    """(t_l + rho_l) / 2 in samples for every channel and line, shape (channels, lines, samples)."""
     if n is None:
         n = np.arange(bank.window)
+    transmit = transmit_paths(record, n)[None, :, :]
     n = np.asarray(n, dtype=np.float64)[None, None, :]
     xi = (bank.positions() / 32.0)[:, None, None]
     sine = (np.asarray(record.sine, dtype=np.float64) / 32768.0)[None, :, None]
     rho = np.sqrt(np.maximum(n * n + xi * xi - 2 * n * xi * sine, 0.0))
-    return (n + rho) / 2
+    return (transmit + rho) / 2
 
 
 def delay_errors(delays, record, bank, weights):
@@ -64,7 +87,7 @@ def double_lines(x, record, bank, half_length=SINC_HALF_LENGTH):
     ratio = window_ratio(record, bank, n)
     inside = (~bank.dead)[:, None] & (np.nan_to_num(ratio, nan=1.0) < 1.0)
     apodization = np.where(inside, 32767.0 * window_function(record.shape, np.nan_to_num(ratio)), 0.0)
-    lines = np.zeros((NUM_LINES, window))
+    lines = np.zeros((len(record.sine), window))
     x = np.asarray(x, dtype=np.float64)
     for channel in range(bank.channels):
         issued = np.nonzero(inside[channel])[0]
@@ -75,6 +98,30 @@ def double_lines(x, record, bank, half_length=SINC_HALF_LENGTH):
             values = bandlimited(x[channel], delays[channel][:, part], half_length)
             lines[:, part] += values * apodization[channel, part][None, :] / 2048.0
     return lines
+
+
+def double_gains(table, n):
+    """Linear interpolation of a 65-point gain table in double precision, 1.0 = 16,384."""
+    n = np.asarray(n, dtype=np.float64)
+    table = np.asarray(table, dtype=np.float64)
+    index = np.minimum(np.floor(n / 256).astype(np.int64), 63)
+    fraction = n / 256 - index
+    return (table[index] + (table[index + 1] - table[index]) * fraction) / 16384.0
+
+
+def double_compound(contributions, tables):
+    """Sum over the transmits of a group of each line times its own depth gain.
+
+    ``contributions`` holds the double-precision lines of each member, shape
+    (lines, W), and ``tables`` the gain tables of each member's bank, shape
+    (lines, 65).
+    """
+    total = None
+    for lines, table in zip(contributions, tables):
+        n = np.arange(lines.shape[1])
+        gained = lines * np.stack([double_gains(table[line], n) for line in range(lines.shape[0])])
+        total = gained if total is None else total + gained
+    return total
 
 
 def error_to_signal_db(fixed, reference):

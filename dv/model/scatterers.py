@@ -32,13 +32,14 @@ def element_positions(bank):
     return bank.positions() / 32.0
 
 
-def element_rf(scatterers, bank, count=None, margin=0, peak=6000, noise=0.0, seed=1):
+def element_rf(scatterers, bank, count=None, margin=0, peak=6000, noise=0.0, seed=1, source=None):
     """Element RF in 14-bit integers, shape (channels, count).
 
     count defaults to the W + 272 samples that a window records, plus margin. Each
     scatterer contributes a gausspulse at its two-way delay (range from the array centre
     plus the distance to the element, halved, in samples) with 1/r attenuation on the
-    receive path. The whole set is scaled so that its largest magnitude equals peak.
+    receive path. The whole set is scaled so that its largest magnitude equals peak. With a
+    virtual source (x_v, z_v) in u the transmit path is |S - V| - |V| instead of the range.
     """
     if count is None:
         count = bank.window + READ_LAG + margin
@@ -47,7 +48,10 @@ def element_rf(scatterers, bank, count=None, margin=0, peak=6000, noise=0.0, see
     signal = np.zeros((bank.channels, count))
     for scatterer in scatterers:
         lateral, depth = scatterer.position
-        transmit = np.hypot(lateral, depth)
+        if source is None:
+            transmit = np.hypot(lateral, depth)
+        else:
+            transmit = np.hypot(lateral - source[0], depth - source[1]) - np.hypot(*source)
         receive = np.hypot(lateral - xi, depth)
         delay = (transmit + receive) / 2
         pulse = gausspulse((t - delay) / SAMPLE_RATE, fc=CENTRE_FREQUENCY, bw=BANDWIDTH)
