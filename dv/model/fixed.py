@@ -7,7 +7,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from .arithmetic import coefficient_table, line_delays, weights
-from .build import (CHANNELS_PER_SLICE, LANES_PER_STREAM, NUM_LINES, READ_LAG,
+from .build import (CHANNELS_PER_SLICE, LANES_PER_STREAM, LINES_PER_GROUP, READ_LAG,
                     RING_WORDS, WAKE_LEAD)
 from .schedule import recorded_words, resume_points, wake_schedule
 
@@ -90,7 +90,8 @@ def beamform(x, record, bank, build):
     n = np.arange(window, dtype=np.int64)
     delays = line_delays(record, bank.positions(), n)
     weight = weights(record, bank, n)
-    partials = np.zeros((build.slices, NUM_LINES, window), dtype=np.int64)
+    count = len(record.sine)
+    partials = np.zeros((build.slices, count, window), dtype=np.int64)
     for channel in range(build.channels):
         if not weight[channel].any():
             continue
@@ -100,7 +101,7 @@ def beamform(x, record, bank, build):
     assert np.all(np.abs(lines) < 1 << 26), "line value exceeds 27 bits"
     wake = wake_schedule(record, bank, build)
     resume = np.repeat(resume_points(wake), CHANNELS_PER_SLICE)
-    faults, fault_samples, sram = buffer_schedule(delays, weight, resume)
+    faults, fault_samples, sram = group_schedule(delays, weight, resume)
     sram["writes"] = buffer_writes(bank, wake)
     sram["per_channel_sample"] = (sram["writes"] + sram["fill_reads"] + sram["advance_reads"]) / (
         build.channels * (window + READ_LAG))
@@ -109,7 +110,7 @@ def beamform(x, record, bank, build):
         weights=weight,
         partials=partials,
         lines=lines,
-        issued=int(np.count_nonzero(weight)) * NUM_LINES,
+        issued=int(np.count_nonzero(weight)) * count,
         window_fault=faults,
         fault_samples=fault_samples,
         sram=sram,
@@ -168,6 +169,25 @@ def buffer_schedule(delays, weight, resume=None):
     return fault_samples > 0, fault_samples, {"fill_reads": fill_reads, "advance_reads": advance_reads}
 
 
+def group_schedule(delays, weight, resume=None):
+    """buffer_schedule over the group windows of every channel, one per four lines.
+
+    A four-line window is the single group of release 1.1. Faulted channel
+    samples are counted once per group window that faults.
+    """
+    lines = delays.shape[1]
+    if lines <= LINES_PER_GROUP:
+        return buffer_schedule(delays, weight, resume)
+    fault_samples = 0
+    counts = {"fill_reads": 0, "advance_reads": 0}
+    for first in range(0, lines, LINES_PER_GROUP):
+        _, samples, group_counts = buffer_schedule(delays[:, first:first + LINES_PER_GROUP], weight, resume)
+        fault_samples += samples
+        for name in counts:
+            counts[name] += group_counts[name]
+    return fault_samples > 0, fault_samples, counts
+
+
 def buffer_writes(bank, wake):
     """Words written into the buffer during one window, over every live channel,
     as the recording schedule of the slices allows."""
@@ -206,7 +226,8 @@ def depth_table(table, n):
 def equalize(lines, bank):
     """No-overlap mode: out_l = sat_24((V_l g_l + 8192) >>> 14)."""
     n = np.arange(lines.shape[1])
-    gains = np.stack([depth_table(bank.gain[line], n) for line in range(lines.shape[0])])
+    tables = bank.gains(lines.shape[0])
+    gains = np.stack([depth_table(tables[line], n) for line in range(lines.shape[0])])
     return saturate((lines * gains + 8192) >> 14, 24)
 
 
