@@ -27,6 +27,7 @@ COMBINED       = 1 << 5
 TAG_ERROR      = 1 << 6
 NO_FIT         = 1 << 7
 SATURATED      = 1 << 8
+INCOMPLETE     = 1 << 9
 
 # ============================================================================
 # Line records
@@ -51,6 +52,18 @@ class LineRecord:
     values_q: np.ndarray = field(default=None, repr=False)
     ops: int = 0
     saturations: int = 0
+    compounding: bool = False
+    diverging: bool = False
+    contrib: int = 0
+    lines: int = 0
+
+    @property
+    def lane(self):
+        """Back-end lane and lane record number: line mod 2 and line >> 1 in 8- and
+        16-line banks, lane 0 in four-line banks."""
+        if not self.lines:
+            return 0, None
+        return self.line & 1, self.line >> 1
 
     @property
     def outputs(self):
@@ -71,9 +84,10 @@ class LineRecord:
         return HEADER_BYTES + self.data_length() <= slot_bytes
 
     def header_bytes(self):
-        mode = int(self.overlap) | int(self.format16) << 1
+        mode = (int(self.overlap) | int(self.format16) << 1 | int(self.compounding) << 2
+                | int(self.diverging) << 3)
         return struct.pack(
-            "<HHBBHhBxIIIII",
+            "<HHBBHhBBIIIIB3x",
             self.frame & 0xFFFF,
             self.tx_index & 0xFFFF,
             self.line,
@@ -81,11 +95,12 @@ class LineRecord:
             self.direction & 0xFFFF,
             self.angle,
             (1 | (self.decim & 3) << 1) if self.iq else 0,
+            self.contrib & 0xFF,
             self.status,
             self.samples,
             self.length,
             self.slot if self.slot is not None else 0,
-            0,
+            self.lines & 0xFF,
         )
 
     def sample_words(self):
