@@ -12,8 +12,11 @@ from .arithmetic import (
     line_delays,
     line_offsets,
     radicand,
+    source_radicand,
+    source_root,
     transmit_root,
     transmit_root_recursion,
+    transmit_terms,
     weights,
     window_function,
     window_ratio,
@@ -23,6 +26,7 @@ from .block import (
     BUS_ERROR,
     COMBINED,
     DROPPED,
+    INCOMPLETE,
     MISSING_SAMPLE,
     NO_FIT,
     NO_PARTNER,
@@ -57,7 +61,8 @@ from .config import (
     build_register,
     reset_bank,
 )
-from .double import bandlimited, delay_errors, double_lines, error_to_signal_db, exact_delays
+from .double import (bandlimited, delay_errors, double_compound, double_gains, double_lines,
+                     error_to_signal_db, exact_cosines, exact_delays, transmit_paths)
 from .iq import (
     IqLine,
     IqOutput,
@@ -94,17 +99,22 @@ from .fixed import (
     saturate,
     wake_samples,
 )
+from .frames import (expected_causes, expected_counters, frame_windows, group_sources, header_fields,
+                     multiline_bank, multiline_frame)
 from .power import WindowPower, issued_before_wake, window_power
 from .records import (
     Record,
+    WideRecord,
     aperture_exists,
     aperture_extent,
     cosine_for,
+    decode_record,
     delay_bound_record,
     delay_range_holds,
     direction_degrees,
     frame_table_bytes,
     make_record,
+    make_wide_record,
     nearest_transmit,
     sector_frame,
     sector_record,
@@ -115,6 +125,7 @@ from .records import (
     spread_samples,
     transmit_degrees,
     validate,
+    wide_sector_record,
 )
 from .schedule import (
     NEVER_WAKE,

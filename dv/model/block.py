@@ -12,7 +12,7 @@ from .build import BEAT_BYTES, HEADER_BYTES, NUM_LINES, READ_LAG
 from .config import Ring, reset_bank
 from .fixed import beamform, combine, corrected_samples, equalize, format16, saturate
 from .iq import demodulate, iq16
-from .records import Record, validate
+from .records import Record, decode_record, validate, validate_wide
 
 # ============================================================================
 # Line status flags
@@ -170,6 +170,56 @@ class Window:
         return None if self.result is None else self.result.lines
 
 
+@dataclass(frozen=True)
+class KeptSettings:
+    format16: bool
+    iq: bool
+    decim: int
+    phase_inc: int
+
+
+def kept_settings(bank):
+    return KeptSettings(format16=bool(bank.format16), iq=bool(bank.iq_enable), decim=bank.decimation & 3,
+                        phase_inc=bank.phase_inc & 0xFFFF)
+
+
+@dataclass
+class CompoundGroup:
+    """Partials of one compounding group in the store, with what a later member must match."""
+
+    frame: int
+    generation: int
+    lines: int
+    length: int
+    sines: tuple
+    settings: KeptSettings
+    position: int
+    size: int
+    base: int
+    tx_index: int
+    diverging: bool
+    values: np.ndarray = field(repr=False)
+    status: int = 0
+    contributions: int = 1
+
+    def continues(self, frame, generation, record, bank, member):
+        return (
+            record.compounding
+            and frame == self.frame
+            and generation == self.generation
+            and bank.lines == self.lines
+            and bank.window == self.length
+            and tuple(record.sine) == self.sines
+            and kept_settings(bank) == self.settings
+            and member > self.position
+        )
+
+
+def order_slots(produced):
+    """Records in the order in which they take ring slots."""
+    return produced
+
+
 # ============================================================================
 # Block model
 # ============================================================================
@@ -187,6 +237,7 @@ class BlockModel:
         self.windows = 0
         self.ring = ring if ring is not None else Ring()
         self.stored = None
+        self.group = None
         self.previous = None
         self.counters = Counter()
 
@@ -227,7 +278,9 @@ class BlockModel:
 
         # Record binding
         if isinstance(record, (bytes, bytearray)):
-            record = Record.from_bytes(record)
+            record = decode_record(record, bank)
+        if bank.line_mode:
+            return self._wide_transmit(number, tx_index, bank, record, lanes, samples, missing, fetch, status)
         failed = []
         skip = None
         if fetch == "late":
@@ -243,6 +296,8 @@ class BlockModel:
                 self.counters["rec_reject"] += 1
 
         produced = []
+        if not skip:
+            self._discard_group()
         result = None
         partner = False
         overlap = not skip and record.overlap
@@ -323,6 +378,155 @@ class BlockModel:
             records=placed,
             unplaced=unplaced,
         )
+
+    # ========================================================================
+    # 8- and 16-line windows
+    # ========================================================================
+
+    def _wide_transmit(self, number, tx_index, bank, record, lanes, samples, missing, fetch, status):
+        failed = []
+        skip = None
+        if fetch == "late":
+            skip = "late"
+            self.counters["rec_late"] += 1
+        elif fetch == "bus_error":
+            skip = "bus_error"
+            self.counters["rec_bus_err"] += 1
+        else:
+            failed = validate_wide(record, bank, tx_index)
+            if failed:
+                skip = "reject"
+                self.counters["rec_reject"] += 1
+
+        # Stored overlap lines of a four-line bank have no place in a wide window
+        if self.stored is not None:
+            self._lose(2)
+            self.stored = None
+
+        produced = []
+        result = None
+        if not skip:
+            if samples is None:
+                samples = corrected_samples(lanes, bank, missing)
+            result = beamform(np.asarray(samples, dtype=np.int64), record, bank, self.build)
+            self.counters["issued"] += result.issued
+            self.counters["win_fault"] += result.fault_samples
+            if result.window_fault:
+                status |= WINDOW_FAULT
+            produced = self._compound(record, bank, tx_index, equalize(result.lines, bank), status)
+
+        placed, unplaced = self._place(order_slots(produced))
+        self.previous = None if skip else {"tx_index": tx_index, "frame": self.frame}
+        return Window(
+            number=number,
+            tx_index=tx_index,
+            frame=self.frame,
+            bank=bank,
+            generation=self.generation,
+            record=record,
+            failed_rules=failed,
+            skip=skip,
+            status=status,
+            partner=False,
+            result=result,
+            records=placed,
+            unplaced=unplaced,
+        )
+
+    def _lose(self, lines):
+        self.counters["lost_comp"] += lines
+
+    def _discard_group(self):
+        if self.group is not None:
+            self._lose(self.group.lines)
+            self.group = None
+
+    def _compound(self, record, bank, tx_index, out, status):
+        """Records of one wide window and the new state of the compounding store."""
+        count = bank.lines
+        size = record.contributions
+        member = record.member
+        settings = kept_settings(bank)
+        group = self.group
+        continued = group is not None and group.continues(self.frame, self.generation, record, bank, member)
+        produced = []
+
+        # A stale group is flushed by a window that stores lines of its shape, else lost
+        if group is not None and not continued:
+            stores = record.compounding and member < size - 1
+            if stores and group.lines == count and group.length == bank.window:
+                produced += self._flush_group(group, bank)
+            else:
+                self._lose(group.lines)
+            self.group = group = None
+
+        if record.compounding and size > 1 and member < size - 1:
+            if continued:
+                group.values = saturate(group.values + out, 24)
+                group.position = member
+                group.contributions += 1
+                group.status |= status
+                group.tx_index = tx_index
+            else:
+                self.group = CompoundGroup(
+                    frame=self.frame, generation=self.generation, lines=count, length=bank.window,
+                    sines=tuple(record.sine), settings=settings, position=member, size=size,
+                    base=tx_index - member, tx_index=tx_index, diverging=record.diverging,
+                    values=np.asarray(out, dtype=np.int64), status=status, contributions=1)
+            return produced
+
+        contributions = 1
+        values = out
+        if continued:
+            values = saturate(group.values + out, 24)
+            contributions = group.contributions + 1
+            status |= group.status
+            self.group = None
+        flags = status | (INCOMPLETE if record.compounding and contributions < size else 0)
+        for line in range(count):
+            produced.append(self._wide_line(
+                frame=self.frame, tx_index=tx_index, line=line, settings=settings,
+                direction=count * (tx_index - member) + line, angle=record.sine[line], status=flags,
+                length=bank.window, values=values[line], compounding=record.compounding,
+                diverging=record.diverging, contrib=contributions, lines=count, bank=bank))
+        return produced
+
+    def _flush_group(self, group, bank):
+        """Stale partials as records of their own, with INCOMPLETE."""
+        dropped = group.settings.iq and group.generation != self.generation
+        produced = []
+        for line in range(group.lines):
+            produced.append(self._wide_line(
+                frame=group.frame, tx_index=group.tx_index, line=line, settings=group.settings,
+                direction=group.lines * group.base + line, angle=group.sines[line],
+                status=group.status | INCOMPLETE | (DROPPED if dropped else 0), length=group.length,
+                values=group.values[line], compounding=True, diverging=group.diverging,
+                contrib=group.contributions, lines=group.lines, bank=bank, demodulate=not dropped))
+        return produced
+
+    def _wide_line(self, frame, tx_index, line, settings, direction, angle, status, length, values,
+                   compounding, diverging, contrib, lines, bank, demodulate=True):
+        produced = LineRecord(
+            frame=frame,
+            tx_index=tx_index,
+            line=line,
+            overlap=False,
+            format16=settings.format16,
+            direction=direction,
+            angle=angle,
+            status=status,
+            length=length,
+            values=values,
+            iq=settings.iq,
+            decim=settings.decim,
+            compounding=compounding,
+            diverging=diverging,
+            contrib=contrib,
+            lines=lines,
+        )
+        if demodulate:
+            self._demodulate(produced, settings.phase_inc, bank.iq_coeff)
+        return produced
 
     def _demodulate(self, line_record, phase_inc, coefficients):
         """Replace the line samples of an IQ record by its I and Q outputs."""

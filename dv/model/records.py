@@ -8,7 +8,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .build import NUM_LINES, SINE_LIMIT_45
+from .build import LINES_PER_GROUP, NUM_LINES, SINE_LIMIT_45
 
 RECORD_BYTES      = 64
 WIDE_RECORD_BYTES = 128
@@ -384,6 +384,32 @@ def validate(record, bank, trigger_tx):
 
 
 # ============================================================================
+# Validation of 8- and 16-line records
+# ============================================================================
+
+COMPOUND_SAMPLES = 131072
+
+
+def group_view(record, group):
+    """Four-line view of line group ``group`` for the four-line geometric rules."""
+    first = LINES_PER_GROUP * group
+    return Record(tx_index=record.tx_index, fnumber=record.fnumber, sine_tx=record.sine_tx,
+                  sine=tuple(record.sine[first:first + LINES_PER_GROUP]),
+                  cosine=tuple(record.cosine[first:first + LINES_PER_GROUP]))
+
+
+def validate_wide(record, bank, trigger_tx):
+    """Failed rules of a record of an 8- or 16-line bank, in order."""
+    if bank.lines is None:
+        return ["LINE_MODE"]
+    failed = []
+    for rule, holds in WIDE_RULES:
+        if not holds(record, bank, trigger_tx):
+            failed.append(rule)
+    return failed
+
+
+# ============================================================================
 # Corner-case geometry
 # ============================================================================
 
@@ -442,3 +468,90 @@ def delay_bound_record(bank, fnumber=8, sign=1, tx_index=0, **options):
         else:
             high = middle
     return build(low)
+
+
+# ============================================================================
+# Rules of 8- and 16-line records
+# ============================================================================
+
+
+def rule_index(record, bank, trigger_tx):
+    return record.tx_index == trigger_tx & 0xFFF
+
+
+def rule_axis(record, bank, trigger_tx):
+    return abs(record.sine_tx) <= SINE_LIMIT_45
+
+
+def rule_fnumber(record, bank, trigger_tx):
+    return record.fnumber >= 8
+
+
+def rule_unit_lines(record, bank, trigger_tx):
+    return all(abs(s * s + c * c - (1 << 30)) <= 1 << 21 for s, c in zip(record.sine, record.cosine))
+
+
+def rule_spacing(record, bank, trigger_tx):
+    return all(3 <= s <= 8 for s in record.spacing)
+
+
+def rule_zone_order(record, bank, trigger_tx):
+    bounds = record.zone_bound
+    return 0 <= bounds[0] <= bounds[1] <= bounds[2] <= 16384
+
+
+def rule_zone_multiple(record, bank, trigger_tx):
+    if not rule_spacing(record, bank, trigger_tx):
+        return True
+    bounds = record.zone_bound
+    return not any(bounds[j] % (1 << max(record.spacing[j], record.spacing[j + 1])) for j in range(3))
+
+
+def rule_zone_minimum(record, bank, trigger_tx):
+    if not rule_spacing(record, bank, trigger_tx):
+        return True
+    starts = (0,) + tuple(record.zone_bound)
+    return not any(starts[j] < ZONE_MINIMUM[record.spacing[j]] for j in range(4))
+
+
+def rule_delay_range(record, bank, trigger_tx):
+    view = Record(fnumber=record.fnumber, sine_tx=record.sine_tx, sine=tuple(record.sine))
+    return delay_range_holds(view, bank)
+
+
+def rule_group_spread(record, bank, trigger_tx):
+    return all(spread_holds(group_view(record, group), bank) for group in range(len(record.sine) // LINES_PER_GROUP))
+
+
+def rule_no_overlap(record, bank, trigger_tx):
+    return not record.overlap
+
+
+def rule_group_size(record, bank, trigger_tx):
+    return not record.compounding or 1 <= record.group_size <= 8
+
+
+def rule_position(record, bank, trigger_tx):
+    return not record.compounding or record.position < record.group_size
+
+
+def rule_store(record, bank, trigger_tx):
+    return not record.compounding or len(record.sine) * bank.window <= COMPOUND_SAMPLES
+
+
+WIDE_RULES = (
+    ("V1", rule_index),
+    ("V2", rule_axis),
+    ("V3", rule_fnumber),
+    ("V4", rule_unit_lines),
+    ("V5", rule_spacing),
+    ("V6", rule_zone_order),
+    ("V7", rule_zone_multiple),
+    ("V8", rule_zone_minimum),
+    ("V9", rule_delay_range),
+    ("V10", rule_group_spread),
+    ("overlap", rule_no_overlap),
+    ("group_size", rule_group_size),
+    ("position", rule_position),
+    ("store", rule_store),
+)
