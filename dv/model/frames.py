@@ -1,0 +1,124 @@
+# ============================================================================
+# frames.py  Banks, frames and expected results of multi-line runs
+# ============================================================================
+
+import numpy as np
+
+from .build import LINES_PER_GROUP
+from .config import Bank
+from .records import SECTOR_LINES, wide_sector_record
+
+LINE_MODES = {4: 0, 8: 1, 16: 2}
+
+# Counter names of BlockModel.counters by register
+COUNTER_REGISTERS = {
+    "CNT_TRANSMITS":    "transmits",
+    "CNT_RECORDS":      "records",
+    "CNT_LINE_DROP":    "line_drop",
+    "CNT_WIN_FAULT":    "win_fault",
+    "CNT_REC_REJECT":   "rec_reject",
+    "CNT_REC_LATE":     "rec_late",
+    "CNT_REC_BUS_ERR":  "rec_bus_err",
+    "CNT_TRIG_OVERRUN": "trig_overrun",
+    "CNT_LOST_COMP":    "lost_comp",
+    "CNT_IQ_SAT":       "iq_sat",
+}
+
+
+# ============================================================================
+# Banks and frames
+# ============================================================================
+
+
+def multiline_bank(build, lines, window, tx_per_frame=1, frame_table=0, pitch=256, **fields):
+    """Bank of an 8- or 16-line run. Other fields as model.Bank takes them."""
+    bank = Bank(channels=build.channels, window_len=window, tx_per_frame=tx_per_frame,
+                frame_table=frame_table, pitch=pitch, line_mode=LINE_MODES[lines], **fields)
+    assert bank.lines == lines
+    return bank
+
+
+def group_sources(size, depth=-1200.0, step=150.0):
+    """Virtual sources (x_v, z_v) in u of the N_c members of a group, spread along x."""
+    return [((member - (size - 1) / 2) * step, depth) for member in range(size)]
+
+
+def multiline_frame(lines, groups, group_size=None, diverging=True, first_group=0, depth=-1200.0,
+                    step=150.0, fnumber=16, shape=1, **options):
+    """Records of ``groups`` compounding groups of one frame, transmit indices 0 on.
+
+    Group ``g`` forms sector directions L (first_group + g) to L (first_group + g) + L - 1,
+    and each of its N_c members has its own virtual source from group_sources. Without
+    ``group_size`` every transmit is a group of its own without compounding.
+    """
+    size = 1 if group_size is None else group_size
+    assert (first_group + groups) * lines <= SECTOR_LINES
+    records = []
+    for group in range(groups):
+        sources = group_sources(size, depth, step)
+        for member in range(size):
+            record = wide_sector_record(
+                first_group + group, lines, tx_index=group * size + member, fnumber=fnumber, shape=shape,
+                source=sources[member] if diverging else None, group_size=group_size,
+                position=member if group_size is not None else 0, **options)
+            records.append(record)
+    return records
+
+
+# ============================================================================
+# Expected results
+# ============================================================================
+
+
+def header_fields(line_record):
+    """Header fields of a ring record, named as the ring parser of the testbench names them."""
+    header = line_record.header_bytes()
+    return {
+        "frame":     line_record.frame & 0xFFFF,
+        "tx_index":  line_record.tx_index & 0xFFFF,
+        "line":      line_record.line,
+        "mode":      header[5],
+        "direction": line_record.direction & 0xFFFF,
+        "angle":     line_record.angle,
+        "iq":        header[10],
+        "contrib":   header[11],
+        "status":    line_record.status,
+        "samples":   line_record.samples,
+        "length":    line_record.length,
+        "slot":      line_record.slot,
+        "lines":     header[28],
+    }
+
+
+def expected_counters(block):
+    """Counter registers that the block model predicts, by register name."""
+    counters = block.counters
+    result = {name: counters[key] for name, key in COUNTER_REGISTERS.items()}
+    result["ISSUED"] = counters["issued"]
+    result["IQ_OPS"] = counters["iq_ops"]
+    return result
+
+
+def expected_causes(block):
+    """Sticky bit 2 and interrupt cause 7 set by lines lost to compounding."""
+    lost = block.counters["lost_comp"] > 0
+    return {"STICKY_ERR[2]": lost, "COMPOUND_LOSS": lost}
+
+
+def group_lines(lines):
+    """Line ranges of the line groups of a bank."""
+    return [range(first, first + LINES_PER_GROUP) for first in range(0, lines, LINES_PER_GROUP)]
+
+
+def frame_windows(block, records, sample_sets, frame_start_first=True, fetches=None):
+    """Run the block model over one frame, record t with corrected samples sample_sets[t].
+
+    ``fetches`` gives "ok", "late" or "bus_error" per transmit. Returns the windows.
+    """
+    windows = []
+    for index, record in enumerate(records):
+        fetch = "ok" if fetches is None else fetches[index]
+        samples = None if fetch != "ok" else np.asarray(sample_sets[index])
+        windows.append(block.transmit(record.tx_index, frame_start=frame_start_first and index == 0,
+                                      record=record, samples=samples, fetch=fetch))
+    return windows
