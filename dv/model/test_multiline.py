@@ -1,0 +1,359 @@
+# ============================================================================
+# test_multiline.py  Self-tests of the model's 8- and 16-line acquisition
+# ============================================================================
+
+import math
+import struct
+
+import numpy as np
+import pytest
+
+from model import (BF64, INCOMPLETE, BlockModel, Ring, Scatterer, WideRecord, expected_causes, frame_windows,
+                   header_fields, make_record, multiline_bank, multiline_frame, afe_lanes, apply_bank_write, bank_from_registers,
+                   bank_register_writes, beamform, corrected_samples, decode_record, delay_errors,
+                   double_lines, element_rf, error_to_signal_db, exact_cosines, exact_delays, frame_table_bytes,
+                   line_delays, make_wide_record, reset_bank, sine_value, source_root,
+                   transmit_paths, transmit_terms, weights, wide_sector_record)
+from model.records import validate_wide
+
+RNG_SEED = 20261221
+LINE_MODES = {8: 1, 16: 2}
+
+
+def wide_bank(lines=8, build=BF64, window=2048, pitch=256, **fields):
+    bank = reset_bank(build)
+    bank.window_len = window
+    bank.pitch = pitch
+    bank.line_mode = LINE_MODES[lines]
+    for name, value in fields.items():
+        setattr(bank, name, value)
+    return bank
+
+
+# ============================================================================
+# Records and registers
+# ============================================================================
+
+
+@pytest.mark.parametrize("lines", [8, 16])
+def test_wide_record_layout(lines):
+    sines = [-1200 + 37 * line for line in range(lines)]
+    record = make_wide_record(lines=lines, tx_index=0x2AB, sine_tx=-1000, sines=sines, fnumber=24, shape=2,
+                              source=(-12.5, -640.25), group_size=5, position=3,
+                              zone_bound=(256, 1024, 4096), spacing=(3, 5, 6, 7))
+    data = record.to_bytes()
+    assert len(data) == 128
+    assert struct.unpack_from("<HBBh", data, 0) == (0x2AB, 2 << 1 | 1 << 3 | 1 << 4, 24, -1000)
+    assert (data[6], data[7]) == (5, 3)
+    assert struct.unpack_from("<ii", data, 8) == (-400, -20488)
+    assert struct.unpack_from("<3H4B", data, 24) == (256, 1024, 4096, 3, 5, 6, 7)
+    assert list(struct.unpack_from(f"<{lines}h", data, 64)) == sines
+    assert list(struct.unpack_from(f"<{lines}h", data, 96)) == list(record.cosine)
+    assert not any(data[16:24]) and not any(data[34:64])
+
+    # Reserved bytes and the lines beyond L are ignored
+    raw = bytearray(data)
+    raw[16:24] = bytes([0x5A]) * 8
+    raw[34:64] = bytes([0xC3]) * 30
+    if lines == 8:
+        raw[80:96] = bytes([0x77]) * 16
+        raw[112:128] = bytes([0x11]) * 16
+    bank = wide_bank(lines)
+    decoded = decode_record(bytes(raw), bank)
+    assert isinstance(decoded, WideRecord) and decoded == record
+    assert (decoded.contributions, decoded.member) == (5, 3)
+    assert frame_table_bytes([record, record])[128:] == data
+
+    # A focused record without compounding counts one contribution at position 0
+    plain = make_wide_record(lines=lines)
+    assert plain.mode == 0 and (plain.contributions, plain.member) == (1, 0)
+    assert struct.unpack_from("<ii", plain.to_bytes(), 8) == (0, 0)
+
+
+def test_line_mode_and_upper_gain_registers():
+    rng = np.random.default_rng(RNG_SEED)
+    bank = reset_bank(BF64)
+    assert bank.line_mode == 0 and bank.lines == 4 and not bank.wide
+    assert bank.gains(16).shape == (16, 65) and np.all(bank.gains(16) == 16384)
+    bank.line_mode = 2
+    bank.gain = rng.integers(0, 1 << 16, (4, 65))
+    bank.upper_gain = rng.integers(0, 1 << 16, (12, 65))
+    writes = dict(bank_register_writes(bank))
+    assert writes[0x1020] == 2
+    for line, point in ((4, 0), (9, 33), (15, 64)):
+        assert writes[0x2000 + 4 * (65 * (line - 4) + point)] == bank.upper_gain[line - 4, point]
+    assert max(writes) == 0x2000 + 4 * (12 * 65 - 1)
+    again = bank_from_registers(BF64, writes)
+    assert again.lines == 16 and again.wide
+    assert np.array_equal(again.gains(16), np.concatenate([bank.gain, bank.upper_gain]))
+    assert not apply_bank_write(again, 0x2000 + 4 * 12 * 65, 1)
+    for code, count in ((0, 4), (1, 8), (2, 16), (3, None)):
+        apply_bank_write(again, 0x1020, code | 0xFC)
+        assert again.lines == count and again.copy().line_mode == code
+
+
+# ============================================================================
+# Transmit term and delays
+# ============================================================================
+
+
+def scalar_wide_delay(record, bank, channel, n):
+    """D_l(n) of every line, transmit term included, in Python integers."""
+    position = (2 * channel - bank.channels + 1) * bank.pitch
+
+    def y(m, sine):
+        return (m * m << 19) + (position * position << 9) - m * position * sine
+
+    def root(m, sine):
+        return (math.isqrt(y(m, sine) // 8) + 1) // 2
+
+    def term(m, line):
+        if not record.diverging:
+            return 0
+        xv, zv = record.source_x, record.source_z
+        radicand = (m * m << 19) + ((xv * xv + zv * zv) << 9) - m * (xv * record.sine[line] + zv * record.cosine[line])
+        origin = (math.isqrt((xv * xv + zv * zv) << 9 >> 3) + 1) // 2
+        return (math.isqrt(radicand // 8) + 1) // 2 - origin - 128 * m
+
+    starts = [0] + list(record.zone_bound)
+    zone = max(j for j in range(4) if starts[j] <= n)
+    h = 1 << record.spacing[zone]
+    knot = starts[zone] + (n - starts[zone]) // h * h
+    q = (math.isqrt(y(n, record.sine_tx) // 128) + 1) // 2
+    result = []
+    for line, sine in enumerate(record.sine):
+        low = root(knot, sine) - root(knot, record.sine_tx) + term(knot, line)
+        high = root(knot + h, sine) - root(knot + h, record.sine_tx) + term(knot + h, line)
+        offset = low + (((high - low) * (n - knot) + h // 2) >> record.spacing[zone])
+        result.append(32 * n + q + ((offset + 2) >> 2))
+    return result
+
+
+@pytest.mark.parametrize("lines,source", [(8, None), (8, (150.0, -900.0)), (16, (-40.0, -350.0)), (16, None)])
+def test_wide_delays_against_scalar_definition(lines, source):
+    bank = wide_bank(lines, window=4096)
+    record = wide_sector_record(2 if lines == 16 else 9, lines, source=source,
+                                zone_bound=(128, 1024, 2048), spacing=(3, 4, 6, 7))
+    delays = line_delays(record, bank.positions(), np.arange(4096))
+    assert delays.shape == (64, lines, 4096)
+    rng = np.random.default_rng(RNG_SEED)
+    for channel, n in zip(rng.integers(0, 64, 200), rng.integers(0, 4096, 200)):
+        assert list(delays[channel, :, n]) == scalar_wide_delay(record, bank, int(channel), int(n))
+
+
+def test_focused_wide_record_has_no_transmit_term():
+    record = wide_sector_record(4, 8, zone_bound=(128, 512, 2048))
+    assert not transmit_terms(record, np.arange(0, 4096, 8)).any()
+    equal = make_wide_record(lines=8, sine_tx=5000, source=(0.0, -500.0))
+    terms = transmit_terms(equal, np.arange(0, 4096, 8))
+    assert terms[:, 0].tolist() == [0] * 8 and terms.any()
+
+
+@pytest.mark.parametrize("source", [(0.0, -300.0), (250.0, -800.0), (-600.0, -2000.0), (0.0, -40.0)])
+def test_transmit_term_against_exact_geometry(source):
+    """T_l(n_k) / 256 against (t_l - n) / 2 of the unit direction, every line and knot.
+
+    Two roots round by 1/512 sample each. The record's cosine differs from the
+    unit direction's by delta, which moves |P - V| by at most |V| delta, half
+    of it in the delay.
+    """
+    record = wide_sector_record(3, 16, source=source)
+    knots = np.arange(0, 16385, 8)
+    terms = transmit_terms(record, knots)
+    exact = (transmit_paths(record, knots) - knots[None, :]) / 2
+    error = terms / 256 - exact
+    delta = np.abs(np.asarray(record.cosine) / 32768 - exact_cosines(record))
+    bound = 1 / 256 + math.hypot(*source) * delta[:, None] / 2
+    print(f"source {source}: transmit term within {np.abs(error).max() * 256:.3f} / 256 sample, "
+          f"cosine share up to {bound.max() * 256 - 1:.3f} / 256")
+    assert np.all(np.abs(error) <= bound)
+    assert np.all(np.diff(terms + 128 * knots[None, :], axis=1) >= -1)
+
+    # The origin root is round(128 |V|) and the same for every line
+    xv, zv = record.source_x, record.source_z
+    assert source_root(0, xv, zv, 0, 0) == math.floor(128 * math.hypot(xv, zv) / 32 + 0.5)
+
+
+# ============================================================================
+# Error to signal
+# ============================================================================
+
+
+def wide_point_case(lines, source, window=2048):
+    bank = wide_bank(lines, window=window)
+    group = 5 if lines == 8 else 3
+    record = wide_sector_record(group, lines, fnumber=16, shape=1, source=source)
+    sine = record.sine_tx / 32768
+    scatterers = [Scatterer(r, sine + ds) for r, ds in ((600, 0.0), (1100, 0.02), (1700, -0.02))]
+    elements = element_rf(scatterers, bank, peak=6000, source=source)
+    x = corrected_samples(afe_lanes(elements, bank), bank)
+    return bank, record, x
+
+
+@pytest.mark.parametrize("lines", [8, 16])
+@pytest.mark.parametrize("source", [None, (0.0, -600.0)], ids=["focused", "diverging"])
+def test_wide_error_to_signal(lines, source):
+    bank, record, x = wide_point_case(lines, source)
+    fixed = beamform(x, record, bank, BF64)
+    assert fixed.lines.shape == (lines, 2048) and not fixed.window_fault
+    assert fixed.issued == lines * int(np.count_nonzero(fixed.weights))
+    figure = error_to_signal_db(fixed.lines, double_lines(x, record, bank))
+    kind = "diverging" if source else "focused"
+    print(f"error to signal, {lines} lines, {kind}, 64 channels, 2048 samples, Hann, F 1.0: {figure:.1f} dB")
+    assert figure <= -45.0
+    errors = delay_errors(fixed.delays, record, bank, fixed.weights)
+    assert np.nanmax(np.abs(errors)) <= 1 / 32
+
+
+# ============================================================================
+# Compounding
+# ============================================================================
+
+
+def saturate24(value):
+    return np.clip(value, -(1 << 23), (1 << 23) - 1)
+
+
+def gained(window):
+    """sat_24((V g + 8192) >>> 14) of every line, with the gain tables of its bank."""
+    lines = window.lines
+    n = np.arange(lines.shape[1])
+    tables = np.concatenate([window.bank.gain, window.bank.upper_gain])[: lines.shape[0]]
+    index, fraction = n >> 8, n & 255
+    gains = tables[:, index] + (((tables[:, index + 1] - tables[:, index]) * fraction + 128) >> 8)
+    return saturate24((lines * gains + 8192) >> 14)
+
+
+def compound_bank(lines=8, window=256, **fields):
+    rng = np.random.default_rng(RNG_SEED + lines)
+    bank = multiline_bank(BF64, lines, window, tx_per_frame=64, **fields)
+    bank.gain = rng.integers(12000, 24000, (4, 65))
+    bank.upper_gain = rng.integers(12000, 24000, (12, 65))
+    return bank
+
+
+def samples_for(seed, bank):
+    return np.random.default_rng(seed).integers(-6000, 6000, (bank.channels, bank.window + 272))
+
+
+def run_frame(block, records, seed, fetches=None, frame_start=True):
+    bank = block.active if block.pending is None else block.pending
+    sets = [samples_for(seed + index, bank) for index in range(len(records))]
+    return frame_windows(block, records, sets, frame_start_first=frame_start, fetches=fetches)
+
+
+@pytest.mark.parametrize("lines", [8, 16])
+@pytest.mark.parametrize("size", [1, 2, 3, 8])
+def test_complete_group(lines, size):
+    bank = compound_bank(lines)
+    block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
+    records = multiline_frame(lines, 1, group_size=size, first_group=1)
+    assert all(validate_wide(record, bank, record.tx_index) == [] for record in records)
+    windows = run_frame(block, records, 100 * size)
+    assert all(not window.records for window in windows[:-1])
+    final = windows[-1].records
+    total = gained(windows[0])
+    for window in windows[1:]:
+        total = saturate24(total + gained(window))
+    assert [r.line for r in final] == list(range(lines))
+    assert [r.direction for r in final] == [lines * 0 + line for line in range(lines)]
+    assert np.array_equal(np.stack([r.values for r in final]), total)
+    for r in final:
+        fields = header_fields(r)
+        assert (fields["contrib"], fields["lines"], fields["mode"]) == (size, lines, 1 << 2 | 1 << 3)
+        assert r.status == 0 and r.tx_index == size - 1 and r.lane == (r.line & 1, r.line >> 1)
+    assert block.group is None and block.counters["lost_comp"] == 0
+    assert block.counters["issued"] == sum(w.issued for w in windows)
+
+
+def test_skipped_member_leaves_the_group_incomplete():
+    bank = compound_bank(8)
+    block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
+    records = multiline_frame(8, 1, group_size=4)
+    windows = run_frame(block, records, 300, fetches=["ok", "late", "ok", "ok"])
+    final = windows[-1].records
+    expected = saturate24(saturate24(gained(windows[0]) + gained(windows[2])) + gained(windows[3]))
+    assert np.array_equal(np.stack([r.values for r in final]), expected)
+    assert all(r.contrib == 3 and r.status == INCOMPLETE for r in final)
+    assert block.counters["rec_late"] == 1 and block.counters["lost_comp"] == 0
+
+
+def test_stale_group_flushed_by_the_next_group():
+    bank = compound_bank(16)
+    block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
+    first = multiline_frame(16, 1, group_size=3)[:2]
+    windows = run_frame(block, first, 400)
+    assert not windows[0].records and not windows[1].records
+    stale = saturate24(gained(windows[0]) + gained(windows[1]))
+
+    # The next group's first member stores its own lines and flushes the stale partials
+    following = multiline_frame(16, 2, group_size=3)[3:]
+    later = run_frame(block, following, 500, frame_start=False)
+    flushed = later[0].records
+    assert [r.line for r in flushed] == list(range(16))
+    assert np.array_equal(np.stack([r.values for r in flushed]), stale)
+    assert all(r.status == INCOMPLETE and r.contrib == 2 and r.tx_index == 1 for r in flushed)
+    assert [r.direction for r in flushed] == list(range(16))
+    assert not later[1].records and len(later[2].records) == 16
+    assert all(r.contrib == 3 and r.status == 0 and r.direction == 16 * 3 + r.line for r in later[2].records)
+    assert block.counters["lost_comp"] == 0
+    assert [r.slot for w in windows + later for r in w.records] == list(range(32))
+
+
+@pytest.mark.parametrize("case", ["single", "length", "four_line", "lines"])
+def test_stale_group_discarded(case):
+    bank = compound_bank(8)
+    block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
+    run_frame(block, multiline_frame(8, 1, group_size=3)[:2], 600)
+    assert block.group is not None
+    if case == "single":
+        # A window whose lines go out finds the stale group
+        next_records = multiline_frame(8, 2, group_size=1)[1:]
+        later = run_frame(block, next_records, 700, frame_start=False)
+        assert len(later[0].records) == 8 and all(r.contrib == 1 for r in later[0].records)
+    else:
+        other = bank.copy()
+        if case == "length":
+            other.window_len = 512
+            next_records = multiline_frame(8, 1, group_size=3)[:1]
+        elif case == "lines":
+            other.line_mode = 2
+            next_records = multiline_frame(16, 1, group_size=3)[:1]
+        else:
+            other.line_mode = 0
+            next_records = [make_record(tx_index=0, overlap=True)]
+        block.commit(other)
+        later = run_frame(block, next_records, 800)
+        assert [r.line for r in later[0].records] == ([0, 1] if case == "four_line" else [])
+    assert block.counters["lost_comp"] == 8
+    assert (block.group is not None) == (case in ("length", "lines"))
+    assert expected_causes(block) == {"STICKY_ERR[2]": True, "COMPOUND_LOSS": True}
+
+
+def test_four_line_stored_lines_lost_to_a_wide_window():
+    bank = compound_bank(8)
+    four = bank.copy()
+    four.line_mode = 0
+    block = BlockModel(BF64, four, Ring(slots=64, slot_shift=12))
+    block.transmit(0, frame_start=True, record=make_record(tx_index=0, overlap=True), samples=samples_for(900, four))
+    assert block.stored is not None
+    block.commit(bank)
+    wide = run_frame(block, multiline_frame(8, 1, diverging=False), 901)
+    assert len(wide[0].records) == 8 and block.counters["lost_comp"] == 2 and block.stored is None
+
+
+def test_groups_back_to_back_then_single():
+    """Three complete groups of N_c = 3, then one of N_c = 1: no line is lost."""
+    bank = compound_bank(8)
+    block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
+    records = multiline_frame(8, 3, group_size=3)
+    single = multiline_frame(8, 4, group_size=1)[3:]
+    single[0].tx_index = 9
+    windows = run_frame(block, records + single, 1000)
+    produced = [r for window in windows for r in window.records]
+    assert [len(window.records) for window in windows] == [0, 0, 8, 0, 0, 8, 0, 0, 8, 8]
+    assert all(r.contrib == 3 for r in produced[:24]) and all(r.contrib == 1 for r in produced[24:])
+    assert [r.direction for r in produced] == list(range(8)) + list(range(24, 32)) + list(range(48, 56)) + \
+        list(range(72, 80))
+    assert not any(r.status & INCOMPLETE for r in produced)
+    assert block.counters["lost_comp"] == 0 and block.counters["records"] == 32
