@@ -110,6 +110,8 @@ from .records import (
     cosine_for,
     decode_record,
     delay_bound_record,
+    group_spread_holds,
+    group_spread_samples,
     delay_range_holds,
     direction_degrees,
     frame_table_bytes,
@@ -125,6 +127,7 @@ from .records import (
     spread_samples,
     transmit_degrees,
     validate,
+    validate_wide,
     wide_sector_record,
 )
 from .schedule import (

@@ -10,9 +10,9 @@ import numpy as np
 
 from .build import BEAT_BYTES, HEADER_BYTES, NUM_LINES, READ_LAG
 from .config import Ring, reset_bank
-from .fixed import beamform, combine, corrected_samples, equalize, format16, saturate
+from .fixed import beamform, combine, corrected_samples, equalize, format16, gain_products, saturate
 from .iq import demodulate, iq16
-from .records import Record, decode_record, validate, validate_wide
+from .records import Record, decode_record, rule_v11, validate, validate_wide
 
 # ============================================================================
 # Line status flags
@@ -194,8 +194,6 @@ class CompoundGroup:
     sines: tuple
     settings: KeptSettings
     position: int
-    size: int
-    base: int
     tx_index: int
     diverging: bool
     values: np.ndarray = field(repr=False)
@@ -205,6 +203,7 @@ class CompoundGroup:
     def continues(self, frame, generation, record, bank, member):
         return (
             record.compounding
+            and record.contributions >= 2
             and frame == self.frame
             and generation == self.generation
             and bank.lines == self.lines
@@ -277,7 +276,7 @@ class BlockModel:
                 status |= MISSING_SAMPLE
 
         # Record binding
-        if isinstance(record, (bytes, bytearray)):
+        if isinstance(record, (bytes, bytearray)) and (bank.wide or not bank.line_mode):
             record = decode_record(record, bank)
         if bank.line_mode:
             return self._wide_transmit(number, tx_index, bank, record, lanes, samples, missing, fetch, status)
@@ -384,9 +383,12 @@ class BlockModel:
     # ========================================================================
 
     def _wide_transmit(self, number, tx_index, bank, record, lanes, samples, missing, fetch, status):
+        # A bank that breaks V11 reads no record, so its window is rejected whatever the memory does
         failed = []
         skip = None
-        if fetch == "late":
+        if not rule_v11(record, bank, tx_index):
+            failed = ["V11"]
+        elif fetch == "late":
             skip = "late"
             self.counters["rec_late"] += 1
         elif fetch == "bus_error":
@@ -394,9 +396,9 @@ class BlockModel:
             self.counters["rec_bus_err"] += 1
         else:
             failed = validate_wide(record, bank, tx_index)
-            if failed:
-                skip = "reject"
-                self.counters["rec_reject"] += 1
+        if failed:
+            skip = "reject"
+            self.counters["rec_reject"] += 1
 
         # Stored overlap lines of a four-line bank have no place in a wide window
         if self.stored is not None:
@@ -413,7 +415,7 @@ class BlockModel:
             self.counters["win_fault"] += result.fault_samples
             if result.window_fault:
                 status |= WINDOW_FAULT
-            produced = self._compound(record, bank, tx_index, equalize(result.lines, bank), status)
+            produced = self._compound(record, bank, tx_index, gain_products(result.lines, bank), status)
 
         placed, unplaced = self._place(order_slots(produced))
         self.previous = None if skip else {"tx_index": tx_index, "frame": self.frame}
@@ -441,8 +443,12 @@ class BlockModel:
             self._lose(self.group.lines)
             self.group = None
 
-    def _compound(self, record, bank, tx_index, out, status):
-        """Records of one wide window and the new state of the compounding store."""
+    def _compound(self, record, bank, tx_index, products, status):
+        """Records of one wide window and the new state of the compounding store.
+
+        ``products`` holds p_l(n) unsaturated. A member that continues adds it to
+        the stored partial and saturates the sum once.
+        """
         count = bank.lines
         size = record.contributions
         member = record.member
@@ -462,31 +468,32 @@ class BlockModel:
 
         if record.compounding and size > 1 and member < size - 1:
             if continued:
-                group.values = saturate(group.values + out, 24)
+                group.values = saturate(group.values + products, 24)
                 group.position = member
                 group.contributions += 1
                 group.status |= status
                 group.tx_index = tx_index
+                group.diverging = record.diverging
             else:
                 self.group = CompoundGroup(
                     frame=self.frame, generation=self.generation, lines=count, length=bank.window,
-                    sines=tuple(record.sine), settings=settings, position=member, size=size,
-                    base=tx_index - member, tx_index=tx_index, diverging=record.diverging,
-                    values=np.asarray(out, dtype=np.int64), status=status, contributions=1)
+                    sines=tuple(record.sine), settings=settings, position=member, tx_index=tx_index,
+                    diverging=record.diverging, values=saturate(products, 24), status=status,
+                    contributions=1)
             return produced
 
         contributions = 1
-        values = out
+        values = saturate(products, 24)
         if continued:
-            values = saturate(group.values + out, 24)
+            values = saturate(group.values + products, 24)
             contributions = group.contributions + 1
             status |= group.status
             self.group = None
-        flags = status | (INCOMPLETE if record.compounding and contributions < size else 0)
+        flags = status | (INCOMPLETE if record.compounding and size >= 2 and contributions < size else 0)
         for line in range(count):
             produced.append(self._wide_line(
                 frame=self.frame, tx_index=tx_index, line=line, settings=settings,
-                direction=count * (tx_index - member) + line, angle=record.sine[line], status=flags,
+                direction=(count * (tx_index - member) + line) & 0xFFFF, angle=record.sine[line], status=flags,
                 length=bank.window, values=values[line], compounding=record.compounding,
                 diverging=record.diverging, contrib=contributions, lines=count, bank=bank))
         return produced
@@ -498,7 +505,8 @@ class BlockModel:
         for line in range(group.lines):
             produced.append(self._wide_line(
                 frame=group.frame, tx_index=group.tx_index, line=line, settings=group.settings,
-                direction=group.lines * group.base + line, angle=group.sines[line],
+                direction=(group.lines * (group.tx_index - group.position) + line) & 0xFFFF,
+                angle=group.sines[line],
                 status=group.status | INCOMPLETE | (DROPPED if dropped else 0), length=group.length,
                 values=group.values[line], compounding=True, diverging=group.diverging,
                 contrib=group.contributions, lines=group.lines, bank=bank, demodulate=not dropped))

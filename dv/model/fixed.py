@@ -223,12 +223,17 @@ def depth_table(table, n):
     return table[index] + (((table[index + 1] - table[index]) * fraction + 128) >> 8)
 
 
-def equalize(lines, bank):
-    """No-overlap mode: out_l = sat_24((V_l g_l + 8192) >>> 14)."""
+def gain_products(lines, bank):
+    """p_l = (V_l g_l + 8192) >>> 14 of every line, before saturation."""
     n = np.arange(lines.shape[1])
     tables = bank.gains(lines.shape[0])
     gains = np.stack([depth_table(tables[line], n) for line in range(lines.shape[0])])
-    return saturate((lines * gains + 8192) >> 14, 24)
+    return (lines * gains + 8192) >> 14
+
+
+def equalize(lines, bank):
+    """No-overlap mode: out_l = sat_24((V_l g_l + 8192) >>> 14)."""
+    return saturate(gain_products(lines, bank), 24)
 
 
 def combine(own, stored, bank):

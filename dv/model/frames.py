@@ -2,11 +2,13 @@
 # frames.py  Banks, frames and expected results of multi-line runs
 # ============================================================================
 
+import math
+
 import numpy as np
 
 from .build import LINES_PER_GROUP
 from .config import Bank
-from .records import SECTOR_LINES, wide_sector_record
+from .records import DIVERGING_DIRECTION, FOCUSED_DIRECTION, SECTOR_LINES, wide_sector_record
 
 LINE_MODES = {4: 0, 8: 1, 16: 2}
 
@@ -38,27 +40,56 @@ def multiline_bank(build, lines, window, tx_per_frame=1, frame_table=0, pitch=25
     return bank
 
 
-def group_sources(size, depth=-1200.0, step=150.0):
-    """Virtual sources (x_v, z_v) in u of the N_c members of a group, spread along x."""
-    return [((member - (size - 1) / 2) * step, depth) for member in range(size)]
+def group_sources(size, sine_tx, distance=1200.0, step=2.0):
+    """Virtual sources (x_v, z_v) in u of the N_c members of a group.
+
+    Member k lies ``distance`` behind the array origin, opposite the direction
+    at (k - (N_c - 1) / 2) ``step`` degrees from the transmit axis, so every
+    line's path from its source is nearly the full distance.
+    """
+    axis = math.degrees(math.asin(sine_tx / 32768))
+    sources = []
+    for member in range(size):
+        angle = math.radians(axis + (member - (size - 1) / 2) * step)
+        sources.append((-distance * math.sin(angle), -distance * math.cos(angle)))
+    return sources
 
 
-def multiline_frame(lines, groups, group_size=None, diverging=True, first_group=0, depth=-1200.0,
-                    step=150.0, fnumber=16, shape=1, **options):
+def direction_fnumber(record, diverging):
+    """Smallest F-number code, at least 16, whose V17 limit admits the record's lines."""
+    deviation = max(abs(s - record.sine_tx) for s in record.sine)
+    factor = DIVERGING_DIRECTION if diverging else FOCUSED_DIRECTION
+    code = max(16, -(-25 * deviation // factor))
+    if code > 0xFF:
+        raise ValueError(f"no F-number of one byte admits lines {deviation} from the axis, draw them closer")
+    return code
+
+
+DIVERGING_ZONES = {"zone_bound": (2048, 8192, 16384), "spacing": (3, 4, 5, 5)}
+
+
+def multiline_frame(lines, groups, group_size=None, diverging=True, first_group=0, distance=1200.0,
+                    step=2.0, fnumber=None, shape=1, **options):
     """Records of ``groups`` compounding groups of one frame, transmit indices 0 on.
 
     Group ``g`` forms sector directions L (first_group + g) to L (first_group + g) + L - 1,
     and each of its N_c members has its own virtual source from group_sources. Without
-    ``group_size`` every transmit is a group of its own without compounding.
+    ``group_size`` every transmit is a group of its own without compounding. The
+    F-number defaults to the smallest that V17 accepts, and a diverging frame
+    takes zones that V18 accepts at 1,024 u or more.
     """
     size = 1 if group_size is None else group_size
     assert (first_group + groups) * lines <= SECTOR_LINES
+    if diverging:
+        options = {**DIVERGING_ZONES, **options}
     records = []
     for group in range(groups):
-        sources = group_sources(size, depth, step)
+        axis = wide_sector_record(first_group + group, lines, line_pitch=options.get("line_pitch", 1.0))
+        sources = group_sources(size, axis.sine_tx, distance, step)
+        code = fnumber if fnumber is not None else direction_fnumber(axis, diverging)
         for member in range(size):
             record = wide_sector_record(
-                first_group + group, lines, tx_index=group * size + member, fnumber=fnumber, shape=shape,
+                first_group + group, lines, tx_index=group * size + member, fnumber=code, shape=shape,
                 source=sources[member] if diverging else None, group_size=group_size,
                 position=member if group_size is not None else 0, **options)
             records.append(record)

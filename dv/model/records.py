@@ -273,14 +273,17 @@ def sector_frame(count, overlap=False, first=0, **options):
     return [sector_record(first + t, overlap=overlap, tx_index=t, **options) for t in range(count)]
 
 
-def wide_sector_record(group, lines, tx_index=None, fnumber=16, shape=0, **options):
+def wide_sector_record(group, lines, tx_index=None, fnumber=16, shape=0, line_pitch=1.0, **options):
     """Record whose L lines take sector directions L g to L g + L - 1, axis at their centre.
 
-    ``tx_index`` defaults to ``group``. Other options go to make_wide_record.
+    ``line_pitch`` below 1 draws the lines closer around the same axis, in
+    units of the sector's line pitch. ``tx_index`` defaults to ``group``.
+    Other options go to make_wide_record.
     """
-    first = lines * group
-    sines = [sine_value(direction_degrees(first + line)) for line in range(lines)]
-    sine_tx = sine_value(direction_degrees(first + (lines - 1) / 2))
+    centre = lines * group + (lines - 1) / 2
+    sines = [sine_value(direction_degrees(centre + (line - (lines - 1) / 2) * line_pitch))
+             for line in range(lines)]
+    sine_tx = sine_value(direction_degrees(centre))
     return make_wide_record(lines=lines, tx_index=group if tx_index is None else tx_index,
                             sine_tx=sine_tx, sines=sines, fnumber=fnumber, shape=shape, **options)
 
@@ -355,6 +358,8 @@ def spread_samples(record, bank):
 
 def validate(record, bank, trigger_tx):
     """Failed rules in order, as a list of names. An empty list accepts the record."""
+    if bank.line_mode:
+        return validate_wide(record, bank, trigger_tx)
     failed = []
     if record.tx_index != trigger_tx & 0xFFF:
         failed.append("V1")
@@ -390,23 +395,14 @@ def validate(record, bank, trigger_tx):
 COMPOUND_SAMPLES = 131072
 
 
-def group_view(record, group):
-    """Four-line view of line group ``group`` for the four-line geometric rules."""
-    first = LINES_PER_GROUP * group
-    return Record(tx_index=record.tx_index, fnumber=record.fnumber, sine_tx=record.sine_tx,
-                  sine=tuple(record.sine[first:first + LINES_PER_GROUP]),
-                  cosine=tuple(record.cosine[first:first + LINES_PER_GROUP]))
+def validate_wide(record, bank, trigger_tx, max_lines=16):
+    """Failed rules of a record of a bank with LINE_MODE 1 to 3, in order.
 
-
-def validate_wide(record, bank, trigger_tx):
-    """Failed rules of a record of an 8- or 16-line bank, in order."""
-    if bank.lines is None:
-        return ["LINE_MODE"]
-    failed = []
-    for rule, holds in WIDE_RULES:
-        if not holds(record, bank, trigger_tx):
-            failed.append(rule)
-    return failed
+    A bank that breaks V11 has no record read, so ``record`` may be None then.
+    """
+    if not rule_v11(record, bank, trigger_tx, max_lines):
+        return ["V11"]
+    return [rule for rule, holds in WIDE_RULES if not holds(record, bank, trigger_tx)]
 
 
 # ============================================================================
@@ -474,84 +470,190 @@ def delay_bound_record(bank, fnumber=8, sign=1, tx_index=0, **options):
 # Rules of 8- and 16-line records
 # ============================================================================
 
+MAX_LINES_BUILT   = 16
+FRAME_BASE_BIT    = 1 << 6
+SOURCE_LIMIT      = 1 << 38
+DELAY_FLOOR       = 496 << 20
+FOCUSED_DIRECTION = 768
+DIVERGING_DIRECTION = 256
+POSITIVE_BOUND    = {4: 248, 8: 247, 16: 245}
+SPREAD_UNITS      = 3312
 
-def rule_index(record, bank, trigger_tx):
+
+def line_aims(record):
+    """A_l = -(sigma_l Xv + gamma_l Zv) of every line, 0 for a focused record."""
+    if not record.diverging:
+        return [0] * len(record.sine)
+    return [-(s * record.source_x + c * record.source_z) for s, c in zip(record.sine, record.cosine)]
+
+
+def source_square(record):
+    """Q = Xv^2 + Zv^2, 2^10 |V|^2."""
+    return record.source_x ** 2 + record.source_z ** 2 if record.diverging else 0
+
+
+def rule_v11(record, bank, trigger_tx, max_lines=MAX_LINES_BUILT):
+    """LINE_MODE 1 or 2, L within MAX_LINES, frame-table base bit 6 clear."""
+    return bank.line_mode in (1, 2) and bank.lines <= max_lines and not bank.frame_table & FRAME_BASE_BIT
+
+
+def rule_v1(record, bank, trigger_tx):
     return record.tx_index == trigger_tx & 0xFFF
 
 
-def rule_axis(record, bank, trigger_tx):
+def rule_v2(record, bank, trigger_tx):
     return abs(record.sine_tx) <= SINE_LIMIT_45
 
 
-def rule_fnumber(record, bank, trigger_tx):
+def rule_v3(record, bank, trigger_tx):
     return record.fnumber >= 8
 
 
-def rule_unit_lines(record, bank, trigger_tx):
+def rule_v4(record, bank, trigger_tx):
     return all(abs(s * s + c * c - (1 << 30)) <= 1 << 21 for s, c in zip(record.sine, record.cosine))
 
 
-def rule_spacing(record, bank, trigger_tx):
+def rule_v5(record, bank, trigger_tx):
     return all(3 <= s <= 8 for s in record.spacing)
 
 
-def rule_zone_order(record, bank, trigger_tx):
+def rule_v6(record, bank, trigger_tx):
     bounds = record.zone_bound
     return 0 <= bounds[0] <= bounds[1] <= bounds[2] <= 16384
 
 
-def rule_zone_multiple(record, bank, trigger_tx):
-    if not rule_spacing(record, bank, trigger_tx):
+def rule_v7(record, bank, trigger_tx):
+    if not rule_v5(record, bank, trigger_tx):
         return True
     bounds = record.zone_bound
     return not any(bounds[j] % (1 << max(record.spacing[j], record.spacing[j + 1])) for j in range(3))
 
 
-def rule_zone_minimum(record, bank, trigger_tx):
-    if not rule_spacing(record, bank, trigger_tx):
+def rule_v8(record, bank, trigger_tx):
+    if not rule_v5(record, bank, trigger_tx):
         return True
     starts = (0,) + tuple(record.zone_bound)
     return not any(starts[j] < ZONE_MINIMUM[record.spacing[j]] for j in range(4))
 
 
-def rule_delay_range(record, bank, trigger_tx):
-    view = Record(fnumber=record.fnumber, sine_tx=record.sine_tx, sine=tuple(record.sine))
-    return delay_range_holds(view, bank)
-
-
-def rule_group_spread(record, bank, trigger_tx):
-    return all(spread_holds(group_view(record, group), bank) for group in range(len(record.sine) // LINES_PER_GROUP))
-
-
-def rule_no_overlap(record, bank, trigger_tx):
+def rule_v12(record, bank, trigger_tx):
     return not record.overlap
 
 
-def rule_group_size(record, bank, trigger_tx):
-    return not record.compounding or 1 <= record.group_size <= 8
+def rule_v13(record, bank, trigger_tx):
+    return not (bank.lines == 16 and bank.iq_enable and (bank.decimation & 3) == 0)
 
 
-def rule_position(record, bank, trigger_tx):
-    return not record.compounding or record.position < record.group_size
+def rule_v14(record, bank, trigger_tx):
+    """Bytes 6 and 7 at their full width: N_c in 1 to 8, k below N_c."""
+    return not record.compounding or (1 <= record.group_size <= 8 and record.position < record.group_size)
 
 
-def rule_store(record, bank, trigger_tx):
+def rule_v15(record, bank, trigger_tx):
     return not record.compounding or len(record.sine) * bank.window <= COMPOUND_SAMPLES
 
 
+def rule_v16(record, bank, trigger_tx):
+    if not record.diverging:
+        return True
+    return (record.source_z < 0
+            and all(aim >= 0 for aim in line_aims(record))
+            and all(s * s + c * c <= 1 << 30 for s, c in zip(record.sine, record.cosine)))
+
+
+def rule_v17(record, bank, trigger_tx):
+    deviation = max(abs(s - record.sine_tx) for s in record.sine)
+    factor = DIVERGING_DIRECTION if record.diverging else FOCUSED_DIRECTION
+    return all(abs(s) <= SINE_LIMIT_45 for s in record.sine) and 25 * deviation <= factor * record.fnumber
+
+
+def rule_v18(record, bank, trigger_tx):
+    if not record.diverging:
+        return True
+    q = source_square(record)
+    if q > SOURCE_LIMIT:
+        return False
+    starts = (0,) + tuple(record.zone_bound)
+    return all(q >= 1 << (18 + 4 * k) or z >= 1 << (3 + 2 * k) for z, k in zip(starts, record.spacing))
+
+
+def rule_v19(record, bank, trigger_tx):
+    extent = aperture_extent(record, bank)
+    if extent == 0:
+        return True
+    f = record.fnumber
+    s5 = max(abs(record.sine_tx), *(abs(s) for s in record.sine))
+    e = 512 * POSITIVE_BOUND[len(record.sine)]
+    if extent * s5 > DELAY_FLOOR:
+        return False
+    if extent ** 2 * ((f * f << 13) + (1 << 19) + 4 * f * s5) > (e + f * extent) ** 2 << 13:
+        return False
+    if record.diverging:
+        reach = max(extent * abs(s) - aim for s, aim in zip(record.sine, line_aims(record)))
+        rest = DELAY_FLOOR - reach
+        return rest >= 0 and source_square(record) << 30 <= rest * rest
+    return True
+
+
+def group_spread_holds(record, bank, group, extent=None):
+    """V20 for line group ``group``."""
+    extent = aperture_extent(record, bank) if extent is None else extent
+    if extent == 0:
+        return True
+    lines = slice(LINES_PER_GROUP * group, LINES_PER_GROUP * (group + 1))
+    sines = record.sine[lines]
+    aims = line_aims(record)[lines]
+    f = record.fnumber
+    s4 = max(abs(s) for s in sines)
+    dsig = max(sines) - min(sines)
+    units = SPREAD_UNITS - ((max(aims) - min(aims) + 8191) >> 13)
+    if units < 0:
+        return False
+    if s4 * f <= 1 << 18:
+        return 16 * (dsig * extent) ** 2 <= units ** 2 * ((1 << 30) - s4 * s4)
+    return (dsig * extent) ** 2 * f * f <= units ** 2 * (1 << 11) * ((f * f << 15) + (1 << 21) - 16 * s4 * f)
+
+
+def group_spread_samples(record, bank, group):
+    """Group spread of V20 in samples, as a float."""
+    extent = aperture_extent(record, bank)
+    if extent == 0:
+        return 0.0
+    lines = slice(LINES_PER_GROUP * group, LINES_PER_GROUP * (group + 1))
+    sines = record.sine[lines]
+    aims = line_aims(record)[lines]
+    f = record.fnumber
+    s4 = max(abs(s) for s in sines)
+    dsig = max(sines) - min(sines)
+    if s4 * f <= 1 << 18:
+        m = 1 - s4 * s4 / 2 ** 30
+    else:
+        m = 1 + 64 / f ** 2 - 16 * s4 / (32768 * f)
+    transmit = -(-(max(aims) - min(aims)) // (1 << 13)) / 256
+    return dsig / 32768 * (extent / 32) / (2 * math.sqrt(m)) + transmit + 1 / 16
+
+
+def rule_v20(record, bank, trigger_tx):
+    extent = aperture_extent(record, bank)
+    return all(group_spread_holds(record, bank, group, extent) for group in range(len(record.sine) // LINES_PER_GROUP))
+
+
 WIDE_RULES = (
-    ("V1", rule_index),
-    ("V2", rule_axis),
-    ("V3", rule_fnumber),
-    ("V4", rule_unit_lines),
-    ("V5", rule_spacing),
-    ("V6", rule_zone_order),
-    ("V7", rule_zone_multiple),
-    ("V8", rule_zone_minimum),
-    ("V9", rule_delay_range),
-    ("V10", rule_group_spread),
-    ("overlap", rule_no_overlap),
-    ("group_size", rule_group_size),
-    ("position", rule_position),
-    ("store", rule_store),
+    ("V1", rule_v1),
+    ("V2", rule_v2),
+    ("V3", rule_v3),
+    ("V4", rule_v4),
+    ("V5", rule_v5),
+    ("V6", rule_v6),
+    ("V7", rule_v7),
+    ("V8", rule_v8),
+    ("V12", rule_v12),
+    ("V13", rule_v13),
+    ("V14", rule_v14),
+    ("V15", rule_v15),
+    ("V16", rule_v16),
+    ("V17", rule_v17),
+    ("V18", rule_v18),
+    ("V19", rule_v19),
+    ("V20", rule_v20),
 )

@@ -214,14 +214,22 @@ def saturate24(value):
     return np.clip(value, -(1 << 23), (1 << 23) - 1)
 
 
-def gained(window):
-    """sat_24((V g + 8192) >>> 14) of every line, with the gain tables of its bank."""
+def products(window):
+    """p_l = (V g + 8192) >>> 14 of every line, unsaturated, with the gain tables of its bank."""
     lines = window.lines
     n = np.arange(lines.shape[1])
     tables = np.concatenate([window.bank.gain, window.bank.upper_gain])[: lines.shape[0]]
     index, fraction = n >> 8, n & 255
     gains = tables[:, index] + (((tables[:, index + 1] - tables[:, index]) * fraction + 128) >> 8)
-    return saturate24((lines * gains + 8192) >> 14)
+    return (lines * gains + 8192) >> 14
+
+
+def compounded(windows):
+    """sat_24 of the first member's product, then sat_24(S + p) for every later member."""
+    total = saturate24(products(windows[0]))
+    for window in windows[1:]:
+        total = saturate24(total + products(window))
+    return total
 
 
 def compound_bank(lines=8, window=256, **fields):
@@ -230,6 +238,14 @@ def compound_bank(lines=8, window=256, **fields):
     bank.gain = rng.integers(12000, 24000, (4, 65))
     bank.upper_gain = rng.integers(12000, 24000, (12, 65))
     return bank
+
+
+def frame(lines, groups, **options):
+    """multiline_frame with the lines of a 16-line diverging group at half the sector's pitch,
+    the widest spacing for which V17 admits every group."""
+    if lines == 16 and options.get("diverging", True):
+        options.setdefault("line_pitch", 0.5)
+    return multiline_frame(lines, groups, **options)
 
 
 def samples_for(seed, bank):
@@ -247,14 +263,12 @@ def run_frame(block, records, seed, fetches=None, frame_start=True):
 def test_complete_group(lines, size):
     bank = compound_bank(lines)
     block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
-    records = multiline_frame(lines, 1, group_size=size, first_group=1)
+    records = frame(lines, 1, group_size=size, first_group=1)
     assert all(validate_wide(record, bank, record.tx_index) == [] for record in records)
     windows = run_frame(block, records, 100 * size)
     assert all(not window.records for window in windows[:-1])
     final = windows[-1].records
-    total = gained(windows[0])
-    for window in windows[1:]:
-        total = saturate24(total + gained(window))
+    total = compounded(windows)
     assert [r.line for r in final] == list(range(lines))
     assert [r.direction for r in final] == [lines * 0 + line for line in range(lines)]
     assert np.array_equal(np.stack([r.values for r in final]), total)
@@ -269,10 +283,10 @@ def test_complete_group(lines, size):
 def test_skipped_member_leaves_the_group_incomplete():
     bank = compound_bank(8)
     block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
-    records = multiline_frame(8, 1, group_size=4)
+    records = frame(8, 1, group_size=4)
     windows = run_frame(block, records, 300, fetches=["ok", "late", "ok", "ok"])
     final = windows[-1].records
-    expected = saturate24(saturate24(gained(windows[0]) + gained(windows[2])) + gained(windows[3]))
+    expected = compounded([windows[0], windows[2], windows[3]])
     assert np.array_equal(np.stack([r.values for r in final]), expected)
     assert all(r.contrib == 3 and r.status == INCOMPLETE for r in final)
     assert block.counters["rec_late"] == 1 and block.counters["lost_comp"] == 0
@@ -281,13 +295,13 @@ def test_skipped_member_leaves_the_group_incomplete():
 def test_stale_group_flushed_by_the_next_group():
     bank = compound_bank(16)
     block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
-    first = multiline_frame(16, 1, group_size=3)[:2]
+    first = frame(16, 1, group_size=3)[:2]
     windows = run_frame(block, first, 400)
     assert not windows[0].records and not windows[1].records
-    stale = saturate24(gained(windows[0]) + gained(windows[1]))
+    stale = compounded(windows)
 
     # The next group's first member stores its own lines and flushes the stale partials
-    following = multiline_frame(16, 2, group_size=3)[3:]
+    following = frame(16, 2, group_size=3)[3:]
     later = run_frame(block, following, 500, frame_start=False)
     flushed = later[0].records
     assert [r.line for r in flushed] == list(range(16))
@@ -304,21 +318,21 @@ def test_stale_group_flushed_by_the_next_group():
 def test_stale_group_discarded(case):
     bank = compound_bank(8)
     block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
-    run_frame(block, multiline_frame(8, 1, group_size=3)[:2], 600)
+    run_frame(block, frame(8, 1, group_size=3)[:2], 600)
     assert block.group is not None
     if case == "single":
         # A window whose lines go out finds the stale group
-        next_records = multiline_frame(8, 2, group_size=1)[1:]
+        next_records = frame(8, 2, group_size=1)[1:]
         later = run_frame(block, next_records, 700, frame_start=False)
         assert len(later[0].records) == 8 and all(r.contrib == 1 for r in later[0].records)
     else:
         other = bank.copy()
         if case == "length":
             other.window_len = 512
-            next_records = multiline_frame(8, 1, group_size=3)[:1]
+            next_records = frame(8, 1, group_size=3)[:1]
         elif case == "lines":
             other.line_mode = 2
-            next_records = multiline_frame(16, 1, group_size=3)[:1]
+            next_records = frame(16, 1, group_size=3)[:1]
         else:
             other.line_mode = 0
             next_records = [make_record(tx_index=0, overlap=True)]
@@ -338,7 +352,7 @@ def test_four_line_stored_lines_lost_to_a_wide_window():
     block.transmit(0, frame_start=True, record=make_record(tx_index=0, overlap=True), samples=samples_for(900, four))
     assert block.stored is not None
     block.commit(bank)
-    wide = run_frame(block, multiline_frame(8, 1, diverging=False), 901)
+    wide = run_frame(block, frame(8, 1, diverging=False), 901)
     assert len(wide[0].records) == 8 and block.counters["lost_comp"] == 2 and block.stored is None
 
 
@@ -346,8 +360,8 @@ def test_groups_back_to_back_then_single():
     """Three complete groups of N_c = 3, then one of N_c = 1: no line is lost."""
     bank = compound_bank(8)
     block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
-    records = multiline_frame(8, 3, group_size=3)
-    single = multiline_frame(8, 4, group_size=1)[3:]
+    records = frame(8, 3, group_size=3)
+    single = frame(8, 4, group_size=1)[3:]
     single[0].tx_index = 9
     windows = run_frame(block, records + single, 1000)
     produced = [r for window in windows for r in window.records]
