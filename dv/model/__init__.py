@@ -62,7 +62,7 @@ from .config import (
     reset_bank,
 )
 from .double import (bandlimited, delay_errors, double_compound, double_gains, double_lines,
-                     error_to_signal_db, exact_cosines, exact_delays, transmit_paths)
+                     error_to_signal_db, exact_delays, transmit_paths)
 from .iq import (
     IqLine,
     IqOutput,

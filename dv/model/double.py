@@ -11,27 +11,23 @@ CHUNK            = 256
 BLACKMAN_HARRIS  = (0.35875, 0.48829, 0.14128, 0.01168)
 
 
-def exact_cosines(record):
-    """Cosine of each line's unit direction, sqrt(1 - s^2) with the sign of the record's cosine.
-
-    The receive path takes the direction as a unit vector of sine s, so the
-    transmit path does too. The record's cosine is within the V4 tolerance of it.
-    """
-    sine = np.asarray(record.sine, dtype=np.float64) / 32768.0
-    sign = np.where(np.asarray(record.cosine) < 0, -1.0, 1.0)
-    return sign * np.sqrt(np.maximum(1.0 - sine * sine, 0.0))
-
-
 def transmit_paths(record, n):
-    """t_l(n) in u, shape (lines, samples): n when focused, |P_l - V| - |V| when diverging."""
+    """t_l(n) in u, shape (lines, samples): n when focused, and for a diverging transmit
+
+    sqrt(n^2 - 2 n (s_l x_v + c_l z_v) + x_v^2 + z_v^2) - |V|
+
+    with the record's sine and cosine, the quantity that Yv scales. The depth
+    term has the factor 1, as in the receive path.
+    """
     n = np.asarray(n, dtype=np.float64)
     lines = len(record.sine)
     if not getattr(record, "diverging", False):
         return np.broadcast_to(n[None, :], (lines, n.size))
     xv, zv = record.source_x / 32.0, record.source_z / 32.0
     sine = (np.asarray(record.sine, dtype=np.float64) / 32768.0)[:, None]
-    cosine = exact_cosines(record)[:, None]
-    return np.hypot(n[None, :] * sine - xv, n[None, :] * cosine - zv) - np.hypot(xv, zv)
+    cosine = (np.asarray(record.cosine, dtype=np.float64) / 32768.0)[:, None]
+    square = n[None, :] ** 2 - 2 * n[None, :] * (sine * xv + cosine * zv) + xv * xv + zv * zv
+    return np.sqrt(np.maximum(square, 0.0)) - np.hypot(xv, zv)
 
 
 def exact_delays(record, bank, n=None):

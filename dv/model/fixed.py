@@ -101,7 +101,12 @@ def beamform(x, record, bank, build):
     assert np.all(np.abs(lines) < 1 << 26), "line value exceeds 27 bits"
     wake = wake_schedule(record, bank, build)
     resume = np.repeat(resume_points(wake), CHANNELS_PER_SLICE)
-    faults, fault_samples, sram = group_schedule(delays, weight, resume)
+    if count > LINES_PER_GROUP:
+        wake_samples_of = np.repeat(np.minimum(wake, window), CHANNELS_PER_SLICE)
+        faults, fault_samples, sram = group_schedule(delays, weight, resume, fill_flags(record, bank, n),
+                                                     wake_samples_of)
+    else:
+        faults, fault_samples, sram = buffer_schedule(delays, weight, resume)
     sram["writes"] = buffer_writes(bank, wake)
     sram["per_channel_sample"] = (sram["writes"] + sram["fill_reads"] + sram["advance_reads"]) / (
         build.channels * (window + READ_LAG))
@@ -169,23 +174,97 @@ def buffer_schedule(delays, weight, resume=None):
     return fault_samples > 0, fault_samples, {"fill_reads": fill_reads, "advance_reads": advance_reads}
 
 
-def group_schedule(delays, weight, resume=None):
-    """buffer_schedule over the group windows of every channel, one per four lines.
+FILL_LEAD     = 8
+WINDOW_WORDS  = 4
+REQUEST_SLOT  = READ_LAG - 2
 
-    A four-line window is the single group of release 1.1. Faulted channel
-    samples are counted once per group window that faults.
+
+def group_schedule(delays, weight, resume=None, fill=None, wake=None):
+    """Window faults and SRAM reads of the group windows of every channel.
+
+    A four-line window is the single window of release 1.1 (buffer_schedule).
+    With two or four groups every channel follows the steps of a request in
+    turn: tracking from the first request with the fill flag or a weight at
+    or after its slice's wake sample, refill, advance or hold per group, a
+    read of at most three readable words by the turn group, shared by every
+    group whose lowest missing word it covers, and a fault for a weighted
+    sample whose group lacks a word or a tap. ``fill`` is the fill flag of
+    every channel and sample, ``wake`` the wake sample of each channel's
+    slice. Returns (any fault, faulted channel samples, access counts).
     """
-    lines = delays.shape[1]
+    channels, lines, window = delays.shape
     if lines <= LINES_PER_GROUP:
         return buffer_schedule(delays, weight, resume)
+    groups = lines // LINES_PER_GROUP
+    if resume is None:
+        resume = np.zeros(channels, dtype=np.int64)
+    if fill is None:
+        fill = weight != 0
+    if wake is None:
+        wake = np.zeros(channels, dtype=np.int64)
+    integer = delays >> 6
     fault_samples = 0
     counts = {"fill_reads": 0, "advance_reads": 0}
-    for first in range(0, lines, LINES_PER_GROUP):
-        _, samples, group_counts = buffer_schedule(delays[:, first:first + LINES_PER_GROUP], weight, resume)
-        fault_samples += samples
-        for name in counts:
-            counts[name] += group_counts[name]
+    for channel in range(channels):
+        slot = channel % CHANNELS_PER_SLICE
+        live = np.nonzero(fill[channel] | (weight[channel] != 0))[0]
+        live = live[live >= wake[channel]]
+        if live.size == 0:
+            continue
+        start = int(live[0])
+        minimum = integer[channel].reshape(groups, LINES_PER_GROUP, window).min(axis=1)
+        bases = ((minimum - 1 + slot) >> 3)[:, start:]
+        group_delays = integer[channel, :, start:].reshape(groups, LINES_PER_GROUP, -1)
+        offsets = group_delays - 1 - (8 * bases[:, None, :] - slot)
+        tap_fault = np.any((offsets < 0) | (offsets > 20), axis=(0, 1))
+        base = [0] * groups
+        held = [0] * groups
+        filling = [True] * groups
+        tracking = False
+        limit = int(resume[channel])
+        for step, n in enumerate(range(start, window)):
+
+            # Refill, advance or hold
+            for group in range(groups):
+                new = int(bases[group, step])
+                if not tracking or not base[group] <= new <= base[group] + 1:
+                    base[group], held[group] = new, 1 if new == -1 else 0
+                    filling[group] = True
+                elif new == base[group] + 1:
+                    base[group], held[group] = new, max(held[group] - 1, 0)
+            tracking = True
+
+            # Read of the turn group, shared by every window it completes
+            turn = (n + READ_LAG - 1) % groups
+            first = base[turn] + held[turn]
+            count = 0
+            while count < min(3, WINDOW_WORDS - held[turn]):
+                word = first + count
+                start_sample = 8 * word - slot
+                if not (start_sample + 7 <= n + REQUEST_SLOT and start_sample >= n - 264
+                        and (limit == 0 or start_sample >= limit)):
+                    break
+                count += 1
+            counts["fill_reads" if filling[turn] else "advance_reads"] += count
+            if count:
+                for group in range(groups):
+                    missing = base[group] + held[group]
+                    if first <= missing < first + count:
+                        held[group] = min(WINDOW_WORDS, first + count - base[group])
+            for group in range(groups):
+                filling[group] = filling[group] and held[group] < WINDOW_WORDS
+
+            # Fault of a weighted sample
+            if weight[channel, n] and (tap_fault[step] or min(held) < 3):
+                fault_samples += 1
     return fault_samples > 0, fault_samples, counts
+
+
+def fill_flags(record, bank, n):
+    """Fill flag of every channel: live and A_g < 256 (n + FILL_LEAD)."""
+    n = np.asarray(n, dtype=np.int64)
+    products = int(record.fnumber) * np.abs(bank.positions())
+    return (~bank.dead)[:, None] & (products[:, None] < 256 * (n[None, :] + FILL_LEAD))
 
 
 def buffer_writes(bank, wake):

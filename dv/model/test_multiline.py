@@ -11,9 +11,10 @@ import pytest
 from model import (BF64, INCOMPLETE, BlockModel, Ring, Scatterer, WideRecord, expected_causes, frame_windows,
                    header_fields, make_record, multiline_bank, multiline_frame, afe_lanes, apply_bank_write, bank_from_registers,
                    bank_register_writes, beamform, corrected_samples, decode_record, delay_errors,
-                   double_lines, element_rf, error_to_signal_db, exact_cosines, exact_delays, frame_table_bytes,
+                   double_lines, element_rf, error_to_signal_db, exact_delays, frame_table_bytes,
                    line_delays, make_wide_record, reset_bank, sine_value, source_root,
                    transmit_paths, transmit_terms, weights, wide_sector_record)
+from model.fixed import group_schedule
 from model.records import validate_wide
 
 RNG_SEED = 20261221
@@ -151,22 +152,18 @@ def test_focused_wide_record_has_no_transmit_term():
 
 @pytest.mark.parametrize("source", [(0.0, -300.0), (250.0, -800.0), (-600.0, -2000.0), (0.0, -40.0)])
 def test_transmit_term_against_exact_geometry(source):
-    """T_l(n_k) / 256 against (t_l - n) / 2 of the unit direction, every line and knot.
+    """T_l(n_k) / 256 against (t_l - n) / 2 of the exact path, every line and knot.
 
-    Two roots round by 1/512 sample each. The record's cosine differs from the
-    unit direction's by delta, which moves |P - V| by at most |V| delta, half
-    of it in the delay.
+    Two roots round by 1/512 sample each.
     """
     record = wide_sector_record(3, 16, source=source)
     knots = np.arange(0, 16385, 8)
     terms = transmit_terms(record, knots)
     exact = (transmit_paths(record, knots) - knots[None, :]) / 2
-    error = terms / 256 - exact
-    delta = np.abs(np.asarray(record.cosine) / 32768 - exact_cosines(record))
-    bound = 1 / 256 + math.hypot(*source) * delta[:, None] / 2
-    print(f"source {source}: transmit term within {np.abs(error).max() * 256:.3f} / 256 sample, "
-          f"cosine share up to {bound.max() * 256 - 1:.3f} / 256")
-    assert np.all(np.abs(error) <= bound)
+    error = np.abs(terms / 256 - exact)
+    print(f"source {source}: transmit term within {error.max() * 256:.3f} / 256 sample")
+    assert error.max() <= 1 / 256 + 1e-9
+    assert terms[:, 0].tolist() == [0] * 16 and terms.max() <= 1
     assert np.all(np.diff(terms + 128 * knots[None, :], axis=1) >= -1)
 
     # The origin root is round(128 |V|) and the same for every line
@@ -179,29 +176,34 @@ def test_transmit_term_against_exact_geometry(source):
 # ============================================================================
 
 
-def wide_point_case(lines, source, window=2048):
+def wide_point_case(lines, diverging, window=2048):
+    """Point scatterers around the axis of an accepted record at the V17 F-number."""
     bank = wide_bank(lines, window=window)
     group = 5 if lines == 8 else 3
-    record = wide_sector_record(group, lines, fnumber=16, shape=1, source=source)
+    record = multiline_frame(lines, 1, first_group=group, diverging=diverging,
+                             line_pitch=0.5 if lines == 16 and diverging else 1.0)[0]
+    assert validate_wide(record, bank, 0) == []
+    source = (record.source_x / 32, record.source_z / 32) if diverging else None
     sine = record.sine_tx / 32768
-    scatterers = [Scatterer(r, sine + ds) for r, ds in ((600, 0.0), (1100, 0.02), (1700, -0.02))]
+    scatterers = [Scatterer(r, sine + ds) for r, ds in ((600, 0.0), (1100, 0.01), (1700, -0.01))]
     elements = element_rf(scatterers, bank, peak=6000, source=source)
     x = corrected_samples(afe_lanes(elements, bank), bank)
     return bank, record, x
 
 
 @pytest.mark.parametrize("lines", [8, 16])
-@pytest.mark.parametrize("source", [None, (0.0, -600.0)], ids=["focused", "diverging"])
-def test_wide_error_to_signal(lines, source):
-    bank, record, x = wide_point_case(lines, source)
+@pytest.mark.parametrize("diverging", [False, True], ids=["focused", "diverging"])
+def test_wide_error_to_signal(lines, diverging):
+    bank, record, x = wide_point_case(lines, diverging)
     fixed = beamform(x, record, bank, BF64)
     assert fixed.lines.shape == (lines, 2048) and not fixed.window_fault
     assert fixed.issued == lines * int(np.count_nonzero(fixed.weights))
     figure = error_to_signal_db(fixed.lines, double_lines(x, record, bank))
-    kind = "diverging" if source else "focused"
-    print(f"error to signal, {lines} lines, {kind}, 64 channels, 2048 samples, Hann, F 1.0: {figure:.1f} dB")
+    kind = "diverging" if diverging else "focused"
+    print(f"error to signal, {lines} lines, {kind}, F {record.fnumber / 16:.2f}: {figure:.1f} dB")
     assert figure <= -45.0
     errors = delay_errors(fixed.delays, record, bank, fixed.weights)
+    print(f"worst delay error {np.nanmax(np.abs(errors)) * 64:.3f} / 64 sample")
     assert np.nanmax(np.abs(errors)) <= 1 / 32
 
 
@@ -371,3 +373,90 @@ def test_groups_back_to_back_then_single():
         list(range(72, 80))
     assert not any(r.status & INCOMPLETE for r in produced)
     assert block.counters["lost_comp"] == 0 and block.counters["records"] == 32
+
+
+# ============================================================================
+# Group windows
+# ============================================================================
+
+
+def steady_channels(lines, relative, first, window=None, spread=0, apart=0):
+    """Delays of eight channels whose lines advance one sample per sample at ``relative``
+    from the output sample, with weights from ``first`` and the fill flag eight samples
+    earlier. ``spread`` adds that many samples to the last line of every group, and
+    group g lies ``g * apart`` samples below group 0."""
+    window = first + 96 if window is None else window
+    n = np.arange(window)
+    delays = np.empty((8, lines, window), dtype=np.int64)
+    for line in range(lines):
+        offset = relative - (line // 4) * apart + (spread if line % 4 == 3 else 0)
+        delays[:, line, :] = np.maximum(n + offset, 0) << 6
+    weight = np.zeros((8, window), dtype=np.int64)
+    weight[:, first:] = 1000
+    fill = np.zeros((8, window), dtype=bool)
+    fill[:, max(first - 8, 0):] = True
+    return delays, weight, fill
+
+
+def words_needed(delays, start, groups, shared=True):
+    """Words the group windows use, from their first bases to the top word of their last.
+    Windows that coincide share every read, so a channel counts each word once. Windows
+    apart read their own words."""
+    total = 0
+    for channel in range(delays.shape[0]):
+        words = set() if shared else []
+        for group in range(groups):
+            low = (delays[channel, 4 * group:4 * group + 4, start:] >> 6).min(axis=0)
+            bases = (low - 1 + channel) >> 3
+            needed = range(max(int(bases[0]), 0), int(bases[-1]) + 3)
+            words.update(needed) if shared else words.extend(needed)
+        total += len(words)
+    return total
+
+
+@pytest.mark.parametrize("lines", [8, 16])
+def test_positive_relative_delay_bound(lines):
+    """The top word of an advance is read in time in every phase of the turns exactly
+    when i_min - n <= 249 - G. Groups lie apart so that no read is shared."""
+    groups = lines // 4
+    delays, weight, fill = steady_channels(lines, 249 - groups, 600, apart=40)
+    assert not group_schedule(delays, weight, fill=fill)[0]
+    delays, weight, fill = steady_channels(lines, 250 - groups, 600, apart=40)
+    fault, faults, _ = group_schedule(delays, weight, fill=fill)
+    assert fault and faults < 8 * 96
+
+
+@pytest.mark.parametrize("lines", [8, 16])
+def test_group_window_reads(lines):
+    """Every word a group window needs is read once, and once only where the windows of a
+    channel share it."""
+    groups = lines // 4
+    delays, weight, fill = steady_channels(lines, 40, 800, window=1200)
+    # The next word above the last window may or may not be read by the window's end
+    fault, _, counts = group_schedule(delays, weight, fill=fill)
+    shared = words_needed(delays, 792, groups)
+    assert not fault and shared <= counts["fill_reads"] + counts["advance_reads"] <= shared + 8
+
+    delays, weight, fill = steady_channels(lines, 40, 800, window=1200, apart=100)
+    fault, _, counts = group_schedule(delays, weight, fill=fill)
+    apart = words_needed(delays, 792, groups, shared=False)
+    assert not fault and apart <= counts["fill_reads"] + counts["advance_reads"] <= apart + 8 * groups
+    assert apart > shared
+
+
+@pytest.mark.parametrize("lines", [8, 16])
+def test_group_spread_fault(lines):
+    """A group whose lines lie 13 samples apart fits its window, 14 apart faults."""
+    for spread, faulted in ((13, False), (14, True)):
+        delays, weight, fill = steady_channels(lines, 20, 500, spread=spread)
+        assert group_schedule(delays, weight, fill=fill)[0] == faulted
+
+
+def test_group_windows_filled_at_depth_zero():
+    """A channel weighted from sample 1 tracks from sample 0, where every group refills
+    at one base and shares the first turn's words."""
+    delays, weight, fill = steady_channels(16, 0, 1, window=64)
+    fill[:] = True
+    fault, _, counts = group_schedule(delays, weight, fill=fill)
+    used = words_needed(delays, 0, 4)
+    assert not fault and used <= counts["fill_reads"] + counts["advance_reads"] <= used + 8
