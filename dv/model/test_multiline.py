@@ -15,7 +15,8 @@ from model import (BF64, INCOMPLETE, BlockModel, Ring, Scatterer, WideRecord, ex
                    line_delays, make_wide_record, reset_bank, sine_value, source_root,
                    transmit_paths, transmit_terms, weights, wide_sector_record)
 from model.fixed import group_schedule
-from model.records import validate_wide
+from model.records import (aperture_extent, group_spread_samples, line_aims, rule_v16, rule_v18, rule_v19,
+                           rule_v20, source_square, validate_wide)
 
 RNG_SEED = 20261221
 LINE_MODES = {8: 1, 16: 2}
@@ -460,3 +461,246 @@ def test_group_windows_filled_at_depth_zero():
     fault, _, counts = group_schedule(delays, weight, fill=fill)
     used = words_needed(delays, 0, 4)
     assert not fault and used <= counts["fill_reads"] + counts["advance_reads"] <= used + 8
+
+
+# ============================================================================
+# Validation of 8- and 16-line records
+# ============================================================================
+
+DIVERGING_ZONES = {"zone_bound": (2048, 8192, 16384), "spacing": (3, 4, 5, 5)}
+
+
+def plain(lines=8, **fields):
+    """Record on the array axis that passes every rule: lines straight down, and a source
+    1,024 u behind the origin when diverging."""
+    options = dict(DIVERGING_ZONES) if fields.get("source") else {}
+    options.update(fields)
+    return make_wide_record(lines=lines, **options)
+
+
+def largest(holds, low, high):
+    """Largest integer in low to high for which holds() is true, given holds(low)."""
+    assert holds(low)
+    if holds(high):
+        return high
+    while high - low > 1:
+        middle = (low + high) // 2
+        low, high = (middle, high) if holds(middle) else (low, middle)
+    return low
+
+
+def test_plain_records_pass():
+    for lines in (8, 16):
+        bank = wide_bank(lines)
+        assert validate_wide(plain(lines), bank, 0) == []
+        assert validate_wide(plain(lines, source=(0.0, -1024.0)), bank, 0) == []
+        assert validate_wide(plain(lines, group_size=8, position=7), bank, 0) == []
+
+
+def test_v11_line_mode_base_and_build():
+    bank = wide_bank(16)
+    assert validate_wide(plain(16), bank, 0) == []
+    assert validate_wide(plain(16), bank, 0, max_lines=8) == ["V11"]
+    assert validate_wide(plain(8), wide_bank(8), 0, max_lines=8) == []
+    bank.frame_table = 0x1000_0040
+    assert validate_wide(plain(16), bank, 0) == ["V11"]
+    bank.frame_table = 0x1000_0080
+    assert validate_wide(plain(16), bank, 0) == []
+    bank.line_mode = 3
+    assert validate_wide(None, bank, 0) == ["V11"]
+
+
+def test_v11_bank_is_rejected_without_a_read():
+    bank = wide_bank(8)
+    bank.line_mode = 3
+    block = BlockModel(BF64, bank, Ring(slots=16, slot_shift=12))
+    window = block.transmit(0, frame_start=True, record=None, fetch="late")
+    assert window.skip == "reject" and window.failed_rules == ["V11"]
+    assert block.counters["rec_reject"] == 1 and block.counters["rec_late"] == 0
+
+
+def test_v12_overlap():
+    bank = wide_bank(8)
+    record = plain()
+    record.overlap = True
+    assert validate_wide(record, bank, 0) == ["V12"]
+
+
+def test_v13_iq_at_full_rate():
+    for lines, decimation, fails in ((16, 0, True), (16, 1, False), (8, 0, False)):
+        bank = wide_bank(lines, iq_enable=True, decimation=decimation)
+        assert validate_wide(plain(lines), bank, 0) == (["V13"] if fails else [])
+    assert validate_wide(plain(16), wide_bank(16, decimation=0), 0) == []
+
+
+def test_v14_group_size_and_position():
+    bank = wide_bank(8)
+    for size, position, holds in ((1, 0, True), (8, 7, True), (0, 0, False), (9, 0, False), (8, 8, False),
+                                  (3, 3, False), (0x13, 0, False), (3, 0x12, False)):
+        record = plain(group_size=size, position=position)
+        assert validate_wide(record, bank, 0) == ([] if holds else ["V14"]), (size, position)
+        assert WideRecord.from_bytes(record.to_bytes(), 8).group_size == size
+
+    # Without compounding bytes 6 and 7 are ignored
+    record = plain()
+    record.group_size, record.position = 0xFF, 0xFF
+    assert validate_wide(record, bank, 0) == [] and (record.contributions, record.member) == (1, 0)
+
+
+def test_v15_store_capacity():
+    for lines, window in ((16, 8192), (8, 16384)):
+        assert validate_wide(plain(lines, group_size=2), wide_bank(lines, window=window), 0) == []
+    assert validate_wide(plain(16, group_size=2), wide_bank(16, window=8200), 0) == ["V15"]
+    assert validate_wide(plain(16), wide_bank(16, window=8200), 0) == []
+
+
+def test_v16_source_behind_and_lines_away_from_it():
+    live = wide_bank(8)
+    dead = wide_bank(8)
+    dead.dead[:] = True
+    record = plain(source=(0.0, -1024.0))
+    record.source_z = -1
+    record.source_x = 1 << 15
+    assert validate_wide(record, dead, 0) == []
+    record.source_z = 0
+    assert validate_wide(record, dead, 0) == ["V16"]
+
+    # sigma Xv + gamma Zv at 0 and one beyond
+    record = plain(sine_tx=32, sines=[32] * 8, source=(0.0, -1024.0))
+    record.cosine = (32767,) * 8
+    record.source_x, record.source_z = 65534, -64
+    assert validate_wide(record, dead, 0) == []
+    record.source_x = 65535
+    assert validate_wide(record, dead, 0) == ["V16"]
+
+    # A direction no longer than one
+    record = plain(sines=[1000] * 8, sine_tx=1000, source=(0.0, -1024.0))
+    assert record.cosine[0] ** 2 + 1000 ** 2 <= 1 << 30 < (record.cosine[0] + 1) ** 2 + 1000 ** 2
+    assert validate_wide(record, live, 0) == []
+    record.cosine = (record.cosine[0] + 1,) + record.cosine[1:]
+    assert validate_wide(record, live, 0) == ["V16"]
+    record.diverging = False
+    assert validate_wide(record, live, 0) == []
+
+
+@pytest.mark.parametrize("diverging", [False, True])
+def test_v17_line_directions(diverging):
+    bank = wide_bank(8)
+    factor = 256 if diverging else 768
+    limit = factor * 16 // 25
+    source = {"source": (0.0, -1024.0)} if diverging else {}
+    for deviation, holds in ((limit, True), (limit + 1, False)):
+        record = plain(sine_tx=0, sines=[0] * 7 + [deviation], fnumber=16, **source)
+        assert validate_wide(record, bank, 0) == ([] if holds else ["V17"])
+    record = plain(sine_tx=23170, sines=[23170] * 8, fnumber=16)
+    assert "V17" not in validate_wide(record, bank, 0)
+    record = plain(sine_tx=23170, sines=[23170] * 7 + [23171], fnumber=16)
+    assert "V17" in validate_wide(record, bank, 0)
+
+
+def test_v18_source_distance_and_zones():
+    live = wide_bank(8)
+    dead = wide_bank(8)
+    dead.dead[:] = True
+    record = plain(source=(0.0, -1024.0))
+    assert source_square(record) == 1 << 30 and validate_wide(record, live, 0) == []
+    record.source_x, record.source_z = 255, -32767
+    assert source_square(record) < 1 << 30 and validate_wide(record, live, 0) == ["V18"]
+
+    # The far limit, with no channel in the aperture so that V19 does not apply
+    record.source_x, record.source_z = 0, -(1 << 19)
+    assert validate_wide(record, dead, 0) == []
+    record.source_z -= 1
+    assert validate_wide(record, dead, 0) == ["V18"]
+
+    # A zone of spacing 16 from depth 2,048, or nearer with the source 4,096 u away
+    near = plain(source=(0.0, -1024.0), zone_bound=(1024, 8192, 16384), spacing=(3, 4, 5, 5))
+    assert validate_wide(near, live, 0) == ["V18"]
+    near.source_z = -(1 << 17)
+    assert rule_v18(near, live, 0)
+
+
+def test_v19_positive_bound_of_the_line_mode():
+    """The steepest common sine that V19 accepts is lower at 16 lines than at 8, and one
+    unit more is rejected."""
+    limits = {}
+    for lines in (8, 16):
+        bank = wide_bank(lines, window=2048, pitch=325)
+
+        def holds(sine, lines=lines, bank=bank):
+            return rule_v19(plain(lines, sine_tx=sine, sines=[sine] * lines), bank, 0)
+
+        limits[lines] = largest(holds, 0, 23170)
+        assert limits[lines] < 23170
+        assert validate_wide(plain(lines, sine_tx=limits[lines], sines=[limits[lines]] * lines), bank, 0) == []
+        beyond = plain(lines, sine_tx=limits[lines] + 1, sines=[limits[lines] + 1] * lines)
+        assert validate_wide(beyond, bank, 0) == ["V19"]
+    assert limits[16] < limits[8]
+
+
+def test_v19_transmit_term_floor():
+    """|V| - a_l + |xi| |s_l| at 496 u, at the limit and one unit of Xv beyond."""
+    bank = wide_bank(8, window=2048, pitch=256)
+    extent = aperture_extent(plain(), bank)
+
+    def holds(offset):
+        record = plain(sine_tx=0, sines=[0] * 8, source=(0.0, -1024.0))
+        record.source_x = offset
+        return rule_v19(record, bank, 0)
+
+    edge = largest(holds, 0, 1 << 20)
+    record = plain(sine_tx=0, sines=[0] * 8, source=(0.0, -1024.0))
+    record.source_x = edge
+    assert rule_v16(record, bank, 0) and rule_v19(record, bank, 0)
+    record.source_x = edge + 1
+    assert not rule_v19(record, bank, 0)
+    assert extent > 0
+
+
+@pytest.mark.parametrize("diverging", [False, True])
+def test_v20_group_spread_at_13_samples(diverging):
+    """Group 3 of a 16-line record at the spread limit and one unit of sine beyond it.
+
+    V17 admits a diverging group at the spread limit only when the aperture is
+    narrow enough, which at F-number 8 takes a window beyond 5,177 samples.
+    """
+    if diverging:
+        bank = wide_bank(16, window=8192, pitch=512)
+        options = {"source": (-300.0, -1024.0), "fnumber": 128}
+    else:
+        bank = wide_bank(16, window=2048, pitch=256)
+        options = {"fnumber": 64}
+
+    def build(dsig):
+        low = -(dsig // 2)
+        sines = [0] * 12 + [low, low + dsig // 3, low + (2 * dsig) // 3, low + dsig]
+        return plain(16, sine_tx=0, sines=sines, **options)
+
+    top = largest(lambda d: rule_v20(build(d), bank, 0), 0, 20000)
+    at = build(top)
+    assert validate_wide(at, bank, 0) == []
+    assert 12.9 < group_spread_samples(at, bank, 3) <= 13.0
+    assert validate_wide(build(top + 1), bank, 0) == ["V20"]
+    aims = line_aims(at)[12:]
+    assert (max(aims) > min(aims)) == diverging
+
+
+def test_group_spread_limit_in_the_group_windows():
+    """The focused record at the V20 limit keeps every tap of group 3 in its window, and
+    one with a spread of about 14 samples faults."""
+    bank = wide_bank(16, window=2048, pitch=256)
+
+    def build(dsig):
+        low = -(dsig // 2)
+        sines = [0] * 12 + [low, low + dsig // 3, low + (2 * dsig) // 3, low + dsig]
+        return plain(16, sine_tx=0, sines=sines, fnumber=64)
+
+    top = largest(lambda d: rule_v20(build(d), bank, 0), 0, 20000)
+    samples = np.random.default_rng(RNG_SEED).integers(-4000, 4000, (64, 2048 + 272))
+    limit = beamform(samples, build(top), bank, BF64)
+    integer = limit.delays[:, 12:, :] >> 6
+    spread = np.where(limit.weights != 0, integer.max(axis=1) - integer.min(axis=1), 0)
+    assert spread.max() == 13 and not limit.window_fault
+    beyond = build(top * 14 // 13 + 40)
+    assert 13.9 < group_spread_samples(beyond, bank, 3) < 14.2
+    assert beamform(samples, beyond, bank, BF64).window_fault
