@@ -8,13 +8,14 @@ import struct
 import numpy as np
 import pytest
 
-from model import (BF64, INCOMPLETE, BlockModel, Ring, Scatterer, WideRecord, expected_causes, frame_windows,
+from model import (BF64, DROPPED, INCOMPLETE, BlockModel, Ring, Scatterer, WideRecord, expected_causes, frame_windows,
                    header_fields, make_record, multiline_bank, multiline_frame, afe_lanes, apply_bank_write, bank_from_registers,
                    bank_register_writes, beamform, corrected_samples, decode_record, delay_errors,
-                   double_lines, element_rf, error_to_signal_db, exact_delays, frame_table_bytes,
+                   double_compound, double_lines, element_rf, error_to_signal_db, exact_delays, frame_table_bytes,
                    line_delays, make_wide_record, reset_bank, sine_value, source_root,
                    transmit_paths, transmit_terms, weights, wide_sector_record)
 from model.fixed import group_schedule
+from model.iq import demodulate, lowpass
 from model.records import (aperture_extent, group_spread_samples, line_aims, rule_v16, rule_v18, rule_v19,
                            rule_v20, source_square, validate_wide)
 
@@ -704,3 +705,66 @@ def test_group_spread_limit_in_the_group_windows():
     beyond = build(top * 14 // 13 + 40)
     assert 13.9 < group_spread_samples(beyond, bank, 3) < 14.2
     assert beamform(samples, beyond, bank, BF64).window_fault
+
+
+# ============================================================================
+# IQ records and compounding in double precision
+# ============================================================================
+
+
+@pytest.mark.parametrize("lines,decimation", [(8, 0), (16, 1)])
+def test_wide_iq_records(lines, decimation):
+    bank = compound_bank(lines)
+    bank.iq_enable, bank.decimation, bank.phase_inc = True, decimation, 4096
+    bank.iq_coeff = np.array(lowpass(decimation, 0.1))
+    block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
+    window = run_frame(block, frame(lines, 1), 1200)[0]
+    out = saturate24(products(window))
+    operations = 0
+    for r in window.records:
+        expected = demodulate(out[r.line], bank.iq_coeff, decimation, 4096)
+        assert r.iq and r.samples == 256 >> decimation and r.lane == (r.line & 1, r.line >> 1)
+        assert np.array_equal(r.values, expected.i) and np.array_equal(r.values_q, expected.q)
+        header = r.header_bytes()
+        assert header[10] == 1 | decimation << 1 and header[11] == 1 and header[28] == lines
+        operations += expected.ops
+    assert block.counters["iq_ops"] == operations == lines * (8 * 256 - 16 * (1 << decimation))
+
+
+def test_stale_iq_partials_dropped_across_a_swap():
+    bank = compound_bank(8)
+    bank.iq_enable, bank.decimation, bank.phase_inc = True, 1, 4096
+    bank.iq_coeff = np.array(lowpass(1, 0.1))
+    block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
+    run_frame(block, frame(8, 1, group_size=3)[:2], 1300)
+    block.commit(bank.copy())
+    windows = run_frame(block, frame(8, 1, group_size=3)[:1], 1400)
+    dropped = windows[0].records
+    assert [r.line for r in dropped] == list(range(8))
+    assert all(r.status == DROPPED | INCOMPLETE and r.samples == 0 and r.contrib == 2 for r in dropped)
+    assert block.counters["line_drop"] == 8 and block.counters["lost_comp"] == 0
+    assert block.group is not None and block.group.contributions == 1 and block.group.generation == 1
+
+
+def test_compounding_error_to_signal():
+    """Three diverging members, each with its own source, against double-precision lines
+    compounded with the exact gains."""
+    bank = compound_bank(8, window=2048)
+    records = frame(8, 1, group_size=3, first_group=5)
+    block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=15))
+    reference = []
+    windows = []
+    for index, record in enumerate(records):
+        assert validate_wide(record, bank, record.tx_index) == []
+        source = (record.source_x / 32, record.source_z / 32)
+        sine = record.sine_tx / 32768
+        scatterers = [Scatterer(r, sine + ds) for r, ds in ((600, 0.0), (1100, 0.01), (1700, -0.01))]
+        x = corrected_samples(afe_lanes(element_rf(scatterers, bank, peak=2000, source=source), bank), bank)
+        windows.append(block.transmit(record.tx_index, frame_start=index == 0, record=record, samples=x))
+        reference.append(double_lines(x, record, bank))
+    final = np.stack([r.values for r in windows[-1].records])
+    assert np.abs(final).max() < (1 << 23) - 1
+    exact = double_compound(reference, [bank.gains(8)] * 3)
+    figure = error_to_signal_db(final, exact)
+    print(f"error to signal, 8 lines, N_c = 3 diverging: {figure:.1f} dB")
+    assert figure <= -45.0
