@@ -271,19 +271,20 @@ class TopRun:
                 self.tb.cover["C14 16-bit format" if got.short_format else "C14 24-bit format"] += 1
                 if got.status & regs.ST_DROPPED:
                     self.tb.cover["C6 line FIFO region overflow"] += 1
+                header = model.header_fields(expected)
                 fields = {
-                    "frame": (got.frame, expected.frame & 0xFFFF),
+                    "frame": (got.frame, header["frame"]),
                     "tx_index": (got.tx_index, expected.tx_index),
                     "line": (got.line, expected.line),
-                    "mode": (got.mode, int(expected.overlap) | int(expected.format16) << 1),
-                    "direction": (got.direction, expected.direction & 0xFFFF),
+                    "mode": (got.mode, header["mode"]),
+                    "direction": (got.direction, header["direction"]),
                     "angle": (got.angle, expected.angle),
                     "status": (got.status, expected.status),
                     "samples": (got.samples, expected.samples),
                     "length": (got.length, expected.length),
                     "slot": (got.slot_field, expected.slot),
                     "iq": (got.iq_field, int(expected.iq) | (expected.decim & 3) << regs.HEADER_DECIM_SHIFT),
-                    "reserved": ((got.reserved_11, got.reserved_28), (0, 0)),
+                    "contrib and lines": ((got.reserved_11, got.reserved_28), (header["contrib"], header["lines"])),
                 }
                 for name, (value, want) in fields.items():
                     tb.check(value == want, f"{where}: header {name} {value}, model {want}")
@@ -323,6 +324,8 @@ class TopRun:
         }
         for stream in range(self.build.streams):
             expected[regs.missing_address(stream)] = counters[f"missing{stream}"]
+        if any(window.bank.line_mode for window in self.windows):
+            expected[model.config.REG_CNT_LOST_COMP] = counters["lost_comp"]
         if extra:
             expected.update(extra)
         names = {value: name for name, value in vars(regs).items()
@@ -360,7 +363,7 @@ class TopRun:
         recorded = bank.window + model.READ_LAG
         x = model.corrected_samples(np.asarray(window.lanes)[:, :recorded], bank)
         reference = model.double_lines(x, window.record, bank)
-        gains = np.stack([model.depth_table(bank.gain[line], np.arange(bank.window)) for line in range(4)])
+        gains = np.stack([model.depth_table(table, np.arange(bank.window)) for table in bank.gains(reference.shape[0])])
         reference = reference * gains / 16384.0
         got = []
         for expected in window.records:
@@ -379,7 +382,7 @@ class TopRun:
         recorded = bank.window + model.READ_LAG
         x = model.corrected_samples(np.asarray(window.lanes)[:, :recorded], bank)
         reference = model.double_lines(x, window.record, bank)
-        gains = np.stack([model.depth_table(bank.gain[line], np.arange(bank.window)) for line in range(4)])
+        gains = np.stack([model.depth_table(table, np.arange(bank.window)) for table in bank.gains(reference.shape[0])])
         reference = reference * gains / 16384.0
         error = 0.0
         energy = 0.0
