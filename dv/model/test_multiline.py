@@ -768,3 +768,33 @@ def test_compounding_error_to_signal():
     figure = error_to_signal_db(final, exact)
     print(f"error to signal, 8 lines, N_c = 3 diverging: {figure:.1f} dB")
     assert figure <= -45.0
+
+
+# ============================================================================
+# SRAM accesses
+# ============================================================================
+
+READ_BOUND = {8: 0.25, 16: 0.5}
+
+
+@pytest.mark.parametrize("lines", [8, 16])
+@pytest.mark.parametrize("diverging", [False, True], ids=["focused", "diverging"])
+def test_sram_accesses_by_line_mode(lines, diverging):
+    """Buffer accesses of one transmit per channel and input sample: writes as in a
+    four-line bank, reads within the bound per output sample of the line mode plus four
+    words per group refill."""
+    bank = wide_bank(lines, window=2048)
+    record = frame(lines, 1, first_group=2 if lines == 16 else 5, diverging=diverging)[0]
+    assert validate_wide(record, bank, 0) == []
+    result = beamform(np.zeros((64, 2048 + 272), dtype=np.int64), record, bank, BF64)
+    sram = result.sram
+    output_samples = int(np.count_nonzero(result.weights))
+    tracked = int(np.count_nonzero(result.weights.any(axis=1)))
+    reads = sram["fill_reads"] + sram["advance_reads"]
+    assert sram["fill_reads"] <= 4 * (lines // 4) * tracked
+    assert sram["advance_reads"] <= READ_BOUND[lines] * output_samples + 8 * tracked
+    kind = "diverging" if diverging else "focused"
+    print(f"SRAM accesses, {lines} lines, {kind}, F {record.fnumber / 16:.2f}: "
+          f"{sram['per_channel_sample']:.3f} per channel and input sample "
+          f"({sram['writes']} writes, {reads} reads)")
+    assert sram["per_channel_sample"] == (sram["writes"] + reads) / (64 * (2048 + 272))
