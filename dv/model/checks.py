@@ -4,7 +4,7 @@
 
 from dataclasses import dataclass, replace
 
-from .records import aperture_exists
+from .records import aperture_exists, rule_v11
 
 # ============================================================================
 # Check time
@@ -21,8 +21,14 @@ PREFETCH_BIND_LAG   = 3
 
 
 def check_time(record, bank):
-    """Cycles from the start of a record's check to its armed slot."""
+    """Cycles from the start of a record's check to its armed slot.
+
+    Every record of an 8- or 16-line bank takes the longest four-line check. A
+    bank that breaks V11 reads no record and gives None.
+    """
     half = bank.channels // 2
+    if bank.line_mode:
+        return CHECK_PRODUCT_UNDER + half if rule_v11(record, bank, 0) else None
     if not aperture_exists(record, bank):
         return CHECK_BASE + half
     s4 = max(abs(s) for s in record.sine)

@@ -8,7 +8,7 @@ import struct
 import numpy as np
 import pytest
 
-from model import (BF64, DROPPED, INCOMPLETE, BlockModel, Ring, Scatterer, WideRecord, expected_causes, frame_windows,
+from model import (BF64, BF128, DROPPED, check_time, longest_check, INCOMPLETE, BlockModel, Ring, Scatterer, WideRecord, expected_causes, frame_windows,
                    header_fields, make_record, multiline_bank, multiline_frame, afe_lanes, apply_bank_write, bank_from_registers,
                    bank_register_writes, beamform, corrected_samples, decode_record, delay_errors,
                    double_compound, double_lines, element_rf, error_to_signal_db, exact_delays, frame_table_bytes,
@@ -798,3 +798,14 @@ def test_sram_accesses_by_line_mode(lines, diverging):
           f"{sram['per_channel_sample']:.3f} per channel and input sample "
           f"({sram['writes']} writes, {reads} reads)")
     assert sram["per_channel_sample"] == (sram["writes"] + reads) / (64 * (2048 + 272))
+
+
+def test_check_time_of_wide_records():
+    for build, time in ((BF64, 504), (BF128, 536)):
+        bank = wide_bank(8, build=build)
+        assert check_time(plain(), bank) == time == longest_check(build)
+        assert check_time(plain(source=(0.0, -1024.0), fnumber=255), bank) == time
+        bank.dead[:] = True
+        assert check_time(plain(), bank) == time
+        bank.line_mode = 3
+        assert check_time(None, bank) is None
