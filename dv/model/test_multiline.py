@@ -12,7 +12,7 @@ from model import (BF64, BF128, DROPPED, check_time, longest_check, INCOMPLETE, 
                    header_fields, make_record, multiline_bank, multiline_frame, afe_lanes, apply_bank_write, bank_from_registers,
                    bank_register_writes, beamform, corrected_samples, decode_record, delay_errors,
                    double_compound, double_lines, element_rf, error_to_signal_db, exact_delays, frame_table_bytes,
-                   line_delays, make_wide_record, reset_bank, sine_value, source_root,
+                   line_delays, line_offsets, make_wide_record, reset_bank, sine_value, source_root,
                    transmit_paths, transmit_terms, weights, wide_sector_record)
 from model.fixed import group_schedule
 from model.iq import demodulate, lowpass
@@ -311,6 +311,7 @@ def test_stale_group_flushed_by_the_next_group():
     assert [r.line for r in flushed] == list(range(16))
     assert np.array_equal(np.stack([r.values for r in flushed]), stale)
     assert all(r.status == INCOMPLETE and r.contrib == 2 and r.tx_index == 1 for r in flushed)
+    assert all(header_fields(r)["mode"] == 1 << 2 | 1 << 3 and header_fields(r)["lines"] == 16 for r in flushed)
     assert [r.direction for r in flushed] == list(range(16))
     assert not later[1].records and len(later[2].records) == 16
     assert all(r.contrib == 3 and r.status == 0 and r.direction == 16 * 3 + r.line for r in later[2].records)
@@ -809,3 +810,19 @@ def test_check_time_of_wide_records():
         assert check_time(plain(), bank) == time
         bank.line_mode = 3
         assert check_time(None, bank) is None
+
+
+@pytest.mark.parametrize("lines", [8, 16])
+def test_interpolated_transmit_term_within_budget(lines):
+    """On the array centre the receive offset is zero, so the knot value interpolates the
+    transmit term alone. Its error against the exact path stays within the budget's
+    share of the transmit term: two knot roots and its interpolation, 0.5/64 sample."""
+    bank = wide_bank(lines, window=16384)
+    record = frame(lines, 1, first_group=1, distance=1025.0)[0]
+    assert validate_wide(record, bank, 0) == []
+    n = np.arange(16384)
+    offsets = line_offsets(record, np.array([0]), n)[0]
+    exact = (transmit_paths(record, n) - n[None, :]) / 2
+    error = np.abs(offsets / 256 - exact)
+    print(f"{lines} lines: interpolated transmit term within {error.max() * 64:.3f} / 64 sample")
+    assert error.max() <= 0.5 / 64
