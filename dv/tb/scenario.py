@@ -140,10 +140,13 @@ class TopRun:
     # Stimulus
     # ========================================================================
 
-    def window_lanes(self, bank, scatterers, margin=0, noise=2.0, seed=1, upper_bits=None):
-        """AFE lanes of one window from point scatterers, (streams, W + 272 + margin, 16)."""
+    def window_lanes(self, bank, scatterers, margin=0, noise=2.0, seed=1, upper_bits=None, source=None):
+        """AFE lanes of one window from point scatterers, (streams, W + 272 + margin, 16).
+
+        ``source`` is the virtual source (x_v, z_v) in u of a diverging transmit.
+        """
         elements = model.element_rf(scatterers, bank, count=bank.window + model.READ_LAG + margin,
-                                    noise=noise, seed=seed)
+                                    noise=noise, seed=seed, source=source)
         return model.afe_lanes(elements, bank, upper_bits=upper_bits)
 
     def trigger_cycle(self, earliest=None, margin=2):
