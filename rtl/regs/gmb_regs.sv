@@ -529,10 +529,12 @@ module gmb_regs
   logic                    issued_clear;
   logic                    iq_ops_clear;
 
-  // Every clearing address is a global register outside the ring, which is
-  // always writable and never waits for the tables, so its write takes
-  // effect exactly when it is ready. The clears are decoded from the address
-  // alone to keep the port decode off the counter path.
+  // The clears take write_open rather than write_effect. A clearing address
+  // is a global register outside the ring, so it is always allowed and never
+  // held behind a read, and write_open holds for it in each cycle in which
+  // it is ready. The clears are decoded from the address alone to keep the
+  // port decode off the counter path, and a_clear_takes_effect checks that
+  // the write takes effect in the same cycle.
   assign irq_clear = (write_open && write_addr == A_IRQ_STATUS) ? write_bits[NUM_CAUSES-1:0] : '0;
   assign sticky_clear = (write_open && write_addr == A_STICKY_ERR) ? write_bits[1:0] : '0;
   assign issued_clear = write_open && write_addr == A_ISSUED_HI;
