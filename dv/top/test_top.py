@@ -12,6 +12,7 @@ from cocotbext.axi import AxiResp
 import model
 from tb import regs, top_build
 from tb.env import Testbench
+from tb.last_output import TRIGGER_GAP, LastOutputMonitor
 from tb.monitors import DelayMonitor
 from tb.scenario import FRAME_TABLE_BASE, TopRun, sector_scatterers
 
@@ -122,6 +123,59 @@ async def run_transmits(tb, run, bank, records, count, frame_starts=None, gap=64
     return run.windows
 
 
+def trigger_phase(cycle):
+    """Cycles from the last tick to a trigger, 0 in the cycle of the tick."""
+    return (cycle - regs.TICK_LEAD) % regs.CYCLES_PER_PERIOD
+
+
+async def run_after_last_output(tb, run, banks, records, count, frame_starts=None, seed=100, aim=None,
+                                between=None):
+    """Transmits with each trigger exactly 64 cycles after the last output of the window before.
+
+    The monitor finds each last output on the write channels, and the next
+    trigger is scheduled from its cycle, with no register read and no margin
+    from the tick. ``banks`` gives the bank of each transmit's stimulus,
+    ``aim(t)`` the phase in which the trigger after transmit ``t`` must fall
+    (or None), and ``between(t)`` runs once the trigger of transmit ``t`` is
+    scheduled. Returns the monitor once the last window is published.
+    """
+    monitor = LastOutputMonitor(tb, run)
+    previous = None
+    for t in range(count):
+        bank = banks[t]
+        record = records[t % len(records)]
+        cycle = None
+        if previous is not None:
+            last = await monitor.last_output(previous)
+            if last is None:
+                tb.finish()
+            cycle = last + TRIGGER_GAP
+        frame_start = (t % bank.tx_per_frame == 0) if frame_starts is None else frame_starts[t]
+        window = run.transmit(record.tx_index, frame_start, record, lanes_for(run, bank, record, seed + t),
+                              cycle=cycle)
+        previous = monitor.expect(window, aim=None if aim is None else aim(t))
+        tb.timeline.set_watchdog(run.wait_budget(window) + 4000, f"transmit {t}")
+        if between is not None:
+            await between(t)
+    await monitor.last_output(previous)
+    await run.wait_published(run.wait_budget(previous.window))
+    return monitor
+
+
+async def finish_after_last_output(tb, run, monitor, finish=None):
+    """Gaps of 64 cycles, beats of every record, ring, STATUS.IDLE, then ``finish``.
+
+    Returns the phase of every measured trigger.
+    """
+    phases = monitor.check()
+    producer = await tb.read(regs.RING_PRODUCER) & 0xFFFF
+    tb.check(producer == run.expected_producer, f"RING_PRODUCER {producer}, model {run.expected_producer}")
+    status = await tb.read(regs.STATUS)
+    tb.check(status & regs.STATUS_IDLE, f"STATUS 0x{status:x} not idle at the end")
+    await (finish_run if finish is None else finish)(tb, run)
+    return phases
+
+
 # ============================================================================
 # Monitors of internal interfaces
 # ============================================================================
@@ -225,26 +279,29 @@ async def steering_sweep(dut):
 
 @cocotb.test()
 async def back_to_back_256(dut):
-    """Three transmits of W = 256 with every channel active, each trigger 64 cycles
-    after the previous window's last record is published: every record bit-exact
-    (no dropped or repeated sample), no overrun, ISSUED equal to the model. The
-    streams run from reset, in phase, so ENABLE rises while beats arrive."""
+    """Three transmits of W = 256 with every channel active, each trigger exactly 64
+    cycles after the last output of the window before (the last W handshake of
+    its records, found on the write channels): every record bit-exact (no
+    dropped or repeated sample), every beat of every record written once, no
+    overrun, ISSUED equal to the model, STATUS.IDLE at the end. The streams run
+    from reset, in phase, so ENABLE rises while beats arrive."""
     bank = make_bank(64, 256, tx_per_frame=3, pitch=32)
     records = sector_records(3, fnumber=8)
     tb, run = await start(dut, bank, records, streams_from_reset=True)
-    await run_transmits(tb, run, bank, records, 3)
-    await finish_run(tb, run)
+    monitor = await run_after_last_output(tb, run, [bank] * 3, records, 3)
+    await finish_after_last_output(tb, run, monitor)
     tb.finish()
 
 
 @cocotb.test()
 async def back_to_back_16384(dut):
     """Two transmits of W = 16,384 with every channel active, the second triggered
-    64 cycles after the first window's last record is published: every record
-    bit-exact (no dropped or repeated sample), no overrun. The gain table changes
-    over its last three points, so samples 16,128 to 16,383 go through the
-    interpolated gain, and they are also compared on their own (deepest samples
-    of a 16,384-sample window)."""
+    exactly 64 cycles after the first window's last output: every record
+    bit-exact (no dropped or repeated sample), every beat written once, no
+    overrun, STATUS.IDLE at the end. The gain table changes over its last three
+    points, so samples 16,128 to 16,383 go through the interpolated gain, and
+    they are also compared on their own (deepest samples of a 16,384-sample
+    window)."""
     gain = np.full((4, 65), 16384, dtype=np.int64)
     gain[:, 62] = [16384, 15000, 17000, 16384]
     gain[:, 63] = [12000, 14000, 18000, 20000]
@@ -252,8 +309,8 @@ async def back_to_back_16384(dut):
     bank = make_bank(64, 16384, tx_per_frame=2, pitch=64, gain=gain)
     records = sector_records(2, fnumber=8)
     tb, run = await start(dut, bank, records, ring_slots=16)
-    await run_transmits(tb, run, bank, records, 2)
-    await finish_run(tb, run)
+    monitor = await run_after_last_output(tb, run, [bank] * 2, records, 2)
+    await finish_after_last_output(tb, run, monitor)
 
     deep = slice(16128, 16384)
     for window in run.windows:
@@ -262,6 +319,37 @@ async def back_to_back_16384(dut):
             if got.data.shape[0] == 16384:
                 tb.check(np.array_equal(got.data[deep], expected.sample_words()[deep]),
                          f"tx {expected.tx_index} line {expected.line}: deepest samples differ")
+    tb.finish()
+
+
+# Nine aimed gaps and one spare for an aim that misses
+PHASE_TRANSMITS = 11
+
+
+@cocotb.test()
+async def back_to_back_phases(dut):
+    """Eleven transmits of W = 256 with every channel active, each trigger exactly 64
+    cycles after the last output of the window before. The memory holds wready
+    on the last header of each window for one to nine cycles, so that its last
+    output, and the trigger after it, falls in the first cycle of the sample
+    period that no trigger has taken yet, from the tick cycle (0) to 8. Every
+    record bit-exact, every beat written once, no overrun, STATUS.IDLE at the
+    end, and every one of the nine cycles taken."""
+    bank = make_bank(64, 256, tx_per_frame=3, pitch=32)
+    records = sector_records(3, fnumber=8)
+    tb, run = await start(dut, bank, records, ring_slots=4 * PHASE_TRANSMITS + 1)
+
+    def next_phase(t):
+        taken = {trigger_phase(window.trigger_cycle) for window in run.windows[1:]}
+        left = [phase for phase in range(regs.CYCLES_PER_PERIOD) if phase not in taken]
+        return left[0] if left else None
+
+    monitor = await run_after_last_output(tb, run, [bank] * PHASE_TRANSMITS, records, PHASE_TRANSMITS,
+                                          aim=next_phase)
+    phases = await finish_after_last_output(tb, run, monitor)
+    dut._log.info("trigger phases after the tick, in transmit order: %s", phases)
+    missed = sorted(set(range(regs.CYCLES_PER_PERIOD)) - set(phases))
+    tb.check(not missed, f"no trigger fell {missed} cycles after a tick")
     tb.finish()
 
 
@@ -1082,7 +1170,7 @@ async def clear_in_event_cycle(dut):
 # Plan test name and the testbench cases that make it up
 PLAN = {
     "test_one_transmit": ["single_transmit"],
-    "test_back_to_back": ["back_to_back_256", "back_to_back_16384"],
+    "test_back_to_back": ["back_to_back_256", "back_to_back_16384", "back_to_back_phases"],
     "test_trigger_cases": ["trigger_during_tail", "trigger_overrun_held_frame_start"],
     "test_reset": ["reset_mid_traffic"],
     "test_sram_accesses": ["sram_accesses"],
