@@ -4,14 +4,15 @@
 
 import numpy as np
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import RisingEdge
 from scipy.signal import firwin
 
 import model
 from tb import regs, top_build
-from tb.env import Testbench, handshake
+from tb.env import Testbench
 from tb.scenario import TopRun, sector_scatterers, slot_shift_for, with_iq
-from test_top import ESR_LIMIT_DB, SRAM_LIMIT, finish_run, make_bank, run_transmits, sector_records, start
+from test_top import (ESR_LIMIT_DB, SRAM_LIMIT, finish_after_last_output, finish_run, make_bank,
+                      run_after_last_output, run_transmits, sector_records, start)
 
 BUILD = "gmb_bf64"
 
@@ -144,55 +145,6 @@ class EdgeCounter:
         self.tb.dut._log.info("iq_clk: %d edges %s", edges, what)
 
 
-class WriteBeats:
-    """Stream cycles of the W handshakes of the ring, sorted into data and header beats."""
-
-    def __init__(self, tb, run):
-        self.tb = tb
-        self.run = run
-        self.addresses = []
-        self.beats = []
-        self._task = cocotb.start_soon(self._watch())
-
-    async def _watch(self):
-        dut = self.tb.dut
-
-        while True:
-            await FallingEdge(dut.clk)
-            if handshake(dut.m_axi_awvalid, dut.m_axi_awready):
-                self.addresses.append(int(dut.m_axi_awaddr.value))
-            if handshake(dut.m_axi_wvalid, dut.m_axi_wready):
-                cycle = self.tb.timeline.stream_cycle()
-                self.beats.append((-1 if cycle is None else cycle, int(dut.m_axi_wlast.value)))
-
-    def last_before(self, cycle):
-        """Stream cycles of the last data beat and the last header beat before ``cycle``."""
-        ring = self.run.ring
-        last = {"data": None, "header": None}
-        beats = iter(self.beats)
-        for address in self.addresses:
-            within = (address - ring.base) % ring.slot_bytes
-            kind = "header" if within < regs.HEADER_BYTES else "data"
-            for beat_cycle, final in beats:
-                if beat_cycle < cycle:
-                    last[kind] = beat_cycle
-                if final:
-                    break
-        return last["data"], last["header"]
-
-
-def log_trigger_gaps(tb, run, beats):
-    """Cycles from the last data and header beats of each window to the next trigger."""
-    for window in run.windows[1:]:
-        data, header = beats.last_before(window.trigger_cycle)
-        if not tb.check(data is not None and header is not None,
-                        f"tx {window.tx_index}: no ring write seen before its trigger"):
-            continue
-        tb.dut._log.info("tx %d: trigger %d cycles after the last data beat and %d after the last header "
-                         "beat of the window before", window.tx_index, window.trigger_cycle - data,
-                         window.trigger_cycle - header)
-
-
 async def transmit_and_publish(tb, run, bank, record, seed, gap=64):
     cycle = run.trigger_cycle(tb.timeline.stream_cycle() + gap) if run.windows else None
     frame_start = record.tx_index % bank.tx_per_frame == 0
@@ -254,42 +206,65 @@ async def iq16_decimation_4(dut):
 # ============================================================================
 
 
-@cocotb.test()
-async def iq_back_to_back_256(dut):
-    bank = iq_bank(256, 3, tx_per_frame=3, pitch=32)
+async def iq_back_to_back_short(dut, decimation):
+    bank = iq_bank(256, decimation, tx_per_frame=3, pitch=32)
     records = sector_records(3, fnumber=8)
     tb, run = await start(dut, bank, records, streams_from_reset=True)
-    beats = WriteBeats(tb, run)
-    await run_transmits(tb, run, bank, records, 3)
-    await finish_iq(tb, run)
-    log_trigger_gaps(tb, run, beats)
+    monitor = await run_after_last_output(tb, run, [bank] * 3, records, 3)
+    await finish_after_last_output(tb, run, monitor, finish=finish_iq)
+    outputs = 256 >> decimation
     for window in run.windows:
-        tb.check([record.samples for record in window.records] == [32] * 4,
+        tb.check([record.samples for record in window.records] == [outputs] * 4,
                  f"model: tx {window.tx_index} records carry {[r.samples for r in window.records]} outputs")
     tb.finish()
 
 
 @cocotb.test()
+async def iq_back_to_back_256(dut):
+    await iq_back_to_back_short(dut, 3)
+
+
+@cocotb.test()
+async def iq_back_to_back_256_d1(dut):
+    await iq_back_to_back_short(dut, 0)
+
+
+@cocotb.test()
 async def iq_back_to_back_16384(dut):
+    # D = 1, then D = 8 from a bank committed during the first window and
+    # swapped in by the second trigger, a frame start
     bank = iq_bank(16384, 0, tx_per_frame=2, pitch=64)
+    eighth = iq_bank(16384, 3, tx_per_frame=2, pitch=64)
     records = sector_records(2, fnumber=8)
     tb, run = await start(dut, bank, records, ring_slots=16)
     tb.check(run.ring.slot_shift == 17, f"RING_SLOT_SHIFT {run.ring.slot_shift} for IQ24 at W = 16,384")
     shift = await tb.read(regs.RING_SLOT_SHIFT)
     tb.check(shift == 17, f"RING_SLOT_SHIFT reads {shift}")
-    beats = WriteBeats(tb, run)
-    await run_transmits(tb, run, bank, records, 2)
-    await finish_iq(tb, run)
-    log_trigger_gaps(tb, run, beats)
 
-    # Deepest outputs on their own
-    deep = slice(2 * (16384 - 256), 2 * 16384)
+    # The shadow bank is locked by the first commit until the first trigger swaps it in
+    async def commit_eighth(t):
+        if t == 0:
+            await tb.cycles(run.windows[0].trigger_cycle - tb.timeline.stream_cycle() + 1)
+            await run.write_shadow(eighth)
+            await run.commit()
+
+    monitor = await run_after_last_output(tb, run, [bank, eighth, eighth], [records[0], records[0], records[1]], 3,
+                                          frame_starts=[True, True, False], between=commit_eighth)
+    await finish_after_last_output(tb, run, monitor, finish=finish_iq)
+    tb.check([window.bank.decimation for window in run.windows] == [0, 3, 3],
+             f"model: decimation codes {[window.bank.decimation for window in run.windows]}")
+
+    # Deepest outputs on their own, those of the last 256 samples
     for window in run.windows:
         for expected in window.records:
             got = run.ring.read_slot(expected.slot)
-            if got.data.shape[0] == 2 * 16384:
+            outputs = 16384 >> expected.decim
+            deep = slice(2 * (outputs - (256 >> expected.decim)), 2 * outputs)
+            if got.data.shape[0] == 2 * outputs:
                 tb.check(np.array_equal(got.data[deep], expected.sample_words()[deep]),
                          f"tx {expected.tx_index} line {expected.line}: deepest outputs differ")
+            else:
+                tb.check(False, f"tx {expected.tx_index} line {expected.line}: {got.data.shape[0]} values read")
     tb.finish()
 
 
@@ -528,7 +503,7 @@ async def iq_saturation_i_and_q(dut):
 PLAN = {
     "test_iq_one_transmit": ["iq24_decimation_1", "iq24_decimation_2", "iq24_decimation_4",
                              "iq24_decimation_8", "iq16_decimation_4"],
-    "test_iq_back_to_back": ["iq_back_to_back_256", "iq_back_to_back_16384"],
+    "test_iq_back_to_back": ["iq_back_to_back_256", "iq_back_to_back_256_d1", "iq_back_to_back_16384"],
     "test_iq_sram_accesses": ["iq_sram_accesses", "iq_sram_accesses_long", "iq_sram_accesses_16384"],
     "test_iq_first_token": ["iq_after_idle_gap", "iq_after_reset"],
     "test_iq_clock_gate": ["iq_clock_rf_window"],
