@@ -578,6 +578,17 @@ being written. Each slot passed adds one to ``CNT_RECORDS`` and to the
 from the cycle after it is performed, also when the producer advances in
 the cycle in which it is performed.
 
+The last output of a window is the handshake (``wvalid`` and ``wready``
+high) of the last write-data beat of the window's records on the AXI4
+master, header beats included. The window's records are those of its own
+lines that it writes, combined or alone, and those of the stored lines
+that it writes without a partner or drops. Because each record writes its
+header last, the last output is a header beat, and it can come before the
+address handshake of its burst. The spacing of a later trigger is counted
+from the cycle of the last output to the cycle in which ``i_trig_valid`` is
+high, so a trigger 64 cycles after a last output in cycle ``h`` is high in
+cycle ``h + 64``.
+
 6.2 Samples
 -----------
 
