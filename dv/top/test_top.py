@@ -329,12 +329,12 @@ PHASE_TRANSMITS = 11
 @cocotb.test()
 async def back_to_back_phases(dut):
     """Eleven transmits of W = 256 with every channel active, each trigger exactly 64
-    cycles after the last output of the window before. The memory holds wready
-    on the last header of each window for one to nine cycles, so that its last
-    output, and the trigger after it, falls in the first cycle of the sample
-    period that no trigger has taken yet, from the tick cycle (0) to 8. Every
-    record bit-exact, every beat written once, no overrun, STATUS.IDLE at the
-    end, and every one of the nine cycles taken."""
+    cycles after the last output of the window before. Until every cycle of the
+    sample period has a trigger, the memory holds wready on the last header of
+    each window for one to nine cycles, so that its last output, and the
+    trigger after it, falls in the first cycle not yet taken, from the tick
+    cycle (0) to 8. Every record bit-exact, every beat written once, no
+    overrun, STATUS.IDLE at the end, and every one of the nine cycles taken."""
     bank = make_bank(64, 256, tx_per_frame=3, pitch=32)
     records = sector_records(3, fnumber=8)
     tb, run = await start(dut, bank, records, ring_slots=4 * PHASE_TRANSMITS + 1)
