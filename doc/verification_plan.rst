@@ -69,7 +69,9 @@ permutation and gives every channel a nonzero offset.
    Test                            Checks
    =============================== ===================================================================================
    ``test_one_transmit``           one transmit bit-exact, error-to-signal, delays, issued count
-   ``test_back_to_back``           triggers 64 cycles after the last output, windows 256 and 16,384, deepest samples
+   ``test_back_to_back``           each trigger exactly 64 cycles after the last output of the window before, windows
+                                   256 and 16,384, deepest samples, and at W = 256 a trigger in each of the nine
+                                   cycles of the sample period
    ``test_trigger_cases``          trigger with the tail in the cascade, overrun, held frame start
    ``test_reset``                  reset in mid-traffic, then an access on every port in the first cycle
    ``test_sram_accesses``          SRAM accesses per channel and input sample
@@ -105,8 +107,9 @@ permutation and gives every channel a nonzero offset.
                                    beats, at the bound and one cycle beyond
    ``test_iq_one_transmit``        one IQ transmit of W = 1,024 at D = 1, 2, 4 and 8 in IQ24 and at D = 4 in IQ16:
                                    bit-exact, error-to-signal against the double IQ chain, ``IQ_OPS``
-   ``test_iq_back_to_back``        IQ triggers 64 cycles after the last record of the window before is published,
-                                   W = 256 at D = 8 and W = 16,384 at D = 1 in 128 KiB slots, deepest outputs
+   ``test_iq_back_to_back``        IQ24 triggers exactly 64 cycles after the last output of the window before,
+                                   W = 256 at D = 8 and at D = 1, W = 16,384 at D = 1 and then at D = 8 from a bank
+                                   swapped in by a frame start, in 128 KiB slots, deepest outputs
    ``test_iq_sram_accesses``       SRAM accesses per channel and input sample in IQ24 at D = 1, beside RF at W = 1,024
                                    and 16,384, and alone at W = 10,912, the longest IQ24 window at D = 1 in 64 KiB
    ``test_iq_first_token``         IQ window after 20,000 idle cycles and after a reset in mid-record, bit-exact from
@@ -118,6 +121,30 @@ permutation and gives every channel a nonzero offset.
    ``test_iq_sram_six_records``    SRAM accesses in IQ24 at D = 1 with two flushed stored lines, W = 10,912
    ``test_iq_large_build``         one full-width IQ24 transmit at D = 2 on ``gmb_bf128``: error-to-signal, ``IQ_OPS``
    =============================== ===================================================================================
+
+The back-to-back cases of ``test_back_to_back`` and ``test_iq_back_to_back``
+place every trigger after the first from the last output of the window
+before, as the Interface Specification (section Ring) defines it. A monitor
+of the write channels counts the W handshakes of each window against the
+beats that the model's records make, two header beats and the record's
+data in whole 16-byte beats, and the trigger is scheduled 64 cycles after
+the handshake that completes the count. No register is read between the
+windows and the trigger is not kept clear of the tick. At the end each beat
+is given its burst address in AW order and must fall once on every beat of
+the window's slots, with each header after its record's data and the last
+output on the second header beat. The gap is measured from that handshake
+to the cycle in which ``i_trig_valid`` is seen high and must be 64 in every
+case. The outputs follow the tick, and the tick is placed from the first
+beat of the streams, so a later or earlier stream start moves the tick with
+it and leaves the trigger in the same cycle of the period. With the memory
+answering in fixed cycles, the triggers of the other cases fall in only one
+or two cycles of the period. ``back_to_back_phases`` therefore holds
+``wready`` on the last header of a window for one to nine cycles, chosen
+from the cycle in which the header is presented, so that the ten triggers
+after the first take each of the nine cycles of the sample period, the
+cycle of the tick included, and one more as it comes. Each case is
+bit-exact with the model and checks the counters (``CNT_TRIG_OVERRUN`` zero
+among them), ``RING_PRODUCER`` and ``STATUS.IDLE`` at the end.
 
 The IQ tests demodulate at P = 4,096 (2.5 MHz). Their low-pass has 8 D taps
 from the window method, cut off at 1.37 MHz, where the pulse spectrum is
