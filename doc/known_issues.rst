@@ -342,13 +342,3 @@ corruption or hang.
        the simulation, so no top-level stimulus reaches it. Q saturating
        alone is tested by ``test_iq_saturation_q`` and I by
        ``test_iq_saturation``.
-   * - K77
-     - The back-to-back cases, RF and IQ, trigger 64 cycles after the host's
-       poll of ``RING_PRODUCER`` finds the window before published, so the
-       trigger comes later than 64 cycles after that window's last output.
-       In ``test_iq_back_to_back`` it came 81 cycles after the last header
-       beat and 92 after the last data beat at ``W = 256``, and 78 and 89 at
-       ``W = 16,384``.
-     - The register poll and the placement of the trigger clear of the
-       sample tick add the extra cycles. The RF cases share this timing and
-       were not measured.
