@@ -145,6 +145,9 @@ after the first take each of the nine cycles of the sample period, the
 cycle of the tick included, and one more as it comes. Each case is
 bit-exact with the model and checks the counters (``CNT_TRIG_OVERRUN`` zero
 among them), ``RING_PRODUCER`` and ``STATUS.IDLE`` at the end.
+The monitor's beat counts are compared with the model's data lengths in
+every format, and its beat checks must find a repeated beat and an early
+header, in ``dv/tb/test_last_output.py``, which runs without the simulator.
 
 The IQ tests demodulate at P = 4,096 (2.5 MHz). Their low-pass has 8 D taps
 from the window method, cut off at 1.37 MHz, where the pulse spectrum is
