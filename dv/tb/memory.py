@@ -8,6 +8,8 @@ from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiBus, AxiSlave, AxiSlaveWrite
 from cocotbext.axi.sparse_memory import SparseMemory
 
+from tb import regs
+
 ADDRESS_SPACE = 1 << 40
 BEAT_BYTES = 16
 
@@ -51,9 +53,11 @@ class SystemMemory:
         self.protocol = ProtocolLog()
         self.write_bursts = []
         self.read_bursts = []
+        self.wide_tables = []
         self.write_listeners = []
         self.faulted_writes = []
         self._read_beat = 0
+        self._burst_beats = 4
 
         bus = AxiBus.from_prefix(dut, "m_axi")
         if reads:
@@ -149,7 +153,7 @@ class SystemMemory:
             latency = self.read_delay.get(address, latency)
             if latency:
                 await ClockCycles(self.clock, latency)
-        self._read_beat = (self._read_beat + 1) % 4
+        self._read_beat = (self._read_beat + 1) % self._burst_beats
         if self.read_fault is not None and self.read_fault(address):
             raise BusError(f"injected SLVERR at 0x{address:x}")
         return bytes(self.mem[address:address + length])
@@ -191,6 +195,7 @@ class SystemMemory:
             ar = await ar_recv()
             self.check_read_address(ar)
             self._read_beat = 0
+            self._burst_beats = int(ar.arlen) + 1
             return ar
 
         self.write_if.aw_channel.recv = aw_checked
@@ -199,14 +204,20 @@ class SystemMemory:
             ar_recv = self.read_if.ar_channel.recv
             self.read_if.ar_channel.recv = ar_checked
 
+    def in_wide_table(self, address):
+        """True for an address inside a frame table of 128-byte records."""
+        return any(base <= address < base + length for base, length in self.wide_tables)
+
     def check_read_address(self, ar):
         """Check and log one record read address, given by its AR fields."""
         check = self.protocol.check
         address = int(ar.araddr)
-        check(int(ar.arlen) == 3, f"arlen {int(ar.arlen)} is not 3")
+        wide = self.in_wide_table(address)
+        beats, size = (regs.WIDE_RECORD_BEATS, regs.WIDE_RECORD_BYTES) if wide else (4, regs.RECORD_BYTES)
+        check(int(ar.arlen) == beats - 1, f"arlen {int(ar.arlen)} is not {beats - 1} at 0x{address:x}")
         check(int(ar.arsize) == 4, f"arsize {int(ar.arsize)} is not 4")
         check(int(ar.arburst) == 1, f"arburst {int(ar.arburst)} is not INCR")
-        check(address % 64 == 0, f"araddr 0x{address:x} is not record aligned")
+        check(address % size == 0, f"araddr 0x{address:x} is not record aligned")
         check(int(ar.arcache) == 0b0011, f"arcache {int(ar.arcache):#x} is not 0011")
         check(int(ar.arprot) == 0, f"arprot {int(ar.arprot)} is not 0")
         check(int(ar.arlock) == 0, "arlock is set")

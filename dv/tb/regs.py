@@ -42,6 +42,7 @@ CNT_EXTRA        = 0x00A0
 CNT_IQ_SAT       = 0x00C0
 IQ_OPS_LO        = 0x00C4
 IQ_OPS_HI        = 0x00C8
+CNT_LOST_COMP    = 0x00CC
 
 ID_VALUE = 0x474D4231
 
@@ -57,10 +58,12 @@ PITCH          = 0x1010
 FORMAT         = 0x1014
 IQ_CTRL        = 0x1018
 IQ_PHASE_INC   = 0x101C
+LINE_MODE      = 0x1020
 CHANNEL        = 0x1100
 GAIN           = 0x1400
 DEPTH_WEIGHT   = 0x1900
 IQ_COEFF       = 0x1B00
+UPPER_GAIN     = 0x2000
 
 TABLE_POINTS = 65
 IQ_TAPS      = 64
@@ -72,6 +75,10 @@ def channel_address(channel):
 
 def gain_address(line, point):
     return GAIN + 4 * (TABLE_POINTS * line + point)
+
+
+def upper_gain_address(line, point):
+    return UPPER_GAIN + 4 * (TABLE_POINTS * (line - 4) + point)
 
 
 def depth_weight_address(point):
@@ -115,10 +122,13 @@ IRQ_LINE_DROP    = 1 << 3
 IRQ_BUS_ERROR    = 1 << 4
 IRQ_STREAM_ERROR = 1 << 5
 IRQ_FAULT        = 1 << 6
+IRQ_COMPOUND_LOSS = 1 << 7
 IRQ_ALL          = 0x7F
+IRQ_ALL_WIDE     = 0xFF
 
 STICKY_WINDOW_FAULT = 1 << 0
 STICKY_TAG_ERROR    = 1 << 1
+STICKY_COMPOUND_LOSS = 1 << 2
 
 IQ_ENABLE           = 1 << 0
 IQ_DECIMATION_SHIFT = 1
@@ -143,6 +153,10 @@ ST_COMBINED       = 1 << 5
 ST_TAG_ERROR      = 1 << 6
 ST_NO_FIT         = 1 << 7
 ST_SATURATED      = 1 << 8
+ST_INCOMPLETE     = 1 << 9
+
+MODE_COMPOUND  = 1 << 2
+MODE_DIVERGING = 1 << 3
 
 HEADER_IQ           = 1 << 0
 HEADER_DECIM_SHIFT  = 1
@@ -151,7 +165,9 @@ HEADER_DECIM_SHIFT  = 1
 # Frame table
 # ============================================================================
 
-RECORD_BYTES = 64
+RECORD_BYTES      = 64
+WIDE_RECORD_BYTES = 128
+WIDE_RECORD_BEATS = 8
 
 # ============================================================================
 # Time base
