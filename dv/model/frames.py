@@ -6,7 +6,6 @@ import math
 
 import numpy as np
 
-from .build import LINES_PER_GROUP
 from .config import Bank
 from .records import DIVERGING_DIRECTION, FOCUSED_DIRECTION, SECTOR_LINES, wide_sector_record
 
@@ -134,11 +133,6 @@ def expected_causes(block):
     """Sticky bit 2 and interrupt cause 7 set by lines lost to compounding."""
     lost = block.counters["lost_comp"] > 0
     return {"STICKY_ERR[2]": lost, "COMPOUND_LOSS": lost}
-
-
-def group_lines(lines):
-    """Line ranges of the line groups of a bank."""
-    return [range(first, first + LINES_PER_GROUP) for first in range(0, lines, LINES_PER_GROUP)]
 
 
 def frame_windows(block, records, sample_sets, frame_start_first=True, fetches=None):

@@ -8,12 +8,13 @@ import struct
 import numpy as np
 import pytest
 
-from model import (BF64, BF128, DROPPED, check_time, longest_check, INCOMPLETE, BlockModel, Ring, Scatterer, WideRecord, expected_causes, frame_windows,
-                   header_fields, make_record, multiline_bank, multiline_frame, afe_lanes, apply_bank_write, bank_from_registers,
-                   bank_register_writes, beamform, corrected_samples, decode_record, delay_errors,
-                   double_compound, double_lines, element_rf, error_to_signal_db, exact_delays, frame_table_bytes,
-                   line_delays, line_offsets, make_wide_record, reset_bank, sine_value, source_root,
-                   transmit_paths, transmit_terms, weights, wide_sector_record)
+from model import (BF64, BF128, DROPPED, INCOMPLETE, BlockModel, Ring, Scatterer, WideRecord, afe_lanes,
+                   apply_bank_write, bank_from_registers, bank_register_writes, beamform, check_time,
+                   corrected_samples, decode_record, delay_errors, double_compound, double_lines, element_rf,
+                   error_to_signal_db, expected_causes, expected_counters, frame_table_bytes, frame_windows,
+                   header_fields, line_delays, line_offsets, longest_check, make_record, make_wide_record,
+                   multiline_bank, multiline_frame, reset_bank, source_root, transmit_paths, transmit_terms,
+                   wide_sector_record)
 from model.fixed import group_schedule
 from model.iq import demodulate, lowpass
 from model.records import (aperture_extent, group_spread_samples, line_aims, rule_v16, rule_v18, rule_v19,
@@ -826,3 +827,29 @@ def test_interpolated_transmit_term_within_budget(lines):
     error = np.abs(offsets / 256 - exact)
     print(f"{lines} lines: interpolated transmit term within {error.max() * 64:.3f} / 64 sample")
     assert error.max() <= 0.5 / 64
+
+
+# ============================================================================
+# Helpers of the top-level tests
+# ============================================================================
+
+
+@pytest.mark.parametrize("lines", [8, 16])
+def test_multiline_helpers(lines):
+    base = 0x0040_0000
+    for build in (BF64, BF128):
+        bank = multiline_bank(build, lines, 1024, tx_per_frame=6, frame_table=base)
+        records = frame(lines, 2, group_size=3)
+        assert [r.tx_index for r in records] == list(range(6))
+        assert all(validate_wide(r, bank, r.tx_index) == [] for r in records)
+        image = frame_table_bytes(records)
+        assert len(image) == 128 * 6
+        assert [decode_record(image[128 * t:128 * t + 128], bank) for t in range(6)] == records
+        writes = dict(bank_register_writes(bank))
+        assert writes[0x1020] == LINE_MODES[lines] and writes[0x1008] == base
+    block = BlockModel(BF64, multiline_bank(BF64, lines, 256, tx_per_frame=6), Ring(slots=64, slot_shift=12))
+    run_frame(block, records, 1500)
+    counters = expected_counters(block)
+    assert counters["CNT_RECORDS"] == 2 * lines and counters["CNT_LOST_COMP"] == 0
+    assert counters["CNT_TRANSMITS"] == 6 and counters["ISSUED"] == block.counters["issued"] > 0
+    assert expected_causes(block) == {"STICKY_ERR[2]": False, "COMPOUND_LOSS": False}
