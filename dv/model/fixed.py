@@ -62,12 +62,29 @@ class Beamformed:
     sram: dict                # buffer accesses of the window
 
     @property
+    def group_sums(self):
+        """Chain tokens in the order of sample, then group: (W, G, 4), V of lines 4 g to 4 g + 3."""
+        return group_tokens(self.lines)
+
+    @property
+    def group_partials(self):
+        """Slice accumulator tokens of every slice: (slices, W, G, 4)."""
+        return np.stack([group_tokens(partials) for partials in self.partials])
+
+    @property
     def integer_delays(self):
         return self.delays >> 6
 
     @property
     def phases(self):
         return self.delays & 63
+
+
+def group_tokens(values):
+    """Values of shape (lines, W) as group tokens (W, G, 4), line 4 g + j at [n, g, j]."""
+    lines, window = values.shape
+    groups = max(lines // LINES_PER_GROUP, 1)
+    return values.reshape(groups, LINES_PER_GROUP, window).transpose(2, 0, 1)
 
 
 def engine_outputs(x_channel, delays_channel, weight_channel):

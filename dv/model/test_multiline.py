@@ -200,6 +200,10 @@ def test_wide_error_to_signal(lines, diverging):
     bank, record, x = wide_point_case(lines, diverging)
     fixed = beamform(x, record, bank, BF64)
     assert fixed.lines.shape == (lines, 2048) and not fixed.window_fault
+    tokens = fixed.group_sums
+    assert tokens.shape == (2048, lines // 4, 4) and tokens[100, 1, 2] == fixed.lines[6, 100]
+    assert np.array_equal(fixed.group_partials.sum(axis=0), tokens)
+    assert np.abs(fixed.group_partials).max() < 1 << 21 and np.abs(tokens).max() < 1 << 26
     assert fixed.issued == lines * int(np.count_nonzero(fixed.weights))
     figure = error_to_signal_db(fixed.lines, double_lines(x, record, bank))
     kind = "diverging" if diverging else "focused"
