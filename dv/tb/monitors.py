@@ -26,27 +26,30 @@ class DelayMonitor:
 
     SIGNALS = ("dly_valid", "dly_stop", "dly_tag", "dly_channel", "dly_int", "dly_phase", "dly_weight")
 
-    def __init__(self, tb, slices):
+    def __init__(self, tb, slices, lines=LINES):
         self.tb = tb
         self.slices = slices
+        self.lines = lines
         self.transfers = []
         self.phases = set()
         self.shapes = set()
         self._task = cocotb.start_soon(self._run())
 
     @classmethod
-    def attach(cls, tb):
-        """Probe gmb_top's slices, or return None when the path does not exist."""
+    def attach(cls, tb, lines=LINES):
+        """Probe gmb_top's slices for ``lines`` lines, or return None when the path does not exist."""
         try:
             top = tb.dut.u_dut.u_top
             handles = []
             for index in range(tb.channels // 8):
                 node = top.g_slice[index].u_slice
                 handles.append({name: getattr(node, name) for name in cls.SIGNALS})
+                if len(handles[-1]["dly_int"]) < lines:
+                    raise IndexError(f"{len(handles[-1]['dly_int'])} delay lines, {lines} wanted")
         except (AttributeError, IndexError, KeyError) as error:
             tb.dut._log.warning("delay interface not found (%s)", error)
             return None
-        return cls(tb, handles)
+        return cls(tb, handles, lines)
 
     def stop(self):
         self._task.cancel()
@@ -64,7 +67,7 @@ class DelayMonitor:
                 channel = int(handles["dly_channel"].value)
                 weight = int(handles["dly_weight"].value)
                 delays = tuple(int(handles["dly_int"][line].value) * 64 + int(handles["dly_phase"][line].value)
-                               for line in range(LINES))
+                               for line in range(self.lines))
                 self.transfers.append((8 * index + channel, tag >> TAG_SAMPLE_SHIFT & TAG_SAMPLE_MASK,
                                        weight, delays))
 
@@ -83,7 +86,7 @@ class DelayMonitor:
             applied = np.array(delays)
             error = np.abs(applied / 64.0 - exact[channel, :, sample])
             worst = max(worst, float(error.max()))
-            count += LINES
+            count += self.lines
             mismatches += int(np.count_nonzero(applied != expected[channel, :, sample]))
         return worst, count, mismatches
 
