@@ -23,10 +23,13 @@ class ProtocolLog:
 
     def __init__(self):
         self.errors = []
+        self.log = None
 
     def check(self, condition, message):
         if not condition and len(self.errors) < 50:
             self.errors.append(message)
+            if self.log is not None:
+                self.log(f"memory port: {message}")
 
 
 class SystemMemory:
