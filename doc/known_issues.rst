@@ -342,3 +342,28 @@ corruption or hang.
        the simulation, so no top-level stimulus reaches it. Q saturating
        alone is tested by ``test_iq_saturation_q`` and I by
        ``test_iq_saturation``.
+   * - K83
+     - 8- and 16-line acquisition and compounding are not in the RTL of
+       this tree. Every case of ``test_top_multiline.py``,
+       ``test_top_compound.py`` and ``test_top_multiline_large.py`` fails:
+       the registers answer ``SLVERR`` to the gains of lines 4 to 15, the
+       sequencer reads four beats of a 128-byte record, and the gated clocks
+       of the line groups, root engines and lane 1 do not exist.
+     - The cases are listed as expected failures until the feature's RTL
+       is integrated. Their expected records, counters and figures were run
+       in the model alone.
+   * - K84
+     - The negative relative-delay bound of -248 samples is not reached by
+       the 8- and 16-line cases. At 2,048 samples a steered record reaches
+       -181 and a diverging record at the transmit-term floor of V19 -148.
+     - As in K8, the bound is reached only by deep windows. The diverging
+       transmit term grows towards ``a_l - |V|`` only where the depth is
+       large against ``|V|``, which is at least 1,024 sample depths.
+   * - K85
+     - The Interface Specification defines the last output of a window by
+       its records, and a compounding member that stores its lines writes
+       none. ``test_compound_back_to_back`` triggers after such a member in
+       the cycle in which its window stops recording.
+     - That is the earliest accepted trigger, so it is at least as close as
+       64 cycles after a last output would be. The rule should state the
+       case.

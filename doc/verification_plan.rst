@@ -33,10 +33,15 @@ Each target of the requirements is measured by a test, as listed below.
    ======================================================= ======================================================================
    Target                                                  Measured by
    ======================================================= ======================================================================
-   No dropped or repeated sample, windows 256 to 16,384     ``test_back_to_back``
+   No dropped or repeated sample, windows 256 to 16,384     ``test_back_to_back``, ``test_multiline_back_to_back``,
+                                                            ``test_compound_back_to_back``
    Output bit-exact to the fixed-point model                every top-level test
-   Error-to-signal at most -45 dB against the double model  ``test_steering``, ``test_one_transmit``, ``test_large_build``
-   Every applied delay within 1/32 sample                   ``test_steering``, ``test_one_transmit``, ``test_large_build``
+   Error-to-signal at most -45 dB against the double model  ``test_steering``, ``test_one_transmit``, ``test_large_build``,
+                                                            ``test_multiline_rf``, ``test_multiline_iq``,
+                                                            ``test_compound_error_to_signal``, ``test_multiline_large``
+   Every applied delay within 1/32 sample                   ``test_steering``, ``test_one_transmit``, ``test_large_build``,
+                                                            ``test_multiline_rf``, ``test_multiline_zone_at_depth_0``,
+                                                            ``test_multiline_large``
    At most 0.3 SRAM accesses per channel and input sample   ``test_sram_accesses``, ``test_power_figures``, ``test_power_large``
    Issued operations equal the model's count                every top-level test
    IQ output bit-exact, issued IQ operations equal          every IQ test, ``test_iq_demod``
@@ -479,6 +484,93 @@ flushed by its own skipped window, before any swap. ``test_iq_kept_settings``
 therefore carries stored lines through a swap by starting the next frame
 after a transmit that stores its lines, and checks the rejected last
 transmit as a case of its own.
+
+The tests of 8- and 16-line banks and of compounding are in
+``dv/top/test_top_multiline.py``, ``dv/top/test_top_compound.py`` and, for the
+large build, ``dv/top/test_top_multiline_large.py``. Their banks give every
+line a gain table of its own. A transmit's lines take consecutive sector
+directions (16-line diverging records at half the sector's pitch, the widest
+that rule V17 admits), so a 16-line transmit has four distinct line groups.
+A diverging record has its virtual source 1,200 u behind the array, and the
+members of a compounding group have sources of their own, 2 degrees apart
+around the transmit axis. The element RF of a diverging transmit is drawn
+with the record's source. Frame tables of 128-byte records are read with
+eight beats at 128-byte alignment, which the memory checks on every read.
+Every test compares each record with the model (header, samples and
+padding), the counters with ``CNT_LOST_COMP`` and ``ISSUED`` among them, and
+the interrupt causes and ``STICKY_ERR`` with those that the model's counts
+raise. Only the cases that name 8,192 or 16,384 samples run long windows.
+
+The applied delays of the 16 lines are probed on the delay interface of
+every slice (``dly_int`` and ``dly_phase`` of lines 0 to 15), as for four
+lines. The SRAM accesses of 8- and 16-line transmits are logged and must at
+least hold the model's buffer accesses and two line FIFO accesses per data
+beat. The 0.3 target applies to four-line banks only. In compounding the
+store accesses that the Design Specification gives (``L W / 8`` writes by a
+storing member and as many reads by a continuing one) are logged beside
+them. The gated clocks of a four-line transmit are counted on the nets
+that the Design Specification names: ``o_gclk`` of ``u_group_gate[1..3]``
+and ``u_engine_gate[2..3]`` in every slice, ``lane_clk`` and ``iq_clk`` of
+``u_iq_demod_lane1``, ``lane1_clk`` of the output DMA and ``wide_clk`` of
+the corrector. A net that is not found fails the test.
+
+.. table:: Tests of multi-line acquisition and compounding
+
+   ===================================== ======================================================================= ======
+   Test                                  Drives and checks                                                       Review
+   ===================================== ======================================================================= ======
+   ``test_multiline_rf``                 8 and 16 lines, a focused and a diverging transmit of W = 2,048:        none
+                                         bit-exact, error-to-signal, applied delays, SRAM accesses logged
+   ``test_multiline_iq``                 8 lines in IQ16 at D = 8 and 16 lines in IQ24 at D = 2, diverging:      none
+                                         bit-exact, IQ error-to-signal, ``IQ_OPS`` of both lanes
+   ``test_multiline_zone_at_depth_0``    16-line diverging transmit with 8-sample knots from depth 0:            M2
+                                         bit-exact, every applied delay within 1/32 sample
+   ``test_multiline_spread_limit``       16 lines, group 3 at +45 and -45 degrees, focused and diverging:        M1
+                                         group spread at 13 samples accepted with no window fault, at 14
+                                         samples and one sine unit beyond 13 rejected
+   ``test_multiline_delay_bounds``       8 and 16 lines, PITCH 325: +247 and +245 reached within half a          none
+                                         sample, a diverging record at the transmit-term floor of V19
+   ``test_multiline_record_errors``      V11 (line mode 3, base bit 6, no read), V12, V13, V14, V16, V17,        none
+                                         V18, V19 each broken once: ``CNT_REC_REJECT``, ``RECORD_ERROR``
+   ``test_multiline_back_to_back``       16 lines, W = 256 and 16,384, every channel active, each trigger        none
+                                         64 cycles after the last output
+   ``test_multiline_dma_stall``          16 lines, write channels held past the FIFO regions: all 16 lines       M6
+                                         dropped whole, the next transmit bit-exact
+   ``test_multiline_reset``              reset in a 16-line window, access in the first cycle, reset values,     none
+                                         a 16-line transmit after it
+   ``test_multiline_frame_change``       four-line bank to 16 lines and back, dead mask changed in the shadow    none
+                                         bank both ways
+   ``test_multiline_four_line_clocks``   four-line transmit: no edge on the group, engine and lane 1 clocks,     M5
+                                         then edges on all of them in a 16-line diverging transmit
+   ``test_compound_groups``              complete groups of N_c = 1, 2, 3 and 8 at 8 and 16 lines, diverging     none
+                                         members with sources of their own, SRAM accesses logged
+   ``test_compound_error_to_signal``     N_c = 3 at 8 and 16 lines, W = 2,048: error-to-signal of the            none
+                                         compounded lines against the double-precision sum
+   ``test_compound_iq``                  N_c = 2, 8 lines, IQ24 at D = 2                                         none
+   ``test_compound_sequence``            three groups of N_c = 3 then N_c = 1, a rejected middle member, a       M4
+                                         rejected last member, a frame start mid-group, a bank swap between
+                                         groups
+   ``test_compound_frame_change``        frame change between groups of equal and of different W, a four-line    M3
+                                         overlap frame after an unfinished 16-line group, an 8-line group after
+                                         an overlap frame whose last transmit was rejected
+   ``test_compound_back_to_back``        16 lines, W = 8,192 (the store's capacity), N_c = 3, the transmit       none
+                                         after the group's last member 64 cycles after its last output
+   ``test_compound_capacity``            ``L W`` one word past the store: rejected by V15                        none
+   ``test_compound_reset``               reset while a member records, access in the first cycle, the next       none
+                                         member finds the store empty
+   ``test_multiline_large``              one 16-line diverging transmit on ``gmb_bf128``: bit-exact,             none
+                                         error-to-signal, applied delays
+   ===================================== ======================================================================= ======
+
+The last-output rule of the Interface Specification (section Ring) does not
+say where the next trigger goes after a window that writes no record, which
+every compounding member but the last is. ``test_compound_back_to_back``
+triggers the transmit after such a window in the cycle in which the window
+stops recording, the earliest that is accepted. The negative bound of -248
+samples is not reached at 2,048 samples in any line mode, as K8 states for
+four lines, and the reached values are logged. Rule V20 is broken in the
+spread-limit cases and V15 in ``test_compound_capacity``, because the record
+error bank of W = 512 cannot break either alone.
 
 4 Stress tests
 ==============
