@@ -553,6 +553,8 @@ the corrector. A net that is not found fails the test.
    ``test_compound_frame_change``        frame change between groups of equal and of different W, a four-line    M3
                                          overlap frame after an unfinished 16-line group, an 8-line group after
                                          an overlap frame whose last transmit was rejected
+   ``test_compound_direction``           header direction ``(L (t - k) + line) mod 2^16`` at t = 0 and k = 1,    N13
+                                         and with byte 7 set in a record without compounding
    ``test_compound_back_to_back``        16 lines, W = 8,192 (the store's capacity), N_c = 3, the transmit       none
                                          after the group's last member 64 cycles after its last output
    ``test_compound_capacity``            ``L W`` one word past the store: rejected by V15                        none

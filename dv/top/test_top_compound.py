@@ -15,8 +15,8 @@ from tb.last_output import TRIGGER_GAP, LastOutputMonitor
 from tb.scenario import TopRun, sector_scatterers, with_iq
 from test_top import ESR_LIMIT_DB, make_bank
 from test_top_iq import PHASE_INC, lowpass
-from test_top_multiline import (FOUR_LINE_TABLE, WIDE_TABLE_SPAN, finish_wide, load_table, log_sram, ram_accesses,
-                                require_accepted, run_wide, source_of, start_wide, wide_bank)
+from test_top_multiline import (FOUR_LINE_TABLE, WIDE_TABLE_SPAN, direction_fnumber, finish_wide, load_table, log_sram,
+                                ram_accesses, require_accepted, run_wide, source_of, start_wide, wide_bank)
 
 BUILD = "gmb_bf64"
 WINDOW = 512
@@ -32,6 +32,9 @@ def group_frame(lines, bank, groups=1, size=3, first_group=1, first_index=0, **o
     if lines == 16:
         options.setdefault("line_pitch", 0.5)
     records = model.multiline_frame(lines, groups, group_size=size, first_group=first_group, **options)
+    if "fnumber" not in options:
+        options["fnumber"] = direction_fnumber(records)
+        records = model.multiline_frame(lines, groups, group_size=size, first_group=first_group, **options)
     for record in records:
         record.tx_index += first_index
     return require_accepted(records, bank)
@@ -408,6 +411,30 @@ async def wide_after_rejected_overlap_end(dut):
     tb.finish()
 
 
+@cocotb.test()
+async def direction_modulo(dut):
+    """Header directions of two 16-line records, W = 512: transmit 0 with N_c = 2 at
+    position 1, which finds no group and writes its own lines alone (contrib 1,
+    INCOMPLETE), has direction (16 (0 - 1) + line) mod 2^16, 65,520 to 65,535, and
+    transmit 1 without compounding but with byte 7 set to 3 has 16 + line."""
+    bank = wide_bank(16, WINDOW, tx_per_frame=2)
+    first = group_frame(16, bank, size=2)[1]
+    first.tx_index = 0
+    second = copy.copy(group_frame(16, bank, size=1)[0])
+    second.compounding = False
+    second.tx_index, second.group_size, second.position = 1, 0, 3
+    records = require_accepted([first, second], bank)
+    tb, run = await start_group(dut, bank, records)
+    await run_wide(tb, run, bank, records, 2600)
+    directions = [[expected.direction & 0xFFFF for expected in window.records] for window in run.windows]
+    check_model(tb, directions == [[65520 + line for line in range(16)], [16 + line for line in range(16)]],
+                f"directions {directions}")
+    check_model(tb, all(r.contrib == 1 and r.status & model.INCOMPLETE for r in run.windows[0].records),
+                "transmit 0 does not write its lines alone with INCOMPLETE")
+    await finish_wide(tb, run)
+    tb.finish()
+
+
 # ============================================================================
 # 4 Limits, back to back and reset
 # ============================================================================
@@ -516,6 +543,7 @@ PLAN = {
                                "frame_start_mid_group", "bank_swap_between_groups"],
     "test_compound_frame_change": ["frame_change_equal_length", "frame_change_other_length",
                                    "overlap_after_unfinished_group", "wide_after_rejected_overlap_end"],
+    "test_compound_direction": ["direction_modulo"],
     "test_compound_back_to_back": ["back_to_back_8192_compound"],
     "test_compound_capacity": ["store_capacity_rule"],
     "test_compound_reset": ["reset_mid_group"],

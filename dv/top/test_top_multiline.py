@@ -53,10 +53,39 @@ def four_line_bank(window, tx_per_frame=1, pitch=256, **fields):
     return bank
 
 
+# Rule V17 as the Design Specification (Validation of wide records) gives it,
+# 125 Dtx <= 3072 F focused and 125 Dtx <= 1024 F diverging. The model still
+# takes the looser 25 Dtx <= 768 F and 256 F, so every record of these tests
+# is drawn to hold both.
+DIRECTION_SCALE = 125
+DIRECTION_FACTOR = {False: 3072, True: 1024}
+
+
+def direction_deviation(record):
+    return max(abs(sine - record.sine_tx) for sine in record.sine)
+
+
+def direction_rule(record):
+    """V17 of the specification, computed here apart from the model."""
+    factor = DIRECTION_FACTOR[bool(record.diverging)]
+    return (all(abs(sine) <= 23170 for sine in record.sine)
+            and DIRECTION_SCALE * direction_deviation(record) <= factor * record.fnumber)
+
+
+def direction_fnumber(records):
+    """Smallest F-number code, at least 16, at which the specification's V17 admits every record."""
+    need = max(-(-DIRECTION_SCALE * direction_deviation(record) // DIRECTION_FACTOR[bool(record.diverging)])
+               for record in records)
+    code = max(16, need)
+    assert code <= 0xFF, "no F-number of one byte admits these lines"
+    return code
+
+
 def require_accepted(records, bank):
     for record in records:
         failed = validate_wide(record, bank, record.tx_index)
         assert not failed, f"tx {record.tx_index} rejected by the model: {failed}"
+        assert direction_rule(record), f"tx {record.tx_index} breaks V17 of the specification"
     return records
 
 
@@ -71,6 +100,9 @@ def wide_frame(lines, bank, count=1, first_group=None, diverging=True, **options
     if first_group is None:
         first_group = 2 if lines == 16 else 5
     records = model.multiline_frame(lines, count, diverging=diverging, first_group=first_group, **options)
+    if "fnumber" not in options:
+        options["fnumber"] = direction_fnumber(records)
+        records = model.multiline_frame(lines, count, diverging=diverging, first_group=first_group, **options)
     return require_accepted(records, bank)
 
 
@@ -307,7 +339,7 @@ async def zone_of_8_at_depth_0(dut):
 # ============================================================================
 
 SPREAD_WINDOW = 2048
-SPREAD_FNUMBER = {False: 24, True: 68}
+SPREAD_FNUMBER = {False: 32, True: 68}
 SPREAD_SOURCE = (0.0, -1100.0)
 EDGE_SINE = 23170
 
@@ -362,6 +394,7 @@ async def spread_limit(dut, diverging):
     for record, spread in zip(records[2:4], spreads[2:4]):
         assert 13.9 < spread <= 14.0 and validate_wide(record, bank, record.tx_index) == ["V20"]
     assert validate_wide(records[4], bank, 4) == ["V20"]
+    assert all(direction_rule(record) for record in records)
     if diverging:
         aims = line_aims(records[0])[12:]
         assert max(aims) > min(aims), "the diverging group has no transmit term"
@@ -480,6 +513,7 @@ def broken_records(bank):
     record.cosine = (record.cosine[0] + 1,) + record.cosine[1:]
     broken["V16"] = record
 
+    # One unit past the model's looser limit breaks the rule in both readings
     limit = 768 * 16 // 25
     broken["V17"] = model.make_wide_record(lines=lines, sine_tx=0, sines=[0] * (lines - 1) + [limit + 1], fnumber=16)
 
@@ -562,8 +596,7 @@ BACK_TO_BACK_PITCH = 0.1
 def back_to_back_records(bank, count):
     """Focused 16-line transmits with lines a tenth of the sector's pitch apart, so that every
     channel is inside the aperture in the deep half of the window."""
-    records = model.multiline_frame(16, count, diverging=False, first_group=3, line_pitch=BACK_TO_BACK_PITCH)
-    return require_accepted(records, bank)
+    return wide_frame(16, bank, count=count, diverging=False, first_group=3, line_pitch=BACK_TO_BACK_PITCH)
 
 
 async def back_to_back(dut, window, count, pitch):
