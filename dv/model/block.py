@@ -155,6 +155,7 @@ class Window:
     result: object
     records: list
     unplaced: list
+    store: dict = field(default_factory=lambda: {"reads": 0, "writes": 0})
 
     @property
     def skipped(self):
@@ -407,6 +408,7 @@ class BlockModel:
 
         produced = []
         result = None
+        self.store_accesses = {"reads": 0, "writes": 0}
         if not skip:
             if samples is None:
                 samples = corrected_samples(lanes, bank, missing)
@@ -433,6 +435,7 @@ class BlockModel:
             result=result,
             records=placed,
             unplaced=unplaced,
+            store=self.store_accesses,
         )
 
     def _lose(self, lines):
@@ -458,15 +461,23 @@ class BlockModel:
         produced = []
 
         # A stale group is flushed by a window that stores lines of its shape, else lost
+        words = count * bank.window // 8
+        stores = record.compounding and size > 1 and member < size - 1
         if group is not None and not continued:
-            stores = record.compounding and member < size - 1
             if stores and group.lines == count and group.length == bank.window:
-                produced += self._flush_group(group, bank)
+                flushed = self._flush_group(group, bank)
+                if not flushed[0].status & DROPPED:
+                    self.store_accesses["reads"] += words
+                produced += flushed
             else:
                 self._lose(group.lines)
             self.group = group = None
+        if continued:
+            self.store_accesses["reads"] += words
+        if stores:
+            self.store_accesses["writes"] += words
 
-        if record.compounding and size > 1 and member < size - 1:
+        if stores:
             if continued:
                 group.values = saturate(group.values + products, 24)
                 group.position = member

@@ -288,6 +288,11 @@ def test_complete_group(lines, size):
     assert block.group is None and block.counters["lost_comp"] == 0
     assert block.counters["issued"] == sum(w.issued for w in windows)
 
+    # Store words: written by every member but the last, read by every member but the first
+    words = lines * 256 // 8
+    expected = [{"reads": words * (k > 0), "writes": words * (k < size - 1)} for k in range(size)]
+    assert [w.store for w in windows] == (expected if size > 1 else [{"reads": 0, "writes": 0}])
+
 
 def test_skipped_member_leaves_the_group_incomplete():
     bank = compound_bank(8)
@@ -319,6 +324,7 @@ def test_stale_group_flushed_by_the_next_group():
     assert all(header_fields(r)["mode"] == 1 << 2 | 1 << 3 and header_fields(r)["lines"] == 16 for r in flushed)
     assert [r.direction for r in flushed] == list(range(16))
     assert not later[1].records and len(later[2].records) == 16
+    assert later[0].store == {"reads": 512, "writes": 512}
     assert all(r.contrib == 3 and r.status == 0 and r.direction == 16 * 3 + r.line for r in later[2].records)
     assert block.counters["lost_comp"] == 0
     assert [r.slot for w in windows + later for r in w.records] == list(range(32))
@@ -335,6 +341,7 @@ def test_stale_group_discarded(case):
         next_records = frame(8, 2, group_size=1)[1:]
         later = run_frame(block, next_records, 700, frame_start=False)
         assert len(later[0].records) == 8 and all(r.contrib == 1 for r in later[0].records)
+        assert later[0].store == {"reads": 0, "writes": 0}
     else:
         other = bank.copy()
         if case == "length":
