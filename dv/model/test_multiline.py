@@ -864,3 +864,37 @@ def test_multiline_helpers(lines):
     assert counters["CNT_RECORDS"] == 2 * lines and counters["CNT_LOST_COMP"] == 0
     assert counters["CNT_TRANSMITS"] == 6 and counters["ISSUED"] == block.counters["issued"] > 0
     assert expected_causes(block) == {"STICKY_ERR[2]": False, "COMPOUND_LOSS": False}
+
+
+@pytest.mark.parametrize("fetches", [
+    ["late", "ok", "ok"],
+    ["late", "late", "ok"],
+    ["ok", "reject", "ok"],
+    ["ok", "ok", "bus_error"],
+], ids=["first", "first_two", "middle", "last"])
+def test_skipped_members(fetches):
+    """The members that run form the group, and the last one that runs sends it only when it
+    is the group's last position. A rejected member carries a wrong transmit index."""
+    bank = compound_bank(8)
+    block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
+    records = frame(8, 1, group_size=3)
+    trigger = [record.tx_index for record in records]
+    if "reject" in fetches:
+        records[fetches.index("reject")].tx_index += 1
+    sets = [samples_for(1600 + index, bank) for index in range(3)]
+    windows = []
+    for index, fetch in enumerate(fetches):
+        windows.append(block.transmit(trigger[index], frame_start=index == 0, record=records[index],
+                                      samples=sets[index] if fetch != "late" else None,
+                                      fetch="ok" if fetch == "reject" else fetch))
+    ran = [window for window in windows if not window.skipped]
+    assert [window.skipped for window in windows] == [fetch != "ok" for fetch in fetches]
+    if fetches[-1] == "ok":
+        final = windows[-1].records
+        assert np.array_equal(np.stack([r.values for r in final]), compounded(ran))
+        assert all(r.contrib == len(ran) and r.status == INCOMPLETE for r in final)
+        assert block.group is None
+    else:
+        assert not any(window.records for window in windows)
+        assert block.group.contributions == len(ran) and block.group.position == len(ran) - 1
+    assert block.counters["lost_comp"] == 0
