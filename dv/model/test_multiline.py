@@ -288,6 +288,11 @@ def test_complete_group(lines, size):
     assert block.group is None and block.counters["lost_comp"] == 0
     assert block.counters["issued"] == sum(w.issued for w in windows)
 
+    # Store words: written by every member but the last, read by every member but the first
+    words = lines * 256 // 8
+    expected = [{"reads": words * (k > 0), "writes": words * (k < size - 1)} for k in range(size)]
+    assert [w.store for w in windows] == (expected if size > 1 else [{"reads": 0, "writes": 0}])
+
 
 def test_skipped_member_leaves_the_group_incomplete():
     bank = compound_bank(8)
@@ -319,6 +324,7 @@ def test_stale_group_flushed_by_the_next_group():
     assert all(header_fields(r)["mode"] == 1 << 2 | 1 << 3 and header_fields(r)["lines"] == 16 for r in flushed)
     assert [r.direction for r in flushed] == list(range(16))
     assert not later[1].records and len(later[2].records) == 16
+    assert later[0].store == {"reads": 512, "writes": 512}
     assert all(r.contrib == 3 and r.status == 0 and r.direction == 16 * 3 + r.line for r in later[2].records)
     assert block.counters["lost_comp"] == 0
     assert [r.slot for w in windows + later for r in w.records] == list(range(32))
@@ -335,6 +341,7 @@ def test_stale_group_discarded(case):
         next_records = frame(8, 2, group_size=1)[1:]
         later = run_frame(block, next_records, 700, frame_start=False)
         assert len(later[0].records) == 8 and all(r.contrib == 1 for r in later[0].records)
+        assert later[0].store == {"reads": 0, "writes": 0}
     else:
         other = bank.copy()
         if case == "length":
@@ -857,3 +864,37 @@ def test_multiline_helpers(lines):
     assert counters["CNT_RECORDS"] == 2 * lines and counters["CNT_LOST_COMP"] == 0
     assert counters["CNT_TRANSMITS"] == 6 and counters["ISSUED"] == block.counters["issued"] > 0
     assert expected_causes(block) == {"STICKY_ERR[2]": False, "COMPOUND_LOSS": False}
+
+
+@pytest.mark.parametrize("fetches", [
+    ["late", "ok", "ok"],
+    ["late", "late", "ok"],
+    ["ok", "reject", "ok"],
+    ["ok", "ok", "bus_error"],
+], ids=["first", "first_two", "middle", "last"])
+def test_skipped_members(fetches):
+    """The members that run form the group, and the last one that runs sends it only when it
+    is the group's last position. A rejected member carries a wrong transmit index."""
+    bank = compound_bank(8)
+    block = BlockModel(BF64, bank, Ring(slots=64, slot_shift=12))
+    records = frame(8, 1, group_size=3)
+    trigger = [record.tx_index for record in records]
+    if "reject" in fetches:
+        records[fetches.index("reject")].tx_index += 1
+    sets = [samples_for(1600 + index, bank) for index in range(3)]
+    windows = []
+    for index, fetch in enumerate(fetches):
+        windows.append(block.transmit(trigger[index], frame_start=index == 0, record=records[index],
+                                      samples=sets[index] if fetch != "late" else None,
+                                      fetch="ok" if fetch == "reject" else fetch))
+    ran = [window for window in windows if not window.skipped]
+    assert [window.skipped for window in windows] == [fetch != "ok" for fetch in fetches]
+    if fetches[-1] == "ok":
+        final = windows[-1].records
+        assert np.array_equal(np.stack([r.values for r in final]), compounded(ran))
+        assert all(r.contrib == len(ran) and r.status == INCOMPLETE for r in final)
+        assert block.group is None
+    else:
+        assert not any(window.records for window in windows)
+        assert block.group.contributions == len(ran) and block.group.position == len(ran) - 1
+    assert block.counters["lost_comp"] == 0
