@@ -96,9 +96,8 @@ async def complete_group(dut, lines, size):
         where = f"{lines} lines, N_c = {size}, member {t}"
         log_sram(tb, run, window, accesses, where)
         store = store_accesses(window.record, bank)
-        inputs = bank.channels * (bank.window + model.READ_LAG)
-        dut._log.info("%s: %d compounding store accesses by the specification, %.4f per channel per input "
-                      "sample", where, store, store / inputs)
+        modelled = window.store["reads"] + window.store["writes"]
+        check_model(tb, modelled == store, f"{where}: {modelled} store accesses, {store} by the specification")
 
     await run_wide(tb, run, bank, records, seed, before=before, after=after)
     check_model(tb, record_counts(run) == [0] * (size - 1) + [lines], f"records per window {record_counts(run)}")

@@ -223,16 +223,19 @@ def log_sram(tb, run, window, accesses, label):
     """SRAM accesses of one window per channel and input sample, logged.
 
     Every data beat of a record is written into the line FIFO once and read
-    once, so the count must at least hold the model's buffer accesses and
-    those beats. No limit applies beyond four lines.
+    once, so the count must at least hold the model's buffer and compounding
+    store accesses and those beats. No limit applies beyond four lines.
     """
     inputs = window.bank.channels * (window.bank.window + model.READ_LAG)
     buffer = window.result.sram["writes"] + window.result.sram["fill_reads"] + window.result.sram["advance_reads"]
+    store = sum((getattr(window, "store", None) or {}).values())
     fifo = 2 * sum(data_beats(record) for record in window.records)
-    tb.dut._log.info("%s: %d SRAM accesses, %.4f per channel per input sample (buffer in the model %.4f, "
-                     "line FIFO %d accesses)", label, accesses, accesses / inputs, buffer / inputs, fifo)
-    tb.check(accesses >= buffer + fifo, f"{label}: {accesses} SRAM accesses, fewer than the {buffer} buffer "
-                                        f"accesses of the model and {fifo} line FIFO accesses")
+    tb.dut._log.info("%s: %d SRAM accesses, %.4f per channel per input sample (model: buffer %.4f, compounding "
+                     "store %d accesses, line FIFO %d accesses)", label, accesses, accesses / inputs,
+                     buffer / inputs, store, fifo)
+    tb.check(accesses >= buffer + store + fifo,
+             f"{label}: {accesses} SRAM accesses, fewer than the model's {buffer} buffer and {store} store "
+             f"accesses and {fifo} line FIFO accesses")
     return accesses / inputs
 
 
