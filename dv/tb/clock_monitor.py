@@ -17,6 +17,9 @@ SLICE_GATES = {
     "engine": ("u_engine_gate", (2, 3)),
 }
 
+# Released gate of every slice, whose edges show that the count works
+REFERENCE_GATE = "u_compute_gate"
+
 # Lane 1 of the back end, by the net that clocks it
 LANE_NETS = {
     "iq lane 1": ("u_iq_demod_lane1", "lane_clk"),
@@ -49,11 +52,13 @@ class GatedClockMonitor:
     open in reset.
     """
 
-    def __init__(self, tb, nets):
+    def __init__(self, tb, nets, references=None):
         self.tb = tb
         self.nets = nets
+        self.references = references or {}
         self.counts = Counter()
-        self._tasks = [cocotb.start_soon(self._count(name, handle)) for name, handle in nets.items()]
+        every = {**nets, **self.references}
+        self._tasks = [cocotb.start_soon(self._count(name, handle)) for name, handle in every.items()]
 
     @classmethod
     def attach(cls, tb, depth=6):
@@ -63,6 +68,7 @@ class GatedClockMonitor:
         counted.
         """
         nets = {}
+        references = {}
         try:
             top = tb.dut.u_dut.u_top
         except AttributeError as error:
@@ -72,6 +78,10 @@ class GatedClockMonitor:
         for index in range(tb.channels // 8):
             node = top.g_slice[index].u_slice
             found = {kind: {} for kind in SLICE_GATES}
+            try:
+                references[f"slice {index} compute"] = node._get(REFERENCE_GATE)._get(GATED_CLOCK)
+            except AttributeError:
+                tb.check(False, f"slice {index}: {REFERENCE_GATE} with {GATED_CLOCK} not found")
             for scope in _scopes(node, depth):
                 for kind, (name, _) in SLICE_GATES.items():
                     position = _index(scope._path, name)
@@ -94,7 +104,7 @@ class GatedClockMonitor:
                     break
             if tb.check(handle is not None, f"{label}: net {net} not found"):
                 nets[label] = handle
-        return cls(tb, nets)
+        return cls(tb, nets, references)
 
     async def _count(self, name, handle):
         reset = self.tb.dut.rst_n
@@ -104,11 +114,12 @@ class GatedClockMonitor:
                 self.counts[name] += 1
 
     def snapshot(self):
-        return {name: self.counts[name] for name in self.nets}
+        return {name: self.counts[name] for name in [*self.nets, *self.references]}
 
-    def since(self, snapshot):
-        """Edges of every net since ``snapshot``."""
-        return {name: self.counts[name] - snapshot.get(name, 0) for name in self.nets}
+    def since(self, snapshot, references=False):
+        """Edges of every net since ``snapshot``, or of the reference gates."""
+        names = self.references if references else self.nets
+        return {name: self.counts[name] - snapshot.get(name, 0) for name in names}
 
     def stop(self):
         for task in self._tasks:

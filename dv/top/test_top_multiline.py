@@ -752,8 +752,9 @@ async def four_line_gated_clocks(dut):
     """A four-line transmit of W = 1,024: the clocks of line groups 1 to 3 and root
     engines 2 and 3 of every slice, and lane 1 (the IQ lane's lane_clk and iq_clk, the
     DMA's lane1_clk and the corrector's wide_clk), take no edge from ENABLE to the
-    end (review row M5). A 16-line diverging transmit after a frame change then
-    gives every one of these kinds an edge, so the count can see them."""
+    end (review row M5), while the compute clock of every slice runs. A 16-line
+    diverging transmit after a frame change then gives every one of these kinds an
+    edge, so the count can see them."""
     four = four_line_bank(1024, pitch=128)
     four_records = sector_records(1, fnumber=12)
     tb, run = await start(dut, four, four_records, ring_slots=32)
@@ -763,6 +764,9 @@ async def four_line_gated_clocks(dut):
     await tb.cycles(200)
     for name, count in clocks.since(quiet).items():
         tb.check(count == 0, f"{name}: {count} clock edges in a four-line transmit")
+    compute = clocks.since(quiet, references=True)
+    tb.check(compute and all(count > 0 for count in compute.values()),
+             f"compute clock edges of the slices {compute}: the count sees no edge of a released gate")
 
     wide = wide_bank(16, 1024, pitch=128)
     wide_records = wide_frame(16, wide)
