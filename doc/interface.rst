@@ -655,7 +655,8 @@ The header is 32 bytes at the start of the slot, written as two beats.
    4      1      ``line``        line of the transmit, 0 to 3, or 0 to ``L - 1``
    5      1      ``mode``        [0] overlap mode, [1] 16-bit format, [2] compounding, [3] diverging
    6      2      ``direction``   ``4 t + line`` in no-overlap mode, ``2 t + k`` in overlap mode,
-                                 ``L (t - k) + line`` in 8- and 16-line banks
+                                 ``(L (t - k) + line) mod 2^16`` in 8- and 16-line banks, with
+                                 ``k`` the record's position, 0 without compounding
    8      2      ``angle``       sine of the line
    10     1      ``iq``          [0] IQ record, [2:1] decimation code ``c``, 0 in an RF record
    11     1      ``contrib``     transmits summed into the line, 1 to 8, in 8- and 16-line banks,
