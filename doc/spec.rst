@@ -1540,7 +1540,10 @@ groups, and group ``g`` holds lines ``4 g`` to ``4 g + 3``.
 
 A bank with ``LINE_MODE = 0`` is a four-line bank. It behaves exactly as
 sections 1 to 15 state, with the same records, record limits, port timing,
-delay bounds and clock activity. Lines 4 to 15, line groups 1 to 3, the
+delay bounds and clock activity, except that the compute clock of a slice
+whose cascade node is held stops up to three cycles earlier, as section
+16.8.4 gives, because the chain carries one group token per sample. Lines 4
+to 15, line groups 1 to 3, the
 second and third root engines and back-end lane 1 take no clock edge in a
 four-line transmit.
 
