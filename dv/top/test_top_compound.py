@@ -452,6 +452,7 @@ async def back_to_back_8192_compound(dut):
     tb, run = await start_group(dut, bank, records, ring_slots=17)
     monitor = LastOutputMonitor(tb, run)
     outputs = None
+    measured = []
     for t, record in enumerate(records):
         cycle = None
         if outputs is not None:
@@ -459,20 +460,30 @@ async def back_to_back_8192_compound(dut):
             if last is None:
                 tb.finish()
             cycle = last + TRIGGER_GAP
+            measured.append((t, last))
             outputs = None
         elif run.windows:
             cycle = run.window_end_cycle(run.windows[-1])
         window = run.transmit(record.tx_index, t == 0, record, group_lanes(run, bank, record, 2300 + t, 2300),
                               cycle=cycle)
-        tb.timeline.set_watchdog(run.wait_budget(window) + 4000, f"member {t}")
+        # A trigger is scheduled ahead of the window before it, so the budget covers both
+        tb.timeline.set_watchdog(cycle - tb.timeline.stream_cycle() + run.wait_budget(window) + 4000
+                                 if cycle is not None else run.wait_budget(window) + 4000, f"member {t}")
         if window.records:
             outputs = monitor.expect(window)
-        else:
-            await run.wait_recorded(window)
     await run.wait_recorded(run.windows[-1])
     await run.wait_published(run.wait_budget(run.windows[-1]))
     check_model(tb, record_counts(run) == [0, 0, 16, 0], f"records {record_counts(run)}")
     monitor.check()
+
+    # The monitor measures gaps between windows with records only, so the gap after the group is taken here
+    tb.check(len(measured) == 1, f"last outputs measured before {[t for t, _ in measured]}")
+    for t, last in measured:
+        seen = [cycle for cycle in monitor.triggers if cycle > last]
+        gap = seen[0] - last if seen else None
+        dut._log.info("member %d: trigger %s cycles after the last output of member %d", t, gap, t - 1)
+        tb.check(gap == TRIGGER_GAP and seen[0] == run.windows[t].trigger_cycle,
+                 f"member {t}: trigger {gap} cycles after the last output, not {TRIGGER_GAP}")
     status = await tb.read(regs.STATUS)
     tb.check(status & regs.STATUS_IDLE, f"STATUS 0x{status:x} not idle at the end")
     await finish_wide(tb, run)
