@@ -552,7 +552,8 @@ the corrector. A net that is not found fails the test.
                                          groups
    ``test_compound_frame_change``        frame change between groups of equal and of different W, a four-line    M3
                                          overlap frame after an unfinished 16-line group, an 8-line group after
-                                         an overlap frame whose last transmit was rejected
+                                         an overlap frame whose last transmit was rejected,
+                                         a rejected 8-line transmit that finds stored overlap lines
    ``test_compound_direction``           header direction ``(L (t - k) + line) mod 2^16`` at t = 0 and k = 1,    N13
                                          and with byte 7 set in a record without compounding
    ``test_compound_back_to_back``        16 lines, W = 8,192 (the store's capacity), N_c = 3, the transmit       none

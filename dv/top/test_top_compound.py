@@ -411,6 +411,37 @@ async def wide_after_rejected_overlap_end(dut):
 
 
 @cocotb.test()
+async def rejected_wide_after_overlap(dut):
+    """Two overlap transmits of a four-line frame, W = 512, the second storing its lines 2
+    and 3, then a commit of an 8-line bank whose first record breaks V12: the skipped
+    8-line window flushes the stored lines as two records with NO_PARTNER, as a skipped
+    window does in every bank, and no line is lost. The next member, with N_c = 2 at
+    position 1, writes its own lines alone (contrib 1, INCOMPLETE)."""
+    overlap_bank = make_bank(64, WINDOW, tx_per_frame=3, pitch=128)
+    overlap_bank.frame_table = FOUR_LINE_TABLE
+    overlap = model.sector_frame(3, overlap=True, first=16, fnumber=16, shape=1)[:2]
+    bank = wide_bank(8, WINDOW, tx_per_frame=2)
+    group = group_frame(8, bank, size=2)
+    group[0] = rejected(group[0])
+    tb, run = await start_group(dut, overlap_bank, overlap)
+    tb.memory.wide_tables.clear()
+
+    async def before(t):
+        if t == 1:
+            load_table(tb, run, bank, group)
+            await run.write_shadow(bank)
+            await run.commit()
+
+    await run_wide(tb, run, [overlap_bank] * 2 + [bank] * 2, overlap + group, 2700, before=before,
+                   frame_starts=[True, False, True, False])
+    flushed = [(r.tx_index, r.line, bool(r.status & model.NO_PARTNER)) for r in run.windows[2].records]
+    check_model(tb, flushed == [(1, 2, True), (1, 3, True)], f"the skipped window writes {flushed}")
+    check_model(tb, run.block.counters["lost_comp"] == 0, f"{run.block.counters['lost_comp']} lines lost")
+    await finish_wide(tb, run)
+    tb.finish()
+
+
+@cocotb.test()
 async def direction_modulo(dut):
     """Header directions of two 16-line records, W = 512: transmit 0 with N_c = 2 at
     position 1, which finds no group and writes its own lines alone (contrib 1,
@@ -552,7 +583,8 @@ PLAN = {
     "test_compound_sequence": ["groups_back_to_back", "middle_member_rejected", "last_member_rejected",
                                "frame_start_mid_group", "bank_swap_between_groups"],
     "test_compound_frame_change": ["frame_change_equal_length", "frame_change_other_length",
-                                   "overlap_after_unfinished_group", "wide_after_rejected_overlap_end"],
+                                   "overlap_after_unfinished_group", "wide_after_rejected_overlap_end",
+                                   "rejected_wide_after_overlap"],
     "test_compound_direction": ["direction_modulo"],
     "test_compound_back_to_back": ["back_to_back_8192_compound"],
     "test_compound_capacity": ["store_capacity_rule"],
