@@ -765,6 +765,7 @@ async def four_line_gated_clocks(dut):
     for name, count in clocks.since(quiet).items():
         tb.check(count == 0, f"{name}: {count} clock edges in a four-line transmit")
     compute = clocks.since(quiet, references=True)
+    dut._log.info("compute clock edges of the slices in the four-line transmit: %s", compute)
     tb.check(compute and all(count > 0 for count in compute.values()),
              f"compute clock edges of the slices {compute}: the count sees no edge of a released gate")
 
