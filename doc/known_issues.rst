@@ -354,8 +354,10 @@ corruption or hang.
        in the model alone.
    * - K84
      - The negative relative-delay bound of -248 samples is not reached by
-       the 8- and 16-line cases. At 2,048 samples a steered record reaches
-       -181 and a diverging record at the transmit-term floor of V19 -148.
+       the 8- and 16-line cases. At 2,048 samples neither the steepest
+       record nor a diverging record at the transmit-term floor of V19
+       reaches it, and ``test_multiline_delay_bounds`` logs the values
+       reached.
      - As in K8, the bound is reached only by deep windows. The diverging
        transmit term grows towards ``a_l - |V|`` only where the depth is
        large against ``|V|``, which is at least 1,024 sample depths.
