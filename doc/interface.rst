@@ -96,8 +96,10 @@ also while a window records, so it is not counted and holds no flag.
 ---------------
 
 The read channels fetch frame-table records only. A record is one INCR burst of
-four 16-byte beats (``arlen = 3``, ``arsize = 4``) with ``arid`` equal to the
-record slot. The write channels carry line records only, on ``awid = 0``, as
+four 16-byte beats (``arlen = 3``, ``arsize = 4``) in a four-line bank and of
+eight beats (``arlen = 7``) in an 8- or 16-line bank, with ``arid`` equal to
+the record slot. A bank whose records are all rejected by the line-mode rule
+of section 4 issues no read. The write channels carry line records only, on ``awid = 0``, as
 INCR bursts of 1 to 16 beats (``awsize = 4``) that never cross a 4 KB
 boundary, with every strobe set. ``awcache`` and ``arcache`` are ``0011``,
 ``awprot`` and ``arprot`` are ``000``, and ``awlock`` and ``arlock`` are 0.
@@ -155,6 +157,8 @@ performed and the first cycle of its response when it does not wait.
    ========================================= ================= ===================
    Write                                     ``a + 1``         ``a + 2``
    Partial write of a table entry            ``a + 3``         ``a + 4``
+   Write of a ``GAIN`` entry of lines 4 to   ``a + 3``         ``a + 4``
+   15 that selects byte 0 or 1
    Read of an ``IQ_COEFF`` entry             ``a + 2``         ``a + 3``
    Read of a ``GAIN`` or ``DEPTH_WEIGHT``    ``a + 1``         ``a + 3``
    Read of any other address                 ``a + 1``         ``a + 2``
@@ -167,6 +171,13 @@ partial when its strobes select some but not all of the entry's bytes, which
 are bytes 0 and 1 of a ``GAIN`` and bytes 0 to 2 of a ``DEPTH_WEIGHT``.
 Strobes of the other bytes are ignored, and a table write that selects none
 of the entry's bytes is performed in ``a + 1`` and changes nothing.
+
+The gain entries of lines 4 to 15 at ``0x2000`` are table entries like
+``GAIN`` and ``DEPTH_WEIGHT``, and all three share one port, so every rule
+and wait below that names a table applies between any two of them. An entry
+of lines 4 to 15 shares its RAM word with three others, so every write to it
+that selects byte 0 or 1 counts as a partial write, whatever its strobes. One
+that selects neither is performed in ``a + 1`` and changes nothing.
 
 An access waits in the cases of the next table, which gives the cycles that
 it adds to the timing above. A read waits in these cases whatever its
@@ -184,7 +195,7 @@ overlaps the wait.
    Read accepted in ``a + 2`` after a partial table write in ``a``      1
    Table write accepted together with a table read                      1
    ``IQ_COEFF`` or ``CHANNEL`` write accepted with an ``IQ_COEFF`` read 1
-   Table read while the corrector reads the same bank                   1 per corrector read
+   Table read while the corrector reads either table of the same bank   1 per cycle with such a read
    ==================================================================== ====================
 
 A write that gets ``SLVERR`` adds no wait. A write that waits is checked
@@ -198,14 +209,15 @@ it, so the read is performed first. Every other write keeps its timing when
 accepted together with an ``IQ_COEFF`` read.
 
 After reset the gain and depth-weight tables are loaded with their reset
-values in cycles 1 to 325, where cycle 1 is the first cycle in which
-``i_rst_n`` is high. A table access accepted before cycle 326 is held
+values in cycles 1 to 325, and the gains of lines 4 to 15 in cycles 1 to
+195, where cycle 1 is the first cycle in which ``i_rst_n`` is high. A table access accepted before cycle 326 is held
 until the load has finished. The held accesses are then performed one per
 cycle from cycle 326, in the order in which they were accepted, and a read
 accepted in the same cycle as a write is performed before it. A table read
 and a table write accepted together in cycle 1 are therefore answered in cycle
 328, and a write accepted in cycle 1 with a read in cycle 2 in cycles 327 and
-329.
+329. A held write that counts as partial reads its entry in the first cycle
+in which it is let through and is performed two cycles later.
 
 Counters are cleared by a write of any value. An increment in the cycle in
 which the clearing write is performed is kept, so the counter then holds that
@@ -249,7 +261,7 @@ further complete slot in one more cycle each, and each slot passed adds to
 ``CNT_RECORDS`` two cycles after it passes. ``RECORD_DONE`` then changes in the cycle of the
 count that reaches ``IRQ_MOD_COUNT``. The remaining sources (record
 rejection, lateness and read errors at the record deadline, window faults,
-tag mismatches, line drops and the moderation timer) come from the block's
+tag mismatches, line drops, lines lost to compounding and the moderation timer) come from the block's
 own schedule, and their order against a host write is not specified.
 
 3.3 Global registers
@@ -325,6 +337,11 @@ is read again.
 ``IQ_OPS_LO`` and ``IQ_OPS_HI`` follow the same rules for the 64-bit count
 of IQ operations, one per sample and output of an IQ record with ``0 <= m <
 M`` (specification, IQ demodulation). The count wraps at 2^64.
+Each discard of stale compounding partials or of stored overlap lines adds
+its 2, 8 or 16 lines to ``CNT_LOST_COMP``, sets ``STICKY_ERR[2]`` and raises
+``COMPOUND_LOSS``. ``IQ_OPS`` takes up to 16 operations and ``CNT_IQ_SAT``
+up to 20 saturated values per cycle when both back-end lanes carry IQ
+records.
 
 .. table:: STATUS fields
 
@@ -364,7 +381,8 @@ newest window.
    ================ ====================== ============================================================
    0x1000           ``WINDOW_LEN``         [14:0] output samples per line, 256 to 16,384, multiple of 8
    0x1004           ``TX_PER_FRAME``       [12:0] transmits per frame, 1 to 4,096
-   0x1008           ``FRAME_TABLE_LO``     [31:0] frame-table base, bits 5:0 must be 0
+   0x1008           ``FRAME_TABLE_LO``     [31:0] frame-table base, bits 5:0 must be 0, and bit 6 in
+                                           8- and 16-line banks
    0x100C           ``FRAME_TABLE_HI``     [7:0] frame-table base bits 39:32
    0x1010           ``PITCH``              [11:0] element pitch in 1/16 of a sample depth, 16 to 4,095
    0x1014           ``FORMAT``             [0] 0 for 24-bit packed samples, 1 for rounded 16-bit samples
@@ -378,8 +396,8 @@ newest window.
    0x2000 + 4 i     ``GAIN[l][k]``         [15:0] gain of lines 4 to 15, as above, i = 65 (l - 4) + k
    ================ ====================== ============================================================
 
-``g`` runs over the channels of the build, ``l`` over the four lines and ``k``
-from 0 to 64. ``IQ_COEFF`` entries are plain registers, written with the
+``g`` runs over the channels of the build, ``l`` over lines 0 to 3 at
+``0x1400`` and lines 4 to 15 at ``0x2000``, and ``k`` from 0 to 64. ``IQ_COEFF`` entries are plain registers, written with the
 timing of every register outside the tables and read one cycle later (section
 3.1). A read returns bits 17:0 with bit 17 repeated in bits 31:18. An IQ record uses the
 entries 0 to ``8 D - 1``. Values written outside the stated ranges are stored as written.
@@ -404,7 +422,8 @@ in flight is bound to it and while the IQ demodulator holds a record of it,
 so after a swap the lock lasts until the last window bound to the old bank
 has left the line-artifact corrector and the last sample of its records has
 left the IQ demodulator, in RF mode as in IQ mode. Records of that window
-still draining to memory and its stored overlap lines do not hold the lock,
+still draining to memory, its stored overlap lines and the compounding
+partials that it wrote do not hold the lock,
 because they keep their own copy of every field they need (section 6.3). A
 write to a locked bank gets ``SLVERR`` and has no effect. ``STATUS.SHADOW_LOCKED`` shows the lock.
 A ``COMMIT`` write that is performed in the cycle in which a frame-start
@@ -495,6 +514,13 @@ Bytes 16 to 23 and 34 to 63 are reserved and ignored. ``source_x`` and
 ``position`` in a record without compounding, whose line records count one
 contribution each.
 
+Every record of a bank with ``LINE_MODE`` 3, of a bank whose ``L`` exceeds
+the hardware's ``MAX_LINES``, or of an 8- or 16-line bank whose
+``FRAME_TABLE_LO`` has bit 6 set, is rejected without a read, because its
+burst would cross a 4 KB boundary or its lines do not exist. The validation
+rules of wide records are given in the specification, Validation of wide
+records.
+
 5 Window timeline
 =================
 
@@ -550,6 +576,13 @@ longest check that finds a check of the same length started in the cycle of
 its last beat. Both kinds of fetch have the same bound, because the record of
 the newest window is checked before any other waiting record.
 
+The table holds for every line mode. A record of an 8- or 16-line bank is
+checked in the longest four-line check time, so every bound and rule of this
+section holds for it unchanged, and a check of either kind delays a record of
+the other kind by no more than a four-line check does. A record rejected
+without a read (section 4) is armed, rejected, in the cycle after its slot is
+allocated, which is when its read would have been presented.
+
 .. table:: Latest last beat of a record read
 
    ================ ======================== ============= ============================ =================================
@@ -596,11 +629,18 @@ order of the first line samples, so the slot is taken before any complex sample 
 formed. Stored
 lines 2 and 3 of an earlier transmit written without a partner, dropped ones
 included, take their slots after every line of the transmit that stored them
-and before any line of the window that flushes them, line 2 first. The next
-allocation index ``a`` is free when ``(a + 1) mod RING_SLOTS`` differs from
-``RING_CONSUMER``, so one slot always stays empty. A line that finds no free slot, or that starts while
-eight records are still open in the DMA, is dropped whole: it is written
-nowhere, ``CNT_LINE_DROP`` increments and ``LINE_DROP`` is raised.
+and before any line of the window that flushes them, line 2 first. In 8-
+and 16-line banks the lines of a window take their slots in the order in
+which their first samples leave the line-artifact corrector, and of two
+lines whose first samples leave it in one cycle the even line takes its slot
+first. The corrector's order is given in the specification, Multi-line
+acquisition and compounding. The next allocation index ``a`` is free when ``(a + 1) mod RING_SLOTS`` differs from
+``RING_CONSUMER``, so one slot always stays empty. A line of a four-line
+bank that finds no free slot, or that starts while eight records are still
+open in the DMA, is dropped whole: it is written nowhere, ``CNT_LINE_DROP``
+increments and ``LINE_DROP`` is raised. A line of an 8- or 16-line bank is
+dropped in the same way when it finds no free slot or 32 records still open.
+A record is open from its first sample until its slot is published.
 
 A record's samples are written from byte 32 of its slot and its header last,
 once every data write of the record has its response. A record is complete
@@ -651,9 +691,11 @@ The header is 32 bytes at the start of the slot, written as two beats.
    Byte   Size   Field           Meaning
    ====== ====== =============== ==================================================================
    0      2      ``frame``       frame number of the window
-   2      2      ``tx_index``    transmit index of the window
+   2      2      ``tx_index``    transmit index of the window, or of the last transmit that added
+                                 to a flushed compounding line
    4      1      ``line``        line of the transmit, 0 to 3, or 0 to ``L - 1``
-   5      1      ``mode``        [0] overlap mode, [1] 16-bit format, [2] compounding, [3] diverging
+   5      1      ``mode``        [0] overlap mode, [1] 16-bit format, [2] compounding record,
+                                 [3] diverging transmit (the transmit in ``tx_index``)
    6      2      ``direction``   ``4 t + line`` in no-overlap mode, ``2 t + k`` in overlap mode,
                                  ``(L (t - k) + line) mod 2^16`` in 8- and 16-line banks, with
                                  ``k`` the record's position, 0 without compounding
@@ -694,8 +736,11 @@ left the line-artifact corrector. The header is written only after that and
 carries only the copy, so it holds every flag of its own window and never
 one of a later window, however long the memory holds back the write
 responses and whether or not a later trigger has reused the window
-identifier. Stored lines written without a partner carry the status kept
-with them.
+identifier. Stored lines written without a partner, and stored partials
+flushed with ``INCOMPLETE``, carry the status kept with them. A compounded
+line carries the OR of the status of every transmit summed into it, and a
+flushed compounding line the OR of the status of the transmits that it
+holds.
 
 Every other header field and the sample format of a record are fixed when
 its first sample reaches the DMA, and a later write to the bank does not
@@ -726,3 +771,32 @@ dropped instead and written as two records with ``DROPPED``, ``samples =
 0`` and the stored length, each of which counts as a dropped line. A transmit that follows the frame's last without a frame start has no
 partner. The specification gives the partner rule, the timing of the flush
 and the arithmetic.
+
+In 8- and 16-line banks a transmit without compounding, or with a group
+size ``N_c`` of 1, writes ``L`` records, lines 0 to ``L - 1``, each with
+``contrib = 1``. A compounding transmit at position ``k`` of a group of
+``N_c`` transmits writes its lines only when ``k = N_c - 1``: it then writes
+``L`` records that each hold the sum of that line over the transmits of the
+group, with ``contrib`` the number of transmits summed. The earlier members
+write nothing. A member that is skipped (late, rejected, read with an error
+or lost to a trigger overrun) is left out of the sum, and the records of its
+group then have ``INCOMPLETE`` set and a lower ``contrib``. A transmit adds
+to the lines of the earlier members only when it has the same frame, bank
+generation, line count, window length, line sines, ``FORMAT`` and IQ
+settings as they have and a higher position.
+
+A compounding group that is left unfinished is flushed by the next transmit
+that stores its lines in a group of the same line count and window length.
+That transmit writes the ``L`` unfinished lines, with ``INCOMPLETE`` set and
+the frame, transmit index, angle, length and format of the group, as records
+of their own, and writes none of its own lines. When their format is IQ and
+a bank swap has come between the group and the flush, they are dropped
+instead, as stored overlap lines are. In every other case the unfinished
+lines are discarded without a record: they are added to ``CNT_LOST_COMP``,
+``STICKY_ERR[2]`` is set and ``COMPOUND_LOSS`` is raised. Stored overlap
+lines of a four-line bank that an 8- or 16-line transmit finds are discarded
+in the same way when that transmit forms its lines, and written as in a
+four-line bank when it is skipped. Unfinished compounding lines that a
+four-line transmit finds are discarded too. A reset discards every stored
+line and partial without counting it. The specification gives the rules,
+the timing of the flush and the arithmetic.
