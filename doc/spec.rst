@@ -1558,9 +1558,10 @@ exist for proofs and reduced layouts, and a bank whose ``L`` exceeds
 A diverging transmit has a virtual source ``V = (x_v, z_v)`` behind the
 array (``z_v < 0``). The record carries it as the integers
 ``Xv = 32 x_v`` and ``Zv = 32 z_v``, in the units of ``X_g`` (section 5).
-Line ``l`` has sine ``s_l`` and cosine ``c_l`` (record values ``sigma_l``
-and ``gamma_l``), and its focal point at sample ``n`` is
-``P_l(n) = n (s_l, c_l)``. The transmit path is
+Line ``l`` has sine ``s_l = sigma_l / 32768``, and its focal point at sample
+``n`` is ``P_l(n) = n (s_l, sqrt(1 - s_l^2))``, the point of the receive path
+of section 5, whose direction is given by the sine alone. The record's
+cosine ``gamma_l`` serves only the validation. The transmit path is
 
 ``t_l(n) = |P_l(n) - V| - |V|``
 
@@ -1571,14 +1572,16 @@ recursion of section 6.2 is unchanged and still gives ``32 n + q(n)``. The
 difference ``32 (t_l - n)`` is the transmit term. It depends on the line and
 the depth only and joins the line offset at the knots.
 
-In the scale of section 6.1 the transmit radicand of line ``l`` is
+The delay generator computes the cosine of every line of a diverging window
+to 22 fraction bits, ``c_l = (isqrt((2^30 - sigma_l^2) 2^16) + 1) >> 1``. In
+the scale of section 6.1 the transmit radicand of line ``l`` is
 
-``Yv_l(n) = 2^19 n^2 + 2^9 (Xv^2 + Zv^2) - n (Xv sigma_l + Zv gamma_l)``
+``Yv_l(n) = 2^19 n^2 + 2^9 (Xv^2 + Zv^2) - n Xv sigma_l - ((n Zv c_l) >>> 7)``
 
-which equals ``512 (32 |P_l - V|)^2``. Its finer root ``rv_l(n)`` is taken
-with the rule of section 6.3, and ``rv_0 = r`` of ``Yv`` at ``n = 0``,
-which is ``round(128 |V|)`` and the same for every line. The transmit term
-at a knot, in 1/256 sample, is
+which lies within 1 of ``512 (32 |P_l - V|)^2``. Its finer root
+``rv_l(n)`` is taken with the rule of section 6.3, and ``rv_0`` is that of
+``Yv`` at ``n = 0``, which is ``round(128 |V|)`` and the same for every
+line. The transmit term at a knot, in 1/256 sample, is
 
 ``T_l(n_k) = rv_l(n_k) - rv_0 - 128 n_k``
 
