@@ -1786,20 +1786,20 @@ rules D3 and D4). With ``Dtx`` the largest ``|sigma_l - sine_tx|`` over
 lines 0 to ``L - 1`` and ``F`` the record's ``fnumber``, it holds when every
 line has ``|sigma_l| <= 23170`` and
 
-``125 Dtx <= 3072 F`` for a focused record, ``125 Dtx <= 1024 F`` for a diverging one.
+``225 Dtx <= 1024 F^2`` for a focused record, ``375 Dtx <= 512 F^2`` for a diverging one.
 
 V18 keeps the transmit root inside the widths of the delay generator and
 the transmit term inside the delay budget of section 16.6 (its rules D1 and
 D5). With ``z_0 = 0``, ``z_j = zone_bound[j - 1]`` and ``k_j = spacing[j]``,
 it holds when
 
-``2^30 <= Q < 2^38`` (``|V|`` from 1,024 to below 16,384 sample depths)
+``2^32 <= Q < 2^38`` (``|V|`` from 2,048 to below 16,384 sample depths)
 
-and every used zone ``j`` has ``Q >= 2^(18 + 4 k_j)`` or
-``z_j >= 2^(3 + 2 k_j)``. Zone ``j`` is used when ``z_j < W`` and, for
+and every used zone ``j`` has ``Q >= 2^(20 + 4 k_j)`` or
+``z_j >= 2^(4 + 2 k_j)``. Zone ``j`` is used when ``z_j < W`` and, for
 zones 0 to 2, ``z_j < z_(j+1)``, because the spacing of a zone enters only
 the intervals whose low knot lies in it. Zone 0 is always used and, with
-spacing 8 samples, needs ``|V| >= 16 h_0^2 = 1024``. A zone of spacing 64
+spacing 8 samples, needs ``|V| >= 32 h_0^2 = 2048``. A zone of spacing 32
 or more can hold only when it is not used.
 
 V19 keeps every relative delay ``D_l / 64 - n`` of a channel inside the
