@@ -311,31 +311,8 @@ class BlockModel:
                 and tuple(stored.sines) == tuple(record.sine[:2])
             )
 
-        # Stored lines without their partner go out first. An IQ line stored in
-        # another bank generation is dropped, because its coefficients may be gone.
         if stored is not None and not partner:
-            dropped = stored.length != window or (stored.iq and stored.generation != self.generation)
-            for line in range(2):
-                flush_status = stored.status | NO_PARTNER
-                if dropped:
-                    flush_status |= DROPPED
-                flushed = LineRecord(
-                    frame=stored.frame,
-                    tx_index=stored.tx_index,
-                    line=line + 2,
-                    overlap=True,
-                    format16=stored.format16,
-                    direction=2 * stored.tx_index + 2 + line,
-                    angle=stored.sines[line],
-                    status=flush_status,
-                    length=stored.length,
-                    values=stored.values[line],
-                    iq=stored.iq,
-                    decim=stored.decim,
-                )
-                if not dropped:
-                    self._demodulate(flushed, stored.phase_inc, bank.iq_coeff)
-                produced.append(flushed)
+            produced += self._flush_stored(stored, bank)
 
         if not skip:
             if samples is None:
@@ -401,12 +378,16 @@ class BlockModel:
             skip = "reject"
             self.counters["rec_reject"] += 1
 
-        # Stored overlap lines of a four-line bank have no place in a wide window
+        # Stored overlap lines go out as in a four-line bank when the window is skipped,
+        # and are lost to a window whose own lines take the lanes
+        produced = []
         if self.stored is not None:
-            self._lose(2)
+            if skip:
+                produced += self._flush_stored(self.stored, bank)
+            else:
+                self._lose(2)
             self.stored = None
 
-        produced = []
         result = None
         self.store_accesses = {"reads": 0, "writes": 0}
         if not skip:
@@ -417,7 +398,7 @@ class BlockModel:
             self.counters["win_fault"] += result.fault_samples
             if result.window_fault:
                 status |= WINDOW_FAULT
-            produced = self._compound(record, bank, tx_index, gain_products(result.lines, bank), status)
+            produced += self._compound(record, bank, tx_index, gain_products(result.lines, bank), status)
 
         placed, unplaced = self._place(order_slots(produced))
         self.previous = None if skip else {"tx_index": tx_index, "frame": self.frame}
@@ -545,6 +526,37 @@ class BlockModel:
         )
         if demodulate:
             self._demodulate(produced, settings.phase_inc, bank.iq_coeff)
+        return produced
+
+    def _flush_stored(self, stored, bank):
+        """Stored overlap lines without their partner, as records of their own.
+
+        An IQ line stored in another bank generation is dropped, because its
+        coefficients may be gone, and so is a line of another window length.
+        """
+        dropped = stored.length != bank.window or (stored.iq and stored.generation != self.generation)
+        produced = []
+        for line in range(2):
+            flush_status = stored.status | NO_PARTNER
+            if dropped:
+                flush_status |= DROPPED
+            flushed = LineRecord(
+                frame=stored.frame,
+                tx_index=stored.tx_index,
+                line=line + 2,
+                overlap=True,
+                format16=stored.format16,
+                direction=2 * stored.tx_index + 2 + line,
+                angle=stored.sines[line],
+                status=flush_status,
+                length=stored.length,
+                values=stored.values[line],
+                iq=stored.iq,
+                decim=stored.decim,
+            )
+            if not dropped:
+                self._demodulate(flushed, stored.phase_inc, bank.iq_coeff)
+            produced.append(flushed)
         return produced
 
     def _demodulate(self, line_record, phase_inc, coefficients):

@@ -7,7 +7,7 @@ import math
 import numpy as np
 
 from .config import Bank
-from .records import DIVERGING_DIRECTION, FOCUSED_DIRECTION, SECTOR_LINES, wide_sector_record
+from .records import DIRECTION_SCALE, DIVERGING_DIRECTION, FOCUSED_DIRECTION, SECTOR_LINES, wide_sector_record
 
 LINE_MODES = {4: 0, 8: 1, 16: 2}
 
@@ -58,7 +58,7 @@ def direction_fnumber(record, diverging):
     """Smallest F-number code, at least 16, whose V17 limit admits the record's lines."""
     deviation = max(abs(s - record.sine_tx) for s in record.sine)
     factor = DIVERGING_DIRECTION if diverging else FOCUSED_DIRECTION
-    code = max(16, -(-25 * deviation // factor))
+    code = max(16, -(-DIRECTION_SCALE * deviation // factor))
     if code > 0xFF:
         raise ValueError(f"no F-number of one byte admits lines {deviation} from the axis, draw them closer")
     return code

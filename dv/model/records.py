@@ -474,8 +474,10 @@ MAX_LINES_BUILT   = 16
 FRAME_BASE_BIT    = 1 << 6
 SOURCE_LIMIT      = 1 << 38
 DELAY_FLOOR       = 496 << 20
-FOCUSED_DIRECTION = 768
-DIVERGING_DIRECTION = 256
+DIRECTION_SCALE   = 125
+FOCUSED_DIRECTION = 3072
+DIVERGING_DIRECTION = 1024
+SOURCE_MINIMUM    = 1 << 30
 POSITIVE_BOUND    = {4: 248, 8: 247, 16: 245}
 SPREAD_UNITS      = 3312
 
@@ -564,17 +566,26 @@ def rule_v16(record, bank, trigger_tx):
 def rule_v17(record, bank, trigger_tx):
     deviation = max(abs(s - record.sine_tx) for s in record.sine)
     factor = DIVERGING_DIRECTION if record.diverging else FOCUSED_DIRECTION
-    return all(abs(s) <= SINE_LIMIT_45 for s in record.sine) and 25 * deviation <= factor * record.fnumber
+    return (all(abs(s) <= SINE_LIMIT_45 for s in record.sine)
+            and DIRECTION_SCALE * deviation <= factor * record.fnumber)
+
+
+def used_zones(record, bank):
+    """Zones whose spacing sets an interpolation: starting below W and not empty."""
+    starts = (0,) + tuple(record.zone_bound)
+    return [j for j in range(4) if starts[j] < bank.window and (j == 3 or starts[j] < starts[j + 1])]
 
 
 def rule_v18(record, bank, trigger_tx):
+    """2^30 <= Q < 2^38, and every used zone far enough from the array or from the source."""
     if not record.diverging:
         return True
     q = source_square(record)
-    if q > SOURCE_LIMIT:
+    if not SOURCE_MINIMUM <= q < SOURCE_LIMIT:
         return False
     starts = (0,) + tuple(record.zone_bound)
-    return all(q >= 1 << (18 + 4 * k) or z >= 1 << (3 + 2 * k) for z, k in zip(starts, record.spacing))
+    return all(q >= 1 << (18 + 4 * record.spacing[j]) or starts[j] >= 1 << (3 + 2 * record.spacing[j])
+               for j in used_zones(record, bank))
 
 
 def rule_v19(record, bank, trigger_tx):

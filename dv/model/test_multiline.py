@@ -8,7 +8,7 @@ import struct
 import numpy as np
 import pytest
 
-from model import (BF64, BF128, DROPPED, INCOMPLETE, BlockModel, Ring, Scatterer, WideRecord, afe_lanes,
+from model import (BF64, BF128, DROPPED, INCOMPLETE, NO_PARTNER, BlockModel, Ring, Scatterer, WideRecord, afe_lanes,
                    apply_bank_write, bank_from_registers, bank_register_writes, beamform, check_time,
                    corrected_samples, decode_record, delay_errors, double_compound, double_lines, element_rf,
                    error_to_signal_db, expected_causes, expected_counters, frame_table_bytes, frame_windows,
@@ -361,16 +361,26 @@ def test_stale_group_discarded(case):
     assert expected_causes(block) == {"STICKY_ERR[2]": True, "COMPOUND_LOSS": True}
 
 
-def test_four_line_stored_lines_lost_to_a_wide_window():
+@pytest.mark.parametrize("case", ["forms", "late", "line_mode_3"])
+def test_four_line_stored_lines_in_a_wide_window(case):
+    """A wide window that forms its lines loses the stored overlap lines. A skipped one,
+    LINE_MODE 3 included, writes them as a four-line window does."""
     bank = compound_bank(8)
     four = bank.copy()
     four.line_mode = 0
     block = BlockModel(BF64, four, Ring(slots=64, slot_shift=12))
     block.transmit(0, frame_start=True, record=make_record(tx_index=0, overlap=True), samples=samples_for(900, four))
     assert block.stored is not None
+    if case == "line_mode_3":
+        bank.line_mode = 3
     block.commit(bank)
-    wide = run_frame(block, frame(8, 1, diverging=False), 901)
-    assert len(wide[0].records) == 8 and block.counters["lost_comp"] == 2 and block.stored is None
+    wide = run_frame(block, frame(8, 1, diverging=False), 901, fetches=["late" if case == "late" else "ok"])
+    if case == "forms":
+        assert len(wide[0].records) == 8 and block.counters["lost_comp"] == 2
+    else:
+        assert [(r.tx_index, r.line, r.status) for r in wide[0].records] == [(0, 2, NO_PARTNER), (0, 3, NO_PARTNER)]
+        assert block.counters["lost_comp"] == 0
+    assert block.stored is None
 
 
 def test_groups_back_to_back_then_single():
@@ -600,8 +610,8 @@ def test_v16_source_behind_and_lines_away_from_it():
 @pytest.mark.parametrize("diverging", [False, True])
 def test_v17_line_directions(diverging):
     bank = wide_bank(8)
-    factor = 256 if diverging else 768
-    limit = factor * 16 // 25
+    factor = 1024 if diverging else 3072
+    limit = factor * 16 // 125
     source = {"source": (0.0, -1024.0)} if diverging else {}
     for deviation, holds in ((limit, True), (limit + 1, False)):
         record = plain(sine_tx=0, sines=[0] * 7 + [deviation], fnumber=16, **source)
@@ -621,17 +631,27 @@ def test_v18_source_distance_and_zones():
     record.source_x, record.source_z = 255, -32767
     assert source_square(record) < 1 << 30 and validate_wide(record, live, 0) == ["V18"]
 
-    # The far limit, with no channel in the aperture so that V19 does not apply
-    record.source_x, record.source_z = 0, -(1 << 19)
+    # The far limit below 2^38, with no channel in the aperture so that V19 does not apply
+    record.source_x, record.source_z = 0, -((1 << 19) - 1)
     assert validate_wide(record, dead, 0) == []
     record.source_z -= 1
-    assert validate_wide(record, dead, 0) == ["V18"]
+    assert source_square(record) == 1 << 38 and validate_wide(record, dead, 0) == ["V18"]
 
     # A zone of spacing 16 from depth 2,048, or nearer with the source 4,096 u away
     near = plain(source=(0.0, -1024.0), zone_bound=(1024, 8192, 16384), spacing=(3, 4, 5, 5))
     assert validate_wide(near, live, 0) == ["V18"]
     near.source_z = -(1 << 17)
     assert rule_v18(near, live, 0)
+
+    # A zone of spacing 32 from 4,096 is not used by a window of 4,096 samples, and an
+    # empty zone is never used
+    late = plain(source=(0.0, -1024.0), zone_bound=(2048, 4096, 16384), spacing=(3, 4, 5, 5))
+    assert validate_wide(late, wide_bank(8, window=4096), 0) == []
+    assert validate_wide(late, wide_bank(8, window=4104), 0) == ["V18"]
+    empty = plain(source=(0.0, -1024.0), zone_bound=(2048, 2048, 8192), spacing=(3, 5, 4, 5))
+    assert validate_wide(empty, wide_bank(8, window=16384), 0) == []
+    empty.zone_bound = (2048, 4096, 8192)
+    assert validate_wide(empty, wide_bank(8, window=16384), 0) == ["V18"]
 
 
 def test_v19_positive_bound_of_the_line_mode():
@@ -676,13 +696,13 @@ def test_v20_group_spread_at_13_samples(diverging):
     """Group 3 of a 16-line record at the spread limit and one unit of sine beyond it.
 
     V17 admits a diverging group at the spread limit only when the aperture is
-    narrow enough, which at F-number 8 takes a window beyond 5,177 samples.
+    narrow and the window long, 8,192 samples at F-number 8 here.
     """
     if diverging:
         bank = wide_bank(16, window=8192, pitch=512)
         options = {"source": (-300.0, -1024.0), "fnumber": 128}
     else:
-        bank = wide_bank(16, window=2048, pitch=256)
+        bank = wide_bank(16, window=4096, pitch=256)
         options = {"fnumber": 64}
 
     def build(dsig):
