@@ -9,6 +9,7 @@ from .arithmetic import (
     isqrt_array,
     knot_grid,
     lagrange_basis,
+    line_cosine,
     line_delays,
     line_offsets,
     radicand,

@@ -102,14 +102,24 @@ def diverging(record):
     return bool(getattr(record, "diverging", False))
 
 
-def source_radicand(n, source_x, source_z, sine, cosine):
-    """Yv(n) = 2^19 n^2 + 2^9 (Xv^2 + Zv^2) - n (Xv sigma + Zv gamma), in Python integers."""
-    return (n * n << 19) + ((source_x * source_x + source_z * source_z) << 9) - n * (source_x * sine + source_z * cosine)
+def line_cosine(sine):
+    """c_l = (isqrt((2^30 - sigma^2) 2^16) + 1) >> 1, round(2^22 sqrt(1 - s^2))."""
+    return (math.isqrt(((1 << 30) - sine * sine) << 16) + 1) >> 1
 
 
-def source_root(n, source_x, source_z, sine, cosine):
-    """rv(n) = round(128 |P - V|) as the integer with 8 (2 rv - 1)^2 <= Yv < 8 (2 rv + 1)^2."""
-    return (math.isqrt(source_radicand(n, source_x, source_z, sine, cosine) >> 3) + 1) >> 1
+def source_radicand(n, source_x, source_z, sine):
+    """Yv(n) = 2^19 n^2 + 2^9 (Xv^2 + Zv^2) - n Xv sigma - ((n Zv c) >>> 7), in Python integers.
+
+    The line's direction comes from its sine alone, with the cosine c of line_cosine.
+    """
+    cosine = line_cosine(sine)
+    return ((n * n << 19) + ((source_x * source_x + source_z * source_z) << 9) - n * source_x * sine
+            - ((n * source_z * cosine) >> 7))
+
+
+def source_root(n, source_x, source_z, sine):
+    """rv(n) = (isqrt(floor(Yv / 8)) + 1) >> 1, round(128 |P - V|)."""
+    return (math.isqrt(source_radicand(n, source_x, source_z, sine) >> 3) + 1) >> 1
 
 
 def transmit_terms(record, knots):
@@ -124,11 +134,11 @@ def transmit_terms(record, knots):
     if not diverging(record):
         return result
     xv, zv = int(record.source_x), int(record.source_z)
-    origin = source_root(0, xv, zv, 0, 0)
+    origin = (math.isqrt((xv * xv + zv * zv) << 6) + 1) >> 1
     distinct, inverse = np.unique(knots, return_inverse=True)
     for line in range(lines):
-        sine, cosine = int(record.sine[line]), int(record.cosine[line])
-        values = np.array([source_root(int(k), xv, zv, sine, cosine) - origin - 128 * int(k) for k in distinct],
+        sine = int(record.sine[line])
+        values = np.array([source_root(int(k), xv, zv, sine) - origin - 128 * int(k) for k in distinct],
                           dtype=np.int64)
         result[line] = values[inverse].reshape(knots.shape)
     return result
@@ -202,11 +212,19 @@ def aperture_products(record, bank):
     return int(record.fnumber) * np.abs(bank.positions())
 
 
+MIN_APERTURE_DEPTH = 8
+
+
+def aperture_floor(bank):
+    """First sample inside the aperture: 8 in 8- and 16-line banks, else 0."""
+    return MIN_APERTURE_DEPTH if bank.line_mode else 0
+
+
 def weights(record, bank, n):
     """Weight w of every channel at samples n, shape (channels, samples)."""
     n = np.asarray(n, dtype=np.int64)
     products = aperture_products(record, bank)[:, None]
-    inside = (~bank.dead)[:, None] & (products < 256 * n[None, :])
+    inside = (~bank.dead)[:, None] & (products < 256 * n[None, :]) & (n[None, :] >= aperture_floor(bank))
     index = np.where(inside, products // np.maximum(2 * n[None, :], 1), 0)
     return np.where(inside, window_table()[record.shape][np.minimum(index, 127)], 0)
 

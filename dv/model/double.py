@@ -4,7 +4,7 @@
 
 import numpy as np
 
-from .arithmetic import window_function, window_ratio
+from .arithmetic import aperture_floor, window_function, window_ratio
 
 SINC_HALF_LENGTH = 32
 CHUNK            = 256
@@ -12,22 +12,16 @@ BLACKMAN_HARRIS  = (0.35875, 0.48829, 0.14128, 0.01168)
 
 
 def transmit_paths(record, n):
-    """t_l(n) in u, shape (lines, samples): n when focused, and for a diverging transmit
-
-    sqrt(n^2 - 2 n (s_l x_v + c_l z_v) + x_v^2 + z_v^2) - |V|
-
-    with the record's sine and cosine, the quantity that Yv scales. The depth
-    term has the factor 1, as in the receive path.
-    """
+    """t_l(n) in u, shape (lines, samples): n when focused, and |P_l(n) - V| - |V| when
+    diverging, with the focal point P_l(n) = n (s_l, sqrt(1 - s_l^2)) of the receive path."""
     n = np.asarray(n, dtype=np.float64)
     lines = len(record.sine)
     if not getattr(record, "diverging", False):
         return np.broadcast_to(n[None, :], (lines, n.size))
     xv, zv = record.source_x / 32.0, record.source_z / 32.0
     sine = (np.asarray(record.sine, dtype=np.float64) / 32768.0)[:, None]
-    cosine = (np.asarray(record.cosine, dtype=np.float64) / 32768.0)[:, None]
-    square = n[None, :] ** 2 - 2 * n[None, :] * (sine * xv + cosine * zv) + xv * xv + zv * zv
-    return np.sqrt(np.maximum(square, 0.0)) - np.hypot(xv, zv)
+    cosine = np.sqrt(1.0 - sine * sine)
+    return np.hypot(n[None, :] * sine - xv, n[None, :] * cosine - zv) - np.hypot(xv, zv)
 
 
 def exact_delays(record, bank, n=None):
@@ -81,7 +75,7 @@ def double_lines(x, record, bank, half_length=SINC_HALF_LENGTH):
     n = np.arange(window)
     delays = exact_delays(record, bank, n)
     ratio = window_ratio(record, bank, n)
-    inside = (~bank.dead)[:, None] & (np.nan_to_num(ratio, nan=1.0) < 1.0)
+    inside = (~bank.dead)[:, None] & (np.nan_to_num(ratio, nan=1.0) < 1.0) & (n[None, :] >= aperture_floor(bank))
     apodization = np.where(inside, 32767.0 * window_function(record.shape, np.nan_to_num(ratio)), 0.0)
     lines = np.zeros((len(record.sine), window))
     x = np.asarray(x, dtype=np.float64)

@@ -39,7 +39,7 @@ def multiline_bank(build, lines, window, tx_per_frame=1, frame_table=0, pitch=25
     return bank
 
 
-def group_sources(size, sine_tx, distance=1200.0, step=2.0):
+def group_sources(size, sine_tx, distance=2100.0, step=2.0):
     """Virtual sources (x_v, z_v) in u of the N_c members of a group.
 
     Member k lies ``distance`` behind the array origin, opposite the direction
@@ -64,18 +64,18 @@ def direction_fnumber(record, diverging):
     return code
 
 
-DIVERGING_ZONES = {"zone_bound": (2048, 8192, 16384), "spacing": (3, 4, 5, 5)}
+DIVERGING_ZONES = {"zone_bound": (4096, 16384, 16384), "spacing": (3, 4, 5, 5)}
 
 
-def multiline_frame(lines, groups, group_size=None, diverging=True, first_group=0, distance=1200.0,
+def multiline_frame(lines, groups, group_size=None, diverging=True, first_group=0, distance=2100.0,
                     step=2.0, fnumber=None, shape=1, **options):
     """Records of ``groups`` compounding groups of one frame, transmit indices 0 on.
 
     Group ``g`` forms sector directions L (first_group + g) to L (first_group + g) + L - 1,
     and each of its N_c members has its own virtual source from group_sources. Without
     ``group_size`` every transmit is a group of its own without compounding. The
-    F-number defaults to the smallest that V17 accepts, and a diverging frame
-    takes zones that V18 accepts at 1,024 u or more.
+    F-number defaults to the smallest that V17 accepts. A diverging frame takes
+    its sources 2,100 u away and zones that rules V18 and D5 accept there.
     """
     size = 1 if group_size is None else group_size
     assert (first_group + groups) * lines <= SECTOR_LINES

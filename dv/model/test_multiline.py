@@ -14,6 +14,7 @@ from model import (BF64, BF128, DROPPED, INCOMPLETE, NO_PARTNER, BlockModel, Rin
                    error_to_signal_db, expected_causes, expected_counters, frame_table_bytes, frame_windows,
                    header_fields, line_delays, line_offsets, longest_check, make_record, make_wide_record,
                    multiline_bank, multiline_frame, reset_bank, source_root, transmit_paths, transmit_terms,
+                   line_cosine,
                    wide_sector_record)
 from model.fixed import group_schedule
 from model.iq import demodulate, lowpass
@@ -114,9 +115,10 @@ def scalar_wide_delay(record, bank, channel, n):
     def term(m, line):
         if not record.diverging:
             return 0
-        xv, zv = record.source_x, record.source_z
-        radicand = (m * m << 19) + ((xv * xv + zv * zv) << 9) - m * (xv * record.sine[line] + zv * record.cosine[line])
-        origin = (math.isqrt((xv * xv + zv * zv) << 9 >> 3) + 1) // 2
+        xv, zv, sine = record.source_x, record.source_z, record.sine[line]
+        cosine = (math.isqrt(((1 << 30) - sine * sine) * 65536) + 1) // 2
+        radicand = (m * m << 19) + ((xv * xv + zv * zv) << 9) - m * xv * sine - (m * zv * cosine) // 128
+        origin = (math.isqrt((xv * xv + zv * zv) * 64) + 1) // 2
         return (math.isqrt(radicand // 8) + 1) // 2 - origin - 128 * m
 
     starts = [0] + list(record.zone_bound)
@@ -153,25 +155,28 @@ def test_focused_wide_record_has_no_transmit_term():
     assert terms[:, 0].tolist() == [0] * 8 and terms.any()
 
 
-@pytest.mark.parametrize("source", [(0.0, -300.0), (250.0, -800.0), (-600.0, -2000.0), (0.0, -40.0)])
+@pytest.mark.parametrize("source", [(0.0, -300.0), (250.0, -800.0), (-600.0, -2000.0), (0.0, -16000.0)])
 def test_transmit_term_against_exact_geometry(source):
     """T_l(n_k) / 256 against (t_l - n) / 2 of the exact path, every line and knot.
 
-    Two roots round by 1/512 sample each.
+    Two roots round by 1/512 sample each, and the cosine of 22 fraction bits
+    adds at most 1/16 of 1/64 sample, the shares of the delay budget.
     """
     record = wide_sector_record(3, 16, source=source)
     knots = np.arange(0, 16385, 8)
     terms = transmit_terms(record, knots)
     exact = (transmit_paths(record, knots) - knots[None, :]) / 2
     error = np.abs(terms / 256 - exact)
-    print(f"source {source}: transmit term within {error.max() * 256:.3f} / 256 sample")
-    assert error.max() <= 1 / 256 + 1e-9
+    print(f"source {source}: transmit term within {error.max() * 64:.3f} / 64 sample")
+    assert error.max() <= (0.25 + 0.0625) / 64
     assert terms[:, 0].tolist() == [0] * 16 and terms.max() <= 1
     assert np.all(np.diff(terms + 128 * knots[None, :], axis=1) >= -1)
 
     # The origin root is round(128 |V|) and the same for every line
     xv, zv = record.source_x, record.source_z
-    assert source_root(0, xv, zv, 0, 0) == math.floor(128 * math.hypot(xv, zv) / 32 + 0.5)
+    assert source_root(0, xv, zv, 0) == math.floor(128 * math.hypot(xv, zv) / 32 + 0.5)
+    for sine in range(-23170, 23171, 97):
+        assert line_cosine(sine) == math.floor(2 ** 22 * math.sqrt(1 - (sine / 32768) ** 2) + 0.5)
 
 
 # ============================================================================
@@ -848,16 +853,18 @@ def test_check_time_of_wide_records():
 def test_interpolated_transmit_term_within_budget(lines):
     """On the array centre the receive offset is zero, so the knot value interpolates the
     transmit term alone. Its error against the exact path stays within the budget's
-    share of the transmit term: two knot roots and its interpolation, 0.5/64 sample."""
+    shares: two knot roots, the rounding of the interpolated value, the interpolation
+    of the transmit term and its cosine, 0.5625/64 sample, at the source distance of
+    rule D1."""
     bank = wide_bank(lines, window=16384)
-    record = frame(lines, 1, first_group=1, distance=1025.0)[0]
-    assert validate_wide(record, bank, 0) == []
+    record = frame(lines, 1, first_group=1, distance=2049.0)[0]
+    assert validate_wide(record, bank, 0) == [] and source_square(record) >= 1 << 32
     n = np.arange(16384)
     offsets = line_offsets(record, np.array([0]), n)[0]
     exact = (transmit_paths(record, n) - n[None, :]) / 2
     error = np.abs(offsets / 256 - exact)
     print(f"{lines} lines: interpolated transmit term within {error.max() * 64:.3f} / 64 sample")
-    assert error.max() <= 0.5 / 64
+    assert error.max() <= (0.25 + 0.125 + 0.125 + 0.0625) / 64
 
 
 # ============================================================================
