@@ -668,3 +668,34 @@ WIDE_RULES = (
     ("V19", rule_v19),
     ("V20", rule_v20),
 )
+
+
+# ============================================================================
+# Delay rules of 8- and 16-line records
+# ============================================================================
+
+# Rules D1 to D5 of the delay error budget, which the record check of V16 to
+# V18 is meant to carry. They are kept apart so that a record can be checked
+# against both texts.
+
+
+def delay_rules(record, bank):
+    """Failed rules D1 to D5 of a wide record, in order."""
+    failed = []
+    q = source_square(record)
+    deviation = max(abs(s - record.sine_tx) for s in record.sine)
+    f = record.fnumber
+    if record.diverging and not 1 << 32 <= q < 1 << 38:
+        failed.append("D1")
+    if record.diverging and (record.source_z >= 0 or min(line_aims(record)) < 0):
+        failed.append("D2")
+    if any(abs(s) > SINE_LIMIT_45 for s in record.sine):
+        failed.append("D3")
+    if (375 * deviation > 512 * f * f) if record.diverging else (225 * deviation > 1024 * f * f):
+        failed.append("D4")
+    if record.diverging:
+        starts = (0,) + tuple(record.zone_bound)
+        if not all(q >= 1 << (20 + 4 * record.spacing[j]) or starts[j] >= 1 << (4 + 2 * record.spacing[j])
+                   for j in used_zones(record, bank)):
+            failed.append("D5")
+    return failed

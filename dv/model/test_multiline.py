@@ -18,7 +18,7 @@ from model import (BF64, BF128, DROPPED, INCOMPLETE, NO_PARTNER, BlockModel, Rin
                    wide_sector_record)
 from model.fixed import group_schedule
 from model.iq import demodulate, lowpass
-from model.records import (aperture_extent, group_spread_samples, line_aims, rule_v16, rule_v18, rule_v19,
+from model.records import (aperture_extent, delay_rules, group_spread_samples, line_aims, rule_v16, rule_v18, rule_v19,
                            rule_v20, source_square, validate_wide)
 
 RNG_SEED = 20261221
@@ -925,3 +925,14 @@ def test_skipped_members(fetches):
         assert not any(window.records for window in windows)
         assert block.group.contributions == len(ran) and block.group.position == len(ran) - 1
     assert block.counters["lost_comp"] == 0
+
+
+@pytest.mark.parametrize("lines", [8, 16])
+def test_helper_records_meet_the_delay_rules(lines):
+    """Every group of the helper's frames passes V1 to V20 and the delay rules D1 to D5."""
+    bank = wide_bank(lines, window=4096)
+    for diverging in (False, True):
+        for group in range(128 // lines):
+            for record in frame(lines, 1, group_size=3, first_group=group, diverging=diverging):
+                assert validate_wide(record, bank, record.tx_index) == []
+                assert delay_rules(record, bank) == []
