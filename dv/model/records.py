@@ -691,7 +691,7 @@ def delay_rules(record, bank):
         failed.append("D2")
     if any(abs(s) > SINE_LIMIT_45 for s in record.sine):
         failed.append("D3")
-    if (375 * deviation > 512 * f * f) if record.diverging else (225 * deviation > 1024 * f * f):
+    if (625 * deviation > 768 * f * f) if record.diverging else (125 * deviation > 512 * f * f):
         failed.append("D4")
     if record.diverging:
         starts = (0,) + tuple(record.zone_bound)
