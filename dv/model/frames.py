@@ -7,7 +7,7 @@ import math
 import numpy as np
 
 from .config import Bank
-from .records import DIRECTION_SCALE, DIVERGING_DIRECTION, FOCUSED_DIRECTION, SECTOR_LINES, wide_sector_record
+from .records import SECTOR_LINES, direction_limit, wide_sector_record
 
 LINE_MODES = {4: 0, 8: 1, 16: 2}
 
@@ -57,8 +57,10 @@ def group_sources(size, sine_tx, distance=2100.0, step=2.0):
 def direction_fnumber(record, diverging):
     """Smallest F-number code, at least 16, whose V17 limit admits the record's lines."""
     deviation = max(abs(s - record.sine_tx) for s in record.sine)
-    factor = DIVERGING_DIRECTION if diverging else FOCUSED_DIRECTION
-    code = max(16, -(-DIRECTION_SCALE * deviation // factor))
+    scale, factor = direction_limit(diverging)
+    code = max(16, math.isqrt(-(-scale * deviation // factor)))
+    while scale * deviation > factor * code * code:
+        code += 1
     if code > 0xFF:
         raise ValueError(f"no F-number of one byte admits lines {deviation} from the axis, draw them closer")
     return code

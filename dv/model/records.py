@@ -474,10 +474,11 @@ MAX_LINES_BUILT   = 16
 FRAME_BASE_BIT    = 1 << 6
 SOURCE_LIMIT      = 1 << 38
 DELAY_FLOOR       = 496 << 20
-DIRECTION_SCALE   = 125
-FOCUSED_DIRECTION = 3072
-DIVERGING_DIRECTION = 1024
-SOURCE_MINIMUM    = 1 << 30
+FOCUSED_SCALE     = 125
+FOCUSED_DIRECTION = 512
+DIVERGING_SCALE   = 625
+DIVERGING_DIRECTION = 768
+SOURCE_MINIMUM    = 1 << 32
 POSITIVE_BOUND    = {4: 248, 8: 247, 16: 245}
 SPREAD_UNITS      = 3312
 
@@ -565,9 +566,14 @@ def rule_v16(record, bank, trigger_tx):
 
 def rule_v17(record, bank, trigger_tx):
     deviation = max(abs(s - record.sine_tx) for s in record.sine)
-    factor = DIVERGING_DIRECTION if record.diverging else FOCUSED_DIRECTION
+    scale, factor = direction_limit(record.diverging)
     return (all(abs(s) <= SINE_LIMIT_45 for s in record.sine)
-            and DIRECTION_SCALE * deviation <= factor * record.fnumber)
+            and scale * deviation <= factor * record.fnumber ** 2)
+
+
+def direction_limit(diverging):
+    """Scale and factor of rule V17, scale * Dtx <= factor * F^2."""
+    return (DIVERGING_SCALE, DIVERGING_DIRECTION) if diverging else (FOCUSED_SCALE, FOCUSED_DIRECTION)
 
 
 def used_zones(record, bank):
@@ -577,14 +583,14 @@ def used_zones(record, bank):
 
 
 def rule_v18(record, bank, trigger_tx):
-    """2^30 <= Q < 2^38, and every used zone far enough from the array or from the source."""
+    """2^32 <= Q < 2^38, and every used zone far enough from the array or from the source."""
     if not record.diverging:
         return True
     q = source_square(record)
     if not SOURCE_MINIMUM <= q < SOURCE_LIMIT:
         return False
     starts = (0,) + tuple(record.zone_bound)
-    return all(q >= 1 << (18 + 4 * record.spacing[j]) or starts[j] >= 1 << (3 + 2 * record.spacing[j])
+    return all(q >= 1 << (20 + 4 * record.spacing[j]) or starts[j] >= 1 << (4 + 2 * record.spacing[j])
                for j in used_zones(record, bank))
 
 

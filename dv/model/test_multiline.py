@@ -496,7 +496,7 @@ def test_group_windows_filled_at_depth_zero():
 # Validation of 8- and 16-line records
 # ============================================================================
 
-DIVERGING_ZONES = {"zone_bound": (2048, 8192, 16384), "spacing": (3, 4, 5, 5)}
+DIVERGING_ZONES = {"zone_bound": (4096, 8192, 16384), "spacing": (3, 4, 5, 5)}
 
 
 def plain(lines=8, **fields):
@@ -522,7 +522,7 @@ def test_plain_records_pass():
     for lines in (8, 16):
         bank = wide_bank(lines)
         assert validate_wide(plain(lines), bank, 0) == []
-        assert validate_wide(plain(lines, source=(0.0, -1024.0)), bank, 0) == []
+        assert validate_wide(plain(lines, source=(0.0, -2048.0)), bank, 0) == []
         assert validate_wide(plain(lines, group_size=8, position=7), bank, 0) == []
 
 
@@ -587,23 +587,23 @@ def test_v16_source_behind_and_lines_away_from_it():
     live = wide_bank(8)
     dead = wide_bank(8)
     dead.dead[:] = True
-    record = plain(source=(0.0, -1024.0))
+    record = plain(source=(0.0, -2048.0))
     record.source_z = -1
-    record.source_x = 1 << 15
+    record.source_x = 1 << 16
     assert validate_wide(record, dead, 0) == []
     record.source_z = 0
     assert validate_wide(record, dead, 0) == ["V16"]
 
     # sigma Xv + gamma Zv at 0 and one beyond
-    record = plain(sine_tx=32, sines=[32] * 8, source=(0.0, -1024.0))
+    record = plain(sine_tx=32, sines=[32] * 8, source=(0.0, -2048.0))
     record.cosine = (32767,) * 8
-    record.source_x, record.source_z = 65534, -64
+    record.source_x, record.source_z = 131068, -128
     assert validate_wide(record, dead, 0) == []
-    record.source_x = 65535
+    record.source_x = 131069
     assert validate_wide(record, dead, 0) == ["V16"]
 
     # A direction no longer than one
-    record = plain(sines=[1000] * 8, sine_tx=1000, source=(0.0, -1024.0))
+    record = plain(sines=[1000] * 8, sine_tx=1000, source=(0.0, -2048.0))
     assert record.cosine[0] ** 2 + 1000 ** 2 <= 1 << 30 < (record.cosine[0] + 1) ** 2 + 1000 ** 2
     assert validate_wide(record, live, 0) == []
     record.cosine = (record.cosine[0] + 1,) + record.cosine[1:]
@@ -615,9 +615,9 @@ def test_v16_source_behind_and_lines_away_from_it():
 @pytest.mark.parametrize("diverging", [False, True])
 def test_v17_line_directions(diverging):
     bank = wide_bank(8)
-    factor = 1024 if diverging else 3072
-    limit = factor * 16 // 125
-    source = {"source": (0.0, -1024.0)} if diverging else {}
+    scale, factor = (625, 768) if diverging else (125, 512)
+    limit = factor * 16 * 16 // scale
+    source = {"source": (0.0, -2048.0)} if diverging else {}
     for deviation, holds in ((limit, True), (limit + 1, False)):
         record = plain(sine_tx=0, sines=[0] * 7 + [deviation], fnumber=16, **source)
         assert validate_wide(record, bank, 0) == ([] if holds else ["V17"])
@@ -631,10 +631,10 @@ def test_v18_source_distance_and_zones():
     live = wide_bank(8)
     dead = wide_bank(8)
     dead.dead[:] = True
-    record = plain(source=(0.0, -1024.0))
-    assert source_square(record) == 1 << 30 and validate_wide(record, live, 0) == []
-    record.source_x, record.source_z = 255, -32767
-    assert source_square(record) < 1 << 30 and validate_wide(record, live, 0) == ["V18"]
+    record = plain(source=(0.0, -2048.0))
+    assert source_square(record) == 1 << 32 and validate_wide(record, live, 0) == []
+    record.source_x, record.source_z = 0, -65535
+    assert source_square(record) < 1 << 32 and validate_wide(record, live, 0) == ["V18"]
 
     # The far limit below 2^38, with no channel in the aperture so that V19 does not apply
     record.source_x, record.source_z = 0, -((1 << 19) - 1)
@@ -642,20 +642,23 @@ def test_v18_source_distance_and_zones():
     record.source_z -= 1
     assert source_square(record) == 1 << 38 and validate_wide(record, dead, 0) == ["V18"]
 
-    # A zone of spacing 16 from depth 2,048, or nearer with the source 4,096 u away
-    near = plain(source=(0.0, -1024.0), zone_bound=(1024, 8192, 16384), spacing=(3, 4, 5, 5))
-    assert validate_wide(near, live, 0) == ["V18"]
-    near.source_z = -(1 << 17)
-    assert rule_v18(near, live, 0)
+    # A zone of spacing 16 from depth 4,096, or nearer with the source 8,192 u away
+    longer = wide_bank(8, window=4096)
+    near = plain(source=(0.0, -2048.0), zone_bound=(2048, 8192, 16384), spacing=(3, 4, 5, 5))
+    assert validate_wide(near, longer, 0) == ["V18"]
+    near.source_z = -(1 << 18)
+    assert rule_v18(near, longer, 0)
+    near.source_z = -(1 << 18) + 1
+    assert not rule_v18(near, longer, 0)
 
-    # A zone of spacing 32 from 4,096 is not used by a window of 4,096 samples, and an
+    # A zone of spacing 32 from 8,192 is not used by a window of 8,192 samples, and an
     # empty zone is never used
-    late = plain(source=(0.0, -1024.0), zone_bound=(2048, 4096, 16384), spacing=(3, 4, 5, 5))
-    assert validate_wide(late, wide_bank(8, window=4096), 0) == []
-    assert validate_wide(late, wide_bank(8, window=4104), 0) == ["V18"]
-    empty = plain(source=(0.0, -1024.0), zone_bound=(2048, 2048, 8192), spacing=(3, 5, 4, 5))
+    late = plain(source=(0.0, -2048.0), zone_bound=(4096, 8192, 16384), spacing=(3, 4, 5, 5))
+    assert validate_wide(late, wide_bank(8, window=8192), 0) == []
+    assert validate_wide(late, wide_bank(8, window=8200), 0) == ["V18"]
+    empty = plain(source=(0.0, -2048.0), zone_bound=(4096, 4096, 16384), spacing=(3, 5, 4, 5))
     assert validate_wide(empty, wide_bank(8, window=16384), 0) == []
-    empty.zone_bound = (2048, 4096, 8192)
+    empty.zone_bound = (4096, 8192, 16384)
     assert validate_wide(empty, wide_bank(8, window=16384), 0) == ["V18"]
 
 
@@ -683,12 +686,12 @@ def test_v19_transmit_term_floor():
     extent = aperture_extent(plain(), bank)
 
     def holds(offset):
-        record = plain(sine_tx=0, sines=[0] * 8, source=(0.0, -1024.0))
+        record = plain(sine_tx=0, sines=[0] * 8, source=(0.0, -2048.0))
         record.source_x = offset
         return rule_v19(record, bank, 0)
 
     edge = largest(holds, 0, 1 << 20)
-    record = plain(sine_tx=0, sines=[0] * 8, source=(0.0, -1024.0))
+    record = plain(sine_tx=0, sines=[0] * 8, source=(0.0, -2048.0))
     record.source_x = edge
     assert rule_v16(record, bank, 0) and rule_v19(record, bank, 0)
     record.source_x = edge + 1
@@ -705,7 +708,7 @@ def test_v20_group_spread_at_13_samples(diverging):
     """
     if diverging:
         bank = wide_bank(16, window=8192, pitch=512)
-        options = {"source": (-300.0, -1024.0), "fnumber": 128}
+        options = {"source": (-600.0, -2048.0), "fnumber": 128}
     else:
         bank = wide_bank(16, window=4096, pitch=256)
         options = {"fnumber": 64}
@@ -842,7 +845,7 @@ def test_check_time_of_wide_records():
     for build, time in ((BF64, 504), (BF128, 536)):
         bank = wide_bank(8, build=build)
         assert check_time(plain(), bank) == time == longest_check(build)
-        assert check_time(plain(source=(0.0, -1024.0), fnumber=255), bank) == time
+        assert check_time(plain(source=(0.0, -2048.0), fnumber=255), bank) == time
         bank.dead[:] = True
         assert check_time(plain(), bank) == time
         bank.line_mode = 3
