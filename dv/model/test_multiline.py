@@ -501,7 +501,7 @@ DIVERGING_ZONES = {"zone_bound": (4096, 8192, 16384), "spacing": (3, 4, 5, 5)}
 
 def plain(lines=8, **fields):
     """Record on the array axis that passes every rule: lines straight down, and a source
-    1,024 u behind the origin when diverging."""
+    2,048 u behind the origin when diverging."""
     options = dict(DIVERGING_ZONES) if fields.get("source") else {}
     options.update(fields)
     return make_wide_record(lines=lines, **options)
