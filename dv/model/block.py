@@ -10,9 +10,9 @@ import numpy as np
 
 from .build import BEAT_BYTES, HEADER_BYTES, NUM_LINES, READ_LAG
 from .config import Ring, reset_bank
-from .fixed import beamform, combine, corrected_samples, equalize, format16, saturate
+from .fixed import beamform, combine, corrected_samples, equalize, format16, gain_products, saturate
 from .iq import demodulate, iq16
-from .records import Record, validate
+from .records import Record, decode_record, rule_v11, validate, validate_wide
 
 # ============================================================================
 # Line status flags
@@ -27,6 +27,7 @@ COMBINED       = 1 << 5
 TAG_ERROR      = 1 << 6
 NO_FIT         = 1 << 7
 SATURATED      = 1 << 8
+INCOMPLETE     = 1 << 9
 
 # ============================================================================
 # Line records
@@ -51,6 +52,18 @@ class LineRecord:
     values_q: np.ndarray = field(default=None, repr=False)
     ops: int = 0
     saturations: int = 0
+    compounding: bool = False
+    diverging: bool = False
+    contrib: int = 0
+    lines: int = 0
+
+    @property
+    def lane(self):
+        """Back-end lane and lane record number: line mod 2 and line >> 1 in 8- and
+        16-line banks, lane 0 in four-line banks."""
+        if not self.lines:
+            return 0, None
+        return self.line & 1, self.line >> 1
 
     @property
     def outputs(self):
@@ -71,9 +84,10 @@ class LineRecord:
         return HEADER_BYTES + self.data_length() <= slot_bytes
 
     def header_bytes(self):
-        mode = int(self.overlap) | int(self.format16) << 1
+        mode = (int(self.overlap) | int(self.format16) << 1 | int(self.compounding) << 2
+                | int(self.diverging) << 3)
         return struct.pack(
-            "<HHBBHhBxIIIII",
+            "<HHBBHhBBIIIIB3x",
             self.frame & 0xFFFF,
             self.tx_index & 0xFFFF,
             self.line,
@@ -81,11 +95,12 @@ class LineRecord:
             self.direction & 0xFFFF,
             self.angle,
             (1 | (self.decim & 3) << 1) if self.iq else 0,
+            self.contrib & 0xFF,
             self.status,
             self.samples,
             self.length,
             self.slot if self.slot is not None else 0,
-            0,
+            self.lines & 0xFF,
         )
 
     def sample_words(self):
@@ -140,6 +155,7 @@ class Window:
     result: object
     records: list
     unplaced: list
+    store: dict = field(default_factory=lambda: {"reads": 0, "writes": 0})
 
     @property
     def skipped(self):
@@ -153,6 +169,55 @@ class Window:
     def lines(self):
         """V_l(n) before the corrector, or None for a skipped window."""
         return None if self.result is None else self.result.lines
+
+
+@dataclass(frozen=True)
+class KeptSettings:
+    format16: bool
+    iq: bool
+    decim: int
+    phase_inc: int
+
+
+def kept_settings(bank):
+    return KeptSettings(format16=bool(bank.format16), iq=bool(bank.iq_enable), decim=bank.decimation & 3,
+                        phase_inc=bank.phase_inc & 0xFFFF)
+
+
+@dataclass
+class CompoundGroup:
+    """Partials of one compounding group in the store, with what a later member must match."""
+
+    frame: int
+    generation: int
+    lines: int
+    length: int
+    sines: tuple
+    settings: KeptSettings
+    position: int
+    tx_index: int
+    diverging: bool
+    values: np.ndarray = field(repr=False)
+    status: int = 0
+    contributions: int = 1
+
+    def continues(self, frame, generation, record, bank, member):
+        return (
+            record.compounding
+            and record.contributions >= 2
+            and frame == self.frame
+            and generation == self.generation
+            and bank.lines == self.lines
+            and bank.window == self.length
+            and tuple(record.sine) == self.sines
+            and kept_settings(bank) == self.settings
+            and member > self.position
+        )
+
+
+def order_slots(produced):
+    """Records in the order in which they take ring slots."""
+    return produced
 
 
 # ============================================================================
@@ -172,6 +237,7 @@ class BlockModel:
         self.windows = 0
         self.ring = ring if ring is not None else Ring()
         self.stored = None
+        self.group = None
         self.previous = None
         self.counters = Counter()
 
@@ -211,8 +277,10 @@ class BlockModel:
                 status |= MISSING_SAMPLE
 
         # Record binding
-        if isinstance(record, (bytes, bytearray)):
-            record = Record.from_bytes(record)
+        if isinstance(record, (bytes, bytearray)) and (bank.wide or not bank.line_mode):
+            record = decode_record(record, bank)
+        if bank.line_mode:
+            return self._wide_transmit(number, tx_index, bank, record, lanes, samples, missing, fetch, status)
         failed = []
         skip = None
         if fetch == "late":
@@ -228,6 +296,8 @@ class BlockModel:
                 self.counters["rec_reject"] += 1
 
         produced = []
+        if not skip:
+            self._discard_group()
         result = None
         partner = False
         overlap = not skip and record.overlap
@@ -241,31 +311,8 @@ class BlockModel:
                 and tuple(stored.sines) == tuple(record.sine[:2])
             )
 
-        # Stored lines without their partner go out first. An IQ line stored in
-        # another bank generation is dropped, because its coefficients may be gone.
         if stored is not None and not partner:
-            dropped = stored.length != window or (stored.iq and stored.generation != self.generation)
-            for line in range(2):
-                flush_status = stored.status | NO_PARTNER
-                if dropped:
-                    flush_status |= DROPPED
-                flushed = LineRecord(
-                    frame=stored.frame,
-                    tx_index=stored.tx_index,
-                    line=line + 2,
-                    overlap=True,
-                    format16=stored.format16,
-                    direction=2 * stored.tx_index + 2 + line,
-                    angle=stored.sines[line],
-                    status=flush_status,
-                    length=stored.length,
-                    values=stored.values[line],
-                    iq=stored.iq,
-                    decim=stored.decim,
-                )
-                if not dropped:
-                    self._demodulate(flushed, stored.phase_inc, bank.iq_coeff)
-                produced.append(flushed)
+            produced += self._flush_stored(stored, bank)
 
         if not skip:
             if samples is None:
@@ -308,6 +355,209 @@ class BlockModel:
             records=placed,
             unplaced=unplaced,
         )
+
+    # ========================================================================
+    # 8- and 16-line windows
+    # ========================================================================
+
+    def _wide_transmit(self, number, tx_index, bank, record, lanes, samples, missing, fetch, status):
+        # A bank that breaks V11 reads no record, so its window is rejected whatever the memory does
+        failed = []
+        skip = None
+        if not rule_v11(record, bank, tx_index):
+            failed = ["V11"]
+        elif fetch == "late":
+            skip = "late"
+            self.counters["rec_late"] += 1
+        elif fetch == "bus_error":
+            skip = "bus_error"
+            self.counters["rec_bus_err"] += 1
+        else:
+            failed = validate_wide(record, bank, tx_index)
+        if failed:
+            skip = "reject"
+            self.counters["rec_reject"] += 1
+
+        # Stored overlap lines go out as in a four-line bank when the window is skipped,
+        # and are lost to a window whose own lines take the lanes
+        produced = []
+        if self.stored is not None:
+            if skip:
+                produced += self._flush_stored(self.stored, bank)
+            else:
+                self._lose(2)
+            self.stored = None
+
+        result = None
+        self.store_accesses = {"reads": 0, "writes": 0}
+        if not skip:
+            if samples is None:
+                samples = corrected_samples(lanes, bank, missing)
+            result = beamform(np.asarray(samples, dtype=np.int64), record, bank, self.build)
+            self.counters["issued"] += result.issued
+            self.counters["win_fault"] += result.fault_samples
+            if result.window_fault:
+                status |= WINDOW_FAULT
+            produced += self._compound(record, bank, tx_index, gain_products(result.lines, bank), status)
+
+        placed, unplaced = self._place(order_slots(produced))
+        self.previous = None if skip else {"tx_index": tx_index, "frame": self.frame}
+        return Window(
+            number=number,
+            tx_index=tx_index,
+            frame=self.frame,
+            bank=bank,
+            generation=self.generation,
+            record=record,
+            failed_rules=failed,
+            skip=skip,
+            status=status,
+            partner=False,
+            result=result,
+            records=placed,
+            unplaced=unplaced,
+            store=self.store_accesses,
+        )
+
+    def _lose(self, lines):
+        self.counters["lost_comp"] += lines
+
+    def _discard_group(self):
+        if self.group is not None:
+            self._lose(self.group.lines)
+            self.group = None
+
+    def _compound(self, record, bank, tx_index, products, status):
+        """Records of one wide window and the new state of the compounding store.
+
+        ``products`` holds p_l(n) unsaturated. A member that continues adds it to
+        the stored partial and saturates the sum once.
+        """
+        count = bank.lines
+        size = record.contributions
+        member = record.member
+        settings = kept_settings(bank)
+        group = self.group
+        continued = group is not None and group.continues(self.frame, self.generation, record, bank, member)
+        produced = []
+
+        # A stale group is flushed by a window that stores lines of its shape, else lost
+        words = count * bank.window // 8
+        stores = record.compounding and size > 1 and member < size - 1
+        if group is not None and not continued:
+            if stores and group.lines == count and group.length == bank.window:
+                flushed = self._flush_group(group, bank)
+                if not flushed[0].status & DROPPED:
+                    self.store_accesses["reads"] += words
+                produced += flushed
+            else:
+                self._lose(group.lines)
+            self.group = group = None
+        if continued:
+            self.store_accesses["reads"] += words
+        if stores:
+            self.store_accesses["writes"] += words
+
+        if stores:
+            if continued:
+                group.values = saturate(group.values + products, 24)
+                group.position = member
+                group.contributions += 1
+                group.status |= status
+                group.tx_index = tx_index
+                group.diverging = record.diverging
+            else:
+                self.group = CompoundGroup(
+                    frame=self.frame, generation=self.generation, lines=count, length=bank.window,
+                    sines=tuple(record.sine), settings=settings, position=member, tx_index=tx_index,
+                    diverging=record.diverging, values=saturate(products, 24), status=status,
+                    contributions=1)
+            return produced
+
+        contributions = 1
+        values = saturate(products, 24)
+        if continued:
+            values = saturate(group.values + products, 24)
+            contributions = group.contributions + 1
+            status |= group.status
+            self.group = None
+        flags = status | (INCOMPLETE if record.compounding and size >= 2 and contributions < size else 0)
+        for line in range(count):
+            produced.append(self._wide_line(
+                frame=self.frame, tx_index=tx_index, line=line, settings=settings,
+                direction=(count * (tx_index - member) + line) & 0xFFFF, angle=record.sine[line], status=flags,
+                length=bank.window, values=values[line], compounding=record.compounding,
+                diverging=record.diverging, contrib=contributions, lines=count, bank=bank))
+        return produced
+
+    def _flush_group(self, group, bank):
+        """Stale partials as records of their own, with INCOMPLETE."""
+        dropped = group.settings.iq and group.generation != self.generation
+        produced = []
+        for line in range(group.lines):
+            produced.append(self._wide_line(
+                frame=group.frame, tx_index=group.tx_index, line=line, settings=group.settings,
+                direction=(group.lines * (group.tx_index - group.position) + line) & 0xFFFF,
+                angle=group.sines[line],
+                status=group.status | INCOMPLETE | (DROPPED if dropped else 0), length=group.length,
+                values=group.values[line], compounding=True, diverging=group.diverging,
+                contrib=group.contributions, lines=group.lines, bank=bank, demodulate=not dropped))
+        return produced
+
+    def _wide_line(self, frame, tx_index, line, settings, direction, angle, status, length, values,
+                   compounding, diverging, contrib, lines, bank, demodulate=True):
+        produced = LineRecord(
+            frame=frame,
+            tx_index=tx_index,
+            line=line,
+            overlap=False,
+            format16=settings.format16,
+            direction=direction,
+            angle=angle,
+            status=status,
+            length=length,
+            values=values,
+            iq=settings.iq,
+            decim=settings.decim,
+            compounding=compounding,
+            diverging=diverging,
+            contrib=contrib,
+            lines=lines,
+        )
+        if demodulate:
+            self._demodulate(produced, settings.phase_inc, bank.iq_coeff)
+        return produced
+
+    def _flush_stored(self, stored, bank):
+        """Stored overlap lines without their partner, as records of their own.
+
+        An IQ line stored in another bank generation is dropped, because its
+        coefficients may be gone, and so is a line of another window length.
+        """
+        dropped = stored.length != bank.window or (stored.iq and stored.generation != self.generation)
+        produced = []
+        for line in range(2):
+            flush_status = stored.status | NO_PARTNER
+            if dropped:
+                flush_status |= DROPPED
+            flushed = LineRecord(
+                frame=stored.frame,
+                tx_index=stored.tx_index,
+                line=line + 2,
+                overlap=True,
+                format16=stored.format16,
+                direction=2 * stored.tx_index + 2 + line,
+                angle=stored.sines[line],
+                status=flush_status,
+                length=stored.length,
+                values=stored.values[line],
+                iq=stored.iq,
+                decim=stored.decim,
+            )
+            if not dropped:
+                self._demodulate(flushed, stored.phase_inc, bank.iq_coeff)
+            produced.append(flushed)
+        return produced
 
     def _demodulate(self, line_record, phase_inc, coefficients):
         """Replace the line samples of an IQ record by its I and Q outputs."""

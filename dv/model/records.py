@@ -8,9 +8,12 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .build import NUM_LINES, SINE_LIMIT_45
+from .build import LINES_PER_GROUP, NUM_LINES, SINE_LIMIT_45
 
-RECORD_BYTES = 64
+RECORD_BYTES      = 64
+WIDE_RECORD_BYTES = 128
+WIDE_SINES        = 64
+WIDE_COSINES      = 96
 ZONE_MINIMUM = {3: 0, 4: 128, 5: 512, 6: 2048, 7: 8192, 8: 16384}
 
 # Cardiac sector of the requirements: 128 lines over +-45 degrees, 16 cm deep
@@ -68,6 +71,103 @@ class Record:
         )
 
 
+@dataclass
+class WideRecord:
+    """Record of an 8- or 16-line bank. ``sine`` and ``cosine`` hold the bank's L lines."""
+
+    tx_index: int = 0
+    overlap: bool = False
+    shape: int = 0
+    diverging: bool = False
+    compounding: bool = False
+    fnumber: int = 16
+    sine_tx: int = 0
+    group_size: int = 1
+    position: int = 0
+    source_x: int = 0
+    source_z: int = 0
+    zone_bound: tuple = (128, 512, 2048)
+    spacing: tuple = (3, 4, 5, 6)
+    sine: tuple = (0,) * 8
+    cosine: tuple = (32767,) * 8
+    mode_byte: int = field(default=None, compare=False)
+    raw: bytes = field(default=None, repr=False, compare=False)
+
+    @property
+    def lines(self):
+        return len(self.sine)
+
+    @property
+    def mode(self):
+        """Byte 2 as written, or as built from the flags."""
+        if self.mode_byte is not None:
+            return self.mode_byte
+        return (int(self.overlap) | (self.shape & 3) << 1 | int(self.diverging) << 3
+                | int(self.compounding) << 4)
+
+    @property
+    def contributions(self):
+        """N_c of a compounding record, 1 without compounding."""
+        return self.group_size & 0xF if self.compounding else 1
+
+    @property
+    def member(self):
+        """Position k of a compounding record, 0 without compounding."""
+        return self.position & 7 if self.compounding else 0
+
+    def to_bytes(self):
+        data = bytearray(WIDE_RECORD_BYTES)
+        struct.pack_into("<HBB", data, 0, self.tx_index & 0xFFFF, self.mode & 0xFF, self.fnumber & 0xFF)
+        struct.pack_into("<hBB", data, 4, self.sine_tx, self.group_size & 0xFF, self.position & 0xFF)
+        struct.pack_into("<ii", data, 8, _wrap32(self.source_x), _wrap32(self.source_z))
+        struct.pack_into("<3H", data, 24, *self.zone_bound)
+        struct.pack_into("<4B", data, 30, *self.spacing)
+        struct.pack_into(f"<{self.lines}h", data, WIDE_SINES, *self.sine)
+        struct.pack_into(f"<{self.lines}h", data, WIDE_COSINES, *self.cosine)
+        return bytes(data)
+
+    @classmethod
+    def from_bytes(cls, data, lines):
+        """Decode 128 bytes for a bank of ``lines`` lines. Lines beyond it are reserved."""
+        data = bytes(data)
+        if len(data) != WIDE_RECORD_BYTES:
+            raise ValueError("a record of an 8- or 16-line bank is 128 bytes")
+        tx_index, mode, fnumber = struct.unpack_from("<HBB", data, 0)
+        sine_tx, group_size, position = struct.unpack_from("<hBB", data, 4)
+        source_x, source_z = struct.unpack_from("<ii", data, 8)
+        return cls(
+            tx_index=tx_index & 0xFFF,
+            overlap=bool(mode & 1),
+            shape=mode >> 1 & 3,
+            diverging=bool(mode >> 3 & 1),
+            compounding=bool(mode >> 4 & 1),
+            fnumber=fnumber,
+            sine_tx=sine_tx,
+            group_size=group_size,
+            position=position,
+            source_x=source_x,
+            source_z=source_z,
+            zone_bound=struct.unpack_from("<3H", data, 24),
+            spacing=struct.unpack_from("<4B", data, 30),
+            sine=struct.unpack_from(f"<{lines}h", data, WIDE_SINES),
+            cosine=struct.unpack_from(f"<{lines}h", data, WIDE_COSINES),
+            mode_byte=mode,
+            raw=data,
+        )
+
+
+def _wrap32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+def decode_record(data, bank):
+    """Record of the bank's line mode from its frame-table bytes."""
+    if bank.wide:
+        return WideRecord.from_bytes(data, bank.lines)
+    return Record.from_bytes(data)
+
+
 def sine_value(degrees):
     return min(32767, max(-32768, round(32768 * math.sin(math.radians(degrees)))))
 
@@ -91,6 +191,35 @@ def make_record(tx_index=0, sine_tx=0, sines=None, fnumber=16, shape=0, overlap=
         cosine=tuple(cosine_for(s) for s in sines),
         zone_bound=tuple(zone_bound),
         spacing=tuple(spacing),
+    )
+
+
+def make_wide_record(lines=8, tx_index=0, sine_tx=0, sines=None, fnumber=16, shape=0, source=None,
+                     group_size=None, position=0, zone_bound=(128, 512, 2048), spacing=(3, 4, 5, 6)):
+    """Record of an 8- or 16-line bank with cosines derived from the sines.
+
+    ``source`` is the virtual source (x_v, z_v) in u and makes the transmit
+    diverging. ``group_size`` sets compounding with N_c transmits.
+    """
+    sines = tuple(int(s) for s in (sines if sines is not None else [sine_tx] * lines))
+    assert len(sines) == lines
+    diverging = source is not None
+    source_x, source_z = (round(32 * source[0]), round(32 * source[1])) if diverging else (0, 0)
+    return WideRecord(
+        tx_index=tx_index,
+        shape=shape,
+        diverging=diverging,
+        compounding=group_size is not None,
+        fnumber=fnumber,
+        sine_tx=int(sine_tx),
+        group_size=group_size if group_size is not None else 0,
+        position=position if group_size is not None else 0,
+        source_x=source_x,
+        source_z=source_z,
+        zone_bound=tuple(zone_bound),
+        spacing=tuple(spacing),
+        sine=sines,
+        cosine=tuple(cosine_for(s) for s in sines),
     )
 
 
@@ -144,8 +273,23 @@ def sector_frame(count, overlap=False, first=0, **options):
     return [sector_record(first + t, overlap=overlap, tx_index=t, **options) for t in range(count)]
 
 
+def wide_sector_record(group, lines, tx_index=None, fnumber=16, shape=0, line_pitch=1.0, **options):
+    """Record whose L lines take sector directions L g to L g + L - 1, axis at their centre.
+
+    ``line_pitch`` below 1 draws the lines closer around the same axis, in
+    units of the sector's line pitch. ``tx_index`` defaults to ``group``.
+    Other options go to make_wide_record.
+    """
+    centre = lines * group + (lines - 1) / 2
+    sines = [sine_value(direction_degrees(centre + (line - (lines - 1) / 2) * line_pitch))
+             for line in range(lines)]
+    sine_tx = sine_value(direction_degrees(centre))
+    return make_wide_record(lines=lines, tx_index=group if tx_index is None else tx_index,
+                            sine_tx=sine_tx, sines=sines, fnumber=fnumber, shape=shape, **options)
+
+
 def frame_table_bytes(records):
-    """Frame-table image: record t at offset 64 t."""
+    """Frame-table image: record t at offset 64 t, or 128 t for 8- and 16-line records."""
     return b"".join(record.to_bytes() for record in records)
 
 
@@ -214,6 +358,8 @@ def spread_samples(record, bank):
 
 def validate(record, bank, trigger_tx):
     """Failed rules in order, as a list of names. An empty list accepts the record."""
+    if bank.line_mode:
+        return validate_wide(record, bank, trigger_tx)
     failed = []
     if record.tx_index != trigger_tx & 0xFFF:
         failed.append("V1")
@@ -240,6 +386,23 @@ def validate(record, bank, trigger_tx):
     if not spread_holds(record, bank):
         failed.append("V10")
     return failed
+
+
+# ============================================================================
+# Validation of 8- and 16-line records
+# ============================================================================
+
+COMPOUND_SAMPLES = 131072
+
+
+def validate_wide(record, bank, trigger_tx, max_lines=16):
+    """Failed rules of a record of a bank with LINE_MODE 1 to 3, in order.
+
+    A bank that breaks V11 has no record read, so ``record`` may be None then.
+    """
+    if not rule_v11(record, bank, trigger_tx, max_lines):
+        return ["V11"]
+    return [rule for rule, holds in WIDE_RULES if not holds(record, bank, trigger_tx)]
 
 
 # ============================================================================
@@ -301,3 +464,244 @@ def delay_bound_record(bank, fnumber=8, sign=1, tx_index=0, **options):
         else:
             high = middle
     return build(low)
+
+
+# ============================================================================
+# Rules of 8- and 16-line records
+# ============================================================================
+
+MAX_LINES_BUILT   = 16
+FRAME_BASE_BIT    = 1 << 6
+SOURCE_LIMIT      = 1 << 38
+DELAY_FLOOR       = 496 << 20
+FOCUSED_SCALE     = 125
+FOCUSED_DIRECTION = 512
+DIVERGING_SCALE   = 625
+DIVERGING_DIRECTION = 768
+SOURCE_MINIMUM    = 1 << 32
+POSITIVE_BOUND    = {4: 248, 8: 247, 16: 245}
+SPREAD_UNITS      = 3312
+
+
+def line_aims(record):
+    """A_l = -(sigma_l Xv + gamma_l Zv) of every line, 0 for a focused record."""
+    if not record.diverging:
+        return [0] * len(record.sine)
+    return [-(s * record.source_x + c * record.source_z) for s, c in zip(record.sine, record.cosine)]
+
+
+def source_square(record):
+    """Q = Xv^2 + Zv^2, 2^10 |V|^2."""
+    return record.source_x ** 2 + record.source_z ** 2 if record.diverging else 0
+
+
+def rule_v11(record, bank, trigger_tx, max_lines=MAX_LINES_BUILT):
+    """LINE_MODE 1 or 2, L within MAX_LINES, frame-table base bit 6 clear."""
+    return bank.line_mode in (1, 2) and bank.lines <= max_lines and not bank.frame_table & FRAME_BASE_BIT
+
+
+def rule_v1(record, bank, trigger_tx):
+    return record.tx_index == trigger_tx & 0xFFF
+
+
+def rule_v2(record, bank, trigger_tx):
+    return abs(record.sine_tx) <= SINE_LIMIT_45
+
+
+def rule_v3(record, bank, trigger_tx):
+    return record.fnumber >= 8
+
+
+def rule_v4(record, bank, trigger_tx):
+    return all(abs(s * s + c * c - (1 << 30)) <= 1 << 21 for s, c in zip(record.sine, record.cosine))
+
+
+def rule_v5(record, bank, trigger_tx):
+    return all(3 <= s <= 8 for s in record.spacing)
+
+
+def rule_v6(record, bank, trigger_tx):
+    bounds = record.zone_bound
+    return 0 <= bounds[0] <= bounds[1] <= bounds[2] <= 16384
+
+
+def rule_v7(record, bank, trigger_tx):
+    if not rule_v5(record, bank, trigger_tx):
+        return True
+    bounds = record.zone_bound
+    return not any(bounds[j] % (1 << max(record.spacing[j], record.spacing[j + 1])) for j in range(3))
+
+
+def rule_v8(record, bank, trigger_tx):
+    if not rule_v5(record, bank, trigger_tx):
+        return True
+    starts = (0,) + tuple(record.zone_bound)
+    return not any(starts[j] < ZONE_MINIMUM[record.spacing[j]] for j in range(4))
+
+
+def rule_v12(record, bank, trigger_tx):
+    return not record.overlap
+
+
+def rule_v13(record, bank, trigger_tx):
+    return not (bank.lines == 16 and bank.iq_enable and (bank.decimation & 3) == 0)
+
+
+def rule_v14(record, bank, trigger_tx):
+    """Bytes 6 and 7 at their full width: N_c in 1 to 8, k below N_c."""
+    return not record.compounding or (1 <= record.group_size <= 8 and record.position < record.group_size)
+
+
+def rule_v15(record, bank, trigger_tx):
+    return not record.compounding or len(record.sine) * bank.window <= COMPOUND_SAMPLES
+
+
+def rule_v16(record, bank, trigger_tx):
+    if not record.diverging:
+        return True
+    return (record.source_z < 0
+            and all(aim >= 0 for aim in line_aims(record))
+            and all(s * s + c * c <= 1 << 30 for s, c in zip(record.sine, record.cosine)))
+
+
+def rule_v17(record, bank, trigger_tx):
+    deviation = max(abs(s - record.sine_tx) for s in record.sine)
+    scale, factor = direction_limit(record.diverging)
+    return (all(abs(s) <= SINE_LIMIT_45 for s in record.sine)
+            and scale * deviation <= factor * record.fnumber ** 2)
+
+
+def direction_limit(diverging):
+    """Scale and factor of rule V17, scale * Dtx <= factor * F^2."""
+    return (DIVERGING_SCALE, DIVERGING_DIRECTION) if diverging else (FOCUSED_SCALE, FOCUSED_DIRECTION)
+
+
+def used_zones(record, bank):
+    """Zones whose spacing sets an interpolation: starting below W and not empty."""
+    starts = (0,) + tuple(record.zone_bound)
+    return [j for j in range(4) if starts[j] < bank.window and (j == 3 or starts[j] < starts[j + 1])]
+
+
+def rule_v18(record, bank, trigger_tx):
+    """2^32 <= Q < 2^38, and every used zone far enough from the array or from the source."""
+    if not record.diverging:
+        return True
+    q = source_square(record)
+    if not SOURCE_MINIMUM <= q < SOURCE_LIMIT:
+        return False
+    starts = (0,) + tuple(record.zone_bound)
+    return all(q >= 1 << (20 + 4 * record.spacing[j]) or starts[j] >= 1 << (4 + 2 * record.spacing[j])
+               for j in used_zones(record, bank))
+
+
+def rule_v19(record, bank, trigger_tx):
+    extent = aperture_extent(record, bank)
+    if extent == 0:
+        return True
+    f = record.fnumber
+    s5 = max(abs(record.sine_tx), *(abs(s) for s in record.sine))
+    e = 512 * POSITIVE_BOUND[len(record.sine)]
+    if extent * s5 > DELAY_FLOOR:
+        return False
+    if extent ** 2 * ((f * f << 13) + (1 << 19) + 4 * f * s5) > (e + f * extent) ** 2 << 13:
+        return False
+    if record.diverging:
+        reach = max(extent * abs(s) - aim for s, aim in zip(record.sine, line_aims(record)))
+        rest = DELAY_FLOOR - reach
+        return rest >= 0 and source_square(record) << 30 <= rest * rest
+    return True
+
+
+def group_spread_holds(record, bank, group, extent=None):
+    """V20 for line group ``group``."""
+    extent = aperture_extent(record, bank) if extent is None else extent
+    if extent == 0:
+        return True
+    lines = slice(LINES_PER_GROUP * group, LINES_PER_GROUP * (group + 1))
+    sines = record.sine[lines]
+    aims = line_aims(record)[lines]
+    f = record.fnumber
+    s4 = max(abs(s) for s in sines)
+    dsig = max(sines) - min(sines)
+    units = SPREAD_UNITS - ((max(aims) - min(aims) + 8191) >> 13)
+    if units < 0:
+        return False
+    if s4 * f <= 1 << 18:
+        return 16 * (dsig * extent) ** 2 <= units ** 2 * ((1 << 30) - s4 * s4)
+    return (dsig * extent) ** 2 * f * f <= units ** 2 * (1 << 11) * ((f * f << 15) + (1 << 21) - 16 * s4 * f)
+
+
+def group_spread_samples(record, bank, group):
+    """Group spread of V20 in samples, as a float."""
+    extent = aperture_extent(record, bank)
+    if extent == 0:
+        return 0.0
+    lines = slice(LINES_PER_GROUP * group, LINES_PER_GROUP * (group + 1))
+    sines = record.sine[lines]
+    aims = line_aims(record)[lines]
+    f = record.fnumber
+    s4 = max(abs(s) for s in sines)
+    dsig = max(sines) - min(sines)
+    if s4 * f <= 1 << 18:
+        m = 1 - s4 * s4 / 2 ** 30
+    else:
+        m = 1 + 64 / f ** 2 - 16 * s4 / (32768 * f)
+    transmit = -(-(max(aims) - min(aims)) // (1 << 13)) / 256
+    return dsig / 32768 * (extent / 32) / (2 * math.sqrt(m)) + transmit + 1 / 16
+
+
+def rule_v20(record, bank, trigger_tx):
+    extent = aperture_extent(record, bank)
+    return all(group_spread_holds(record, bank, group, extent) for group in range(len(record.sine) // LINES_PER_GROUP))
+
+
+WIDE_RULES = (
+    ("V1", rule_v1),
+    ("V2", rule_v2),
+    ("V3", rule_v3),
+    ("V4", rule_v4),
+    ("V5", rule_v5),
+    ("V6", rule_v6),
+    ("V7", rule_v7),
+    ("V8", rule_v8),
+    ("V12", rule_v12),
+    ("V13", rule_v13),
+    ("V14", rule_v14),
+    ("V15", rule_v15),
+    ("V16", rule_v16),
+    ("V17", rule_v17),
+    ("V18", rule_v18),
+    ("V19", rule_v19),
+    ("V20", rule_v20),
+)
+
+
+# ============================================================================
+# Delay rules of 8- and 16-line records
+# ============================================================================
+
+# Rules D1 to D5 of the delay error budget, which the record check of V16 to
+# V18 is meant to carry. They are kept apart so that a record can be checked
+# against both texts.
+
+
+def delay_rules(record, bank):
+    """Failed rules D1 to D5 of a wide record, in order."""
+    failed = []
+    q = source_square(record)
+    deviation = max(abs(s - record.sine_tx) for s in record.sine)
+    f = record.fnumber
+    if record.diverging and not 1 << 32 <= q < 1 << 38:
+        failed.append("D1")
+    if record.diverging and (record.source_z >= 0 or min(line_aims(record)) < 0):
+        failed.append("D2")
+    if any(abs(s) > SINE_LIMIT_45 for s in record.sine):
+        failed.append("D3")
+    if (625 * deviation > 768 * f * f) if record.diverging else (125 * deviation > 512 * f * f):
+        failed.append("D4")
+    if record.diverging:
+        starts = (0,) + tuple(record.zone_bound)
+        if not all(q >= 1 << (20 + 4 * record.spacing[j]) or starts[j] >= 1 << (4 + 2 * record.spacing[j])
+                   for j in used_zones(record, bank)):
+            failed.append("D5")
+    return failed
