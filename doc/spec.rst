@@ -1786,7 +1786,7 @@ rules D3 and D4). With ``Dtx`` the largest ``|sigma_l - sine_tx|`` over
 lines 0 to ``L - 1`` and ``F`` the record's ``fnumber``, it holds when every
 line has ``|sigma_l| <= 23170`` and
 
-``225 Dtx <= 1024 F^2`` for a focused record, ``375 Dtx <= 512 F^2`` for a diverging one.
+``125 Dtx <= 512 F^2`` for a focused record, ``625 Dtx <= 768 F^2`` for a diverging one.
 
 V18 keeps the transmit root inside the widths of the delay generator and
 the transmit term inside the delay budget of section 16.6 (its rules D1 and
@@ -2367,7 +2367,7 @@ V16 and V17 of section 16.5, and D3 and D4 are checked for every 8- and
    D1    diverging: ``2^32 <= Q < 2^38`` (``VMIN = 2048`` to 16,384 sample depths)
    D2    diverging: ``Zv < 0`` and ``sigma_l Xv + gamma_l Zv <= 0`` for every line ``l < L``
    D3    ``|sigma_l| <= 23170`` for every line ``l < L``
-   D4    ``225 Dtx <= 1024 F^2`` (focused) or ``375 Dtx <= 512 F^2`` (diverging), with ``Dtx``
+   D4    ``125 Dtx <= 512 F^2`` (focused) or ``625 Dtx <= 768 F^2`` (diverging), with ``Dtx``
          the largest ``|sigma_l - sine_tx|`` over lines ``l < L`` and ``F = fnumber``
    D5    diverging: every zone ``j`` that is used has ``z_j >= DZMIN(s_j)`` or
          ``Q >= 2^10 VZONE(s_j)^2``
@@ -2412,17 +2412,17 @@ is at most the sum of the two bounds.
 **Receive offset.** From sample 8 on, the interpolation error of the receive
 offset ``32 (rho_l - rho_tx)`` grows with the line's distance from the
 transmit axis and falls with the square of the F-number. Rule D4 bounds it by
-``4500 Dtx / (32768 F^2)`` in 1/64 sample, which is 0.625 or 0.1875 at the
-limit of D4. The constant 4,500 covers, with at least 20 % to spare, the
+``5000 Dtx / (32768 F^2)`` in 1/64 sample, which is 0.625 or 0.1875 at the
+limit of D4. The constant 5,000 covers, with at least 20 % to spare, the
 worst error found by a sweep of the exact geometry over 48 element positions
 ``|xi|`` from 0.5 to 600 u of either sign, transmit sines -23170, -11585, 0,
 11585 and 23170, line sines at the limit of D4 on either side (within D3),
 F-numbers 8 to 255 and every interval of the V8 spacings to depth 2,048,
 counting only the issued samples. The sweep is the test ``test_delay_budget``,
 run by ``make test``, which also checks the transmit-term bound at the limits
-of D5. At F-number 4 (``fnumber`` 64) D4 admits line sines within 0.17 of the
-transmit axis in a diverging record, about 10 degrees either side at the
-centre of the sector, and at F-number 2 within 0.043.
+of D5. At F-number 4 (``fnumber`` 64) D4 admits line sines within 0.15 of the
+transmit axis in a diverging record, about 9 degrees either side at the
+centre of the sector, and at F-number 2 within 0.038.
 
 **Margins of the record check.** With D1 to D5 every applied delay is within
 1/32 sample, so the margin of 1/16 sample in the spread rules V10 and V19 is
@@ -2480,17 +2480,17 @@ a slice whose first nonzero weight would lie below sample 16 wakes at sample
 
 .. table:: Wake and recording by line mode
 
-   ==================== ====================== ====================== ====================== ==================================================
-   Value                ``L = 4``              ``L = 8``              ``L = 16``             Reason
-   ==================== ====================== ====================== ====================== ==================================================
-   ``WAKE_LEAD``        16                     16                     16                     first two knots by cycle 182 (section 16.6.5), and
-                                                                                             ``FILL_LEAD`` of 8 samples for the group fills
-   ``WAKE_PERIOD``      242                    242                    242                    record deadline plus 2
-   wake sample ``w_k``  ``max(f_k - 16, 0)``   ``max(f_k - 16, 0)``   ``max(f_k - 16, 0)``   as section 12.2
-   ``RECORD_LEAD``      264                    264                    264                    negative relative-delay bound -248 in every mode
-   resume point ``R_k`` ``w_k - 264`` from     ``w_k - 264`` from     ``w_k - 264`` from     as section 12.6, otherwise 0
-                        ``w_k = 507``          ``w_k = 507``          ``w_k = 507``
-   ==================== ====================== ====================== ====================== ==================================================
+   ==================== ====================================== =================================================
+   Value                4, 8 and 16 lines                      Reason
+   ==================== ====================================== =================================================
+   ``WAKE_LEAD``        16                                     first two knots by cycle 182 (section 16.6.5),
+                                                               and ``FILL_LEAD`` of 8 samples for the group fills
+   ``WAKE_PERIOD``      242                                    record deadline plus 2
+   wake sample ``w_k``  ``max(f_k - 16, 0)``                   section 12.2
+   ``RECORD_LEAD``      264                                    negative relative-delay bound -248 in every mode
+   resume point ``R_k`` ``w_k - 264`` when ``w_k >= 507``,     section 12.6
+                        otherwise 0
+   ==================== ====================================== =================================================
 
 The lead of 16 samples also covers the fills of the group windows. A group
 window of channel ``c`` starts to track at the first request with the fill
