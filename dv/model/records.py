@@ -474,8 +474,11 @@ MAX_LINES_BUILT   = 16
 FRAME_BASE_BIT    = 1 << 6
 SOURCE_LIMIT      = 1 << 38
 DELAY_FLOOR       = 496 << 20
-FOCUSED_DIRECTION = 768
-DIVERGING_DIRECTION = 256
+FOCUSED_SCALE     = 125
+FOCUSED_DIRECTION = 512
+DIVERGING_SCALE   = 625
+DIVERGING_DIRECTION = 768
+SOURCE_MINIMUM    = 1 << 32
 POSITIVE_BOUND    = {4: 248, 8: 247, 16: 245}
 SPREAD_UNITS      = 3312
 
@@ -563,18 +566,32 @@ def rule_v16(record, bank, trigger_tx):
 
 def rule_v17(record, bank, trigger_tx):
     deviation = max(abs(s - record.sine_tx) for s in record.sine)
-    factor = DIVERGING_DIRECTION if record.diverging else FOCUSED_DIRECTION
-    return all(abs(s) <= SINE_LIMIT_45 for s in record.sine) and 25 * deviation <= factor * record.fnumber
+    scale, factor = direction_limit(record.diverging)
+    return (all(abs(s) <= SINE_LIMIT_45 for s in record.sine)
+            and scale * deviation <= factor * record.fnumber ** 2)
+
+
+def direction_limit(diverging):
+    """Scale and factor of rule V17, scale * Dtx <= factor * F^2."""
+    return (DIVERGING_SCALE, DIVERGING_DIRECTION) if diverging else (FOCUSED_SCALE, FOCUSED_DIRECTION)
+
+
+def used_zones(record, bank):
+    """Zones whose spacing sets an interpolation: starting below W and not empty."""
+    starts = (0,) + tuple(record.zone_bound)
+    return [j for j in range(4) if starts[j] < bank.window and (j == 3 or starts[j] < starts[j + 1])]
 
 
 def rule_v18(record, bank, trigger_tx):
+    """2^32 <= Q < 2^38, and every used zone far enough from the array or from the source."""
     if not record.diverging:
         return True
     q = source_square(record)
-    if q > SOURCE_LIMIT:
+    if not SOURCE_MINIMUM <= q < SOURCE_LIMIT:
         return False
     starts = (0,) + tuple(record.zone_bound)
-    return all(q >= 1 << (18 + 4 * k) or z >= 1 << (3 + 2 * k) for z, k in zip(starts, record.spacing))
+    return all(q >= 1 << (20 + 4 * record.spacing[j]) or starts[j] >= 1 << (4 + 2 * record.spacing[j])
+               for j in used_zones(record, bank))
 
 
 def rule_v19(record, bank, trigger_tx):
@@ -657,3 +674,34 @@ WIDE_RULES = (
     ("V19", rule_v19),
     ("V20", rule_v20),
 )
+
+
+# ============================================================================
+# Delay rules of 8- and 16-line records
+# ============================================================================
+
+# Rules D1 to D5 of the delay error budget, which the record check of V16 to
+# V18 is meant to carry. They are kept apart so that a record can be checked
+# against both texts.
+
+
+def delay_rules(record, bank):
+    """Failed rules D1 to D5 of a wide record, in order."""
+    failed = []
+    q = source_square(record)
+    deviation = max(abs(s - record.sine_tx) for s in record.sine)
+    f = record.fnumber
+    if record.diverging and not 1 << 32 <= q < 1 << 38:
+        failed.append("D1")
+    if record.diverging and (record.source_z >= 0 or min(line_aims(record)) < 0):
+        failed.append("D2")
+    if any(abs(s) > SINE_LIMIT_45 for s in record.sine):
+        failed.append("D3")
+    if (625 * deviation > 768 * f * f) if record.diverging else (125 * deviation > 512 * f * f):
+        failed.append("D4")
+    if record.diverging:
+        starts = (0,) + tuple(record.zone_bound)
+        if not all(q >= 1 << (20 + 4 * record.spacing[j]) or starts[j] >= 1 << (4 + 2 * record.spacing[j])
+                   for j in used_zones(record, bank)):
+            failed.append("D5")
+    return failed

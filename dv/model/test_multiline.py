@@ -8,16 +8,17 @@ import struct
 import numpy as np
 import pytest
 
-from model import (BF64, BF128, DROPPED, INCOMPLETE, BlockModel, Ring, Scatterer, WideRecord, afe_lanes,
+from model import (BF64, BF128, DROPPED, INCOMPLETE, NO_PARTNER, BlockModel, Ring, Scatterer, WideRecord, afe_lanes,
                    apply_bank_write, bank_from_registers, bank_register_writes, beamform, check_time,
                    corrected_samples, decode_record, delay_errors, double_compound, double_lines, element_rf,
                    error_to_signal_db, expected_causes, expected_counters, frame_table_bytes, frame_windows,
                    header_fields, line_delays, line_offsets, longest_check, make_record, make_wide_record,
                    multiline_bank, multiline_frame, reset_bank, source_root, transmit_paths, transmit_terms,
+                   line_cosine,
                    wide_sector_record)
 from model.fixed import group_schedule
 from model.iq import demodulate, lowpass
-from model.records import (aperture_extent, group_spread_samples, line_aims, rule_v16, rule_v18, rule_v19,
+from model.records import (aperture_extent, delay_rules, group_spread_samples, line_aims, rule_v16, rule_v18, rule_v19,
                            rule_v20, source_square, validate_wide)
 
 RNG_SEED = 20261221
@@ -114,9 +115,10 @@ def scalar_wide_delay(record, bank, channel, n):
     def term(m, line):
         if not record.diverging:
             return 0
-        xv, zv = record.source_x, record.source_z
-        radicand = (m * m << 19) + ((xv * xv + zv * zv) << 9) - m * (xv * record.sine[line] + zv * record.cosine[line])
-        origin = (math.isqrt((xv * xv + zv * zv) << 9 >> 3) + 1) // 2
+        xv, zv, sine = record.source_x, record.source_z, record.sine[line]
+        cosine = (math.isqrt(((1 << 30) - sine * sine) * 65536) + 1) // 2
+        radicand = (m * m << 19) + ((xv * xv + zv * zv) << 9) - m * xv * sine - (m * zv * cosine) // 128
+        origin = (math.isqrt((xv * xv + zv * zv) * 64) + 1) // 2
         return (math.isqrt(radicand // 8) + 1) // 2 - origin - 128 * m
 
     starts = [0] + list(record.zone_bound)
@@ -153,25 +155,28 @@ def test_focused_wide_record_has_no_transmit_term():
     assert terms[:, 0].tolist() == [0] * 8 and terms.any()
 
 
-@pytest.mark.parametrize("source", [(0.0, -300.0), (250.0, -800.0), (-600.0, -2000.0), (0.0, -40.0)])
+@pytest.mark.parametrize("source", [(0.0, -300.0), (250.0, -800.0), (-600.0, -2000.0), (0.0, -16000.0)])
 def test_transmit_term_against_exact_geometry(source):
     """T_l(n_k) / 256 against (t_l - n) / 2 of the exact path, every line and knot.
 
-    Two roots round by 1/512 sample each.
+    Two roots round by 1/512 sample each, and the cosine of 22 fraction bits
+    adds at most 1/16 of 1/64 sample, the shares of the delay budget.
     """
     record = wide_sector_record(3, 16, source=source)
     knots = np.arange(0, 16385, 8)
     terms = transmit_terms(record, knots)
     exact = (transmit_paths(record, knots) - knots[None, :]) / 2
     error = np.abs(terms / 256 - exact)
-    print(f"source {source}: transmit term within {error.max() * 256:.3f} / 256 sample")
-    assert error.max() <= 1 / 256 + 1e-9
+    print(f"source {source}: transmit term within {error.max() * 64:.3f} / 64 sample")
+    assert error.max() <= (0.25 + 0.0625) / 64
     assert terms[:, 0].tolist() == [0] * 16 and terms.max() <= 1
     assert np.all(np.diff(terms + 128 * knots[None, :], axis=1) >= -1)
 
     # The origin root is round(128 |V|) and the same for every line
     xv, zv = record.source_x, record.source_z
-    assert source_root(0, xv, zv, 0, 0) == math.floor(128 * math.hypot(xv, zv) / 32 + 0.5)
+    assert source_root(0, xv, zv, 0) == math.floor(128 * math.hypot(xv, zv) / 32 + 0.5)
+    for sine in range(-23170, 23171, 97):
+        assert line_cosine(sine) == math.floor(2 ** 22 * math.sqrt(1 - (sine / 32768) ** 2) + 0.5)
 
 
 # ============================================================================
@@ -361,16 +366,26 @@ def test_stale_group_discarded(case):
     assert expected_causes(block) == {"STICKY_ERR[2]": True, "COMPOUND_LOSS": True}
 
 
-def test_four_line_stored_lines_lost_to_a_wide_window():
+@pytest.mark.parametrize("case", ["forms", "late", "line_mode_3"])
+def test_four_line_stored_lines_in_a_wide_window(case):
+    """A wide window that forms its lines loses the stored overlap lines. A skipped one,
+    LINE_MODE 3 included, writes them as a four-line window does."""
     bank = compound_bank(8)
     four = bank.copy()
     four.line_mode = 0
     block = BlockModel(BF64, four, Ring(slots=64, slot_shift=12))
     block.transmit(0, frame_start=True, record=make_record(tx_index=0, overlap=True), samples=samples_for(900, four))
     assert block.stored is not None
+    if case == "line_mode_3":
+        bank.line_mode = 3
     block.commit(bank)
-    wide = run_frame(block, frame(8, 1, diverging=False), 901)
-    assert len(wide[0].records) == 8 and block.counters["lost_comp"] == 2 and block.stored is None
+    wide = run_frame(block, frame(8, 1, diverging=False), 901, fetches=["late" if case == "late" else "ok"])
+    if case == "forms":
+        assert len(wide[0].records) == 8 and block.counters["lost_comp"] == 2
+    else:
+        assert [(r.tx_index, r.line, r.status) for r in wide[0].records] == [(0, 2, NO_PARTNER), (0, 3, NO_PARTNER)]
+        assert block.counters["lost_comp"] == 0
+    assert block.stored is None
 
 
 def test_groups_back_to_back_then_single():
@@ -481,12 +496,12 @@ def test_group_windows_filled_at_depth_zero():
 # Validation of 8- and 16-line records
 # ============================================================================
 
-DIVERGING_ZONES = {"zone_bound": (2048, 8192, 16384), "spacing": (3, 4, 5, 5)}
+DIVERGING_ZONES = {"zone_bound": (4096, 8192, 16384), "spacing": (3, 4, 5, 5)}
 
 
 def plain(lines=8, **fields):
     """Record on the array axis that passes every rule: lines straight down, and a source
-    1,024 u behind the origin when diverging."""
+    2,048 u behind the origin when diverging."""
     options = dict(DIVERGING_ZONES) if fields.get("source") else {}
     options.update(fields)
     return make_wide_record(lines=lines, **options)
@@ -507,7 +522,7 @@ def test_plain_records_pass():
     for lines in (8, 16):
         bank = wide_bank(lines)
         assert validate_wide(plain(lines), bank, 0) == []
-        assert validate_wide(plain(lines, source=(0.0, -1024.0)), bank, 0) == []
+        assert validate_wide(plain(lines, source=(0.0, -2048.0)), bank, 0) == []
         assert validate_wide(plain(lines, group_size=8, position=7), bank, 0) == []
 
 
@@ -572,23 +587,23 @@ def test_v16_source_behind_and_lines_away_from_it():
     live = wide_bank(8)
     dead = wide_bank(8)
     dead.dead[:] = True
-    record = plain(source=(0.0, -1024.0))
+    record = plain(source=(0.0, -2048.0))
     record.source_z = -1
-    record.source_x = 1 << 15
+    record.source_x = 1 << 16
     assert validate_wide(record, dead, 0) == []
     record.source_z = 0
     assert validate_wide(record, dead, 0) == ["V16"]
 
     # sigma Xv + gamma Zv at 0 and one beyond
-    record = plain(sine_tx=32, sines=[32] * 8, source=(0.0, -1024.0))
+    record = plain(sine_tx=32, sines=[32] * 8, source=(0.0, -2048.0))
     record.cosine = (32767,) * 8
-    record.source_x, record.source_z = 65534, -64
+    record.source_x, record.source_z = 131068, -128
     assert validate_wide(record, dead, 0) == []
-    record.source_x = 65535
+    record.source_x = 131069
     assert validate_wide(record, dead, 0) == ["V16"]
 
     # A direction no longer than one
-    record = plain(sines=[1000] * 8, sine_tx=1000, source=(0.0, -1024.0))
+    record = plain(sines=[1000] * 8, sine_tx=1000, source=(0.0, -2048.0))
     assert record.cosine[0] ** 2 + 1000 ** 2 <= 1 << 30 < (record.cosine[0] + 1) ** 2 + 1000 ** 2
     assert validate_wide(record, live, 0) == []
     record.cosine = (record.cosine[0] + 1,) + record.cosine[1:]
@@ -600,9 +615,9 @@ def test_v16_source_behind_and_lines_away_from_it():
 @pytest.mark.parametrize("diverging", [False, True])
 def test_v17_line_directions(diverging):
     bank = wide_bank(8)
-    factor = 256 if diverging else 768
-    limit = factor * 16 // 25
-    source = {"source": (0.0, -1024.0)} if diverging else {}
+    scale, factor = (625, 768) if diverging else (125, 512)
+    limit = factor * 16 * 16 // scale
+    source = {"source": (0.0, -2048.0)} if diverging else {}
     for deviation, holds in ((limit, True), (limit + 1, False)):
         record = plain(sine_tx=0, sines=[0] * 7 + [deviation], fnumber=16, **source)
         assert validate_wide(record, bank, 0) == ([] if holds else ["V17"])
@@ -616,22 +631,35 @@ def test_v18_source_distance_and_zones():
     live = wide_bank(8)
     dead = wide_bank(8)
     dead.dead[:] = True
-    record = plain(source=(0.0, -1024.0))
-    assert source_square(record) == 1 << 30 and validate_wide(record, live, 0) == []
-    record.source_x, record.source_z = 255, -32767
-    assert source_square(record) < 1 << 30 and validate_wide(record, live, 0) == ["V18"]
+    record = plain(source=(0.0, -2048.0))
+    assert source_square(record) == 1 << 32 and validate_wide(record, live, 0) == []
+    record.source_x, record.source_z = 0, -65535
+    assert source_square(record) < 1 << 32 and validate_wide(record, live, 0) == ["V18"]
 
-    # The far limit, with no channel in the aperture so that V19 does not apply
-    record.source_x, record.source_z = 0, -(1 << 19)
+    # The far limit below 2^38, with no channel in the aperture so that V19 does not apply
+    record.source_x, record.source_z = 0, -((1 << 19) - 1)
     assert validate_wide(record, dead, 0) == []
     record.source_z -= 1
-    assert validate_wide(record, dead, 0) == ["V18"]
+    assert source_square(record) == 1 << 38 and validate_wide(record, dead, 0) == ["V18"]
 
-    # A zone of spacing 16 from depth 2,048, or nearer with the source 4,096 u away
-    near = plain(source=(0.0, -1024.0), zone_bound=(1024, 8192, 16384), spacing=(3, 4, 5, 5))
-    assert validate_wide(near, live, 0) == ["V18"]
-    near.source_z = -(1 << 17)
-    assert rule_v18(near, live, 0)
+    # A zone of spacing 16 from depth 4,096, or nearer with the source 8,192 u away
+    longer = wide_bank(8, window=4096)
+    near = plain(source=(0.0, -2048.0), zone_bound=(2048, 8192, 16384), spacing=(3, 4, 5, 5))
+    assert validate_wide(near, longer, 0) == ["V18"]
+    near.source_z = -(1 << 18)
+    assert rule_v18(near, longer, 0)
+    near.source_z = -(1 << 18) + 1
+    assert not rule_v18(near, longer, 0)
+
+    # A zone of spacing 32 from 8,192 is not used by a window of 8,192 samples, and an
+    # empty zone is never used
+    late = plain(source=(0.0, -2048.0), zone_bound=(4096, 8192, 16384), spacing=(3, 4, 5, 5))
+    assert validate_wide(late, wide_bank(8, window=8192), 0) == []
+    assert validate_wide(late, wide_bank(8, window=8200), 0) == ["V18"]
+    empty = plain(source=(0.0, -2048.0), zone_bound=(4096, 4096, 16384), spacing=(3, 5, 4, 5))
+    assert validate_wide(empty, wide_bank(8, window=16384), 0) == []
+    empty.zone_bound = (4096, 8192, 16384)
+    assert validate_wide(empty, wide_bank(8, window=16384), 0) == ["V18"]
 
 
 def test_v19_positive_bound_of_the_line_mode():
@@ -658,12 +686,12 @@ def test_v19_transmit_term_floor():
     extent = aperture_extent(plain(), bank)
 
     def holds(offset):
-        record = plain(sine_tx=0, sines=[0] * 8, source=(0.0, -1024.0))
+        record = plain(sine_tx=0, sines=[0] * 8, source=(0.0, -2048.0))
         record.source_x = offset
         return rule_v19(record, bank, 0)
 
     edge = largest(holds, 0, 1 << 20)
-    record = plain(sine_tx=0, sines=[0] * 8, source=(0.0, -1024.0))
+    record = plain(sine_tx=0, sines=[0] * 8, source=(0.0, -2048.0))
     record.source_x = edge
     assert rule_v16(record, bank, 0) and rule_v19(record, bank, 0)
     record.source_x = edge + 1
@@ -676,13 +704,13 @@ def test_v20_group_spread_at_13_samples(diverging):
     """Group 3 of a 16-line record at the spread limit and one unit of sine beyond it.
 
     V17 admits a diverging group at the spread limit only when the aperture is
-    narrow enough, which at F-number 8 takes a window beyond 5,177 samples.
+    narrow and the window long, 8,192 samples at F-number 8 here.
     """
     if diverging:
         bank = wide_bank(16, window=8192, pitch=512)
-        options = {"source": (-300.0, -1024.0), "fnumber": 128}
+        options = {"source": (-600.0, -2048.0), "fnumber": 128}
     else:
-        bank = wide_bank(16, window=2048, pitch=256)
+        bank = wide_bank(16, window=4096, pitch=256)
         options = {"fnumber": 64}
 
     def build(dsig):
@@ -817,7 +845,7 @@ def test_check_time_of_wide_records():
     for build, time in ((BF64, 504), (BF128, 536)):
         bank = wide_bank(8, build=build)
         assert check_time(plain(), bank) == time == longest_check(build)
-        assert check_time(plain(source=(0.0, -1024.0), fnumber=255), bank) == time
+        assert check_time(plain(source=(0.0, -2048.0), fnumber=255), bank) == time
         bank.dead[:] = True
         assert check_time(plain(), bank) == time
         bank.line_mode = 3
@@ -828,16 +856,18 @@ def test_check_time_of_wide_records():
 def test_interpolated_transmit_term_within_budget(lines):
     """On the array centre the receive offset is zero, so the knot value interpolates the
     transmit term alone. Its error against the exact path stays within the budget's
-    share of the transmit term: two knot roots and its interpolation, 0.5/64 sample."""
+    shares: two knot roots, the rounding of the interpolated value, the interpolation
+    of the transmit term and its cosine, 0.5625/64 sample, at the source distance of
+    rule D1."""
     bank = wide_bank(lines, window=16384)
-    record = frame(lines, 1, first_group=1, distance=1025.0)[0]
-    assert validate_wide(record, bank, 0) == []
+    record = frame(lines, 1, first_group=1, distance=2049.0)[0]
+    assert validate_wide(record, bank, 0) == [] and source_square(record) >= 1 << 32
     n = np.arange(16384)
     offsets = line_offsets(record, np.array([0]), n)[0]
     exact = (transmit_paths(record, n) - n[None, :]) / 2
     error = np.abs(offsets / 256 - exact)
     print(f"{lines} lines: interpolated transmit term within {error.max() * 64:.3f} / 64 sample")
-    assert error.max() <= 0.5 / 64
+    assert error.max() <= (0.25 + 0.125 + 0.125 + 0.0625) / 64
 
 
 # ============================================================================
@@ -898,3 +928,14 @@ def test_skipped_members(fetches):
         assert not any(window.records for window in windows)
         assert block.group.contributions == len(ran) and block.group.position == len(ran) - 1
     assert block.counters["lost_comp"] == 0
+
+
+@pytest.mark.parametrize("lines", [8, 16])
+def test_helper_records_meet_the_delay_rules(lines):
+    """Every group of the helper's frames passes V1 to V20 and the delay rules D1 to D5."""
+    bank = wide_bank(lines, window=4096)
+    for diverging in (False, True):
+        for group in range(128 // lines):
+            for record in frame(lines, 1, group_size=3, first_group=group, diverging=diverging):
+                assert validate_wide(record, bank, record.tx_index) == []
+                assert delay_rules(record, bank) == []
