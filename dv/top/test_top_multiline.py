@@ -54,11 +54,9 @@ def four_line_bank(window, tx_per_frame=1, pitch=256, **fields):
 
 
 # Rule V17 as the Design Specification (Validation of wide records) gives it,
-# 125 Dtx <= 3072 F focused and 125 Dtx <= 1024 F diverging. The model still
-# takes the looser 25 Dtx <= 768 F and 256 F, so every record of these tests
-# is drawn to hold both.
-DIRECTION_SCALE = 125
-DIRECTION_FACTOR = {False: 3072, True: 1024}
+# 125 Dtx <= 512 F^2 focused and 625 Dtx <= 768 F^2 diverging, computed here
+# apart from the model
+DIRECTION_LIMIT = {False: (125, 512), True: (625, 768)}
 
 
 def direction_deviation(record):
@@ -66,17 +64,18 @@ def direction_deviation(record):
 
 
 def direction_rule(record):
-    """V17 of the specification, computed here apart from the model."""
-    factor = DIRECTION_FACTOR[bool(record.diverging)]
+    scale, factor = DIRECTION_LIMIT[bool(record.diverging)]
     return (all(abs(sine) <= 23170 for sine in record.sine)
-            and DIRECTION_SCALE * direction_deviation(record) <= factor * record.fnumber)
+            and scale * direction_deviation(record) <= factor * record.fnumber ** 2)
 
 
 def direction_fnumber(records):
-    """Smallest F-number code, at least 16, at which the specification's V17 admits every record."""
-    need = max(-(-DIRECTION_SCALE * direction_deviation(record) // DIRECTION_FACTOR[bool(record.diverging)])
-               for record in records)
-    code = max(16, need)
+    """Smallest F-number code, at least 16, at which V17 admits every record."""
+    code = 16
+    for record in records:
+        scale, factor = DIRECTION_LIMIT[bool(record.diverging)]
+        while scale * direction_deviation(record) > factor * code * code:
+            code += 1
     assert code <= 0xFF, "no F-number of one byte admits these lines"
     return code
 
@@ -342,8 +341,8 @@ async def zone_of_8_at_depth_0(dut):
 # ============================================================================
 
 SPREAD_WINDOW = 2048
-SPREAD_FNUMBER = {False: 32, True: 68}
-SPREAD_SOURCE = (0.0, -1100.0)
+SPREAD_FNUMBER = {False: 14, True: 24}
+SPREAD_DISTANCE = 2100.0
 EDGE_SINE = 23170
 
 
@@ -351,12 +350,17 @@ def spread_record(sign, dsig, diverging, tx_index):
     """16-line record at sign * 45 degrees whose group 3 spans ``dsig`` from the edge line inward.
 
     Lines 0 to 11 lie on the middle of group 3, so only group 3 can break V20.
+    A diverging record has its source behind the array opposite that middle
+    direction, so that the transmit terms of the group differ little.
     """
     edge = sign * EDGE_SINE
     inner = edge - sign * dsig
     group = [inner + (edge - inner) * j // 3 for j in range(4)]
     middle = (edge + inner) // 2
-    options = dict(model.frames.DIVERGING_ZONES, source=SPREAD_SOURCE) if diverging else {}
+    options = {}
+    if diverging:
+        source = model.group_sources(1, middle, SPREAD_DISTANCE)[0]
+        options = dict(model.frames.DIVERGING_ZONES, source=source)
     return model.make_wide_record(lines=16, tx_index=tx_index, sine_tx=middle, sines=[middle] * 12 + group,
                                   fnumber=SPREAD_FNUMBER[diverging], shape=1, **options)
 
@@ -401,6 +405,7 @@ async def spread_limit(dut, diverging):
     if diverging:
         aims = line_aims(records[0])[12:]
         assert max(aims) > min(aims), "the diverging group has no transmit term"
+        assert all(record.diverging for record in records)
 
     tb, run = await start_wide(dut, bank, records, ring_slots=32)
     await run_wide(tb, run, bank, records, 500 + 10 * diverging)
@@ -425,7 +430,7 @@ async def spread_limit_focused(dut):
 @cocotb.test()
 async def spread_limit_diverging(dut):
     """spread_limit_focused with diverging records whose group spread holds the
-    transmit term of a source 1,100 u behind the array."""
+    transmit term of a source 2,100 u behind the array."""
     await spread_limit(dut, True)
 
 
@@ -445,7 +450,7 @@ def floor_record(bank, lines, tx_index):
     """Diverging record on the array axis with its source moved sideways to the V19 floor."""
     def build(offset):
         record = model.make_wide_record(lines=lines, tx_index=tx_index, sine_tx=0, sines=[0] * lines, fnumber=16,
-                                        shape=1, source=(0.0, -1024.0), **model.frames.DIVERGING_ZONES)
+                                        shape=1, source=(0.0, -2100.0), **model.frames.DIVERGING_ZONES)
         record.source_x = offset
         return record
 
@@ -512,16 +517,15 @@ def broken_records(bank):
     broken["V14"] = model.make_wide_record(lines=lines, group_size=9, position=0, fnumber=16)
 
     record = model.make_wide_record(lines=lines, sine_tx=1000, sines=[1000] * lines, fnumber=16,
-                                    source=(0.0, -1024.0), **model.frames.DIVERGING_ZONES)
+                                    source=(0.0, -2100.0), **model.frames.DIVERGING_ZONES)
     record.cosine = (record.cosine[0] + 1,) + record.cosine[1:]
     broken["V16"] = record
 
-    # One unit past the model's looser limit breaks the rule in both readings
-    limit = 768 * 16 // 25
+    limit = 512 * 16 * 16 // 125
     broken["V17"] = model.make_wide_record(lines=lines, sine_tx=0, sines=[0] * (lines - 1) + [limit + 1], fnumber=16)
 
-    record = model.make_wide_record(lines=lines, fnumber=16, source=(0.0, -1024.0), **model.frames.DIVERGING_ZONES)
-    record.source_x, record.source_z = 255, -32767
+    record = model.make_wide_record(lines=lines, fnumber=16, source=(0.0, -2100.0), **model.frames.DIVERGING_ZONES)
+    record.source_x, record.source_z = 255, -65535
     broken["V18"] = record
 
     record = floor_record(bank, lines, 0)
