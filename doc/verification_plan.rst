@@ -489,11 +489,11 @@ The tests of 8- and 16-line banks and of compounding are in
 ``dv/top/test_top_multiline.py``, ``dv/top/test_top_compound.py`` and, for the
 large build, ``dv/top/test_top_multiline_large.py``. Their banks give every
 line a gain table of its own. A transmit's lines take consecutive sector
-directions (16-line diverging records at half the sector's pitch, the widest
-that rule V17 admits), so a 16-line transmit has four distinct line groups.
-A diverging record has its virtual source 1,200 u behind the array, and the
-members of a compounding group have sources of their own, 2 degrees apart
-around the transmit axis. The element RF of a diverging transmit is drawn
+directions (16-line diverging records at half the sector's pitch), so a
+16-line transmit has four distinct line groups. Each record takes the
+smallest F-number that rule V17 admits. A diverging record has its virtual
+source 2,100 u behind the array, and the members of a compounding group have
+sources of their own, 2 degrees apart around the transmit axis. The element RF of a diverging transmit is drawn
 with the record's source. Frame tables of 128-byte records are read with
 eight beats at 128-byte alignment, which the memory checks on every read.
 Every test compares each record with the model (header, samples and
