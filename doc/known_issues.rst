@@ -369,12 +369,3 @@ corruption or hang.
      - That is the earliest accepted trigger, so it is at least as close as
        64 cycles after a last output would be. The rule should state the
        case.
-   * - K86
-     - The model discards the stored overlap lines that a skipped 8- or
-       16-line window finds and counts them in ``CNT_LOST_COMP``. The
-       Design Specification (Gain equalization of sixteen lines and
-       coherent compounding) has a skipped window of any bank flush them
-       with ``NO_PARTNER``. ``rejected_wide_after_overlap`` of
-       ``test_compound_frame_change`` fails on that check of the model.
-     - The model takes the plan table of the draft, which discarded them.
-       The case also needs the feature's RTL (K83).
