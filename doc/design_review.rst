@@ -800,3 +800,205 @@ The findings are listed in the table below.
        at the ports in the cycle of the trigger and in the next. The unit
        ``test_regs`` model swaps in the cycle of ``i_swap`` and reads
        ``ACTIVE_BANK`` as 0 after reset.
+
+9 Review of multi-line acquisition
+==================================
+
+The addendum to the plan for eight- and sixteen-line acquisition,
+diverging-wave transmits and coherent compounding was reviewed against the
+requirements, the whole plan and the released specification (M1 to M6).
+Its specification, section 16 of the design specification and the changed
+interface specification, was then reviewed against the requirements and
+the released specification alone, before its RTL was written (N rows).
+The fixes were made in the plan and the specification. The findings are
+listed in the table below.
+
+.. list-table:: Multi-line acquisition findings
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - A diverging record on the small build (``PITCH`` 128, F-number 1,
+       ``W = 8,192``, ``V = (0, -1000)``, axis 43 degrees, lines 0.7 degrees
+       apart) has a group spread of 14.9 samples at ``n = 8,000``, because
+       the transmit paths of the outer lines of group 3 differ by 22.8 and
+       the receive paths by 6.9 with the same sign. The four-line rule, which
+       takes the receive term alone, gives 4.6 and accepts the record.
+     - high
+     - The group spread of a diverging record includes the largest
+       difference of the group's transmit terms over the aperture's depths,
+       checked by cross-multiplication.
+     - Model self-tests of rule V20 at 13 samples and one unit beyond
+       (``test_multiline``); top-level ``test_multiline_spread_limit``
+       (focused and diverging, at +45 and -45 degrees). The top-level
+       case is an expected failure (K83).
+   * - M2
+     - A 16-line diverging knot needs 152 roots, and two engines give 144 in
+       the 72 cycles of an 8-sample spacing. Forbidding that spacing at 16
+       lines rejects every 16-line record, because the knot rule needs it
+       near depth 0.
+     - high
+     - Three root engines per slice, the second in 8- and 16-line banks and
+       the third in 16-line diverging banks. Spacing 8 stays allowed in
+       every mode.
+     - Top-level ``test_multiline_zone_at_depth_0`` (16-line diverging record
+       with an 8-sample zone at depth 0), an expected failure (K83).
+   * - M3
+     - A 16-line frame with ``W = 8,192`` and ``N_c = 3`` ends after two
+       members, and the next frame (``W = 1,024``) would have to flush
+       131,072 stale samples beside its own 16 lines, which no window
+       carries. A four-line overlap bank after such a frame would flush 16
+       lines beside its own.
+     - high
+     - Stale partials are flushed only by a window whose lines go into the
+       store and whose ``L`` and ``W`` equal the stale group's. In every
+       other case they are discarded and counted (``CNT_LOST_COMP``,
+       ``STICKY_ERR[2]``, ``COMPOUND_LOSS``), as are stored overlap lines
+       found by an 8- or 16-line window.
+     - Model self-tests of the flush and the discard; top-level
+       ``test_compound_frame_change`` (equal and other length, overlap
+       after an unfinished group, wide frame after a rejected overlap
+       end), expected failures (K83).
+   * - M4
+     - The store was never marked consumed, so after a complete group the
+       next group's first member found it stale and flushed the old group
+       again, and a window with ``N_c = 1`` counted false losses.
+     - high
+     - The store has a group state, empty after reset, after the last
+       member has read it, after a flush and after a discard. Only a
+       non-empty store is continued, flushed or discarded.
+     - Model self-test of three groups of ``N_c = 3`` then ``N_c = 1``; top-
+       level ``test_compound_sequence`` (``groups_back_to_back``), an
+       expected failure (K83).
+   * - M5
+     - Lane ``line mod 2`` put lines 1 and 3 of a four-line bank on lane 1,
+       which takes no clock edge in four-line banks, so two records of four
+       were lost.
+     - high
+     - In four-line banks every record uses lane 0. The modulo-2 lanes
+       apply to 8- and 16-line banks only.
+     - Top-level ``test_multiline_four_line_clocks`` counts the edges of the
+       group, engine and lane 1 clocks in a four-line transmit, an
+       expected failure (K83) until those clocks exist. The released
+       four-line tests pass unchanged.
+   * - M6
+     - With 16 record contexts in every bank, a four-line line that starts
+       while the released number of records is open would no longer be
+       dropped.
+     - low
+     - Four-line banks keep the released record limit and regions. 8- and
+       16-line banks hold at least 16 open records.
+     - The released drop test ``dma_stall_overflow`` passes unchanged; top-
+       level ``test_multiline_dma_stall`` drops 16 lines whole, an
+       expected failure (K83).
+   * - N1
+     - In a four-line bank the chain carries one group token per sample, so on
+       the large build the handover of slice ``k`` is held ``max(0, k -
+       12)`` cycles instead of ``max(0, k - 9)`` and the compute clocks
+       of slices 10 to 15 stop 1 to 3 cycles earlier, against the
+       promise of unchanged clock activity.
+     - low
+     - The exception is stated in the line modes section and the four-line
+       chain timing in the section on pacing, queues and stop bounds.
+       Records and port timing are unchanged.
+     - No test counts the compute-clock edges of slices 10 to 15 of the large
+       build yet (K88).
+   * - N2
+     - A released four-line record (``PITCH`` 120, F-number 0.5, ``sine_tx``
+       23170, a line at 23825) issues the channel next to the array
+       centre from sample 4 with a delay error of 2.09/64 sample, above
+       the 1/32-sample target.
+     - high
+     - Not fixed. Four-line rules stay as released, and the miss is stated in
+       the error budget of the delay section and listed (K86).
+     - The reference model confirms the case. No top-level test drives it yet.
+   * - N3
+     - The transmit term used the record's cosine, so a line with a cosine
+       inside the V4 tolerance and ``|V| = 16000`` missed its receive
+       focal point by 4.7 samples at depth 16,000, and the double-
+       precision reference had been redefined to match.
+     - medium
+     - The focal point is taken from the sine alone, the delay generator
+       computes the cosine to 22 fraction bits, and the budget has a
+       cosine line.
+     - Model self-test of the transmit term against the exact path; top-level
+       ``test_multiline_rf`` (diverging delays within 1/32 sample), an
+       expected failure (K83).
+   * - N4
+     - The rounding of the interpolated knot value (up to 0.125/64 sample) was
+       in no line of the budget, whose columns summed to exactly 2/64.
+     - low
+     - A budget line of 0.125 is taken from the interpolation lines.
+     - Delay budget sweep of the delay unit tests.
+   * - N5
+     - Rule D4 admitted diverging lines only within about 0.23 degrees of the
+       axis at F-number 1, so no sector-wide diverging record passed.
+     - medium
+     - No channel is issued below sample 8 in 8- and 16-line banks, and D4 is
+       derived again with the square of the F-number. It admits about 9
+       degrees either side at F-number 4 (K87).
+     - Delay budget sweep; model self-tests of rule V17.
+   * - N6
+     - Rules V17 and D4 had different constants, so a record at the edge was
+       accepted by one text and rejected by the other.
+     - medium
+     - One rule, V17 carries D3 and D4 of the delay section.
+     - Model self-tests of V17 at the limit and one beyond; top-level
+       ``test_multiline_record_errors``, an expected failure (K83).
+   * - N7
+     - V18 accepted ``Q = 2^38``, which reads as 0 in the 38-bit register of
+       the delay generator.
+     - high
+     - ``Q < 2^38``.
+     - Model self-test of V18 at ``2^38 - 1`` and ``2^38``.
+   * - N8
+     - V18 checked every zone, so an unused zone 3 of spacing 256 at 16,384
+       rejected a record that D5 accepts.
+     - medium
+     - Only used zones are checked.
+     - Model self-test of V18 with an empty zone and a zone starting at ``W``.
+   * - N9
+     - The fixed check time of wide records had no schedule behind it, and V4
+       over 16 lines alone on the released bit-serial multiplier needs
+       about 512 cycles, so a demand fetch could be late.
+     - high
+     - A wide checker of its own with a line unit and a digit-serial
+       multiplier, with its step schedule, ends every wide check in
+       ``472 + N/2`` cycles.
+     - Record-check unit test of the wide check time (K89 if not run).
+   * - N10
+     - A host table read during a 16-line gain load waits once per corrector
+       read, which is 8 or 14 cycles when both corrector ports read in
+       one cycle.
+     - low
+     - One cycle of wait per cycle with any corrector read.
+     - Register unit test (K89 if not run).
+   * - N11
+     - Overlap lines stored by a four-line transmit were discarded with no
+       record when the next window was skipped, whatever its bank.
+     - medium
+     - A skipped window writes them as release 1.1 does in every bank. A window
+       that forms 8 or 16 lines discards and counts them, as review row
+       M3 asks.
+     - Top-level ``test_compound_frame_change``
+       (``rejected_wide_after_overlap``), an expected failure (K83).
+   * - N12
+     - The corrector and DMA texts gave different lane fields (``line_mode``
+       and contributions against ``lines`` and ``contrib``), so header
+       byte 28 could carry 2 instead of 16.
+     - low
+     - One definition, ``lane_fields_t`` of the back-end lanes section.
+     - Top-level header checks of every multi-line case, expected failures
+       (K83).
+   * - N13
+     - The header direction ``L (t - k) + line`` was negative for ``t = 0``,
+       ``k = 1``, and ``k`` was not defined for a record without
+       compounding.
+     - low
+     - ``(L (t - k) + line) mod 2^16``, with ``k = 0`` without compounding.
+     - Top-level ``test_compound_direction``, an expected failure (K83).
