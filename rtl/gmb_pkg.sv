@@ -212,6 +212,64 @@ package gmb_pkg;
   localparam int DEPTH_WEIGHT_ONE = 32768;
 
   // ==========================================================================
+  // Corrector lanes and compounding store
+  // ==========================================================================
+
+  localparam int CORRECTOR_LINES = 16;
+  localparam int CORRECTOR_LINE_WIDTH = 4;
+  localparam int LANE_RECORD_WIDTH = 3;
+  localparam int CONTRIBUTIONS_WIDTH = 4;
+  localparam int HEADER_LINES_WIDTH = 5;
+  localparam int GROUP_SIZE_FIELD_WIDTH = 4;
+  localparam int GROUP_POSITION_FIELD_WIDTH = 3;
+  localparam int STORE_ADDR_WIDTH = 14;
+  localparam int STORE_PARTS = 4;
+  localparam int STORE_PART_WIDTH = 2;
+  localparam int STORE_SLOTS = 8;
+  localparam int STORE_SLOT_WIDTH = 3;
+  localparam int UPPER_GAIN_GROUPS = 3;
+  localparam int UPPER_TABLE_ADDR_WIDTH = 8;
+  localparam int LOST_COUNT_WIDTH = 5;
+
+  typedef sine_t [CORRECTOR_LINES-1:0] line_sines_t;
+
+  // Compounding fields of a window's record
+  typedef struct packed {
+    logic                                  compound;
+    logic                                  diverging;
+    logic [GROUP_SIZE_FIELD_WIDTH-1:0]     group_size;
+    logic [GROUP_POSITION_FIELD_WIDTH-1:0] position;
+  } compound_fields_t;
+
+  // Operations of a corrector lane
+  typedef enum logic [1:0] {
+    LANE_GAIN,
+    LANE_COMBINE,
+    LANE_PASS,
+    LANE_NONE
+  } lane_op_t;
+
+  // Line sample in a corrector lane
+  typedef struct packed {
+    logic                            orphan;
+    logic                            kept;
+    logic                            dropped;
+    lane_op_t                        op;
+    logic                            store;
+    logic                            read;
+    logic                            add;
+    logic                            gather;
+    logic                            emit;
+    logic                            first;
+    logic                            last;
+    logic                            window_last;
+    logic [LANE_RECORD_WIDTH-1:0]    record;
+    window_id_t                      window;
+    sample_index_t                   sample;
+    logic [CORRECTOR_LINE_WIDTH-1:0] line;
+  } lane_entry_t;
+
+  // ==========================================================================
   // Frame-table record
   // ==========================================================================
 
