@@ -66,6 +66,7 @@ cascade/gmb_cascade_node.sv
 // Line-artifact corrector
 corrector/gmb_corrector.sv
 corrector/gmb_corrector_cache.sv
+corrector/gmb_corrector_lane.sv
 corrector/gmb_corrector_plan.sv
 corrector/gmb_line_store.sv
 

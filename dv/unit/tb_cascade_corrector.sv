@@ -133,62 +133,138 @@ module tb_cascade_corrector
   assign tx_per_frame_array[0] = tx_per_frame;
   assign tx_per_frame_array[1] = tx_per_frame;
 
-  logic       unused_format16;
-  window_id_t unused_window;
-  logic       format_array    [2];
-  iq_bank_t   iq_bank_array   [2];
+  compound_fields_t                       compound_array [4];
+  line_sines_t                            line_sine_array[4];
+  logic             [LINE_MODE_WIDTH-1:0] line_mode_array[2];
+  logic                                   format_array   [2];
+  iq_bank_t                               iq_bank_array  [2];
 
-  assign format_array[0]  = 1'b0;
-  assign format_array[1]  = 1'b0;
-  assign iq_bank_array[0] = '0;
-  assign iq_bank_array[1] = '0;
-  logic          [   FRAME_WIDTH-1:0] unused_frame;
-  logic          [TX_INDEX_WIDTH-1:0] unused_tx_index;
-  logic          [    LINE_WIDTH-1:0] unused_number;
-  logic                               unused_overlap;
-  sample_index_t                      unused_length;
-  iq_settings_t                       unused_settings;
+  for (genvar w = 0; w < 4; w++) begin : g_lines
+    assign compound_array[w] = '{
+            compound: 1'b0,
+            diverging: 1'b0,
+            group_size: GROUP_SIZE_FIELD_WIDTH'(1),
+            position: '0
+        };
+    assign line_sine_array[w] = line_sines_t'(angle);
+  end
+
+  assign format_array[0]    = 1'b0;
+  assign format_array[1]    = 1'b0;
+  assign iq_bank_array[0]   = '0;
+  assign iq_bank_array[1]   = '0;
+  assign line_mode_array[0] = LINE_MODE_WIDTH'(LINE_MODE_4);
+  assign line_mode_array[1] = LINE_MODE_WIDTH'(LINE_MODE_4);
+
+  // The nodes of this tree carry one line per token, so lines 0 to 2 of a
+  // sample wait here and join line 3 as the group token.
+  sum_t [LINES_PER_GROUP-1:0] group_value;
+  sum_t                       line_value_r    [NUM_LINES-1];
+  logic                       chain_line_last;
+
+  assign chain_line_last = (chain_tag[NODES].line == LINE_WIDTH'(NUM_LINES - 1));
+  assign group_value = {chain_value[NODES], line_value_r[2], line_value_r[1], line_value_r[0]};
+
+  always_ff @(posedge clk) begin
+    if (chain_valid[NODES] && !chain_line_last) begin
+      line_value_r[chain_tag[NODES].line] <= chain_value[NODES];
+    end
+  end
+
+  logic                                       lane_valid     [NUM_LANES];
+  logic          [                       2:0] lane_record    [NUM_LANES];
+  logic                                       lane_first     [NUM_LANES];
+  logic                                       lane_last      [NUM_LANES];
+  sample_index_t                              lane_sample    [NUM_LANES];
+  out_t                                       lane_value     [NUM_LANES];
+  iq_settings_t                               lane_settings  [NUM_LANES];
+  logic                                       lane_format16  [NUM_LANES];
+  window_id_t                                 lane_window    [NUM_LANES];
+  logic          [           FRAME_WIDTH-1:0] lane_frame     [NUM_LANES];
+  logic          [        TX_INDEX_WIDTH-1:0] lane_tx_index  [NUM_LANES];
+  logic          [  CORRECTOR_LINE_WIDTH-1:0] lane_number    [NUM_LANES];
+  logic                                       lane_overlap   [NUM_LANES];
+  logic          [                      15:0] lane_direction [NUM_LANES];
+  sine_t                                      lane_angle     [NUM_LANES];
+  sample_index_t                              lane_length    [NUM_LANES];
+  status_t                                    lane_status    [NUM_LANES];
+  logic          [    HEADER_LINES_WIDTH-1:0] lane_lines     [NUM_LANES];
+  logic                                       lane_compound  [NUM_LANES];
+  logic                                       lane_diverging [NUM_LANES];
+  logic          [   CONTRIBUTIONS_WIDTH-1:0] lane_contrib   [NUM_LANES];
+  logic                                       lane_incomplete[NUM_LANES];
+  logic                                       lane_stored    [NUM_LANES];
+  logic                                       upper_req;
+  logic                                       upper_bank;
+  logic          [UPPER_TABLE_ADDR_WIDTH-1:0] upper_addr;
+  logic          [      LOST_COUNT_WIDTH-1:0] lost_count;
 
   gmb_corrector u_corrector (
-      .i_clk           (clk),
-      .i_rst_n         (rst_held_n),
-      .i_chain_valid   (chain_valid[NODES]),
-      .o_chain_stop    (chain_stop[NODES]),
-      .i_chain_tag     (chain_tag[NODES]),
-      .i_chain_value   (chain_value[NODES]),
-      .i_record_valid  (record_valid),
-      .i_window_id     (window_id),
-      .i_skip          (skip),
-      .i_desc          (desc_array),
-      .i_record        (record_array),
-      .i_status        (status_array),
-      .i_tx_per_frame  (tx_per_frame_array),
-      .i_format        (format_array),
-      .i_iq_bank       (iq_bank_array),
-      .i_bank_gen      ('0),
-      .o_table_req     (table_req),
-      .o_table_bank    (table_bank),
-      .o_table_addr    (table_addr),
-      .i_table_data    (table_data),
-      .o_line_valid    (line_valid),
-      .o_line_record   (line_record),
-      .o_line_first    (line_first),
-      .o_line_last     (line_last),
-      .o_line_sample   (line_sample),
-      .o_line_value    (line_value),
-      .o_line_settings (unused_settings),
-      .o_line_format16 (unused_format16),
-      .o_line_window   (unused_window),
-      .o_line_frame    (unused_frame),
-      .o_line_tx_index (unused_tx_index),
-      .o_line_number   (unused_number),
-      .o_line_overlap  (unused_overlap),
-      .o_line_direction(line_direction),
-      .o_line_angle    (line_angle),
-      .o_line_length   (unused_length),
-      .o_line_status   (line_status),
-      .o_window_done   (window_done),
-      .o_window_done_id(window_done_id)
+      .i_clk            (clk),
+      .i_rst_n          (rst_held_n),
+      .i_chain_valid    (chain_valid[NODES] && chain_line_last),
+      .o_chain_stop     (chain_stop[NODES]),
+      .i_chain_tag      (chain_tag[NODES].tag),
+      .i_chain_group    ('0),
+      .i_chain_value    (group_value),
+      .i_record_valid   (record_valid),
+      .i_window_id      (window_id),
+      .i_skip           (skip),
+      .i_desc           (desc_array),
+      .i_record         (record_array),
+      .i_compound       (compound_array),
+      .i_line_sine      (line_sine_array),
+      .i_status         (status_array),
+      .i_tx_per_frame   (tx_per_frame_array),
+      .i_format         (format_array),
+      .i_iq_bank        (iq_bank_array),
+      .i_line_mode      (line_mode_array),
+      .i_bank_gen       ('0),
+      .o_table_req      (table_req),
+      .o_table_bank     (table_bank),
+      .o_table_addr     (table_addr),
+      .i_table_data     (table_data),
+      .o_upper_req      (upper_req),
+      .o_upper_bank     (upper_bank),
+      .o_upper_addr     (upper_addr),
+      .i_upper_data     ('0),
+      .o_line_valid     (lane_valid),
+      .o_line_record    (lane_record),
+      .o_line_first     (lane_first),
+      .o_line_last      (lane_last),
+      .o_line_sample    (lane_sample),
+      .o_line_value     (lane_value),
+      .o_line_settings  (lane_settings),
+      .o_line_format16  (lane_format16),
+      .o_line_window    (lane_window),
+      .o_line_frame     (lane_frame),
+      .o_line_tx_index  (lane_tx_index),
+      .o_line_number    (lane_number),
+      .o_line_overlap   (lane_overlap),
+      .o_line_direction (lane_direction),
+      .o_line_angle     (lane_angle),
+      .o_line_length    (lane_length),
+      .o_line_status    (lane_status),
+      .o_line_lines     (lane_lines),
+      .o_line_compound  (lane_compound),
+      .o_line_diverging (lane_diverging),
+      .o_line_contrib   (lane_contrib),
+      .o_line_incomplete(lane_incomplete),
+      .o_line_stored    (lane_stored),
+      .o_lost_count     (lost_count),
+      .o_window_done    (window_done),
+      .o_window_done_id (window_done_id)
   );
+
+  // Lane 0 carries every record of a four-line bank
+  assign line_valid     = lane_valid[0];
+  assign line_record    = lane_record[0];
+  assign line_first     = lane_first[0];
+  assign line_last      = lane_last[0];
+  assign line_sample    = lane_sample[0];
+  assign line_value     = lane_value[0];
+  assign line_direction = lane_direction[0];
+  assign line_angle     = lane_angle[0];
+  assign line_status    = lane_status[0];
 
 endmodule

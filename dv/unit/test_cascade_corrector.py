@@ -576,6 +576,7 @@ def runner():
         simulation.RTL / "cascade" / "gmb_cascade_node.sv",
         simulation.RTL / "corrector" / "gmb_line_store.sv",
         simulation.RTL / "corrector" / "gmb_corrector_cache.sv",
+        simulation.RTL / "corrector" / "gmb_corrector_lane.sv",
         simulation.RTL / "corrector" / "gmb_corrector_plan.sv",
         simulation.RTL / "corrector" / "gmb_corrector.sv",
         simulation.DV / "unit" / "tb_cascade_corrector.sv",

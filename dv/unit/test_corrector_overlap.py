@@ -912,6 +912,7 @@ def runner():
         simulation.RTL / "common" / "gmb_clock_gate.sv",
         simulation.RTL / "corrector" / "gmb_line_store.sv",
         simulation.RTL / "corrector" / "gmb_corrector_cache.sv",
+        simulation.RTL / "corrector" / "gmb_corrector_lane.sv",
         simulation.RTL / "corrector" / "gmb_corrector_plan.sv",
         simulation.RTL / "corrector" / "gmb_corrector.sv",
         simulation.DV / "unit" / "tb_corrector_overlap.sv",

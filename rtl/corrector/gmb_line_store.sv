@@ -1,14 +1,15 @@
 // ============================================================================
-// gmb_line_store.sv  Overlap line store and orphan flush
+// gmb_line_store.sv  Compounding store, overlap lines and orphan flush
 // ============================================================================
 
 module gmb_line_store
   import gmb_pkg::*;
 (
     input logic i_clk,
+    input logic i_wide_clk,
     input logic i_rst_n,
 
-    // Token accesses from the first corrector stage
+    // Overlap token accesses from the first corrector stage
     input logic          i_read,
     input logic          i_collect,
     input logic          i_write,
@@ -35,70 +36,167 @@ module gmb_line_store
     output out_t          o_flush_value,
     output logic          o_flush_active,
     output logic          o_flush_started,
-    output sample_index_t o_flush_covered
+    output sample_index_t o_flush_covered,
+
+    // Partials of 8- and 16-line groups: word read from the first stage,
+    // partials of each lane in the second, results gathered from the last
+    input  logic                        i_group_read,
+    input  logic [STORE_ADDR_WIDTH-1:0] i_group_read_addr,
+    input  logic [STORE_SLOT_WIDTH-1:0] i_partial_slot   [NUM_LANES],
+    output out_t                        o_partial        [NUM_LANES],
+    input  logic                        i_gather,
+    input  logic [STORE_SLOT_WIDTH-1:0] i_gather_slot,
+    input  logic [STORE_ADDR_WIDTH-1:0] i_gather_addr,
+    input  out_t                        i_gather_value   [NUM_LANES],
+    output logic                        o_write_pending
 );
 
   localparam int STORE_DEPTHS = 4;
   localparam int STORE_DEPTH_WIDTH = $clog2(STORE_DEPTHS);
-  localparam int STORE_WORDS = MAX_WINDOW / STORE_DEPTHS;
-  localparam int STORE_ADDR_WIDTH = $clog2(STORE_WORDS);
+  localparam int PART_WORDS = COMPOUND_WORDS / STORE_PARTS;
+  localparam int PART_ADDR_WIDTH = $clog2(PART_WORDS);
   localparam int STORE_LINES = 2;
   localparam int STORE_WIDTH = STORE_DEPTHS * STORE_LINES * OUT_WIDTH;
   localparam int CREDIT_WIDTH = 3;
   localparam int CYCLE_WIDTH = $clog2(CYCLES_PER_PERIOD);
   localparam logic [CYCLE_WIDTH-1:0] LAST_CYCLE = CYCLE_WIDTH'(CYCLES_PER_PERIOD - 1);
+  localparam logic [STORE_SLOT_WIDTH-1:0] LAST_PAIR_SLOT = STORE_SLOT_WIDTH'(STORE_SLOTS - 2);
 
+  typedef logic [PART_ADDR_WIDTH-1:0] overlap_addr_t;
   typedef logic [STORE_ADDR_WIDTH-1:0] store_addr_t;
+  typedef logic [STORE_WIDTH-1:0] store_word_t;
 
   function automatic int slot_base(input logic [STORE_DEPTH_WIDTH-1:0] depth, input logic line);
     return OUT_WIDTH * (STORE_LINES * 32'(depth) + 32'(line));
   endfunction
 
   // ==========================================================================
-  // Word assembly
+  // Overlap word assembly
   // ==========================================================================
 
   // Lines 2 and 3 of four depths are gathered here, and the word is
   // written with the last sample of the group, which bypasses the register.
-  logic [STORE_WIDTH-1:0] gather_r;
-  logic [STORE_WIDTH-1:0] write_word;
+  store_word_t overlap_r;
+  store_word_t overlap_word;
 
   always_ff @(posedge i_clk) begin
     if (i_collect) begin
-      gather_r[slot_base(i_sample[STORE_DEPTH_WIDTH-1:0], i_line)+:OUT_WIDTH] <= i_value;
+      overlap_r[slot_base(i_sample[STORE_DEPTH_WIDTH-1:0], i_line)+:OUT_WIDTH] <= i_value;
     end
   end
 
   always_comb begin
-    write_word = gather_r;
-    write_word[slot_base(i_sample[STORE_DEPTH_WIDTH-1:0], i_line)+:OUT_WIDTH] = i_value;
+    overlap_word = overlap_r;
+    overlap_word[slot_base(i_sample[STORE_DEPTH_WIDTH-1:0], i_line)+:OUT_WIDTH] = i_value;
   end
+
+  // ==========================================================================
+  // Group word assembly
+  // ==========================================================================
+
+  // The eight results of a word arrive two per cycle, lanes 0 and 1 in
+  // slots 2 i and 2 i + 1. The word moves to the write register with its
+  // last pair and waits there for a cycle without a read.
+  logic        [OUT_WIDTH*(STORE_SLOTS-2)-1:0] gather_r;
+  store_word_t                                 write_word_r;
+  store_addr_t                                 write_addr_r;
+  logic                                        write_valid_r;
+  logic                                        word_done;
+  logic                                        group_write;
+
+  assign word_done   = i_gather && (i_gather_slot == LAST_PAIR_SLOT);
+  assign group_write = write_valid_r && !i_group_read;
+
+  always_ff @(posedge i_wide_clk) begin
+    if (i_gather && !word_done) begin
+      gather_r[OUT_WIDTH*32'(i_gather_slot)+:OUT_WIDTH]     <= i_gather_value[0];
+      gather_r[OUT_WIDTH*(32'(i_gather_slot)+1)+:OUT_WIDTH] <= i_gather_value[1];
+    end
+
+    if (word_done) begin
+      write_word_r <= {i_gather_value[1], i_gather_value[0], gather_r};
+      write_addr_r <= i_gather_addr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+    end else if (word_done) begin
+      write_valid_r <= 1'b1;
+    end else if (group_write) begin
+      write_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_write_pending = write_valid_r;
 
   // ==========================================================================
   // Store RAM
   // ==========================================================================
 
-  logic                          flush_read;
-  store_addr_t                   flush_addr;
-  logic                          ram_en;
-  store_addr_t                   ram_addr;
-  logic        [STORE_WIDTH-1:0] ram_rdata;
+  // Four parts of 4,096 words. Overlap lines use part 0 alone, as the
+  // released line store did.
+  logic                                 flush_read;
+  overlap_addr_t                        flush_addr;
+  logic                                 overlap_access;
+  logic                                 ram_en;
+  logic                                 ram_we;
+  store_addr_t                          ram_addr;
+  store_word_t                          ram_wdata;
+  logic          [STORE_PART_WIDTH-1:0] ram_part;
+  logic          [STORE_PART_WIDTH-1:0] read_part_r;
+  store_word_t                          part_rdata     [STORE_PARTS];
+  store_word_t                          ram_rdata;
 
-  assign ram_en = i_read || i_write || flush_read;
-  assign ram_addr = (i_read || i_write) ? i_sample[STORE_DEPTH_WIDTH+:STORE_ADDR_WIDTH] : flush_addr;
+  assign overlap_access = i_read || i_write || flush_read;
+  assign ram_en = overlap_access || i_group_read || group_write;
+  assign ram_we = i_write || group_write;
 
-  gmb_ram_1rw #(
-      .DEPTH(STORE_WORDS),
-      .WIDTH(STORE_WIDTH)
-  ) u_store (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (ram_en),
-      .i_we   (i_write),
-      .i_addr (ram_addr),
-      .i_wdata(write_word),
-      .o_rdata(ram_rdata)
-  );
+  always_comb begin
+    if (i_read || i_write) begin
+      ram_addr  = store_addr_t'(i_sample[STORE_DEPTH_WIDTH+:PART_ADDR_WIDTH]);
+      ram_wdata = overlap_word;
+    end else if (flush_read) begin
+      ram_addr  = store_addr_t'(flush_addr);
+      ram_wdata = overlap_word;
+    end else if (i_group_read) begin
+      ram_addr  = i_group_read_addr;
+      ram_wdata = write_word_r;
+    end else begin
+      ram_addr  = write_addr_r;
+      ram_wdata = write_word_r;
+    end
+  end
+
+  assign ram_part = ram_addr[STORE_ADDR_WIDTH-1:PART_ADDR_WIDTH];
+
+  for (genvar part = 0; part < STORE_PARTS; part++) begin : g_part
+    gmb_ram_1rw #(
+        .DEPTH(PART_WORDS),
+        .WIDTH(STORE_WIDTH)
+    ) u_store (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (ram_en && (ram_part == STORE_PART_WIDTH'(part))),
+        .i_we   (ram_we),
+        .i_addr (ram_addr[PART_ADDR_WIDTH-1:0]),
+        .i_wdata(ram_wdata),
+        .o_rdata(part_rdata[part])
+    );
+  end
+
+  // Each part holds its read data until its next read, so the register
+  // that selects a part loads only on a read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_part_r <= '0;
+    end else if (ram_en && !ram_we) begin
+      read_part_r <= ram_part;
+    end
+  end
+
+  assign ram_rdata = part_rdata[read_part_r];
 
   // The RAM holds its read data until the next read, so a partner word
   // serves four depths without a copy.
@@ -107,6 +205,10 @@ module gmb_line_store
   assign o_partner = ram_rdata[slot_base(
       i_partner_sample[STORE_DEPTH_WIDTH-1:0], i_partner_line
   )+:OUT_WIDTH];
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_partial
+    assign o_partial[lane] = ram_rdata[OUT_WIDTH*32'(i_partial_slot[lane])+:OUT_WIDTH];
+  end
 
   // ==========================================================================
   // Orphan flush
@@ -118,22 +220,22 @@ module gmb_line_store
     FLUSH_EMIT
   } flush_state_t;
 
-  flush_state_t                       state_r;
-  logic                               drop_r;
-  sample_index_t                      length_r;
-  sample_index_t                      sample_r;
-  logic                               line_r;
-  logic                               started_r;
-  logic          [  CREDIT_WIDTH-1:0] credit_r;
-  logic          [   CYCLE_WIDTH-1:0] cycle_r;
-  logic          [STORE_ADDR_WIDTH:0] words_r;
+  flush_state_t                      state_r;
+  logic                              drop_r;
+  sample_index_t                     length_r;
+  sample_index_t                     sample_r;
+  logic                              line_r;
+  logic                              started_r;
+  logic          [ CREDIT_WIDTH-1:0] credit_r;
+  logic          [  CYCLE_WIDTH-1:0] cycle_r;
+  logic          [PART_ADDR_WIDTH:0] words_r;
 
-  logic                               period_end;
-  logic                               sample_done;
-  logic                               flush_end;
+  logic                              period_end;
+  logic                              sample_done;
+  logic                              flush_end;
 
   assign flush_read = (state_r == FLUSH_READ) && !i_read && !i_write;
-  assign flush_addr = sample_r[STORE_DEPTH_WIDTH+:STORE_ADDR_WIDTH];
+  assign flush_addr = sample_r[STORE_DEPTH_WIDTH+:PART_ADDR_WIDTH];
   assign period_end = (state_r != FLUSH_IDLE) && (cycle_r == LAST_CYCLE);
   assign sample_done = i_flush_take && line_r;
   assign flush_end = sample_done && (drop_r || sample_r == length_r - 1'b1);
@@ -231,6 +333,22 @@ module gmb_line_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_flush_start && !i_flush_drop |-> i_flush_length <= SAMPLE_INDEX_WIDTH'(MAX_WINDOW) &&
       i_flush_length != '0);
+
+  // Overlap lines and group partials never share a window
+  a_one_kind_of_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(overlap_access && (i_group_read || write_valid_r || i_gather)));
+
+  // Reads come at least four cycles apart, so a word waits at most one
+  // cycle for the port and the write register is free at the next word.
+  a_write_waits_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_valid_r && !group_write |=> group_write);
+
+  a_write_register_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_done |-> !write_valid_r || group_write);
+
+  a_gather_pairs_even :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gather |-> !i_gather_slot[0]);
 `endif
 
 endmodule

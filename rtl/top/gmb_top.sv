@@ -634,47 +634,160 @@ module gmb_top
   // Corrector, IQ demodulator and output DMA
   // ==========================================================================
 
+  // The chain of this tree carries one line per token, so lines 0 to 2 of
+  // a sample wait here and join line 3 as the corrector's group token.
+  sum_t [LINES_PER_GROUP-1:0] chain_group_value;
+  sum_t                       chain_line_r      [NUM_LINES-1];
+  logic                       chain_line_last;
+
+  assign chain_line_last = (chain_tag[NUM_SLICES].line == LINE_WIDTH'(NUM_LINES - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (chain_valid[NUM_SLICES] && !chain_line_last) begin
+      chain_line_r[chain_tag[NUM_SLICES].line] <= chain_value[NUM_SLICES];
+    end
+  end
+
+  assign chain_group_value = {
+    chain_value[NUM_SLICES], chain_line_r[2], chain_line_r[1], chain_line_r[0]
+  };
+
+  // Four-line values of the multi-line inputs, which the registers and the
+  // window control of this tree do not drive
+  compound_fields_t                       window_compound [NUM_RECORD_SLOTS];
+  line_sines_t                            window_line_sine[NUM_RECORD_SLOTS];
+  logic             [LINE_MODE_WIDTH-1:0] bank_line_mode  [               2];
+
+  for (genvar w = 0; w < NUM_RECORD_SLOTS; w++) begin : g_window_lines
+    assign window_compound[w] = '{
+            compound: 1'b0,
+            diverging: 1'b0,
+            group_size: GROUP_SIZE_FIELD_WIDTH'(1),
+            position: '0
+        };
+    assign window_line_sine[w] = line_sines_t'(window_record[w].sine);
+  end
+
+  assign bank_line_mode[0] = LINE_MODE_WIDTH'(LINE_MODE_4);
+  assign bank_line_mode[1] = LINE_MODE_WIDTH'(LINE_MODE_4);
+
+  logic                                       lane_valid     [NUM_LANES];
+  logic          [          RECORD_WIDTH-1:0] lane_record    [NUM_LANES];
+  logic                                       lane_first     [NUM_LANES];
+  logic                                       lane_last      [NUM_LANES];
+  sample_index_t                              lane_sample    [NUM_LANES];
+  out_t                                       lane_value     [NUM_LANES];
+  iq_settings_t                               lane_settings  [NUM_LANES];
+  logic                                       lane_format16  [NUM_LANES];
+  window_id_t                                 lane_window    [NUM_LANES];
+  logic          [           FRAME_WIDTH-1:0] lane_frame     [NUM_LANES];
+  logic          [        TX_INDEX_WIDTH-1:0] lane_tx_index  [NUM_LANES];
+  logic          [  CORRECTOR_LINE_WIDTH-1:0] lane_number    [NUM_LANES];
+  logic                                       lane_overlap   [NUM_LANES];
+  logic          [                      15:0] lane_direction [NUM_LANES];
+  sine_t                                      lane_angle     [NUM_LANES];
+  sample_index_t                              lane_length    [NUM_LANES];
+  status_t                                    lane_status    [NUM_LANES];
+  logic          [    HEADER_LINES_WIDTH-1:0] lane_lines     [NUM_LANES];
+  logic                                       lane_compound  [NUM_LANES];
+  logic                                       lane_diverging [NUM_LANES];
+  logic          [   CONTRIBUTIONS_WIDTH-1:0] lane_contrib   [NUM_LANES];
+  logic                                       lane_incomplete[NUM_LANES];
+  logic                                       lane_stored    [NUM_LANES];
+  logic                                       upper_req;
+  logic                                       upper_bank;
+  logic          [UPPER_TABLE_ADDR_WIDTH-1:0] upper_addr;
+  logic          [      LOST_COUNT_WIDTH-1:0] lost_count;
+
   gmb_corrector u_corrector (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_chain_valid   (chain_valid[NUM_SLICES]),
-      .o_chain_stop    (chain_stop[NUM_SLICES]),
-      .i_chain_tag     (chain_tag[NUM_SLICES]),
-      .i_chain_value   (chain_value[NUM_SLICES]),
-      .i_record_valid  (record_valid),
-      .i_window_id     (window_id),
-      .i_skip          (skip),
-      .i_desc          (window_desc),
-      .i_record        (window_record),
-      .i_status        (window_status),
-      .i_tx_per_frame  (bank_tx_per_frame),
-      .i_format        (bank_format),
-      .i_iq_bank       (bank_iq),
-      .i_bank_gen      (bank_gen),
-      .o_table_req     (table_req),
-      .o_table_bank    (table_bank),
-      .o_table_addr    (table_addr),
-      .i_table_data    (table_data),
-      .o_line_valid    (line_valid),
-      .o_line_record   (line_record),
-      .o_line_first    (line_first),
-      .o_line_last     (line_last),
-      .o_line_sample   (line_sample),
-      .o_line_value    (line_value),
-      .o_line_settings (line_settings),
-      .o_line_format16 (line_format16),
-      .o_line_window   (line_window),
-      .o_line_frame    (line_frame),
-      .o_line_tx_index (line_tx_index),
-      .o_line_number   (line_number),
-      .o_line_overlap  (line_overlap),
-      .o_line_direction(line_direction),
-      .o_line_angle    (line_angle),
-      .o_line_length   (line_length),
-      .o_line_status   (line_status),
-      .o_window_done   (window_done),
-      .o_window_done_id(window_done_id)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_chain_valid    (chain_valid[NUM_SLICES] && chain_line_last),
+      .o_chain_stop     (chain_stop[NUM_SLICES]),
+      .i_chain_tag      (chain_tag[NUM_SLICES].tag),
+      .i_chain_group    ('0),
+      .i_chain_value    (chain_group_value),
+      .i_record_valid   (record_valid),
+      .i_window_id      (window_id),
+      .i_skip           (skip),
+      .i_desc           (window_desc),
+      .i_record         (window_record),
+      .i_compound       (window_compound),
+      .i_line_sine      (window_line_sine),
+      .i_status         (window_status),
+      .i_tx_per_frame   (bank_tx_per_frame),
+      .i_format         (bank_format),
+      .i_iq_bank        (bank_iq),
+      .i_line_mode      (bank_line_mode),
+      .i_bank_gen       (bank_gen),
+      .o_table_req      (table_req),
+      .o_table_bank     (table_bank),
+      .o_table_addr     (table_addr),
+      .i_table_data     (table_data),
+      .o_upper_req      (upper_req),
+      .o_upper_bank     (upper_bank),
+      .o_upper_addr     (upper_addr),
+      .i_upper_data     ('0),
+      .o_line_valid     (lane_valid),
+      .o_line_record    (lane_record),
+      .o_line_first     (lane_first),
+      .o_line_last      (lane_last),
+      .o_line_sample    (lane_sample),
+      .o_line_value     (lane_value),
+      .o_line_settings  (lane_settings),
+      .o_line_format16  (lane_format16),
+      .o_line_window    (lane_window),
+      .o_line_frame     (lane_frame),
+      .o_line_tx_index  (lane_tx_index),
+      .o_line_number    (lane_number),
+      .o_line_overlap   (lane_overlap),
+      .o_line_direction (lane_direction),
+      .o_line_angle     (lane_angle),
+      .o_line_length    (lane_length),
+      .o_line_status    (lane_status),
+      .o_line_lines     (lane_lines),
+      .o_line_compound  (lane_compound),
+      .o_line_diverging (lane_diverging),
+      .o_line_contrib   (lane_contrib),
+      .o_line_incomplete(lane_incomplete),
+      .o_line_stored    (lane_stored),
+      .o_lost_count     (lost_count),
+      .o_window_done    (window_done),
+      .o_window_done_id (window_done_id)
   );
+
+  // Lane 0 feeds the IQ demodulator of this tree, which takes four lines
+  assign line_valid     = lane_valid[0];
+  assign line_record    = lane_record[0];
+  assign line_first     = lane_first[0];
+  assign line_last      = lane_last[0];
+  assign line_sample    = lane_sample[0];
+  assign line_value     = lane_value[0];
+  assign line_settings  = lane_settings[0];
+  assign line_format16  = lane_format16[0];
+  assign line_window    = lane_window[0];
+  assign line_frame     = lane_frame[0];
+  assign line_tx_index  = lane_tx_index[0];
+  assign line_number    = lane_number[0][LINE_WIDTH-1:0];
+  assign line_overlap   = lane_overlap[0];
+  assign line_direction = lane_direction[0];
+  assign line_angle     = lane_angle[0];
+  assign line_length    = lane_length[0];
+  assign line_status    = lane_status[0];
+
+  // Lane 1, the lane fields, the upper gain port and the loss count have no
+  // receiver in this tree
+  logic unused_lanes;
+
+  assign unused_lanes = ^{
+    lane_valid[1], lane_record[1], lane_first[1], lane_last[1], lane_sample[1], lane_value[1],
+    lane_settings[1], lane_format16[1], lane_window[1], lane_frame[1], lane_tx_index[1],
+    lane_number[1], lane_overlap[1], lane_direction[1], lane_angle[1], lane_length[1],
+    lane_status[1], lane_number[0][CORRECTOR_LINE_WIDTH-1:LINE_WIDTH], lane_lines[0],
+    lane_lines[1], lane_compound[0], lane_compound[1], lane_diverging[0], lane_diverging[1],
+    lane_contrib[0], lane_contrib[1], lane_incomplete[0], lane_incomplete[1],
+    lane_stored[0], lane_stored[1], upper_req, upper_bank, upper_addr, lost_count
+  };
 
   // The format bit also travels in the settings
   logic unused_line_format16;
