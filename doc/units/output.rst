@@ -27,10 +27,11 @@ specifications leave open.
    Module                    Contents
    ========================= ================================================
    ``gmb_cascade_node``      partial queue, token generator (head), adder
-   ``gmb_corrector``         input FIFO, pipeline, header fields, window done
-   ``gmb_corrector_plan``    deadline queue, window plans, stored-line fields
-   ``gmb_corrector_cache``   gain and depth-weight table cache, table port
-   ``gmb_line_store``        line store RAM, word assembly, orphan flush
+   ``gmb_corrector``         input FIFO, entry order, header fields, window done, wide clock
+   ``gmb_corrector_plan``    deadline queue, window plans, stored-line and group fields
+   ``gmb_corrector_cache``   gain and depth-weight table cache, table and upper gain ports
+   ``gmb_corrector_lane``    five-stage gain, overlap and compounding pipeline of one lane
+   ``gmb_line_store``        compounding store RAM, word assembly, orphan flush
    ``gmb_output_dma``        submodules, line FIFO, idle flag
    ``gmb_dma_input``         allocation, rounding, packing stage, record state
    ``gmb_dma_contexts``      record contexts, header beats, producer, events
@@ -355,6 +356,48 @@ that the corrector stored with them and do not wait.
 ``o_window_done`` pulses with ``o_window_done_id`` when the line 3 token of
 the window's last sample leaves the corrector. A skipped window has no done
 pulse.
+
+3.7 Lanes and compounding
+-------------------------
+
+The chain delivers group tokens, which wait in the 16-entry input FIFO.
+Its storage sits on the gated clock ``input_clk``, enabled by a push or a
+pop, because a group token is 128 bits wide. An entry counter splits the
+head token. In a four-line bank it hands lines 0 to 3 to lane 0 one per
+cycle, under the same waits as the released line tokens, and pops the FIFO
+with line 3. In 8- and 16-line banks it hands two line pairs to both lanes
+and pops with the second. The cache gives each lane its own line's points,
+lines 0 to 3 from the released registers and lines 4 to 15 from registers
+loaded through the upper gain port.
+
+Each lane is one ``gmb_corrector_lane``. Lane 0 is the released pipeline
+with the compounding add, and lane 1 (parameter ``COMBINE = 0``) has no
+overlap weighting. A gain sample of a window that reads the store carries
+the partial in its addend register from the second stage on, and the last
+stage adds it only when the sample continues the group. A flushed partial
+leaves with the same sample in place of the own line, from that register.
+
+The store is four ``gmb_ram_1rw`` instances of 4,096 x 192, ``g_part[p]``,
+and overlap lines use ``g_part[0]`` with the released addresses. Group
+words are read from lane 0's first stage, the partial of each lane is
+taken from the read data in the second stage, and the saturated results
+of both lanes are gathered from the last stage into six slots. The last
+pair moves the word into the write register, which writes it in the first
+cycle that has no read, the next or the one after.
+
+Lane 1, the output register of lane 1, the upper cache registers, the word
+registers and the plan and group fields of 8- and 16-line windows run on
+``wide_clk`` from ``u_wide_gate``. Its enable is the plan of such a window,
+that window while it is open, and any valid of lane 1, the write register
+or the dropped partials.
+
+The plan decides at each deadline what the window does with the store, as
+the specification gives: continue, flush, drop or discard a stored group,
+or discard stored overlap lines. It keeps the group's fields and replaces
+them when the storing window leaves, so a flushing window still reads the
+stale group's fields for its records. A plan waits for the orphan flush,
+the dropped partials and the write register as well as for the previous
+window.
 
 4 Output DMA
 ============
