@@ -574,7 +574,7 @@ module gmb_corrector
   logic [STORE_ADDR_WIDTH-1:0] gather_addr;
   logic                        write_pending;
 
-  // Overlap lines of a four-line window, as in the released line store
+  // Overlap lines of a four-line window
   assign s1_token = s1_valid[0] && !s1_entry[0].orphan;
   assign store_read = s1_token && (s1_entry[0].op == LANE_COMBINE) && (s1_entry[0].line == '0) &&
       (s1_entry[0].sample[1:0] == '0);

@@ -135,8 +135,7 @@ module gmb_line_store
   // Store RAM
   // ==========================================================================
 
-  // Four parts of 4,096 words. Overlap lines use part 0 alone, as the
-  // released line store did.
+  // Four parts of 4,096 words, of which overlap lines use part 0 alone
   logic                                 flush_read;
   overlap_addr_t                        flush_addr;
   logic                                 overlap_access;
