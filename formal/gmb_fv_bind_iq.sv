@@ -8,7 +8,8 @@
 module gmb_fv_bind_iq
   import gmb_pkg::*;
 #(
-    parameter int ACC_SPLIT = 20
+    parameter int ACC_SPLIT   = 20,
+    parameter int NUM_RECORDS = LINE_RECORDS
 ) (
     input logic                                          i_clk,
     input logic                                          i_rst_n,
@@ -23,8 +24,8 @@ module gmb_fv_bind_iq
     input status_t                                       i_line_status,
     input iq_table_t                                     i_coeff         [2],
     // Record table and input register
-    input iq_settings_t                                  i_table_settings[LINE_RECORDS],
-    input iq_header_t                                    i_table_header  [LINE_RECORDS],
+    input iq_settings_t                                  i_table_settings[NUM_RECORDS],
+    input iq_header_t                                    i_table_header  [NUM_RECORDS],
     input sample_index_t                                 i_entry_sample,
     input iq_settings_t                                  i_entry_settings,
     input sample_index_t                                 i_entry_length,
@@ -63,10 +64,10 @@ module gmb_fv_bind_iq
     input logic signed   [            IQ_TERM_WIDTH-1:0] i_term_i        [IQ_BRANCH_TAPS],
     input logic signed   [            IQ_TERM_WIDTH-1:0] i_term_q        [IQ_BRANCH_TAPS],
     // Accumulator slots
-    input logic          [                ACC_SPLIT-1:0] i_acc_low_i     [LINE_RECORDS] [IQ_BRANCH_TAPS],
-    input logic          [                ACC_SPLIT-1:0] i_acc_low_q     [LINE_RECORDS] [IQ_BRANCH_TAPS],
-    input logic          [   IQ_ACC_WIDTH-ACC_SPLIT-1:0] i_acc_high_i    [LINE_RECORDS] [IQ_BRANCH_TAPS],
-    input logic          [   IQ_ACC_WIDTH-ACC_SPLIT-1:0] i_acc_high_q    [LINE_RECORDS] [IQ_BRANCH_TAPS],
+    input logic          [                ACC_SPLIT-1:0] i_acc_low_i     [NUM_RECORDS] [IQ_BRANCH_TAPS],
+    input logic          [                ACC_SPLIT-1:0] i_acc_low_q     [NUM_RECORDS] [IQ_BRANCH_TAPS],
+    input logic          [   IQ_ACC_WIDTH-ACC_SPLIT-1:0] i_acc_high_i    [NUM_RECORDS] [IQ_BRANCH_TAPS],
+    input logic          [   IQ_ACC_WIDTH-ACC_SPLIT-1:0] i_acc_high_q    [NUM_RECORDS] [IQ_BRANCH_TAPS],
     // High half inputs of stage 7
     input logic          [           IQ_BRANCH_TAPS-1:0] i_s7_carry_i,
     input logic          [           IQ_BRANCH_TAPS-1:0] i_s7_carry_q,
@@ -152,13 +153,13 @@ module gmb_fv_bind_iq
 
   // Mode, length, decimation and progress of each record, taken from its
   // tokens at the input
-  logic          [  LINE_RECORDS-1:0] iq_r;
-  logic          [  LINE_RECORDS-1:0] dropped_r;
-  logic          [  LINE_RECORDS-1:0] open_r;
-  logic          [IQ_DECIM_WIDTH-1:0] decim_r         [LINE_RECORDS];
-  sample_index_t                      length_r        [LINE_RECORDS];
-  sample_index_t                      next_r          [LINE_RECORDS];
-  iq_table_t                          coeff_r         [LINE_RECORDS];
+  logic          [   NUM_RECORDS-1:0] iq_r;
+  logic          [   NUM_RECORDS-1:0] dropped_r;
+  logic          [   NUM_RECORDS-1:0] open_r;
+  logic          [IQ_DECIM_WIDTH-1:0] decim_r         [NUM_RECORDS];
+  sample_index_t                      length_r        [NUM_RECORDS];
+  sample_index_t                      next_r          [NUM_RECORDS];
+  iq_table_t                          coeff_r         [NUM_RECORDS];
   logic                               dropped;
 
   assign dropped = i_line_first && i_line_last && i_line_status[ST_DROPPED];
@@ -221,10 +222,10 @@ module gmb_fv_bind_iq
   end
 
   // Tokens of each record in stages 0 to s - 1
-  index_t ahead[LINE_RECORDS][STAGES+1];
+  index_t ahead[NUM_RECORDS][STAGES+1];
 
   always_comb begin
-    for (int record = 0; record < LINE_RECORDS; record++) begin
+    for (int record = 0; record < NUM_RECORDS; record++) begin
       ahead[record][0] = ZERO;
       for (int stage = 0; stage < STAGES; stage++) begin
         ahead[record][stage+1] = ahead[record][stage] +
@@ -234,11 +235,11 @@ module gmb_fv_bind_iq
   end
 
   // Samples of each record already in the low half of its slots
-  logic [LINE_RECORDS-1:0] busy;
-  index_t                  low_count [LINE_RECORDS];
+  logic [ NUM_RECORDS-1:0] busy;
+  index_t                  low_count [NUM_RECORDS];
 
   always_comb begin
-    for (int record = 0; record < LINE_RECORDS; record++) begin
+    for (int record = 0; record < NUM_RECORDS; record++) begin
       busy[record]      = open_r[record] || ahead[record][STAGES] != ZERO;
       low_count[record] = index_t'(next_r[record]) - ahead[record][LOW_HALF_STAGE+1];
     end
@@ -290,8 +291,8 @@ module gmb_fv_bind_iq
   // accumulator width, so it holds what the two halves must add up to.
   tap_token_t low_token;
   tap_token_t high_token;
-  acc_t       slot_i_r  [LINE_RECORDS][TAPS];
-  acc_t       slot_q_r  [LINE_RECORDS][TAPS];
+  acc_t       slot_i_r  [NUM_RECORDS][TAPS];
+  acc_t       slot_q_r  [NUM_RECORDS][TAPS];
 
   assign low_token  = delay_r[LOW_HALF_STAGE];
   assign high_token = delay_r[HIGH_HALF_STAGE];
@@ -312,14 +313,14 @@ module gmb_fv_bind_iq
 
   // Slots that hold an output of their record, from its first sample in
   // the low half to the next output of the slot
-  logic [TAPS-1:0] held_slot  [LINE_RECORDS];
+  logic [TAPS-1:0] held_slot  [NUM_RECORDS];
 
   always_comb begin
     decim_t decim;
     index_t length;
     index_t index;
 
-    for (int record = 0; record < LINE_RECORDS; record++) begin
+    for (int record = 0; record < NUM_RECORDS; record++) begin
       decim  = decim_t'(decim_r[record]);
       length = index_t'(length_r[record]);
       for (int slot = 0; slot < TAPS; slot++) begin
@@ -413,7 +414,7 @@ module gmb_fv_bind_iq
   end
 
   // Records
-  for (genvar record = 0; record < LINE_RECORDS; record++) begin : g_record
+  for (genvar record = 0; record < NUM_RECORDS; record++) begin : g_record
     inv_iq_record_progress :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !busy[record] || dropped_r[record] ||
@@ -457,7 +458,7 @@ module gmb_fv_bind_iq
 
   // Accumulator slots. The high half of a slot lags the low half by the
   // token in stage 7, whose carry and high term are still on their way.
-  for (genvar record = 0; record < LINE_RECORDS; record++) begin : g_slots
+  for (genvar record = 0; record < NUM_RECORDS; record++) begin : g_slots
     logic pending;
 
     assign pending = high_token.valid && high_token.iq && high_token.record == record_t'(record);
@@ -521,8 +522,8 @@ module gmb_fv_bind_iq
   endfunction
 
   tap_token_t mixed_token;
-  out_t       mixed_i_r  [LINE_RECORDS][MAX_WINDOW];
-  out_t       mixed_q_r  [LINE_RECORDS][MAX_WINDOW];
+  out_t       mixed_i_r  [NUM_RECORDS][MAX_WINDOW];
+  out_t       mixed_q_r  [NUM_RECORDS][MAX_WINDOW];
 
   assign mixed_token = delay_r[MIX_STAGE];
 
@@ -578,7 +579,7 @@ module gmb_fv_bind_iq
 
   // y(m) sums h[k] x(m D + 4 D - k) over the N = 8 D taps, each term
   // rounded down by 8 bits, with x zero outside the record
-  sample_index_t output_r[LINE_RECORDS];
+  sample_index_t output_r[NUM_RECORDS];
   sample_index_t output_index;
   sample_index_t outputs;
   logic          iq_output;
@@ -650,7 +651,9 @@ module gmb_fv_bind_iq
 endmodule
 
 // Every IQ demodulator
-bind gmb_iq_demod gmb_fv_bind_iq u_fv_bind_iq (
+bind gmb_iq_demod gmb_fv_bind_iq #(
+    .NUM_RECORDS(NUM_RECORDS)
+) u_fv_bind_iq (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_line_valid    (i_line_valid),
@@ -698,10 +701,10 @@ bind gmb_iq_demod gmb_fv_bind_iq u_fv_bind_iq (
     .i_base          ('{u_filter.s4_base_r, u_filter.s5_base_r, u_filter.s6_base_r, u_filter.s7_base_r}),
     .i_term_i        (u_filter.s6_term_i_r),
     .i_term_q        (u_filter.s6_term_q_r),
-    .i_acc_low_i     (u_filter.acc_low_i_r),
-    .i_acc_low_q     (u_filter.acc_low_q_r),
-    .i_acc_high_i    (u_filter.acc_high_i_r),
-    .i_acc_high_q    (u_filter.acc_high_q_r),
+    .i_acc_low_i     (u_filter.acc_low_i),
+    .i_acc_low_q     (u_filter.acc_low_q),
+    .i_acc_high_i    (u_filter.acc_high_i),
+    .i_acc_high_q    (u_filter.acc_high_q),
     .i_s7_carry_i    (u_filter.s7_carry_i_r),
     .i_s7_carry_q    (u_filter.s7_carry_q_r),
     .i_s7_term_i     (u_filter.s7_term_i_r),

@@ -71,6 +71,7 @@ corrector/gmb_line_store.sv
 
 // IQ demodulator
 iq/gmb_iq_demod.sv
+iq/gmb_iq_events.sv
 iq/gmb_iq_filter.sv
 iq/gmb_iq_mixer.sv
 iq/gmb_iq_queue.sv

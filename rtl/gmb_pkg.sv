@@ -335,19 +335,6 @@ package gmb_pkg;
     logic                      bank;
   } iq_settings_t;
 
-  // Header fields of a record, kept from its first token
-  typedef struct packed {
-    window_id_t                window;
-    logic [FRAME_WIDTH-1:0]    frame;
-    logic [TX_INDEX_WIDTH-1:0] tx_index;
-    logic [LINE_WIDTH-1:0]     number;
-    logic                      overlap;
-    logic [15:0]               direction;
-    sine_t                     angle;
-    sample_index_t             length;
-    status_t                   status;
-  } iq_header_t;
-
   // Token in the pipeline of the demodulator
   typedef struct packed {
     logic                       valid;
@@ -371,6 +358,49 @@ package gmb_pkg;
 
   // Header status bit kept beside status_t by the DMA
   localparam int ST_SATURATED = 8;
+
+  // ==========================================================================
+  // Back-end lanes
+  // ==========================================================================
+
+  // LINE_NUMBER_WIDTH is declared after this section, so the header line
+  // width has a name of its own here, and the lanes check the two agree.
+  localparam int HEADER_LINE_WIDTH = 4;
+  localparam int CONTRIB_COUNT_WIDTH = 4;
+  localparam int LINES_FIELD_WIDTH = 5;
+  localparam int IQ_EVENT_OPS_WIDTH = 5;
+  localparam int IQ_EVENT_SAT_WIDTH = 5;
+  localparam int DMA_CONTEXTS = 32;
+  localparam int FOUR_LINE_CONTEXTS = 8;
+  localparam int CONTEXT_GROUP = 8;
+  localparam int DMA_REGIONS = 16;
+  localparam int LINE_FIFO_ROWS = 1024;
+  localparam int LINE_FIFO_BANK_ROWS = 256;
+  localparam int LANE_FIFO_BASE = 512;
+
+  // Header fields of the multi-line modes
+  typedef struct packed {
+    logic                           compound;
+    logic                           diverging;
+    logic [CONTRIB_COUNT_WIDTH-1:0] contrib;
+    logic [LINES_FIELD_WIDTH-1:0]   lines;
+    logic                           incomplete;
+    logic                           stored;
+  } lane_fields_t;
+
+  // Header fields of a record, kept from its first token
+  typedef struct packed {
+    window_id_t                   window;
+    logic [FRAME_WIDTH-1:0]       frame;
+    logic [TX_INDEX_WIDTH-1:0]    tx_index;
+    logic [HEADER_LINE_WIDTH-1:0] number;
+    logic                         overlap;
+    logic [15:0]                  direction;
+    sine_t                        angle;
+    sample_index_t                length;
+    status_t                      status;
+    lane_fields_t                 fields;
+  } iq_header_t;
 
   // ==========================================================================
   // Multi-line acquisition and compounding

@@ -33,7 +33,16 @@ The unit is split into the modules of the next table.
    ``gmb_iq_filter``     output index, coefficient fetch, term multipliers,
                          accumulators, emission and saturation
    ``gmb_iq_queue``      32-entry queue and output register
+   ``gmb_iq_events``     bank hold and counts of both lanes for the registers
    ===================== ==========================================================
+
+The block has two lanes (Design Specification, Back-end lanes), each an
+instance of ``gmb_iq_demod`` with eight records (``NUM_RECORDS =
+LANE_RECORDS``): ``u_iq_demod`` takes lane 0 and ``u_iq_demod_lane1``
+(``LANE_GATE = 1``) lane 1. ``gmb_iq_events`` ORs their bank holds and adds
+their operation and saturation counts. The default ``NUM_RECORDS`` is the
+six of ``LINE_RECORDS``, which the single-lane unit test and the proof
+harness use.
 
 ``gmb_iq_table.sv`` is written by ``rtl/gen/gen_iq_table.py``, which is
 committed with it. Run with ``--check``, the generator compares the
@@ -222,6 +231,19 @@ held records whose ``bank`` setting is ``b``. It is formed from registers, so
 it rises in the cycle after the first token was presented at the input. The
 window of that token is in flight then, so its bank is already locked.
 
+With ``LANE_GATE = 1`` every register of the lane that runs on the free
+clock above runs on ``lane_clk`` instead, from ``u_lane_gate``. Its enable
+is the token valid at the input, or any held record, stage valid, queue
+entry, output valid or nonzero count, so the gate passes the edge that
+captures a first token and stays open until the lane is empty. Lane 1 takes
+no edge in a four-line transmit. The accumulators of records 6 and 7 run on
+``g_upper_clock.upper_clk`` of ``gmb_iq_filter``, gated from ``iq_clk`` and
+enabled while the low or high half stage holds a token of those records, so
+the accumulators of a four-line bank (records 0 to 5) are clocked as in
+release 1.1. Each record's accumulators sit in a block of their own
+(``g_record_acc``), and ``acc_low_i`` to ``acc_high_q`` are the views of all
+records that the record select and the bound checker read.
+
 7 Assertions
 ============
 
@@ -276,6 +298,8 @@ disabled in reset.
                                                        written
    ``a_head_record_in_range``        ``gmb_iq_queue``  popped record 0 to 5
    ``a_open_carries_no_output``      ``gmb_iq_queue``  an open RF entry has no Q value or saturation
+   ``a_lane_ops_in_range``           ``gmb_iq_events`` at most eight operations per lane and cycle
+   ``a_lane_sat_in_range``           ``gmb_iq_events`` at most ten saturated values per lane and cycle
    ================================= ================= ==============================================
 
 Together ``a_fixed_latency`` and ``a_wait_bound`` give the bound of the
@@ -298,6 +322,10 @@ of this document.
    56,759    360.5 ps      216 ps           stage bit ``token_r[6]`` through the low
                                             accumulator add to ``s7_emit_low_q_r``
    ========= ============= ================ ===================================================
+
+These figures are of the released sources with one lane of six records.
+The lanes of eight records with their lane and accumulator gates have not
+been synthesized.
 
 No path of the unit misses the clock, and no port path is among the five
 worst endpoints. The unit has 10,406 registers, of which 432 are the extra

@@ -80,6 +80,13 @@ module tb_iq_demod
   assign coeff[0]           = coeff0;
   assign coeff[1]           = coeff1;
 
+  // Lines 0 to 3 only, so the upper line bits stay zero
+  logic [HEADER_LINE_WIDTH-1:0] out_number_wide;
+  logic                         unused_number;
+
+  assign out_number    = out_number_wide[LINE_WIDTH-1:0];
+  assign unused_number = ^out_number_wide[HEADER_LINE_WIDTH-1:LINE_WIDTH];
+
   gmb_iq_demod u_iq (
       .i_clk           (clk),
       .i_rst_n         (rst_held_n),
@@ -93,12 +100,13 @@ module tb_iq_demod
       .i_line_window   (line_window),
       .i_line_frame    (line_frame),
       .i_line_tx_index (line_tx_index),
-      .i_line_number   (line_number),
+      .i_line_number   (HEADER_LINE_WIDTH'(line_number)),
       .i_line_overlap  (line_overlap),
       .i_line_direction(line_direction),
       .i_line_angle    (line_angle),
       .i_line_length   (line_length),
       .i_line_status   (line_status),
+      .i_line_fields   ('0),
       .i_coeff         (coeff),
       .o_out_valid     (out_valid),
       .o_out_record    (out_record),
@@ -114,12 +122,13 @@ module tb_iq_demod
       .o_out_window    (out_window),
       .o_out_frame     (out_frame),
       .o_out_tx_index  (out_tx_index),
-      .o_out_number    (out_number),
+      .o_out_number    (out_number_wide),
       .o_out_overlap   (out_overlap),
       .o_out_direction (out_direction),
       .o_out_angle     (out_angle),
       .o_out_length    (out_length),
       .o_out_status    (out_status),
+      .o_out_fields    (),
       .o_bank_hold     (bank_hold),
       .o_ops_increment (ops_increment),
       .o_sat_increment (sat_increment)

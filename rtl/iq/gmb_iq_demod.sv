@@ -5,7 +5,9 @@
 module gmb_iq_demod
   import gmb_pkg::*;
 #(
-    parameter int RECORD_WIDTH = $clog2(LINE_RECORDS)
+    parameter int RECORD_WIDTH = $clog2(LINE_RECORDS),
+    parameter int NUM_RECORDS  = LINE_RECORDS,
+    parameter int LANE_GATE    = 0
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -20,12 +22,13 @@ module gmb_iq_demod
     input  window_id_t                            i_line_window,
     input  logic          [      FRAME_WIDTH-1:0] i_line_frame,
     input  logic          [   TX_INDEX_WIDTH-1:0] i_line_tx_index,
-    input  logic          [       LINE_WIDTH-1:0] i_line_number,
+    input  logic          [HEADER_LINE_WIDTH-1:0] i_line_number,
     input  logic                                  i_line_overlap,
     input  logic          [                 15:0] i_line_direction,
     input  sine_t                                 i_line_angle,
     input  sample_index_t                         i_line_length,
     input  status_t                               i_line_status,
+    input  lane_fields_t                          i_line_fields,
     // Filter coefficients of both banks
     input  iq_table_t                             i_coeff         [2],
     // Tokens to the output DMA
@@ -43,19 +46,19 @@ module gmb_iq_demod
     output window_id_t                            o_out_window,
     output logic          [      FRAME_WIDTH-1:0] o_out_frame,
     output logic          [   TX_INDEX_WIDTH-1:0] o_out_tx_index,
-    output logic          [       LINE_WIDTH-1:0] o_out_number,
+    output logic          [HEADER_LINE_WIDTH-1:0] o_out_number,
     output logic                                  o_out_overlap,
     output logic          [                 15:0] o_out_direction,
     output sine_t                                 o_out_angle,
     output sample_index_t                         o_out_length,
     output status_t                               o_out_status,
+    output lane_fields_t                          o_out_fields,
     // Bank hold and events
     output logic          [                  1:0] o_bank_hold,
     output logic          [IQ_OPS_STEP_WIDTH-1:0] o_ops_increment,
     output logic          [IQ_SAT_STEP_WIDTH-1:0] o_sat_increment
 );
 
-  localparam int NUM_RECORDS = LINE_RECORDS;
   localparam int STAGES = IQ_LATENCY;
   localparam int LAST_STAGE = STAGES - 1;
   localparam int LOW_HALF_STAGE = 6;
@@ -76,6 +79,30 @@ module gmb_iq_demod
   assign dropped     = i_line_first && i_line_last && i_line_status[ST_DROPPED];
 
   // ==========================================================================
+  // Lane clock
+  // ==========================================================================
+
+  // Lane 1 runs on a gate of its own. An arriving token, which comes from a
+  // corrector register, opens it for the edge that captures the token, and
+  // anything left in the lane keeps it open.
+  logic lane_clk;
+  logic lane_busy;
+
+  if (LANE_GATE != 0) begin : g_lane_gate
+    gmb_clock_gate u_lane_gate (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_line_valid || lane_busy),
+        .o_gclk (lane_clk)
+    );
+  end else begin : g_free_clock
+    logic unused_busy;
+
+    assign lane_clk    = i_clk;
+    assign unused_busy = lane_busy;
+  end
+
+  // ==========================================================================
   // Record table
   // ==========================================================================
 
@@ -90,7 +117,7 @@ module gmb_iq_demod
 
   assign release_record = o_out_valid && o_out_last;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge lane_clk) begin
     if (!i_rst_n) begin
       open_r <= '0;
       held_r <= '0;
@@ -112,7 +139,7 @@ module gmb_iq_demod
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge lane_clk) begin
     for (int record = 0; record < NUM_RECORDS; record++) begin
       if (capture && i_line_first && (line_record == IQ_RECORD_WIDTH'(record))) begin
         settings_r[record] <= i_line_settings;
@@ -125,10 +152,12 @@ module gmb_iq_demod
             direction: i_line_direction,
             angle: i_line_angle,
             length: i_line_length,
-            status: i_line_status
+            status: i_line_status,
+            fields: i_line_fields
         };
       end else if (capture && i_line_last && (line_record == IQ_RECORD_WIDTH'(record))) begin
         header_r[record].status <= i_line_status;
+        header_r[record].fields.incomplete <= i_line_fields.incomplete;
       end
     end
   end
@@ -165,7 +194,7 @@ module gmb_iq_demod
   assign entry_settings = i_line_first ? i_line_settings : table_settings;
   assign entry_length   = i_line_first ? i_line_length : table_length;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge lane_clk) begin
     if (!i_rst_n) begin
       token_r[0] <= '0;
     end else if (i_line_valid) begin
@@ -182,7 +211,7 @@ module gmb_iq_demod
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge lane_clk) begin
     if (capture) begin
       sample_r      <= i_line_sample;
       value_r       <= i_line_value;
@@ -197,7 +226,7 @@ module gmb_iq_demod
 
   logic [STAGES-1:0] iq_active;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge lane_clk) begin
     if (!i_rst_n) begin
       for (int stage = 1; stage < STAGES; stage++) begin
         token_r[stage] <= '0;
@@ -228,7 +257,7 @@ module gmb_iq_demod
 
   assign ring_value = ring_r[ring_index_r];
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge lane_clk) begin
     if (!i_rst_n) begin
       ring_index_r <= '0;
     end else begin
@@ -236,7 +265,7 @@ module gmb_iq_demod
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge lane_clk) begin
     if (token_r[0].valid && token_r[0].data) begin
       ring_r[ring_index_r] <= value_r;
     end
@@ -252,7 +281,7 @@ module gmb_iq_demod
   assign gate_enable = |iq_active;
 
   gmb_clock_gate u_gate (
-      .i_clk  (i_clk),
+      .i_clk  (lane_clk),
       .i_rst_n(i_rst_n),
       .i_en   (gate_enable),
       .o_gclk (iq_clk)
@@ -282,7 +311,9 @@ module gmb_iq_demod
       .o_mixed_q  (mixed_q)
   );
 
-  gmb_iq_filter u_filter (
+  gmb_iq_filter #(
+      .NUM_RECORDS(NUM_RECORDS)
+  ) u_filter (
       .i_clk           (iq_clk),
       .i_rst_n         (i_rst_n),
       .i_active        (iq_active),
@@ -356,8 +387,12 @@ module gmb_iq_demod
   iq_settings_t out_settings;
   iq_header_t   out_header;
 
-  gmb_iq_queue u_queue (
-      .i_clk       (i_clk),
+  logic queue_busy;
+
+  gmb_iq_queue #(
+      .NUM_RECORDS(NUM_RECORDS)
+  ) u_queue (
+      .i_clk       (lane_clk),
       .i_rst_n     (i_rst_n),
       .i_push_count(push_count),
       .i_push_entry(push_entry),
@@ -366,7 +401,8 @@ module gmb_iq_demod
       .o_valid     (o_out_valid),
       .o_entry     (out_entry),
       .o_settings  (out_settings),
-      .o_header    (out_header)
+      .o_header    (out_header),
+      .o_busy      (queue_busy)
   );
 
   assign out_record      = out_entry.record;
@@ -389,6 +425,7 @@ module gmb_iq_demod
   assign o_out_angle     = out_header.angle;
   assign o_out_length    = out_header.length;
   assign o_out_status    = out_header.status;
+  assign o_out_fields    = out_header.fields;
 
   // ==========================================================================
   // Bank hold and counts
@@ -403,7 +440,7 @@ module gmb_iq_demod
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge lane_clk) begin
     if (!i_rst_n) begin
       o_ops_increment <= '0;
       o_sat_increment <= '0;
@@ -412,6 +449,19 @@ module gmb_iq_demod
       o_sat_increment <= sat_count;
     end
   end
+
+  // Anything in the lane keeps its clock running
+  logic any_stage;
+
+  always_comb begin
+    any_stage = 1'b0;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      any_stage = any_stage || token_r[stage].valid;
+    end
+  end
+
+  assign lane_busy = (|held_r) || any_stage || queue_busy || o_out_valid || (o_ops_increment != '0) ||
+      (o_sat_increment != '0);
 
   // Settings that the pipeline or the output does not read
   logic unused_settings;
@@ -430,13 +480,23 @@ module gmb_iq_demod
     $error("RECORD_WIDTH must equal IQ_RECORD_WIDTH");
   end
 
+  if (NUM_RECORDS > 2 ** IQ_RECORD_WIDTH) begin : g_records_check
+    $error("NUM_RECORDS exceeds the record field");
+  end
+
+  if (HEADER_LINE_WIDTH != LINE_NUMBER_WIDTH) begin : g_line_width_check
+    $error("HEADER_LINE_WIDTH must equal LINE_NUMBER_WIDTH");
+  end
+
   if (2 ** RING_INDEX_WIDTH != RING_DEPTH) begin : g_ring_check
     $error("the RF ring depth must be a power of two");
   end
 
-  a_record_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_line_valid |-> i_line_record < RECORD_WIDTH'(NUM_RECORDS));
+  if (NUM_RECORDS < 2 ** RECORD_WIDTH) begin : g_record_range
+    a_record_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_line_valid |-> i_line_record < RECORD_WIDTH'(NUM_RECORDS));
+  end
 
   a_first_finds_record_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

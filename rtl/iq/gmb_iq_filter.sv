@@ -4,7 +4,9 @@
 
 module gmb_iq_filter
   import gmb_pkg::*;
-(
+#(
+    parameter int NUM_RECORDS = LINE_RECORDS
+) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
     // IQ token in stages 0 to 8
@@ -341,6 +343,39 @@ module gmb_iq_filter
   end
 
   // ==========================================================================
+  // Accumulator clocks
+  // ==========================================================================
+
+  // Records past the six of a four-line bank have their accumulators behind
+  // one more gate, so a four-line transmit gives them no edge.
+  localparam int LOWER_RECORDS = (NUM_RECORDS < LINE_RECORDS) ? NUM_RECORDS : LINE_RECORDS;
+
+  logic record_clk[NUM_RECORDS];
+
+  for (genvar record = 0; record < LOWER_RECORDS; record++) begin : g_lower_clock
+    assign record_clk[record] = i_clk;
+  end
+
+  if (NUM_RECORDS > LINE_RECORDS) begin : g_upper_clock
+    logic upper_clk;
+    logic upper_enable;
+
+    assign upper_enable = (i_active[6] && (32'(i_low_record) >= LINE_RECORDS)) ||
+        (i_active[7] && (32'(i_high_record) >= LINE_RECORDS));
+
+    gmb_clock_gate u_upper_gate (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (upper_enable),
+        .o_gclk (upper_clk)
+    );
+
+    for (genvar record = LINE_RECORDS; record < NUM_RECORDS; record++) begin : g_record
+      assign record_clk[record] = upper_clk;
+    end
+  end
+
+  // ==========================================================================
   // Accumulators, low half
   // ==========================================================================
 
@@ -348,19 +383,19 @@ module gmb_iq_filter
   // record whose next token follows in the next cycle reads the updated
   // half and needs no forwarding. The carry passes to the high half. A
   // replacing term starts from the rounding bias.
-  low_t                  acc_low_i_r    [LINE_RECORDS] [TAPS];
-  low_t                  acc_low_q_r    [LINE_RECORDS] [TAPS];
-  low_t                  low_read_i     [        TAPS];
-  low_t                  low_read_q     [        TAPS];
-  logic       [ SPLIT:0] low_sum_i      [        TAPS];
-  logic       [ SPLIT:0] low_sum_q      [        TAPS];
+  low_t                  acc_low_i      [NUM_RECORDS] [TAPS];
+  low_t                  acc_low_q      [NUM_RECORDS] [TAPS];
+  low_t                  low_read_i     [       TAPS];
+  low_t                  low_read_q     [       TAPS];
+  logic       [ SPLIT:0] low_sum_i      [       TAPS];
+  logic       [ SPLIT:0] low_sum_q      [       TAPS];
 
   logic       [TAPS-1:0] s7_carry_i_r;
   logic       [TAPS-1:0] s7_carry_q_r;
-  term_high_t            s7_term_i_r    [        TAPS];
-  term_high_t            s7_term_q_r    [        TAPS];
-  emit_low_t             s7_emit_low_i_r[ IQ_MAX_PUSH];
-  emit_low_t             s7_emit_low_q_r[ IQ_MAX_PUSH];
+  term_high_t            s7_term_i_r    [       TAPS];
+  term_high_t            s7_term_q_r    [       TAPS];
+  emit_low_t             s7_emit_low_i_r[IQ_MAX_PUSH];
+  emit_low_t             s7_emit_low_q_r[IQ_MAX_PUSH];
   logic       [TAPS-1:0] s7_write_r;
   logic       [TAPS-1:0] s7_replace_r;
   count_t                s7_count_r;
@@ -370,10 +405,10 @@ module gmb_iq_filter
   always_comb begin
     low_read_i = '{default: '0};
     low_read_q = '{default: '0};
-    for (int record = 0; record < LINE_RECORDS; record++) begin
+    for (int record = 0; record < NUM_RECORDS; record++) begin
       if (i_low_record == IQ_RECORD_WIDTH'(record)) begin
-        low_read_i = acc_low_i_r[record];
-        low_read_q = acc_low_q_r[record];
+        low_read_i = acc_low_i[record];
+        low_read_q = acc_low_q[record];
       end
     end
   end
@@ -384,19 +419,6 @@ module gmb_iq_filter
           {1'b0, s6_term_i_r[slot][SPLIT-1:0]};
       low_sum_q[slot] = {1'b0, s6_replace_r[slot] ? ROUND_BIAS : low_read_q[slot]} +
           {1'b0, s6_term_q_r[slot][SPLIT-1:0]};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_active[6]) begin
-      for (int record = 0; record < LINE_RECORDS; record++) begin
-        for (int slot = 0; slot < TAPS; slot++) begin
-          if ((i_low_record == IQ_RECORD_WIDTH'(record)) && s6_write_r[slot]) begin
-            acc_low_i_r[record][slot] <= low_sum_i[slot][SPLIT-1:0];
-            acc_low_q_r[record][slot] <= low_sum_q[slot][SPLIT-1:0];
-          end
-        end
-      end
     end
   end
 
@@ -423,8 +445,8 @@ module gmb_iq_filter
   // Accumulators, high half
   // ==========================================================================
 
-  high_t  acc_high_i_r [LINE_RECORDS][TAPS];
-  high_t  acc_high_q_r [LINE_RECORDS][TAPS];
+  high_t  acc_high_i   [NUM_RECORDS][TAPS];
+  high_t  acc_high_q   [NUM_RECORDS][TAPS];
   high_t  high_read_i  [TAPS];
   high_t  high_read_q  [TAPS];
   high_t  high_sum_i   [TAPS];
@@ -438,10 +460,10 @@ module gmb_iq_filter
   always_comb begin
     high_read_i = '{default: '0};
     high_read_q = '{default: '0};
-    for (int record = 0; record < LINE_RECORDS; record++) begin
+    for (int record = 0; record < NUM_RECORDS; record++) begin
       if (i_high_record == IQ_RECORD_WIDTH'(record)) begin
-        high_read_i = acc_high_i_r[record];
-        high_read_q = acc_high_q_r[record];
+        high_read_i = acc_high_i[record];
+        high_read_q = acc_high_q[record];
       end
     end
   end
@@ -455,17 +477,42 @@ module gmb_iq_filter
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_active[7]) begin
-      for (int record = 0; record < LINE_RECORDS; record++) begin
+  // ==========================================================================
+  // Accumulator registers
+  // ==========================================================================
+
+  for (genvar record = 0; record < NUM_RECORDS; record++) begin : g_record_acc
+    low_t  low_i_r [TAPS];
+    low_t  low_q_r [TAPS];
+    high_t high_i_r[TAPS];
+    high_t high_q_r[TAPS];
+
+    always_ff @(posedge record_clk[record]) begin
+      if (i_active[6] && (i_low_record == IQ_RECORD_WIDTH'(record))) begin
         for (int slot = 0; slot < TAPS; slot++) begin
-          if ((i_high_record == IQ_RECORD_WIDTH'(record)) && s7_write_r[slot]) begin
-            acc_high_i_r[record][slot] <= high_sum_i[slot];
-            acc_high_q_r[record][slot] <= high_sum_q[slot];
+          if (s6_write_r[slot]) begin
+            low_i_r[slot] <= low_sum_i[slot][SPLIT-1:0];
+            low_q_r[slot] <= low_sum_q[slot][SPLIT-1:0];
           end
         end
       end
     end
+
+    always_ff @(posedge record_clk[record]) begin
+      if (i_active[7] && (i_high_record == IQ_RECORD_WIDTH'(record))) begin
+        for (int slot = 0; slot < TAPS; slot++) begin
+          if (s7_write_r[slot]) begin
+            high_i_r[slot] <= high_sum_i[slot];
+            high_q_r[slot] <= high_sum_q[slot];
+          end
+        end
+      end
+    end
+
+    assign acc_low_i[record]  = low_i_r;
+    assign acc_low_q[record]  = low_q_r;
+    assign acc_high_i[record] = high_i_r;
+    assign acc_high_q[record] = high_q_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -528,21 +575,21 @@ module gmb_iq_filter
 `ifndef SYNTHESIS
   a_records_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_active[6] |-> i_low_record < IQ_RECORD_WIDTH'(LINE_RECORDS)) and
-      (i_active[7] |-> i_high_record < IQ_RECORD_WIDTH'(LINE_RECORDS)));
+      (i_active[6] |-> 32'(i_low_record) < NUM_RECORDS) and
+      (i_active[7] |-> 32'(i_high_record) < NUM_RECORDS));
 
   a_first_emits_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_active[3] && s3_first_r |-> emit_count == '0);
 
   // Slots that hold a started output of their record
-  logic [TAPS-1:0] live_r  [LINE_RECORDS];
+  logic [TAPS-1:0] live_r  [NUM_RECORDS];
   logic [TAPS-1:0] live;
   logic [TAPS-1:0] emitted;
 
   always_comb begin
     live = '0;
-    for (int record = 0; record < LINE_RECORDS; record++) begin
+    for (int record = 0; record < NUM_RECORDS; record++) begin
       if (i_low_record == IQ_RECORD_WIDTH'(record)) begin
         live = live_r[record];
       end

@@ -4,20 +4,23 @@
 
 module gmb_iq_queue
   import gmb_pkg::*;
-(
+#(
+    parameter int NUM_RECORDS = LINE_RECORDS
+) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
     // Entries of the token in the last stage, in order
     input  logic         [IQ_PUSH_COUNT_WIDTH-1:0] i_push_count,
-    input  iq_entry_t                              i_push_entry[ IQ_MAX_PUSH],
+    input  iq_entry_t                              i_push_entry[IQ_MAX_PUSH],
     // Record table
-    input  iq_settings_t                           i_settings  [LINE_RECORDS],
-    input  iq_header_t                             i_header    [LINE_RECORDS],
+    input  iq_settings_t                           i_settings  [NUM_RECORDS],
+    input  iq_header_t                             i_header    [NUM_RECORDS],
     // Output register
     output logic                                   o_valid,
     output iq_entry_t                              o_entry,
     output iq_settings_t                           o_settings,
-    output iq_header_t                             o_header
+    output iq_header_t                             o_header,
+    output logic                                   o_busy
 );
 
   localparam int DEPTH = IQ_QUEUE_DEPTH;
@@ -38,8 +41,9 @@ module gmb_iq_queue
   logic      pop;
   iq_entry_t head;
 
-  assign pop  = count_r != '0;
-  assign head = entry_r[read_index_r];
+  assign pop    = count_r != '0;
+  assign head   = entry_r[read_index_r];
+  assign o_busy = pop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -84,7 +88,7 @@ module gmb_iq_queue
   always_comb begin
     head_settings = '0;
     head_header   = '0;
-    for (int record = 0; record < LINE_RECORDS; record++) begin
+    for (int record = 0; record < NUM_RECORDS; record++) begin
       if (head.record == IQ_RECORD_WIDTH'(record)) begin
         head_settings = i_settings[record];
         head_header   = i_header[record];
@@ -142,8 +146,7 @@ module gmb_iq_queue
       pop |-> cycle_r - written_r[read_index_r] <= 16'(DEPTH));
 
   a_head_record_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pop |-> head.record < IQ_RECORD_WIDTH'(LINE_RECORDS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> 32'(head.record) < NUM_RECORDS);
 
   a_open_carries_no_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -219,30 +219,6 @@ module gmb_top
   logic                               window_done;
   window_id_t                         window_done_id;
 
-  logic                               iq_valid;
-  logic          [  RECORD_WIDTH-1:0] iq_record;
-  logic                               iq_open;
-  logic                               iq_data;
-  logic                               iq_last;
-  out_t                               iq_value;
-  out_t                               iq_value_q;
-  logic                               iq_saturated;
-  logic                               iq_format16;
-  logic                               iq_mode;
-  logic          [IQ_DECIM_WIDTH-1:0] iq_decim;
-  window_id_t                         iq_window;
-  logic          [   FRAME_WIDTH-1:0] iq_frame;
-  logic          [TX_INDEX_WIDTH-1:0] iq_tx_index;
-  logic          [    LINE_WIDTH-1:0] iq_number;
-  logic                               iq_overlap;
-  logic          [              15:0] iq_direction;
-  sine_t                              iq_angle;
-  sample_index_t                      iq_length;
-  status_t                            iq_status;
-  logic          [               1:0] iq_bank_hold;
-  logic       [IQ_OPS_STEP_WIDTH-1:0] iq_ops_increment;
-  logic       [IQ_SAT_STEP_WIDTH-1:0] iq_sat_increment;
-
   logic                               record_done;
   logic                               line_drop_event;
   logic                               bus_error_event;
@@ -252,8 +228,13 @@ module gmb_top
   assign active_dead  = bank_dead[active_bank];
   assign active_pitch = bank_pitch[active_bank];
 
-  iq_bank_t  bank_iq      [2];
-  iq_table_t bank_iq_coeff[2];
+  // IQ events of both lanes
+  logic      [                   1:0] iq_bank_hold;
+  logic      [IQ_EVENT_OPS_WIDTH-1:0] iq_ops_increment;
+  logic      [IQ_EVENT_SAT_WIDTH-1:0] iq_sat_increment;
+
+  iq_bank_t                           bank_iq          [2];
+  iq_table_t                          bank_iq_coeff    [2];
 
   gmb_regs #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -321,8 +302,8 @@ module gmb_top
       .i_fault_event           (fault_events | abandon),
       .i_tag_error_event       (tag_error_events),
       .i_issue_increment       (issue_increment),
-      .i_iq_ops_increment      (iq_ops_increment),
-      .i_iq_sat_increment      (iq_sat_increment),
+      .i_iq_ops_increment      (iq_ops_increment[IQ_OPS_STEP_WIDTH-1:0]),
+      .i_iq_sat_increment      (iq_sat_increment[IQ_SAT_STEP_WIDTH-1:0]),
       .i_record_done           (record_done),
       .i_line_drop_event       (line_drop_event),
       .i_bus_error_event       (bus_error_event),
@@ -681,7 +662,41 @@ module gmb_top
 
   assign unused_line_format16 = line_format16;
 
-  gmb_iq_demod u_iq_demod (
+  // IQ lanes to DMA
+  logic                                  iq_valid    [NUM_LANES];
+  logic          [     RECORD_WIDTH-1:0] iq_record   [NUM_LANES];
+  logic                                  iq_open     [NUM_LANES];
+  logic                                  iq_data     [NUM_LANES];
+  logic                                  iq_last     [NUM_LANES];
+  out_t                                  iq_value    [NUM_LANES];
+  out_t                                  iq_value_q  [NUM_LANES];
+  logic                                  iq_saturated[NUM_LANES];
+  logic                                  iq_format16 [NUM_LANES];
+  logic                                  iq_mode     [NUM_LANES];
+  logic          [   IQ_DECIM_WIDTH-1:0] iq_decim    [NUM_LANES];
+  window_id_t                            iq_window   [NUM_LANES];
+  logic          [      FRAME_WIDTH-1:0] iq_frame    [NUM_LANES];
+  logic          [   TX_INDEX_WIDTH-1:0] iq_tx_index [NUM_LANES];
+  logic          [HEADER_LINE_WIDTH-1:0] iq_number   [NUM_LANES];
+  logic                                  iq_overlap  [NUM_LANES];
+  logic          [                 15:0] iq_direction[NUM_LANES];
+  sine_t                                 iq_angle    [NUM_LANES];
+  sample_index_t                         iq_length   [NUM_LANES];
+  status_t                               iq_status   [NUM_LANES];
+  lane_fields_t                          iq_fields   [NUM_LANES];
+  logic          [                  1:0] iq_lane_hold[NUM_LANES];
+  logic          [IQ_OPS_STEP_WIDTH-1:0] iq_lane_ops [NUM_LANES];
+  logic          [IQ_SAT_STEP_WIDTH-1:0] iq_lane_sat [NUM_LANES];
+
+  // Lane 0 takes the corrector's stream with the fields of a four-line bank,
+  // and lane 1 is idle, until the corrector drives both lanes.
+  lane_fields_t                          line_fields;
+
+  assign line_fields = '{stored: (line_record >= RECORD_WIDTH'(NUM_LINES)), default: '0};
+
+  gmb_iq_demod #(
+      .NUM_RECORDS(LANE_RECORDS)
+  ) u_iq_demod (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_line_valid    (line_valid),
@@ -694,61 +709,130 @@ module gmb_top
       .i_line_window   (line_window),
       .i_line_frame    (line_frame),
       .i_line_tx_index (line_tx_index),
-      .i_line_number   (line_number),
+      .i_line_number   (HEADER_LINE_WIDTH'(line_number)),
       .i_line_overlap  (line_overlap),
       .i_line_direction(line_direction),
       .i_line_angle    (line_angle),
       .i_line_length   (line_length),
       .i_line_status   (line_status),
+      .i_line_fields   (line_fields),
       .i_coeff         (bank_iq_coeff),
-      .o_out_valid     (iq_valid),
-      .o_out_record    (iq_record),
-      .o_out_open      (iq_open),
-      .o_out_data      (iq_data),
-      .o_out_last      (iq_last),
-      .o_out_value     (iq_value),
-      .o_out_value_q   (iq_value_q),
-      .o_out_saturated (iq_saturated),
-      .o_out_format16  (iq_format16),
-      .o_out_iq        (iq_mode),
-      .o_out_decim     (iq_decim),
-      .o_out_window    (iq_window),
-      .o_out_frame     (iq_frame),
-      .o_out_tx_index  (iq_tx_index),
-      .o_out_number    (iq_number),
-      .o_out_overlap   (iq_overlap),
-      .o_out_direction (iq_direction),
-      .o_out_angle     (iq_angle),
-      .o_out_length    (iq_length),
-      .o_out_status    (iq_status),
-      .o_bank_hold     (iq_bank_hold),
-      .o_ops_increment (iq_ops_increment),
-      .o_sat_increment (iq_sat_increment)
+      .o_out_valid     (iq_valid[0]),
+      .o_out_record    (iq_record[0]),
+      .o_out_open      (iq_open[0]),
+      .o_out_data      (iq_data[0]),
+      .o_out_last      (iq_last[0]),
+      .o_out_value     (iq_value[0]),
+      .o_out_value_q   (iq_value_q[0]),
+      .o_out_saturated (iq_saturated[0]),
+      .o_out_format16  (iq_format16[0]),
+      .o_out_iq        (iq_mode[0]),
+      .o_out_decim     (iq_decim[0]),
+      .o_out_window    (iq_window[0]),
+      .o_out_frame     (iq_frame[0]),
+      .o_out_tx_index  (iq_tx_index[0]),
+      .o_out_number    (iq_number[0]),
+      .o_out_overlap   (iq_overlap[0]),
+      .o_out_direction (iq_direction[0]),
+      .o_out_angle     (iq_angle[0]),
+      .o_out_length    (iq_length[0]),
+      .o_out_status    (iq_status[0]),
+      .o_out_fields    (iq_fields[0]),
+      .o_bank_hold     (iq_lane_hold[0]),
+      .o_ops_increment (iq_lane_ops[0]),
+      .o_sat_increment (iq_lane_sat[0])
   );
+
+  gmb_iq_demod #(
+      .NUM_RECORDS(LANE_RECORDS),
+      .LANE_GATE  (1)
+  ) u_iq_demod_lane1 (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_line_valid    (1'b0),
+      .i_line_record   ('0),
+      .i_line_first    (1'b0),
+      .i_line_last     (1'b0),
+      .i_line_sample   ('0),
+      .i_line_value    ('0),
+      .i_line_settings ('0),
+      .i_line_window   ('0),
+      .i_line_frame    ('0),
+      .i_line_tx_index ('0),
+      .i_line_number   ('0),
+      .i_line_overlap  (1'b0),
+      .i_line_direction('0),
+      .i_line_angle    ('0),
+      .i_line_length   ('0),
+      .i_line_status   ('0),
+      .i_line_fields   ('0),
+      .i_coeff         (bank_iq_coeff),
+      .o_out_valid     (iq_valid[1]),
+      .o_out_record    (iq_record[1]),
+      .o_out_open      (iq_open[1]),
+      .o_out_data      (iq_data[1]),
+      .o_out_last      (iq_last[1]),
+      .o_out_value     (iq_value[1]),
+      .o_out_value_q   (iq_value_q[1]),
+      .o_out_saturated (iq_saturated[1]),
+      .o_out_format16  (iq_format16[1]),
+      .o_out_iq        (iq_mode[1]),
+      .o_out_decim     (iq_decim[1]),
+      .o_out_window    (iq_window[1]),
+      .o_out_frame     (iq_frame[1]),
+      .o_out_tx_index  (iq_tx_index[1]),
+      .o_out_number    (iq_number[1]),
+      .o_out_overlap   (iq_overlap[1]),
+      .o_out_direction (iq_direction[1]),
+      .o_out_angle     (iq_angle[1]),
+      .o_out_length    (iq_length[1]),
+      .o_out_status    (iq_status[1]),
+      .o_out_fields    (iq_fields[1]),
+      .o_bank_hold     (iq_lane_hold[1]),
+      .o_ops_increment (iq_lane_ops[1]),
+      .o_sat_increment (iq_lane_sat[1])
+  );
+
+  gmb_iq_events u_iq_events (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_bank_hold    (iq_lane_hold),
+      .i_ops_increment(iq_lane_ops),
+      .i_sat_increment(iq_lane_sat),
+      .o_bank_hold    (iq_bank_hold),
+      .o_ops_increment(iq_ops_increment),
+      .o_sat_increment(iq_sat_increment)
+  );
+
+  // The registers take four-bit counts until their ports widen to the sum of
+  // both lanes. Lane 1 is idle here, so the top bits stay zero.
+  logic unused_iq_count_high;
+
+  assign unused_iq_count_high = iq_ops_increment[IQ_EVENT_OPS_WIDTH-1] || iq_sat_increment[IQ_EVENT_SAT_WIDTH-1];
 
   gmb_output_dma u_output_dma (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_line_valid       (iq_valid),
-      .i_line_record      (iq_record),
-      .i_line_open        (iq_open),
-      .i_line_data        (iq_data),
-      .i_line_last        (iq_last),
-      .i_line_value       (iq_value),
-      .i_line_value_q     (iq_value_q),
-      .i_line_saturated   (iq_saturated),
-      .i_line_format16    (iq_format16),
-      .i_line_iq          (iq_mode),
-      .i_line_decim       (iq_decim),
-      .i_line_window      (iq_window),
-      .i_line_frame       (iq_frame),
-      .i_line_tx_index    (iq_tx_index),
-      .i_line_number      (iq_number),
-      .i_line_overlap     (iq_overlap),
-      .i_line_direction   (iq_direction),
-      .i_line_angle       (iq_angle),
-      .i_line_length      (iq_length),
-      .i_line_status      (iq_status),
+      .i_line_valid       (iq_valid[0]),
+      .i_line_record      (iq_record[0]),
+      .i_line_open        (iq_open[0]),
+      .i_line_data        (iq_data[0]),
+      .i_line_last        (iq_last[0]),
+      .i_line_value       (iq_value[0]),
+      .i_line_value_q     (iq_value_q[0]),
+      .i_line_saturated   (iq_saturated[0]),
+      .i_line_format16    (iq_format16[0]),
+      .i_line_iq          (iq_mode[0]),
+      .i_line_decim       (iq_decim[0]),
+      .i_line_window      (iq_window[0]),
+      .i_line_frame       (iq_frame[0]),
+      .i_line_tx_index    (iq_tx_index[0]),
+      .i_line_number      (iq_number[0][LINE_WIDTH-1:0]),
+      .i_line_overlap     (iq_overlap[0]),
+      .i_line_direction   (iq_direction[0]),
+      .i_line_angle       (iq_angle[0]),
+      .i_line_length      (iq_length[0]),
+      .i_line_status      (iq_status[0]),
       .i_window_status    (window_status),
       .i_window_final     (window_final),
       .o_axi_awid         (o_axi_awid),
@@ -784,6 +868,35 @@ module gmb_top
       .o_header_error_slot(header_error_slot)
   );
 
+  // The DMA takes lane 0 alone until it has a lane of its own for lane 1
+  logic unused_lane1;
+
+  assign unused_lane1 = ^{
+    iq_valid[1],
+    iq_record[1],
+    iq_open[1],
+    iq_data[1],
+    iq_last[1],
+    iq_value[1],
+    iq_value_q[1],
+    iq_saturated[1],
+    iq_format16[1],
+    iq_mode[1],
+    iq_decim[1],
+    iq_window[1],
+    iq_frame[1],
+    iq_tx_index[1],
+    iq_number[1],
+    iq_overlap[1],
+    iq_direction[1],
+    iq_angle[1],
+    iq_length[1],
+    iq_status[1],
+    iq_fields[1],
+    iq_fields[0],
+    iq_number[0][HEADER_LINE_WIDTH-1:LINE_WIDTH]
+  };
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -793,6 +906,9 @@ module gmb_top
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid &&
       !o_axil_rvalid && !o_axi_rready && !o_irq);
+
+  a_iq_counts_fit_registers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !unused_iq_count_high);
 
   a_issue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
