@@ -78,6 +78,7 @@ iq/gmb_iq_queue.sv
 iq/gmb_iq_table.sv
 
 // Output DMA
+dma/gmb_dma_allocator.sv
 dma/gmb_dma_contexts.sv
 dma/gmb_dma_input.sv
 dma/gmb_dma_line_fifo.sv

@@ -32,10 +32,11 @@ specifications leave open.
    ``gmb_corrector_cache``   gain and depth-weight table cache, table port
    ``gmb_line_store``        line store RAM, word assembly, orphan flush
    ``gmb_output_dma``        submodules, line FIFO, idle flag
-   ``gmb_dma_input``         allocation, rounding, packing stage, record state
+   ``gmb_dma_allocator``     slots and contexts of both lanes, fit limits
+   ``gmb_dma_input``         one lane's record state, rounding, packing stage
    ``gmb_dma_contexts``      record contexts, header beats, producer, events
    ``gmb_dma_packer``        one line's sample-to-beat packer
-   ``gmb_dma_line_fifo``     line FIFO RAM, regions and their context lists
+   ``gmb_dma_line_fifo``     line FIFO banks, regions and their context lists
    ``gmb_dma_planner``       burst and header planning, issue order
    ``gmb_dma_writer``        AW and W slices, job and response queues, W FIFO
    ========================= ================================================
@@ -390,15 +391,27 @@ listed in the next table.
    ``i_line_window``      in    2       window of the line, with ``i_line_open``
    ``i_line_frame``       in    16      frame number, with ``i_line_open``
    ``i_line_tx_index``    in    12      transmit index, with ``i_line_open``
-   ``i_line_number``      in    2       line of the transmit, with ``i_line_open``
+   ``i_line_number``      in    4       line of the transmit, with ``i_line_open``
    ``i_line_overlap``     in    1       header ``mode[0]``, with ``i_line_open``
    ``i_line_direction``   in    16      header direction, with ``i_line_open``
    ``i_line_angle``       in    16      sine of the line, with ``i_line_open``
    ``i_line_length``      in    15      ``W``, with ``i_line_open``
    ``i_line_status``      in    8       status of the record, with ``i_line_last``
+   ``i_line_fields``      in    13      ``lane_fields_t``, with ``i_line_open``,
+                                        ``incomplete`` with ``i_line_last``
    ====================== ===== ======= ==================================================
 
-A line that finds no free slot, or all eight contexts in use, is dropped
+Every input in the table is an array of two, element ``k`` for lane ``k``
+(Design Specification, Back-end lanes). In a four-line bank only lane 0
+carries tokens.
+
+``gmb_dma_allocator`` keeps 32 contexts as a ring and counts those in use.
+A record of a four-line bank (``lines = 0``) finds the released limit when
+eight are in use, and a record of an 8- or 16-line bank when all 32 are.
+When both lanes open a record in one cycle, lane 0 takes the next slot and
+context and lane 1 the ones after. The next three slots and their page
+offsets are kept in registers, so two allocations need no add in series.
+A line that finds no free slot, or the context limit of its mode, is dropped
 whole. Nothing is written and ``o_line_drop_event`` pulses. Contexts are
 allocated and published in order, so a context also holds the slot's
 completion bit. A record whose header and data do not fit its slot gets a
@@ -417,9 +430,17 @@ corrector sends such records for stored lines dropped at the flush.
 4.2 Packing and line FIFO
 -------------------------
 
-Each record of a window has a packer and a region of 42 beats in the line
-FIFO, one ``gmb_ram_1rw`` of 256 x 128 bits. Region ``r`` covers rows
-``42 r`` to ``42 r + 41``. The input stage rounds the values of a 16-bit
+Each lane record has a packer and a region of 42 beats in the line FIFO,
+1,024 rows of 128 bits in four ``gmb_ram_1rw`` of 256 x 128. Region ``r``
+belongs to record ``r mod 8`` of lane ``r >> 3`` and covers rows
+``512 (r >> 3) + 42 (r mod 8)`` to 41 rows after that, so a four-line bank
+uses rows 0 to 251 of bank 0 (``u_line_fifo``) alone, and lane 1 writes only
+banks 2 and 3 (``g_wide_bank``). Each lane has its own write and carry
+registers, and a read takes its bank in a cycle without a write to it.
+Lane 1's input stage, packers and write stage run on ``lane1_clk``, the
+packers of records 6 and 7 of lane 0 on gates of their own, and the
+contexts in four groups of eight on ``group_clk``, each enabled only in a
+cycle with an event of its own. The input stage rounds the values of a 16-bit
 record and hands the packer the bytes of one sample in memory order, 3, 2, 6
 or 4 bytes in RF24, RF16, IQ24 and IQ16. The packer places them after the
 bytes already in its beat and carries any bytes past the beat into the next
@@ -533,7 +554,7 @@ window is in flight, so the ports do not change between those two events.
 5 Verification
 ==============
 
-Three unit test files run under ``make test``. Their expected values come
+Four unit test files run under ``make test``. Their expected values come
 from Python models written from the specifications, never from the RTL.
 
 .. table:: Unit tests
@@ -603,6 +624,14 @@ from Python models written from the specifications, never from the RTL.
                                                         lines right after its record deadline
    ``test_corrector_overlap`` dma_overlap_records       one-sample ``DROPPED`` records through the DMA,
                                                         headers, ring slots and drop events
+   ``test_output_dma_lanes`` sixteen_lines_rf           16 RF24 and 16 RF16 lines on both lanes, line pairs
+                                                        in one cycle, slots in line order, every byte,
+                                                        all four FIFO banks enabled
+   ``test_output_dma_lanes`` sixteen_lines_iq           16 IQ24 lines at D = 2 and 8 IQ16 lines at D = 1,
+                                                        ``contrib``, ``lines``, mode bits, ``INCOMPLETE``
+   ``test_output_dma_lanes`` record_limit_of_each_mode  write responses held: a ninth four-line record
+                                                        dropped, wide records taken up to 32 contexts,
+                                                        two drops in one cycle counted as two events
    ==================================================== =====================================================
 
 Two windows of ``overlap_sequence`` deliver four tokens every eight cycles
@@ -613,7 +642,7 @@ missing, extra or reordered record.
 
 The cascade test does not inject a tag mismatch, because the mismatch is an
 assertion failure, and it holds ``abandon`` low, so the abandonment in the
-node is checked by the top-level power tests only. The limit of eight record contexts is reached only by
+node is checked by the top-level power tests only. The released limit of eight record contexts is reached only by
 ``stall_spans_window_reuse``, and tokens faster than four per period, which
 the cascade pacing excludes, are not tested. The overlap tests drive the
 corrector alone and do not run at the top level.

@@ -88,29 +88,98 @@ module tb_output_dma
     assign window_status[w] = window_status_word[8*w+:8];
   end
 
+  // Lane 0 carries every record, with the fields of a four-line bank, in
+  // which records 4 and 5 hold stored lines. Lane 1 is idle.
+  logic                 lane_valid    [NUM_LANES];
+  logic          [ 2:0] lane_record   [NUM_LANES];
+  logic                 lane_open     [NUM_LANES];
+  logic                 lane_data     [NUM_LANES];
+  logic                 lane_last     [NUM_LANES];
+  out_t                 lane_value    [NUM_LANES];
+  out_t                 lane_value_q  [NUM_LANES];
+  logic                 lane_saturated[NUM_LANES];
+  logic                 lane_format16 [NUM_LANES];
+  logic                 lane_iq       [NUM_LANES];
+  logic          [ 1:0] lane_decim    [NUM_LANES];
+  window_id_t           lane_window   [NUM_LANES];
+  logic          [15:0] lane_frame    [NUM_LANES];
+  logic          [11:0] lane_tx_index [NUM_LANES];
+  logic          [ 3:0] lane_number   [NUM_LANES];
+  logic                 lane_overlap  [NUM_LANES];
+  logic          [15:0] lane_direction[NUM_LANES];
+  sine_t                lane_angle    [NUM_LANES];
+  sample_index_t        lane_length   [NUM_LANES];
+  status_t              lane_status   [NUM_LANES];
+  lane_fields_t         lane_fields   [NUM_LANES];
+
+  assign lane_valid[0]     = line_valid;
+  assign lane_record[0]    = line_record;
+  assign lane_open[0]      = line_first;
+  assign lane_data[0]      = line_data;
+  assign lane_last[0]      = line_last;
+  assign lane_value[0]     = line_value;
+  assign lane_value_q[0]   = line_value_q;
+  assign lane_saturated[0] = line_saturated;
+  assign lane_format16[0]  = format[line_bank];
+  assign lane_iq[0]        = line_iq;
+  assign lane_decim[0]     = line_decim;
+  assign lane_window[0]    = line_window;
+  assign lane_frame[0]     = line_frame;
+  assign lane_tx_index[0]  = line_tx_index;
+  assign lane_number[0]    = 4'(line_number);
+  assign lane_overlap[0]   = line_overlap;
+  assign lane_direction[0] = line_direction;
+  assign lane_angle[0]     = line_angle;
+  assign lane_length[0]    = line_length;
+  assign lane_status[0]    = line_status;
+  assign lane_fields[0]    = '{stored: (line_record >= 3'd4), default: '0};
+
+  assign lane_valid[1]     = 1'b0;
+  assign lane_record[1]    = '0;
+  assign lane_open[1]      = 1'b0;
+  assign lane_data[1]      = 1'b0;
+  assign lane_last[1]      = 1'b0;
+  assign lane_value[1]     = '0;
+  assign lane_value_q[1]   = '0;
+  assign lane_saturated[1] = 1'b0;
+  assign lane_format16[1]  = 1'b0;
+  assign lane_iq[1]        = 1'b0;
+  assign lane_decim[1]     = '0;
+  assign lane_window[1]    = '0;
+  assign lane_frame[1]     = '0;
+  assign lane_tx_index[1]  = '0;
+  assign lane_number[1]    = '0;
+  assign lane_overlap[1]   = 1'b0;
+  assign lane_direction[1] = '0;
+  assign lane_angle[1]     = '0;
+  assign lane_length[1]    = '0;
+  assign lane_status[1]    = '0;
+  assign lane_fields[1]    = '0;
+
   gmb_output_dma u_dma (
       .i_clk              (clk),
       .i_rst_n            (rst_held_n),
-      .i_line_valid       (line_valid),
-      .i_line_record      (line_record),
-      .i_line_open        (line_first),
-      .i_line_data        (line_data),
-      .i_line_last        (line_last),
-      .i_line_value       (line_value),
-      .i_line_value_q     (line_value_q),
-      .i_line_saturated   (line_saturated),
-      .i_line_format16    (format[line_bank]),
-      .i_line_iq          (line_iq),
-      .i_line_decim       (line_decim),
-      .i_line_window      (line_window),
-      .i_line_frame       (line_frame),
-      .i_line_tx_index    (line_tx_index),
-      .i_line_number      (line_number),
-      .i_line_overlap     (line_overlap),
-      .i_line_direction   (line_direction),
-      .i_line_angle       (line_angle),
-      .i_line_length      (line_length),
-      .i_line_status      (line_status),
+      .i_line_valid       (lane_valid),
+      .i_line_record      (lane_record),
+      .i_line_open        (lane_open),
+      .i_line_data        (lane_data),
+      .i_line_last        (lane_last),
+      .i_line_value       (lane_value),
+      .i_line_value_q     (lane_value_q),
+      .i_line_saturated   (lane_saturated),
+      .i_line_format16    (lane_format16),
+      .i_line_iq          (lane_iq),
+      .i_line_decim       (lane_decim),
+      .i_line_window      (lane_window),
+      .i_line_frame       (lane_frame),
+      .i_line_tx_index    (lane_tx_index),
+      .i_line_number      (lane_number),
+      .i_line_overlap     (lane_overlap),
+      .i_line_direction   (lane_direction),
+      .i_line_angle       (lane_angle),
+      .i_line_length      (lane_length),
+      .i_line_status      (lane_status),
+      .i_line_fields      (lane_fields),
       .i_window_status    (window_status),
       .i_window_final     (window_final),
       .o_axi_awid         (m_axi_awid),

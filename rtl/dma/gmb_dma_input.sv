@@ -1,51 +1,37 @@
 // ============================================================================
-// gmb_dma_input.sv  Record allocation and sample packing of the DMA
+// gmb_dma_input.sv  Record state and sample packing of one DMA lane
 // ============================================================================
 
 module gmb_dma_input
   import gmb_pkg::*;
 #(
-    parameter  int RECORD_WIDTH  = 3,
-    parameter  int CONTEXT_WIDTH = 3,
-    parameter  int CARRY_WIDTH   = 32,
-    localparam int NUM_CONTEXTS  = 2 ** CONTEXT_WIDTH,
-    localparam int INDEX_WIDTH   = 16,
-    localparam int PAGE_SHIFT    = 12,
-    localparam int PAGE_WIDTH    = AXI_ADDR_WIDTH - PAGE_SHIFT
+    parameter int RECORD_WIDTH  = 3,
+    parameter int CONTEXT_WIDTH = 3,
+    parameter int CARRY_WIDTH   = 32,
+    parameter int NUM_RECORDS   = LANE_RECORDS
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Line tokens from the IQ demodulator
-    input logic                               i_line_valid,
-    input logic          [  RECORD_WIDTH-1:0] i_line_record,
-    input logic                               i_line_open,
-    input logic                               i_line_data,
-    input logic                               i_line_last,
-    input out_t                               i_line_value,
-    input out_t                               i_line_value_q,
-    input logic                               i_line_saturated,
-    input logic                               i_line_format16,
-    input logic                               i_line_iq,
-    input logic          [IQ_DECIM_WIDTH-1:0] i_line_decim,
-    input sample_index_t                      i_line_length,
-    input status_t                            i_line_status,
+    input logic                       i_line_valid,
+    input logic    [RECORD_WIDTH-1:0] i_line_record,
+    input logic                       i_line_open,
+    input logic                       i_line_data,
+    input logic                       i_line_last,
+    input out_t                       i_line_value,
+    input out_t                       i_line_value_q,
+    input logic                       i_line_saturated,
+    input logic                       i_line_format16,
+    input logic                       i_line_iq,
+    input status_t                    i_line_status,
+    input logic                       i_line_incomplete,
 
-    // Ring
-    input logic [AXI_ADDR_WIDTH-1:0] i_ring_base,
-    input logic [              15:0] i_ring_slots,
-    input logic [               4:0] i_ring_slot_shift,
-    input logic [              15:0] i_ring_consumer,
-    input logic                      i_ring_clear,
-
-    // Record allocation
-    input  logic                     i_ctx_valid [NUM_CONTEXTS],
-    output logic                     o_allocate,
-    output logic                     o_fits,
+    // Allocation of this lane's open token
+    input  logic                     i_allocate,
+    input  logic                     i_fits,
+    input  logic [CONTEXT_WIDTH-1:0] i_alloc_ctx,
     output logic                     o_format16,
-    output logic [CONTEXT_WIDTH-1:0] o_alloc_ctx,
-    output logic [  INDEX_WIDTH-1:0] o_alloc_slot,
-    output logic [   PAGE_WIDTH-1:0] o_slot_page,
 
     // Packed beats, one cycle after the token
     input  logic                         i_reserve,
@@ -56,6 +42,7 @@ module gmb_dma_input
     output logic                         o_input_has_ctx,
     output logic    [ CONTEXT_WIDTH-1:0] o_input_ctx,
     output status_t                      o_input_status,
+    output logic                         o_input_incomplete,
     output logic                         o_input_saturated,
     output logic                         o_emit,
     output logic    [AXI_DATA_WIDTH-1:0] o_beat,
@@ -66,104 +53,36 @@ module gmb_dma_input
     output logic                         o_any_record
 );
 
-  localparam int NUM_RECORDS = LINE_RECORDS;
   localparam int RECORD_ENTRIES = 2 ** RECORD_WIDTH;
   localparam int PACKED_WIDTH = 2 * OUT_WIDTH;
 
   typedef logic [CONTEXT_WIDTH-1:0] context_t;
 
   // Per-record input state
-  logic                        rec_active_r    [RECORD_ENTRIES];
-  logic                        rec_has_ctx_r   [RECORD_ENTRIES];
-  logic                        rec_discard_r   [RECORD_ENTRIES];
-  logic                        rec_format16_r  [RECORD_ENTRIES];
-  logic                        rec_iq_r        [RECORD_ENTRIES];
-  context_t                    rec_ctx_r       [RECORD_ENTRIES];
-  context_t                    alloc_ctx_r;
-  logic     [ INDEX_WIDTH-1:0] alloc_slot_r;
-
-  // ==========================================================================
-  // Allocation
-  // ==========================================================================
+  logic                        rec_active_r  [RECORD_ENTRIES];
+  logic                        rec_has_ctx_r [RECORD_ENTRIES];
+  logic                        rec_discard_r [RECORD_ENTRIES];
+  logic                        rec_format16_r[RECORD_ENTRIES];
+  logic                        rec_iq_r      [RECORD_ENTRIES];
+  context_t                    rec_ctx_r     [RECORD_ENTRIES];
 
   logic     [RECORD_WIDTH-1:0] in_record;
   logic                        in_format16;
   logic                        in_iq;
-  logic     [ INDEX_WIDTH-1:0] next_alloc_slot;
-  logic                        slot_free;
   logic                        allocate;
   logic                        fits;
-  logic     [  PAGE_WIDTH-1:0] slot_page;
 
-  assign in_record       = i_line_record;
-  assign in_format16     = i_line_open ? i_line_format16 : rec_format16_r[in_record];
-  assign in_iq           = i_line_open ? i_line_iq : rec_iq_r[in_record];
-  assign next_alloc_slot = (alloc_slot_r + 1'b1 == i_ring_slots) ? '0 : alloc_slot_r + 1'b1;
-  assign slot_free       = (next_alloc_slot != i_ring_consumer) && !i_ctx_valid[alloc_ctx_r];
-  assign allocate        = i_line_valid && i_line_open && slot_free;
+  assign in_record   = i_line_record;
+  assign in_format16 = i_line_open ? i_line_format16 : rec_format16_r[in_record];
+  assign in_iq       = i_line_open ? i_line_iq : rec_iq_r[in_record];
+  assign allocate    = i_allocate;
+  assign fits        = i_fits;
 
   // A lone open token flagged DROPPED opens a record with no data. The
-  // corrector sends one for each stored line dropped at the flush.
+  // corrector sends one for each stored line or partial dropped at a flush.
   logic in_empty;
 
   assign in_empty = i_line_open && i_line_last && i_line_status[ST_DROPPED];
-
-  // Length limits of the four formats, taken with the geometry. The data
-  // bytes fit when at most 2^shift - 32, so the longest RF line is that over
-  // 3 or 2 bytes, and an IQ line, whose W is a multiple of D, fits when W is
-  // at most D times that over 6 or 4 bytes. This keeps the multiply by 3 off
-  // the path from the token to the allocation. The divides are of constants.
-  localparam int LIMIT_WIDTH = SAMPLE_INDEX_WIDTH + 2 ** IQ_DECIM_WIDTH - 1;
-
-  typedef logic [LIMIT_WIDTH-1:0] limit_t;
-
-  function automatic limit_t slot_limit(input logic [4:0] shift, input int sample_bytes);
-    case (shift)
-      5'd12:   return limit_t'((2 ** 12 - HEADER_BYTES) / sample_bytes);
-      5'd13:   return limit_t'((2 ** 13 - HEADER_BYTES) / sample_bytes);
-      5'd14:   return limit_t'((2 ** 14 - HEADER_BYTES) / sample_bytes);
-      5'd15:   return limit_t'((2 ** 15 - HEADER_BYTES) / sample_bytes);
-      5'd16:   return limit_t'((2 ** 16 - HEADER_BYTES) / sample_bytes);
-      default: return '1;
-    endcase
-  endfunction
-
-  logic   [PAGE_WIDTH-1:0] base_page_r;
-  logic   [PAGE_WIDTH-1:0] slot_pages_r;
-  logic   [PAGE_WIDTH-1:0] slot_offset_r;
-  limit_t                  limit_rf24_r;
-  limit_t                  limit_rf16_r;
-  limit_t                  limit_iq24_r;
-  limit_t                  limit_iq16_r;
-  limit_t                  format_limit;
-  limit_t                  length_limit;
-
-  // Ring geometry, taken at reset and at every geometry write, which the
-  // registers accept only while the DMA is idle. The slot page then follows
-  // the allocation index by one add, so no port reaches the context pages.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_ring_clear) begin
-      base_page_r  <= i_ring_base[AXI_ADDR_WIDTH-1:PAGE_SHIFT];
-      slot_pages_r <= PAGE_WIDTH'(1) << (i_ring_slot_shift - 5'(PAGE_SHIFT));
-      limit_rf24_r <= slot_limit(i_ring_slot_shift, OUT_WIDTH / 8);
-      limit_rf16_r <= slot_limit(i_ring_slot_shift, OUT16_WIDTH / 8);
-      limit_iq24_r <= slot_limit(i_ring_slot_shift, 2 * OUT_WIDTH / 8);
-      limit_iq16_r <= slot_limit(i_ring_slot_shift, 2 * OUT16_WIDTH / 8);
-    end
-  end
-
-  always_comb begin
-    if (i_line_iq) begin
-      format_limit = i_line_format16 ? limit_iq16_r : limit_iq24_r;
-      length_limit = format_limit << i_line_decim;
-    end else begin
-      format_limit = i_line_format16 ? limit_rf16_r : limit_rf24_r;
-      length_limit = format_limit;
-    end
-  end
-
-  assign fits = (LIMIT_WIDTH'(i_line_length) <= length_limit);
-  assign slot_page = base_page_r + slot_offset_r;
 
   // 16-bit rounding, sat_16((out + 128) >>> 8)
   function automatic logic [OUT16_WIDTH-1:0] round16(input out_t value);
@@ -191,27 +110,6 @@ module gmb_dma_input
     endcase
   end
 
-  // Allocation index and slot
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_ctx_r   <= '0;
-      alloc_slot_r  <= '0;
-      slot_offset_r <= '0;
-    end else begin
-      if (allocate) begin
-        alloc_ctx_r   <= alloc_ctx_r + 1'b1;
-        alloc_slot_r  <= next_alloc_slot;
-        slot_offset_r <= (next_alloc_slot == '0) ? '0 : slot_offset_r + slot_pages_r;
-      end
-
-      // Geometry writes are accepted only while the DMA is idle
-      if (i_ring_clear) begin
-        alloc_slot_r  <= '0;
-        slot_offset_r <= '0;
-      end
-    end
-  end
-
   // ==========================================================================
   // Packing stage
   // ==========================================================================
@@ -230,6 +128,7 @@ module gmb_dma_input
   logic                          s2_drop_first_r;
   context_t                      s2_ctx_r;
   status_t                       s2_status_r;
+  logic                          s2_incomplete_r;
   logic                          packer_emit      [RECORD_ENTRIES];
   logic     [AXI_DATA_WIDTH-1:0] packer_beat      [RECORD_ENTRIES];
   logic                          packer_emit_carry[RECORD_ENTRIES];
@@ -260,20 +159,21 @@ module gmb_dma_input
 
   always_ff @(posedge i_clk) begin
     if (i_line_valid) begin
-      s2_record_r    <= in_record;
-      s2_open_r      <= i_line_open;
-      s2_data_r      <= i_line_data;
-      s2_last_r      <= i_line_last;
-      s2_format16_r  <= in_format16;
-      s2_iq_r        <= in_iq;
-      s2_sample_r    <= in_sample;
-      s2_saturated_r <= i_line_data && i_line_saturated;
-      s2_status_r    <= i_line_status;
+      s2_record_r     <= in_record;
+      s2_open_r       <= i_line_open;
+      s2_data_r       <= i_line_data;
+      s2_last_r       <= i_line_last;
+      s2_format16_r   <= in_format16;
+      s2_iq_r         <= in_iq;
+      s2_sample_r     <= in_sample;
+      s2_saturated_r  <= i_line_data && i_line_saturated;
+      s2_status_r     <= i_line_status;
+      s2_incomplete_r <= i_line_incomplete;
       if (i_line_open) begin
         s2_keep_r       <= allocate && fits && !in_empty;
         s2_has_ctx_r    <= allocate;
         s2_drop_first_r <= !(allocate && fits) || in_empty;
-        s2_ctx_r        <= alloc_ctx_r;
+        s2_ctx_r        <= i_alloc_ctx;
       end else begin
         s2_keep_r       <= rec_has_ctx_r[in_record] && !rec_discard_r[in_record] && !discard_now;
         s2_has_ctx_r    <= rec_has_ctx_r[in_record];
@@ -290,13 +190,31 @@ module gmb_dma_input
     assign packer_carry[r]      = '0;
   end
 
+  // Packers past the six records of a four-line bank take a clock edge
+  // only with a token, so a four-line transmit gives them none.
   for (genvar r = 0; r < NUM_RECORDS; r++) begin : g_packer
+    logic packer_valid;
+    logic packer_clk;
+
+    assign packer_valid = s2_valid_r && s2_keep_r && (s2_record_r == RECORD_WIDTH'(r));
+
+    if (r < LINE_RECORDS) begin : g_free
+      assign packer_clk = i_clk;
+    end else begin : g_gated
+      gmb_clock_gate u_gate (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (packer_valid),
+          .o_gclk (packer_clk)
+      );
+    end
+
     gmb_dma_packer #(
         .CARRY_WIDTH(CARRY_WIDTH)
     ) u_packer (
-        .i_clk       (i_clk),
+        .i_clk       (packer_clk),
         .i_rst_n     (i_rst_n),
-        .i_valid     (s2_valid_r && s2_keep_r && (s2_record_r == RECORD_WIDTH'(r))),
+        .i_valid     (packer_valid),
         .i_open      (s2_open_r),
         .i_data      (s2_data_r),
         .i_last      (s2_last_r),
@@ -336,7 +254,7 @@ module gmb_dma_input
         rec_discard_r[in_record]  <= !(allocate && fits) || in_empty;
         rec_format16_r[in_record] <= in_format16;
         rec_iq_r[in_record]       <= in_iq;
-        rec_ctx_r[in_record]      <= alloc_ctx_r;
+        rec_ctx_r[in_record]      <= i_alloc_ctx;
       end
       if (i_line_valid && i_line_last) begin
         rec_active_r[in_record] <= 1'b0;
@@ -353,34 +271,27 @@ module gmb_dma_input
     end
   end
 
-  // The ring base is page aligned
-  logic unused_base;
-  assign unused_base       = ^i_ring_base[PAGE_SHIFT-1:0];
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
 
-  assign o_allocate        = allocate;
-  assign o_fits            = fits;
-  assign o_format16        = in_format16;
-  assign o_alloc_ctx       = alloc_ctx_r;
-  assign o_alloc_slot      = alloc_slot_r;
-  assign o_slot_page       = slot_page;
-  assign o_input_valid     = s2_valid_r;
-  assign o_input_record    = s2_record_r;
-  assign o_input_last      = s2_last_r;
-  assign o_input_has_ctx   = s2_has_ctx_r;
-  assign o_input_ctx       = s2_ctx_r;
-  assign o_input_status    = s2_status_r;
-  assign o_input_saturated = s2_saturated_r;
-  assign o_emit            = emit;
-  assign o_beat            = packer_beat[s2_record_r];
-  assign o_emit_carry      = emit_carry;
-  assign o_carry           = packer_carry[s2_record_r];
-  assign o_overflow        = overflow;
-  assign o_line_drop       = s2_valid_r && (s2_drop_first_r || overflow);
-  assign o_any_record      = any_record;
+  assign o_format16         = in_format16;
+  assign o_input_valid      = s2_valid_r;
+  assign o_input_record     = s2_record_r;
+  assign o_input_last       = s2_last_r;
+  assign o_input_has_ctx    = s2_has_ctx_r;
+  assign o_input_ctx        = s2_ctx_r;
+  assign o_input_status     = s2_status_r;
+  assign o_input_incomplete = s2_incomplete_r;
+  assign o_input_saturated  = s2_saturated_r;
+  assign o_emit             = emit;
+  assign o_beat             = packer_beat[s2_record_r];
+  assign o_emit_carry       = emit_carry;
+  assign o_carry            = packer_carry[s2_record_r];
+  assign o_overflow         = overflow;
+  assign o_line_drop        = s2_valid_r && (s2_drop_first_r || overflow);
+  assign o_any_record       = any_record;
 
   // ==========================================================================
   // Assertions
@@ -407,9 +318,8 @@ module gmb_dma_input
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_line_valid |-> 32'(i_line_record) < NUM_RECORDS);
 
-  a_slot_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      allocate |-> slot_offset_r == PAGE_WIDTH'(alloc_slot_r) * slot_pages_r);
+  a_allocate_only_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_allocate |-> i_line_valid && i_line_open);
 `endif
 
 endmodule

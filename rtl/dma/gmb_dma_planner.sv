@@ -5,11 +5,11 @@
 module gmb_dma_planner
   import gmb_pkg::*;
 #(
-    parameter  int RECORD_WIDTH     = 3,
-    parameter  int CONTEXT_WIDTH    = 3,
-    parameter  int BEAT_COUNT_WIDTH = 12,
+    parameter  int REGION_WIDTH     = $clog2(DMA_REGIONS),
+    parameter  int CONTEXT_WIDTH    = $clog2(DMA_CONTEXTS),
+    parameter  int BEAT_COUNT_WIDTH = 13,
     parameter  int LENGTH_WIDTH     = 5,
-    localparam int NUM_RECORDS      = LINE_RECORDS,
+    localparam int NUM_REGIONS      = DMA_REGIONS,
     localparam int NUM_CONTEXTS     = 2 ** CONTEXT_WIDTH,
     localparam int PAGE_SHIFT       = 12,
     localparam int PAGE_WIDTH       = AXI_ADDR_WIDTH - PAGE_SHIFT
@@ -18,8 +18,8 @@ module gmb_dma_planner
     input logic i_rst_n,
 
     // Regions of the line FIFO
-    input logic                     i_region_busy[NUM_RECORDS],
-    input logic [CONTEXT_WIDTH-1:0] i_region_head[NUM_RECORDS],
+    input logic                     i_region_busy[NUM_REGIONS],
+    input logic [CONTEXT_WIDTH-1:0] i_region_head[NUM_REGIONS],
 
     // Record contexts
     input logic                        i_ctx_valid        [NUM_CONTEXTS],
@@ -34,11 +34,11 @@ module gmb_dma_planner
     input logic [      PAGE_WIDTH-1:0] i_ctx_page         [NUM_CONTEXTS],
 
     // Next burst or header
-    output logic                      o_region_done  [NUM_RECORDS],
+    output logic                      o_region_done  [NUM_REGIONS],
     output logic                      o_issue_valid,
     input  logic                      i_issue_ready,
     output logic                      o_issue_header,
-    output logic [  RECORD_WIDTH-1:0] o_issue_region,
+    output logic [  REGION_WIDTH-1:0] o_issue_region,
     output logic [ CONTEXT_WIDTH-1:0] o_issue_context,
     output logic [  LENGTH_WIDTH-1:0] o_issue_length,
     output logic [AXI_ADDR_WIDTH-1:0] o_issue_address
@@ -54,10 +54,10 @@ module gmb_dma_planner
 
   logic                          issue;
 
-  logic                          plan_valid_r        [ NUM_RECORDS];
-  logic     [  LENGTH_WIDTH-1:0] plan_length_r       [ NUM_RECORDS];
-  logic     [AXI_ADDR_WIDTH-1:0] plan_address_r      [ NUM_RECORDS];
-  context_t                      plan_ctx_r          [ NUM_RECORDS];
+  logic                          plan_valid_r        [ NUM_REGIONS];
+  logic     [  LENGTH_WIDTH-1:0] plan_length_r       [ NUM_REGIONS];
+  logic     [AXI_ADDR_WIDTH-1:0] plan_address_r      [ NUM_REGIONS];
+  context_t                      plan_ctx_r          [ NUM_REGIONS];
   logic                          header_plan_valid_r;
   context_t                      header_plan_ctx_r;
 
@@ -102,7 +102,7 @@ module gmb_dma_planner
   // Region plans
   // ==========================================================================
 
-  for (genvar r = 0; r < NUM_RECORDS; r++) begin : g_plan
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_plan
     context_t head;
     logic     ready;
 
@@ -117,7 +117,7 @@ module gmb_dma_planner
       if (!i_rst_n) begin
         plan_valid_r[r] <= 1'b0;
       end else begin
-        plan_valid_r[r] <= ready && !(issue && !o_issue_header && o_issue_region == RECORD_WIDTH'(r));
+        plan_valid_r[r] <= ready && !(issue && !o_issue_header && o_issue_region == REGION_WIDTH'(r));
       end
     end
 
@@ -168,10 +168,10 @@ module gmb_dma_planner
     o_issue_length  = LENGTH_WIDTH'(HEADER_BEATS);
     o_issue_address = {i_ctx_page[header_plan_ctx_r], {PAGE_SHIFT{1'b0}}};
     if (!header_plan_valid_r) begin
-      for (int r = NUM_RECORDS - 1; r >= 0; r--) begin
+      for (int r = NUM_REGIONS - 1; r >= 0; r--) begin
         if (plan_valid_r[r]) begin
           o_issue_valid   = 1'b1;
-          o_issue_region  = RECORD_WIDTH'(r);
+          o_issue_region  = REGION_WIDTH'(r);
           o_issue_context = plan_ctx_r[r];
           o_issue_length  = plan_length_r[r];
           o_issue_address = plan_address_r[r];

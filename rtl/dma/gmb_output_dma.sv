@@ -1,77 +1,78 @@
 // ============================================================================
-// gmb_output_dma.sv  Line records into the host ring
+// gmb_output_dma.sv  Line records of both lanes into the host ring
 // ============================================================================
 
 module gmb_output_dma
   import gmb_pkg::*;
 #(
-    parameter int RECORD_WIDTH = $clog2(LINE_RECORDS)
+    parameter int RECORD_WIDTH = $clog2(LANE_RECORDS)
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    // Line tokens from the IQ demodulator
-    input  logic                               i_line_valid,
-    input  logic          [  RECORD_WIDTH-1:0] i_line_record,
-    input  logic                               i_line_open,
-    input  logic                               i_line_data,
-    input  logic                               i_line_last,
-    input  out_t                               i_line_value,
-    input  out_t                               i_line_value_q,
-    input  logic                               i_line_saturated,
-    input  logic                               i_line_format16,
-    input  logic                               i_line_iq,
-    input  logic          [IQ_DECIM_WIDTH-1:0] i_line_decim,
-    input  window_id_t                         i_line_window,
-    input  logic          [   FRAME_WIDTH-1:0] i_line_frame,
-    input  logic          [TX_INDEX_WIDTH-1:0] i_line_tx_index,
-    input  logic          [    LINE_WIDTH-1:0] i_line_number,
-    input  logic                               i_line_overlap,
-    input  logic          [              15:0] i_line_direction,
-    input  sine_t                              i_line_angle,
-    input  sample_index_t                      i_line_length,
-    input  status_t                            i_line_status,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    // Line tokens of both IQ lanes
+    input  logic                                  i_line_valid       [NUM_LANES],
+    input  logic          [     RECORD_WIDTH-1:0] i_line_record      [NUM_LANES],
+    input  logic                                  i_line_open        [NUM_LANES],
+    input  logic                                  i_line_data        [NUM_LANES],
+    input  logic                                  i_line_last        [NUM_LANES],
+    input  out_t                                  i_line_value       [NUM_LANES],
+    input  out_t                                  i_line_value_q     [NUM_LANES],
+    input  logic                                  i_line_saturated   [NUM_LANES],
+    input  logic                                  i_line_format16    [NUM_LANES],
+    input  logic                                  i_line_iq          [NUM_LANES],
+    input  logic          [   IQ_DECIM_WIDTH-1:0] i_line_decim       [NUM_LANES],
+    input  window_id_t                            i_line_window      [NUM_LANES],
+    input  logic          [      FRAME_WIDTH-1:0] i_line_frame       [NUM_LANES],
+    input  logic          [   TX_INDEX_WIDTH-1:0] i_line_tx_index    [NUM_LANES],
+    input  logic          [HEADER_LINE_WIDTH-1:0] i_line_number      [NUM_LANES],
+    input  logic                                  i_line_overlap     [NUM_LANES],
+    input  logic          [                 15:0] i_line_direction   [NUM_LANES],
+    input  sine_t                                 i_line_angle       [NUM_LANES],
+    input  sample_index_t                         i_line_length      [NUM_LANES],
+    input  status_t                               i_line_status      [NUM_LANES],
+    input  lane_fields_t                          i_line_fields      [NUM_LANES],
     // Window status, indexed by window id
-    input  status_t                            i_window_status    [4],
-    input  logic          [               3:0] i_window_final,
+    input  status_t                               i_window_status    [        4],
+    input  logic          [                  3:0] i_window_final,
     // AXI4 write channels
-    output logic          [  AXI_ID_WIDTH-1:0] o_axi_awid,
-    output logic          [AXI_ADDR_WIDTH-1:0] o_axi_awaddr,
-    output logic          [               7:0] o_axi_awlen,
-    output logic          [               2:0] o_axi_awsize,
-    output logic          [               1:0] o_axi_awburst,
-    output logic                               o_axi_awlock,
-    output logic          [               3:0] o_axi_awcache,
-    output logic          [               2:0] o_axi_awprot,
-    output logic                               o_axi_awvalid,
-    input  logic                               i_axi_awready,
-    output logic          [AXI_DATA_WIDTH-1:0] o_axi_wdata,
-    output logic          [              15:0] o_axi_wstrb,
-    output logic                               o_axi_wlast,
-    output logic                               o_axi_wvalid,
-    input  logic                               i_axi_wready,
-    input  logic          [  AXI_ID_WIDTH-1:0] i_axi_bid,
-    input  logic          [               1:0] i_axi_bresp,
-    input  logic                               i_axi_bvalid,
-    output logic                               o_axi_bready,
+    output logic          [     AXI_ID_WIDTH-1:0] o_axi_awid,
+    output logic          [   AXI_ADDR_WIDTH-1:0] o_axi_awaddr,
+    output logic          [                  7:0] o_axi_awlen,
+    output logic          [                  2:0] o_axi_awsize,
+    output logic          [                  1:0] o_axi_awburst,
+    output logic                                  o_axi_awlock,
+    output logic          [                  3:0] o_axi_awcache,
+    output logic          [                  2:0] o_axi_awprot,
+    output logic                                  o_axi_awvalid,
+    input  logic                                  i_axi_awready,
+    output logic          [   AXI_DATA_WIDTH-1:0] o_axi_wdata,
+    output logic          [                 15:0] o_axi_wstrb,
+    output logic                                  o_axi_wlast,
+    output logic                                  o_axi_wvalid,
+    input  logic                                  i_axi_wready,
+    input  logic          [     AXI_ID_WIDTH-1:0] i_axi_bid,
+    input  logic          [                  1:0] i_axi_bresp,
+    input  logic                                  i_axi_bvalid,
+    output logic                                  o_axi_bready,
     // Ring
-    input  logic          [AXI_ADDR_WIDTH-1:0] i_ring_base,
-    input  logic          [              15:0] i_ring_slots,
-    input  logic          [               4:0] i_ring_slot_shift,
-    input  logic          [              15:0] i_ring_consumer,
-    input  logic                               i_ring_clear,
-    output logic          [              15:0] o_ring_producer,
-    output logic                               o_dma_idle,
+    input  logic          [   AXI_ADDR_WIDTH-1:0] i_ring_base,
+    input  logic          [                 15:0] i_ring_slots,
+    input  logic          [                  4:0] i_ring_slot_shift,
+    input  logic          [                 15:0] i_ring_consumer,
+    input  logic                                  i_ring_clear,
+    output logic          [                 15:0] o_ring_producer,
+    output logic                                  o_dma_idle,
     // Events
-    output logic                               o_record_done,
-    output logic                               o_line_drop_event,
-    output logic                               o_bus_error_event,
-    output logic                               o_header_error,
-    output logic          [              15:0] o_header_error_slot
+    output logic                                  o_record_done,
+    output logic                                  o_line_drop_event,
+    output logic                                  o_bus_error_event,
+    output logic                                  o_header_error,
+    output logic          [                 15:0] o_header_error_slot
 );
 
-  localparam int NUM_RECORDS = LINE_RECORDS;
-  localparam int NUM_CONTEXTS = 8;
+  localparam int NUM_CONTEXTS = DMA_CONTEXTS;
   localparam int CONTEXT_WIDTH = $clog2(NUM_CONTEXTS);
+  localparam int REGION_WIDTH = $clog2(DMA_REGIONS);
   localparam int BEAT_COUNT_WIDTH = 13;
   localparam int INDEX_WIDTH = 16;
   localparam int PAGE_SHIFT = 12;
@@ -83,97 +84,147 @@ module gmb_output_dma
   typedef logic [BEAT_COUNT_WIDTH-1:0] beats_t;
 
   // ==========================================================================
-  // Allocation and packing
+  // Allocation
   // ==========================================================================
 
-  logic                          allocate;
-  logic                          fits;
-  logic                          in_format16;
-  context_t                      alloc_ctx;
-  logic     [   INDEX_WIDTH-1:0] alloc_slot;
-  logic     [    PAGE_WIDTH-1:0] slot_page;
-  logic                          ctx_valid       [NUM_CONTEXTS];
-  logic                          reserve;
-  logic                          input_valid;
-  logic     [  RECORD_WIDTH-1:0] input_record;
-  logic                          input_last;
-  logic                          input_has_ctx;
-  context_t                      input_ctx;
-  status_t                       input_status;
-  logic                          input_saturated;
-  logic                          emit;
-  logic     [AXI_DATA_WIDTH-1:0] beat;
-  logic                          emit_carry;
-  logic     [   CARRY_WIDTH-1:0] carry;
-  logic                          reserve_carry;
-  logic                          overflow;
-  logic                          line_drop;
-  logic                          any_record;
+  logic                       allocate  [NUM_LANES];
+  logic                       fits      [NUM_LANES];
+  context_t                   alloc_ctx [NUM_LANES];
+  logic     [INDEX_WIDTH-1:0] alloc_slot[NUM_LANES];
+  logic     [ PAGE_WIDTH-1:0] alloc_page[NUM_LANES];
+  logic                       publish;
 
-  gmb_dma_input #(
-      .RECORD_WIDTH (RECORD_WIDTH),
-      .CONTEXT_WIDTH(CONTEXT_WIDTH),
-      .CARRY_WIDTH  (CARRY_WIDTH)
-  ) u_input (
+  gmb_dma_allocator #(
+      .CONTEXT_WIDTH(CONTEXT_WIDTH)
+  ) u_allocator (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_line_valid     (i_line_valid),
-      .i_line_record    (i_line_record),
       .i_line_open      (i_line_open),
-      .i_line_data      (i_line_data),
-      .i_line_last      (i_line_last),
-      .i_line_value     (i_line_value),
-      .i_line_value_q   (i_line_value_q),
-      .i_line_saturated (i_line_saturated),
       .i_line_format16  (i_line_format16),
       .i_line_iq        (i_line_iq),
       .i_line_decim     (i_line_decim),
       .i_line_length    (i_line_length),
-      .i_line_status    (i_line_status),
+      .i_line_fields    (i_line_fields),
       .i_ring_base      (i_ring_base),
       .i_ring_slots     (i_ring_slots),
       .i_ring_slot_shift(i_ring_slot_shift),
       .i_ring_consumer  (i_ring_consumer),
       .i_ring_clear     (i_ring_clear),
-      .i_ctx_valid      (ctx_valid),
+      .i_publish        (publish),
       .o_allocate       (allocate),
       .o_fits           (fits),
-      .o_format16       (in_format16),
-      .o_alloc_ctx      (alloc_ctx),
-      .o_alloc_slot     (alloc_slot),
-      .o_slot_page      (slot_page),
-      .i_reserve        (reserve),
-      .i_reserve_carry  (reserve_carry),
-      .o_input_valid    (input_valid),
-      .o_input_record   (input_record),
-      .o_input_last     (input_last),
-      .o_input_has_ctx  (input_has_ctx),
-      .o_input_ctx      (input_ctx),
-      .o_input_status   (input_status),
-      .o_input_saturated(input_saturated),
-      .o_emit           (emit),
-      .o_beat           (beat),
-      .o_emit_carry     (emit_carry),
-      .o_carry          (carry),
-      .o_overflow       (overflow),
-      .o_line_drop      (line_drop),
-      .o_any_record     (any_record)
+      .o_ctx            (alloc_ctx),
+      .o_slot           (alloc_slot),
+      .o_page           (alloc_page)
   );
+
+  // ==========================================================================
+  // Lane clock
+  // ==========================================================================
+
+  // Lane 1's input stage, packers and write stage run only while it has work
+  logic lane1_clk;
+  logic lane_clk     [NUM_LANES];
+  logic input_valid  [NUM_LANES];
+  logic write_pending[NUM_LANES];
+
+  gmb_clock_gate u_lane1_gate (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_line_valid[1] || input_valid[1] || write_pending[1]),
+      .o_gclk (lane1_clk)
+  );
+
+  assign lane_clk[0] = i_clk;
+  assign lane_clk[1] = lane1_clk;
+
+  // ==========================================================================
+  // Packing
+  // ==========================================================================
+
+  logic                          in_format16     [NUM_LANES];
+  logic                          reserve         [NUM_LANES];
+  logic                          reserve_carry   [NUM_LANES];
+  logic     [  RECORD_WIDTH-1:0] input_record    [NUM_LANES];
+  logic                          input_last      [NUM_LANES];
+  logic                          input_has_ctx   [NUM_LANES];
+  context_t                      input_ctx       [NUM_LANES];
+  status_t                       input_status    [NUM_LANES];
+  logic                          input_incomplete[NUM_LANES];
+  logic                          input_saturated [NUM_LANES];
+  logic                          emit            [NUM_LANES];
+  logic     [AXI_DATA_WIDTH-1:0] beat            [NUM_LANES];
+  logic                          emit_carry      [NUM_LANES];
+  logic     [   CARRY_WIDTH-1:0] carry           [NUM_LANES];
+  logic                          overflow        [NUM_LANES];
+  logic                          line_drop       [NUM_LANES];
+  logic                          any_record      [NUM_LANES];
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    gmb_dma_input #(
+        .RECORD_WIDTH (RECORD_WIDTH),
+        .CONTEXT_WIDTH(CONTEXT_WIDTH),
+        .CARRY_WIDTH  (CARRY_WIDTH)
+    ) u_input (
+        .i_clk             (lane_clk[lane]),
+        .i_rst_n           (i_rst_n),
+        .i_line_valid      (i_line_valid[lane]),
+        .i_line_record     (i_line_record[lane]),
+        .i_line_open       (i_line_open[lane]),
+        .i_line_data       (i_line_data[lane]),
+        .i_line_last       (i_line_last[lane]),
+        .i_line_value      (i_line_value[lane]),
+        .i_line_value_q    (i_line_value_q[lane]),
+        .i_line_saturated  (i_line_saturated[lane]),
+        .i_line_format16   (i_line_format16[lane]),
+        .i_line_iq         (i_line_iq[lane]),
+        .i_line_status     (i_line_status[lane]),
+        .i_line_incomplete (i_line_fields[lane].incomplete),
+        .i_allocate        (allocate[lane]),
+        .i_fits            (fits[lane]),
+        .i_alloc_ctx       (alloc_ctx[lane]),
+        .o_format16        (in_format16[lane]),
+        .i_reserve         (reserve[lane]),
+        .i_reserve_carry   (reserve_carry[lane]),
+        .o_input_valid     (input_valid[lane]),
+        .o_input_record    (input_record[lane]),
+        .o_input_last      (input_last[lane]),
+        .o_input_has_ctx   (input_has_ctx[lane]),
+        .o_input_ctx       (input_ctx[lane]),
+        .o_input_status    (input_status[lane]),
+        .o_input_incomplete(input_incomplete[lane]),
+        .o_input_saturated (input_saturated[lane]),
+        .o_emit            (emit[lane]),
+        .o_beat            (beat[lane]),
+        .o_emit_carry      (emit_carry[lane]),
+        .o_carry           (carry[lane]),
+        .o_overflow        (overflow[lane]),
+        .o_line_drop       (line_drop[lane]),
+        .o_any_record      (any_record[lane])
+    );
+  end
 
   // ==========================================================================
   // Line FIFO
   // ==========================================================================
 
-  logic                          write_valid;
-  context_t                      write_ctx;
-  logic                          write_pending;
+  logic                          append      [  NUM_LANES];
+  logic                          write_valid [  NUM_LANES];
+  context_t                      write_ctx   [  NUM_LANES];
   logic                          read_valid;
-  logic     [  RECORD_WIDTH-1:0] read_region;
+  logic     [  REGION_WIDTH-1:0] read_region;
   logic                          read_grant;
   logic     [AXI_DATA_WIDTH-1:0] read_data;
-  logic                          region_busy   [NUM_RECORDS];
-  logic                          region_done   [NUM_RECORDS];
-  context_t                      region_head   [NUM_RECORDS];
+  logic                          region_busy [DMA_REGIONS];
+  logic                          region_done [DMA_REGIONS];
+  context_t                      region_head [DMA_REGIONS];
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      append[lane] = allocate[lane] && fits[lane];
+    end
+  end
 
   gmb_dma_line_fifo #(
       .RECORD_WIDTH (RECORD_WIDTH),
@@ -182,8 +233,9 @@ module gmb_output_dma
   ) u_regions (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_lane1_clk     (lane1_clk),
       .i_beat_valid    (emit),
-      .i_beat_region   (input_record),
+      .i_beat_record   (input_record),
       .i_beat_data     (beat),
       .i_beat_context  (input_ctx),
       .i_carry_valid   (emit_carry),
@@ -193,8 +245,8 @@ module gmb_output_dma
       .o_write_valid   (write_valid),
       .o_write_context (write_ctx),
       .o_write_pending (write_pending),
-      .i_append        (allocate && fits),
-      .i_append_region (i_line_record),
+      .i_append        (append),
+      .i_append_record (i_line_record),
       .i_append_context(alloc_ctx),
       .i_region_done   (region_done),
       .o_region_busy   (region_busy),
@@ -209,6 +261,7 @@ module gmb_output_dma
   // Burst planning
   // ==========================================================================
 
+  logic                          ctx_valid        [NUM_CONTEXTS];
   logic                          ctx_input_done   [NUM_CONTEXTS];
   logic                          ctx_beats_final  [NUM_CONTEXTS];
   logic                          ctx_final        [NUM_CONTEXTS];
@@ -222,13 +275,13 @@ module gmb_output_dma
   logic                          issue_ready;
   logic                          issue;
   logic                          issue_header;
-  logic     [  RECORD_WIDTH-1:0] issue_region;
+  logic     [  REGION_WIDTH-1:0] issue_region;
   context_t                      issue_ctx;
   logic     [  LENGTH_WIDTH-1:0] issue_length;
   logic     [AXI_ADDR_WIDTH-1:0] issue_address;
 
   gmb_dma_planner #(
-      .RECORD_WIDTH    (RECORD_WIDTH),
+      .REGION_WIDTH    (REGION_WIDTH),
       .CONTEXT_WIDTH   (CONTEXT_WIDTH),
       .BEAT_COUNT_WIDTH(BEAT_COUNT_WIDTH),
       .LENGTH_WIDTH    (LENGTH_WIDTH)
@@ -271,9 +324,8 @@ module gmb_output_dma
   logic                          response_header;
   logic                          response_error;
 
-
   gmb_dma_writer #(
-      .REGION_WIDTH (RECORD_WIDTH),
+      .REGION_WIDTH (REGION_WIDTH),
       .CONTEXT_WIDTH(CONTEXT_WIDTH)
   ) u_writer (
       .i_clk             (i_clk),
@@ -324,7 +376,6 @@ module gmb_output_dma
   logic any_ctx;
 
   gmb_dma_contexts #(
-      .RECORD_WIDTH    (RECORD_WIDTH),
       .CONTEXT_WIDTH   (CONTEXT_WIDTH),
       .BEAT_COUNT_WIDTH(BEAT_COUNT_WIDTH),
       .LENGTH_WIDTH    (LENGTH_WIDTH)
@@ -333,10 +384,9 @@ module gmb_output_dma
       .i_rst_n            (i_rst_n),
       .i_allocate         (allocate),
       .i_alloc_fits       (fits),
-      .i_alloc_record     (i_line_record),
       .i_alloc_ctx        (alloc_ctx),
       .i_alloc_slot       (alloc_slot),
-      .i_alloc_page       (slot_page),
+      .i_alloc_page       (alloc_page),
       .i_alloc_window     (i_line_window),
       .i_alloc_frame      (i_line_frame),
       .i_alloc_tx_index   (i_line_tx_index),
@@ -348,11 +398,13 @@ module gmb_output_dma
       .i_alloc_direction  (i_line_direction),
       .i_alloc_angle      (i_line_angle),
       .i_alloc_length     (i_line_length),
+      .i_alloc_fields     (i_line_fields),
       .i_input_valid      (input_valid),
       .i_input_has_ctx    (input_has_ctx),
       .i_input_ctx        (input_ctx),
       .i_input_last       (input_last),
       .i_input_status     (input_status),
+      .i_input_incomplete (input_incomplete),
       .i_input_saturated  (input_saturated),
       .i_reserve          (reserve),
       .i_reserve_carry    (reserve_carry),
@@ -384,6 +436,7 @@ module gmb_output_dma
       .o_ctx_outstanding  (ctx_outstanding),
       .o_ctx_page         (ctx_page),
       .o_any_ctx          (any_ctx),
+      .o_publish          (publish),
       .i_ring_slots       (i_ring_slots),
       .i_ring_clear       (i_ring_clear),
       .o_ring_producer    (o_ring_producer),
@@ -394,7 +447,8 @@ module gmb_output_dma
       .o_header_error_slot(o_header_error_slot)
   );
 
-  assign o_dma_idle = !any_ctx && !any_record && !input_valid && !write_pending;
+  assign o_dma_idle = !any_ctx && !any_record[0] && !any_record[1] && !input_valid[0] && !input_valid[1] &&
+      !write_pending[0] && !write_pending[1];
 
   // ==========================================================================
   // Assertions
