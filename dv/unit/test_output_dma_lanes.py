@@ -373,11 +373,37 @@ async def record_limit_of_each_mode(dut):
     env.check(wide2[:8], 24)
 
 
+@cocotb.test()
+async def sixteen_line_stall_drops_whole_lines(dut):
+    """A W stall of 4,000 cycles in a 16-line window: every line is exact or dropped whole with a header."""
+    rng = random.Random(simulation.seed() + 44)
+    env = await start(dut)
+    env.ram.w_channel.set_pause_generator(itertools.chain(itertools.repeat(False, 2000),
+                                                          itertools.repeat(True, 4000), itertools.repeat(False)))
+    window = make_window(rng, 16, 1024, tx_index=9)
+    await env.run(lockstep(window))
+    await env.final(0, 0)
+    await env.wait_producer(16)
+    dropped = 0
+    for slot, line in enumerate(window):
+        header = env.read_slot(slot, 32)
+        status = int.from_bytes(header[12:16], "little")
+        if status & (1 << ST_DROPPED):
+            dropped += 1
+            want = header_bytes(line, slot, line["status"] | (1 << ST_DROPPED) | (line["incomplete"] << ST_INCOMPLETE))
+            assert header == want, f"line {line['number']}: dropped header\n got {header.hex()}\nwant {want.hex()}"
+        else:
+            env.check([line], slot)
+    assert dropped > 0, "the stall dropped no line"
+    assert env.drops == dropped, f"{env.drops} drop events for {dropped} dropped headers"
+    assert env.done == 16, f"{env.done} record-done pulses, want 16"
+
+
 # ============================================================================
 # Runner
 # ============================================================================
 
-TESTS = ["sixteen_lines_rf", "sixteen_lines_iq", "record_limit_of_each_mode"]
+TESTS = ["sixteen_lines_rf", "sixteen_lines_iq", "record_limit_of_each_mode", "sixteen_line_stall_drops_whole_lines"]
 
 
 @pytest.fixture(scope="module")
