@@ -631,7 +631,10 @@ from Python models written from the specifications, never from the RTL.
                                                         ``contrib``, ``lines``, mode bits, ``INCOMPLETE``
    ``test_output_dma_lanes`` record_limit_of_each_mode  write responses held: a ninth four-line record
                                                         dropped, wide records taken up to 32 contexts,
-                                                        two drops in one cycle counted as two events
+                                                        two drops in one cycle counted as two events,
+                                                        no edge of ``lane1_clk`` in the four-line part
+   ``test_output_dma_lanes`` sixteen_line_stall         W stall of 4,000 cycles in a 16-line window, every
+                                                        line exact or dropped whole with its header
    ==================================================== =====================================================
 
 Two windows of ``overlap_sequence`` deliver four tokens every eight cycles

@@ -374,7 +374,7 @@ async def record_limit_of_each_mode(dut):
 
 
 @cocotb.test()
-async def sixteen_line_stall_drops_whole_lines(dut):
+async def sixteen_line_stall(dut):
     """A W stall of 4,000 cycles in a 16-line window: every line is exact or dropped whole with a header."""
     rng = random.Random(simulation.seed() + 44)
     env = await start(dut)
@@ -403,7 +403,7 @@ async def sixteen_line_stall_drops_whole_lines(dut):
 # Runner
 # ============================================================================
 
-TESTS = ["sixteen_lines_rf", "sixteen_lines_iq", "record_limit_of_each_mode", "sixteen_line_stall_drops_whole_lines"]
+TESTS = ["sixteen_lines_rf", "sixteen_lines_iq", "record_limit_of_each_mode", "sixteen_line_stall"]
 
 
 @pytest.fixture(scope="module")
