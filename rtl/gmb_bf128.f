@@ -72,12 +72,14 @@ corrector/gmb_line_store.sv
 
 // IQ demodulator
 iq/gmb_iq_demod.sv
+iq/gmb_iq_events.sv
 iq/gmb_iq_filter.sv
 iq/gmb_iq_mixer.sv
 iq/gmb_iq_queue.sv
 iq/gmb_iq_table.sv
 
 // Output DMA
+dma/gmb_dma_allocator.sv
 dma/gmb_dma_contexts.sv
 dma/gmb_dma_input.sv
 dma/gmb_dma_line_fifo.sv
