@@ -148,6 +148,19 @@ core edge of a simulation, because its registers are random before the
 first edge. The case ``ram_clock_gate`` of ``test_common`` and a probe bound to
 every wrapper in the top-level tests check the same rule from the ports.
 
+2.4 Line-group clocks
+---------------------
+
+The controller also drives ``o_group_en[k]``, the gate enables of line groups
+1 to 3 of slice ``k``. At the deadline pulse it takes the window's
+``i_line_mode`` (groups 1 to 3 for ``LINE_MODE`` 2, group 1 for 1, none for 0
+and 3) and publishes the mask with the wake samples. The enable of group
+``g`` is ``o_compute_en[k]`` and bit ``g`` of the published mask. A window
+still open in a slice is closed by its last handover or abandoned at the
+publish that changes the mask, so the mask always belongs to the window that
+the compute clock serves. Reset clears the mask, and in a four-line window
+every group enable stays low.
+
 3 Slice clock domains
 =====================
 
@@ -211,11 +224,13 @@ slice ``k``.
    ``i_length``           in    15               ``W``
    ``i_pitch``            in    12               ``PITCH`` of the bound bank
    ``i_dead``             in    N                dead mask of the bound bank
+   ``i_line_mode``        in    2                ``LINE_MODE`` of the window, read at ``i_record_valid``
    ``i_acc_valid``        in    slices           accumulator valid of each slice
    ``i_acc_stop``         in    slices           cascade node's stop to each slice
    ``i_acc_last``         in    slices           last flag of each accumulator's tag
    ``o_record_en``        out   slices           recording clock enables
    ``o_compute_en``       out   slices           compute clock enables
+   ``o_group_en[k]``      out   slices x 3       enables of line groups 1 to 3
    ``o_wake``             out   slices           wake pulse, first enabled cycle
    ``o_wake_window``      out   2                window identifier of the wake
    ``o_wake_sample[k]``   out   slices x 15      ``w_k``, held between ``o_wake_valid`` pulses
@@ -257,14 +272,17 @@ The concurrent assertions in the table below are compiled in simulation.
    ``a_valid_while_clocked``       accumulator valid only while the compute clock runs
    ``a_one_window_at_most``        a slice holds at most one open window, and none wakes while one is open
    ``a_abandon_before_wake``       an abandonment meets neither a wake nor a partial of that slice
+   ``a_group_with_compute``        a group enable is high only with the slice's compute enable
+   ``a_groups_stable_while_open``  the published mask holds while the slice has a window open
+   ``a_group_order``               the mask is none, group 1 or groups 1 to 3
    =============================== ===============================================================
 
 6 Verification
 ==============
 
 ``dv/unit/test_power_ctrl.py`` runs the controller with its clock gates.
-Every case runs on the small build, and ``wake_schedule``, ``never_wake``
-and ``resume_schedule`` also on the large build. The testbench plays the window control, the
+Every case runs on the small build, and ``wake_schedule``, ``never_wake``,
+``resume_schedule`` and ``group_clocks`` also on the large build. The testbench plays the window control, the
 ingress beats and the slice accumulators. It takes the expected wake samples
 from the reference model (``wake_samples``) and checks them against a
 brute-force minimum over every live channel. In every cycle it checks the
@@ -301,7 +319,16 @@ enable of each paused slice.
    ``reset_while_paused``   reset while slices are paused, enables low from the second reset
                             cycle, then a trigger in the first cycle after reset and a window
                             with other resume points
+   ``group_clocks``         16- and 8-line windows, a four-line window, a 16-line window
+                            abandoned at the next publish, a skipped 16-line window and a
+                            16-line window cut by a reset
    ======================== ==================================================================
+
+Every case checks in every cycle that each group enable equals the compute
+enable masked by the line mode of the window published last, and that each
+group gate of the harness passes an edge exactly when its enable was high or
+reset was asserted. The released cases run four-line windows only, so they
+check that no group clock runs in them.
 
 The top-level power tests of the verification plan run the controller in
 both builds. The next table gives, for one transmit, the share of

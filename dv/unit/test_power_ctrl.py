@@ -29,6 +29,10 @@ SAMPLE_BITS = 15
 EDGE_BITS = 16
 TAIL_LIMIT = 2 * PERIOD
 CHANNELS_PER_SLICE = 8
+EXTRA_GROUPS = 3
+
+# Line groups 1 to 3 that a window of each line mode clocks
+GROUPS_OF_MODE = {0: 0b000, 1: 0b001, 2: 0b111, 3: 0b000}
 
 # Partial n of a woken slice is offered in this slot of period n + L + 1
 PARTIAL_SLOT = 3
@@ -59,6 +63,7 @@ class Window:
     gap: int = 0                 # cycles from the earliest acceptance
     hold_last: int = 0           # cycles the last partial of every slice is stopped
     stop_rate: float = 0.2
+    line_mode: int = 0
     accept: int = 0
     start: int = 0
     ident: int = 0
@@ -196,6 +201,11 @@ class Bench:
         self.paused_computing = 0
         self.reset_enables_checked = 0
         self.previous_reset = False
+        # Line groups of the window published last, and group clock activity
+        self.groups = 0
+        self.group_en = [0] * slices
+        self.group_cycles = {mode: 0 for mode in GROUPS_OF_MODE}
+        self.group_window = None
 
     # ------------------------------------------------------------------------
     # Window control
@@ -274,9 +284,11 @@ class Bench:
             if cycle >= window.record_valid_cycle:
                 self.set('fnumber', window.fnumber)
                 self.set('skip', int(window.skip))
+                self.set('line_mode', window.line_mode)
             elif slot == 0:
                 self.set('fnumber', self.rng.randrange(256))
                 self.set('skip', self.rng.randrange(2))
+                self.set('line_mode', self.rng.randrange(4))
         elif slot == 0:
             self.set('window_id', 0)
             self.set('pitch', self.rng.randrange(16, 4096))
@@ -284,6 +296,7 @@ class Bench:
             self.set('length', 256)
             self.set('fnumber', self.rng.randrange(256))
             self.set('skip', 0)
+            self.set('line_mode', self.rng.randrange(4))
 
         # Partials of the woken slices
         valid = stop = last = 0
@@ -327,6 +340,20 @@ class Bench:
 
         compute_en = int(dut.compute_en.value)
         wake = int(dut.wake.value)
+
+        # Group clocks follow the compute clock in the groups of the window
+        # published last. No slice computes in the cycle of wake_valid, so
+        # the mask may change there.
+        if int(dut.wake_valid.value) and not inputs["reset"]:
+            self.groups = GROUPS_OF_MODE[self.current().line_mode]
+            self.group_window = self.current()
+        group_en = split(int(dut.group_en.value), self.slices, EXTRA_GROUPS)
+        for k in range(self.slices):
+            self.group_en[k] = self.groups if self.compute_en[k] else 0
+            assert group_en[k] == self.group_en[k], (
+                f"cycle {cycle}: slice {k} group enables {group_en[k]:03b}, expected {self.group_en[k]:03b}")
+            if self.compute_en[k] and self.group_window is not None:
+                self.group_cycles[self.group_window.line_mode] += 1
         for k in range(self.slices):
             assert (compute_en >> k) & 1 == self.compute_en[k], (
                 f"cycle {cycle}: slice {k} compute enable {(compute_en >> k) & 1}, expected {self.compute_en[k]}")
@@ -425,6 +452,8 @@ class Bench:
         if inputs["reset"]:
             self.open = [0] * self.slices
             self.compute_en = [0] * self.slices
+            self.groups = 0
+            self.group_window = None
             self.wake = [0] * self.slices
             self.tail_left = 0
             self.published_window = None
@@ -479,7 +508,7 @@ class Bench:
 async def run_bench(dut, bench, cycles):
     dut.rst_n.value = 0
     for name in ("tick", "slot", "period", "window_start", "window_id", "recording", "beat_valid",
-                 "record_valid", "fnumber", "skip", "length", "pitch", "dead",
+                 "record_valid", "fnumber", "skip", "length", "pitch", "dead", "line_mode",
                  "acc_valid", "acc_stop", "acc_last"):
         getattr(dut, name).value = 0
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
@@ -490,13 +519,22 @@ async def run_bench(dut, bench, cycles):
     previous = None
     record_count = split(int(dut.record_edges.value), bench.slices, EDGE_BITS)
     compute_count = split(int(dut.compute_edges.value), bench.slices, EDGE_BITS)
+    group_count = split(int(dut.group_edges.value), bench.slices * EXTRA_GROUPS, EDGE_BITS)
     for _ in range(cycles):
         bench.drive()
         await Timer(1, unit="ps")
         if previous is not None:
-            enables, record_enables, in_reset = previous
+            enables, record_enables, group_enables, in_reset = previous
             record_now = split(int(dut.record_edges.value), bench.slices, EDGE_BITS)
             compute_now = split(int(dut.compute_edges.value), bench.slices, EDGE_BITS)
+            group_now = split(int(dut.group_edges.value), bench.slices * EXTRA_GROUPS, EDGE_BITS)
+            for k in range(bench.slices):
+                for g in range(EXTRA_GROUPS):
+                    index = EXTRA_GROUPS * k + g
+                    edges = (group_now[index] - group_count[index]) % (1 << EDGE_BITS)
+                    assert edges == int(bool((group_enables[k] >> g) & 1) or in_reset), (
+                        f"cycle {bench.cycle - 1}: slice {k} group {g + 1} clock edges {edges}")
+            group_count = group_now
             for k in range(bench.slices):
                 edges = (compute_now[k] - compute_count[k]) % (1 << EDGE_BITS)
                 assert edges == int(enables[k] or in_reset), (
@@ -507,7 +545,7 @@ async def run_bench(dut, bench, cycles):
                     f"cycle {bench.cycle - 1}: slice {k} recording clock edges {edges}")
             record_count, compute_count = record_now, compute_now
         bench.check()
-        previous = (list(bench.compute_en), list(bench.record_en),
+        previous = (list(bench.compute_en), list(bench.record_en), list(bench.group_en),
                     bench.inputs["reset"])
         bench.advance()
         await FallingEdge(dut.clk)
@@ -812,6 +850,39 @@ async def reset_while_paused(dut):
     assert resumed == expected, f"resumes {resumed}, expected only the second window's {expected}"
 
 
+@cocotb.test()
+async def group_clocks(dut):
+    """Line groups 1 to 3 over windows of every line mode: a 16-line and an
+    8-line window, a four-line window after them, a 16-line window whose
+    last partials are held past the next publish so every slice abandons it
+    with its groups, a skipped 16-line window, and a 16-line window cut by a
+    reset. Group clocks must run exactly with the compute clock in the
+    groups of the window, and never in a four-line window."""
+    slices = channels() // CHANNELS_PER_SLICE
+    rng = random.Random(simulation.seed() + 8)
+    bench = Bench(dut, slices, rng)
+    sixteen = random_window(rng, slices, length=384)
+    sixteen.line_mode = 2
+    eight = random_window(rng, slices, length=300)
+    eight.line_mode = 1
+    four = random_window(rng, slices, length=256)
+    held = full_window(slices, 256, 8, 16, hold_last=PERIOD * (WAKE_PERIOD + 20), line_mode=2)
+    after_held = full_window(slices, 256, 8, 16, line_mode=1)
+    skipped = full_window(slices, 256, 8, 16, skip=True, line_mode=2)
+    cut = full_window(slices, 512, 16, 64, line_mode=2)
+    windows = [sixteen, eight, four, held, after_held, skipped, cut]
+    bench.plan(windows, first_accept=rng.randint(5, 30))
+    wakes = sorted(x for x in cut.expected if x is not None)
+    reset_at = cut.tick_cycle((wakes[0] + wakes[-1]) // 2 + WAKE_PERIOD) + 3
+    bench.reset_cycles = reset_span(0, 4) | reset_span(reset_at, 6)
+    await run_bench(dut, bench, reset_at + 400)
+    summary(dut, bench)
+    dut._log.info(f"compute slice-cycles by line mode of the published window {bench.group_cycles}")
+    assert bench.group_cycles[2] > 0 and bench.group_cycles[1] > 0 and bench.group_cycles[0] > 0
+    assert bench.abandons == [1] * slices, f"abandons {bench.abandons}"
+    assert cut.aborted
+
+
 # ============================================================================
 # Runner
 # ============================================================================
@@ -849,9 +920,11 @@ CASES = [
     ("bf64", "resume_schedule"),
     ("bf64", "drain_across_pause"),
     ("bf64", "reset_while_paused"),
+    ("bf64", "group_clocks"),
     ("bf128", "wake_schedule"),
     ("bf128", "never_wake"),
     ("bf128", "resume_schedule"),
+    ("bf128", "group_clocks"),
 ]
 
 

@@ -25,6 +25,7 @@ module gmb_power_ctrl
     input  sample_index_t                     i_length,
     input  logic          [  PITCH_WIDTH-1:0] i_pitch,
     input  logic          [ NUM_CHANNELS-1:0] i_dead,
+    input  logic        [LINE_MODE_WIDTH-1:0] i_line_mode,
     // Slice accumulator handover
     input  logic          [   NUM_SLICES-1:0] i_acc_valid,
     input  logic          [   NUM_SLICES-1:0] i_acc_stop,
@@ -32,6 +33,7 @@ module gmb_power_ctrl
     // Slice clocks and wake
     output logic          [   NUM_SLICES-1:0] o_record_en,
     output logic          [   NUM_SLICES-1:0] o_compute_en,
+    output logic          [   MAX_GROUPS-1:1] o_group_en     [NUM_SLICES],
     output logic          [   NUM_SLICES-1:0] o_wake,
     output window_id_t                        o_wake_window,
     output sample_index_t                     o_wake_sample  [NUM_SLICES],
@@ -65,6 +67,15 @@ module gmb_power_ctrl
 
   typedef logic [ELEMENT_WIDTH-1:0] element_t;
   typedef logic [SLICE_WIDTH-1:0] slice_index_t;
+  typedef logic [MAX_GROUPS-1:1] group_mask_t;
+
+  function automatic group_mask_t line_groups(logic [LINE_MODE_WIDTH-1:0] mode);
+    case (mode)
+      LINE_MODE_WIDTH'(LINE_MODE_8):  return group_mask_t'(1);
+      LINE_MODE_WIDTH'(LINE_MODE_16): return '1;
+      default:                        return '0;
+    endcase
+  endfunction
 
   if (NUM_SLICES % 2 != 0 || NUM_SLICES % LANES != 0) begin : g_bad_slices
     $error("gmb_power_ctrl: the slice count must be even");
@@ -112,6 +123,15 @@ module gmb_power_ctrl
       scale_r  <= SCALE_WIDTH'(i_fnumber) * SCALE_WIDTH'(i_pitch);
       skip_r   <= i_skip;
       length_r <= i_length;
+    end
+  end
+
+  // Line groups 1 to 3 that the window clocks
+  group_mask_t record_groups_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_record_valid) begin
+      record_groups_r <= line_groups(i_line_mode);
     end
   end
 
@@ -306,6 +326,7 @@ module gmb_power_ctrl
   sample_index_t resume_sample_r[NUM_SLICES];
   window_id_t    record_window_r;
   window_id_t    wake_window_r;
+  group_mask_t   groups_r;
 
   always_ff @(posedge i_clk) begin
     if (i_record_valid) begin
@@ -320,12 +341,14 @@ module gmb_power_ctrl
         resume_sample_r[k] <= '0;
       end
       wake_window_r <= '0;
+      groups_r      <= '0;
     end else if (publish_r) begin
       for (int k = 0; k < NUM_SLICES; k++) begin
         wake_sample_r[k]   <= staged_r[k];
         resume_sample_r[k] <= staged_resume_r[k];
       end
       wake_window_r <= record_window_r;
+      groups_r      <= record_groups_r;
     end
   end
 
@@ -530,6 +553,12 @@ module gmb_power_ctrl
 
   assign o_record_en     = record_en;
   assign o_compute_en    = compute_en_r;
+
+  // Every window open in a slice is closed by the publish that changes the
+  // group mask, so the mask is always that of the window being clocked
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_group_en
+    assign o_group_en[k] = {(MAX_GROUPS - 1) {compute_en_r[k]}} & groups_r;
+  end
   assign o_wake          = wake_r;
   assign o_wake_window   = wake_window_r;
   assign o_wake_sample   = wake_sample_r;
@@ -564,6 +593,11 @@ module gmb_power_ctrl
 
   a_woken_before_next_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> pending_r == '0);
+
+  // Groups 2 and 3 run only with group 1
+  a_group_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      groups_r == '0 || groups_r == group_mask_t'(1) || groups_r == '1);
 
   a_no_resume_at_window_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> resume_pending_r == '0);
@@ -600,6 +634,15 @@ module gmb_power_ctrl
 
     a_valid_while_clocked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_valid[k] |-> o_compute_en[k]);
+
+    a_group_with_compute :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_group_en[k] != '0 |-> o_compute_en[k] && open_r[k] != '0);
+
+    // The groups of a window hold while the slice computes for it
+    a_groups_stable_while_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        open_r[k] != '0 |=> $stable(groups_r) || $past(abandon[k]));
   end
 `endif
 

@@ -464,6 +464,13 @@ module gmb_top
   // Power controller
   // ==========================================================================
 
+  // The window control does not yet publish the line mode of a record, so
+  // every window is taken as a four-line window. The slices have no group
+  // clocks yet and leave the group enables unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MAX_GROUPS-1:1] group_en[NUM_SLICES];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   gmb_power_ctrl #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_power_ctrl (
@@ -482,11 +489,13 @@ module gmb_top
       .i_length       (length),
       .i_pitch        (active_pitch),
       .i_dead         (active_dead),
+      .i_line_mode    (LINE_MODE_WIDTH'(LINE_MODE_4)),
       .i_acc_valid    (handover_valid),
       .i_acc_stop     (handover_stop),
       .i_acc_last     (handover_last),
       .o_record_en    (record_en),
       .o_compute_en   (compute_en),
+      .o_group_en     (group_en),
       .o_wake         (wake),
       .o_wake_window  (wake_window),
       .o_wake_sample  (wake_sample),
