@@ -49,6 +49,7 @@ offsets/gmb_knot_schedule.sv
 offsets/gmb_offset_gen.sv
 offsets/gmb_offset_interp.sv
 offsets/gmb_radicand.sv
+offsets/gmb_source_radicand.sv
 offsets/gmb_sqrt_engine.sv
 
 // Interpolator and apodizer

@@ -174,6 +174,20 @@ package gmb_pkg;
   typedef logic [PHASE_WIDTH-1:0] phase_t;
 
   // ==========================================================================
+  // Delays of multi-line banks
+  // ==========================================================================
+
+  localparam int NUM_ROOT_ENGINES = 3;
+  localparam int ENGINE_RADICAND_WIDTH = 47;
+  localparam int ROOT_LATENCY = 29;
+  localparam int FOUR_LINE_KNOT_SLOTS = 3;
+  localparam int WIDE_KNOT_SLOTS = 4;
+  localparam int SOURCE_USED_WIDTH = 20;
+  localparam int SOURCE_SQUARE_WIDTH = 38;
+  localparam int COSINE_WIDTH = 23;
+  localparam int MIN_APERTURE_DEPTH = 8;
+
+  // ==========================================================================
   // Filter, weights and sums
   // ==========================================================================
 

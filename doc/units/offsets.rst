@@ -31,6 +31,7 @@ The generator is split into the modules of the table below.
    ``gmb_offset_gen``       window taken at the wake, root routing, knot offsets, epoch
    ``gmb_knot_schedule``    root jobs, knot depths and their products, knot slots, issue order
    ``gmb_radicand``         the five-stage radicand pipeline
+   ``gmb_source_radicand``  the five-stage transmit radicand of a diverging transmit
    ``gmb_sqrt_engine``      the pipelined integer square root
    ``gmb_offset_interp``    knot store, readiness, sample order and interpolation
    ======================== ==================================================================
@@ -87,12 +88,41 @@ knot is complete and one of these holds:
 - its high knot is complete
 - ``n`` is the first sample of the interval, which does not use the high
   knot
-- channel ``c`` of the high knot has all four lines written
+- channel ``c`` of the high knot has all its lines written
 
 The last two rules let the output run while the knot after next is still
 landing. At the first sample of an interval the slope is forced to zero,
 so a slot that has not been written is never read into the result. A wake
 sample inside an interval needs the high knot like any later sample.
+
+1.4 Eight and sixteen lines
+---------------------------
+
+The parameter ``MAX_LINES`` (4, 8 or 16) sets the lines that the generator
+holds, and with them one, two or three root engines, each a
+``gmb_radicand`` and a ``gmb_sqrt_engine`` with its own issue walk. The line
+mode and transmit type are taken at the wake. In a window of ``L`` lines each
+engine in use walks its own channels (0 to 3 and 4 to 7 on two engines, 0 to
+2, 3 to 5 and 6 to 7 on three), each channel with the transmit axis and then
+lines 0 to ``L - 1``. In a diverging window the last engine then takes the
+transmit roots of the next knot from ``gmb_source_radicand``. In the start
+job it takes the root at depth 0, the cosine root of every line, whose
+radicand ``(2^30 - sigma^2) 2^16`` the same pipeline forms, and 30 cycles
+after the first cosine the transmit roots of the first knot. Each transmit
+root becomes ``T_l = rv_l - rv_0 - 128 n`` in a store of knot slots and
+lines, and each line root adds the ``T_l`` of its knot. The job lasts as
+long as its longest engine, 36 to 68 cycles. A four-line window walks exactly
+as before on engine 1.
+
+An 8- or 16-line window uses four knot slots and a four-line window three.
+Channels of a knot complete in any order once several engines write, so the
+readiness rule of section 1.3 reads one written flag per channel. The knot
+offsets and interpolation registers of lines ``4 g`` to ``4 g + 3`` run on
+the clock of line group ``g`` (``i_group_clk``), and group 0 on the compute
+clock. Engines 2 and 3 and the transmit radicand each sit behind a
+``gmb_clock_gate`` that is enabled while the window taken at the last wake
+uses them, outside the wake cycle, and while a root issued to them has not
+come out, so a root of an abandoned window never leaves into a later one.
 
 2 Ports
 =======
@@ -129,8 +159,24 @@ The generator has the ports in the table below. Widths come from
    ======================== ===== ================ ============================================================
 
 Parameters ``NUM_CHANNELS`` (64 or 128) and ``SLICE_INDEX`` fix the element
-positions ``X = (2 g - N + 1) PITCH`` of channels ``g = 8 SLICE_INDEX + c``.
-``i_tick``, ``i_slot`` and ``i_period`` feed only the assertions.
+positions ``X = (2 g - N + 1) PITCH`` of channels ``g = 8 SLICE_INDEX + c``,
+and ``MAX_LINES`` (default 4) the lines held, so that ``o_off_delta`` has
+``MAX_LINES`` elements. ``i_tick``, ``i_slot`` and ``i_period`` feed only the
+assertions. The ports of 8- and 16-line windows are listed below. All are
+taken at ``i_wake``, and a build with ``MAX_LINES = 4`` reads none of them.
+
+.. table:: gmb_offset_gen ports of 8- and 16-line windows
+
+   ======================== ===== ================ ============================================================
+   Port                     Dir   Width            Description
+   ======================== ===== ================ ============================================================
+   ``i_group_clk``          in    3                clocks of line groups 1 to 3
+   ``i_line_mode``          in    2                ``LINE_MODE`` of the window
+   ``i_diverging``          in    1                diverging transmit
+   ``i_source_x``           in    32 signed        ``Xv``, bits 19:0 used
+   ``i_source_z``           in    32 signed        ``Zv``, bits 19:0 used
+   ``i_line_sine[16]``      in    16 x 16          sines of lines 0 to 15
+   ======================== ===== ================ ============================================================
 
 The engine has the ports in the next table.
 
@@ -322,23 +368,29 @@ random state.
 
 .. table:: Assertions
 
-   ======================== ==================================================================
-   Name                     Property
-   ======================== ==================================================================
-   ``a_remainder_bound``    the engine's final remainder (radicand minus ``m^2``) is at most ``2 m``
-   ``a_offset_in_time``     the next transfer is offered by slot ``c`` of period ``n + 268``
-   ``a_offset_order``       transfers run sample by sample from ``w``, channels 0 to 7
-   ``a_stop_holds``         a held transfer stays offered and unchanged
-   ``a_tick_in_slot_0``     the tick comes in slot 0
-   ``a_start_roots_first``  every start root leaves the engine before the first knot root
-   ``a_position_terms``     issued ``n X`` and squared constant belong to the issued channel
-   ``a_first_knot_set``     the first knot is known when the first job is allocated
-   ``a_knot_counts``        completed knots never exceed allocated ones
-   ``a_filled_bound``       at most seven channels of a knot are counted as written
-   ``a_head_not_written``   no root is written into the slot being read as low knot
-   ``a_first_fraction``     the fraction stays inside the interval of the head knot
-   ``a_record_zones``       the record obeys zone rules V5 to V7
-   ======================== ==================================================================
+   ============================== ==================================================================
+   Name                           Property
+   ============================== ==================================================================
+   ``a_remainder_bound``          the engine's final remainder (radicand minus ``m^2``) is at most ``2 m``
+   ``a_offset_in_time``           the next transfer is offered by slot ``c`` of period ``n + 268``
+   ``a_offset_order``             transfers run sample by sample from ``w``, channels 0 to 7
+   ``a_stop_holds``               a held transfer stays offered and unchanged
+   ``a_tick_in_slot_0``           the tick comes in slot 0
+   ``a_start_roots_first``        every start root leaves the engine before the first knot root
+   ``a_position_terms``           issued ``n X`` and squared constant belong to the issued channel
+   ``a_first_knot_set``           the first knot is known when the first job is allocated
+   ``a_knot_counts``              completed knots never exceed allocated ones
+   ``a_filled_bound``             at most seven channels of a knot are counted as written
+   ``a_head_not_written``         no root is written into the slot being read as low knot
+   ``a_first_fraction``           the fraction stays inside the interval of the head knot
+   ``a_record_zones``             the record obeys zone rules V5 to V7
+   ``a_channel_done_once``        a channel of the knot being written completes once
+   ``a_write_in_lines``           a knot write names a line of the window and a slot of its ring
+   ``a_source_line``              a transmit root names a line of a diverging window
+   ``a_radicand_range``           the transmit radicand lies in 0 to ``2^50 - 1``
+   ``a_unused_engine_quiet``      an engine that the window does not use issues and returns nothing
+   ``a_knot_done_with_channel``   a knot completes only with a channel that an engine finishes
+   ============================== ==================================================================
 
 7 Verification
 ==============
@@ -372,7 +424,32 @@ the fixed-point model's line offsets. All cases below pass.
    ``offsets_skip_abort_reset`` 64 ch slice 7   skipped window, a new wake while offsets are taken and while
                                                 the first roots are in the engine, reset mid-window, wake in
                                                 the first cycle after reset
+   ``offsets_wide_modes``       16 lines,       16- and 8-line windows, focused and diverging, eager with and
+                                64 ch slice 7   without stops, woken at 0 and at depth, then a four-line window
+   ``offsets_wide_deadline``    16 lines, 64 ch spacing 8 in every zone, 16 lines focused and diverging and 8
+                                slice 7, 128 ch lines diverging, taken at their deadlines, woken at 0 and at depth
+                                slice 0
+   ``offsets_wide_abort_reset`` 16 lines,       a new wake while the first roots of a 16-line diverging window
+                                64 ch slice 7   are in the engines and while its offsets are taken, a reset in
+                                                mid-window, and the windows after each
    ============================ =============== ==================================================================
+
+The cases of 16 lines run on ``dv/unit/tb_offset_gen.sv``, which gates the
+clocks of groups 1 to 3 as the power controller does, so a four-line window
+there runs with groups 1 to 3 stopped. Their records have lines within 45
+degrees and 0.02 of the transmit axis and, when diverging, a source 2,048 to
+16,000 sample depths behind the array within 45 degrees of the axis (rules D1
+to D3 of the Design Specification). The reference computes each line's
+cosine from its sine as the design does. Their deadline cases count a miss when a
+transfer is not offered in its slot. The knot-write margin probe of the
+four-line cases is not run on them. The pure-Python tests
+``test_reference_transmit_term`` and ``test_delay_budget`` check the
+reference's transmit term against double precision and the interpolation
+bounds of rules D4 and D5 over a sweep of the exact geometry.
+
+The delay generator instantiates the offset generator with four lines and
+ties its inputs of 8- and 16-line windows to a four-line window, because
+its own transfer to the read scheduler still carries four lines.
 
 Line sines lie within 0.02 of the transmit sine in the directed and random
 records, and the full-window record reaches the full sine range. The record

@@ -813,6 +813,7 @@ SOURCES = [
     simulation.RTL / "offsets" / "gmb_sqrt_engine.sv",
     simulation.RTL / "offsets" / "gmb_knot_schedule.sv",
     simulation.RTL / "offsets" / "gmb_radicand.sv",
+    simulation.RTL / "offsets" / "gmb_source_radicand.sv",
     simulation.RTL / "offsets" / "gmb_offset_interp.sv",
     simulation.RTL / "offsets" / "gmb_offset_gen.sv",
     simulation.RTL / "delay" / "gmb_depth_start.sv",

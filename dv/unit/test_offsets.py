@@ -15,6 +15,7 @@ import simulation
 
 SQRT_TOPLEVEL = "gmb_sqrt_engine"
 OFFSET_TOPLEVEL = "gmb_offset_gen"
+WIDE_TOPLEVEL = "tb_offset_gen"
 SQRT_TAG_WIDTH = 8
 
 CHANNELS_PER_SLICE = 8
@@ -28,6 +29,12 @@ SAMPLE_BITS = 15
 # Zone start minimum per spacing (Record validation rule V8)
 ZONE_MINIMUM = {3: 0, 4: 128, 5: 512, 6: 2048, 7: 8192, 8: 16384}
 
+# Line modes and the line groups 1 to 3 that each clocks
+LINES_OF_MODE = {0: 4, 1: 8, 2: 16}
+MODE_OF_LINES = {4: 0, 8: 1, 16: 2}
+GROUPS_OF_LINES = {4: 0b000, 8: 0b001, 16: 0b111}
+ALL_LINES = 16
+
 # ============================================================================
 # Reference
 # ============================================================================
@@ -39,6 +46,35 @@ def fine_root(n, position, sine):
     root = (math.isqrt(radicand >> 3) + 1) >> 1
     assert 8 * (2 * root - 1) ** 2 <= radicand < 8 * (2 * root + 1) ** 2
     return root
+
+
+def line_cosine(sine):
+    """c_l = round(2^22 sqrt(1 - s^2)) from the sine, 22 fraction bits."""
+    return (math.isqrt(((1 << 30) - sine * sine) << 16) + 1) >> 1
+
+
+def source_root(n, record, line):
+    """rv_l(n) = round(128 |P_l - V|) from the transmit radicand Yv_l(n),
+    and rv_0 for line None at depth 0."""
+    source_x, source_z = record["source"]
+    square = source_x * source_x + source_z * source_z
+    if line is None:
+        radicand = square << 9
+    else:
+        sine = record["sine"][line]
+        radicand = ((n * n << 19) + (square << 9) - n * source_x * sine -
+                    ((n * source_z * line_cosine(sine)) >> 7))
+    assert 0 <= radicand < 1 << 50, (n, line, radicand)
+    root = (math.isqrt(radicand >> 3) + 1) >> 1
+    assert 8 * (2 * root - 1) ** 2 <= radicand < 8 * (2 * root + 1) ** 2
+    return root
+
+
+def transmit_term(n, record, line):
+    """T_l(n_k) = rv_l - rv_0 - 128 n in 1/256 sample, zero when focused."""
+    if "source" not in record:
+        return 0
+    return source_root(n, record, line) - source_root(0, record, None) - 128 * n
 
 
 def positions(channels, slice_index, pitch):
@@ -74,12 +110,14 @@ def line_offsets(record, length, xs, first=0):
     """O_l(n) in 1/256 sample for n = first..length - 1, indexed [n - first][c][l]."""
     knots = knot_schedule(record["zone_bound"], record["spacing"], length)
     directions = [record["sine_tx"]] + list(record["sine"])
+    lines = len(record["sine"])
     knot_values = []
     for knot in knots:
+        terms = [transmit_term(knot, record, l) for l in range(lines)]
         values = []
         for x in xs:
             roots = [fine_root(knot, x, sine) for sine in directions]
-            values.append([root - roots[0] for root in roots[1:]])
+            values.append([root - roots[0] + term for root, term in zip(roots[1:], terms)])
         knot_values.append(values)
 
     result = []
@@ -95,7 +133,7 @@ def line_offsets(record, length, xs, first=0):
         high = knot_values[k + 1]
         result.append([
             [low[c][l] + (((high[c][l] - low[c][l]) * (n - low_knot) + step // 2) >> shift)
-             for l in range(NUM_LINES)]
+             for l in range(lines)]
             for c in range(CHANNELS_PER_SLICE)
         ])
     return result
@@ -107,7 +145,7 @@ def expected_transfers(record, length, pitch, channels, slice_index, wake=0):
     xs = positions(channels, slice_index, pitch)
     offsets = line_offsets(record, length, xs, wake)
     return [
-        (n, c, tuple((offsets[n - wake][c][l] + 2) >> 2 for l in range(NUM_LINES)))
+        (n, c, tuple((offsets[n - wake][c][l] + 2) >> 2 for l in range(len(record["sine"]))))
         for n in range(wake, length)
         for c in range(CHANNELS_PER_SLICE)
     ]
@@ -137,7 +175,7 @@ def pack_record(record):
         (8, record.get("fnumber", 16)),
         (16, record["sine_tx"]),
     ]
-    fields += [(16, record["sine"][l]) for l in reversed(range(NUM_LINES))]
+    fields += [(16, record["sine"][l] if l < len(record["sine"]) else 0) for l in reversed(range(NUM_LINES))]
     fields += [(16, 32767) for _ in range(NUM_LINES)]
     fields += [(15, record["zone_bound"][j]) for j in reversed(range(3))]
     fields += [(4, record["spacing"][j]) for j in reversed(range(4))]
@@ -176,6 +214,33 @@ def random_record(rng):
     sine_tx = rng.randint(-23170, 23170)
     deltas = [rng.randint(-655, 655) for _ in range(NUM_LINES)]
     return make_record(sine_tx, deltas, bounds, spacing)
+
+
+def cosine_of(sine):
+    """The host's cosine, rounded down so that sine^2 + cosine^2 <= 2^30."""
+    return math.isqrt((1 << 30) - sine * sine)
+
+
+def random_wide_record(rng, lines, diverging, dense=False):
+    """An 8- or 16-line record: lines within 45 degrees and 0.02 of the
+    transmit axis, and for a diverging transmit a virtual source 2,048 to
+    16,000 sample depths behind the array, within 45 degrees of the axis,
+    so that every line points away from it (rules D1 to D3)."""
+    record = random_record(rng)
+    if dense:
+        record["zone_bound"], record["spacing"] = (0, 0, 0), (3, 3, 3, 3)
+    sine_tx = record["sine_tx"]
+    record["sine"] = tuple(max(-23170, min(23170, sine_tx + rng.randint(-655, 655))) for _ in range(lines))
+    record["cosine"] = tuple(cosine_of(s) for s in record["sine"])
+    if diverging:
+        distance = rng.choice((2048, rng.randint(2048, 16000), 16000))
+        angle = rng.uniform(-0.785, 0.785)
+        source_x = round(32 * distance * math.sin(angle))
+        source_z = -round(32 * distance * math.cos(angle))
+        assert source_x * source_x + source_z * source_z < 1 << 38
+        assert all(s * source_x + c * source_z <= 0 for s, c in zip(record["sine"], record["cosine"]))
+        record["source"] = (source_x, source_z)
+    return record
 
 
 # Directed records: transmit axis 0 and +-45 degrees, lines within 0.02
@@ -359,6 +424,16 @@ class OffsetBench:
         dut.i_length.value = 256
         dut.i_pitch.value = 16
         dut.i_off_stop.value = 1
+        self.wide = hasattr(dut, "i_group_en")
+        self.outputs = ALL_LINES if self.wide else NUM_LINES
+        if self.wide:
+            dut.i_group_en.value = 0
+            dut.i_line_mode.value = 0
+            dut.i_diverging.value = 0
+            dut.i_source_x.value = 0
+            dut.i_source_z.value = 0
+            for l in range(ALL_LINES):
+                dut.i_line_sine[l].value = 0
         dut.i_rst_n.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -384,7 +459,7 @@ class OffsetBench:
     def read_transfer(self):
         dut = self.dut
         tag = int(dut.o_off_tag.value)
-        deltas = tuple(dut.o_off_delta[l].value.to_signed() for l in range(NUM_LINES))
+        deltas = tuple(dut.o_off_delta[l].value.to_signed() for l in range(self.lines))
         return tag >> 16, (tag >> 1) & ((1 << SAMPLE_BITS) - 1), tag & 1, int(dut.o_off_channel.value), deltas
 
     async def window(self, record, length, pitch, window_id, mode="eager", rng=None, stop_rate=0.0,
@@ -406,6 +481,11 @@ class OffsetBench:
         dut = self.dut
         expected = [] if skip else expected_transfers(record, length, pitch, self.channels, self.slice_index, wake)
         roots = start_roots(record, pitch, self.channels, self.slice_index, wake)
+        self.lines = len(record["sine"])
+        if self.wide:
+            self.load_wide(record)
+        else:
+            assert self.lines == NUM_LINES
         dut.i_record.value = pack_record(record)
         dut.i_length.value = length
         dut.i_pitch.value = pitch
@@ -458,7 +538,7 @@ class OffsetBench:
                     f"start root of channel {channel} {self.cycle - wake_cycle} cycles after the wake"
                 started += 1
 
-            if mode == "deadline" and woken:
+            if mode == "deadline" and woken and not self.wide:
                 knots_written = self.probe_margin(knots, knots_written, period, slot, wake)
             if readiness and woken:
                 knots_written = self.probe_writes(channel_written, knots_written)
@@ -504,13 +584,27 @@ class OffsetBench:
             assert index == len(expected), f"{index} of {len(expected)} transfers"
             assert started == (0 if skip else CHANNELS_PER_SLICE), f"{started} start roots"
         assert misses == 0, f"{misses} transfers not offered by their deadline"
-        if mode == "deadline" and completed:
+        if mode == "deadline" and completed and not self.wide:
             assert self.margin is not None and self.margin >= 0, f"margin {self.margin}"
             dut._log.info("deadline margin %d cycles", self.margin)
         if readiness and completed:
             assert knot_bound > 0, "no later sample waited on its high knot, so the readiness latency went unchecked"
             dut._log.info("%d later samples waited on their high knot", knot_bound)
         return index
+
+    def load_wide(self, record):
+        """Line mode, lines, source and group clocks of a window on the
+        harness with line groups. Groups beyond the window's lines are gated
+        off, as the power controller does."""
+        dut = self.dut
+        dut.i_line_mode.value = MODE_OF_LINES[self.lines]
+        dut.i_group_en.value = GROUPS_OF_LINES[self.lines]
+        dut.i_diverging.value = int("source" in record)
+        source_x, source_z = record.get("source", (0, 0))
+        dut.i_source_x.value = source_x & 0xFFFFFFFF
+        dut.i_source_z.value = source_z & 0xFFFFFFFF
+        for l in range(ALL_LINES):
+            dut.i_line_sine[l].value = (record["sine"][l] if l < self.lines else 0) & 0xFFFF
 
     def probe_margin(self, knots, knots_written, period, slot, wake):
         """Cycles to spare between a knot's channel being written and the
@@ -700,9 +794,184 @@ async def offsets_skip_abort_reset(dut):
     await bench.window(record, 512, 32, 0, rng=rng, stop_rate=0.2, wake=37, wake_first=True)
 
 
+@cocotb.test()
+async def offsets_wide_modes(dut):
+    """Windows of every line mode and transmit type back to back on the
+    harness with line groups, eager with random stops, from sample 0 and
+    woken at depth. A four-line window after them must give the four-line
+    offsets with groups 1 to 3 gated off."""
+    bench = OffsetBench(dut)
+    await bench.start()
+    rng = random.Random(simulation.seed() + 41)
+    cases = [(16, False, 512, 0), (8, True, 512, 0), (16, True, 768, 300), (8, False, 512, 77),
+             (16, True, 512, 0)]
+    for index, (lines, diverging, length, wake) in enumerate(cases):
+        record = random_wide_record(rng, lines, diverging)
+        await bench.align()
+        await bench.window(record, length, rng.choice((16, 256, 4095)), index % 4, rng=rng,
+                           stop_rate=rng.choice((0.0, 0.3)), wake=wake)
+    await bench.align()
+    await bench.window(DIRECTED["plus_45"], 512, 48, 1, rng=rng, stop_rate=0.2)
+
+
+@cocotb.test()
+async def offsets_wide_deadline(dut):
+    """Knot spacing 8 in every zone at 16 lines, focused and diverging, and
+    8 lines diverging, each sample taken exactly at its deadline, from
+    sample 0 and woken at depth."""
+    bench = OffsetBench(dut)
+    await bench.start()
+    rng = random.Random(simulation.seed() + 42)
+    cases = [(16, False, 1024, 0), (16, True, 1024, 0), (8, True, 1024, 0), (16, True, 2048, 1500),
+             (16, False, 1024, 700)]
+    for index, (lines, diverging, length, wake) in enumerate(cases):
+        record = random_wide_record(rng, lines, diverging, dense=True)
+        await bench.align()
+        await bench.window(record, length, rng.choice((16, 4095)), index % 4, mode="deadline", wake=wake)
+
+
+@cocotb.test()
+async def offsets_wide_abort_reset(dut):
+    """A new wake abandons a 16-line diverging window while its first roots
+    are in the engines and while offsets are taken, a reset cuts another,
+    and the windows after each are served exactly."""
+    bench = OffsetBench(dut)
+    await bench.start()
+    rng = random.Random(simulation.seed() + 43)
+    record = random_wide_record(rng, 16, True)
+
+    await bench.align()
+    taken = await bench.window(record, 1024, 64, 1, rng=rng, stop_rate=0.2, wake=200,
+                               abort_period=200 + WAKE_PERIOD + 5)
+    assert taken == 0
+    await bench.window(random_wide_record(rng, 8, False), 512, 64, 2, rng=rng, stop_rate=0.2, wake=40,
+                       wake_first=True)
+
+    await bench.align()
+    taken = await bench.window(record, 1024, 64, 3, rng=rng, stop_rate=0.2, abort_period=WAKE_PERIOD + 60)
+    assert taken > 0
+    await bench.window(DIRECTED["minus_45"], 512, 20, 0, rng=rng, stop_rate=0.2, wake=0, wake_first=True)
+
+    await bench.align()
+    taken = await bench.window(record, 1024, 64, 1, rng=rng, stop_rate=0.2, reset_period=WAKE_PERIOD + 30)
+    assert taken > 0
+    dut.i_rst_n.value = 0
+    for _ in range(3):
+        bench.drive_time(0, bench.cycle % CYCLES_PER_PERIOD)
+        await bench.next_cycle()
+    dut.i_rst_n.value = 1
+    await bench.align()
+    await bench.window(random_wide_record(rng, 16, True), 512, 4095, 2, rng=rng, stop_rate=0.2)
+
+
 # ============================================================================
 # Reference self-checks
 # ============================================================================
+
+
+def test_reference_transmit_term():
+    """The transmit term of the reference is zero at depth 0, never positive
+    and at least -128 |V| - 1, and within 1.3 steps of 128 (t_l(n) - n) in
+    double precision with the line direction (s, sqrt(1 - s^2)), for records
+    that obey rules D1 to D3: two root roundings of half a step and the
+    cosine's 2^-23 over |V| below 16,384."""
+    rng = random.Random(simulation.seed() + 33)
+    for _ in range(40):
+        record = random_wide_record(rng, 16, True)
+        source_x, source_z = record["source"]
+        distance = math.hypot(source_x, source_z) / 32
+        for line in range(16):
+            assert transmit_term(0, record, line) == 0
+            for n in (1, 8, 100, 1000, 8000, 16639):
+                s = record["sine"][line] / 32768
+                c = math.sqrt(1 - s * s)
+                exact = math.sqrt(n * n - 2 * n * (s * source_x + c * source_z) / 32 + distance ** 2) - distance
+                term = transmit_term(n, record, line)
+                assert -128 * distance - 1 <= term <= 1, (n, line, term)
+                assert abs(term - 128 * (exact - n)) <= 1.3, (n, line, term, 128 * (exact - n))
+
+
+def interpolation_error(function, depths, step, live):
+    """Largest |f(n) - linear interpolation| in 1/64 sample over the samples
+    of every interval that lie inside the aperture (live), f in samples of
+    path, for knots every step samples from depths[0]."""
+    worst = 0.0
+    for start in depths:
+        n = np.arange(start, start + step + 1, dtype=float)
+        inside = live(n)
+        if not inside.any():
+            continue
+        values = function(n)
+        line = values[0] + (values[-1] - values[0]) * (n - start) / step
+        worst = max(worst, 32 * float(np.max(np.abs(values - line)[inside])))
+    return worst
+
+
+def receive_sweep(fnumber, sine_tx, sine_line, spacings):
+    """Worst interpolation error of the receive offset 32 (rho_l - rho_tx)
+    over element positions 0.5 to 600 u of both signs, at the samples that
+    an 8- or 16-line bank issues: inside the aperture and from sample 8 on."""
+    worst = 0.0
+    for magnitude in np.geomspace(0.5, 600, 48):
+        for xi in (magnitude, -magnitude):
+            def offset(n, xi=xi):
+                return (np.sqrt(n * n + xi * xi - 2 * n * xi * sine_line / 32768) -
+                        np.sqrt(n * n + xi * xi - 2 * n * xi * sine_tx / 32768))
+
+            def live(n, xi=xi):
+                return (fnumber * abs(xi) * 32 < 256 * n) & (n >= MIN_APERTURE_DEPTH)
+
+            for start, stop, step in spacings:
+                worst = max(worst, interpolation_error(offset, range(start, stop, step), step, live))
+    return worst
+
+
+# Zones of the sweep: each spacing from its V8 minimum to the next
+V8_ZONES = [(0, 128, 8), (128, 512, 16), (512, 2048, 32)]
+MIN_APERTURE_DEPTH = 8
+
+
+def test_delay_budget():
+    """Rule D4 keeps the receive-offset interpolation of 8- and 16-line
+    records within 0.625/64 sample (focused) and 0.1875/64 (diverging), and
+    rule D5 keeps the transmit term's within 0.125/64, over a sweep of the
+    exact geometry. The bound of D4 is 5000 Dtx / (32768 F^2)."""
+    global np
+    import numpy as np
+    worst_ratio = 0.0
+    for fnumber in (8, 10, 12, 16, 20, 24, 32, 48, 64, 96, 128, 255):
+        for budget, numerator, denominator in ((0.625, 512, 125), (0.1875, 768, 625)):
+            limit = min(46340, numerator * fnumber * fnumber // denominator)
+            for sine_tx in (-23170, -11585, 0, 11585, 23170):
+                for sign in (1, -1):
+                    sine_line = max(-23170, min(23170, sine_tx + sign * limit))
+                    if sine_line == sine_tx:
+                        continue
+                    error = receive_sweep(fnumber, sine_tx, sine_line, V8_ZONES)
+                    bound = 5000 * abs(sine_line - sine_tx) / (32768 * fnumber * fnumber)
+                    assert error <= bound and bound <= budget + 1e-9, (fnumber, sine_tx, sine_line, error, bound)
+                    worst_ratio = max(worst_ratio, error / bound)
+    assert worst_ratio <= 0.8, f"the D4 bound is used to {worst_ratio:.2f} of its value"
+
+    # Transmit term: |V| at VZONE with the zone from depth 0, and at VMIN
+    # with a zone from DZMIN, over source and line angles within 45 degrees
+    for distance, spacings in ((2048, [(0, 256, 8)]), (8192, [(0, 512, 16)]), (16000, [(0, 512, 16)]),
+                               (2048, [(4096, 4608, 16)])):
+        worst = 0.0
+        for source_angle in np.linspace(-0.785, 0.785, 9):
+            for line_angle in np.linspace(-0.785, 0.785, 9):
+                source_x = distance * math.sin(source_angle)
+                source_z = -distance * math.cos(source_angle)
+                s, c = math.sin(line_angle), math.cos(line_angle)
+                assert s * source_x + c * source_z <= 1e-9
+
+                def term(n):
+                    return np.sqrt(n * n - 2 * n * (s * source_x + c * source_z) + distance ** 2) - distance - n
+
+                for start, stop, step in spacings:
+                    worst = max(worst, interpolation_error(term, range(start, stop, step), step,
+                                                           lambda n: n >= 0))
+        assert worst <= 0.125, (distance, spacings, worst)
 
 
 def test_reference_knots():
@@ -744,14 +1013,17 @@ def test_reference_matches_model():
 SOURCES = [
     simulation.RTL / "gmb_pkg.sv",
     simulation.RTL / "offsets" / "gmb_sqrt_engine.sv",
+    simulation.RTL / "common" / "gmb_clock_gate.sv",
     simulation.RTL / "offsets" / "gmb_knot_schedule.sv",
     simulation.RTL / "offsets" / "gmb_radicand.sv",
+    simulation.RTL / "offsets" / "gmb_source_radicand.sv",
     simulation.RTL / "offsets" / "gmb_offset_interp.sv",
     simulation.RTL / "offsets" / "gmb_offset_gen.sv",
 ]
 
 SQRT_BUILDS = {"radicand50": 50}
 OFFSET_BUILDS = {"n64_s7": (64, 7), "n128_s0": (128, 0)}
+WIDE_BUILDS = {"w64_s7": (64, 7), "w128_s0": (128, 0)}
 
 
 @pytest.fixture(scope="module", params=sorted(SQRT_BUILDS))
@@ -770,6 +1042,16 @@ OFFSET_RUNNERS = {}
 
 
 def offset_runner(build):
+    if build in WIDE_BUILDS:
+        if build not in OFFSET_RUNNERS:
+            channels, slice_index = WIDE_BUILDS[build]
+            OFFSET_RUNNERS[build] = simulation.build(
+                WIDE_TOPLEVEL,
+                SOURCES + [simulation.DV / "unit" / "tb_offset_gen.sv"],
+                name=f"offset_gen_{build}",
+                parameters={"NUM_CHANNELS": channels, "SLICE_INDEX": slice_index},
+            )
+        return OFFSET_RUNNERS[build]
     if build not in OFFSET_RUNNERS:
         channels, slice_index = OFFSET_BUILDS[build]
         OFFSET_RUNNERS[build] = simulation.build(
@@ -798,11 +1080,16 @@ OFFSET_CASES = [
     ("n64_s7", "offsets_skip_abort_reset"),
     ("n128_s0", "offsets_deadline"),
     ("n128_s0", "offsets_full_window"),
+    ("w64_s7", "offsets_wide_modes"),
+    ("w64_s7", "offsets_wide_deadline"),
+    ("w64_s7", "offsets_wide_abort_reset"),
+    ("w128_s0", "offsets_wide_deadline"),
 ]
 
 
 @pytest.mark.parametrize("build,testcase", OFFSET_CASES)
 def test_offset_gen(build, testcase):
-    channels, slice_index = OFFSET_BUILDS[build]
-    simulation.run(offset_runner(build), OFFSET_TOPLEVEL, "test_offsets", testcase=testcase,
+    channels, slice_index = {**OFFSET_BUILDS, **WIDE_BUILDS}[build]
+    toplevel = WIDE_TOPLEVEL if build in WIDE_BUILDS else OFFSET_TOPLEVEL
+    simulation.run(offset_runner(build), toplevel, "test_offsets", testcase=testcase,
                    extra_env={"OFFSETS_CHANNELS": str(channels), "OFFSETS_SLICE": str(slice_index)})

@@ -426,6 +426,8 @@ module gmb_delay_gen
   channel_index_t                   offset_channel;
   logic signed    [DELAY_WIDTH-1:0] offset_delta   [NUM_LINES];
 
+  // The generator holds four lines, so the offset generator is built for
+  // four lines and takes every window as a four-line window
   gmb_offset_gen #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .SLICE_INDEX (SLICE_INDEX)
@@ -439,6 +441,12 @@ module gmb_delay_gen
       .i_wake_sample    (i_wake_sample),
       .i_window_id      (i_window_id),
       .i_record         (i_record),
+      .i_line_mode      (LINE_MODE_WIDTH'(LINE_MODE_4)),
+      .i_diverging      (1'b0),
+      .i_source_x       ('0),
+      .i_source_z       ('0),
+      .i_line_sine      ('{default: '0}),
+      .i_group_clk      ('0),
       .i_length         (i_length),
       .i_pitch          (i_pitch),
       .o_start_valid    (root_valid),

@@ -7,7 +7,7 @@ module gmb_radicand
 #(
     parameter  int NUM_CHANNELS       = 64,
     parameter  int TAG_WIDTH          = 8,
-    localparam int NUM_DIRECTIONS     = NUM_LINES + 1,
+    parameter  int NUM_DIRECTIONS     = NUM_LINES + 1,
     localparam int DIRECTION_WIDTH    = $clog2(NUM_DIRECTIONS),
     localparam int ODD_WIDTH          = $clog2(NUM_CHANNELS) + 1,
     localparam int ODD_SQUARE_WIDTH   = 2 * $clog2(NUM_CHANNELS),
