@@ -237,6 +237,100 @@ package gmb_pkg;
   } record_t;
 
   // ==========================================================================
+  // Records of multi-line banks
+  // ==========================================================================
+
+  localparam int MAX_RECORD_LINES = 16;
+  localparam int RECORD_STORED_BITS = 784;
+  localparam int RECORD_LOW_BITS = 272;
+  localparam int GROUP_SIZE_WIDTH = 4;
+  localparam int GROUP_POSITION_WIDTH = 3;
+  localparam int UPPER_GAIN_WORDS = 195;
+  localparam int UPPER_GAIN_WIDTH = 64;
+  localparam int UPPER_GAIN_ADDR_WIDTH = 8;
+  localparam int LOST_COUNT_WIDTH = 5;
+  localparam int REGS_IQ_STEP_WIDTH = 5;
+
+  // Equal to LINE_MODE_WIDTH and SOURCE_WIDTH, which are declared further down
+  localparam int RECORD_LINE_MODE_WIDTH = 2;
+  localparam int RECORD_SOURCE_WIDTH = 32;
+
+  typedef struct packed {
+    logic [TX_INDEX_WIDTH-1:0]                  tx_index;
+    logic [RECORD_LINE_MODE_WIDTH-1:0]          line_mode;
+    logic                                       overlap;
+    logic [SHAPE_WIDTH-1:0]                     shape;
+    logic                                       diverging;
+    logic                                       compound;
+    logic [FNUMBER_WIDTH-1:0]                   fnumber;
+    sine_t                                      sine_tx;
+    logic [GROUP_SIZE_WIDTH-1:0]                group_size;
+    logic [GROUP_POSITION_WIDTH-1:0]            position;
+    logic signed [RECORD_SOURCE_WIDTH-1:0]      source_x;
+    logic signed [RECORD_SOURCE_WIDTH-1:0]      source_z;
+    logic [NUM_ZONES-2:0][ZONE_BOUND_WIDTH-1:0] zone_bound;
+    logic [NUM_ZONES-1:0][SPACING_WIDTH-1:0]    spacing_log2;
+    sine_t [MAX_RECORD_LINES-1:0]               sine;
+    sine_t [MAX_RECORD_LINES-1:0]               cosine;
+  } wide_record_t;
+
+  // Fields of a wide record beyond the released record_t
+  typedef struct packed {
+    logic [RECORD_LINE_MODE_WIDTH-1:0]     line_mode;
+    logic                                  diverging;
+    logic                                  compound;
+    logic [GROUP_SIZE_WIDTH-1:0]           group_size;
+    logic [GROUP_POSITION_WIDTH-1:0]       position;
+    logic signed [RECORD_SOURCE_WIDTH-1:0] source_x;
+    logic signed [RECORD_SOURCE_WIDTH-1:0] source_z;
+    sine_t [MAX_RECORD_LINES-1:NUM_LINES]  sine;
+    sine_t [MAX_RECORD_LINES-1:NUM_LINES]  cosine;
+  } record_extension_t;
+
+  function automatic wide_record_t extend_record(input record_t record,
+                                                 input record_extension_t extension);
+    wide_record_t wide;
+
+    wide.tx_index                             = record.tx_index;
+    wide.line_mode                            = extension.line_mode;
+    wide.overlap                              = record.overlap;
+    wide.shape                                = record.shape;
+    wide.diverging                            = extension.diverging;
+    wide.compound                             = extension.compound;
+    wide.fnumber                              = record.fnumber;
+    wide.sine_tx                              = record.sine_tx;
+    wide.group_size                           = extension.group_size;
+    wide.position                             = extension.position;
+    wide.source_x                             = extension.source_x;
+    wide.source_z                             = extension.source_z;
+    wide.zone_bound                           = record.zone_bound;
+    wide.spacing_log2                         = record.spacing_log2;
+    wide.sine[NUM_LINES-1:0]                  = record.sine;
+    wide.cosine[NUM_LINES-1:0]                = record.cosine;
+    wide.sine[MAX_RECORD_LINES-1:NUM_LINES]   = extension.sine;
+    wide.cosine[MAX_RECORD_LINES-1:NUM_LINES] = extension.cosine;
+    return wide;
+  endfunction
+
+  // Lines 4 to 15 and the new fields are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic record_t four_line_record(input wide_record_t wide);
+    record_t record;
+
+    record.tx_index     = wide.tx_index;
+    record.overlap      = wide.overlap;
+    record.shape        = wide.shape;
+    record.fnumber      = wide.fnumber;
+    record.sine_tx      = wide.sine_tx;
+    record.sine         = wide.sine[NUM_LINES-1:0];
+    record.cosine       = wide.cosine[NUM_LINES-1:0];
+    record.zone_bound   = wide.zone_bound;
+    record.spacing_log2 = wide.spacing_log2;
+    return record;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
   // Window descriptor
   // ==========================================================================
 
