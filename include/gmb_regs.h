@@ -47,6 +47,7 @@
 #define GMB_CNT_IQ_SAT               0x00C0u
 #define GMB_IQ_OPS_LO                0x00C4u
 #define GMB_IQ_OPS_HI                0x00C8u
+#define GMB_CNT_LOST_COMP            0x00CCu
 
 #define GMB_ID_VALUE                 0x474D4231u
 
@@ -96,7 +97,8 @@
 #define GMB_IRQ_BUS_ERROR            0x00000010u
 #define GMB_IRQ_STREAM_ERROR         0x00000020u
 #define GMB_IRQ_FAULT                0x00000040u
-#define GMB_IRQ_ALL                  0x0000007Fu
+#define GMB_IRQ_COMPOUND_LOSS        0x00000080u
+#define GMB_IRQ_ALL                  0x000000FFu
 
 /* Moderation */
 #define GMB_IRQ_MOD_COUNT_SHIFT      0
@@ -131,6 +133,8 @@
 #define GMB_STICKY_ERR_WINDOW_FAULT_MASK   0x00000001u
 #define GMB_STICKY_ERR_TAG_MISMATCH_SHIFT  1
 #define GMB_STICKY_ERR_TAG_MISMATCH_MASK   0x00000002u
+#define GMB_STICKY_ERR_COMPOUND_LOSS_SHIFT 2
+#define GMB_STICKY_ERR_COMPOUND_LOSS_MASK  0x00000004u
 
 /* ISSUED_HI */
 #define GMB_ISSUED_HI_SHIFT          0
@@ -148,11 +152,14 @@
 #define GMB_PITCH                    0x1010u
 #define GMB_FORMAT                   0x1014u
 #define GMB_CHANNEL(g)               (0x1100u + 4u * (unsigned)(g))
-#define GMB_GAIN(l, k)               (0x1400u + 4u * (65u * (unsigned)(l) + (unsigned)(k)))
+#define GMB_GAIN(l, k)               ((unsigned)(l) < 4u ? \
+                                      (0x1400u + 4u * (65u * (unsigned)(l) + (unsigned)(k))) : \
+                                      (0x2000u + 4u * (65u * ((unsigned)(l) - 4u) + (unsigned)(k))))
 #define GMB_DEPTH_WEIGHT(k)          (0x1900u + 4u * (unsigned)(k))
 #define GMB_IQ_CTRL                  0x1018u
 #define GMB_IQ_PHASE_INC             0x101Cu
 #define GMB_IQ_COEFF(i)              (0x1B00u + 4u * (unsigned)(i))
+#define GMB_LINE_MODE                0x1020u
 
 #define GMB_WINDOW_LEN_SHIFT         0
 #define GMB_WINDOW_LEN_MASK          0x00007FFFu
@@ -181,7 +188,16 @@
 #define GMB_DEPTH_WEIGHT_ONE         32768u
 
 #define GMB_LINES                    4u
+#define GMB_MAX_LINES                16u
 #define GMB_TABLE_POINTS             65u
+
+/* LINE_MODE */
+#define GMB_LINE_MODE_SHIFT          0
+#define GMB_LINE_MODE_MASK           0x00000003u
+#define GMB_LINE_MODE_4              0u
+#define GMB_LINE_MODE_8              1u
+#define GMB_LINE_MODE_16             2u
+#define GMB_LINE_MODE_NONE           3u
 
 /* IQ demodulation, D = 2^DECIMATION */
 #define GMB_IQ_CTRL_ENABLE_SHIFT     0
@@ -216,6 +232,27 @@
 #define GMB_REC_MODE_SHAPE_SHIFT     1
 #define GMB_REC_MODE_SHAPE_MASK      0x06u
 
+/* Record of an 8- or 16-line bank, at FRAME_TABLE + 128 t */
+#define GMB_WIDE_RECORD_BYTES        128u
+#define GMB_WREC_TX_INDEX            0u
+#define GMB_WREC_MODE                2u
+#define GMB_WREC_FNUMBER             3u
+#define GMB_WREC_SINE_TX             4u
+#define GMB_WREC_GROUP_SIZE          6u
+#define GMB_WREC_POSITION            7u
+#define GMB_WREC_SOURCE_X            8u
+#define GMB_WREC_SOURCE_Z            12u
+#define GMB_WREC_ZONE_BOUND(j)       (24u + 2u * (unsigned)(j))
+#define GMB_WREC_SPACING(j)          (30u + (unsigned)(j))
+#define GMB_WREC_SINE(l)             (64u + 2u * (unsigned)(l))
+#define GMB_WREC_COSINE(l)           (96u + 2u * (unsigned)(l))
+
+#define GMB_REC_MODE_DIVERGING_SHIFT 3
+#define GMB_REC_MODE_DIVERGING_MASK  0x08u
+#define GMB_REC_MODE_COMPOUND_SHIFT  4
+#define GMB_REC_MODE_COMPOUND_MASK   0x10u
+#define GMB_GROUP_SIZE_MAX           8u
+
 #define GMB_SHAPE_RECTANGULAR        0u
 #define GMB_SHAPE_HANN               1u
 #define GMB_SHAPE_HAMMING            2u
@@ -234,14 +271,18 @@
 #define GMB_HDR_DIRECTION            6u
 #define GMB_HDR_ANGLE                8u
 #define GMB_HDR_IQ                   10u
+#define GMB_HDR_CONTRIB              11u
 #define GMB_HDR_STATUS               12u
 #define GMB_HDR_SAMPLES              16u
 #define GMB_HDR_LENGTH               20u
 #define GMB_HDR_SLOT                 24u
+#define GMB_HDR_LINES                28u
 #define GMB_DATA_OFFSET              32u
 
 #define GMB_HDR_MODE_OVERLAP         0x01u
 #define GMB_HDR_MODE_16BIT           0x02u
+#define GMB_HDR_MODE_COMPOUND        0x04u
+#define GMB_HDR_MODE_DIVERGING       0x08u
 
 #define GMB_HDR_IQ_ENABLE            0x01u
 #define GMB_HDR_IQ_DECIMATION_SHIFT  1
@@ -256,5 +297,6 @@
 #define GMB_HDR_TAG_ERROR            0x00000040u
 #define GMB_HDR_NO_FIT               0x00000080u
 #define GMB_HDR_SATURATED            0x00000100u
+#define GMB_HDR_INCOMPLETE           0x00000200u
 
 #endif

@@ -51,6 +51,7 @@ CNT_EXTRA = 0x00A0
 CNT_IQ_SAT = 0x00C0
 IQ_OPS_LO = 0x00C4
 IQ_OPS_HI = 0x00C8
+CNT_LOST_COMP = 0x00CC
 WINDOW_LEN = 0x1000
 TX_PER_FRAME = 0x1004
 FRAME_TABLE_LO = 0x1008
@@ -59,21 +60,26 @@ PITCH = 0x1010
 FORMAT = 0x1014
 IQ_CTRL = 0x1018
 IQ_PHASE_INC = 0x101C
+LINE_MODE = 0x1020
 CHANNEL = 0x1100
 GAIN = 0x1400
 DEPTH_WEIGHT = 0x1900
 IQ_COEFF = 0x1B00
+UPPER_GAIN = 0x2000
+UPPER_ENTRIES = 780
 
 # Counter order from CNT_TRIG_OVERRUN
 C_TRIG_OVERRUN, C_REC_REJECT, C_REC_LATE, C_REC_BUS_ERR = 0, 1, 2, 3
 C_LINE_DROP, C_BUS_ERR, C_WIN_FAULT, C_TRANSMITS, C_RECORDS = 4, 5, 6, 7, 8
 # After the stream counters
 C_IQ_SAT = 9 + 2 * STREAMS
+C_LOST_COMP = C_IQ_SAT + 1
 IQ_TAPS = 64
 
 # Interrupt causes
 RECORD_DONE, TRIG_OVERRUN, RECORD_ERROR, LINE_DROP = 0, 1, 2, 3
-BUS_ERROR, STREAM_ERROR, FAULT = 4, 5, 6
+BUS_ERROR, STREAM_ERROR, FAULT, COMPOUND_LOSS = 4, 5, 6, 7
+CAUSES = 0xFF
 
 RING_REGISTERS = (RING_BASE_LO, RING_BASE_HI, RING_SLOTS, RING_SLOT_SHIFT)
 
@@ -94,6 +100,7 @@ EVENT_DEFAULTS = {
     "issue": 0,
     "iq_ops": 0,
     "iq_sat": 0,
+    "lost": 0,
     "record_done": 0,
     "line_drop": 0,
     "bus_error": 0,
@@ -150,7 +157,7 @@ class RegsModel:
         self.consumer = 0
         self.err_slot = 0
         self.sticky = 0
-        self.counters = [0] * (10 + 2 * STREAMS)
+        self.counters = [0] * (11 + 2 * STREAMS)
         self.issued = 0
         self.issued_latch = 0
         self.iq_ops = 0
@@ -170,9 +177,10 @@ class RegsModel:
             "pitch": 16,
             "format": 0,
             "channel": [g % 16 for g in range(CHANNELS)],
-            "table": [16384] * 260 + [0] * 65,
+            "table": [16384] * 260 + [0] * 65 + [16384] * UPPER_ENTRIES,
             "iq_ctrl": 0,
             "phase_inc": 0,
+            "line_mode": 0,
             "coeff": [0] * IQ_TAPS,
         }
 
@@ -189,6 +197,8 @@ class RegsModel:
             return (addr - GAIN) // 4
         if DEPTH_WEIGHT <= addr < DEPTH_WEIGHT + 4 * 65:
             return 260 + (addr - DEPTH_WEIGHT) // 4
+        if UPPER_GAIN <= addr < UPPER_GAIN + 4 * UPPER_ENTRIES:
+            return 325 + (addr - UPPER_GAIN) // 4
         return None
 
     def listed(self, addr):
@@ -202,9 +212,9 @@ class RegsModel:
             return True
         if CNT_EXTRA <= addr < CNT_EXTRA + 4 * STREAMS:
             return True
-        if CNT_IQ_SAT <= addr <= IQ_OPS_HI:
+        if CNT_IQ_SAT <= addr <= CNT_LOST_COMP:
             return True
-        if WINDOW_LEN <= addr <= IQ_PHASE_INC:
+        if WINDOW_LEN <= addr <= LINE_MODE:
             return True
         if IQ_COEFF <= addr < IQ_COEFF + 4 * IQ_TAPS:
             return True
@@ -220,6 +230,7 @@ class RegsModel:
         counter_regs.update({CNT_MISSING + 4 * s: 9 + s for s in range(STREAMS)})
         counter_regs.update({CNT_EXTRA + 4 * s: 9 + STREAMS + s for s in range(STREAMS)})
         counter_regs[CNT_IQ_SAT] = C_IQ_SAT
+        counter_regs[CNT_LOST_COMP] = C_LOST_COMP
         status = (
             inputs["recording"]
             | self.locked(inputs["busy"]) << 1
@@ -258,6 +269,7 @@ class RegsModel:
             FORMAT: bank["format"],
             IQ_CTRL: bank["iq_ctrl"],
             IQ_PHASE_INC: bank["phase_inc"],
+            LINE_MODE: bank["line_mode"],
         }
         fixed.update(self.ring)
         if addr in fixed:
@@ -334,9 +346,9 @@ class RegsModel:
                 elif addr == COMMIT:
                     commit_write = bool(bits & 1)
                 elif addr == IRQ_STATUS:
-                    w1c_irq = bits & 0x7F
+                    w1c_irq = bits & CAUSES
                 elif addr == IRQ_ENABLE:
-                    self.irq_enable = merge(self.irq_enable, data, strobe) & 0x7F
+                    self.irq_enable = merge(self.irq_enable, data, strobe) & CAUSES
                 elif addr == IRQ_MOD_COUNT:
                     self.mod_count = merge(self.mod_count, data, strobe) & 0xFFFF
                 elif addr == IRQ_MOD_HOLDOFF:
@@ -351,11 +363,13 @@ class RegsModel:
                 elif COUNTERS <= addr < STICKY_ERR:
                     clears.add((addr - COUNTERS) // 4)
                 elif addr == STICKY_ERR:
-                    w1c_sticky = bits & 3
+                    w1c_sticky = bits & 7
                 elif addr == ISSUED_HI:
                     issued_clear = True
                 elif addr == CNT_IQ_SAT:
                     clears.add(C_IQ_SAT)
+                elif addr == CNT_LOST_COMP:
+                    clears.add(C_LOST_COMP)
                 elif addr == IQ_OPS_HI:
                     iq_ops_clear = True
                 elif CNT_MISSING <= addr < CNT_MISSING + 4 * STREAMS:
@@ -378,6 +392,8 @@ class RegsModel:
                     bank["iq_ctrl"] = merge(bank["iq_ctrl"], data, strobe) & 0x7
                 elif addr == IQ_PHASE_INC:
                     bank["phase_inc"] = merge(bank["phase_inc"], data, strobe) & 0xFFFF
+                elif addr == LINE_MODE:
+                    bank["line_mode"] = merge(bank["line_mode"], data, strobe) & 0x3
                 elif IQ_COEFF <= addr < IQ_COEFF + 4 * IQ_TAPS:
                     i = (addr - IQ_COEFF) // 4
                     bank["coeff"][i] = merge(bank["coeff"][i], data, strobe) & 0x3FFFF
@@ -386,7 +402,7 @@ class RegsModel:
                     bank["channel"][g] = merge(bank["channel"][g], data, strobe) & 0x3FFF010F
                 elif self.table_index(addr) is not None:
                     index = self.table_index(addr)
-                    mask = 0xFFFF if index < 260 else 0x1FFFF
+                    mask = 0x1FFFF if 260 <= index < 325 else 0xFFFF
                     bank["table"][index] = merge(bank["table"][index], data, strobe) & mask
 
         if getattr(self, "consumer_clear", False):
@@ -408,6 +424,7 @@ class RegsModel:
             increments[9 + s] = events["missing"] >> s & 1
             increments[9 + STREAMS + s] = events["extra"][s]
         increments[C_IQ_SAT] = events["iq_sat"]
+        increments[C_LOST_COMP] = events["lost"]
         for k, increment in enumerate(increments):
             if k in clears:
                 self.counters[k] = increment
@@ -440,9 +457,11 @@ class RegsModel:
             | events["bus_error"] << BUS_ERROR
             | bool(events["missing"] or any(events["extra"])) << STREAM_ERROR
             | bool(events["fault"] or events["tag_error"]) << FAULT
+            | bool(events["lost"]) << COMPOUND_LOSS
         )
         self.irq_status = (self.irq_status & ~w1c_irq) | causes
-        self.sticky = (self.sticky & ~w1c_sticky) | bool(events["fault"]) | bool(events["tag_error"]) << 1
+        self.sticky = ((self.sticky & ~w1c_sticky) | bool(events["fault"])
+                       | bool(events["tag_error"]) << 1 | bool(events["lost"]) << 2)
 
         if events["header_error"]:
             self.err_slot = 1 << 31 | events["header_slot"]
@@ -535,6 +554,9 @@ class Env:
         dut.i_table_req.value = 0
         dut.i_table_bank.value = 0
         dut.i_table_addr.value = 0
+        dut.i_upper_req.value = 0
+        dut.i_upper_bank.value = 0
+        dut.i_upper_addr.value = 0
         self.drive_inputs(EVENT_DEFAULTS)
 
     def drive_inputs(self, events):
@@ -560,6 +582,7 @@ class Env:
         dut.i_issue_increment.value = events["issue"]
         dut.i_iq_ops_increment.value = events["iq_ops"]
         dut.i_iq_sat_increment.value = events["iq_sat"]
+        dut.i_lost_comp_count.value = events["lost"]
         dut.i_record_done.value = events["record_done"]
         dut.i_line_drop_event.value = events["line_drop"]
         dut.i_bus_error_event.value = events["bus_error"]
@@ -752,9 +775,10 @@ async def unlisted_addresses(dut):
     """Addresses off the map return SLVERR on reads and writes and change nothing."""
     env = Env(dut)
     await env.start()
-    bad = [0x004C, 0x0002, 0x00CC, 0x0100, 0x0FFC, 0x1020, CHANNEL + 4 * CHANNELS,
+    bad = [0x004C, 0x0002, 0x00D0, 0x0100, 0x0FFC, 0x1024, CHANNEL + 4 * CHANNELS,
            GAIN + 4 * 260, 0x18FC, DEPTH_WEIGHT + 4 * 65, 0x1AFC, IQ_COEFF + 4 * IQ_TAPS,
-           IQ_COEFF + 2, 0x2000, 0xFFFC, CNT_MISSING + 4 * STREAMS, CNT_EXTRA + 4 * STREAMS]
+           IQ_COEFF + 2, 0x1FFC, UPPER_GAIN + 4 * UPPER_ENTRIES, UPPER_GAIN + 2, 0xFFFC,
+           CNT_MISSING + 4 * STREAMS, CNT_EXTRA + 4 * STREAMS]
     for addr in bad:
         await env.write(addr, 0xFFFFFFFF)
         await env.read(addr)
@@ -1845,6 +1869,216 @@ async def iq_first_cycle_after_reset(dut):
 
 
 # ============================================================================
+# Multi-line registers
+# ============================================================================
+
+
+def upper_place(entry):
+    """Word and lane of upper gain entry 65 (l - 4) + k: word 65 h + k, lane j, l - 4 = 4 h + j."""
+    line, point = divmod(entry, 65)
+    return 65 * (line // 4) + point, line % 4
+
+
+@cocotb.test()
+async def line_mode_register(dut):
+    """LINE_MODE is banked, reset to 0, takes byte 0 only, locks and swaps with the bank."""
+    env = Env(dut)
+    await env.start()
+    await env.read(LINE_MODE)
+    assert [int(dut.o_line_mode[b].value) for b in range(2)] == [0, 0], "line mode reset"
+    for data, strobe in ((0xFFFFFFFF, 0xF), (0x1, 0x1), (0x2, 0xE), (0xFFFFFF03, 0x1), (0x2, 0x1)):
+        await env.write(LINE_MODE, data, strobe)
+        await env.read(LINE_MODE)
+    assert int(dut.o_line_mode[1].value) == 2 and int(dut.o_line_mode[0].value) == 0
+
+    # Locked by the commit, swapped by the frame start
+    await env.write(COMMIT, 1)
+    await env.write(LINE_MODE, 1)
+    await env.read(LINE_MODE)
+    env.inputs["busy"] = 0b10
+    await env.cycle(swap=1)
+    await env.idle(2)
+    assert int(dut.o_line_mode[1].value) == 2, "active bank lost its line mode"
+    await env.read(LINE_MODE)
+    await env.write(LINE_MODE, 3)
+    await env.read(LINE_MODE)
+    assert int(dut.o_line_mode[0].value) == 3, "shadow bank write of code 3"
+    env.inputs["busy"] = 0
+
+
+@cocotb.test()
+async def upper_gains(dut):
+    """Gains of lines 4 to 15 reset to 1.0, take their byte strobes and are read back,
+    every write being a read-modify-write answered in a + 4."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(simulation.seed() + 31)
+    for entry in (0, 64, 65, 259, 260, 519, 520, 779):
+        await env.read(UPPER_GAIN + 4 * entry)
+
+    # Whole and partial writes, each checked against the model by a read
+    entries = rng.sample(range(UPPER_ENTRIES), 24) + [0, 779, 64, 65]
+    for entry in entries:
+        strobe = rng.choice((0xF, 0x3, 0x1, 0x2, 0xC, 0x0))
+        env.write_answers.clear()
+        accepted = env.now
+        await env.write(UPPER_GAIN + 4 * entry, rng.getrandbits(32), strobe)
+        answered = env.write_answers[0][1] - accepted
+        expected = 2 if strobe & 0x3 == 0 else 4
+        assert answered == expected, f"entry {entry}, strobe {strobe:#x}: answered after {answered}"
+        await env.read(UPPER_GAIN + 4 * entry)
+
+    # Neighbours in the same word keep their values
+    for entry in entries:
+        for other in (entry - 65, entry + 65):
+            if 0 <= other < UPPER_ENTRIES:
+                await env.read(UPPER_GAIN + 4 * other)
+
+    # The released table is untouched
+    for index in (0, 259):
+        await env.read(GAIN + 4 * index)
+    await env.read(DEPTH_WEIGHT + 4 * 64)
+
+
+@cocotb.test()
+async def upper_gain_port(dut):
+    """The corrector reads four gains of a group per word, and host table reads wait for it."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(simulation.seed() + 32)
+    written = {}
+    for entry in rng.sample(range(UPPER_ENTRIES), 40):
+        value = rng.getrandbits(16)
+        await env.write(UPPER_GAIN + 4 * entry, value)
+        written[entry] = value
+
+    await env.write(COMMIT, 1)
+    env.inputs["busy"] = 0b10
+    await env.idle(1)
+    await env.cycle(swap=1)
+    await env.idle(1)
+    for word in sorted({upper_place(entry)[0] for entry in written}) + [0, 194]:
+        dut.i_upper_req.value = 1
+        dut.i_upper_bank.value = 1
+        dut.i_upper_addr.value = word
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_upper_req.value = 0
+        got = int(dut.o_upper_data.value)
+        for lane in range(4):
+            h, point = divmod(word, 65)
+            entry = 65 * (4 * h + lane) + point
+            expected = written.get(entry, 16384)
+            value = got >> (16 * lane) & 0xFFFF
+            assert value == expected, f"word {word} lane {lane}: {value}, expected {expected}"
+
+    # A host table read of the corrector's bank waits while the corrector reads it
+    env.inputs["busy"] = 0b11
+    dut.i_upper_req.value = 1
+    dut.i_upper_bank.value = 0
+    dut.i_upper_addr.value = 3
+    while True:
+        _, taken = await env.cycle(read=GAIN + 4 * 5)
+        if taken:
+            break
+    accepted = env.now - 1
+    for _ in range(3):
+        await env.cycle()
+    dut.i_upper_req.value = 0
+    env.read_answers.clear()
+    await env.drain()
+    answered = env.read_answers[0][1] - accepted
+    assert answered == 3 + 3, f"host read answered {answered} cycles after acceptance"
+    env.inputs["busy"] = 0
+
+
+@cocotb.test()
+async def upper_gains_after_reset(dut):
+    """Upper gain accesses in the first cycles after reset wait for the load like the
+    released tables, the write behind its read."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(simulation.seed() + 33)
+    first = TABLE_LOAD_CYCLES + 1
+    for entry in (5, 700):
+        addr = UPPER_GAIN + 4 * entry
+        await env.reset()
+        write_taken, read_taken = await env.cycle(write=(addr, rng.getrandbits(16), 0xF), read=addr)
+        assert write_taken and read_taken, "access not taken after reset"
+        await env.settle(TABLE_LOAD_CYCLES + 20)
+        got = {"write": env.write_answers[0][1], "read": env.read_answers[0][1]}
+        expected = {"read": first + 2, "write": first + 4}
+        assert got == expected, f"entry {entry}: responses in cycles {got}, expected {expected}"
+        await env.read(addr)
+
+
+@cocotb.test()
+async def lost_compounding(dut):
+    """CNT_LOST_COMP adds the lines of each discard, STICKY_ERR[2] and COMPOUND_LOSS set."""
+    env = Env(dut)
+    await env.start()
+    await env.write(IRQ_ENABLE, 1 << COMPOUND_LOSS)
+    for lines in (2, 8, 16, 0, 16):
+        await env.idle(1, lost=lines)
+        await env.idle(2)
+        await env.read(CNT_LOST_COMP)
+        await env.read(IRQ_STATUS)
+        await env.read(STICKY_ERR)
+    await env.write(IRQ_STATUS, 1 << COMPOUND_LOSS)
+    await env.write(STICKY_ERR, 0b100)
+    await env.read(STICKY_ERR)
+
+    # A clear performed in the cycle of the count keeps the count
+    taken, _ = await env.cycle(write=(CNT_LOST_COMP, 0, 0xF), lost=8)
+    assert taken, "clear not taken in the cycle of the count"
+    await env.drain()
+    await env.read(CNT_LOST_COMP)
+    taken, _ = await env.cycle(write=(STICKY_ERR, 0b100, 0xF), lost=2)
+    assert taken, "sticky clear not taken in the cycle of the count"
+    await env.drain()
+    assert env.model.sticky & 0b100, "model lost the compounding loss"
+    await env.read(STICKY_ERR)
+
+    # Saturation at 0xFFFFFFFF
+    env.model.counters[C_LOST_COMP] = MASK32 - 4
+    dut.u_events.counter_r[C_LOST_COMP].value = MASK32 - 4
+    await env.idle(1, lost=16)
+    await env.idle(2)
+    await env.read(CNT_LOST_COMP)
+
+
+def test_header_multi_line_registers():
+    """The register header gives the offsets and fields of multi-line acquisition."""
+    header = simulation.REPO / "include" / "gmb_regs.h"
+    defines = {}
+    for line in header.read_text().splitlines():
+        words = line.split(None, 2)
+        if len(words) == 3 and words[0] == "#define":
+            defines[words[1]] = words[2].strip()
+    expected = {
+        "GMB_CNT_LOST_COMP": CNT_LOST_COMP,
+        "GMB_LINE_MODE": LINE_MODE,
+        "GMB_LINE_MODE_MASK": 0x3,
+        "GMB_IRQ_COMPOUND_LOSS": 1 << COMPOUND_LOSS,
+        "GMB_IRQ_ALL": CAUSES,
+        "GMB_STICKY_ERR_COMPOUND_LOSS_MASK": 0x4,
+        "GMB_WIDE_RECORD_BYTES": 128,
+        "GMB_WREC_SOURCE_X": 8,
+        "GMB_WREC_SOURCE_Z": 12,
+        "GMB_WREC_GROUP_SIZE": 6,
+        "GMB_WREC_POSITION": 7,
+        "GMB_HDR_CONTRIB": 11,
+        "GMB_HDR_LINES": 28,
+        "GMB_HDR_INCOMPLETE": 1 << 9,
+    }
+    for name, value in expected.items():
+        assert name in defines, f"{name} is missing from the header"
+        assert int(defines[name].rstrip("uU"), 0) == value, f"{name} is {defines[name]}"
+    for name, offset in (("GMB_WREC_SINE(l)", 64), ("GMB_WREC_COSINE(l)", 96)):
+        assert defines[name] == f"({offset}u + 2u * (unsigned)(l))", f"{name} is {defines[name]}"
+
+
+# ============================================================================
 # Runner
 # ============================================================================
 
@@ -1876,6 +2110,11 @@ TESTS = [
     "iq_sat_counter",
     "iq_ops_count",
     "iq_first_cycle_after_reset",
+    "line_mode_register",
+    "upper_gains",
+    "upper_gain_port",
+    "upper_gains_after_reset",
+    "lost_compounding",
 ]
 
 

@@ -51,6 +51,7 @@ module gmb_regs
     output logic      [      NUM_CHANNELS-1:0] o_dead          [2],
     output iq_bank_t                           o_iq_bank       [2],
     output iq_table_t                          o_iq_coeff      [2],
+    output logic      [   LINE_MODE_WIDTH-1:0] o_line_mode     [2],
 
     // Channel configuration of the active bank
     output logic        [ REMAP_WIDTH-1:0] o_remap [NUM_CHANNELS],
@@ -61,6 +62,10 @@ module gmb_regs
     input  logic                          i_table_bank,
     input  logic [        TABLE_ADDR-1:0] i_table_addr,
     output logic [DEPTH_WEIGHT_WIDTH-1:0] o_table_data,
+    input  logic                             i_upper_req,
+    input  logic                             i_upper_bank,
+    input  logic [UPPER_GAIN_ADDR_WIDTH-1:0] i_upper_addr,
+    output logic [     UPPER_GAIN_WIDTH-1:0] o_upper_data,
 
     // Ring
     output logic [AXI_ADDR_WIDTH-1:0] o_ring_base,
@@ -92,8 +97,11 @@ module gmb_regs
     input logic [ISSUE_WIDTH-1:0] i_issue_increment,
 
     // IQ demodulator
-    input logic [IQ_OPS_STEP_WIDTH-1:0] i_iq_ops_increment,
-    input logic [IQ_SAT_STEP_WIDTH-1:0] i_iq_sat_increment,
+    input logic [REGS_IQ_STEP_WIDTH-1:0] i_iq_ops_increment,
+    input logic [REGS_IQ_STEP_WIDTH-1:0] i_iq_sat_increment,
+
+    // Corrector
+    input logic [LOST_COUNT_WIDTH-1:0] i_lost_comp_count,
 
     // Output DMA
     input logic        i_record_done,
@@ -105,11 +113,13 @@ module gmb_regs
 
   localparam int GAIN_ENTRIES = NUM_LINES * TABLE_POINTS;
 
-  // Counters in register order, then the stream counters and CNT_IQ_SAT
+  // Counters in register order, then the stream counters, CNT_IQ_SAT and
+  // CNT_LOST_COMP
   localparam int C_MISSING = NUM_GLOBAL_COUNTERS;
   localparam int C_EXTRA = C_MISSING + NUM_STREAMS;
   localparam int C_IQ_SAT = C_EXTRA + NUM_STREAMS;
-  localparam int NUM_COUNTERS = C_IQ_SAT + 1;
+  localparam int C_LOST_COMP = C_IQ_SAT + 1;
+  localparam int NUM_COUNTERS = C_LOST_COMP + 1;
 
   // ==========================================================================
   // Address decode
@@ -130,9 +140,9 @@ module gmb_regs
         result.kind = K_GLOBAL;
       end else if (addr >= A_CNT_EXTRA && addr < A_CNT_EXTRA + 16'(4 * NUM_STREAMS)) begin
         result.kind = K_GLOBAL;
-      end else if (addr >= A_CNT_IQ_SAT && addr <= A_IQ_OPS_HI) begin
+      end else if (addr >= A_CNT_IQ_SAT && addr <= A_CNT_LOST_COMP) begin
         result.kind = K_GLOBAL;
-      end else if (addr >= A_WINDOW_LEN && addr <= A_IQ_PHASE_INC) begin
+      end else if (addr >= A_WINDOW_LEN && addr <= A_LINE_MODE) begin
         result.kind = K_BANK;
       end else if (addr >= A_CHANNEL && addr < A_CHANNEL + 16'(4 * NUM_CHANNELS)) begin
         result.kind  = K_CHANNEL;
@@ -146,6 +156,8 @@ module gmb_regs
       end else if (addr >= A_IQ_COEFF && addr < A_IQ_COEFF + 16'(4 * IQ_MAX_TAPS)) begin
         result.kind  = K_COEFF;
         result.index = TABLE_ADDR'(addr[7:2]);
+      end else if (addr >= A_UPPER_GAIN && addr < A_UPPER_GAIN + 16'(4 * UPPER_GAIN_ENTRIES)) begin
+        result.kind = K_UPPER;
       end
     end
     return result;
@@ -159,11 +171,11 @@ module gmb_regs
   logic                   commit_r;
   logic                   active_r;
   logic [  GEN_WIDTH-1:0] bank_gen_r;
-  logic [ NUM_CAUSES-1:0] irq_status;
-  logic [ NUM_CAUSES-1:0] irq_enable_r;
+  logic [CAUSE_COUNT-1:0] irq_status;
+  logic [CAUSE_COUNT-1:0] irq_enable_r;
   logic [           15:0] mod_count_r;
   logic [           23:0] mod_holdoff_r;
-  logic [            1:0] sticky;
+  logic [STICKY_COUNT-1:0] sticky;
   logic [           31:0] counter            [NUM_COUNTERS];
 
   logic                   shadow;
@@ -281,10 +293,10 @@ module gmb_regs
 
   // Write strobes of one register access
   logic                  write_effect;
-  logic [NUM_CAUSES-1:0] write_bits;
+  logic [CAUSE_COUNT-1:0] write_bits;
 
   assign write_effect = write_go && write_allowed;
-  assign write_bits   = NUM_CAUSES'(write_data & strobe_mask(write_strb));
+  assign write_bits   = CAUSE_COUNT'(write_data & strobe_mask(write_strb));
 
   // ==========================================================================
   // Corrector table RAMs
@@ -335,17 +347,26 @@ module gmb_regs
       .i_table_bank   (i_table_bank),
       .i_table_addr   (i_table_addr),
       .o_table_data   (o_table_data),
-      .i_read_start   (read_go && read_decode.kind == K_TABLE),
+      .i_upper_req    (i_upper_req),
+      .i_upper_bank   (i_upper_bank),
+      .i_upper_addr   (i_upper_addr),
+      .o_upper_data   (o_upper_data),
+      .i_read_start   (read_go && (read_decode.kind == K_TABLE || read_decode.kind == K_UPPER)),
       .i_read_index   (read_decode.index),
+      .i_read_upper   (read_decode.kind == K_UPPER),
+      .i_read_entry   (read_addr[UPPER_ENTRY_WIDTH+1:2]),
       .o_read_busy    (table_read_busy),
       .o_read_valid   (table_read_valid),
       .o_read_data    (table_read_data),
-      .i_write_request(write_ready && write_allowed && write_decode.kind == K_TABLE),
+      .i_write_request(write_ready && write_allowed && (write_decode.kind == K_TABLE ||
+                                                        write_decode.kind == K_UPPER)),
       .i_write_index  (write_decode.index),
+      .i_write_upper  (write_decode.kind == K_UPPER),
+      .i_write_entry  (write_addr[UPPER_ENTRY_WIDTH+1:2]),
       .i_write_data   (write_data),
       .i_write_strb   (write_strb),
       .o_write_blocked(table_write_blocked),
-      .i_write_go     (write_effect && write_decode.kind == K_TABLE),
+      .i_write_go     (write_effect && (write_decode.kind == K_TABLE || write_decode.kind == K_UPPER)),
       .i_write_done   (write_go)
   );
 
@@ -493,7 +514,7 @@ module gmb_regs
       .i_shadow            (shadow),
       .i_active            (active_r),
       .i_bank_write        (write_effect && write_decode.kind == K_BANK),
-      .i_bank_index        (write_addr[4:2]),
+      .i_bank_index        (write_addr[5:2]),
       .i_channel_write     (write_effect && write_decode.kind == K_CHANNEL),
       .i_channel_index     (write_decode.index[$clog2(NUM_CHANNELS)-1:0]),
       .i_coeff_write       (coeff_write),
@@ -501,7 +522,7 @@ module gmb_regs
       .i_write_data        (write_data),
       .i_write_strb        (write_strb),
       .o_channel_pending   (channel_write_pending),
-      .i_read_bank_index   (read_addr[4:2]),
+      .i_read_bank_index   (read_addr[5:2]),
       .i_read_channel_index(read_decode.index[$clog2(NUM_CHANNELS)-1:0]),
       .i_read_coeff_select (read_coeff_select),
       .o_read_bank_value   (bank_read_value),
@@ -515,6 +536,7 @@ module gmb_regs
       .o_dead              (o_dead),
       .o_iq_bank           (o_iq_bank),
       .o_iq_coeff          (o_iq_coeff),
+      .o_line_mode         (o_line_mode),
       .o_remap             (o_remap),
       .o_offset            (o_offset)
   );
@@ -523,8 +545,8 @@ module gmb_regs
   // Events, counters and interrupts
   // ==========================================================================
 
-  logic [  NUM_CAUSES-1:0] irq_clear;
-  logic [             1:0] sticky_clear;
+  logic [ CAUSE_COUNT-1:0] irq_clear;
+  logic [STICKY_COUNT-1:0] sticky_clear;
   logic [NUM_COUNTERS-1:0] counter_clear;
   logic                    issued_clear;
   logic                    iq_ops_clear;
@@ -533,8 +555,8 @@ module gmb_regs
   // always writable and never waits for the tables, so its write takes
   // effect exactly when it is ready. The clears are decoded from the address
   // alone to keep the port decode off the counter path.
-  assign irq_clear = (write_open && write_addr == A_IRQ_STATUS) ? write_bits[NUM_CAUSES-1:0] : '0;
-  assign sticky_clear = (write_open && write_addr == A_STICKY_ERR) ? write_bits[1:0] : '0;
+  assign irq_clear = (write_open && write_addr == A_IRQ_STATUS) ? write_bits : '0;
+  assign sticky_clear = (write_open && write_addr == A_STICKY_ERR) ? write_bits[STICKY_COUNT-1:0] : '0;
   assign issued_clear = write_open && write_addr == A_ISSUED_HI;
   assign iq_ops_clear = write_open && write_addr == A_IQ_OPS_HI;
 
@@ -547,6 +569,7 @@ module gmb_regs
       counter_clear[C_EXTRA+s]   = (write_open && write_addr == A_CNT_EXTRA + 16'(4 * s));
     end
     counter_clear[C_IQ_SAT] = (write_open && write_addr == A_CNT_IQ_SAT);
+    counter_clear[C_LOST_COMP] = (write_open && write_addr == A_CNT_LOST_COMP);
   end
 
   gmb_regs_events #(
@@ -566,6 +589,7 @@ module gmb_regs
       .i_issue_increment       (i_issue_increment),
       .i_iq_ops_increment      (i_iq_ops_increment),
       .i_iq_sat_increment      (i_iq_sat_increment),
+      .i_lost_comp_count       (i_lost_comp_count),
       .i_record_done           (i_record_done),
       .i_line_drop_event       (i_line_drop_event),
       .i_bus_error_event       (i_bus_error_event),
@@ -600,7 +624,7 @@ module gmb_regs
       mod_holdoff_r <= '0;
     end else begin
       if (write_effect && write_addr == A_IRQ_ENABLE) begin
-        irq_enable_r <= NUM_CAUSES'(merge(32'(irq_enable_r), write_data, write_strb));
+        irq_enable_r <= CAUSE_COUNT'(merge(32'(irq_enable_r), write_data, write_strb));
       end
       if (write_effect && write_addr == A_IRQ_MOD_COUNT) begin
         mod_count_r <= 16'(merge(32'(mod_count_r), write_data, write_strb));

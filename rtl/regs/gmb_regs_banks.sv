@@ -17,7 +17,7 @@ module gmb_regs_banks
 
     // Host writes of the shadow bank
     input  logic                            i_bank_write,
-    input  logic [                     2:0] i_bank_index,
+    input  logic [                     3:0] i_bank_index,
     input  logic                            i_channel_write,
     input  logic [       CHANNEL_WIDTH-1:0] i_channel_index,
     input  logic                            i_coeff_write,
@@ -27,7 +27,7 @@ module gmb_regs_banks
     output logic                            o_channel_pending,
 
     // Host reads of the shadow bank
-    input  logic [              2:0] i_read_bank_index,
+    input  logic [              3:0] i_read_bank_index,
     input  logic [CHANNEL_WIDTH-1:0] i_read_channel_index,
     input  logic [  IQ_MAX_TAPS-1:0] i_read_coeff_select,
     output logic [             31:0] o_read_bank_value,
@@ -43,6 +43,7 @@ module gmb_regs_banks
     output logic      [      NUM_CHANNELS-1:0] o_dead        [2],
     output iq_bank_t                           o_iq_bank     [2],
     output iq_table_t                          o_iq_coeff    [2],
+    output logic      [   LINE_MODE_WIDTH-1:0] o_line_mode   [2],
 
     // Channel configuration of the active bank
     output logic        [ REMAP_WIDTH-1:0] o_remap [NUM_CHANNELS],
@@ -50,14 +51,15 @@ module gmb_regs_banks
 );
 
   // Register index within the bank, byte offset / 4
-  localparam logic [2:0] R_WINDOW_LEN = 3'd0;
-  localparam logic [2:0] R_TX_PER_FRAME = 3'd1;
-  localparam logic [2:0] R_FRAME_TABLE_LO = 3'd2;
-  localparam logic [2:0] R_FRAME_TABLE_HI = 3'd3;
-  localparam logic [2:0] R_PITCH = 3'd4;
-  localparam logic [2:0] R_FORMAT = 3'd5;
-  localparam logic [2:0] R_IQ_CTRL = 3'd6;
-  localparam logic [2:0] R_IQ_PHASE_INC = 3'd7;
+  localparam logic [3:0] R_WINDOW_LEN = 4'd0;
+  localparam logic [3:0] R_TX_PER_FRAME = 4'd1;
+  localparam logic [3:0] R_FRAME_TABLE_LO = 4'd2;
+  localparam logic [3:0] R_FRAME_TABLE_HI = 4'd3;
+  localparam logic [3:0] R_PITCH = 4'd4;
+  localparam logic [3:0] R_FORMAT = 4'd5;
+  localparam logic [3:0] R_IQ_CTRL = 4'd6;
+  localparam logic [3:0] R_IQ_PHASE_INC = 4'd7;
+  localparam logic [3:0] R_LINE_MODE = 4'd8;
 
   typedef struct packed {
     logic                           dead;
@@ -89,6 +91,7 @@ module gmb_regs_banks
   logic      [       PITCH_WIDTH-1:0]                   pitch_r         [2];
   logic                                                 format_r        [2];
   iq_bank_t                                             iq_bank_r       [2];
+  logic      [   LINE_MODE_WIDTH-1:0]                   line_mode_r     [2];
   // Packed so that synthesis keeps both banks as registers and does not infer
   // one memory over the size limit of the flow.
   channel_t  [                   1:0][NUM_CHANNELS-1:0] channel_r;
@@ -147,6 +150,7 @@ module gmb_regs_banks
         pitch_r[b]          <= PITCH_WIDTH'(16);
         format_r[b]         <= 1'b0;
         iq_bank_r[b]        <= '0;
+        line_mode_r[b]      <= '0;
         for (int g = 0; g < NUM_CHANNELS; g++) begin
           channel_r[b][g].lane   <= REMAP_WIDTH'(g % LANES_PER_STREAM);
           channel_r[b][g].dead   <= 1'b0;
@@ -194,6 +198,12 @@ module gmb_regs_banks
               end
             end
           end
+          R_LINE_MODE: begin
+            if (i_write_strb[0]) begin
+              line_mode_r[i_shadow] <= i_write_data[LINE_MODE_WIDTH-1:0];
+            end
+          end
+          default: ;
         endcase
       end
       if (channel_write_r) begin
@@ -257,6 +267,8 @@ module gmb_regs_banks
       R_FORMAT:         o_read_bank_value = 32'(format_r[i_shadow]);
       R_IQ_CTRL:        o_read_bank_value = {29'd0, shadow_iq.decim, shadow_iq.iq};
       R_IQ_PHASE_INC:   o_read_bank_value = 32'(shadow_iq.phase_inc);
+      R_LINE_MODE:      o_read_bank_value = 32'(line_mode_r[i_shadow]);
+      default:          o_read_bank_value = '0;
     endcase
   end
 
@@ -271,6 +283,7 @@ module gmb_regs_banks
       o_format[b]       = format_r[b];
       o_iq_bank[b]      = iq_bank_r[b];
       o_iq_coeff[b]     = coeff_r[b];
+      o_line_mode[b]    = line_mode_r[b];
       for (int g = 0; g < NUM_CHANNELS; g++) begin
         o_dead[b][g] = channel_r[b][g].dead;
       end

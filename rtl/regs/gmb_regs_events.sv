@@ -4,10 +4,11 @@
 
 module gmb_regs_events
   import gmb_pkg::*;
+  import gmb_regs_pkg::*;
 #(
     parameter  int NUM_STREAMS  = 4,
     localparam int NUM_SLICES   = NUM_STREAMS * SLICES_PER_STREAM,
-    localparam int NUM_COUNTERS = 10 + 2 * NUM_STREAMS,
+    localparam int NUM_COUNTERS = 11 + 2 * NUM_STREAMS,
     localparam int ISSUE_WIDTH  = 8
 ) (
     input logic i_clk,
@@ -24,8 +25,9 @@ module gmb_regs_events
     input logic [       NUM_SLICES-1:0] i_fault_event,
     input logic [       NUM_SLICES-1:0] i_tag_error_event,
     input logic [      ISSUE_WIDTH-1:0] i_issue_increment,
-    input logic [IQ_OPS_STEP_WIDTH-1:0] i_iq_ops_increment,
-    input logic [IQ_SAT_STEP_WIDTH-1:0] i_iq_sat_increment,
+    input logic [REGS_IQ_STEP_WIDTH-1:0] i_iq_ops_increment,
+    input logic [REGS_IQ_STEP_WIDTH-1:0] i_iq_sat_increment,
+    input logic [   LOST_COUNT_WIDTH-1:0] i_lost_comp_count,
     input logic                         i_record_done,
     input logic                         i_line_drop_event,
     input logic                         i_bus_error_event,
@@ -35,8 +37,8 @@ module gmb_regs_events
     input logic [23:0] i_mod_holdoff,
 
     // Clearing writes and reads, decoded by the register port
-    input logic [  NUM_CAUSES-1:0] i_irq_clear,
-    input logic [             1:0] i_sticky_clear,
+    input logic [ CAUSE_COUNT-1:0] i_irq_clear,
+    input logic [STICKY_COUNT-1:0] i_sticky_clear,
     input logic [NUM_COUNTERS-1:0] i_counter_clear,
     input logic                    i_issued_clear,
     input logic                    i_issued_latch,
@@ -44,8 +46,8 @@ module gmb_regs_events
     input logic                    i_iq_ops_latch,
 
     // Register values
-    output logic [NUM_CAUSES-1:0] o_irq_status,
-    output logic [           1:0] o_sticky,
+    output logic [ CAUSE_COUNT-1:0] o_irq_status,
+    output logic [STICKY_COUNT-1:0] o_sticky,
     output logic [          31:0] o_counter     [NUM_COUNTERS],
     output logic [          31:0] o_issued_lo,
     output logic [          15:0] o_issued_latch,
@@ -53,7 +55,8 @@ module gmb_regs_events
     output logic [          31:0] o_iq_ops_latch
 );
 
-  // Counters in register order, then the stream counters and CNT_IQ_SAT
+  // Counters in register order, then the stream counters, CNT_IQ_SAT and
+  // CNT_LOST_COMP
   localparam int C_TRIG_OVERRUN = 0;
   localparam int C_REC_REJECT = 1;
   localparam int C_REC_LATE = 2;
@@ -66,6 +69,7 @@ module gmb_regs_events
   localparam int C_MISSING = 9;
   localparam int C_EXTRA = C_MISSING + NUM_STREAMS;
   localparam int C_IQ_SAT = C_EXTRA + NUM_STREAMS;
+  localparam int C_LOST_COMP = C_IQ_SAT + 1;
   localparam int INC_WIDTH = 6;
   localparam int FAULT_SUM_WIDTH = $clog2(NUM_SLICES + 1);
 
@@ -89,8 +93,9 @@ module gmb_regs_events
   logic [  FAULT_SUM_WIDTH-1:0] fault_sum_r;
   logic                         tag_error_r;
   logic [      ISSUE_WIDTH-1:0] issue_increment_r;
-  logic [IQ_OPS_STEP_WIDTH-1:0] iq_ops_increment_r;
-  logic [IQ_SAT_STEP_WIDTH-1:0] iq_sat_increment_r;
+  logic [REGS_IQ_STEP_WIDTH-1:0] iq_ops_increment_r;
+  logic [REGS_IQ_STEP_WIDTH-1:0] iq_sat_increment_r;
+  logic [   LOST_COUNT_WIDTH-1:0] lost_comp_r;
   logic                         record_done_r;
   logic                         line_drop_r;
   logic                         bus_error_r;
@@ -108,6 +113,7 @@ module gmb_regs_events
       issue_increment_r  <= '0;
       iq_ops_increment_r <= '0;
       iq_sat_increment_r <= '0;
+      lost_comp_r        <= '0;
       record_done_r      <= 1'b0;
       line_drop_r        <= 1'b0;
       bus_error_r        <= 1'b0;
@@ -126,6 +132,7 @@ module gmb_regs_events
       issue_increment_r  <= i_issue_increment;
       iq_ops_increment_r <= i_iq_ops_increment;
       iq_sat_increment_r <= i_iq_sat_increment;
+      lost_comp_r        <= i_lost_comp_count;
       record_done_r      <= i_record_done;
       line_drop_r        <= i_line_drop_event;
       bus_error_r        <= i_bus_error_event;
@@ -184,10 +191,10 @@ module gmb_regs_events
   // Interrupt causes and sticky errors
   // ==========================================================================
 
-  logic [NUM_CAUSES-1:0] cause_set;
-  logic                  extra_any;
-  logic [NUM_CAUSES-1:0] irq_status_r;
-  logic [           1:0] sticky_r;
+  logic [ CAUSE_COUNT-1:0] cause_set;
+  logic                    extra_any;
+  logic [ CAUSE_COUNT-1:0] irq_status_r;
+  logic [STICKY_COUNT-1:0] sticky_r;
 
   always_comb begin
     extra_any = 1'b0;
@@ -204,6 +211,7 @@ module gmb_regs_events
   assign cause_set[IRQ_BUS_ERROR] = bus_error_r;
   assign cause_set[IRQ_STREAM_ERROR] = (|missing_r) || extra_any;
   assign cause_set[IRQ_FAULT] = fault_r || tag_error_r;
+  assign cause_set[IRQ_COMPOUND_LOSS] = (lost_comp_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -213,6 +221,7 @@ module gmb_regs_events
       irq_status_r <= (irq_status_r & ~i_irq_clear) | cause_set;
       sticky_r[0]  <= (sticky_r[0] && !i_sticky_clear[0]) || fault_r;
       sticky_r[1]  <= (sticky_r[1] && !i_sticky_clear[1]) || tag_error_r;
+      sticky_r[2]  <= (sticky_r[2] && !i_sticky_clear[2]) || (lost_comp_r != '0);
     end
   end
 
@@ -238,6 +247,7 @@ module gmb_regs_events
       increment[C_EXTRA+s]   = INC_WIDTH'(extra_count_r[s]);
     end
     increment[C_IQ_SAT] = INC_WIDTH'(iq_sat_increment_r);
+    increment[C_LOST_COMP] = INC_WIDTH'(lost_comp_r);
   end
 
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
@@ -274,7 +284,7 @@ module gmb_regs_events
   );
 
   gmb_regs_split_counter #(
-      .STEP_WIDTH(IQ_OPS_STEP_WIDTH),
+      .STEP_WIDTH(REGS_IQ_STEP_WIDTH),
       .HIGH_WIDTH(32)
   ) u_iq_ops (
       .i_clk       (i_clk),
@@ -313,11 +323,15 @@ module gmb_regs_events
 
   a_iq_ops_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
-      i_iq_ops_increment <= IQ_OPS_STEP_WIDTH'(IQ_BRANCH_TAPS));
+      i_iq_ops_increment <= REGS_IQ_STEP_WIDTH'(NUM_LANES * IQ_BRANCH_TAPS));
 
   a_iq_sat_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
-      i_iq_sat_increment <= IQ_SAT_STEP_WIDTH'(2 * IQ_MAX_PUSH));
+      i_iq_sat_increment <= REGS_IQ_STEP_WIDTH'(NUM_LANES * 2 * IQ_MAX_PUSH));
+
+  a_lost_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)
+      i_lost_comp_count <= LOST_COUNT_WIDTH'(MAX_RECORD_LINES));
 
   a_moderation_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

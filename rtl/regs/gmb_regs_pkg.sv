@@ -9,6 +9,12 @@ package gmb_regs_pkg;
   localparam logic [31:0] BLOCK_ID = 32'h474D_4231;
 
   localparam int TABLE_ADDR = 9;
+  localparam int UPPER_GAIN_ENTRIES = 780;
+  localparam int UPPER_ENTRY_WIDTH = 10;
+
+  // Interrupt causes, up to IRQ_COMPOUND_LOSS
+  localparam int CAUSE_COUNT = 8;
+  localparam int STICKY_COUNT = 3;
 
   // ==========================================================================
   // Register offsets
@@ -42,14 +48,17 @@ package gmb_regs_pkg;
   localparam logic [15:0] A_CNT_IQ_SAT = 16'h00C0;
   localparam logic [15:0] A_IQ_OPS_LO = 16'h00C4;
   localparam logic [15:0] A_IQ_OPS_HI = 16'h00C8;
+  localparam logic [15:0] A_CNT_LOST_COMP = 16'h00CC;
   localparam logic [15:0] A_WINDOW_LEN = 16'h1000;
-  localparam logic [15:0] A_IQ_PHASE_INC = 16'h101C;
+  localparam logic [15:0] A_LINE_MODE = 16'h1020;
   localparam logic [15:0] A_CHANNEL = 16'h1100;
   localparam logic [15:0] A_GAIN = 16'h1400;
   localparam logic [15:0] A_DEPTH_WEIGHT = 16'h1900;
   localparam logic [15:0] A_IQ_COEFF = 16'h1B00;
+  localparam logic [15:0] A_UPPER_GAIN = 16'h2000;
 
-  // Counters in register order, then the stream counters and CNT_IQ_SAT
+  // Counters in register order, then the stream counters, CNT_IQ_SAT and
+  // CNT_LOST_COMP
   localparam int NUM_GLOBAL_COUNTERS = 9;
 
   // ==========================================================================
@@ -62,7 +71,8 @@ package gmb_regs_pkg;
     K_BANK,
     K_CHANNEL,
     K_TABLE,
-    K_COEFF
+    K_COEFF,
+    K_UPPER
   } kind_e;
 
   typedef struct packed {

@@ -9,7 +9,7 @@ module gmb_regs_read
     parameter  int NUM_STREAMS  = 4,
     localparam int NUM_CHANNELS = NUM_STREAMS * LANES_PER_STREAM,
     localparam int NUM_SLICES   = NUM_STREAMS * SLICES_PER_STREAM,
-    localparam int NUM_COUNTERS = NUM_GLOBAL_COUNTERS + 2 * NUM_STREAMS + 1,
+    localparam int NUM_COUNTERS = NUM_GLOBAL_COUNTERS + 2 * NUM_STREAMS + 2,
     localparam int GEN_WIDTH    = 16
 ) (
     input logic i_clk,
@@ -45,8 +45,8 @@ module gmb_regs_read
     input logic [     GEN_WIDTH-1:0] i_bank_gen,
     input logic [TX_INDEX_WIDTH-1:0] i_last_tx,
     input logic [   FRAME_WIDTH-1:0] i_frame,
-    input logic [    NUM_CAUSES-1:0] i_irq_status,
-    input logic [    NUM_CAUSES-1:0] i_irq_enable,
+    input logic [   CAUSE_COUNT-1:0] i_irq_status,
+    input logic [   CAUSE_COUNT-1:0] i_irq_enable,
     input logic [              15:0] i_mod_count,
     input logic [              23:0] i_mod_holdoff,
     input logic [              31:0] i_ring_base_lo,
@@ -58,7 +58,7 @@ module gmb_regs_read
     input logic [              15:0] i_ring_consumer,
     input logic [              15:0] i_ring_err_slot,
     input logic                      i_ring_err_valid,
-    input logic [               1:0] i_sticky,
+    input logic [  STICKY_COUNT-1:0] i_sticky,
     input logic [              31:0] i_issued_lo,
     input logic [              15:0] i_issued_latch,
     input logic [              31:0] i_iq_ops_lo,
@@ -73,6 +73,7 @@ module gmb_regs_read
   localparam int C_MISSING = NUM_GLOBAL_COUNTERS;
   localparam int C_EXTRA = C_MISSING + NUM_STREAMS;
   localparam int C_IQ_SAT = C_EXTRA + NUM_STREAMS;
+  localparam int C_LOST_COMP = C_IQ_SAT + 1;
 
   logic        ar_held_r;
   logic [15:0] ar_addr_r;
@@ -173,6 +174,7 @@ module gmb_regs_read
           A_CNT_IQ_SAT:      read_value = i_counter[C_IQ_SAT];
           A_IQ_OPS_LO:       read_value = i_iq_ops_lo;
           A_IQ_OPS_HI:       read_value = i_iq_ops_latch;
+          A_CNT_LOST_COMP:   read_value = i_counter[C_LOST_COMP];
           default: begin
             if (addr >= A_COUNTERS && addr < A_STICKY_ERR) begin
               read_value = counter_view[(addr[6:2]-A_COUNTERS[6:2])];
@@ -211,7 +213,7 @@ module gmb_regs_read
         r_valid_r <= 1'b0;
       end
 
-      if (read_go && i_read_kind != K_TABLE) begin
+      if (read_go && i_read_kind != K_TABLE && i_read_kind != K_UPPER) begin
         r_valid_r <= 1'b1;
         r_data_r  <= read_value;
         r_resp_r  <= (i_read_kind == K_NONE) ? RESP_SLVERR : RESP_OKAY;
@@ -259,7 +261,7 @@ module gmb_regs_read
 
   a_one_read_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_table_read_valid && read_go && i_read_kind != K_TABLE));
+      !(i_table_read_valid && read_go && i_read_kind != K_TABLE && i_read_kind != K_UPPER));
 
   a_coeff_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checking_r)

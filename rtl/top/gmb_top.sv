@@ -115,6 +115,8 @@ module gmb_top
   logic                                   table_bank;
   logic          [        TABLE_ADDR-1:0] table_addr;
   logic          [DEPTH_WEIGHT_WIDTH-1:0] table_data;
+  logic          [  UPPER_GAIN_WIDTH-1:0] upper_data;
+  logic          [   LINE_MODE_WIDTH-1:0] bank_line_mode         [               2];
 
   logic          [    AXI_ADDR_WIDTH-1:0] ring_base;
   logic          [                  15:0] ring_slots;
@@ -292,12 +294,17 @@ module gmb_top
       .o_dead                  (bank_dead),
       .o_iq_bank               (bank_iq),
       .o_iq_coeff              (bank_iq_coeff),
+      .o_line_mode             (bank_line_mode),
       .o_remap                 (channel_remap),
       .o_offset                (channel_offset),
       .i_table_req             (table_req),
       .i_table_bank            (table_bank),
       .i_table_addr            (table_addr),
       .o_table_data            (table_data),
+      .i_upper_req             (1'b0),
+      .i_upper_bank            (1'b0),
+      .i_upper_addr            ('0),
+      .o_upper_data            (upper_data),
       .o_ring_base             (ring_base),
       .o_ring_slots            (ring_slots),
       .o_ring_slot_shift       (ring_slot_shift),
@@ -321,8 +328,9 @@ module gmb_top
       .i_fault_event           (fault_events | abandon),
       .i_tag_error_event       (tag_error_events),
       .i_issue_increment       (issue_increment),
-      .i_iq_ops_increment      (iq_ops_increment),
-      .i_iq_sat_increment      (iq_sat_increment),
+      .i_iq_ops_increment      (REGS_IQ_STEP_WIDTH'(iq_ops_increment)),
+      .i_iq_sat_increment      (REGS_IQ_STEP_WIDTH'(iq_sat_increment)),
+      .i_lost_comp_count       ('0),
       .i_record_done           (record_done),
       .i_line_drop_event       (line_drop_event),
       .i_bus_error_event       (bus_error_event),
@@ -596,6 +604,12 @@ module gmb_top
         .o_tag_error_window(tag_error_window[k])
     );
   end
+
+  // The line modes and the upper gains have no reader until the units of
+  // multi-line banks are built
+  logic unused_wide_outputs;
+
+  assign unused_wide_outputs = ^{upper_data, bank_line_mode[0], bank_line_mode[1]};
 
   // The head node takes no chain input, so its stop goes nowhere
   logic unused_head_stop;
