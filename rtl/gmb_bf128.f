@@ -23,6 +23,9 @@ regs/gmb_regs_table.sv
 
 // Control
 control/gmb_record_check.sv
+control/gmb_record_check_wide.sv
+control/gmb_record_line_unit.sv
+control/gmb_record_wide_fields.sv
 control/gmb_record_multiplier.sv
 control/gmb_sequencer.sv
 control/gmb_window_ctrl.sv

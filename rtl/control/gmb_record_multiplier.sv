@@ -6,7 +6,8 @@ module gmb_record_multiplier #(
     parameter int WIDTH            = 96,
     parameter int CHUNK_WIDTH      = 32,
     parameter int MULTIPLIER_WIDTH = 40,
-    parameter int COUNT_WIDTH      = 6
+    parameter int COUNT_WIDTH      = 6,
+    parameter int DIGIT_WIDTH      = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -34,7 +35,9 @@ module gmb_record_multiplier #(
   // pass of one chunk per cycle. Each pass rotates the accumulator by one
   // chunk, so the adder always reads the low bits and the accumulator is
   // back in place for a following multiply-add. A compare runs the chunk
-  // pass alone on x + ~y + 1, whose carry out is x >= y.
+  // pass alone on x + ~y + 1, whose carry out is x >= y. With a digit wider
+  // than one bit, each shift cycle adds one partial product per digit bit
+  // into the carry-save pair, and the length counts digits.
   typedef enum logic [1:0] {
     MUL_IDLE,
     MUL_SHIFT,
@@ -53,9 +56,28 @@ module gmb_record_multiplier #(
   logic                           done_r;
 
   logic   [            WIDTH-1:0] addend;
+  logic   [            WIDTH-1:0] shift_sum;
+  logic   [            WIDTH-1:0] shift_carry;
   logic   [        CHUNK_WIDTH:0] chunk_sum;
 
   assign addend = b_r[0] ? a_r : '0;
+
+  // Carry-save chain over the bits of one digit
+  always_comb begin
+    logic [WIDTH-1:0] partial;
+    logic [WIDTH-1:0] sum;
+    logic [WIDTH-1:0] carry;
+    sum   = sum_r;
+    carry = carry_r;
+    for (int d = 0; d < DIGIT_WIDTH; d++) begin
+      partial = b_r[d] ? (a_r << d) : '0;
+      {sum, carry} = {
+        sum ^ carry ^ partial, ((sum & carry) | (sum & partial) | (carry & partial)) << 1
+      };
+    end
+    shift_sum   = sum;
+    shift_carry = carry;
+  end
   assign chunk_sum = {1'b0, sum_r[CHUNK_WIDTH-1:0]} + {1'b0, carry_r[CHUNK_WIDTH-1:0]} +
       (CHUNK_WIDTH + 1)'(carry_in_r);
 
@@ -91,10 +113,15 @@ module gmb_record_multiplier #(
           end
         end
         MUL_SHIFT: begin
-          sum_r <= sum_r ^ carry_r ^ addend;
-          carry_r <= ((sum_r & carry_r) | (sum_r & addend) | (carry_r & addend)) << 1;
-          a_r <= a_r << 1;
-          b_r <= b_r >> 1;
+          if (DIGIT_WIDTH == 1) begin
+            sum_r   <= sum_r ^ carry_r ^ addend;
+            carry_r <= ((sum_r & carry_r) | (sum_r & addend) | (carry_r & addend)) << 1;
+          end else begin
+            sum_r   <= shift_sum;
+            carry_r <= shift_carry;
+          end
+          a_r <= a_r << DIGIT_WIDTH;
+          b_r <= b_r >> DIGIT_WIDTH;
           count_r <= count_r - 1'b1;
           if (count_r == COUNT_WIDTH'(1)) begin
             state_r <= MUL_RESOLVE;
@@ -130,7 +157,7 @@ module gmb_record_multiplier #(
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == MUL_SHIFT |-> !(b_r[0] && a_r[WIDTH-1]));
+      state_r == MUL_SHIFT |-> b_r[DIGIT_WIDTH-1:0] == '0 || a_r[WIDTH-1-:DIGIT_WIDTH] == '0);
 `endif
 
 endmodule
