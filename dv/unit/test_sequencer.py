@@ -496,6 +496,9 @@ def runner():
         simulation.RTL / "gmb_pkg.sv",
         simulation.RTL / "control" / "gmb_record_multiplier.sv",
         simulation.RTL / "control" / "gmb_record_check.sv",
+        simulation.RTL / "control" / "gmb_record_line_unit.sv",
+        simulation.RTL / "control" / "gmb_record_wide_fields.sv",
+        simulation.RTL / "control" / "gmb_record_check_wide.sv",
         simulation.RTL / "control" / "gmb_sequencer.sv",
     ]
     return simulation.build(

@@ -405,6 +405,79 @@ async def events_quiet_in_reset(dut):
 
 
 # ============================================================================
+# Records of multi-line banks
+# ============================================================================
+
+RECORD_FIELDS = (("tx_index", 12), ("overlap", 1), ("shape", 2), ("fnumber", 8), ("sine_tx", 16),
+                 ("sine", 64), ("cosine", 64), ("zone_bound", 45), ("spacing", 16))
+EXTENSION_FIELDS = (("line_mode", 2), ("diverging", 1), ("compound", 1), ("group_size", 4),
+                    ("position", 3), ("source_x", 32), ("source_z", 32), ("sine_high", 192),
+                    ("cosine_high", 192))
+WIDE_FIELDS = (("tx_index", 12), ("line_mode", 2), ("overlap", 1), ("shape", 2), ("diverging", 1),
+               ("compound", 1), ("fnumber", 8), ("sine_tx", 16), ("group_size", 4), ("position", 3),
+               ("source_x", 32), ("source_z", 32), ("zone_bound", 45), ("spacing", 16),
+               ("sine_all", 256), ("cosine_all", 256))
+
+
+def pack(fields, layout):
+    value = 0
+    for name, width in layout:
+        value = value << width | (fields[name] & ((1 << width) - 1))
+    return value
+
+
+def random_fields(rng):
+    fields = {name: rng.getrandbits(width) for name, width in RECORD_FIELDS + EXTENSION_FIELDS}
+    fields["sine_all"] = fields["sine_high"] << 64 | fields["sine"]
+    fields["cosine_all"] = fields["cosine_high"] << 64 | fields["cosine"]
+    return fields
+
+
+@cocotb.test()
+async def wide_record_per_window(dut):
+    """The wide record of each window joins the bound record and its extension as the
+    deadline takes them, and only an armed record enters the window's table entry."""
+    await reset(dut)
+    await FallingEdge(dut.i_clk)
+    cocotb.start_soon(time_base(dut))
+    rng = random.Random(simulation.seed() + 41)
+    dut.i_enable.value = 1
+    table = {}
+    armed_windows = 0
+    for number in range(8):
+        fields = random_fields(rng)
+        armed = rng.random() < 0.7
+        dut.i_bind_valid.value = 1
+        dut.i_bind_ready.value = 1
+        dut.i_bind_reject.value = int(not armed)
+        dut.i_bind_slot.value = number % 4
+        dut.i_bind_record.value = pack(fields, RECORD_FIELDS)
+        dut.i_bind_extension.value = pack(fields, EXTENSION_FIELDS)
+        window = await trigger(dut, number)
+        while not int(dut.o_record_valid.value):
+            await FallingEdge(dut.i_clk)
+        expected = pack(fields, WIDE_FIELDS)
+        assert int(dut.o_wide_record.value) == expected, f"window {number}: wide record"
+        assert int(dut.o_record.value) == pack(fields, RECORD_FIELDS), f"window {number}: record"
+
+        # Inputs change after the deadline; the published record holds
+        dut.i_bind_record.value = 0
+        dut.i_bind_extension.value = 0
+        await FallingEdge(dut.i_clk)
+        assert int(dut.o_wide_record.value) == expected, f"window {number}: wide record not held"
+        if armed:
+            table[window] = expected
+            armed_windows += 1
+        for w, value in table.items():
+            assert int(dut.o_wide_record_table[w].value) == value, f"window {number}: table entry {w}"
+        dut.i_window_done.value = 1
+        dut.i_window_done_id.value = window
+        await FallingEdge(dut.i_clk)
+        dut.i_window_done.value = 0
+    assert 0 < armed_windows < 8, f"{armed_windows} armed windows"
+
+
+# ============================================================================
 # Runner
 # ============================================================================
 
@@ -418,6 +491,6 @@ def runner():
 
 
 @pytest.mark.parametrize("testcase", ["timeline", "status_held_until_reuse", "abandon_marks_own_window",
-                                      "events_quiet_in_reset"])
+                                      "events_quiet_in_reset", "wide_record_per_window"])
 def test_window_ctrl(runner, testcase):
     simulation.run(runner, TOPLEVEL, "test_window_ctrl", testcase=testcase)

@@ -6,6 +6,7 @@ module gmb_sequencer
   import gmb_pkg::*;
 #(
     parameter  int NUM_CHANNELS = 64,
+    parameter  int MAX_LINES    = 16,
     localparam int GEN_WIDTH    = 16,
     localparam int TPF_WIDTH    = 13
 ) (
@@ -22,6 +23,7 @@ module gmb_sequencer
     output logic                            o_bind_bus_error,
     output logic    [RECORD_SLOT_WIDTH-1:0] o_bind_slot,
     output record_t                         o_bind_record,
+    output record_extension_t               o_bind_extension,
     input  logic                            i_release,
     input  logic    [RECORD_SLOT_WIDTH-1:0] i_release_slot,
 
@@ -34,6 +36,8 @@ module gmb_sequencer
     input logic [SAMPLE_INDEX_WIDTH-1:0] i_window_len    [2],
     input logic [       PITCH_WIDTH-1:0] i_pitch         [2],
     input logic [      NUM_CHANNELS-1:0] i_dead          [2],
+    input logic [   LINE_MODE_WIDTH-1:0] i_line_mode     [2],
+    input logic                          i_iq_full_rate  [2],
 
     // AXI4 read channels
     output logic [  AXI_ID_WIDTH-1:0] o_axi_arid,
@@ -56,9 +60,12 @@ module gmb_sequencer
 
   localparam int NUM_SLOTS = NUM_RECORD_SLOTS;
   localparam int NUM_WANTS = 3;
-  localparam int RAW_WIDTH = 272;
+  localparam int RAW_WIDTH = RECORD_STORED_BITS;
   localparam int RECORD_BEATS = RECORD_BYTES / (AXI_DATA_WIDTH / 8);
   localparam int RECORD_SHIFT = $clog2(RECORD_BYTES);
+  localparam int WIDE_SHIFT = $clog2(WIDE_RECORD_BYTES);
+  localparam int WIDE_BASE_BIT = WIDE_SHIFT - 1;
+  localparam int MAX_BEATS = WIDE_RECORD_BEATS;
   localparam logic [2:0] BEAT_SIZE = 3'($clog2(AXI_DATA_WIDTH / 8));
 
   typedef enum logic [1:0] {
@@ -84,7 +91,8 @@ module gmb_sequencer
   logic        [        NUM_SLOTS-1:0] drop_r;
   logic        [        NUM_SLOTS-1:0] reject_r;
   logic        [        NUM_SLOTS-1:0] bus_error_r;
-  logic        [     RECORD_BEATS-1:0] beat_onehot_r [NUM_SLOTS];
+  logic        [        MAX_BEATS-1:0] beat_onehot_r [NUM_SLOTS];
+  logic        [  LINE_MODE_WIDTH-1:0] mode_r        [NUM_SLOTS];
   logic        [        RAW_WIDTH-1:0] raw_r         [NUM_SLOTS];
 
   // Wanted records, 0 is the demand fetch of the newest window
@@ -223,6 +231,10 @@ module gmb_sequencer
   logic                                allocate;
   record_tag_t                         alloc_tag;
   logic                                alloc_bank;
+  logic        [  LINE_MODE_WIDTH-1:0] alloc_mode;
+  logic                                alloc_wide;
+  logic                                alloc_unread;
+  logic                                ar_wide_r;
 
   assign ar_free = !ar_valid_r || i_axi_arready;
 
@@ -247,6 +259,16 @@ module gmb_sequencer
 
   assign allocate = any_want && any_free && ar_free && !accept_d_r && !bind_step_r && !i_deadline;
 
+  // Line mode 3, more lines than the hardware holds, or a wide burst that
+  // would cross 4 KB: the record is rejected without a read
+  assign alloc_mode = i_line_mode[alloc_bank];
+  assign alloc_wide = (alloc_mode == LINE_MODE_WIDTH'(LINE_MODE_8)) ||
+      (alloc_mode == LINE_MODE_WIDTH'(LINE_MODE_16));
+  assign alloc_unread = (alloc_mode == '1) ||
+      (alloc_mode == LINE_MODE_WIDTH'(LINE_MODE_16) && MAX_LINES < 16) ||
+      (alloc_mode == LINE_MODE_WIDTH'(LINE_MODE_8) && MAX_LINES < 8) ||
+      (alloc_wide && i_frame_table[alloc_bank][WIDE_BASE_BIT]);
+
   always_comb begin
     alloc_tag  = want_tag_r[0];
     alloc_bank = want_bank_r[0];
@@ -263,21 +285,24 @@ module gmb_sequencer
       ar_valid_r <= 1'b0;
       ar_addr_r  <= '0;
       ar_slot_r  <= '0;
+      ar_wide_r  <= 1'b0;
     end else begin
       if (i_axi_arready) begin
         ar_valid_r <= 1'b0;
       end
-      if (allocate) begin
+      if (allocate && !alloc_unread) begin
         ar_valid_r <= 1'b1;
-        ar_addr_r <= i_frame_table[alloc_bank] + (AXI_ADDR_WIDTH'(alloc_tag.index) << RECORD_SHIFT);
+        ar_addr_r <= i_frame_table[alloc_bank] +
+            (AXI_ADDR_WIDTH'(alloc_tag.index) << (alloc_wide ? WIDE_SHIFT : RECORD_SHIFT));
         ar_slot_r <= free_slot;
+        ar_wide_r <= alloc_wide;
       end
     end
   end
 
   assign o_axi_arid    = AXI_ID_WIDTH'(ar_slot_r);
   assign o_axi_araddr  = ar_addr_r;
-  assign o_axi_arlen   = 8'(RECORD_BEATS - 1);
+  assign o_axi_arlen   = ar_wide_r ? 8'(WIDE_RECORD_BEATS - 1) : 8'(RECORD_BEATS - 1);
   assign o_axi_arsize  = BEAT_SIZE;
   assign o_axi_arburst = 2'b01;
   assign o_axi_arlock  = 1'b0;
@@ -319,20 +344,54 @@ module gmb_sequencer
   assign check_start = check_any && !check_busy;
   assign check_bank  = check_start ? bank_r[check_pick] : bank_r[check_slot_r];
 
+  // Four-line records take the released check, wide records their own.
+  // Both report in the same cycles, and one runs at a time.
+  logic check_wide;
+  logic check_wide_r;
+  logic four_busy;
+  logic four_done;
+  logic four_pass;
+  logic wide_busy;
+  logic wide_done;
+  logic wide_pass;
+
+  assign check_wide = (mode_r[check_pick] != '0);
+  assign check_busy = four_busy || wide_busy;
+  assign check_done = four_done || wide_done;
+  assign check_pass = check_wide_r ? wide_pass : four_pass;
+
   gmb_record_check #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_check (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_start     (check_start),
-      .i_raw       (raw_r[check_pick]),
+      .i_start     (check_start && !check_wide),
+      .i_raw       (raw_r[check_pick][RECORD_LOW_BITS-1:0]),
       .i_tx_index  (tag_r[check_pick].index),
       .i_window_len(i_window_len[check_bank]),
       .i_pitch     (i_pitch[check_bank]),
       .i_dead      (i_dead[check_bank]),
-      .o_busy      (check_busy),
-      .o_done      (check_done),
-      .o_pass      (check_pass)
+      .o_busy      (four_busy),
+      .o_done      (four_done),
+      .o_pass      (four_pass)
+  );
+
+  gmb_record_check_wide #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_check_wide (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (check_start && check_wide),
+      .i_raw       (raw_r[check_pick]),
+      .i_line_mode (mode_r[check_pick]),
+      .i_iq_full_rate(i_iq_full_rate[check_bank]),
+      .i_tx_index  (tag_r[check_pick].index),
+      .i_window_len(i_window_len[check_bank]),
+      .i_pitch     (i_pitch[check_bank]),
+      .i_dead      (i_dead[check_bank]),
+      .o_busy      (wide_busy),
+      .o_done      (wide_done),
+      .o_pass      (wide_pass)
   );
 
   // ==========================================================================
@@ -361,10 +420,12 @@ module gmb_sequencer
       bus_error_r  <= '0;
       bank_r       <= '0;
       check_slot_r <= '0;
+      check_wide_r <= 1'b0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         state_r[s]       <= SLOT_FREE;
         tag_r[s]         <= '0;
-        beat_onehot_r[s] <= RECORD_BEATS'(1);
+        mode_r[s]        <= '0;
+        beat_onehot_r[s] <= MAX_BEATS'(1);
       end
     end else begin
       // Release after the window left the corrector
@@ -393,12 +454,13 @@ module gmb_sequencer
       end
 
       if (allocate) begin
-        state_r[free_slot]       <= SLOT_FETCH;
+        state_r[free_slot]       <= alloc_unread ? SLOT_ARMED : SLOT_FETCH;
         tag_r[free_slot]         <= alloc_tag;
         bank_r[free_slot]        <= alloc_bank;
-        beat_onehot_r[free_slot] <= RECORD_BEATS'(1);
+        mode_r[free_slot]        <= alloc_mode;
+        beat_onehot_r[free_slot] <= MAX_BEATS'(1);
         drop_r[free_slot]        <= 1'b0;
-        reject_r[free_slot]      <= 1'b0;
+        reject_r[free_slot]      <= alloc_unread;
         bus_error_r[free_slot]   <= 1'b0;
         bound_r[free_slot]       <= (want_pick == 2'd0);
       end
@@ -406,9 +468,7 @@ module gmb_sequencer
       // Read beats, counted per slot as a rotating one-hot
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (read_hit[s]) begin
-          beat_onehot_r[s] <= {
-            beat_onehot_r[s][RECORD_BEATS-2:0], beat_onehot_r[s][RECORD_BEATS-1]
-          };
+          beat_onehot_r[s] <= {beat_onehot_r[s][MAX_BEATS-2:0], beat_onehot_r[s][MAX_BEATS-1]};
         end
       end
       if (i_axi_rvalid) begin
@@ -423,6 +483,7 @@ module gmb_sequencer
       // Validation result
       if (check_start) begin
         check_slot_r <= check_pick;
+        check_wide_r <= check_wide;
       end
       if (check_done) begin
         state_r[check_slot_r]  <= SLOT_ARMED;
@@ -442,9 +503,12 @@ module gmb_sequencer
     end
   end
 
-  // Record bytes 0 to 33 are kept, the rest is reserved. The lane of a
-  // beat is a bit of its slot's one-hot count, so the read ID only meets a
-  // slot compare on its way to the raw record.
+  // Record bytes 0 to 33 are kept, and bytes 64 to 127 of a wide record.
+  // Bytes 34 to 63 are reserved. The lane of a beat is a bit of its slot's
+  // one-hot count, so the read ID only meets a slot compare on its way to
+  // the raw record.
+  localparam int LOW_BITS = RECORD_LOW_BITS;
+
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (read_hit[s] && beat_onehot_r[s][0]) begin
@@ -454,7 +518,12 @@ module gmb_sequencer
         raw_r[s][255:128] <= i_axi_rdata;
       end
       if (read_hit[s] && beat_onehot_r[s][2]) begin
-        raw_r[s][271:256] <= i_axi_rdata[15:0];
+        raw_r[s][LOW_BITS-1:256] <= i_axi_rdata[LOW_BITS-257:0];
+      end
+      for (int k = 4; k < MAX_BEATS; k++) begin
+        if (read_hit[s] && beat_onehot_r[s][k]) begin
+          raw_r[s][LOW_BITS+AXI_DATA_WIDTH*(k-4)+:AXI_DATA_WIDTH] <= i_axi_rdata;
+        end
       end
     end
   end
@@ -521,6 +590,15 @@ module gmb_sequencer
   assign o_bind_bus_error = bus_error_r[bound_slot_r];
   assign o_bind_slot      = bound_slot_r;
 
+  // A field that the record does not use is given as a fixed value
+  logic [LINE_MODE_WIDTH-1:0] bound_mode;
+  logic                       bound_wide;
+  int                         bound_lines;
+
+  assign bound_mode  = mode_r[bound_slot_r];
+  assign bound_wide  = (bound_mode != '0);
+  assign bound_lines = (bound_mode == LINE_MODE_WIDTH'(LINE_MODE_16)) ? 16 : 8;
+
   always_comb begin
     o_bind_record.tx_index = bound_raw[TX_INDEX_WIDTH-1:0];
     o_bind_record.overlap  = bound_raw[16];
@@ -528,14 +606,39 @@ module gmb_sequencer
     o_bind_record.fnumber  = bound_raw[31:24];
     o_bind_record.sine_tx  = bound_raw[47:32];
     for (int l = 0; l < NUM_LINES; l++) begin
-      o_bind_record.sine[l]   = bound_raw[64+16*l+:16];
-      o_bind_record.cosine[l] = bound_raw[128+16*l+:16];
+      o_bind_record.sine[l] = bound_wide ? bound_raw[LOW_BITS+16*l+:16] : bound_raw[64+16*l+:16];
+      o_bind_record.cosine[l] = bound_wide ? bound_raw[LOW_BITS+256+16*l+:16] :
+          bound_raw[128+16*l+:16];
     end
     for (int j = 0; j < NUM_ZONES - 1; j++) begin
       o_bind_record.zone_bound[j] = bound_raw[192+16*j+:ZONE_BOUND_WIDTH];
     end
     for (int j = 0; j < NUM_ZONES; j++) begin
       o_bind_record.spacing_log2[j] = bound_raw[240+8*j+:SPACING_WIDTH];
+    end
+  end
+
+  always_comb begin
+    o_bind_extension = '0;
+    o_bind_extension.line_mode = bound_mode;
+    o_bind_extension.group_size = GROUP_SIZE_WIDTH'(1);
+    if (bound_wide) begin
+      o_bind_extension.diverging = bound_raw[19];
+      o_bind_extension.compound  = bound_raw[20];
+      if (bound_raw[20]) begin
+        o_bind_extension.group_size = bound_raw[48+:GROUP_SIZE_WIDTH];
+        o_bind_extension.position   = bound_raw[56+:GROUP_POSITION_WIDTH];
+      end
+      if (bound_raw[19]) begin
+        o_bind_extension.source_x = bound_raw[64+:RECORD_SOURCE_WIDTH];
+        o_bind_extension.source_z = bound_raw[96+:RECORD_SOURCE_WIDTH];
+      end
+      for (int l = NUM_LINES; l < MAX_RECORD_LINES; l++) begin
+        if (l < bound_lines) begin
+          o_bind_extension.sine[l]   = bound_raw[LOW_BITS+16*l+:16];
+          o_bind_extension.cosine[l] = bound_raw[LOW_BITS+256+16*l+:16];
+        end
+      end
     end
   end
 
@@ -560,9 +663,18 @@ module gmb_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_axi_rvalid |-> i_axi_rid < AXI_ID_WIDTH'(NUM_SLOTS));
 
-  a_last_on_fourth_beat :
+  a_last_on_last_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_axi_rvalid |-> i_axi_rlast == beat_onehot_r[read_slot][RECORD_BEATS-1]);
+      i_axi_rvalid |-> i_axi_rlast == (mode_r[read_slot] == '0 ?
+      beat_onehot_r[read_slot][RECORD_BEATS-1] : beat_onehot_r[read_slot][MAX_BEATS-1]));
+
+  a_unread_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_rvalid |-> mode_r[read_slot] != '1);
+
+  if (RECORD_SOURCE_WIDTH != SOURCE_WIDTH || RECORD_LINE_MODE_WIDTH != LINE_MODE_WIDTH) begin : g_width_check
+    $error("record widths differ from the shared definitions");
+  end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_beat_check
     a_beat_onehot :

@@ -40,6 +40,7 @@ module gmb_window_ctrl
     input  logic                            i_bind_bus_error,
     input  logic    [RECORD_SLOT_WIDTH-1:0] i_bind_slot,
     input  record_t                         i_bind_record,
+    input  record_extension_t               i_bind_extension,
     output logic                            o_release,
     output logic    [RECORD_SLOT_WIDTH-1:0] o_release_slot,
     output logic                            o_record_reject_event,
@@ -53,11 +54,13 @@ module gmb_window_ctrl
     output logic                 o_record_valid,
     output logic                 o_skip,
     output record_t              o_record,
+    output wide_record_t         o_wide_record,
     output sample_index_t        o_length,
 
     // Per-window tables
     output descriptor_t                        o_desc        [NUM_RECORD_SLOTS],
     output record_t                            o_record_table[NUM_RECORD_SLOTS],
+    output wide_record_t                       o_wide_record_table[NUM_RECORD_SLOTS],
     output status_t                            o_status      [NUM_RECORD_SLOTS],
     output logic        [NUM_RECORD_SLOTS-1:0] o_status_final,
 
@@ -213,9 +216,10 @@ module gmb_window_ctrl
   // Record deadline
   // ==========================================================================
 
-  logic    record_valid_r;
-  logic    skip_r;
-  record_t record_r;
+  logic              record_valid_r;
+  logic              skip_r;
+  record_t           record_r;
+  record_extension_t extension_r;
   logic    reject_event_r;
   logic    late_event_r;
   logic    bus_error_event_r;
@@ -243,13 +247,15 @@ module gmb_window_ctrl
 
   always_ff @(posedge i_clk) begin
     if (deadline_tick) begin
-      record_r <= i_bind_record;
+      record_r    <= i_bind_record;
+      extension_r <= i_bind_extension;
     end
   end
 
   assign o_record_valid = record_valid_r;
   assign o_skip = skip_r;
   assign o_record = record_r;
+  assign o_wide_record = extend_record(record_r, extension_r);
   assign o_record_reject_event = reject_event_r;
   assign o_record_late_event = late_event_r;
   assign o_record_bus_error_event = bus_error_event_r;
@@ -260,6 +266,7 @@ module gmb_window_ctrl
 
   descriptor_t                   desc_r      [NUM_WINDOWS];
   record_t                       records_r   [NUM_WINDOWS];
+  record_extension_t             extensions_r[NUM_WINDOWS];
   status_t                       status_r    [NUM_WINDOWS];
   logic        [NUM_WINDOWS-1:0] in_flight_r;
   logic        [NUM_WINDOWS-1:0] done_seen_r;
@@ -323,7 +330,8 @@ module gmb_window_ctrl
 
   always_ff @(posedge i_clk) begin
     if (deadline_tick && armed) begin
-      records_r[recording_id_r] <= i_bind_record;
+      records_r[recording_id_r]    <= i_bind_record;
+      extensions_r[recording_id_r] <= i_bind_extension;
     end
   end
 
@@ -358,6 +366,7 @@ module gmb_window_ctrl
     for (int w = 0; w < NUM_WINDOWS; w++) begin
       o_desc[w] = desc_r[w];
       o_record_table[w] = records_r[w];
+      o_wide_record_table[w] = extend_record(records_r[w], extensions_r[w]);
       o_status[w] = status_r[w];
     end
   end

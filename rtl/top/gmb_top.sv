@@ -117,6 +117,7 @@ module gmb_top
   logic          [DEPTH_WEIGHT_WIDTH-1:0] table_data;
   logic          [  UPPER_GAIN_WIDTH-1:0] upper_data;
   logic          [   LINE_MODE_WIDTH-1:0] bank_line_mode         [               2];
+  logic                                   bank_iq_full_rate      [               2];
 
   logic          [    AXI_ADDR_WIDTH-1:0] ring_base;
   logic          [                  15:0] ring_slots;
@@ -144,9 +145,11 @@ module gmb_top
   logic                                   record_valid;
   logic                                   skip;
   record_t                                record;
+  wide_record_t                           wide_record;
   sample_index_t                          length;
   descriptor_t                            window_desc            [NUM_RECORD_SLOTS];
   record_t                                window_record          [NUM_RECORD_SLOTS];
+  wide_record_t                           window_wide_record     [NUM_RECORD_SLOTS];
   status_t                                window_status          [NUM_RECORD_SLOTS];
   logic          [  NUM_RECORD_SLOTS-1:0] window_final;
 
@@ -157,6 +160,7 @@ module gmb_top
   logic                                   bind_bus_error;
   logic          [ RECORD_SLOT_WIDTH-1:0] bind_slot;
   record_t                                bind_record;
+  record_extension_t                      bind_extension;
   logic                                   slot_release;
   logic          [ RECORD_SLOT_WIDTH-1:0] slot_release_index;
 
@@ -370,6 +374,7 @@ module gmb_top
       .i_bind_bus_error        (bind_bus_error),
       .i_bind_slot             (bind_slot),
       .i_bind_record           (bind_record),
+      .i_bind_extension        (bind_extension),
       .o_release               (slot_release),
       .o_release_slot          (slot_release_index),
       .o_record_reject_event   (record_reject_event),
@@ -381,9 +386,11 @@ module gmb_top
       .o_record_valid          (record_valid),
       .o_skip                  (skip),
       .o_record                (record),
+      .o_wide_record           (wide_record),
       .o_length                (length),
       .o_desc                  (window_desc),
       .o_record_table          (window_record),
+      .o_wide_record_table     (window_wide_record),
       .o_status                (window_status),
       .o_status_final          (window_final),
       .i_missing_event         (|missing_events),
@@ -395,6 +402,13 @@ module gmb_top
       .i_window_done           (window_done),
       .i_window_done_id        (window_done_id)
   );
+
+  // Records of a bank with IQ at D = 1 are rejected in 16-line banks
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_iq_full_rate[b] = bank_iq[b].iq && (bank_iq[b].decim == '0);
+    end
+  end
 
   gmb_sequencer #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -410,6 +424,7 @@ module gmb_top
       .o_bind_bus_error(bind_bus_error),
       .o_bind_slot     (bind_slot),
       .o_bind_record   (bind_record),
+      .o_bind_extension(bind_extension),
       .i_release       (slot_release),
       .i_release_slot  (slot_release_index),
       .i_active_bank   (active_bank),
@@ -420,6 +435,8 @@ module gmb_top
       .i_window_len    (bank_window_len),
       .i_pitch         (bank_pitch),
       .i_dead          (bank_dead),
+      .i_line_mode     (bank_line_mode),
+      .i_iq_full_rate  (bank_iq_full_rate),
       .o_axi_arid      (o_axi_arid),
       .o_axi_araddr    (o_axi_araddr),
       .o_axi_arlen     (o_axi_arlen),
@@ -605,11 +622,16 @@ module gmb_top
     );
   end
 
-  // The line modes and the upper gains have no reader until the units of
+  // The wide records and the upper gains have no reader until the units of
   // multi-line banks are built
   logic unused_wide_outputs;
 
-  assign unused_wide_outputs = ^{upper_data, bank_line_mode[0], bank_line_mode[1]};
+  always_comb begin
+    unused_wide_outputs = ^{wide_record, upper_data};
+    for (int w = 0; w < NUM_RECORD_SLOTS; w++) begin
+      unused_wide_outputs ^= ^window_wide_record[w];
+    end
+  end
 
   // The head node takes no chain input, so its stop goes nowhere
   logic unused_head_stop;
