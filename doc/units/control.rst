@@ -37,7 +37,10 @@ the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
    ``gmb_window_ctrl``         trigger acceptance, timeline, per-window tables
    ``gmb_sequencer``           AXI4 read master, four record slots, binding
    ``gmb_record_check``        validation rules V1 to V10, step sequence
-   ``gmb_record_multiplier``   bit-serial multiply-add and compare of the check
+   ``gmb_record_check_wide``   validation of 8- and 16-line records, step sequence, fixed check time
+   ``gmb_record_line_unit``    per-line products and extremes of the wide check
+   ``gmb_record_wide_fields``  field, steering and source rules of the wide check
+   ``gmb_record_multiplier``   digit-serial multiply-add and compare of both checks
    ``gmb_top``                 all units, issued-operation adder tree
    ``gmb_bf64``                ``NUM_STREAMS = 4``
    ``gmb_bf128``               ``NUM_STREAMS = 8``
@@ -234,6 +237,34 @@ on the pulse, and a read of ``RING_PRODUCER`` returns 0 in the pulse cycle,
 so the cleared index is visible from the cycle after the write as before.
 ``RING_ERR_SLOT`` is loaded by ``i_header_error``.
 
+2.6 Multi-line registers
+------------------------
+
+``LINE_MODE`` is a banked field in ``gmb_regs_banks`` at bank index 8, so
+the bank index of the port widens to four bits. Both banks drive
+``o_line_mode[b]``.
+
+The gains of lines 4 to 15 sit in a second ``gmb_ram_1rw`` per bank inside
+``gmb_regs_table``, 195 words of 64 bits, each word the four gains of one
+line group at one point. The address decode gives these entries their own
+kind, ``K_UPPER``, so the decode of the released tables keeps its 9-bit
+index. The table takes the entry number ``i`` from bits 11:2 of the held
+address and finds the line by eleven compares with multiples of 65, so the
+word is ``i - 65 (3 h + j)`` with one subtract and no divider. Every upper
+write that touches byte 0 or 1 goes through the read-modify-write of a
+partial write, because the word holds three other entries. The upper RAM
+is loaded with 1.0 in all four lanes in the first 195 cycles of the
+released 325-cycle load, and the load flag of the released tables holds
+every host table access, so no access sees a difference. The corrector has
+its own upper read port, and its reads of either RAM of the shadow bank
+make a host table read wait.
+
+``CNT_LOST_COMP`` is the last counter of the counter array, after
+``CNT_IQ_SAT``, and takes ``i_lost_comp_count`` through the event stage.
+The cause vectors are eight bits and ``STICKY_ERR`` three, sized from the
+register package rather than from ``NUM_CAUSES``. ``i_iq_ops_increment``
+and ``i_iq_sat_increment`` are five bits, for the sum of two back-end lanes.
+
 3 Window control
 ================
 
@@ -357,6 +388,53 @@ can start. A bound slot waits for at most the check that is running, so
 one multiplier is enough. The latest last beat that still arms a record by
 its deadline is given in the interface specification (Latest record read).
 
+4.3 Records of 8- and 16-line banks
+-----------------------------------
+
+Each slot keeps the line mode of the bank it was allocated for. A slot of
+a wide bank counts eight beats in its one-hot register and stores beats 4
+to 7 above bytes 0 to 33, 784 bits in all. A record whose bank has
+``LINE_MODE`` 3, more lines than ``MAX_LINES`` or bit 6 of the base set in
+a wide bank is allocated as usual but issues no read, and its slot is
+armed rejected in the next cycle.
+
+The sequencer hands the released ``record_t`` of lines 0 to 3 on
+``o_bind_record`` and the remaining fields as a ``record_extension_t`` on
+``o_bind_extension``, both formed from the slot's bytes with unused fields
+given their fixed values. The window control keeps both per window and
+joins them with ``extend_record`` into ``o_wide_record`` and
+``o_wide_record_table``, so no field is held twice and the released
+outputs stay as they are.
+
+4.4 Check of wide records
+-------------------------
+
+``gmb_record_check_wide`` checks records of 8- and 16-line banks beside
+the released ``gmb_record_check``, and the sequencer starts the one that
+matches the slot's line mode. Only one runs at a time, and both report on
+the same ``busy``, ``done`` and ``pass`` timing.
+
+The wide check has a line unit (``gmb_record_line_unit``) and a
+digit-serial multiplier, and its field, steering and source rules are
+combinational in ``gmb_record_wide_fields``. The line unit forms one signed
+17 x 33 product per cycle over the lines, with the operands and the product
+registered. Its first pass gives
+``sigma^2 + gamma^2`` and ``sigma Xv + gamma Zv`` of every line, with the
+line sine extremes of each group, and its second pass, after the aperture
+scan, gives ``Xm |sigma| + sigma Xv + gamma Zv`` for the deficit bound. The
+serial steps run on ``gmb_record_multiplier`` with ``DIGIT_WIDTH = 8``,
+which adds eight partial products per cycle into the carry-save pair, so a
+product of a ``b``-bit operand takes ``ceil(b / 8) + 5`` cycles. The
+released check keeps its one-bit instance and its cycle counts. A timer set
+at the start ends every wide check in cycle ``s + C - 1`` with
+``C = 472 + N/2``, and an assertion checks that the steps have finished
+before it. Steps of rules V19 and V20 are passed over without an aperture,
+and the deficit steps for a focused record.
+
+The operands of the deficit square are clamped at 2^40. The clamp changes
+no result, because a record with ``Q > 2^38`` breaks V18, and below that
+the clamped square still exceeds ``2^30 Q``.
+
 5 Top level
 ===========
 
@@ -373,56 +451,76 @@ write channels from the output DMA.
 6 Verification
 ==============
 
-Four unit tests run under ``make test``. Their expected values come from
+Six unit tests run under ``make test``. Their expected values come from
 Python models written from the interface and design specifications.
 
 .. table:: Unit tests
 
-   =========================== ===============================================================
-   Test                        Checks
-   =========================== ===============================================================
-   ``test_regs.py``            reset values, unlisted addresses, byte strobes, commit, swap
-                               and lock with a ``COMMIT`` performed in the swap cycle, W1C of
-                               ``IRQ_STATUS`` and ``STICKY_ERR`` with a bit set in the
-                               clearing cycle, counter clear with an increment in the same
-                               cycle, moderation by count and holdoff, ring geometry rules,
-                               ``IDLE`` and the refusal of ring writes while a window is in
-                               flight, recording or in the DMA, each range bound of the ring
-                               geometry with byte strobes, a read and a write in one cycle,
-                               reads one to three cycles behind a ``CHANNEL`` word or a
-                               partial table write with the response cycles of each,
-                               channel writes directly followed by a commit and a swap, the
-                               table port, table accesses in the first cycles after reset
-                               against the load, the carry into the high half of the issued
-                               count and the latched half after a clear, reset in
-                               mid-traffic with a write address held, reset values of the
-                               IQ registers, every IQ field and all 64 coefficients of both
-                               banks with byte strobes and sign extension against values
-                               written out from the register map, ``SLVERR`` on the IQ
-                               registers of a locked shadow bank (pending commit, hold on
-                               the shadow bank) and ``OKAY`` with a hold on the active bank
-                               alone, ``o_iq_bank`` and ``o_iq_coeff`` of both banks over
-                               commits and swaps, ``CNT_IQ_SAT`` with 10 in one cycle, its
-                               clear and saturation, ``IQ_OPS`` with a read of
-                               ``IQ_OPS_LO`` in each cycle around a carry across bit 32, its
-                               clear and wrap at 2^64, IQ accesses in the first cycles
-                               after reset, and the IQ offsets of the register header
-   ``test_record_check.py``    rules V1 to V10 on both builds, with each field rule broken
-                               alone and both sides of every accept-to-reject edge found
-                               along the pitch and along the line-sine difference, the
-                               check time of every case against ``C`` with each row of its
-                               table reached, and the count of rejections by the first rule
-                               broken (C12)
-   ``test_sequencer.py``       demand fetch and prefetch order, binding across a commit and
-                               a swap, refetch after a commit that follows a prefetch,
-                               rejected, failed and late records, slot release, a trigger
-                               that skips a transmit, a late or discarded read still
-                               outstanding when the next prefetch starts
-   ``test_window_ctrl.py``     trigger acceptance, overrun, held frame start, swap, frame
-                               count, period index, deadline and descriptors over random
-                               triggers for 45,000 cycles, against a cycle model, and the
-                               final status flag against done pulses, recording and reuse
-   =========================== ===============================================================
+   ============================= ===============================================================
+   Test                          Checks
+   ============================= ===============================================================
+   ``test_regs.py``              reset values, unlisted addresses, byte strobes, commit, swap
+                                 and lock with a ``COMMIT`` performed in the swap cycle, W1C of
+                                 ``IRQ_STATUS`` and ``STICKY_ERR`` with a bit set in the
+                                 clearing cycle, counter clear with an increment in the same
+                                 cycle, moderation by count and holdoff, ring geometry rules,
+                                 ``IDLE`` and the refusal of ring writes while a window is in
+                                 flight, recording or in the DMA, each range bound of the ring
+                                 geometry with byte strobes, a read and a write in one cycle,
+                                 reads one to three cycles behind a ``CHANNEL`` word or a
+                                 partial table write with the response cycles of each,
+                                 channel writes directly followed by a commit and a swap, the
+                                 table port, table accesses in the first cycles after reset
+                                 against the load, the carry into the high half of the issued
+                                 count and the latched half after a clear, reset in
+                                 mid-traffic with a write address held, reset values of the
+                                 IQ registers, every IQ field and all 64 coefficients of both
+                                 banks with byte strobes and sign extension against values
+                                 written out from the register map, ``SLVERR`` on the IQ
+                                 registers of a locked shadow bank (pending commit, hold on
+                                 the shadow bank) and ``OKAY`` with a hold on the active bank
+                                 alone, ``o_iq_bank`` and ``o_iq_coeff`` of both banks over
+                                 commits and swaps, ``CNT_IQ_SAT`` with 10 in one cycle, its
+                                 clear and saturation, ``IQ_OPS`` with a read of
+                                 ``IQ_OPS_LO`` in each cycle around a carry across bit 32, its
+                                 clear and wrap at 2^64, IQ accesses in the first cycles
+                                 after reset, the IQ offsets of the register header,
+                                 ``LINE_MODE`` with strobes, lock and swap, the upper gains
+                                 with their reset values, strobes, read-modify-write timing
+                                 and neighbours, the upper port's lanes and the wait of a
+                                 host table read behind it, upper accesses after reset,
+                                 ``CNT_LOST_COMP`` with its clear, saturation, sticky bit and
+                                 cause, and the multi-line offsets of the register header
+   ``test_record_check.py``      rules V1 to V10 on both builds, with each field rule broken
+                                 alone and both sides of every accept-to-reject edge found
+                                 along the pitch and along the line-sine difference, the
+                                 check time of every case against ``C`` with each row of its
+                                 table reached, and the count of rejections by the first rule
+                                 broken (C12)
+   ``test_sequencer.py``         demand fetch and prefetch order, binding across a commit and
+                                 a swap, refetch after a commit that follows a prefetch,
+                                 rejected, failed and late records, slot release, a trigger
+                                 that skips a transmit, a late or discarded read still
+                                 outstanding when the next prefetch starts
+   ``test_window_ctrl.py``       trigger acceptance, overrun, held frame start, swap, frame
+                                 count, period index, deadline and descriptors over random
+                                 triggers for 45,000 cycles, against a cycle model, the
+                                 final status flag against done pulses, recording and reuse,
+                                 and the wide record of every window against the record and
+                                 extension taken at its deadline, armed and skipped
+   ``test_record_check_wide.py`` rules V1 to V8 and V11 to V20 on both builds against their
+                                 own Python implementation, each field rule broken alone,
+                                 compounding bounds and the store capacity, every source
+                                 rule, used and unused zones, both sides of the steering
+                                 edges, edges along the pitch, the group spread with the
+                                 transmit terms at 13 samples and just beyond, the fixed
+                                 check time, and resets in mid-check
+   ``test_sequencer_wide.py``    eight-beat reads at a 128-byte stride and every field of
+                                 the bound extension, a prefetch across a frame start into an
+                                 8-line bank, line mode 3, bit 6 of a wide base, and more
+                                 lines than ``MAX_LINES`` (a build with ``MAX_LINES = 8``),
+                                 each rejected without a read
+   ============================= ===============================================================
 
 The following are not covered by these tests: saturation at 0xFFFFFFFF of
 every counter but ``CNT_IQ_SAT``, the window status set by an abandonment
@@ -431,7 +529,11 @@ and of ``IQ_OPS``, the wrap of ``IQ_OPS`` and the saturation of
 ``CNT_IQ_SAT`` are reached by loading the count close to them through the
 simulator, not by counting. The bank hold of the IQ demodulator is driven
 on ``i_bank_busy`` directly, since the top level forms the OR.
-The abandonment status is checked by the top-level power tests only. Planted faults
+The abandonment status is checked by the top-level power tests only. The
+upper gain port, the loss count and the wide records are not driven or read
+at the top level until the corrector and the units of multi-line banks take
+them, so no top-level test covers them. A host table read that meets
+corrector reads of both tables in one cycle is not tested. Planted faults
 were applied to a copy of each module, outside the repository: four in
 ``gmb_regs``, three in ``gmb_sequencer`` and two in ``gmb_window_ctrl``,
 and each was caught by these tests. Eight more in the IQ registers of
