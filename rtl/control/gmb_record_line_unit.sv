@@ -86,6 +86,8 @@ module gmb_record_line_unit
   logic signed  [   PRODUCT_WIDTH-1:0] product_r;
   logic signed  [       ACC_WIDTH-1:0] acc_r;
   logic signed  [       ACC_WIDTH-1:0] acc_sum;
+  logic signed  [       ACC_WIDTH-1:0] a_value;
+  logic         [LINE_GROUP_WIDTH-1:0] a_group;
   logic                                last_line;
   logic         [LINE_INDEX_WIDTH-1:0] lines_last;
 
@@ -199,6 +201,10 @@ module gmb_record_line_unit
   // Sums and line rules
   assign acc_sum = acc_r + ACC_WIDTH'(product_r);
 
+  // The first pass keeps -sigma Xv, so A is one subtract before its compares
+  assign a_value = acc_r - ACC_WIDTH'(product_r);
+  assign a_group = LINE_GROUP_WIDTH'(tag_p_r.line >> 2);
+
   always_ff @(posedge i_clk) begin
     if (i_first) begin
       norm_ok_r       <= 1'b1;
@@ -247,18 +253,18 @@ module gmb_record_line_unit
               norm_ok_r <= 1'b0;
             end
           end
-          OP_SINE_X: acc_r <= tag_p_r.second ? acc_sum : ACC_WIDTH'(product_r);
+          OP_SINE_X: acc_r <= tag_p_r.second ? acc_sum : -ACC_WIDTH'(product_r);
           default: begin
             if (!tag_p_r.second) begin
               // A = -(sigma Xv + gamma Zv), at least 0 for a diverging record
-              if (i_diverging && acc_sum > ZERO) begin
+              if (i_diverging && a_value < ZERO) begin
                 direction_ok_r <= 1'b0;
               end
-              if (tag_p_r.line[1:0] == 2'd0 || -acc_sum > a_max_r[LINE_GROUP_WIDTH'(tag_p_r.line>>2)]) begin
-                a_max_r[LINE_GROUP_WIDTH'(tag_p_r.line>>2)] <= -acc_sum;
+              if (tag_p_r.line[1:0] == 2'd0 || a_value > a_max_r[a_group]) begin
+                a_max_r[a_group] <= a_value;
               end
-              if (tag_p_r.line[1:0] == 2'd0 || -acc_sum < a_min_r[LINE_GROUP_WIDTH'(tag_p_r.line>>2)]) begin
-                a_min_r[LINE_GROUP_WIDTH'(tag_p_r.line>>2)] <= -acc_sum;
+              if (tag_p_r.line[1:0] == 2'd0 || a_value < a_min_r[a_group]) begin
+                a_min_r[a_group] <= a_value;
               end
             end else begin
               // Xm |sigma| - A
