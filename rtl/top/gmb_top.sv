@@ -96,134 +96,127 @@ module gmb_top
   // Registers
   // ==========================================================================
 
-  logic                                   enable;
-  logic                                   commit_pending;
-  logic                                   active_bank;
-  logic          [         GEN_WIDTH-1:0] bank_gen;
-  logic          [SAMPLE_INDEX_WIDTH-1:0] bank_window_len        [               2];
-  logic          [         TPF_WIDTH-1:0] bank_tx_per_frame      [               2];
-  logic          [    AXI_ADDR_WIDTH-1:0] bank_frame_table       [               2];
-  logic          [       PITCH_WIDTH-1:0] bank_pitch             [               2];
-  logic                                   bank_format            [               2];
-  logic          [      NUM_CHANNELS-1:0] bank_dead              [               2];
-  logic          [       REMAP_WIDTH-1:0] channel_remap          [    NUM_CHANNELS];
-  logic signed   [      SAMPLE_WIDTH-1:0] channel_offset         [    NUM_CHANNELS];
-  logic          [      NUM_CHANNELS-1:0] active_dead;
-  logic          [       PITCH_WIDTH-1:0] active_pitch;
+  logic                                           enable;
+  logic                                           commit_pending;
+  logic                                           active_bank;
+  logic              [             GEN_WIDTH-1:0] bank_gen;
+  logic              [    SAMPLE_INDEX_WIDTH-1:0] bank_window_len        [               2];
+  logic              [             TPF_WIDTH-1:0] bank_tx_per_frame      [               2];
+  logic              [        AXI_ADDR_WIDTH-1:0] bank_frame_table       [               2];
+  logic              [           PITCH_WIDTH-1:0] bank_pitch             [               2];
+  logic                                           bank_format            [               2];
+  logic              [          NUM_CHANNELS-1:0] bank_dead              [               2];
+  logic              [           REMAP_WIDTH-1:0] channel_remap          [    NUM_CHANNELS];
+  logic signed       [          SAMPLE_WIDTH-1:0] channel_offset         [    NUM_CHANNELS];
+  logic              [          NUM_CHANNELS-1:0] active_dead;
+  logic              [           PITCH_WIDTH-1:0] active_pitch;
 
-  logic                                   table_req;
-  logic                                   table_bank;
-  logic          [        TABLE_ADDR-1:0] table_addr;
-  logic          [DEPTH_WEIGHT_WIDTH-1:0] table_data;
+  logic                                           table_req;
+  logic                                           table_bank;
+  logic              [            TABLE_ADDR-1:0] table_addr;
+  logic              [    DEPTH_WEIGHT_WIDTH-1:0] table_data;
+  logic              [      UPPER_GAIN_WIDTH-1:0] upper_data;
+  logic                                           upper_req;
+  logic                                           upper_bank;
+  logic              [UPPER_TABLE_ADDR_WIDTH-1:0] upper_addr;
+  logic              [      LOST_COUNT_WIDTH-1:0] lost_count;
+  logic              [       LINE_MODE_WIDTH-1:0] bank_line_mode         [               2];
+  logic                                           bank_iq_full_rate      [               2];
 
-  logic          [    AXI_ADDR_WIDTH-1:0] ring_base;
-  logic          [                  15:0] ring_slots;
-  logic          [                   4:0] ring_slot_shift;
-  logic          [                  15:0] ring_consumer;
-  logic                                   ring_clear;
-  logic          [                  15:0] ring_producer;
-  logic                                   dma_idle;
+  logic              [        AXI_ADDR_WIDTH-1:0] ring_base;
+  logic              [                      15:0] ring_slots;
+  logic              [                       4:0] ring_slot_shift;
+  logic              [                      15:0] ring_consumer;
+  logic                                           ring_clear;
+  logic              [                      15:0] ring_producer;
+  logic                                           dma_idle;
 
   // Window control
-  logic                                   accept;
-  logic                                   swap;
-  logic                                   overrun;
-  logic                                   recording;
-  logic          [       FRAME_WIDTH-1:0] frame;
-  logic          [    TX_INDEX_WIDTH-1:0] last_tx;
-  logic          [                   1:0] bank_busy;
-  logic                                   deadline;
-  logic                                   record_reject_event;
-  logic                                   record_late_event;
-  logic                                   record_bus_error_event;
-  logic                                   window_start;
-  window_id_t                             window_id;
-  logic          [      PERIOD_WIDTH-1:0] period;
-  logic                                   record_valid;
-  logic                                   skip;
-  record_t                                record;
-  sample_index_t                          length;
-  descriptor_t                            window_desc            [NUM_RECORD_SLOTS];
-  record_t                                window_record          [NUM_RECORD_SLOTS];
-  status_t                                window_status          [NUM_RECORD_SLOTS];
-  logic          [  NUM_RECORD_SLOTS-1:0] window_final;
+  logic                                           accept;
+  logic                                           swap;
+  logic                                           overrun;
+  logic                                           recording;
+  logic              [           FRAME_WIDTH-1:0] frame;
+  logic              [        TX_INDEX_WIDTH-1:0] last_tx;
+  logic              [                       1:0] bank_busy;
+  logic                                           deadline;
+  logic                                           record_reject_event;
+  logic                                           record_late_event;
+  logic                                           record_bus_error_event;
+  logic                                           window_start;
+  window_id_t                                     window_id;
+  logic              [          PERIOD_WIDTH-1:0] period;
+  logic                                           record_valid;
+  logic                                           skip;
+  record_t                                        record;
+  wide_record_t                                   wide_record;
+  sample_index_t                                  length;
+  descriptor_t                                    window_desc            [NUM_RECORD_SLOTS];
+  record_t                                        window_record          [NUM_RECORD_SLOTS];
+  wide_record_t                                   window_wide_record     [NUM_RECORD_SLOTS];
+  status_t                                        window_status          [NUM_RECORD_SLOTS];
+  logic              [      NUM_RECORD_SLOTS-1:0] window_final;
 
   // Sequencer
-  logic                                   bind_valid;
-  logic                                   bind_ready;
-  logic                                   bind_reject;
-  logic                                   bind_bus_error;
-  logic          [ RECORD_SLOT_WIDTH-1:0] bind_slot;
-  record_t                                bind_record;
-  logic                                   slot_release;
-  logic          [ RECORD_SLOT_WIDTH-1:0] slot_release_index;
+  logic                                           bind_valid;
+  logic                                           bind_ready;
+  logic                                           bind_reject;
+  logic                                           bind_bus_error;
+  logic              [     RECORD_SLOT_WIDTH-1:0] bind_slot;
+  record_t                                        bind_record;
+  record_extension_t                              bind_extension;
+  logic                                           slot_release;
+  logic              [     RECORD_SLOT_WIDTH-1:0] slot_release_index;
 
   // Ingress front
-  logic                                   tick;
-  logic          [        SLOT_WIDTH-1:0] slot;
-  logic                                   tick_locked;
-  logic                                   beat_valid;
-  logic          [    AFE_DATA_WIDTH-1:0] beat                   [     NUM_STREAMS];
-  logic                                   missing                [     NUM_STREAMS];
-  logic                                   missing_event          [     NUM_STREAMS];
-  logic          [       EXTRA_WIDTH-1:0] extra_count            [     NUM_STREAMS];
-  logic          [       NUM_STREAMS-1:0] missing_events;
+  logic                                           tick;
+  logic              [            SLOT_WIDTH-1:0] slot;
+  logic                                           tick_locked;
+  logic                                           beat_valid;
+  logic              [        AFE_DATA_WIDTH-1:0] beat                   [     NUM_STREAMS];
+  logic                                           missing                [     NUM_STREAMS];
+  logic                                           missing_event          [     NUM_STREAMS];
+  logic              [           EXTRA_WIDTH-1:0] extra_count            [     NUM_STREAMS];
+  logic              [           NUM_STREAMS-1:0] missing_events;
 
   // Power controller
-  logic          [        NUM_SLICES-1:0] record_en;
-  logic          [        NUM_SLICES-1:0] compute_en;
-  logic          [        NUM_SLICES-1:0] wake;
-  window_id_t                             wake_window;
-  sample_index_t                          wake_sample            [      NUM_SLICES];
-  logic                                   wake_valid;
-  sample_index_t                          resume_sample          [      NUM_SLICES];
-  logic          [        NUM_SLICES-1:0] resume;
-  logic          [        NUM_SLICES-1:0] handover_valid;
-  logic          [        NUM_SLICES-1:0] handover_stop;
-  logic          [        NUM_SLICES-1:0] handover_last;
-  logic          [        NUM_SLICES-1:0] abandon;
-  window_id_t                             abandon_id;
+  logic              [            NUM_SLICES-1:0] record_en;
+  logic              [            NUM_SLICES-1:0] compute_en;
+  logic              [            NUM_SLICES-1:0] wake;
+  window_id_t                                     wake_window;
+  sample_index_t                                  wake_sample            [      NUM_SLICES];
+  logic                                           wake_valid;
+  sample_index_t                                  resume_sample          [      NUM_SLICES];
+  logic              [            NUM_SLICES-1:0] resume;
+  logic              [            NUM_SLICES-1:0] handover_valid;
+  logic              [            NUM_SLICES-1:0] handover_stop;
+  logic              [            NUM_SLICES-1:0] handover_last;
+  logic              [            NUM_SLICES-1:0] abandon;
+  window_id_t                                     abandon_id;
 
   // Slices and cascade
-  logic          [        NUM_SLICES-1:0] fault_events;
-  logic          [        NUM_SLICES-1:0] tag_error_events;
-  window_id_t                             tag_error_window       [      NUM_SLICES];
-  logic          [ SLICE_ISSUE_WIDTH-1:0] issue_count            [      NUM_SLICES];
-  logic          [       ISSUE_WIDTH-1:0] issue_increment;
+  logic              [            NUM_SLICES-1:0] fault_events;
+  logic              [            NUM_SLICES-1:0] tag_error_events;
+  window_id_t                                     tag_error_window       [      NUM_SLICES];
+  logic              [     SLICE_ISSUE_WIDTH-1:0] issue_count            [      NUM_SLICES];
+  logic              [           ISSUE_WIDTH-1:0] issue_increment;
 
-  logic                                   chain_valid            [    NUM_SLICES+1];
-  logic                                   chain_stop             [    NUM_SLICES+1];
-  line_tag_t                              chain_tag              [    NUM_SLICES+1];
-  sum_t                                   chain_value            [    NUM_SLICES+1];
+  logic                                           chain_valid            [    NUM_SLICES+1];
+  logic                                           chain_stop             [    NUM_SLICES+1];
+  line_tag_t                                      chain_tag              [    NUM_SLICES+1];
+  sum_t                                           chain_value            [    NUM_SLICES+1];
 
   // Corrector to DMA
   localparam int RECORD_WIDTH = $clog2(LINE_RECORDS);
 
-  logic                               line_valid;
-  logic          [  RECORD_WIDTH-1:0] line_record;
-  logic                               line_first;
-  logic                               line_last;
-  out_t                               line_value;
-  logic                               line_format16;
-  window_id_t                         line_window;
-  logic          [   FRAME_WIDTH-1:0] line_frame;
-  logic          [TX_INDEX_WIDTH-1:0] line_tx_index;
-  logic          [    LINE_WIDTH-1:0] line_number;
-  logic                               line_overlap;
-  logic          [              15:0] line_direction;
-  sine_t                              line_angle;
-  sample_index_t                      line_length;
-  status_t                            line_status;
-  sample_index_t                      line_sample;
-  iq_settings_t                       line_settings;
-  logic                               window_done;
-  window_id_t                         window_done_id;
+  logic              window_done;
+  window_id_t        window_done_id;
 
-  logic                               record_done;
-  logic                               line_drop_event;
-  logic                               bus_error_event;
-  logic                               header_error;
-  logic          [              15:0] header_error_slot;
+  logic              record_done;
+  logic              line_drop_event;
+  logic              bus_error_event;
+  logic              header_error;
+  logic       [15:0] header_error_slot;
 
   assign active_dead  = bank_dead[active_bank];
   assign active_pitch = bank_pitch[active_bank];
@@ -273,12 +266,17 @@ module gmb_top
       .o_dead                  (bank_dead),
       .o_iq_bank               (bank_iq),
       .o_iq_coeff              (bank_iq_coeff),
+      .o_line_mode             (bank_line_mode),
       .o_remap                 (channel_remap),
       .o_offset                (channel_offset),
       .i_table_req             (table_req),
       .i_table_bank            (table_bank),
       .i_table_addr            (table_addr),
       .o_table_data            (table_data),
+      .i_upper_req             (upper_req),
+      .i_upper_bank            (upper_bank),
+      .i_upper_addr            (upper_addr),
+      .o_upper_data            (upper_data),
       .o_ring_base             (ring_base),
       .o_ring_slots            (ring_slots),
       .o_ring_slot_shift       (ring_slot_shift),
@@ -302,8 +300,9 @@ module gmb_top
       .i_fault_event           (fault_events | abandon),
       .i_tag_error_event       (tag_error_events),
       .i_issue_increment       (issue_increment),
-      .i_iq_ops_increment      (iq_ops_increment[IQ_OPS_STEP_WIDTH-1:0]),
-      .i_iq_sat_increment      (iq_sat_increment[IQ_SAT_STEP_WIDTH-1:0]),
+      .i_iq_ops_increment      (iq_ops_increment),
+      .i_iq_sat_increment      (iq_sat_increment),
+      .i_lost_comp_count       (lost_count),
       .i_record_done           (record_done),
       .i_line_drop_event       (line_drop_event),
       .i_bus_error_event       (bus_error_event),
@@ -343,6 +342,7 @@ module gmb_top
       .i_bind_bus_error        (bind_bus_error),
       .i_bind_slot             (bind_slot),
       .i_bind_record           (bind_record),
+      .i_bind_extension        (bind_extension),
       .o_release               (slot_release),
       .o_release_slot          (slot_release_index),
       .o_record_reject_event   (record_reject_event),
@@ -354,9 +354,11 @@ module gmb_top
       .o_record_valid          (record_valid),
       .o_skip                  (skip),
       .o_record                (record),
+      .o_wide_record           (wide_record),
       .o_length                (length),
       .o_desc                  (window_desc),
       .o_record_table          (window_record),
+      .o_wide_record_table     (window_wide_record),
       .o_status                (window_status),
       .o_status_final          (window_final),
       .i_missing_event         (|missing_events),
@@ -368,6 +370,13 @@ module gmb_top
       .i_window_done           (window_done),
       .i_window_done_id        (window_done_id)
   );
+
+  // Records of a bank with IQ at D = 1 are rejected in 16-line banks
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_iq_full_rate[b] = bank_iq[b].iq && (bank_iq[b].decim == '0);
+    end
+  end
 
   gmb_sequencer #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -383,6 +392,7 @@ module gmb_top
       .o_bind_bus_error(bind_bus_error),
       .o_bind_slot     (bind_slot),
       .o_bind_record   (bind_record),
+      .o_bind_extension(bind_extension),
       .i_release       (slot_release),
       .i_release_slot  (slot_release_index),
       .i_active_bank   (active_bank),
@@ -393,6 +403,8 @@ module gmb_top
       .i_window_len    (bank_window_len),
       .i_pitch         (bank_pitch),
       .i_dead          (bank_dead),
+      .i_line_mode     (bank_line_mode),
+      .i_iq_full_rate  (bank_iq_full_rate),
       .o_axi_arid      (o_axi_arid),
       .o_axi_araddr    (o_axi_araddr),
       .o_axi_arlen     (o_axi_arlen),
@@ -587,6 +599,17 @@ module gmb_top
     );
   end
 
+  // The newest wide record and most fields of the records of each window
+  // have no reader until the delay generator takes multi-line records
+  logic unused_wide_outputs;
+
+  always_comb begin
+    unused_wide_outputs = ^wide_record;
+    for (int w = 0; w < NUM_RECORD_SLOTS; w++) begin
+      unused_wide_outputs ^= ^window_wide_record[w];
+    end
+  end
+
   // The head node takes no chain input, so its stop goes nowhere
   logic unused_head_stop;
 
@@ -642,52 +665,43 @@ module gmb_top
     chain_value[NUM_SLICES], chain_line_r[2], chain_line_r[1], chain_line_r[0]
   };
 
-  // Four-line values of the multi-line inputs, which the registers and the
-  // window control of this tree do not drive
-  compound_fields_t                       window_compound [NUM_RECORD_SLOTS];
-  line_sines_t                            window_line_sine[NUM_RECORD_SLOTS];
-  logic             [LINE_MODE_WIDTH-1:0] bank_line_mode  [               2];
+  // Compounding fields and line sines of each window's record
+  compound_fields_t window_compound [NUM_RECORD_SLOTS];
+  line_sines_t      window_line_sine[NUM_RECORD_SLOTS];
 
   for (genvar w = 0; w < NUM_RECORD_SLOTS; w++) begin : g_window_lines
     assign window_compound[w] = '{
-            compound: 1'b0,
-            diverging: 1'b0,
-            group_size: GROUP_SIZE_FIELD_WIDTH'(1),
-            position: '0
+            compound: window_wide_record[w].compound,
+            diverging: window_wide_record[w].diverging,
+            group_size: window_wide_record[w].group_size,
+            position: window_wide_record[w].position
         };
-    assign window_line_sine[w] = line_sines_t'(window_record[w].sine);
+    assign window_line_sine[w] = line_sines_t'(window_wide_record[w].sine);
   end
 
-  assign bank_line_mode[0] = LINE_MODE_WIDTH'(LINE_MODE_4);
-  assign bank_line_mode[1] = LINE_MODE_WIDTH'(LINE_MODE_4);
-
-  logic                                       lane_valid     [NUM_LANES];
-  logic          [          RECORD_WIDTH-1:0] lane_record    [NUM_LANES];
-  logic                                       lane_first     [NUM_LANES];
-  logic                                       lane_last      [NUM_LANES];
-  sample_index_t                              lane_sample    [NUM_LANES];
-  out_t                                       lane_value     [NUM_LANES];
-  iq_settings_t                               lane_settings  [NUM_LANES];
-  logic                                       lane_format16  [NUM_LANES];
-  window_id_t                                 lane_window    [NUM_LANES];
-  logic          [           FRAME_WIDTH-1:0] lane_frame     [NUM_LANES];
-  logic          [        TX_INDEX_WIDTH-1:0] lane_tx_index  [NUM_LANES];
-  logic          [  CORRECTOR_LINE_WIDTH-1:0] lane_number    [NUM_LANES];
-  logic                                       lane_overlap   [NUM_LANES];
-  logic          [                      15:0] lane_direction [NUM_LANES];
-  sine_t                                      lane_angle     [NUM_LANES];
-  sample_index_t                              lane_length    [NUM_LANES];
-  status_t                                    lane_status    [NUM_LANES];
-  logic          [    HEADER_LINES_WIDTH-1:0] lane_lines     [NUM_LANES];
-  logic                                       lane_compound  [NUM_LANES];
-  logic                                       lane_diverging [NUM_LANES];
-  logic          [   CONTRIBUTIONS_WIDTH-1:0] lane_contrib   [NUM_LANES];
-  logic                                       lane_incomplete[NUM_LANES];
-  logic                                       lane_stored    [NUM_LANES];
-  logic                                       upper_req;
-  logic                                       upper_bank;
-  logic          [UPPER_TABLE_ADDR_WIDTH-1:0] upper_addr;
-  logic          [      LOST_COUNT_WIDTH-1:0] lost_count;
+  logic                                     lane_valid     [NUM_LANES];
+  logic          [        RECORD_WIDTH-1:0] lane_record    [NUM_LANES];
+  logic                                     lane_first     [NUM_LANES];
+  logic                                     lane_last      [NUM_LANES];
+  sample_index_t                            lane_sample    [NUM_LANES];
+  out_t                                     lane_value     [NUM_LANES];
+  iq_settings_t                             lane_settings  [NUM_LANES];
+  logic                                     lane_format16  [NUM_LANES];
+  window_id_t                               lane_window    [NUM_LANES];
+  logic          [         FRAME_WIDTH-1:0] lane_frame     [NUM_LANES];
+  logic          [      TX_INDEX_WIDTH-1:0] lane_tx_index  [NUM_LANES];
+  logic          [CORRECTOR_LINE_WIDTH-1:0] lane_number    [NUM_LANES];
+  logic                                     lane_overlap   [NUM_LANES];
+  logic          [                    15:0] lane_direction [NUM_LANES];
+  sine_t                                    lane_angle     [NUM_LANES];
+  sample_index_t                            lane_length    [NUM_LANES];
+  status_t                                  lane_status    [NUM_LANES];
+  logic          [  HEADER_LINES_WIDTH-1:0] lane_lines     [NUM_LANES];
+  logic                                     lane_compound  [NUM_LANES];
+  logic                                     lane_diverging [NUM_LANES];
+  logic          [ CONTRIBUTIONS_WIDTH-1:0] lane_contrib   [NUM_LANES];
+  logic                                     lane_incomplete[NUM_LANES];
+  logic                                     lane_stored    [NUM_LANES];
 
   gmb_corrector u_corrector (
       .i_clk            (i_clk),
@@ -717,7 +731,7 @@ module gmb_top
       .o_upper_req      (upper_req),
       .o_upper_bank     (upper_bank),
       .o_upper_addr     (upper_addr),
-      .i_upper_data     ('0),
+      .i_upper_data     (upper_data),
       .o_line_valid     (lane_valid),
       .o_line_record    (lane_record),
       .o_line_first     (lane_first),
@@ -746,43 +760,24 @@ module gmb_top
       .o_window_done_id (window_done_id)
   );
 
-  // Lane 0 feeds the IQ demodulator of this tree, which takes four lines
-  assign line_valid     = lane_valid[0];
-  assign line_record    = lane_record[0];
-  assign line_first     = lane_first[0];
-  assign line_last      = lane_last[0];
-  assign line_sample    = lane_sample[0];
-  assign line_value     = lane_value[0];
-  assign line_settings  = lane_settings[0];
-  assign line_format16  = lane_format16[0];
-  assign line_window    = lane_window[0];
-  assign line_frame     = lane_frame[0];
-  assign line_tx_index  = lane_tx_index[0];
-  assign line_number    = lane_number[0][LINE_WIDTH-1:0];
-  assign line_overlap   = lane_overlap[0];
-  assign line_direction = lane_direction[0];
-  assign line_angle     = lane_angle[0];
-  assign line_length    = lane_length[0];
-  assign line_status    = lane_status[0];
+  // The lane fields of both lanes
+  lane_fields_t lane_fields[NUM_LANES];
 
-  // Lane 1, the lane fields, the upper gain port and the loss count have no
-  // receiver in this tree
-  logic unused_lanes;
-
-  assign unused_lanes = ^{
-    lane_valid[1], lane_record[1], lane_first[1], lane_last[1], lane_sample[1], lane_value[1],
-    lane_settings[1], lane_format16[1], lane_window[1], lane_frame[1], lane_tx_index[1],
-    lane_number[1], lane_overlap[1], lane_direction[1], lane_angle[1], lane_length[1],
-    lane_status[1], lane_number[0][CORRECTOR_LINE_WIDTH-1:LINE_WIDTH], lane_lines[0],
-    lane_lines[1], lane_compound[0], lane_compound[1], lane_diverging[0], lane_diverging[1],
-    lane_contrib[0], lane_contrib[1], lane_incomplete[0], lane_incomplete[1],
-    lane_stored[0], lane_stored[1], upper_req, upper_bank, upper_addr, lost_count
-  };
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_fields
+    assign lane_fields[lane] = '{
+            compound: lane_compound[lane],
+            diverging: lane_diverging[lane],
+            contrib: lane_contrib[lane],
+            lines: lane_lines[lane],
+            incomplete: lane_incomplete[lane],
+            stored: lane_stored[lane]
+        };
+  end
 
   // The format bit also travels in the settings
-  logic unused_line_format16;
+  logic unused_lane_format16;
 
-  assign unused_line_format16 = line_format16;
+  assign unused_lane_format16 = lane_format16[0] ^ lane_format16[1];
 
   // IQ lanes to DMA
   logic                                  iq_valid    [NUM_LANES];
@@ -810,34 +805,28 @@ module gmb_top
   logic          [IQ_OPS_STEP_WIDTH-1:0] iq_lane_ops [NUM_LANES];
   logic          [IQ_SAT_STEP_WIDTH-1:0] iq_lane_sat [NUM_LANES];
 
-  // Lane 0 takes the corrector's stream with the fields of a four-line bank,
-  // and lane 1 is idle, until the corrector drives both lanes.
-  lane_fields_t                          line_fields;
-
-  assign line_fields = '{stored: (line_record >= RECORD_WIDTH'(NUM_LINES)), default: '0};
-
   gmb_iq_demod #(
       .NUM_RECORDS(LANE_RECORDS)
   ) u_iq_demod (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_line_valid    (line_valid),
-      .i_line_record   (line_record),
-      .i_line_first    (line_first),
-      .i_line_last     (line_last),
-      .i_line_sample   (line_sample),
-      .i_line_value    (line_value),
-      .i_line_settings (line_settings),
-      .i_line_window   (line_window),
-      .i_line_frame    (line_frame),
-      .i_line_tx_index (line_tx_index),
-      .i_line_number   (HEADER_LINE_WIDTH'(line_number)),
-      .i_line_overlap  (line_overlap),
-      .i_line_direction(line_direction),
-      .i_line_angle    (line_angle),
-      .i_line_length   (line_length),
-      .i_line_status   (line_status),
-      .i_line_fields   (line_fields),
+      .i_line_valid    (lane_valid[0]),
+      .i_line_record   (lane_record[0]),
+      .i_line_first    (lane_first[0]),
+      .i_line_last     (lane_last[0]),
+      .i_line_sample   (lane_sample[0]),
+      .i_line_value    (lane_value[0]),
+      .i_line_settings (lane_settings[0]),
+      .i_line_window   (lane_window[0]),
+      .i_line_frame    (lane_frame[0]),
+      .i_line_tx_index (lane_tx_index[0]),
+      .i_line_number   (lane_number[0]),
+      .i_line_overlap  (lane_overlap[0]),
+      .i_line_direction(lane_direction[0]),
+      .i_line_angle    (lane_angle[0]),
+      .i_line_length   (lane_length[0]),
+      .i_line_status   (lane_status[0]),
+      .i_line_fields   (lane_fields[0]),
       .i_coeff         (bank_iq_coeff),
       .o_out_valid     (iq_valid[0]),
       .o_out_record    (iq_record[0]),
@@ -871,23 +860,23 @@ module gmb_top
   ) u_iq_demod_lane1 (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_line_valid    (1'b0),
-      .i_line_record   ('0),
-      .i_line_first    (1'b0),
-      .i_line_last     (1'b0),
-      .i_line_sample   ('0),
-      .i_line_value    ('0),
-      .i_line_settings ('0),
-      .i_line_window   ('0),
-      .i_line_frame    ('0),
-      .i_line_tx_index ('0),
-      .i_line_number   ('0),
-      .i_line_overlap  (1'b0),
-      .i_line_direction('0),
-      .i_line_angle    ('0),
-      .i_line_length   ('0),
-      .i_line_status   ('0),
-      .i_line_fields   ('0),
+      .i_line_valid    (lane_valid[1]),
+      .i_line_record   (lane_record[1]),
+      .i_line_first    (lane_first[1]),
+      .i_line_last     (lane_last[1]),
+      .i_line_sample   (lane_sample[1]),
+      .i_line_value    (lane_value[1]),
+      .i_line_settings (lane_settings[1]),
+      .i_line_window   (lane_window[1]),
+      .i_line_frame    (lane_frame[1]),
+      .i_line_tx_index (lane_tx_index[1]),
+      .i_line_number   (lane_number[1]),
+      .i_line_overlap  (lane_overlap[1]),
+      .i_line_direction(lane_direction[1]),
+      .i_line_angle    (lane_angle[1]),
+      .i_line_length   (lane_length[1]),
+      .i_line_status   (lane_status[1]),
+      .i_line_fields   (lane_fields[1]),
       .i_coeff         (bank_iq_coeff),
       .o_out_valid     (iq_valid[1]),
       .o_out_record    (iq_record[1]),
@@ -926,11 +915,6 @@ module gmb_top
       .o_sat_increment(iq_sat_increment)
   );
 
-  // The registers take four-bit counts until their ports widen to the sum of
-  // both lanes. Lane 1 is idle here, so the top bits stay zero.
-  logic unused_iq_count_high;
-
-  assign unused_iq_count_high = iq_ops_increment[IQ_EVENT_OPS_WIDTH-1] || iq_sat_increment[IQ_EVENT_SAT_WIDTH-1];
 
   gmb_output_dma u_output_dma (
       .i_clk              (i_clk),
@@ -1000,9 +984,6 @@ module gmb_top
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid &&
       !o_axil_rvalid && !o_axi_rready && !o_irq);
-
-  a_iq_counts_fit_registers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !unused_iq_count_high);
 
   a_issue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
