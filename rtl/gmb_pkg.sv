@@ -200,6 +200,17 @@ package gmb_pkg;
   typedef logic signed [OUT_WIDTH-1:0] out_t;
 
   // ==========================================================================
+  // Line groups of the buffer and the accumulator
+  // ==========================================================================
+
+  localparam int FILL_LEAD = 8;
+  localparam int MAX_REL_DELAY_8 = 247;
+  localparam int MAX_REL_DELAY_16 = 245;
+  localparam int GROUP_WINDOW_WORDS = 4;
+  localparam int FIRST_QUEUE_DEPTH = 2;
+  localparam int GROUP_QUEUE_DEPTH = 4;
+
+  // ==========================================================================
   // Corrector tables
   // ==========================================================================
 
