@@ -76,22 +76,50 @@ the stop path is one gate deep inside the engine.
 3 Slice accumulator
 ===================
 
-The accumulator takes engine 0's token, tag and channel for all four lines,
+The accumulator takes engine 0's token, tag and channel for every line,
 because the engines move in lockstep (checked by an assertion in the slice).
 For channel 0 the partial starts from zero. Each accepted token adds
 ``z`` of every issued line. A line that is not issued keeps its partial
-register unchanged except at channel 0. At channel 7 the sums of the four
-lines are pushed with the tag into a two-sample queue (``gmb_sync_fifo``),
-whose head is the output to the cascade node.
+register unchanged except at channel 0. At channel 7 the sums of every line
+group of the window are pushed with the tag into the queue of their group,
+and the heads leave as group tokens, one per cycle, in the order of group
+(Design Specification, section Slice accumulator).
 
-``o_stop`` is the queue's full flag, so the engines stop only when two
-finished samples wait for the cascade. With the cascade at its pace this
-never happens in specified operation (Design Specification, section
-Internal interfaces). The partial registers load only for an accepted token
-of an issued line or of channel 0, and the queue only at the end of a
-sample. ``o_issue_count`` is the registered
-count of issued channel-lines accepted in the previous cycle, 0 or 4 in this
-release since the weight is shared by the lines.
+The parameter ``MAX_LINES`` (4, 8 or 16) sets how many lines the
+accumulator holds. The window's group count ``G`` is taken from
+``i_line_mode`` at ``i_wake`` and is at most ``MAX_LINES / 4``. Group 0, the
+output stage and the issue count run on ``i_clk``, the compute clock. The
+partials and the queue of group ``g`` from 1 on run on ``i_group_clk[g]``,
+and the registers of a group at or above ``G`` never load, so in a
+four-line window only the registers of the four-line accumulator and the
+group count take a clock edge.
+
+.. table:: Queues of the accumulator
+
+   ============== ========================================= ======================
+   Group          Queue                                     Clock
+   ============== ========================================= ======================
+   0              ``u_queue``, two samples                  ``i_clk``
+   0, ``G >= 2``  ``u_spill``, two more samples, newer ones ``i_group_clk[1]``
+   1 to 3         ``u_group_queue``, four samples           ``i_group_clk[g]``
+   ============== ========================================= ======================
+
+In an 8- or 16-line window a sample of group 0 goes to ``u_spill`` when
+``u_queue`` is full or the spill holds a sample, and the spill moves its
+head into ``u_queue`` whenever that has room, so the head of group 0 is
+always in ``u_queue``. ``o_stop`` is high while any queue of a group below
+``G`` is full, where group 0 counts as full while the spill is full. It is
+taken from registered queue state, so the engines stop only when finished
+samples wait for the cascade. With the cascade at its pace this never
+happens in specified operation (Design Specification, section Internal
+interfaces). The partial registers load only for an accepted token of an
+issued line or of channel 0, and the queues only at the end of a sample.
+``o_issue_count`` is the registered count of issued channel-lines accepted
+in the previous cycle, 0 or ``L``, since the weight is shared by the lines.
+
+The slice forms four lines, so it instantiates the accumulator with
+``MAX_LINES = 4``, no group clock and one group token per sample, which is
+the transfer of release 1.1 with ``o_acc_group`` at 0.
 
 4 Generated tables
 ==================
@@ -140,17 +168,24 @@ The ports of ``gmb_slice_acc`` are listed below.
    ================== ===== ======================== ============================================
    Port               Dir   Type                     Description
    ================== ===== ======================== ============================================
+   ``i_clk``          in    1                        compute clock, group 0 and output stage
+   ``i_group_clk``    in    3                        clocks of groups 1 to 3, bit ``g`` for
+                                                     group ``g``
+   ``i_wake``         in    1                        wake pulse, takes the line mode
+   ``i_line_mode``    in    2                        ``LINE_MODE`` of the window
    ``i_valid``        in    1                        token of engine 0
-   ``o_stop``         out   1                        output queue full
+   ``o_stop``         out   1                        a queue of a group in use is full
    ``i_tag``          in    ``tag_t``                tag of the token
    ``i_channel``      in    3                        channel of the token
-   ``i_issued[4]``    in    1 each                   line issued
-   ``i_z[4]``         in    19, signed, each         contributions
-   ``o_acc_valid``    out   1                        partials of one sample
-   ``i_acc_stop``     in    1                        cascade node holds the partials
+   ``i_issued[l]``    in    1 each                   line issued, ``MAX_LINES`` lines
+   ``i_z[l]``         in    19, signed, each         contributions, ``MAX_LINES`` lines
+   ``o_acc_valid``    out   1                        group token
+   ``i_acc_stop``     in    1                        cascade node holds the group token
    ``o_acc_tag``      out   ``tag_t``                tag of the sample
-   ``o_acc_partial``  out   ``partial_t [3:0]``      ``P_l(n)``, packed, line ``l`` in element ``l``
-   ``o_issue_count``  out   3                        issued channel-lines in the previous cycle
+   ``o_acc_group``    out   2                        group ``g`` of the token
+   ``o_acc_partial``  out   ``partial_t [3:0]``      ``P_4g+j(n)``, packed, line ``4 g + j`` in
+                                                     element ``j``
+   ``o_issue_count``  out   3 to 5                   issued channel-lines in the previous cycle
    ================== ===== ======================== ============================================
 
 ``gmb_slice`` has the ports of the slice in the top level. Its partials are
@@ -173,6 +208,8 @@ listed below.
    Assertion                         Property
    ================================= ==============================================================
    ``a_output_held``                 an engine output or accumulator output under stop is held
+   ``a_wake_empty``                  the accumulator is empty and takes no token at a wake
+   ``a_groups_in_step``              the group tokens of one sample carry one tag
    ``a_idle_operands_held``          a transfer that is not issued leaves the multiplier operands
    ``a_filter_range``                the filter sum gives ``|y| <= 10240``
    ``a_issue_is_valid``              an issued token is a valid token
@@ -210,6 +247,29 @@ must equal four times the number of channel samples with a nonzero weight.
 
 The same file holds ``test_tables_current``, which runs the generator with
 ``--check`` and fails when a committed table differs from its output.
+
+``dv/unit/test_line_groups.py`` runs 16 engines in four groups, each group on
+a clock gate of its own, and the accumulator with ``MAX_LINES = 16`` in the
+harness ``dv/unit/tb_line_groups.sv``. The expected group tokens come from
+the same arithmetic, written again in that test, and each tag, group and
+partial is compared bit for bit in the order of sample, then group. The
+issue count must equal ``L`` times the number of channel samples with a
+nonzero weight, and the harness counts the clock edges of every group.
+
+.. table:: Unit test cases of the line groups
+
+   ================================ ===========================================================
+   Case                             Content
+   ================================ ===========================================================
+   ``eight_lines``                  200 samples at ``L = 8``, groups 2 and 3 take no edge
+   ``sixteen_lines``                200 samples at ``L = 16``, one transfer per cycle
+   ``sixteen_lines_backpressure``   stop on 70 percent of cycles, gaps on 20 percent of
+                                    transfers, the queues fill and stop the engines
+   ``four_lines_unclocked_groups``  a four-line window with stop, groups 1 to 3 take no edge
+   ``mode_change``                  windows of 16, 4 and 8 lines back to back, each from its
+                                    wake
+   ``reset_in_traffic``             reset with group tokens queued under stop, then a clean run
+   ================================ ===========================================================
 
 The slice wrapper has no unit test of its own. Its connections are checked
 by lint of the whole design, and its behaviour only by the top-level tests.

@@ -65,9 +65,14 @@ module tb_line_engine
     );
   end
 
+  // A four-line accumulator has no group clocks and one group per sample
+  /* verilator lint_off PINCONNECTEMPTY */
   gmb_slice_acc u_acc (
       .i_clk        (clk),
+      .i_group_clk  ('0),
       .i_rst_n      (rst_held_n),
+      .i_wake       (1'b0),
+      .i_line_mode  (LINE_MODE_WIDTH'(LINE_MODE_4)),
       .i_valid      (line_valid[0]),
       .o_stop       (acc_full),
       .i_tag        (line_tag[0]),
@@ -77,9 +82,11 @@ module tb_line_engine
       .o_acc_valid  (acc_valid),
       .i_acc_stop   (acc_stop),
       .o_acc_tag    (acc_tag),
+      .o_acc_group  (),
       .o_acc_partial(partial),
       .o_issue_count(issue_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign stop        = line_stop[0];
   assign acc_partial = partial;

@@ -28,6 +28,7 @@ module gmb_slice
     input  sample_index_t                         i_resume_sample,
     input  logic                                  i_abandon,
     // Record and bank of the window
+    input  logic          [  LINE_MODE_WIDTH-1:0] i_line_mode,
     input  record_t                               i_record,
     input  sample_index_t                         i_length,
     input  logic          [      PITCH_WIDTH-1:0] i_pitch,
@@ -234,9 +235,15 @@ module gmb_slice
   // Slice accumulator
   // ==========================================================================
 
+  // The slice forms the four lines of group 0, so the accumulator takes no
+  // group clock and hands one group token per sample.
+  /* verilator lint_off PINCONNECTEMPTY */
   gmb_slice_acc u_acc (
       .i_clk        (compute_clk),
+      .i_group_clk  ('0),
       .i_rst_n      (pipe_rst_n),
+      .i_wake       (i_wake),
+      .i_line_mode  (i_line_mode),
       .i_valid      (line_valid[0]),
       .o_stop       (acc_stop),
       .i_tag        (line_tag[0]),
@@ -246,9 +253,11 @@ module gmb_slice
       .o_acc_valid  (o_acc_valid),
       .i_acc_stop   (i_acc_stop),
       .o_acc_tag    (o_acc_tag),
+      .o_acc_group  (),
       .o_acc_partial(o_acc_partial),
       .o_issue_count(o_issue_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Assertions

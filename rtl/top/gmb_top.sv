@@ -544,6 +544,8 @@ module gmb_top
         .i_resume       (resume[k]),
         .i_resume_sample(resume_sample[k]),
         .i_abandon      (abandon[k]),
+        // No bank line mode reaches the slices yet, so they run four lines
+        .i_line_mode    (LINE_MODE_WIDTH'(LINE_MODE_4)),
         .i_record       (record),
         .i_length       (length),
         .i_pitch        (active_pitch),
