@@ -7,35 +7,63 @@ module gmb_fv_abandon_progress
 #(
     parameter bit IS_HEAD = 1'b0
 ) (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input logic       i_in_valid,
-    input logic       i_in_stop,
-    input line_tag_t  i_in_tag,
-    input logic       i_out_valid,
-    input logic       i_out_stop,
-    input line_tag_t  i_out_tag,
-    input window_id_t i_window_id,
-    input logic       i_record_valid,
-    input logic       i_abandon,
-    input window_id_t i_abandon_id
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input logic                              i_in_valid,
+    input logic                              i_in_stop,
+    input tag_t                              i_in_tag,
+    input logic       [LINE_GROUP_WIDTH-1:0] i_in_group,
+    input logic                              i_out_valid,
+    input logic                              i_out_stop,
+    input tag_t                              i_out_tag,
+    input logic       [LINE_GROUP_WIDTH-1:0] i_out_group,
+    input window_id_t                        i_window_id,
+    input logic                              i_record_valid,
+    input logic       [ LINE_MODE_WIDTH-1:0] i_line_mode,
+    input logic                              i_abandon,
+    input window_id_t                        i_abandon_id
 );
 
   localparam int NUM_WINDOWS = 2 ** WINDOW_ID_WIDTH;
-  localparam logic [LINE_WIDTH-1:0] LAST_LINE = LINE_WIDTH'(NUM_LINES - 1);
 
-  logic                        token_in;
-  logic                        token_out;
-  logic                        output_free;
-  logic                        window_end;
-  logic      [NUM_WINDOWS-1:0] abandoned_r;
-  logic      [NUM_WINDOWS-1:0] settled_r;
-  line_tag_t                   held_tag_r;
+  typedef struct packed {
+    tag_t                        tag;
+    logic [LINE_GROUP_WIDTH-1:0] group;
+  } group_tag_t;
+
+  logic                              token_in;
+  logic                              token_out;
+  logic                              output_free;
+  logic                              window_end;
+  logic       [     NUM_WINDOWS-1:0] abandoned_r;
+  logic       [     NUM_WINDOWS-1:0] settled_r;
+  group_tag_t                        held_tag_r;
+  group_tag_t                        in_tag;
+  group_tag_t                        out_tag;
+  logic       [LINE_GROUP_WIDTH-1:0] last_group_r[NUM_WINDOWS];
 
   assign token_in    = !IS_HEAD && i_in_valid && !i_in_stop;
   assign token_out   = i_out_valid && !i_out_stop;
   assign output_free = !i_out_valid || !i_out_stop;
-  assign window_end  = token_out && i_out_tag.tag.last && i_out_tag.line == LAST_LINE;
+  assign in_tag      = '{tag: i_in_tag, group: i_in_group};
+  assign out_tag     = '{tag: i_out_tag, group: i_out_group};
+  assign window_end  = token_out && i_out_tag.last && i_out_group == last_group_r[i_out_tag.window];
+
+  // Last group of each window
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        last_group_r[w] <= '0;
+      end
+    end else if (i_record_valid) begin
+      case (i_line_mode)
+        LINE_MODE_WIDTH'(LINE_MODE_8): last_group_r[i_window_id] <= LINE_GROUP_WIDTH'(1);
+        LINE_MODE_WIDTH'(LINE_MODE_16):
+        last_group_r[i_window_id] <= LINE_GROUP_WIDTH'(MAX_GROUPS - 1);
+        default: last_group_r[i_window_id] <= '0;
+      endcase
+    end
+  end
 
   // ==========================================================================
   // Abandoned windows
@@ -58,7 +86,7 @@ module gmb_fv_abandon_progress
         abandoned_r[i_window_id] <= 1'b0;
       end
       if (window_end) begin
-        abandoned_r[i_out_tag.tag.window] <= 1'b0;
+        abandoned_r[i_out_tag.window] <= 1'b0;
       end
     end
   end
@@ -66,7 +94,7 @@ module gmb_fv_abandon_progress
   // The body node parks at most one token, the last one it took
   always_ff @(posedge i_clk) begin
     if (token_in) begin
-      held_tag_r <= i_in_tag;
+      held_tag_r <= in_tag;
     end
   end
 
@@ -80,24 +108,24 @@ module gmb_fv_abandon_progress
 
     a_body_passes_abandoned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        token_in && abandoned_r[i_in_tag.tag.window] && output_free
-        |=> i_out_valid && i_out_tag == $past(
-        i_in_tag
+        token_in && abandoned_r[i_in_tag.window] && output_free
+        |=> i_out_valid && out_tag == $past(
+        in_tag
     ));
 
     a_body_releases_abandoned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_in_stop && abandoned_r[held_tag_r.tag.window] && output_free
-        |=> i_out_valid && !i_in_stop && i_out_tag == $past(
+        |=> i_out_valid && !i_in_stop && out_tag == $past(
         held_tag_r
     ));
   end else begin : g_head
     logic unused_input;
-    assign unused_input = ^{i_in_valid, i_in_stop, i_in_tag, held_tag_r};
+    assign unused_input = ^{i_in_valid, i_in_stop, in_tag, held_tag_r};
 
     a_head_sends_abandoned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (abandoned_r & settled_r) != '0 && output_free && !(window_end && abandoned_r[i_out_tag.tag.window])
+        (abandoned_r & settled_r) != '0 && output_free && !(window_end && abandoned_r[i_out_tag.window])
         |=> i_out_valid);
   end
 

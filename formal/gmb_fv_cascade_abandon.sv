@@ -29,7 +29,6 @@ module gmb_fv_cascade_abandon
   localparam int NUM_NODES = 2;
   localparam int NUM_WINDOWS = 2 ** WINDOW_ID_WIDTH;
   localparam logic [CHANNEL_INDEX_WIDTH-1:0] LAST_CHANNEL = CHANNEL_INDEX_WIDTH'(CHANNELS_PER_SLICE - 1);
-  localparam logic [LINE_WIDTH-1:0] LAST_LINE = LINE_WIDTH'(NUM_LINES - 1);
 
   // Slice and chain signals
   logic                                    acc_rst_n       [NUM_NODES];
@@ -38,6 +37,7 @@ module gmb_fv_cascade_abandon
   logic                                    acc_out_stop    [NUM_NODES];
   logic                                    acc_push        [NUM_NODES];
   tag_t                                    acc_tag         [NUM_NODES];
+  logic          [   LINE_GROUP_WIDTH-1:0] acc_group       [NUM_NODES];
   partial_t      [          NUM_LINES-1:0] acc_partial     [NUM_NODES];
   logic                                    engine_valid_r  [NUM_NODES];
   logic                                    engine_busy_r   [NUM_NODES];
@@ -59,8 +59,9 @@ module gmb_fv_cascade_abandon
   logic                                    chain_valid     [NUM_NODES];
   logic                                    chain_stop      [NUM_NODES];
   logic                                    chain_fire      [NUM_NODES];
-  line_tag_t                               chain_tag       [NUM_NODES];
-  sum_t                                    chain_value     [NUM_NODES];
+  tag_t                                    chain_tag       [NUM_NODES];
+  logic          [   LINE_GROUP_WIDTH-1:0] chain_group     [NUM_NODES];
+  sum_t          [          NUM_LINES-1:0] chain_value     [NUM_NODES];
   logic                                    tag_error_event [NUM_NODES];
   window_id_t                              tag_error_window[NUM_NODES];
 
@@ -122,7 +123,7 @@ module gmb_fv_cascade_abandon
         window_id_r <= window_id_r + 1'b1;
       end
       if (tail_window_end) begin
-        in_chain_r[chain_tag[1].tag.window] <= 1'b0;
+        in_chain_r[chain_tag[1].window] <= 1'b0;
       end
       if (record_valid && !i_skip) begin
         in_chain_r[window_id_r] <= 1'b1;
@@ -213,7 +214,10 @@ module gmb_fv_cascade_abandon
 
     gmb_slice_acc u_acc (
         .i_clk        (i_clk),
+        .i_group_clk  ('0),
         .i_rst_n      (acc_rst_n[s]),
+        .i_wake       (1'b0),
+        .i_line_mode  (LINE_MODE_WIDTH'(LINE_MODE_4)),
         .i_valid      (engine_valid_r[s]),
         .o_stop       (acc_stop[s]),
         .i_tag        (engine_tag[s]),
@@ -223,6 +227,7 @@ module gmb_fv_cascade_abandon
         .o_acc_valid  (acc_valid[s]),
         .i_acc_stop   (acc_out_stop[s]),
         .o_acc_tag    (acc_tag[s]),
+        .o_acc_group  (acc_group[s]),
         .o_acc_partial(acc_partial[s]),
         .o_issue_count()
     );
@@ -242,17 +247,21 @@ module gmb_fv_cascade_abandon
       .i_acc_valid       (acc_valid[0]),
       .o_acc_stop        (acc_out_stop[0]),
       .i_acc_tag         (acc_tag[0]),
+      .i_acc_group       (acc_group[0]),
       .i_acc_partial     (acc_partial[0]),
       .i_chain_valid     (1'b0),
       .o_chain_stop      (),
       .i_chain_tag       ('0),
+      .i_chain_group     ('0),
       .i_chain_value     ('0),
       .o_chain_valid     (chain_valid[0]),
       .i_chain_stop      (chain_stop[1]),
       .o_chain_tag       (chain_tag[0]),
+      .o_chain_group     (chain_group[0]),
       .o_chain_value     (chain_value[0]),
       .i_window_id       (window_id_r),
       .i_record_valid    (record_valid),
+      .i_line_mode       (LINE_MODE_WIDTH'(LINE_MODE_4)),
       .i_skip            (i_skip),
       .i_length          (i_length),
       .i_wake_valid      (record_valid),
@@ -273,17 +282,21 @@ module gmb_fv_cascade_abandon
       .i_acc_valid       (acc_valid[1]),
       .o_acc_stop        (acc_out_stop[1]),
       .i_acc_tag         (acc_tag[1]),
+      .i_acc_group       (acc_group[1]),
       .i_acc_partial     (acc_partial[1]),
       .i_chain_valid     (chain_valid[0]),
       .o_chain_stop      (chain_stop[1]),
       .i_chain_tag       (chain_tag[0]),
+      .i_chain_group     (chain_group[0]),
       .i_chain_value     (chain_value[0]),
       .o_chain_valid     (chain_valid[1]),
       .i_chain_stop      (i_tail_stop),
       .o_chain_tag       (chain_tag[1]),
+      .o_chain_group     (chain_group[1]),
       .o_chain_value     (chain_value[1]),
       .i_window_id       (window_id_r),
       .i_record_valid    (record_valid),
+      .i_line_mode       (LINE_MODE_WIDTH'(LINE_MODE_4)),
       .i_skip            (i_skip),
       .i_length          (i_length),
       .i_wake_valid      (record_valid),
@@ -294,10 +307,10 @@ module gmb_fv_cascade_abandon
       .o_tag_error_window(tag_error_window[1])
   );
 
-  assign chain_stop[0] = 1'b0;
-  assign chain_fire[0] = chain_valid[0] && !chain_stop[1];
-  assign chain_fire[1] = chain_valid[1] && !i_tail_stop;
-  assign tail_window_end = chain_fire[1] && chain_tag[1].tag.last && chain_tag[1].line == LAST_LINE;
+  assign chain_stop[0]   = 1'b0;
+  assign chain_fire[0]   = chain_valid[0] && !chain_stop[1];
+  assign chain_fire[1]   = chain_valid[1] && !i_tail_stop;
+  assign tail_window_end = chain_fire[1] && chain_tag[1].last;
 
   // ==========================================================================
   // Watched contribution
@@ -338,9 +351,9 @@ module gmb_fv_cascade_abandon
     end
   end
 
-  assign window_token = chain_fire[1] && watch_active_r && chain_tag[1].tag.window == watch_window_r;
-  assign watch_token = window_token && chain_tag[1].tag.sample == watch_sample;
-  assign watch_owned = watch_sample >= watch_wake_r && watch_sample < watch_length_r;
+  assign window_token = chain_fire[1] && watch_active_r && chain_tag[1].window == watch_window_r;
+  assign watch_token  = window_token && chain_tag[1].sample == watch_sample;
+  assign watch_owned  = watch_sample >= watch_wake_r && watch_sample < watch_length_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -379,10 +392,12 @@ module gmb_fv_cascade_abandon
       end
 
       if (watch_token) begin
-        seen_r[chain_tag[1].line] <= 1'b1;
+        for (int l = 0; l < NUM_LINES; l++) begin
+          seen_r[l] <= 1'b1;
+        end
       end
 
-      if (tail_window_end && watch_active_r && chain_tag[1].tag.window == watch_window_r) begin
+      if (tail_window_end && watch_active_r && chain_tag[1].window == watch_window_r) begin
         watch_active_r <= 1'b0;
         watch_closed_r <= 1'b1;
       end
@@ -419,10 +434,10 @@ module gmb_fv_cascade_abandon
   for (genvar k = 0; k < NUM_NODES; k++) begin : g_abandoned
     logic node_window_end;
 
-    assign node_window_end = chain_fire[k] && chain_tag[k].tag.last && chain_tag[k].line == LAST_LINE;
+    assign node_window_end = chain_fire[k] && chain_tag[k].last;
     assign later_push[k] = acc_push[k] &&
         (node_abandoned_r[k] & ~(NUM_WINDOWS'(1) << acc_tag[k].window)) != '0;
-    assign abandoned_pass[k] = chain_fire[k] && node_abandoned_r[k][chain_tag[k].tag.window] && later_queued_r[k];
+    assign abandoned_pass[k] = chain_fire[k] && node_abandoned_r[k][chain_tag[k].window] && later_queued_r[k];
 
     always_ff @(posedge i_clk) begin
       if (!rst_n) begin
@@ -436,7 +451,7 @@ module gmb_fv_cascade_abandon
           node_abandoned_r[k][window_id_r] <= 1'b0;
         end
         if (node_window_end) begin
-          node_abandoned_r[k][chain_tag[k].tag.window] <= 1'b0;
+          node_abandoned_r[k][chain_tag[k].window] <= 1'b0;
           later_queued_r[k] <= 1'b0;
         end
         if (later_push[k]) begin
@@ -451,14 +466,14 @@ module gmb_fv_cascade_abandon
   // the cycle after the next record pulse the abandoned window is past its
   // pace, so the head must then send one of its tokens in every cycle in
   // which its output is free, up to the last one.
-  logic                        body_due_r;
-  line_tag_t                   body_due_tag_r;
-  logic                        head_due_r;
-  logic      [NUM_WINDOWS-1:0] head_abandoned_r;
-  logic                        head_last_out;
+  logic                   body_due_r;
+  tag_t                   body_due_tag_r;
+  logic                   head_due_r;
+  logic [NUM_WINDOWS-1:0] head_abandoned_r;
+  logic                   head_last_out;
 
-  assign head_last_out = chain_fire[0] && chain_tag[0].tag.last && chain_tag[0].line == LAST_LINE &&
-      node_abandoned_r[0][chain_tag[0].tag.window];
+  assign head_last_out = chain_fire[0] && chain_tag[0].last &&
+      node_abandoned_r[0][chain_tag[0].window];
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -467,7 +482,7 @@ module gmb_fv_cascade_abandon
       head_abandoned_r <= '0;
     end else begin
       body_due_r <= chain_valid[0] && !chain_stop[1] && (!chain_valid[1] || !i_tail_stop) &&
-          node_abandoned_r[1][chain_tag[0].tag.window];
+          node_abandoned_r[1][chain_tag[0].window];
       head_abandoned_r <= node_abandoned_r[0];
       head_due_r <= (node_abandoned_r[0] & head_abandoned_r) != '0 &&
           (!chain_valid[0] || !chain_stop[1]) && !head_last_out;
@@ -490,7 +505,7 @@ module gmb_fv_cascade_abandon
   // Properties
   // ==========================================================================
 
-  logic watch_expected;
+  logic watch_expected  [NUM_LINES];
   logic every_line_seen;
 
   always_comb begin
@@ -500,25 +515,39 @@ module gmb_fv_cascade_abandon
     end
   end
 
-  assign watch_expected = watch_token && watch_issued_r[chain_tag[1].line];
+  always_comb begin
+    for (int l = 0; l < NUM_LINES; l++) begin
+      watch_expected[l] = watch_token && watch_issued_r[l];
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_sum_line
+    always_comb begin
+      if (rst_n) begin
+        if (window_token && !watch_abandoned_r) begin
+          a_sum_exact : assert (chain_value[1][l] == SUM_WIDTH'(watch_expected[l]));
+        end
+        if (window_token && watch_abandoned_r) begin
+          a_abandoned_at_most_once :
+          assert (chain_value[1][l] == '0 || chain_value[1][l] == SUM_WIDTH'(watch_expected[l]));
+        end
+        if (chain_fire[1] && !window_token && abandoned_r[chain_tag[1].window]) begin
+          a_no_later_partial : assert (chain_value[1][l] == '0);
+        end
+        if (chain_fire[1] && !window_token && !abandoned_r[chain_tag[1].window]) begin
+          a_other_window_zero : assert (chain_value[1][l] == '0);
+        end
+      end
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
-      if (window_token && !watch_abandoned_r) begin
-        a_sum_exact : assert (chain_value[1] == SUM_WIDTH'(watch_expected));
-      end
-      if (window_token && watch_abandoned_r) begin
-        a_abandoned_at_most_once :
-        assert (chain_value[1] == '0 || chain_value[1] == SUM_WIDTH'(watch_expected));
-      end
-      if (chain_fire[1] && !window_token && abandoned_r[chain_tag[1].tag.window]) begin
-        a_no_later_partial : assert (chain_value[1] == '0);
-      end
-      if (chain_fire[1] && !window_token && !abandoned_r[chain_tag[1].tag.window]) begin
-        a_other_window_zero : assert (chain_value[1] == '0);
+      if (chain_fire[1]) begin
+        a_group_zero : assert (chain_group[1] == '0);
       end
       if (watch_token) begin
-        a_token_once : assert (!seen_r[chain_tag[1].line]);
+        a_token_once : assert (!seen_r[0]);
         a_contribution_first : assert (watch_fired_r || !watch_owned || watch_abandoned_r);
       end
       if (watch_closed_r && watch_sample < watch_length_r) begin
@@ -532,14 +561,14 @@ module gmb_fv_cascade_abandon
         a_head_sends_abandoned : assert (chain_valid[0]);
       end
 
-      c_watched_head : cover (watch_expected && !watch_slice);
-      c_watched_body : cover (watch_expected && watch_slice);
+      c_watched_head : cover (watch_expected[0] && !watch_slice);
+      c_watched_body : cover (watch_expected[0] && watch_slice);
       c_abandon_head : cover (abandon[0]);
       c_abandon_body : cover (abandon[1]);
       c_abandon_later_queued_head : cover (abandoned_pass[0]);
       c_abandon_later_queued_body : cover (abandoned_pass[1]);
       c_watched_after_abandon :
-      cover (watch_expected && (abandoned_r & ~(NUM_WINDOWS'(1) << watch_window_r)) != '0);
+      cover (watch_expected[0] && (abandoned_r & ~(NUM_WINDOWS'(1) << watch_window_r)) != '0);
     end
   end
 

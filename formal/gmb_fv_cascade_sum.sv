@@ -28,13 +28,13 @@ module gmb_fv_cascade_sum
   localparam int NUM_NODES = 2;
   localparam int CHANNEL_INDEX_WIDTH = $clog2(CHANNELS_PER_SLICE);
   localparam logic [CHANNEL_INDEX_WIDTH-1:0] LAST_CHANNEL = CHANNEL_INDEX_WIDTH'(CHANNELS_PER_SLICE - 1);
-  localparam logic [LINE_WIDTH-1:0] LAST_LINE = LINE_WIDTH'(NUM_LINES - 1);
 
   // Slice and chain signals
   logic                                    acc_stop        [NUM_NODES];
   logic                                    acc_valid       [NUM_NODES];
   logic                                    acc_out_stop    [NUM_NODES];
   tag_t                                    acc_tag         [NUM_NODES];
+  logic          [   LINE_GROUP_WIDTH-1:0] acc_group       [NUM_NODES];
   partial_t      [          NUM_LINES-1:0] acc_partial     [NUM_NODES];
   logic                                    engine_valid_r  [NUM_NODES];
   logic                                    engine_armed_r  [NUM_NODES];
@@ -53,8 +53,9 @@ module gmb_fv_cascade_sum
 
   logic                                    chain_valid     [NUM_NODES];
   logic                                    chain_stop      [NUM_NODES];
-  line_tag_t                               chain_tag       [NUM_NODES];
-  sum_t                                    chain_value     [NUM_NODES];
+  tag_t                                    chain_tag       [NUM_NODES];
+  logic          [   LINE_GROUP_WIDTH-1:0] chain_group     [NUM_NODES];
+  sum_t          [          NUM_LINES-1:0] chain_value     [NUM_NODES];
   logic                                    tag_error_event [NUM_NODES];
   window_id_t                              tag_error_window[NUM_NODES];
 
@@ -115,7 +116,7 @@ module gmb_fv_cascade_sum
         window_id_r <= window_id_r + 1'b1;
       end
       if (tail_window_end) begin
-        in_chain_r[chain_tag[1].tag.window] <= 1'b0;
+        in_chain_r[chain_tag[1].window] <= 1'b0;
       end
       if (record_valid && !i_skip) begin
         in_chain_r[window_id_r] <= 1'b1;
@@ -192,7 +193,10 @@ module gmb_fv_cascade_sum
 
     gmb_slice_acc u_acc (
         .i_clk        (i_clk),
+        .i_group_clk  ('0),
         .i_rst_n      (rst_n),
+        .i_wake       (1'b0),
+        .i_line_mode  (LINE_MODE_WIDTH'(LINE_MODE_4)),
         .i_valid      (engine_valid_r[s]),
         .o_stop       (acc_stop[s]),
         .i_tag        (engine_tag[s]),
@@ -202,6 +206,7 @@ module gmb_fv_cascade_sum
         .o_acc_valid  (acc_valid[s]),
         .i_acc_stop   (acc_out_stop[s]),
         .o_acc_tag    (acc_tag[s]),
+        .o_acc_group  (acc_group[s]),
         .o_acc_partial(acc_partial[s]),
         .o_issue_count()
     );
@@ -221,17 +226,21 @@ module gmb_fv_cascade_sum
       .i_acc_valid       (acc_valid[0]),
       .o_acc_stop        (acc_out_stop[0]),
       .i_acc_tag         (acc_tag[0]),
+      .i_acc_group       (acc_group[0]),
       .i_acc_partial     (acc_partial[0]),
       .i_chain_valid     (1'b0),
       .o_chain_stop      (),
       .i_chain_tag       ('0),
+      .i_chain_group     ('0),
       .i_chain_value     ('0),
       .o_chain_valid     (chain_valid[0]),
       .i_chain_stop      (chain_stop[1]),
       .o_chain_tag       (chain_tag[0]),
+      .o_chain_group     (chain_group[0]),
       .o_chain_value     (chain_value[0]),
       .i_window_id       (window_id_r),
       .i_record_valid    (record_valid),
+      .i_line_mode       (LINE_MODE_WIDTH'(LINE_MODE_4)),
       .i_skip            (i_skip),
       .i_length          (i_length),
       .i_wake_valid      (record_valid),
@@ -252,17 +261,21 @@ module gmb_fv_cascade_sum
       .i_acc_valid       (acc_valid[1]),
       .o_acc_stop        (acc_out_stop[1]),
       .i_acc_tag         (acc_tag[1]),
+      .i_acc_group       (acc_group[1]),
       .i_acc_partial     (acc_partial[1]),
       .i_chain_valid     (chain_valid[0]),
       .o_chain_stop      (chain_stop[1]),
       .i_chain_tag       (chain_tag[0]),
+      .i_chain_group     (chain_group[0]),
       .i_chain_value     (chain_value[0]),
       .o_chain_valid     (chain_valid[1]),
       .i_chain_stop      (i_tail_stop),
       .o_chain_tag       (chain_tag[1]),
+      .o_chain_group     (chain_group[1]),
       .o_chain_value     (chain_value[1]),
       .i_window_id       (window_id_r),
       .i_record_valid    (record_valid),
+      .i_line_mode       (LINE_MODE_WIDTH'(LINE_MODE_4)),
       .i_skip            (i_skip),
       .i_length          (i_length),
       .i_wake_valid      (record_valid),
@@ -275,7 +288,7 @@ module gmb_fv_cascade_sum
 
   assign chain_stop[0]   = 1'b0;
   assign tail_fire       = chain_valid[1] && !i_tail_stop;
-  assign tail_window_end = tail_fire && chain_tag[1].tag.last && chain_tag[1].line == LAST_LINE;
+  assign tail_window_end = tail_fire && chain_tag[1].last;
 
   // ==========================================================================
   // Watched contribution
@@ -315,8 +328,8 @@ module gmb_fv_cascade_sum
     end
   end
 
-  assign window_token = tail_fire && watch_active_r && chain_tag[1].tag.window == watch_window_r;
-  assign watch_token  = window_token && chain_tag[1].tag.sample == watch_sample;
+  assign window_token = tail_fire && watch_active_r && chain_tag[1].window == watch_window_r;
+  assign watch_token  = window_token && chain_tag[1].sample == watch_sample;
   assign watch_owned  = watch_sample >= watch_wake_r && watch_sample < watch_length_r;
 
   always_ff @(posedge i_clk) begin
@@ -351,10 +364,12 @@ module gmb_fv_cascade_sum
       end
 
       if (watch_token) begin
-        seen_r[chain_tag[1].line] <= 1'b1;
+        for (int l = 0; l < NUM_LINES; l++) begin
+          seen_r[l] <= 1'b1;
+        end
       end
 
-      if (tail_window_end && watch_active_r && chain_tag[1].tag.window == watch_window_r) begin
+      if (tail_window_end && watch_active_r && chain_tag[1].window == watch_window_r) begin
         watch_active_r <= 1'b0;
         watch_closed_r <= 1'b1;
       end
@@ -385,7 +400,7 @@ module gmb_fv_cascade_sum
     if (!rst_n) begin
       full_out_r <= '0;
     end else if (tail_window_end && full_out_r != 2'd3 &&
-                 length_of_r[chain_tag[1].tag.window] == SAMPLE_INDEX_WIDTH'(MAX_LENGTH)) begin
+                 length_of_r[chain_tag[1].window] == SAMPLE_INDEX_WIDTH'(MAX_LENGTH)) begin
       full_out_r <= full_out_r + 1'b1;
     end
   end
@@ -400,7 +415,7 @@ module gmb_fv_cascade_sum
   // Properties
   // ==========================================================================
 
-  logic watch_expected;
+  logic watch_expected  [NUM_LINES];
   logic every_line_seen;
 
   always_comb begin
@@ -410,23 +425,35 @@ module gmb_fv_cascade_sum
     end
   end
 
-  assign watch_expected = watch_token && watch_issued_r[chain_tag[1].line];
+  always_comb begin
+    for (int l = 0; l < NUM_LINES; l++) begin
+      watch_expected[l] = watch_token && watch_issued_r[l];
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_sum_line
+    always_comb begin
+      if (rst_n && window_token) begin
+        a_sum_exact : assert (chain_value[1][l] == SUM_WIDTH'(watch_expected[l]));
+      end
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
       if (window_token) begin
-        a_sum_exact : assert (chain_value[1] == SUM_WIDTH'(watch_expected));
+        a_group_zero : assert (chain_group[1] == '0);
       end
       if (watch_token) begin
-        a_token_once : assert (!seen_r[chain_tag[1].line]);
+        a_token_once : assert (!seen_r[0]);
         a_contribution_first : assert (watch_fired_r || !watch_owned);
       end
       if (watch_closed_r && watch_sample < watch_length_r) begin
         a_every_line_out : assert (every_line_seen);
       end
       a_no_tag_error : assert (!tag_error_event[0] && !tag_error_event[1]);
-      c_watched_head : cover (watch_expected && !watch_slice);
-      c_watched_body : cover (watch_expected && watch_slice);
+      c_watched_head : cover (watch_expected[0] && !watch_slice);
+      c_watched_body : cover (watch_expected[0] && watch_slice);
     end
   end
 
@@ -462,15 +489,12 @@ module gmb_fv_cascade_sum
   endfunction
 
   // Token b directly follows token a in the chain order of sample, then
-  // line, then window
-  function automatic logic follows(input line_tag_t a, input line_tag_t b);
-    if (a.line != LAST_LINE) begin
-      return b.tag.window == a.tag.window && b.tag.sample == a.tag.sample && b.line == a.line + 1'b1;
-    end else if (!a.tag.last) begin
-      return b.tag.window == a.tag.window && b.tag.sample == a.tag.sample + 1'b1 && b.line == '0;
+  // window. A four-line bank has one group token per sample.
+  function automatic logic follows(input tag_t a, input tag_t b);
+    if (!a.last) begin
+      return b.window == a.window && b.sample == a.sample + 1'b1;
     end else begin
-      return b.tag.window != a.tag.window && b.tag.window == last_window_r && b.tag.sample == '0 &&
-          b.line == '0;
+      return b.window != a.window && b.window == last_window_r && b.sample == '0;
     end
   endfunction
 
@@ -493,11 +517,14 @@ module gmb_fv_cascade_sum
   end
 
   // Node queue entries
-  tag_t     node_entry_tag    [NUM_NODES][2];
-  partial_t node_entry_partial[NUM_NODES][2] [NUM_LINES];
-  logic     node_entry_valid  [NUM_NODES][2];
+  tag_t                            node_entry_tag    [NUM_NODES][2];
+  partial_t                        node_entry_partial[NUM_NODES][2] [NUM_LINES];
+  logic                            node_entry_valid  [NUM_NODES][2];
+  logic     [LINE_GROUP_WIDTH-1:0] node_entry_group  [NUM_NODES][2];
 
   for (genvar e = 0; e < 2; e++) begin : g_node_entry
+    assign node_entry_group[0][e] = u_head.queue_r[e].group;
+    assign node_entry_group[1][e] = u_tail.queue_r[e].group;
     assign node_entry_tag[0][e]   = u_head.queue_r[e].tag;
     assign node_entry_valid[0][e] = u_head.queue_valid_r[e];
     assign node_entry_tag[1][e]   = u_tail.queue_r[e].tag;
@@ -545,6 +572,7 @@ module gmb_fv_cascade_sum
         end
         if (rst_n && node_entry_valid[k][e]) begin
           inv_node_window : assert (in_chain_r[node_entry_tag[k][e].window]);
+          inv_node_group : assert (node_entry_group[k][e] == '0);
         end
       end
 
@@ -576,11 +604,19 @@ module gmb_fv_cascade_sum
             g_slice[k].u_acc.u_queue.write_ptr_r ==
             (g_slice[k].u_acc.u_queue.read_ptr_r ^ g_slice[k].u_acc.u_queue.count_r[0]));
         if (chain_valid[k]) begin
-          inv_token_window : assert (in_chain_r[chain_tag[k].tag.window]);
+          inv_token_window : assert (in_chain_r[chain_tag[k].window]);
+          inv_token_group : assert (chain_group[k] == '0);
+        end
+      end
+    end
+
+    for (genvar l = 0; l < NUM_LINES; l++) begin : g_token_line_inv
+      always_comb begin
+        if (rst_n && chain_valid[k]) begin
           inv_token_value :
-          assert (chain_value[k] == SUM_WIDTH'(watch_slice <= 1'(k) && watched_tag(
-              chain_tag[k].tag, watch_on, watch_window_r, watch_sample
-          ) && watch_issued_r[chain_tag[k].line]));
+          assert (chain_value[k][l] == SUM_WIDTH'(watch_slice <= 1'(k) && watched_tag(
+              chain_tag[k], watch_on, watch_window_r, watch_sample
+          ) && watch_issued_r[l]));
         end
       end
     end
@@ -605,12 +641,12 @@ module gmb_fv_cascade_sum
             u_head.g_head.pending_window_r != u_head.g_head.window_r &&
             u_head.g_head.pending_last_r == length_of_r[u_head.g_head.pending_window_r] - 1'b1);
       end
+      inv_head_group :
+      assert (u_head.g_head.group_r == '0 && u_head.g_head.last_group_r == '0 &&
+          u_head.g_head.pending_last_group_r == '0);
       if (u_tail.g_body.skid_valid_r) begin
-        inv_skid_window : assert (in_chain_r[u_tail.g_body.skid_tag_r.tag.window]);
-        inv_skid_value :
-        assert (u_tail.g_body.skid_value_r == SUM_WIDTH'(watch_slice == 1'b0 && watched_tag(
-            u_tail.g_body.skid_tag_r.tag, watch_on, watch_window_r, watch_sample
-        ) && watch_issued_r[u_tail.g_body.skid_tag_r.line]));
+        inv_skid_window : assert (in_chain_r[u_tail.g_body.skid_tag_r.window]);
+        inv_skid_group : assert (u_tail.g_body.skid_group_r == '0);
       end
       if (watch_active_r) begin
         inv_watch_window :
@@ -619,20 +655,28 @@ module gmb_fv_cascade_sum
     end
   end
 
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_skid_line_inv
+    always_comb begin
+      if (rst_n && u_tail.g_body.skid_valid_r) begin
+        inv_skid_value :
+        assert (u_tail.g_body.skid_value_r[l] == SUM_WIDTH'(watch_slice == 1'b0 && watched_tag(
+            u_tail.g_body.skid_tag_r, watch_on, watch_window_r, watch_sample
+        ) && watch_issued_r[l]));
+      end
+    end
+  end
+
   // Tokens in the chain registers, from the tail output up to the source
-  line_tag_t source_tag;
-  line_tag_t skid_tag;
-  logic      skid_valid;
-  logic      source_valid;
+  tag_t source_tag;
+  tag_t skid_tag;
+  logic skid_valid;
+  logic source_valid;
 
   assign source_valid = u_head.g_head.active_r;
   assign source_tag = '{
-          tag: '{
-              window: u_head.g_head.window_r,
-              sample : u_head.g_head.sample_r,
-              last: u_head.g_head.sample_r == u_head.g_head.last_sample_r
-          },
-          line: u_head.g_head.line_r
+          window: u_head.g_head.window_r,
+          sample : u_head.g_head.sample_r,
+          last: u_head.g_head.sample_r == u_head.g_head.last_sample_r
       };
   assign skid_valid = u_tail.g_body.skid_valid_r;
   assign skid_tag = u_tail.g_body.skid_tag_r;
@@ -660,19 +704,19 @@ module gmb_fv_cascade_sum
       if (!source_valid) begin
         inv_source_idle : assert (!u_head.g_head.pending_r);
         if (chain_valid[0]) begin
-          inv_source_idle_head : assert (chain_tag[0].tag.last && chain_tag[0].line == LAST_LINE);
+          inv_source_idle_head : assert (chain_tag[0].last);
         end
         if (skid_valid && !chain_valid[0]) begin
-          inv_source_idle_skid : assert (skid_tag.tag.last && skid_tag.line == LAST_LINE);
+          inv_source_idle_skid : assert (skid_tag.last);
         end
         if (chain_valid[1] && !skid_valid && !chain_valid[0]) begin
-          inv_source_idle_tail : assert (chain_tag[1].tag.last && chain_tag[1].line == LAST_LINE);
+          inv_source_idle_tail : assert (chain_tag[1].last);
         end
       end
       if (skid_valid) begin
         inv_skid_last :
-        assert (skid_tag.tag.last == (skid_tag.tag.sample == length_of_r[skid_tag.tag.window] - 1'b1) &&
-            skid_tag.tag.sample < length_of_r[skid_tag.tag.window]);
+        assert (skid_tag.last == (skid_tag.sample == length_of_r[skid_tag.window] - 1'b1) &&
+            skid_tag.sample < length_of_r[skid_tag.window]);
       end
     end
   end
@@ -687,9 +731,9 @@ module gmb_fv_cascade_sum
         inv_in_chain :
         assert ((source_valid && u_head.g_head.window_r == window_id_t'(w)) ||
             (u_head.g_head.pending_r && u_head.g_head.pending_window_r == window_id_t'(w)) ||
-            (chain_valid[0] && chain_tag[0].tag.window == window_id_t'(w)) ||
-            (skid_valid && skid_tag.tag.window == window_id_t'(w)) ||
-            (chain_valid[1] && chain_tag[1].tag.window == window_id_t'(w)));
+            (chain_valid[0] && chain_tag[0].window == window_id_t'(w)) ||
+            (skid_valid && skid_tag.window == window_id_t'(w)) ||
+            (chain_valid[1] && chain_tag[1].window == window_id_t'(w)));
       end
     end
   end
@@ -698,16 +742,16 @@ module gmb_fv_cascade_sum
     always_comb begin
       if (rst_n && chain_valid[k]) begin
         inv_token_last :
-        assert (chain_tag[k].tag.last ==
-            (chain_tag[k].tag.sample == length_of_r[chain_tag[k].tag.window] - 1'b1) &&
-            chain_tag[k].tag.sample < length_of_r[chain_tag[k].tag.window]);
+        assert (chain_tag[k].last ==
+            (chain_tag[k].sample == length_of_r[chain_tag[k].window] - 1'b1) &&
+            chain_tag[k].sample < length_of_r[chain_tag[k].window]);
       end
     end
   end
 
   // Oldest token still in the chain or still to be created
-  line_tag_t oldest_tag;
-  logic      oldest_valid;
+  tag_t oldest_tag;
+  logic oldest_valid;
 
   always_comb begin
     oldest_valid = 1'b1;
@@ -733,9 +777,8 @@ module gmb_fv_cascade_sum
       end
       if (rst_n && watch_active_r) begin
         inv_seen :
-        assert (seen_r[l] == (oldest_valid && oldest_tag.tag.window == watch_window_r &&
-            (oldest_tag.tag.sample > watch_sample ||
-             (oldest_tag.tag.sample == watch_sample && oldest_tag.line > LINE_WIDTH'(l)))));
+        assert (seen_r[l] == (oldest_valid && oldest_tag.window == watch_window_r &&
+            oldest_tag.sample > watch_sample));
       end
     end
   end
@@ -745,7 +788,7 @@ module gmb_fv_cascade_sum
   localparam int COUNT_WIDTH = SAMPLE_INDEX_WIDTH + 2;
 
   for (genvar k = 0; k < NUM_NODES; k++) begin : g_order_inv
-    line_tag_t                       next_tag;
+    tag_t                            next_tag;
     logic                            next_valid;
     sample_index_t                   wake;
     logic          [COUNT_WIDTH-1:0] base;
@@ -754,31 +797,28 @@ module gmb_fv_cascade_sum
     logic          [COUNT_WIDTH-1:0] node_count;
     logic                            engine_current;
 
-    logic          [ LINE_WIDTH-1:0] next_line;
     sample_index_t                   engine_wake;
     sample_index_t                   last_wake;
 
     if (k == 0) begin : g_head
       assign next_tag    = source_tag;
       assign next_valid  = source_valid;
-      assign wake        = u_head.wake_r[next_tag.tag.window];
-      assign next_line   = u_head.next_line_r;
+      assign wake        = u_head.wake_r[next_tag.window];
       assign engine_wake = u_head.wake_r[engine_window_r[k]];
       assign last_wake   = u_head.wake_r[last_window_r];
     end else begin : g_body
       assign next_tag    = skid_valid ? skid_tag : (chain_valid[0] ? chain_tag[0] : source_tag);
       assign next_valid  = skid_valid || chain_valid[0] || source_valid;
-      assign wake        = u_tail.wake_r[next_tag.tag.window];
-      assign next_line   = u_tail.next_line_r;
+      assign wake        = u_tail.wake_r[next_tag.window];
       assign engine_wake = u_tail.wake_r[engine_window_r[k]];
       assign last_wake   = u_tail.wake_r[last_window_r];
     end
 
     assign node_count = COUNT_WIDTH'(node_entry_valid[k][0]) + COUNT_WIDTH'(node_entry_valid[k][1]);
     assign queued = node_count + COUNT_WIDTH'(g_slice[k].u_acc.u_queue.count_r);
-    assign base = (next_tag.tag.sample > wake) ? COUNT_WIDTH'(next_tag.tag.sample) : COUNT_WIDTH'(wake);
-    assign length = COUNT_WIDTH'(length_of_r[next_tag.tag.window]);
-    assign engine_current = next_tag.tag.window == engine_window_r[k] &&
+    assign base = (next_tag.sample > wake) ? COUNT_WIDTH'(next_tag.sample) : COUNT_WIDTH'(wake);
+    assign length = COUNT_WIDTH'(length_of_r[next_tag.window]);
+    assign engine_current = next_tag.window == engine_window_r[k] &&
         (engine_busy[k] || engine_armed_r[k]);
 
     always_comb begin
@@ -786,17 +826,12 @@ module gmb_fv_cascade_sum
         if (queued != '0 || engine_busy[k] || engine_armed_r[k]) begin
           inv_next_valid : assert (next_valid);
         end
-        inv_next_line :
-        assert (next_line == ((next_valid && next_tag.tag.sample >= wake) ? next_tag.line : '0));
-        if (next_valid && next_tag.tag.sample >= wake && next_tag.line != '0) begin
-          inv_partial_held : assert (node_entry_valid[k][0]);
-        end
         if (next_valid && engine_current && engine_busy[k]) begin
           inv_count_busy : assert (base + queued == COUNT_WIDTH'(engine_sample_r[k]));
         end
         if (next_valid && engine_current && engine_armed_r[k]) begin
           inv_count_armed :
-          assert (queued == '0 && COUNT_WIDTH'(next_tag.tag.sample) <= COUNT_WIDTH'(wake));
+          assert (queued == '0 && COUNT_WIDTH'(next_tag.sample) <= COUNT_WIDTH'(wake));
         end
         if (engine_armed_r[k]) begin
           inv_armed_wake :
@@ -832,13 +867,13 @@ module gmb_fv_cascade_sum
         if (rst_n && node_entry_valid[k][e]) begin
           inv_node_tag :
           assert (node_entry_tag[k][e].last == (COUNT_WIDTH'(node_entry_tag[k][e].sample) == length - 1'b1) &&
-              node_entry_tag[k][e].window == next_tag.tag.window &&
+              node_entry_tag[k][e].window == next_tag.window &&
               COUNT_WIDTH'(node_entry_tag[k][e].sample) == node_sample);
         end
         if (rst_n && acc_entry_valid[k][e]) begin
           inv_acc_tag :
           assert (acc_entry_tag[k][e].last == (COUNT_WIDTH'(acc_entry_tag[k][e].sample) == length - 1'b1) &&
-              acc_entry_tag[k][e].window == next_tag.tag.window &&
+              acc_entry_tag[k][e].window == next_tag.window &&
               COUNT_WIDTH'(acc_entry_tag[k][e].sample) == acc_sample);
         end
       end

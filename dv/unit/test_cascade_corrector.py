@@ -24,6 +24,10 @@ READ_LAG = 272
 RECORD_DEADLINE = 240
 CASCADE_PACE = 2
 NEVER_WAKE = (1 << 15) - 1
+SUM_BITS = 27
+GROUP_BITS = 2
+# Group tokens per sample for LINE_MODE 0, 1 and 2 (four, eight and sixteen lines)
+GROUPS = {0: 1, 1: 2, 2: 4}
 
 
 # ============================================================================
@@ -236,8 +240,9 @@ async def collect(dut, outputs, counters):
 
 async def reset(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    for name in ("tick", "acc_valid", "acc_tag", "acc_partial", "window_id", "record_valid", "skip", "length",
-                 "wake_valid", "wake_sample", "abandon", "abandon_id", "desc", "status", "angle", "table_data"):
+    for name in ("tick", "acc_valid", "acc_tag", "acc_group", "acc_partial", "window_id", "record_valid", "skip",
+                 "line_mode", "length", "wake_valid", "wake_sample", "abandon", "abandon_id", "desc", "status",
+                 "angle", "table_data", "corrector_off", "tag_check_off", "out_stop"):
         getattr(dut, name).value = 0
     dut.overlap.value = 0
     dut.tx_per_frame.value = 1
@@ -277,12 +282,13 @@ def wake_value(wakes):
     return sum(w << (15 * node) for node, w in enumerate(wakes))
 
 
-async def record(dut, time_base, window_id, length, skip, wakes=(0,) * NODES):
+async def record(dut, time_base, window_id, length, skip, wakes=(0,) * NODES, line_mode=0):
     """Record pulse in slot 1 of period RECORD_DEADLINE, wake samples one
     period later. Returns the cycle of the tick of that period."""
     cycle = await time_base.next_slot_one()
     dut.window_id.value = window_id
     dut.length.value = length
+    dut.line_mode.value = line_mode
     dut.record_valid.value = 1
     dut.skip.value = int(skip)
     await FallingEdge(dut.clk)
@@ -431,13 +437,15 @@ async def wake_and_pace(dut):
 
     # Tokens of sample n leave no earlier than the tick of period
     # n + READ_LAG + CASCADE_PACE, counted from the record pulse in period
-    # RECORD_DEADLINE, and never more than four in a period.
+    # RECORD_DEADLINE. A four-line bank has one group token per sample, so
+    # never more than one leaves in a period.
     tokens = list(time_base.head)
+    groups = GROUPS[0]
     for window in windows:
         first = window["deadline_tick"] + PERIOD * (READ_LAG + CASCADE_PACE - RECORD_DEADLINE)
-        count = LINES * window["length"]
+        count = groups * window["length"]
         leaving, tokens = tokens[:count], tokens[count:]
-        assert [sample for _, sample in leaving] == [n for n in range(window["length"]) for _ in range(LINES)]
+        assert [sample for _, sample in leaving] == [n for n in range(window["length"]) for _ in range(groups)]
         for cycle, sample in leaving:
             assert cycle >= first + PERIOD * sample, f"sample {sample} left in cycle {cycle}, before its pace"
         per_period = {}
@@ -445,7 +453,7 @@ async def wake_and_pace(dut):
             period = (cycle - first) // PERIOD
             per_period[period] = per_period.get(period, 0) + 1
         worst = max(per_period, key=per_period.get)
-        assert per_period[worst] == LINES, (
+        assert per_period[worst] == groups, (
             f"window {window['id']}: {per_period[worst]} tokens in period {worst}, "
             f"{[(c - first, n) for c, n in leaving if abs((c - first) // PERIOD - worst) <= 1]}")
 

@@ -5,39 +5,44 @@
 module gmb_cascade_node
   import gmb_pkg::*;
 #(
-    parameter int SLICE_INDEX = 0,
-    parameter bit IS_HEAD     = 1'b0
+    parameter  int SLICE_INDEX = 0,
+    parameter  bit IS_HEAD     = 1'b0,
+    localparam int GROUP_LINES = (NUM_LINES < LINES_PER_GROUP) ? NUM_LINES : LINES_PER_GROUP
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_tick,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_tick,
     // Slice partials
-    input  logic                          i_acc_valid,
-    output logic                          o_acc_stop,
-    input  tag_t                          i_acc_tag,
-    input  partial_t      [NUM_LINES-1:0] i_acc_partial,
+    input  logic                                 i_acc_valid,
+    output logic                                 o_acc_stop,
+    input  tag_t                                 i_acc_tag,
+    input  logic          [LINE_GROUP_WIDTH-1:0] i_acc_group,
+    input  partial_t      [     GROUP_LINES-1:0] i_acc_partial,
     // Chain in
-    input  logic                          i_chain_valid,
-    output logic                          o_chain_stop,
-    input  line_tag_t                     i_chain_tag,
-    input  sum_t                          i_chain_value,
+    input  logic                                 i_chain_valid,
+    output logic                                 o_chain_stop,
+    input  tag_t                                 i_chain_tag,
+    input  logic          [LINE_GROUP_WIDTH-1:0] i_chain_group,
+    input  sum_t          [     GROUP_LINES-1:0] i_chain_value,
     // Chain out
-    output logic                          o_chain_valid,
-    input  logic                          i_chain_stop,
-    output line_tag_t                     o_chain_tag,
-    output sum_t                          o_chain_value,
+    output logic                                 o_chain_valid,
+    input  logic                                 i_chain_stop,
+    output tag_t                                 o_chain_tag,
+    output logic          [LINE_GROUP_WIDTH-1:0] o_chain_group,
+    output sum_t          [     GROUP_LINES-1:0] o_chain_value,
     // Window information
-    input  window_id_t                    i_window_id,
-    input  logic                          i_record_valid,
-    input  logic                          i_skip,
-    input  sample_index_t                 i_length,
-    input  logic                          i_wake_valid,
-    input  sample_index_t                 i_wake_sample,
-    input  logic                          i_abandon,
-    input  window_id_t                    i_abandon_id,
+    input  window_id_t                           i_window_id,
+    input  logic                                 i_record_valid,
+    input  logic          [ LINE_MODE_WIDTH-1:0] i_line_mode,
+    input  logic                                 i_skip,
+    input  sample_index_t                        i_length,
+    input  logic                                 i_wake_valid,
+    input  sample_index_t                        i_wake_sample,
+    input  logic                                 i_abandon,
+    input  window_id_t                           i_abandon_id,
     // Errors
-    output logic                          o_tag_error_event,
-    output window_id_t                    o_tag_error_window
+    output logic                                 o_tag_error_event,
+    output window_id_t                           o_tag_error_window
 );
 
   localparam int QUEUE_DEPTH = 2;
@@ -45,8 +50,9 @@ module gmb_cascade_node
   localparam int CASCADE_PACE = 2;
 
   typedef struct packed {
-    tag_t                     tag;
-    partial_t [NUM_LINES-1:0] partial;
+    tag_t                        tag;
+    logic [LINE_GROUP_WIDTH-1:0] group;
+    partial_t [GROUP_LINES-1:0]  partial;
   } queue_entry_t;
 
   // ==========================================================================
@@ -116,9 +122,9 @@ module gmb_cascade_node
     })
       2'b10: begin
         if (!queue_valid_r[0]) begin
-          queue_r[0] <= '{tag: i_acc_tag, partial: i_acc_partial};
+          queue_r[0] <= '{tag: i_acc_tag, group: i_acc_group, partial: i_acc_partial};
         end else begin
-          queue_r[1] <= '{tag: i_acc_tag, partial: i_acc_partial};
+          queue_r[1] <= '{tag: i_acc_tag, group: i_acc_group, partial: i_acc_partial};
         end
       end
       2'b01: begin
@@ -129,9 +135,9 @@ module gmb_cascade_node
       2'b11: begin
         if (queue_valid_r[1]) begin
           queue_r[0] <= queue_r[1];
-          queue_r[1] <= '{tag: i_acc_tag, partial: i_acc_partial};
+          queue_r[1] <= '{tag: i_acc_tag, group: i_acc_group, partial: i_acc_partial};
         end else begin
-          queue_r[0] <= '{tag: i_acc_tag, partial: i_acc_partial};
+          queue_r[0] <= '{tag: i_acc_tag, group: i_acc_group, partial: i_acc_partial};
         end
       end
       default: ;
@@ -222,35 +228,50 @@ module gmb_cascade_node
   // Token source
   // ==========================================================================
 
-  logic      token_valid;
-  line_tag_t token_tag;
-  sum_t      token_value;
-  logic      token_take;
-  logic      owned;
-  logic      head_match;
+  logic                        token_valid;
+  tag_t                        token_tag;
+  logic [LINE_GROUP_WIDTH-1:0] token_group;
+  sum_t [     GROUP_LINES-1:0] token_value;
+  logic                        token_take;
+  logic                        owned;
+  logic                        head_match;
+
+  // Last group index of a bank's line mode
+  function automatic logic [LINE_GROUP_WIDTH-1:0] last_group_of(
+      input logic [LINE_MODE_WIDTH-1:0] line_mode);
+    case (line_mode)
+      LINE_MODE_WIDTH'(LINE_MODE_8):  return LINE_GROUP_WIDTH'(1);
+      LINE_MODE_WIDTH'(LINE_MODE_16): return LINE_GROUP_WIDTH'(MAX_GROUPS - 1);
+      default:                        return '0;
+    endcase
+  endfunction
 
   if (IS_HEAD) begin : g_head
 
     // Token generator
-    logic                           active_r;
-    logic                           current_r;
-    logic                           current_nxt;
-    window_id_t                     window_r;
-    sample_index_t                  sample_r;
-    sample_index_t                  last_sample_r;
-    logic          [LINE_WIDTH-1:0] line_r;
-    logic                           pending_r;
-    logic                           pending_current_r;
-    window_id_t                     pending_window_r;
-    sample_index_t                  pending_last_r;
-    logic                           start;
-    logic                           finish;
-    logic                           promote_pending;
-    logic                           promote_start;
-    logic                           paced;
+    logic                                 active_r;
+    logic                                 current_r;
+    logic                                 current_nxt;
+    window_id_t                           window_r;
+    sample_index_t                        sample_r;
+    sample_index_t                        last_sample_r;
+    logic          [LINE_GROUP_WIDTH-1:0] group_r;
+    logic          [LINE_GROUP_WIDTH-1:0] last_group_r;
+    logic                                 pending_r;
+    logic                                 pending_current_r;
+    window_id_t                           pending_window_r;
+    sample_index_t                        pending_last_r;
+    logic          [LINE_GROUP_WIDTH-1:0] pending_last_group_r;
+    logic                                 start;
+    logic                                 sample_done;
+    logic                                 finish;
+    logic                                 promote_pending;
+    logic                                 promote_start;
+    logic                                 paced;
 
     assign start = i_record_valid && !i_skip;
-    assign finish = token_take && (sample_r == last_sample_r) && (line_r == LINE_WIDTH'(NUM_LINES - 1));
+    assign sample_done = token_take && (group_r == last_group_r);
+    assign finish = sample_done && (sample_r == last_sample_r);
     assign promote_pending = (finish || !active_r) && pending_r;
     assign promote_start = (finish || !active_r) && !pending_r && start;
 
@@ -289,42 +310,46 @@ module gmb_cascade_node
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        active_r          <= 1'b0;
-        current_r         <= 1'b0;
-        window_r          <= '0;
-        sample_r          <= '0;
-        last_sample_r     <= '0;
-        line_r            <= '0;
-        pending_r         <= 1'b0;
-        pending_current_r <= 1'b0;
-        pending_window_r  <= '0;
-        pending_last_r    <= '0;
+        active_r             <= 1'b0;
+        current_r            <= 1'b0;
+        window_r             <= '0;
+        sample_r             <= '0;
+        last_sample_r        <= '0;
+        group_r              <= '0;
+        last_group_r         <= '0;
+        pending_r            <= 1'b0;
+        pending_current_r    <= 1'b0;
+        pending_window_r     <= '0;
+        pending_last_r       <= '0;
+        pending_last_group_r <= '0;
       end else begin
         current_r         <= current_nxt;
         pending_current_r <= start || (pending_current_r && !i_record_valid);
 
-        if (token_take) begin
-          line_r <= line_r + 1'b1;
-          if (line_r == LINE_WIDTH'(NUM_LINES - 1)) begin
-            sample_r <= sample_r + 1'b1;
-          end
+        if (sample_done) begin
+          group_r  <= '0;
+          sample_r <= sample_r + 1'b1;
+        end else if (token_take) begin
+          group_r <= group_r + 1'b1;
         end
 
         // A window that starts while the last one still has tokens to
-        // create waits in the pending register.
+        // create waits in the pending register with its own group count.
         if (promote_pending) begin
           active_r      <= 1'b1;
           window_r      <= pending_window_r;
           last_sample_r <= pending_last_r;
+          last_group_r  <= pending_last_group_r;
           sample_r      <= '0;
-          line_r        <= '0;
+          group_r       <= '0;
           pending_r     <= start;
         end else if (promote_start) begin
           active_r      <= 1'b1;
           window_r      <= i_window_id;
           last_sample_r <= i_length - 1'b1;
+          last_group_r  <= last_group_of(i_line_mode);
           sample_r      <= '0;
-          line_r        <= '0;
+          group_r       <= '0;
         end else if (finish) begin
           active_r <= 1'b0;
         end else if (start) begin
@@ -332,26 +357,28 @@ module gmb_cascade_node
         end
 
         if (start) begin
-          pending_window_r <= i_window_id;
-          pending_last_r   <= i_length - 1'b1;
+          pending_window_r     <= i_window_id;
+          pending_last_r       <= i_length - 1'b1;
+          pending_last_group_r <= last_group_of(i_line_mode);
         end
       end
     end
 
-    assign token_valid          = active_r && paced;
-    assign token_tag.tag.window = window_r;
-    assign token_tag.tag.sample = sample_r;
-    assign token_tag.tag.last   = (sample_r == last_sample_r);
-    assign token_tag.line       = line_r;
-    assign token_value          = '0;
-    assign o_chain_stop         = 1'b0;
+    assign token_valid = active_r && paced;
+    assign token_tag.window = window_r;
+    assign token_tag.sample = sample_r;
+    assign token_tag.last = (sample_r == last_sample_r);
+    assign token_group = group_r;
+    assign token_value = '0;
+    assign o_chain_stop = 1'b0;
 
-    assign owned                = owned_by(token_tag.tag.window, token_tag.tag.sample, wake_now);
-    assign head_match           = queue_head_valid && (queue_head.tag == token_tag.tag);
+    assign owned = owned_by(token_tag.window, token_tag.sample, wake_now);
+    assign head_match = queue_head_valid && (queue_head.tag == token_tag) &&
+        (queue_head.group == token_group);
 
     // Chain input is not connected at the head
     logic unused_chain;
-    assign unused_chain = ^{i_chain_valid, i_chain_tag, i_chain_value};
+    assign unused_chain = ^{i_chain_valid, i_chain_tag, i_chain_group, i_chain_value};
 
 `ifndef SYNTHESIS
     a_no_pending_overrun :
@@ -360,6 +387,9 @@ module gmb_cascade_node
     a_paced :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         token_take && current_r |-> sample_signed <= limit_r);
+
+    a_group_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> group_r <= last_group_r);
 
     c_pace_wait :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) active_r && !paced);
@@ -370,10 +400,11 @@ module gmb_cascade_node
     // Input skid register. A token is used straight from the upstream
     // register, so a node adds one cycle of latency, and only a token that
     // meets a busy node is parked. The stop is the registered park flag.
-    logic      skid_valid_r;
-    line_tag_t skid_tag_r;
-    sum_t      skid_value_r;
-    logic      input_transfer;
+    logic                        skid_valid_r;
+    tag_t                        skid_tag_r;
+    logic [LINE_GROUP_WIDTH-1:0] skid_group_r;
+    sum_t [     GROUP_LINES-1:0] skid_value_r;
+    logic                        input_transfer;
 
     assign input_transfer = i_chain_valid && !skid_valid_r;
 
@@ -390,6 +421,7 @@ module gmb_cascade_node
     always_ff @(posedge i_clk) begin
       if (input_transfer && !token_take) begin
         skid_tag_r   <= i_chain_tag;
+        skid_group_r <= i_chain_group;
         skid_value_r <= i_chain_value;
       end
     end
@@ -397,6 +429,7 @@ module gmb_cascade_node
     assign o_chain_stop = skid_valid_r;
     assign token_valid  = skid_valid_r || i_chain_valid;
     assign token_tag    = skid_valid_r ? skid_tag_r : i_chain_tag;
+    assign token_group  = skid_valid_r ? skid_group_r : i_chain_group;
     assign token_value  = skid_valid_r ? skid_value_r : i_chain_value;
 
     // Ownership and match per source, so that the skid flag selects single
@@ -406,15 +439,17 @@ module gmb_cascade_node
     logic chain_match;
     logic skid_match;
 
-    assign chain_owned = owned_by(i_chain_tag.tag.window, i_chain_tag.tag.sample, wake_now);
-    assign skid_owned  = owned_by(skid_tag_r.tag.window, skid_tag_r.tag.sample, wake_now);
-    assign chain_match = queue_head_valid && (queue_head.tag == i_chain_tag.tag);
-    assign skid_match  = queue_head_valid && (queue_head.tag == skid_tag_r.tag);
-    assign owned       = skid_valid_r ? skid_owned : chain_owned;
-    assign head_match  = skid_valid_r ? skid_match : chain_match;
+    assign chain_owned = owned_by(i_chain_tag.window, i_chain_tag.sample, wake_now);
+    assign skid_owned = owned_by(skid_tag_r.window, skid_tag_r.sample, wake_now);
+    assign chain_match = queue_head_valid && (queue_head.tag == i_chain_tag) &&
+        (queue_head.group == i_chain_group);
+    assign skid_match  = queue_head_valid && (queue_head.tag == skid_tag_r) &&
+        (queue_head.group == skid_group_r);
+    assign owned = skid_valid_r ? skid_owned : chain_owned;
+    assign head_match = skid_valid_r ? skid_match : chain_match;
 
     logic unused_window;
-    assign unused_window = ^{i_tick, i_record_valid, i_skip, i_length};
+    assign unused_window = ^{i_tick, i_record_valid, i_skip, i_length, i_line_mode};
 
   end
 
@@ -422,37 +457,30 @@ module gmb_cascade_node
   // Alignment and add
   // ==========================================================================
 
-  logic output_free;
-  logic head_stale;
-  logic mismatch;
-  logic add_partial;
-  sum_t partial_extended;
-  sum_t token_sum;
+  logic                   output_free;
+  logic                   head_stale;
+  logic                   mismatch;
+  logic                   add_partial;
+  sum_t [GROUP_LINES-1:0] token_sum;
 
   assign output_free = !o_chain_valid || !i_chain_stop;
   assign mismatch = token_valid && owned && queue_head_valid && !head_match;
 
-  // A head from another window or an earlier sample can never match and is
-  // discarded. A head from a later sample lets the token pass unchanged.
-  assign head_stale  = (queue_head.tag.window != token_tag.tag.window) ||
-      (queue_head.tag.sample <= token_tag.tag.sample);
+  // A head from another window, or from a sample and group at or before the
+  // token's, can never match and is discarded. A later head lets the token
+  // pass unchanged.
+  assign head_stale = (queue_head.tag.window != token_tag.window) ||
+      (queue_head.tag.sample < token_tag.sample) ||
+      ((queue_head.tag.sample == token_tag.sample) && (queue_head.group <= token_group));
 
-  // The lines of a sample arrive in order, so the partial is selected by a
-  // local line count rather than by the token's line, which is late.
-  logic [LINE_WIDTH-1:0] next_line_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abandon || queue_pop) begin
-      next_line_r <= '0;
-    end else if (token_take && owned && head_match) begin
-      next_line_r <= next_line_r + 1'b1;
+  // Four adds side by side, so a token still passes in one cycle. The
+  // ownership of the head equals the token's whenever the tags match.
+  always_comb begin
+    for (int j = 0; j < GROUP_LINES; j++) begin
+      token_sum[j] = token_value[j] + SUM_WIDTH'(queue_head.partial[j]);
     end
   end
 
-  assign partial_extended = SUM_WIDTH'(queue_head.partial[next_line_r]);
-
-  // The ownership of the head equals the token's whenever the tags match
-  assign token_sum = token_value + partial_extended;
   assign add_partial = head_match && head_owned;
 
   always_comb begin
@@ -464,7 +492,7 @@ module gmb_cascade_node
         token_take = 1'b1;
       end else if (head_match) begin
         token_take = 1'b1;
-        queue_pop  = (token_tag.line == LINE_WIDTH'(NUM_LINES - 1));
+        queue_pop  = 1'b1;
       end else if (mismatch) begin
         token_take = !head_stale;
         queue_pop  = head_stale;
@@ -485,7 +513,8 @@ module gmb_cascade_node
   // that is not taken leaves the output invalid.
   always_ff @(posedge i_clk) begin
     if (token_take) begin
-      o_chain_tag <= token_tag;
+      o_chain_tag   <= token_tag;
+      o_chain_group <= token_group;
     end
     if (token_valid && output_free) begin
       o_chain_value <= add_partial ? token_sum : token_value;
@@ -503,7 +532,7 @@ module gmb_cascade_node
     end else begin
       o_tag_error_event <= mismatch && output_free;
       if (mismatch && output_free) begin
-        o_tag_error_window <= token_tag.tag.window;
+        o_tag_error_window <= token_tag.window;
       end
     end
   end
@@ -518,12 +547,10 @@ module gmb_cascade_node
       o_chain_valid && i_chain_stop |=> o_chain_valid && $stable(
       o_chain_tag
   ) && $stable(
+      o_chain_group
+  ) && $stable(
       o_chain_value
   ));
-
-  a_line_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      token_take && owned && head_match |-> token_tag.line == next_line_r);
 
   a_acc_no_push_when_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_stop |-> !queue_push);
@@ -548,7 +575,12 @@ module gmb_cascade_node
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !mismatch)
   else
     $error(
-        "gmb_cascade_node %0d: token %p meets partial %p", SLICE_INDEX, token_tag, queue_head.tag
+        "gmb_cascade_node %0d: token %p group %0d meets partial %p group %0d",
+        SLICE_INDEX,
+        token_tag,
+        token_group,
+        queue_head.tag,
+        queue_head.group
     );
 `endif
 

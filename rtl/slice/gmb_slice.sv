@@ -43,7 +43,9 @@ module gmb_slice
     output logic                                  o_acc_valid,
     input  logic                                  i_acc_stop,
     output tag_t                                  o_acc_tag,
-    output partial_t      [        NUM_LINES-1:0] o_acc_partial,
+    output logic          [ LINE_GROUP_WIDTH-1:0] o_acc_group,
+    output partial_t      [  LINES_PER_GROUP-1:0] o_acc_partial,
+    output logic                                  o_acc_final,
     // Events
     output logic          [ISSUE_COUNT_WIDTH-1:0] o_issue_count,
     output logic                                  o_fault_event
@@ -237,7 +239,6 @@ module gmb_slice
 
   // The slice forms the four lines of group 0, so the accumulator takes no
   // group clock and hands one group token per sample.
-  /* verilator lint_off PINCONNECTEMPTY */
   gmb_slice_acc u_acc (
       .i_clk        (compute_clk),
       .i_group_clk  ('0),
@@ -253,11 +254,27 @@ module gmb_slice
       .o_acc_valid  (o_acc_valid),
       .i_acc_stop   (i_acc_stop),
       .o_acc_tag    (o_acc_tag),
-      .o_acc_group  (),
+      .o_acc_group  (o_acc_group),
       .o_acc_partial(o_acc_partial),
       .o_issue_count(o_issue_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Last group token of the window
+  logic [LINE_GROUP_WIDTH-1:0] last_group_r;
+
+  always_ff @(posedge compute_clk) begin
+    if (!i_rst_n) begin
+      last_group_r <= '0;
+    end else if (i_wake) begin
+      case (i_line_mode)
+        LINE_MODE_WIDTH'(LINE_MODE_8):  last_group_r <= LINE_GROUP_WIDTH'(1);
+        LINE_MODE_WIDTH'(LINE_MODE_16): last_group_r <= LINE_GROUP_WIDTH'(MAX_GROUPS - 1);
+        default:                        last_group_r <= '0;
+      endcase
+    end
+  end
+
+  assign o_acc_final = o_acc_tag.last && (o_acc_group == last_group_r);
 
   // ==========================================================================
   // Assertions

@@ -193,8 +193,13 @@ module gmb_top
 
   logic                                   chain_valid            [    NUM_SLICES+1];
   logic                                   chain_stop             [    NUM_SLICES+1];
-  line_tag_t                              chain_tag              [    NUM_SLICES+1];
-  sum_t                                   chain_value            [    NUM_SLICES+1];
+  tag_t                                   chain_tag              [    NUM_SLICES+1];
+  logic          [  LINE_GROUP_WIDTH-1:0] chain_group            [    NUM_SLICES+1];
+  sum_t          [   LINES_PER_GROUP-1:0] chain_value            [    NUM_SLICES+1];
+  logic                                   line_token_valid;
+  logic                                   line_token_stop;
+  line_tag_t                              line_token_tag;
+  sum_t                                   line_token_value;
 
   // Corrector to DMA
   localparam int RECORD_WIDTH = $clog2(LINE_RECORDS);
@@ -501,20 +506,26 @@ module gmb_top
   // Slices and cascade
   // ==========================================================================
 
+  // No bank line mode reaches the slices and the head yet, so they run four lines
+  localparam logic [LINE_MODE_WIDTH-1:0] SLICE_LINE_MODE = LINE_MODE_WIDTH'(LINE_MODE_4);
+
   assign chain_valid[0] = 1'b0;
   assign chain_tag[0]   = '0;
+  assign chain_group[0] = '0;
   assign chain_value[0] = '0;
 
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_slice
     localparam int STREAM = k / SLICES_PER_STREAM;
 
-    logic        [ REMAP_WIDTH-1:0] remap       [CHANNELS_PER_SLICE];
-    logic signed [SAMPLE_WIDTH-1:0] offset      [CHANNELS_PER_SLICE];
-    logic                           dead        [CHANNELS_PER_SLICE];
-    logic                           acc_valid;
-    logic                           acc_stop;
-    tag_t                           acc_tag;
-    partial_t    [   NUM_LINES-1:0] acc_partial;
+    logic        [     REMAP_WIDTH-1:0] remap       [CHANNELS_PER_SLICE];
+    logic signed [    SAMPLE_WIDTH-1:0] offset      [CHANNELS_PER_SLICE];
+    logic                               dead        [CHANNELS_PER_SLICE];
+    logic                               acc_valid;
+    logic                               acc_stop;
+    tag_t                               acc_tag;
+    logic        [LINE_GROUP_WIDTH-1:0] acc_group;
+    partial_t    [ LINES_PER_GROUP-1:0] acc_partial;
+    logic                               acc_final;
 
     always_comb begin
       for (int c = 0; c < CHANNELS_PER_SLICE; c++) begin
@@ -544,8 +555,7 @@ module gmb_top
         .i_resume       (resume[k]),
         .i_resume_sample(resume_sample[k]),
         .i_abandon      (abandon[k]),
-        // No bank line mode reaches the slices yet, so they run four lines
-        .i_line_mode    (LINE_MODE_WIDTH'(LINE_MODE_4)),
+        .i_line_mode    (SLICE_LINE_MODE),
         .i_record       (record),
         .i_length       (length),
         .i_pitch        (active_pitch),
@@ -558,14 +568,16 @@ module gmb_top
         .o_acc_valid    (acc_valid),
         .i_acc_stop     (acc_stop),
         .o_acc_tag      (acc_tag),
+        .o_acc_group    (acc_group),
         .o_acc_partial  (acc_partial),
+        .o_acc_final    (acc_final),
         .o_issue_count  (issue_count[k]),
         .o_fault_event  (fault_events[k])
     );
 
     assign handover_valid[k] = acc_valid;
     assign handover_stop[k]  = acc_stop;
-    assign handover_last[k]  = acc_tag.last;
+    assign handover_last[k]  = acc_final;
 
     gmb_cascade_node #(
         .SLICE_INDEX(k),
@@ -577,17 +589,21 @@ module gmb_top
         .i_acc_valid       (acc_valid),
         .o_acc_stop        (acc_stop),
         .i_acc_tag         (acc_tag),
+        .i_acc_group       (acc_group),
         .i_acc_partial     (acc_partial),
         .i_chain_valid     (chain_valid[k]),
         .o_chain_stop      (chain_stop[k]),
         .i_chain_tag       (chain_tag[k]),
+        .i_chain_group     (chain_group[k]),
         .i_chain_value     (chain_value[k]),
         .o_chain_valid     (chain_valid[k+1]),
         .i_chain_stop      (chain_stop[k+1]),
         .o_chain_tag       (chain_tag[k+1]),
+        .o_chain_group     (chain_group[k+1]),
         .o_chain_value     (chain_value[k+1]),
         .i_window_id       (window_id),
         .i_record_valid    (record_valid),
+        .i_line_mode       (SLICE_LINE_MODE),
         .i_skip            (skip),
         .i_length          (length),
         .i_wake_valid      (wake_valid),
@@ -603,6 +619,36 @@ module gmb_top
   logic unused_head_stop;
 
   assign unused_head_stop = chain_stop[0];
+
+  // ==========================================================================
+  // Four-line adapter
+  // ==========================================================================
+
+  // The corrector of this tree takes line tokens. Each group token of a
+  // four-line bank is offered as lines 0 to 3 in consecutive cycles, line 0
+  // in the cycle the token arrives, and the last node holds its output until
+  // line 3 is taken. The corrector therefore sees the lines of a sample in
+  // exactly the cycles of four line tokens.
+  logic [LINE_WIDTH-1:0] adapter_line_r;
+  logic                  adapter_take;
+
+  assign adapter_take = line_token_valid && !line_token_stop;
+  assign line_token_valid = chain_valid[NUM_SLICES];
+  assign line_token_tag = '{tag: chain_tag[NUM_SLICES], line: adapter_line_r};
+  assign line_token_value = chain_value[NUM_SLICES][adapter_line_r];
+  assign chain_stop[NUM_SLICES] = line_token_stop || (adapter_line_r != LINE_WIDTH'(NUM_LINES - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adapter_line_r <= '0;
+    end else if (adapter_take) begin
+      adapter_line_r <= adapter_line_r + 1'b1;
+    end
+  end
+
+  // Every token of a four-line bank is group 0
+  logic unused_chain_group;
+  assign unused_chain_group = ^chain_group[NUM_SLICES];
 
   // ==========================================================================
   // Issued-operation sum
@@ -639,10 +685,10 @@ module gmb_top
   gmb_corrector u_corrector (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_chain_valid   (chain_valid[NUM_SLICES]),
-      .o_chain_stop    (chain_stop[NUM_SLICES]),
-      .i_chain_tag     (chain_tag[NUM_SLICES]),
-      .i_chain_value   (chain_value[NUM_SLICES]),
+      .i_chain_valid   (line_token_valid),
+      .o_chain_stop    (line_token_stop),
+      .i_chain_tag     (line_token_tag),
+      .i_chain_value   (line_token_value),
       .i_record_valid  (record_valid),
       .i_window_id     (window_id),
       .i_skip          (skip),
@@ -791,6 +837,10 @@ module gmb_top
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  a_adapter_four_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chain_valid[NUM_SLICES] |-> chain_group[NUM_SLICES] == '0);
+
   a_ports_idle_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid &&
