@@ -570,6 +570,294 @@ async def overlap_flush_pace(dut):
 
 
 # ============================================================================
+# Group tokens of 8- and 16-line banks
+# ============================================================================
+
+
+class GroupPartials:
+    """Each node offers its group tokens in the order of sample, then group,
+    with random gaps, held under stop. An entry is (window, sample, last,
+    group, four partials)."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.queues = [[] for _ in range(NODES)]
+        self.current = [None] * NODES
+        self.taken = [[] for _ in range(NODES)]
+        self.hold = [False] * NODES
+
+    def add(self, node, entry):
+        self.queues[node].append(entry)
+
+    def drop_window(self, node, window):
+        """The slice drops its queued group tokens of an abandoned window."""
+        self.queues[node] = [entry for entry in self.queues[node] if entry[0] != window]
+        if self.current[node] is not None and self.current[node][0] == window:
+            self.current[node] = None
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            for node in range(NODES):
+                if self.current[node] is None and self.queues[node] and self.rng.random() < 0.6:
+                    self.current[node] = self.queues[node].pop(0)
+            valid = 0
+            tags = 0
+            groups = 0
+            partials = 0
+            for node, entry in enumerate(self.current):
+                if entry is None or self.hold[node]:
+                    continue
+                window, sample, last, group, values = entry
+                valid |= 1 << node
+                tags |= tag_value(window, sample, last) << (TAG_BITS * node)
+                groups |= group << (GROUP_BITS * node)
+                for line, value in enumerate(values):
+                    partials |= (value & ((1 << PARTIAL_BITS) - 1)) << (PARTIAL_BITS * (LINES * node + line))
+            dut.acc_valid.value = valid
+            dut.acc_tag.value = tags
+            dut.acc_group.value = groups
+            dut.acc_partial.value = partials
+
+            # The stop is a registered flag, so it is read beside the offer
+            stop = int(dut.acc_stop.value)
+            for node in range(NODES):
+                if valid >> node & 1 and not stop >> node & 1:
+                    self.taken[node].append(self.current[node])
+                    self.current[node] = None
+
+
+async def collect_tokens(dut, rng, tokens, errors, stop_rate, partials):
+    """Chain output with a random stop in place of the corrector."""
+    cycles = 0
+    while True:
+        await FallingEdge(dut.clk)
+        cycles += 1
+        assert cycles < WATCHDOG_CYCLES, (
+            f"watchdog: cycle limit reached, {len(tokens)} group tokens out, last {tokens[-1:]}, "
+            f"partials left {[len(queue) for queue in partials.queues]}, offered "
+            f"{[entry[:4] if entry else None for entry in partials.current]}")
+        error = int(dut.tag_error.value)
+        for node in range(NODES):
+            if error >> node & 1:
+                errors.append((cycles, node))
+        stop = int(rng.random() < stop_rate)
+        dut.out_stop.value = stop
+        if int(dut.out_valid.value) and not stop:
+            tag = int(dut.out_tag.value)
+            packed = int(dut.out_value.value)
+            values = []
+            for line in range(LINES):
+                value = packed >> (SUM_BITS * line) & ((1 << SUM_BITS) - 1)
+                values.append(value - (1 << SUM_BITS) if value >> (SUM_BITS - 1) else value)
+            tokens.append((tag >> 16, tag >> 1 & 0x7FFF, tag & 1, int(dut.out_group.value), values))
+
+
+def group_partials(rng, length, groups):
+    limit = (1 << (PARTIAL_BITS - 1)) - 1
+    return [[[[rng.choice((limit, -limit - 1, rng.randrange(-limit, limit))) for _ in range(LINES)]
+              for _ in range(groups)] for _ in range(length)] for _ in range(NODES)]
+
+
+def expected_tokens(window, skipped=()):
+    """Every group token of the window in the order of sample, then group.
+    Value j of group g sums line 4 g + j over every node that owns the
+    sample, leaving out the (node, sample, group) entries in skipped."""
+    tokens = []
+    length = window["length"]
+    groups = GROUPS[window["line_mode"]]
+    for sample in range(length):
+        for group in range(groups):
+            values = []
+            for line in range(LINES):
+                values.append(sum(window["partials"][node][sample][group][line] for node in range(NODES)
+                                  if sample >= window["wakes"][node] and (node, sample, group) not in skipped))
+            tokens.append((window["id"], sample, int(sample == length - 1), group, values))
+    return tokens
+
+
+async def start_group_chain(dut, rng, stop_rate):
+    await reset(dut)
+    dut.corrector_off.value = 1
+    tokens = []
+    errors = []
+    partials = GroupPartials(dut, rng)
+    time_base = TimeBase(dut)
+    cocotb.start_soon(time_base.run())
+    cocotb.start_soon(partials.run())
+    cocotb.start_soon(collect_tokens(dut, rng, tokens, errors, stop_rate, partials))
+    return tokens, errors, partials, time_base
+
+
+def queue_window(partials, window, skipped=(), extra=()):
+    """Queue the owned group tokens of the window at every node. Entries in
+    skipped are left out and entries in extra (node, index, entry) are put
+    in before the index-th owned entry of that node."""
+    length = window["length"]
+    groups = GROUPS[window["line_mode"]]
+    for node in range(NODES):
+        owned = []
+        for sample in range(window["wakes"][node], length):
+            for group in range(groups):
+                if (node, sample, group) in skipped:
+                    continue
+                owned.append((window["id"], sample, int(sample == length - 1), group,
+                              window["partials"][node][sample][group]))
+        for extra_node, index, entry in sorted(extra, key=lambda item: -item[1]):
+            if extra_node == node:
+                owned.insert(index, entry)
+        for entry in owned:
+            partials.add(node, entry)
+
+
+async def wait_tokens(dut, tokens, count):
+    while len(tokens) < count:
+        await ClockCycles(dut.clk, 50)
+    await ClockCycles(dut.clk, 50)
+
+
+def compare_tokens(got, want):
+    assert len(got) == len(want), f"{len(got)} group tokens, {len(want)} expected"
+    for index, (a, b) in enumerate(zip(got, want)):
+        assert a == b, f"group token {index}: got {a}, want {b}"
+
+
+@cocotb.test()
+async def group_tokens_eight_lines(dut):
+    """G = 2 through three nodes, node 1 waking late and node 2 asleep, under
+    a random stop at the chain output."""
+    rng = random.Random(simulation.seed() + 10)
+    tokens, errors, partials, time_base = await start_group_chain(dut, rng, stop_rate=0.3)
+    windows = [
+        {"id": 1, "length": 60, "line_mode": 1, "wakes": (0, 17, NEVER_WAKE)},
+        {"id": 2, "length": 45, "line_mode": 1, "wakes": (3, 0, 0)},
+    ]
+    for window in windows:
+        window["partials"] = group_partials(rng, window["length"], GROUPS[window["line_mode"]])
+        queue_window(partials, window)
+        window["deadline_tick"] = await record(dut, time_base, window["id"], window["length"], skip=False,
+                                               wakes=window["wakes"], line_mode=window["line_mode"])
+    want = expected_tokens(windows[0]) + expected_tokens(windows[1])
+    await wait_tokens(dut, tokens, len(want))
+    compare_tokens(tokens, want)
+    assert errors == [], f"tag errors {errors}"
+
+    # The head creates G group tokens per sample in turn. Only the newest
+    # window is paced, because the second record pulse puts the first one
+    # past its pace.
+    head = list(time_base.head)
+    for index, window in enumerate(windows):
+        first = window["deadline_tick"] + PERIOD * (READ_LAG + CASCADE_PACE - RECORD_DEADLINE)
+        count = 2 * window["length"]
+        leaving, head = head[:count], head[count:]
+        assert [sample for _, sample in leaving] == [n for n in range(window["length"]) for _ in range(2)]
+        if index < len(windows) - 1:
+            continue
+        for cycle, sample in leaving:
+            assert cycle >= first + PERIOD * sample, f"sample {sample} left in cycle {cycle}, before its pace"
+        assert any(cycle < first + PERIOD * (sample + 1) for cycle, sample in leaving), "no sample left at its pace"
+    owned = [sum(2 * max(0, w["length"] - min(w["wakes"][node], w["length"])) for w in windows)
+             for node in range(NODES)]
+    assert [len(taken) for taken in partials.taken] == owned
+
+
+@cocotb.test()
+async def group_tokens_sixteen_lines(dut):
+    """G = 4 with a window of G = 2 started while the first one's tail is in
+    the chain, so each keeps its own group count, and a skipped window in
+    between."""
+    rng = random.Random(simulation.seed() + 11)
+    tokens, errors, partials, time_base = await start_group_chain(dut, rng, stop_rate=0.2)
+    windows = [
+        {"id": 0, "length": 50, "line_mode": 2, "wakes": (5, 0, 40)},
+        {"id": 2, "length": 30, "line_mode": 1, "wakes": (0, NEVER_WAKE, 11)},
+    ]
+    for index, window in enumerate(windows):
+        window["partials"] = group_partials(rng, window["length"], GROUPS[window["line_mode"]])
+        queue_window(partials, window)
+        await record(dut, time_base, window["id"], window["length"], skip=False, wakes=window["wakes"],
+                     line_mode=window["line_mode"])
+        if index == 0:
+            await record(dut, time_base, 1, 20, skip=True, line_mode=0)
+    want = expected_tokens(windows[0]) + expected_tokens(windows[1])
+    await wait_tokens(dut, tokens, len(want))
+    compare_tokens(tokens, want)
+    assert errors == [], f"tag errors {errors}"
+
+
+@cocotb.test()
+async def group_tag_mismatch(dut):
+    """G = 2. Node 1 misses group 0 of sample 9, so the token of that group
+    meets a later head and passes unchanged. Node 2 offers group 0 of sample
+    20 twice, so the second copy is a head that can never match and is
+    discarded. Each raises one tag error at its own node."""
+    rng = random.Random(simulation.seed() + 12)
+    tokens, errors, partials, time_base = await start_group_chain(dut, rng, stop_rate=0.2)
+    dut.tag_check_off.value = 1
+    window = {"id": 3, "length": 40, "line_mode": 1, "wakes": (0, 0, 0)}
+    window["partials"] = group_partials(rng, window["length"], 2)
+    skipped = {(1, 9, 0)}
+    duplicate = (3, 20, 0, 0, window["partials"][2][20][0])
+    # Owned entry index of node 2 just after group 0 of sample 20
+    queue_window(partials, window, skipped=skipped, extra=[(2, 2 * 20 + 1, duplicate)])
+    await record(dut, time_base, window["id"], window["length"], skip=False, wakes=window["wakes"], line_mode=1)
+    want = expected_tokens(window, skipped=skipped)
+    await wait_tokens(dut, tokens, len(want))
+    compare_tokens(tokens, want)
+    assert [node for _, node in errors] == [1, 2], f"tag errors {errors}"
+    assert sum(len(queue) for queue in partials.queues) == 0 and partials.current == [None] * NODES
+
+
+@cocotb.test()
+async def group_abandon(dut):
+    """G = 4. Node 1 abandons the window after a third of its group tokens
+    have been taken. Every token then holds node 1's partials at most once,
+    those that hold them come first, and the next window is summed exactly."""
+    rng = random.Random(simulation.seed() + 13)
+    tokens, errors, partials, time_base = await start_group_chain(dut, rng, stop_rate=0.1)
+    first = {"id": 1, "length": 36, "line_mode": 2, "wakes": (0, 0, 0)}
+    second = {"id": 2, "length": 24, "line_mode": 2, "wakes": (0, 0, 0)}
+    for window in (first, second):
+        window["partials"] = group_partials(rng, window["length"], 4)
+    queue_window(partials, first)
+    await record(dut, time_base, first["id"], first["length"], skip=False, wakes=first["wakes"], line_mode=2)
+
+    while len(partials.taken[1]) < first["length"] * 4 // 3:
+        await FallingEdge(dut.clk)
+    # The slice holds its port low in the abandonment cycle
+    partials.hold[1] = True
+    await FallingEdge(dut.clk)
+    partials.drop_window(1, first["id"])
+    dut.abandon.value = 1 << 1
+    dut.abandon_id.value = first["id"]
+    await FallingEdge(dut.clk)
+    dut.abandon.value = 0
+    partials.hold[1] = False
+    taken_at_abandon = len(partials.taken[1])
+
+    while len(tokens) < first["length"] * 4:
+        await ClockCycles(dut.clk, 10)
+    queue_window(partials, second)
+    await record(dut, time_base, second["id"], second["length"], skip=False, wakes=second["wakes"], line_mode=2)
+    await wait_tokens(dut, tokens, (first["length"] + second["length"]) * 4)
+
+    without = expected_tokens(first, skipped={(1, n, g) for n in range(first["length"]) for g in range(4)})
+    full = expected_tokens(first)
+    assert len(tokens) == len(full) + second["length"] * 4
+    holds = []
+    for index, (got, one, none) in enumerate(zip(tokens, full, without)):
+        assert got in (one, none), f"group token {index}: got {got}, want {one} or {none}"
+        holds.append(got == one and one != none)
+    added = sum(holds)
+    assert holds[:added] == [True] * added, "node 1's partials were added after a token without them"
+    assert added <= taken_at_abandon, f"{added} tokens hold node 1's partials, {taken_at_abandon} were taken"
+    compare_tokens(tokens[len(full):], expected_tokens(second))
+    assert errors == [], f"tag errors {errors}"
+
+
+# ============================================================================
 # Runner
 # ============================================================================
 
@@ -609,3 +897,19 @@ def test_wake_of_own_window(runner):
 
 def test_overlap_flush_pace(runner):
     simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="overlap_flush_pace")
+
+
+def test_group_tokens_eight_lines(runner):
+    simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="group_tokens_eight_lines")
+
+
+def test_group_tokens_sixteen_lines(runner):
+    simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="group_tokens_sixteen_lines")
+
+
+def test_group_tag_mismatch(runner):
+    simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="group_tag_mismatch")
+
+
+def test_group_abandon(runner):
+    simulation.run(runner, TOPLEVEL, "test_cascade_corrector", testcase="group_abandon")
