@@ -11,7 +11,8 @@ Output Path: Cascade, Corrector and DMA
 
 The output path starts at the slice accumulators and ends at the host ring.
 One ``gmb_cascade_node`` per slice adds its slice's partial sums to a chain
-of line tokens. The last node feeds ``gmb_corrector``, which applies the
+of group tokens, each holding the tag, the group index and the running sums
+of four lines. The last node feeds ``gmb_corrector``, which applies the
 per-line depth gain, or in overlap mode combines each line with the stored
 line of the previous transmit, and hands one corrected sample per cycle to
 ``gmb_output_dma``. The DMA packs each line into 16-byte beats, stages them
@@ -46,48 +47,58 @@ specifications leave open.
 2.1 Operation
 -------------
 
-A node keeps a two-entry queue of its slice's partials. ``o_acc_stop`` is
-the queue's full flag. A token whose sample the slice owns waits until the
-queue head carries the same tag, adds the head's partial for the token's
-line, and pops the head with the line 3 token. A token whose sample the
-slice does not own passes unchanged. The owned range starts at the wake
-sample latched for window ``i_window_id`` at ``i_wake_valid``. A wake sample
-of ``NEVER_WAKE`` owns no sample. On ``i_abandon`` the node drops its
-queued partials and sets the wake sample of window ``i_abandon_id`` to
-``NEVER_WAKE``, so the remaining tokens of that window pass unchanged. The
-partial for a token is selected by a
-local line count, which the assertion ``a_line_order`` ties to the token's
-line, and the value register loads for every offered token while the output
-is free, to keep the tag compare off its enable. Each queue entry keeps its
-own ownership in a register, judged by the wake samples of the next cycle,
-and the add is selected by the head's ownership and the tag compare alone.
-The assertion ``a_head_owned`` ties that register to the wake samples.
+A node keeps a queue of two group tokens from its slice, each with the tag,
+the group index and four partials. ``o_acc_stop`` is the queue's full flag.
+A chain token whose sample the slice owns waits until the queue head carries
+the same tag and group, adds the head's four partials to its four values in
+one cycle and pops the head. A token whose sample the slice does not own
+passes unchanged. The owned range starts at the wake sample latched for
+window ``i_window_id`` at ``i_wake_valid``. A wake sample of ``NEVER_WAKE``
+owns no sample. On ``i_abandon`` the node drops its queued group tokens and
+sets the wake sample of window ``i_abandon_id`` to ``NEVER_WAKE``, so the
+remaining tokens of that window pass unchanged. The value register loads
+for every offered token while the output is free, to keep the tag compare
+off its enable. Each queue entry keeps its own ownership in a register,
+judged by the wake samples of the next cycle, and the add is selected by
+the head's ownership and the tag compare alone. The assertion
+``a_head_owned`` ties that register to the wake samples.
 
 The head node creates the tokens. At ``i_record_valid`` without ``i_skip`` it
-produces ``4 W`` tokens, sample by sample and lines 0 to 3, at most one per
-cycle and those of sample ``n`` no earlier than the tick of period
-``n + L + 2`` (Design Specification, Cascade pacing). The period is counted
-from the record pulse, which comes in period 240. A window behind a later
-record pulse is no longer paced. A window that starts while the previous one still has tokens to
-create waits in a pending register, which holds one window.
+takes ``G`` from ``i_line_mode`` (1, 2 or 4 for four, eight and sixteen
+lines) and produces ``G W`` group tokens in the order of sample, then group,
+at most one per cycle and those of sample ``n`` no earlier than the tick of
+period ``n + L + 2`` (Design Specification, Cascade pacing). The period is
+counted from the record pulse, which comes in period 240. A window behind a
+later record pulse is no longer paced. A window that starts while the
+previous one still has tokens to create waits in a pending register, which
+holds one window with its own ``G``. The last flag is set on every group of
+sample ``W - 1``.
 
 Every other node takes the token straight from the output register of the
 node before it, so each node adds one cycle of latency. A token that the
 node cannot take in its cycle is parked in a one-entry skid register, and
 ``o_chain_stop`` is the registered flag of that register, so no stop travels
-combinationally along the chain. One cycle per node keeps the chain latency
-of the large build within the four samples of partials that the node queue
-and the slice accumulator queue hold together.
+combinationally along the chain.
+
+The corrector of this tree still takes line tokens. ``gmb_top`` therefore
+offers each group token of a four-line bank to it as lines 0 to 3 in
+consecutive cycles, line 0 in the cycle in which the token arrives, and
+holds the last node's output until line 3 is taken. The corrector sees the
+lines of a sample in the cycles of the released chain. Only four-line banks
+reach the slices and the head in this tree (``i_line_mode`` is tied to
+four lines in ``gmb_top``), and the assertion ``a_adapter_four_line`` checks
+that every token at the adapter is group 0.
 
 2.2 Tag mismatch
 ----------------
 
-A mismatch is an owned token that meets a queue head with another tag. The
-node raises ``o_tag_error_event`` with ``o_tag_error_window`` (the token's
-window) for the window control, and the assertion ``a_tag_match`` fails. To
-keep the chain moving, a head from another window or from an earlier or
-equal sample is discarded, and a head from a later sample lets the token
-pass unchanged.
+A mismatch is an owned token that meets a queue head with another tag or
+group. The node raises ``o_tag_error_event`` with ``o_tag_error_window``
+(the token's window) for the window control, and the assertion
+``a_tag_match`` fails. To keep the chain moving, a head from another window,
+or whose sample and group come at or before the token's in the order of
+sample, then group, is discarded. A later head lets the token pass
+unchanged.
 
 .. table:: Cascade node ports beyond the slice and chain handshakes
 
@@ -97,6 +108,7 @@ pass unchanged.
    ``i_window_id``          in    2            window of the record deadline
    ``i_record_valid``       in    1            pulse at the record deadline
    ``i_skip``               in    1            window is skipped, no tokens
+   ``i_line_mode``          in    2            ``LINE_MODE`` of the window's bank, read by the head at the record pulse
    ``i_length``             in    15           ``W``
    ``i_wake_sample``        in    15           first owned sample
    ``i_wake_valid``         in    1            loads ``i_wake_sample`` for window ``i_window_id``
