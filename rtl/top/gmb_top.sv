@@ -203,8 +203,9 @@ module gmb_top
 
   logic                                           chain_valid            [    NUM_SLICES+1];
   logic                                           chain_stop             [    NUM_SLICES+1];
-  line_tag_t                                      chain_tag              [    NUM_SLICES+1];
-  sum_t                                           chain_value            [    NUM_SLICES+1];
+  tag_t                                           chain_tag              [    NUM_SLICES+1];
+  logic              [      LINE_GROUP_WIDTH-1:0] chain_group            [    NUM_SLICES+1];
+  sum_t              [       LINES_PER_GROUP-1:0] chain_value            [    NUM_SLICES+1];
 
   // Corrector to DMA
   localparam int RECORD_WIDTH = $clog2(LINE_RECORDS);
@@ -482,7 +483,7 @@ module gmb_top
       .i_length       (length),
       .i_pitch        (active_pitch),
       .i_dead         (active_dead),
-      .i_line_mode    (LINE_MODE_WIDTH'(LINE_MODE_4)),
+      .i_line_mode    (wide_record.line_mode),
       .i_acc_valid    (handover_valid),
       .i_acc_stop     (handover_stop),
       .i_acc_last     (handover_last),
@@ -503,20 +504,27 @@ module gmb_top
   // Slices and cascade
   // ==========================================================================
 
+  // The slices are built for four lines, while the head makes the group
+  // tokens of the window's line mode
+  localparam logic [LINE_MODE_WIDTH-1:0] SLICE_LINE_MODE = LINE_MODE_WIDTH'(LINE_MODE_4);
+
   assign chain_valid[0] = 1'b0;
   assign chain_tag[0]   = '0;
+  assign chain_group[0] = '0;
   assign chain_value[0] = '0;
 
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_slice
     localparam int STREAM = k / SLICES_PER_STREAM;
 
-    logic        [ REMAP_WIDTH-1:0] remap       [CHANNELS_PER_SLICE];
-    logic signed [SAMPLE_WIDTH-1:0] offset      [CHANNELS_PER_SLICE];
-    logic                           dead        [CHANNELS_PER_SLICE];
-    logic                           acc_valid;
-    logic                           acc_stop;
-    tag_t                           acc_tag;
-    partial_t    [   NUM_LINES-1:0] acc_partial;
+    logic        [     REMAP_WIDTH-1:0] remap       [CHANNELS_PER_SLICE];
+    logic signed [    SAMPLE_WIDTH-1:0] offset      [CHANNELS_PER_SLICE];
+    logic                               dead        [CHANNELS_PER_SLICE];
+    logic                               acc_valid;
+    logic                               acc_stop;
+    tag_t                               acc_tag;
+    logic        [LINE_GROUP_WIDTH-1:0] acc_group;
+    partial_t    [ LINES_PER_GROUP-1:0] acc_partial;
+    logic                               acc_final;
 
     always_comb begin
       for (int c = 0; c < CHANNELS_PER_SLICE; c++) begin
@@ -546,6 +554,7 @@ module gmb_top
         .i_resume       (resume[k]),
         .i_resume_sample(resume_sample[k]),
         .i_abandon      (abandon[k]),
+        .i_line_mode    (SLICE_LINE_MODE),
         .i_record       (record),
         .i_length       (length),
         .i_pitch        (active_pitch),
@@ -558,14 +567,16 @@ module gmb_top
         .o_acc_valid    (acc_valid),
         .i_acc_stop     (acc_stop),
         .o_acc_tag      (acc_tag),
+        .o_acc_group    (acc_group),
         .o_acc_partial  (acc_partial),
+        .o_acc_final    (acc_final),
         .o_issue_count  (issue_count[k]),
         .o_fault_event  (fault_events[k])
     );
 
     assign handover_valid[k] = acc_valid;
     assign handover_stop[k]  = acc_stop;
-    assign handover_last[k]  = acc_tag.last;
+    assign handover_last[k]  = acc_final;
 
     gmb_cascade_node #(
         .SLICE_INDEX(k),
@@ -577,17 +588,21 @@ module gmb_top
         .i_acc_valid       (acc_valid),
         .o_acc_stop        (acc_stop),
         .i_acc_tag         (acc_tag),
+        .i_acc_group       (acc_group),
         .i_acc_partial     (acc_partial),
         .i_chain_valid     (chain_valid[k]),
         .o_chain_stop      (chain_stop[k]),
         .i_chain_tag       (chain_tag[k]),
+        .i_chain_group     (chain_group[k]),
         .i_chain_value     (chain_value[k]),
         .o_chain_valid     (chain_valid[k+1]),
         .i_chain_stop      (chain_stop[k+1]),
         .o_chain_tag       (chain_tag[k+1]),
+        .o_chain_group     (chain_group[k+1]),
         .o_chain_value     (chain_value[k+1]),
         .i_window_id       (window_id),
         .i_record_valid    (record_valid),
+        .i_line_mode       (wide_record.line_mode),
         .i_skip            (skip),
         .i_length          (length),
         .i_wake_valid      (wake_valid),
@@ -647,24 +662,6 @@ module gmb_top
   // Corrector, IQ demodulator and output DMA
   // ==========================================================================
 
-  // The chain of this tree carries one line per token, so lines 0 to 2 of
-  // a sample wait here and join line 3 as the corrector's group token.
-  sum_t [LINES_PER_GROUP-1:0] chain_group_value;
-  sum_t                       chain_line_r      [NUM_LINES-1];
-  logic                       chain_line_last;
-
-  assign chain_line_last = (chain_tag[NUM_SLICES].line == LINE_WIDTH'(NUM_LINES - 1));
-
-  always_ff @(posedge i_clk) begin
-    if (chain_valid[NUM_SLICES] && !chain_line_last) begin
-      chain_line_r[chain_tag[NUM_SLICES].line] <= chain_value[NUM_SLICES];
-    end
-  end
-
-  assign chain_group_value = {
-    chain_value[NUM_SLICES], chain_line_r[2], chain_line_r[1], chain_line_r[0]
-  };
-
   // Compounding fields and line sines of each window's record
   compound_fields_t window_compound [NUM_RECORD_SLOTS];
   line_sines_t      window_line_sine[NUM_RECORD_SLOTS];
@@ -706,11 +703,11 @@ module gmb_top
   gmb_corrector u_corrector (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_chain_valid    (chain_valid[NUM_SLICES] && chain_line_last),
+      .i_chain_valid    (chain_valid[NUM_SLICES]),
       .o_chain_stop     (chain_stop[NUM_SLICES]),
-      .i_chain_tag      (chain_tag[NUM_SLICES].tag),
-      .i_chain_group    ('0),
-      .i_chain_value    (chain_group_value),
+      .i_chain_tag      (chain_tag[NUM_SLICES]),
+      .i_chain_group    (chain_group[NUM_SLICES]),
+      .i_chain_value    (chain_value[NUM_SLICES]),
       .i_record_valid   (record_valid),
       .i_window_id      (window_id),
       .i_skip           (skip),
