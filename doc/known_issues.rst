@@ -352,3 +352,9 @@ corruption or hang.
      - The register poll and the placement of the trigger clear of the
        sample tick add the extra cycles. The RF cases share this timing and
        were not measured.
+   * - K88
+     - The slice drives the buffer's group clocks with zero and its fill
+       flag low.
+     - The slice builds four lines and its delay generator has no fill
+       output yet, so the four-line buffer takes neither. The line mode is
+       connected.

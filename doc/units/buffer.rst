@@ -193,7 +193,11 @@ leave with ``o_eng_fault`` set equals the number of pulses.
 =======
 
 The buffer has the ports listed below. ``tag_t``, ``window_t`` and the other
-types are those of ``gmb_pkg``.
+types are those of ``gmb_pkg``. The parameter ``MAX_LINES`` gives the lines
+built (``L``), and the widths are given for ``L = 4``, the only value that
+elaborates while the group windows of 8- and 16-line banks are not built. The
+group clocks, the line mode and the fill flag are taken by the ports and
+not used by the four-line buffer.
 
 .. table:: ``gmb_sample_buffer`` ports
 
@@ -203,7 +207,9 @@ types are those of ``gmb_pkg``.
    ``i_clk``                 in    1         core clock, the memory clocks are gated from it
    ``i_record_clk``          in    1         recording clock of the slice, write pointer
    ``i_compute_clk``         in    1         compute clock of the slice, scheduler and windows
+   ``i_group_clk[g]``        in    3         clocks of groups 1 to 3
    ``i_rst_n``               in    1         synchronous reset, active low
+   ``i_line_mode``           in    2         ``LINE_MODE`` of the window's bank, read at the wake
    ``i_tick``                in    1         period tick
    ``i_slot``                in    4         slot, 0 to 8
    ``i_window_start``        in    1         pulse with the tick of period 0, write pointer restart
@@ -222,16 +228,17 @@ types are those of ``gmb_pkg``.
    ``o_dly_stop``            out   1         high except in the request's accept slot
    ``i_dly_tag``             in    tag_t     window, sample ``n``, last
    ``i_dly_channel``         in    3         channel ``c``
-   ``i_dly_int[l]``          in    4 x 16    integer delays ``i_l``
-   ``i_dly_phase[l]``        in    4 x 6     phases
+   ``i_dly_int[l]``          in    L x 16    integer delays ``i_l``
+   ``i_dly_phase[l]``        in    L x 6     phases
    ``i_dly_weight``          in    15        weight, zero for no issue
+   ``i_dly_fill``            in    1         fill flag of the request
    ``o_eng_valid``           out   1         one transfer per channel slot
    ``i_eng_stop``            in    1         holds the issue stage
    ``o_eng_tag``             out   tag_t     as requested
    ``o_eng_channel``         out   3         channel
-   ``o_eng_window``          out   336       words ``b``, ``b + 1``, ``b + 2`` from bit 0
-   ``o_eng_tap_offset[l]``   out   4 x 5     ``o_l``
-   ``o_eng_phase[l]``        out   4 x 6     phases
+   ``o_eng_window[g]``       out   L/4 x 336 words ``b``, ``b + 1``, ``b + 2`` from bit 0 of each group
+   ``o_eng_tap_offset[l]``   out   L x 5     ``o_l``
+   ``o_eng_phase[l]``        out   L x 6     phases
    ``o_eng_weight``          out   15        weight
    ``o_eng_fault``           out   1         window fault on this channel sample
    ``o_fault_event``         out   1         one pulse per faulted channel sample

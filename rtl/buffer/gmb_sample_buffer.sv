@@ -5,13 +5,18 @@
 module gmb_sample_buffer
   import gmb_pkg::*;
 #(
+    parameter  int MAX_LINES        = NUM_LINES,
+    localparam int NUM_GROUPS       = MAX_LINES / LINES_PER_GROUP,
     localparam int CHANNEL_WIDTH    = $clog2(CHANNELS_PER_SLICE),
     localparam int WORD_INDEX_WIDTH = 12
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_record_clk,
     input  logic                                 i_compute_clk,
+    input  logic          [      MAX_GROUPS-1:1] i_group_clk,
     input  logic                                 i_rst_n,
+    // Line mode of the window
+    input  logic          [ LINE_MODE_WIDTH-1:0] i_line_mode,
     // Time base and window
     input  logic                                 i_tick,
     input  logic          [      SLOT_WIDTH-1:0] i_slot,
@@ -31,17 +36,18 @@ module gmb_sample_buffer
     output logic                                 o_dly_stop,
     input  tag_t                                 i_dly_tag,
     input  logic          [   CHANNEL_WIDTH-1:0] i_dly_channel,
-    input  delay_int_t                           i_dly_int       [NUM_LINES],
-    input  phase_t                               i_dly_phase     [NUM_LINES],
+    input  delay_int_t                           i_dly_int       [MAX_LINES],
+    input  phase_t                               i_dly_phase     [MAX_LINES],
     input  weight_t                              i_dly_weight,
+    input  logic                                 i_dly_fill,
     // Line engines
     output logic                                 o_eng_valid,
     input  logic                                 i_eng_stop,
     output tag_t                                 o_eng_tag,
     output logic          [   CHANNEL_WIDTH-1:0] o_eng_channel,
-    output window_t                              o_eng_window,
-    output logic          [TAP_OFFSET_WIDTH-1:0] o_eng_tap_offset[NUM_LINES],
-    output phase_t                               o_eng_phase     [NUM_LINES],
+    output window_t       [      NUM_GROUPS-1:0] o_eng_window,
+    output logic          [TAP_OFFSET_WIDTH-1:0] o_eng_tap_offset[MAX_LINES],
+    output phase_t                               o_eng_phase     [MAX_LINES],
     output weight_t                              o_eng_weight,
     output logic                                 o_eng_fault,
     // Error event
@@ -54,6 +60,17 @@ module gmb_sample_buffer
   localparam logic [SLOT_WIDTH-1:0] WRITE_SLOT_INDEX = SLOT_WIDTH'(WRITE_SLOT);
 
   typedef logic [TAP_OFFSET_WIDTH-1:0] tap_offset_t;
+
+  // The group windows of 8- and 16-line banks are not built in this unit
+  // yet, so only the four-line buffer elaborates.
+  if (MAX_LINES != NUM_LINES) begin : g_bad_lines
+    $error("gmb_sample_buffer: only MAX_LINES = 4 is built, the group windows are missing");
+  end
+
+  // A four-line bank uses no group clock, line mode or fill flag
+  logic unused_group_inputs;
+
+  assign unused_group_inputs = ^{i_group_clk, i_line_mode, i_dly_fill};
 
   typedef struct packed {
     logic [CHANNEL_WIDTH-1:0]    channel;
@@ -283,7 +300,7 @@ module gmb_sample_buffer
       o_eng_channel <= issue.channel;
       o_eng_weight  <= issue.weight;
       if (issue.weight != '0) begin
-        o_eng_window <= window_r[issue.channel];
+        o_eng_window[0] <= window_r[issue.channel];
         for (int l = 0; l < NUM_LINES; l++) begin
           o_eng_tap_offset[l] <= issue.tap_offset[l];
           o_eng_phase[l]      <= issue.phase[l];

@@ -124,11 +124,15 @@ module gmb_slice
   logic                                 eng_fault;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The slice builds four lines and its delay generator has no fill flag
+  // yet, so the buffer takes no group clock and a clear fill.
   gmb_sample_buffer u_buffer (
       .i_clk           (i_clk),
       .i_record_clk    (record_clk),
       .i_compute_clk   (compute_clk),
+      .i_group_clk     ('0),
       .i_rst_n         (i_rst_n),
+      .i_line_mode     (i_line_mode),
       .i_tick          (i_tick),
       .i_slot          (i_slot),
       .i_window_start  (i_window_start),
@@ -148,6 +152,7 @@ module gmb_slice
       .i_dly_int       (dly_int),
       .i_dly_phase     (dly_phase),
       .i_dly_weight    (dly_weight),
+      .i_dly_fill      (1'b0),
       .o_eng_valid     (eng_valid),
       .i_eng_stop      (eng_stop),
       .o_eng_tag       (eng_tag),
