@@ -400,3 +400,36 @@ bound into the harness, so its assertions run in every case. The
 two-stream pair of a slice, a new window after a completed one and reset
 while a request is held mid-pipeline with a check of the following window
 are not tested here.
+
+7.1 Group windows
+-----------------
+
+The steps of a request in 8- and 16-line banks are written as a Python
+reference from the Design Specification, section Group windows of the
+sample buffer (``dv/unit/group_window_rules.py``). ``test_group_rules`` runs
+the reference alone, with no simulator, and checks it against the bounds,
+fill and read counts that the specification derives from the steps. It
+checks the rules, not the RTL.
+
+.. table:: Rule checks
+
+   ====================================== ======================================================================
+   Test                                   Checks
+   ====================================== ======================================================================
+   ``test_positive_bound_reached``        one group at ``+247`` (``G = 2``) or ``+245`` (``G = 4``), the others
+                                          five or more words lower, every group in turn: no weighted fault,
+                                          words ``b`` to ``b + 2`` in every window, tap offsets 0 to 20
+   ``test_positive_bound_exceeded``       the same one sample higher: faults in some channels, not all
+   ``test_shared_reads_at_equal_delays``  every line at ``+248``: the shared reads of step 5 keep every window
+                                          complete
+   ``test_negative_bound``                lowest group at ``-248``, then every line at ``-248``: no fault
+   ``test_tracking_inside_bounds``        random delays stepping by 0 or 1 with a 13-sample group spread: no
+                                          fault, the next word held at every advance, advances in every turn
+                                          phase of every group
+   ``test_fill_ahead_of_first_weight``    one refill per channel, ``FILL_LEAD`` samples before its first weight
+   ``test_fill_at_wake_zero``             wake at 0 with one delay per channel at sample 0: three words read
+                                          and shared at sample 0, no weighted fault
+   ``test_refill_after_late_request``     a late weighted request is faulted, the next request refills every
+                                          group, and the faults end within ``2 G`` samples
+   ``test_reads_per_sample``              reads per channel and sample without refills at most ``G / 8``
+   ====================================== ======================================================================
