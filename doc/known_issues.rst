@@ -358,3 +358,15 @@ corruption or hang.
      - The slice builds four lines and its delay generator has no fill
        output yet, so the four-line buffer takes neither. The line mode is
        connected.
+   * - K87
+     - The sample buffer has no group windows. ``gmb_sample_buffer`` takes
+       the line mode, the group clocks, the fill flag and the ports of 16
+       lines and four group windows, but elaborates only with
+       ``MAX_LINES = 4`` and stops with an elaboration error otherwise. The
+       six cases of ``test_group_windows`` fail at the build and are listed
+       as expected failures.
+     - The read turns, the next word, the shared reads, the fill and the
+       window faults of 8- and 16-line banks are not built. The steps of a
+       request are written as a reference in the testbench, and
+       ``test_group_rules`` checks the reference alone against the stated
+       bounds, fill and read counts, with no simulator.

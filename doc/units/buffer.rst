@@ -433,3 +433,9 @@ checks the rules, not the RTL.
                                           group, and the faults end within ``2 G`` samples
    ``test_reads_per_sample``              reads per channel and sample without refills at most ``G / 8``
    ====================================== ======================================================================
+
+``test_group_windows`` compares the buffer of a 16-line build with the
+reference in line modes 1 and 2 and with the released model in line mode 0,
+through its own harness (``tb_group_windows.sv``) with group clocks gated by
+the line mode. The buffer does not elaborate with ``MAX_LINES = 16``, so
+its six cases fail at the build and are listed as expected failures (K87).
