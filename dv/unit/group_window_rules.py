@@ -1,5 +1,5 @@
 # ============================================================================
-# group_window_rules.py  Reference of the group windows of 8- and 16-lines
+# group_window_rules.py  Group-window reference of 8- and 16-line banks
 # ============================================================================
 
 CHANNELS = 8
