@@ -32,6 +32,7 @@ ingress/gmb_ingress_front.sv
 ingress/gmb_ingress_lane.sv
 
 // Sample buffer
+buffer/gmb_group_windows.sv
 buffer/gmb_read_address.sv
 buffer/gmb_read_base.sv
 buffer/gmb_read_issue.sv

@@ -254,6 +254,7 @@ def runner():
         simulation.RTL / "common" / "gmb_clock_gate.sv",
         simulation.RTL / "ingress" / "gmb_ingress_front.sv",
         simulation.RTL / "ingress" / "gmb_ingress_lane.sv",
+        simulation.RTL / "buffer" / "gmb_group_windows.sv",
         simulation.RTL / "buffer" / "gmb_read_address.sv",
         simulation.RTL / "buffer" / "gmb_read_base.sv",
         simulation.RTL / "buffer" / "gmb_read_issue.sv",

@@ -5,6 +5,7 @@
 module gmb_read_issue
   import gmb_pkg::*;
 #(
+    parameter  int MAX_LINES     = NUM_LINES,
     localparam int CHANNEL_WIDTH = $clog2(CHANNELS_PER_SLICE)
 ) (
     input logic                  i_clk,
@@ -17,22 +18,22 @@ module gmb_read_issue
     input logic                        i_weighted,
     input logic    [CHANNEL_WIDTH-1:0] i_channel,
     input tag_t                        i_tag,
-    input phase_t                      i_phase   [NUM_LINES],
+    input phase_t                      i_phase   [MAX_LINES],
     input weight_t                     i_weight,
 
     // Tap offsets and fault of each channel sample
     input logic                        i_meta_valid,
     input logic [   CHANNEL_WIDTH-1:0] i_meta_channel,
     input logic                        i_meta_fault,
-    input logic [TAP_OFFSET_WIDTH-1:0] i_meta_tap_offset[NUM_LINES],
+    input logic [TAP_OFFSET_WIDTH-1:0] i_meta_tap_offset[MAX_LINES],
 
     // Issue into the engine stage, one cycle before the channel slot
     output logic                           o_issue_valid,
     input  logic                           i_issue_stop,
     output logic    [   CHANNEL_WIDTH-1:0] o_issue_channel,
     output tag_t                           o_issue_tag,
-    output logic    [TAP_OFFSET_WIDTH-1:0] o_issue_tap_offset[NUM_LINES],
-    output phase_t                         o_issue_phase     [NUM_LINES],
+    output logic    [TAP_OFFSET_WIDTH-1:0] o_issue_tap_offset[MAX_LINES],
+    output phase_t                         o_issue_phase     [MAX_LINES],
     output weight_t                        o_issue_weight,
     output logic                           o_issue_fault,
 
@@ -52,7 +53,7 @@ module gmb_read_issue
 
   // Kept per channel until the issue metadata is formed
   tag_t    request_tag_r   [CHANNELS_PER_SLICE];
-  phase_t  request_phase_r [CHANNELS_PER_SLICE] [NUM_LINES];
+  phase_t  request_phase_r [CHANNELS_PER_SLICE] [MAX_LINES];
   weight_t request_weight_r[CHANNELS_PER_SLICE];
 
   always_ff @(posedge i_clk) begin
@@ -73,8 +74,8 @@ module gmb_read_issue
   tag_t                            meta_tag_r       [CHANNELS_PER_SLICE];
   weight_t                         meta_weight_r    [CHANNELS_PER_SLICE];
   logic                            meta_fault_r     [CHANNELS_PER_SLICE];
-  phase_t                          meta_phase_r     [CHANNELS_PER_SLICE] [NUM_LINES];
-  tap_offset_t                     meta_tap_offset_r[CHANNELS_PER_SLICE] [NUM_LINES];
+  phase_t                          meta_phase_r     [CHANNELS_PER_SLICE] [MAX_LINES];
+  tap_offset_t                     meta_tap_offset_r[CHANNELS_PER_SLICE] [MAX_LINES];
   logic                            armed_r          [CHANNELS_PER_SLICE];
   logic        [CHANNEL_WIDTH-1:0] issue_channel;
   logic                            issue_slot;
@@ -122,8 +123,8 @@ module gmb_read_issue
   typedef struct packed {
     logic [CHANNEL_WIDTH-1:0]    channel;
     tag_t                        tag;
-    tap_offset_t [NUM_LINES-1:0] tap_offset;
-    phase_t [NUM_LINES-1:0]      phase;
+    tap_offset_t [MAX_LINES-1:0] tap_offset;
+    phase_t [MAX_LINES-1:0]      phase;
     weight_t                     weight;
     logic                        fault;
   } issue_t;
@@ -152,7 +153,7 @@ module gmb_read_issue
     due_issue.tag     = meta_tag_r[issue_channel];
     due_issue.weight  = meta_weight_r[issue_channel];
     due_issue.fault   = meta_fault_r[issue_channel];
-    for (int l = 0; l < NUM_LINES; l++) begin
+    for (int l = 0; l < MAX_LINES; l++) begin
       due_issue.tap_offset[l] = meta_tap_offset_r[issue_channel][l];
       due_issue.phase[l]      = meta_phase_r[issue_channel][l];
     end
@@ -288,7 +289,7 @@ module gmb_read_issue
   assign o_issue_fault = next_fault;
   assign o_fault_event = fault_event_r;
 
-  for (genvar l = 0; l < NUM_LINES; l++) begin : g_issue_line
+  for (genvar l = 0; l < MAX_LINES; l++) begin : g_issue_line
     assign o_issue_tap_offset[l] = next_issue.tap_offset[l];
     assign o_issue_phase[l]      = next_issue.phase[l];
   end

@@ -61,22 +61,15 @@ module gmb_sample_buffer
 
   typedef logic [TAP_OFFSET_WIDTH-1:0] tap_offset_t;
 
-  // The group windows of 8- and 16-line banks are not built in this unit
-  // yet, so only the four-line buffer elaborates.
-  if (MAX_LINES != NUM_LINES) begin : g_bad_lines
-    $error("gmb_sample_buffer: only MAX_LINES = 4 is built, the group windows are missing");
+  if (MAX_LINES != NUM_LINES && MAX_LINES != 2 * NUM_LINES && MAX_LINES != 4 * NUM_LINES) begin : g_bad_lines
+    $error("gmb_sample_buffer: MAX_LINES must be 4, 8 or 16");
   end
-
-  // A four-line bank uses no group clock, line mode or fill flag
-  logic unused_group_inputs;
-
-  assign unused_group_inputs = ^{i_group_clk, i_line_mode, i_dly_fill};
 
   typedef struct packed {
     logic [CHANNEL_WIDTH-1:0]    channel;
     tag_t                        tag;
-    tap_offset_t [NUM_LINES-1:0] tap_offset;
-    phase_t [NUM_LINES-1:0]      phase;
+    tap_offset_t [MAX_LINES-1:0] tap_offset;
+    phase_t [MAX_LINES-1:0]      phase;
     weight_t                     weight;
     logic                        fault;
   } issue_t;
@@ -146,8 +139,8 @@ module gmb_sample_buffer
   // Read scheduler
   // ==========================================================================
 
-  logic                              read_en         [NUM_BANKS];
-  logic        [BANK_ADDR_WIDTH-1:0] read_addr       [NUM_BANKS];
+  logic                              read_en         [ NUM_BANKS];
+  logic        [BANK_ADDR_WIDTH-1:0] read_addr       [ NUM_BANKS];
   logic                              load_valid;
   logic        [  CHANNEL_WIDTH-1:0] load_channel;
   logic                              load_fill;
@@ -156,12 +149,19 @@ module gmb_sample_buffer
   logic                              issue_valid;
   logic                              issue_stop;
   issue_t                            issue;
-  tap_offset_t                       issue_tap_offset[NUM_LINES];
-  phase_t                            issue_phase     [NUM_LINES];
+  tap_offset_t                       issue_tap_offset[ MAX_LINES];
+  phase_t                            issue_phase     [ MAX_LINES];
+  word_t                             bank_rdata      [ NUM_BANKS];
+  logic                              multi;
+  window_t                           group_window    [NUM_GROUPS];
 
-  gmb_read_scheduler u_scheduler (
+  gmb_read_scheduler #(
+      .MAX_LINES(MAX_LINES)
+  ) u_scheduler (
       .i_clk             (i_compute_clk),
+      .i_group_clk       (i_group_clk),
       .i_rst_n           (i_rst_n),
+      .i_line_mode       (i_line_mode),
       .i_slot            (i_slot),
       .i_wake            (i_wake),
       .i_wake_sample     (i_wake_sample),
@@ -174,13 +174,18 @@ module gmb_sample_buffer
       .i_dly_int         (i_dly_int),
       .i_dly_phase       (i_dly_phase),
       .i_dly_weight      (i_dly_weight),
+      .i_dly_fill        (i_dly_fill),
       .o_read_en         (read_en),
       .o_read_addr       (read_addr),
+      .i_bank_rdata      (bank_rdata),
       .o_load_valid      (load_valid),
       .o_load_channel    (load_channel),
       .o_load_fill       (load_fill),
       .o_load_bank       (load_bank),
       .o_load_zero_base  (load_zero_base),
+      .o_multi           (multi),
+      .i_window_channel  (issue.channel),
+      .o_group_window    (group_window),
       .o_issue_valid     (issue_valid),
       .i_issue_stop      (issue_stop),
       .o_issue_channel   (issue.channel),
@@ -193,7 +198,7 @@ module gmb_sample_buffer
   );
 
   always_comb begin
-    for (int l = 0; l < NUM_LINES; l++) begin
+    for (int l = 0; l < MAX_LINES; l++) begin
       issue.tap_offset[l] = issue_tap_offset[l];
       issue.phase[l]      = issue_phase[l];
     end
@@ -203,8 +208,7 @@ module gmb_sample_buffer
   // Banks
   // ==========================================================================
 
-  logic  [BANK_ADDR_WIDTH-1:0] write_addr;
-  word_t                       bank_rdata [NUM_BANKS];
+  logic [BANK_ADDR_WIDTH-1:0] write_addr;
 
   assign write_addr = BANK_ADDR_WIDTH'(i_word_channel) * BANK_ADDR_WIDTH'(ROWS_PER_CHANNEL) +
       BANK_ADDR_WIDTH'(write_row_r);
@@ -278,8 +282,11 @@ module gmb_sample_buffer
   // Engine issue
   // ==========================================================================
 
-  logic eng_valid_r;
-  logic eng_fault_r;
+  logic        eng_valid_r;
+  logic        eng_fault_r;
+  window_t     eng_window_r;
+  tap_offset_t eng_tap_offset_r[NUM_LINES];
+  phase_t      eng_phase_r     [NUM_LINES];
 
   assign issue_stop = eng_valid_r && i_eng_stop;
 
@@ -300,17 +307,47 @@ module gmb_sample_buffer
       o_eng_channel <= issue.channel;
       o_eng_weight  <= issue.weight;
       if (issue.weight != '0) begin
-        o_eng_window[0] <= window_r[issue.channel];
+        eng_window_r <= multi ? group_window[0] : window_r[issue.channel];
         for (int l = 0; l < NUM_LINES; l++) begin
-          o_eng_tap_offset[l] <= issue.tap_offset[l];
-          o_eng_phase[l]      <= issue.phase[l];
+          eng_tap_offset_r[l] <= issue.tap_offset[l];
+          eng_phase_r[l]      <= issue.phase[l];
         end
       end
     end
   end
 
-  assign o_eng_valid = eng_valid_r;
-  assign o_eng_fault = eng_fault_r;
+  assign o_eng_valid     = eng_valid_r;
+  assign o_eng_fault     = eng_fault_r;
+  assign o_eng_window[0] = eng_window_r;
+
+  for (genvar l = 0; l < NUM_LINES; l++) begin : g_eng_line
+    assign o_eng_tap_offset[l] = eng_tap_offset_r[l];
+    assign o_eng_phase[l]      = eng_phase_r[l];
+  end
+
+  // Operands of groups 1 to 3 on their own clocks
+  for (genvar g = 1; g < NUM_GROUPS; g++) begin : g_eng_group
+    window_t     group_window_r;
+    tap_offset_t tap_offset_r   [LINES_PER_GROUP];
+    phase_t      phase_r        [LINES_PER_GROUP];
+
+    always_ff @(posedge i_group_clk[g]) begin
+      if (issue_valid && issue.weight != '0) begin
+        group_window_r <= group_window[g];
+        for (int j = 0; j < LINES_PER_GROUP; j++) begin
+          tap_offset_r[j] <= issue.tap_offset[LINES_PER_GROUP*g+j];
+          phase_r[j]      <= issue.phase[LINES_PER_GROUP*g+j];
+        end
+      end
+    end
+
+    assign o_eng_window[g] = group_window_r;
+
+    for (genvar j = 0; j < LINES_PER_GROUP; j++) begin : g_line
+      assign o_eng_tap_offset[LINES_PER_GROUP*g+j] = tap_offset_r[j];
+      assign o_eng_phase[LINES_PER_GROUP*g+j]      = phase_r[j];
+    end
+  end
 
   // ==========================================================================
   // Assertions
