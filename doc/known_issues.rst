@@ -359,14 +359,17 @@ corruption or hang.
        output yet, so the four-line buffer takes neither. The line mode is
        connected.
    * - K87
-     - The sample buffer has no group windows. ``gmb_sample_buffer`` takes
-       the line mode, the group clocks, the fill flag and the ports of 16
-       lines and four group windows, but elaborates only with
-       ``MAX_LINES = 4`` and stops with an elaboration error otherwise. The
-       six cases of ``test_group_windows`` fail at the build and are listed
-       as expected failures.
-     - The read turns, the next word, the shared reads, the fill and the
-       window faults of 8- and 16-line banks are not built. The steps of a
-       request are written as a reference in the testbench, and
-       ``test_group_rules`` checks the reference alone against the stated
-       bounds, fill and read counts, with no simulator.
+     - The group windows of 8- and 16-line banks depart from the clocking
+       of the engine groups. The windows and step registers of group 0 in
+       these banks are kept apart from the four-line windows and run on the
+       clock of group 1, not only its next words. The request and issue
+       registers of lines 4 to 15 in ``gmb_read_issue`` run on the compute
+       clock. A tracking window that meets a request with neither a weight
+       nor the fill flag is left unchanged instead of following its delays.
+     - The clock split of the engine groups was not built into the read
+       side, which costs a second set of group-0 windows. A request of that
+       kind does not occur, because the fill flag stays set once it rises.
+       The stage depths follow the four-line scheduler, but no synthesis of
+       an 8- or 16-line build has been run. The ``buffer_reads`` and
+       ``buffer_faults`` proofs cover the four-line bank alone, and an
+       8-line build has been linted but not simulated.

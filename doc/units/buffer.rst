@@ -145,6 +145,44 @@ overwritten limit rises with ``n``. The resume check therefore changes the
 outcome only when the resume point lies above ``w - 264``, which happens
 only if the resume point and the wake sample of one window disagree.
 
+2.4 Group windows
+-----------------
+
+An 8- or 16-line bank keeps one window per channel and line group
+(``gmb_group_windows``) and follows the Design Specification, section Group
+windows of the sample buffer. The scheduler sets ``G`` from ``i_line_mode``
+at the wake. With ``G > 1`` the four-line window action of
+``gmb_read_address`` is idle, and the group windows take the bases of one
+``gmb_read_base`` per group, on the group's clock. A request then follows
+the schedule of section 1, with the stages below in place of ``T + 4`` to
+``T + 10``.
+
+.. table:: Group-window schedule of channel ``c``, sample ``n``
+
+   ======== ========================================================================
+   Cycle    Step
+   ======== ========================================================================
+   T + 4    steps 1 to 3 for every group, tap offsets and range check, turn group
+            ``(n + 271) mod G``, first word ``s`` taken from the lowest missing word
+   T + 5    written, overwritten and resume checks of words ``s`` to ``s + 2``,
+            distances of the other windows' lowest missing words from ``s``
+   T + 6    read count ``m``, step 5, held counts and faults, bank of ``s``
+   T + 7    row of ``s``, bank of every position written
+   T + 8    bank enables and addresses, issue metadata stored per channel
+   T + 9    bank reads of the turn group (slot ``c`` of period ``n + 271``)
+   T + 10   advance or refill and read words into the group windows
+   ======== ========================================================================
+
+Every window keeps its lowest missing word ``b + h`` beside the base and the
+held count, so the first word of step 4 is chosen without an adder in the
+cycle of the base compare. The words of one read lie in three banks and
+the read uses the row split of section 2.2 for ``s``. A word that several
+windows take is read once. Positions 0 to 2 of every group window go to the
+engines with the transfer. The base stages, windows and engine operands of
+group ``g > 0`` run on ``i_group_clk[g]``, and the shared stages and the
+windows of group 0 on the clock of group 1, so in a four-line bank none of
+these registers takes an edge (K87).
+
 3 Issue stage
 =============
 
@@ -194,10 +232,9 @@ leave with ``o_eng_fault`` set equals the number of pulses.
 
 The buffer has the ports listed below. ``tag_t``, ``window_t`` and the other
 types are those of ``gmb_pkg``. The parameter ``MAX_LINES`` gives the lines
-built (``L``), and the widths are given for ``L = 4``, the only value that
-elaborates while the group windows of 8- and 16-line banks are not built. The
-group clocks, the line mode and the fill flag are taken by the ports and
-not used by the four-line buffer.
+built (``L``, 4, 8 or 16), and the widths are given for ``L = 4``. A
+four-line buffer takes the group clocks, the line mode and the fill flag
+but does not use them.
 
 .. table:: ``gmb_sample_buffer`` ports
 
@@ -322,6 +359,12 @@ The concurrent assertions in the table below are compiled in simulation.
    ``a_fault_with_transfer``         ``o_eng_fault`` is high only with ``o_eng_valid``
    ``a_lost_one_window``             a lost transfer belongs to the window of the waiting run
    ``a_abandon_between_issues``      no transfer is due in the cycle of an abandonment
+   ``a_held_count``                  the held count of every group window is at most 4
+   ``a_one_read_per_bank``           no bank is read by both window paths in one cycle
+   ``a_one_read_per_bank_per_slot``  a group-window read happens in the slot of its channel
+   ``a_read_count``                  step 4 reads at most ``min(3, 4 - h)`` words, from ``s`` on
+   ``a_turn_group``                  successive samples of a channel take successive groups
+   ``a_turn_in_line_mode``           the turn group lies below ``G``
    ``c_late_request``                cover: a request accepted after its slot
    ``c_backlog_used``                cover: a transfer enters the backlog
    ``c_backlog_overflow``            cover: a transfer finds the backlog full
@@ -437,5 +480,4 @@ checks the rules, not the RTL.
 ``test_group_windows`` compares the buffer of a 16-line build with the
 reference in line modes 1 and 2 and with the released model in line mode 0,
 through its own harness (``tb_group_windows.sv``) with group clocks gated by
-the line mode. The buffer does not elaborate with ``MAX_LINES = 16``, so
-its six cases fail at the build and are listed as expected failures (K87).
+the line mode. Its six cases pass under ``make test``.
