@@ -141,6 +141,8 @@ async def compare(dut, groups, requests, resume=0):
     model = GroupWindows(groups, resume)
     results = [model.step(r) for r in requests]
     check_group_transfers(bench, samples, results)
+    assert not bench.access_errors, bench.access_errors[:3]
+    assert bench.reads == model.reads, f"{bench.reads} reads, reference {model.reads}"
     return bench, results
 
 
