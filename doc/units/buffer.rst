@@ -480,4 +480,7 @@ checks the rules, not the RTL.
 ``test_group_windows`` compares the buffer of a 16-line build with the
 reference in line modes 1 and 2 and with the released model in line mode 0,
 through its own harness (``tb_group_windows.sv``) with group clocks gated by
-the line mode. Its six cases pass under ``make test``.
+the line mode. It checks the slot, fault, tap offsets, phases and group
+windows of every transfer and, in line modes 1 and 2, the number of bank
+reads against the reference's read count. Its six cases pass under
+``make test``.
