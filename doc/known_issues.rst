@@ -369,7 +369,7 @@ corruption or hang.
      - The clock split of the engine groups was not built into the read
        side, which costs a second set of group-0 windows. A request of that
        kind does not occur, because the fill flag stays set once it rises.
-       The stage depths follow the four-line scheduler, but no synthesis of
-       an 8- or 16-line build has been run. The ``buffer_reads`` and
+       The stage depths follow the four-line scheduler, and no target of
+       the tree synthesizes an 8- or 16-line buffer. The ``buffer_reads`` and
        ``buffer_faults`` proofs cover the four-line bank alone, and an
        8-line build has been linted but not simulated.
