@@ -369,3 +369,24 @@ corruption or hang.
      - That is the earliest accepted trigger, so it is at least as close as
        64 cycles after a last output would be. The rule should state the
        case.
+   * - K88
+     - The slice drives the buffer's group clocks with zero and its fill
+       flag low.
+     - The slice builds four lines and its delay generator has no fill
+       output yet, so the four-line buffer takes neither. The line mode is
+       connected.
+   * - K87
+     - The group windows of 8- and 16-line banks depart from the clocking
+       of the engine groups. The windows and step registers of group 0 in
+       these banks are kept apart from the four-line windows and run on the
+       clock of group 1, not only its next words. The request and issue
+       registers of lines 4 to 15 in ``gmb_read_issue`` run on the compute
+       clock. A tracking window that meets a request with neither a weight
+       nor the fill flag is left unchanged instead of following its delays.
+     - The clock split of the engine groups was not built into the read
+       side, which costs a second set of group-0 windows. A request of that
+       kind does not occur, because the fill flag stays set once it rises.
+       The stage depths follow the four-line scheduler, and no target of
+       the tree synthesizes an 8- or 16-line buffer. The ``buffer_reads`` and
+       ``buffer_faults`` proofs cover the four-line bank alone, and an
+       8-line build has been linted but not simulated.

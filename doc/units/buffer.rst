@@ -145,6 +145,44 @@ overwritten limit rises with ``n``. The resume check therefore changes the
 outcome only when the resume point lies above ``w - 264``, which happens
 only if the resume point and the wake sample of one window disagree.
 
+2.4 Group windows
+-----------------
+
+An 8- or 16-line bank keeps one window per channel and line group
+(``gmb_group_windows``) and follows the Design Specification, section Group
+windows of the sample buffer. The scheduler sets ``G`` from ``i_line_mode``
+at the wake. With ``G > 1`` the four-line window action of
+``gmb_read_address`` is idle, and the group windows take the bases of one
+``gmb_read_base`` per group, on the group's clock. A request then follows
+the schedule of section 1, with the stages below in place of ``T + 4`` to
+``T + 10``.
+
+.. table:: Group-window schedule of channel ``c``, sample ``n``
+
+   ======== ========================================================================
+   Cycle    Step
+   ======== ========================================================================
+   T + 4    steps 1 to 3 for every group, tap offsets and range check, turn group
+            ``(n + 271) mod G``, first word ``s`` taken from the lowest missing word
+   T + 5    written, overwritten and resume checks of words ``s`` to ``s + 2``,
+            distances of the other windows' lowest missing words from ``s``
+   T + 6    read count ``m``, step 5, held counts and faults, bank of ``s``
+   T + 7    row of ``s``, bank of every position written
+   T + 8    bank enables and addresses, issue metadata stored per channel
+   T + 9    bank reads of the turn group (slot ``c`` of period ``n + 271``)
+   T + 10   advance or refill and read words into the group windows
+   ======== ========================================================================
+
+Every window keeps its lowest missing word ``b + h`` beside the base and the
+held count, so the first word of step 4 is chosen without an adder in the
+cycle of the base compare. The words of one read lie in three banks and
+the read uses the row split of section 2.2 for ``s``. A word that several
+windows take is read once. Positions 0 to 2 of every group window go to the
+engines with the transfer. The base stages, windows and engine operands of
+group ``g > 0`` run on ``i_group_clk[g]``, and the shared stages and the
+windows of group 0 on the clock of group 1, so in a four-line bank none of
+these registers takes an edge (K87).
+
 3 Issue stage
 =============
 
@@ -193,7 +231,10 @@ leave with ``o_eng_fault`` set equals the number of pulses.
 =======
 
 The buffer has the ports listed below. ``tag_t``, ``window_t`` and the other
-types are those of ``gmb_pkg``.
+types are those of ``gmb_pkg``. The parameter ``MAX_LINES`` gives the lines
+built (``L``, 4, 8 or 16), and the widths are given for ``L = 4``. A
+four-line buffer takes the group clocks, the line mode and the fill flag
+but does not use them.
 
 .. table:: ``gmb_sample_buffer`` ports
 
@@ -203,7 +244,9 @@ types are those of ``gmb_pkg``.
    ``i_clk``                 in    1         core clock, the memory clocks are gated from it
    ``i_record_clk``          in    1         recording clock of the slice, write pointer
    ``i_compute_clk``         in    1         compute clock of the slice, scheduler and windows
+   ``i_group_clk[g]``        in    3         clocks of groups 1 to 3
    ``i_rst_n``               in    1         synchronous reset, active low
+   ``i_line_mode``           in    2         ``LINE_MODE`` of the window's bank, read at the wake
    ``i_tick``                in    1         period tick
    ``i_slot``                in    4         slot, 0 to 8
    ``i_window_start``        in    1         pulse with the tick of period 0, write pointer restart
@@ -222,16 +265,17 @@ types are those of ``gmb_pkg``.
    ``o_dly_stop``            out   1         high except in the request's accept slot
    ``i_dly_tag``             in    tag_t     window, sample ``n``, last
    ``i_dly_channel``         in    3         channel ``c``
-   ``i_dly_int[l]``          in    4 x 16    integer delays ``i_l``
-   ``i_dly_phase[l]``        in    4 x 6     phases
+   ``i_dly_int[l]``          in    L x 16    integer delays ``i_l``
+   ``i_dly_phase[l]``        in    L x 6     phases
    ``i_dly_weight``          in    15        weight, zero for no issue
+   ``i_dly_fill``            in    1         fill flag of the request
    ``o_eng_valid``           out   1         one transfer per channel slot
    ``i_eng_stop``            in    1         holds the issue stage
    ``o_eng_tag``             out   tag_t     as requested
    ``o_eng_channel``         out   3         channel
-   ``o_eng_window``          out   336       words ``b``, ``b + 1``, ``b + 2`` from bit 0
-   ``o_eng_tap_offset[l]``   out   4 x 5     ``o_l``
-   ``o_eng_phase[l]``        out   4 x 6     phases
+   ``o_eng_window[g]``       out   L/4 x 336 words ``b``, ``b + 1``, ``b + 2`` from bit 0 of each group
+   ``o_eng_tap_offset[l]``   out   L x 5     ``o_l``
+   ``o_eng_phase[l]``        out   L x 6     phases
    ``o_eng_weight``          out   15        weight
    ``o_eng_fault``           out   1         window fault on this channel sample
    ``o_fault_event``         out   1         one pulse per faulted channel sample
@@ -315,6 +359,12 @@ The concurrent assertions in the table below are compiled in simulation.
    ``a_fault_with_transfer``         ``o_eng_fault`` is high only with ``o_eng_valid``
    ``a_lost_one_window``             a lost transfer belongs to the window of the waiting run
    ``a_abandon_between_issues``      no transfer is due in the cycle of an abandonment
+   ``a_held_count``                  the held count of every group window is at most 4
+   ``a_one_read_per_bank``           no bank is read by both window paths in one cycle
+   ``a_one_read_per_bank_per_slot``  a group-window read happens in the slot of its channel
+   ``a_read_count``                  step 4 reads at most ``min(3, 4 - h)`` words, from ``s`` on
+   ``a_turn_group``                  successive samples of a channel take successive groups
+   ``a_turn_in_line_mode``           the turn group lies below ``G``
    ``c_late_request``                cover: a request accepted after its slot
    ``c_backlog_used``                cover: a transfer enters the backlog
    ``c_backlog_overflow``            cover: a transfer finds the backlog full
@@ -393,3 +443,44 @@ bound into the harness, so its assertions run in every case. The
 two-stream pair of a slice, a new window after a completed one and reset
 while a request is held mid-pipeline with a check of the following window
 are not tested here.
+
+7.1 Group windows
+-----------------
+
+The steps of a request in 8- and 16-line banks are written as a Python
+reference from the Design Specification, section Group windows of the
+sample buffer (``dv/unit/group_window_rules.py``). ``test_group_rules`` runs
+the reference alone, with no simulator, and checks it against the bounds,
+fill and read counts that the specification derives from the steps. It
+checks the rules, not the RTL.
+
+.. table:: Rule checks
+
+   ====================================== ======================================================================
+   Test                                   Checks
+   ====================================== ======================================================================
+   ``test_positive_bound_reached``        one group at ``+247`` (``G = 2``) or ``+245`` (``G = 4``), the others
+                                          five or more words lower, every group in turn: no weighted fault,
+                                          words ``b`` to ``b + 2`` in every window, tap offsets 0 to 20
+   ``test_positive_bound_exceeded``       the same one sample higher: faults in some channels, not all
+   ``test_shared_reads_at_equal_delays``  every line at ``+248``: the shared reads of step 5 keep every window
+                                          complete
+   ``test_negative_bound``                lowest group at ``-248``, then every line at ``-248``: no fault
+   ``test_tracking_inside_bounds``        random delays stepping by 0 or 1 with a 13-sample group spread: no
+                                          fault, the next word held at every advance, advances in every turn
+                                          phase of every group
+   ``test_fill_ahead_of_first_weight``    one refill per channel, ``FILL_LEAD`` samples before its first weight
+   ``test_fill_at_wake_zero``             wake at 0 with one delay per channel at sample 0: three words read
+                                          and shared at sample 0, no weighted fault
+   ``test_refill_after_late_request``     a late weighted request is faulted, the next request refills every
+                                          group, and the faults end within ``2 G`` samples
+   ``test_reads_per_sample``              reads per channel and sample without refills at most ``G / 8``
+   ====================================== ======================================================================
+
+``test_group_windows`` compares the buffer of a 16-line build with the
+reference in line modes 1 and 2 and with the released model in line mode 0,
+through its own harness (``tb_group_windows.sv``) with group clocks gated by
+the line mode. It checks the slot, fault, tap offsets, phases and group
+windows of every transfer and, in line modes 1 and 2, the number of bank
+reads against the reference's read count. Its six cases pass under
+``make test``.
