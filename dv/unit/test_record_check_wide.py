@@ -139,17 +139,17 @@ def first_broken_rule(data, lines, expected_index, window_len, pitch, dead, chan
     if any(abs(s) > SINE_LIMIT for s in sines):
         return 17
     dtx = max(abs(s - sine_tx) for s in sines)
-    if 125 * dtx > (1024 if diverging else 3072) * f:
+    if (625 * dtx > 768 * f * f) if diverging else (125 * dtx > 512 * f * f):
         return 17
 
     # V18: source distance and knot spacing
     q = xv * xv + zv * zv
     if diverging:
-        if not (1 << 30) <= q < 1 << 38:
+        if not (1 << 32) <= q < 1 << 38:
             return 18
         for j in range(4):
             used = starts[j] < length and (j == 3 or starts[j] < starts[j + 1])
-            if used and not (q >= 1 << (18 + 4 * spacing[j]) or starts[j] >= 1 << (3 + 2 * spacing[j])):
+            if used and not (q >= 1 << (20 + 4 * spacing[j]) or starts[j] >= 1 << (4 + 2 * spacing[j])):
                 return 18
 
     # V19 and V20 over the dynamic aperture
@@ -229,7 +229,7 @@ def diverging_record(lines, sine_tx, step, depth, offset=0, fnumber=255, **extra
 def spread_edges(channels, window_len, pitch, dead):
     """Line steps of 16-line diverging records at the group spread limit, accepted and rejected."""
     edges = []
-    for sine, depth in ((5690, 4000), (-8000, 2500), (11000, 1500), (3000, 12000)):
+    for sine, depth in ((5690, 4000), (-8000, 2500), (11000, 2100), (3000, 12000)):
         def spread_record(step, sine=sine, depth=depth):
             return diverging_record(16, sine, step, depth, 0, fnumber=255)
 
@@ -282,17 +282,18 @@ def build_cases(channels, seed):
             for window_len in (limit, limit + 8):
                 add(WideRecord(**dict(compound, group_size=2)), window_len=window_len)
 
-            # The line steering against the transmit axis, both sides
-            f = base["fnumber"]
-            edge = 3072 * f // 125
+            # The line steering against the transmit axis, both sides, at an
+            # F-number whose limit stays inside the sine range
+            f = rng.randrange(16, 24)
+            edge = 512 * f * f // 125
             for difference in (edge, edge + 1):
                 sines = [sine] * lines
                 sines[rng.randrange(lines)] = sine + difference if sine < 0 else sine - difference
-                add(WideRecord(**dict(base, sines=sines)))
+                add(WideRecord(**dict(base, fnumber=f, sines=sines)))
 
         # Diverging records, valid, then with each source rule broken alone
         for _ in range(3):
-            depth = rng.randrange(1100, 8000)
+            depth = rng.randrange(2100, 8000)
             sine = rng.randrange(-8000, 8000)
             base = dict(lines=lines, sine_tx=sine, step=rng.choice((4, 12, 40)), depth=depth,
                         offset=rng.randrange(-200, 200), fnumber=rng.choice((128, 200, 255)),
@@ -301,7 +302,7 @@ def build_cases(channels, seed):
             add(diverging_record(**dict(base, depth=0)))
             add(diverging_record(**dict(base, depth=-depth)))
             add(diverging_record(**dict(base, offset=80000)))
-            for depth in (1023, 1024, 16383, 16384):
+            for depth in (2047, 2048, 16383, 16384):
                 add(diverging_record(**dict(base, depth=depth, offset=0)))
 
             # Zones that start at or after W, or are empty, are not used
@@ -311,10 +312,12 @@ def build_cases(channels, seed):
                     add(diverging_record(**base, zone_bound=bounds, spacing=spacing),
                         window_len=window_len)
 
-            # The line steering of a diverging record, both sides
-            edge = 1024 * base["fnumber"] // 125
+            # The line steering of a diverging record, both sides, at an
+            # F-number whose limit stays inside the sine range
+            f = rng.randrange(32, 48)
+            edge = 768 * f * f // 625
             for difference in (edge, edge + 1):
-                record = diverging_record(**base)
+                record = diverging_record(**dict(base, fnumber=f))
                 record.sines[rng.randrange(lines)] = base["sine_tx"] + difference
                 record.cosines = [rounded_down_cosine(value) for value in record.sines]
                 add(record)

@@ -143,7 +143,7 @@ def expected_extension(record, mode):
 
 
 def wide_good(rng, lines, tx_index):
-    record = diverging_record(lines, rng.randrange(-4000, 4000), 10, rng.randrange(1100, 4000),
+    record = diverging_record(lines, rng.randrange(-4000, 4000), 10, rng.randrange(2100, 4000),
                               rng.randrange(-100, 100), fnumber=200, tx_index=tx_index)
     if rng.random() < 0.5:
         record.mode |= 16

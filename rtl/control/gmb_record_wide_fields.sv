@@ -29,7 +29,7 @@ module gmb_record_wide_fields
   localparam int ZONE_FIELD_WIDTH = 16;
   localparam int SPACING_FIELD_WIDTH = 8;
   localparam logic [WIDE-1:0] SOURCE_LIMIT = WIDE'(1) << 38;
-  localparam logic [WIDE-1:0] SOURCE_MINIMUM = WIDE'(1) << 30;
+  localparam logic [WIDE-1:0] SOURCE_MINIMUM = WIDE'(1) << 32;
   localparam logic [ZONE_FIELD_WIDTH-1:0] ZONE_MAX = ZONE_FIELD_WIDTH'(MAX_WINDOW);
 
   // ==========================================================================
@@ -95,10 +95,9 @@ module gmb_record_wide_fields
                                     input logic [SPACING_FIELD_WIDTH-1:0] s);
     logic far;
     case (s)
-      8'd3:    far = (start >> 9) != '0;
-      8'd4:    far = (start >> 11) != '0;
-      8'd5:    far = (start >> 13) != '0;
-      8'd6:    far = (start >> 15) != '0;
+      8'd3:    far = (start >> 10) != '0;
+      8'd4:    far = (start >> 12) != '0;
+      8'd5:    far = (start >> 14) != '0;
       default: far = 1'b0;
     endcase
     return far;
@@ -108,12 +107,8 @@ module gmb_record_wide_fields
                                       input logic [SPACING_FIELD_WIDTH-1:0] s);
     logic far;
     case (s)
-      8'd3:    far = (q >> 30) != '0;
-      8'd4:    far = (q >> 34) != '0;
-      8'd5:    far = (q >> 38) != '0;
-      8'd6:    far = (q >> 42) != '0;
-      8'd7:    far = (q >> 46) != '0;
-      8'd8:    far = (q >> 50) != '0;
+      8'd3:    far = (q >> 32) != '0;
+      8'd4:    far = (q >> 36) != '0;
       default: far = 1'b0;
     endcase
     return far;
@@ -165,14 +160,18 @@ module gmb_record_wide_fields
   // Steering and source
   // ==========================================================================
 
-  // 125 Dtx against 3072 F or 1024 F, by shifts and adds
-  logic [24:0] dtx_125;
-  logic [24:0] steer_limit;
+  // 125 Dtx against 512 F^2, or 625 Dtx against 768 F^2 when diverging
+  logic [15:0] fnumber_square;
+  logic [26:0] dtx_scaled;
+  logic [26:0] steer_limit;
 
-  assign dtx_125 = (25'(i_dtx) << 7) - (25'(i_dtx) << 1) - 25'(i_dtx);
-  assign steer_limit = diverging ? (25'(fnumber) << 10) :
-      ((25'(fnumber) << 11) + (25'(fnumber) << 10));
-  assign o_steer_ok = (dtx_125 <= steer_limit);
+  assign fnumber_square = 16'(fnumber) * 16'(fnumber);
+  assign dtx_scaled = diverging ?
+      (27'(i_dtx) << 9) + (27'(i_dtx) << 6) + (27'(i_dtx) << 5) + (27'(i_dtx) << 4) + 27'(i_dtx) :
+      (27'(i_dtx) << 7) - (27'(i_dtx) << 1) - 27'(i_dtx);
+  assign steer_limit = diverging ? (27'(fnumber_square) << 9) + (27'(fnumber_square) << 8) :
+      (27'(fnumber_square) << 9);
+  assign o_steer_ok = (dtx_scaled <= steer_limit);
 
   // Source distance and the spacing of every used zone
   always_comb begin
