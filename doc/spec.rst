@@ -1890,10 +1890,14 @@ diverging 16-line record with an aperture, from the start cycle ``s``.
    V20, each of ``G`` groups            serial           50
    ==================================== ================ ====================================
 
-The steps end by cycle ``s + 342`` for ``N = 64`` and ``s + 366`` for
-``N = 128`` at ``L = 16`` (``make test``, ``test_record_check_wide``),
-162 and 170 cycles before ``s + C - 1``, and an assertion checks in every
-check that they end before the timer. Steps of V19 and V20 are passed over
+By the table the steps of the longest check need at most
+``max(76, 32 + N/2)`` cycles to the end of both the first pass and the
+``Q`` steps, and at most 280 cycles after that, so they end by cycle
+``s + 356`` for ``N = 64`` and ``s + 376`` for ``N = 128``, at least 147
+cycles before ``s + C - 1``. The assertion
+``a_finish_in_time`` checks in every check that the steps end before the
+timer, and it runs in every case of ``test_record_check_wide``
+(``make test``). Steps of V19 and V20 are passed over
 without an aperture, and the deficit steps for a focused record, so every
 other wide record ends its steps earlier and waits for the timer. The check
 times of four-line records are those of section 11.3, unchanged.
@@ -3907,6 +3911,7 @@ table. It closes the IQ demodulation section of the package.
    ============================ ========= ==============================================
    Name                         Value     Meaning
    ============================ ========= ==============================================
+   ``HEADER_LINE_WIDTH``        4         ``number`` field, equal to ``LINE_NUMBER_WIDTH``
    ``CONTRIB_COUNT_WIDTH``      4         ``contrib`` field
    ``LINES_FIELD_WIDTH``        5         ``lines`` field
    ``IQ_EVENT_OPS_WIDTH``       5         operation count of both lanes, 0 to 16
