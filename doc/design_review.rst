@@ -906,8 +906,7 @@ listed in the table below.
      - The exception is stated in the line modes section and the four-line
        chain timing in the section on pacing, queues and stop bounds.
        Records and port timing are unchanged.
-     - No test counts the compute-clock edges of slices 10 to 15 of the large
-       build yet (K88).
+     - No test counts the compute-clock edges of slices 10 to 15 of the large build yet (K91).
    * - N2
      - A released four-line record (``PITCH`` 120, F-number 0.5, ``sine_tx``
        23170, a line at 23825) issues the channel next to the array
@@ -915,7 +914,7 @@ listed in the table below.
        the 1/32-sample target.
      - high
      - Not fixed. Four-line rules stay as released, and the miss is stated in
-       the error budget of the delay section and listed (K86).
+       the error budget of the delay section and listed (K89).
      - The reference model confirms the case. No top-level test drives it yet.
    * - N3
      - The transmit term used the record's cosine, so a line with a cosine
@@ -934,15 +933,15 @@ listed in the table below.
        in no line of the budget, whose columns summed to exactly 2/64.
      - low
      - A budget line of 0.125 is taken from the interpolation lines.
-     - Delay budget sweep of the delay unit tests.
+     - The sweep ``test_delay_budget`` of the offset unit tests.
    * - N5
      - Rule D4 admitted diverging lines only within about 0.23 degrees of the
        axis at F-number 1, so no sector-wide diverging record passed.
      - medium
      - No channel is issued below sample 8 in 8- and 16-line banks, and D4 is
        derived again with the square of the F-number. It admits about 9
-       degrees either side at F-number 4 (K87).
-     - Delay budget sweep; model self-tests of rule V17.
+       degrees either side at F-number 4 (K90).
+     - The sweep ``test_delay_budget``; model self-tests of rule V17.
    * - N6
      - Rules V17 and D4 had different constants, so a record at the edge was
        accepted by one text and rejected by the other.
@@ -970,14 +969,14 @@ listed in the table below.
      - A wide checker of its own with a line unit and a digit-serial
        multiplier, with its step schedule, ends every wide check in
        ``472 + N/2`` cycles.
-     - Record-check unit test of the wide check time (K89 if not run).
+     - Record-check unit test ``test_record_check_wide``, whose assertion ``a_finish_in_time`` checks the steps against the timer in every case.
    * - N10
      - A host table read during a 16-line gain load waits once per corrector
        read, which is 8 or 14 cycles when both corrector ports read in
        one cycle.
      - low
      - One cycle of wait per cycle with any corrector read.
-     - Register unit test (K89 if not run).
+     - Not tested (K95).
    * - N11
      - Overlap lines stored by a four-line transmit were discarded with no
        record when the next window was skipped, whatever its bank.

@@ -73,16 +73,6 @@ corruption or hang.
        input, so no proof of it alone can hold, and a job with the window
        control and the ingress front as its environment had no answer after
        12 minutes.
-   * - K82
-     - Mutant M053 of the DMA line FIFO (its write-pending flag narrowed to a
-       data beat and a carry beat waiting together) is waived by reasoning,
-       not proved equivalent. With M035 it is the second and last waiver the
-       mutant table allows.
-     - Only ``DMA_IDLE`` reads the flag, and a pending write always comes
-       with a valid record context, which holds ``DMA_IDLE`` low by itself.
-       A job of the whole DMA did not partition with the line FIFO RAM as a
-       black box, and with its read data matched the proof of the
-       ``DMA_IDLE`` partition ran 900 s without converging.
    * - K23
      - The stress cases hold no stop on the chain on purpose, so the margin
        of ``19 - k`` cycles before a hold at the corrector stops the line
@@ -343,15 +333,24 @@ corruption or hang.
        alone is tested by ``test_iq_saturation_q`` and I by
        ``test_iq_saturation``.
    * - K83
-     - 8- and 16-line acquisition and compounding are not in the RTL of
-       this tree. Every case of ``test_top_multiline.py``,
-       ``test_top_compound.py`` and ``test_top_multiline_large.py`` fails:
-       the registers answer ``SLVERR`` to the gains of lines 4 to 15, the
-       sequencer reads four beats of a 128-byte record, and the gated clocks
-       of the line groups, root engines and lane 1 do not exist.
-     - The cases are listed as expected failures until the feature's RTL
-       is integrated. Their expected records, counters and figures were run
-       in the model alone.
+     - 8- and 16-line acquisition and compounding do not run end to end. The
+       registers, the sequencer and wide record check, the offset generator
+       (8 and 16 lines, transmit term, three root engines), the power
+       controller's group enables, the buffer's group windows, the slice
+       accumulator's and cascade's group tokens, the corrector with two
+       lanes and the compounding store, both IQ lanes and the two-lane DMA
+       are built and pass their unit tests. The slice still holds four line
+       engines without the group clock gates, the delay generator still
+       hands the read scheduler four lines without the fill flag or the
+       minimum aperture depth of sample 8, and the top level ties the slices
+       to four lines. Every case of ``test_top_multiline.py``,
+       ``test_top_compound.py`` and ``test_top_multiline_large.py``
+       therefore fails.
+     - The cases are listed as expected failures until the slice and the delay
+       generator take 16 lines. Their expected records, counters and figures
+       were run in the model alone. In an 8- or 16-line bank the head makes
+       the group tokens of the bank while the slices hand over one per
+       sample, so such a window stops at the cascade's tag assertion.
    * - K84
      - The negative relative-delay bound of -248 samples is not reached by
        the 8- and 16-line cases. At 2,048 samples neither the steepest
@@ -369,6 +368,93 @@ corruption or hang.
      - That is the earliest accepted trigger, so it is at least as close as
        64 cycles after a last output would be. The rule should state the
        case.
+   * - K89
+     - Released four-line records can miss the 1/32-sample delay target. With
+       ``PITCH`` 120, F-number 0.5, ``sine_tx`` 23170 and a line at 23825,
+       the channel next to the array centre is issued from sample 4 with an
+       error of 2.09/64 sample, and the interpolation line of the error
+       budget (0.75/64) does not hold for such records.
+     - Found by the design review of multi-line acquisition and confirmed by the
+       reference model. Four-line rules and behaviour stay as released, so
+       the record is still accepted. A four-line form of rule D4 or the
+       minimum aperture depth of 8- and 16-line banks would bound the error,
+       and both change released behaviour.
+   * - K90
+     - Rule D4 admits narrow diverging line spans, line sines within about 0.15 of
+       the transmit axis at F-number 4 (about 9 degrees either side) and
+       0.038 at F-number 2. Virtual sources nearer than 2,048 sample depths
+       are rejected, and used diverging zones cannot take knot spacings of
+       32 or more.
+     - The rules keep the 1/32-sample target with the shared knots of eight
+       channels. A knot per channel at its aperture entry, which would widen
+       the span, was not taken, because it breaks the shared knot depths and
+       the root budget of a knot.
+   * - K91
+     - On the large build the four-line chain holds the handover of slice ``k`` for
+       ``max(0, k - 12)`` cycles, so the compute clocks of slices 10 to 15
+       stop 1 to 3 cycles earlier than in release 1.1. No test counts those
+       edges.
+     - Follows from one group token per sample. The small-build power tests pass
+       unchanged, and the large-build power figures of the README were not
+       measured again.
+   * - K92
+     - The new logic has not been synthesized or laid out: the wide record check,
+       the offset generator with three root engines and the source radicand,
+       the group windows, the cascade's group tokens, the corrector's lanes
+       and store, the IQ lanes and the two-lane DMA. Paths at risk named by
+       the design work: the transmit-term mux and the 52-bit radicand
+       subtract of the offset generator, the 17 x 33 multiply and 96-bit
+       carry-save chain of the wide check, the store read mux ahead of the
+       overlap subtract and the 16-sine compare at the plan in the
+       corrector, and the allocator's offset add in the DMA. Four files pass
+       the split guide of about 600 lines of logic: ``gmb_corrector`` (937
+       lines), ``gmb_group_windows`` (698), ``gmb_offset_gen`` (646 lines of
+       logic) and ``gmb_record_check_wide`` (638).
+     - ``make synth``, ``make pnr`` and ``make equiv`` were not run on these
+       sources. The 16-line sample buffer alone met the clock in a synthesis
+       through a wrapper that is not in the tree (+294.3 ps).
+   * - K93
+     - Four-line power is not measured again. In a four-line transmit the registers
+       of DMA regions 6 to 15, lane 0's record entries 6 and 7 and the DMA
+       allocator take free-clock edges while they hold, the issue walks of
+       root engines 2 and 3 and the transmit-term and cosine stores of a
+       16-line build run on the compute clock, and the corrector's input
+       FIFO is wider. The compounding store grows from 10 to 40 macros.
+     - ``make activity`` and ``make power`` were not run. The gated clocks of lane
+       1, line groups 1 to 3 and root engines 2 and 3 are checked to take no
+       edge in a four-line transmit only by unit tests (``test_iq_lanes``,
+       ``test_output_dma_lanes``, ``test_power_ctrl``).
+   * - K94
+     - The group windows of 8- and 16-line banks depart from the clocking of
+       section 16.8.1 (see K87), and line mode 3 is taken as two groups by
+       the buffer. The cascade proofs hold for one group only. The stop
+       bounds and queue use of 16.8.4 at ``G`` of 2 and 4 are derived, not
+       measured.
+     - Unit tests cover ``G`` of 2 and 4 (``test_group_windows``,
+       ``test_cascade_corrector``). The proof harnesses were not widened.
+   * - K95
+     - Untested cases of the new units: in the corrector the loss-count and window-
+       done timing, the upper-port bank choice across two banks, a dropped
+       16-line IQ group, a stop from the input FIFO, a reset during the drop
+       sequence and a window fault inside a group; in the wide-bank DMA bus
+       errors, ``NO_FIT``, ring wrap with two allocations in one cycle,
+       reset mid-window and dropped-partial tokens; in the registers a host
+       table read that meets corrector reads of both tables in one cycle.
+     - Named by the design work of each unit. The unit tests cover the normal
+       operation of each mode.
+   * - K96
+     - ``test_sequencer_wide`` keeps its diverging records valid. With records that
+       the final source limit of rule V18 rejects (a source nearer than
+       2,048 sample depths), the harness met the sequencer assertion
+       ``a_release_bound``.
+     - Seen once when the limits changed, not analysed. The assertion fires when a
+       slot is released that is not bound and armed, which the harness may
+       do for a skipped window.
+   * - K97
+     - No mutant rows are drawn over the new logic yet. Rows M004, M006, M008,
+       M011, M024, M025, M053 and M054 left the table because their lines
+       are gone, and with M053 its waiver.
+     - The draw over the changed units is part of the closure of the feature.
    * - K88
      - The slice drives the buffer's group clocks with zero and its fill
        flag low.
