@@ -575,6 +575,38 @@ four lines, and the reached values are logged. Rule V20 is broken in the
 spread-limit cases and V15 in ``test_compound_capacity``, because the record
 error bank of W = 512 cannot break either alone.
 
+.. table:: Unit tests of multi-line acquisition and compounding
+
+   =========================== ========================================================================== ============
+   Test                        Drives and checks                                                          Review
+   =========================== ========================================================================== ============
+   ``test_record_check_wide``  wide records of both builds, each rule V11 to V20 at its limit and one     M1, N6 to N9
+                               beyond, against an independent Python check; every check ends within ``472
+                               + N/2`` cycles (assertion ``a_finish_in_time``)
+   ``test_sequencer_wide``     eight-beat reads at the 128-byte stride, binding of wide records, line     none
+                               mode 3, base bit 6 and too many lines rejected without a read
+   ``test_regs``               ``LINE_MODE``, the gains of lines 4 to 15 and their partial writes,        none
+                               ``CNT_LOST_COMP``, ``STICKY_ERR[2]`` and ``COMPOUND_LOSS``
+   ``test_offsets``            offsets of 8 and 16 lines and the transmit term on both builds, against    M2, N3 to N5
+                               the exact integer roots; ``test_delay_budget`` sweeps the interpolation
+                               error against rules D4 and D5; ``test_reference_transmit_term``
+   ``test_power_ctrl``         group enables of every line mode (``group_clocks``), four-line cases with  M5
+                               no group edge
+   ``test_group_windows``      16-line buffer: fill before the first weight, next word and every turn     none
+                               phase, +247 and +245 reached and one beyond faulted, -248, refill after a
+                               late request, four-line mode on the 16-line build, bank reads against the
+                               reference of ``group_window_rules.py``
+   ``test_group_rules``        the Python reference of the group windows against section 16.7             none
+   ``test_line_groups``        slice accumulator with group tokens at ``G`` of 1, 2 and 4                 none
+   ``test_cascade_corrector``  group tokens at ``G`` of 2 and 4 over three nodes, a slice asleep and a    N1
+                               late one, two tag mismatches, an abandonment, the four-line pace
+   ``test_corrector_compound`` gains of 8 and 16 lines, groups of ``N_c`` 1 to 8, skipped members, stale  M3, M4, N11
+                               flush, discard and drop, the store accesses, the wide clock
+   ``test_iq_lanes``           two IQ lanes of eight records, lane 1 without an edge in a four-line bank  M5
+   ``test_output_dma_lanes``   two lanes in one cycle, 32 contexts, the record limit of each mode, a      M5, M6
+                               16-line stall that drops whole lines, ``lane1_clk`` in a four-line bank
+   =========================== ========================================================================== ============
+
 4 Stress tests
 ==============
 
