@@ -893,7 +893,12 @@ add 8 killed, 1 proved equivalent and 1 waived, in ``python3
 dv/mutants/run.py --ids M051 M052 M053 M054 M055 M056 M057 M058 M059 M060
 --jobs 2``, which took 362 s with its baseline runs, the rows themselves
 438 s of job time, with M056 killed in the later run above. The table
-therefore stands at 43 killed, 6 proved equivalent and 2 waived.
+therefore stood at 43 killed, 6 proved equivalent and 2 waived.
+
+The units of multi-line acquisition removed the lines of rows M004, M006,
+M008, M011, M024, M025, M053 and M054, so those rows left the table, and
+with M053 its waiver. ``make mutants-relocate`` moved 22 rows to the new
+places of their lines. No row has been drawn over the new logic yet (K97).
 
 Coverage is taken from the instrumented run of ``make test``. It must reach
 90 % of the lines and of the branches of ``rtl/`` as a whole and of every
