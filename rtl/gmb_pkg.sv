@@ -138,9 +138,9 @@ package gmb_pkg;
   localparam sample_index_t NEVER_WAKE = '1;
 
   typedef struct packed {
-    window_id_t    window;
+    window_id_t            window;
     sample_index_t sample;
-    logic          last;
+    logic                  last;
   } tag_t;
 
   typedef struct packed {
@@ -290,7 +290,7 @@ package gmb_pkg;
     logic                            window_last;
     logic [LANE_RECORD_WIDTH-1:0]    record;
     window_id_t                      window;
-    sample_index_t                   sample;
+    sample_index_t sample;
     logic [CORRECTOR_LINE_WIDTH-1:0] line;
   } lane_entry_t;
 

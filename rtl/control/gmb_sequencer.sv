@@ -14,18 +14,18 @@ module gmb_sequencer
     input logic i_rst_n,
 
     // Window control
-    input  logic                            i_accept,
-    input  logic    [   TX_INDEX_WIDTH-1:0] i_tx_index,
-    input  logic                            i_deadline,
-    output logic                            o_bind_valid,
-    output logic                            o_bind_ready,
-    output logic                            o_bind_reject,
-    output logic                            o_bind_bus_error,
-    output logic    [RECORD_SLOT_WIDTH-1:0] o_bind_slot,
-    output record_t                         o_bind_record,
-    output record_extension_t               o_bind_extension,
-    input  logic                            i_release,
-    input  logic    [RECORD_SLOT_WIDTH-1:0] i_release_slot,
+    input  logic                                      i_accept,
+    input  logic              [   TX_INDEX_WIDTH-1:0] i_tx_index,
+    input  logic                                      i_deadline,
+    output logic                                      o_bind_valid,
+    output logic                                      o_bind_ready,
+    output logic                                      o_bind_reject,
+    output logic                                      o_bind_bus_error,
+    output logic              [RECORD_SLOT_WIDTH-1:0] o_bind_slot,
+    output record_t                                   o_bind_record,
+    output record_extension_t                         o_bind_extension,
+    input  logic                                      i_release,
+    input  logic              [RECORD_SLOT_WIDTH-1:0] i_release_slot,
 
     // Registers, both banks
     input logic                          i_active_bank,
@@ -379,19 +379,19 @@ module gmb_sequencer
   gmb_record_check_wide #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_check_wide (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (check_start && check_wide),
-      .i_raw       (raw_r[check_pick]),
-      .i_line_mode (mode_r[check_pick]),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (check_start && check_wide),
+      .i_raw         (raw_r[check_pick]),
+      .i_line_mode   (mode_r[check_pick]),
       .i_iq_full_rate(i_iq_full_rate[check_bank]),
-      .i_tx_index  (tag_r[check_pick].index),
-      .i_window_len(i_window_len[check_bank]),
-      .i_pitch     (i_pitch[check_bank]),
-      .i_dead      (i_dead[check_bank]),
-      .o_busy      (wide_busy),
-      .o_done      (wide_done),
-      .o_pass      (wide_pass)
+      .i_tx_index    (tag_r[check_pick].index),
+      .i_window_len  (i_window_len[check_bank]),
+      .i_pitch       (i_pitch[check_bank]),
+      .i_dead        (i_dead[check_bank]),
+      .o_busy        (wide_busy),
+      .o_done        (wide_done),
+      .o_pass        (wide_pass)
   );
 
   // ==========================================================================

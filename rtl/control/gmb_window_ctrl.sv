@@ -33,19 +33,19 @@ module gmb_window_ctrl
     output logic [                   1:0] o_bank_busy,
 
     // Sequencer
-    output logic                            o_deadline,
-    input  logic                            i_bind_valid,
-    input  logic                            i_bind_ready,
-    input  logic                            i_bind_reject,
-    input  logic                            i_bind_bus_error,
-    input  logic    [RECORD_SLOT_WIDTH-1:0] i_bind_slot,
-    input  record_t                         i_bind_record,
-    input  record_extension_t               i_bind_extension,
-    output logic                            o_release,
-    output logic    [RECORD_SLOT_WIDTH-1:0] o_release_slot,
-    output logic                            o_record_reject_event,
-    output logic                            o_record_late_event,
-    output logic                            o_record_bus_error_event,
+    output logic                                      o_deadline,
+    input  logic                                      i_bind_valid,
+    input  logic                                      i_bind_ready,
+    input  logic                                      i_bind_reject,
+    input  logic                                      i_bind_bus_error,
+    input  logic              [RECORD_SLOT_WIDTH-1:0] i_bind_slot,
+    input  record_t                                   i_bind_record,
+    input  record_extension_t                         i_bind_extension,
+    output logic                                      o_release,
+    output logic              [RECORD_SLOT_WIDTH-1:0] o_release_slot,
+    output logic                                      o_record_reject_event,
+    output logic                                      o_record_late_event,
+    output logic                                      o_record_bus_error_event,
 
     // Current window
     output logic                 o_window_start,
@@ -58,11 +58,11 @@ module gmb_window_ctrl
     output sample_index_t        o_length,
 
     // Per-window tables
-    output descriptor_t                        o_desc        [NUM_RECORD_SLOTS],
-    output record_t                            o_record_table[NUM_RECORD_SLOTS],
-    output wide_record_t                       o_wide_record_table[NUM_RECORD_SLOTS],
-    output status_t                            o_status      [NUM_RECORD_SLOTS],
-    output logic        [NUM_RECORD_SLOTS-1:0] o_status_final,
+    output descriptor_t                         o_desc             [NUM_RECORD_SLOTS],
+    output record_t                             o_record_table     [NUM_RECORD_SLOTS],
+    output wide_record_t                        o_wide_record_table[NUM_RECORD_SLOTS],
+    output status_t                             o_status           [NUM_RECORD_SLOTS],
+    output logic         [NUM_RECORD_SLOTS-1:0] o_status_final,
 
     // Status events
     input logic                        i_missing_event,
@@ -107,8 +107,8 @@ module gmb_window_ctrl
   logic                               new_bank;
   window_id_t                         new_id;
   sample_index_t                      new_length;
-  sample_index_t                      bank_length       [2];
-  logic          [  PERIOD_WIDTH-1:0] bank_end_period   [2];
+  sample_index_t                      bank_length        [2];
+  logic          [  PERIOD_WIDTH-1:0] bank_end_period    [2];
   logic          [   FRAME_WIDTH-1:0] next_frame;
 
   assign end_tick = started_r && i_tick && (period_r == end_period_r);
@@ -220,10 +220,10 @@ module gmb_window_ctrl
   logic              skip_r;
   record_t           record_r;
   record_extension_t extension_r;
-  logic    reject_event_r;
-  logic    late_event_r;
-  logic    bus_error_event_r;
-  logic    armed;
+  logic              reject_event_r;
+  logic              late_event_r;
+  logic              bus_error_event_r;
+  logic              armed;
 
   assign armed = i_bind_valid && i_bind_ready && !i_bind_reject && !i_bind_bus_error;
 
@@ -264,13 +264,13 @@ module gmb_window_ctrl
   // Descriptors, records and status per window
   // ==========================================================================
 
-  descriptor_t                   desc_r      [NUM_WINDOWS];
-  record_t                       records_r   [NUM_WINDOWS];
-  record_extension_t             extensions_r[NUM_WINDOWS];
-  status_t                       status_r    [NUM_WINDOWS];
-  logic        [NUM_WINDOWS-1:0] in_flight_r;
-  logic        [NUM_WINDOWS-1:0] done_seen_r;
-  logic        [NUM_WINDOWS-1:0] final_r;
+  descriptor_t                         desc_r      [NUM_WINDOWS];
+  record_t                             records_r   [NUM_WINDOWS];
+  record_extension_t                   extensions_r[NUM_WINDOWS];
+  status_t                             status_r    [NUM_WINDOWS];
+  logic              [NUM_WINDOWS-1:0] in_flight_r;
+  logic              [NUM_WINDOWS-1:0] done_seen_r;
+  logic              [NUM_WINDOWS-1:0] final_r;
 
   // Window faults and missing beats belong to the window that records, an
   // abandonment to the window that it names

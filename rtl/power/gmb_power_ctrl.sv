@@ -8,40 +8,40 @@ module gmb_power_ctrl
     parameter  int NUM_CHANNELS = 128,
     localparam int NUM_SLICES   = NUM_CHANNELS / CHANNELS_PER_SLICE
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
     // Time base and window
-    input  logic                              i_tick,
-    input  logic          [   SLOT_WIDTH-1:0] i_slot,
-    input  logic          [ PERIOD_WIDTH-1:0] i_period,
-    input  logic                              i_window_start,
-    input  window_id_t                        i_window_id,
-    input  logic                              i_recording,
-    input  logic                              i_beat_valid,
+    input  logic                                i_tick,
+    input  logic          [     SLOT_WIDTH-1:0] i_slot,
+    input  logic          [   PERIOD_WIDTH-1:0] i_period,
+    input  logic                                i_window_start,
+    input  window_id_t                          i_window_id,
+    input  logic                                i_recording,
+    input  logic                                i_beat_valid,
     // Record and bank at the deadline
-    input  logic                              i_record_valid,
-    input  logic          [FNUMBER_WIDTH-1:0] i_fnumber,
-    input  logic                              i_skip,
-    input  sample_index_t                     i_length,
-    input  logic          [  PITCH_WIDTH-1:0] i_pitch,
-    input  logic          [ NUM_CHANNELS-1:0] i_dead,
-    input  logic        [LINE_MODE_WIDTH-1:0] i_line_mode,
+    input  logic                                i_record_valid,
+    input  logic          [  FNUMBER_WIDTH-1:0] i_fnumber,
+    input  logic                                i_skip,
+    input  sample_index_t                       i_length,
+    input  logic          [    PITCH_WIDTH-1:0] i_pitch,
+    input  logic          [   NUM_CHANNELS-1:0] i_dead,
+    input  logic          [LINE_MODE_WIDTH-1:0] i_line_mode,
     // Slice accumulator handover
-    input  logic          [   NUM_SLICES-1:0] i_acc_valid,
-    input  logic          [   NUM_SLICES-1:0] i_acc_stop,
-    input  logic          [   NUM_SLICES-1:0] i_acc_last,
+    input  logic          [     NUM_SLICES-1:0] i_acc_valid,
+    input  logic          [     NUM_SLICES-1:0] i_acc_stop,
+    input  logic          [     NUM_SLICES-1:0] i_acc_last,
     // Slice clocks and wake
-    output logic          [   NUM_SLICES-1:0] o_record_en,
-    output logic          [   NUM_SLICES-1:0] o_compute_en,
-    output logic          [   MAX_GROUPS-1:1] o_group_en     [NUM_SLICES],
-    output logic          [   NUM_SLICES-1:0] o_wake,
-    output window_id_t                        o_wake_window,
-    output sample_index_t                     o_wake_sample  [NUM_SLICES],
-    output logic                              o_wake_valid,
-    output sample_index_t                     o_resume_sample[NUM_SLICES],
-    output logic          [   NUM_SLICES-1:0] o_resume,
-    output logic          [   NUM_SLICES-1:0] o_abandon,
-    output window_id_t                        o_abandon_id
+    output logic          [     NUM_SLICES-1:0] o_record_en,
+    output logic          [     NUM_SLICES-1:0] o_compute_en,
+    output logic          [     MAX_GROUPS-1:1] o_group_en     [NUM_SLICES],
+    output logic          [     NUM_SLICES-1:0] o_wake,
+    output window_id_t                          o_wake_window,
+    output sample_index_t                       o_wake_sample  [NUM_SLICES],
+    output logic                                o_wake_valid,
+    output sample_index_t                       o_resume_sample[NUM_SLICES],
+    output logic          [     NUM_SLICES-1:0] o_resume,
+    output logic          [     NUM_SLICES-1:0] o_abandon,
+    output window_id_t                          o_abandon_id
 );
 
   // Two slices per pass keep the publish inside the two periods after the
@@ -551,8 +551,8 @@ module gmb_power_ctrl
   // Outputs
   // ==========================================================================
 
-  assign o_record_en     = record_en;
-  assign o_compute_en    = compute_en_r;
+  assign o_record_en  = record_en;
+  assign o_compute_en = compute_en_r;
 
   // Every window open in a slice is closed by the publish that changes the
   // group mask, so the mask is always that of the window being clocked
@@ -568,8 +568,8 @@ module gmb_power_ctrl
 
   // The open window is the one published last, whose identifier still
   // stands in the publish cycle
-  assign o_abandon     = abandon;
-  assign o_abandon_id  = wake_window_r;
+  assign o_abandon       = abandon;
+  assign o_abandon_id    = wake_window_r;
 
   // ==========================================================================
   // Assertions
@@ -641,8 +641,11 @@ module gmb_power_ctrl
 
     // The groups of a window hold while the slice computes for it
     a_groups_stable_while_open :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        open_r[k] != '0 |=> $stable(groups_r) || $past(abandon[k]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r[k] != '0 |=> $stable(
+        groups_r
+    ) || $past(
+        abandon[k]
+    ));
   end
 `endif
 

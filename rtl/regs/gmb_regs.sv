@@ -58,10 +58,10 @@ module gmb_regs
     output logic signed [SAMPLE_WIDTH-1:0] o_offset[NUM_CHANNELS],
 
     // Corrector tables
-    input  logic                          i_table_req,
-    input  logic                          i_table_bank,
-    input  logic [        TABLE_ADDR-1:0] i_table_addr,
-    output logic [DEPTH_WEIGHT_WIDTH-1:0] o_table_data,
+    input  logic                             i_table_req,
+    input  logic                             i_table_bank,
+    input  logic [           TABLE_ADDR-1:0] i_table_addr,
+    output logic [   DEPTH_WEIGHT_WIDTH-1:0] o_table_data,
     input  logic                             i_upper_req,
     input  logic                             i_upper_bank,
     input  logic [UPPER_GAIN_ADDR_WIDTH-1:0] i_upper_addr,
@@ -167,23 +167,23 @@ module gmb_regs
   // State
   // ==========================================================================
 
-  logic                   enable_r;
-  logic                   commit_r;
-  logic                   active_r;
-  logic [  GEN_WIDTH-1:0] bank_gen_r;
-  logic [CAUSE_COUNT-1:0] irq_status;
-  logic [CAUSE_COUNT-1:0] irq_enable_r;
-  logic [           15:0] mod_count_r;
-  logic [           23:0] mod_holdoff_r;
+  logic                    enable_r;
+  logic                    commit_r;
+  logic                    active_r;
+  logic [   GEN_WIDTH-1:0] bank_gen_r;
+  logic [ CAUSE_COUNT-1:0] irq_status;
+  logic [ CAUSE_COUNT-1:0] irq_enable_r;
+  logic [            15:0] mod_count_r;
+  logic [            23:0] mod_holdoff_r;
   logic [STICKY_COUNT-1:0] sticky;
-  logic [           31:0] counter            [NUM_COUNTERS];
+  logic [            31:0] counter            [NUM_COUNTERS];
 
-  logic                   shadow;
-  logic                   locked;
-  logic [           31:0] bank_read_value;
-  logic [           31:0] channel_read_value;
-  logic [           31:0] coeff_read_value;
-  logic [IQ_MAX_TAPS-1:0] read_coeff_select;
+  logic                    shadow;
+  logic                    locked;
+  logic [            31:0] bank_read_value;
+  logic [            31:0] channel_read_value;
+  logic [            31:0] coeff_read_value;
+  logic [ IQ_MAX_TAPS-1:0] read_coeff_select;
 
   assign shadow = !active_r;
   assign locked = commit_r || i_bank_busy[shadow];
@@ -292,7 +292,7 @@ module gmb_regs
   assign o_axil_bresp  = b_resp_r;
 
   // Write strobes of one register access
-  logic                  write_effect;
+  logic                   write_effect;
   logic [CAUSE_COUNT-1:0] write_bits;
 
   assign write_effect = write_go && write_allowed;
@@ -340,34 +340,34 @@ module gmb_regs
   end
 
   gmb_regs_table u_table (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_shadow       (shadow),
-      .i_table_req    (i_table_req),
-      .i_table_bank   (i_table_bank),
-      .i_table_addr   (i_table_addr),
-      .o_table_data   (o_table_data),
-      .i_upper_req    (i_upper_req),
-      .i_upper_bank   (i_upper_bank),
-      .i_upper_addr   (i_upper_addr),
-      .o_upper_data   (o_upper_data),
-      .i_read_start   (read_go && (read_decode.kind == K_TABLE || read_decode.kind == K_UPPER)),
-      .i_read_index   (read_decode.index),
-      .i_read_upper   (read_decode.kind == K_UPPER),
-      .i_read_entry   (read_addr[UPPER_ENTRY_WIDTH+1:2]),
-      .o_read_busy    (table_read_busy),
-      .o_read_valid   (table_read_valid),
-      .o_read_data    (table_read_data),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_shadow(shadow),
+      .i_table_req(i_table_req),
+      .i_table_bank(i_table_bank),
+      .i_table_addr(i_table_addr),
+      .o_table_data(o_table_data),
+      .i_upper_req(i_upper_req),
+      .i_upper_bank(i_upper_bank),
+      .i_upper_addr(i_upper_addr),
+      .o_upper_data(o_upper_data),
+      .i_read_start(read_go && (read_decode.kind == K_TABLE || read_decode.kind == K_UPPER)),
+      .i_read_index(read_decode.index),
+      .i_read_upper(read_decode.kind == K_UPPER),
+      .i_read_entry(read_addr[UPPER_ENTRY_WIDTH+1:2]),
+      .o_read_busy(table_read_busy),
+      .o_read_valid(table_read_valid),
+      .o_read_data(table_read_data),
       .i_write_request(write_ready && write_allowed && (write_decode.kind == K_TABLE ||
                                                         write_decode.kind == K_UPPER)),
-      .i_write_index  (write_decode.index),
-      .i_write_upper  (write_decode.kind == K_UPPER),
-      .i_write_entry  (write_addr[UPPER_ENTRY_WIDTH+1:2]),
-      .i_write_data   (write_data),
-      .i_write_strb   (write_strb),
+      .i_write_index(write_decode.index),
+      .i_write_upper(write_decode.kind == K_UPPER),
+      .i_write_entry(write_addr[UPPER_ENTRY_WIDTH+1:2]),
+      .i_write_data(write_data),
+      .i_write_strb(write_strb),
       .o_write_blocked(table_write_blocked),
-      .i_write_go     (write_effect && (write_decode.kind == K_TABLE || write_decode.kind == K_UPPER)),
-      .i_write_done   (write_go)
+      .i_write_go(write_effect && (write_decode.kind == K_TABLE || write_decode.kind == K_UPPER)),
+      .i_write_done(write_go)
   );
 
   // ==========================================================================

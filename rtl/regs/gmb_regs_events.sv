@@ -15,22 +15,22 @@ module gmb_regs_events
     input logic i_rst_n,
 
     // Events
-    input logic                         i_accept,
-    input logic                         i_overrun,
-    input logic                         i_record_reject_event,
-    input logic                         i_record_late_event,
-    input logic                         i_record_bus_error_event,
-    input logic [      NUM_STREAMS-1:0] i_missing_event,
-    input logic [                  3:0] i_extra_count           [NUM_STREAMS],
-    input logic [       NUM_SLICES-1:0] i_fault_event,
-    input logic [       NUM_SLICES-1:0] i_tag_error_event,
-    input logic [      ISSUE_WIDTH-1:0] i_issue_increment,
+    input logic                          i_accept,
+    input logic                          i_overrun,
+    input logic                          i_record_reject_event,
+    input logic                          i_record_late_event,
+    input logic                          i_record_bus_error_event,
+    input logic [       NUM_STREAMS-1:0] i_missing_event,
+    input logic [                   3:0] i_extra_count           [NUM_STREAMS],
+    input logic [        NUM_SLICES-1:0] i_fault_event,
+    input logic [        NUM_SLICES-1:0] i_tag_error_event,
+    input logic [       ISSUE_WIDTH-1:0] i_issue_increment,
     input logic [REGS_IQ_STEP_WIDTH-1:0] i_iq_ops_increment,
     input logic [REGS_IQ_STEP_WIDTH-1:0] i_iq_sat_increment,
-    input logic [   LOST_COUNT_WIDTH-1:0] i_lost_comp_count,
-    input logic                         i_record_done,
-    input logic                         i_line_drop_event,
-    input logic                         i_bus_error_event,
+    input logic [  LOST_COUNT_WIDTH-1:0] i_lost_comp_count,
+    input logic                          i_record_done,
+    input logic                          i_line_drop_event,
+    input logic                          i_bus_error_event,
 
     // Moderation settings
     input logic [15:0] i_mod_count,
@@ -48,11 +48,11 @@ module gmb_regs_events
     // Register values
     output logic [ CAUSE_COUNT-1:0] o_irq_status,
     output logic [STICKY_COUNT-1:0] o_sticky,
-    output logic [          31:0] o_counter     [NUM_COUNTERS],
-    output logic [          31:0] o_issued_lo,
-    output logic [          15:0] o_issued_latch,
-    output logic [          31:0] o_iq_ops_lo,
-    output logic [          31:0] o_iq_ops_latch
+    output logic [            31:0] o_counter     [NUM_COUNTERS],
+    output logic [            31:0] o_issued_lo,
+    output logic [            15:0] o_issued_latch,
+    output logic [            31:0] o_iq_ops_lo,
+    output logic [            31:0] o_iq_ops_latch
 );
 
   // Counters in register order, then the stream counters, CNT_IQ_SAT and
@@ -82,23 +82,23 @@ module gmb_regs_events
   // units and a counter add does not fit behind the port budget. Events
   // therefore take effect one cycle after their pulse. The window faults of
   // all slices are summed on the way in.
-  logic                         accept_r;
-  logic                         overrun_r;
-  logic                         record_reject_r;
-  logic                         record_late_r;
-  logic                         record_bus_error_r;
-  logic [      NUM_STREAMS-1:0] missing_r;
-  logic [                  3:0] extra_count_r      [NUM_STREAMS];
-  logic                         fault_r;
-  logic [  FAULT_SUM_WIDTH-1:0] fault_sum_r;
-  logic                         tag_error_r;
-  logic [      ISSUE_WIDTH-1:0] issue_increment_r;
+  logic                          accept_r;
+  logic                          overrun_r;
+  logic                          record_reject_r;
+  logic                          record_late_r;
+  logic                          record_bus_error_r;
+  logic [       NUM_STREAMS-1:0] missing_r;
+  logic [                   3:0] extra_count_r      [NUM_STREAMS];
+  logic                          fault_r;
+  logic [   FAULT_SUM_WIDTH-1:0] fault_sum_r;
+  logic                          tag_error_r;
+  logic [       ISSUE_WIDTH-1:0] issue_increment_r;
   logic [REGS_IQ_STEP_WIDTH-1:0] iq_ops_increment_r;
   logic [REGS_IQ_STEP_WIDTH-1:0] iq_sat_increment_r;
-  logic [   LOST_COUNT_WIDTH-1:0] lost_comp_r;
-  logic                         record_done_r;
-  logic                         line_drop_r;
-  logic                         bus_error_r;
+  logic [  LOST_COUNT_WIDTH-1:0] lost_comp_r;
+  logic                          record_done_r;
+  logic                          line_drop_r;
+  logic                          bus_error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

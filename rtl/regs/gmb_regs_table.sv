@@ -335,7 +335,7 @@ module gmb_regs_table
         end
         RMW_READ: begin
           rmw_old_r <= write_upper ? upper_rdata[i_shadow] : UPPER_GAIN_WIDTH'(ram_rdata[i_shadow]);
-          rmw_r     <= RMW_READY;
+          rmw_r <= RMW_READY;
         end
         default: begin
           if (i_write_done) begin
@@ -348,7 +348,7 @@ module gmb_regs_table
 
   assign o_table_data = ram_rdata[table_bank_r];
   assign o_upper_data = upper_rdata[upper_bank_r];
-  assign o_read_busy  = read_pending_r || capture_r;
+  assign o_read_busy = read_pending_r || capture_r;
   assign o_read_valid = capture_r;
   assign o_read_data  = capture_upper_r ?
       DEPTH_WEIGHT_WIDTH'(upper_lanes[capture_bank_r][capture_lane_r]) : ram_rdata[capture_bank_r];
