@@ -455,6 +455,15 @@ corruption or hang.
        M011, M024, M025, M053 and M054 left the table because their lines
        are gone, and with M053 its waiver.
      - The draw over the changed units is part of the closure of the feature.
+   * - K98
+     - The proof ``record_binding`` (every line of a transmit uses a single
+       parameter record) does not finish. Its induction step ran out the 600
+       s limit of a job after the sequencer gained the wide record slots and
+       the wide check, whose outputs the job cuts as it cuts those of the
+       released check.
+     - Listed as an expected failure. The base case passes. The job was not cut
+       down further, for example by freeing the stored record bits, which
+       the binding does not read.
    * - K88
      - The slice drives the buffer's group clocks with zero and its fill
        flag low.
