@@ -700,11 +700,36 @@ module gmb_top
   logic                                     lane_incomplete[NUM_LANES];
   logic                                     lane_stored    [NUM_LANES];
 
+  // Chain pace at the corrector. The corrector enters a group token in four
+  // cycles in a four-line bank and in two otherwise, so the last node offers
+  // one token in as many cycles. A burst of an abandoned window then leaves
+  // the chain at the rate of the released line tokens and never fills the
+  // corrector's input.
+  localparam int PACE_WIDTH = 2;
+
+  logic [PACE_WIDTH-1:0] chain_pace_r;
+  logic                  chain_offer;
+  logic                  corrector_stop;
+
+  assign chain_offer = chain_valid[NUM_SLICES] && (chain_pace_r == '0);
+  assign chain_stop[NUM_SLICES] = corrector_stop || (chain_pace_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_pace_r <= '0;
+    end else if (chain_offer && !corrector_stop) begin
+      chain_pace_r <= (wide_record.line_mode == LINE_MODE_WIDTH'(LINE_MODE_4)) ? PACE_WIDTH'(3) :
+          PACE_WIDTH'(1);
+    end else if (chain_pace_r != '0) begin
+      chain_pace_r <= chain_pace_r - 1'b1;
+    end
+  end
+
   gmb_corrector u_corrector (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_chain_valid    (chain_valid[NUM_SLICES]),
-      .o_chain_stop     (chain_stop[NUM_SLICES]),
+      .i_chain_valid    (chain_offer),
+      .o_chain_stop     (corrector_stop),
       .i_chain_tag      (chain_tag[NUM_SLICES]),
       .i_chain_group    (chain_group[NUM_SLICES]),
       .i_chain_value    (chain_value[NUM_SLICES]),
