@@ -935,6 +935,7 @@ def dma_runner():
         simulation.RTL / "common" / "gmb_clock_gate.sv",
         simulation.RTL / "common" / "gmb_skid_slice.sv",
         simulation.RTL / "common" / "gmb_sync_fifo.sv",
+        simulation.RTL / "dma" / "gmb_dma_allocator.sv",
         simulation.RTL / "dma" / "gmb_dma_contexts.sv",
         simulation.RTL / "dma" / "gmb_dma_input.sv",
         simulation.RTL / "dma" / "gmb_dma_line_fifo.sv",
