@@ -457,13 +457,15 @@ corruption or hang.
      - The draw over the changed units is part of the closure of the feature.
    * - K98
      - The proof ``record_binding`` (every line of a transmit uses a single
-       parameter record) does not finish. Its induction step ran out the 600
-       s limit of a job after the sequencer gained the wide record slots and
-       the wide check, whose outputs the job cuts as it cuts those of the
-       released check.
-     - Listed as an expected failure. The base case passes. The job was not cut
-       down further, for example by freeing the stored record bits, which
-       the binding does not read.
+       parameter record) is not decided. Its base case passes, and its
+       induction step at depth 2 fails on the helper invariant ``inv_beat``
+       of the beat count since the sequencer keeps a line mode and an eight-
+       beat count per slot. The job ties the line modes to four lines and
+       cuts the outputs of the wide check as it cuts those of the released
+       check.
+     - Listed as an expected failure. The helper invariants were written for four-
+       beat reads, and the counterexample of the induction step was not
+       analysed.
    * - K88
      - The slice drives the buffer's group clocks with zero and its fill
        flag low.

@@ -164,11 +164,22 @@ module gmb_fv_record_binding
 
   logic [TX_INDEX_WIDTH-1:0] unused_last_tx;
 
+  // The proof takes four-line banks, whose records are those of release 1.1
+  logic              [LINE_MODE_WIDTH-1:0] four_line_mode[2];
+  logic                                    full_rate_off [2];
+  record_extension_t                       bind_extension;
+
+  assign four_line_mode[0] = LINE_MODE_WIDTH'(LINE_MODE_4);
+  assign four_line_mode[1] = LINE_MODE_WIDTH'(LINE_MODE_4);
+  assign full_rate_off[0]  = 1'b0;
+  assign full_rate_off[1]  = 1'b0;
+
   gmb_window_ctrl #(
       .NUM_SLICES(1)
   ) u_window_ctrl (
       .i_clk                   (i_clk),
       .i_rst_n                 (rst_n),
+      .i_bind_extension        (bind_extension),
       .i_tick                  (tick),
       .i_slot                  (slot_r),
       .i_trig_valid            (trig_valid),
@@ -232,6 +243,9 @@ module gmb_fv_record_binding
   ) u_sequencer (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
+      .i_line_mode     (four_line_mode),
+      .i_iq_full_rate  (full_rate_off),
+      .o_bind_extension(bind_extension),
       .i_accept        (accept),
       .i_tx_index      (unused_last_tx),
       .i_deadline      (deadline),
@@ -571,6 +585,7 @@ module gmb_fv_record_binding
     always_comb begin
       if (rst_n) begin
         inv_burst : assert (!burst_open_r[s] || slot_state[s] == SLOT_FETCH);
+        inv_four_line : assert (u_sequencer.mode_r[s] == '0);
         inv_fetch :
         assert (slot_state[s] != SLOT_FETCH ||
             ((u_sequencer.ar_valid_r && u_sequencer.ar_slot_r == slot_t'(s)) != burst_open_r[s]));
