@@ -431,7 +431,7 @@ corruption or hang.
        bounds and queue use of 16.8.4 at ``G`` of 2 and 4 are derived, not
        measured.
      - Unit tests cover ``G`` of 2 and 4 (``test_group_windows``,
-       ``test_cascade_corrector``). The proof harnesses were not widened.
+       ``test_cascade_corrector``). The proof harnesses were not widened. The chain pace at the corrector takes the line mode of the newest window, so after a change of line mode the tail of the older window is paced at the newer window's rate.
    * - K95
      - Untested cases of the new units: in the corrector the loss-count and window-
        done timing, the upper-port bank choice across two banks, a dropped

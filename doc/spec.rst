@@ -3411,6 +3411,14 @@ A store read never delays the entry, and a store write waits for a read,
 never the reverse. The assertion ``a_input_never_full`` checks that no
 token arrives at a full FIFO.
 
+The top level offers the corrector the last node's tokens at the
+corrector's entry rate. After a group token is taken, the next one is
+offered three cycles later when the newest window is a four-line window,
+and one cycle later otherwise, and the last node holds its output
+meanwhile. The remaining tokens of an abandoned window (section 12.2), which
+can leave the head at one per cycle after a stop, therefore leave the chain
+at the rate of the released line tokens and never fill the input FIFO.
+
 16.9.9 Reset, stop, loss and window faults
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
