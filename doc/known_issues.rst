@@ -466,6 +466,15 @@ corruption or hang.
      - Listed as an expected failure. The helper invariants were written for four-
        beat reads, and the counterexample of the induction step was not
        analysed.
+   * - K99
+     - The CI run is above its aim of about half an hour on 8 cores. ``make test``
+       took 2,211 s at 7 jobs on this tree, 42 of its cases being the
+       expected failures of multi-line acquisition, each of which runs to
+       its first failing check or to the watchdog. The time on 2 cores was
+       not measured and may pass the 120-minute limit there.
+     - The expected failures stay in the run, as every failing test does. Their
+       time falls once the slice and delay generator take 16 lines and they
+       pass.
    * - K88
      - The slice drives the buffer's group clocks with zero and its fill
        flag low.
