@@ -467,8 +467,7 @@ corruption or hang.
        beat reads, and the counterexample of the induction step was not
        analysed.
    * - K99
-     - The CI run is above its aim of about half an hour on 8 cores. ``make test``
-       took 2,211 s at 7 jobs on this tree, 42 of its cases being the
+     - The CI run is above its aim of about half an hour on 8 cores. ``make test`` took 2,436 s in ``.ci/run`` on 8 cores (5 jobs beside the proofs) on this tree, 42 of its cases being the
        expected failures of multi-line acquisition, each of which runs to
        its first failing check or to the watchdog. The time on 2 cores was
        not measured and may pass the 120-minute limit there.

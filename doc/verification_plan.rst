@@ -944,6 +944,12 @@ is timed to the end of the run.
    Whole run                 2,438
    ========================= ======= ==================================================================
 
+The table gives the run of release 1.1. On the tree that adds the units of
+multi-line acquisition, ``.ci/run`` on 8 cores took 2,436 s for ``make test``
+(582 passed, 42 listed failures of K83), 21 s for ``make coverage`` (99.0 %
+of lines and 99.1 % of branches) and 103 s for ``make test-four-state``
+(K99).
+
 7 Formal proofs
 ===============
 
