@@ -120,7 +120,8 @@ register returns to its reset value, every window in flight is
 abandoned, and the frame counter, ring indexes and error counters are cleared.
 In the first cycle after ``i_rst_n`` rises every port accepts a transfer.
 A register access to ``GAIN`` or ``DEPTH_WEIGHT`` accepted then waits for
-the table load, which ends after 325 cycles (Access rules). The
+the table load, which ends after 325 cycles, and so does a read of any
+address accepted after a write that the load holds (Access rules). The
 memory system behind the AXI4 master must be reset with the block, because
 responses to transactions issued before the reset are not expected. The host
 of the register port must also be reset with the block, because a write
@@ -180,7 +181,7 @@ that selects byte 0 or 1 counts as a partial write, whatever its strobes. One
 that selects neither is performed in ``a + 1`` and changes nothing.
 
 An access waits in the cases of the next table, which gives the cycles that
-it adds to the timing above. A read waits in these cases whatever its
+it adds to the timing above or the cycle in which it is performed. A read waits in these cases whatever its
 address, but an ``IQ_COEFF`` read adds one cycle less than the table gives,
 and none where it gives 1, because the extra cycle of its own timing
 overlaps the wait.
@@ -196,6 +197,7 @@ overlaps the wait.
    Table write accepted together with a table read                      1
    ``IQ_COEFF`` or ``CHANNEL`` write accepted with an ``IQ_COEFF`` read 1
    Table read while the corrector reads either table of the same bank   1 per cycle with such a read
+   Read accepted after a write that the table load holds                performed in the cycle after that write is performed
    ==================================================================== ====================
 
 A write that gets ``SLVERR`` adds no wait. A write that waits is checked
