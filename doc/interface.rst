@@ -171,14 +171,16 @@ lock and response are decided in ``a + 1``. A write to a table entry is
 partial when its strobes select some but not all of the entry's bytes, which
 are bytes 0 and 1 of a ``GAIN`` and bytes 0 to 2 of a ``DEPTH_WEIGHT``.
 Strobes of the other bytes are ignored, and a table write that selects none
-of the entry's bytes is performed in ``a + 1`` and changes nothing.
+of the entry's bytes is performed in ``a + 1`` in every case and changes
+nothing. The table load does not hold it, and it waits for no read.
 
 The gain entries of lines 4 to 15 at ``0x2000`` are table entries like
 ``GAIN`` and ``DEPTH_WEIGHT``, and all three share one port, so every rule
 and wait below that names a table applies between any two of them. An entry
 of lines 4 to 15 shares its RAM word with three others, so every write to it
 that selects byte 0 or 1 counts as a partial write, whatever its strobes. One
-that selects neither is performed in ``a + 1`` and changes nothing.
+that selects neither is performed in ``a + 1`` in every case and changes
+nothing. The table load does not hold it, and it waits for no read.
 
 An access waits in the cases of the next table, which gives the cycles that
 it adds to the timing above or the cycle in which it is performed. A read waits in these cases whatever its
