@@ -457,8 +457,9 @@ Each cause is a sticky bit in ``IRQ_STATUS``, cleared by writing 1.
 
 ``RECORD_DONE`` is moderated. Every published record adds one to an
 unsignalled count. The cause sets when the count reaches ``IRQ_MOD_COUNT``, or
-when ``IRQ_MOD_HOLDOFF`` cycles have passed since the first unsignalled record
-was published. Setting the cause clears the count and stops the timer.
+``IRQ_MOD_HOLDOFF`` cycles after the first unsignalled record is counted
+(``t + 5 + IRQ_MOD_HOLDOFF`` for its header response in ``t``). Setting the
+cause clears the count and stops the timer.
 
 4 Frame table and records
 =========================
