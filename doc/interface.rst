@@ -133,8 +133,9 @@ never answered.
 
 The register port decodes a 16-bit byte address. Registers are 32 bits wide
 and word aligned. Bytes whose strobe is low are not written. An access to an
-address not listed below returns ``SLVERR`` and has no effect. A read of a
-write-only bit returns 0.
+address not listed below returns ``SLVERR`` and has no effect. A write to an
+RO register gets ``OKAY`` and has no effect. A read of a write-only bit
+returns 0.
 
 3.1 Access rules
 ----------------
@@ -285,7 +286,8 @@ The registers in the next table are not banked.
    0x0010  ``STATUS``           RO     see text     see table below
    0x0014  ``BANK_GEN``         RO     0            [15:0] bank generation, count of swaps
    0x0018  ``LAST_TX``          RO     0            [11:0] transmit index of the last accepted trigger
-   0x001C  ``FRAME``            RO     0xFFFF       [15:0] frame number
+   0x001C  ``FRAME``            RO     0xFFFF       [15:0] frame number, incremented at each accepted trigger with a
+                                                     frame start, its own or a held one
    0x0020  ``IRQ_STATUS``       W1C    0            one bit per cause
    0x0024  ``IRQ_ENABLE``       RW     0            one bit per cause
    0x0028  ``IRQ_MOD_COUNT``    RW     1            [15:0] records per ``RECORD_DONE``, 0 acts as 1
