@@ -476,7 +476,7 @@ with 15 fraction bits, so 32,767 is just below 1.0.
    Byte   Size   Field             Meaning
    ====== ====== ================= =============================================================
    0      2      ``tx_index``      [11:0] transmit index, must equal the trigger's
-   2      1      ``mode``          [0] overlap mode, [2:1] window shape
+   2      1      ``mode``          [0] overlap mode, [2:1] window shape, [7:3] ignored
    3      1      ``fnumber``       F-number in 1/16, at least 8 (0.5)
    4      2      ``sine_tx``       sine of the transmit axis
    8      8      ``sine[4]``       sines of lines 0 to 3
@@ -485,10 +485,10 @@ with 15 fraction bits, so 32,767 is just below 1.0.
    30     4      ``spacing[4]``    knot spacing of zones 0 to 3 as a power of two, 3 to 8
    ====== ====== ================= =============================================================
 
-Each field is validated at its full width, so a set bit above the used
-range makes the record invalid. Bytes 6, 7 and 34 to 63 are reserved and
-ignored. The window shapes are 0
-rectangular, 1 Hann, 2 Hamming and 3 Tukey with a taper of one half. The
+Every field other than ``mode`` is validated at its full width, so a set
+bit above its used range makes the record invalid. Bytes 6, 7 and 34 to 63
+are reserved and ignored. The window shapes are 0 rectangular, 1 Hann,
+2 Hamming and 3 Tukey with a taper of one half. The
 validation rules are given in the specification, Record validation.
 
 The record above is that of a four-line bank. A bank with ``LINE_MODE`` 1
@@ -503,7 +503,7 @@ below. A line beyond ``L`` has its sine and cosine reserved.
    ====== ====== ================= =============================================================
    0      2      ``tx_index``      [11:0] transmit index, must equal the trigger's
    2      1      ``mode``          [0] overlap mode, must be 0, [2:1] window shape,
-                                   [3] diverging transmit, [4] compounding
+                                   [3] diverging transmit, [4] compounding, [7:5] ignored
    3      1      ``fnumber``       F-number in 1/16, at least 8 (0.5)
    4      2      ``sine_tx``       sine of the transmit axis
    6      1      ``group_size``    [3:0] transmits per compounding group ``N_c``, 1 to 8
