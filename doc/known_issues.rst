@@ -94,10 +94,9 @@ corruption or hang.
      - Layout covers the seventeen units of ``make pnr``, the ingress lane
        and the slice, each alone, not either build whole, so the wires
        between units and slices are timed only by the placed estimate of
-       synthesis, which leaves 13 ps in ``gmb_bf64`` and 41 ps in
-       ``gmb_bf128`` (``make synth``). ``make pnr`` has not run all
-       seventeen units in one call. The layout of ``gmb_bf64`` whole was
-       stopped in global placement on an earlier tree, when the shared
+       synthesis (Timing at 360 MHz, section Builds). ``make pnr`` has not
+       run all seventeen units in one call. The layout of ``gmb_bf64`` whole
+       was stopped in global placement on an earlier tree, when the shared
        machine ran short of memory.
      - The builds are far over 40,000 cells, and each unit was laid out on
        sources whose modules are those that ship (Layout of the Units,
