@@ -567,11 +567,13 @@ the processor time is the measure of one core.
    ``record_binding``      passed            152              67                600
    ======================= ================= ================ ================= ===========
 
-In ``.ci/run`` on a clean clone of the present tree, on 8 cores with other
+In ``.ci/run`` on a clean clone of release 1.1, on 8 cores with other
 work beside it, every job passed: ``iq_sum`` in 43 s,
 ``buffer_faults`` in 64 s, ``cascade_sum`` in 66 s, ``cascade_abandon`` in
 89 s, ``buffer_reads`` in 155 s and ``record_binding`` in 163 s of processor
 time, each under its wall-clock limit of 600 s (the longest took 262 s).
+On the present sources ``record_binding`` is not decided. Its base case
+passes and its induction step at depth 2 fails on ``inv_beat`` (K98).
 
 The runs below were made while the harnesses were changed, on earlier
 sources or with part of the jobs. An earlier run of the three jobs of that
