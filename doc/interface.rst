@@ -120,7 +120,8 @@ register returns to its reset value, every window in flight is
 abandoned, and the frame counter, ring indexes and error counters are cleared.
 In the first cycle after ``i_rst_n`` rises every port accepts a transfer.
 A register access to ``GAIN`` or ``DEPTH_WEIGHT`` accepted then waits for
-the table load, which ends after 325 cycles (Access rules). The
+the table load, which ends after 325 cycles, and so does a read of any
+address accepted after a write that the load holds (Access rules). The
 memory system behind the AXI4 master must be reset with the block, because
 responses to transactions issued before the reset are not expected. The host
 of the register port must also be reset with the block, because a write
@@ -132,8 +133,9 @@ never answered.
 
 The register port decodes a 16-bit byte address. Registers are 32 bits wide
 and word aligned. Bytes whose strobe is low are not written. An access to an
-address not listed below returns ``SLVERR`` and has no effect. A read of a
-write-only bit returns 0.
+address not listed below returns ``SLVERR`` and has no effect. A write to an
+RO register gets ``OKAY`` and has no effect. A read of a write-only bit
+returns 0.
 
 3.1 Access rules
 ----------------
@@ -170,17 +172,19 @@ lock and response are decided in ``a + 1``. A write to a table entry is
 partial when its strobes select some but not all of the entry's bytes, which
 are bytes 0 and 1 of a ``GAIN`` and bytes 0 to 2 of a ``DEPTH_WEIGHT``.
 Strobes of the other bytes are ignored, and a table write that selects none
-of the entry's bytes is performed in ``a + 1`` and changes nothing.
+of the entry's bytes is performed in ``a + 1`` in every case and changes
+nothing. The table load does not hold it, and it waits for no read.
 
 The gain entries of lines 4 to 15 at ``0x2000`` are table entries like
 ``GAIN`` and ``DEPTH_WEIGHT``, and all three share one port, so every rule
 and wait below that names a table applies between any two of them. An entry
 of lines 4 to 15 shares its RAM word with three others, so every write to it
 that selects byte 0 or 1 counts as a partial write, whatever its strobes. One
-that selects neither is performed in ``a + 1`` and changes nothing.
+that selects neither is performed in ``a + 1`` in every case and changes
+nothing. The table load does not hold it, and it waits for no read.
 
 An access waits in the cases of the next table, which gives the cycles that
-it adds to the timing above. A read waits in these cases whatever its
+it adds to the timing above or the cycle in which it is performed. A read waits in these cases whatever its
 address, but an ``IQ_COEFF`` read adds one cycle less than the table gives,
 and none where it gives 1, because the extra cycle of its own timing
 overlaps the wait.
@@ -196,6 +200,7 @@ overlaps the wait.
    Table write accepted together with a table read                      1
    ``IQ_COEFF`` or ``CHANNEL`` write accepted with an ``IQ_COEFF`` read 1
    Table read while the corrector reads either table of the same bank   1 per cycle with such a read
+   Read accepted after a write that the table load holds                performed in the cycle after that write is performed
    ==================================================================== ====================
 
 A write that gets ``SLVERR`` adds no wait. A write that waits is checked
@@ -281,7 +286,8 @@ The registers in the next table are not banked.
    0x0010  ``STATUS``           RO     see text     see table below
    0x0014  ``BANK_GEN``         RO     0            [15:0] bank generation, count of swaps
    0x0018  ``LAST_TX``          RO     0            [11:0] transmit index of the last accepted trigger
-   0x001C  ``FRAME``            RO     0xFFFF       [15:0] frame number
+   0x001C  ``FRAME``            RO     0xFFFF       [15:0] frame number, incremented at each accepted trigger with a
+                                                     frame start, its own or a held one
    0x0020  ``IRQ_STATUS``       W1C    0            one bit per cause
    0x0024  ``IRQ_ENABLE``       RW     0            one bit per cause
    0x0028  ``IRQ_MOD_COUNT``    RW     1            [15:0] records per ``RECORD_DONE``, 0 acts as 1
@@ -453,8 +459,9 @@ Each cause is a sticky bit in ``IRQ_STATUS``, cleared by writing 1.
 
 ``RECORD_DONE`` is moderated. Every published record adds one to an
 unsignalled count. The cause sets when the count reaches ``IRQ_MOD_COUNT``, or
-when ``IRQ_MOD_HOLDOFF`` cycles have passed since the first unsignalled record
-was published. Setting the cause clears the count and stops the timer.
+``IRQ_MOD_HOLDOFF`` cycles after the first unsignalled record is counted
+(``t + 5 + IRQ_MOD_HOLDOFF`` for its header response in ``t``). Setting the
+cause clears the count and stops the timer.
 
 4 Frame table and records
 =========================
@@ -469,7 +476,7 @@ with 15 fraction bits, so 32,767 is just below 1.0.
    Byte   Size   Field             Meaning
    ====== ====== ================= =============================================================
    0      2      ``tx_index``      [11:0] transmit index, must equal the trigger's
-   2      1      ``mode``          [0] overlap mode, [2:1] window shape
+   2      1      ``mode``          [0] overlap mode, [2:1] window shape, [7:3] ignored
    3      1      ``fnumber``       F-number in 1/16, at least 8 (0.5)
    4      2      ``sine_tx``       sine of the transmit axis
    8      8      ``sine[4]``       sines of lines 0 to 3
@@ -478,10 +485,10 @@ with 15 fraction bits, so 32,767 is just below 1.0.
    30     4      ``spacing[4]``    knot spacing of zones 0 to 3 as a power of two, 3 to 8
    ====== ====== ================= =============================================================
 
-Each field is validated at its full width, so a set bit above the used
-range makes the record invalid. Bytes 6, 7 and 34 to 63 are reserved and
-ignored. The window shapes are 0
-rectangular, 1 Hann, 2 Hamming and 3 Tukey with a taper of one half. The
+Every field other than ``mode`` is validated at its full width, so a set
+bit above its used range makes the record invalid. Bytes 6, 7 and 34 to 63
+are reserved and ignored. The window shapes are 0 rectangular, 1 Hann,
+2 Hamming and 3 Tukey with a taper of one half. The
 validation rules are given in the specification, Record validation.
 
 The record above is that of a four-line bank. A bank with ``LINE_MODE`` 1
@@ -496,7 +503,7 @@ below. A line beyond ``L`` has its sine and cosine reserved.
    ====== ====== ================= =============================================================
    0      2      ``tx_index``      [11:0] transmit index, must equal the trigger's
    2      1      ``mode``          [0] overlap mode, must be 0, [2:1] window shape,
-                                   [3] diverging transmit, [4] compounding
+                                   [3] diverging transmit, [4] compounding, [7:5] ignored
    3      1      ``fnumber``       F-number in 1/16, at least 8 (0.5)
    4      2      ``sine_tx``       sine of the transmit axis
    6      1      ``group_size``    [3:0] transmits per compounding group ``N_c``, 1 to 8
