@@ -24,6 +24,7 @@ module gmb_fv_record_binding
     input logic [                   1:0] i_rresp,
     input logic                          i_check_finish,
     input logic                          i_check_pass,
+    input logic [   LINE_MODE_WIDTH-1:0] i_line_mode       [2],
     input logic                          i_watch_pick
 );
 
@@ -32,6 +33,8 @@ module gmb_fv_record_binding
   localparam int GEN_WIDTH = 16;
   localparam int NUM_CHANNELS = 64;
   localparam int RECORD_BEATS = RECORD_BYTES / (AXI_DATA_WIDTH / 8);
+  localparam int MAX_BEATS = WIDE_RECORD_BEATS;
+  localparam int BEAT_WIDTH = $clog2(MAX_BEATS);
   localparam logic [SLOT_WIDTH-1:0] LAST_SLOT = SLOT_WIDTH'(CYCLES_PER_PERIOD - 1);
 
   typedef logic [RECORD_SLOT_WIDTH-1:0] slot_t;
@@ -54,6 +57,10 @@ module gmb_fv_record_binding
   record_t                        record;
   descriptor_t                    desc           [NUM_RECORD_SLOTS];
   record_t                        record_table   [NUM_RECORD_SLOTS];
+  wide_record_t                   wide_record;
+  wide_record_t                   wide_table     [NUM_RECORD_SLOTS];
+  wide_record_t                   bind_wide;
+  logic        [               7:0] arlen;
   logic        [AXI_ID_WIDTH-1:0] arid;
   logic                           arvalid;
   logic                           rlast;
@@ -164,15 +171,14 @@ module gmb_fv_record_binding
 
   logic [TX_INDEX_WIDTH-1:0] unused_last_tx;
 
-  // The proof takes four-line banks, whose records are those of release 1.1
-  logic              [LINE_MODE_WIDTH-1:0] four_line_mode[2];
-  logic                                    full_rate_off [2];
-  record_extension_t                       bind_extension;
+  // Line modes of both banks are free, so four-, eight- and sixteen-line
+  // records and the unread mode 3 all take part
+  logic              full_rate_off[2];
+  record_extension_t bind_extension;
 
-  assign four_line_mode[0] = LINE_MODE_WIDTH'(LINE_MODE_4);
-  assign four_line_mode[1] = LINE_MODE_WIDTH'(LINE_MODE_4);
-  assign full_rate_off[0]  = 1'b0;
-  assign full_rate_off[1]  = 1'b0;
+  assign full_rate_off[0] = 1'b0;
+  assign full_rate_off[1] = 1'b0;
+  assign bind_wide        = extend_record(bind_record, bind_extension);
 
   gmb_window_ctrl #(
       .NUM_SLICES(1)
@@ -214,9 +220,11 @@ module gmb_fv_record_binding
       .o_record_valid          (record_valid),
       .o_skip                  (skip),
       .o_record                (record),
+      .o_wide_record           (wide_record),
       .o_length                (),
       .o_desc                  (desc),
       .o_record_table          (record_table),
+      .o_wide_record_table     (wide_table),
       .o_status                (),
       .i_missing_event         (1'b0),
       .i_fault_event           (1'b0),
@@ -243,7 +251,7 @@ module gmb_fv_record_binding
   ) u_sequencer (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
-      .i_line_mode     (four_line_mode),
+      .i_line_mode     (i_line_mode),
       .i_iq_full_rate  (full_rate_off),
       .o_bind_extension(bind_extension),
       .i_accept        (accept),
@@ -267,7 +275,7 @@ module gmb_fv_record_binding
       .i_dead          (dead),
       .o_axi_arid      (arid),
       .o_axi_araddr    (),
-      .o_axi_arlen     (),
+      .o_axi_arlen     (arlen),
       .o_axi_arsize    (),
       .o_axi_arburst   (),
       .o_axi_arlock    (),
@@ -287,22 +295,25 @@ module gmb_fv_record_binding
   // Memory
   // ==========================================================================
 
-  // Each accepted address gets four beats for its identifier. Beats of
-  // different identifiers may interleave. A beat carries one free bit, in
-  // bit 0, which the sequencer keeps in three record fields, so that two
-  // fetches can differ.
+  // Each accepted address gets the beats of its burst length, four or
+  // eight, for its identifier. Beats of different identifiers may
+  // interleave. A beat carries one free bit, in bit 0, which the sequencer
+  // keeps in record fields, so that two fetches can differ.
   logic [NUM_SLOTS-1:0] burst_open_r;
-  logic [          1:0] beat_r         [NUM_SLOTS];
-  logic                 new_address;
-  logic                 arvalid_held_r;
+  logic [BEAT_WIDTH-1:0] beat_r         [NUM_SLOTS];
+  logic [BEAT_WIDTH-1:0] burst_last_r   [NUM_SLOTS];
+  logic                  new_address;
+  logic                  arvalid_held_r;
+  slot_t                 read_slot;
 
-  assign rlast = beat_r[i_rid[RECORD_SLOT_WIDTH-1:0]] == 2'(RECORD_BEATS - 1);
+  assign read_slot   = i_rid[RECORD_SLOT_WIDTH-1:0];
+  assign rlast       = beat_r[read_slot] == burst_last_r[read_slot];
   assign new_address = arvalid && !arvalid_held_r;
 
   always_comb begin
     if (rst_n && i_rvalid) begin
       assume (i_rid < AXI_ID_WIDTH'(NUM_SLOTS));
-      assume (burst_open_r[i_rid[RECORD_SLOT_WIDTH-1:0]]);
+      assume (burst_open_r[read_slot]);
     end
   end
 
@@ -311,18 +322,21 @@ module gmb_fv_record_binding
       burst_open_r   <= '0;
       arvalid_held_r <= 1'b0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        beat_r[s] <= '0;
+        beat_r[s]       <= '0;
+        burst_last_r[s] <= '0;
       end
     end else begin
       arvalid_held_r <= arvalid && !i_arready;
       if (i_rvalid) begin
-        beat_r[i_rid[RECORD_SLOT_WIDTH-1:0]] <= beat_r[i_rid[RECORD_SLOT_WIDTH-1:0]] + 1'b1;
+        beat_r[read_slot] <= beat_r[read_slot] + 1'b1;
         if (rlast) begin
-          burst_open_r[i_rid[RECORD_SLOT_WIDTH-1:0]] <= 1'b0;
+          burst_open_r[read_slot] <= 1'b0;
+          beat_r[read_slot]       <= '0;
         end
       end
       if (arvalid && i_arready) begin
         burst_open_r[arid[RECORD_SLOT_WIDTH-1:0]] <= 1'b1;
+        burst_last_r[arid[RECORD_SLOT_WIDTH-1:0]] <= BEAT_WIDTH'(arlen);
       end
     end
   end
@@ -331,21 +345,27 @@ module gmb_fv_record_binding
   // Record check
   // ==========================================================================
 
-  // The validation unit is cut out. In its place the solver ends each
-  // check at any time after its start, with any result.
+  // Both validation units are cut out. In their place the solver ends each
+  // check at any time after its start, with any result, on the outputs of
+  // the unit that was started. The other unit stays idle.
   logic check_running_r;
   logic check_done_r;
+  logic check_wide_r;
+  logic check_busy;
 
   assign check_start = u_sequencer.check_start;
+  assign check_busy  = check_running_r || check_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       check_running_r <= 1'b0;
       check_done_r    <= 1'b0;
+      check_wide_r    <= 1'b0;
     end else begin
       check_done_r <= check_running_r && i_check_finish;
       if (check_start) begin
         check_running_r <= 1'b1;
+        check_wide_r    <= u_sequencer.check_wide;
       end else if (check_running_r && i_check_finish) begin
         check_running_r <= 1'b0;
       end
@@ -353,9 +373,12 @@ module gmb_fv_record_binding
   end
 
   always_comb begin
-    assume (u_sequencer.u_check.o_busy == (check_running_r || check_done_r));
-    assume (u_sequencer.u_check.o_done == check_done_r);
+    assume (u_sequencer.u_check.o_busy == (check_busy && !check_wide_r));
+    assume (u_sequencer.u_check.o_done == (check_done_r && !check_wide_r));
     assume (u_sequencer.u_check.o_pass == i_check_pass);
+    assume (u_sequencer.u_check_wide.o_busy == (check_busy && check_wide_r));
+    assume (u_sequencer.u_check_wide.o_done == (check_done_r && check_wide_r));
+    assume (u_sequencer.u_check_wide.o_pass == i_check_pass);
   end
 
   // ==========================================================================
@@ -376,7 +399,7 @@ module gmb_fv_record_binding
   logic       watch_bound_r;
   slot_t      watch_slot_r;
   logic       watch_armed_r;
-  record_t    watch_record_r;
+  wide_record_t watch_record_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -400,7 +423,7 @@ module gmb_fv_record_binding
           end
           if (bind_valid && bind_ready && !bind_reject && !bind_bus_error && !watch_armed_r) begin
             watch_armed_r  <= 1'b1;
-            watch_record_r <= bind_record;
+            watch_record_r <= bind_wide;
           end
           if (record_valid) begin
             watch_r <= skip ? WATCH_DONE : WATCH_FLIGHT;
@@ -432,17 +455,20 @@ module gmb_fv_record_binding
         a_bind_held : assert (bind_valid && bind_slot == watch_slot_r);
       end
       if (in_binding && watch_armed_r) begin
-        a_armed_record_held : assert (bind_ready && bind_record == watch_record_r);
+        a_armed_record_held : assert (bind_ready && bind_wide == watch_record_r);
         a_armed_not_refetched : assert (!(new_address && arid == AXI_ID_WIDTH'(watch_slot_r)));
       end
       if (watch_r == WATCH_BINDING && record_valid && !skip) begin
         a_armed_at_deadline : assert (watch_armed_r);
-        a_record_bound : assert (record == watch_record_r);
+        a_record_bound : assert (record == four_line_record(watch_record_r) &&
+            wide_record == watch_record_r);
         a_descriptor_slot : assert (desc[watch_id_r].slot == watch_slot_r);
       end
       if (in_flight) begin
         a_flight_slot : assert (desc[watch_id_r].slot == watch_slot_r);
-        a_flight_record : assert (record_table[watch_id_r] == watch_record_r);
+        a_flight_record :
+        assert (record_table[watch_id_r] == four_line_record(watch_record_r) &&
+            wide_table[watch_id_r] == watch_record_r);
         a_flight_not_refetched : assert (!(new_address && arid == AXI_ID_WIDTH'(watch_slot_r)));
         a_flight_not_released_early : assert (!(release_valid && release_slot == watch_slot_r));
       end
@@ -550,10 +576,14 @@ module gmb_fv_record_binding
       inv_address :
       assert (!u_sequencer.ar_valid_r ||
           (slot_state[u_sequencer.ar_slot_r] == SLOT_FETCH && !burst_open_r[u_sequencer.ar_slot_r] &&
-           u_sequencer.beat_onehot_r[u_sequencer.ar_slot_r] == RECORD_BEATS'(1)));
+           u_sequencer.beat_onehot_r[u_sequencer.ar_slot_r] == MAX_BEATS'(1) &&
+           u_sequencer.ar_wide_r == (u_sequencer.mode_r[u_sequencer.ar_slot_r] != '0) &&
+           u_sequencer.mode_r[u_sequencer.ar_slot_r] != '1));
       inv_check :
       assert (!(check_running_r || check_done_r) ||
-          (slot_state[u_sequencer.check_slot_r] == SLOT_CHECK && !(check_running_r && check_done_r)));
+          (slot_state[u_sequencer.check_slot_r] == SLOT_CHECK && !(check_running_r && check_done_r) &&
+           u_sequencer.check_wide_r == check_wide_r &&
+           check_wide_r == (u_sequencer.mode_r[u_sequencer.check_slot_r] != '0)));
 
       // Formed windows hold distinct armed slots
       inv_newest_formed : assert (!formed_r[u_window_ctrl.newest_id_r] || deadline_done_r);
@@ -585,13 +615,25 @@ module gmb_fv_record_binding
     always_comb begin
       if (rst_n) begin
         inv_burst : assert (!burst_open_r[s] || slot_state[s] == SLOT_FETCH);
-        inv_four_line : assert (u_sequencer.mode_r[s] == '0);
         inv_fetch :
         assert (slot_state[s] != SLOT_FETCH ||
             ((u_sequencer.ar_valid_r && u_sequencer.ar_slot_r == slot_t'(s)) != burst_open_r[s]));
+        inv_burst_length :
+        assert (!burst_open_r[s] || (u_sequencer.mode_r[s] != '1 &&
+            burst_last_r[s] == BEAT_WIDTH'(u_sequencer.mode_r[s] == '0 ? RECORD_BEATS - 1 : MAX_BEATS - 1) &&
+            beat_r[s] <= burst_last_r[s]));
         inv_beat :
-        assert (burst_open_r[s] ? u_sequencer.beat_onehot_r[s] == RECORD_BEATS'(1) << beat_r[s] :
-            beat_r[s] == '0 && u_sequencer.beat_onehot_r[s] == RECORD_BEATS'(1));
+        assert (burst_open_r[s] ? u_sequencer.beat_onehot_r[s] == MAX_BEATS'(1) << beat_r[s] :
+            beat_r[s] == '0);
+
+        // A four-beat read leaves the count at beat 4 until the slot is
+        // allocated again, and an eight-beat read turns it back to beat 0
+        inv_beat_closed :
+        assert (burst_open_r[s] || (slot_state[s] == SLOT_FETCH ?
+            u_sequencer.beat_onehot_r[s] == MAX_BEATS'(1) :
+            (u_sequencer.beat_onehot_r[s] == MAX_BEATS'(1) ||
+             (u_sequencer.mode_r[s] == '0 &&
+              u_sequencer.beat_onehot_r[s] == MAX_BEATS'(1) << RECORD_BEATS))));
       end
     end
   end
