@@ -457,15 +457,16 @@ corruption or hang.
      - The draw over the changed units is part of the closure of the feature.
    * - K98
      - The proof ``record_binding`` (every line of a transmit uses a single
-       parameter record) is not decided. Its base case passes, and its
-       induction step at depth 2 fails on the helper invariant ``inv_beat``
-       of the beat count since the sequencer keeps a line mode and an eight-
-       beat count per slot. The job ties the line modes to four lines and
-       cuts the outputs of the wide check as it cuts those of the released
-       check.
-     - Listed as an expected failure. The helper invariants were written for four-
-       beat reads, and the counterexample of the induction step was not
-       analysed.
+       parameter record) is not decided. Its base case passes at depth 2,
+       and its induction step at depth 2 did not finish within the limit of
+       the job, with free line modes, both check units cut and the watched
+       record compared with its extension. A bounded run from reset passes
+       12 steps (0 to 11). The simulation checker compares the four-line
+       record fields only, not the extension.
+     - Listed as an expected failure. Its helpers were stated for
+       eight-beat records, and the induction was not cut down further, for
+       example by freeing the stored record bits beyond those that carry a
+       free bit.
    * - K99
      - The CI run is above its aim of about half an hour on 8 cores. ``make test`` took 2,436 s in ``.ci/run`` on 8 cores (5 jobs beside the proofs) on this tree, 42 of its cases being the
        expected failures of multi-line acquisition, each of which runs to

@@ -41,9 +41,11 @@ more that exist only in the proof (section 8.4).
    ``formal/buffer_faults``     ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``     10
    ``formal/cascade_sum``       ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``   4
    ``formal/cascade_abandon``   ``gmb_fv_cascade_abandon``   two ``gmb_slice_acc``, two ``gmb_cascade_node``   16
-   ``formal/record_binding``    ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``            2
+   ``formal/record_binding``    ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``            2 [#]_
    ``formal/iq_sum``            ``gmb_fv_iq_sum``            ``gmb_iq_demod``                                  2
    ============================ ============================ ================================================ =======
+
+.. [#] Not decided on the present sources (section 5.4).
 
 A job may read the package with some sizes reduced. ``make formal`` writes
 that copy of ``rtl/gmb_pkg.sv`` to ``build/formal/packages/<job>/`` from the
@@ -480,14 +482,27 @@ until the window is done, the descriptor slot and the stored record do not
 change, the slot is not fetched again and is not released for another
 window. No address is issued for a slot that still has a burst open.
 
+The proof compares the watched record in its wide form, the four-line
+record with its extension (line mode and the fields of lines 4 to 15), as
+the window control stores it (``o_wide_record`` and
+``o_wide_record_table``). The simulation checker of section 7 compares the
+four-line record fields only.
+
 5.2 Harness
 -----------
 
 The harness models the commit, swap and bank generation of the registers,
 the corrector's window-done reports and a memory that answers every burst
-with four beats, interleaved across identifiers. The record check unit is
-cut out and replaced by free finish times and results that follow its
-start, busy and done protocol.
+with the beats of its burst length (four, or eight for a wide record),
+interleaved across identifiers. Both record check units are cut out. The
+unit that the sequencer starts is replaced by a free finish time and result
+that follow its start, busy and done protocol, and the other unit is held
+idle.
+
+The line modes of both banks are free in every cycle, so four-, eight- and
+sixteen-line records are fetched, and mode 3 is rejected without a read.
+The frame table address is 0, so no wide burst crosses 4 KB and that
+rejection is not reached.
 
 The units read only the tick and slot 8 of the time base. While a window
 records, the slot follows slot 8 with the tick and gives the tick at no
@@ -505,10 +520,11 @@ above the deadline, so the deadline still comes before the end of every
 window, as period 240 comes before period ``W + 272``.
 
 Each beat of a record carries one free bit, in bit 0, and the other bits
-are zero. The sequencer keeps beats 0 to 2, so bit 0 of each lands in the
-record (in ``tx_index``, ``cosine[0]`` and ``spacing_log2[2]``) and two
-fetches of one slot, or a record taken from a wrong slot or beat, can
-differ there. The units do not branch on record data, because the check
+are zero. The sequencer keeps beats 0 to 2, and beats 4 to 7 of a wide
+record, so bit 0 of each lands in the record (in ``tx_index``, ``cosine[0]``
+and ``spacing_log2[2]`` of a four-line record, and in the sine and cosine
+of lines 0 and 8 of a wide one) and two fetches of one slot, or a record
+taken from a wrong slot or beat, can differ there. The units do not branch on record data, because the check
 unit is cut out.
 
 5.3 Induction invariants
@@ -522,15 +538,48 @@ Helper assertions hold the harness to reachable states:
 * the binding steps of the sequencer against the timeline, so that the
   newest window is bound, armed and released in order;
 * every open burst and every address waiting for ``arready`` belong to a
-  slot in the fetch state, and a running check belongs to a slot in the
-  check state;
+  slot in the fetch state whose line mode gives the burst length, and a
+  running check belongs to a slot in the check state and to the check unit
+  of its line mode;
+* the one-hot beat count of a slot marks the next beat of an open burst,
+  is 1 in a slot that waits for its address, and otherwise is 1 or, after
+  a four-beat read, beat 4, because the sequencer sets it back to 1 only
+  when it allocates the slot again;
 * every formed window holds its own bound and armed slot, distinct from
   every other formed window, from the slot being bound and from a slot
   being released;
 * the watched window is the newest while it is being bound and formed
   while in flight.
 
-5.4 Failure at a short read lag
+5.4 Result
+----------
+
+The job is not decided on the present sources (known issue K98). Its base
+case passes at depth 2, and its induction step at depth 2 did not finish
+within the limit of the job, with the Yices solver (600 s of wall clock) or
+with Bitwuzla (420 s). A bounded run of the same harness from reset with
+the Yices solver passed every assertion and helper up to the step given in
+the next table, so no trace from reset of 12 steps breaks a helper or
+the property. That run is over the five-minute budget of a job and is not
+part of ``make formal``.
+
+The runs were made one or two at a time at a load average of about 2, with
+the reduced package of ``make formal`` and the command that it runs for a
+job (``sby -f`` on ``formal/record_binding.sby``), the last two from copies
+of the job file under ``build/`` that change only the engine, mode, depth
+and limit. The processor time of a solver that timed out was not recorded.
+
+.. table:: Runs of ``record_binding`` on the present sources
+
+   ================================= ============================================ ================
+   Run                               Result                                       Wall clock (s)
+   ================================= ============================================ ================
+   job file, Yices                   base case passed at 2, induction timed out   601
+   engine Bitwuzla, limit 420 s      base case passed at 2, induction timed out   421
+   bounded run, Yices, limit 900 s   steps 0 to 11 passed, step 12 timed out      901
+   ================================= ============================================ ================
+
+5.5 Failure at a short read lag
 -------------------------------
 
 An earlier form of the harness, in which the slot was free at all times,
