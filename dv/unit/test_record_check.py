@@ -92,7 +92,7 @@ def first_broken_rule(data, expected_index, window_len, pitch, dead, channels):
     def u16(offset):
         return data[offset] | data[offset + 1] << 8
 
-    tx_index = u16(0) & 0xFFF
+    tx_index = u16(0)
     fnumber = data[3]
     sine_tx = signed16(u16(4))
     sines = [signed16(u16(8 + 2 * line)) for line in range(4)]
@@ -434,6 +434,24 @@ async def resets(dut):
     dut._log.info(f"{len(pairs)} pairs, {number} checks")
 
 
+@cocotb.test()
+async def tx_index_width(dut):
+    """A set bit above bit 11 of tx_index breaks V1 of an otherwise valid record."""
+    channels = int(dut.NUM_CHANNELS.value)
+    live = [False] * channels
+    await start_clock(dut)
+
+    number = 0
+    for field, accepted in ((0x0001, True), (0x1001, False), (0x8001, False)):
+        case = (Record(tx_index=field, fnumber=16).to_bytes(), 1, 2048, 16, live)
+        assert first_broken_rule(*case, channels) == (0 if accepted else 1), hex(field)
+        present(dut, case, channels)
+        expected, _ = await result(dut, number, case, channels)
+        assert expected == accepted
+        number += 1
+        await FallingEdge(dut.i_clk)
+
+
 # ============================================================================
 # Runner
 # ============================================================================
@@ -454,4 +472,4 @@ def test_record_check(build):
     runner = simulation.build(
         TOPLEVEL, sources, name=f"record_check_{build}", parameters=BUILDS[build]
     )
-    simulation.run(runner, TOPLEVEL, "test_record_check", testcase=["rules", "resets"])
+    simulation.run(runner, TOPLEVEL, "test_record_check", testcase=["rules", "resets", "tx_index_width"])

@@ -81,7 +81,7 @@ def first_broken_rule(data, lines, expected_index, window_len, pitch, dead, chan
     def u16(offset):
         return data[offset] | data[offset + 1] << 8
 
-    tx_index = u16(0) & 0xFFF
+    tx_index = u16(0)
     mode = data[2]
     fnumber = data[3]
     sine_tx = signed(u16(4), 16)
@@ -506,6 +506,25 @@ async def resets(dut):
         await FallingEdge(dut.i_clk)
 
 
+@cocotb.test()
+async def tx_index_width(dut):
+    """A set bit above bit 11 of tx_index breaks V1 of an otherwise valid wide record."""
+    channels = int(dut.NUM_CHANNELS.value)
+    live = [False] * channels
+    await start_clock(dut)
+
+    number = 0
+    for lines in (8, 16):
+        for field, rule in ((0x0001, 0), (0x2001, 1), (0x1001, 1), (0x8001, 1)):
+            record = WideRecord(lines=lines, tx_index=field, sine_tx=1000, sines=fan(1000, lines, 10))
+            case = (record.to_bytes(), lines, 1, 2048, 16, live, False)
+            assert first_broken_rule(*case[:-1], channels, False) == rule, (lines, hex(field))
+            present(dut, case, channels)
+            assert await result(dut, number, case, channels) == rule
+            number += 1
+            await FallingEdge(dut.i_clk)
+
+
 # ============================================================================
 # Runner
 # ============================================================================
@@ -529,4 +548,4 @@ def test_record_check_wide(build):
         TOPLEVEL, sources, name=f"record_check_wide_{build}", parameters=BUILDS[build]
     )
     simulation.run(runner, TOPLEVEL, "test_record_check_wide",
-                   testcase=["rules", "spread_limit", "resets"])
+                   testcase=["rules", "spread_limit", "resets", "tx_index_width"])

@@ -32,6 +32,7 @@ module gmb_record_check
   localparam int B_WIDTH = 40;
   localparam int LEN_WIDTH = 6;
   localparam int ABS_WIDTH = SINE_WIDTH;
+  localparam int TX_INDEX_FIELD_WIDTH = 16;
   localparam int ZONE_FIELD_WIDTH = 16;
   localparam int SPACING_FIELD_WIDTH = 8;
 
@@ -136,7 +137,7 @@ module gmb_record_check
   logic field_ok;
 
   always_comb begin
-    field_ok = (raw_r[TX_INDEX_WIDTH-1:0] == tx_index_r);
+    field_ok = (raw_r[TX_INDEX_FIELD_WIDTH-1:0] == TX_INDEX_FIELD_WIDTH'(tx_index_r));
     field_ok &= (magnitude(sine_tx) <= ABS_WIDTH'(SINE_LIMIT_45));
     field_ok &= (fnumber >= 8'd8);
     for (int j = 0; j < NUM_ZONES; j++) begin

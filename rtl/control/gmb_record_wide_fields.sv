@@ -26,6 +26,7 @@ module gmb_record_wide_fields
     output logic o_source_ok
 );
 
+  localparam int TX_INDEX_FIELD_WIDTH = 16;
   localparam int ZONE_FIELD_WIDTH = 16;
   localparam int SPACING_FIELD_WIDTH = 8;
   localparam logic [WIDE-1:0] SOURCE_LIMIT = WIDE'(1) << 38;
@@ -131,7 +132,7 @@ module gmb_record_wide_fields
   logic compound_ok;
 
   always_comb begin
-    o_field_ok = (i_raw[TX_INDEX_WIDTH-1:0] == i_tx_index);
+    o_field_ok = (i_raw[TX_INDEX_FIELD_WIDTH-1:0] == TX_INDEX_FIELD_WIDTH'(i_tx_index));
     o_field_ok &= (magnitude(sine_tx) <= ABS_WIDTH'(SINE_LIMIT_45));
     o_field_ok &= (fnumber >= 8'd8);
     for (int j = 0; j < NUM_ZONES; j++) begin
