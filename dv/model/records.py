@@ -52,13 +52,13 @@ class Record:
 
     @classmethod
     def from_bytes(cls, data):
-        """Decode 64 bytes. Reserved bytes and bits outside the fields are ignored."""
+        """Decode 64 bytes. Reserved bytes and mode bits 7:3 are ignored."""
         data = bytes(data)
         if len(data) != RECORD_BYTES:
             raise ValueError("a record is 64 bytes")
         tx_index, mode, fnumber = struct.unpack_from("<HBB", data, 0)
         return cls(
-            tx_index=tx_index & 0xFFF,
+            tx_index=tx_index,
             overlap=bool(mode & 1),
             shape=mode >> 1 & 3,
             fnumber=fnumber,
@@ -136,7 +136,7 @@ class WideRecord:
         sine_tx, group_size, position = struct.unpack_from("<hBB", data, 4)
         source_x, source_z = struct.unpack_from("<ii", data, 8)
         return cls(
-            tx_index=tx_index & 0xFFF,
+            tx_index=tx_index,
             overlap=bool(mode & 1),
             shape=mode >> 1 & 3,
             diverging=bool(mode >> 3 & 1),

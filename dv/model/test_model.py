@@ -26,7 +26,7 @@ from model.fixed import buffer_schedule, depth_table, engine_outputs, equalize
 from model.iq import (QUARTER_TABLE, IqSettings, IqStream, IqToken, demodulate, double_demodulate,
                       emission_schedule, filter_direct, filter_transposed, iq16, iq_error_to_signal_db, lowpass,
                       mix, operation_count, table_phase, trig)
-from model.records import (direction_degrees, nearest_transmit, sector_frame, sector_record,
+from model.records import (WideRecord, direction_degrees, make_wide_record, nearest_transmit, sector_frame, sector_record,
                            sector_transmits, transmit_degrees)
 
 RNG_SEED = 20261220
@@ -309,6 +309,18 @@ def test_validation_rules_one_at_a_time():
     for rule, (record, trigger) in cases.items():
         check_bank = bank_for(window=2048, pitch=1024) if rule == "V9" else bank
         assert validate(record, check_bank, trigger) == [rule], rule
+
+    # V1 on the whole 16-bit field
+    for raw in (0x1005, 0x8005, 0x2005):
+        data = bytearray(good.to_bytes())
+        struct.pack_into("<H", data, 0, raw)
+        assert validate(Record.from_bytes(bytes(data)), bank, 5) == ["V1"], hex(raw)
+    wide_bank = bank_for(window=2048, pitch=256)
+    wide_bank.line_mode = 1
+    wide = make_wide_record(lines=8, tx_index=5)
+    data = bytearray(wide.to_bytes())
+    data[1] |= 0x20
+    assert validate(WideRecord.from_bytes(bytes(data), 8), wide_bank, 5) == ["V1"]
 
     # V4 just inside and just outside 2^21
     record = make_record(tx_index=5)
@@ -621,7 +633,6 @@ def test_record_bytes_round_trip():
     data = bytearray(record.to_bytes())
     data[6] = data[7] = 0xAA
     data[34:] = bytes([0x55]) * 30
-    data[1] |= 0xF0
     data[2] |= 0xF8
     decoded = Record.from_bytes(bytes(data))
     assert decoded == record
