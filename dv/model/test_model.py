@@ -29,6 +29,8 @@ from model.iq import (QUARTER_TABLE, IqSettings, IqStream, IqToken, demodulate, 
 from model.records import (WideRecord, direction_degrees, make_wide_record, nearest_transmit, sector_frame, sector_record,
                            sector_transmits, transmit_degrees)
 
+from model.build import SINE_LIMIT_45
+
 RNG_SEED = 20261220
 
 
@@ -1336,3 +1338,59 @@ def test_stored_line_across_generations(stored_iq):
     else:
         assert all(not r.status & DROPPED and r.samples == 256 for r in stored)
     assert all(r.iq != stored_iq and r.decim == 3 for r in flushed.records[2:])
+
+
+# ============================================================================
+# Applied delay of four-line records at the rule limits
+# ============================================================================
+
+DELAY_SWEEP_WINDOW = 2048
+DELAY_SWEEP_PITCHES = (16, 120, 256, 1024)
+DELAY_SWEEP_ZONES = (
+    ((128, 512, 2048), (3, 4, 5, 6)),
+    ((0, 0, 0), (3, 3, 3, 3)),
+    ((512, 2048, 2048), (3, 5, 6, 6)),
+    ((256, 256, 16384), (3, 8, 8, 8)),
+)
+
+
+def delay_sweep_records(bank):
+    """Accepted four-line records at F-number 0.5 to 1, steered to +-45 degrees,
+    with the line spread at the V10 limit and the steep lines of one side."""
+    limit = SINE_LIMIT_45
+    records = []
+    for fnumber in (8, 10, 16):
+        for sign in (1, -1):
+            records.append(spread_record(bank, sign * limit, fnumber=fnumber, spread=13))
+            sines = [sign * s for s in (23170, 23388, 23607, 23825)]
+            record = make_record(sine_tx=sign * limit, sines=sines, fnumber=fnumber)
+            record.cosine = tuple(math.isqrt((1 << 30) - s * s) for s in sines)
+            records.append(record)
+            records.append(make_record(sine_tx=sign * limit, sines=[sign * limit] * 4, fnumber=fnumber))
+    return records
+
+
+@pytest.mark.parametrize("build", [BF64, BF128], ids=["small", "large"])
+def test_four_line_delay_within_one_32nd(build):
+    n = np.arange(DELAY_SWEEP_WINDOW)
+    worst = 0.0
+    where = None
+    checked = 0
+    for pitch in DELAY_SWEEP_PITCHES:
+        bank = bank_for(build, window=DELAY_SWEEP_WINDOW, pitch=pitch)
+        for bounds, spacing in DELAY_SWEEP_ZONES:
+            for record in delay_sweep_records(bank):
+                record.zone_bound, record.spacing, record.shape = bounds, spacing, 1
+                if validate(record, bank, 0):
+                    continue
+                checked += 1
+                delays = line_delays(record, bank.positions(), n)
+                errors = delay_errors(delays, record, bank, weights(record, bank, n))
+                if np.isnan(errors).all():
+                    continue
+                figure = float(np.nanmax(np.abs(errors)))
+                if figure > worst:
+                    worst, where = figure, (pitch, bounds, record.fnumber, record.sine)
+    print(f"{build.channels} channels: {checked} records, worst applied delay {64 * worst:.2f}/64 sample at {where}")
+    assert checked >= 40
+    assert worst <= 1 / 32, f"worst applied delay {64 * worst:.2f}/64 sample at {where}"
