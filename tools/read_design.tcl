@@ -39,7 +39,7 @@ proc read_libraries {libraries} {
 # Design, rules and constraints, the same for every build. Modules in keep
 # stay in the netlist with the names and ports of the text, so that each can
 # be proved alone and the layout can keep them.
-proc read_design {top file_list sdc_file keep rtl_options} {
+proc read_design {top file_list sdc_file keep rtl_options {reset_to_layout 1}} {
   read_rtl -top $top {*}$rtl_options {*}[read_file_list $file_list]
   if {[llength $keep] > 0} {
     set_keep_hierarchy -ports {*}$keep
@@ -48,6 +48,6 @@ proc read_design {top file_list sdc_file keep rtl_options} {
   set_reset_inputs i_rst_n
 
   # Read by the SDC, which then leaves the reset untimed
-  uplevel #0 {set sdc_pre_placement 1}
+  uplevel #0 [list set sdc_reset_to_layout $reset_to_layout]
   read_sdc $sdc_file
 }

@@ -85,6 +85,16 @@ SYNTH_RUN = $(call require_tool,$(SYNTH_EXE)); \
     $(call SYNTH_LOG_CHECK,$(3)/synth.log); \
     test -s $(3)/$(1).v || { echo "error: no netlist in $(3)" >&2; exit 1; }
 
+# $(call SYNTH_RESET_RUN,top,file list,output folder,threads,reset to layout)
+# The reset estimate of synth_reset.tcl, with the reset timed unless the last
+# argument is 1.
+SYNTH_RESET_RUN = $(call require_tool,$(SYNTH_EXE)); \
+    mkdir -p $(3); \
+    $(SYNTH_EXE) $(TOOLS_DIR)/synth_reset.tcl $(1) $(2) $(SDC) $(3) $(4) $(5) \
+        $(SLOW_LIBS) 2>&1 | tee $(3)/synth.log > /dev/null; \
+    ! grep -n 'SDC-002\|^ERROR' $(3)/synth.log || { echo "error: $(3)/synth.log has failed constraints or errors" >&2; exit 1; }; \
+    test -s $(3)/$(1).v || { echo "error: no netlist in $(3)" >&2; exit 1; }
+
 # An SDC line that could not run is only a warning in synthesis, so it is
 # made fatal here. The report sections must all be present.
 SYNTH_LOG_CHECK = \
