@@ -65,7 +65,7 @@ check_sources = $(COMMON_SOURCES)
 endif
 
 .PHONY: help lint lint-lists test test-four-state elab mutants mutants-ci mutants-draw mutants-relocate \
-        formal synth synth-margin equiv equiv-whole equiv-units pnr pnr-equiv pnr-dsec pnr-fast-hold pnr-results clean
+        formal synth synth-margin synth-reset equiv equiv-whole equiv-units pnr pnr-equiv pnr-dsec pnr-fast-hold pnr-results clean
 
 help:
 	@echo "make lint              Verilator and slang lint of each build"
@@ -81,6 +81,7 @@ help:
 	@echo "make mutants-relocate  give rows whose line moved its new place in the table"
 	@echo "make synth             synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make synth-margin      the same with SYNTH_MARGIN ps more clock uncertainty, in build/synth_margin"
+	@echo "make synth-reset       reset from i_rst_n timed through a buffer tree in each build, both corners"
 	@echo "make equiv             equivalence of $(SYNTH_TOP), part by part for the builds"
 	@echo "make equiv-whole       equivalence of the netlist of make synth, part by part where parts are kept"
 	@echo "make test-netlist      two top-level cases (RF and IQ) on the synthesized gmb_bf64 (sign-off, not in CI)"
@@ -352,6 +353,21 @@ synth-margin: lint-lists
 	   echo "set_clock_uncertainty [expr {\$$clock_uncertainty + $(SYNTH_MARGIN)}] [all_clocks]"; \
 	 } > $(MARGIN_SDC)
 	@$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(MARGIN_DIR))
+
+# Reset run
+# Each build of RESET_BUILDS, one after the other, is synthesized with the
+# reset timed and its buffer tree built, and syn/reset_paths.py reads the
+# report. RESET_TO_LAYOUT=1 false-paths the reset as make synth does.
+RESET_BUILDS    ?= $(BUILDS)
+RESET_THREADS   ?= 4
+RESET_TO_LAYOUT ?= 0
+RESET_DIR       := $(BUILD)/synth_reset
+
+synth-reset: lint-lists
+	@for build in $(RESET_BUILDS); do \
+	    $(call SYNTH_RESET_RUN,$$build,rtl/$$build.f,$(RESET_DIR)/$$build,$(RESET_THREADS),$(RESET_TO_LAYOUT)); \
+	    $(PYTHON) syn/reset_paths.py $(RESET_DIR)/$$build/synth.log; \
+	done
 
 # A build is proved unit by unit, because the checker does not decide a
 # whole build within the memory of this machine. The delay generator and

@@ -60,9 +60,11 @@ set_load $port_load [all_outputs]
 # Exceptions
 # ============================================================================
 
-# Synthesis sets sdc_pre_placement. The reset is one unbuffered net of very
-# high fanout until placement buffers it, so synthesis times data pins only
-# and leaves the reset tree to the layout, where it is timed in full.
-if {[info exists sdc_pre_placement] && $sdc_pre_placement} {
+# A run that sets sdc_reset_to_layout leaves the reset untimed. make synth
+# sets it, because it builds no buffer tree for the reset, which reaches most
+# registers of a build as one net. make synth-reset clears it and times the
+# reset from the block pin through the buffer tree of its estimate. The
+# layout of each unit times the reset from the unit's own port.
+if {[info exists sdc_reset_to_layout] && $sdc_reset_to_layout} {
   set_false_path -from [get_ports i_rst_n]
 }
