@@ -356,8 +356,9 @@ synth-margin: lint-lists
 
 # Reset run
 # Each build of RESET_BUILDS, one after the other, is synthesized with the
-# reset timed and its buffer tree built, and syn/reset_paths.py reads the
-# report. RESET_TO_LAYOUT=1 false-paths the reset as make synth does.
+# reset timed and its buffer tree built, OpenSTA times hold on its netlist at
+# the fast corner, and syn/reset_paths.py reads both reports.
+# RESET_TO_LAYOUT=1 false-paths the reset as make synth does.
 RESET_BUILDS    ?= $(BUILDS)
 RESET_THREADS   ?= 4
 RESET_TO_LAYOUT ?= 0
@@ -366,7 +367,10 @@ RESET_DIR       := $(BUILD)/synth_reset
 synth-reset: lint-lists
 	@for build in $(RESET_BUILDS); do \
 	    $(call SYNTH_RESET_RUN,$$build,rtl/$$build.f,$(RESET_DIR)/$$build,$(RESET_THREADS),$(RESET_TO_LAYOUT)); \
-	    $(PYTHON) syn/reset_paths.py $(RESET_DIR)/$$build/synth.log; \
+	    RESET_TOP=$$build RESET_NETLIST=$(RESET_DIR)/$$build/$$build.v RESET_SDC=$(SDC) FAST_LIBS="$(FAST_LIBS)" \
+	        sta -no_splash -exit syn/reset_hold.tcl > $(RESET_DIR)/$$build/hold.log 2>&1 || \
+	        { echo "error: the hold run of $$build failed, see $(RESET_DIR)/$$build/hold.log" >&2; exit 1; }; \
+	    $(PYTHON) syn/reset_paths.py $(RESET_DIR)/$$build/synth.log $(RESET_DIR)/$$build/hold.log; \
 	done
 
 # A build is proved unit by unit, because the checker does not decide a

@@ -14,6 +14,8 @@ STARTPOINT = re.compile(r"^Startpoint (\S+),")
 
 SECTIONS = ["worst", "clock gates", "readies", "endpoints", "end"]
 COUNTS = ["registers", "register data pins", "clock gates", "registers reached", "clock gates reached"]
+HOLD_COUNT = re.compile(r"^reset hold count (endpoints|negative) (\d+)$")
+HOLD_WORST = re.compile(r"^reset hold worst slack (-?[0-9.e+-]+)$")
 
 # ============================================================================
 # Log
@@ -62,14 +64,31 @@ def worst_path(log, name, lines):
     return end, slack
 
 
+def read_hold(log):
+    """Endpoint count, negative count and worst slack of the hold run."""
+    counts = {}
+    worst = None
+    section = False
+    for line in log.read_text(errors="replace").splitlines():
+        if line == "reset hold section worst":
+            section = True
+        elif HOLD_COUNT.match(line):
+            counts[HOLD_COUNT.match(line)[1]] = int(HOLD_COUNT.match(line)[2])
+        elif HOLD_WORST.match(line):
+            worst = float(HOLD_WORST.match(line)[1])
+    if not section or len(counts) != 2 or worst is None:
+        fail(f"{log} lacks the hold section, counts or worst slack")
+    return counts["endpoints"], counts["negative"], worst
+
+
 # ============================================================================
 # Checks
 # ============================================================================
 
 
 def main():
-    if len(sys.argv) != 2:
-        raise SystemExit("usage: reset_paths.py SYNTH_LOG")
+    if len(sys.argv) not in (2, 3):
+        raise SystemExit("usage: reset_paths.py SYNTH_LOG [HOLD_LOG]")
     log = Path(sys.argv[1])
     if not log.is_file():
         fail(f"{log} is missing")
@@ -113,11 +132,21 @@ def main():
     negative = [slack for _, slack in endpoints if slack < 0]
     if negative:
         errors.append(f"{len(negative)} reset endpoints with negative slack, worst {min(negative):.1f} ps")
+    if len(sys.argv) == 3:
+        hold_log = Path(sys.argv[2])
+        if not hold_log.is_file():
+            fail(f"{hold_log} is missing")
+        hold_endpoints, hold_negative, hold_worst = read_hold(hold_log)
+        print(f"reset: fast-corner hold {hold_endpoints} endpoints, worst {hold_worst:.1f} ps")
+        if hold_endpoints < len(endpoints):
+            errors.append(f"{hold_endpoints} endpoints timed for hold of {len(endpoints)} for setup")
+        if hold_negative > 0 or hold_worst < 0:
+            errors.append(f"{hold_negative} reset endpoints with negative hold slack, worst {hold_worst:.1f} ps")
     for error in errors:
         print(f"error: {error}", file=sys.stderr)
     if errors:
         sys.exit(1)
-    print("reset: every endpoint reached from i_rst_n is timed with no negative setup slack")
+    print("reset: every endpoint reached from i_rst_n is timed with no negative slack")
 
 
 if __name__ == "__main__":
