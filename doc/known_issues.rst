@@ -95,7 +95,9 @@ corruption or hang.
        and the slice, each alone, not either build whole, so the wires
        between units and slices are timed only by the placed estimate of
        synthesis, which leaves 13 ps in ``gmb_bf64`` and 41 ps in
-       ``gmb_bf128`` (``make synth``). ``make pnr`` has not run all
+       ``gmb_bf128`` (``make synth``). The reset from the block pin is
+       likewise timed only by the estimate of ``make synth-reset`` (Timing
+       at 360 MHz, section Reset). ``make pnr`` has not run all
        seventeen units in one call. The layout of ``gmb_bf64`` whole was
        stopped in global placement on an earlier tree, when the shared
        machine ran short of memory.
@@ -245,8 +247,10 @@ corruption or hang.
        ``o_axi_bready`` and ``o_axi_rready`` are ``i_rst_n`` itself, and the
        register port's readies and valids, ``o_axi_arvalid`` and ``o_irq``
        pass it through one gate, so the rule that every port is registered
-       at both ends does not hold for these paths. Synthesis leaves the reset
-       untimed and reports no such path.
+       at both ends does not hold for these paths. ``make synth`` leaves the
+       reset untimed. ``make synth-reset`` times these paths from the block
+       pin through the buffer tree of its estimate, with 770.5 ps in
+       ``gmb_bf64`` and 806.1 ps in ``gmb_bf128`` at the slow corner.
      - The interface requires every ready to be low while ``i_rst_n`` is
        low and high in the first cycle after it, which a register cannot
        give. The gates sit in ``gmb_ingress_front``, ``gmb_output_dma``,
@@ -256,7 +260,8 @@ corruption or hang.
        the period left by the port budgets, and all four units met setup
        and hold at both corners (Layout of the Units, section Results).
        Neither build was laid out whole (K27), so the paths from the
-       block's reset pin to its ports are not timed after layout.
+       block's reset pin to its ports are timed only by that estimate, not
+       after layout.
    * - K62
      - The event timing of the interface (section Event timing) is checked
        at the top level on the small build only, with one read per event

@@ -14,7 +14,9 @@ ASAP7 libraries against ``syn/constraints.sdc``. The clock period is
 2,778 ps with 50 ps of uncertainty, and every port gets 30 % of the period
 outside the block. The target is the single 360 MHz core clock of the
 requirements, so every setup slack must be zero or positive. The SDC holds
-one exception, the false path from ``i_rst_n``, whose reason is given there.
+one exception, the false path from ``i_rst_n``, which applies only in runs
+that leave the reset to layout, such as ``make synth``. The reset is timed
+from the block pin by ``make synth-reset`` (section 6).
 
 A unit alone sees the same 30 % budget on its own ports. This is
 pessimistic where an input comes from a register of a neighbouring unit. A
@@ -629,12 +631,81 @@ worst slack of the unit was 46.1 ps before and 80.5 ps after, both on the
 register path from ``want_valid_r`` to ``ar_addr_r``, which the change does
 not touch.
 
-6 Not run
+6 Reset
+=======
+
+``make synth`` builds no buffer tree for ``i_rst_n``, which reaches every
+reset register of a build as one net, so it leaves the reset untimed.
+``make synth-reset`` synthesizes each build again, one after the other, with
+the reset timed from the block pin. Its estimate buffers every net of 16
+register pins or more and keeps those buffers in the netlist, so the reset
+is timed through a tree of inverters and buffers at the slow corner. The
+report in ``build/synth_reset/<top>/synth.log`` gives the worst path from
+``i_rst_n``, the worst path to the clock-gate enables, the path to each
+ready that is ``i_rst_n`` itself (K60) and every reset endpoint with its
+slack. ``syn/reset_paths.py`` then fails the target if no path from
+``i_rst_n`` is timed, if fewer register data pins or clock-gate enables are
+timed than the reset reaches, if a section is missing or a line cannot be
+read, or if any slack is negative. The count of registers reached is taken
+from the fan-out of the port in the netlist, apart from the timing.
+
+``syn/reset_hold.tcl`` times hold on the same paths at the fast corner with
+OpenSTA, on the netlist of the run, the fast-corner libraries and the
+project SDC at its minimum delays. The netlist has no parasitics, so its
+wires carry no load and its clocks are ideal.
+
+The table below gives the runs of ``make synth-reset`` on the sources of
+this document. Slacks are in ps.
+
+.. table:: Reset from ``i_rst_n`` at 2,778 ps
+
+   ============= ========= ======== ======== =========== =========== ======== ======== ==========
+   Build         Registers Reached  Timed    Clock gates Worst setup Enables  Readies  Worst hold
+                                             timed                                     (fast)
+   ============= ========= ======== ======== =========== =========== ======== ======== ==========
+   ``gmb_bf64``    216,714   54,548   54,548    72 of 72        70.3    599.4    770.5      105.5
+   ``gmb_bf128``   379,067   95,726   95,726  112 of 112       167.2    904.1    806.1    not run
+   ============= ========= ======== ======== =========== =========== ======== ======== ==========
+
+The registers that the reset does not reach are datapath registers without
+a reset. Four of the data pins reached in each build are chip enables of
+SRAM macros. The worst setup path of ``gmb_bf64`` runs through 14 cells of
+the tree and the reset logic to the operand register ``a_r`` of the wide
+record check's multiplier in the sequencer, and that of ``gmb_bf128`` ends at
+the other operand register ``b_r`` of the same multiplier. The worst
+clock-gate enable of both builds is that of the first context group of the
+output DMA. The worst hold path of ``gmb_bf64`` runs from ``i_rst_n``
+through one AND gate to ``o_axil_arready``, and 54,633 endpoints were timed
+for hold, every register, enable and output of the setup run. The readies ``o_afe_tready``,
+``o_axi_bready`` and ``o_axi_rready`` are reached through the tree and one
+output buffer.
+
+The run is a synthesis estimate, not a layout of either build. Wires are
+taken by fan-out, clocks are ideal, and the tree is the one synthesis builds
+rather than the one placement would build, so the slack after layout can
+differ in either direction. The figures ``reach`` and ``wire_lag`` of the
+estimate, which delay inputs read over a large die, were left at their
+defaults. The hold run has no wires and ideal clocks, so it gives no skew
+of the clock tree against the reset tree.
+
+The setup figures come from ``make synth-reset RESET_BUILDS=<build>``, one
+call for each build. The hold figures were taken by ``syn/reset_hold.tcl``
+on the netlists of those calls, with the settings that the target now
+passes, before the target ran it. With the reset false-pathed as in
+``make synth`` (``RESET_TO_LAYOUT=1``) the check fails, because the report
+holds no path from ``i_rst_n``. This was shown on the DMA packer
+(``gmb_dma_packer``) synthesized alone by the same script, not on a build.
+
+7 Not run
 =========
 
 The checks below were not run.
 
-* Hold is not timed in synthesis, and the reset tree is left to layout.
+* Hold is not timed in synthesis. Only the reset paths are timed for hold,
+  by OpenSTA on the netlist of ``make synth-reset`` (section 6), and of
+  ``gmb_bf128`` not to its end.
+* ``make synth-reset`` was not run on both builds in one call, and its hold
+  step was not run by the target itself.
 * Neither build was laid out whole. The units and the slice were laid out
   alone (Layout of the Units, section Results).
 * The margin runs were not run on the present sources, and of the units
