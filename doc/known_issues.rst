@@ -250,7 +250,8 @@ corruption or hang.
        at both ends does not hold for these paths. ``make synth`` leaves the
        reset untimed. ``make synth-reset`` times these paths from the block
        pin through the buffer tree of its estimate, with 770.5 ps in
-       ``gmb_bf64`` and 806.1 ps in ``gmb_bf128`` at the slow corner.
+       ``gmb_bf64`` and 806.1 ps in ``gmb_bf128`` at the slow corner, and
+       with no negative hold slack at the fast corner.
      - The interface requires every ready to be low while ``i_rst_n`` is
        low and high in the first cycle after it, which a register cannot
        give. The gates sit in ``gmb_ingress_front``, ``gmb_output_dma``,

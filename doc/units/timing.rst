@@ -664,7 +664,7 @@ this document. Slacks are in ps.
                                              timed                                     (fast)
    ============= ========= ======== ======== =========== =========== ======== ======== ==========
    ``gmb_bf64``    216,714   54,548   54,548    72 of 72        70.3    599.4    770.5      105.5
-   ``gmb_bf128``   379,067   95,726   95,726  112 of 112       167.2    904.1    806.1    not run
+   ``gmb_bf128``   379,067   95,726   95,726  112 of 112       167.2    904.1    806.1      128.1
    ============= ========= ======== ======== =========== =========== ======== ======== ==========
 
 The registers that the reset does not reach are datapath registers without
@@ -676,7 +676,9 @@ the other operand register ``b_r`` of the same multiplier. The worst
 clock-gate enable of both builds is that of the first context group of the
 output DMA. The worst hold path of ``gmb_bf64`` runs from ``i_rst_n``
 through one AND gate to ``o_axil_arready``, and 54,633 endpoints were timed
-for hold, every register, enable and output of the setup run. The readies ``o_afe_tready``,
+for hold, every register, enable and output of the setup run. In
+``gmb_bf128`` 95,855 endpoints were timed for hold, and the worst ends at
+the top's ``issue_tree_r``. The readies ``o_afe_tready``,
 ``o_axi_bready`` and ``o_axi_rready`` are reached through the tree and one
 output buffer.
 
@@ -702,8 +704,7 @@ holds no path from ``i_rst_n``. This was shown on the DMA packer
 The checks below were not run.
 
 * Hold is not timed in synthesis. Only the reset paths are timed for hold,
-  by OpenSTA on the netlist of ``make synth-reset`` (section 6), and of
-  ``gmb_bf128`` not to its end.
+  by OpenSTA on the netlist of ``make synth-reset`` (section 6).
 * ``make synth-reset`` was not run on both builds in one call, and its hold
   step was not run by the target itself.
 * Neither build was laid out whole. The units and the slice were laid out
