@@ -372,13 +372,17 @@ corruption or hang.
      - Released four-line records can miss the 1/32-sample delay target. With
        ``PITCH`` 120, F-number 0.5, ``sine_tx`` 23170 and a line at 23825,
        the channel next to the array centre is issued from sample 4 with an
-       error of 2.09/64 sample, and the interpolation line of the error
-       budget (0.75/64) does not hold for such records.
+       error of 2.09/64 sample. With 64 channels, ``PITCH`` 16 and line
+       sines up to 31309, which V10 accepts, the error reaches 33.9/64, and
+       32.6/64 from sample 8 on. The figures come from a sweep of the
+       fixed-point model that is not part of ``make test``.
      - Found by the design review of multi-line acquisition and confirmed by the
        reference model. Four-line rules and behaviour stay as released, so
-       the record is still accepted. A four-line form of rule D4 or the
-       minimum aperture depth of 8- and 16-line banks would bound the error,
-       and both change released behaviour.
+       the records are still accepted. The minimum aperture depth of 8- and
+       16-line banks alone does not bound the error. With rules D3 and D4 as
+       well the sweep stays within 1.35/64, but D3 rejects the 13-sample
+       spread corner at 45 degrees, so a four-line rule on the line sines or
+       denser near-field knots is still to be chosen.
    * - K90
      - Rule D4 admits narrow diverging line spans, line sines within about 0.15 of
        the transmit axis at F-number 4 (about 9 degrees either side) and

@@ -1188,9 +1188,14 @@ band-limited interpolation. The delay error of a channel-line is the applied
    Total                              2.00
    ================================== ========
 
-The total is 1/32 sample. The spacing limits of V8 bound the interpolation
-error for line sines that differ by up to 0.02 at F-number 0.5, and the
-delay-error monitor of the top-level tests measures the result.
+The total is 1/32 sample. The interpolation line holds only where the line
+offset bends gently between knots. It does not hold for every accepted
+four-line record, because the spacing limits of V8 bound the knot interval
+but no rule bounds the line sines or their distance from the transmit sine
+against the F-number. The offset bends most where a channel near the array
+centre enters the aperture in the first samples of a steep line, and the
+error there can exceed the total (section 16.6.6). The delay-error monitor
+of the top-level tests measures the result for the records that they run.
 
 .. table:: Error-to-signal budget for a 2.5 MHz pulse with 60 % bandwidth
 
@@ -2432,16 +2437,28 @@ centre of the sector, and at F-number 2 within 0.038.
 1/32 sample, so the margin of 1/16 sample in the spread rules V10 and V19 is
 right in every mode.
 
-**Four-line banks.** The interpolation line of section 14 (0.75/64 for line
-sines within 0.02 of the transmit axis at F-number 0.5) does not hold. With
-``PITCH`` 120, ``fnumber`` 8, ``sine_tx`` 23170 and a line at 23825, the
-channel next to the array centre (``X = 120``) is issued from sample 4, its
-knot offsets at 0 and 8 are 0 and -13, and at sample 4 the design applies
-``D = 222`` against an exact 219.913, an error of 2.09/64 sample. Four-line
-banks keep the rules and behaviour of release 1.1, as section 16.1 requires,
-so such records are still accepted and miss the 1/32-sample target. Either
-a four-line form of D4 or the minimum aperture depth above would bound the
-error, and both change released behaviour.
+**Four-line banks.** The interpolation line of section 14 does not hold for
+every accepted four-line record, and neither the minimum aperture depth nor
+rule D4 alone would make it hold. With ``PITCH`` 120, ``fnumber`` 8,
+``sine_tx`` 23170 and a line at 23825, the channel next to the array centre
+(``X = 120``) is issued from sample 4, its knot offsets at 0 and 8 are 0 and
+-13, and at sample 4 the design applies ``D = 222`` against an exact
+219.913, an error of 2.09/64 sample. Had the channel not been issued below
+sample 8, the worst error of that record would be 1.52/64. V10 bounds the
+product of the line-sine span and the aperture extent, so with a small
+``PITCH`` it admits line sines far beyond 45 degrees. With 64 channels,
+``PITCH`` 16, ``fnumber`` 9, ``sine_tx`` 23170 and lines up to 31309, the
+error is 33.9/64 sample at sample 4, and from sample 8 on it still reaches
+32.6/64. These figures come from a sweep of the fixed-point model over
+``PITCH``, F-number, transmit sine, line-sine span at the limit of V10 and
+zone tables, which is not yet a test run by ``make test``. Four-line banks
+keep the rules and behaviour of release 1.1, as section 16.1 requires, so
+such records are still accepted and miss the 1/32-sample target. A bound
+needs a four-line rule on the line sines, or denser knots in the near
+field, as well as the minimum aperture depth. The same sweep with the
+minimum aperture depth and rules D3 and D4 applied to four lines keeps
+every error within 1.35/64, but D3 would reject the records at 45 degrees
+whose four-line spread is at the 13-sample limit of V10.
 
 16.6.7 Power
 ^^^^^^^^^^^^
