@@ -374,8 +374,10 @@ corruption or hang.
        the channel next to the array centre is issued from sample 4 with an
        error of 2.09/64 sample. With 64 channels, ``PITCH`` 16 and line
        sines up to 31309, which V10 accepts, the error reaches 33.9/64, and
-       32.6/64 from sample 8 on. The figures come from a sweep of the
-       fixed-point model that is not part of ``make test``.
+       32.6/64 from sample 8 on. ``test_four_line_delay_budget`` measures
+       the 33.9/64 and fails. The figures from sample 8 on and with rules D3
+       and D4 come from a sweep of the fixed-point model outside the test
+       suite.
      - Found by the design review of multi-line acquisition and confirmed by the
        reference model. Four-line rules and behaviour stay as released, so
        the records are still accepted. The minimum aperture depth of 8- and

@@ -2449,9 +2449,12 @@ product of the line-sine span and the aperture extent, so with a small
 ``PITCH`` it admits line sines far beyond 45 degrees. With 64 channels,
 ``PITCH`` 16, ``fnumber`` 9, ``sine_tx`` 23170 and lines up to 31309, the
 error is 33.9/64 sample at sample 4, and from sample 8 on it still reaches
-32.6/64. These figures come from a sweep of the fixed-point model over
-``PITCH``, F-number, transmit sine, line-sine span at the limit of V10 and
-zone tables, which is not yet a test run by ``make test``. Four-line banks
+32.6/64. The test ``test_four_line_delay_budget``, run by ``make test``,
+measures the 33.9/64 over both builds, ``PITCH`` 16 to 400, F-numbers 0.5 to
+1 and line-sine spans at the limit of V10 on either side of ``sine_tx`` at
+45 degrees, and it fails as K89 records. The figures from sample 8 on and
+with rules D3 and D4 come from the same sweep of the fixed-point model run
+outside the test suite. Four-line banks
 keep the rules and behaviour of release 1.1, as section 16.1 requires, so
 such records are still accepted and miss the 1/32-sample target. A bound
 needs a four-line rule on the line sines, or denser knots in the near

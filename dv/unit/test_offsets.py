@@ -974,6 +974,65 @@ def test_delay_budget():
         assert worst <= 0.125, (distance, spacings, worst)
 
 
+def largest_span(bank, build_record):
+    """Largest line-sine span whose record passes validation, by bisection."""
+    from model.records import validate
+
+    low, high = 0, 20000
+    while high - low > 1:
+        middle = (low + high) // 2
+        record = build_record(middle)
+        if max(abs(s) for s in record.sine) <= 32767 and not validate(record, bank, 0):
+            low = middle
+        else:
+            high = middle
+    return low
+
+
+def test_four_line_delay_budget():
+    """Every issued channel-line of accepted four-line records at the limits
+    of V2, V3, V8 and V10 applies a delay within 2/64 sample of the exact
+    geometry, on the element positions of both builds, with the fixed-point
+    delays and weights of the model."""
+    import numpy as np
+    from model import arithmetic
+    from model.config import Bank
+    from model.records import make_record, validate
+
+    def worst_error(record, bank):
+        n = np.arange(bank.window)
+        x = bank.positions()
+        delays = arithmetic.line_delays(record, x, n)
+        issued = arithmetic.weights(record, bank, n) != 0
+        xi = x[:, None] / 32
+        worst = 0.0
+        for line in range(NUM_LINES):
+            s = record.sine[line] / 32768
+            rho = np.sqrt(n[None, :] ** 2 + xi ** 2 - 2 * n[None, :] * xi * s)
+            error = np.abs(delays[:, line, :] / 64 - (n[None, :] + rho) / 2)
+            worst = max(worst, 64 * float(np.max(np.where(issued, error, 0))))
+        return worst
+
+    failures = []
+    for channels in (64, 128):
+        for pitch in (16, 120, 400):
+            bank = Bank(channels=channels, window_len=512, pitch=pitch)
+            for fnumber in (8, 9, 16):
+                for sine_tx in (23170, -23170):
+                    for sign in (1, -1):
+                        def build_record(span, sine_tx=sine_tx, sign=sign, fnumber=fnumber):
+                            sines = tuple(sine_tx + sign * (span * k // 3) for k in range(NUM_LINES))
+                            return make_record(sine_tx=sine_tx, sines=sines, fnumber=fnumber, shape=1,
+                                               zone_bound=(128, 512, 2048), spacing=(3, 4, 5, 6))
+
+                        record = build_record(largest_span(bank, build_record))
+                        assert not validate(record, bank, 0)
+                        error = worst_error(record, bank)
+                        if error > 2.0:
+                            failures.append((channels, pitch, fnumber, sine_tx, record.sine, round(error, 3)))
+    assert not failures, failures
+
+
 def test_reference_knots():
     """Knots land on every zone start inside the window, for valid tables."""
     rng = random.Random(simulation.seed() + 31)
