@@ -229,7 +229,9 @@ signal nets of two or more pins without a wire. Every arc is the fast-corner
 hold of section 3.4, and Equivalence the check of section 3.3.
 ``gmb_ingress_lane`` is not in ``PNR_UNITS`` and was laid out by the same
 target for the power figures of Power Controller and Slice Clocking.
-``gmb_iq_demod`` was laid out alone by the same target (section 3.8).
+``gmb_iq_demod`` was laid out alone by the same target (section 3.8). The
+``gmb_sequencer`` row was laid out on the sources that ship, with the wide
+record check inside it and the transmit index checked at 16 bits.
 
 .. table:: Units laid out at 2,778 ps
 
@@ -240,7 +242,7 @@ target for the power figures of Power Controller and Slice Clocking.
    gmb_power_ctrl     8,441      0  1,050.0   713.93   41.18   951.10    6.14         0        0      6.14 met    proved
    gmb_window_ctrl    7,883      0    974.0   838.95   53.49   952.92    6.66         0        0      6.66 met    proved
    gmb_line_store     3,467     10 34,463.0   558.23   56.09   820.71    6.14         0        0      6.14 met    proved
-   gmb_sequencer     17,044      0  2,210.0   644.06   18.85   941.92    6.22         0        0      6.22 met    proved
+   gmb_sequencer     49,640      0  6,405.0   229.18   23.97   821.64    3.77         0        0      3.77 met    proved
    gmb_ingress_front 24,108      0  2,809.0   963.63   21.79 1,012.72    2.77         0        0      2.77 met    proved
    gmb_regs          41,674      2 11,865.0   679.01   64.20   866.88    5.02         0        0      5.02 met    proved
    gmb_corrector     19,605     10 36,329.0   701.98   70.95 1,350.79    9.18         0        0      9.18 met    proved
