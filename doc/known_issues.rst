@@ -380,7 +380,10 @@ corruption or hang.
        error of 2.09/64 sample. With 64 channels, ``PITCH`` 16 and line
        sines up to 31309, which V10 accepts, the error reaches 33.9/64, and
        32.6/64 from sample 8 on. ``test_four_line_delay_budget`` measures
-       the 33.9/64 and fails. The figures from sample 8 on and with rules D3
+       the 33.9/64 and fails, ``test_four_line_delay_within_one_32nd`` of
+       the model fails on both builds, and ``test_steep_delay_bound`` and
+       ``test_steep_delay_bound_large`` measure 2.09/64 and 2.01/64 at the
+       top level with records bit-exact to the model. The figures from sample 8 on and with rules D3
        and D4 come from a sweep of the fixed-point model outside the test
        suite.
      - Found by the design review of multi-line acquisition and confirmed by the
