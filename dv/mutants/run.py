@@ -332,11 +332,17 @@ def run_baseline(test, timeout):
 def baseline_from_results(results, tests):
     """Pass or fail of each test file from the junit report of make test.
 
-    A file passes when it ran at least one case and every case passed.
+    A file passes when it ran at least one case and every case passed. A case
+    listed in dv/expected_failures.txt (reported as skipped, "listed as K..")
+    is left out, as the mutant run of the file, in which pytest marks it as an
+    expected failure, leaves it out too.
     """
     cases = {}
     for case in ElementTree.parse(results).getroot().iter("testcase"):
         module = (case.get("classname") or "").replace(".", "/")
+        skipped = case.find("skipped")
+        if skipped is not None and (skipped.get("message") or "").startswith("listed as K"):
+            continue
         clean = not any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
         cases.setdefault(module, []).append(clean)
         TEST_SECONDS[module] = TEST_SECONDS.get(module, 0.0) + float(case.get("time") or 0)
