@@ -328,8 +328,8 @@ transmit sine every offset is zero and ``D_l = D_tx``.
 
 Let ``F`` be the record's F-number field (1/16 units) and
 ``A_g = F * |X_g|``, which is ``256`` times ``2 F |xi_g|`` in samples. Channel
-``g`` is inside the aperture at sample ``n`` when it is live (dead bit clear)
-and ``A_g < 256 n``. A channel is never inside at ``n = 0``. Inside the
+``g`` is inside the aperture at sample ``n`` when it is live (dead bit clear),
+``A_g < 256 n`` and ``n >= FOUR_LINE_APERTURE_DEPTH`` (32). Inside the
 aperture the window index is
 
 ``j = floor(A_g / (2 n))``
@@ -358,6 +358,13 @@ issued exactly when its weight is nonzero and its channel sample is not lost
 (section 4.4). Because ``F >= 0.5``, a channel
 inside the aperture has ``|xi| < n``, so ``rho`` never decreases there and its
 integer delays advance by zero or one sample per output sample.
+
+The depth floor ``FOUR_LINE_APERTURE_DEPTH`` keeps the first knot intervals,
+where the line offset of a channel near the array centre bends most, out of
+every issued sample, and with rule V21 it bounds the knot interpolation
+(section 14). The 32 samples span about 0.6 mm of depth at 1,540 m/s, and
+every line is zero there. The floor does not enter the wake samples of
+section 12.2.
 
 8 Line engines
 ==============
@@ -577,6 +584,7 @@ A record is accepted only when every rule below holds.
    V8    every zone starts at or after ``ZMIN(spacing)``: 0, 128, 512, 2048, 8192, 16384 for spacings 3 to 8
    V9    delay range, below
    V10   four-line spread, below
+   V21   line offsets, ``25 Dtx <= 256 F^2``, below
    ===== ==================================================================================
 
 The geometric rules V9 and V10 are taken over the dynamic aperture. Let
@@ -609,6 +617,14 @@ the spread exceeds 13 samples. In integers the rule holds when
 
 ``(Dsig * Xm)^2 * F^2 <= 207^2 * 2^19 * (2^15 F^2 + 2^21 - 16 S4 F)`` otherwise.
 
+V21 bounds the knot interpolation of the line offsets (section 14). ``Dtx``
+is the largest ``|sine_l - sine_tx|`` over the four lines and ``F`` is the
+``fnumber`` field. The rule admits line sines within 655 (0.020) of the
+transmit sine at F-number 0.5 and within 2,621 (0.080) at F-number 1, so the
+four lines of a transmit of a 128-line sector of plus and minus 45 degrees
+are accepted at every F-number. Unlike V9 and V10 it holds or fails whether
+or not the record has an aperture.
+
 A rejected record, a record read with an error response and a record not
 armed by the deadline skip the transmit. Each increments its counter and
 raises ``RECORD_ERROR``.
@@ -628,7 +644,7 @@ deadline, before its check starts is never checked, but a check that has
 started always runs to its end.
 
 A check that starts in cycle ``s`` arms its slot in cycle ``s + C``, and the
-next check can start in that cycle. All ten rules are evaluated for every
+next check can start in that cycle. All eleven rules are evaluated for every
 record, and a broken rule does not end a check early. The check time ``C``
 therefore depends only on the channel count ``N`` of the build and on two
 conditions of the record, as the table below gives. In the table a record
@@ -701,7 +717,7 @@ every valid, event, count and RAM enable that leaves its domain is low.
 The power controller computes one wake sample per slice and window at the
 deadline, from the record and the bank bound to the window. For slice ``k``
 let ``f_k`` be the first sample at which any live channel of the slice has a
-nonzero weight (section 7),
+nonzero weight (section 7), the depth floor left out,
 
 ``f_k = min_g floor(A_g / 256) + 1`` over the live channels ``g`` of slice ``k``.
 
@@ -1178,24 +1194,32 @@ band-limited interpolation. The delay error of a channel-line is the applied
 
 .. table:: Delay error budget (1/64 sample)
 
-   ================================== ========
-   Source                             Bound
-   ================================== ========
-   Transmit root rounding             0.50
-   Knot roots rounding (1/256 steps)  0.25
-   Knot interpolation (V8 spacing)    0.75
-   Final rounding of the offset       0.50
-   Total                              2.00
-   ================================== ========
+   ========================================== ========
+   Source                                     Bound
+   ========================================== ========
+   Transmit root rounding                     0.50
+   Knot roots rounding (1/256 steps)          0.25
+   Rounding of the interpolated knot value    0.125
+   Interpolation of the line offset           0.625
+   Final rounding of the offset               0.50
+   Total                                      2.00
+   ========================================== ========
 
-The total is 1/32 sample. The interpolation line holds only where the line
-offset bends gently between knots. It does not hold for every accepted
-four-line record, because the spacing limits of V8 bound the knot interval
-but no rule bounds the line sines or their distance from the transmit sine
-against the F-number. The offset bends most where a channel near the array
-centre enters the aperture in the first samples of a steep line, and the
-error there can exceed the total (section 16.6.6). The delay-error monitor
-of the top-level tests measures the result for the records that they run.
+The total is 1/32 sample. The interpolation error of a function over an
+interval of ``h`` samples is at most ``h^2 / 8`` times its largest second
+derivative there. The line offset ``32 (rho_l - rho_tx)`` bends most where a
+channel near the array centre has just entered the aperture of a steep
+line, and its bend grows with the distance ``Dtx`` of the line sines from
+the transmit sine and falls with the square of the F-number. The depth
+floor of section 7 keeps the samples below 32 out of the aperture, and rule
+V21 bounds ``Dtx / F^2``. Neither has a closed bound, so the interpolation
+line rests on a sweep of the exact geometry: both builds, ``PITCH`` 16 to
+400, F-numbers 0.5 to 8, transmit sines from -23170 to 23170, line sines at
+the limits of V10 and V21 on either side of the transmit sine and centred on
+it, and the coarsest knot spacings that V8 allows. The worst interpolation
+error found is 0.44/64 sample, 30 % below the line. The sweep is the test
+``test_four_line_delay_budget``, run by ``make test``, which also checks the
+total of every issued channel-line of the fixed-point model against 2.00.
 
 .. table:: Error-to-signal budget for a 2.5 MHz pulse with 60 % bandwidth
 
@@ -1673,7 +1697,7 @@ frame-table base of the bank and ``t`` the transmit index.
    ============= ================ =========== ======== =====================================
    ``LINE_MODE`` Address          ``arlen``   Beats    Check
    ============= ================ =========== ======== =====================================
-   0             ``B + 64 t``     3           4        rules V1 to V10, section 11.2
+   0             ``B + 64 t``     3           4        rules V1 to V10 and V21, section 11.2
    1, 2          ``B + 128 t``    7           8        rules V1 to V8 and V11 to V20
    3             none             none        none     rejected by V11 without a read
    ============= ================ =========== ======== =====================================
@@ -1743,7 +1767,7 @@ four-line bank the ``record_t`` is the released record bit for bit.
 A record of an 8- or 16-line bank is accepted only when rules V1 to V8 of
 section 11.2 hold, with V4 taken over lines 0 to ``L - 1``, and every rule
 of the next table holds. V19 takes the place of V9 and V20 that of V10.
-Four-line records keep rules V1 to V10 exactly.
+Four-line records keep rules V1 to V10 and V21 exactly.
 
 .. table:: Validation rules of 8- and 16-line banks
 
@@ -2437,31 +2461,10 @@ centre of the sector, and at F-number 2 within 0.038.
 1/32 sample, so the margin of 1/16 sample in the spread rules V10 and V19 is
 right in every mode.
 
-**Four-line banks.** The interpolation line of section 14 does not hold for
-every accepted four-line record, and neither the minimum aperture depth nor
-rule D4 alone would make it hold. With ``PITCH`` 120, ``fnumber`` 8,
-``sine_tx`` 23170 and a line at 23825, the channel next to the array centre
-(``X = 120``) is issued from sample 4, its knot offsets at 0 and 8 are 0 and
--13, and at sample 4 the design applies ``D = 222`` against an exact
-219.913, an error of 2.09/64 sample. Had the channel not been issued below
-sample 8, the worst error of that record would be 1.52/64. V10 bounds the
-product of the line-sine span and the aperture extent, so with a small
-``PITCH`` it admits line sines far beyond 45 degrees. With 64 channels,
-``PITCH`` 16, ``fnumber`` 9, ``sine_tx`` 23170 and lines up to 31309, the
-error is 33.9/64 sample at sample 4, and from sample 8 on it still reaches
-32.6/64. The test ``test_four_line_delay_budget``, run by ``make test``,
-measures the 33.9/64 over both builds, ``PITCH`` 16 to 400, F-numbers 0.5 to
-1 and line-sine spans at the limit of V10 on either side of ``sine_tx`` at
-45 degrees, and it fails as K89 records. The figures from sample 8 on and
-with rules D3 and D4 come from the same sweep of the fixed-point model run
-outside the test suite. Four-line banks
-keep the rules and behaviour of release 1.1, as section 16.1 requires, so
-such records are still accepted and miss the 1/32-sample target. A bound
-needs a four-line rule on the line sines, or denser knots in the near
-field, as well as the minimum aperture depth. The same sweep with the
-minimum aperture depth and rules D3 and D4 applied to four lines keeps
-every error within 1.35/64, but D3 would reject the records at 45 degrees
-whose four-line spread is at the 13-sample limit of V10.
+**Four-line banks.** Four-line records are bounded by the depth floor of
+section 7 and rule V21 (section 14). Rule V21 is looser than D4 at every
+F-number, because the floor of 32 samples keeps the sharper bend of the
+first knot intervals out of every issued sample.
 
 16.6.7 Power
 ^^^^^^^^^^^^
@@ -2582,6 +2585,7 @@ table.
    ``SOURCE_SQUARE_WIDTH``      38        ``Q``
    ``COSINE_WIDTH``             23        ``c_l``, 22 fraction bits
    ``MIN_APERTURE_DEPTH``       8         first sample inside the aperture in 8- and 16-line banks
+   ``FOUR_LINE_APERTURE_DEPTH`` 32        first sample inside the aperture in four-line banks
    ============================ ========= ==============================================
 
 16.7 Group windows of the sample buffer
