@@ -213,11 +213,12 @@ def aperture_products(record, bank):
 
 
 MIN_APERTURE_DEPTH = 8
+FOUR_LINE_APERTURE_DEPTH = 32
 
 
 def aperture_floor(bank):
-    """First sample inside the aperture: 8 in 8- and 16-line banks, else 0."""
-    return MIN_APERTURE_DEPTH if bank.line_mode else 0
+    """First sample inside the aperture: 8 in 8- and 16-line banks, 32 in four-line banks."""
+    return MIN_APERTURE_DEPTH if bank.line_mode else FOUR_LINE_APERTURE_DEPTH
 
 
 def weights(record, bank, n):

@@ -385,7 +385,15 @@ def validate(record, bank, trigger_tx):
         failed.append("V9")
     if not spread_holds(record, bank):
         failed.append("V10")
+    if not offset_rule_holds(record):
+        failed.append("V21")
     return failed
+
+
+def offset_rule_holds(record):
+    """Rule V21: 25 Dtx <= 256 F^2, Dtx the largest |sine_l - sine_tx| of the four lines."""
+    dtx = max(abs(int(s) - int(record.sine_tx)) for s in record.sine[:NUM_LINES])
+    return 25 * dtx <= 256 * int(record.fnumber) ** 2
 
 
 # ============================================================================
