@@ -446,6 +446,45 @@ def spread_record(bank, centre_sine, fnumber=16, spread=13, tx_index=0, **option
     return build(low)
 
 
+def line_limit_record(bank, sine_tx, fnumber=16, side=1, tx_index=0, rules=None, **options):
+    """Record with the widest line-sine span that validation accepts.
+
+    With side +1 or -1 line 0 sits on the transmit sine and line 3 furthest
+    from it on that side, and with side 0 the lines are centred on it. The
+    span stops at the sine range of 16 bits. ``rules`` names the rules that
+    may break, so that ("V21",) gives the span of V10 alone. Returns None when
+    no span is accepted.
+    """
+    ignored = set(rules or ())
+
+    def build(span):
+        if side:
+            sines = [sine_tx + side * (span * k // 3) for k in range(NUM_LINES)]
+        else:
+            low = sine_tx - span // 2
+            sines = [low + span * k // 3 for k in range(NUM_LINES)]
+        return make_record(tx_index=tx_index, sine_tx=sine_tx, sines=sines, fnumber=fnumber, **options)
+
+    def accepted(span):
+        record = build(span)
+        if max(abs(s) for s in record.sine) > 32767:
+            return False
+        return not set(validate(record, bank, tx_index)) - ignored
+
+    if not accepted(0):
+        return None
+    low, high = 0, 1
+    while accepted(high):
+        low, high = high, 2 * high
+    while high - low > 1:
+        middle = (low + high) // 2
+        if accepted(middle):
+            low = middle
+        else:
+            high = middle
+    return build(low)
+
+
 def delay_bound_record(bank, fnumber=8, sign=1, tx_index=0, **options):
     """Record steered as far as V9 accepts, or None when no steering passes.
 
