@@ -974,63 +974,156 @@ def test_delay_budget():
         assert worst <= 0.125, (distance, spacings, worst)
 
 
-def largest_span(bank, build_record):
-    """Largest line-sine span whose record passes validation, by bisection."""
-    from model.records import validate
+# Four-line sweep: coarsest V8 knots, and the extremes of each axis
+FOUR_LINE_ZONES = ((128, 512, 2048), (3, 4, 5, 6))
+FOUR_LINE_PITCHES = (16, 24, 32, 48, 64, 120, 256, 400)
+FOUR_LINE_FNUMBERS = (8, 9, 10, 12, 16, 24, 32, 64, 128)
+FOUR_LINE_TRANSMITS = (-23170, -21000, -11585, 0, 11585, 21000, 23170)
+DEEP_PITCHES = (16, 48, 256, 400)
+DEEP_FNUMBERS = (8, 9, 16, 64, 128)
+DEEP_TRANSMITS = (-23170, 0, 23170)
+LINE_SIDES = (1, -1, 0)
+INTERPOLATION_BOUND = 0.625
+DELAY_BOUND = 2.0
 
-    low, high = 0, 20000
-    while high - low > 1:
-        middle = (low + high) // 2
-        record = build_record(middle)
-        if max(abs(s) for s in record.sine) <= 32767 and not validate(record, bank, 0):
-            low = middle
-        else:
-            high = middle
-    return low
+
+def four_line_errors(record, bank, floor=None):
+    """Worst pure interpolation error of 32 (rho_l - rho_tx) between the
+    record's knots and worst applied delay error, both in 1/64 sample, over
+    the channel-lines that the model issues. ``floor`` replaces the aperture
+    depth floor of the model. Returns the two figures and where the pure one
+    lies as (line, X, n)."""
+    import numpy as np
+    from unittest import mock
+    from model import arithmetic
+
+    n = np.arange(bank.window)
+    if floor is None:
+        weight = arithmetic.weights(record, bank, n)
+    else:
+        with mock.patch.object(arithmetic, "aperture_floor", lambda _bank: floor):
+            weight = arithmetic.weights(record, bank, n)
+    issued = weight != 0
+    rows = issued.any(axis=1)
+    if not rows.any():
+        return 0.0, 0.0, None
+    x = bank.positions()[rows]
+    issued = issued[rows]
+    xi = (x / 32)[:, None]
+    knot, shift = arithmetic.knot_grid(record, n)
+    step = 1 << shift
+    delays = arithmetic.line_delays(record, x, n)
+
+    def rho(depth, sine):
+        depth = depth[None, :].astype(float)
+        return np.sqrt(depth * depth + xi * xi - 2 * depth * xi * (sine / 32768))
+
+    def offset(depth, sine):
+        return 32 * (rho(depth, sine) - rho(depth, record.sine_tx))
+
+    pure = total = 0.0
+    where = None
+    for line in range(NUM_LINES):
+        sine = record.sine[line]
+
+        # Exact offset against its chord between knots
+        low, high = offset(knot, sine), offset(knot + step, sine)
+        chord = low + (high - low) * ((n - knot) / step)[None, :]
+        error = np.where(issued, np.abs(offset(n, sine) - chord), 0.0)
+        if error.max() > pure:
+            pure = float(error.max())
+            channel, depth = np.unravel_index(error.argmax(), error.shape)
+            where = (line, int(x[channel]), int(depth))
+
+        # Fixed-point delay against the exact (n + rho_l) / 2
+        applied = np.abs(delays[:, line, :] - 32 * n[None, :] - 32 * rho(n, sine))
+        total = max(total, float(np.where(issued, applied, 0.0).max()))
+    return pure, total, where
+
+
+def four_line_sweep(window, pitches, fnumbers, transmits):
+    """Figures of every accepted record at the widest line span of V10 and
+    V21, on each side of the transmit sine and centred on it."""
+    from model.config import Bank
+    from model.records import line_limit_record, make_record, validate
+
+    results = []
+    for channels in (64, 128):
+        for pitch in pitches:
+            bank = Bank(channels=channels, window_len=window, pitch=pitch)
+            for fnumber in fnumbers:
+                for sine_tx in transmits:
+                    for side in LINE_SIDES:
+                        record = line_limit_record(bank, sine_tx, fnumber, side, shape=1,
+                                                   zone_bound=FOUR_LINE_ZONES[0], spacing=FOUR_LINE_ZONES[1])
+                        if record is None:
+                            # Only the delay range may reject the lines on the transmit axis
+                            on_axis = make_record(sine_tx=sine_tx, fnumber=fnumber, shape=1)
+                            assert validate(on_axis, bank, 0) == ["V9"], (channels, pitch, fnumber, sine_tx)
+                            results.append(None)
+                            continue
+                        assert validate(record, bank, 0) == []
+                        pure, total, where = four_line_errors(record, bank)
+                        results.append((pure, total, channels, pitch, window, fnumber, sine_tx, record.sine, where))
+    return results
+
+
+def describe(result):
+    pure, total, channels, pitch, window, fnumber, sine_tx, sines, where = result
+    return (f"pure {pure:.3f}/64, total {total:.3f}/64 at {channels} channels, PITCH {pitch}, "
+            f"WINDOW_LEN {window}, fnumber {fnumber}, sine_tx {sine_tx}, sines {sines}, (line, X, n) {where}")
 
 
 def test_four_line_delay_budget():
-    """Every issued channel-line of accepted four-line records at the limits
-    of V2, V3, V8 and V10 applies a delay within 2/64 sample of the exact
-    geometry, on the element positions of both builds, with the fixed-point
-    delays and weights of the model."""
-    import numpy as np
-    from model import arithmetic
+    """Over the sweep of the error budget, the line offset of every accepted
+    four-line record stays within 0.625/64 sample of its chord between knots
+    and every applied delay within 2/64 sample of the exact geometry, on the
+    channel-lines that the model issues."""
+    results = four_line_sweep(512, FOUR_LINE_PITCHES, FOUR_LINE_FNUMBERS, FOUR_LINE_TRANSMITS)
+    results += four_line_sweep(2048, DEEP_PITCHES, DEEP_FNUMBERS, DEEP_TRANSMITS)
+    rejected = results.count(None)
+    results = [result for result in results if result is not None]
+    worst_pure = max(results, key=lambda result: result[0])
+    worst_total = max(results, key=lambda result: result[1])
+    print(f"{len(results)} records, {rejected} rejected by V9 on the transmit axis")
+    print("worst interpolation:", describe(worst_pure))
+    print("worst applied delay:", describe(worst_total))
+
+    over = [describe(result) for result in results
+            if result[0] > INTERPOLATION_BOUND or result[1] > DELAY_BOUND]
+    assert not over, over
+    assert worst_pure[0] < 0.5, describe(worst_pure)
+
+
+# Records that break the budget without the floor or without V21:
+# (channels, PITCH, fnumber, sine_tx, floor, rules left out)
+FOUR_LINE_WITHOUT = {
+    "floor_0": (64, 16, 16, 23170, 0, ()),
+    "floor_of_wide_banks": (64, 16, 9, 23170, 8, ()),
+    "v21_off_small": (64, 16, 9, 23170, None, ("V21",)),
+    "v21_off_large": (128, 16, 8, 23170, None, ("V21",)),
+}
+
+
+@pytest.mark.parametrize("case", FOUR_LINE_WITHOUT.keys())
+def test_four_line_budget_needs_floor_and_v21(case):
+    """The sweep's figures hold only with the depth floor of 32 and rule V21:
+    at a lower floor, or at the span that V10 alone accepts, an extreme
+    record of the sweep breaks the interpolation line."""
     from model.config import Bank
-    from model.records import make_record, validate
+    from model.records import line_limit_record, validate
 
-    def worst_error(record, bank):
-        n = np.arange(bank.window)
-        x = bank.positions()
-        delays = arithmetic.line_delays(record, x, n)
-        issued = arithmetic.weights(record, bank, n) != 0
-        xi = x[:, None] / 32
-        worst = 0.0
-        for line in range(NUM_LINES):
-            s = record.sine[line] / 32768
-            rho = np.sqrt(n[None, :] ** 2 + xi ** 2 - 2 * n[None, :] * xi * s)
-            error = np.abs(delays[:, line, :] / 64 - (n[None, :] + rho) / 2)
-            worst = max(worst, 64 * float(np.max(np.where(issued, error, 0))))
-        return worst
-
-    failures = []
-    for channels in (64, 128):
-        for pitch in (16, 120, 400):
-            bank = Bank(channels=channels, window_len=512, pitch=pitch)
-            for fnumber in (8, 9, 16):
-                for sine_tx in (23170, -23170):
-                    for sign in (1, -1):
-                        def build_record(span, sine_tx=sine_tx, sign=sign, fnumber=fnumber):
-                            sines = tuple(sine_tx + sign * (span * k // 3) for k in range(NUM_LINES))
-                            return make_record(sine_tx=sine_tx, sines=sines, fnumber=fnumber, shape=1,
-                                               zone_bound=(128, 512, 2048), spacing=(3, 4, 5, 6))
-
-                        record = build_record(largest_span(bank, build_record))
-                        assert not validate(record, bank, 0)
-                        error = worst_error(record, bank)
-                        if error > 2.0:
-                            failures.append((channels, pitch, fnumber, sine_tx, record.sine, round(error, 3)))
-    assert not failures, failures
+    channels, pitch, fnumber, sine_tx, floor, ignored = FOUR_LINE_WITHOUT[case]
+    bank = Bank(channels=channels, window_len=512, pitch=pitch)
+    record = line_limit_record(bank, sine_tx, fnumber, 1, shape=1, rules=ignored,
+                               zone_bound=FOUR_LINE_ZONES[0], spacing=FOUR_LINE_ZONES[1])
+    assert validate(record, bank, 0) == list(ignored)
+    pure, total, where = four_line_errors(record, bank)
+    if floor is not None:
+        assert pure <= INTERPOLATION_BOUND and total <= DELAY_BOUND
+        pure, total, where = four_line_errors(record, bank, floor)
+    print(f"{case}: sines {record.sine}, pure {pure:.3f}/64, total {total:.3f}/64 at (line, X, n) {where}")
+    assert pure > INTERPOLATION_BOUND
 
 
 def test_reference_knots():
