@@ -26,8 +26,9 @@ from model.fixed import buffer_schedule, depth_table, engine_outputs, equalize
 from model.iq import (QUARTER_TABLE, IqSettings, IqStream, IqToken, demodulate, double_demodulate,
                       emission_schedule, filter_direct, filter_transposed, iq16, iq_error_to_signal_db, lowpass,
                       mix, operation_count, table_phase, trig)
-from model.records import (WideRecord, direction_degrees, make_wide_record, nearest_transmit, sector_frame, sector_record,
-                           sector_transmits, transmit_degrees)
+from model.arithmetic import FOUR_LINE_APERTURE_DEPTH, MIN_APERTURE_DEPTH
+from model.records import (WideRecord, direction_degrees, line_limit_record, make_wide_record, nearest_transmit,
+                           offset_rule_holds, sector_frame, sector_record, sector_transmits, transmit_degrees)
 
 from model.build import SINE_LIMIT_45
 
@@ -400,6 +401,78 @@ def test_delay_bound_records():
     samples = np.random.default_rng(RNG_SEED).integers(-4000, 4000, (64, 16384 + 272))
     assert not beamform(samples, negative, bank, BF64).window_fault
     assert delay_bound_record(bank_for(window=2048, pitch=1024), fnumber=8) is None
+
+
+@pytest.mark.parametrize("fnumber,limit", [(8, 655), (10, 1024), (16, 2621)])
+@pytest.mark.parametrize("sine_tx", [SINE_LIMIT_45, -SINE_LIMIT_45, 0])
+def test_offset_rule_at_its_limit(fnumber, limit, sine_tx):
+    bank = bank_for(window=512, pitch=16)
+    assert 25 * limit <= 256 * fnumber ** 2 < 25 * (limit + 1)
+    for side in (1, -1):
+        for line in range(4):
+            sines = [sine_tx] * 4
+            sines[line] = sine_tx + side * limit
+            record = make_record(sine_tx=sine_tx, sines=sines, fnumber=fnumber)
+            assert validate(record, bank, 0) == [], (side, line)
+            sines[line] += side
+            record = make_record(sine_tx=sine_tx, sines=sines, fnumber=fnumber)
+            assert validate(record, bank, 0) == ["V21"], (side, line)
+
+
+def test_offset_rule_without_an_aperture():
+    bank = bank_for(window=512, pitch=16)
+    bank.dead[:] = True
+    record = make_record(sine_tx=SINE_LIMIT_45, sines=[SINE_LIMIT_45] * 3 + [SINE_LIMIT_45 - 656], fnumber=8)
+    assert not aperture_exists(record, bank)
+    assert validate(record, bank, 0) == ["V21"]
+    closed = bank_for(window=256, pitch=256)
+    record = make_record(sine_tx=0, sines=[0, 0, 0, 10000], fnumber=255)
+    assert validate(record, closed, 0) == []
+    record = make_record(sine_tx=0, sines=[-30000, 0, 0, 0], fnumber=32)
+    assert not aperture_exists(record, bank_for(window=16, pitch=256))
+    assert validate(record, bank_for(window=16, pitch=256), 0) == ["V21"]
+
+
+@pytest.mark.parametrize("overlap", [False, True])
+def test_sector_records_accepted_at_fnumber_half(overlap):
+    for build in (BF64, BF128):
+        bank = bank_for(build, window=2048, pitch=120)
+        for transmit in range(sector_transmits(overlap)):
+            record = sector_record(transmit, overlap=overlap, fnumber=8)
+            assert offset_rule_holds(record), transmit
+            assert validate(record, bank, transmit) == [], (build.channels, transmit)
+
+
+@pytest.mark.parametrize("centre", [SINE_LIMIT_45, -SINE_LIMIT_45])
+def test_spread_corner_records_meet_the_offset_rule(centre):
+    bank = bank_for(BF64, window=1024, pitch=256)
+    record = spread_record(bank, centre, fnumber=16, spread=13)
+    assert offset_rule_holds(record)
+    assert validate(record, bank, 0) == []
+    assert 12.98 < spread_samples(record, bank) <= 13.0
+
+
+def test_four_line_aperture_depth_floor():
+    bank = bank_for(window=512, pitch=16)
+    channel = 33
+    record = make_record(fnumber=16, shape=1)
+    product = 16 * abs(int(bank.positions()[channel]))
+    assert product // 256 + 1 == 4
+    n = np.arange(512)
+    w = weights(record, bank, n)[channel]
+    assert FOUR_LINE_APERTURE_DEPTH == 32
+    assert not w[:FOUR_LINE_APERTURE_DEPTH].any()
+    for depth in range(FOUR_LINE_APERTURE_DEPTH, 512):
+        assert w[depth] == window_table()[1][product // (2 * depth)] != 0
+
+    # Eight- and sixteen-line banks keep their own floor
+    for mode, lines in ((1, 8), (2, 16)):
+        wide_bank = bank_for(window=512, pitch=16, line_mode=mode)
+        wide = make_wide_record(lines=lines, fnumber=16, shape=1)
+        w = weights(wide, wide_bank, n)[channel]
+        assert MIN_APERTURE_DEPTH == 8
+        assert not w[:MIN_APERTURE_DEPTH].any()
+        assert w[MIN_APERTURE_DEPTH] == window_table()[1][product // (2 * MIN_APERTURE_DEPTH)] != 0
 
 
 # ============================================================================
@@ -1350,23 +1423,24 @@ DELAY_SWEEP_ZONES = (
     ((128, 512, 2048), (3, 4, 5, 6)),
     ((0, 0, 0), (3, 3, 3, 3)),
     ((512, 2048, 2048), (3, 5, 6, 6)),
-    ((256, 256, 16384), (3, 8, 8, 8)),
+    ((2048, 8192, 16384), (3, 6, 7, 8)),
 )
 
 
-def delay_sweep_records(bank):
-    """Accepted four-line records at F-number 0.5 to 1, steered to +-45 degrees,
-    with the line spread at the V10 limit and the steep lines of one side."""
-    limit = SINE_LIMIT_45
+def delay_sweep_records(bank, bounds, spacing):
+    """Four-line records at F-number 0.5 to 1, steered to +-45 degrees, with
+    the widest line span that V10 and V21 accept on either side of the
+    transmit sine and centred on it, and with every line on the axis. None
+    stands for a record that V9 rejects on the axis itself."""
     records = []
     for fnumber in (8, 10, 16):
         for sign in (1, -1):
-            records.append(spread_record(bank, sign * limit, fnumber=fnumber, spread=13))
-            sines = [sign * s for s in (23170, 23388, 23607, 23825)]
-            record = make_record(sine_tx=sign * limit, sines=sines, fnumber=fnumber)
-            record.cosine = tuple(math.isqrt((1 << 30) - s * s) for s in sines)
-            records.append(record)
-            records.append(make_record(sine_tx=sign * limit, sines=[sign * limit] * 4, fnumber=fnumber))
+            sine_tx = sign * SINE_LIMIT_45
+            for side in (1, -1, 0):
+                records.append(line_limit_record(bank, sine_tx, fnumber, side, shape=1,
+                                                 zone_bound=bounds, spacing=spacing))
+            records.append(make_record(sine_tx=sine_tx, fnumber=fnumber, shape=1,
+                                       zone_bound=bounds, spacing=spacing))
     return records
 
 
@@ -1379,9 +1453,12 @@ def test_four_line_delay_within_one_32nd(build):
     for pitch in DELAY_SWEEP_PITCHES:
         bank = bank_for(build, window=DELAY_SWEEP_WINDOW, pitch=pitch)
         for bounds, spacing in DELAY_SWEEP_ZONES:
-            for record in delay_sweep_records(bank):
-                record.zone_bound, record.spacing, record.shape = bounds, spacing, 1
-                if validate(record, bank, 0):
+            for record in delay_sweep_records(bank, bounds, spacing):
+                if record is None:
+                    continue
+                failed = validate(record, bank, 0)
+                if failed:
+                    assert failed == ["V9"] and set(record.sine) == {record.sine_tx}, (pitch, record, failed)
                     continue
                 checked += 1
                 delays = line_delays(record, bank.positions(), n)
@@ -1392,5 +1469,5 @@ def test_four_line_delay_within_one_32nd(build):
                 if figure > worst:
                     worst, where = figure, (pitch, bounds, record.fnumber, record.sine)
     print(f"{build.channels} channels: {checked} records, worst applied delay {64 * worst:.2f}/64 sample at {where}")
-    assert checked >= 40
+    assert checked >= 180
     assert worst <= 1 / 32, f"worst applied delay {64 * worst:.2f}/64 sample at {where}"
