@@ -382,13 +382,15 @@ async def overlap_after_unfinished_group(dut):
 @cocotb.test()
 async def wide_after_rejected_overlap_end(dut):
     """A four-line overlap frame of three transmits, W = 512, whose last record breaks V3
-    (F-number 0.25), then a commit of an 8-line bank and a group of N_c = 2 (review row
-    M3): the records, CNT_LOST_COMP and the causes are those of the model, every record
+    alone (F-number 0.25, its four line sines on the transmit axis so that V21 holds),
+    then a commit of an 8-line bank and a group of N_c = 2 (review row M3): the
+    records, CNT_LOST_COMP and the causes are those of the model, every record
     bit-exact."""
     overlap_bank = make_bank(64, WINDOW, tx_per_frame=3, pitch=128)
     overlap_bank.frame_table = FOUR_LINE_TABLE
     overlap = model.sector_frame(3, overlap=True, first=16, fnumber=16, shape=1)
-    overlap[2] = model.sector_record(18, overlap=True, tx_index=2, fnumber=4, shape=1)
+    axis = model.sector_record(18, overlap=True).sine_tx
+    overlap[2] = model.make_record(tx_index=2, sine_tx=axis, fnumber=4, shape=1, overlap=True)
     assert validate(overlap[2], overlap_bank, 2) == ["V3"]
     bank = wide_bank(8, WINDOW, tx_per_frame=2)
     group = group_frame(8, bank, size=2)
