@@ -385,7 +385,15 @@ corruption or hang.
        ``test_steep_delay_bound_large`` measure 2.09/64 and 2.01/64 at the
        top level with records bit-exact to the model. The figures from sample 8 on and with rules D3
        and D4 come from a sweep of the fixed-point model outside the test
-       suite.
+       suite. The Design Specification now bounds the error with the
+       four-line depth floor of 32 samples and rule V21, and the model
+       has both, but the design has neither yet. The cases of
+       ``test_steep_delay_bound`` and ``test_steep_delay_bound_large`` at
+       the limits of V10 and V21, ``test_aperture_floor``,
+       ``test_v21_rejection`` and ``test_v21_rejection_large`` fail for
+       that reason. In every delay case the probed delays equal the
+       model's at every issued channel-line, so the error from sample 32
+       on is the model's (at most 1.48/64 sample).
      - Found by the design review of multi-line acquisition and confirmed by the
        reference model. Four-line rules and behaviour stay as released, so
        the records are still accepted. The minimum aperture depth of 8- and
