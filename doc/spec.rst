@@ -329,7 +329,8 @@ transmit sine every offset is zero and ``D_l = D_tx``.
 Let ``F`` be the record's F-number field (1/16 units) and
 ``A_g = F * |X_g|``, which is ``256`` times ``2 F |xi_g|`` in samples. Channel
 ``g`` is inside the aperture at sample ``n`` when it is live (dead bit clear),
-``A_g < 256 n`` and ``n >= FOUR_LINE_APERTURE_DEPTH`` (32). Inside the
+``A_g < 256 n`` and, in a four-line bank, ``n >= FOUR_LINE_APERTURE_DEPTH``
+(32). Inside the
 aperture the window index is
 
 ``j = floor(A_g / (2 n))``
@@ -363,8 +364,8 @@ The depth floor ``FOUR_LINE_APERTURE_DEPTH`` keeps the first knot intervals,
 where the line offset of a channel near the array centre bends most, out of
 every issued sample, and with rule V21 it bounds the knot interpolation
 (section 14). The 32 samples span about 0.6 mm of depth at 1,540 m/s, and
-every line is zero there. The floor does not enter the wake samples of
-section 12.2.
+every line is zero there. Eight- and 16-line banks have a floor of their own
+(section 16.6.6).
 
 8 Line engines
 ==============
@@ -645,7 +646,8 @@ started always runs to its end.
 
 A check that starts in cycle ``s`` arms its slot in cycle ``s + C``, and the
 next check can start in that cycle. All eleven rules are evaluated for every
-record, and a broken rule does not end a check early. The check time ``C``
+record, and a broken rule does not end a check early. Rule V21 is formed
+beside the steps of the check and adds no cycle to it. The check time ``C``
 therefore depends only on the channel count ``N`` of the build and on two
 conditions of the record, as the table below gives. In the table a record
 has an aperture when ``Xm`` exists (section 11.2). ``S4`` and ``F`` are
@@ -717,12 +719,14 @@ every valid, event, count and RAM enable that leaves its domain is low.
 The power controller computes one wake sample per slice and window at the
 deadline, from the record and the bank bound to the window. For slice ``k``
 let ``f_k`` be the first sample at which any live channel of the slice has a
-nonzero weight (section 7), the depth floor left out,
+nonzero weight (section 7),
 
-``f_k = min_g floor(A_g / 256) + 1`` over the live channels ``g`` of slice ``k``.
+``f_k = max(min_g floor(A_g / 256) + 1, 32)`` over the live channels ``g`` of slice ``k``
 
-The live channel with the smallest ``|X_g|`` gives the minimum, so one
-product per slice is formed. The wake sample is
+in a four-line bank, where 32 is the depth floor ``FOUR_LINE_APERTURE_DEPTH``,
+and ``f_k = min_g floor(A_g / 256) + 1`` in 8- and 16-line banks (section
+16.6.7). The live channel with the smallest ``|X_g|`` gives the minimum, so
+one product per slice is formed. The wake sample is
 
 ``w_k = max(f_k - 16, 0)``
 

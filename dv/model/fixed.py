@@ -6,7 +6,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .arithmetic import coefficient_table, line_delays, weights
+from .arithmetic import aperture_floor, coefficient_table, line_delays, weights
 from .build import (CHANNELS_PER_SLICE, LANES_PER_STREAM, LINES_PER_GROUP, READ_LAG,
                     RING_WORDS, WAKE_LEAD)
 from .schedule import recorded_words, resume_points, wake_schedule
@@ -300,7 +300,7 @@ def wake_samples(record, bank, build):
         if not live.any():
             result.append(None)
             continue
-        first = int((products[members][live] // 256).min()) + 1
+        first = max(int((products[members][live] // 256).min()) + 1, aperture_floor(bank))
         result.append(max(first - WAKE_LEAD, 0))
     return result
 

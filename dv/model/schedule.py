@@ -2,7 +2,7 @@
 # schedule.py  Wake samples, resume points and recorded buffer words
 # ============================================================================
 
-from .arithmetic import aperture_products
+from .arithmetic import aperture_floor, aperture_products
 from .build import CHANNELS_PER_SLICE, READ_LAG, WAKE_LEAD
 
 # ============================================================================
@@ -22,7 +22,11 @@ WORD_SAMPLES    = 8
 
 
 def first_samples(record, bank, build):
-    """f_k of every slice from its live channel nearest the array centre, None when all are dead."""
+    """f_k of every slice from its live channel nearest the array centre, None when all are dead.
+
+    The depth floor of the bank's line mode is a lower bound. In 8- and
+    16-line banks it moves no wake sample.
+    """
     products = aperture_products(record, bank)
     result = []
     for index in range(build.slices):
@@ -31,7 +35,7 @@ def first_samples(record, bank, build):
         if not live.any():
             result.append(None)
             continue
-        result.append(int(products[members][live].min()) // 256 + 1)
+        result.append(max(int(products[members][live].min()) // 256 + 1, aperture_floor(bank)))
     return result
 
 

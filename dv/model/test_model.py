@@ -916,7 +916,8 @@ def test_wake_samples():
     wake = wake_samples(record, bank, BF64)
     assert wake[1] is None
     assert wake[0] == 16 * 49 * 256 // 256 + 1 - 16
-    assert wake[3] == 16 * 1 * 256 // 256 + 1 - 16
+    # The depth floor of four-line banks holds the centre slices to sample 32
+    assert wake[3] == max(16 * 1 * 256 // 256 + 1, 32) - 16
     first = np.argmax(weights(record, bank, np.arange(2048)) != 0, axis=1)
     assert all(wake[k] is None or wake[k] < first[8 * k:8 * k + 8].min() for k in range(8))
 
@@ -948,8 +949,8 @@ def test_resume_worked_example():
     bank = bank_for(window=2048, pitch=256)
     record = make_record(fnumber=16)
     wake = wake_schedule(record, bank, BF64)
-    assert first_samples(record, bank, BF64) == [785, 529, 273, 17, 17, 273, 529, 785]
-    assert wake == [769, 513, 257, 1, 1, 257, 513, 769]
+    assert first_samples(record, bank, BF64) == [785, 529, 273, 32, 32, 273, 529, 785]
+    assert wake == [769, 513, 257, 16, 16, 257, 513, 769]
     assert resume_points(wake) == [505, 249, 0, 0, 0, 0, 249, 505]
     for index, (period, resume) in {0: (512, 505), 7: (512, 505), 1: (256, 249), 6: (256, 249)}.items():
         late = [p for p in write_periods(bank, wake, index) if p > 241]
