@@ -1001,3 +1001,54 @@ listed in the table below.
      - low
      - ``(L (t - k) + line) mod 2^16``, with ``k = 0`` without compounding.
      - Top-level ``test_compound_direction``, an expected failure (K83).
+
+10 Review of the four-line delay bound
+======================================
+
+The depth floor of four-line banks and rule V21, which bound the knot
+interpolation of four-line records (Design Specification, sections 7, 11.2
+and 14), were reviewed against the requirements and the changed
+specification before their RTL was written. The review worked records
+through the fixed-point model with the floor and the rule applied and swept
+the exact interpolation error of the line offset over ``fnumber`` 8 to 255,
+transmit sines from -23170 to 23170 and lines at the limit of V21 on either
+side. It found no accepted record whose delay misses the exact geometry by
+more than 2/64 sample. The worst interpolation error it found, 0.469/64 at
+an element position that V9 rejects, is below the line of 0.625/64. The
+findings are listed in the table below.
+
+.. list-table:: Four-line delay bound findings
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - The floor of 32 was stated for every line mode, so an 8-line bank
+       with ``PITCH`` 16 and F-number 0.5 would have its centre channel
+       inside from sample 32, against the floor of 8 of 8- and 16-line
+       banks.
+     - medium
+     - The floor of 32 holds in four-line banks only.
+     - Model test ``test_four_line_aperture_depth_floor`` (both floors).
+   * - B2
+     - With 64 channels, ``PITCH`` 256 and F-number 1, slice 3 has
+       ``f_k = 17`` by its aperture products and woke at sample 1, so its
+       compute clock ran 31 samples with every channel outside the
+       aperture, 15 beyond the wake lead.
+     - low
+     - ``f_k`` of a four-line bank is at least 32, so the slice wakes at
+       sample 16.
+     - Power controller unit test ``test_power_ctrl`` (wake cases at the
+       floor), model test ``test_wake_samples``.
+   * - B3
+     - The check times of the check schedule are unchanged, but the text
+       did not say how V21 is evaluated in a record check without an
+       aperture, whose steps never square the F-number.
+     - low
+     - V21 is formed beside the steps of the check and adds no cycle.
+     - Record-check unit test ``test_record_check`` (V21 cases with their
+       check times).
