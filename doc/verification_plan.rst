@@ -91,6 +91,13 @@ permutation and gives every channel a nonzero offset.
    ``test_ring_full``              lines that find no free slot are dropped whole and counted
    ``test_record_errors``          late, rejected and failed records skip their transmits
    ``test_spread_limit``           four-line spread at 13 samples accepted, beyond it rejected, at +45 and -45 degrees
+   ``test_steep_delay_bound``      records at the limits of V10 and V21 at 0, +45 and -45 degrees, ``PITCH`` 24 to 400,
+                                   F-number 0.5 to 1: worst applied delay within 2/64 sample, nothing issued below
+                                   sample 32 (``_large`` on ``gmb_bf128``)
+   ``test_aperture_floor``         sector transmit at F-number 0.5 whose centre channel meets ``A_g < 256 n`` from
+                                   sample 4: no channel-line issued below sample 32, lines bit-exact
+   ``test_v21_rejection``          records one unit beyond V21 rejected and counted, one at its limit accepted
+                                   (``_large`` on ``gmb_bf128``)
    ``test_steering``               sector transmits at 0, +-30 and +-45 degrees: error-to-signal, delays, C4, C5
    ``test_commit_after_prefetch``  commit with a new table base and pitch after the next frame's record was prefetched
    ``test_register_races``         interrupt moderation by count and hold-off, C9, C10
