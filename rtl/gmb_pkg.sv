@@ -186,6 +186,7 @@ package gmb_pkg;
   localparam int SOURCE_SQUARE_WIDTH = 38;
   localparam int COSINE_WIDTH = 23;
   localparam int MIN_APERTURE_DEPTH = 8;
+  localparam int FOUR_LINE_APERTURE_DEPTH = 32;
 
   // ==========================================================================
   // Filter, weights and sums

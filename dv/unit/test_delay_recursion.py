@@ -39,6 +39,7 @@ SINE_45 = 23170
 SINE_30 = 16384
 LINE_SPREAD = 655
 IDLE_PERIOD = 0xFFFF
+FOUR_LINE_APERTURE_DEPTH = 32
 
 DELAY_BITS = 22
 DELAY_MASK = (1 << DELAY_BITS) - 1
@@ -126,9 +127,10 @@ WINDOW = np.array([[window_value(shape, index) for index in range(128)] for shap
 
 
 def aperture_weight(n, position, fnumber, shape, dead):
-    """Weight for an array of samples, zero outside the aperture."""
+    """Weight for an array of samples, zero outside the aperture and below
+    the four-line depth floor."""
     aperture = fnumber * abs(position)
-    inside = (aperture < 256 * n) & (not dead)
+    inside = (aperture < 256 * n) & (n >= FOUR_LINE_APERTURE_DEPTH) & (not dead)
     index = np.where(inside, aperture // np.maximum(2 * n, 1), 0)
     return np.where(inside, WINDOW[shape][np.minimum(index, 127)], 0)
 

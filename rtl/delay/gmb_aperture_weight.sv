@@ -52,10 +52,13 @@ module gmb_aperture_weight
   // ==========================================================================
 
   logic [APERTURE_WIDTH-1:0] aperture;
+  logic                      below_floor;
   logic                      in_aperture;
 
   assign aperture = aperture_r[i_channel];
-  assign in_aperture = live_r[i_channel] && aperture < (APERTURE_WIDTH'(i_sample) << EDGE_SHIFT);
+  assign below_floor = i_sample < sample_index_t'(FOUR_LINE_APERTURE_DEPTH);
+  assign in_aperture = live_r[i_channel] && !below_floor &&
+      aperture < (APERTURE_WIDTH'(i_sample) << EDGE_SHIFT);
 
   // The divider stages load only for a channel inside the aperture, so an
   // idle channel leaves them still. Their quotient is then ignored.
@@ -165,6 +168,11 @@ module gmb_aperture_weight
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     test_valid_r && test_in_aperture_r
       |-> test_remainder_r < (remainder_t'(test_divisor_r) << QUOTIENT_BITS));
+
+  a_inside_above_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    test_valid_r && test_in_aperture_r
+      |-> test_divisor_r >= divisor_t'(2 * FOUR_LINE_APERTURE_DEPTH));
 
   a_inside_weight_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
