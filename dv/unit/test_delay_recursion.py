@@ -759,6 +759,29 @@ async def depth_margin(dut):
     dut._log.info("smallest first-offer margin %d cycles", smallest)
 
 
+# Records whose centre channels satisfy A < 256 n from sample 1 to 31
+FLOOR_CASES = [
+    (SINE_45, (-LINE_SPREAD, -218, 218, LINE_SPREAD), DENSE, 120, 8, 1, 0),
+    (-SINE_45, (LINE_SPREAD, 300, -437, -LINE_SPREAD), STEPPED, 16, 8, 2, 0),
+    (0, (-LINE_SPREAD, 0, 100, LINE_SPREAD), DENSE, 16, 8, 3, 5),
+]
+
+
+@cocotb.test()
+async def aperture_floor(dut):
+    """Every slice of both builds with records whose channels next to the
+    array centre meet A < 256 n from sample 4 (pitch 120) or sample 1
+    (pitch 16) at F 8. No weight may be nonzero below sample 32. With pitch
+    16 the channels with |K| 61 and 63 enter at 31 and 32 without the floor.
+    The last window wakes at sample 5, below the floor."""
+    await start(dut)
+    rng = random.Random(simulation.seed() + 7)
+    for index, (sine, deltas, zones, pitch, fnumber, shape, wake) in enumerate(FLOOR_CASES):
+        record = Record(sine, deltas, *zones, fnumber=fnumber, shape=shape)
+        window = Window(256, record, pitch, dead=random_dead(rng, 0.2), window_id=index % 4, wake=wake)
+        await run_window(dut, window)
+
+
 # ============================================================================
 # Reference self-checks
 # ============================================================================
@@ -787,6 +810,35 @@ def test_reference_matches_model():
             assert np.array_equal(ours, theirs[c]), (record.sine, pitch, c)
 
 
+def test_reference_weights_match_model():
+    """The reference weights agree with the fixed-point model's for a
+    four-line bank, below and above the depth floor."""
+    from model import arithmetic
+    from model.config import Bank
+    from model.records import Record as ModelRecord
+
+    rng = random.Random(simulation.seed() + 8)
+    n = np.arange(0, 600, dtype=np.int64)
+    cases = [(pitch, fnumber, shape) for _, _, _, pitch, fnumber, shape, _ in FLOOR_CASES]
+    for pitch, fnumber, shape in cases + [(64, 16, 0), (4095, 255, 1)]:
+        for channels in (128, 64):
+            dead = [rng.random() < 0.2 for _ in range(channels)]
+            bank = Bank(channels=channels, pitch=pitch, dead=dead)
+            theirs = arithmetic.weights(ModelRecord(fnumber=fnumber, shape=shape), bank, n)
+            for g in range(channels):
+                ours = aperture_weight(n, element_position(channels, g, pitch), fnumber, shape, dead[g])
+                assert np.array_equal(ours, theirs[g]), (channels, pitch, fnumber, g)
+
+
+def test_floor_cases_reach_below_floor():
+    """Every record of aperture_floor has channels in both builds with
+    A < 256 (FOUR_LINE_APERTURE_DEPTH - 1), which would enter below the floor."""
+    for _, _, _, pitch, fnumber, _, _ in FLOOR_CASES:
+        for channels in (128, 64):
+            first = [fnumber * abs(element_position(channels, g, pitch)) // 256 + 1 for g in range(channels)]
+            assert min(first) < FOUR_LINE_APERTURE_DEPTH, (channels, pitch, fnumber)
+
+
 def test_reference_lines_on_axis():
     """With every line on the transmit axis the line delay is 32 n + q."""
     record = Record(-5000, (0, 0, 0, 0), *STEPPED)
@@ -803,7 +855,7 @@ def test_reference_lines_on_axis():
 # The 24-slice build, which holds every element position of both builds,
 # runs one short test. Every other case runs on slices 0 and 15 of the large
 # build, which hold the widest radicands of either sign.
-ALL_SLICE_TESTS = ["all_slices_steering", "depth_start", "depth_margin"]
+ALL_SLICE_TESTS = ["all_slices_steering", "aperture_floor", "depth_start", "depth_margin"]
 OUTER_TESTS = ["steer_45_full_window", "line_sweep", "random_stop", "latest_consumer", "skip_and_reset"]
 
 SOURCES = [
