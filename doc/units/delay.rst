@@ -230,9 +230,14 @@ the true step, so the search is exact.
 5 Aperture weights
 ==================
 
-For sample ``n`` a channel is inside the aperture when it is live and
-``A < 256 n``. Only then are the divider stages loaded, with the remainder
-``A`` and the divisor ``2 n``. Step ``k`` (6 down to 0) subtracts
+For sample ``n`` a channel is inside the aperture when it is live,
+``A < 256 n`` and ``n >= FOUR_LINE_APERTURE_DEPTH`` (32). The depth floor
+is a compare of ``n`` against a power of two and is formed beside the edge
+compare in the same cycle, which leaves the latency of the weight
+unchanged. The wake sample is computed without the floor. A slice can
+therefore wake below sample 32, and its transfers carry weight 0 until
+then. Only inside the aperture are the divider stages loaded, with the
+remainder ``A`` and the divisor ``2 n``. Step ``k`` (6 down to 0) subtracts
 ``2 n 2^k`` when it fits and sets quotient bit ``k``. The quotient ``j`` is
 below 128 because ``A < 128 (2 n)``. In cycle ``t + 8`` the window table
 gives ``WINDOW[shape][j]``, and the weight is zero outside the aperture.
@@ -294,6 +299,7 @@ The concurrent assertions of the unit are listed below.
    ``a_start_after_init``            a start state never meets a setup write
    ``a_channel_reentry``             a channel enters only after its state is written
    ``a_quotient_fits``               the divider starts below 128 times the divisor
+   ``a_inside_above_floor``          a channel inside the aperture is at sample 32 or later
    ``a_inside_weight_nonzero``       a channel inside the aperture gets a nonzero weight
    ``a_results_aligned``             delay and weight leave their pipelines together
    ``a_queue_reserved``              reservations never exceed the queue depth
@@ -330,8 +336,9 @@ Specification in Python integers: ``q`` and the knot roots ``r`` by
 the zone rule, the interpolation and ``D_l`` by their formulas, and the
 weight with the window evaluated in Python. In ``depth_start`` the roots
 ``q(n)`` come instead from the reference model's recursion run from sample
-0 up to the end of the window. A pure-Python test compares the reference
-with the fixed-point model's line delays. The cases are listed below.
+0 up to the end of the window. Pure-Python tests compare the reference
+with the fixed-point model's line delays and weights. The cases are listed
+below.
 
 .. table:: Unit test cases
 
@@ -341,6 +348,10 @@ with the fixed-point model's line delays. The cases are listed below.
    ``all_slices_steering``    24 slices    three windows of 256 samples at transmit sines 0, 23170
                                            and -23170, line sines within 0.02, pitches 64, 4095 and
                                            16, aperture edge on whole samples, random dead masks
+   ``aperture_floor``         24 slices    three windows of 256 samples at F 8 and pitches 120 and
+                                           16, whose channels next to the centre meet ``A < 256 n``
+                                           from sample 4 or 1, random dead masks, one woken at
+                                           sample 5, weights zero below sample 32
    ``depth_start``            24 slices    fifteen windows woken at samples 0 to 16,383 at sines 0,
                                            +-16384 and +-23170, pitches 1,000 to 4,095, zone tables
                                            obeying V5 to V8, up to 40 samples from the wake sample
@@ -396,7 +407,9 @@ The delay error against the geometry is left to the top-level delay monitor.
 The slices other than 0 and 15 of the large build, and every slice of the
 small build, see windows of 256 samples from sample 0 and the deep starts of
 ``depth_start``, so their other zones, random stops and resets are exercised
-on slices 0 and 15 alone.
+on slices 0 and 15 alone. ``aperture_floor`` runs on the 24-slice build
+only, because at ``PITCH >= 16`` and F-number 0.5 or more no channel of
+slices 0 and 15 enters the aperture before sample 57.
 
 9 Synthesis
 ===========
