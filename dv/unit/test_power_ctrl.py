@@ -14,7 +14,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 import simulation
-from model import Bank, Build, Record, wake_samples
+from model import Bank, Build, Record, first_samples, wake_samples
 
 TOPLEVEL = "tb_power_ctrl"
 
@@ -30,6 +30,7 @@ EDGE_BITS = 16
 TAIL_LIMIT = 2 * PERIOD
 CHANNELS_PER_SLICE = 8
 EXTRA_GROUPS = 3
+FOUR_LINE_APERTURE_DEPTH = 32
 
 # Line groups 1 to 3 that a window of each line mode clocks
 GROUPS_OF_MODE = {0: 0b000, 1: 0b001, 2: 0b111, 3: 0b000}
@@ -107,11 +108,11 @@ def expected_wakes(window, slices):
     """Wake sample of every slice from the reference model, None where it never wakes."""
     build = Build(slices * CHANNELS_PER_SLICE)
     bank = Bank(channels=build.channels, window_len=window.length, pitch=window.pitch,
-                dead=window.dead.copy())
+                dead=window.dead.copy(), line_mode=window.line_mode)
     record = Record(fnumber=window.fnumber)
     result = []
-    for wake in wake_samples(record, bank, build):
-        if window.skip or wake is None or (wake > 0 and wake + WAKE_LEAD >= window.length):
+    for wake, first in zip(wake_samples(record, bank, build), first_samples(record, bank, build)):
+        if window.skip or wake is None or first >= window.length:
             result.append(None)
         else:
             result.append(wake)
@@ -119,8 +120,11 @@ def expected_wakes(window, slices):
 
 
 def first_nonzero_weight(window, slices):
-    """f_k by brute force over every live channel, independent of the model."""
+    """f_k by brute force over every live channel, independent of the model.
+    No channel of a four-line bank is inside the aperture below the depth
+    floor."""
     n_channels = slices * CHANNELS_PER_SLICE
+    floor = FOUR_LINE_APERTURE_DEPTH if window.line_mode == 0 else 0
     first = []
     for k in range(slices):
         best = None
@@ -128,7 +132,7 @@ def first_nonzero_weight(window, slices):
             if window.dead[g]:
                 continue
             aperture = window.fnumber * abs((2 * g - n_channels + 1) * window.pitch)
-            candidate = aperture // 256 + 1
+            candidate = max(aperture // 256 + 1, floor)
             best = candidate if best is None else min(best, candidate)
         first.append(best)
     return first
@@ -732,7 +736,9 @@ async def resume_schedule(dut):
 
     The worked example comes first after reset. The second window follows
     at the tick of period W + 272 and wakes every slice early, so a resume
-    point of the first window must not stop a slice in the second. The
+    point of the first window must not stop a slice in the second. It is an
+    8-line window, because the depth floor of a four-line bank keeps every
+    wake at sample 16 or later. The
     third window puts the outermost slice at wake samples 506 or 507, and
     a random one follows."""
     slices = channels() // CHANNELS_PER_SLICE
@@ -742,7 +748,7 @@ async def resume_schedule(dut):
     bench.reset_cycles = reset_span(0, 4)
 
     example = example_window(slices)
-    early = full_window(slices, 512, 8, 16)
+    early = full_window(slices, 512, 8, 16, line_mode=1)
     # f_0 = floor(F * e * pitch / 256) + 1 with e = N - 1 - 2 g for the
     # nearest live channel g of slice 0. Channels above g are made dead
     # where no record of F >= 8 reaches the sample with g = 7.
@@ -851,6 +857,51 @@ async def reset_while_paused(dut):
 
 
 @cocotb.test()
+async def depth_floor(dut):
+    """Centre slices whose first sample by A_g lies below, on and past the
+    four-line depth floor, short windows that the floor leaves unowned, and
+    8-line windows that keep their early wake."""
+    slices = channels() // CHANNELS_PER_SLICE
+    n_channels = slices * CHANNELS_PER_SLICE
+    rng = random.Random(simulation.seed() + 9)
+    bench = Bench(dut, slices, rng)
+    bench.reset_cycles = reset_span(0, 3)
+
+    # F = 8 and PITCH = 32 (f - 1) + 16 give A_g = 256 (f - 1) + 128 next to
+    # the centre. Columns: f by A_g, W, line mode, wake of the centre slices.
+    cases = [
+        (1, 256, 0, 16),
+        (17, 256, 0, 16),
+        (31, 256, 0, 16),
+        (32, 256, 0, 16),
+        (33, 256, 0, 17),
+        (17, 40, 0, 16),
+        (17, 32, 0, None),
+        (32, 32, 0, None),
+        (1, 24, 0, None),
+        (17, 256, 1, 1),
+        (17, 32, 1, 1),
+    ]
+    windows = []
+    for first, length, mode, _ in cases:
+        window = Window(length=length, fnumber=8, pitch=32 * (first - 1) + 16,
+                        dead=np.zeros(n_channels, dtype=bool), line_mode=mode)
+        window.gap = rng.choice([0, 1, rng.randint(2, 40)])
+        windows.append(window)
+    bench.plan(windows, first_accept=rng.randint(5, 30))
+
+    # Independent of the model: the hand values of the table
+    for (first, length, mode, wake), window in zip(cases, windows):
+        assert window.fnumber * window.pitch // 256 + 1 == first
+        for k in (slices // 2 - 1, slices // 2):
+            assert window.expected[k] == wake, (first, length, mode, k, window.expected[k])
+
+    await run_bench(dut, bench, windows[-1].end_cycle + 300)
+    summary(dut, bench)
+    assert sum(bench.wakes_seen) == sum(1 for w in windows for x in w.expected if x is not None)
+
+
+@cocotb.test()
 async def group_clocks(dut):
     """Line groups 1 to 3 over windows of every line mode: a 16-line and an
     8-line window, a four-line window after them, a 16-line window whose
@@ -921,10 +972,12 @@ CASES = [
     ("bf64", "drain_across_pause"),
     ("bf64", "reset_while_paused"),
     ("bf64", "group_clocks"),
+    ("bf64", "depth_floor"),
     ("bf128", "wake_schedule"),
     ("bf128", "never_wake"),
     ("bf128", "resume_schedule"),
     ("bf128", "group_clocks"),
+    ("bf128", "depth_floor"),
 ]
 
 
