@@ -57,6 +57,9 @@ module gmb_power_ctrl
   localparam int PRODUCT_WIDTH = SCALE_WIDTH + ELEMENT_WIDTH;
   localparam int APERTURE_SHIFT = 8;
   localparam int FIRST_WIDTH = PRODUCT_WIDTH - APERTURE_SHIFT + 1;
+  localparam int FOUR_LINE_DEPTH = 32;
+  localparam int FLOOR_SHIFT = $clog2(FOUR_LINE_DEPTH);
+  localparam int FLOOR_WAKE = FOUR_LINE_DEPTH - WAKE_LEAD;
   localparam int OPEN_WIDTH = 2;
   localparam int TAIL_LIMIT = 2 * CYCLES_PER_PERIOD;
   localparam int TAIL_WIDTH = $clog2(TAIL_LIMIT + 1);
@@ -83,6 +86,11 @@ module gmb_power_ctrl
 
   if (NUM_CHANNELS > 2 ** ELEMENT_WIDTH) begin : g_bad_channels
     $error("gmb_power_ctrl: element indexes wider than ELEMENT_WIDTH");
+  end
+
+  // The floor test looks only at the quotient bits above FLOOR_SHIFT
+  if (2 ** FLOOR_SHIFT != FOUR_LINE_DEPTH || FLOOR_WAKE <= 0) begin : g_bad_floor
+    $error("gmb_power_ctrl: the four-line depth must be a power of two above WAKE_LEAD");
   end
 
   if (PUBLISH_LATENCY + 1 > WAKE_CHECK_LATENCY) begin : g_bad_latency
@@ -126,14 +134,25 @@ module gmb_power_ctrl
     end
   end
 
-  // Line groups 1 to 3 that the window clocks
+  // Line groups 1 to 3 that the window clocks, and its depth floor
   group_mask_t record_groups_r;
+  logic        four_line;
+  logic        four_line_r;
+  logic        floor_past_end_r;
+  logic        closed;
+
+  assign four_line = (i_line_mode == LINE_MODE_WIDTH'(LINE_MODE_4));
 
   always_ff @(posedge i_clk) begin
     if (i_record_valid) begin
-      record_groups_r <= line_groups(i_line_mode);
+      record_groups_r  <= line_groups(i_line_mode);
+      four_line_r      <= four_line;
+      floor_past_end_r <= four_line && i_length <= sample_index_t'(FOUR_LINE_DEPTH);
     end
   end
+
+  // No slice of the window wakes
+  assign closed = skip_r || floor_past_end_r;
 
   // ==========================================================================
   // Nearest live channel
@@ -268,6 +287,10 @@ module gmb_power_ctrl
   // f_k = floor(A / 256) + 1 and w_k = max(f_k - WAKE_LEAD, 0). The resume
   // point R_k = w_k - RECORD_LEAD of a slice with w_k >= RESUME_WAKE is taken
   // from the quotient, beside f_k and not after it.
+  //
+  // A four-line bank raises f_k to FOUR_LINE_DEPTH. The floor is found from
+  // the quotient bits above FLOOR_SHIFT, and its end test from the length at
+  // the deadline, so neither waits for the adder.
   sample_index_t staged_r       [NUM_SLICES];
   sample_index_t staged_resume_r[NUM_SLICES];
   logic          publish_r;
@@ -277,12 +300,14 @@ module gmb_power_ctrl
   for (genvar lane = 0; lane < LANES; lane++) begin : g_wake
     logic [FIRST_WIDTH-1:0] quotient;
     logic [FIRST_WIDTH-1:0] first;
+    logic                   shallow;
     logic                   never;
     logic                   late_wake;
 
     assign quotient  = FIRST_WIDTH'(product_r[lane] >> APERTURE_SHIFT);
     assign first     = quotient + 1'b1;
-    assign never     = product_dead_r[lane] || skip_r || first >= FIRST_WIDTH'(length_r);
+    assign shallow   = four_line_r && quotient[FIRST_WIDTH-1:FLOOR_SHIFT] == '0;
+    assign never     = product_dead_r[lane] || closed || first >= FIRST_WIDTH'(length_r);
     assign late_wake = quotient >= FIRST_WIDTH'(RESUME_WAKE + WAKE_LEAD - 1);
 
     always_comb begin
@@ -296,6 +321,8 @@ module gmb_power_ctrl
     always_comb begin
       if (never) begin
         lane_wake[lane] = NEVER_WAKE;
+      end else if (shallow) begin
+        lane_wake[lane] = sample_index_t'(FLOOR_WAKE);
       end else if (first > FIRST_WIDTH'(WAKE_LEAD)) begin
         lane_wake[lane] = sample_index_t'(first - FIRST_WIDTH'(WAKE_LEAD));
       end else begin
@@ -598,6 +625,12 @@ module gmb_power_ctrl
   a_group_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       groups_r == '0 || groups_r == group_mask_t'(1) || groups_r == '1);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_checks
+    a_four_line_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        product_valid_r && four_line_r |-> lane_wake[lane] >= sample_index_t'(FLOOR_WAKE));
+  end
 
   a_no_resume_at_window_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> resume_pending_r == '0);
