@@ -29,17 +29,28 @@ cycle in a four-stage pipeline:
    ======== =================================================================
    Cycle    Step
    ======== =================================================================
-   D        ``F * PITCH`` registered, window length and skip flag kept
+   D        ``F * PITCH`` registered, length, skip flag and line mode kept
    D + 1    nearest live channel and its ``|2 g - N + 1|`` for two slices
    D + 2    ``F * PITCH`` times bits 3:0 and bits 6:4 of ``|2 g - N + 1|``
    D + 3    their sum, the aperture product ``A = |2 g - N + 1| * F * PITCH``
-   D + 4    ``f_k = (A >> 8) + 1``, ``w_k`` or ``NEVER_WAKE`` and ``R_k`` staged
+   D + 4    ``f_k = (A >> 8) + 1`` with the four-line floor, ``w_k`` or
+            ``NEVER_WAKE`` and ``R_k`` staged
    ======== =================================================================
 
 The resume point is formed beside ``f_k`` from the quotient ``q = A >> 8``
 rather than from ``w_k``, so it adds no adder to the path. It is
 ``q - 279`` (``w_k - 264``) when ``q >= 522`` (``w_k >= 507``) and the slice
 wakes, and 0 otherwise.
+
+In a four-line bank ``f_k`` is at least the depth floor of 32 samples. A
+slice whose quotient has no bit set above bit 4 (``f_k <= 32``) is staged
+with ``w_k = 16`` directly, because that test is a few gates beside the
+adder and not after it. The end test of the floor (``W <= 32``) is taken
+with the length at the deadline, and such a window wakes no slice. The line
+mode comes from ``i_line_mode`` at ``i_record_valid``, as the line-group
+mask does, so it belongs to the window being scheduled. In 8- and 16-line
+banks ``f_k`` keeps the plain quotient. The assertion ``a_four_line_floor``
+checks that no four-line slice is staged below sample 16.
 
 The nearest live channel is the highest live channel of a slice below the
 array centre and the lowest live channel of a slice above it, because no
