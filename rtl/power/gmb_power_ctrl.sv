@@ -57,9 +57,8 @@ module gmb_power_ctrl
   localparam int PRODUCT_WIDTH = SCALE_WIDTH + ELEMENT_WIDTH;
   localparam int APERTURE_SHIFT = 8;
   localparam int FIRST_WIDTH = PRODUCT_WIDTH - APERTURE_SHIFT + 1;
-  localparam int FOUR_LINE_DEPTH = 32;
-  localparam int FLOOR_SHIFT = $clog2(FOUR_LINE_DEPTH);
-  localparam int FLOOR_WAKE = FOUR_LINE_DEPTH - WAKE_LEAD;
+  localparam int FLOOR_SHIFT = $clog2(FOUR_LINE_APERTURE_DEPTH);
+  localparam int FLOOR_WAKE = FOUR_LINE_APERTURE_DEPTH - WAKE_LEAD;
   localparam int OPEN_WIDTH = 2;
   localparam int TAIL_LIMIT = 2 * CYCLES_PER_PERIOD;
   localparam int TAIL_WIDTH = $clog2(TAIL_LIMIT + 1);
@@ -89,7 +88,7 @@ module gmb_power_ctrl
   end
 
   // The floor test looks only at the quotient bits above FLOOR_SHIFT
-  if (2 ** FLOOR_SHIFT != FOUR_LINE_DEPTH || FLOOR_WAKE <= 0) begin : g_bad_floor
+  if (2 ** FLOOR_SHIFT != FOUR_LINE_APERTURE_DEPTH || FLOOR_WAKE <= 0) begin : g_bad_floor
     $error("gmb_power_ctrl: the four-line depth must be a power of two above WAKE_LEAD");
   end
 
@@ -147,7 +146,7 @@ module gmb_power_ctrl
     if (i_record_valid) begin
       record_groups_r  <= line_groups(i_line_mode);
       four_line_r      <= four_line;
-      floor_past_end_r <= four_line && i_length <= sample_index_t'(FOUR_LINE_DEPTH);
+      floor_past_end_r <= four_line && i_length <= sample_index_t'(FOUR_LINE_APERTURE_DEPTH);
     end
   end
 
@@ -288,7 +287,7 @@ module gmb_power_ctrl
   // point R_k = w_k - RECORD_LEAD of a slice with w_k >= RESUME_WAKE is taken
   // from the quotient, beside f_k and not after it.
   //
-  // A four-line bank raises f_k to FOUR_LINE_DEPTH. The floor is found from
+  // A four-line bank raises f_k to FOUR_LINE_APERTURE_DEPTH. The floor is found from
   // the quotient bits above FLOOR_SHIFT, and its end test from the length at
   // the deadline, so neither waits for the adder.
   sample_index_t staged_r       [NUM_SLICES];
