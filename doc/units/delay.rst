@@ -234,9 +234,8 @@ For sample ``n`` a channel is inside the aperture when it is live,
 ``A < 256 n`` and ``n >= FOUR_LINE_APERTURE_DEPTH`` (32). The depth floor
 is a compare of ``n`` against a power of two and is formed beside the edge
 compare in the same cycle, which leaves the latency of the weight
-unchanged. The wake sample is computed without the floor. A slice can
-therefore wake below sample 32, and its transfers carry weight 0 until
-then. Only inside the aperture are the divider stages loaded, with the
+unchanged. A slice of a four-line bank wakes at sample 16 or later, and
+its transfers carry weight 0 until sample 32. Only inside the aperture are the divider stages loaded, with the
 remainder ``A`` and the divisor ``2 n``. Step ``k`` (6 down to 0) subtracts
 ``2 n 2^k`` when it fits and sets quotient bit ``k``. The quotient ``j`` is
 below 128 because ``A < 128 (2 n)``. In cycle ``t + 8`` the window table
