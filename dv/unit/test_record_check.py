@@ -82,12 +82,12 @@ def check_time(data, window_len, pitch, dead, channels):
 
 
 def validate(data, expected_index, window_len, pitch, dead, channels):
-    """Rules V1 to V10 of the record validation, from the byte image."""
+    """Rules V1 to V10 and V21 of the record validation, from the byte image."""
     return first_broken_rule(data, expected_index, window_len, pitch, dead, channels) == 0
 
 
 def first_broken_rule(data, expected_index, window_len, pitch, dead, channels):
-    """Number n of the first rule Vn that the record breaks, 0 when it holds all ten."""
+    """Number n of the first rule Vn that the record breaks, 0 when it holds all eleven."""
 
     def u16(offset):
         return data[offset] | data[offset + 1] << 8
@@ -118,6 +118,17 @@ def first_broken_rule(data, expected_index, window_len, pitch, dead, channels):
         return 8
 
     # Delay range and four-line spread over the dynamic aperture
+    geometric = geometric_rule(fnumber, sine_tx, sines, window_len, pitch, dead, channels)
+    if geometric:
+        return geometric
+
+    # Line offsets, with or without an aperture
+    dtx = max(abs(s - sine_tx) for s in sines)
+    return 0 if 25 * dtx <= 256 * fnumber * fnumber else 21
+
+
+def geometric_rule(fnumber, sine_tx, sines, window_len, pitch, dead, channels):
+    """9 or 10 when the record breaks V9 or V10, 0 when both hold."""
     xm = aperture_edge(fnumber, window_len, pitch, dead, channels)
     if xm is None:
         return 0
@@ -241,9 +252,11 @@ def build_cases(channels, seed):
             for pitch in (edge, edge + 1):
                 add(record, window_len=window_len, pitch=pitch, dead=dead)
 
-    # Both sides of the four-line spread limit along the sine difference
+    # Both sides of the four-line spread limit along the sine difference.
+    # F-numbers from 1.5 keep V21 looser than V10 in most draws, so the
+    # edges found are mostly those of the spread limit.
     for _ in range(8):
-        fnumber = rng.choice((8, 9, 16, 32, 64))
+        fnumber = rng.choice((24, 32, 48, 64, 128))
         base_sine = rng.choice((SINE_LIMIT, 16000, 8000, 2000, 32767))
         pitch = rng.choice((16, 40, 120, 400))
         window_len = rng.choice((2048, 16384))
@@ -261,6 +274,61 @@ def build_cases(channels, seed):
             for difference in (edge, edge + 1):
                 add(spread_record(difference), window_len=window_len, pitch=pitch, dead=dead)
     return cases
+
+
+def offset_rule_cases(channels):
+    """Records at the V21 limit and one unit beyond it, each with its expected first broken rule.
+
+    The line that sets Dtx is each of lines 0 to 3 in turn, on either side of
+    sine_tx. Unless given, the other lines lie one unit inside the limit on
+    the far side, so the rule must take the largest distance and not the
+    first or the span of the lines.
+    """
+    live = [False] * channels
+    dead = [True] * channels
+    cases = []
+
+    def add(fnumber, sine_tx, limit, line, side, beyond, window_len=2048, pitch=16, lit=live,
+            others=None):
+        sines = [sine_tx - side * (limit - 1 if others is None else others)] * 4
+        sines[line] = sine_tx + side * (limit + beyond)
+        record = Record(tx_index=line, fnumber=fnumber, sine_tx=sine_tx, sines=sines)
+        case = (record.to_bytes(), line, window_len, pitch, lit)
+        cases.append((case, 21 if beyond else 0))
+
+    # F-number 0.625 (25 * 1024 == 256 * 10^2) and 0.5 (25 * 655 just below 256 * 8^2)
+    for fnumber, sine_tx, limit in ((10, 0, 1024), (10, -12000, 1024), (8, SINE_LIMIT, 655),
+                                    (8, -SINE_LIMIT, 655)):
+        for line in range(4):
+            for side in (1, -1):
+                for beyond in (0, 1):
+                    add(fnumber, sine_tx, limit, line, side, beyond)
+
+    # F-number 2.5 with S4 * F above 2^18, in a narrow aperture that V10 admits
+    for line in range(4):
+        for side in (1, -1):
+            for beyond in (0, 1):
+                add(40, side * 16000, 16384, line, side, beyond, window_len=256, pitch=400,
+                    others=0)
+
+    # No aperture, every channel dead or every channel beyond the edge
+    for line in range(4):
+        for beyond in (0, 1):
+            add(10, 5000, 1024, line, (1, -1)[line % 2], beyond, lit=dead)
+            add(16, 0, 2621, line, (-1, 1)[line % 2], beyond, window_len=256, pitch=4095)
+
+    # Line sines at the far ends of the field, Dtx 55938 in 16 bits
+    for fnumber, beyond in ((74, 0), (73, 1)):
+        record = Record(tx_index=9, fnumber=fnumber, sine_tx=SINE_LIMIT,
+                        sines=[0, -32768, SINE_LIMIT, 32767])
+        cases.append(((record.to_bytes(), 9, 2048, 16, dead), 21 if beyond else 0))
+        record = Record(tx_index=9, fnumber=fnumber, sine_tx=-SINE_LIMIT,
+                        sines=[-32768, 0, 32767, -SINE_LIMIT])
+        cases.append(((record.to_bytes(), 9, 2048, 16, dead), 21 if beyond else 0))
+
+    for case, rule in cases:
+        assert first_broken_rule(*case, channels) == rule, (case[0].hex(), rule)
+    return [case for case, _ in cases]
 
 
 def check_time_cases(channels):
@@ -349,7 +417,7 @@ async def rules(dut):
     # Each check starts in the cycle in which the one before arms its slot
     accepted = 0
     times = {188 + channels // 2: 0, 468 + channels // 2: 0, 472 + channels // 2: 0}
-    rejected_by = {rule: 0 for rule in range(1, 11)}
+    rejected_by = {rule: 0 for rule in list(range(1, 11)) + [21]}
     for number, case in enumerate(cases):
         present(dut, case, channels)
         expected, measured = await result(dut, number, case, channels)
@@ -368,6 +436,22 @@ async def rules(dut):
 
     # Both outcomes must appear, or the cases prove little
     assert 0 < accepted < len(cases), f"{accepted} of {len(cases)} accepted"
+
+
+@cocotb.test()
+async def offset_rule(dut):
+    """Records at the V21 limit pass and one unit beyond fail, in the check time of the table."""
+    channels = int(dut.NUM_CHANNELS.value)
+    cases = offset_rule_cases(channels)
+    await start_clock(dut)
+
+    times = {}
+    for number, case in enumerate(cases):
+        present(dut, case, channels)
+        _, measured = await result(dut, number, case, channels)
+        times[measured] = times.get(measured, 0) + 1
+        await FallingEdge(dut.i_clk)
+    dut._log.info(f"{len(cases)} cases, checks by check time C: {times}")
 
 
 def reset_pairs(channels, seed):
@@ -472,4 +556,5 @@ def test_record_check(build):
     runner = simulation.build(
         TOPLEVEL, sources, name=f"record_check_{build}", parameters=BUILDS[build]
     )
-    simulation.run(runner, TOPLEVEL, "test_record_check", testcase=["rules", "resets", "tx_index_width"])
+    simulation.run(runner, TOPLEVEL, "test_record_check",
+                   testcase=["rules", "offset_rule", "resets", "tx_index_width"])

@@ -1,5 +1,5 @@
 // ============================================================================
-// gmb_record_check.sv  Frame-table record validation rules V1 to V10
+// gmb_record_check.sv  Four-line record validation rules V1 to V10 and V21
 // ============================================================================
 
 module gmb_record_check
@@ -35,6 +35,8 @@ module gmb_record_check
   localparam int TX_INDEX_FIELD_WIDTH = 16;
   localparam int ZONE_FIELD_WIDTH = 16;
   localparam int SPACING_FIELD_WIDTH = 8;
+  localparam int OFFSET_RULE_WIDTH = 24;
+  localparam int SQUARE_WIDTH = 2 * FNUMBER_WIDTH;
 
   // Rule constants
   localparam logic [WIDE-1:0] RANGE_LIMIT = WIDE'(496) << 20;
@@ -193,8 +195,8 @@ module gmb_record_check
   // Working registers
   // ==========================================================================
 
-  logic  [     ABS_WIDTH-1:0] sine_abs_r    [NUM_LINES];
-  logic  [     ABS_WIDTH-1:0] cosine_abs_r  [NUM_LINES];
+  logic  [     ABS_WIDTH-1:0] sine_abs_r       [NUM_LINES];
+  logic  [     ABS_WIDTH-1:0] cosine_abs_r     [NUM_LINES];
   logic  [     ABS_WIDTH-1:0] tx_abs_r;
   logic  [     ABS_WIDTH-1:0] s4_r;
   logic  [     ABS_WIDTH-1:0] s5_r;
@@ -207,6 +209,9 @@ module gmb_record_check
   logic                       range_ok_r;
   logic                       edge_ok_r;
   logic                       spread_ok_r;
+  logic                       offset_ok_r;
+  logic  [     ABS_WIDTH-1:0] dtx_r;
+  logic  [  SQUARE_WIDTH-1:0] fnumber_square_r;
 
   logic  [    PAIR_WIDTH-1:0] pair_r;
   logic  [POSITION_WIDTH-1:0] pitch_f_r;
@@ -245,6 +250,24 @@ module gmb_record_check
   end
 
   assign pair_live = live_pairs[pair_r];
+
+  // Line offsets V21
+  logic signed [ABS_WIDTH:0] above_tx;
+  logic signed [ABS_WIDTH:0] below_tx;
+  logic [OFFSET_RULE_WIDTH-1:0] dtx_wide;
+  logic [OFFSET_RULE_WIDTH-1:0] offset_lhs;
+  logic [OFFSET_RULE_WIDTH-1:0] offset_rhs;
+
+  // Dtx is the distance of the largest or of the smallest line sine from
+  // sine_tx, so the larger of the two differences is never negative.
+  assign above_tx   = (ABS_WIDTH + 1)'(sine_max_r) - (ABS_WIDTH + 1)'(sine_tx);
+  assign below_tx   = (ABS_WIDTH + 1)'(sine_tx) - (ABS_WIDTH + 1)'(sine_min_r);
+
+  // The rule is taken once, at the end of ST_PITCH_F, which every check
+  // passes, from Dtx and F^2 registered in the earlier single-cycle steps.
+  assign dtx_wide   = OFFSET_RULE_WIDTH'(dtx_r);
+  assign offset_lhs = (dtx_wide << 4) + (dtx_wide << 3) + dtx_wide;
+  assign offset_rhs = OFFSET_RULE_WIDTH'(fnumber_square_r) << 8;
 
   // ==========================================================================
   // Operands per step
@@ -446,6 +469,7 @@ module gmb_record_check
       range_ok_r    <= 1'b0;
       edge_ok_r     <= 1'b0;
       spread_ok_r   <= 1'b0;
+      offset_ok_r   <= 1'b0;
     end else begin
       case (step_r)
         ST_IDLE: begin
@@ -472,13 +496,15 @@ module gmb_record_check
           end
         end
         ST_EXTREMES: begin
-          s4_r       <= max4(sine_abs_r[0], sine_abs_r[1], sine_abs_r[2], sine_abs_r[3]);
-          sine_max_r <= smax4(sine[0], sine[1], sine[2], sine[3]);
-          sine_min_r <= smin4(sine[0], sine[1], sine[2], sine[3]);
+          s4_r             <= max4(sine_abs_r[0], sine_abs_r[1], sine_abs_r[2], sine_abs_r[3]);
+          sine_max_r       <= smax4(sine[0], sine[1], sine[2], sine[3]);
+          sine_min_r       <= smin4(sine[0], sine[1], sine[2], sine[3]);
+          fnumber_square_r <= fnumber * fnumber;
         end
         ST_SPREAD: begin
           s5_r   <= (tx_abs_r > s4_r) ? tx_abs_r : s4_r;
           dsig_r <= ABS_WIDTH'(17'(sine_max_r) - 17'(sine_min_r));
+          dtx_r  <= (above_tx > below_tx) ? ABS_WIDTH'(above_tx) : ABS_WIDTH'(below_tx);
         end
         ST_NORM_COSINE: begin
           if (mul_done) begin
@@ -490,9 +516,10 @@ module gmb_record_check
         end
         ST_PITCH_F: begin
           if (mul_done) begin
-            pitch_f_r <= POSITION_WIDTH'(mul_result);
-            a_r       <= 32'(mul_result);
-            x_r       <= POSITION_WIDTH'(i_pitch);
+            pitch_f_r   <= POSITION_WIDTH'(mul_result);
+            a_r         <= 32'(mul_result);
+            x_r         <= POSITION_WIDTH'(i_pitch);
+            offset_ok_r <= (offset_lhs <= offset_rhs);
           end
         end
         ST_SCAN: begin
@@ -629,7 +656,7 @@ module gmb_record_check
     end else begin
       done_r <= (step_r == ST_FINISH);
       if (step_r == ST_FINISH) begin
-        pass_r <= field_ok_r && norm_ok_r && range_ok_r && edge_ok_r && spread_ok_r;
+        pass_r <= field_ok_r && norm_ok_r && range_ok_r && edge_ok_r && spread_ok_r && offset_ok_r;
       end
     end
   end
