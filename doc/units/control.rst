@@ -36,7 +36,7 @@ the output DMA. ``gmb_bf64`` and ``gmb_bf128`` are wrappers that fix
    ``gmb_regs_table``          gain and depth-weight RAMs of both banks, arbitration
    ``gmb_window_ctrl``         trigger acceptance, timeline, per-window tables
    ``gmb_sequencer``           AXI4 read master, four record slots, binding
-   ``gmb_record_check``        validation rules V1 to V10, step sequence
+   ``gmb_record_check``        validation rules V1 to V10 and V21, step sequence
    ``gmb_record_check_wide``   validation of 8- and 16-line records, step sequence, fixed check time
    ``gmb_record_line_unit``    per-line products and extremes of the wide check
    ``gmb_record_wide_fields``  field, steering and source rules of the wide check
@@ -371,13 +371,32 @@ specification, Check schedule). The reserved bytes 34 to 63 are not stored.
 --------------
 
 A slot is checked after its last beat, a bound slot first. The check applies
-rules V1 to V10 of the design specification to the bank that the slot's
-generation names. The products are computed by one bit-serial multiplier
+rules V1 to V10 and V21 of the design specification to the bank that the
+slot's generation names. The products are computed by one bit-serial multiplier
 (``gmb_record_multiplier``) into a carry-save accumulator that rotates by
 one 32-bit chunk per pass. The adder always takes the low bits, and every
 carry is resolved in 32-bit steps, so no add is wider than 32 bits. ``Xm``
 is found by a scan over the channel pairs ``(N / 2 - 1 - p, N / 2 + p)``
 with adds only.
+
+Rule V21 takes no pass of the multiplier, so it adds no cycle to the check.
+Its operands are registered in the single-cycle steps at the start of the
+check, and its result is taken once at the end of ``ST_PITCH_F``, which
+every check passes. It joins the other rules in the pass result at the
+finish, whether or not the record has an aperture. The next table gives its
+registers.
+
+.. table:: Registers of rule V21
+
+   ===================== ===== ================ ===============================================
+   Register              Width Written in       Value
+   ===================== ===== ================ ===============================================
+   ``fnumber_square_r``  16    ``ST_EXTREMES``  ``F^2``, an 8 x 8 product
+   ``dtx_r``             16    ``ST_SPREAD``    ``Dtx``, the larger of ``sine_max - sine_tx``
+                                                and ``sine_tx - sine_min`` (17-bit differences)
+   ``offset_ok_r``       1     ``ST_PITCH_F``   ``25 Dtx <= 256 F^2`` in 24 bits, with ``25 Dtx``
+                                                formed as ``16 Dtx + 8 Dtx + Dtx``
+   ===================== ===== ================ ===============================================
 
 The check takes one record at a time, in the order and for the cycle
 counts of the design specification (Check schedule). A check that starts
