@@ -20,7 +20,19 @@ INSTANCE = re.compile(r"^\s*([A-Za-z_\\][^\s(]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\("
 BOX_COMMENT = re.compile(r"^// (\S+): (\S+)(?: #\((.*)\))?\s*$")
 MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 PARAMETER = re.compile(r"\.(\w+)\(([^()]*)\)")
-CLOCK_PORT = re.compile(r"^\s*input\s+(i_[a-z_]*clk)\s*;", re.MULTILINE)
+CLOCK_PORT = re.compile(r"^\s*input\s+(?:\[(\d+):(\d+)\]\s*)?(i_[a-z_]*clk)\s*;", re.MULTILINE)
+
+
+def clock_bits(text):
+    """Clock ports of a reference, a bus of clocks (the group clocks) bit by bit."""
+    for high, low, name in CLOCK_PORT.findall(text):
+        if not high:
+            yield name
+        else:
+            for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                yield f"{name}[{bit}]"
+
+
 VARIANT = re.compile(r"(__[0-9a-f]+|\$\w+)$")
 KEYWORDS = {"input", "output", "inout", "wire", "reg", "assign", "module", "endmodule", "supply0", "supply1"}
 
@@ -399,7 +411,7 @@ def write_job(folder, reference, reference_text, reference_top, candidate, candi
     # shared by hard links.
     shutil.copytree(stages, inputs / "stages", copy_function=os.link)
 
-    clocks = sorted(set(CLOCK_PORT.findall(Path(reference).read_text())))
+    clocks = sorted(set(clock_bits(Path(reference).read_text())))
     if not clocks:
         raise PartError(f"no clock port in {reference}")
     libraries = ", ".join(f"'{library}'" for library in arguments.libs)
