@@ -95,6 +95,13 @@ ifeq ($(DESIGN_NAME),gmb_slice)
 export HOLD_SLACK_MARGIN = 10
 endif
 
+# Hold in the delay generator missed by 1.29 ps at the fast corner after
+# routing with no margin (four endpoints), so its hold repair keeps 10 ps in
+# hand.
+ifeq ($(DESIGN_NAME),gmb_delay_gen)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Hold in the ingress lane missed by 0.47 ps at the fast corner after
 # routing with no margin (o_word[102] through its own enable), so its hold
 # repair keeps 10 ps in hand.
