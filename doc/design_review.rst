@@ -913,9 +913,10 @@ listed in the table below.
        centre from sample 4 with a delay error of 2.09/64 sample, above
        the 1/32-sample target.
      - high
-     - Not fixed. Four-line rules stay as released, and the miss is stated in
-       the error budget of the delay section and listed (K89).
-     - The reference model confirms the case. No top-level test drives it yet.
+     - A four-line bank has a depth floor of 32 samples and rule V21 bounds
+       the line sines against the F-number (section 10 of this document).
+     - Top-level ``test_steep_delay_bound`` (``steep_fnumber_half``, 1.48/64
+       sample), unit ``test_four_line_delay_budget``.
    * - N3
      - The transmit term used the record's cosine, so a line with a cosine
        inside the V4 tolerance and ``|V| = 16000`` missed its receive

@@ -373,34 +373,6 @@ corruption or hang.
      - That is the earliest accepted trigger, so it is at least as close as
        64 cycles after a last output would be. The rule should state the
        case.
-   * - K89
-     - Released four-line records can miss the 1/32-sample delay target. With
-       ``PITCH`` 120, F-number 0.5, ``sine_tx`` 23170 and a line at 23825,
-       the channel next to the array centre is issued from sample 4 with an
-       error of 2.09/64 sample. With 64 channels, ``PITCH`` 16 and line
-       sines up to 31309, which V10 accepts, the error reaches 33.9/64, and
-       32.6/64 from sample 8 on. ``test_four_line_delay_budget`` measures
-       the 33.9/64 and fails, ``test_four_line_delay_within_one_32nd`` of
-       the model fails on both builds, and ``test_steep_delay_bound`` and
-       ``test_steep_delay_bound_large`` measure 2.09/64 and 2.01/64 at the
-       top level with records bit-exact to the model. The figures from sample 8 on and with rules D3
-       and D4 come from a sweep of the fixed-point model outside the test
-       suite. The Design Specification now bounds the error with the
-       four-line depth floor of 32 samples and rule V21, and the model
-       has both, but the design has neither yet. The cases of
-       ``test_steep_delay_bound`` and ``test_steep_delay_bound_large`` at
-       the limits of V10 and V21, ``test_aperture_floor``,
-       ``test_v21_rejection`` and ``test_v21_rejection_large`` fail for
-       that reason. In every delay case the probed delays equal the
-       model's at every issued channel-line, so the error from sample 32
-       on is the model's (at most 1.48/64 sample).
-     - Found by the design review of multi-line acquisition and confirmed by the
-       reference model. Four-line rules and behaviour stay as released, so
-       the records are still accepted. The minimum aperture depth of 8- and
-       16-line banks alone does not bound the error. With rules D3 and D4 as
-       well the sweep stays within 1.35/64, but D3 rejects the 13-sample
-       spread corner at 45 degrees, so a four-line rule on the line sines or
-       denser near-field knots is still to be chosen.
    * - K90
      - Rule D4 admits narrow diverging line spans, line sines within about 0.15 of
        the transmit axis at F-number 4 (about 9 degrees either side) and

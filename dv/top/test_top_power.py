@@ -136,7 +136,8 @@ def report_figures(tb, run, monitor, window, power, accesses):
 @cocotb.test()
 async def deep_wake(dut):
     """One transmit of W = 1,024 at F-number 3 (PITCH 64), so the slices wake at
-    samples 573, 381, 189 and 0 from the array edge inwards: every record
+    samples 573, 381, 189 and 16 from the array edge inwards (the centre slices at
+    the four-line depth floor): every record
     bit-exact, ISSUED equal to the model, and for every slice the recording
     clock from the cycle after the trigger to slot 1 of period W + 272, the
     compute clock from the tick of period w_k + 242 to the handover of sample
@@ -149,7 +150,7 @@ async def deep_wake(dut):
     await finish_run(tb, run)
 
     (power,) = check_power(tb, run, monitor)
-    tb.check(power.wake == [573, 381, 189, 0, 0, 189, 381, 573], f"model wake samples {power.wake}")
+    tb.check(power.wake == [573, 381, 189, 16, 16, 189, 381, 573], f"model wake samples {power.wake}")
     tb.cover["C15 slice woken mid-window"] += sum(1 for w in power.wake if 0 < w < model.NEVER_WAKE)
     tb.finish()
 
@@ -319,6 +320,8 @@ async def reset_with_gated_slices(dut):
 # ============================================================================
 
 HELD_SLICE = 3
+# A centre slice of a four-line bank wakes 16 samples before the depth floor
+FLOOR_WAKE = 16
 HELD_PERIODS = 12
 RELEASE_PERIODS = 4
 
@@ -587,7 +590,7 @@ async def abandon_after_stop(dut):
                    if hold_start <= slice_slot_cycle(tb, first, n, c) <= last_slot)
     publish_bound = tick0_cycle(tb, second) + 9 * 241
     left = held_due - ABSORBED - (publish_bound + 9 - last_slot)
-    tb.check(power.wake[HELD_SLICE] == 0 and 0 < left and left // 2 < PACE_AFTER_PUBLISH,
+    tb.check(power.wake[HELD_SLICE] == FLOOR_WAKE and 0 < left and left // 2 < PACE_AFTER_PUBLISH,
              f"model: slice {HELD_SLICE} wakes at {power.wake[HELD_SLICE]}, {held_due} channel samples due "
              f"under the stop, at least {left} lost ones left at the publish of tx 1")
 
@@ -675,7 +678,7 @@ async def stop_over_windows(dut):
     timeline.actions[hold_start - origin] = lambda: setattr(dut.hold_handover_stop, "value", 1 << HELD_SLICE)
     timeline.actions[hold_end - origin] = lambda: setattr(dut.hold_handover_stop, "value", 0)
     schedules = [schedule_of(window, run.build) for window in windows]
-    tb.check(schedules[0].wake[HELD_SLICE] == 0, f"model: slice {HELD_SLICE} wakes at {schedules[0].wake}")
+    tb.check(schedules[0].wake[HELD_SLICE] == FLOOR_WAKE, f"model: slice {HELD_SLICE} wakes at {schedules[0].wake}")
 
     log = {"wake_valid": [], "abandon": []}
     watcher = cocotb.start_soon(watch_publish(tb, slices, log))
@@ -1011,14 +1014,14 @@ def test_power_model_spans():
     result = model.beamform(model.corrected_samples(lanes, bank), record, bank, model.BF64)
     power = model.window_power(record, bank, model.BF64, result)
     skipped = model.window_power(record, bank, model.BF64, skip=True)
-    assert power.wake == [model.NEVER_WAKE, 381, 189, 0, 0, 189, 381, model.NEVER_WAKE]
+    assert power.wake == [model.NEVER_WAKE, 381, 189, 16, 16, 189, 381, model.NEVER_WAKE]
     assert power.record_last == 9 * (512 + 272) + 1
     assert power.record_runs(3, -7) == [(-6, 9 * (512 + 272) + 1)]
     assert power.record_runs(0, -7) == [(-6, 9 * 242 - 1), (9 * (512 + 272), 9 * (512 + 272) + 1)]
     assert power.record_runs(7, -7) == power.record_runs(0, -7)
     assert power.record_cycles(-7) == 8 * (9 * 784 + 8) - 2 * 9 * (784 - 242)
     assert all(skipped.record_runs(k, -7) == power.record_runs(0, -7) for k in range(8))
-    assert power.slices[3].compute_first == 9 * 242
+    assert power.slices[3].compute_first == 9 * (16 + 242)
     assert power.slices[1].compute_first == 9 * (381 + 242)
     assert power.slices[1].compute_last_min == 9 * (511 + 272) + 7
     assert power.slices[0].compute_first is None and power.slices[0].reads == 0

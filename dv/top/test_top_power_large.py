@@ -14,7 +14,8 @@ BUILD = "gmb_bf128"
 @cocotb.test()
 async def gated_full_width(dut):
     """One transmit of W = 1,024 on 128 channels at F-number 1 (PITCH 128), so
-    the sixteen slices wake from sample 0 at the centre to 889 at the edges:
+    the sixteen slices wake from sample 16 at the centre (the four-line depth
+    floor) to 889 at the edges:
     every record bit-exact, ISSUED equal to the model, every slice's gate
     enables and bank accesses as the model schedules them, the shares of
     slice-cycles with each clock on printed, and SRAM accesses per channel and
@@ -28,7 +29,7 @@ async def gated_full_width(dut):
     accesses = int(dut.ram_accesses.value) - before
     await finish_run(tb, run)
     (power,) = check_power(tb, run, monitor)
-    tb.check(power.wake[0] == 889 and power.wake[7] == 0, f"model wake samples {power.wake}")
+    tb.check(power.wake[0] == 889 and power.wake[7] == 16, f"model wake samples {power.wake}")
     report_figures(tb, run, monitor, window, power, accesses)
     tb.finish()
 
