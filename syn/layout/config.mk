@@ -102,6 +102,18 @@ ifeq ($(DESIGN_NAME),gmb_delay_gen)
 export HOLD_SLACK_MARGIN = 10
 endif
 
+# The window controller has 5,655 pins, which the edge of its core at 40 %
+# utilization does not hold.
+ifeq ($(DESIGN_NAME),gmb_window_ctrl)
+export CORE_UTILIZATION = 30
+endif
+
+# Hold in the output DMA missed by 0.58 ps at the fast corner after routing
+# with no margin, so its hold repair keeps 10 ps in hand.
+ifeq ($(DESIGN_NAME),gmb_output_dma)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Hold in the ingress lane missed by 0.47 ps at the fast corner after
 # routing with no margin (o_word[102] through its own enable), so its hold
 # repair keeps 10 ps in hand.
