@@ -73,28 +73,14 @@ Every figure of the tables comes from ``make synth``.
 
    make synth-margin SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f
 
-The thread count changes the run time but not the netlist. In the runs of
-section 3.1, ``gmb_bf64`` and ``gmb_bf128`` took 18 minutes each on three
-threads (``NPROC=3``), on a loaded shared machine where the two runs
-overlapped by three minutes. Their memory was not recorded. Earlier runs on
-two threads took 3.1 GB and 5.5 GB.
+The thread count changes the run time but not the netlist.
 
-The build figures of section 3.1 and the IQ demodulator of section 3.3 were
-measured on the sources that this document is committed with, which hold the
-IQ demodulator with the coefficient copies of its filter, the register slice
-of the DMA writer and the delay generator, and the one-hot beat count of the
-sequencer. The failing paths of section 4.1 and the port paths of sections
-5.3 and 5.4 come from the same sources without the coefficient copies. The
-rows of ``gmb_cascade_node``, ``gmb_corrector``, ``gmb_output_dma`` and
-``gmb_dma_packer`` in section 3.2 and the column "Now" of section 4.2 come
-from the tree before the IQ demodulator was integrated. The column "Before,
-synth" of the first four rows of section 4.2 comes from runs of the same
-target on the trees before and between the cuts. Every other figure was
-measured on an earlier tree, before the recording schedule, the memory
-clocks, the handover of lost transfers and the abandonment, and was not
-measured again. The margin runs come from that tree, and the other rows of
-the units from that tree or an earlier one. A release must repeat every run
-on the sources that ship.
+The build figures of section 3.1 were measured on the sources that this
+document is committed with. The IQ demodulator of section 3.3, the failing
+paths of section 4 and the port paths of section 5 come from the sources of
+release 1.1, before the units of multi-line acquisition changed, and the
+rows of section 3.2 from that tree or an earlier one. A release must repeat
+every run on the sources that ship.
 
 3 Results
 =========
@@ -102,75 +88,33 @@ on the sources that ship.
 3.1 Builds
 ----------
 
-The table below gives the two builds. Slacks are in ps.
+The table below gives the two builds on the sources that ship. Slacks are
+in ps.
 
 .. table:: Builds at 2,778 ps
 
-   ============= ================================================== ========= ======= ======== ========== ====================================================
-   Build         Make target                                        Cells     Worst   Total    Placed     Worst path
-                                                                              slack   negative estimate
-   ============= ================================================== ========= ======= ======== ========== ====================================================
-   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                      852,488   142.2        0          8 radicand ``y1_depth_x_r[2]`` to
-                 SYNTH_LIST=rtl/gmb_bf64.f``                                                              ``y2_product_low_r[27]``, slice 6
-   ``gmb_bf128`` ``make synth``                                     1,583,545    85.0        0          2 cascade node ``queue_r[0][105]`` to
-                                                                                                          ``o_chain_value[26]``, slice 11
-   ============= ================================================== ========= ======= ======== ========== ====================================================
+   ============= ================================================== ========= ======= ========= ========== ==================================================
+   Build         Make target                                        Cells     Worst   Total     Placed     Worst path
+                                                                              slack   negative  estimate
+   ============= ================================================== ========= ======= ========= ========== ==================================================
+   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                    1,024,949  -265.8 -55,636.4         50 wide record check, line unit ``operand_a_r[13]``
+                 SYNTH_LIST=rtl/gmb_bf64.f NPROC=3``                                                      to ``product_r[47]``
+   ``gmb_bf128`` ``make synth NPROC=3``                             1,761,809  -193.1 -16,997.9         58 wide record check, line unit ``operand_a_r`` to
+                                                                                                           ``product_r``
+   ============= ================================================== ========= ======= ========= ========== ==================================================
 
-The small build meets the clock with 142.2 ps, on the radicand path of
-slice 6 from ``y1_depth_x_r[2]`` to ``y2_product_low_r[27]``. The large
-build meets it with 85.0 ps, on the cascade node path of slice 11 from a
-queue entry through the ownership select into the 27-bit add. Both are
-more than the 50 ps of section 1. Both worst paths run from register to
-register, and no path of the IQ demodulator and no port path is among the
-five worst endpoints of either build. The placed estimate of synthesis,
-which adds wires, a clock tree and port buffers, leaves 8 ps in the small
-build (line store ``read_row_r`` to the corrector's ``s3_x_high_r[10]``)
-and 2 ps in the large build (cascade node ``skid_valid_r`` to
-``o_chain_value[26]``, slice 13). Both builds were synthesized on the
-sources of this document.
-
-An earlier run of the small build with the coefficient copies of the IQ
-filter, on sources without the register block's read decode change, gave
-0.9 ps (851,255 cells) on the record check of the sequencer, from
-``step_r[0]`` through the operand select to the multiplier register
-``b_r[32]`` (15 cells, with nets of up to 111 loads). The sequencer alone
-has 677 ps, and its path is not among the five worst endpoints of the run
-on the sources of this document.
-
-With one coefficient register per tap in the IQ filter, the same targets
-gave -55.1 ps for ``gmb_bf64`` (847,550 cells, TNS -217.1 ps, seven failing
-endpoints, all in the IQ filter, section 4.1) and 85.0 ps for ``gmb_bf128``
-(1,580,760 cells, cascade node ``queue_r[0][105]`` to
-``o_chain_value[26]``, slice 9).
-
-Before the IQ demodulator was integrated, the same targets gave +137.0 ps
-for ``gmb_bf64`` (780,334 cells, radicand ``y1_depth_x_r`` to
-``y2_product_middle_r``) and +66.3 ps for ``gmb_bf128`` (1,512,744 cells,
-corrector ``s3_weight_r`` to ``s4_low_upper_r``).
-
-The cuts of section 4.2 moved the worst path from unit to unit. Before them
-the same targets gave -167.9 ps for ``gmb_bf64`` (771,731 cells) on the
-cascade node path from ``skid_valid_r`` to ``o_chain_value`` of slice 3,
-and +78.8 ps for ``gmb_bf128`` (1,495,880 cells) on the corrector's
-``s3_x_low_r`` to ``s4_low_r``. With the node, corrector and DMA packer
-cuts but not the power controller's, ``gmb_bf64`` gave 85.0 ps on the node
-path ``queue_r[0]`` to ``o_chain_value`` and ``gmb_bf128`` 22.7 ps on the
-power controller's ``element_r`` to ``product_r``, the product that section
-4 then split over two cycles.
-
-The margin runs of the earlier tree show no failing endpoint in either build.
-Against the extra 50 ps of uncertainty the worst slack is 75.8 ps in
-``gmb_bf64`` (``make synth-margin SYNTH_TOP=gmb_bf64
-SYNTH_LIST=rtl/gmb_bf64.f``, the same port path) and 61.2 ps in
-``gmb_bf128`` (``make synth-margin``, transmit recursion
-``step_difference_r`` to ``sum_r`` of slice 4).
-
-The worst path of a build moves with unrelated changes. A run of the
-earlier tree before the record check was changed gave 108.4 ps for
-``gmb_bf64``, on the cascade node path from ``skid_valid_r`` to
-``o_chain_value`` of slice 6. On the present sources without the change of
-the DMA packer, ``gmb_bf128`` gave -88.3 ps on the power controller's
-``element_r`` to ``product_r``.
+Neither build meets the clock by the slack of ideal clocks and fan-out
+wires. Every failing endpoint lies in the wide record check of the
+sequencer (``gmb_record_check_wide``), 495 of the 513 of the small build
+and 357 of the 371 of the large build on its line unit's 17 by 33-bit
+product, the rest on its spread registers behind it. The product is formed
+in one cycle (K92). The placed estimate of synthesis, which resizes and
+buffers, meets the clock with 50 ps and 58 ps, on the corrector lane's
+``s5_entry_r`` and ``s5_addend_r`` into the line store's ``gather_r``. The
+sequencer laid out alone meets the clock with 224.36 ps at the slow corner
+(Layout of the Units, section Units). Synthesis took 273 s and 4.4 GB of
+processor time and memory for the small build and 431 s and 9.1 GB for the
+large one, side by side on three threads each.
 
 3.2 Units
 ---------
