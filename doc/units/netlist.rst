@@ -45,20 +45,20 @@ machine while other syntheses, layouts and tests ran beside them.
    * - ``make synth SYNTH_TOP=gmb_bf64
        SYNTH_LIST=rtl/gmb_bf64.f NPROC=3``
      - sources of ``rtl/gmb_bf64.f``
-     - 11 min, 4.0 GB
+     - 273 s of processor time, 4.4 GB
    * - ``make synth NPROC=3``
      - sources of ``rtl/gmb_bf128.f``
-     - 10 min, 6.9 GB
+     - 431 s of processor time, 9.1 GB
    * - ``make equiv SYNTH_TOP=gmb_bf64
-       SYNTH_LIST=rtl/gmb_bf64.f NPROC=3 EQUIV_UNIT_JOBS=2``
+       SYNTH_LIST=rtl/gmb_bf64.f NPROC=2 EQUIV_UNIT_JOBS=2``
      - sources of ``rtl/gmb_bf64.f``
-     - 11 min, 1.3 GB
-   * - ``make equiv NPROC=3 EQUIV_UNIT_JOBS=2``
+     - 983 s of proofs, memory not recorded
+   * - ``make equiv NPROC=2 EQUIV_UNIT_JOBS=2``
      - sources of ``rtl/gmb_bf128.f``
-     - 11 min, 1.3 GB
+     - 1,196 s of proofs, memory not recorded
    * - ``make test-netlist``
      - ``build/synth/gmb_bf64/gmb_bf64.v``
-     - 139 s (88 s build, 47 s for the two cases), 6.6 GB
+     - 205 s (65 s build, 140 s for the two cases), memory not recorded
    * - ``make test-netlist-reset``
      - ``build/synth/gmb_bf64/gmb_bf64.v``
      - 5 s, 1.3 GB
@@ -77,14 +77,12 @@ result. ``EQUIV_UNIT_JOBS`` sets how many parts are proved side by side
 3 Results
 =========
 
-The make targets of this section were run on the sources of main at commit
-``8ca24db``, which hold the IQ demodulator, with the shared coefficient
-copies of its filter, and the register block with its split counter module
-and its coefficient read decode. On these sources ``make synth
+The make targets of sections 3.1 and 3.2 were run on the sources that this
+document is committed with. On these sources ``make synth
 SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f NPROC=3`` wrote a netlist of
-852,488 cells that meets the clock with 142.2 ps, and ``make synth
-NPROC=3`` one of 1,583,545 cells with 85.0 ps (Timing at 360 MHz, section
-Builds).
+1,024,949 cells and ``make synth NPROC=3`` one of 1,761,809 cells, neither
+of which meets the clock by the slack of ideal clocks (Timing at 360 MHz,
+section Builds).
 
 3.1 Equivalence
 ---------------
@@ -107,84 +105,83 @@ demodulator is one part, its mixer, filter, coefficient table and queue
 included.
 
 The table below gives the parts of ``gmb_bf64`` in the run of ``make equiv
-SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f NPROC=3 EQUIV_UNIT_JOBS=2``,
+SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f NPROC=2 EQUIV_UNIT_JOBS=2``,
 with the parameter sets of their instances. Cells are those of one part
 without its boxes. A part that does not depend on the slice index is proved
 once for all slices.
 
 .. table:: Parts of gmb_bf64 proved alone
 
-   ======================= ============== ========= ============== ===== ========== ========
-   Part                    Parameter sets Instances     Cells each Start Result     Time (s)
-   ======================= ============== ========= ============== ===== ========== ========
-   glue                    one                    1            296 any   equivalent 17
-   ``gmb_regs``            one                    1         29,210 any   equivalent 89
-   ``gmb_window_ctrl``     one                    1          4,675 any   equivalent 6
-   ``gmb_sequencer``       one                    1         13,088 any   equivalent 31
-   ``gmb_ingress_front``   one                    1          6,449 any   equivalent 10
-   ``gmb_power_ctrl``      one                    1          3,793 any   equivalent 13
-   ``gmb_ingress_lane``    8                      8          4,700 any   equivalent 14 to 19
-   ``gmb_sample_buffer``   one                    8         19,260 any   equivalent 59
-   ``gmb_delay_gen``       8                      8 2,898 to 3,133 any   equivalent 19 to 61
-   ``gmb_depth_start``     one                    8            966 any   equivalent 3
-   ``gmb_tx_recursion``    one                    8          7,575 any   equivalent 11
-   ``gmb_aperture_weight`` one                    8          2,552 any   equivalent 13
-   ``gmb_offset_gen``      8                      8          1,017 any   equivalent 3 to 5
-   ``gmb_knot_schedule``   8                      8 1,625 to 1,739 any   equivalent 7 to 17
-   ``gmb_radicand``        one                    8          3,523 any   equivalent 13
-   ``gmb_sqrt_engine``     one                    8          5,107 any   equivalent 9
-   ``gmb_offset_interp``   one                    8         15,106 any   equivalent 27
-   ``gmb_line_engine``     one                   32          4,374 any   equivalent 74
-   ``gmb_slice_acc``       one                    8            749 any   equivalent 7
-   ``gmb_cascade_node``    8                      8 1,790 or 1,852 any   equivalent 9 to 13
-   ``gmb_corrector``       one                    1          7,456 any   equivalent 32
-   ``gmb_iq_demod``        one                    1         56,759 any   equivalent 192
-   ``gmb_output_dma``      one                    1         20,390 any   equivalent 45
-   ``gmb_sync_fifo``       8                     15    90 to 3,252 reset equivalent 3 to 8
-   ======================= ============== ========= ============== ===== ========== ========
+   ======================= ============== ========= ================ ===== ========== ========
+   Part                    Parameter sets Instances       Cells each Start Result     Time (s)
+   ======================= ============== ========= ================ ===== ========== ========
+   glue                    one                    1              359 any   equivalent 6
+   ``gmb_regs``            one                    1           30,111 any   equivalent 86
+   ``gmb_window_ctrl``     one                    1           12,717 any   equivalent 6
+   ``gmb_sequencer``       one                    1           37,266 any   equivalent 57
+   ``gmb_ingress_front``   one                    1            6,449 any   equivalent 6
+   ``gmb_power_ctrl``      one                    1            3,854 any   equivalent 9
+   ``gmb_ingress_lane``    8                      8            4,700 any   equivalent 5 to 9
+   ``gmb_sample_buffer``   one                    8           19,187 any   equivalent 17
+   ``gmb_delay_gen``       8                      8   2,898 to 3,133 any   equivalent 8 to 33
+   ``gmb_depth_start``     one                    8              966 any   equivalent 2
+   ``gmb_tx_recursion``    one                    8            7,575 any   equivalent 5
+   ``gmb_aperture_weight`` one                    8            2,551 any   equivalent 7
+   ``gmb_offset_gen``      8                      8            1,145 any   equivalent 1 to 2
+   ``gmb_knot_schedule``   8                      8   2,754 to 2,861 any   equivalent 5 to 12
+   ``gmb_radicand``        one                    8            3,563 any   equivalent 6
+   ``gmb_sqrt_engine``     one                    8            5,329 any   equivalent 3
+   ``gmb_offset_interp``   one                    8           14,824 any   equivalent 11
+   ``gmb_line_engine``     one                   32            4,374 any   equivalent 22
+   ``gmb_slice_acc``       one                    8              749 any   equivalent 1
+   ``gmb_cascade_node``    8                      8   1,996 or 2,646 any   equivalent 4 to 5
+   ``gmb_corrector``       one                    1           19,681 any   equivalent 49
+   ``gmb_iq_demod``        2                      2 62,725 or 63,100 any   equivalent 117 to 119
+   ``gmb_output_dma``      one                    1           77,860 any   equivalent 133
+   ``gmb_sync_fifo``       8                     15      90 to 7,401 reset equivalent 1 to 3
+   ======================= ============== ========= ================ ===== ========== ========
 
-All 66 parts are equivalent, the glue included, so ``make equiv
-SYNTH_TOP=gmb_bf64`` passes. The run took 11 minutes, two parts at a time,
-and the proofs of the parts took 1,293 s of wall time in all. The IQ
-demodulator is the largest part and its proof the longest.
+All 67 parts are equivalent, the glue included, so ``make equiv
+SYNTH_TOP=gmb_bf64`` passes. The proofs of the parts took 983 s of wall
+time in all, two parts at a time on two threads each. The output DMA and
+the IQ demodulator are the largest parts and their proofs the longest.
 
 The table below gives the parts of ``gmb_bf128`` in the run of ``make
-equiv NPROC=3 EQUIV_UNIT_JOBS=2``, in the same form.
+equiv NPROC=2 EQUIV_UNIT_JOBS=2``, in the same form.
 
 .. table:: Parts of gmb_bf128 proved alone
 
-   ======================= ============== ========= ============== ===== ========== ========
-   Part                    Parameter sets Instances     Cells each Start Result     Time (s)
-   ======================= ============== ========= ============== ===== ========== ========
-   glue                    one                    1            599 any   equivalent 11
-   ``gmb_regs``            one                    1         42,113 any   equivalent 291
-   ``gmb_window_ctrl``     one                    1          4,709 any   equivalent 4
-   ``gmb_sequencer``       one                    1         13,182 any   equivalent 20
-   ``gmb_ingress_front``   one                    1         12,867 any   equivalent 9
-   ``gmb_power_ctrl``      one                    1          6,030 any   equivalent 9
-   ``gmb_ingress_lane``    16                    16          4,700 any   equivalent 7 to 9
-   ``gmb_sample_buffer``   one                   16         19,260 any   equivalent 31
-   ``gmb_delay_gen``       16                    16 2,898 to 3,191 any   equivalent 9 to 38
-   ``gmb_depth_start``     one                   16            966 any   equivalent 2
-   ``gmb_tx_recursion``    one                   16          7,575 any   equivalent 7
-   ``gmb_aperture_weight`` one                   16          2,552 any   equivalent 7
-   ``gmb_offset_gen``      16                    16          1,015 any   equivalent 2 to 3
-   ``gmb_knot_schedule``   16                    16 1,632 to 1,767 any   equivalent 5 to 14
-   ``gmb_radicand``        one                   16          3,680 any   equivalent 7
-   ``gmb_sqrt_engine``     one                   16          5,107 any   equivalent 5
-   ``gmb_offset_interp``   one                   16         15,106 any   equivalent 16
-   ``gmb_line_engine``     one                   64          4,374 any   equivalent 40
-   ``gmb_slice_acc``       one                   16            749 any   equivalent 2
-   ``gmb_cascade_node``    16                    16 1,790 or 1,852 any   equivalent 4 to 5
-   ``gmb_corrector``       one                    1          7,456 any   equivalent 18
-   ``gmb_iq_demod``        one                    1         56,759 any   equivalent 105
-   ``gmb_output_dma``      one                    1         20,390 any   equivalent 26
-   ``gmb_sync_fifo``       8                     23    90 to 3,252 reset equivalent 2 to 4
-   ======================= ============== ========= ============== ===== ========== ========
+   ======================= ============== ========= ================ ===== ========== ========
+   Part                    Parameter sets Instances       Cells each Start Result     Time (s)
+   ======================= ============== ========= ================ ===== ========== ========
+   glue                    one                    1              687 any   equivalent 9
+   ``gmb_regs``            one                    1           43,288 any   equivalent 289
+   ``gmb_window_ctrl``     one                    1           12,758 any   equivalent 6
+   ``gmb_sequencer``       one                    1           37,282 any   equivalent 58
+   ``gmb_ingress_front``   one                    1           12,867 any   equivalent 5
+   ``gmb_power_ctrl``      one                    1            6,145 any   equivalent 8
+   ``gmb_ingress_lane``    16                    16            4,700 any   equivalent 4 to 6
+   ``gmb_sample_buffer``   one                   16           19,187 any   equivalent 16
+   ``gmb_delay_gen``       16                    16   2,898 to 3,191 any   equivalent 7 to 17
+   ``gmb_depth_start``     one                   16              966 any   equivalent 2
+   ``gmb_tx_recursion``    one                   16            7,575 any   equivalent 7
+   ``gmb_aperture_weight`` one                   16            2,551 any   equivalent 5
+   ``gmb_offset_gen``      16                    16            1,147 any   equivalent 1 to 3
+   ``gmb_knot_schedule``   16                    16   2,742 to 2,879 any   equivalent 6 to 14
+   ``gmb_radicand``        one                   16            3,726 any   equivalent 9
+   ``gmb_sqrt_engine``     one                   16            5,329 any   equivalent 5
+   ``gmb_offset_interp``   one                   16           14,824 any   equivalent 14
+   ``gmb_line_engine``     one                   64            4,374 any   equivalent 34
+   ``gmb_slice_acc``       one                   16              749 any   equivalent 1
+   ``gmb_cascade_node``    16                    16   1,996 or 2,646 any   equivalent 2 to 4
+   ``gmb_corrector``       one                    1           19,681 any   equivalent 22
+   ``gmb_iq_demod``        2                      2 62,725 or 63,100 any   equivalent 65 to 67
+   ``gmb_output_dma``      one                    1           77,860 any   equivalent 82
+   ``gmb_sync_fifo``       8                     23      90 to 7,401 reset equivalent 1 to 6
+   ======================= ============== ========= ================ ===== ========== ========
 
-All 106 parts are equivalent, the glue included, so ``make equiv`` passes.
-The run took 11 minutes, two parts at a time, and the proofs of the parts
-took 1,213 s of wall time in all.
+All 107 parts are equivalent, the glue included, so ``make equiv`` passes.
+The proofs of the parts took 1,196 s of wall time in all.
 
 Every part but ``gmb_sync_fifo`` is proved from any power-up state, with
 the registers free rather than paired one to one. The FIFO is proved from
@@ -216,9 +213,9 @@ not keep. The probe's counter stays at zero, and neither case reads it.
    ========================================= ===================================== ====== =====
    Case                                      Stimulus                              Result Run
    ========================================= ===================================== ====== =====
-   ``stream_late_4`` (``test_top``)          one RF transmit, W = 512, stream 2    passes 20 s
+   ``stream_late_4`` (``test_top``)          one RF transmit, W = 512, stream 2    passes 57 s
                                              four cycles late
-   ``iq24_decimation_2`` (``test_top_iq``)   one IQ24 transmit, D = 2, W = 1,024   passes 27 s
+   ``iq24_decimation_2`` (``test_top_iq``)   one IQ24 transmit, D = 2, W = 1,024   passes 83 s
    ========================================= ===================================== ====== =====
 
 Both cases pass, so ``make test-netlist`` passes. Every one of the four
@@ -371,8 +368,8 @@ given in the table below.
    Payload bits unknown in the last cycle              173 of 311
    =================================================== ==========
 
-The run passes. The run of the same target on the sources of commit
-``f56d16e`` gave the same figures. A copy of the netlist in which the
+The run passes, on the netlist of the sources of this document as on
+those of release 1.1. A copy of the netlist in which the
 driver of ``o_irq`` was cut was run once by hand on an earlier tree, and
 the harness reported ``o_irq`` as z in every cycle and failed.
 
