@@ -392,21 +392,29 @@ corruption or hang.
        unchanged, and the large-build power figures of the README were not
        measured again.
    * - K92
-     - The new logic has not been synthesized or laid out: the wide record check,
-       the offset generator with three root engines and the source radicand,
-       the group windows, the cascade's group tokens, the corrector's lanes
-       and store, the IQ lanes and the two-lane DMA. Paths at risk named by
-       the design work: the transmit-term mux and the 52-bit radicand
-       subtract of the offset generator, the 17 x 33 multiply and 96-bit
-       carry-save chain of the wide check, the store read mux ahead of the
-       overlap subtract and the 16-sine compare at the plan in the
-       corrector, and the allocator's offset add in the DMA. Four files pass
-       the split guide of about 600 lines of logic: ``gmb_corrector`` (937
-       lines), ``gmb_group_windows`` (698), ``gmb_offset_gen`` (646 lines of
-       logic) and ``gmb_record_check_wide`` (638).
-     - ``make synth``, ``make pnr`` and ``make equiv`` were not run on these
-       sources. The 16-line sample buffer alone met the clock in a synthesis
-       through a wrapper that is not in the tree (+294.3 ps).
+     - The logic of multi-line acquisition misses timing targets on the
+       sources that ship. Neither build meets the clock by the slack of
+       ideal clocks in synthesis: -265.8 ps for ``gmb_bf64`` and -193.1 ps
+       for ``gmb_bf128``, every failing endpoint in the wide record check,
+       most on the 17 x 33-bit product of its line unit formed in one cycle.
+       The placed estimate meets the clock with 50 ps and 58 ps, and the
+       sequencer laid out alone meets it with 224.36 ps. In layout the
+       window controller misses hold at the fast corner by 3.66 ps, the line
+       store setup at the slow corner by 8.84 ps, and the corrector stops in
+       the hold repair after clock-tree synthesis at its buffer limit. The
+       routed delay generator meets every timing target, but its knot
+       schedule is not proved equal to its RTL (a difference on
+       ``o_source_depth``), while the same part of the synthesized unit is.
+       Four files pass the split guide of about 600 lines of logic:
+       ``gmb_corrector``, ``gmb_group_windows``, ``gmb_offset_gen`` and
+       ``gmb_record_check_wide``.
+     - ``make synth`` of both builds and ``make pnr`` of every unit were run
+       once on these sources, the delay generator, the output DMA and the
+       window controller twice (Timing at 360 MHz, section Builds, and
+       Layout of the Units, section Results). The product of the line unit
+       was not cut over two cycles, and no second attempt was made for the
+       corrector and the line store. ``make equiv`` proves both builds part
+       by part.
    * - K93
      - Four-line power is not measured again. In a four-line transmit the registers
        of DMA regions 6 to 15, lane 0's record entries 6 and 7 and the DMA

@@ -189,109 +189,69 @@ cells and the macros but not the fill cells.
 3 Results
 =========
 
-The IQ demodulator (section 3.8) and the units changed for it,
-``gmb_regs``, ``gmb_corrector``, ``gmb_output_dma``, ``gmb_sequencer`` and
-``gmb_delay_gen``, were laid out on the sources that this document is
-committed with, one at a time by ``make pnr SYNTH_TOP=<unit>
-SYNTH_LIST=rtl/gmb_bf64.f``. The IQ demodulator and ``gmb_regs`` were laid
-out last, after the changes to the IQ filter, the mixer and the register
-block, on the sources of commit ``8ca24db`` with three threads
-(``NPROC=3``). The corrector, the DMA and the sequencer were laid out with
-four threads (``NPROC=4``) in 3 to 4 minutes each with their checks, and
-the delay generator in 1,582 s, its parts proved two at a time
-(``EQUIV_UNIT_JOBS=2``). Their modules are unchanged in that commit. Every other
-figure of this section was measured on the tree before the IQ demodulator
-was integrated. The units were laid
-out in several calls of ``make pnr`` with a shorter ``PNR_UNITS`` list, two
-or three units side by side (``PNR_JOBS``) with two or three threads each
-(``NPROC``), because the later units waited for their last RTL changes.
-Each unit's modules were the same in its run as in that tree, and
-``gmb_power_ctrl`` was laid out again after its last change. The table of
-section 3.1 was then read by ``make pnr-results``.
-
-On that tree the IQ demodulator was not yet part of the design, the DMA
-writer and the delay generator had their own output registers in place of
-the common register slice (``gmb_skid_slice``), and the sequencer counted
-its read beats in binary.The slice, which holds the delay
-generator, was not laid out again, so its rows in section 3.2 are those of
-the earlier tree.
+Every unit of ``PNR_UNITS`` and the slice were laid out on the sources that
+this document is committed with, by ``make pnr SYNTH_TOP=<unit>
+SYNTH_LIST=rtl/gmb_bf64.f`` or by ``make pnr`` with a shorter
+``PNR_UNITS`` list, two units side by side (``PNR_JOBS=2``) with two
+threads each (``NPROC=2``), on a machine shared with tests, syntheses and
+proofs. ``gmb_ingress_lane``, which is not in ``PNR_UNITS``, keeps its row
+of release 1.1. The delay generator, the output DMA and the window
+controller were laid out twice. The first run of the delay generator missed
+hold at the fast corner by 1.29 ps on four endpoints and its routed knot
+schedule was not equivalent, that of the output DMA missed hold by 0.58 ps,
+and that of the window controller stopped in pin placement, because its
+5,655 pins did not fit the edge of a core at 40 % utilization. The second
+runs keep 10 ps in hand in the hold repair of the delay generator and the
+output DMA, give the window controller a core at 30 %, and keep the logic
+of the delay generator's parts behind outputs that the unit does not read
+(section 3.3).
 
 3.1 Units
 ---------
 
-The table below gives the figures of each unit as laid out by ``make pnr``
-with ``SYNTH_LIST=rtl/gmb_bf64.f`` and read by ``make pnr-results``. Cells
-are the logic cells of the routed unit, clock and repair buffers included,
-without fill and tap cells. Slacks are the worst of the unit at each corner,
-in ps, from the parasitics extracted from the routed wires. Route DRC is the
-violation count of the last detailed-route pass, and unrouted nets are
-signal nets of two or more pins without a wire. Every arc is the fast-corner
-hold of section 3.4, and Equivalence the check of section 3.3.
-``gmb_ingress_lane`` is not in ``PNR_UNITS`` and was laid out by the same
-target for the power figures of Power Controller and Slice Clocking.
-``gmb_iq_demod`` was laid out alone by the same target (section 3.8). The
-``gmb_sequencer`` row was laid out on the sources that ship, with the wide
-record check inside it and the transmit index checked at 16 bits.
+The table below gives the figures of each unit as read by ``make
+pnr-results``. Cells are the logic cells of the routed unit, clock and
+repair buffers included, without fill and tap cells. Slacks are the worst
+of the unit at each corner, in ps, from the parasitics extracted from the
+routed wires. Route DRC is the violation count of the last detailed-route
+pass, and unrouted nets are signal nets of two or more pins without a wire.
+Every arc is the fast-corner hold of section 3.4, and Equivalence the check
+of section 3.3.
 
 .. table:: Units laid out at 2,778 ps
 
-   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ========= ====== ===========
-   Unit              Cells  Macros Area um2 WC setup WC hold BC setup BC hold Route DRC Unrouted Every arc Result Equivalence
-   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ========= ====== ===========
-   gmb_cascade_node   2,510      0    328.0   214.91   42.54 1,068.39    5.69         0        0      5.69 met    proved
-   gmb_power_ctrl     8,441      0  1,050.0   713.93   41.18   951.10    6.14         0        0      6.14 met    proved
-   gmb_window_ctrl    7,883      0    974.0   838.95   53.49   952.92    6.66         0        0      6.66 met    proved
-   gmb_line_store     3,467     10 34,463.0   558.23   56.09   820.71    6.14         0        0      6.14 met    proved
-   gmb_sequencer     49,640      0  6,405.0   229.18   23.97   821.64    3.77         0        0      3.77 met    proved
-   gmb_ingress_front 24,108      0  2,809.0   963.63   21.79 1,012.72    2.77         0        0      2.77 met    proved
-   gmb_regs          41,674      2 11,865.0   679.01   64.20   866.88    5.02         0        0      5.02 met    proved
-   gmb_corrector     19,605     10 36,329.0   701.98   70.95 1,350.79    9.18         0        0      9.18 met    proved
-   gmb_output_dma    29,577      1  5,130.0   964.81   29.97 1,016.69    5.51         0        0      5.51 met    proved
-   gmb_record_check   8,827      0  1,152.0   824.04   29.16 1,467.96    7.13         0        0      7.13 met    proved
-   gmb_slice_acc      1,928      0    247.0   608.55   68.12   992.28    5.09         0        0      5.09 met    proved
-   gmb_line_engine    5,505      0    705.0   700.95   42.61   947.93    7.68         0        0      7.68 met    proved
-   gmb_sqrt_engine    7,175      0    954.0 1,128.01   32.24 1,749.16    3.10         0        0      3.10 met    proved
-   gmb_sample_buffer 30,030      3  8,245.0   606.66   26.88   842.29    2.29         0        0      2.29 met    proved
-   gmb_offset_gen    33,817      0  4,530.0   603.93   40.56 1,519.73    3.21         0        0      3.21 met    proved
-   gmb_delay_gen     55,687      0  7,399.0   542.02   55.33   816.74    0.52         0        0      0.52 met    proved
-   gmb_ingress_lane   7,008      0    922.0   825.46   60.19 1,376.61    9.54         0        0      9.54 met    proved
-   gmb_iq_demod      76,559      0  9,981.0   787.78   36.63 1,601.35    5.73         0        0      5.73 met    proved
-   ================= ====== ====== ======== ======== ======= ======== ======= ========= ======== ========= ====== ===========
+   ================= ======= ====== ========= ======== ======= ======== ======= ========= ======== ========= ====== ===========
+   Unit              Cells   Macros Area um2  WC setup WC hold BC setup BC hold Route DRC Unrouted Every arc Result Equivalence
+   ================= ======= ====== ========= ======== ======= ======== ======= ========= ======== ========= ====== ===========
+   gmb_cascade_node    3,631      0     461.0   398.06   37.48 1,160.41    7.67         0        0      7.67 met    proved
+   gmb_power_ctrl      8,413      0   1,050.0   726.76   38.94   963.48    6.65         0        0      6.65 met    proved
+   gmb_window_ctrl    25,547      0   2,845.0   841.71   13.00   954.27   -3.66         0        0     -3.66 missed proved
+   gmb_line_store     13,433     40 137,582.0    -8.84   65.92   763.29   30.18         0        0     30.18 missed proved
+   gmb_sequencer      49,933      0   6,456.0   224.36   24.30   870.54    3.91         0        0      3.91 met    proved
+   gmb_ingress_front  24,108      0   2,809.0   963.63   21.79 1,012.72    2.77         0        0      2.77 met    proved
+   gmb_regs           42,117      4  14,837.0   891.97   27.59   976.99    4.32         0        0      4.32 met    proved
+   gmb_corrector     stopped in clock-tree synthesis, hold repair at its buffer limit (24,941 buffers)
+   gmb_output_dma    111,675      4  19,315.0   392.82   26.05   811.62    3.01         0        0      3.01 met    proved
+   gmb_record_check    9,128      0   1,203.0   871.01   28.49 1,463.53    6.39         0        0      6.39 met    proved
+   gmb_slice_acc       1,932      0     248.0   619.97   65.39   992.26    4.83         0        0      4.83 met    proved
+   gmb_line_engine     5,505      0     705.0   700.95   42.61   947.93    7.68         0        0      7.68 met    proved
+   gmb_sqrt_engine     7,175      0     954.0 1,128.01   32.24 1,749.16    3.10         0        0      3.10 met    proved
+   gmb_sample_buffer  30,073      3   8,243.0   631.53   31.87   855.69    1.02         0        0      1.02 met    proved
+   gmb_offset_gen     33,841      0   4,528.0   633.21   35.73 1,584.13    1.65         0        0      1.65 met    proved
+   gmb_delay_gen      60,019      0   7,881.0   521.68   20.68   903.00    7.34         0        0      7.34 met    failed
+   gmb_ingress_lane    7,008      0     922.0   825.46   60.19 1,376.61    9.54         0        0      9.54 met    proved
+   gmb_iq_demod       77,401      0  10,037.0   747.49   33.25 1,596.55    6.10         0        0      6.10 met    proved
+   ================= ======= ====== ========= ======== ======= ======== ======= ========= ======== ========= ====== ===========
 
-Every unit meets its targets. The sample buffer is timed on all three of
-its clocks, and its final report counts no register clock pin without a
-clock. The cascade node has the least setup slack of the units (214.91 ps,
-from ``i_chain_tag`` to ``o_chain_value``), a port path that takes the
-input budget of 833 ps, where in the builds the tag comes straight from the
-register of the node before.
-
-``gmb_regs`` took 259 s with synthesis and its checks, 122 s of them from
-floorplan to the final report. All 42,021 signal nets are routed with no
-violation left by the detailed router. Its least setup slack at the slow
-corner is on the port path from ``i_rst_n`` to ``o_axil_wready``
-(679.01 ps), and its least hold slack at the fast corner is 5.02 ps, the
-same with every arc, where the 26 ``XNOR2x2`` and ``XOR2x2`` cells lie on no
-hold path with less than 13.08 ps. The hold repair after clock-tree
-synthesis found 1,770 failing endpoints and inserted 6,171 buffers, and the
-repair after global routing 800 more for 32 endpoints. The routed netlist
-was proved equal to the RTL by the same run.
-
-The row of ``gmb_delay_gen`` is its hierarchical layout (section 1), the
-form that is proved. On an earlier tree the flat layout met as well
-(56,418 cells), and a first hierarchical run, in which the repairs and the
-clock tree were free to add ports to the parts, gave each part up to 23 new
-ports, so its parts could not be proved against the RTL. The run in the
-table keeps the ports of every part. On the present sources, with the
-common register slice as its output stage, the flow took 287 s on four
-threads and met every layout target. Its fast-corner hold of 0.52 ps, the
-least of the units, is on the offset generator's path from the knot
-schedule's ``first_fraction_r`` to the interpolator's ``out_fraction_r``,
-and the fast-corner check with every arc gives the same figure (5.26 ps
-through its 113 ``XNOR2x2`` and ``XOR2x2`` cells). The hold repair after
-clock-tree synthesis inserted 9,535 buffers for 4,087 failing endpoints,
-and the repair after global routing 577 more.Its routed netlist was proved part
-by part by the same run, every part equivalent, ``gmb_radicand`` again
-taking most of the time.
+Four units miss a layout target on the sources that ship (K92). The
+window controller misses hold at the fast corner by 3.66 ps, the line
+store setup at the slow corner by 8.84 ps, and the corrector stops in the
+hold repair after clock-tree synthesis. The routed delay generator meets
+every timing target, but its knot schedule is not proved equal to its RTL
+(section 3.3). The units that the four-line depth floor, rule V21 and the
+full-width transmit index changed, the delay generator, the slice, the
+power controller, the record check and the sequencer, meet every timing
+target.
 
 3.2 Slice
 ---------
@@ -302,62 +262,25 @@ The slice was laid out whole by
 
    make pnr SYNTH_TOP=gmb_slice SYNTH_LIST=rtl/gmb_bf64.f NPROC=3
 
-with its parameters at their defaults. The table below gives its runs. The first run, with the settings of every unit, ended at -0.89 ps of hold
-at the fast corner on one endpoint of the read scheduler
-(``u_buffer.u_scheduler.b_position_r[3][15]`` to ``c_position_r[3][15]``,
-an inverter and an ``AO32x1`` behind the compute clock gate). The second
-run keeps 10 ps in hand in the hold repair (section 3.6) and meets every
-layout target. The third run repeats the second on the RTL in which the
-read scheduler is split into ``gmb_read_base``, ``gmb_read_address`` and
-``gmb_read_issue``. The fourth is the first hierarchical layout, and the
-fifth lays out the tree before the IQ demodulator in the same way. The
-sixth lays out the sources of this document, whose delay generator ends in
-the common skid register. The rows of the first five runs were read by the
-same script before the next run replaced them, all of them on earlier
-trees.
+with its parameters at their defaults and ``NPROC=2`` on the sources that
+ship. The first run, with the delay generator's parts pruned of the logic
+behind unread outputs, met every timing target, and its knot schedule and
+offset interpolator were not proved. The second run keeps that logic
+(section 3.3). The rows of the earlier runs, on earlier trees, are left
+out.
 
 .. table:: Slice laid out at 2,778 ps
 
    ============== ======= ====== ======== ======== ======= ======== ======= ========= ======== ======
    Run              Cells Macros Area um2 WC setup WC hold BC setup BC hold Route DRC Unrouted Result
    ============== ======= ====== ======== ======== ======= ======== ======= ========= ======== ======
-   no hold margin 115,460      3 19,371.0   513.66   45.34   855.69   -0.89         0        0 missed
-   10 ps margin   120,228      3 19,912.0   490.03   63.16   832.42    5.53         0        0 met
-   split RTL      119,573      3 19,898.0   466.92   55.06   803.64    6.92         0        0 met
-   hierarchical   120,225      3 19,766.0   490.22   33.70   809.30    6.49         0        0 met
-   before IQ      122,659      3 20,004.0   152.20   54.52   833.27    2.45         0        0 met
-   this tree      121,989      3 19,975.0    88.64   62.58   801.85    6.65         0        0 met
+   first          118,618      3 19,691.0    40.73   48.68   792.84    1.31         0        0 met
+   second         122,904      3 20,222.0   204.76   44.84   788.56    2.28         0        0 met
    ============== ======= ====== ======== ======== ======= ======== ======= ========= ======== ======
 
-The sixth run, on the sources of this document, meets every layout target
-with 6.65 ps at the fast corner with every arc and 88.64 ps of setup at the
-slow corner, on the same port path from ``i_offset`` to the ingress lane's
-``o_word`` register. Its 20 parts were proved equal to their RTL, the
-radicand in 1,425 s, and the run with its checks took about 57 minutes on
-3 threads beside a CI run. Its row is read by ``make pnr-results``.
-
-The fifth run is the hierarchical layout of section 1 on the tree before
-the IQ demodulator, the form that is proved.
-It meets every layout target, with 2.45 ps at the fast corner with every
-arc. Its slowest path at the slow corner is the port path from ``i_offset``
-to the ingress lane's ``o_word`` register, which takes the input budget of
-833 ps where the slice takes its offsets from registers of the ingress
-front. The layout and its checks took 2,719 s, of which the equivalence
-check stopped at once on the parser fault of section 3.3 and was run again
-by ``make pnr-equiv``. The fourth run took about 1,350 s in the flow with
-a peak of 1.6 GB.
-
-On the earlier trees synthesis gave 83,289 cells, 18,891 of them
-registers, with the two clock gates and three ``fakeram_256x128`` macros,
-in each run. In the third run
-clock-tree synthesis traced ``i_clk`` through both gates to 18,894 sinks.
-The hold repair after it stopped at its limit of 18,396 buffers with
-17,855 endpoints failing, and the repair after global routing inserted
-13,950 more. The layout holds 34,231 repair buffers in all. The slowest
-path at the slow corner runs in ``u_delay_gen.u_recursion``
-(``start_residue_r`` to ``sum_r``). The third run took 272 s in the flow
-with a peak of 1.6 GB, on a machine far less loaded than for the second
-(1,415 s).
+The second run meets every layout target with 2.28 ps at the fast corner
+with every arc and 204.76 ps of setup at the slow corner. Its parts were
+proved as section 3.3 gives.
 
 3.3 Equivalence
 ---------------
@@ -377,8 +300,18 @@ of the RTL under the parameters of its instance, with the parts below it as
 black boxes, and each unit's own logic is proved with its parts as boxes.
 Every part is proved from any power-up state but ``gmb_sync_fifo``, which is
 proved from two cycles of reset for the reason given in Netlist Sign-off
-Runs, section Equivalence. Two measures make the routed parts
-comparable with the RTL.
+Runs, section Equivalence. Three measures make the routed parts
+comparable with the RTL. The third is that the floorplan's pass that
+deletes dead logic is turned off where parts are kept, because it deleted
+the logic behind the knot schedule's transmit-term outputs, which a
+four-line delay generator leaves unread.
+
+On the sources that ship, nine of the ten parts of the routed delay
+generator are proved. Its knot schedule is not: the checker finds a
+difference on ``o_source_depth``, one of the transmit-term outputs, in the
+layout with the dead-logic pass and in the one without it, while the same
+part of the synthesized netlist of the unit is proved (``make equiv-whole
+SYNTH_TOP=gmb_delay_gen``, 531 s). The cause was not found (K92).
 
 * The layout keeps the ports of every part. In the first hierarchical
   layout of the delay generator the repairs and the clock tree gave the
