@@ -100,9 +100,9 @@ corruption or hang.
        run all seventeen units in one call. The layout of ``gmb_bf64`` whole
        was stopped in global placement on an earlier tree, when the shared
        machine ran short of memory.
-     - The builds are far over 40,000 cells, and each unit was laid out on
-       sources whose modules are those that ship (Layout of the Units,
-       section Results). No DRC or LVS beyond the router's own check was
+     - The builds are far over 40,000 cells, and every unit but the ingress
+       lane was laid out on the sources that ship, four of them with a miss
+       (K92, Layout of the Units, section Results). No DRC or LVS beyond the router's own check was
        run, because the kit has no sign-off deck and the memory macros have
        no GDS view.
    * - K31
@@ -248,8 +248,8 @@ corruption or hang.
        pass it through one gate, so the rule that every port is registered
        at both ends does not hold for these paths. ``make synth`` leaves the
        reset untimed. ``make synth-reset`` times these paths from the block
-       pin through the buffer tree of its estimate, with 770.5 ps in
-       ``gmb_bf64`` and 806.1 ps in ``gmb_bf128`` at the slow corner, and
+       pin through the buffer tree of its estimate, with 737.3 ps in
+       ``gmb_bf64`` and 815.1 ps in ``gmb_bf128`` at the slow corner, and
        with no negative hold slack at the fast corner.
      - The interface requires every ready to be low while ``i_rst_n`` is
        low and high in the first cycle after it, which a register cannot

@@ -599,7 +599,9 @@ project SDC at its minimum delays. The netlist has no parasitics, so its
 wires carry no load and its clocks are ideal.
 
 The table below gives the runs of ``make synth-reset`` on the sources of
-this document. Slacks are in ps.
+this document, ``make synth-reset RESET_BUILDS=gmb_bf64`` and then
+``make synth-reset RESET_BUILDS=gmb_bf128``, each with its hold step run by
+the target. Slacks are in ps.
 
 .. table:: Reset from ``i_rst_n`` at 2,778 ps
 
@@ -607,22 +609,17 @@ this document. Slacks are in ps.
    Build         Registers Reached  Timed    Clock gates Worst setup Enables  Readies  Worst hold
                                              timed                                     (fast)
    ============= ========= ======== ======== =========== =========== ======== ======== ==========
-   ``gmb_bf64``    216,714   54,548   54,548    72 of 72        70.3    599.4    770.5      105.5
-   ``gmb_bf128``   379,067   95,726   95,726  112 of 112       167.2    904.1    806.1      128.1
+   ``gmb_bf64``    216,773   54,589   54,589    72 of 72       114.2    737.1    737.3      114.3
+   ``gmb_bf128``   379,117   95,758   95,758  112 of 112       194.6    961.8    815.1      137.8
    ============= ========= ======== ======== =========== =========== ======== ======== ==========
 
 The registers that the reset does not reach are datapath registers without
 a reset. Four of the data pins reached in each build are chip enables of
-SRAM macros. The worst setup path of ``gmb_bf64`` runs through 14 cells of
-the tree and the reset logic to the operand register ``a_r`` of the wide
-record check's multiplier in the sequencer, and that of ``gmb_bf128`` ends at
-the other operand register ``b_r`` of the same multiplier. The worst
-clock-gate enable of both builds is that of the first context group of the
-output DMA. The worst hold path of ``gmb_bf64`` runs from ``i_rst_n``
-through one AND gate to ``o_axil_arready``, and 54,633 endpoints were timed
-for hold, every register, enable and output of the setup run. In
-``gmb_bf128`` 95,855 endpoints were timed for hold, and the worst ends at
-the top's ``issue_tree_r``. The readies ``o_afe_tready``,
+SRAM macros. The worst setup path of ``gmb_bf64`` ends at the sample
+buffer's ``eng_window_r`` in slice 3, and that of ``gmb_bf128`` at the read
+scheduler's ``lost_r`` in slice 9. The worst clock-gate enable of both
+builds is that of the fourth context group of the output DMA. Hold was
+timed on 54,674 and 95,887 endpoints. The readies ``o_afe_tready``,
 ``o_axi_bready`` and ``o_axi_rready`` are reached through the tree and one
 output buffer.
 
@@ -634,13 +631,10 @@ estimate, which delay inputs read over a large die, were left at their
 defaults. The hold run has no wires and ideal clocks, so it gives no skew
 of the clock tree against the reset tree.
 
-The setup figures come from ``make synth-reset RESET_BUILDS=<build>``, one
-call for each build. The hold figures were taken by ``syn/reset_hold.tcl``
-on the netlists of those calls, with the settings that the target now
-passes, before the target ran it. With the reset false-pathed as in
-``make synth`` (``RESET_TO_LAYOUT=1``) the check fails, because the report
-holds no path from ``i_rst_n``. This was shown on the DMA packer
-(``gmb_dma_packer``) synthesized alone by the same script, not on a build.
+With the reset false-pathed as in ``make synth`` (``RESET_TO_LAYOUT=1``)
+the check fails, because the report holds no path from ``i_rst_n``. This
+was shown on the DMA packer (``gmb_dma_packer``) synthesized alone by the
+same script, not on a build.
 
 7 Not run
 =========
@@ -649,8 +643,7 @@ The checks below were not run.
 
 * Hold is not timed in synthesis. Only the reset paths are timed for hold,
   by OpenSTA on the netlist of ``make synth-reset`` (section 6).
-* ``make synth-reset`` was not run on both builds in one call, and its hold
-  step was not run by the target itself.
+* ``make synth-reset`` was not run on both builds in one call.
 * Neither build was laid out whole. The units and the slice were laid out
   alone (Layout of the Units, section Results).
 * The margin runs were not run on the present sources, and of the units
