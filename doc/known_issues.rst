@@ -421,7 +421,9 @@ corruption or hang.
        allocator take free-clock edges while they hold, the issue walks of
        root engines 2 and 3 and the transmit-term and cosine stores of a
        16-line build run on the compute clock, and the corrector's input
-       FIFO is wider. The compounding store grows from 10 to 40 macros.
+       FIFO is wider. The compounding store grows from 10 to 40 macros. The
+       depth floor moves the wake of the centre slices of a four-line bank
+       from sample 0 to 16, which shortens their compute clock.
      - ``make activity`` and ``make power`` were not run. The gated clocks of lane
        1, line groups 1 to 3 and root engines 2 and 3 are checked to take no
        edge in a four-line transmit only by unit tests (``test_iq_lanes``,
