@@ -647,8 +647,8 @@ The findings are listed in the table below.
      - medium
      - The figure is measured in IQ24 at ``D = 1`` with four lines on the
        shortest test window and on a long one, beside the RF figure.
-     - Top-level ``test_iq_sram_accesses`` (0.2559 at W = 1,024 beside RF
-       0.2374).
+     - Top-level ``test_iq_sram_accesses`` (0.2556 at W = 1,024 beside RF
+       0.2371).
    * - I4
      - A stored RF line waits through a swap, the old bank is rewritten with
        IQ on, and the flushed line reads the rewritten bank. An RF line

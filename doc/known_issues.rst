@@ -326,7 +326,7 @@ corruption or hang.
        channel and input sample, over the target of 0.3 (``make test``,
        ``test_iq_sram_six_records``).
      - The target is stated for four lines. With four records
-       ``test_iq_sram_accesses`` measures 0.2559 at ``W = 1,024``, 0.2923 at
+       ``test_iq_sram_accesses`` measures 0.2556 at ``W = 1,024``, 0.2923 at
        10,912 and 0.2939 at 16,384. The flushed lines add their line-store
        reads and their IQ24 bytes, which double the line FIFO traffic. The
        case is listed as an expected failure. No design change was tried.

@@ -355,8 +355,8 @@ present sources, with the recording schedule of section 2.2.
    Transmit                                           Compute Recording SRAM     Measured by
                                                       clock   clock     accesses
    ================================================== ======= ========= ======== =====================================
-   Small build, W = 2,048, F-number 1, ``PITCH`` 256  0.7277  0.9681    0.2250   ``make test``, ``test_power_figures``
-   Large build, W = 1,024, F-number 1, ``PITCH`` 128  0.4677  0.9165    0.1755   ``make test``, ``test_power_large``
+   Small build, W = 2,048, F-number 1, ``PITCH`` 256  0.7255  0.9674    0.2250   ``make test``, ``test_power_figures``
+   Large build, W = 1,024, F-number 1, ``PITCH`` 128  0.4654  0.9153    0.1755   ``make test``, ``test_power_large``
    ================================================== ======= ========= ======== =====================================
 
 7 Power Figures

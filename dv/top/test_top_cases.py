@@ -246,7 +246,8 @@ async def record_inside_deadline(dut):
     two margins on either side of the step are then run again with the power
     monitor attached, with the same outcomes. The window armed just inside
     its deadline wakes every slice at the tick of period w_k + 242 with its
-    delay state (the centre slices at period 242) and is bit-exact, and the
+    delay state (the centre slices at period 258, their wake at the four-line
+    depth floor) and is bit-exact, and the
     late one wakes no slice and stops every recording clock from the tick of
     period 242."""
     bank = make_bank(64, 256, tx_per_frame=4096, pitch=64)
@@ -354,7 +355,7 @@ async def record_inside_deadline(dut):
     tb.check([w.skip for w in boundary] == ["late", None],
              f"margins {low} and {high} again: {[w.skip for w in boundary]}")
     schedules = check_power(tb, run, monitor, windows=boundary)
-    tb.check(schedules[1].wake[3] == schedules[1].wake[4] == 0,
+    tb.check(schedules[1].wake[3] == schedules[1].wake[4] == 16,
              f"model: the armed window's centre slices wake at {schedules[1].wake[3:5]}")
     tb.finish()
 

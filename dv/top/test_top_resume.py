@@ -11,8 +11,8 @@ from tb.monitors import DelayMonitor
 from tb.power_monitor import runs_text
 from tb.scenario import FRAME_TABLE_BASE, TopRun
 from test_top import finish_run, lanes_for, make_bank
-from test_top_power import (HELD_SLICE, accept_cycle, first_cycle_access, gated_record, publish, schedule_of,
-                            slice_slot_cycle, start_gated, tick0_cycle, transmit)
+from test_top_power import (FLOOR_WAKE, HELD_SLICE, accept_cycle, first_cycle_access, gated_record, publish,
+                            schedule_of, slice_slot_cycle, start_gated, tick0_cycle, transmit)
 
 BUILD = "gmb_bf64"
 PERIOD = regs.CYCLES_PER_PERIOD
@@ -548,7 +548,7 @@ async def resume_reset_at_loss(dut):
 
     first = transmit(run, 0, True, record, lanes_for(run, bank, record, 370))
     power = schedule_of(first, run.build)
-    tb.check(power.wake[HELD_SLICE] == 0, f"model: slice {HELD_SLICE} wakes at {power.wake[HELD_SLICE]}")
+    tb.check(power.wake[HELD_SLICE] == FLOOR_WAKE, f"model: slice {HELD_SLICE} wakes at {power.wake[HELD_SLICE]}")
     fates = fate_cycles(tb, first, power, HELD_SLICE)
     hold_start = slice_slot_cycle(tb, first, length - 13, 0)
     timeline.actions[hold_start - first.origin] = lambda: setattr(dut.hold_handover_stop, "value", 1 << HELD_SLICE)
