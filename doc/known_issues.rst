@@ -472,7 +472,9 @@ corruption or hang.
        example by freeing the stored record bits beyond those that carry a
        free bit.
    * - K99
-     - The CI run is above its aim of about half an hour on 8 cores. ``make test`` took 2,436 s in ``.ci/run`` on 8 cores (5 jobs beside the proofs) on this tree, 42 of its cases being the
+     - The CI run is above its aim of about half an hour on 8 cores. ``make test`` took 1,746 s and the whole run 2,250 s in
+       ``.ci/run`` on 8 cores (5 jobs beside the proofs), on a machine that
+       ran layouts and syntheses beside it, 42 of its cases being the
        expected failures of multi-line acquisition, each of which runs to
        its first failing check or to the watchdog. The time on 2 cores was
        not measured and may pass the 120-minute limit there.
