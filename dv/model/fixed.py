@@ -6,10 +6,10 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .arithmetic import aperture_floor, coefficient_table, line_delays, weights
+from .arithmetic import coefficient_table, line_delays, weights
 from .build import (CHANNELS_PER_SLICE, LANES_PER_STREAM, LINES_PER_GROUP, READ_LAG,
                     RING_WORDS, WAKE_LEAD)
-from .schedule import recorded_words, resume_points, wake_schedule
+from .schedule import first_samples, recorded_words, resume_points, wake_schedule
 
 
 def saturate(value, bits):
@@ -292,17 +292,7 @@ def buffer_writes(bank, wake):
 
 def wake_samples(record, bank, build):
     """Wake sample of every slice, or None for a slice whose channels are all dead."""
-    products = int(record.fnumber) * np.abs(bank.positions())
-    result = []
-    for slice_index in range(build.slices):
-        members = slice(CHANNELS_PER_SLICE * slice_index, CHANNELS_PER_SLICE * (slice_index + 1))
-        live = ~bank.dead[members]
-        if not live.any():
-            result.append(None)
-            continue
-        first = max(int((products[members][live] // 256).min()) + 1, aperture_floor(bank))
-        result.append(max(first - WAKE_LEAD, 0))
-    return result
+    return [None if first is None else max(first - WAKE_LEAD, 0) for first in first_samples(record, bank, build)]
 
 
 # ============================================================================

@@ -461,8 +461,7 @@ def line_limit_record(bank, sine_tx, fnumber=16, side=1, tx_index=0, rules=None,
         if side:
             sines = [sine_tx + side * (span * k // 3) for k in range(NUM_LINES)]
         else:
-            low = sine_tx - span // 2
-            sines = [low + span * k // 3 for k in range(NUM_LINES)]
+            sines = list(_spread_sines(sine_tx, span))
         return make_record(tx_index=tx_index, sine_tx=sine_tx, sines=sines, fnumber=fnumber, **options)
 
     def accepted(span):
