@@ -478,12 +478,20 @@ module gmb_fv_record_binding
     end
   end
 
-  // Reach of the watched window, run in cover mode
+  // Reach of the watched window and of wide reads, run in cover mode
   always_comb begin
     if (rst_n) begin
       c_watch_flight : cover (in_flight);
       c_watch_released :
       cover (watch_r == WATCH_DONE && release_valid && release_slot == watch_slot_r);
+      c_eight_beat_read :
+      cover (i_rvalid && rlast && burst_last_r[read_slot] == BEAT_WIDTH'(MAX_BEATS - 1));
+      c_watch_eight_lines :
+      cover (in_flight && watch_record_r.line_mode == LINE_MODE_WIDTH'(LINE_MODE_8) &&
+          watch_record_r.cosine[0][0]);
+      c_watch_sixteen_lines :
+      cover (in_flight && watch_record_r.line_mode == LINE_MODE_WIDTH'(LINE_MODE_16) &&
+          watch_record_r.cosine[8][0]);
     end
   end
 

@@ -2,13 +2,23 @@
 # record_binding.sby  One parameter record per transmit
 # ============================================================================
 
+# make formal runs the proof task. The reach task shows the covers of the
+# harness and is run by hand. Both take the memories as registers, because
+# the stored records held as arrays kept the induction past its limit.
+[tasks]
+proof default
+reach
+
 [options]
-mode prove
-depth 2
+proof: mode prove
+proof: depth 2
+reach: mode cover
+reach: depth 30
 timeout 600
 
 [engines]
-smtbmc yices
+proof: smtbmc --nomem bitwuzla
+reach: smtbmc --nomem yices
 
 [script]
 read_slang -D SYNTHESIS gmb_pkg.sv gmb_record_multiplier.sv gmb_record_check.sv gmb_record_line_unit.sv gmb_record_wide_fields.sv gmb_record_check_wide.sv gmb_sequencer.sv gmb_window_ctrl.sv gmb_fv_record_binding.sv --top gmb_fv_record_binding
