@@ -20,7 +20,7 @@ module gmb_fv_record_binding
     input logic                          i_arready,
     input logic                          i_rvalid,
     input logic [      AXI_ID_WIDTH-1:0] i_rid,
-    input logic                          i_rdata,
+    input logic [    AXI_DATA_WIDTH-1:0] i_rdata,
     input logic [                   1:0] i_rresp,
     input logic                          i_check_finish,
     input logic                          i_check_pass,
@@ -284,7 +284,7 @@ module gmb_fv_record_binding
       .o_axi_arvalid   (arvalid),
       .i_axi_arready   (i_arready),
       .i_axi_rid       (i_rid),
-      .i_axi_rdata     (AXI_DATA_WIDTH'(i_rdata)),
+      .i_axi_rdata     (i_rdata),
       .i_axi_rresp     (i_rresp),
       .i_axi_rlast     (rlast),
       .i_axi_rvalid    (i_rvalid && rst_n),
@@ -296,9 +296,8 @@ module gmb_fv_record_binding
   // ==========================================================================
 
   // Each accepted address gets the beats of its burst length, four or
-  // eight, for its identifier. Beats of different identifiers may
-  // interleave. A beat carries one free bit, in bit 0, which the sequencer
-  // keeps in record fields, so that two fetches can differ.
+  // eight, for its identifier, with free data. Beats of different
+  // identifiers may interleave.
   logic [NUM_SLOTS-1:0] burst_open_r;
   logic [BEAT_WIDTH-1:0] beat_r         [NUM_SLOTS];
   logic [BEAT_WIDTH-1:0] burst_last_r   [NUM_SLOTS];
@@ -492,6 +491,9 @@ module gmb_fv_record_binding
       c_watch_sixteen_lines :
       cover (in_flight && watch_record_r.line_mode == LINE_MODE_WIDTH'(LINE_MODE_16) &&
           watch_record_r.cosine[8][0]);
+      c_watch_compound :
+      cover (in_flight && watch_record_r.line_mode != '0 && watch_record_r.diverging &&
+          watch_record_r.compound && watch_record_r.source_z != '0 && watch_record_r.position != '0);
     end
   end
 
