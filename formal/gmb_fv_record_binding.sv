@@ -477,7 +477,18 @@ module gmb_fv_record_binding
     end
   end
 
-  // Reach of the watched window and of wide reads, run in cover mode
+  // Reach of the watched window, of wide reads and of slot reuse, run in
+  // cover mode
+  logic [NUM_SLOTS-1:0] released_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      released_r <= '0;
+    end else if (release_valid) begin
+      released_r[release_slot] <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       c_watch_flight : cover (in_flight);
@@ -494,6 +505,7 @@ module gmb_fv_record_binding
       c_watch_compound :
       cover (in_flight && watch_record_r.line_mode != '0 && watch_record_r.diverging &&
           watch_record_r.compound && watch_record_r.source_z != '0 && watch_record_r.position != '0);
+      c_released_refetched : cover (new_address && released_r[arid[RECORD_SLOT_WIDTH-1:0]]);
     end
   end
 
