@@ -5,29 +5,32 @@
 module gmb_fv_bind_record
   import gmb_pkg::*;
 (
-    input logic                                i_clk,
-    input logic                                i_rst_n,
+    input logic                                      i_clk,
+    input logic                                      i_rst_n,
     // Binding before the deadline
-    input logic                                i_accept,
-    input logic                                i_bind_valid,
-    input logic                                i_bind_ready,
-    input logic                                i_bind_reject,
-    input logic                                i_bind_bus_error,
-    input logic        [RECORD_SLOT_WIDTH-1:0] i_bind_slot,
-    input record_t                             i_bind_record,
+    input logic                                      i_accept,
+    input logic                                      i_bind_valid,
+    input logic                                      i_bind_ready,
+    input logic                                      i_bind_reject,
+    input logic                                      i_bind_bus_error,
+    input logic              [RECORD_SLOT_WIDTH-1:0] i_bind_slot,
+    input record_t                                   i_bind_record,
+    input record_extension_t                         i_bind_extension,
     // Windows after the deadline
-    input logic                                i_record_valid,
-    input logic                                i_skip,
-    input record_t                             i_record,
-    input window_id_t                          i_window_id,
-    input descriptor_t                         i_desc          [NUM_RECORD_SLOTS],
-    input record_t                             i_record_table  [NUM_RECORD_SLOTS],
-    input logic                                i_window_done,
-    input window_id_t                          i_window_done_id,
+    input logic                                      i_record_valid,
+    input logic                                      i_skip,
+    input record_t                                   i_record,
+    input wide_record_t                              i_wide_record,
+    input window_id_t                                i_window_id,
+    input descriptor_t                               i_desc          [NUM_RECORD_SLOTS],
+    input record_t                                   i_record_table  [NUM_RECORD_SLOTS],
+    input wide_record_t                              i_wide_table    [NUM_RECORD_SLOTS],
+    input logic                                      i_window_done,
+    input window_id_t                                i_window_done_id,
     // Record fetches
-    input logic                                i_arvalid,
-    input logic                                i_arready,
-    input logic        [     AXI_ID_WIDTH-1:0] i_arid
+    input logic                                      i_arvalid,
+    input logic                                      i_arready,
+    input logic              [     AXI_ID_WIDTH-1:0] i_arid
 );
 
   localparam int NUM_WINDOWS = 2 ** WINDOW_ID_WIDTH;
@@ -55,14 +58,18 @@ module gmb_fv_bind_record
   // Newest window until its deadline
   // ==========================================================================
 
-  logic    binding_r;
-  logic    bound_r;
-  slot_t   bound_slot_r;
-  logic    armed_r;
-  record_t armed_record_r;
-  logic    armed;
+  logic         binding_r;
+  logic         bound_r;
+  slot_t        bound_slot_r;
+  logic         armed_r;
+  wide_record_t armed_record_r;
+  logic         armed;
+  wide_record_t bind_wide;
+  record_t      armed_four;
 
-  assign armed = i_bind_valid && i_bind_ready && !i_bind_reject && !i_bind_bus_error;
+  assign armed      = i_bind_valid && i_bind_ready && !i_bind_reject && !i_bind_bus_error;
+  assign bind_wide  = extend_record(i_bind_record, i_bind_extension);
+  assign armed_four = four_line_record(armed_record_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -82,7 +89,7 @@ module gmb_fv_bind_record
       end
       if (armed && !armed_r) begin
         armed_r        <= 1'b1;
-        armed_record_r <= i_bind_record;
+        armed_record_r <= bind_wide;
       end
     end
   end
@@ -91,9 +98,9 @@ module gmb_fv_bind_record
   // Windows in flight
   // ==========================================================================
 
-  logic    [NUM_WINDOWS-1:0] flight_r;
-  slot_t                     flight_slot_r  [NUM_WINDOWS];
-  record_t                   flight_record_r[NUM_WINDOWS];
+  logic         [NUM_WINDOWS-1:0] flight_r;
+  slot_t                          flight_slot_r  [NUM_WINDOWS];
+  wide_record_t                   flight_record_r[NUM_WINDOWS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -122,7 +129,8 @@ module gmb_fv_bind_record
       if (flight_r[w]) begin
         slot_refetched = slot_refetched || (new_address && i_arid == AXI_ID_WIDTH'(flight_slot_r[w]));
         slot_moved = slot_moved || i_desc[w].slot != flight_slot_r[w];
-        record_changed = record_changed || i_record_table[w] != flight_record_r[w];
+        record_changed = record_changed || i_wide_table[w] != flight_record_r[w] ||
+            i_record_table[w] != four_line_record(flight_record_r[w]);
       end
     end
   end
@@ -137,7 +145,7 @@ module gmb_fv_bind_record
 
   a_armed_record_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      binding_r && armed_r && !i_record_valid |-> i_bind_ready && i_bind_record == armed_record_r);
+      binding_r && armed_r && !i_record_valid |-> i_bind_ready && bind_wide == armed_record_r);
 
   a_armed_not_refetched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -145,8 +153,8 @@ module gmb_fv_bind_record
 
   a_record_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      binding_r && i_record_valid && !i_skip |-> armed_r && i_record == armed_record_r &&
-      i_desc[i_window_id].slot == bound_slot_r);
+      binding_r && i_record_valid && !i_skip |-> armed_r && i_record == armed_four &&
+      i_wide_record == armed_record_r && i_desc[i_window_id].slot == bound_slot_r);
 
   a_flight_not_refetched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !slot_refetched);
@@ -170,12 +178,15 @@ bind gmb_top gmb_fv_bind_record u_fv_bind_record (
     .i_bind_bus_error(bind_bus_error),
     .i_bind_slot     (bind_slot),
     .i_bind_record   (bind_record),
+    .i_bind_extension(bind_extension),
     .i_record_valid  (record_valid),
     .i_skip          (skip),
     .i_record        (record),
+    .i_wide_record   (wide_record),
     .i_window_id     (window_id),
     .i_desc          (window_desc),
     .i_record_table  (window_record),
+    .i_wide_table    (window_wide_record),
     .i_window_done   (window_done),
     .i_window_done_id(window_done_id),
     .i_arvalid       (o_axi_arvalid),
