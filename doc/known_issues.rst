@@ -25,7 +25,7 @@ corruption or hang.
      - The proofs hold at reduced sizes. ``buffer_reads`` and
        ``buffer_faults`` cover windows of up to 1,024 samples, and
        ``record_binding`` runs at a read lag of 8 and a deadline of 4
-       periods with narrowed fields.
+       periods with narrowed index, period and frame widths.
      - Each size and its reason is given in the formal unit document. At
        the design sizes both buffer jobs passed in runs of their own, but
        ``buffer_reads`` took 301 s of processor time, over the five-minute
@@ -459,18 +459,6 @@ corruption or hang.
        M011, M024, M025, M053 and M054 left the table because their lines
        are gone, and with M053 its waiver.
      - The draw over the changed units is part of the closure of the feature.
-   * - K98
-     - The proof ``record_binding`` (every line of a transmit uses a single
-       parameter record) is not decided. Its base case passes at depth 2,
-       and its induction step at depth 2 did not finish within the limit of
-       the job, with free line modes, both check units cut and the watched
-       record compared with its extension. A bounded run from reset passes
-       12 steps (0 to 11). The simulation checker compares the four-line
-       record fields only, not the extension.
-     - Listed as an expected failure. Its helpers were stated for
-       eight-beat records, and the induction was not cut down further, for
-       example by freeing the stored record bits beyond those that carry a
-       free bit.
    * - K99
      - The CI run is above its aim of about half an hour on 8 cores. ``make test`` took 1,746 s and the whole run 2,250 s in
        ``.ci/run`` on 8 cores (5 jobs beside the proofs), on a machine that

@@ -20,8 +20,8 @@ Sequence properties are tracked by harness registers and checked with
 immediate assertions, because the proof front end takes no sequences.
 
 Every job except ``cascade_abandon`` is an unbounded proof by k-induction
-with the Yices solver, or with Bitwuzla in the two buffer jobs and in
-``iq_sum``. Helper
+with the Yices solver, or with Bitwuzla in the two buffer jobs,
+``record_binding`` and ``iq_sum``. Helper
 assertions in each harness (named ``inv_*``) hold the induction to reachable
 states and are proved together with the property, so they weaken nothing.
 The depth of each of these jobs is the number of steps that its induction
@@ -34,18 +34,16 @@ more that exist only in the proof (section 8.4).
 
 .. table:: Proof jobs
 
-   ============================ ============================ ================================================ =======
-   Job                          Harness                      Units under proof                                Depth
-   ============================ ============================ ================================================ =======
-   ``formal/buffer_reads``      ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``     10
-   ``formal/buffer_faults``     ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``     10
-   ``formal/cascade_sum``       ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``   4
-   ``formal/cascade_abandon``   ``gmb_fv_cascade_abandon``   two ``gmb_slice_acc``, two ``gmb_cascade_node``   16
-   ``formal/record_binding``    ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``            2 [#]_
-   ``formal/iq_sum``            ``gmb_fv_iq_sum``            ``gmb_iq_demod``                                  2
-   ============================ ============================ ================================================ =======
-
-.. [#] Not decided on the present sources (section 5.4).
+   ================================== ============================ ================================================ ==========
+   Job                                Harness                      Units under proof                                Depth
+   ================================== ============================ ================================================ ==========
+   ``formal/buffer_reads``            ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``    10
+   ``formal/buffer_faults``           ``gmb_fv_buffer_reads``      ``gmb_sample_buffer``, ``gmb_read_scheduler``    10
+   ``formal/cascade_sum``             ``gmb_fv_cascade_sum``       two ``gmb_slice_acc``, two ``gmb_cascade_node``  4
+   ``formal/cascade_abandon``         ``gmb_fv_cascade_abandon``   two ``gmb_slice_acc``, two ``gmb_cascade_node``  16
+   ``formal/record_binding``          ``gmb_fv_record_binding``    ``gmb_window_ctrl``, ``gmb_sequencer``           2
+   ``formal/iq_sum``                  ``gmb_fv_iq_sum``            ``gmb_iq_demod``                                 2
+   ================================== ============================ ================================================ ==========
 
 A job may read the package with some sizes reduced. ``make formal`` writes
 that copy of ``rtl/gmb_pkg.sv`` to ``build/formal/packages/<job>/`` from the
@@ -485,8 +483,7 @@ window. No address is issued for a slot that still has a burst open.
 The proof compares the watched record in its wide form, the four-line
 record with its extension (line mode and the fields of lines 4 to 15), as
 the window control stores it (``o_wide_record`` and
-``o_wide_record_table``). The simulation checker of section 7 compares the
-four-line record fields only.
+``o_wide_record_table``).
 
 5.2 Harness
 -----------
@@ -519,13 +516,16 @@ timeline and the index widths cut as in section 1. The read lag stays
 above the deadline, so the deadline still comes before the end of every
 window, as period 240 comes before period ``W + 272``.
 
-Each beat of a record carries one free bit, in bit 0, and the other bits
-are zero. The sequencer keeps beats 0 to 2, and beats 4 to 7 of a wide
-record, so bit 0 of each lands in the record (in ``tx_index``, ``cosine[0]``
-and ``spacing_log2[2]`` of a four-line record, and in the sine and cosine
-of lines 0 and 8 of a wide one) and two fetches of one slot, or a record
-taken from a wrong slot or beat, can differ there. The units do not branch on record data, because the check
-unit is cut out.
+Every beat carries free data, so two fetches of one slot, or a record
+taken from a wrong slot or beat, can differ in any field. The units branch
+on record data only where the diverging and compounding bits of a wide
+record select its source and group fields, because the check units are
+cut out.
+
+The job hands the memories of the units to the solver as registers
+(``smtbmc --nomem``). Kept as arrays, the stored records of the slots and
+the record tables of the window control, with many write ports each, held
+the induction step past the limit of the job.
 
 5.3 Induction invariants
 ------------------------
@@ -544,7 +544,8 @@ Helper assertions hold the harness to reachable states:
 * the one-hot beat count of a slot marks the next beat of an open burst,
   is 1 in a slot that waits for its address, and otherwise is 1 or, after
   a four-beat read, beat 4, because the sequencer sets it back to 1 only
-  when it allocates the slot again;
+  when it allocates the slot again (an eight-beat read brings it round to
+  1);
 * every formed window holds its own bound and armed slot, distinct from
   every other formed window, from the slot being bound and from a slot
   being released;
@@ -554,30 +555,61 @@ Helper assertions hold the harness to reachable states:
 5.4 Result
 ----------
 
-The job is not decided on the present sources (known issue K98). Its base
-case passes at depth 2, and its induction step at depth 2 did not finish
-within the limit of the job, with the Yices solver (600 s of wall clock) or
-with Bitwuzla (420 s). A bounded run of the same harness from reset with
-the Yices solver passed every assertion and helper up to the step given in
-the next table, so no trace from reset of 12 steps breaks a helper or
-the property. That run is over the five-minute budget of a job and is not
-part of ``make formal``.
+The job passes by k-induction at depth 2 (``make formal
+FORMAL_JOBS=record_binding FORMAL_AT_ONCE=1``, 18 s of wall clock and of
+processor time). The ``reach`` task of the job runs the covers of the
+harness with the same package and the same memory model. It is run by hand
+with ``GMB_FORMAL_PACKAGES=$PWD/build/formal/packages sby -f -d
+build/formal/record_binding_reach formal/record_binding.sby reach`` after
+``make formal`` has written the package, and reached every cover in the
+step given in the next table (19 s).
 
-The runs were made one or two at a time at a load average of about 2, with
-the reduced package of ``make formal`` and the command that it runs for a
-job (``sby -f`` on ``formal/record_binding.sby``), the last two from copies
-of the job file under ``build/`` that change only the engine, mode, depth
-and limit. The processor time of a solver that timed out was not recorded.
+.. table:: Covers of ``record_binding`` (``reach`` task)
 
-.. table:: Runs of ``record_binding`` on the present sources
+   ========================== ====================================================================== ======
+   Cover                      State reached                                                          Step
+   ========================== ====================================================================== ======
+   ``c_eight_beat_read``      last beat of an eight-beat burst                                       13
+   ``c_watch_flight``         watched window in flight                                               15
+   ``c_watch_released``       slot of the watched window released after it is done                   16
+   ``c_released_refetched``   address issued for a slot that was released before                     18
+   ``c_watch_eight_lines``    watched window in flight with an eight-line record                     19
+   ``c_watch_sixteen_lines``  watched window in flight with a sixteen-line record, its free bit in   19
+                              a line of the second half of the burst
+   ``c_watch_compound``       watched window in flight with a diverging, compounded wide record, a   19
+                              nonzero source depth and position
+   ========================== ====================================================================== ======
 
-   ================================= ============================================ ================
-   Run                               Result                                       Wall clock (s)
-   ================================= ============================================ ================
-   job file, Yices                   base case passed at 2, induction timed out   601
-   engine Bitwuzla, limit 420 s      base case passed at 2, induction timed out   421
-   bounded run, Yices, limit 900 s   steps 0 to 11 passed, step 12 timed out      901
-   ================================= ============================================ ================
+The test bugs below are deliberate and are applied to copies of the units
+in the build folder, never to the product. Each copy was run with a copy of
+the job file that names it, the proof task as the job runs it and, where
+the proof fails, a bounded run from reset of 24 steps. Every fault but the
+slot leak fails the proof, each in its induction step, which the base case
+of depth 2 cannot reach. The leak keeps every record bound to its window
+and so passes the proof, but leaves ``c_released_refetched`` unreached and
+fails the ``reach`` task. A bound slot that can match a new trigger, and a
+slot released early, need two windows in flight and give no trace from
+reset within 24 steps.
+
+.. table:: Deliberate test bugs in copies of the sequencer and the window control
+
+   ====================================================== ===================================== =========================
+   Fault                                                  Proof, first failing assertion        Bounded run from reset
+   ====================================================== ===================================== =========================
+   lines 4 to 15 of the bound record taken from the       ``a_armed_record_held``               ``a_armed_record_held``,
+   slot under check                                                                             step 19
+   four-line cosines of the bound record taken from the   ``a_armed_record_held``               ``a_armed_record_held``,
+   slot under check                                                                             step 15
+   a bound slot can match a new trigger                   ``inv_release``                       no failure in 24 steps
+   beat count not set back on allocation                  ``inv_beat_closed``                   ``inv_beat_closed``,
+                                                                                                step 13
+   a read beat written into the record of every slot      ``a_armed_record_held``               ``a_armed_record_held``,
+                                                                                                step 14
+   window control stores the record of the window one     ``a_flight_record``                   ``a_flight_record``,
+   identifier back                                                                              step 15
+   release clears the slot state but leaves it bound      passes, ``reach`` task fails          not run
+   slot released at the next window's deadline            ``a_flight_not_refetched``            no failure in 24 steps
+   ====================================================== ===================================== =========================
 
 5.5 Failure at a short read lag
 -------------------------------
@@ -621,8 +653,7 @@ work beside it, every job passed: ``iq_sum`` in 43 s,
 ``buffer_faults`` in 64 s, ``cascade_sum`` in 66 s, ``cascade_abandon`` in
 89 s, ``buffer_reads`` in 155 s and ``record_binding`` in 163 s of processor
 time, each under its wall-clock limit of 600 s (the longest took 262 s).
-On the present sources ``record_binding`` is not decided. Its base case
-passes and its induction step at depth 2 fails on ``inv_beat`` (K98).
+On the present sources ``record_binding`` passes in 18 s (section 5.4).
 
 The runs below were made while the harnesses were changed, on earlier
 sources or with part of the jobs. An earlier run of the three jobs of that
@@ -709,21 +740,16 @@ property for all reachable states of its harness at the reduced sizes of
 section 1. A copy of the present cascade node that adds the partial of
 line 0 to every line fails the induction of ``cascade_sum``
 (``inv_token_value``), so that job does not pass for that fault. The base
-case at depth 4 does not reach that trace. A copy of the sequencer in
-which a bound slot can match a new trigger fails the induction of
-``record_binding`` (``inv_release``), and a bounded run of that copy (with
-the data registers started at zero) reaches in step 24 a formed window
-whose slot is bound to the next window (``inv_formed_bound``). The test bugs
-of ``cascade_abandon`` are listed in section 4.4.
+case at depth 4 does not reach that trace. The test bugs of
+``record_binding`` are listed in section 5.4 and those of
+``cascade_abandon`` in section 4.4.
 
 Separate cover runs (``mode cover`` with the same harnesses, not part of
 ``make formal``) show that the watched objects reach the states that the
-properties check. The record harness reached a watched window in flight in
-step 15 and its slot release in step 16, with the data registers of the
-units started at zero to shorten the run. The harness of ``cascade_sum``
+properties check. The harness of ``cascade_sum``
 reached a token that carries the watched contribution of the body slice in
 step 8 and of the head slice in step 9. The covers of ``cascade_abandon``
-are given in section 4.3.
+are given in section 4.3 and those of the record harness in section 5.4.
 
 7 Simulation assertions
 =======================
