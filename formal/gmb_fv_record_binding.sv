@@ -25,7 +25,8 @@ module gmb_fv_record_binding
     input logic                          i_check_finish,
     input logic                          i_check_pass,
     input logic [   LINE_MODE_WIDTH-1:0] i_line_mode       [2],
-    input logic                          i_watch_pick
+    input logic                          i_watch_pick,
+    input logic                          i_frame_odd       [2]
 );
 
   localparam int NUM_WINDOWS = 2 ** WINDOW_ID_WIDTH;
@@ -240,7 +241,7 @@ module gmb_fv_record_binding
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      frame_table[b] = '0;
+      frame_table[b] = AXI_ADDR_WIDTH'(i_frame_odd[b]) << ($clog2(WIDE_RECORD_BYTES) - 1);
       pitch[b]       = PITCH_WIDTH'(16);
       dead[b]        = '0;
     end
@@ -506,6 +507,8 @@ module gmb_fv_record_binding
       cover (in_flight && watch_record_r.line_mode != '0 && watch_record_r.diverging &&
           watch_record_r.compound && watch_record_r.source_z != '0 && watch_record_r.position != '0);
       c_released_refetched : cover (new_address && released_r[arid[RECORD_SLOT_WIDTH-1:0]]);
+      c_crossing_rejected :
+      cover (u_sequencer.allocate && u_sequencer.alloc_unread && u_sequencer.alloc_mode != '1);
     end
   end
 
