@@ -498,8 +498,8 @@ idle.
 
 The line modes of both banks are free in every cycle, so four-, eight- and
 sixteen-line records are fetched, and mode 3 is rejected without a read.
-The frame table address is 0, so no wide burst crosses 4 KB and that
-rejection is not reached.
+The frame table address of each bank is 0 or 64, free in every cycle, so
+a wide record whose burst would cross 4 KB is rejected without a read.
 
 The units read only the tick and slot 8 of the time base. While a window
 records, the slot follows slot 8 with the tick and gives the tick at no
@@ -556,19 +556,20 @@ Helper assertions hold the harness to reachable states:
 ----------
 
 The job passes by k-induction at depth 2 (``make formal
-FORMAL_JOBS=record_binding FORMAL_AT_ONCE=1``, 18 s of wall clock and of
+FORMAL_JOBS=record_binding FORMAL_AT_ONCE=1``, 17 s of wall clock and of
 processor time). The ``reach`` task of the job runs the covers of the
 harness with the same package and the same memory model. It is run by hand
 with ``GMB_FORMAL_PACKAGES=$PWD/build/formal/packages sby -f -d
 build/formal/record_binding_reach formal/record_binding.sby reach`` after
 ``make formal`` has written the package, and reached every cover in the
-step given in the next table (19 s).
+step given in the next table (17 s).
 
 .. table:: Covers of ``record_binding`` (``reach`` task)
 
    ========================== ====================================================================== ======
    Cover                      State reached                                                          Step
    ========================== ====================================================================== ======
+   ``c_crossing_rejected``    wide record rejected without a read, its burst crossing 4 KB           4
    ``c_eight_beat_read``      last beat of an eight-beat burst                                       13
    ``c_watch_flight``         watched window in flight                                               15
    ``c_watch_released``       slot of the watched window released after it is done                   16
@@ -600,7 +601,7 @@ reset within 24 steps.
    slot under check                                                                             step 19
    four-line cosines of the bound record taken from the   ``a_armed_record_held``               ``a_armed_record_held``,
    slot under check                                                                             step 15
-   a bound slot can match a new trigger                   ``inv_release``                       no failure in 24 steps
+   a bound slot can match a new trigger                   ``inv_formed_bound``                  no failure in 24 steps
    beat count not set back on allocation                  ``inv_beat_closed``                   ``inv_beat_closed``,
                                                                                                 step 13
    a read beat written into the record of every slot      ``a_armed_record_held``               ``a_armed_record_held``,
@@ -608,7 +609,7 @@ reset within 24 steps.
    window control stores the record of the window one     ``a_flight_record``                   ``a_flight_record``,
    identifier back                                                                              step 15
    release clears the slot state but leaves it bound      passes, ``reach`` task fails          not run
-   slot released at the next window's deadline            ``a_flight_not_refetched``            no failure in 24 steps
+   slot released at the next window's deadline            ``inv_formed_slot``                   no failure in 24 steps
    ====================================================== ===================================== =========================
 
 5.5 Failure at a short read lag
