@@ -654,7 +654,7 @@ work beside it, every job passed: ``iq_sum`` in 43 s,
 ``buffer_faults`` in 64 s, ``cascade_sum`` in 66 s, ``cascade_abandon`` in
 89 s, ``buffer_reads`` in 155 s and ``record_binding`` in 163 s of processor
 time, each under its wall-clock limit of 600 s (the longest took 262 s).
-On the present sources ``record_binding`` passes in 18 s (section 5.4).
+On the present sources ``record_binding`` passes (section 5.4).
 
 The runs below were made while the harnesses were changed, on earlier
 sources or with part of the jobs. An earlier run of the three jobs of that
