@@ -460,12 +460,11 @@ corruption or hang.
        are gone, and with M053 its waiver.
      - The draw over the changed units is part of the closure of the feature.
    * - K99
-     - The CI run is above its aim of about half an hour on 8 cores. ``make test`` took 1,746 s and the whole run 2,250 s in
-       ``.ci/run`` on 8 cores (5 jobs beside the proofs), on a machine that
-       ran layouts and syntheses beside it, 42 of its cases being the
-       expected failures of multi-line acquisition, each of which runs to
-       its first failing check or to the watchdog. The time on 2 cores was
-       not measured and may pass the 120-minute limit there.
+     - The time of ``.ci/run`` on 2 cores was not measured and may pass the
+       120-minute limit there. On 8 cores the whole run took 1,742 s
+       (Ganges-MLA Verification Plan, section CI step times), 42 of its
+       cases being the expected failures of multi-line acquisition, each of
+       which runs to its first failing check or to the watchdog.
      - The expected failures stay in the run, as every failing test does. Their
        time falls once the slice and delay generator take 16 lines and they
        pass.

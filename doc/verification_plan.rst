@@ -951,11 +951,13 @@ is timed to the end of the run.
    Whole run                 2,438
    ========================= ======= ==================================================================
 
-The table gives the run of release 1.1. On the tree that adds the units of
-multi-line acquisition, ``.ci/run`` on 8 cores took 2,436 s for ``make test``
-(582 passed, 42 listed failures of K83), 21 s for ``make coverage`` (99.0 %
-of lines and 99.1 % of branches) and 103 s for ``make test-four-state``
-(K99).
+The table gives the run of release 1.1. On a clean clone of this tree,
+before its last document commits, ``.ci/run`` on 8 cores took 1,742 s, with
+1,230 s for ``make test`` (627 passed, 42 listed failures of K83), 14 s for
+``make coverage`` (99.2 % of lines and 99.1 % of branches), 58 s for ``make
+test-four-state``, 438 s for ``make mutants`` (36 killed, 6 proved
+equivalent, 1 waived) and 6 proofs passed in 12 to 67 s of processor time
+each (K99).
 
 7 Formal proofs
 ===============
