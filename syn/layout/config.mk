@@ -88,35 +88,20 @@ export PRE_CTS_TCL          = $(LAYOUT_HOME)/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_HOME)/hold_repair.tcl
 endif
 
-# Hold in the slice missed by 0.89 ps at the fast corner after routing with
-# no margin (read scheduler, b_position_r to c_position_r, both behind the
-# compute clock gate), so its hold repair keeps 10 ps in hand.
-ifeq ($(DESIGN_NAME),gmb_slice)
-export HOLD_SLACK_MARGIN = 10
-endif
-
-# Hold in the delay generator missed by 1.29 ps at the fast corner after
-# routing with no margin (four endpoints), so its hold repair keeps 10 ps in
-# hand.
-ifeq ($(DESIGN_NAME),gmb_delay_gen)
-export HOLD_SLACK_MARGIN = 10
-endif
-
 # The window controller has 5,655 pins, which the edge of its core at 40 %
 # utilization does not hold.
 ifeq ($(DESIGN_NAME),gmb_window_ctrl)
 export CORE_UTILIZATION = 30
 endif
 
-# Hold in the output DMA missed by 0.58 ps at the fast corner after routing
-# with no margin, so its hold repair keeps 10 ps in hand.
-ifeq ($(DESIGN_NAME),gmb_output_dma)
-export HOLD_SLACK_MARGIN = 10
-endif
+# Hold missed by under 1.3 ps at the fast corner after routing with no
+# margin in these units, so their hold repair keeps 10 ps in hand: the
+# slice by 0.89 ps (read scheduler, b_position_r to c_position_r, both
+# behind the compute clock gate), the delay generator by 1.29 ps (four
+# endpoints), the output DMA by 0.58 ps and the ingress lane by 0.47 ps
+# (o_word[102] through its own enable).
+HOLD_MARGIN_UNITS = gmb_slice gmb_delay_gen gmb_output_dma gmb_ingress_lane
 
-# Hold in the ingress lane missed by 0.47 ps at the fast corner after
-# routing with no margin (o_word[102] through its own enable), so its hold
-# repair keeps 10 ps in hand.
-ifeq ($(DESIGN_NAME),gmb_ingress_lane)
+ifneq ($(filter $(DESIGN_NAME),$(HOLD_MARGIN_UNITS)),)
 export HOLD_SLACK_MARGIN = 10
 endif
