@@ -417,8 +417,8 @@ equiv-units: lint-lists
 # list and writes the table of their figures. With SYNTH_TOP it lays out
 # that unit alone. A unit that fails does not stop the others, and the
 # target fails at the end if any did.
-PNR_UNITS := gmb_cascade_node gmb_power_ctrl gmb_window_ctrl gmb_line_store gmb_sequencer \
-             gmb_ingress_front gmb_regs gmb_corrector gmb_iq_demod gmb_output_dma gmb_record_check \
+PNR_UNITS := gmb_cascade_node gmb_power_ctrl gmb_window_ctrl gmb_artifact_corrector gmb_sequencer \
+             gmb_ingress_front gmb_regs gmb_iq_demod gmb_output_dma gmb_record_check \
              gmb_slice_acc gmb_line_engine gmb_sqrt_engine gmb_sample_buffer gmb_offset_gen \
              gmb_delay_gen gmb_slice
 PNR_LIST  ?= rtl/gmb_bf64.f
@@ -602,7 +602,7 @@ POWER_LIBS     := $(LIB_DIR)/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
 # those of slice 3, at the array centre, and the cascade node is that of
 # slice 3 too, because the head node has a different parameter.
 POWER_UNITS    ?= gmb_ingress_lane gmb_sample_buffer gmb_delay_gen gmb_line_engine \
-                  gmb_slice_acc gmb_cascade_node gmb_corrector gmb_line_store gmb_iq_demod \
+                  gmb_slice_acc gmb_cascade_node gmb_artifact_corrector gmb_iq_demod \
                   gmb_output_dma gmb_regs gmb_sequencer gmb_window_ctrl \
                   gmb_ingress_front gmb_power_ctrl
 POWER_TOP_SCOPE   := gmb_tb_top/u_dut/u_top
@@ -613,8 +613,7 @@ POWER_SCOPE_gmb_window_ctrl   := $(POWER_TOP_SCOPE)/u_window_ctrl
 POWER_SCOPE_gmb_sequencer     := $(POWER_TOP_SCOPE)/u_sequencer
 POWER_SCOPE_gmb_ingress_front := $(POWER_TOP_SCOPE)/u_ingress_front
 POWER_SCOPE_gmb_power_ctrl    := $(POWER_TOP_SCOPE)/u_power_ctrl
-POWER_SCOPE_gmb_corrector     := $(POWER_TOP_SCOPE)/u_corrector/u_corrector
-POWER_SCOPE_gmb_line_store    := $(POWER_TOP_SCOPE)/u_corrector/u_line_store
+POWER_SCOPE_gmb_artifact_corrector := $(POWER_TOP_SCOPE)/u_corrector
 POWER_SCOPE_gmb_iq_demod      := $(POWER_TOP_SCOPE)/u_iq_demod
 POWER_SCOPE_gmb_output_dma    := $(POWER_TOP_SCOPE)/u_output_dma
 POWER_SCOPE_gmb_cascade_node  := $(POWER_TOP_SCOPE)/g_slice[3]/u_cascade_node

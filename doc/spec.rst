@@ -3598,61 +3598,6 @@ a line pair in the same cycle, and the first samples of lines ``2 i`` and
 carries at most eight records of a window and, in a flushing window, only
 flushed partials.
 
-16.9.12 Border of the corrector and its line store
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-``gmb_line_store`` holds the four RAM instances of section 16.9.5, the
-overlap word register of section 10.3, the gather and write registers, the
-register that selects the instance read last, and the selects of the read
-data. Everything that decides an access stays in ``gmb_corrector``, the flush
-of stored lines included: its states, pace credit, sample and word counts
-and the drop of section 10.3 run there, and the store only makes the word
-read that the flush asks for. The corrector issues a flush read only in a
-cycle without an overlap read or write, and it sends zero for the samples
-of a dropped line.
-
-The two modules are laid out apart, so each port of the border has a
-budget on each side that adds up to one period. A port whose driver spends
-at most 30 % of the period (833 ps) leaves the receiver 70 % (1,944 ps),
-and a port whose receiver spends at most 30 % leaves the driver 70 %. The
-read data of the partner and of the partials are split at 1,250 ps,
-because both sides have logic on them. Every output of the border holds its
-value for at least 150 ps after the clock edge, the minimum input delay
-that its receiver assumes. The store's only paths from an input to an
-output are the read selects to the read data, so no path crosses the
-border more than twice in a cycle. The budgets are in the constraints of
-the layout (Ganges-MLA Layout of the Units, section Constraints).
-
-.. table:: Ports of the line store
-
-   ========================= ===== ========= ========================================= ===========
-   Port                      Dir   Width     Meaning                                   30 % side
-   ========================= ===== ========= ========================================= ===========
-   ``i_wide_enable``         in    1         enable of the store's wide clock          store
-   ``i_read``                in    1         overlap partner read, first stage         corrector
-   ``i_collect``             in    1         overlap sample into the word register     corrector
-   ``i_write``               in    1         overlap word write, first stage           corrector
-   ``i_sample``              in    15        sample of the first stage                 corrector
-   ``i_line``                in    1         overlap line, 0 for line 2, 1 for line 3  corrector
-   ``i_value``               in    24        ``sat_24(V)`` of the first stage          corrector
-   ``i_partner_sample``      in    15        sample of the second stage                corrector
-   ``i_partner_line``        in    1         line of the second stage                  corrector
-   ``o_partner``             out   24        partner sample ``B_k``                    split
-   ``i_flush_read``          in    1         flush word read                           corrector
-   ``i_flush_sample``        in    15        sample of the flush                       corrector
-   ``i_flush_line``          in    1         line of the flush                         corrector
-   ``o_flush_value``         out   24        stored sample of the flush                corrector
-   ``i_group_read``          in    1         group word read, first stage              corrector
-   ``i_group_read_addr``     in    14        word of the group read                    corrector
-   ``i_partial_slot[j]``     in    2 x 3     slot of lane ``j`` in the second stage    corrector
-   ``o_partial[j]``          out   2 x 24    stored partial of lane ``j``              split
-   ``i_gather``              in    1         result pair in the last stage             corrector
-   ``i_gather_slot``         in    3         slot of lane 0's result                   corrector
-   ``i_gather_addr``         in    14        word of the result pair                   corrector
-   ``i_gather_value[j]``     in    2 x 24    saturated results of both lanes           store
-   ``o_write_pending``       out   1         write register full                       store
-   ========================= ===== ========= ========================================= ===========
-
 16.10 Back-end lanes: IQ demodulator and output DMA
 ---------------------------------------------------
 

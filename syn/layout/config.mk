@@ -77,15 +77,13 @@ ifeq ($(DESIGN_NAME),gmb_regs)
 export CORE_UTILIZATION = 25
 endif
 
-# Hold missed by a few ps at the fast corner after routing with no margin
-# in these units, and with 10 ps in hand the repair after global routing
-# stopped at its buffer limit, so they keep the margin and may use buffers
-# up to 40 % of the instances. The corrector missed by 0.18 ps, and with the
-# margin stopped at 4,779 buffers with -4.46 ps left. The window controller
-# missed by 3.66 ps (15 registers that hold their value through their own
-# enable, worst extensions_r[2][316]), and with the margin stopped at 4,455
-# buffers with -13.0 ps left.
-HOLD_BUFFER_UNITS = gmb_corrector gmb_window_ctrl
+# Hold missed by 3.66 ps at the fast corner after routing with no margin
+# in the window controller (15 registers that hold their value through
+# their own enable, worst extensions_r[2][316]), and with 10 ps in hand the
+# repair after global routing stopped at its buffer limit with -13.0 ps
+# left, so it keeps the margin and may use buffers up to 40 % of the
+# instances.
+HOLD_BUFFER_UNITS = gmb_window_ctrl
 
 ifneq ($(filter $(DESIGN_NAME),$(HOLD_BUFFER_UNITS)),)
 export HOLD_SLACK_MARGIN    = 10
@@ -94,16 +92,24 @@ export PRE_CTS_TCL          = $(LAYOUT_HOME)/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_HOME)/hold_repair.tcl
 endif
 
-# Left free, the clock tree of the line store put its registers about 400 ps
-# behind the clock pins of its 40 macros (781 against 323 to 409 ps at the
-# slow corner), so the hold repair padded its input paths with up to 97
-# buffers each and left too little setup time at the slow corner. The tree
-# is kept to 100 ps of skew through a hook of the router's own in tools/.
-# At 50 ps the hold buffers on the paths from the value ports into the
-# macros' write data took those paths 113 ps past setup at the slow corner.
-ifeq ($(DESIGN_NAME),gmb_line_store)
-export CLOCK_SKEW_LIMIT = 100
-export PRE_CTS_TCL      = $(PROJECT_HOME)/tools/clock_skew.tcl
+# The corrector is laid out with its line store. The 40 macros spread its
+# clock tree over a core of about 590 um, 555 ps to 578 ps deep at the slow
+# corner, so every input path needs about 400 ps of hold delay against the
+# 150 ps minimum input delay. The store laid out alone put its registers
+# about 400 ps behind the macros when its tree was left free, so the tree is
+# kept to 100 ps of skew through a hook of the router's own in tools/. The
+# repair after clock-tree synthesis inserts about 25,000 hold buffers, so it
+# may use up to 60 % of the instances. With 10 ps of hold in hand, hold missed by 3.40 ps at the slow
+# corner on the input FIFO (i_chain_value[32] to mem_r[6][32]), and with
+# 20 ps the padded paths from i_desc into the plan's kept fields missed
+# setup by 27.00 ps, so the repair keeps 15 ps in hand.
+ifeq ($(DESIGN_NAME),gmb_artifact_corrector)
+export CLOCK_SKEW_LIMIT     = 100
+export CLOCK_SKEW_HOOK      = $(PROJECT_HOME)/tools/clock_skew.tcl
+export HOLD_SLACK_MARGIN    = 15
+export HOLD_BUFFER_PERCENT  = 60
+export PRE_CTS_TCL          = $(LAYOUT_HOME)/pre_cts.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_HOME)/hold_repair.tcl
 endif
 
 # The window controller has 5,655 pins, which the edge of its core at 40 %
