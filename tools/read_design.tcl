@@ -49,5 +49,9 @@ proc read_design {top file_list sdc_file keep rtl_options {reset_to_layout 1}} {
 
   # Read by the SDC, which then leaves the reset untimed
   uplevel #0 [list set sdc_reset_to_layout $reset_to_layout]
+
+  # Also read by the SDC, which picks its border budgets by the design's
+  # name. current_design in gatesyn returns a handle, not the name.
+  uplevel #0 [list set sdc_design $top]
   read_sdc $sdc_file
 }
