@@ -87,9 +87,156 @@ the same two clocks leave the clock gates on ``i_clk``. Synthesis and the
 timer of the layout both carry ``i_clk`` through the gate cell
 (``ICGx1_ASAP7_75t_R``) to the registers behind it, so the slice needs no
 generated clock. The line store gates its wide registers inside the unit in
-the same way, so the store has no clock port but ``i_clk``. The port
-budgets and the uncertainty are the same for every unit, the slice and the
-builds.
+the same way, so the store has no clock port but ``i_clk``. The
+uncertainty and the port budgets of the table are the same for every unit,
+the slice and the builds, apart from the border budgets below.
+
+Some ports have logic on both sides of a border between units laid out
+apart. With the budgets of the table each unit may spend up to 70 % of the
+period on such a port, so both units can meet the clock alone while the
+path joined through the top misses it. The check ``make borders`` lists
+these ports from the netlist of each build. Each of them is given a stamp,
+the time after the clock edge by which the driving unit has settled the
+value and from which the receiving unit may use it. The driver's maximum
+output delay is the period less the stamp and the receiver's maximum input
+delay is the stamp, so the two sides add up to one period. The driver's
+minimum output delay is -150 ps, so that it holds the value for the 150 ps
+that the receiver's minimum input delay assumes, and the hold repair of the
+layout pads these outputs to meet it. All receivers of a port share its
+stamp. A receiver fed through glue logic at the top from several drivers
+takes the latest driver's stamp plus 200 ps for the glue. A listed port
+that its unit does not have stops synthesis and layout with an error.
+
+The table below gives the border budgets, in ps after the clock edge.
+
+.. list-table:: Border budgets
+   :header-rows: 1
+   :widths: 22 22 8 40 8
+
+   * - Driver
+     - Output
+     - Stamp
+     - Receivers and inputs
+     - Stamp
+   * - ``gmb_ingress_front``
+     - ``o_tick``
+     - 850
+     - ``gmb_window_ctrl``, ``gmb_slice``, ``gmb_cascade_node`` and
+       ``gmb_power_ctrl``, ``i_tick``
+     - 850
+   * - ``gmb_window_ctrl``
+     - ``o_recording``
+     - 1,500
+     - ``gmb_regs``, ``gmb_ingress_front``, ``gmb_power_ctrl`` and
+       ``gmb_slice``, ``i_recording``
+     - 1,500
+   * - ``gmb_window_ctrl``
+     - ``o_window_start``
+     - 1,650
+     - ``gmb_power_ctrl`` and ``gmb_slice``, ``i_window_start``
+     - 1,650
+   * - ``gmb_window_ctrl``
+     - ``o_accept``
+     - 1,650
+     - ``gmb_regs`` and ``gmb_sequencer``, ``i_accept``
+     - 1,650
+   * - ``gmb_window_ctrl``
+     - ``o_overrun``, ``o_swap``
+     - 1,650
+     - ``gmb_regs``, ``i_overrun`` and ``i_swap``
+     - 1,650
+   * - ``gmb_window_ctrl``
+     - ``o_deadline``
+     - 1,800
+     - ``gmb_sequencer``, ``i_deadline``
+     - 1,800
+   * - ``gmb_power_ctrl``
+     - ``o_record_en``
+     - 2,200
+     - ``gmb_slice``, ``i_record_en``
+     - 2,200
+   * - ``gmb_power_ctrl``
+     - ``o_abandon``
+     - 900
+     - ``gmb_cascade_node`` and ``gmb_slice``, ``i_abandon``
+     - 900
+   * - ``gmb_power_ctrl``
+     - ``o_abandon``
+     - 900
+     - ``gmb_regs``, ``i_fault_event``, and ``gmb_window_ctrl``,
+       ``i_abandon_event``, through glue
+     - 1,100
+   * - ``gmb_slice``
+     - ``o_acc_valid``
+     - 1,389
+     - ``gmb_cascade_node`` and ``gmb_power_ctrl``, ``i_acc_valid``
+     - 1,389
+   * - ``gmb_slice``
+     - ``o_acc_tag``, ``o_acc_partial``
+     - 1,389
+     - ``gmb_cascade_node``, ``i_acc_tag`` and ``i_acc_partial``
+     - 1,389
+   * - ``gmb_slice``
+     - ``o_acc_final``
+     - 1,389
+     - ``gmb_power_ctrl``, ``i_acc_last``
+     - 1,389
+   * - ``gmb_artifact_corrector``
+     - ``o_chain_stop``
+     - 900
+     - ``gmb_cascade_node``, ``i_chain_stop``, through glue
+     - 1,100
+   * - ``gmb_artifact_corrector``
+     - ``o_upper_addr``, ``o_table_addr``
+     - 1,944
+     - ``gmb_regs``, ``i_upper_addr`` and ``i_table_addr``
+     - 1,944
+   * - ``gmb_regs``
+     - ``o_table_data``, ``o_upper_data``
+     - 1,389
+     - ``gmb_artifact_corrector``, ``i_table_data`` and ``i_upper_data``
+     - 1,389
+   * - ``gmb_regs``
+     - ``o_offset``
+     - 1,111
+     - ``gmb_slice``, ``i_offset``
+     - 1,111
+   * - ``gmb_regs``
+     - ``o_remap``
+     - 1,389
+     - ``gmb_slice``, ``i_remap``
+     - 1,389
+   * - ``gmb_sequencer``
+     - ``o_bind_extension``, ``o_bind_record``
+     - 2,100
+     - ``gmb_window_ctrl``, ``i_bind_extension`` and ``i_bind_record``
+     - 2,100
+   * - ``gmb_sequencer``
+     - ``o_bind_valid``
+     - 1,111
+     - ``gmb_window_ctrl``, ``i_bind_valid``
+     - 1,111
+   * - ``gmb_sequencer``
+     - ``o_bind_ready``, ``o_bind_bus_error``, ``o_bind_reject``
+     - 1,500
+     - ``gmb_window_ctrl``, ``i_bind_ready``, ``i_bind_bus_error`` and
+       ``i_bind_reject``
+     - 1,500
+   * - ``gmb_output_dma``
+     - ``o_dma_idle``
+     - 1,200
+     - ``gmb_regs``, ``i_dma_idle``
+     - 1,200
+   * - ``gmb_iq_demod``
+     - ``o_bank_hold``
+     - 1,111
+     - ``gmb_regs``, ``i_bank_busy``, through glue
+     - 1,311
+   * - ``gmb_window_ctrl``
+     - ``o_bank_busy``
+     - 1,111
+     - ``gmb_regs``, ``i_bank_busy``, through glue
+     - 1,311
 
 The reset is one unbuffered net of very high fan-out until placement
 buffers it. The floorplan repair therefore times data pins only
