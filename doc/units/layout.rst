@@ -19,11 +19,11 @@ accumulator, two clock gates and three buffer macros. Every unit uses the
 same constraints (``syn/constraints.sdc``) and the same settings
 (``syn/layout/config.mk``), apart from the unit settings of section 1.3.
 
-The corrector is laid out as two units. ``gmb_artifact_corrector`` holds
-the corrector's logic (``gmb_corrector``) and its line store
-(``gmb_line_store``) side by side, joined by ports, and each of the two is
-laid out alone. ``gmb_line_store`` holds the 40 macros and the clock gate
-of the store's wide registers, whose enable it takes as a port.
+The corrector is laid out as one unit with its line store.
+``gmb_artifact_corrector`` holds the corrector's logic (``gmb_corrector``)
+and its line store (``gmb_line_store``), with the store's 40 macros and the
+clock gate of its wide registers, side by side, and the paths between them
+are timed in its layout.
 
 The delay generator and the slice are laid out in hierarchical form. Their
 parts stay separate modules through synthesis and layout, with the names and
@@ -86,8 +86,9 @@ clocks are timed against one another as one synchronous group. In a slice
 the same two clocks leave the clock gates on ``i_clk``. Synthesis and the
 timer of the layout both carry ``i_clk`` through the gate cell
 (``ICGx1_ASAP7_75t_R``) to the registers behind it, so the slice needs no
-generated clock. The line store gates its wide registers inside the unit in
-the same way, so the store has no clock port but ``i_clk``. The
+generated clock. The line store gates its wide registers inside the
+corrector in the same way, so the corrector has no clock port but
+``i_clk``. The
 uncertainty and the port budgets of the table are the same for every unit,
 the slice and the builds, apart from the border budgets below.
 
@@ -311,21 +312,26 @@ The table below gives the settings of single units, all in
    * - ``gmb_window_ctrl``
      - ``CORE_UTILIZATION`` 30 %
      - Its 5,655 pins do not fit on the edge of the core that 40 % gives.
-   * - ``gmb_corrector``, ``gmb_window_ctrl`` (``HOLD_BUFFER_UNITS``)
+   * - ``gmb_window_ctrl`` (``HOLD_BUFFER_UNITS``)
      - 10 ps in hand in the hold repair (``HOLD_SLACK_MARGIN``), and
        buffers up to 40 % of the instances in the repairs after clock-tree
        synthesis and after global routing (``HOLD_BUFFER_PERCENT``,
        ``syn/layout/hold_repair.tcl``)
      - Without the margin hold misses by a few ps after routing, and with
        it the default buffer allowance runs out before hold is met.
-   * - ``gmb_line_store``
+   * - ``gmb_artifact_corrector``
      - clock tree kept to 100 ps of skew (``CLOCK_SKEW_LIMIT``, through a
-       hook before clock-tree synthesis, Ganges-MLA flow tools)
-     - Left free, the tree puts the registers about 400 ps behind the
-       clock pins of the 40 macros, and the hold delay then padded into
-       the input paths leaves too little setup time at the slow corner. At
-       50 ps the padded paths from the value ports into the macros' write
-       data miss setup too.
+       hook before clock-tree synthesis, Ganges-MLA flow tools), 15 ps in
+       hand in the hold repair and buffers up to 60 % of the instances
+       (``syn/layout/pre_cts.tcl``, ``syn/layout/hold_repair.tcl``)
+     - The 40 macros spread the clock tree over a core of about 590 um, so
+       every input path needs about 400 ps of hold delay against the
+       minimum input delay, and the repair after clock-tree synthesis
+       inserts about 25,000 hold buffers. Left free, the tree of the store
+       laid out alone put its registers about 400 ps behind the macros.
+       With 10 ps in hand hold missed by 3.40 ps at the slow corner, and
+       with 20 ps the padded paths from ``i_desc`` into the plan missed
+       setup by 27.00 ps.
    * - ``gmb_slice``, ``gmb_delay_gen``, ``gmb_output_dma``,
        ``gmb_ingress_lane``, ``gmb_sequencer`` (``HOLD_MARGIN_UNITS``)
      - 10 ps in hand in the hold repair (``HOLD_SLACK_MARGIN``)
