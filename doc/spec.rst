@@ -1064,7 +1064,11 @@ the first edge of a reset every valid is low and no unit takes a transfer,
 whatever a stop shows. The reset therefore reaches each register only
 through that register's own reset, and never through the handshake logic
 of a neighbouring stage. Only the ports of the block are held by
-``i_rst_n`` (Ganges-MLA Interface Specification, section Reset).
+``i_rst_n`` (Ganges-MLA Interface Specification, section Reset). The
+abandonment of section 12.2 is the exception among the inner handshakes: a
+slice offers no handover to its node or to the power controller in the
+cycle of ``abandon``, because the accumulator drops its partials at the end
+of that cycle.
 
 In specified operation no stop reaches the read scheduler. At the pace of
 section 12.5 no node waits for a partial, and the corrector's 16-token input
