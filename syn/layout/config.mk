@@ -122,12 +122,20 @@ endif
 # margin in these units, so their hold repair keeps 10 ps in hand: the
 # slice by 0.89 ps (read scheduler, b_position_r to c_position_r, both
 # behind the compute clock gate), the delay generator by 1.29 ps (four
-# endpoints), the output DMA by 0.58 ps, the ingress lane by 0.47 ps
-# (o_word[102] through its own enable) and the sequencer by 0.44 ps (two
-# endpoints, the record check's wide_r[88] to its multiplier's
-# carry_r[88]).
-HOLD_MARGIN_UNITS = gmb_slice gmb_delay_gen gmb_output_dma gmb_ingress_lane gmb_sequencer
+# endpoints), the ingress lane by 0.47 ps (o_word[102] through its own
+# enable), the sequencer by 0.44 ps (two endpoints, the record check's
+# wide_r[88] to its multiplier's carry_r[88]) and the registers by 0.40 ps
+# (u_banks.coeff_r[1968] through its own enable).
+HOLD_MARGIN_UNITS = gmb_slice gmb_delay_gen gmb_ingress_lane gmb_sequencer gmb_regs
 
 ifneq ($(filter $(DESIGN_NAME),$(HOLD_MARGIN_UNITS)),)
 export HOLD_SLACK_MARGIN = 10
+endif
+
+# The output DMA missed hold by 7.04 ps at the fast corner after routing
+# with 10 ps in hand, into a macro's write data (write_data_r[52] of the
+# second write stage), 17 ps below the estimate on which the repair after
+# global routing had met it with 10.03 ps. Its repair keeps 20 ps in hand.
+ifeq ($(DESIGN_NAME),gmb_output_dma)
+export HOLD_SLACK_MARGIN = 20
 endif
