@@ -34,6 +34,7 @@ module gmb_fv_cascade_abandon
   logic                                    acc_rst_n       [NUM_NODES];
   logic                                    acc_stop        [NUM_NODES];
   logic                                    acc_valid       [NUM_NODES];
+  logic                                    acc_head_valid  [NUM_NODES];
   logic                                    acc_out_stop    [NUM_NODES];
   logic                                    acc_push        [NUM_NODES];
   tag_t                                    acc_tag         [NUM_NODES];
@@ -147,12 +148,13 @@ module gmb_fv_cascade_abandon
   // Slice accumulators, fed as the line engines would
   // ==========================================================================
 
-  // An abandonment clears the engines and the accumulator like a reset. A
-  // slice is open from the publish of its window until its last partial is
-  // handed over.
+  // An abandonment clears the engines and the accumulator like a reset, and
+  // the slice offers no partial in its cycle. A slice is open from the
+  // publish of its window until its last partial is handed over.
   for (genvar s = 0; s < NUM_NODES; s++) begin : g_slice
     assign arm[s] = record_valid && !i_skip && i_wake[s] < i_length;
     assign acc_rst_n[s] = rst_n && !abandon[s];
+    assign acc_valid[s] = acc_head_valid[s] && !abandon[s];
     assign acc_push[s] = acc_valid[s] && !acc_out_stop[s];
     assign engine_fire[s] = engine_valid_r[s] && !acc_stop[s];
     assign engine_load[s] = !engine_valid_r[s] || engine_fire[s];
@@ -224,7 +226,7 @@ module gmb_fv_cascade_abandon
         .i_channel    (engine_channel_r[s]),
         .i_issued     (i_issued[s]),
         .i_z          (engine_z[s]),
-        .o_acc_valid  (acc_valid[s]),
+        .o_acc_valid  (acc_head_valid[s]),
         .i_acc_stop   (acc_out_stop[s]),
         .o_acc_tag    (acc_tag[s]),
         .o_acc_group  (acc_group[s]),

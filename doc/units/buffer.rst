@@ -303,8 +303,9 @@ bank, base word ``-1``) and the issue port in the table below.
 
 ``o_dly_stop`` depends combinationally on ``i_dly_tag`` and
 ``i_dly_channel`` (an equality with the scheduled sample and channel), and
-the request must not depend combinationally on ``o_dly_stop``. It is high
-while ``i_rst_n`` is low.
+the request must not depend combinationally on ``o_dly_stop``. It has no
+reset term and is high from the first edge of a reset, because the
+schedule is then not running.
 
 5 Timing
 ========

@@ -27,7 +27,8 @@ accumulator has handed over the window's last partials. When the slice
 abandons a window (Design Specification, section Wake schedule), the slice
 resets the valids of the engines and the accumulator with ``abandon``, in a
 cycle in which the compute clock still runs, so they are empty then as
-well.
+well. The slice holds ``o_acc_valid`` low in that cycle, because the
+partial that the accumulator offers then is dropped.
 
 2 Line engine
 =============
@@ -193,8 +194,11 @@ the packed ``partial_t [3:0]`` that the cascade node takes. The buffer's
 ``o_eng_fault`` is left unused in the slice, because the buffer reports each
 fault through ``o_fault_event``.
 
-While ``i_rst_n`` is low every valid output of the delay generator, the
-engines and the accumulator is low and every stop output is high.
+The delay generator's ``o_dly_valid`` and the valids and stops of the
+engines and the accumulator are formed from registers and inputs alone,
+with no reset term. Their valid registers and queues reset synchronously,
+so from the first edge of a reset every valid output is low, and so is
+every stop of the engines and the accumulator.
 
 6 Assertions
 ============

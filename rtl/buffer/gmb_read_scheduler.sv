@@ -107,7 +107,7 @@ module gmb_read_scheduler
         (request_sample == accept_sample_r && SLOT_WIDTH'(i_dly_channel) < i_slot));
   end
 
-  assign o_dly_stop = !(i_rst_n && (due || late));
+  assign o_dly_stop = !(due || late);
   assign accept = i_dly_valid && !o_dly_stop;
 
   // ==========================================================================

@@ -529,7 +529,7 @@ module gmb_delay_gen
       .o_data (out_word)
   );
 
-  assign o_dly_valid   = i_rst_n && out_valid;
+  assign o_dly_valid   = out_valid;
   assign o_dly_tag     = out_word.tag;
   assign o_dly_channel = out_word.channel;
   assign o_dly_weight  = out_word.weight;

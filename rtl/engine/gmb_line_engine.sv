@@ -66,9 +66,9 @@ module gmb_line_engine
   logic                           load           [STAGES];
   logic                           issue;
 
-  // Nothing is taken or offered while in reset
-  assign o_valid = i_rst_n && token_valid_r[STAGES-1];
-  assign o_stop  = !i_rst_n || (o_valid && i_stop);
+  // No reset term, because the stop fans out into the buffer's issue logic
+  assign o_valid = token_valid_r[STAGES-1];
+  assign o_stop  = o_valid && i_stop;
   assign advance = !o_stop;
   assign issue   = i_valid && i_weight != '0;
 
@@ -230,9 +230,6 @@ module gmb_line_engine
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // The antecedent is the stalled output rather than o_stop, which is also
-  // high in reset. An attempt started at the edge that releases reset is
-  // not disabled, and it would fail at the next edge of the clock.
   // The result register loads only for issued tokens, so it is compared
   // only when the held token was issued.
   a_output_held :

@@ -109,7 +109,7 @@ module gmb_slice_acc
     end
   end
 
-  assign o_stop     = !i_rst_n || any_full;
+  assign o_stop     = any_full;
   assign accept     = i_valid && !o_stop;
   assign sample_end = accept && i_channel == LAST_CHANNEL;
 
@@ -300,7 +300,7 @@ module gmb_slice_acc
     end
   end
 
-  assign o_acc_valid = i_rst_n && !head_empty;
+  assign o_acc_valid = !head_empty;
   assign o_acc_tag   = head[QUEUE_WIDTH-1-:$bits(tag_t)];
   assign o_acc_group = next_group;
 

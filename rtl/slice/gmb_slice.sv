@@ -244,6 +244,8 @@ module gmb_slice
 
   // The slice forms the four lines of group 0, so the accumulator takes no
   // group clock and hands one group token per sample.
+  logic acc_valid;
+
   gmb_slice_acc u_acc (
       .i_clk        (compute_clk),
       .i_group_clk  ('0),
@@ -256,13 +258,18 @@ module gmb_slice
       .i_channel    (line_channel[0]),
       .i_issued     (line_issued),
       .i_z          (line_z),
-      .o_acc_valid  (o_acc_valid),
+      .o_acc_valid  (acc_valid),
       .i_acc_stop   (i_acc_stop),
       .o_acc_tag    (o_acc_tag),
       .o_acc_group  (o_acc_group),
       .o_acc_partial(o_acc_partial),
       .o_issue_count(o_issue_count)
   );
+
+  // The accumulator drops its partials at the end of an abandonment cycle,
+  // so it offers none in that cycle and neither the node nor the power
+  // controller sees a handover.
+  assign o_acc_valid = acc_valid && !i_abandon;
 
   // Last group token of the window
   logic [LINE_GROUP_WIDTH-1:0] last_group_r;
