@@ -240,14 +240,17 @@ must equal four times the number of channel samples with a nonzero weight.
 
 .. table:: Unit test cases
 
-   ====================== ==================================================================
-   Case                   Content
-   ====================== ==================================================================
-   ``arithmetic``         300 samples, random taps, offsets, phases, 30 percent zero weights
-   ``extremes``           200 samples of full-scale samples and weights, all issued
-   ``backpressure``       stop on 60 percent of cycles, gaps on 30 percent of transfers
-   ``reset_in_traffic``   reset with samples in flight, then 50 samples under stop
-   ====================== ==================================================================
+   ========================= ==================================================================
+   Case                      Content
+   ========================= ==================================================================
+   ``arithmetic``            300 samples, random taps, offsets, phases, 30 percent zero weights
+   ``extremes``              200 samples of full-scale samples and weights, all issued
+   ``backpressure``          stop on 60 percent of cycles, gaps on 30 percent of transfers
+   ``reset_in_traffic``      reset with samples in flight, then 50 samples under stop
+   ``reset_handshake_quiet`` reset with the engines and the queue full under stop and a
+                             transfer offered, every valid and stop low from the first edge
+                             of reset, nothing taken, then 50 samples
+   ========================= ==================================================================
 
 The same file holds ``test_tables_current``, which runs the generator with
 ``--check`` and fails when a committed table differs from its output.

@@ -219,11 +219,58 @@ async def reset_in_traffic(dut):
     await run_samples(dut, rng, 50, zero_fraction=0.3, gap_fraction=0, stop_fraction=0.2)
 
 
+@cocotb.test()
+async def reset_handshake_quiet(dut):
+    """Reset with the engines and the accumulator full under stop, the
+    scheduler side still offering and the cascade side free. From the first
+    edge of the reset every valid and every stop of the engines and the
+    accumulator is low, no offered transfer is taken, and a clean run
+    follows."""
+    await start(dut)
+    rng = random.Random(simulation.seed() + 4)
+
+    # Fill the engines and the accumulator queue under the cascade stop
+    pending = deque(Transfer(rng, index // 8, index % 8, 0, False, False, False) for index in range(40))
+    held = False
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+        dut.acc_stop.value = 1
+        if not held:
+            if pending:
+                drive(dut, pending.popleft())
+            else:
+                dut.valid.value = 0
+        held = bool(int(dut.stop.value))
+    assert held and int(dut.acc_full.value) == 1, "engines and accumulator not full before the reset"
+
+    # Reset with the transfer still offered and the cascade stop low
+    dut.rst_n.value = 0
+    dut.acc_stop.value = 0
+    for edge in range(1, 4):
+        await FallingEdge(dut.clk)
+        for line in range(NUM_LINES):
+            assert int(dut.line_stop[line].value) == 0, f"edge {edge} of reset: engine {line} stop high"
+            assert int(dut.line_valid[line].value) == 0, f"edge {edge} of reset: engine {line} valid high"
+        assert int(dut.acc_full.value) == 0, f"edge {edge} of reset: accumulator stop high"
+        assert int(dut.acc_valid.value) == 0, f"edge {edge} of reset: partial valid"
+        assert int(dut.issue_count.value) == 0, f"edge {edge} of reset: issue count {int(dut.issue_count.value)}"
+
+    # Nothing offered in reset comes out after it
+    dut.valid.value = 0
+    dut.rst_n.value = 1
+    for _ in range(12):
+        await FallingEdge(dut.clk)
+        assert int(dut.line_valid[0].value) == 0, "a transfer offered in reset was taken"
+        assert int(dut.acc_valid.value) == 0, "partial of a transfer offered in reset"
+        assert int(dut.issue_count.value) == 0, "issue counted for a transfer offered in reset"
+    await run_samples(dut, rng, 50, zero_fraction=0.3, gap_fraction=0.1, stop_fraction=0.3)
+
+
 # ============================================================================
 # Runner
 # ============================================================================
 
-TESTS = ["arithmetic", "extremes", "backpressure", "reset_in_traffic"]
+TESTS = ["arithmetic", "extremes", "backpressure", "reset_in_traffic", "reset_handshake_quiet"]
 
 
 @pytest.fixture(scope="module")
