@@ -73,10 +73,10 @@ module gmb_artifact_corrector
     output window_id_t                                    o_window_done_id
 );
 
-  // The line store is laid out as a unit of its own, so it sits beside the
-  // corrector and not inside it. Its wide registers have a gate of their own
-  // inside the store on the corrector's enable, which gives the same clock as
-  // the corrector's wide gate.
+  // The line store sits beside the corrector's logic, joined by ports. Its
+  // wide registers have a gate of their own inside the store on the
+  // corrector's enable, which gives the same clock as the corrector's wide
+  // gate.
   logic                                 store_read;
   logic                                 store_collect;
   logic                                 store_write;

@@ -108,7 +108,7 @@ module gmb_line_store
   assign group_write = write_valid_r && !i_group_read;
 
   // Wide clock of the store, gated on the corrector's wide enable, so that
-  // the store's own layout times the gate and its tree from i_clk
+  // the store takes no clock but i_clk
   logic wide_clk;
 
   gmb_clock_gate u_wide_gate (
