@@ -81,6 +81,7 @@ help:
 	@echo "make mutants-relocate  give rows whose line moved its new place in the table"
 	@echo "make synth             synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make synth-margin      the same with SYNTH_MARGIN ps more clock uncertainty, in build/synth_margin"
+	@echo "make borders           paths with logic on both sides of a border between units laid out apart, in $(BORDER_BUILD)"
 	@echo "make synth-reset       reset from i_rst_n timed through a buffer tree in each build, both corners"
 	@echo "make equiv             equivalence of $(SYNTH_TOP), part by part for the builds"
 	@echo "make equiv-whole       equivalence of the netlist of make synth, part by part where parts are kept"
@@ -353,6 +354,38 @@ synth-margin: lint-lists
 	   echo "set_clock_uncertainty [expr {\$$clock_uncertainty + $(SYNTH_MARGIN)}] [all_clocks]"; \
 	 } > $(MARGIN_SDC)
 	@$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(MARGIN_DIR))
+
+# Borders of the units laid out apart
+# The build is synthesized with every unit of BORDER_UNITS kept as a module,
+# so that the top's glue is left as gates between them, and
+# syn/unit_borders.py lists each path that has logic on both sides of a
+# border. The corrector and its line store are the two halves of
+# gmb_artifact_corrector, which is flattened into the glue. Every unit must
+# also be in PNR_UNITS. The netlist is made again only when a source, the
+# SDC or the synthesis script changes.
+BORDER_BUILD   ?= gmb_bf64
+BORDER_UNITS   := gmb_regs gmb_window_ctrl gmb_sequencer gmb_ingress_front gmb_power_ctrl \
+                  gmb_slice gmb_cascade_node gmb_corrector gmb_line_store gmb_iq_demod \
+                  gmb_output_dma
+BORDER_DIR     := $(BUILD)/borders/$(BORDER_BUILD)
+BORDER_NETLIST := $(BORDER_DIR)/$(BORDER_BUILD).v
+BORDER_PASSED  := $(BORDER_DIR)/synth.passed
+BORDER_SOURCES := $(addprefix rtl/,$(shell sed -e 's://.*$$::' rtl/$(BORDER_BUILD).f 2>/dev/null))
+
+.PHONY: borders
+
+# The mark is written only after the synthesis log has passed its checks,
+# because a netlist is already in place when a check of the log fails.
+$(BORDER_PASSED): rtl/$(BORDER_BUILD).f $(BORDER_SOURCES) $(SDC) $(TOOLS_DIR)/synth.tcl $(TOOLS_DIR)/read_design.tcl
+	@rm -f $@
+	@$(call SYNTH_RUN,$(BORDER_BUILD),rtl/$(BORDER_BUILD).f,$(BORDER_DIR),$(BORDER_UNITS))
+	@touch $@
+
+borders: lint-lists $(BORDER_PASSED)
+	@test -z "$(filter-out $(PNR_UNITS),$(BORDER_UNITS))" || \
+	    { echo "error: $(filter-out $(PNR_UNITS),$(BORDER_UNITS)) not laid out by make pnr" >&2; exit 1; }
+	$(PYTHON) syn/unit_borders.py --netlist $(BORDER_NETLIST) --top $(BORDER_BUILD) \
+	    --units $(BORDER_UNITS) --libs $(SLOW_LIBS) --report $(BORDER_DIR)/borders.txt
 
 # Reset run
 # Each build of RESET_BUILDS, one after the other, is synthesized with the
