@@ -185,6 +185,98 @@ The table below gives the settings of single units, all in
      - Without the margin hold misses by under 1.3 ps at the fast corner
        after routing.
 
+1.4 Borders between units
+-------------------------
+
+The port budgets of section 1.1 hold only where one end of each port is a
+register. Where both the driver and the receiver have logic on a port, each
+unit may spend up to 70 % of the period on the path when it is laid out
+alone, so both units can meet their targets while the joined path misses.
+``make borders`` lists every such path between the units that are laid out
+apart.
+
+The target synthesizes the build named by ``BORDER_BUILD`` (``gmb_bf64`` by
+default) with every unit of ``BORDER_UNITS`` kept as a module, so that the
+top's own logic is left as cells between them. These units are
+``gmb_regs``, ``gmb_window_ctrl``, ``gmb_sequencer``, ``gmb_ingress_front``,
+``gmb_power_ctrl``, ``gmb_slice``, ``gmb_cascade_node``, ``gmb_corrector``,
+``gmb_line_store``, ``gmb_iq_demod`` and ``gmb_output_dma``, and each must
+also be in ``PNR_UNITS``. ``gmb_artifact_corrector`` and ``gmb_iq_events``
+are not laid out alone, so they are part of the top's logic. The netlist is
+made again only when a source, the SDC or the synthesis script changes.
+``syn/unit_borders.py`` then reads it with the pin directions, functions and
+groups of the slow-corner Liberty files, and classes each cell as the table
+below gives.
+
+.. table:: Cell classes
+
+   ============ ======================================================= ==============
+   Class        Liberty cell                                            On a path
+   ============ ======================================================= ==============
+   Register     ``ff`` or ``latch`` group, ``memory`` group (the SRAM   start or end
+                macros), ``clock_gating_integrated_cell``
+   Buffer       one input, one output whose function is the input or    not counted
+                its inverse
+   Constant     no input, output function 0 or 1                        no path
+   Logic        any other cell with a function on every output          one cell
+   ============ ======================================================= ==============
+
+Every bit of every port of a unit module then gets one of the classes of
+the table below, by the cells between it and the registers of its module.
+
+.. table:: Port classes
+
+   ============ =========================================== =============================================
+   Class        Input                                       Output
+   ============ =========================================== =============================================
+   registered   reaches only register pins, through         driven by a register, through buffers only
+                buffers only
+   logic        reaches a register through a logic cell     driven by a register through a logic cell
+   feed-through reaches an output of the same module        driven from an input of the same module
+   constant     none                                        tied to 0 or 1
+   unread       reaches no register and no output           none
+   ============ =========================================== =============================================
+
+A feed-through counts as logic, because its unit times it against both of
+its port budgets. The script follows every net from a unit output through
+the top's logic to the unit inputs that it reaches. A bit pair is a finding
+when both ends are logic or feed-through, also where the two ends are ports
+of one instance. Findings are reported by port pair, with the instance
+pairs, the bits, the top's logic between them (none, buffers or logic), and
+the logic cells of the worst bit in the driver, the top and the receiver.
+The report also lists every path that crosses a unit from border to border
+through a feed-through, and every unit output that nothing reads. It is
+written to ``build/borders/<build>/borders.txt``.
+
+A finding is covered when the ports at both of its ends have budgets of
+their own. Only the border of the corrector and its line store is given such
+budgets (Ganges-MLA Design Specification, section Border of the corrector
+and its line store), so every port of these two modules is taken as covered.
+The covered ports are one list in the script, and the constraints are not
+read. The target fails on any finding that is not covered. It also fails on
+a netlist or Liberty file that is missing or cannot be read, on a cell that
+cannot be classed, on a port of a unit or an input of a cell with no
+connection, and on a unit input with no driver.
+
+The check reads the structure of the netlist, so the following is not seen.
+
+* Delay. The cell counts rank the findings, but a finding with one logic
+  cell on a side may well meet the clock when the units are joined.
+* The netlists that are laid out. The logic at each port comes from the
+  synthesis of the whole build with the units kept, which can place it
+  otherwise than the synthesis of the unit alone, and the layout's repair
+  buffers are not in it. The timing of this synthesis is not read.
+* Single bits of a feed-through. A path through a unit from border to
+  border is listed by port, where any bit of the input reaches any bit of
+  the output.
+* Paths between a unit and the top's own registers (the chain pace and the
+  issue sum) or the block's ports, because the top's logic is not laid out
+  on its own. The borders inside the slice are timed by its own layout.
+* Load. A registered port with a large fan-out in the top is not a
+  finding, however slow its driver is.
+* Hold. Only the logic on each side is classed, and no minimum delay is
+  checked.
+
 2 Commands
 ==========
 
