@@ -614,6 +614,78 @@ spans a core of 40 macros with an insertion delay of 447 ps to 505 ps at the
 slow corner (the tree builder's estimate), so every input path is padded by
 a few hundred ps against the minimum input delay of 150 ps.
 
+3.5 Borders
+-----------
+
+The border check of section 1.4 was run on the sources that this document
+is committed with, by
+
+.. code-block:: sh
+
+   make borders NPROC=4
+   make borders BORDER_BUILD=gmb_bf128 NPROC=4
+
+on a machine shared with other runs. The synthesis of the small build with
+its units kept took 2 min 51 s and 5.8 GB, and the script 51 s and 1.0 GB.
+The large build took 6 min 40 s and 9.5 GB in all, 70 s and 1.6 GB of it in
+the script. Both builds give the same 62 port pairs with logic on both
+sides. 21 of them lie on the border of the corrector and its line store,
+and the other 41 have no budget, so the target fails on both builds (K101).
+The table below gives these 41 pairs of the small build by the units that
+they join, with the worst bit of each unit pair as logic cells in the
+driver, the top and the receiver.
+
+.. table:: Border paths without a budget, gmb_bf64
+
+   ===================== ===================== ===== ======================================== ======
+   Driver                Receiver              Pairs Driver ports                             Cells
+   ===================== ===================== ===== ======================================== ======
+   ``gmb_regs``          ``gmb_slice``             2 ``o_offset``, ``o_remap``                1+0+21
+   ``gmb_window_ctrl``   ``gmb_regs``              5 ``o_swap``, ``o_recording``,             7+0+15
+                                                     ``o_bank_busy``, ``o_overrun``,
+                                                     ``o_accept``
+   ``gmb_iq_demod``      ``gmb_regs``              1 ``o_bank_hold``                          3+1+14
+   ``gmb_output_dma``    ``gmb_regs``              1 ``o_dma_idle``                           4+0+14
+   ``gmb_power_ctrl``    ``gmb_cascade_node``      1 ``o_abandon``                            1+0+16
+   ``gmb_power_ctrl``    ``gmb_slice``             2 ``o_abandon``, ``o_record_en``           1+0+16
+   ``gmb_slice``         ``gmb_cascade_node``      3 ``o_acc_tag``, ``o_acc_valid``,          1+0+14
+                                                     ``o_acc_partial``
+   ``gmb_corrector``     ``gmb_regs``              2 ``o_upper_addr``, ``o_table_addr``       10+0+2
+   ``gmb_window_ctrl``   ``gmb_ingress_front``     1 ``o_recording``                          6+0+6
+   ``gmb_corrector``     ``gmb_cascade_node``      1 ``o_chain_stop``                         3+1+6
+   ``gmb_sequencer``     ``gmb_window_ctrl``       6 ``o_bind_ready``, ``o_bind_valid``,      4+0+6
+                                                     ``o_bind_reject``, ``o_bind_bus_error``,
+                                                     ``o_bind_record``, ``o_bind_extension``
+   ``gmb_window_ctrl``   ``gmb_sequencer``         2 ``o_deadline``, ``o_accept``             3+0+7
+   ``gmb_ingress_front`` ``gmb_window_ctrl``       1 ``o_tick``                               2+0+7
+   ``gmb_window_ctrl``   ``gmb_power_ctrl``        2 ``o_recording``, ``o_window_start``      6+0+3
+   ``gmb_power_ctrl``    ``gmb_regs``              1 ``o_abandon``                            1+1+6
+   ``gmb_window_ctrl``   ``gmb_slice``             2 ``o_window_start``, ``o_recording``      1+0+7
+   ``gmb_slice``         ``gmb_power_ctrl``        2 ``o_acc_final``, ``o_acc_valid``         2+0+5
+   ``gmb_ingress_front`` ``gmb_cascade_node``      1 ``o_tick``                               2+0+4
+   ``gmb_ingress_front`` ``gmb_slice``             1 ``o_tick``                               2+0+4
+   ``gmb_power_ctrl``    ``gmb_window_ctrl``       1 ``o_abandon``                            1+2+2
+   ``gmb_ingress_front`` ``gmb_power_ctrl``        1 ``o_tick``                               2+0+2
+   ``gmb_regs``          ``gmb_corrector``         2 ``o_table_data``, ``o_upper_data``       1+0+2
+   ===================== ===================== ===== ======================================== ======
+
+Several of these paths cross a unit from border to border in one cycle.
+The window controller passes ``i_tick`` of the ingress front through to
+``o_recording``, ``o_window_start``, ``o_accept``, ``o_deadline``,
+``o_overrun`` and ``o_swap``. The slice passes ``i_abandon`` of the power
+controller through to ``o_acc_valid``, and the power controller passes
+``i_recording`` through to ``o_record_en``. In the large build the worst
+bits differ by at most three cells, and the pairs of the slices and
+cascade nodes come in 16 instances where the small build has 8.
+
+The synthesis with the units kept misses the clock, and its timing is not
+used by the check. In the small build it misses by 332 ps inside the
+corrector. In the large build it misses by 553 ps from the ingress front's
+``slot_r`` into the read issue of the slice, a path whose driver is
+registered and so is no finding. Its first 657 ps are one inverter at the
+ingress front's ``o_slot`` with 108 loads in the top, which the check does
+not see.
+
 4 Limits
 ========
 
@@ -633,6 +705,10 @@ look.
   SYNTH_LIST=rtl/gmb_bf64.f`` meets the clock with 4 ps. Each side may spend
   about 1,890 ps of such a path alone, so both units can meet their
   targets while the joined path misses (K100).
+* ``make borders`` finds 41 port pairs between units laid out apart that
+  have logic on both sides and no budget, in both builds (section 3.5,
+  K101). These units can each meet their targets while the joined path
+  misses.
 * The sample buffer alone times its three clock ports as one synchronous
   group, each with a tree of its own. In a slice the three clocks share
   one root, and the slice row is the figure for that case.
