@@ -359,31 +359,37 @@ synth-margin: lint-lists
 # The build is synthesized with every unit of BORDER_UNITS kept as a module,
 # so that the top's glue is left as gates between them, and
 # syn/unit_borders.py lists each path that has logic on both sides of a
-# border. The corrector and its line store are the two halves of
-# gmb_artifact_corrector, which is flattened into the glue. Every unit must
-# also be in PNR_UNITS. The netlist is made again only when a source, the
-# SDC or the synthesis script changes.
+# border. The corrector is kept whole with its line store, as it is laid
+# out. Every unit must also be in PNR_UNITS, which is checked before
+# synthesis. The netlist is made again only when a source, the SDC,
+# the synthesis script or the unit list changes.
 BORDER_BUILD   ?= gmb_bf64
 BORDER_UNITS   := gmb_regs gmb_window_ctrl gmb_sequencer gmb_ingress_front gmb_power_ctrl \
-                  gmb_slice gmb_cascade_node gmb_corrector gmb_line_store gmb_iq_demod \
-                  gmb_output_dma
+                  gmb_slice gmb_cascade_node gmb_artifact_corrector gmb_iq_demod gmb_output_dma
 BORDER_DIR     := $(BUILD)/borders/$(BORDER_BUILD)
 BORDER_NETLIST := $(BORDER_DIR)/$(BORDER_BUILD).v
 BORDER_PASSED  := $(BORDER_DIR)/synth.passed
+BORDER_LIST    := $(BORDER_DIR)/units.txt
 BORDER_SOURCES := $(addprefix rtl/,$(shell sed -e 's://.*$$::' rtl/$(BORDER_BUILD).f 2>/dev/null))
 
 .PHONY: borders
 
+# Rewritten only when the unit list changes, so that the netlist follows it
+$(BORDER_LIST): FORCE
+	@test -z "$(filter-out $(PNR_UNITS),$(BORDER_UNITS))" || \
+	    { echo "error: $(filter-out $(PNR_UNITS),$(BORDER_UNITS)) not laid out by make pnr" >&2; exit 1; }
+	@mkdir -p $(@D)
+	@echo "$(BORDER_UNITS)" | cmp -s - $@ || echo "$(BORDER_UNITS)" > $@
+
 # The mark is written only after the synthesis log has passed its checks,
 # because a netlist is already in place when a check of the log fails.
-$(BORDER_PASSED): rtl/$(BORDER_BUILD).f $(BORDER_SOURCES) $(SDC) $(TOOLS_DIR)/synth.tcl $(TOOLS_DIR)/read_design.tcl
+$(BORDER_PASSED): rtl/$(BORDER_BUILD).f $(BORDER_SOURCES) $(SDC) $(TOOLS_DIR)/synth.tcl $(TOOLS_DIR)/read_design.tcl \
+                  $(BORDER_LIST)
 	@rm -f $@
 	@$(call SYNTH_RUN,$(BORDER_BUILD),rtl/$(BORDER_BUILD).f,$(BORDER_DIR),$(BORDER_UNITS))
 	@touch $@
 
 borders: lint-lists $(BORDER_PASSED)
-	@test -z "$(filter-out $(PNR_UNITS),$(BORDER_UNITS))" || \
-	    { echo "error: $(filter-out $(PNR_UNITS),$(BORDER_UNITS)) not laid out by make pnr" >&2; exit 1; }
 	$(PYTHON) syn/unit_borders.py --netlist $(BORDER_NETLIST) --top $(BORDER_BUILD) \
 	    --units $(BORDER_UNITS) --libs $(SLOW_LIBS) --report $(BORDER_DIR)/borders.txt
 
