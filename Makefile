@@ -81,7 +81,7 @@ help:
 	@echo "make mutants-relocate  give rows whose line moved its new place in the table"
 	@echo "make synth             synthesis of $(SYNTH_TOP) at the slow corner"
 	@echo "make synth-margin      the same with SYNTH_MARGIN ps more clock uncertainty, in build/synth_margin"
-	@echo "make borders           paths with logic on both sides of a border between units laid out apart, in $(BORDER_BUILD)"
+	@echo "make borders           border paths between units laid out apart against the border budgets, in $(BORDER_BUILD)"
 	@echo "make synth-reset       reset from i_rst_n timed through a buffer tree in each build, both corners"
 	@echo "make equiv             equivalence of $(SYNTH_TOP), part by part for the builds"
 	@echo "make equiv-whole       equivalence of the netlist of make synth, part by part where parts are kept"
@@ -359,10 +359,11 @@ synth-margin: lint-lists
 # The build is synthesized with every unit of BORDER_UNITS kept as a module,
 # so that the top's glue is left as gates between them, and
 # syn/unit_borders.py lists each path that has logic on both sides of a
-# border. The corrector is kept whole with its line store, as it is laid
-# out. Every unit must also be in PNR_UNITS, which is checked before
-# synthesis. The netlist is made again only when a source, the SDC,
-# the synthesis script or the unit list changes.
+# border and checks it against the border budgets of the SDC. The corrector
+# is kept whole with its line store, as it is laid out. Every unit must also
+# be in PNR_UNITS, which is checked before synthesis. The netlist is made
+# again only when a source, the SDC, the synthesis script or the unit list
+# changes.
 BORDER_BUILD   ?= gmb_bf64
 BORDER_UNITS   := gmb_regs gmb_window_ctrl gmb_sequencer gmb_ingress_front gmb_power_ctrl \
                   gmb_slice gmb_cascade_node gmb_artifact_corrector gmb_iq_demod gmb_output_dma
@@ -391,7 +392,8 @@ $(BORDER_PASSED): rtl/$(BORDER_BUILD).f $(BORDER_SOURCES) $(SDC) $(TOOLS_DIR)/sy
 
 borders: lint-lists $(BORDER_PASSED)
 	$(PYTHON) syn/unit_borders.py --netlist $(BORDER_NETLIST) --top $(BORDER_BUILD) \
-	    --units $(BORDER_UNITS) --libs $(SLOW_LIBS) --report $(BORDER_DIR)/borders.txt
+	    --units $(BORDER_UNITS) --laid-out $(PNR_UNITS) --sdc $(SDC) --libs $(SLOW_LIBS) \
+	    --report $(BORDER_DIR)/borders.txt
 
 # Reset run
 # Each build of RESET_BUILDS, one after the other, is synthesized with the

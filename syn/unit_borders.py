@@ -10,26 +10,84 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-# ============================================================================
-# Budgeted ports
-# ============================================================================
-
-# Ports that have a budget of their own in the constraints, by unit, as a
-# list of port names or "*" for every port. A border path is covered when
-# the ports at both of its ends are listed.
-BUDGETED_PORTS = {
-    "gmb_corrector": "*",
-    "gmb_line_store": "*",
-}
-
-
-def budgeted(unit, port):
-    ports = BUDGETED_PORTS.get(unit)
-    return ports == "*" or (ports is not None and port in ports)
+# Allowance for logic of the top between a driver and its receiver, in ps
+GLUE_ALLOWANCE = 200
 
 
 def fail(message):
     raise SystemExit(f"error: {message}")
+
+
+# ============================================================================
+# Border budgets
+# ============================================================================
+
+BUDGET_WRITE = re.compile(r"^\s*(?:set|lappend|append)\s+border_budgets\b")
+BUDGET_START = re.compile(r"^\s*set\s+border_budgets\s+\{\s*$")
+BUDGET_ROW = re.compile(r"^\s*([A-Za-z_]\w*)\s+([A-Za-z_]\w*)\s+(\d+)\s*$")
+BUDGET_END = re.compile(r"^\s*\}\s*$")
+
+
+def read_budgets(path):
+    """Stamps of the border_budgets list of the SDC, by unit and port, with
+    the line of each row."""
+    try:
+        lines = path.read_text().splitlines()
+    except OSError as error:
+        fail(f"cannot read {path}: {error}")
+    writes = [number for number, line in enumerate(lines, 1) if BUDGET_WRITE.match(line)]
+    if len(writes) != 1:
+        fail(f"{path} sets border_budgets {len(writes)} times, where one list is read")
+    if not BUDGET_START.match(lines[writes[0] - 1]):
+        fail(f"{path}:{writes[0]}: border_budgets is not set as one braced list")
+
+    budgets = {}
+    for number, line in enumerate(lines[writes[0]:], writes[0] + 1):
+        if BUDGET_END.match(line):
+            break
+        if not line.strip():
+            continue
+        row = BUDGET_ROW.match(line)
+        if row is None:
+            fail(f"{path}:{number}: cannot read the border budget '{line.strip()}'")
+        unit, port, stamp = row[1], row[2], int(row[3])
+        if (unit, port) in budgets:
+            fail(f"{path}:{number}: {unit} {port} has a border budget already")
+        budgets[(unit, port)] = (stamp, number)
+    else:
+        fail(f"{path}: the border_budgets list has no end")
+    if not budgets:
+        fail(f"{path}: the border_budgets list is empty")
+    return budgets
+
+
+def budget_errors(budgets, units, laid_out, modules, sdc):
+    """Rows that name a unit not laid out, a unit this build does not keep,
+    or a port that the unit lacks in any of its modules, by unit and port."""
+    errors = {}
+    for (unit, port), (_, number) in sorted(budgets.items(), key=lambda item: item[1][1]):
+        where = f"{sdc}:{number}: {unit} {port}"
+        if unit not in laid_out:
+            errors[(unit, port)] = f"{where}: {unit} is not laid out"
+        elif unit not in units:
+            errors[(unit, port)] = f"{where}: {unit} is laid out but is no unit of this check"
+        else:
+            lacking = [name for name, module in modules.items()
+                       if unit_of(name, [unit]) and port not in module.ports]
+            if lacking:
+                errors[(unit, port)] = f"{where}: {', '.join(lacking)} has no port {port}"
+    return errors
+
+
+def budget_state(budgets, finding):
+    """Stamps of a finding and whether they add up, plus the glue allowance
+    where the top has logic between the two."""
+    driver = budgets.get((finding["driver"], finding["driver_port"]), (None,))[0]
+    receiver = budgets.get((finding["receiver"], finding["receiver_port"]), (None,))[0]
+    if driver is None or receiver is None:
+        return driver, receiver, "none"
+    allowance = GLUE_ALLOWANCE if finding["glue"] == "logic" else 0
+    return driver, receiver, "holds" if receiver >= driver + allowance else "does not hold"
 
 
 # ============================================================================
@@ -744,7 +802,7 @@ def bus_of(bit):
     return re.sub(r"\[\d+\]$", "", bit)
 
 
-def findings_of(paths, classes, units):
+def findings_of(paths, classes, units, budgets):
     groups = {}
     tally = defaultdict(int)
     for (driver_instance, driver_module, driver_port, driver_bit), receiver, glue, glue_logic in paths:
@@ -782,9 +840,11 @@ def findings_of(paths, classes, units):
             "receiver_kind": "/".join(sorted({kind for _, kind in kinds})),
             "worst": group["worst"],
             "from": sorted(group["from"]), "to": sorted(group["to"]),
-            "covered": budgeted(driver_unit, driver_port) and budgeted(receiver_unit, receiver_port),
         })
-    findings.sort(key=lambda finding: (finding["covered"], -finding["worst"][0], finding["driver"],
+    for finding in findings:
+        finding["driver_stamp"], finding["receiver_stamp"], finding["budget"] = budget_state(budgets, finding)
+    rank = {"none": 0, "does not hold": 1, "holds": 2}
+    findings.sort(key=lambda finding: (rank[finding["budget"]], -finding["worst"][0], finding["driver"],
                                        finding["driver_port"], finding["receiver"], finding["receiver_port"]))
     return findings, tally
 
@@ -833,8 +893,9 @@ def side(kind, ports, word):
     return f"{kind} {word} {port_list(ports)}" if kind == "feed-through" and ports else kind
 
 
-def report(args, classes, findings, tally, chains, open_outputs, instance_count):
-    uncovered = [finding for finding in findings if not finding["covered"]]
+def report(args, classes, findings, tally, chains, open_outputs, instance_count, budgets, row_errors):
+    unbudgeted = [finding for finding in findings if finding["budget"] == "none"]
+    short = [finding for finding in findings if finding["budget"] == "does not hold"]
     directions = [entry[0] for bits in classes.values() for entry in bits.values()]
     lines = [
         f"Border paths of {args.top} between units laid out apart",
@@ -847,8 +908,8 @@ def report(args, classes, findings, tally, chains, open_outputs, instance_count)
     ]
     for (driver_kind, receiver_kind), count in sorted(tally.items()):
         lines.append(f"             {count:7d}  driver {driver_kind}, receiver {receiver_kind}")
-    lines += ["", f"Findings: {len(findings)} port pairs with logic on both sides, {len(uncovered)} without "
-              f"a budget", ""]
+    lines += ["", f"Findings: {len(findings)} port pairs with logic on both sides, {len(unbudgeted)} without "
+              f"a budget, {len(short)} whose budget does not hold", ""]
 
     rows = []
     for number, finding in enumerate(findings, 1):
@@ -856,13 +917,18 @@ def report(args, classes, findings, tally, chains, open_outputs, instance_count)
         rows.append([number, finding["driver"], finding["driver_port"], finding["receiver"],
                      finding["receiver_port"], finding["pairs"], finding["bits"], finding["glue"],
                      f"{driver_depth}+{glue_logic}+{receiver_depth}",
-                     "yes" if finding["covered"] else "no"])
-    header = ["No.", "Driver", "Port", "Receiver", "Port", "Pairs", "Bits", "Glue", "Cells", "Budget"]
+                     "-" if finding["driver_stamp"] is None else finding["driver_stamp"],
+                     "-" if finding["receiver_stamp"] is None else finding["receiver_stamp"],
+                     finding["budget"]])
+    header = ["No.", "Driver", "Port", "Receiver", "Port", "Pairs", "Bits", "Glue", "Cells", "Sent", "Used",
+              "Budget"]
     lines += table(rows, header) if rows else ["none"]
     lines += ["",
               "Pairs are the instance pairs of the two units and Bits the bits joined. Cells are the",
               "logic cells of the worst bit in the driver, the glue and the receiver, buffers and",
-              "inverters not counted.",
+              "inverters not counted. Sent and Used are the stamps of the driver and receiver ports",
+              f"in ps. A budget holds when Used is at least Sent, plus {GLUE_ALLOWANCE} ps where the glue",
+              "is logic.",
               ""]
 
     if rows:
@@ -892,8 +958,21 @@ def report(args, classes, findings, tally, chains, open_outputs, instance_count)
     rows = [[unit, port, count] for (unit, port), count in sorted(open_outputs.items())]
     lines += table(rows, ["Unit", "Port", "Bits"]) if rows else ["none"]
     lines.append("")
-    lines.append(f"borders: {len(findings)} findings, {len(uncovered)} without a budget")
-    return lines, uncovered
+
+    # Rows of the SDC
+    used = {(finding[unit], finding[port]) for finding in findings
+            for unit, port in (("driver", "driver_port"), ("receiver", "receiver_port"))}
+    idle = sorted(key for key in budgets if key not in used and key not in row_errors)
+    lines.append(f"Border budgets of {args.sdc}: {len(budgets)} rows, {len(used & set(budgets))} at a finding")
+    lines.append("")
+    lines += [f"error   {error}" for error in row_errors.values()]
+    lines += [f"unused  {unit} {port} at {budgets[(unit, port)][0]} ps, at no finding of this build"
+              for unit, port in idle]
+    if row_errors or idle:
+        lines.append("")
+    lines.append(f"borders: {len(findings)} findings, {len(unbudgeted)} without a budget, {len(short)} whose "
+                 f"budget does not hold, {len(row_errors)} budget rows in error")
+    return lines, unbudgeted, short
 
 
 # ============================================================================
@@ -906,10 +985,16 @@ def main():
     parser.add_argument("--netlist", type=Path, required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--laid-out", nargs="+", required=True)
+    parser.add_argument("--sdc", type=Path, required=True)
     parser.add_argument("--libs", nargs="+", type=Path, required=True)
     parser.add_argument("--report", type=Path)
     args = parser.parse_args()
 
+    outside = sorted(set(args.units) - set(args.laid_out))
+    if outside:
+        fail(f"{' '.join(outside)} not laid out, so not a unit of the check")
+    budgets = read_budgets(args.sdc)
     cells = read_libraries(args.libs)
     modules = read_netlist(args.netlist)
     if args.top not in modules:
@@ -942,18 +1027,28 @@ def main():
     if not paths:
         fail(f"no path joins two units in {args.top}")
 
-    findings, tally = findings_of(paths, classes, args.units)
+    row_errors = budget_errors(budgets, args.units, args.laid_out, modules, args.sdc)
+    findings, tally = findings_of(paths, classes, args.units, budgets)
     chains = chains_of(paths, classes, args.units)
-    lines, uncovered = report(args, classes, findings, tally, chains, open_outputs, len(top.blocks))
+    lines, unbudgeted, short = report(args, classes, findings, tally, chains, open_outputs, len(top.blocks),
+                                      budgets, row_errors)
     text = "\n".join(lines) + "\n"
     if args.report:
         args.report.parent.mkdir(parents=True, exist_ok=True)
         args.report.write_text(text)
     sys.stdout.write(text)
-    if uncovered:
-        print(f"error: {len(uncovered)} border paths have logic on both sides and no budget", file=sys.stderr)
-        return 1
-    return 0
+    status = 0
+    if unbudgeted:
+        print(f"error: {len(unbudgeted)} border paths have logic on both sides and no budget", file=sys.stderr)
+        status = 1
+    if short:
+        print(f"error: the budget of {len(short)} border paths does not hold", file=sys.stderr)
+        status = 1
+    if row_errors:
+        print(f"error: {len(row_errors)} border budgets name a unit that is not laid out or a port it lacks",
+              file=sys.stderr)
+        status = 1
+    return status
 
 
 if __name__ == "__main__":
