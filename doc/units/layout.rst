@@ -335,25 +335,25 @@ The table below gives the settings of single units, all in
 1.4 Borders between units
 -------------------------
 
-The port budgets of section 1.1 hold only where one end of each port is a
-register. Where both the driver and the receiver have logic on a port, each
-unit may spend up to 70 % of the period on the path when it is laid out
-alone, so both units can meet their targets while the joined path misses.
-``make borders`` lists every such path between the units that are laid out
-apart.
+The border budgets of section 1.1 are needed wherever a port has logic on
+both sides of a border between units laid out apart. ``make borders`` finds
+every such port pair in the netlist of a build and checks that the budgets
+cover it.
 
 The target synthesizes the build named by ``BORDER_BUILD`` (``gmb_bf64`` by
 default) with every unit of ``BORDER_UNITS`` kept as a module, so that the
 top's own logic is left as cells between them. These units are
 ``gmb_regs``, ``gmb_window_ctrl``, ``gmb_sequencer``, ``gmb_ingress_front``,
-``gmb_power_ctrl``, ``gmb_slice``, ``gmb_cascade_node``, ``gmb_corrector``,
-``gmb_line_store``, ``gmb_iq_demod`` and ``gmb_output_dma``, and each must
-also be in ``PNR_UNITS``. ``gmb_artifact_corrector`` and ``gmb_iq_events``
-are not laid out alone, so they are part of the top's logic. The netlist is
-made again only when a source, the SDC or the synthesis script changes.
-``syn/unit_borders.py`` then reads it with the pin directions, functions and
-groups of the slow-corner Liberty files, and classes each cell as the table
-below gives.
+``gmb_power_ctrl``, ``gmb_slice``, ``gmb_cascade_node``,
+``gmb_artifact_corrector``, ``gmb_iq_demod`` and ``gmb_output_dma``, and
+the target stops before synthesis if one of them is not in ``PNR_UNITS``.
+The corrector is kept whole with its line store, as it is laid out, so the
+ports between the two are inside one unit and no border of the check.
+``gmb_iq_events`` is not laid out alone, so it is part of the top's logic.
+The netlist is made again only when a source, the SDC, the synthesis script
+or the unit list changes. ``syn/unit_borders.py`` then reads it with the pin
+directions, functions and groups of the slow-corner Liberty files, and
+classes each cell as the table below gives.
 
 .. table:: Cell classes
 
@@ -395,20 +395,34 @@ The report also lists every path that crosses a unit from border to border
 through a feed-through, and every unit output that nothing reads. It is
 written to ``build/borders/<build>/borders.txt``.
 
-A finding is covered when the ports at both of its ends have budgets of
-their own. Only the border of the corrector and its line store is given such
-budgets (Ganges-MLA Design Specification, section Border of the corrector
-and its line store), so every port of these two modules is taken as covered.
-The covered ports are one list in the script, and the constraints are not
-read. The target fails on any finding that is not covered. It also fails on
-a netlist or Liberty file that is missing or cannot be read, on a cell that
-cannot be classed, on a port of a unit or an input of a cell with no
-connection, and on a unit input with no driver.
+The script reads the stamps from the list ``border_budgets`` of
+``syn/constraints.sdc``, the list that synthesis and the layout apply. A
+finding is covered when its driver port and its receiver port both have a
+row, and the receiver's stamp is at least the driver's, plus 200 ps where
+the top has logic between them. The target fails on a finding with no row
+at either end, on a finding whose stamps do not add up so (the budget does
+not hold), and on a row that names a unit not in ``PNR_UNITS``, a unit that
+the check does not keep, or a port that the unit's module lacks. A row at
+no finding of the build is listed but does not fail, because a change of
+the RTL can take a path away. The target also fails on a list that it
+cannot read (a row other than unit, port and stamp, a port given twice, a
+list set more than once or without its end), on a netlist or Liberty file
+that is missing or cannot be read, on a cell that cannot be classed, on a
+port of a unit or an input of a cell with no connection, and on a unit
+input with no driver.
 
-The check reads the structure of the netlist, so the following is not seen.
+The check reads the structure of the netlist and the rows of the list, so
+the following is not seen.
 
-* Delay. The cell counts rank the findings, but a finding with one logic
-  cell on a side may well meet the clock when the units are joined.
+* Delay. The check compares stamps, not delays. Whether a unit settles an
+  output by its stamp, or uses an input in the time left after it, is shown
+  only by the layout of the unit against the constraints. The 200 ps for
+  the top's logic is taken whatever the depth of that logic.
+* The constraints as applied. The SDC is read as text, so the check sees
+  the rows of the list but not the delays that the SDC sets from them.
+* A unit left out of the check. A unit of ``PNR_UNITS`` that sits at the
+  top of the build but is not in ``BORDER_UNITS`` is synthesized into the
+  top's logic, and its ports are not seen.
 * The netlists that are laid out. The logic at each port comes from the
   synthesis of the whole build with the units kept, which can place it
   otherwise than the synthesis of the unit alone, and the layout's repair
@@ -418,7 +432,8 @@ The check reads the structure of the netlist, so the following is not seen.
   the output.
 * Paths between a unit and the top's own registers (the chain pace and the
   issue sum) or the block's ports, because the top's logic is not laid out
-  on its own. The borders inside the slice are timed by its own layout.
+  on its own. The borders inside the slice and inside the corrector are
+  timed by their own layouts.
 * Load. A registered port with a large fan-out in the top is not a
   finding, however slow its driver is.
 * Hold. Only the logic on each side is classed, and no minimum delay is
@@ -764,71 +779,77 @@ a few hundred ps against the minimum input delay of 150 ps.
 3.5 Borders
 -----------
 
-The border check of section 1.4 was run on the sources that this document
-is committed with, by
+The border check of section 1.4 was run on the sources and constraints that
+this document is committed with, by
 
 .. code-block:: sh
 
    make borders NPROC=4
    make borders BORDER_BUILD=gmb_bf128 NPROC=4
 
-on a machine shared with other runs. The synthesis of the small build with
-its units kept took 2 min 51 s and 5.8 GB, and the script 51 s and 1.0 GB.
-The large build took 6 min 40 s and 9.5 GB in all, 70 s and 1.6 GB of it in
-the script. Both builds give the same 62 port pairs with logic on both
-sides. 21 of them lie on the border of the corrector and its line store,
-and the other 41 have no budget, so the target fails on both builds (K101).
-The table below gives these 41 pairs of the small build by the units that
-they join, with the worst bit of each unit pair as logic cells in the
-driver, the top and the receiver.
+one after the other, on a machine shared with other runs. The synthesis of
+the small build with its units kept took 3 min 20 s and 5.6 GB, and the
+script 44 s and 1.0 GB. The synthesis of the large build took 5 min and
+9.9 GB, and the script 69 s and 1.6 GB. Both builds give the same 41 port
+pairs with logic on both sides. Every one of them is covered by rows of the
+border budgets whose stamps hold, so the target passes on both builds, and
+every one of the 69 rows is at a finding in both. The table below gives the
+port pairs of the small build by the units that they join, with the worst
+bit of each unit pair as logic cells in the driver, the top and the
+receiver. Their stamps are those of section 1.1.
 
-.. table:: Border paths without a budget, gmb_bf64
+.. table:: Border paths of gmb_bf64
 
-   ===================== ===================== ===== ======================================== ======
-   Driver                Receiver              Pairs Driver ports                             Cells
-   ===================== ===================== ===== ======================================== ======
-   ``gmb_regs``          ``gmb_slice``             2 ``o_offset``, ``o_remap``                1+0+21
-   ``gmb_window_ctrl``   ``gmb_regs``              5 ``o_swap``, ``o_recording``,             7+0+15
-                                                     ``o_bank_busy``, ``o_overrun``,
-                                                     ``o_accept``
-   ``gmb_iq_demod``      ``gmb_regs``              1 ``o_bank_hold``                          3+1+14
-   ``gmb_output_dma``    ``gmb_regs``              1 ``o_dma_idle``                           4+0+14
-   ``gmb_power_ctrl``    ``gmb_cascade_node``      1 ``o_abandon``                            1+0+16
-   ``gmb_power_ctrl``    ``gmb_slice``             2 ``o_abandon``, ``o_record_en``           1+0+16
-   ``gmb_slice``         ``gmb_cascade_node``      3 ``o_acc_tag``, ``o_acc_valid``,          1+0+14
-                                                     ``o_acc_partial``
-   ``gmb_corrector``     ``gmb_regs``              2 ``o_upper_addr``, ``o_table_addr``       10+0+2
-   ``gmb_window_ctrl``   ``gmb_ingress_front``     1 ``o_recording``                          6+0+6
-   ``gmb_corrector``     ``gmb_cascade_node``      1 ``o_chain_stop``                         3+1+6
-   ``gmb_sequencer``     ``gmb_window_ctrl``       6 ``o_bind_ready``, ``o_bind_valid``,      4+0+6
-                                                     ``o_bind_reject``, ``o_bind_bus_error``,
-                                                     ``o_bind_record``, ``o_bind_extension``
-   ``gmb_window_ctrl``   ``gmb_sequencer``         2 ``o_deadline``, ``o_accept``             3+0+7
-   ``gmb_ingress_front`` ``gmb_window_ctrl``       1 ``o_tick``                               2+0+7
-   ``gmb_window_ctrl``   ``gmb_power_ctrl``        2 ``o_recording``, ``o_window_start``      6+0+3
-   ``gmb_power_ctrl``    ``gmb_regs``              1 ``o_abandon``                            1+1+6
-   ``gmb_window_ctrl``   ``gmb_slice``             2 ``o_window_start``, ``o_recording``      1+0+7
-   ``gmb_slice``         ``gmb_power_ctrl``        2 ``o_acc_final``, ``o_acc_valid``         2+0+5
-   ``gmb_ingress_front`` ``gmb_cascade_node``      1 ``o_tick``                               2+0+4
-   ``gmb_ingress_front`` ``gmb_slice``             1 ``o_tick``                               2+0+4
-   ``gmb_power_ctrl``    ``gmb_window_ctrl``       1 ``o_abandon``                            1+2+2
-   ``gmb_ingress_front`` ``gmb_power_ctrl``        1 ``o_tick``                               2+0+2
-   ``gmb_regs``          ``gmb_corrector``         2 ``o_table_data``, ``o_upper_data``       1+0+2
-   ===================== ===================== ===== ======================================== ======
+   ========================== ========================== ===== ======================================== ======
+   Driver                     Receiver                   Pairs Driver ports                             Cells
+   ========================== ========================== ===== ======================================== ======
+   ``gmb_window_ctrl``        ``gmb_regs``                   5 ``o_swap``, ``o_recording``,             8+0+15
+                                                               ``o_bank_busy``, ``o_accept``,
+                                                               ``o_overrun``
+   ``gmb_regs``               ``gmb_slice``                  2 ``o_offset``, ``o_remap``                1+0+21
+   ``gmb_iq_demod``           ``gmb_regs``                   1 ``o_bank_hold``                          3+1+13
+   ``gmb_output_dma``         ``gmb_regs``                   1 ``o_dma_idle``                           4+0+13
+   ``gmb_power_ctrl``         ``gmb_cascade_node``           1 ``o_abandon``                            1+0+16
+   ``gmb_power_ctrl``         ``gmb_slice``                  2 ``o_abandon``, ``o_record_en``           1+0+16
+   ``gmb_slice``              ``gmb_cascade_node``           3 ``o_acc_tag``, ``o_acc_valid``,          1+0+14
+                                                               ``o_acc_partial``
+   ``gmb_window_ctrl``        ``gmb_ingress_front``          1 ``o_recording``                          6+0+6
+   ``gmb_artifact_corrector`` ``gmb_regs``                   2 ``o_table_addr``, ``o_upper_addr``       9+0+1
+   ``gmb_ingress_front``      ``gmb_window_ctrl``            1 ``o_tick``                               2+0+8
+   ``gmb_window_ctrl``        ``gmb_sequencer``              2 ``o_deadline``, ``o_accept``             3+0+7
+   ``gmb_artifact_corrector`` ``gmb_cascade_node``           1 ``o_chain_stop``                         2+1+6
+   ``gmb_sequencer``          ``gmb_window_ctrl``            6 ``o_bind_extension``, ``o_bind_ready``,  8+0+1
+                                                               ``o_bind_record``, ``o_bind_bus_error``,
+                                                               ``o_bind_reject``, ``o_bind_valid``
+   ``gmb_window_ctrl``        ``gmb_power_ctrl``             2 ``o_recording``, ``o_window_start``      6+0+3
+   ``gmb_power_ctrl``         ``gmb_regs``                   1 ``o_abandon``                            1+1+6
+   ``gmb_window_ctrl``        ``gmb_slice``                  2 ``o_window_start``, ``o_recording``      1+0+7
+   ``gmb_slice``              ``gmb_power_ctrl``             2 ``o_acc_final``, ``o_acc_valid``         2+0+5
+   ``gmb_ingress_front``      ``gmb_cascade_node``           1 ``o_tick``                               2+0+4
+   ``gmb_ingress_front``      ``gmb_slice``                  1 ``o_tick``                               2+0+4
+   ``gmb_power_ctrl``         ``gmb_window_ctrl``            1 ``o_abandon``                            1+2+2
+   ``gmb_ingress_front``      ``gmb_power_ctrl``             1 ``o_tick``                               2+0+2
+   ``gmb_regs``               ``gmb_artifact_corrector``     2 ``o_table_data``, ``o_upper_data``       1+0+3
+   ========================== ========================== ===== ======================================== ======
 
-Several of these paths cross a unit from border to border in one cycle.
-The window controller passes ``i_tick`` of the ingress front through to
-``o_recording``, ``o_window_start``, ``o_accept``, ``o_deadline``,
-``o_overrun`` and ``o_swap``. The slice passes ``i_abandon`` of the power
-controller through to ``o_acc_valid``, and the power controller passes
-``i_recording`` through to ``o_record_en``. In the large build the worst
-bits differ by at most three cells, and the pairs of the slices and
-cascade nodes come in 16 instances where the small build has 8.
+Five port pairs have logic in the top, those into ``i_bank_busy``,
+``i_chain_stop``, ``i_fault_event`` and ``i_abandon_event``, and their
+receivers' stamps leave the 200 ps for it. Several paths cross a unit from
+border to border in one cycle. The window controller passes ``i_tick`` of
+the ingress front through to ``o_recording``, ``o_window_start``,
+``o_accept``, ``o_deadline``, ``o_overrun`` and ``o_swap``, and the
+register file's ``o_enable`` and ``o_commit_pending`` through to
+``o_accept``, ``o_overrun`` and ``o_swap``. The slice passes ``i_abandon``
+of the power controller through to ``o_acc_valid``, and the power
+controller passes ``i_recording`` through to ``o_record_en``. In the large
+build the worst bits differ by at most two cells, and the pairs of the
+slices and cascade nodes come in 16 instances where the small build has 8.
 
 The synthesis with the units kept misses the clock, and its timing is not
-used by the check. In the small build it misses by 332 ps inside the
-corrector. In the large build it misses by 553 ps from the ingress front's
-``slot_r`` into the read issue of the slice, a path whose driver is
+used by the check. In the small build it misses by 312 ps inside the
+corrector, from lane 0's ``s1_valid_r`` to the line store's
+``read_row_r``. In the large build it misses by 553 ps from the ingress
+front's ``slot_r`` into the read issue of the slice, a path whose driver is
 registered and so is no finding. Its first 657 ps are one inverter at the
 ingress front's ``o_slot`` with 108 loads in the top, which the check does
 not see.
@@ -852,10 +873,9 @@ look.
   SYNTH_LIST=rtl/gmb_bf64.f`` meets the clock with 4 ps. Each side may spend
   about 1,890 ps of such a path alone, so both units can meet their
   targets while the joined path misses (K100).
-* ``make borders`` finds 41 port pairs between units laid out apart that
-  have logic on both sides and no budget, in both builds (section 3.5,
-  K101). These units can each meet their targets while the joined path
-  misses.
+* ``make borders`` shows that the stamps of every border path with logic
+  on both sides add up to one period (section 3.5). Whether each unit
+  meets its stamps is shown only by its layout against these constraints.
 * The sample buffer alone times its three clock ports as one synchronous
   group, each with a tree of its own. In a slice the three clocks share
   one root, and the slice row is the figure for that case.
