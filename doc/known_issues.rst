@@ -466,20 +466,6 @@ corruption or hang.
        nor port budgets on the border that sum to one period were made
        (Ganges-MLA Design Review, section Review of the corrector
        hierarchy, finding C2).
-   * - K101
-     - ``make borders`` fails in both builds. It finds 62 port pairs between
-       units laid out apart with logic on both sides, and 41 of them have no
-       budget, among them the register file's ``o_offset`` into the slices'
-       ``i_offset`` (1, 0 and 21 logic cells in driver, top and receiver),
-       the window controller's ``o_swap`` into the register file (7, 0 and
-       15), and the ingress front's ``o_tick`` through the window controller
-       into the slices, the register file and the sequencer (Layout of the
-       Units, section Borders).
-     - Each unit is laid out alone against port budgets that take every
-       port as registered at both ends, so each side may spend 70 % of the
-       period and both units can meet their targets while the joined path
-       misses. No budgets that sum to one period were set on these borders,
-       and no port was moved behind a register.
    * - K88
      - The slice drives the buffer's group clocks with zero and its fill
        flag low.
