@@ -1181,13 +1181,15 @@ listed in the table below.
        that is laid out. The claim of unchanged timing (Output Path: Cascade,
        Corrector and DMA, section 1) does not hold for the layout.
      - medium
-     - None yet, listed as K100. Time the pair as one, either laid out as
-       ``gmb_artifact_corrector`` with the two units as blocks or timed
-       flat with the parasitics of both, or budget each port of the border
-       so that the two sides of a path sum to one period.
-     - ``make synth SYNTH_TOP=gmb_artifact_corrector
-       SYNTH_LIST=rtl/gmb_bf64.f`` (estimate of the pair, 4 ps). No layout
-       of the pair was run.
+     - The corrector is laid out with its line store as one unit
+       (``gmb_artifact_corrector``), so every path across the border is
+       timed in its layout. The other borders between units laid out apart
+       that have logic on both sides carry budgets that add up to one
+       period (Layout of the Units, section Constraints).
+     - ``make pnr`` lays out ``gmb_artifact_corrector`` (Layout of the
+       Units, section Units), and ``make borders`` checks every other
+       border against its budget. Joined after layout as two units, the
+       pair had missed setup at the slow corner by 238.7 ps (25 endpoints).
    * - C3
      - The store's gate lies outside both power scopes
        (``u_corrector/u_corrector`` and ``u_corrector/u_line_store``) and
@@ -1202,3 +1204,84 @@ listed in the table below.
        Units). ``make power`` and ``make equiv-units`` were
        not run again, so the corrector's power figures still include the
        store (K93).
+
+13 Review of the reset of internal handshakes
+=============================================
+
+The reset no longer forces the valid and stop of any interface inside the
+block (Design Specification, section 13). The line engines, the slice
+accumulator, the delay generator and the read scheduler form them from
+their registers alone, and the slice holds its handover valid low in the
+cycle of ``abandon``. The change was reviewed against the requirements,
+the Interface Specification (section Reset) and the Design Specification
+(sections 12 and 13), and the RTL of the changed units and their
+neighbours was read. The review ran the line-engine and delay-generator
+harnesses, ``test_top_power`` case ``stop_over_windows``, copies of
+``test_top_resume`` case ``resume_reset`` with the reset low for one edge,
+and ``test_top`` case ``stream_late_4`` from X with one reset edge on the
+four-state simulator, and the line-engine and sample-buffer unit tests on
+Verilator. Synthesis, the netlist runs and the proofs were not run by the
+review. Every window after a reset or an abandonment was bit-exact in these
+runs. The faults found are listed in the table below.
+
+.. list-table:: Findings of the reset review
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - In ``stop_over_windows`` the cascade stop fills every accumulator
+       queue and the engines hold their output. In the cycle of
+       ``abandon`` the engine's ``o_valid`` and ``i_stop`` are both high,
+       and the valids are emptied at the edge that ends that cycle. The
+       attempt of ``a_output_held`` that starts at that edge is not
+       disabled, because ``pipe_rst_n`` is high again, and it fails at the
+       next compute edge in every engine and accumulator (40 failures on
+       the four-state simulator). A reset of one edge with a request held
+       fails ``a_stable_while_stopped`` of the delay generator and
+       ``a_request_held`` of the read scheduler in the same way. The design
+       drops the transfer as section 12.2 requires, so the properties are
+       wrong.
+     - medium
+     - The four properties take the sampled reset into their antecedent.
+     - The four-state run of ``stop_over_windows`` and a one-cycle reset
+       pulse with the stop held in the line-engine harness.
+   * - H2
+     - A reset of exactly one edge, released after it, trips assertions on
+       the four-state simulator: ``stream_late_4`` from X gives 187
+       failures at that edge before the change and 195 after it (the eight
+       new ones are ``a_engines_in_lockstep`` of the slice, whose valid
+       and stop are unknown in the reset cycle), and one-edge copies of
+       ``resume_reset`` trip ``a_delay_in_time``, ``a_engine_hold``, the
+       skid slice's ``a_output_held`` and ``a_fixed_latency`` of the IQ
+       demodulator. No failure follows that edge, and the data are
+       exact.
+     - medium
+     - None in this change. The properties must be disabled in the cycle
+       after a reset edge, or take the sampled reset into their antecedent
+       (K102).
+     - No test of the suite holds the reset for one edge on the
+       four-state simulator.
+   * - H3
+     - ``make test-netlist-reset`` holds the reset for 16 cycles, so the
+       sign-off never checks the one-edge reset that the Interface
+       Specification allows.
+     - low
+     - The harness takes the reset length as a parameter, and the target
+       runs it for one cycle and for 16.
+     - ``make test-netlist-reset`` (Netlist Sign-off Runs).
+   * - H4
+     - Read alone, section 13 lets the accumulator offer its head in the
+       cycle of ``abandon``, which the node's ``a_abandon_alone`` and the
+       power controller's ``a_abandon_before_wake`` forbid and the RTL
+       never does.
+     - low
+     - Section 13 states that a slice offers no handover in the cycle of
+       ``abandon``.
+     - ``stop_over_windows``, which fails ``a_abandon_alone`` without the
+       gate.
+

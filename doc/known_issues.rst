@@ -448,24 +448,22 @@ corruption or hang.
      - The expected failures stay in the run, as every failing test does. Their
        time falls once the slice and delay generator take 16 lines and they
        pass.
-   * - K100
-     - Paths that pass through ports on both sides of the border between
-       the corrector's logic and its line store are timed whole only in
-       synthesis. In ``make synth SYNTH_TOP=gmb_artifact_corrector
-       SYNTH_LIST=rtl/gmb_bf64.f`` the placed estimate meets the clock with
-       4 ps, and the ideal clocks give -420.6 ps from lane 0's
-       ``s1_valid_r`` to the store's ``read_part_r``. The flush path
-       from the store's ``words_r`` to its ``state_r`` crosses the border
-       four times in one cycle. In both builds these paths run from
-       register to register and meet the clock, and the latest path of the
-       placed estimate of each build crosses this border (59 ps and 55 ps).
-     - Each unit is laid out alone against the port budgets, which take
-       every port as registered at both ends, so each side may spend about
-       1,890 ps of such a path and both units can meet their targets while
-       the joined path misses by about 1 ns. Neither a layout of the pair
-       nor port budgets on the border that sum to one period were made
-       (Ganges-MLA Design Review, section Review of the corrector
-       hierarchy, finding C2).
+   * - K102
+     - A reset of exactly one clock edge, released after that edge, trips
+       assertions on the four-state simulator at that edge: 195 in
+       ``test_top`` case ``stream_late_4`` started from X, among them
+       ``a_controls_known`` of the bank RAMs, FIFO count checks and
+       ``a_engines_in_lockstep`` of the slices, and in copies of
+       ``test_top_resume`` case ``resume_reset`` also ``a_delay_in_time``,
+       ``a_engine_hold``, the skid slice's ``a_output_held`` and
+       ``a_fixed_latency`` of the IQ demodulator.
+     - The design is right: no failure follows the reset edge and the
+       data after it are exact. The properties sample values of the reset
+       cycle in an attempt that ``disable iff`` no longer disables once the
+       reset has risen (Ganges-MLA Design Review, section Review of the
+       reset of internal handshakes, finding H2). They must be disabled in
+       the cycle after a reset edge. No test of the suite holds the reset
+       for one edge on the four-state simulator.
    * - K88
      - The slice drives the buffer's group clocks with zero and its fill
        flag low.
