@@ -464,6 +464,19 @@ corruption or hang.
        reset of internal handshakes, finding H2). They must be disabled in
        the cycle after a reset edge. No test of the suite holds the reset
        for one edge on the four-state simulator.
+   * - K103
+     - The minimum delays of a port do not add up across a border between
+       units laid out apart, except on the ports of the border budgets. A
+       driver is held only to a minimum output delay of -20 ps, so its
+       output may change 20 ps after the edge, while the receiver's hold
+       repair assumes the 150 ps of the minimum input delay.
+     - Joined, a registered output reaches its receiver no earlier than
+       the driver's clock insertion and clock-to-output delay at the fast
+       corner, which the constraints take as about 150 ps. A unit with a
+       shallower tree can leave the receiver short of hold by the
+       difference. The ports of the border budgets hold their value for
+       150 ps (Layout of the Units, section Constraints). No joined layout
+       times hold at the other borders.
    * - K88
      - The slice drives the buffer's group clocks with zero and its fill
        flag low.
