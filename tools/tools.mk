@@ -210,15 +210,16 @@ EQUIV_UNITS_RUN = $(call require_tool,$(SYNTH_EXE)); $(call require_tool,$(EQUIV
 # Netlist from X
 # ============================================================================
 
-# $(call NETLIST_RESET_RUN,top,sources,work folder)
+# $(call NETLIST_RESET_RUN,top,sources,work folder[,parameters])
 # The synthesized netlist with the kit's cell models, timing checks off, in
-# four states from X. The harness ends the simulator with status 1 on any
-# error.
+# four states from X. Parameters of the top are given as NAME=VALUE, and
+# one that the top lacks is an error. The harness ends the simulator with
+# status 1 on any error.
 NETLIST_RESET_RUN = $(call require_tool,$(SIMULATOR_EXE)); \
     rm -rf $(3) && mkdir -p $(3) && \
     sources="$(foreach source,$(2),$(abspath $(source)))" && \
     cd $(3) && $(SIMULATOR_EXE) sim -nospecify --timescale 1ns/1ps --top $(1) \
-        $$sources 2>&1 | tee simulation.log
+        $(foreach parameter,$(4),-G $(parameter)) $$sources 2>&1 | tee simulation.log
 
 # Verilator's options and C++ harness for a netlist, taken by the
 # simulator's own compiler. Verilator had not finished reading the small
