@@ -2,12 +2,14 @@
 // gmb_netlist_reset_tb.sv  Control outputs known after reset, from X
 // ============================================================================
 
-module gmb_netlist_reset_tb;
+module gmb_netlist_reset_tb
   import gmb_pkg::*;
+#(
+    parameter int RESET_CYCLES = 16
+);
 
   localparam int NUM_STREAMS = 4;
   localparam int CLOCK_HALF_PS = 1389;
-  localparam int RESET_CYCLES = 16;
   localparam int CHECK_CYCLES = 200;
 
   // Handshakes, stream readies and the interrupt
@@ -236,21 +238,36 @@ module gmb_netlist_reset_tb;
     checked_cycles  = 0;
     failed_cycles   = 0;
     payload_unknown = 0;
+    if (RESET_CYCLES < 1) begin
+      $fatal(1, "netlist-reset: RESET_CYCLES is %0d, at least 1 is needed", RESET_CYCLES);
+    end
     #(CLOCK_HALF_PS / 2 * 1ps);
     $display("netlist-reset: %0d of %0d control outputs unknown before the first clock edge",
              count_unknown(control), NUM_CONTROL);
-    repeat (2) @(posedge clk);
-    @(negedge clk);
-    $display("netlist-reset: %0d of %0d control outputs not 0 in the second reset cycle: %s",
-             count_high(control), NUM_CONTROL, high_names(control));
-    repeat (RESET_CYCLES - 2) @(posedge clk);
-    @(negedge clk);
-    $display("netlist-reset: %0d of %0d control outputs unknown in the last reset cycle",
-             count_unknown(control), NUM_CONTROL);
-    rst_n = 1'b1;
 
-    repeat (CHECK_CYCLES) begin
+    // Reset over RESET_CYCLES rising edges
+    if (RESET_CYCLES == 1) begin
+      // A single-edge reset is released a quarter period after its edge, as
+      // a reset synchronizer releases it, so the falling edge that follows is
+      // already checked.
       @(posedge clk);
+      #(CLOCK_HALF_PS / 2 * 1ps);
+      rst_n = 1'b1;
+    end else begin
+      for (int cycle = 1; cycle <= RESET_CYCLES; cycle++) begin
+        @(negedge clk);
+        if (cycle == 2) begin
+          $display("netlist-reset: %0d of %0d control outputs not 0 in the second reset cycle: %s",
+                   count_high(control), NUM_CONTROL, high_names(control));
+        end
+      end
+      $display("netlist-reset: %0d of %0d control outputs unknown in the last reset cycle",
+               count_unknown(control), NUM_CONTROL);
+      rst_n = 1'b1;
+    end
+
+    // Every falling edge after release
+    repeat (CHECK_CYCLES) begin
       @(negedge clk);
       checked_cycles++;
       if ($isunknown(control)) begin
@@ -269,13 +286,12 @@ module gmb_netlist_reset_tb;
              PAYLOAD_WIDTH);
     if (checked_cycles != CHECK_CYCLES) begin
       $error("netlist-reset: %0d cycles checked, expected %0d", checked_cycles, CHECK_CYCLES);
-    end
-    if (failed_cycles != 0) begin
-      $error("netlist-reset: control outputs unknown in %0d of %0d cycles after reset",
-             failed_cycles, checked_cycles);
+    end else if (failed_cycles != 0) begin
+      $error("netlist-reset: control outputs unknown in %0d of %0d cycles after %0d reset %s",
+             failed_cycles, checked_cycles, RESET_CYCLES, RESET_CYCLES == 1 ? "cycle" : "cycles");
     end else begin
-      $display("netlist-reset: %0d control outputs known in all %0d cycles after %0d reset cycles",
-               NUM_CONTROL, checked_cycles, RESET_CYCLES);
+      $display("netlist-reset: %0d control outputs known in all %0d cycles after %0d reset %s",
+               NUM_CONTROL, checked_cycles, RESET_CYCLES, RESET_CYCLES == 1 ? "cycle" : "cycles");
     end
     $finish;
   end
