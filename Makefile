@@ -85,7 +85,7 @@ help:
 	@echo "make equiv             equivalence of $(SYNTH_TOP), part by part for the builds"
 	@echo "make equiv-whole       equivalence of the netlist of make synth, part by part where parts are kept"
 	@echo "make test-netlist      two top-level cases (RF and IQ) on the synthesized gmb_bf64 (sign-off, not in CI)"
-	@echo "make test-netlist-reset  synthesized gmb_bf64 from X: control outputs known after reset (sign-off)"
+	@echo "make test-netlist-reset  synthesized gmb_bf64 from X: control outputs known after a reset of 1 and of 16 cycles (sign-off)"
 	@echo "make pnr               layout, fast-corner hold and equivalence of every unit of PNR_UNITS, and their table"
 	@echo "make pnr SYNTH_TOP=U   the same for unit U alone"
 	@echo "make pnr-equiv         equivalence of the routed netlist of $(SYNTH_TOP) alone"
@@ -542,6 +542,7 @@ NETLIST_JOBS        ?= 4
 NETLIST_CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 NETLIST_FLOP_MODELS := $(PLATFORM_DIR)/verilog/stdcell/dff.v
 NETLIST_RESET_TB    := gmb_netlist_reset_tb
+NETLIST_RESETS      ?= 1 16
 NETLIST_RESET_FILES := rtl/gmb_pkg.sv $(NETLIST_RENAMED) dv/netlist/$(NETLIST_BUILD)_gates.sv \
                        $(NETLIST_CELL_MODELS) $(MACRO_MODELS) dv/netlist/$(NETLIST_RESET_TB).sv
 
@@ -570,11 +571,26 @@ test-netlist: $(NETLIST_RENAMED) netlist-cell-models
 
 # Reset held, then every control output 0 or 1, from X in four states. Every
 # output of the top must be named by the harness, as control or payload.
+# Each reset length of NETLIST_RESETS, in cycles, runs in its own folder,
+# the next one also after a failure, and a run passes only with the closing
+# line of its own length.
 test-netlist-reset: $(NETLIST_RENAMED) netlist-cell-models
 	@$(PYTHON) dv/netlist/reset_ports.py --top $(TOP_FILE) --harness dv/netlist/$(NETLIST_RESET_TB).sv
-	@$(call NETLIST_RESET_RUN,$(NETLIST_RESET_TB),$(NETLIST_RESET_FILES),$(NETLIST_DIR)/reset)
-	@grep -q '^netlist-reset: .* control outputs known in all' $(NETLIST_DIR)/reset/simulation.log || \
-	    { echo "error: the reset harness did not finish its checks" >&2; exit 1; }
+	@test -n "$(strip $(NETLIST_RESETS))" || { echo "error: NETLIST_RESETS names no reset length" >&2; exit 1; }
+	@failed=""; \
+	for cycles in $(NETLIST_RESETS); do \
+	    work=$(NETLIST_DIR)/reset_$$cycles; \
+	    start=$$SECONDS; \
+	    if ( $(call NETLIST_RESET_RUN,$(NETLIST_RESET_TB),$(NETLIST_RESET_FILES),$$work,RESET_CYCLES=$$cycles) ) && \
+	        grep -Eq '^netlist-reset: [0-9]+ control outputs known in all [0-9]+ cycles after '"$$cycles"' reset cycles?$$' \
+	            $$work/simulation.log; then \
+	        echo "netlist-reset: $$cycles-cycle reset passes in $$((SECONDS - start)) s"; \
+	    else \
+	        echo "netlist-reset: $$cycles-cycle reset fails in $$((SECONDS - start)) s, see $$work/simulation.log"; \
+	        failed="$$failed $$cycles"; \
+	    fi; \
+	done; \
+	test -z "$$failed" || { echo "error: the reset harness failed or did not finish for reset lengths$$failed" >&2; exit 1; }
 
 # ============================================================================
 # Activity and power
