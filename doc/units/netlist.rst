@@ -14,9 +14,10 @@ synthesis of each build is proved equal to its RTL part by part, the
 netlist of the small build (``gmb_bf64``) runs two top-level cases of the
 cocotb testbench in place of the RTL, one with RF and one with IQ records,
 and the same netlist is started from X in the four-state simulator to show
-that every control output is known once reset is released. All three are
-sign-off runs outside CI. The tool behind each step and the reasons for the
-choices below are given in ``tools/README.rst``.
+that every control output is known once reset is released, after a reset of
+one cycle and after one of 16 cycles. All three are sign-off runs outside
+CI. The tool behind each step and the reasons for the choices below are
+given in ``tools/README.rst``.
 
 The netlist simulated is the one that ``make synth SYNTH_TOP=gmb_bf64``
 writes, at the slow corner of the ASAP7 libraries with the SRAM macros as
@@ -61,7 +62,7 @@ machine while other syntheses, layouts and tests ran beside them.
      - 205 s (65 s build, 140 s for the two cases), memory not recorded
    * - ``make test-netlist-reset``
      - ``build/synth/gmb_bf64/gmb_bf64.v``
-     - 5 s, 1.3 GB
+     - given in section 3.3
 
 ``make synth SYNTH_TOP=gmb_bf64`` must run first for the two simulations.
 ``make equiv`` needs no earlier synthesis, because it synthesizes every
@@ -70,20 +71,23 @@ part itself. ``make equiv-whole SYNTH_TOP=gmb_bf64`` proves the netlist of
 test-netlist``, each as a test module of ``dv/top`` and one of its cases
 (``test_top:stream_late_4 test_top_iq:iq24_decimation_2`` by default).
 Every case runs, and the target fails if any case fails or leaves no
-result. ``EQUIV_UNIT_JOBS`` sets how many parts are proved side by side
+result. ``NETLIST_RESETS`` lists the reset lengths of ``make
+test-netlist-reset`` in cycles (``1 16`` by default), which run one after
+the other. ``EQUIV_UNIT_JOBS`` sets how many parts are proved side by side
 (1 by default), each with ``NPROC / EQUIV_UNIT_JOBS`` threads, and
 ``EQUIV_UNIT_BUDGET`` the time limit of each in seconds (1,800).
 
 3 Results
 =========
 
-The make targets of sections 3.1 to 3.3 were run on the sources before
+The make targets of sections 3.1 and 3.2 were run on the sources before
 the line unit of the wide record check formed its product in two stages
 and the line store was placed beside the corrector, and were not run again
-on the present sources. On those sources ``make synth SYNTH_TOP=gmb_bf64
-SYNTH_LIST=rtl/gmb_bf64.f NPROC=3`` wrote a netlist of 1,024,949 cells and
-``make synth NPROC=3`` one of 1,761,809 cells, neither of which met the
-clock by the slack of ideal clocks. On the present sources the line store
+on the present sources. Section 3.3 gives a run of this tree. On the
+earlier sources ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f
+NPROC=3`` wrote a netlist of 1,024,949 cells and ``make synth NPROC=3`` one
+of 1,761,809 cells, neither of which met the clock by the slack of ideal
+clocks. On the present sources the line store
 is a part of its own, so the builds have 68 and 108 parts.
 
 3.1 Equivalence
@@ -351,39 +355,80 @@ used the same models.
 ----------------
 
 ``make test-netlist-reset`` runs ``dv/netlist/gmb_netlist_reset_tb.sv`` on
-the netlist. Every register, latch and macro output starts at X. The inputs
-are held idle, valids low and readies high, reset is held for 16 cycles,
-and each control output is then required to be 0 or 1 at the falling edge
-of each of the 200 cycles after reset. The control outputs are the four
-stream readies, the five handshakes of the register port, the five of the
-memory port (``awvalid``, ``wvalid``, ``bready``, ``arvalid``, ``rready``)
-and ``o_irq``. Payload outputs, which their valid qualifies, are counted
-but not checked.
+the netlist once for each reset length of ``NETLIST_RESETS``, a reset of
+one cycle and one of 16 cycles by default. The length is the harness
+parameter ``RESET_CYCLES``. Every register, latch and macro output starts at
+X. The inputs are held idle, valids low and readies high, and ``i_rst_n`` is
+low from time 0 over ``RESET_CYCLES`` rising edges. Each control output is
+then required to be 0 or 1 at the falling edge of each of 200 cycles. The
+control outputs are the four stream readies, the five handshakes of the
+register port, the five of the memory port (``awvalid``, ``wvalid``,
+``bready``, ``arvalid``, ``rready``) and ``o_irq``. Payload outputs, which
+their valid qualifies, are counted but not checked.
 
-Before the simulation the target runs ``dv/netlist/reset_ports.py``, which
+The one-cycle reset is the shortest that the Interface Specification
+(section Reset) allows. It is released a quarter period after its rising
+edge, as a reset synchronizer releases it, so the first falling edge checked
+is the one that follows the reset edge. A longer reset is released at the
+falling edge after its last rising edge, and the first falling edge checked
+follows the first rising edge with ``i_rst_n`` high. Its run also prints the
+control outputs in the second and in the last reset cycle. The table below
+gives the two default runs.
+
+.. table:: Reset of the two runs
+
+   ========= ============================== ===================================
+   Reset     Release of ``i_rst_n``         First falling edge checked
+   ========= ============================== ===================================
+   1 cycle   a quarter period after the     after the reset edge
+             reset edge
+   16 cycles at the falling edge after the  after the first rising edge with
+             16th rising edge               ``i_rst_n`` high
+   ========= ============================== ===================================
+
+Each length runs in a folder of its own (``build/netlist/reset_1`` and
+``build/netlist/reset_16``), and the next length runs also when one fails. A
+run passes only if the simulator ends without an error and its log holds the
+closing line of the harness for its own length, which is printed only after
+all 200 cycles were checked and found known. A run that stops early, crashes
+or checks fewer cycles therefore fails, and the target fails if any run
+fails.
+
+Before the simulations the target runs ``dv/netlist/reset_ports.py``, which
 fails unless the harness names every output of ``rtl/top/gmb_bf64.sv``
 exactly once, as control or as payload, and every element of the stream
-readies. On the sources of this section the top has 34 outputs, 12 of them
-control (15 bits) and 22 payload (311 bits). The IQ demodulator added no
-port at the top. The results of the run are
-given in the table below.
+readies. The top has 34 outputs, 12 of them control (15 bits) and 22
+payload (311 bits). The IQ demodulator added no port at the top.
+
+The table below gives the run of ``make test-netlist-reset`` on this tree,
+with the netlist of ``make synth SYNTH_TOP=gmb_bf64
+SYNTH_LIST=rtl/gmb_bf64.f NPROC=2`` on the same sources. The run times are
+those that the target prints for each length, simulator build included.
+The time and memory of the whole target were taken around the make call.
 
 .. table:: Control outputs of the netlist from X
 
-   =================================================== ==========
-   Point                                               Result
-   =================================================== ==========
-   Control outputs unknown before the first clock edge 2 of 15
-   Control outputs not 0 in the second reset cycle     0 of 15
-   Control outputs unknown in the last reset cycle     0 of 15
-   Cycles after reset with an unknown control output   0 of 200
-   Payload bits unknown in the last cycle              173 of 311
-   =================================================== ==========
+   =================================================== ============ ============
+   Point                                               1-cycle      16-cycle
+                                                       reset        reset
+   =================================================== ============ ============
+   Netlist cells                                       1,025,620    1,025,620
+   Control outputs unknown before the first clock edge 2 of 15      2 of 15
+   Control outputs not 0 in the second reset cycle     no such      0 of 15
+                                                       cycle
+   Control outputs unknown in the last reset cycle     not sampled  0 of 15
+   Cycles after reset with an unknown control output   0 of 200     0 of 200
+   Payload bits unknown in the last cycle              173 of 311   173 of 311
+   Result                                              passes       passes
+   Run time                                            4 s          3 s
+   Whole target, wall time                             7 s          7 s
+   Whole target, largest process                       1.5 GB       1.5 GB
+   =================================================== ============ ============
 
-The run passes, on the netlist of those sources as on those of release
-1.1. A copy of the netlist in which the
-driver of ``o_irq`` was cut was run once by hand on an earlier tree, and
-the harness reported ``o_irq`` as z in every cycle and failed.
+On earlier trees the 16-cycle run passed on the netlist of release 1.1 and
+on that of the sources of sections 3.1 and 3.2. A copy of the netlist in
+which the driver of ``o_irq`` was cut was run once by hand on an earlier
+tree, and the harness reported ``o_irq`` as z in every cycle and failed.
 
 3.4 Findings
 ------------
@@ -410,7 +455,11 @@ The equivalence proofs cover the syntheses of the parts, made from the same
 sources, libraries and constraints as ``make synth``, not the flat netlist
 of ``make synth`` itself, which is the one simulated in section 3. The FIFO
 parts are proved after reset only. Neither simulation has been run on a
-routed netlist or on the large build. The further cases of section 3.2 were
-run on the sources before the last changes of the IQ filter and the
-register block, and the ten cases of ``dv/top/test_top.py`` on an earlier
-tree only.
+routed netlist or on the large build. The reset runs of section 3.3 check
+that the control outputs are known, not their values, so they do not show
+that every port accepts a transfer in the first cycle after reset, as the
+Interface Specification (section Reset) requires. They run without timing,
+so the release of ``i_rst_n`` within the cycle is not exercised. The
+further cases of section 3.2 were run on the sources before the last
+changes of the IQ filter and the register block, and the ten cases of
+``dv/top/test_top.py`` on an earlier tree only.
