@@ -456,12 +456,11 @@ Every unit of the list below is laid out by
 
 which runs each unit from ``rtl/gmb_bf64.f`` (``PNR_LIST``). The units are
 those of ``PNR_UNITS`` in the Makefile: ``gmb_cascade_node``,
-``gmb_power_ctrl``, ``gmb_window_ctrl``, ``gmb_line_store``,
-``gmb_sequencer``, ``gmb_ingress_front``, ``gmb_regs``, ``gmb_corrector``,
-``gmb_iq_demod``, ``gmb_output_dma``, ``gmb_record_check``,
-``gmb_slice_acc``, ``gmb_line_engine``, ``gmb_sqrt_engine``,
-``gmb_sample_buffer``, ``gmb_offset_gen``, ``gmb_delay_gen`` and
-``gmb_slice``. ``PNR_JOBS`` runs that many units side by side (1 by
+``gmb_power_ctrl``, ``gmb_window_ctrl``, ``gmb_artifact_corrector``,
+``gmb_sequencer``, ``gmb_ingress_front``, ``gmb_regs``, ``gmb_iq_demod``,
+``gmb_output_dma``, ``gmb_record_check``, ``gmb_slice_acc``,
+``gmb_line_engine``, ``gmb_sqrt_engine``, ``gmb_sample_buffer``,
+``gmb_offset_gen``, ``gmb_delay_gen`` and ``gmb_slice``. ``PNR_JOBS`` runs that many units side by side (1 by
 default), ``NPROC`` gives the threads of each, and ``PNR_UNITS`` on the
 command line takes a shorter list. Each unit's output is in
 ``build/pnr/<unit>.log``. A unit that fails does not stop the others. At
