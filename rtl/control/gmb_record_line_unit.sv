@@ -46,6 +46,9 @@ module gmb_record_line_unit
 
   localparam int PRODUCT_WIDTH = 50;
   localparam int LOW_WIDTH = 16;
+  localparam int OPERAND_WIDTH = 17;
+  localparam int DIGITS = (OPERAND_WIDTH + 1) / 2;
+  localparam int ROW_WIDTH = OPERAND_WIDTH + 1;
   localparam int PARTIAL_PRODUCT_WIDTH = 34;
   localparam int UPPER_WIDTH = PRODUCT_WIDTH - LOW_WIDTH;
   localparam int VALUE_WIDTH = PRODUCT_WIDTH;
@@ -60,6 +63,53 @@ module gmb_record_line_unit
 
   function automatic logic [ABS_WIDTH-1:0] magnitude(input sine_t value);
     return value[SINE_WIDTH-1] ? ABS_WIDTH'(-value) : ABS_WIDTH'(value);
+  endfunction
+
+  // Radix-4 digits
+  typedef struct packed {
+    logic negative;
+    logic one;
+    logic two;
+  } digit_t;
+
+  typedef digit_t [DIGITS-1:0] digits_t;
+
+  function automatic digits_t recode(input logic [OPERAND_WIDTH-1:0] multiplier);
+    logic    [OPERAND_WIDTH+1:0] bits;
+    digits_t                     digits;
+    bits = {multiplier[OPERAND_WIDTH-1], multiplier, 1'b0};
+    for (int i = 0; i < DIGITS; i++) begin
+      digits[i].negative = bits[2*i+2] && !(bits[2*i+1] && bits[2*i]);
+      digits[i].one      = bits[2*i+1] ^ bits[2*i];
+      digits[i].two      = bits[2*i+2] ? !bits[2*i+1] && !bits[2*i] : bits[2*i+1] && bits[2*i];
+    end
+    return digits;
+  endfunction
+
+  // Sum of the digit-selected rows. The ones that complete the negated rows
+  // are gathered into one word.
+  function automatic logic signed [PARTIAL_PRODUCT_WIDTH-1:0] digit_product(
+      input logic signed [OPERAND_WIDTH-1:0] multiplicand, input digits_t digits);
+    logic signed [            ROW_WIDTH-1:0] row;
+    logic signed [PARTIAL_PRODUCT_WIDTH-1:0] correction;
+    logic signed [PARTIAL_PRODUCT_WIDTH-1:0] sum;
+    correction = '0;
+    sum        = '0;
+    for (int i = 0; i < DIGITS; i++) begin
+      if (digits[i].two) begin
+        row = {multiplicand, 1'b0};
+      end else if (digits[i].one) begin
+        row = ROW_WIDTH'(multiplicand);
+      end else begin
+        row = '0;
+      end
+      if (digits[i].negative) begin
+        row = ~row;
+      end
+      sum = sum + (PARTIAL_PRODUCT_WIDTH'(row) <<< (2 * i));
+      correction[2*i] = digits[i].negative;
+    end
+    return sum + correction;
   endfunction
 
 
@@ -95,7 +145,8 @@ module gmb_record_line_unit
   logic signed  [                     32:0] operand_b_next;
   logic signed  [                     16:0] operand_a_low_r;
   logic signed  [                     16:0] operand_a_high_r;
-  logic signed  [                     32:0] operand_b_r;
+  digits_t                                  digits_low_r;
+  digits_t                                  digits_high_r;
   logic signed  [PARTIAL_PRODUCT_WIDTH-1:0] partial_low_r;
   logic signed  [PARTIAL_PRODUCT_WIDTH-1:0] partial_high_r;
   logic signed  [        PRODUCT_WIDTH-1:0] product_r;
@@ -222,7 +273,11 @@ module gmb_record_line_unit
   // One copy of the first operand for each partial product, to halve the
   // fan-out of its bits into the digit selects. The high copy loads in
   // every cycle, so that synthesis does not join it with the low copy. Its
-  // input holds still between passes.
+  // input holds still between passes. The second operand is registered as
+  // the radix-4 digits of its low 16 and high 17 bits, so that the partial
+  // product stage starts from registered digit selects. Synthesis recodes a
+  // written product inside that stage, and the recoder's fan-out left the
+  // stage short of the clock in the large build.
   always_ff @(posedge i_clk) begin
     if (lines_run_r && !lines_second_r && op_r == OP_SINE_SQUARE) begin
       sine_r      <= i_sine[line_r];
@@ -230,16 +285,13 @@ module gmb_record_line_unit
     end
     if (lines_run_r) begin
       operand_a_low_r <= operand_a_next;
-      operand_b_r     <= operand_b_next;
+      digits_low_r    <= recode({1'b0, operand_b_next[LOW_WIDTH-1:0]});
+      digits_high_r   <= recode(operand_b_next[32:LOW_WIDTH]);
     end
     operand_a_high_r <= operand_a_next;
     if (tag_a_r.valid) begin
-      partial_low_r <= PARTIAL_PRODUCT_WIDTH'(operand_a_low_r * $signed(
-          {1'b0, operand_b_r[LOW_WIDTH-1:0]}
-      ));
-      partial_high_r <= PARTIAL_PRODUCT_WIDTH'(operand_a_high_r * $signed(
-          operand_b_r[32:LOW_WIDTH]
-      ));
+      partial_low_r  <= digit_product(operand_a_low_r, digits_low_r);
+      partial_high_r <= digit_product(operand_a_high_r, digits_high_r);
     end
     if (tag_b_r.valid) begin
       product_r <= {product_upper, partial_low_r[LOW_WIDTH-1:0]};
@@ -521,9 +573,17 @@ module gmb_record_line_unit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tag_p_r.valid && tag_p_r.op == OP_COSINE_Z |-> !positive_high[HIGH_WIDTH-1] == (a_value < 0));
 
+  a_partials_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lines_run_r |-> ##2 partial_low_r == $past(
+      PARTIAL_PRODUCT_WIDTH'(operand_a_next * $signed({1'b0, operand_b_next[LOW_WIDTH-1:0]})), 2
+  ) && partial_high_r == $past(
+      PARTIAL_PRODUCT_WIDTH'(operand_a_next * $signed(operand_b_next[32:LOW_WIDTH])), 2
+  ));
+
   a_product_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_a_r.valid |-> ##2 product_r == $past(
-      PRODUCT_WIDTH'(operand_a_low_r * operand_b_r), 2
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lines_run_r |-> ##3 product_r == $past(
+      PRODUCT_WIDTH'(operand_a_next * operand_b_next), 3
   ));
 `endif
 
