@@ -1913,8 +1913,9 @@ record of an 8- or 16-line bank that is read is checked in exactly
 in cycle ``s + C - 1``, after the steps below have evaluated every rule.
 
 The wide checker has two arithmetic units. A line unit forms one signed
-17 x 33 bit product per cycle in two stages, with registered operands, two
-registered 17 x 17 bit partial products and a registered product. Its
+17 x 33 bit product per cycle in two stages, with registered operands (the
+second as radix-4 digits), two registered 17 x 17 bit partial products and
+a registered product. Its
 first pass takes four products per line (``sigma^2``, ``gamma^2``,
 ``sigma Xv``, ``gamma Zv``) for V4, V16 and the ``A_l`` of V20, and its
 second pass, after the aperture scan, three per line for the ``U`` of V19.

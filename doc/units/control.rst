@@ -437,9 +437,10 @@ The wide check has a line unit (``gmb_record_line_unit``) and a
 digit-serial multiplier, and its field, steering and source rules are
 combinational in ``gmb_record_wide_fields``. The line unit forms one signed
 17 x 33 product per cycle over the lines in two stages. The operands are
-registered, the first stage registers the products of the operand with the
-low 16 and the high 17 bits of the other operand, and the second adds them
-into the registered product. Its first pass gives
+registered, the second as the radix-4 digits of its low 16 and its high 17
+bits. The first stage adds the rows of the first operand that these digits
+select into two registered partial products, and the second adds those into
+the registered product. Its first pass gives
 ``sigma^2 + gamma^2`` and ``sigma Xv + gamma Zv`` of every line, with the
 line sine extremes of each group, and its second pass, after the aperture
 scan, gives ``Xm |sigma| + sigma Xv + gamma Zv`` for the deficit bound.
