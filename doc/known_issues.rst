@@ -382,16 +382,17 @@ corruption or hang.
        the netlist. A copy of the present sources without the line store's
        per-part address selects gave -222.0 ps in the small build, on the
        wide check's serial multiplier (``make synth SYNTH_TOP=gmb_bf64
-       SYNTH_LIST=rtl/gmb_bf64.f``), where the present sources give
-       129.6 ps. Four files pass the split guide of about 600 lines of
-       logic: ``gmb_corrector``, ``gmb_group_windows``, ``gmb_offset_gen``
-       and ``gmb_record_check_wide``.
+       SYNTH_LIST=rtl/gmb_bf64.f``), where the sources before the line
+       unit registered its digits give 129.6 ps. Four files pass the split
+       guide of about 600 lines of logic: ``gmb_corrector``,
+       ``gmb_group_windows``, ``gmb_offset_gen`` and
+       ``gmb_record_check_wide``.
      - Found while cutting the line unit's product. Synthesis builds each
        sum as small as its own placed estimate allows, and the ideal-clock
        slack counts unbuffered fan-out, so a path with a wide fan-out can
-       fall under 50 ps after an unrelated change. Both builds meet the
-       clock with more than 50 ps on the sources that ship (Timing at
-       360 MHz, section Builds).
+       fall under 50 ps after an unrelated change. The small build meets
+       the clock with more than 50 ps and the large build with 46.2 ps
+       (K104, Timing at 360 MHz, section Builds).
    * - K93
      - Four-line power is not measured again. In a four-line transmit the registers
        of DMA regions 6 to 15, lane 0's record entries 6 and 7 and the DMA
@@ -477,6 +478,17 @@ corruption or hang.
        difference. The ports of the border budgets hold their value for
        150 ps (Layout of the Units, section Constraints). No joined layout
        times hold at the other borders.
+   * - K104
+     - The large build has 46.2 ps of setup slack with ideal clocks in
+       ``make synth``, less than the 50 ps that each build is held to
+       (Timing at 360 MHz, section Design). Its worst path is the
+       partial product stage of the wide check's line unit, from
+       ``digits_low_r[3]`` to ``partial_low_r[32]``.
+     - The digit selects were taken out of that stage, but the path gained
+       only 57.6 ps, because synthesis spent most of the time saved on a
+       smaller adder (Timing at 360 MHz, section Line unit in the large
+       build). A second copy of each digit register, to halve its fan-out,
+       was synthesized in the wide check alone and not in a build.
    * - K88
      - The slice drives the buffer's group clocks with zero and its fill
        flag low.

@@ -87,8 +87,10 @@ repeat every run on the sources that ship.
 3.1 Builds
 ----------
 
-The table below gives the two builds on the sources that ship. Slacks are
-in ps.
+The table below gives the two builds. The large build was synthesized on
+the sources that ship, and the small build on the sources just before the
+line unit of the wide record check registered its digits (section 4.3).
+Slacks are in ps.
 
 .. table:: Builds at 2,778 ps
 
@@ -98,21 +100,24 @@ in ps.
    ============= ================================================== ========= ======= ========= ========== ==================================================
    ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                    1,025,620   129.6         0         59 radicand of slice 0, ``y1_depth_x_r[14]`` to
                  SYNTH_LIST=rtl/gmb_bf64.f NPROC=2``                                                       ``y2_product_middle_r[27]``
-   ``gmb_bf128`` ``make synth NPROC=2``                             1,763,832    65.0         0         55 wide record check, line unit ``operand_b_r[2]``
-                                                                                                           to ``partial_low_r[31]``
+   ``gmb_bf128`` ``make synth NPROC=2``                             1,752,260    46.2         0         95 wide record check, line unit ``digits_low_r[3]``
+                                                                                                           to ``partial_low_r[32]``
    ============= ================================================== ========= ======= ========= ========== ==================================================
 
-Both builds meet the clock by the slack of ideal clocks, and by more than
-the 50 ps of section 1. The next endpoints of the large build are the line
-unit's ``partial_low_r[32]`` (76.2 ps) and ``partial_high_r[31]``
-(113.4 ps), and those of the small build are further radicand products
-(144.7 ps and more). The latest paths of the placed estimate cross the
-border of the corrector and its line store (K100): the store's
-``read_part_r`` into lane 0's ``s3_x_high_r`` in the small build, and the
-corrector's input FIFO read pointer into lane 0's ``s1_step_r`` in the
-large one. Synthesis took 229.9 s of processor time and 4.4 GB of memory
-for the small build and 353.3 s and 6.9 GB for the large one, side by side
-on two threads each.
+Both builds meet the clock by the slack of ideal clocks. The small build
+has more than the 50 ps of section 1, but the large build has 46.2 ps, on
+the line unit's partial product (K104). The next endpoints of the large
+build are further bits of the line unit's partial products
+(``partial_low_r[33]`` at 104.1 ps, ``partial_high_r[31]`` at 123.7 ps)
+and the wide check's serial multiplier (125.2 ps), and those of the small
+build are further radicand products (144.7 ps and more). The latest path of
+the placed estimate of the small build crosses the border of the corrector
+and its line store (K100), from the store's ``read_part_r`` into lane 0's
+``s3_x_high_r``. That of the large build runs inside lane 0 of the
+corrector, from ``s3_weight_r`` to ``s4_high_r``. Synthesis took 229.9 s
+of processor time and 4.4 GB of memory for the small build, on two threads
+beside a run of the large build, and 342.5 s and 6.9 GB for the large
+build, run alone on two threads.
 
 3.2 Units
 ---------
@@ -123,11 +128,15 @@ placed design and its worst path. Slacks are in ps. A worst path that
 starts at an input (``i_``) is a port path. The rows of the flat units of
 ``PNR_UNITS`` come from the synthesis that ``make pnr PNR_JOBS=3 NPROC=2``
 ran first for each unit on the present sources, with the arguments of
-``make synth SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f``, and those of the
-line store and the sequencer from the later layout runs of the same
-section (Layout of the Units, section Results). The rows of
-``gmb_record_check_wide`` and ``gmb_artifact_corrector`` come from ``make synth SYNTH_TOP=<unit>
-SYNTH_LIST=rtl/gmb_bf64.f`` on the same sources. Every other row comes from
+``make synth SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f``, and that of the
+line store from the later layout runs of the same section (Layout of the
+Units, section Results). The rows of ``gmb_record_check_wide`` and
+``gmb_sequencer`` come from ``make synth SYNTH_TOP=<unit>
+SYNTH_LIST=rtl/gmb_bf128.f NPROC=2`` on the sources that ship, and that of
+``gmb_artifact_corrector`` from ``make synth
+SYNTH_TOP=gmb_artifact_corrector SYNTH_LIST=rtl/gmb_bf64.f`` on the sources
+just before the line unit registered its digits, whose corrector is the
+same. Every other row comes from
 release 1.1 or an earlier tree. The rows of ``gmb_delay_gen`` and
 ``gmb_slice`` were measured flat on such a tree. ``make synth`` now keeps
 their parts as modules for the layout (``SYNTH_KEEP``), and ``SYNTH_KEEP=``
@@ -157,9 +166,9 @@ sources.
    ``gmb_regs_banks``            12,682       262          0         30 port ``i_read_channel_index`` to ``o_read_channel_value``
    ``gmb_regs_events``            3,504       264          0        478 port ``i_record_late_event`` to ``counter_r``
    ``gmb_window_ctrl``           12,717     721.0          0        307 port ``i_tick`` to ``o_deadline``
-   ``gmb_sequencer``             38,735      -5.3       -5.3         68 port ``i_line_mode`` to ``ar_addr_r``
+   ``gmb_sequencer``             39,053       6.9          0        209 port ``i_line_mode`` to ``ar_addr_r``
    ``gmb_record_check``           7,173     707.2          0        653 multiplier ``carry_r`` to ``result_r``
-   ``gmb_record_check_wide``     16,733     134.2          0        204 line unit ``operand_b_r`` to the partial product ``partial_low_r``
+   ``gmb_record_check_wide``     17,041     283.2          0        319 line unit ``digits_low_r`` to the partial product ``partial_low_r``
    ``gmb_ingress_front``         12,867     989.5          0      1,060 port ``i_afe_tvalid`` to ``count_r``
    ``gmb_sample_buffer``         21,609     187.0          0        177 port ``i_slot`` to the issue backlog
    ``gmb_read_scheduler``         9,395     102.3          0   not read not read (``SYNTH_LIST=rtl/gmb_bf128.f``)
@@ -183,11 +192,13 @@ sources.
 
 The sequencer's worst path starts at the line mode of its register port
 (``i_line_mode``) and ends in the read address, which is summed for each
-want before the pick. Inside the builds the line mode comes from a
-register of the register unit, and the sequencer's worst path from register
-to register, the line unit's partial product, has 118.8 ps.
+want before the pick. It had 16.6 ps in the run before the line unit
+registered its digits, with the same logic. Inside the builds the line mode
+comes from a register of the register unit, and the sequencer's worst path
+from register to register, the line unit's ``partial_high_r``, has
+240.6 ps.
 
-The other negative rows are port paths or paths across the border of the
+The negative rows are port paths or paths across the border of the
 corrector and its line store. The corrector's worst path starts at the
 store's flush count (``i_flush_covered``), and its worst path from register
 to register has 85.9 ps. The line store's worst path runs from
@@ -390,6 +401,53 @@ tags of the transmit and its two successors in that cycle, taking both
 wraps side by side, and matches them against the slots in the next cycle.
 Binding therefore comes two cycles after the trigger, which is far ahead of
 the record deadline.
+
+4.3 Line unit in the large build
+--------------------------------
+
+The line unit of the wide record check registers its operands in one stage
+and forms its two 17 x 17 bit partial products in the next. With the
+second operand registered as a word, synthesis built each partial product
+from radix-4 digits and recoded the operand inside the partial product
+stage. In a run of ``make synth NPROC=2`` on the sources before the change,
+that stage missed the clock by 11.4 ps, with a total negative slack of
+-18.1 ps. The recoder took the path to 766 ps after the clock edge, through
+the operand register (fan-out 21), an inverter (fan-out 18), an AO32 gate,
+a second inverter (fan-out 13), an OR2 and an OA332 gate, ahead of the
+adder tree and its carry chain.
+
+The operand stage now registers the radix-4 digits of the second operand,
+recoded from the operand select. Each of the nine digits of its low 16 and
+of its high 17 bits is held as a negate, a one and a two flag. The partial
+product stage adds the rows of the first operand that the digits select,
+with the ones that complete the negated rows as one more word. No cycle,
+result or port changes. The table below gives the worst path of the
+partial product stage in each run before and after the change. Slacks are
+in ps.
+
+.. table:: Worst path of the line unit's partial products
+
+   =========== ============================================= ======================== ======== ======================== ========
+   Run         Make target                                   Path before              Before   Path after               After
+   =========== ============================================= ======================== ======== ======================== ========
+   Wide check  ``make synth SYNTH_TOP=gmb_record_check_wide  ``operand_b_r[2]`` to       134.2 ``digits_low_r[3]`` to      283.2
+               SYNTH_LIST=rtl/gmb_bf128.f NPROC=2``          ``partial_low_r[32]``             ``partial_low_r[32]``
+   Sequencer   ``make synth SYNTH_TOP=gmb_sequencer          ``operand_b_r[2]`` to       132.5 ``digits_high_r[0]`` to     240.6
+               SYNTH_LIST=rtl/gmb_bf128.f NPROC=2``          ``partial_low_r[32]``             ``partial_high_r[31]``
+   Large build ``make synth NPROC=2``                        ``operand_b_r[2]`` to       -11.4 ``digits_low_r[3]`` to       46.2
+                                                             ``partial_low_r[32]``             ``partial_low_r[32]``
+   =========== ============================================= ======================== ======== ======================== ========
+
+In the large build the digit selects now end 498 ps after the clock edge,
+behind the digit register (fan-out 19), an inverter (fan-out 19), an OR3
+and an XOR2 gate. Synthesis spent most of the time saved on a smaller
+adder, whose tree and carry chain took 2,153 ps against 1,955 ps before, so
+the path gained 57.6 ps rather than the 268 ps of the select. It is still
+the worst path of the large build and has less than the 50 ps of section 1
+(K104). Synthesis sizes the adder by its placed estimate, which buffers the
+two nets of fan-out 19 that the slack of ideal clocks counts unbuffered. A
+version that held each digit twice, one copy for each half of its row, gave
+320.9 ps in the wide check alone and was not synthesized in a build.
 
 5 Port paths
 ============
@@ -657,7 +715,7 @@ The checks below were not run.
   by OpenSTA on the netlist of ``make synth-reset`` (section 6).
 * ``make synth-reset`` was not run on the present sources, nor on both
   builds in one call.
-* Neither build was synthesized on the present sources (section 3.1).
+* The small build was not synthesized on the present sources (section 3.1).
 * Neither build was laid out whole. The units and the slice were laid out
   alone (Layout of the Units, section Results).
 * The margin runs were not run on the present sources, and of the units
