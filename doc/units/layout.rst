@@ -514,8 +514,7 @@ which ran three units side by side with two threads each, on a machine
 shared with other runs, and took 46 minutes. The line store and the
 sequencer then changed (the store's address of each part and its skew
 limit, the sequencer's read address and line unit, and its hold margin),
-and these two were laid out again on the sources that this document is
-committed with, by
+and these two were laid out again, by
 
 .. code-block:: sh
 
@@ -523,8 +522,11 @@ committed with, by
    make pnr PNR_UNITS=gmb_line_store NPROC=2
 
 The second call gives the line store's figures and the first those of the
-sequencer. The modules of the other sixteen units are the same in every
-run. Every figure of this section comes from these runs, but the part tables of
+sequencer. The line unit of the wide record check inside the sequencer then
+took the radix-4 digits of its second operand into its operand registers
+(Timing at 360 MHz, section Line unit in the large build), and the
+sequencer was not laid out again. The modules of the other sixteen units
+are the same in every run. Every figure of this section comes from these runs, but the part tables of
 section 3.2, which come from runs of the delay generator and the slice
 alone whose layouts gave the same figures.
 
@@ -785,8 +787,9 @@ a few hundred ps against the minimum input delay of 150 ps.
 3.5 Borders
 -----------
 
-The border check of section 1.4 was run on the sources and constraints that
-this document is committed with, by
+The border check of section 1.4 was run on the constraints that this
+document is committed with and on the sources just before the line unit
+registered its digits, whose unit ports are the same, by
 
 .. code-block:: sh
 
@@ -888,9 +891,9 @@ look.
 * ``gmb_ingress_lane`` is not in ``PNR_UNITS``. On these sources it is laid
   out only inside the slice.
 * Sixteen units were laid out in one call of ``make pnr PNR_JOBS=3
-  NPROC=2``, and the line store and the sequencer in later calls on the
-  present sources (section 3). ``make pnr`` over all eighteen units has not
-  been run on the present sources in one call.
+  NPROC=2``, and the line store and the sequencer in later calls (section
+  3). The sequencer's line unit has changed since, and ``make pnr`` over all
+  eighteen units has not been run on the present sources in one call.
 * The routed delay generator and slice are proved part by part. The proof
   holds at 0 the bits that the layout left without a driver because nothing
   across a kept border reads them, and ``gmb_sync_fifo`` is proved from
