@@ -141,15 +141,6 @@ corruption or hang.
        cycle, and whatever is left at the next window's publish is
        abandoned, so no slice carries them into the next window (K53 gives
        the condition for a clean next window).
-   * - K40
-     - ``gmb_line_engine`` synthesized alone misses by 42.2 ps (total
-       -65.9 ps) on the port path from ``i_phase`` through the coefficient
-       table to ``select_coeff_r``, in ``make synth SYNTH_TOP=gmb_line_engine
-       SYNTH_LIST=rtl/gmb_bf64.f``. It had 53 ps before the weight product
-       was split, which left the table's logic unchanged.
-     - In both builds the phase comes from a register of the read scheduler,
-       which gives the path about 700 ps more than the port budget, and the
-       path is not among the five worst of either build.
    * - K46
      - Cover point C24 cannot be reached at the top level. At the wake the
        oldest word that the ring still holds starts at or after

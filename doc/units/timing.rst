@@ -87,10 +87,8 @@ repeat every run on the sources that ship.
 3.1 Builds
 ----------
 
-The table below gives the two builds. The large build was synthesized on
-the sources that ship, and the small build on the sources just before the
-line unit of the wide record check registered its digits (section 4.3).
-Slacks are in ps.
+The table below gives the two builds on the sources that ship. Slacks are
+in ps.
 
 .. table:: Builds at 2,778 ps
 
@@ -98,26 +96,23 @@ Slacks are in ps.
    Build         Make target                                        Cells     Worst   Total     Placed     Worst path
                                                                               slack   negative  estimate
    ============= ================================================== ========= ======= ========= ========== ==================================================
-   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                    1,025,620   129.6         0         59 radicand of slice 0, ``y1_depth_x_r[14]`` to
-                 SYNTH_LIST=rtl/gmb_bf64.f NPROC=2``                                                       ``y2_product_middle_r[27]``
+   ``gmb_bf64``  ``make synth SYNTH_TOP=gmb_bf64                    1,020,521    70.3         0         95 wide record check, line unit ``digits_low_r[3]``
+                 SYNTH_LIST=rtl/gmb_bf64.f NPROC=2``                                                       to ``partial_low_r[32]``
    ``gmb_bf128`` ``make synth NPROC=2``                             1,752,260    46.2         0         95 wide record check, line unit ``digits_low_r[3]``
                                                                                                            to ``partial_low_r[32]``
    ============= ================================================== ========= ======= ========= ========== ==================================================
 
 Both builds meet the clock by the slack of ideal clocks. The small build
 has more than the 50 ps of section 1, but the large build has 46.2 ps, on
-the line unit's partial product (K104). The next endpoints of the large
-build are further bits of the line unit's partial products
-(``partial_low_r[33]`` at 104.1 ps, ``partial_high_r[31]`` at 123.7 ps)
-and the wide check's serial multiplier (125.2 ps), and those of the small
-build are further radicand products (144.7 ps and more). The latest path of
-the placed estimate of the small build crosses the border of the corrector
-and its line store (K100), from the store's ``read_part_r`` into lane 0's
-``s3_x_high_r``. That of the large build runs inside lane 0 of the
-corrector, from ``s3_weight_r`` to ``s4_high_r``. Synthesis took 229.9 s
-of processor time and 4.4 GB of memory for the small build, on two threads
-beside a run of the large build, and 342.5 s and 6.9 GB for the large
-build, run alone on two threads.
+the line unit's partial product (K104). The next endpoints of both builds
+are further bits of the line unit's partial products (``partial_low_r[33]``
+at 123.4 ps and 104.1 ps), and the wide check's serial multiplier follows
+in the large build (125.2 ps). The latest path of the placed estimate runs
+inside lane 0 of the corrector in both builds, from ``s2_entry_r`` to
+``s3_x_high_r`` in the small build and from ``s3_weight_r`` to
+``s4_high_r`` in the large one. Synthesis took 4.2 GB of memory for the
+small build and 6.9 GB for the large one, side by side on two threads
+each.
 
 3.2 Units
 ---------
@@ -126,31 +121,27 @@ The table below gives, for each unit synthesized alone, its size, its
 worst setup slack, its total negative slack, the slack estimated for the
 placed design and its worst path. Slacks are in ps. A worst path that
 starts at an input (``i_``) is a port path. The rows of the flat units of
-``PNR_UNITS`` come from the synthesis that ``make pnr PNR_JOBS=3 NPROC=2``
-ran first for each unit on the present sources, with the arguments of
-``make synth SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f``, and that of the
-line store from the later layout runs of the same section (Layout of the
-Units, section Results). The rows of ``gmb_record_check_wide`` and
-``gmb_sequencer`` come from ``make synth SYNTH_TOP=<unit>
-SYNTH_LIST=rtl/gmb_bf128.f NPROC=2`` on the sources that ship, and that of
-``gmb_artifact_corrector`` from ``make synth
-SYNTH_TOP=gmb_artifact_corrector SYNTH_LIST=rtl/gmb_bf64.f`` on the sources
-just before the line unit registered its digits, whose corrector is the
-same. Every other row comes from
-release 1.1 or an earlier tree. The rows of ``gmb_delay_gen`` and
-``gmb_slice`` were measured flat on such a tree. ``make synth`` now keeps
-their parts as modules for the layout (``SYNTH_KEEP``), and ``SYNTH_KEEP=``
-on the command line gives the flat form again.
+``PNR_UNITS`` come from the synthesis that ``make pnr`` ran first for each
+unit on the sources that ship, with the arguments of ``make synth
+SYNTH_TOP=<unit> SYNTH_LIST=rtl/gmb_bf64.f`` and the border budgets of the
+constraints (Layout of the Units, section Results). The row of
+``gmb_record_check_wide`` comes from ``make synth
+SYNTH_TOP=gmb_record_check_wide SYNTH_LIST=rtl/gmb_bf128.f NPROC=2`` on the
+sources that ship. The other rows come from release 1.1 or an earlier tree.
+The rows of ``gmb_delay_gen`` and ``gmb_slice`` were measured flat on such
+a tree. ``make synth`` now keeps their parts as modules for the layout
+(``SYNTH_KEEP``), and ``SYNTH_KEEP=`` on the command line gives the flat
+form again.
 
 Synthesized with its parts kept, as the synthesis step of ``make pnr``
-does, the delay generator (45,366 cells) reports -1,257.7 ps and a total
-negative slack of -786,142.5 ps, and the slice (91,053 cells) -1,405.7 ps.
+does, the delay generator (45,361 cells) reports -1,257.7 ps and a total
+negative slack of -786,130.4 ps, and the slice (90,764 cells) -1,405.4 ps.
 In both runs the worst path starts at the square-root engine's ``root_r`` of
 stage 23 and runs through the offset generator's adder to the interpolator's
 ``knot_offset_r``, where the last full adder drives 96 loads across the
 border of the kept interpolator with no buffer (1,995 ps on one cell). The
 placed estimate of the same runs, which buffers such nets, meets the clock
-with 54 ps and 38 ps, and the layout of these netlists is given in Layout of
+with 54 ps and 32 ps, and the layout of these netlists is given in Layout of
 the Units, section Units. The figures are therefore those of a netlist
 before buffering, and the flat rows of the table are the ones that
 describe the units' logic. The flat form was not synthesized on the present
@@ -162,32 +153,30 @@ sources.
    Unit                       Cells     Worst     Total      Placed     Worst path
                                         slack     negative   estimate
    ========================== ========= ========= ========== ========== ==================================================================================
-   ``gmb_regs``                  30,111     461.0          0         82 write strobe ``w_strb_r`` to the event counter ``counter_r``
+   ``gmb_regs``                  30,146     151.6          0         18 write strobe ``w_strb_r`` to the coefficient bank ``coeff_r``
    ``gmb_regs_banks``            12,682       262          0         30 port ``i_read_channel_index`` to ``o_read_channel_value``
    ``gmb_regs_events``            3,504       264          0        478 port ``i_record_late_event`` to ``counter_r``
-   ``gmb_window_ctrl``           12,717     721.0          0        307 port ``i_tick`` to ``o_deadline``
+   ``gmb_window_ctrl``           12,724     427.9          0        188 port ``i_tick`` to ``o_swap``
    ``gmb_sequencer``             39,053       6.9          0        209 port ``i_line_mode`` to ``ar_addr_r``
    ``gmb_record_check``           7,173     707.2          0        653 multiplier ``carry_r`` to ``result_r``
    ``gmb_record_check_wide``     17,041     283.2          0        319 line unit ``digits_low_r`` to the partial product ``partial_low_r``
-   ``gmb_ingress_front``         12,867     989.5          0      1,060 port ``i_afe_tvalid`` to ``count_r``
-   ``gmb_sample_buffer``         21,609     187.0          0        177 port ``i_slot`` to the issue backlog
+   ``gmb_ingress_front``         12,871     353.3          0        129 ``slot_r`` to port ``o_tick``
+   ``gmb_sample_buffer``         21,515     273.0          0        190 port ``i_dly_tag`` to the issue's ``request_phase_r``
    ``gmb_read_scheduler``         9,395     102.3          0   not read not read (``SYNTH_LIST=rtl/gmb_bf128.f``)
    ``gmb_delay_gen``             42,123       138          0        229 transmit recursion ``step_difference_r`` to ``sum_r``
    ``gmb_offset_gen``            25,663     345.9          0        446 radicand ``y1_depth_x_r`` to ``y2_product_low_r``
    ``gmb_sqrt_engine``            5,117     803.8          0        852 stage 23 to the remainder of stage 24
-   ``gmb_line_engine``            4,374     -42.2      -65.9        103 port ``i_phase`` to ``select_coeff_r``
-   ``gmb_slice_acc``              1,249     302.9          0        405 port ``i_channel`` to the partial queue
+   ``gmb_line_engine``            4,431     189.6          0        347 port ``i_phase`` to ``select_coeff_r``
+   ``gmb_slice_acc``              1,365     247.9          0        308 port ``i_channel`` to the partial queue
    ``gmb_slice``                 83,897      85.4          0        267 offset generator ``sine_r`` to delay generator ``product_low_r``
-   ``gmb_cascade_node``           2,646     238.3          0        309 port ``i_chain_tag`` to ``skid_tag_r``
-   ``gmb_corrector``             23,664    -166.3     -507.0         16 port ``i_flush_covered`` to lane 1 ``s1_step_r``
-   ``gmb_line_store``             3,553    -220.3   -1,303.8        659 port ``i_group_read`` to the part select ``read_part_r``
-   ``gmb_artifact_corrector``    27,299    -420.6   -3,431.2          4 corrector lane 0 ``s1_valid_r`` to the store's ``read_part_r``
-   ``gmb_output_dma``            81,121    -355.9  -81,139.9         30 port ``i_line_fields`` to a context's ``page_r``
+   ``gmb_cascade_node``           2,552     210.7          0        384 port ``i_chain_tag`` to ``skid_tag_r``
+   ``gmb_artifact_corrector``    27,410    -218.5  -18,978.7          7 port ``i_desc`` to the plan's ``store_sine_r``
+   ``gmb_output_dma``            81,058    -433.7  -84,030.6          9 port ``i_line_fields`` to a context's ``page_r``
    ``gmb_dma_planner``            3,845      65.9          0   not read not read (``SYNTH_LIST=rtl/gmb_bf128.f``)
    ``gmb_dma_writer``             3,332       951          0        876 port ``i_axi_awready`` to ``o_issue_ready``
    ``gmb_dma_packer``               670     203.5          0        196 port ``i_first`` to ``o_beat``
-   ``gmb_power_ctrl``             6,145     291.0          0        434 port ``i_fnumber`` to ``scale_r``
-   ``gmb_iq_demod``              57,223     333.6          0        310 mixer ``s2_cos_r`` to ``s3_parts_i_r``
+   ``gmb_power_ctrl``             6,105     307.6          0        279 port ``i_fnumber`` to ``scale_r``
+   ``gmb_iq_demod``              57,223     334.0          0        311 mixer ``s2_cos_r`` to ``s3_parts_i_r``
    ========================== ========= ========= ========== ========== ==================================================================================
 
 The sequencer's worst path starts at the line mode of its register port
@@ -198,16 +187,15 @@ comes from a register of the register unit, and the sequencer's worst path
 from register to register, the line unit's ``partial_high_r``, has
 240.6 ps.
 
-The negative rows are port paths or paths across the border of the
-corrector and its line store. The corrector's worst path starts at the
-store's flush count (``i_flush_covered``), and its worst path from register
-to register has 85.9 ps. The line store's worst path runs from
-``i_group_read`` through the row select to the part select, and its worst
-from register to register has 498.9 ps. Synthesized as a pair, the two
-units miss by 420.6 ps from the corrector's lane 0 into the store's part
-select, and the placed estimate meets the clock with 4 ps (K100). The
-output DMA's worst path starts at the line fields of its input, and its
-worst from register to register has 97.9 ps. The line engine's port path is
+The corrector is synthesized and laid out with its line store. Its worst
+path is a port path from the window descriptors into a kept field of the
+plan, and its worst from register to register (-215.5 ps) runs from lane
+0's ``s1_valid_r`` through the store's enable, which reaches every macro,
+into the part select ``read_part_r``. Both count the fan-out of nets that
+no buffer drives yet. The placed estimate meets the clock with 7 ps, and
+the routed unit meets it with 74.98 ps (Layout of the Units, section
+Units). The output DMA's worst path starts at the line fields of its
+input, and its worst from register to register has 97.9 ps. The line engine's port path is
 the subject of section 4.2.
 
 3.3 IQ demodulator
@@ -280,14 +268,10 @@ met, and was not taken.
 --------------------------------
 
 Before the IQ demodulator was integrated, both builds met the clock with
-more than 50 ps. ``gmb_line_engine`` alone misses by 42.2 ps from
-port ``i_phase`` through the coefficient table to ``select_coeff_r``, where
-it had 53 ps before the weight product was split. Inside both builds the
-phase comes from a register of the read scheduler, which gives the path
-about 700 ps more than the port budget, and the path is not among the five
-worst of either build. It is listed in the known issues, and the unit meets
-its layout targets (Layout of the Units). ``gmb_cascade_node`` has 238.3 ps
-on its worst path from port ``i_chain_tag``.
+more than 50 ps. ``gmb_line_engine`` alone has 189.6 ps on its worst
+path, from port ``i_phase`` through the coefficient table to
+``select_coeff_r``, and ``gmb_cascade_node`` has 210.7 ps on its worst path
+from port ``i_chain_tag`` (section 3.2).
 
 The port paths of ``gmb_regs`` (-22 ps from ``i_record_bus_error_event``)
 and ``gmb_dma_planner`` (-66 ps from ``i_region_head``) were cut earlier by
@@ -667,11 +651,10 @@ OpenSTA, on the netlist of the run, the fast-corner libraries and the
 project SDC at its minimum delays. The netlist has no parasitics, so its
 wires carry no load and its clocks are ideal.
 
-The table below gives the runs of ``make synth-reset`` on the sources
-before the line unit of the wide record check and the corrector hierarchy
-took their present form, ``make synth-reset RESET_BUILDS=gmb_bf64`` and then
-``make synth-reset RESET_BUILDS=gmb_bf128``, each with its hold step run by
-the target. Slacks are in ps.
+The table below gives the runs of ``make synth-reset
+RESET_BUILDS=gmb_bf64`` and ``make synth-reset RESET_BUILDS=gmb_bf128`` on
+the sources that ship, side by side, each with its hold step run by the
+target. Slacks are in ps.
 
 .. table:: Reset from ``i_rst_n`` at 2,778 ps
 
@@ -679,19 +662,20 @@ the target. Slacks are in ps.
    Build         Registers Reached  Timed    Clock gates Worst setup Enables  Readies  Worst hold
                                              timed                                     (fast)
    ============= ========= ======== ======== =========== =========== ======== ======== ==========
-   ``gmb_bf64``    216,773   54,589   54,589    72 of 72       114.2    737.1    737.3      114.3
-   ``gmb_bf128``   379,117   95,758   95,758  112 of 112       194.6    961.8    815.1      137.8
+   ``gmb_bf64``    217,234   21,718   21,718    73 of 73       424.2    886.6    825.3      128.6
+   ``gmb_bf128``   379,594   30,023   30,023  113 of 113       169.4    914.4    782.6      137.1
    ============= ========= ======== ======== =========== =========== ======== ======== ==========
 
-The registers that the reset does not reach are datapath registers without
-a reset. Four of the data pins reached in each build are chip enables of
-SRAM macros. The worst setup path of ``gmb_bf64`` ends at the sample
-buffer's ``eng_window_r`` in slice 3, and that of ``gmb_bf128`` at the read
-scheduler's ``lost_r`` in slice 9. The worst clock-gate enable of both
-builds is that of the fourth context group of the output DMA. Hold was
-timed on 54,674 and 95,887 endpoints. The readies ``o_afe_tready``,
-``o_axi_bready`` and ``o_axi_rready`` are reached through the tree and one
-output buffer.
+The reset reaches each register only through that register's own reset,
+because no internal valid or stop is formed with it (Design
+Specification, section Internal interfaces). The registers that it does not
+reach are datapath registers without a reset. The worst setup path of both
+builds ends in the wide record check's serial multiplier (``sum_r[78]`` in
+``gmb_bf64`` and ``b_r[17]`` in ``gmb_bf128``), and the worst clock-gate
+enable is that of a context group of the output DMA. Hold was timed on
+21,804 and 30,153 endpoints. The readies ``o_afe_tready``, ``o_axi_bready``
+and ``o_axi_rready`` are reached through the tree and one output buffer.
+The placed estimates of the same runs meet the clock with 105 ps and 44 ps.
 
 The run is a synthesis estimate, not a layout of either build. Wires are
 taken by fan-out, clocks are ideal, and the tree is the one synthesis builds
@@ -713,9 +697,6 @@ The checks below were not run.
 
 * Hold is not timed in synthesis. Only the reset paths are timed for hold,
   by OpenSTA on the netlist of ``make synth-reset`` (section 6).
-* ``make synth-reset`` was not run on the present sources, nor on both
-  builds in one call.
-* The small build was not synthesized on the present sources (section 3.1).
 * Neither build was laid out whole. The units and the slice were laid out
   alone (Layout of the Units, section Results).
 * The margin runs were not run on the present sources, and of the units
