@@ -370,11 +370,12 @@ corruption or hang.
        measured again.
    * - K92
      - The slack of a build moves by up to about 200 ps between draws of
-       the netlist. A copy of the present sources without the line store's
+       the netlist. A copy of earlier sources without the line store's
        per-part address selects gave -222.0 ps in the small build, on the
        wide check's serial multiplier (``make synth SYNTH_TOP=gmb_bf64
-       SYNTH_LIST=rtl/gmb_bf64.f``), where the sources before the line
-       unit registered its digits give 129.6 ps. Four files pass the split
+       SYNTH_LIST=rtl/gmb_bf64.f``), where those sources gave 129.6 ps, and
+       the large build went from 65.0 ps to -11.4 ps on the line unit's
+       partial product after changes in other units (K104). Four files pass the split
        guide of about 600 lines of logic: ``gmb_corrector``,
        ``gmb_group_windows``, ``gmb_offset_gen`` and
        ``gmb_record_check_wide``.
@@ -393,9 +394,10 @@ corruption or hang.
        FIFO is wider. The compounding store grows from 10 to 40 macros. The
        depth floor moves the wake of the centre slices of a four-line bank
        from sample 0 to 16, which shortens their compute clock. The
-       corrector's power figures were measured with the line store inside
-       the corrector, and ``gmb_line_store``, a unit of ``POWER_UNITS`` of
-       its own, has no figure.
+       corrector's power figures were measured on the sources of release
+       1.1, with the line store inside ``gmb_corrector``, and
+       ``gmb_artifact_corrector`` of ``POWER_UNITS`` has no figure of its
+       own.
      - ``make activity`` and ``make power`` were not run. The gated clocks of lane
        1, line groups 1 to 3 and root engines 2 and 3 are checked to take no
        edge in a four-line transmit only by unit tests (``test_iq_lanes``,
