@@ -44,25 +44,25 @@ machine while other syntheses, layouts and tests ran beside them.
      - Reads
      - Run time
    * - ``make synth SYNTH_TOP=gmb_bf64
-       SYNTH_LIST=rtl/gmb_bf64.f NPROC=3``
+       SYNTH_LIST=rtl/gmb_bf64.f NPROC=2``
      - sources of ``rtl/gmb_bf64.f``
-     - 273 s of processor time, 4.4 GB
-   * - ``make synth NPROC=3``
+     - 4.2 GB, side by side with the large build
+   * - ``make synth NPROC=2``
      - sources of ``rtl/gmb_bf128.f``
-     - 431 s of processor time, 9.1 GB
+     - 6.9 GB
    * - ``make equiv SYNTH_TOP=gmb_bf64
        SYNTH_LIST=rtl/gmb_bf64.f NPROC=2 EQUIV_UNIT_JOBS=2``
      - sources of ``rtl/gmb_bf64.f``
-     - 983 s of proofs, memory not recorded
+     - 522 s of proofs, about 5 minutes of wall time, memory not recorded
    * - ``make equiv NPROC=2 EQUIV_UNIT_JOBS=2``
      - sources of ``rtl/gmb_bf128.f``
-     - 1,196 s of proofs, memory not recorded
+     - 789 s of proofs, about 7 minutes of wall time, memory not recorded
    * - ``make test-netlist``
      - ``build/synth/gmb_bf64/gmb_bf64.v``
-     - 205 s (65 s build, 140 s for the two cases), memory not recorded
+     - 180 s (81 s build, 99 s for the two cases), memory not recorded
    * - ``make test-netlist-reset``
      - ``build/synth/gmb_bf64/gmb_bf64.v``
-     - given in section 3.3
+     - 11 s for both lengths, memory not recorded
 
 ``make synth SYNTH_TOP=gmb_bf64`` must run first for the two simulations.
 ``make equiv`` needs no earlier synthesis, because it synthesizes every
@@ -80,15 +80,12 @@ the other. ``EQUIV_UNIT_JOBS`` sets how many parts are proved side by side
 3 Results
 =========
 
-The make targets of sections 3.1 and 3.2 were run on the sources before
-the line unit of the wide record check formed its product in two stages
-and the line store was placed beside the corrector, and were not run again
-on the present sources. Section 3.3 gives a run of this tree. On the
-earlier sources ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f
-NPROC=3`` wrote a netlist of 1,024,949 cells and ``make synth NPROC=3`` one
-of 1,761,809 cells, neither of which met the clock by the slack of ideal
-clocks. On the present sources the line store
-is a part of its own, so the builds have 68 and 108 parts.
+Every run of this section was made on the sources that ship, with the
+netlists of ``make synth SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f
+NPROC=2`` (1,020,521 cells) and ``make synth NPROC=2`` (1,752,260 cells)
+of Timing at 360 MHz, section Builds, but for the further cases of section
+3.2, which were run on earlier trees. The line store is a part of its own,
+so the builds have 68 and 108 parts.
 
 3.1 Equivalence
 ---------------
@@ -110,16 +107,6 @@ own, with their parts as boxes, and so is every ``gmb_sync_fifo``. The IQ
 demodulator is one part, its mixer, filter, coefficient table and queue
 included.
 
-On the present sources the four parts that changed were proved again in
-each build, with ``EQUIV_ONLY`` set to the glue, ``gmb_corrector``,
-``gmb_line_store`` and ``gmb_sequencer``. Every one is equivalent: the glue
-in 3 s (356 cells) and 4 s (687 cells), ``gmb_corrector`` in 15 s and
-13 s (16,169 cells), ``gmb_line_store`` in 3 s and 2 s (3,553 cells) and
-``gmb_sequencer`` in 25 s (38,735 cells) and 26 s (38,636 cells), for
-``gmb_bf64`` and ``gmb_bf128``. The target fails on such a run, because
-the other parts are not proved in it. The other 64 and 104 parts were not
-proved again.
-
 The table below gives the parts of ``gmb_bf64`` in the run of ``make equiv
 SYNTH_TOP=gmb_bf64 SYNTH_LIST=rtl/gmb_bf64.f NPROC=2 EQUIV_UNIT_JOBS=2``,
 with the parameter sets of their instances. Cells are those of one part
@@ -131,36 +118,37 @@ once for all slices.
    ======================= ============== ========= ================ ===== ========== ========
    Part                    Parameter sets Instances       Cells each Start Result     Time (s)
    ======================= ============== ========= ================ ===== ========== ========
-   glue                    one                    1              359 any   equivalent 6
-   ``gmb_regs``            one                    1           30,111 any   equivalent 86
-   ``gmb_window_ctrl``     one                    1           12,717 any   equivalent 6
-   ``gmb_sequencer``       one                    1           37,266 any   equivalent 57
-   ``gmb_ingress_front``   one                    1            6,449 any   equivalent 6
-   ``gmb_power_ctrl``      one                    1            3,854 any   equivalent 9
-   ``gmb_ingress_lane``    8                      8            4,700 any   equivalent 5 to 9
-   ``gmb_sample_buffer``   one                    8           19,187 any   equivalent 17
-   ``gmb_delay_gen``       8                      8   2,898 to 3,133 any   equivalent 8 to 33
-   ``gmb_depth_start``     one                    8              966 any   equivalent 2
-   ``gmb_tx_recursion``    one                    8            7,575 any   equivalent 5
-   ``gmb_aperture_weight`` one                    8            2,551 any   equivalent 7
-   ``gmb_offset_gen``      8                      8            1,145 any   equivalent 1 to 2
-   ``gmb_knot_schedule``   8                      8   2,754 to 2,861 any   equivalent 5 to 12
-   ``gmb_radicand``        one                    8            3,563 any   equivalent 6
-   ``gmb_sqrt_engine``     one                    8            5,329 any   equivalent 3
-   ``gmb_offset_interp``   one                    8           14,824 any   equivalent 11
-   ``gmb_line_engine``     one                   32            4,374 any   equivalent 22
-   ``gmb_slice_acc``       one                    8              749 any   equivalent 1
-   ``gmb_cascade_node``    8                      8   1,996 or 2,646 any   equivalent 4 to 5
-   ``gmb_corrector``       one                    1           19,681 any   equivalent 49
-   ``gmb_iq_demod``        2                      2 62,725 or 63,100 any   equivalent 117 to 119
-   ``gmb_output_dma``      one                    1           77,860 any   equivalent 133
+   glue                    one                    1              372 any   equivalent 4
+   ``gmb_regs``            one                    1           30,146 any   equivalent 45
+   ``gmb_window_ctrl``     one                    1           12,724 any   equivalent 4
+   ``gmb_sequencer``       one                    1           39,053 any   equivalent 42
+   ``gmb_ingress_front``   one                    1            6,450 any   equivalent 2
+   ``gmb_power_ctrl``      one                    1            3,887 any   equivalent 5
+   ``gmb_ingress_lane``    8                      8            4,700 any   equivalent 3 to 5
+   ``gmb_sample_buffer``   one                    8           19,202 any   equivalent 15
+   ``gmb_delay_gen``       8                      8   2,894 to 3,129 any   equivalent 6 to 11
+   ``gmb_depth_start``     one                    8              966 any   equivalent 1
+   ``gmb_tx_recursion``    one                    8            7,575 any   equivalent 3
+   ``gmb_aperture_weight`` one                    8            2,551 any   equivalent 4
+   ``gmb_offset_gen``      8                      8            1,145 any   equivalent 1
+   ``gmb_knot_schedule``   8                      8   2,754 to 2,861 any   equivalent 4 to 9
+   ``gmb_radicand``        one                    8            3,563 any   equivalent 4
+   ``gmb_sqrt_engine``     one                    8            5,329 any   equivalent 2
+   ``gmb_offset_interp``   one                    8           14,824 any   equivalent 8
+   ``gmb_line_engine``     one                   32            4,431 any   equivalent 20
+   ``gmb_slice_acc``       one                    8              742 any   equivalent 1
+   ``gmb_cascade_node``    8                      8   2,007 or 2,552 any   equivalent 2 to 3
+   ``gmb_corrector``       one                    1           16,169 any   equivalent 15
+   ``gmb_line_store``      one                    1            3,553 any   equivalent 2
+   ``gmb_iq_demod``        2                      2 62,708 or 63,100 any   equivalent 51 to 52
+   ``gmb_output_dma``      one                    1           77,778 any   equivalent 62
    ``gmb_sync_fifo``       8                     15      90 to 7,401 reset equivalent 1 to 3
    ======================= ============== ========= ================ ===== ========== ========
 
-All 67 parts are equivalent, the glue included, so ``make equiv
-SYNTH_TOP=gmb_bf64`` passes. The proofs of the parts took 983 s of wall
-time in all, two parts at a time on two threads each. The output DMA and
-the IQ demodulator are the largest parts and their proofs the longest.
+All 68 parts are equivalent, the glue included, so ``make equiv
+SYNTH_TOP=gmb_bf64`` passes. The proofs of the parts took 522 s in all,
+two parts at a time on one thread each. The output DMA and the IQ
+demodulator are the largest parts and their proofs the longest.
 
 The table below gives the parts of ``gmb_bf128`` in the run of ``make
 equiv NPROC=2 EQUIV_UNIT_JOBS=2``, in the same form.
@@ -170,34 +158,35 @@ equiv NPROC=2 EQUIV_UNIT_JOBS=2``, in the same form.
    ======================= ============== ========= ================ ===== ========== ========
    Part                    Parameter sets Instances       Cells each Start Result     Time (s)
    ======================= ============== ========= ================ ===== ========== ========
-   glue                    one                    1              687 any   equivalent 9
-   ``gmb_regs``            one                    1           43,288 any   equivalent 289
-   ``gmb_window_ctrl``     one                    1           12,758 any   equivalent 6
-   ``gmb_sequencer``       one                    1           37,282 any   equivalent 58
-   ``gmb_ingress_front``   one                    1           12,867 any   equivalent 5
-   ``gmb_power_ctrl``      one                    1            6,145 any   equivalent 8
-   ``gmb_ingress_lane``    16                    16            4,700 any   equivalent 4 to 6
-   ``gmb_sample_buffer``   one                   16           19,187 any   equivalent 16
-   ``gmb_delay_gen``       16                    16   2,898 to 3,191 any   equivalent 7 to 17
-   ``gmb_depth_start``     one                   16              966 any   equivalent 2
-   ``gmb_tx_recursion``    one                   16            7,575 any   equivalent 7
+   glue                    one                    1              719 any   equivalent 8
+   ``gmb_regs``            one                    1           43,273 any   equivalent 157
+   ``gmb_window_ctrl``     one                    1           12,760 any   equivalent 5
+   ``gmb_sequencer``       one                    1           39,123 any   equivalent 44
+   ``gmb_ingress_front``   one                    1           12,871 any   equivalent 4
+   ``gmb_power_ctrl``      one                    1            6,105 any   equivalent 5
+   ``gmb_ingress_lane``    16                    16            4,700 any   equivalent 3 to 5
+   ``gmb_sample_buffer``   one                   16           19,202 any   equivalent 14
+   ``gmb_delay_gen``       16                    16   2,894 to 3,196 any   equivalent 5 to 10
+   ``gmb_depth_start``     one                   16              966 any   equivalent 1
+   ``gmb_tx_recursion``    one                   16            7,575 any   equivalent 4
    ``gmb_aperture_weight`` one                   16            2,551 any   equivalent 5
-   ``gmb_offset_gen``      16                    16            1,147 any   equivalent 1 to 3
-   ``gmb_knot_schedule``   16                    16   2,742 to 2,879 any   equivalent 6 to 14
-   ``gmb_radicand``        one                   16            3,726 any   equivalent 9
-   ``gmb_sqrt_engine``     one                   16            5,329 any   equivalent 5
-   ``gmb_offset_interp``   one                   16           14,824 any   equivalent 14
-   ``gmb_line_engine``     one                   64            4,374 any   equivalent 34
-   ``gmb_slice_acc``       one                   16              749 any   equivalent 1
-   ``gmb_cascade_node``    16                    16   1,996 or 2,646 any   equivalent 2 to 4
-   ``gmb_corrector``       one                    1           19,681 any   equivalent 22
-   ``gmb_iq_demod``        2                      2 62,725 or 63,100 any   equivalent 65 to 67
-   ``gmb_output_dma``      one                    1           77,860 any   equivalent 82
-   ``gmb_sync_fifo``       8                     23      90 to 7,401 reset equivalent 1 to 6
+   ``gmb_offset_gen``      16                    16            1,147 any   equivalent 1 to 2
+   ``gmb_knot_schedule``   16                    16   2,742 to 2,879 any   equivalent 4 to 9
+   ``gmb_radicand``        one                   16            3,726 any   equivalent 4
+   ``gmb_sqrt_engine``     one                   16            5,329 any   equivalent 3
+   ``gmb_offset_interp``   one                   16           14,824 any   equivalent 7
+   ``gmb_line_engine``     one                   64            4,431 any   equivalent 20
+   ``gmb_slice_acc``       one                   16              742 any   equivalent 1
+   ``gmb_cascade_node``    16                    16   2,007 or 2,552 any   equivalent 2 to 4
+   ``gmb_corrector``       one                    1           16,169 any   equivalent 15
+   ``gmb_line_store``      one                    1            3,553 any   equivalent 2
+   ``gmb_iq_demod``        2                      2 62,708 or 63,100 any   equivalent 52 to 54
+   ``gmb_output_dma``      one                    1           77,778 any   equivalent 67
+   ``gmb_sync_fifo``       8                     23      90 to 7,401 reset equivalent 1 to 3
    ======================= ============== ========= ================ ===== ========== ========
 
-All 107 parts are equivalent, the glue included, so ``make equiv`` passes.
-The proofs of the parts took 1,196 s of wall time in all.
+All 108 parts are equivalent, the glue included, so ``make equiv`` passes.
+The proofs of the parts took 789 s in all.
 
 Every part but ``gmb_sync_fifo`` is proved from any power-up state, with
 the registers free rather than paired one to one. The FIFO is proved from
@@ -229,9 +218,9 @@ not keep. The probe's counter stays at zero, and neither case reads it.
    ========================================= ===================================== ====== =====
    Case                                      Stimulus                              Result Run
    ========================================= ===================================== ====== =====
-   ``stream_late_4`` (``test_top``)          one RF transmit, W = 512, stream 2    passes 57 s
+   ``stream_late_4`` (``test_top``)          one RF transmit, W = 512, stream 2    passes 37 s
                                              four cycles late
-   ``iq24_decimation_2`` (``test_top_iq``)   one IQ24 transmit, D = 2, W = 1,024   passes 83 s
+   ``iq24_decimation_2`` (``test_top_iq``)   one IQ24 transmit, D = 2, W = 1,024   passes 62 s
    ========================================= ===================================== ====== =====
 
 Both cases pass, so ``make test-netlist`` passes. Every one of the four
@@ -400,11 +389,10 @@ exactly once, as control or as payload, and every element of the stream
 readies. The top has 34 outputs, 12 of them control (15 bits) and 22
 payload (311 bits). The IQ demodulator added no port at the top.
 
-The table below gives the run of ``make test-netlist-reset`` on this tree,
-with the netlist of ``make synth SYNTH_TOP=gmb_bf64
-SYNTH_LIST=rtl/gmb_bf64.f NPROC=2`` on the same sources. The run times are
+The table below gives the run of ``make test-netlist-reset`` on the
+sources that ship, with the netlist of ``make synth SYNTH_TOP=gmb_bf64
+SYNTH_LIST=rtl/gmb_bf64.f NPROC=2``. The run times are
 those that the target prints for each length, simulator build included.
-The time and memory of the whole target were taken around the make call.
 
 .. table:: Control outputs of the netlist from X
 
@@ -412,7 +400,7 @@ The time and memory of the whole target were taken around the make call.
    Point                                               1-cycle      16-cycle
                                                        reset        reset
    =================================================== ============ ============
-   Netlist cells                                       1,025,620    1,025,620
+   Netlist cells                                       1,020,521    1,020,521
    Control outputs unknown before the first clock edge 2 of 15      2 of 15
    Control outputs not 0 in the second reset cycle     no such      0 of 15
                                                        cycle
@@ -420,9 +408,7 @@ The time and memory of the whole target were taken around the make call.
    Cycles after reset with an unknown control output   0 of 200     0 of 200
    Payload bits unknown in the last cycle              173 of 311   173 of 311
    Result                                              passes       passes
-   Run time                                            4 s          3 s
-   Whole target, wall time                             7 s          7 s
-   Whole target, largest process                       1.5 GB       1.5 GB
+   Run time                                            6 s          5 s
    =================================================== ============ ============
 
 On earlier trees the 16-cycle run passed on the netlist of release 1.1 and
