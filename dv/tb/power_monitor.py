@@ -103,6 +103,13 @@ class SliceProbe:
             else:
                 self._search(child)
 
+        # The four-state simulator leaves bound instances out of the listing
+        # of a scope, so the probe is also looked up by its name.
+        if RAM_PROBE not in names and isinstance(scope, HierarchyObject):
+            probe = scope._get(RAM_PROBE)
+            if probe is not None:
+                self.rams.append((scope._path, probe.i_en))
+
 
 class PowerMonitor:
     """Samples every slice's gate enables in every cycle after the clock edge.
