@@ -7,6 +7,7 @@ module tb_line_engine
 (
     input  logic                                     clk,
     input  logic                                     rst_n,
+    input  logic                                     abandon,
     // Transfer from the read scheduler side
     input  logic                                     valid,
     output logic                                     stop,
@@ -35,6 +36,20 @@ module tb_line_engine
 
   assign rst_held_n = rst_n && clk_seen;
 
+  // Pipeline reset, formed as the slice forms it from a registered abandon
+  logic abandon_r;
+  logic pipe_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_held_n) begin
+      abandon_r <= 1'b0;
+    end else begin
+      abandon_r <= abandon;
+    end
+  end
+
+  assign pipe_rst_n = rst_held_n && !abandon_r;
+
   logic                            line_valid  [NUM_LINES];
   logic                            line_stop   [NUM_LINES];
   logic                            line_issued [NUM_LINES];
@@ -47,7 +62,7 @@ module tb_line_engine
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
     gmb_line_engine u_engine (
         .i_clk       (clk),
-        .i_rst_n     (rst_held_n),
+        .i_rst_n     (pipe_rst_n),
         .i_valid     (valid),
         .o_stop      (line_stop[line]),
         .i_tag       (tag),
@@ -70,7 +85,7 @@ module tb_line_engine
   gmb_slice_acc u_acc (
       .i_clk        (clk),
       .i_group_clk  ('0),
-      .i_rst_n      (rst_held_n),
+      .i_rst_n      (pipe_rst_n),
       .i_wake       (1'b0),
       .i_line_mode  (LINE_MODE_WIDTH'(LINE_MODE_4)),
       .i_valid      (line_valid[0]),

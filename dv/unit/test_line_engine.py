@@ -93,7 +93,7 @@ class Transfer:
 
 async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    for name in ("valid", "tag", "channel", "window", "tap_offset", "phase", "weight", "acc_stop"):
+    for name in ("abandon", "valid", "tag", "channel", "window", "tap_offset", "phase", "weight", "acc_stop"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     for _ in range(3):
@@ -109,6 +109,35 @@ def drive(dut, transfer):
     dut.tap_offset.value = sum(offset << (5 * line) for line, offset in enumerate(transfer.offsets))
     dut.phase.value = sum(phase << (6 * line) for line, phase in enumerate(transfer.phases))
     dut.weight.value = transfer.weight
+
+
+async def fill_under_stop(dut, rng):
+    """Fill the engines and the accumulator queue under the cascade stop,
+    leaving a transfer offered and held."""
+    pending = deque(Transfer(rng, index // 8, index % 8, 0, False, False, False) for index in range(40))
+    held = False
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+        dut.acc_stop.value = 1
+        if not held:
+            if pending:
+                drive(dut, pending.popleft())
+            else:
+                dut.valid.value = 0
+        held = bool(int(dut.stop.value))
+    assert held and int(dut.acc_full.value) == 1, "engines and accumulator not full"
+    for line in range(NUM_LINES):
+        assert int(dut.line_valid[line].value) == 1, f"engine {line} holds no output"
+    assert int(dut.acc_valid.value) == 1, "accumulator holds no partial"
+
+
+def check_empty(dut, when):
+    for line in range(NUM_LINES):
+        assert int(dut.line_stop[line].value) == 0, f"{when}: engine {line} stop high"
+        assert int(dut.line_valid[line].value) == 0, f"{when}: engine {line} valid high"
+    assert int(dut.acc_full.value) == 0, f"{when}: accumulator stop high"
+    assert int(dut.acc_valid.value) == 0, f"{when}: partial valid"
+    assert int(dut.issue_count.value) == 0, f"{when}: issue count {int(dut.issue_count.value)}"
 
 
 async def run_samples(dut, rng, samples, zero_fraction, gap_fraction, stop_fraction, extremes=False):
@@ -228,32 +257,14 @@ async def reset_handshake_quiet(dut):
     follows."""
     await start(dut)
     rng = random.Random(simulation.seed() + 4)
-
-    # Fill the engines and the accumulator queue under the cascade stop
-    pending = deque(Transfer(rng, index // 8, index % 8, 0, False, False, False) for index in range(40))
-    held = False
-    for _ in range(60):
-        await FallingEdge(dut.clk)
-        dut.acc_stop.value = 1
-        if not held:
-            if pending:
-                drive(dut, pending.popleft())
-            else:
-                dut.valid.value = 0
-        held = bool(int(dut.stop.value))
-    assert held and int(dut.acc_full.value) == 1, "engines and accumulator not full before the reset"
+    await fill_under_stop(dut, rng)
 
     # Reset with the transfer still offered and the cascade stop low
     dut.rst_n.value = 0
     dut.acc_stop.value = 0
     for edge in range(1, 4):
         await FallingEdge(dut.clk)
-        for line in range(NUM_LINES):
-            assert int(dut.line_stop[line].value) == 0, f"edge {edge} of reset: engine {line} stop high"
-            assert int(dut.line_valid[line].value) == 0, f"edge {edge} of reset: engine {line} valid high"
-        assert int(dut.acc_full.value) == 0, f"edge {edge} of reset: accumulator stop high"
-        assert int(dut.acc_valid.value) == 0, f"edge {edge} of reset: partial valid"
-        assert int(dut.issue_count.value) == 0, f"edge {edge} of reset: issue count {int(dut.issue_count.value)}"
+        check_empty(dut, f"edge {edge} of reset")
 
     # Nothing offered in reset comes out after it
     dut.valid.value = 0
@@ -266,24 +277,45 @@ async def reset_handshake_quiet(dut):
     await run_samples(dut, rng, 50, zero_fraction=0.3, gap_fraction=0.1, stop_fraction=0.3)
 
 
+@cocotb.test()
+async def abandon_with_stop_held(dut):
+    """A one-cycle pipeline reset from a register, as an abandonment gives,
+    with the engines and the accumulator full and the cascade stop held
+    throughout. The edge that ends the reset empties them, nothing offered
+    before it is taken, and a clean run follows."""
+    await start(dut)
+    rng = random.Random(simulation.seed() + 5)
+    await fill_under_stop(dut, rng)
+
+    # Abandon for one cycle, which the register turns into a reset from
+    # the next edge to the one after
+    dut.abandon.value = 1
+    await FallingEdge(dut.clk)
+    assert int(dut.pipe_rst_n.value) == 0, "no pipeline reset after the abandon"
+    assert int(dut.stop.value) == 1, "stop released in the cycle of reset"
+    dut.abandon.value = 0
+    await FallingEdge(dut.clk)
+    assert int(dut.pipe_rst_n.value) == 1, "pipeline reset longer than one cycle"
+    check_empty(dut, "edge after the reset")
+
+    # Stop still held, with the offer withdrawn as the buffer withdraws it
+    dut.valid.value = 0
+    for cycle in range(12):
+        await FallingEdge(dut.clk)
+        check_empty(dut, f"cycle {cycle} after the reset")
+    await run_samples(dut, rng, 50, zero_fraction=0.3, gap_fraction=0.1, stop_fraction=0.3)
+
+
 # ============================================================================
 # Runner
 # ============================================================================
 
-TESTS = ["arithmetic", "extremes", "backpressure", "reset_in_traffic", "reset_handshake_quiet"]
+TESTS = ["arithmetic", "extremes", "backpressure", "reset_in_traffic", "reset_handshake_quiet", "abandon_with_stop_held"]
 
 
 @pytest.fixture(scope="module")
 def runner():
-    rtl = simulation.RTL
-    sources = [
-        rtl / "gmb_pkg.sv",
-        rtl / "common" / "gmb_sync_fifo.sv",
-        rtl / "engine" / "gmb_coeff_table.sv",
-        rtl / "engine" / "gmb_line_engine.sv",
-        rtl / "engine" / "gmb_slice_acc.sv",
-        simulation.DV / "unit" / "tb_line_engine.sv",
-    ]
+    sources = simulation.read_file_list(simulation.DV / "unit" / "tb_line_engine.f")
     return simulation.build(TOPLEVEL, sources, name=BUILD_NAME)
 
 
