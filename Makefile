@@ -70,7 +70,7 @@ endif
 help:
 	@echo "make lint              Verilator and slang lint of each build"
 	@echo "make test              cocotb tests of dv/ on the simulator"
-	@echo "make test-four-state   wrapper tests from X and one top-level case of each build from a random state, four states"
+	@echo "make test-four-state   wrapper and line engine tests from X, three top-level cases from a random state, four states"
 	@echo "make four-state-top_gmb_bf64-from-x  the top-level case of gmb_bf64 from X, four states (not in CI)"
 	@echo "make coverage          line and branch coverage and cover points of the make test runs, 90 % of rtl/ and of every module file"
 	@echo "make elab              synthesis elaboration check of each build"
@@ -147,14 +147,15 @@ test:
 	GMB_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) PYTHONPATH=dv $(PYTHON) -m pytest -p no:cacheprovider -q -rfEsxX \
 	    -n $(TEST_JOBS) --dist load --durations=15 --junitxml=$(TEST_RESULTS) $(TEST_ARGS) dv
 
-# The wrapper harness, and one top-level case of each build with the bound
-# property checkers, again on the four-state simulator. The wrapper runs
-# from X, where the X checks of the assertions take effect. The top-level
-# cases start the design from a random state and must leave reset with it.
+# The wrapper and line engine harnesses, one top-level case of each build
+# and a long handover stop of the small build, with the bound property
+# checkers, again on the four-state simulator. The harnesses run from X,
+# where the X checks of the assertions take effect. The top-level cases
+# start the design from a random state and must leave reset with it.
 FOUR_STATE_CASE ?= stream_late_4
 FOUR_STATE_SEED ?= 20261220
 
-FOUR_STATE_RUNS := tb_common $(addprefix top_,$(BUILDS))
+FOUR_STATE_RUNS := tb_common tb_line_engine $(addprefix top_,$(BUILDS)) top_gmb_bf64_stop_over_windows
 
 # Every run goes ahead when another fails, and each leaves its result in
 # build/four_state/<run>.result.
@@ -174,6 +175,9 @@ test-four-state:
 four-state-tb_common:
 	@$(call FOUR_STATE_RUN,tb_common,test_common,dv/unit/tb_common.f,$(BUILD)/four_state/tb_common,$(abspath dv/unit):$(abspath dv))
 
+four-state-tb_line_engine:
+	@$(call FOUR_STATE_RUN,tb_line_engine,test_line_engine,dv/unit/tb_line_engine.f,$(BUILD)/four_state/tb_line_engine,$(abspath dv/unit):$(abspath dv))
+
 $(BUILD)/four_state/lists/top_%.f: FORCE
 	@mkdir -p $(dir $@)
 	PYTHONPATH=dv $(PYTHON) dv/simulation.py $* > $@
@@ -188,6 +192,12 @@ four-state-top_gmb_bf64: $(BUILD)/four_state/lists/top_gmb_bf64.f
 four-state-top_gmb_bf64-from-x: $(BUILD)/four_state/lists/top_gmb_bf64.f
 	@export COCOTB_TEST_FILTER='test_top\.$(FOUR_STATE_CASE)$$' GMB_TB_BUILD=gmb_bf64; \
 	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top,$<,$(BUILD)/four_state/top_gmb_bf64_from_x,$(abspath dv/top):$(abspath dv))
+
+# A handover stop held over two windows, so that the abandonments and wakes
+# find the engines and accumulators full with their outputs held
+four-state-top_gmb_bf64_stop_over_windows: $(BUILD)/four_state/lists/top_gmb_bf64.f
+	@export COCOTB_TEST_FILTER='test_top_power\.stop_over_windows$$' GMB_TB_BUILD=gmb_bf64; \
+	    $(call FOUR_STATE_RUN,gmb_tb_top,test_top_power,$<,$(BUILD)/four_state/top_gmb_bf64_stop_over_windows,$(abspath dv/top):$(abspath dv),$(call FOUR_STATE_RANDOM,gmb_bf64,$(FOUR_STATE_SEED)))
 
 four-state-top_gmb_bf128: $(BUILD)/four_state/lists/top_gmb_bf128.f
 	@export COCOTB_TEST_FILTER='test_top_large\.full_width_transmit$$' GMB_TB_BUILD=gmb_bf128; \
