@@ -341,9 +341,11 @@ module gmb_read_scheduler
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Sampled reset in the antecedent, because the edge that ends a one-cycle
+  // reset empties the delay generator while i_rst_n is already high
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dly_valid && o_dly_stop |=> i_dly_valid && $stable(
+      i_rst_n && i_dly_valid && o_dly_stop |=> i_dly_valid && $stable(
       i_dly_tag
   ) && $stable(
       i_dly_channel

@@ -391,9 +391,11 @@ module gmb_sample_buffer
   a_window_start_at_tick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> i_tick);
 
+  // Sampled reset in the antecedent, because the edge that ends a one-cycle
+  // reset empties the engine input while i_rst_n is already high
   a_engine_hold :
   assert property (@(posedge i_compute_clk) disable iff (!i_rst_n)
-      o_eng_valid && i_eng_stop && !i_abandon |=> o_eng_valid && $stable(
+      i_rst_n && o_eng_valid && i_eng_stop && !i_abandon |=> o_eng_valid && $stable(
       o_eng_tag
   ) && $stable(
       o_eng_channel

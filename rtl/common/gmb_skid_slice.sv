@@ -74,15 +74,17 @@ module gmb_skid_slice #(
     end
   end
 
+  // The edge that ends a one-cycle reset empties the slice while i_rst_n is
+  // already high, so the antecedents take the sampled reset.
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(
+      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ));
 
   a_skid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      skid_valid_r && !i_ready |=> skid_valid_r && $stable(
+      i_rst_n && skid_valid_r && !i_ready |=> skid_valid_r && $stable(
       skid_r
   ));
 

@@ -581,9 +581,11 @@ module gmb_delay_gen
           && offset_tag.last == (merge_sample_r == last_sample_r)
           && offset_channel == merge_channel_r);
 
+  // The edge that ends a one-cycle reset empties the queue while i_rst_n is
+  // already high, so the antecedent takes the sampled reset.
   a_stable_while_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dly_valid && i_dly_stop |=> o_dly_valid && $stable(
+    i_rst_n && o_dly_valid && i_dly_stop |=> o_dly_valid && $stable(
       o_dly_tag
   ) && $stable(
       o_dly_channel

@@ -230,10 +230,14 @@ module gmb_line_engine
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // The result register loads only for issued tokens, so it is compared
-  // only when the held token was issued.
+  // The antecedent takes the sampled reset, because a reset or abandonment
+  // of one cycle ends at an edge that empties the pipeline while i_rst_n is
+  // already high, and an attempt started there is not disabled. The result
+  // register loads only for issued tokens, so it is compared only when the
+  // held token was issued.
   a_output_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && i_stop |=> o_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_valid && i_stop |=> o_valid && $stable(
       o_tag
   ) && $stable(
       o_channel

@@ -387,9 +387,10 @@ module gmb_slice_acc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept && i_channel != '0 |-> i_tag == sample_tag_r);
 
+  // Sampled reset in the antecedent, as in the line engine
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_acc_valid && i_acc_stop |=> o_acc_valid && $stable(
+    i_rst_n && o_acc_valid && i_acc_stop |=> o_acc_valid && $stable(
       head
   ) && $stable(
       o_acc_group
