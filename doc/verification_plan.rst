@@ -911,6 +911,16 @@ M008, M011, M024, M025, M053 and M054, so those rows left the table, and
 with M053 its waiver. ``make mutants-relocate`` moved 22 rows to the new
 places of their lines. No row has been drawn over the new logic yet (K97).
 
+``make test-four-state`` runs the wrapper and line engine harnesses from X.
+From a random start state it runs ``stream_late_4`` and
+``stop_over_windows`` of the small build and ``full_width_transmit`` of the
+large build. In ``stop_over_windows`` the abandonments and the wakes after
+them find the engines and the accumulators full with their outputs held.
+While the hold assertions lacked the sampled reset in their antecedents,
+Verilator reported no failure in that case and the four-state simulator
+reported 40. One run of ``make test-four-state`` took 93 s, and one of
+``make four-state-top_gmb_bf64_stop_over_windows`` took 33 s.
+
 Coverage is taken from the instrumented run of ``make test``. It must reach
 90 % of the lines and of the branches of ``rtl/`` as a whole and of every
 module file under it on its own, and every cover point must be hit.

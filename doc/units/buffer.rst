@@ -371,6 +371,11 @@ The concurrent assertions in the table below are compiled in simulation.
    ``c_backlog_overflow``            cover: a transfer finds the backlog full
    ================================= ===============================================================
 
+The antecedents of ``a_engine_hold`` and ``a_request_held`` include the
+sampled ``i_rst_n``. The edge that ends a one-cycle reset empties the issue
+stage and the delay generator while ``i_rst_n`` is already high, so an
+attempt started at that edge is not disabled.
+
 7 Verification
 ==============
 

@@ -315,6 +315,11 @@ The concurrent assertions of the unit are listed below.
    ``a_delay_in_time``               the next transfer is offered by slot ``c`` of period ``n + 270``
    ================================= ==========================================================
 
+The antecedent of ``a_stable_while_stopped`` includes the sampled
+``i_rst_n``, as do the hold assertions of the output slice. The edge that
+ends a one-cycle reset empties the output while ``i_rst_n`` is already
+high, so an attempt started at that edge is not disabled.
+
 8 Verification
 ==============
 

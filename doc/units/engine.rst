@@ -228,6 +228,12 @@ listed below.
    ``a_wake_with_clock``             a wake comes with the compute clock on, for the newest window
    ================================= ==============================================================
 
+The antecedent of ``a_output_held`` includes the sampled ``i_rst_n``. A
+reset or an abandonment of one cycle ends at an edge that empties the
+engines and the accumulator while ``i_rst_n`` is already high, so an
+attempt started at that edge is not disabled and would fail at the next
+edge.
+
 7 Verification
 ==============
 
@@ -240,17 +246,25 @@ must equal four times the number of channel samples with a nonzero weight.
 
 .. table:: Unit test cases
 
-   ========================= ==================================================================
-   Case                      Content
-   ========================= ==================================================================
-   ``arithmetic``            300 samples, random taps, offsets, phases, 30 percent zero weights
-   ``extremes``              200 samples of full-scale samples and weights, all issued
-   ``backpressure``          stop on 60 percent of cycles, gaps on 30 percent of transfers
-   ``reset_in_traffic``      reset with samples in flight, then 50 samples under stop
-   ``reset_handshake_quiet`` reset with the engines and the queue full under stop and a
-                             transfer offered, every valid and stop low from the first edge
-                             of reset, nothing taken, then 50 samples
-   ========================= ==================================================================
+   ========================== ==================================================================
+   Case                       Content
+   ========================== ==================================================================
+   ``arithmetic``             300 samples, random taps, offsets, phases, 30 percent zero weights
+   ``extremes``               200 samples of full-scale samples and weights, all issued
+   ``backpressure``           stop on 60 percent of cycles, gaps on 30 percent of transfers
+   ``reset_in_traffic``       reset with samples in flight, then 50 samples under stop
+   ``reset_handshake_quiet``  reset with the engines and the queue full under stop and a
+                              transfer offered, every valid and stop low from the first edge
+                              of reset, nothing taken, then 50 samples
+   ``abandon_with_stop_held`` one-cycle pipeline reset from a registered abandon, as in the
+                              slice, with the engines and the queue full and the stop held,
+                              every valid and stop low after it, then 50 samples
+   ========================== ==================================================================
+
+``make test-four-state`` runs every case again on the four-state simulator
+from X. Verilator reported no failure in ``abandon_with_stop_held`` with the
+hold assertions that lacked the reset term, where the four-state simulator
+reported ``a_output_held`` of every engine and of the accumulator.
 
 The same file holds ``test_tables_current``, which runs the generator with
 ``--check`` and fails when a committed table differs from its output.

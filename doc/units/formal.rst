@@ -861,7 +861,9 @@ test`` of the merged design before the power tests joined (165 tests, both
 builds) no bound checker failed. On the four-state simulator, ``make
 test-four-state`` runs one case of each build with the checkers from a
 random start state, and both passed in the CI run of the Verification
-Plan, section CI step times, which was made on an earlier tree.
+Plan, section CI step times, which was made on an earlier tree. The same
+target also runs ``stop_over_windows`` of the small build with the
+checkers, and it passed in a later run of ``make test-four-state``.
 
 8 IQ output sums
 ================
