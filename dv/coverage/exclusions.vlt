@@ -20,4 +20,4 @@ coverage_off -file "*/rtl/iq/gmb_iq_table.sv" -lines 58-64
 // The top level ties the slice's line mode to four lines until the slice
 // forms 16 lines (Known Issues, K83), so the arms of 8- and 16-line banks
 // that set the window's last group cannot be reached.
-coverage_off -file "*/rtl/slice/gmb_slice.sv" -lines 275-276
+coverage_off -file "*/rtl/slice/gmb_slice.sv" -lines 282-283
