@@ -1247,9 +1247,14 @@ runs. The faults found are listed in the table below.
        drops the transfer as section 12.2 requires, so the properties are
        wrong.
      - medium
-     - The four properties take the sampled reset into their antecedent.
-     - The four-state run of ``stop_over_windows`` and a one-cycle reset
-       pulse with the stop held in the line-engine harness.
+     - The four properties take the sampled reset into their antecedent,
+       and so do the sample buffer's ``a_engine_hold`` and the skid
+       slice's ``a_output_held`` and ``a_skid_held``, which hold the same
+       interfaces.
+     - The four-state runs of ``stop_over_windows`` and of the line-engine
+       harness, whose case ``abandon_with_stop_held`` abandons for one
+       cycle with the stop held (``make test-four-state``). Both failed
+       before the fix.
    * - H2
      - A reset of exactly one edge, released after it, trips assertions on
        the four-state simulator: ``stream_late_4`` from X gives 187

@@ -450,7 +450,12 @@ corruption or hang.
        ``a_engines_in_lockstep`` of the slices, and in copies of
        ``test_top_resume`` case ``resume_reset`` also ``a_delay_in_time``,
        ``a_engine_hold``, the skid slice's ``a_output_held`` and
-       ``a_fixed_latency`` of the IQ demodulator.
+       ``a_fixed_latency`` of the IQ demodulator. The hold properties of
+       the slice's interfaces now take the sampled reset (finding H1), and
+       of the properties named here ``a_fixed_latency`` still fails in the
+       copy of ``resume_reset``. By reasoning, the cascade node's
+       ``a_chain_hold`` and the offset generator's ``a_stop_holds`` can fail
+       in the same way.
      - The design is right: no failure follows the reset edge and the
        data after it are exact. The properties sample values of the reset
        cycle in an attempt that ``disable iff`` no longer disables once the
