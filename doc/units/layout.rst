@@ -332,11 +332,16 @@ The table below gives the settings of single units, all in
        With 10 ps in hand hold missed by 3.40 ps at the slow corner, and
        with 20 ps the padded paths from ``i_desc`` into the plan missed
        setup by 27.00 ps.
-   * - ``gmb_slice``, ``gmb_delay_gen``, ``gmb_output_dma``,
-       ``gmb_ingress_lane``, ``gmb_sequencer`` (``HOLD_MARGIN_UNITS``)
+   * - ``gmb_slice``, ``gmb_delay_gen``, ``gmb_ingress_lane``,
+       ``gmb_sequencer``, ``gmb_regs`` (``HOLD_MARGIN_UNITS``)
      - 10 ps in hand in the hold repair (``HOLD_SLACK_MARGIN``)
      - Without the margin hold misses by under 1.3 ps at the fast corner
        after routing.
+   * - ``gmb_output_dma``
+     - 20 ps in hand in the hold repair (``HOLD_SLACK_MARGIN``)
+     - With 10 ps in hand hold misses by 7.04 ps at the fast corner after
+       routing, into a macro's write data, 17 ps below the estimate on
+       which the repair after global routing had met it.
 
 1.4 Borders between units
 -------------------------
@@ -503,39 +508,48 @@ but not the fill cells.
 3 Results
 =========
 
-Every unit of ``PNR_UNITS`` was laid out in one call of
+Every unit of ``PNR_UNITS`` was laid out on the present sources by the
+three calls below, three units side by side with two threads each, on a
+machine of eight cores shared with other runs.
 
 .. code-block:: sh
 
-   make pnr PNR_JOBS=3 NPROC=2
+   make pnr PNR_UNITS="gmb_artifact_corrector gmb_regs gmb_output_dma gmb_sequencer gmb_window_ctrl gmb_iq_demod gmb_ingress_front gmb_power_ctrl gmb_cascade_node" PNR_JOBS=3 NPROC=2
+   make pnr PNR_UNITS="gmb_record_check gmb_sqrt_engine gmb_offset_gen" PNR_JOBS=3 NPROC=2
+   make pnr PNR_UNITS="gmb_slice gmb_delay_gen gmb_sample_buffer gmb_line_engine gmb_slice_acc" PNR_JOBS=3 NPROC=2
 
-which ran three units side by side with two threads each, on a machine
-shared with other runs, and took 46 minutes. The line store and the
-sequencer then changed (the store's address of each part and its skew
-limit, the sequencer's read address and line unit, and its hold margin),
-and these two were laid out again, by
+The registers and the output DMA missed hold at the fast corner in the
+first call, by 0.40 ps and 7.04 ps, and were laid out again with the hold
+allowances that section 1.3 gives them. The corrector was
+laid out again after a change to comments in its RTL, and the sequencer
+after its line unit registered its digits (Timing at 360 MHz, section Line
+unit in the large build), by
 
 .. code-block:: sh
 
-   make pnr PNR_UNITS="gmb_line_store gmb_sequencer" PNR_JOBS=2 NPROC=1
-   make pnr PNR_UNITS=gmb_line_store NPROC=2
+   make pnr PNR_UNITS="gmb_output_dma gmb_regs" PNR_JOBS=2 NPROC=2
+   make pnr SYNTH_TOP=gmb_artifact_corrector SYNTH_LIST=rtl/gmb_bf64.f NPROC=2
+   make pnr SYNTH_TOP=gmb_sequencer SYNTH_LIST=rtl/gmb_bf64.f NPROC=2
 
-The second call gives the line store's figures and the first those of the
-sequencer. The line unit of the wide record check inside the sequencer then
-took the radix-4 digits of its second operand into its operand registers
-(Timing at 360 MHz, section Line unit in the large build), and the
-sequencer was not laid out again. The modules of the other sixteen units
-are the same in every run. Every figure of this section comes from these runs, but the part tables of
-section 3.2, which come from runs of the delay generator and the slice
-alone whose layouts gave the same figures.
+The equivalence step of the slice's layout in the third call, which
+proves the parts one at a time, was stopped after 40 minutes, and the
+routed slice was proved by
+
+.. code-block:: sh
+
+   make pnr-equiv SYNTH_TOP=gmb_slice SYNTH_LIST=rtl/gmb_bf64.f EQUIV_UNIT_JOBS=5 NPROC=5
+
+which proves five parts side by side with one thread each. Every figure of
+sections 3.1 to 3.4 comes from the last of these runs for each unit. The
+border check of section 3.5 was run on its own.
 
 3.1 Units
 ---------
 
 The table below gives the figures of each unit as read by ``make
-pnr-results`` at the end of that run. Cells are the logic cells of the
-routed unit, clock and repair buffers included, without fill and tap
-cells. Slacks are the worst of the unit at each corner, in ps, from the
+pnr-results`` after these runs. Cells are the logic cells of the routed
+unit, clock and repair buffers included, without fill and tap cells.
+Slacks are the worst of the unit at each corner, in ps, from the
 parasitics extracted from the routed wires. Route DRC is the violation
 count of the last detailed-route pass, and unrouted nets are signal nets
 of two or more pins without a wire. Every arc is the fast-corner hold of
@@ -543,36 +557,37 @@ section 3.3, and Equivalence the check of section 3.2.
 
 .. table:: Units laid out at 2,778 ps
 
-   ================= ======= ====== ========= ======== ======= ======== ======= ========= ======== ========= ====== ===========
-   Unit              Cells   Macros Area um2  WC setup WC hold BC setup BC hold Route DRC Unrouted Every arc Result Equivalence
-   ================= ======= ====== ========= ======== ======= ======== ======= ========= ======== ========= ====== ===========
-   gmb_cascade_node    3,631      0     461.0   398.06   37.48 1,160.41    7.67         0        0      7.67 met    proved
-   gmb_power_ctrl      8,413      0   1,050.0   726.76   38.94   963.48    6.65         0        0      6.65 met    proved
-   gmb_window_ctrl    24,686      0   2,756.0   841.89   32.10   954.33    9.68         0        0      9.68 met    proved
-   gmb_line_store     14,101     40 137,476.0   131.94   69.19   530.03   11.06         0        0     11.06 met    proved
-   gmb_sequencer      52,060      0   6,736.0   559.22   29.10   916.33    7.26         0        0      7.26 met    proved
-   gmb_ingress_front  24,108      0   2,809.0   963.63   21.79 1,012.72    2.77         0        0      2.77 met    proved
-   gmb_regs           42,117      4  14,837.0   891.97   27.59   976.99    4.32         0        0      4.32 met    proved
-   gmb_corrector      37,224      0   4,585.0   233.20   23.54   724.62    8.02         0        0      8.02 met    proved
-   gmb_iq_demod       77,401      0  10,037.0   747.49   33.25 1,596.55    6.10         0        0      6.10 met    proved
-   gmb_output_dma    111,675      4  19,315.0   392.82   26.05   811.62    3.01         0        0      3.01 met    proved
-   gmb_record_check    9,128      0   1,203.0   871.01   28.49 1,463.53    6.39         0        0      6.39 met    proved
-   gmb_slice_acc       1,932      0     248.0   619.97   65.39   992.26    4.83         0        0      4.83 met    proved
-   gmb_line_engine     5,505      0     705.0   700.95   42.61   947.93    7.68         0        0      7.68 met    proved
-   gmb_sqrt_engine     7,175      0     954.0 1,128.01   32.24 1,749.16    3.10         0        0      3.10 met    proved
-   gmb_sample_buffer  30,073      3   8,243.0   631.53   31.87   855.69    1.02         0        0      1.02 met    proved
-   gmb_offset_gen     33,841      0   4,528.0   633.21   35.73 1,584.13    1.65         0        0      1.65 met    proved
-   gmb_delay_gen      60,012      0   7,868.0   512.70   34.23   842.12    6.41         0        0      6.41 met    not run
-   gmb_slice         127,420      3  20,565.0    83.65   39.80   810.95    3.79         0        0      3.79 met    not run
-   ================= ======= ====== ========= ======== ======= ======== ======= ========= ======== ========= ====== ===========
+   ====================== ======= ====== ========= ======== ======= ======== ======= ========= ======== ========= ====== ===========
+   Unit                   Cells   Macros Area um2  WC setup WC hold BC setup BC hold Route DRC Unrouted Every arc Result Equivalence
+   ====================== ======= ====== ========= ======== ======= ======== ======= ========= ======== ========= ====== ===========
+   gmb_cascade_node         3,596      0     464.0   452.45   22.10   973.46    6.96         0        0      6.96 met    proved
+   gmb_power_ctrl           8,625      0   1,069.0   271.76   42.28   472.53    5.23         0        0      5.23 met    proved
+   gmb_window_ctrl         24,775      0   2,757.0   352.08   28.96   484.07    8.46         0        0      8.46 met    proved
+   gmb_artifact_corrector  75,416     40 144,098.0    74.98   73.50   431.03    4.11         0        0      4.11 met    proved
+   gmb_sequencer           53,993      0   6,909.0   571.35   23.98   773.36    6.15         0        0      6.15 met    proved
+   gmb_ingress_front       24,170      0   2,837.0   311.65   21.84   551.22    2.43         0        0      2.43 met    proved
+   gmb_regs                52,954      4  15,768.0   111.40   65.08   617.87    8.06         0        0      8.06 met    proved
+   gmb_iq_demod            77,249      0  10,055.0   493.76   55.89   764.86    5.55         0        0      5.55 met    proved
+   gmb_output_dma         113,337      4  19,335.0   471.01   51.32   793.78    7.91         0        0      7.91 met    proved
+   gmb_record_check         9,128      0   1,203.0   871.01   28.49 1,463.53    6.39         0        0      6.39 met    proved
+   gmb_slice_acc            1,932      0     242.0   569.68   59.84 1,246.15    7.34         0        0      7.34 met    proved
+   gmb_line_engine          5,494      0     697.0   731.18   63.72   997.61    7.87         0        0      7.87 met    proved
+   gmb_sqrt_engine          7,175      0     954.0 1,128.01   32.24 1,749.16    3.10         0        0      3.10 met    proved
+   gmb_sample_buffer       30,340      3   8,252.0   601.18   30.86   839.55    4.64         0        0      4.64 met    proved
+   gmb_offset_gen          33,841      0   4,528.0   633.21   35.73 1,584.13    1.65         0        0      1.65 met    proved
+   gmb_delay_gen           59,912      0   7,859.0   532.86   21.25 1,554.33    7.29         0        0      7.29 met    proved
+   gmb_slice              126,847      3  20,521.0    14.07   52.92   254.27    5.13         0        0      5.13 met    proved
+   ====================== ======= ====== ========= ======== ======= ======== ======= ========= ======== ========= ====== ===========
 
 Every unit meets every target, every register is reached by a clock, and
 every routed netlist is proved equal to its RTL. The corrector is laid out
-without its line store, and the line store with its 40 macros and the clock
-gate of its wide registers, under the skew limit of section 1.3. The least
-setup margin is the slice's 83.65 ps at the slow corner, on a port path
-from ``i_offset`` through the hold buffers of the ingress lane, and the
-least fast-corner hold is the sample buffer's 1.02 ps.
+whole, with its line store, the store's 40 macros and the clock gate of its
+wide registers, under the skew limit of section 1.3. The least setup margin
+is the slice's 14.07 ps at the slow corner, on a port path from
+``i_offset[42]``, whose border stamp is 1,111 ps, through 25 hold buffers
+into ``o_word[108]`` of the ingress lane. The least fast-corner hold is the offset generator's 1.65 ps, on
+``y1_x_square_low_r[23]`` of the radicand, a register that holds its value
+through its own enable.
 
 3.2 Equivalence
 ---------------
@@ -611,68 +626,65 @@ with the RTL.
   proof of each part covers every bit that its parent reads.
 
 The table below gives the parts of the routed delay generator, proved by
-the equivalence step of ``make pnr SYNTH_TOP=gmb_delay_gen
-SYNTH_LIST=rtl/gmb_bf64.f NPROC=1``, whose layout gave the same figures as
-the row of section 3.1. Cells are those of the routed module without its
-boxes, repair buffers included, and the time includes the synthesis of the
-part alone, whose stages guide the check. Open bits are the bits held at 0
-in the part's proof.
+the equivalence step of its layout in the third call of section 3, one part
+at a time with two threads. Cells are those of the routed module without
+its boxes, repair buffers included, and the time includes the synthesis of
+the part alone, whose stages guide the check. Open bits are the bits held
+at 0 in the part's proof.
 
 .. table:: Parts of the routed gmb_delay_gen
 
    ======================= ==================================================== ====== ===== ========= ========== ========
    Part                    Parameters                                            Cells Start Open bits Result     Time (s)
    ======================= ==================================================== ====== ===== ========= ========== ========
-   ``gmb_delay_gen``       defaults                                              4,939 any         397 equivalent        6
-   ``gmb_depth_start``     ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40                 1,220 any           0 equivalent        1
-   ``gmb_offset_gen``      NUM_CHANNELS=128 SLICE_INDEX=0                        2,501 any           5 equivalent        2
-   ``gmb_sync_fifo``       DEPTH=24 WIDTH=37                                     4,284 reset         0 equivalent        2
-   ``gmb_tx_recursion``    DIFFERENCE_WIDTH=37                                  10,081 any           0 equivalent        4
-   ``gmb_aperture_weight`` APERTURE_WIDTH=27                                     3,158 any           0 equivalent        4
-   ``gmb_radicand``        NUM_CHANNELS=128 NUM_DIRECTIONS=5 TAG_WIDTH=13        4,509 any           0 equivalent    1,424
-   ``gmb_sqrt_engine``     RADICAND_WIDTH=47 TAG_WIDTH=16                        7,077 any           0 equivalent        2
-   ``gmb_offset_interp``   KNOT_SLOTS=3 MAX_LINES=4 WRITE_PORTS=1               18,912 any           0 equivalent        7
-   ``gmb_knot_schedule``   ENGINES=1 KNOT_SLOTS=3 MAX_LINES=4 NUM_CHANNELS=128   3,341 any           0 equivalent      359
+   ``gmb_delay_gen``       defaults                                              4,976 any         397 equivalent        7
+   ``gmb_depth_start``     ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40                 1,227 any           0 equivalent        1
+   ``gmb_offset_gen``      NUM_CHANNELS=128 SLICE_INDEX=0                        2,230 any           5 equivalent        2
+   ``gmb_sync_fifo``       DEPTH=24 WIDTH=37                                     4,285 reset         0 equivalent        2
+   ``gmb_tx_recursion``    DIFFERENCE_WIDTH=37                                  10,075 any           0 equivalent        5
+   ``gmb_aperture_weight`` APERTURE_WIDTH=27                                     3,151 any           0 equivalent        3
+   ``gmb_radicand``        NUM_CHANNELS=128 NUM_DIRECTIONS=5 TAG_WIDTH=13        4,521 any           0 equivalent    1,424
+   ``gmb_sqrt_engine``     RADICAND_WIDTH=47 TAG_WIDTH=16                        7,127 any           0 equivalent        3
+   ``gmb_offset_interp``   KNOT_SLOTS=3 MAX_LINES=4 WRITE_PORTS=1               18,928 any           0 equivalent        9
+   ``gmb_knot_schedule``   ENGINES=1 KNOT_SLOTS=3 MAX_LINES=4 NUM_CHANNELS=128   3,401 any           0 equivalent      303
                            SLICE_INDEX=0
    ======================= ==================================================== ====== ===== ========= ========== ========
 
 Every part is equivalent, so the routed delay generator is proved equal to
-its RTL. Most of the run is spent in ``gmb_radicand``. The hints of every
-part come from its own synthesis alone, while the routed module was built
-inside the delay generator, and the checker reads no hints of a part from
-the stages of the whole unit.
+its RTL. Most of the run is spent in ``gmb_radicand`` and then in
+``gmb_knot_schedule``. The hints of every part come from its own synthesis
+alone, while the routed module was built inside the delay generator, and
+the checker reads no hints of a part from the stages of the whole unit.
 
-The table below gives the parts of the routed slice, proved by the
-equivalence step of ``make pnr SYNTH_TOP=gmb_slice SYNTH_LIST=rtl/gmb_bf64.f
-NPROC=2 EQUIV_UNIT_JOBS=2``, whose layout gave the same figures as the row
-of section 3.1. The four line engines are copies of one module, one for
-each instance, in the routed netlist, and each is proved.
+The table below gives the parts of the routed slice, proved by ``make
+pnr-equiv`` of section 3. The four line engines are copies of one module,
+one for each instance, in the routed netlist, and each is proved.
 
 .. table:: Parts of the routed gmb_slice
 
    ====================================== ==================================================== ====== ===== ========= ========== ========
    Part                                   Parameters                                            Cells Start Open bits Result     Time (s)
    ====================================== ==================================================== ====== ===== ========= ========== ========
-   ``gmb_slice``                          defaults                                              1,913 any          57 equivalent        1
-   ``gmb_line_engine``                    defaults                                              5,830 any           0 equivalent      218
-   ``gmb_line_engine_g_line_1_.u_engine`` defaults                                              5,189 any           0 equivalent      193
-   ``gmb_line_engine_g_line_2_.u_engine`` defaults                                              5,990 any           0 equivalent      221
-   ``gmb_line_engine_g_line_3_.u_engine`` defaults                                              5,474 any           0 equivalent      192
-   ``gmb_slice_acc``                      defaults                                                758 any           0 equivalent        1
-   ``gmb_sample_buffer``                  defaults                                             25,423 any           0 equivalent       17
-   ``gmb_delay_gen``                      NUM_CHANNELS=128 SLICE_INDEX=0                        4,411 any         397 equivalent        7
-   ``gmb_ingress_lane``                   SLICE_INDEX=0                                        11,512 any           0 equivalent        6
-   ``gmb_sync_fifo__48dd419e``            DEPTH=2 WIDTH=106                                     1,043 reset         0 equivalent        1
-   ``gmb_sync_fifo__db91617f``            DEPTH=8 WIDTH=81                                      5,368 reset         0 equivalent        2
-   ``gmb_depth_start``                    ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40                 1,192 any           0 equivalent        1
-   ``gmb_offset_gen``                     NUM_CHANNELS=128 SLICE_INDEX=0                        2,737 any           5 equivalent        1
-   ``gmb_sync_fifo__dd54e4d2``            DEPTH=24 WIDTH=37                                     4,254 reset         0 equivalent        2
-   ``gmb_tx_recursion``                   DIFFERENCE_WIDTH=37                                   9,836 any           0 equivalent        6
-   ``gmb_aperture_weight``                APERTURE_WIDTH=27                                     3,097 any           0 equivalent        5
-   ``gmb_radicand``                       NUM_CHANNELS=128 NUM_DIRECTIONS=5 TAG_WIDTH=13        4,401 any           0 equivalent    1,264
-   ``gmb_sqrt_engine``                    RADICAND_WIDTH=47 TAG_WIDTH=16                        6,990 any           0 equivalent        5
-   ``gmb_offset_interp``                  KNOT_SLOTS=3 MAX_LINES=4 WRITE_PORTS=1               18,667 any           0 equivalent       10
-   ``gmb_knot_schedule``                  ENGINES=1 KNOT_SLOTS=3 MAX_LINES=4 NUM_CHANNELS=128   3,403 any           0 equivalent        5
+   ``gmb_slice``                          defaults                                              2,074 any          57 equivalent        1
+   ``gmb_line_engine``                    defaults                                              5,053 any           0 equivalent    1,425
+   ``gmb_line_engine_g_line_1_.u_engine`` defaults                                              5,093 any           0 equivalent    1,425
+   ``gmb_line_engine_g_line_2_.u_engine`` defaults                                              5,063 any           0 equivalent    1,425
+   ``gmb_line_engine_g_line_3_.u_engine`` defaults                                              5,104 any           0 equivalent    1,425
+   ``gmb_slice_acc``                      defaults                                                737 any           0 equivalent        1
+   ``gmb_sample_buffer``                  defaults                                             26,184 any           0 equivalent       27
+   ``gmb_delay_gen``                      NUM_CHANNELS=128 SLICE_INDEX=0                        4,570 any         397 equivalent        8
+   ``gmb_ingress_lane``                   SLICE_INDEX=0                                        11,307 any           0 equivalent       10
+   ``gmb_sync_fifo__48dd419e``            DEPTH=2 WIDTH=106                                     1,067 reset         0 equivalent        1
+   ``gmb_sync_fifo__db91617f``            DEPTH=8 WIDTH=81                                      5,744 reset         0 equivalent        3
+   ``gmb_depth_start``                    ENGINE_ROOT_WIDTH=24 RESIDUE_WIDTH=40                 1,260 any           0 equivalent        1
+   ``gmb_offset_gen``                     NUM_CHANNELS=128 SLICE_INDEX=0                        2,772 any           5 equivalent        2
+   ``gmb_sync_fifo__dd54e4d2``            DEPTH=24 WIDTH=37                                     4,276 reset         0 equivalent        3
+   ``gmb_tx_recursion``                   DIFFERENCE_WIDTH=37                                   9,980 any           0 equivalent        9
+   ``gmb_aperture_weight``                APERTURE_WIDTH=27                                     3,155 any           0 equivalent        6
+   ``gmb_radicand``                       NUM_CHANNELS=128 NUM_DIRECTIONS=5 TAG_WIDTH=13        4,444 any           0 equivalent    1,423
+   ``gmb_sqrt_engine``                    RADICAND_WIDTH=47 TAG_WIDTH=16                        6,948 any           0 equivalent        4
+   ``gmb_offset_interp``                  KNOT_SLOTS=3 MAX_LINES=4 WRITE_PORTS=1               18,710 any           0 equivalent       16
+   ``gmb_knot_schedule``                  ENGINES=1 KNOT_SLOTS=3 MAX_LINES=4 NUM_CHANNELS=128   3,375 any           0 equivalent        6
                                           SLICE_INDEX=0
    ====================================== ==================================================== ====== ===== ========= ========== ========
 
@@ -680,7 +692,9 @@ Every part is equivalent, so the routed slice is proved equal to its RTL,
 the delay generator inside it included. The outputs of line engines 1 to 3
 that the slice leaves unread keep their drivers, so no bit of an engine is
 held open. The 57 open bits of the slice's own proof are inputs of its
-parts that their routed modules never read.
+parts that their routed modules never read. The proof took 24 minutes,
+most of it in the four line engines and ``gmb_radicand``, about 1,425 s
+each, side by side.
 
 3.3 Fast-corner arcs of XNOR2x2 and XOR2x2
 ------------------------------------------
@@ -691,8 +705,8 @@ under a condition on the other input, and a non-unate arc under no
 condition. The slow-corner library has only the two conditioned arcs. The
 flow links the slow-corner cells and maps the arcs of each corner onto
 theirs, so at the fast corner the non-unate arc has no place and is passed
-by (warning STA-1122 in every final report, which names the A input, but
-the B input is passed by alike). Each edge from input to output is still
+by (warning STA-1122 in the final report of every unit that has these
+cells, which names the A input, but the B input is passed by alike). Each edge from input to output is still
 timed at the fast corner by one of the two conditioned arcs, with the
 fast-corner tables.
 
@@ -705,39 +719,47 @@ of these cells can therefore arrive up to about 6 ps earlier than the flow
 reports, so a fast-corner hold slack under 6 ps does not prove hold on
 paths through them. ``make pnr`` therefore times hold once more with the
 fast-corner cells linked alone (``syn/layout/fast_hold.tcl``), where every
-arc is timed. The table below gives that check for the run of section 3.1,
+arc is timed. The table below gives that check for the runs of section 3,
 as written to ``6_fast_hold.rpt``, with the count of ``XNOR2x2`` and
 ``XOR2x2`` cells and the worst hold slack of the paths through them.
 
 .. table:: Fast-corner hold with every arc, in ps
 
-   ====================== ======== ========= ========== ============
-   Unit                   Flow, BC Every arc XNOR2x2,   Every arc,
-                          hold     hold      XOR2x2     through them
-   ====================== ======== ========= ========== ============
-   ``gmb_cascade_node``       7.67      7.67         25        32.18
-   ``gmb_power_ctrl``         6.65      6.65         26        12.63
-   ``gmb_window_ctrl``        9.68      9.68          4        62.68
-   ``gmb_line_store``        11.06     11.06          1        55.26
-   ``gmb_sequencer``          7.26      7.26        125        14.45
-   ``gmb_ingress_front``      2.77      2.77          2        39.29
-   ``gmb_regs``               4.32      4.32         42         6.78
-   ``gmb_corrector``          8.02      8.02        469        12.25
-   ``gmb_iq_demod``           6.10      6.10         82        42.64
-   ``gmb_output_dma``         3.01      3.01        322        11.29
-   ``gmb_record_check``       6.39      6.39         16        21.84
-   ``gmb_slice_acc``          4.83      4.83          7        44.11
-   ``gmb_line_engine``        7.68      7.68          0         none
-   ``gmb_sqrt_engine``        3.10      3.10          0         none
-   ``gmb_sample_buffer``      1.02      1.02         57        60.03
-   ``gmb_offset_gen``         1.65      1.65         45        11.02
-   ``gmb_delay_gen``          6.41      6.41        124        11.69
-   ``gmb_slice``              3.79      3.79        219        10.19
-   ====================== ======== ========= ========== ============
+   ========================== ======== ========= ========== ============
+   Unit                       Flow, BC Every arc XNOR2x2,   Every arc,
+                              hold     hold      XOR2x2     through them
+   ========================== ======== ========= ========== ============
+   ``gmb_cascade_node``           6.96      6.96         22        30.67
+   ``gmb_power_ctrl``             5.23      5.23         33         9.74
+   ``gmb_window_ctrl``            8.46      8.46          4        61.91
+   ``gmb_artifact_corrector``     4.11      4.11        443        25.50
+   ``gmb_sequencer``              6.15      6.15        362        20.11
+   ``gmb_ingress_front``          2.43      2.43          1        46.03
+   ``gmb_regs``                   8.06      8.06         45        11.13
+   ``gmb_iq_demod``               5.55      5.55         86        61.20
+   ``gmb_output_dma``             7.91      7.91        338        18.40
+   ``gmb_record_check``           6.39      6.39         16        21.84
+   ``gmb_slice_acc``              7.34      7.34          6        53.39
+   ``gmb_line_engine``            7.87      7.87          0         none
+   ``gmb_sqrt_engine``            3.10      3.10          0         none
+   ``gmb_sample_buffer``          4.64      4.64         56       150.72
+   ``gmb_offset_gen``             1.65      1.65         45        11.02
+   ``gmb_delay_gen``              7.29      7.29        112        11.31
+   ``gmb_slice``                  5.13      5.13        193        12.47
+   ========================== ======== ========= ========== ============
 
 In every unit the worst hold with every arc equals the flow's fast-corner
 hold, so the skipped arc hides no hold path in these layouts. The paths
-through the cells with the extra arc keep at least 6.78 ps.
+through ``XNOR2x2`` and ``XOR2x2`` keep at least 9.74 ps, in the power
+controller.
+
+The warnings of these runs also name ``XNOR2x1`` and ``XOR2x1``, which
+eight units hold, 1 to 12 cells each. The fast-corner library gives them
+the same non-unate arc, and by the same comparison it is up to 33.4 ps
+ahead of the conditioned arc, from an input falling to ``Y`` falling. The
+check with every arc times these cells too, so its worst slack covers the
+paths through them, but its cell count and the last column of the table
+take in ``XNOR2x2`` and ``XOR2x2`` only.
 
 3.4 Hold repair
 ---------------
@@ -748,40 +770,43 @@ section 1.1, so most repair buffers fix hold. The table below compares the
 cells of the synthesized netlist, from the synthesis step of the same run,
 with the hold buffers that the repairs after clock-tree synthesis and after
 global routing inserted, from the logs of those steps, and says whether the
-first repair stopped at its buffer limit.
+first repair stopped at its buffer limit. Where a repair padded hold in
+more than one pass, the table gives the sum.
 
 .. table:: Hold repair buffers
 
-   ====================== =========== ========= ========= ========== ========
-   Unit                   Synthesized Hold buf. Hold buf. Limit      Routed
-                          cells       after CTS after GRT after CTS  cells
-   ====================== =========== ========= ========= ========== ========
-   ``gmb_cascade_node``         2,646       492        26 no            3,631
-   ``gmb_power_ctrl``           6,145     1,103        74 no            8,413
-   ``gmb_window_ctrl``         12,717     6,935       226 no           24,686
-   ``gmb_line_store``           3,553     5,417     1,555 yes          14,101
-   ``gmb_sequencer``           38,735     8,705     1,599 yes          52,060
-   ``gmb_ingress_front``       12,867     3,639     3,038 yes          24,108
-   ``gmb_regs``                30,111     5,108     1,088 no           42,117
-   ``gmb_corrector``           23,664     9,592       340 no           37,224
-   ``gmb_iq_demod``            57,223    13,196       625 no           77,401
-   ``gmb_output_dma``          81,121    18,524     4,631 yes         111,675
-   ``gmb_record_check``         7,173     1,318        82 no            9,128
-   ``gmb_slice_acc``            1,249       333        92 yes           1,932
-   ``gmb_line_engine``          4,374       491        44 no            5,505
-   ``gmb_sqrt_engine``          5,117     1,156       644 yes           7,175
-   ``gmb_sample_buffer``       21,609     5,167     1,726 yes          30,073
-   ``gmb_offset_gen``          25,663     5,611     1,432 yes          33,841
-   ``gmb_delay_gen``           45,366     9,976     2,304 yes          60,012
-   ``gmb_slice``               91,053    20,081    11,314 yes         127,420
-   ====================== =========== ========= ========= ========== ========
+   ========================== =========== ========= ========= ========== ========
+   Unit                       Synthesized Hold buf. Hold buf. Limit      Routed
+                              cells       after CTS after GRT after CTS  cells
+   ========================== =========== ========= ========= ========== ========
+   ``gmb_cascade_node``             2,552       533        33 no            3,596
+   ``gmb_power_ctrl``               6,105     1,369        78 no            8,625
+   ``gmb_window_ctrl``             12,724     7,025       213 no           24,775
+   ``gmb_artifact_corrector``      27,410    25,900    14,351 no           75,416
+   ``gmb_sequencer``               39,053     8,782     3,073 yes          53,993
+   ``gmb_ingress_front``           12,871     3,640     3,091 yes          24,170
+   ``gmb_regs``                    30,146     8,703     8,442 yes          52,954
+   ``gmb_iq_demod``                57,223    13,172       620 no           77,249
+   ``gmb_output_dma``              81,058    18,586     5,914 yes         113,337
+   ``gmb_record_check``             7,173     1,318        82 no            9,128
+   ``gmb_slice_acc``                1,365       304        10 no            1,932
+   ``gmb_line_engine``              4,431       458        30 no            5,494
+   ``gmb_sqrt_engine``              5,117     1,156       644 yes           7,175
+   ``gmb_sample_buffer``           21,515     5,123     2,099 yes          30,340
+   ``gmb_offset_gen``              25,663     5,611     1,432 yes          33,841
+   ``gmb_delay_gen``               45,361    10,000     2,061 yes          59,912
+   ``gmb_slice``                   90,764    19,947    11,527 yes         126,847
+   ========================== =========== ========= ========= ========== ========
 
 Where the repair after clock-tree synthesis stopped at its limit, the
-repair after global routing closed the rest of hold. The line store ends
-with 6,972 hold buffers against 3,553 synthesized cells. Its clock tree
-spans a core of 40 macros with an insertion delay of 447 ps to 505 ps at the
-slow corner (the tree builder's estimate), so every input path is padded by
-a few hundred ps against the minimum input delay of 150 ps.
+repair after global routing closed the rest of hold. The corrector ends
+with 40,251 hold buffers against 27,410 synthesized cells. Its repair after
+clock-tree synthesis inserted 25,254 of them, and 646 more after the setup
+repair that followed, and its repair after global routing inserted 14,347
+and then 4. Its clock tree spans a core of 40 macros with an insertion
+delay of 481 ps to 500 ps (the tree builder's estimate), so every input
+path is padded by a few hundred ps against the minimum input delay of
+150 ps.
 
 3.5 Borders
 -----------
@@ -873,14 +898,6 @@ look.
   section 1.1. Neither build has been laid out whole on these sources, so
   paths between slices and the units around them are timed only by the
   placed estimate of synthesis (Timing at 360 MHz, section Builds).
-* The corrector and its line store are two units, each laid out alone
-  against the port budgets. Paths that pass through ports on both sides of
-  their border, such as the store's ``read_part_r`` through ``o_partner``
-  into lane 0 of the corrector, are timed whole only in synthesis, where
-  the placed estimate of ``make synth SYNTH_TOP=gmb_artifact_corrector
-  SYNTH_LIST=rtl/gmb_bf64.f`` meets the clock with 4 ps. Each side may spend
-  about 1,890 ps of such a path alone, so both units can meet their
-  targets while the joined path misses (K100).
 * ``make borders`` shows that the stamps of every border path with logic
   on both sides add up to one period (section 3.5). Whether each unit
   meets its stamps is shown only by its layout against these constraints.
@@ -889,14 +906,18 @@ look.
   one root, and the slice row is the figure for that case.
 * ``gmb_ingress_lane`` is not in ``PNR_UNITS``. On these sources it is laid
   out only inside the slice.
-* Sixteen units were laid out in one call of ``make pnr PNR_JOBS=3
-  NPROC=2``, and the line store and the sequencer in later calls (section
-  3). The sequencer's line unit has changed since, and ``make pnr`` over all
-  eighteen units has not been run on the present sources in one call.
+* The units were laid out in the several calls of section 3, not in one.
+  ``make pnr`` over all seventeen units of ``PNR_UNITS`` has not been run in
+  one call on these sources. The layout run of the slice did not end its
+  own equivalence step, and the slice was proved by ``make pnr-equiv``.
 * The routed delay generator and slice are proved part by part. The proof
   holds at 0 the bits that the layout left without a driver because nothing
   across a kept border reads them, and ``gmb_sync_fifo`` is proved from
   reset only (section 3.2).
+* The fast-corner check with every arc gives its cell count and the slack
+  through the cells for ``XNOR2x2`` and ``XOR2x2`` only. ``XNOR2x1`` and
+  ``XOR2x1`` lose the same arc in the flow and are covered only by the
+  worst slack of the check (section 3.3).
 * The router's own rule check is the only design-rule check. There is no
   sign-off deck for ASAP7 in the flow, and the fakeram macros have no GDS
   view, so neither DRC nor LVS of the merged GDS was run.
