@@ -811,25 +811,23 @@ path is padded by a few hundred ps against the minimum input delay of
 3.5 Borders
 -----------
 
-The border check of section 1.4 was run on the constraints that this
-document is committed with and on the sources just before the line unit
-registered its digits, whose unit ports are the same, by
+The border check of section 1.4 was run on the present sources and
+constraints by
 
 .. code-block:: sh
 
    make borders NPROC=4
    make borders BORDER_BUILD=gmb_bf128 NPROC=4
 
-one after the other, on a machine shared with other runs. The synthesis of
-the small build with its units kept took 3 min 20 s and 5.6 GB, and the
-script 44 s and 1.0 GB. The synthesis of the large build took 5 min and
-9.9 GB, and the script 69 s and 1.6 GB. Both builds give the same 41 port
-pairs with logic on both sides. Every one of them is covered by rows of the
-border budgets whose stamps hold, so the target passes on both builds, and
-every one of the 69 rows is at a finding in both. The table below gives the
-port pairs of the small build by the units that they join, with the worst
-bit of each unit pair as logic cells in the driver, the top and the
-receiver. Their stamps are those of section 1.1.
+one after the other, on a machine of eight cores shared with other runs.
+The target took 7 min and 5.8 GB for the small build and 11 min 30 s and
+10.0 GB for the large build, most of it in synthesis. Both builds give the
+same 41 port pairs with logic on both sides. Every one of them is covered
+by rows of the border budgets whose stamps hold, so the target passes on
+both builds, and every one of the 69 rows is at a finding in both. The
+table below gives the port pairs of the small build by the units that they
+join, with the worst bit of each unit pair as logic cells in the driver,
+the top and the receiver. Their stamps are those of section 1.1.
 
 .. table:: Border paths of gmb_bf64
 
@@ -839,30 +837,30 @@ receiver. Their stamps are those of section 1.1.
    ``gmb_window_ctrl``        ``gmb_regs``                   5 ``o_swap``, ``o_recording``,             8+0+15
                                                                ``o_bank_busy``, ``o_accept``,
                                                                ``o_overrun``
-   ``gmb_regs``               ``gmb_slice``                  2 ``o_offset``, ``o_remap``                1+0+21
+   ``gmb_regs``               ``gmb_slice``                  2 ``o_offset``, ``o_remap``                1+0+20
+   ``gmb_power_ctrl``         ``gmb_cascade_node``           1 ``o_abandon``                            1+0+17
    ``gmb_iq_demod``           ``gmb_regs``                   1 ``o_bank_hold``                          3+1+13
    ``gmb_output_dma``         ``gmb_regs``                   1 ``o_dma_idle``                           4+0+13
-   ``gmb_power_ctrl``         ``gmb_cascade_node``           1 ``o_abandon``                            1+0+16
-   ``gmb_power_ctrl``         ``gmb_slice``                  2 ``o_abandon``, ``o_record_en``           1+0+16
-   ``gmb_slice``              ``gmb_cascade_node``           3 ``o_acc_tag``, ``o_acc_valid``,          1+0+14
+   ``gmb_slice``              ``gmb_cascade_node``           3 ``o_acc_tag``, ``o_acc_valid``,          1+0+13
                                                                ``o_acc_partial``
-   ``gmb_window_ctrl``        ``gmb_ingress_front``          1 ``o_recording``                          6+0+6
-   ``gmb_artifact_corrector`` ``gmb_regs``                   2 ``o_table_addr``, ``o_upper_addr``       9+0+1
-   ``gmb_ingress_front``      ``gmb_window_ctrl``            1 ``o_tick``                               2+0+8
-   ``gmb_window_ctrl``        ``gmb_sequencer``              2 ``o_deadline``, ``o_accept``             3+0+7
-   ``gmb_artifact_corrector`` ``gmb_cascade_node``           1 ``o_chain_stop``                         2+1+6
-   ``gmb_sequencer``          ``gmb_window_ctrl``            6 ``o_bind_extension``, ``o_bind_ready``,  8+0+1
+   ``gmb_window_ctrl``        ``gmb_ingress_front``          1 ``o_recording``                           6+0+6
+   ``gmb_artifact_corrector`` ``gmb_cascade_node``           1 ``o_chain_stop``                          2+1+8
+   ``gmb_artifact_corrector`` ``gmb_regs``                   2 ``o_table_addr``, ``o_upper_addr``       10+0+1
+   ``gmb_ingress_front``      ``gmb_window_ctrl``            1 ``o_tick``                                2+0+8
+   ``gmb_sequencer``          ``gmb_window_ctrl``            6 ``o_bind_extension``, ``o_bind_ready``,   8+0+1
                                                                ``o_bind_record``, ``o_bind_bus_error``,
                                                                ``o_bind_reject``, ``o_bind_valid``
-   ``gmb_window_ctrl``        ``gmb_power_ctrl``             2 ``o_recording``, ``o_window_start``      6+0+3
-   ``gmb_power_ctrl``         ``gmb_regs``                   1 ``o_abandon``                            1+1+6
-   ``gmb_window_ctrl``        ``gmb_slice``                  2 ``o_window_start``, ``o_recording``      1+0+7
-   ``gmb_slice``              ``gmb_power_ctrl``             2 ``o_acc_final``, ``o_acc_valid``         2+0+5
-   ``gmb_ingress_front``      ``gmb_cascade_node``           1 ``o_tick``                               2+0+4
-   ``gmb_ingress_front``      ``gmb_slice``                  1 ``o_tick``                               2+0+4
-   ``gmb_power_ctrl``         ``gmb_window_ctrl``            1 ``o_abandon``                            1+2+2
-   ``gmb_ingress_front``      ``gmb_power_ctrl``             1 ``o_tick``                               2+0+2
-   ``gmb_regs``               ``gmb_artifact_corrector``     2 ``o_table_data``, ``o_upper_data``       1+0+3
+   ``gmb_window_ctrl``        ``gmb_sequencer``              2 ``o_deadline``, ``o_accept``              3+0+6
+   ``gmb_window_ctrl``        ``gmb_power_ctrl``             2 ``o_recording``, ``o_window_start``       6+0+3
+   ``gmb_window_ctrl``        ``gmb_slice``                  2 ``o_window_start``, ``o_recording``       1+0+8
+   ``gmb_power_ctrl``         ``gmb_regs``                   1 ``o_abandon``                             1+1+6
+   ``gmb_ingress_front``      ``gmb_slice``                  1 ``o_tick``                                2+0+5
+   ``gmb_slice``              ``gmb_power_ctrl``             2 ``o_acc_final``, ``o_acc_valid``          2+0+5
+   ``gmb_ingress_front``      ``gmb_cascade_node``           1 ``o_tick``                                2+0+4
+   ``gmb_power_ctrl``         ``gmb_slice``                  2 ``o_abandon``, ``o_record_en``            1+0+5
+   ``gmb_ingress_front``      ``gmb_power_ctrl``             1 ``o_tick``                                2+0+3
+   ``gmb_power_ctrl``         ``gmb_window_ctrl``            1 ``o_abandon``                             1+2+2
+   ``gmb_regs``               ``gmb_artifact_corrector``     2 ``o_table_data``, ``o_upper_data``        1+0+3
    ========================== ========================== ===== ======================================== ======
 
 Five port pairs have logic in the top, those into ``i_bank_busy``,
@@ -875,17 +873,17 @@ register file's ``o_enable`` and ``o_commit_pending`` through to
 ``o_accept``, ``o_overrun`` and ``o_swap``. The slice passes ``i_abandon``
 of the power controller through to ``o_acc_valid``, and the power
 controller passes ``i_recording`` through to ``o_record_en``. In the large
-build the worst bits differ by at most two cells, and the pairs of the
-slices and cascade nodes come in 16 instances where the small build has 8.
+build the worst bit of a unit pair has up to three logic cells more or
+fewer in all than in the small build, and the pairs of the slices and
+cascade nodes come in 16 instances where the small build has 8.
 
 The synthesis with the units kept misses the clock, and its timing is not
-used by the check. In the small build it misses by 312 ps inside the
-corrector, from lane 0's ``s1_valid_r`` to the line store's
-``read_row_r``. In the large build it misses by 553 ps from the ingress
-front's ``slot_r`` into the read issue of the slice, a path whose driver is
-registered and so is no finding. Its first 657 ps are one inverter at the
-ingress front's ``o_slot`` with 108 loads in the top, which the check does
-not see.
+used by the check. In the small build it misses by 442 ps from the ingress
+front's ``slot_r`` into the read issue of slice 6, a path whose driver is
+registered and so is no finding. Its first 421 ps are one inverter at the
+ingress front's ``o_slot`` with 69 loads in the top, which the check does
+not see. In the large build it misses by 310 ps inside the corrector, from
+lane 0's ``s1_valid_r`` to the line store's ``read_row_r``.
 
 4 Limits
 ========
