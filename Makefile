@@ -440,9 +440,9 @@ EQUIV_UNITS   := gmb_regs gmb_window_ctrl gmb_sequencer gmb_ingress_front gmb_po
                  gmb_sync_fifo
 
 # A FIFO of 24 entries, such as the delay generator's output queue, has a
-# read pointer that can power up past its storage, where the RTL reads x.
-# The FIFO is therefore proved from two cycles of reset, not from any
-# power-up state.
+# read pointer that can power up past its storage. The RTL reads zero
+# there, but no proof from any power-up state has been run since it did, so
+# the FIFO is proved from two cycles of reset.
 EQUIV_FROM_RESET := gmb_sync_fifo
 
 # $(call NETLIST_EQUIV,netlist,work folder)

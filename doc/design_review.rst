@@ -300,7 +300,8 @@ specification and the other two in the RTL.
      - low
      - The emit is qualified by the stage valid. The offset interpolator
        path that this change had taken below zero in the small build was
-       cut, and both builds keep more than 50 ps of slack with the fix in.
+       cut, and both builds kept more than 50 ps of slack with the fix in
+       (the large build now keeps 46.2 ps, K104).
      - ``make four-state-top_gmb_bf64-from-x``, the top-level case
        ``stream_late_4`` of the small build from X in four states, outside
        CI. The line FIFO RAM's assertion ``a_controls_known`` fails there
@@ -1110,7 +1111,6 @@ holds but the one in the table below.
 12 Review of the corrector hierarchy
 ====================================
 
-The line store is laid out apart from the corrector's logic, so
 ``gmb_artifact_corrector`` holds ``gmb_corrector`` and ``gmb_line_store``
 side by side, joined by ports, and gates the store's wide registers with a
 second clock gate on the corrector's wide-clock enable (``o_wide_enable``).
@@ -1157,12 +1157,12 @@ listed in the table below.
      - medium
      - The store's gate sits in ``gmb_line_store``, which takes the enable
        as a port (``i_wide_enable``), so that the gate, its tree and its
-       enable are timed from ``i_clk`` in the store's own layout, as the
-       gates of ``gmb_ram_1rw`` are.
+       enable are timed from ``i_clk`` in the layout of the corrector with
+       its store, as the gates of ``gmb_ram_1rw`` are.
      - ``make synth SYNTH_TOP=gmb_line_store SYNTH_LIST=rtl/gmb_bf64.f``
-       names no register without a clock, and the store's layout by
-       ``make pnr`` counts no register clock pin without a clock (Layout
-       of the Units, section Units).
+       names no register without a clock, and the layout of
+       ``gmb_artifact_corrector`` by ``make pnr`` counts no register clock
+       pin without a clock (Layout of the Units, section Units).
    * - C2
      - The constraints give each side of a port 30 % of the period,
        because every port is taken to be registered at both ends. The new
@@ -1200,10 +1200,11 @@ listed in the table below.
      - The fix of C1 brings the gate into the store's scope. The corrector
        and the store must be measured again with ``make power`` and
        ``make equiv-units``.
-     - ``make pnr`` laid out both units (Layout of the Units, section
-       Units). ``make power`` and ``make equiv-units`` were
-       not run again, so the corrector's power figures still include the
-       store (K93).
+     - ``make pnr`` laid out ``gmb_artifact_corrector`` (Layout of the
+       Units, section Units), and ``make equiv`` proved both builds part by
+       part, the store a part of its own (Netlist Sign-off Runs, section
+       Equivalence). ``make power`` was not run again, so the corrector's
+       power figures are still those of release 1.1, store included (K93).
 
 13 Review of the reset of internal handshakes
 =============================================

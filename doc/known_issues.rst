@@ -57,7 +57,7 @@ corruption or hang.
      - The ``report_power`` figures of the units (``make power``) take from
        the activity file only the ports of each unit and the pins of its
        clock-gate cells, 0.21 % to 2.22 % of the pins of the units measured
-       on this tree (7.1 % at most in release 1.0), so most of each figure
+       on the sources of release 1.1 (7.1 % at most in release 1.0), so most of each figure
        is the timer's propagated estimate. The data pins of registers behind
        a stopped clock gate also keep an estimated activity, so the IQ
        demodulator's RF figure is an upper estimate. Unpacked-array ports
@@ -91,17 +91,17 @@ corruption or hang.
        after the last handover is checked against the bound of the design
        specification (section Wake schedule).
    * - K27
-     - Layout covers the eighteen units of ``make pnr``, the slice among
+     - Layout covers the seventeen units of ``make pnr``, the slice among
        them, each alone, not either build whole, so the wires between units
        and slices are timed only by the placed estimate of synthesis (Timing
        at 360 MHz, section Builds). The reset from the block pin is likewise
        timed only by the estimate of ``make synth-reset`` (Timing at 360 MHz,
        section Reset).
      - The builds are far over 40,000 cells. Every unit of ``PNR_UNITS`` was
-       laid out on these sources by ``make pnr``, sixteen of them in one
-       call (Layout of the Units, section Results). No DRC or LVS beyond the router's own check
-       was run, because the kit has no sign-off deck and the memory macros
-       have no GDS view.
+       laid out on these sources by ``make pnr``, in three calls (Layout of
+       the Units, section Results). No DRC or LVS beyond the router's own
+       check was run, because the kit has no sign-off deck and the memory
+       macros have no GDS view.
    * - K31
      - ``gmb_power_ctrl`` and ``gmb_delay_gen`` are laid out for 128
        channels and ``gmb_ingress_front`` for eight streams, their default
@@ -112,7 +112,7 @@ corruption or hang.
      - Limits of the power figures, found while taking them.
    * - K32
      - The part-by-part equivalence of the builds (``make equiv
-       SYNTH_TOP=gmb_bf64``, 66 parts, and ``make equiv``, 106 parts)
+       SYNTH_TOP=gmb_bf64``, 68 parts, and ``make equiv``, 108 parts)
        covers the syntheses of the parts, not the flat netlist of ``make
        synth``, and proves every ``gmb_sync_fifo`` only from two cycles of
        reset, not from any power-up state as the other parts are.
@@ -227,8 +227,8 @@ corruption or hang.
        pass it through one gate, so the rule that every port is registered
        at both ends does not hold for these paths. ``make synth`` leaves the
        reset untimed. ``make synth-reset`` times these paths from the block
-       pin through the buffer tree of its estimate, with 737.3 ps in
-       ``gmb_bf64`` and 815.1 ps in ``gmb_bf128`` at the slow corner, and
+       pin through the buffer tree of its estimate, with 825.3 ps in
+       ``gmb_bf64`` and 782.6 ps in ``gmb_bf128`` at the slow corner, and
        with no negative hold slack at the fast corner.
      - The interface requires every ready to be low while ``i_rst_n`` is
        low and high in the first cycle after it, which a register cannot
@@ -365,9 +365,8 @@ corruption or hang.
        ``max(0, k - 12)`` cycles, so the compute clocks of slices 10 to 15
        stop 1 to 3 cycles earlier than in release 1.1. No test counts those
        edges.
-     - Follows from one group token per sample. The small-build power tests pass
-       unchanged, and the large-build power figures of the README were not
-       measured again.
+     - Follows from one group token per sample. The power tests of both
+       builds pass, and the README gives their figures on these sources.
    * - K92
      - The slack of a build moves by up to about 200 ps between draws of
        the netlist. A copy of earlier sources without the line store's

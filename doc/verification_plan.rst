@@ -820,10 +820,11 @@ model.
 
 CI runs ``make lint``, ``make test``, ``make coverage``, ``make elab``,
 ``make test-four-state``, ``make mutants`` and ``make formal``. The mutant
-table holds 51 rows. Row M026 left it when the sequencer's read beats were
-counted one-hot, because its line is gone. Rows M041 to M050 were drawn from the lines that the
-recording schedule, the memory clocks, the recovery from lost transfers and
-the timing cuts added or changed (``make mutants-draw N=10 SINCE=<revision>``).
+table holds 43 rows. Row M026 left it when the sequencer's read beats were
+counted one-hot, because its line is gone. Rows M041 to M050 were drawn
+from the lines that the recording schedule, the memory clocks, the recovery
+from lost transfers and the timing cuts added or changed (``make
+mutants-draw N=10 SINCE=<revision>``).
 M041 is killed by the case ``abandon_marks_own_window`` of
 ``test_window_ctrl``. A row passes when its test fails on the mutated copy,
 when its equivalence job under ``dv/mutants/equivalence`` proves the copy
@@ -870,7 +871,7 @@ in both copies and lets reset rise and fall at any cycle. Every one of its
 199 partitions is proved by ABC's PDR engine, which gives an inductive
 invariant and so holds for every depth. The job took 249 s on 2 cores in
 ``make mutants MUTANT_ARGS="--ids M043 M044 M045 M046 M047 --jobs 3"``,
-which killed M043, M044, M045 and M047 and proved M046. Run by hand on a
+which killed M043, M044, M045 and M047 and proved M046. Run once on a
 gate copy that instead sets ``resume_on_r`` at every wake, the same job
 fails at the partition of ``f_fault_r``.
 

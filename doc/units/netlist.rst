@@ -17,7 +17,7 @@ and the same netlist is started from X in the four-state simulator to show
 that every control output is known once reset is released, after a reset of
 one cycle and after one of 16 cycles. All three are sign-off runs outside
 CI. The tool behind each step and the reasons for the choices below are
-given in ``tools/README.rst``.
+given in Ganges-MLA flow tools.
 
 The netlist simulated is the one that ``make synth SYNTH_TOP=gmb_bf64``
 writes, at the slow corner of the ASAP7 libraries with the SRAM macros as
@@ -190,9 +190,9 @@ The proofs of the parts took 789 s in all.
 
 Every part but ``gmb_sync_fifo`` is proved from any power-up state, with
 the registers free rather than paired one to one. The FIFO is proved from
-two cycles of reset (``EQUIV_FROM_RESET``). On an earlier tree the delay
-generator's output queue had 24 entries and a read pointer that powered up
-past them read outside the storage, where the RTL gave x, and the check of
+two cycles of reset (``EQUIV_FROM_RESET``). On an earlier tree a read
+pointer of the delay generator's 24-entry output queue that powered up past
+the storage read outside it, where the RTL gave x, and the check of
 that queue alone ended with no answer after 46 s, the checker naming the
 missing reset. The FIFO now reads zero for those pointer values, but no
 check of it from any power-up state has been run since. The references
@@ -228,8 +228,8 @@ line records of each case matched the model bit for bit. The IQ records of
 ``iq24_decimation_2`` have an error-to-signal ratio of -57.62 dB against
 the double-precision chain, over 32,640 IQ operations.
 
-The cases of the table below were run once by hand on the netlist of the
-sources of commit ``f56d16e`` of main, before the last changes of
+The cases of the table below were run once on the netlist of the sources
+of commit ``f56d16e`` of main, before the last changes of
 the IQ filter and the register block (``--reuse-build`` of
 ``dv/netlist/netlist_sim.py``). The first four are one IQ transmit each at
 W = 1,024, and the last is three back-to-back windows of 256 samples at
@@ -255,7 +255,7 @@ the SRAM cases read the probe, so both kinds would fail on the netlist and
 were not run there.
 
 On an earlier tree, ten more cases of ``dv/top/test_top.py`` were run once
-by hand on the netlist (``--reuse-build`` of
+on the netlist (``--reuse-build`` of
 ``dv/netlist/netlist_sim.py``), with the results given in the table below.
 Three of them fail, each only on checks that read the delay interface of
 the slices (``g_slice[i].u_slice`` of the RTL), which the flat netlist does
@@ -412,9 +412,8 @@ those that the target prints for each length, simulator build included.
    =================================================== ============ ============
 
 On earlier trees the 16-cycle run passed on the netlist of release 1.1 and
-on that of the sources of sections 3.1 and 3.2. A copy of the netlist in
-which the driver of ``o_irq`` was cut was run once by hand on an earlier
-tree, and the harness reported ``o_irq`` as z in every cycle and failed.
+on that of an earlier tree of section 3.2. A copy of the netlist in which
+the driver of ``o_irq`` was cut was run once on an earlier tree, and the harness reported ``o_irq`` as z in every cycle and failed.
 
 3.4 Findings
 ------------

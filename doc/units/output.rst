@@ -44,12 +44,11 @@ specifications leave open.
    ``gmb_dma_writer``         AW and W slices, job and response queues, W FIFO
    ========================== ================================================
 
-The line store is laid out as a unit of its own, apart from the corrector's
-logic, because its 40 macros would otherwise spread the corrector's clock
-tree over the whole store (Layout of the Units). ``gmb_artifact_corrector``
-therefore places the two side by side and joins them by ports, with no
-change of function or latency. Paths that pass through ports on both sides
-of this border are timed whole only in synthesis of the builds.
+The line store is a module of its own beside the corrector's logic.
+``gmb_artifact_corrector`` places the two side by side and joins them by
+ports, with no change of function or latency, and is laid out as one unit,
+so every path across that border is timed in its layout (Layout of the
+Units).
 
 2 Cascade node
 ==============

@@ -584,12 +584,12 @@ The following limits apply to the figures of sections 7.3 and 7.4.
   default activity for the rest, so the internal and switching figures are
   estimates of the timer rather than measurements of the transmit.
 * Only six units were measured, on the sources of release 1.1, and
-  ``make power`` was not run on the present sources. The other seven rows
+  ``make power`` was not run on the present sources. The other eight rows
   of section 7.4 are release 1.0's RF figures, on that release's sources
   and without the clock-gate step, and no IQ figure exists for them.
 * The corrector was measured with its line store inside it, so its
-  figures include the store's macros and clock gates. ``gmb_line_store``,
-  a unit of ``POWER_UNITS`` of its own, has no figure.
+  figures include the store's macros and clock gates, as the unit of
+  ``POWER_UNITS`` that holds both (``gmb_artifact_corrector``) does.
 * Each unit is laid out with the default values of its parameters.
   ``gmb_power_ctrl`` and ``gmb_delay_gen`` are therefore laid out for 128
   channels and ``gmb_ingress_front`` for eight streams. The ports that the

@@ -18,7 +18,8 @@ one exception, the false path from ``i_rst_n``, which applies only in runs
 that leave the reset to layout, such as ``make synth``. The reset is timed
 from the block pin by ``make synth-reset`` (section 6).
 
-A unit alone sees the same 30 % budget on its own ports. This is
+A unit alone sees the same 30 % budget on its own ports, but for the ports
+of the border budgets (Layout of the Units, section Constraints). This is
 pessimistic where an input comes from a register of a neighbouring unit. A
 path that starts at a port of a unit alone is called a port path below, and
 it is judged again inside the builds, where it runs from register to
@@ -77,8 +78,9 @@ The thread count changes the run time but not the netlist.
 
 Section 3.1 gives the sources of each build run, and section 3.2 those of
 each unit row. The IQ demodulator of section 3.3, the failing paths of
-section 4 and the port paths of section 5 come from the sources of release
-1.1, before the units of multi-line acquisition changed. A release must
+sections 4.1 and 4.2 and the port paths of section 5 come from the sources
+of release 1.1, before the units of multi-line acquisition changed, but
+for those that a table says were measured on the present sources. A release must
 repeat every run on the sources that ship.
 
 3 Results
@@ -293,7 +295,7 @@ read.
 .. table:: Paths cut for the 50 ps margin
 
    ============= ============================================================= ========== ========== =========
-   Build         Path                                                          Before,    Before,    Now
+   Build         Path                                                          Before,    Before,    Before IQ
                                                                                synth      margin
    ============= ============================================================= ========== ========== =========
    ``gmb_bf64``  cascade node, ``skid_valid_r`` to ``o_chain_value``           -167.9     not run    137.0
@@ -367,7 +369,7 @@ of it lay, taken over internal paths for an internal one.
 .. table:: Paths cut since the earlier runs
 
    ==================== ============================================================= ========= =========
-   Unit                 Path                                                          Earlier   Now
+   Unit                 Path                                                          Earlier   Before IQ
    ==================== ============================================================= ========= =========
    ``gmb_bf128``        offset generator, knot position accumulator                   -60       66.3
    ``gmb_bf128``        port ``i_axil_awaddr`` to the channel table of the banks      -44       -1.0
@@ -666,10 +668,12 @@ target. Slacks are in ps.
    ``gmb_bf128``   379,594   30,023   30,023  113 of 113       169.4    914.4    782.6      137.1
    ============= ========= ======== ======== =========== =========== ======== ======== ==========
 
-The reset reaches each register only through that register's own reset,
-because no internal valid or stop is formed with it (Design
-Specification, section Internal interfaces). The registers that it does not
-reach are datapath registers without a reset. The worst setup path of both
+The reset reaches the registers through their own resets, because no
+internal valid or stop is formed with it (Design Specification, section
+Internal interfaces), and through the load enables of the IQ
+demodulator's capture and the RAM enables of the register tables, which
+are held low in reset. The registers that it does not reach are datapath
+registers without a reset. The worst setup path of both
 builds ends in the wide record check's serial multiplier (``sum_r[78]`` in
 ``gmb_bf64`` and ``b_r[17]`` in ``gmb_bf128``), and the worst clock-gate
 enable is that of a context group of the output DMA. Hold was timed on
