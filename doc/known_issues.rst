@@ -434,9 +434,11 @@ corruption or hang.
      - The draw over the changed units is part of the closure of the feature.
    * - K99
      - The time of ``.ci/run`` on 2 cores was not measured and may pass the
-       120-minute limit there. On 8 cores the whole run took 1,690 s
-       (Ganges-MLA Verification Plan, section CI step times), 42 of its
-       cases being the expected failures of multi-line acquisition, each of
+       120-minute limit there. On 8 cores, shared for about half the run
+       with another run of two threads, the whole run took 3,060 s, above
+       the half hour that CI aims at (Ganges-MLA Verification Plan, section
+       CI step times). ``make test`` takes 1,984 s of it, and 41 of its
+       cases are the expected failures of multi-line acquisition, each of
        which runs to its first failing check or to the watchdog.
      - The expected failures stay in the run, as every failing test does. Their
        time falls once the slice and delay generator take 16 lines and they

@@ -967,12 +967,13 @@ is timed to the end of the run.
    ========================= ======= ==================================================================
 
 The table gives the run of release 1.1. On a clean clone of this tree,
-before its last document commits, ``.ci/run`` on 8 cores took 1,690 s, with
-1,180 s for ``make test`` (631 passed, 42 listed failures of K83), 11 s for
-``make coverage`` (99.2 % of lines and 99.0 % of branches), 64 s for ``make
-test-four-state``, 429 s for ``make mutants`` (36 killed, 6 proved
-equivalent, 1 waived) and 6 proofs passed in 15 to 73 s of processor time
-each (K99).
+before its last document commits, ``.ci/run`` on 8 cores, which another
+run of two threads shared for about half of its time, took 3,060 s, with
+1,984 s for ``make test`` (633 passed, 41 listed failures of K83 and the
+one of K75), 17 s for ``make coverage`` (99.2 % of lines and 99.0 % of
+branches), 138 s for ``make test-four-state``, 919 s for ``make mutants``
+(36 killed, 6 proved equivalent, 1 waived) and 6 proofs passed in 30 to
+140 s of processor time each (K99).
 
 7 Formal proofs
 ===============
