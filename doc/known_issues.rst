@@ -57,8 +57,8 @@ corruption or hang.
      - The ``report_power`` figures of the units (``make power``) take from
        the activity file only the ports of each unit and the pins of its
        clock-gate cells, 0.21 % to 2.22 % of the pins of the units measured
-       on the sources of release 1.1 (7.1 % at most in release 1.0), so most of each figure
-       is the timer's propagated estimate. The data pins of registers behind
+       on the sources of release 1.1 (7.1 % at most in release 1.0), so
+       most of each figure is the timer's propagated estimate. The data pins of registers behind
        a stopped clock gate also keep an estimated activity, so the IQ
        demodulator's RF figure is an upper estimate. Unpacked-array ports
        such as ``i_z`` of the slice accumulator are not matched either.

@@ -80,8 +80,8 @@ Section 3.1 gives the sources of each build run, and section 3.2 those of
 each unit row. The IQ demodulator of section 3.3, the failing paths of
 sections 4.1 and 4.2 and the port paths of section 5 come from the sources
 of release 1.1, before the units of multi-line acquisition changed, but
-for those that a table says were measured on the present sources. A release must
-repeat every run on the sources that ship.
+for those that a table says were measured on the present sources. A
+release must repeat every run on the sources that ship.
 
 3 Results
 =========
@@ -673,8 +673,7 @@ internal valid or stop is formed with it (Design Specification, section
 Internal interfaces), and through the load enables of the IQ
 demodulator's capture and the RAM enables of the register tables, which
 are held low in reset. The registers that it does not reach are datapath
-registers without a reset. The worst setup path of both
-builds ends in the wide record check's serial multiplier (``sum_r[78]`` in
+registers without a reset. The worst setup path of both builds ends in the wide record check's serial multiplier (``sum_r[78]`` in
 ``gmb_bf64`` and ``b_r[17]`` in ``gmb_bf128``), and the worst clock-gate
 enable is that of a context group of the output DMA. Hold was timed on
 21,804 and 30,153 endpoints. The readies ``o_afe_tready``, ``o_axi_bready``
