@@ -413,7 +413,8 @@ those that the target prints for each length, simulator build included.
 
 On earlier trees the 16-cycle run passed on the netlist of release 1.1 and
 on that of an earlier tree of section 3.2. A copy of the netlist in which
-the driver of ``o_irq`` was cut was run once on an earlier tree, and the harness reported ``o_irq`` as z in every cycle and failed.
+the driver of ``o_irq`` was cut was run once on an earlier tree, and the
+harness reported ``o_irq`` as z in every cycle and failed.
 
 3.4 Findings
 ------------
